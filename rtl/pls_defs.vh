@@ -1,0 +1,137 @@
+// Shared widths, codes and register map.
+
+`ifndef PLS_DEFS_VH
+`define PLS_DEFS_VH
+
+// CODE GEOMETRY
+`define PLS_COLS 146
+`define PLS_INFO_COLS 130
+`define PLS_LAYERS 16
+`define PLS_BANK_COLS 73
+`define PLS_MAX_Z 256
+`define PLS_COL_W 8  // column index
+`define PLS_BANK_ADDR_W 7  // column address inside a bank
+`define PLS_BIN_W 3  // soft bin per bit
+
+// JOBS AND READS
+`define PLS_TAG_W 6
+`define PLS_TAGS 64
+`define PLS_GEN_W 2
+`define PLS_RID_W (`PLS_TAG_W + `PLS_GEN_W)  // {generation, tag}
+`define PLS_DIE_W 5
+`define PLS_DIES 32
+`define PLS_BLOCK_W 16
+`define PLS_PAGE_W 12
+`define PLS_CW_W 2
+`define PLS_CLASS_W 2
+`define PLS_ENTRY_W 5  // retry table entry
+`define PLS_ENTRIES 32
+`define PLS_OFFSET_W 8
+`define PLS_LEVELS 7
+`define PLS_OFFSETS_W (`PLS_LEVELS * `PLS_OFFSET_W)
+`define PLS_SENSE_W 3
+`define PLS_SENSE_USER_W (`PLS_SENSE_W + `PLS_RID_W)  // {sense, read id}
+`define PLS_SLOT_W 3
+`define PLS_SLOTS 8
+`define PLS_MEMBER_SLOT 7
+`define PLS_SOFT_SETS 2
+`define PLS_CORE_W 2
+`define PLS_MAX_CORES 4
+
+// COMPLETION REPORT
+`define PLS_STATUS_W 2
+`define PLS_STEP_W 2
+`define PLS_READS_W 11
+`define PLS_FLIPS_W 16
+
+`define PLS_ST_OK 2'd0
+`define PLS_ST_ERASED 2'd1
+`define PLS_ST_UNCORRECTABLE 2'd2
+`define PLS_ST_READ_ERROR 2'd3
+
+`define PLS_STEP_STICKY 2'd0
+`define PLS_STEP_RETRY 2'd1
+`define PLS_STEP_SOFT 2'd2
+`define PLS_STEP_REBUILD 2'd3
+
+// DECODER
+`define PLS_LLR_W 5
+`define PLS_APP_W 7
+`define PLS_MAG_W 5  // check message magnitude
+`define PLS_LLR_TABLE_W (8 * `PLS_LLR_W)
+`define PLS_LLR_TABLES 4
+`define PLS_ITER_W 6
+`define PLS_STALL_W 4
+`define PLS_DEC_OFFSET_W 2
+`define PLS_LAYERS_RUN_W 10
+`define PLS_REASON_W 2
+
+`define PLS_STOP_CONVERGED 2'd0
+`define PLS_STOP_MAX_ITER 2'd1
+`define PLS_STOP_STALL 2'd2
+
+// INGEST RESULTS
+`define PLS_WEIGHT_W 16
+`define PLS_COUNT_W 16
+
+// Header lookup answers
+`define PLS_HDR_ACCEPT 2'd0
+`define PLS_HDR_DROP 2'd1
+`define PLS_HDR_FAIL 2'd2
+`define PLS_HDR_RETRY 2'd3
+
+// FIXED LATENCIES
+`define PLS_BUF_RD_LAT 2  // codeword buffer read, request to data
+`define PLS_HD_RD_LAT 2  // core hard-decision read, request to data
+
+// REGISTER MAP (byte addresses)
+`define PLS_AXIL_ADDR_W 12
+`define PLS_REG_ID 12'h000
+`define PLS_REG_CAPABILITY 12'h004
+`define PLS_REG_CONTROL 12'h008
+`define PLS_REG_STATUS 12'h00C
+`define PLS_REG_ERROR 12'h010
+`define PLS_REG_IRQ_ENABLE 12'h014
+`define PLS_REG_STRAY_COUNT 12'h018
+`define PLS_REG_DUP_TAG 12'h01C
+`define PLS_REG_DECODE 12'h020
+`define PLS_REG_SYN_CEILING 12'h024
+`define PLS_REG_ERASED_THRESHOLD 12'h028
+`define PLS_REG_RETRY 12'h02C
+`define PLS_REG_READ_TIMEOUT 12'h030
+`define PLS_REG_STRIPE_MASK 12'h034
+`define PLS_REG_ID_RETIRE 12'h038
+`define PLS_REG_STICKY_BASE 12'h100  // + 4 * die
+`define PLS_REG_LLR_BASE 12'h200  // + 4 * (8 * table + bin)
+`define PLS_REG_RETRY_BASE 12'h400  // + 8 * (32 * class + entry), two words
+`define PLS_REG_STATS_BASE 12'h800
+
+`define PLS_ID_VALUE 32'h504C_5301
+
+// CONTROL fields
+`define PLS_CTRL_ENABLE 0
+`define PLS_CTRL_SOFT_EN 1
+`define PLS_CTRL_REBUILD_EN 2
+`define PLS_CTRL_CRC_INSERT 3
+
+// ERROR fields (write one to clear)
+`define PLS_ERR_DUP_TAG 0
+`define PLS_ERR_STRAY 1
+`define PLS_ERR_WRITE_FRAMING 2
+`define PLS_ERR_NO_READ_ID 3
+`define PLS_ERR_BITS 4
+
+// Configuration defaults
+`define PLS_DEF_MAX_ITER 6'd20
+`define PLS_DEF_STALL_ITERS 4'd4
+`define PLS_DEF_OFFSET 2'd1
+`define PLS_DEF_SYN_CEILING 16'd1024
+`define PLS_DEF_ERASED_THRESHOLD 16'd256
+`define PLS_DEF_RETRY_LIMIT 5'd31
+`define PLS_DEF_SOFT_DELTA 8'd4
+`define PLS_DEF_READ_TIMEOUT 32'h0010_0000
+`define PLS_DEF_STRIPE_MASK 32'hFFFF_FFFF
+// LLR per bin, bin 0 in the low five bits, two's complement
+`define PLS_DEF_LLR_TABLE {5'b10100, 5'b11000, 5'b11100, 5'b11111, 5'b00001, 5'b00100, 5'b01000, 5'b01100}  // bins 7 down to 0: -12, -8, -4, -1, +1, +4, +8, +12
+
+`endif

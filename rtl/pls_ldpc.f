@@ -1,0 +1,6 @@
+-f rtl/pls_common.f
+-f rtl/pls_control.f
+-f rtl/pls_seq.f
+-f rtl/pls_frontend.f
+-f rtl/pls_core.f
+rtl/pls_ldpc_top.v

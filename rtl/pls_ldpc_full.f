@@ -1,0 +1,1 @@
+-f rtl/pls_ldpc.f

@@ -1,0 +1,3 @@
++define+PLS_NO_SOFT
++define+PLS_NO_REBUILD
+-f rtl/pls_ldpc.f

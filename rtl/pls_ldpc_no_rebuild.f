@@ -1,0 +1,2 @@
++define+PLS_NO_REBUILD
+-f rtl/pls_ldpc.f

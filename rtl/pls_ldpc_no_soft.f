@@ -1,0 +1,2 @@
++define+PLS_NO_SOFT
+-f rtl/pls_ldpc.f

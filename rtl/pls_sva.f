@@ -1,0 +1,5 @@
+-f rtl/sva/pls_common_sva.f
+-f rtl/sva/pls_control_sva.f
+-f rtl/sva/pls_seq_sva.f
+-f rtl/sva/pls_frontend_sva.f
+-f rtl/sva/pls_core_sva.f
