@@ -1,0 +1,69 @@
+# Synthesis and timing of the block on ASAP7.
+# Arguments: file list, top, output folder, then parameter=value words.
+
+set file_list [lindex $argv 0]
+set top [lindex $argv 1]
+set out_dir [lindex $argv 2]
+set parameters [lrange $argv 3 end]
+set platform $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# FILE LIST
+proc read_list {path files_var includes_var defines_var} {
+  upvar $files_var files
+  upvar $includes_var includes
+  upvar $defines_var defines
+  set handle [open $path]
+  set words [regexp -all -inline {\S+} [read $handle]]
+  close $handle
+  for {set index 0} {$index < [llength $words]} {incr index} {
+    set word [lindex $words $index]
+    if {$word eq "-f"} {
+      incr index
+      read_list [lindex $words $index] files includes defines
+    } elseif {[string match "+incdir+*" $word]} {
+      lappend includes {*}[lrange [split $word +] 2 end]
+    } elseif {[string match "+define+*" $word]} {
+      lappend defines {*}[lrange [split $word +] 2 end]
+    } else {
+      lappend files $word
+    }
+  }
+}
+
+set files {}
+set includes {}
+set defines {PLS_RAM_MACROS}
+read_list $file_list files includes defines
+
+# LIBRARIES, slow corner first
+foreach lib [list \
+    $platform/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+    $platform/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+    $platform/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+    $platform/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+    $platform/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+    $platform/fakeregfile_128x64.lib \
+    $platform/fakeram7_256x256.lib] {
+  read_liberty $lib
+}
+
+set options [list -top $top]
+foreach include [lsort -unique $includes] { lappend options -include $include }
+foreach define [lsort -unique $defines] { lappend options -define $define }
+foreach parameter $parameters { lappend options -parameter $parameter }
+set_thread_count 8
+set_design_rules -same_polarity
+read_rtl {*}$options {*}$files
+link_design $top
+read_sdc syn/pls_ldpc.sdc
+synthesize
+
+file mkdir $out_dir
+write_verilog $out_dir/$top.v
+report_results
+report_worst_slack -max
+report_worst_slack -min
+report_checks -path_count 10 -format end
+report_checks -path_count 3
+report_design_area
+report_memories

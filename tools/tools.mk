@@ -1,0 +1,39 @@
+# Commands of the team's simulator, synthesis, router and equivalence checker.
+
+SIMULATOR ?= poppy
+SYNTHESIS ?= gatesyn
+
+SIM_SEED ?= 1
+SIM_ARGS ?=
+
+# One simulation: make sim SIM_TOP=tb SIM_FILES=dv/x/tb.f [SIM_SEED=n] [SIM_ARGS=+plusargs]
+.PHONY: sim sim-run elab synth
+sim: model-lib
+	$(MAKE) --no-print-directory sim-run
+
+sim-run:
+	$(SIMULATOR) sim -f $(SIM_FILES) -sv_lib $(MODEL_LIB_BASE) --top $(SIM_TOP) \
+	  --seed $(SIM_SEED) $(SIM_ARGS)
+
+# Elaboration check of every build: no latch, loop, undriven or multiply driven net
+elab:
+	@set -e; for build in $(BUILDS); do \
+	  echo "elab $$build"; \
+	  $(SYNTHESIS) lint --top pls_ldpc_top --rules chip --no-latches \
+	    -f rtl/pls_ldpc_$$build.f; \
+	done
+
+# The four tools must be on the path, or every check that needs them fails
+.PHONY: tools-check
+tools-check:
+	@for tool in $(SIMULATOR) $(SYNTHESIS); do \
+	  command -v $$tool > /dev/null || { echo "FAIL missing tool: $$tool"; exit 1; }; \
+	done
+
+# Full-size synthesis at 450 MHz with the slow corner and the PDK's RAM macros
+SYNTH_DIR ?= $(BUILD)/synth
+synth:
+	mkdir -p $(SYNTH_DIR)
+	$(SYNTHESIS) tools/synth.tcl rtl/pls_ldpc_full.f pls_ldpc_top $(SYNTH_DIR) Z=256 NUM_CORES=4 \
+	  2>&1 | tee $(SYNTH_DIR)/synth.log
+	@grep -q "worst slack" $(SYNTH_DIR)/synth.log || { echo "FAIL no timing report"; exit 1; }
