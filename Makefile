@@ -1,0 +1,35 @@
+ROOT := $(abspath .)
+BUILD ?= $(ROOT)/build
+MODEL_LIB_BASE ?= $(BUILD)/model/libpls_model
+BUILDS := full no_soft no_rebuild hard_only
+JOBS ?= 8
+
+.PHONY: all lint lint-verilator lint-slang lint-format test mutants
+all: lint test elab
+
+include dv/model/model.mk
+-include dv/murphi/murphi.mk
+include tools/tools.mk
+
+RTL_SOURCES = $(wildcard rtl/*.v)
+
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	@set -e; for build in $(BUILDS); do \
+	  echo "verilator lint $$build"; \
+	  verilator --lint-only -Wall lint/verilator.vlt -f rtl/pls_ldpc_$$build.f \
+	    --top-module pls_ldpc_top; \
+	done
+
+lint-slang:
+	@set -e; for build in $(BUILDS); do \
+	  echo "slang $$build"; \
+	  slang -q --top pls_ldpc_top -f rtl/pls_ldpc_$$build.f; \
+	done
+
+lint-format:
+	verible-verilog-format --verify $(RTL_SOURCES) rtl/sva/*.sv
+
+test: model-lib
+	python3 dv/run_tests.py --jobs $(JOBS)
