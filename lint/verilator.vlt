@@ -9,3 +9,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/pls_ldpc_top.v" -match "*cfg_crc_insert*"
 
 // Hazard stall pulses feed the statistics unit, which is not built yet.
 lint_off -rule UNUSEDSIGNAL -file "*/pls_ldpc_top.v" -match "*core_hazard_stall*"
+
+// The code table's functions are included in several modules. After inlining, Verilator
+// takes each copy for one that hides the copy of an enclosing instance.
+lint_off -rule VARHIDDEN -file "*/pls_code_table.vh"
