@@ -1,0 +1,1314 @@
+// Unit testbench of the recovery sequencer with behavioural neighbours.
+
+`timescale 1ns / 1ps
+`include "pls_defs.vh"
+
+module tb_seq;
+
+  // OUTCOMES OF ONE READ
+  localparam int O_BYPASS = 0;  // zero syndrome, CRC passes
+  localparam int O_ERASED = 1;  // zero count exactly at the threshold
+  localparam int O_ERASED_LOW = 2;  // zero count below the threshold
+  localparam int O_CRC_BAD = 3;  // zero syndrome, CRC fails
+  localparam int O_ABOVE = 4;  // weight one above the ceiling
+  localparam int O_AT_CEILING = 5;  // weight exactly the ceiling, decoded and released
+  localparam int O_DECODE_OK = 6;
+  localparam int O_NO_CONVERGE = 7;
+  localparam int O_RELEASE_FAIL = 8;
+  localparam int O_LOST = 9;  // no packet comes back
+  localparam int O_WRONG_SENSE = 10;
+  localparam int O_BAD_LENGTH = 11;
+  localparam int OUTCOMES = 12;
+
+  localparam int MAX_READS = 40;
+  localparam int FIN_BOUND = 16;  // cycles from the timer reaching its count to the completion
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // ---------------------------------------------------------------------------------------
+  // DUT
+  logic                          cfg_enable = 1'b1;
+  logic                          cfg_soft_en = 1'b0;
+  logic                          cfg_rebuild_en = 1'b0;
+  logic [     `PLS_WEIGHT_W-1:0] cfg_syn_ceiling = 16'd100;
+  logic [      `PLS_COUNT_W-1:0] cfg_erased_threshold = 16'd40;
+  logic [      `PLS_ENTRY_W-1:0] cfg_retry_limit = 5'd3;
+  logic [     `PLS_OFFSET_W-1:0] cfg_soft_delta = 8'd4;
+  logic [                  31:0] cfg_read_timeout = 32'd3000;
+  logic [        `PLS_DIES-1:0]  cfg_stripe_mask = '1;
+  logic                          rt_rd_en;
+  logic [      `PLS_CLASS_W-1:0] rt_rd_class;
+  logic [      `PLS_ENTRY_W-1:0] rt_rd_entry;
+  logic [    `PLS_OFFSETS_W-1:0] rt_rd_offsets;
+  logic [      `PLS_CLASS_W-1:0] rt_rd_rclass;
+  logic [`PLS_DIES*`PLS_ENTRY_W-1:0] sticky_table;
+  logic                          sticky_wr_en;
+  logic [        `PLS_DIE_W-1:0] sticky_wr_die;
+  logic [      `PLS_ENTRY_W-1:0] sticky_wr_entry;
+  logic                          retire_valid = 1'b0;
+  logic [        `PLS_TAG_W-1:0] retire_tag = '0;
+  logic                          err_no_read_id;
+  logic                          s_new_valid = 1'b0;
+  logic                          s_new_ready;
+  logic [        `PLS_TAG_W-1:0] s_new_tag = '0;
+  logic [        `PLS_DIE_W-1:0] s_new_die = '0;
+  logic [      `PLS_CLASS_W-1:0] s_new_class = '0;
+  logic [        `PLS_TAG_W-1:0] lookup_tag;
+  logic [        `PLS_DIE_W-1:0] lookup_die;
+  logic [      `PLS_BLOCK_W-1:0] lookup_block;
+  logic [       `PLS_PAGE_W-1:0] lookup_page;
+  logic [         `PLS_CW_W-1:0] lookup_cw;
+  logic [      `PLS_CLASS_W-1:0] lookup_class;
+  logic                          m_fin_valid;
+  logic                          m_fin_ready = 1'b1;
+  logic [        `PLS_TAG_W-1:0] m_fin_tag;
+  logic [     `PLS_STATUS_W-1:0] m_fin_status;
+  logic [       `PLS_STEP_W-1:0] m_fin_step;
+  logic [      `PLS_READS_W-1:0] m_fin_reads;
+  logic [      `PLS_FLIPS_W-1:0] m_fin_flips;
+  logic                          m_rd_valid;
+  logic                          m_rd_ready = 1'b0;
+  logic [        `PLS_RID_W-1:0] m_rd_id;
+  logic [        `PLS_DIE_W-1:0] m_rd_die;
+  logic [      `PLS_BLOCK_W-1:0] m_rd_block;
+  logic [       `PLS_PAGE_W-1:0] m_rd_page;
+  logic [         `PLS_CW_W-1:0] m_rd_cw;
+  logic                          m_rd_soft;
+  logic [     `PLS_OFFSET_W-1:0] m_rd_soft_delta;
+  logic [    `PLS_OFFSETS_W-1:0] m_rd_offsets;
+  logic                          sense_count_en = 1'b1;
+  logic                          hdr_valid = 1'b0;
+  logic [        `PLS_RID_W-1:0] hdr_rid = '0;
+  logic [      `PLS_SENSE_W-1:0] hdr_sense = '0;
+  logic                          hdr_resp_valid;
+  logic [                   1:0] hdr_resp_action;
+  logic [       `PLS_SLOT_W-1:0] hdr_resp_slot;
+  logic                          hdr_resp_soft;
+  logic                          hdr_resp_set;
+  logic                          s_res_valid = 1'b0;
+  logic                          s_res_ready;
+  logic [        `PLS_RID_W-1:0] s_res_rid = '0;
+  logic [      `PLS_SENSE_W-1:0] s_res_sense = '0;
+  logic                          s_res_good = 1'b0;
+  logic [       `PLS_SLOT_W-1:0] s_res_slot = '0;
+  logic [     `PLS_WEIGHT_W-1:0] s_res_weight = '0;
+  logic [      `PLS_COUNT_W-1:0] s_res_zeros = '0;
+  logic                          s_res_crc_ok = 1'b0;
+  logic                          m_dec_valid;
+  logic                          m_dec_ready = 1'b0;
+  logic [        `PLS_TAG_W-1:0] m_dec_tag;
+  logic [       `PLS_SLOT_W-1:0] m_dec_slot;
+  logic                          m_dec_soft;
+  logic                          m_dec_set;
+  logic [      `PLS_CLASS_W-1:0] m_dec_rclass;
+  logic                          m_dec_member;
+  logic                          s_dd_valid = 1'b0;
+  logic                          s_dd_ready;
+  logic [        `PLS_TAG_W-1:0] s_dd_tag = '0;
+  logic [       `PLS_CORE_W-1:0] s_dd_core = '0;
+  logic                          s_dd_half = 1'b0;
+  logic [     `PLS_REASON_W-1:0] s_dd_reason = '0;
+  logic [ `PLS_LAYERS_RUN_W-1:0] s_dd_layers = '0;
+  logic                          hd_discard_valid;
+  logic [       `PLS_CORE_W-1:0] hd_discard_core;
+  logic                          hd_discard_half;
+  logic                          m_rel_valid;
+  logic                          m_rel_ready = 1'b0;
+  logic [        `PLS_TAG_W-1:0] m_rel_tag;
+  logic                          m_rel_bypass;
+  logic [       `PLS_SLOT_W-1:0] m_rel_slot;
+  logic [       `PLS_CORE_W-1:0] m_rel_core;
+  logic                          m_rel_half;
+  logic                          s_rdone_valid = 1'b0;
+  logic                          s_rdone_ready;
+  logic [        `PLS_TAG_W-1:0] s_rdone_tag = '0;
+  logic                          s_rdone_pass = 1'b0;
+  logic [      `PLS_FLIPS_W-1:0] s_rdone_flips = '0;
+
+  pls_seq #(
+      .Z(256),
+      .NUM_CORES(4)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_enable(cfg_enable),
+      .cfg_soft_en(cfg_soft_en),
+      .cfg_rebuild_en(cfg_rebuild_en),
+      .cfg_syn_ceiling(cfg_syn_ceiling),
+      .cfg_erased_threshold(cfg_erased_threshold),
+      .cfg_retry_limit(cfg_retry_limit),
+      .cfg_soft_delta(cfg_soft_delta),
+      .cfg_read_timeout(cfg_read_timeout),
+      .cfg_stripe_mask(cfg_stripe_mask),
+      .rt_rd_en(rt_rd_en),
+      .rt_rd_class(rt_rd_class),
+      .rt_rd_entry(rt_rd_entry),
+      .rt_rd_offsets(rt_rd_offsets),
+      .rt_rd_rclass(rt_rd_rclass),
+      .sticky_table(sticky_table),
+      .sticky_wr_en(sticky_wr_en),
+      .sticky_wr_die(sticky_wr_die),
+      .sticky_wr_entry(sticky_wr_entry),
+      .retire_valid(retire_valid),
+      .retire_tag(retire_tag),
+      .err_no_read_id(err_no_read_id),
+      .s_new_valid(s_new_valid),
+      .s_new_ready(s_new_ready),
+      .s_new_tag(s_new_tag),
+      .s_new_die(s_new_die),
+      .s_new_class(s_new_class),
+      .lookup_tag(lookup_tag),
+      .lookup_die(lookup_die),
+      .lookup_block(lookup_block),
+      .lookup_page(lookup_page),
+      .lookup_cw(lookup_cw),
+      .lookup_class(lookup_class),
+      .m_fin_valid(m_fin_valid),
+      .m_fin_ready(m_fin_ready),
+      .m_fin_tag(m_fin_tag),
+      .m_fin_status(m_fin_status),
+      .m_fin_step(m_fin_step),
+      .m_fin_reads(m_fin_reads),
+      .m_fin_flips(m_fin_flips),
+      .m_rd_valid(m_rd_valid),
+      .m_rd_ready(m_rd_ready),
+      .m_rd_id(m_rd_id),
+      .m_rd_die(m_rd_die),
+      .m_rd_block(m_rd_block),
+      .m_rd_page(m_rd_page),
+      .m_rd_cw(m_rd_cw),
+      .m_rd_soft(m_rd_soft),
+      .m_rd_soft_delta(m_rd_soft_delta),
+      .m_rd_offsets(m_rd_offsets),
+      .sense_count_en(sense_count_en),
+      .hdr_valid(hdr_valid),
+      .hdr_rid(hdr_rid),
+      .hdr_sense(hdr_sense),
+      .hdr_resp_valid(hdr_resp_valid),
+      .hdr_resp_action(hdr_resp_action),
+      .hdr_resp_slot(hdr_resp_slot),
+      .hdr_resp_soft(hdr_resp_soft),
+      .hdr_resp_set(hdr_resp_set),
+      .s_res_valid(s_res_valid),
+      .s_res_ready(s_res_ready),
+      .s_res_rid(s_res_rid),
+      .s_res_sense(s_res_sense),
+      .s_res_good(s_res_good),
+      .s_res_slot(s_res_slot),
+      .s_res_weight(s_res_weight),
+      .s_res_zeros(s_res_zeros),
+      .s_res_crc_ok(s_res_crc_ok),
+      .m_dec_valid(m_dec_valid),
+      .m_dec_ready(m_dec_ready),
+      .m_dec_tag(m_dec_tag),
+      .m_dec_slot(m_dec_slot),
+      .m_dec_soft(m_dec_soft),
+      .m_dec_set(m_dec_set),
+      .m_dec_rclass(m_dec_rclass),
+      .m_dec_member(m_dec_member),
+      .s_dd_valid(s_dd_valid),
+      .s_dd_ready(s_dd_ready),
+      .s_dd_tag(s_dd_tag),
+      .s_dd_core(s_dd_core),
+      .s_dd_half(s_dd_half),
+      .s_dd_reason(s_dd_reason),
+      .s_dd_layers(s_dd_layers),
+      .hd_discard_valid(hd_discard_valid),
+      .hd_discard_core(hd_discard_core),
+      .hd_discard_half(hd_discard_half),
+      .m_rel_valid(m_rel_valid),
+      .m_rel_ready(m_rel_ready),
+      .m_rel_tag(m_rel_tag),
+      .m_rel_bypass(m_rel_bypass),
+      .m_rel_slot(m_rel_slot),
+      .m_rel_core(m_rel_core),
+      .m_rel_half(m_rel_half),
+      .s_rdone_valid(s_rdone_valid),
+      .s_rdone_ready(s_rdone_ready),
+      .s_rdone_tag(s_rdone_tag),
+      .s_rdone_pass(s_rdone_pass),
+      .s_rdone_flips(s_rdone_flips)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // BOOKKEEPING
+  int errors = 0;
+  longint cycle = 0;
+  string test_name;
+
+  function automatic void fail(input string text);
+    errors++;
+    $display("FAIL %0t: %s", $time, text);
+  endfunction
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Knobs set by each test.
+  int rd_ready_pct = 100;
+  int dec_ready_pct = 100;
+  int rel_ready_pct = 100;
+  int count_en_pct = 100;
+  int count_en_forced = -1;  // 0 or 1 forces sense_count_en
+  int packet_min = 4;
+  int packet_max = 20;
+  bit check_fin_bound = 1;
+  longint timeout_latency_max = -1;
+  int dd_min = 2;
+  int dd_max = 30;
+  int rdone_min = 2;
+  int rdone_max = 20;
+
+  // ---------------------------------------------------------------------------------------
+  // REGISTER FILE MODEL
+  logic [`PLS_ENTRY_W-1:0] sticky[`PLS_DIES];
+  longint sticky_written_cycle[`PLS_DIES];
+  logic [`PLS_ENTRY_W-1:0] sticky_written_value[`PLS_DIES];
+  int sticky_unmatched[`PLS_DIES][$];  // written entries not yet matched to a completion
+
+  function automatic logic [`PLS_OFFSETS_W-1:0] table_offsets(input int block_class,
+                                                              input int entry);
+    logic [`PLS_OFFSETS_W-1:0] value;
+    for (int level = 0; level < `PLS_LEVELS; level++) begin
+      value[level*8+:8] = 8'(block_class * 64 + entry * 2 + level * 17);
+    end
+    return value;
+  endfunction
+
+  function automatic logic [1:0] table_rclass(input int block_class, input int entry);
+    return 2'((entry >> 1) ^ block_class);
+  endfunction
+
+  always_comb begin
+    for (int die = 0; die < `PLS_DIES; die++) begin
+      sticky_table[die*`PLS_ENTRY_W+:`PLS_ENTRY_W] = sticky[die];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rt_rd_en) begin
+      rt_rd_offsets <= table_offsets(rt_rd_class, rt_rd_entry);
+      rt_rd_rclass  <= table_rclass(rt_rd_class, rt_rd_entry);
+    end
+    if (sticky_wr_en) begin
+      sticky[sticky_wr_die] <= sticky_wr_entry;
+      sticky_written_cycle[sticky_wr_die] <= cycle;
+      sticky_written_value[sticky_wr_die] <= sticky_wr_entry;
+      sticky_unmatched[sticky_wr_die].push_back(sticky_wr_entry);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // JOB TRACKER MODEL
+  int job_die[`PLS_TAGS];
+  int job_class[`PLS_TAGS];
+  int job_block[`PLS_TAGS];
+  int job_page[`PLS_TAGS];
+  int job_cw[`PLS_TAGS];
+
+  always @(posedge clk) begin
+    lookup_die   <= `PLS_DIE_W'(job_die[lookup_tag]);
+    lookup_block <= `PLS_BLOCK_W'(job_block[lookup_tag]);
+    lookup_page  <= `PLS_PAGE_W'(job_page[lookup_tag]);
+    lookup_cw    <= `PLS_CW_W'(job_cw[lookup_tag]);
+    lookup_class <= `PLS_CLASS_W'(job_class[lookup_tag]);
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // REFERENCE OF THE LADDER AND THE READ-ID RULES
+  // Written from the specification: ladder order, decision table, generation order g+1, g+2,
+  // g+3, g, packets still due per abandoned generation.
+  bit job_active[`PLS_TAGS];  // from the new-job handshake to the completion handshake
+  int job_script[`PLS_TAGS][MAX_READS];
+  int job_reads[`PLS_TAGS];
+  int job_walk[`PLS_TAGS];
+  int job_entry[`PLS_TAGS];
+  int job_outcome[`PLS_TAGS];
+  int job_gen[`PLS_TAGS];
+  bit job_expect_read[`PLS_TAGS];
+  bit job_expect_dec[`PLS_TAGS];
+  bit job_expect_rel[`PLS_TAGS];
+  bit job_expect_fin[`PLS_TAGS];
+  bit job_expect_no_id[`PLS_TAGS];
+  bit job_wait_timeout[`PLS_TAGS];
+  int job_exp_status[`PLS_TAGS];
+  int job_exp_flips[`PLS_TAGS];
+  int job_slot[`PLS_TAGS];
+  int job_core[`PLS_TAGS];
+  int job_half[`PLS_TAGS];
+  longint job_start_count[`PLS_TAGS];
+  longint job_reach_cycle[`PLS_TAGS];
+  int jobs_done = 0;
+  int jobs_started = 0;
+  int status_count[4];
+  int no_id_expected = 0;
+  int no_id_seen = 0;
+  longint new_cycle[`PLS_TAGS];
+  int new_sticky[`PLS_TAGS];
+
+  bit rid_out[`PLS_TAGS];
+  int rid_gen[`PLS_TAGS];
+  int rid_last[`PLS_TAGS];
+  int rid_due[`PLS_TAGS][4];
+  bit slot_held[`PLS_SLOTS];
+  longint slot_freed_cycle = -100;
+  longint timer_count = 0;
+
+  function automatic int next_gen(input int tag);
+    for (int step = 1; step <= 4; step++) begin
+      automatic int gen = (rid_last[tag] + step) % 4;
+      if (rid_due[tag][gen] == 0 && !(rid_out[tag] && rid_gen[tag] == gen)) return gen;
+    end
+    return -1;
+  endfunction
+
+  function automatic int step_of(input int reads);
+    return (reads <= 1) ? `PLS_STEP_STICKY : `PLS_STEP_RETRY;
+  endfunction
+
+  function automatic void expect_fin(input int tag, input int status, input int flips);
+    if (job_expect_fin[tag]) fail($sformatf("tag %0d: second completion expected", tag));
+    job_expect_fin[tag] = 1;
+    job_exp_status[tag] = status;
+    job_exp_flips[tag]  = flips;
+  endfunction
+
+  // Next read of the ladder, or the end of the job.
+  function automatic void issue_next(input int tag);
+    if (next_gen(tag) < 0) begin
+      job_expect_no_id[tag] = 1;
+      no_id_expected++;
+      expect_fin(tag, `PLS_ST_READ_ERROR, 0);
+    end else begin
+      job_expect_read[tag] = 1;
+    end
+  endfunction
+
+  function automatic void step_failed(input int tag);
+    if (job_walk[tag] < int'(cfg_retry_limit)) begin
+      job_walk[tag]++;
+      job_entry[tag] = (job_entry[tag] + 1) % 32;
+      issue_next(tag);
+    end else begin
+      expect_fin(tag, `PLS_ST_UNCORRECTABLE, 0);
+    end
+  endfunction
+
+  function automatic void free_slot(input int tag);
+    if (job_slot[tag] >= 0) begin
+      slot_held[job_slot[tag]] = 0;
+      slot_freed_cycle = cycle;
+    end
+    job_slot[tag] = -1;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // SENSE COUNT ENABLE
+  always @(posedge clk) begin
+    if (count_en_forced >= 0) sense_count_en <= count_en_forced[0];
+    else sense_count_en <= ($urandom_range(99) < count_en_pct);
+    if (sense_count_en) timer_count <= timer_count + 1;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // NEW-JOB DRIVER
+  typedef struct {
+    int tag;
+    int die;
+    int block_class;
+    int script[MAX_READS];
+  } job_request_t;
+  job_request_t submit_queue[$];
+
+  always @(posedge clk) begin
+    if (s_new_valid && s_new_ready) begin
+      automatic int tag = s_new_tag;
+      automatic job_request_t request = submit_queue.pop_front();
+      if (job_active[tag]) fail($sformatf("tag %0d submitted while active", tag));
+      job_active[tag] = 1;
+      job_script[tag] = request.script;
+      job_reads[tag] = 0;
+      job_walk[tag] = 0;
+      job_entry[tag] = sticky[request.die];
+      new_cycle[tag] = cycle;
+      new_sticky[tag] = sticky[request.die];
+      job_expect_read[tag] = 0;
+      job_expect_dec[tag] = 0;
+      job_expect_rel[tag] = 0;
+      job_expect_fin[tag] = 0;
+      job_expect_no_id[tag] = 0;
+      job_wait_timeout[tag] = 0;
+      job_slot[tag] = -1;
+      jobs_started++;
+      issue_next(tag);
+      s_new_valid <= 1'b0;
+    end
+    if ((!s_new_valid || s_new_ready) && submit_queue.size() > 0
+        && !job_active[submit_queue[0].tag] && !(s_new_valid && s_new_ready)) begin
+      automatic job_request_t request = submit_queue[0];
+      job_die[request.tag]   = request.die;
+      job_class[request.tag] = request.block_class;
+      job_block[request.tag] = $urandom_range(65535);
+      job_page[request.tag]  = $urandom_range(4095);
+      job_cw[request.tag]    = $urandom_range(3);
+      s_new_valid <= 1'b1;
+      s_new_tag   <= `PLS_TAG_W'(request.tag);
+      s_new_die   <= `PLS_DIE_W'(request.die);
+      s_new_class <= `PLS_CLASS_W'(request.block_class);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // CHANNEL SEQUENCER: READ REQUESTS
+  typedef struct {
+    int tag;
+    int gen;
+    int sense;
+    int outcome;
+    longint ready_cycle;
+  } packet_t;
+  packet_t packets[$];
+
+  always @(posedge clk) begin
+    m_rd_ready <= ($urandom_range(99) < rd_ready_pct);
+    if (m_rd_valid && m_rd_ready) begin
+      automatic int tag = m_rd_id[`PLS_TAG_W-1:0];
+      automatic int gen = m_rd_id[`PLS_RID_W-1:`PLS_TAG_W];
+      automatic int expected_gen = next_gen(tag);
+      int outcome;
+      if (!job_active[tag] || !job_expect_read[tag]) begin
+        fail($sformatf("tag %0d: unexpected read request", tag));
+      end else begin
+        if (job_reads[tag] == 0 && job_entry[tag] != new_sticky[tag]) begin
+          fail($sformatf("tag %0d: start entry", tag));
+        end
+        if (m_rd_offsets !== table_offsets(job_class[tag], job_entry[tag])) begin
+          // The sticky entry may have been rewritten by another job of the die between
+          // the new-job handshake and the issue.
+          if (!(job_reads[tag] == 0
+                && sticky_written_cycle[job_die[tag]] >= new_cycle[tag] - 1
+                && m_rd_offsets === table_offsets(
+                job_class[tag], sticky_written_value[job_die[tag]]))) begin
+            fail($sformatf("tag %0d read %0d: offsets %h, expected entry %0d", tag,
+                           job_reads[tag], m_rd_offsets, job_entry[tag]));
+          end else begin
+            job_entry[tag] = sticky_written_value[job_die[tag]];
+          end
+        end
+        if (m_rd_die != job_die[tag] || m_rd_block != job_block[tag]
+            || m_rd_page != job_page[tag] || m_rd_cw != job_cw[tag] || m_rd_soft !== 1'b0
+            || m_rd_soft_delta != cfg_soft_delta) begin
+          fail($sformatf("tag %0d: read request fields", tag));
+        end
+        if (gen != expected_gen) begin
+          fail($sformatf("tag %0d: generation %0d, expected %0d", tag, gen, expected_gen));
+        end
+        job_expect_read[tag] = 0;
+        rid_out[tag] = 1;
+        rid_gen[tag] = gen;
+        rid_last[tag] = gen;
+        job_gen[tag] = gen;
+        outcome = job_script[tag][job_reads[tag]];
+        job_outcome[tag] = outcome;
+        job_reads[tag]++;
+        if (outcome == O_LOST) begin
+          job_wait_timeout[tag] = 1;
+          job_start_count[tag] = timer_count;
+          job_reach_cycle[tag] = -1;
+          expect_fin(tag, `PLS_ST_READ_ERROR, 0);
+        end else begin
+          packet_t packet;
+          packet.tag = tag;
+          packet.gen = gen;
+          packet.sense = (outcome == O_WRONG_SENSE) ? 3 : 0;
+          packet.outcome = outcome;
+          packet.ready_cycle = cycle + $urandom_range(1, 12);
+          packets.push_back(packet);
+        end
+      end
+    end
+  end
+
+  // Late packet of an earlier read, sent on purpose.
+  task automatic send_late_packet(input int tag, input int gen);
+    packet_t packet;
+    packet.tag = tag;
+    packet.gen = gen;
+    packet.sense = 0;
+    packet.outcome = O_BYPASS;
+    packet.ready_cycle = cycle;
+    packets.push_back(packet);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // INGEST: HEADER LOOKUP AND RESULTS
+  typedef enum int {
+    IN_IDLE,
+    IN_LOOKUP,
+    IN_ANSWER,
+    IN_BUSY,
+    IN_RESULT
+  } ingest_state_t;
+  ingest_state_t ingest_state = IN_IDLE;
+  packet_t current;
+  int busy_left;
+  bit current_accepted;
+  int current_slot;
+  int drops = 0;
+  int retries = 0;
+  int fails = 0;
+
+  task automatic fill_result(input packet_t packet, input int slot);
+    automatic int outcome = packet.outcome;
+    s_res_rid    <= {`PLS_GEN_W'(packet.gen), `PLS_TAG_W'(packet.tag)};
+    s_res_sense  <= '0;
+    s_res_slot   <= `PLS_SLOT_W'(slot);
+    s_res_good   <= (outcome != O_BAD_LENGTH);
+    s_res_zeros  <= cfg_erased_threshold + 16'($urandom_range(1, 5000));
+    s_res_weight <= 16'($urandom_range(1, cfg_syn_ceiling - 1));
+    s_res_crc_ok <= 1'($urandom_range(1));
+    case (outcome)
+      O_BYPASS: begin
+        s_res_weight <= '0;
+        s_res_crc_ok <= 1'b1;
+      end
+      O_ERASED: s_res_zeros <= cfg_erased_threshold;
+      O_ERASED_LOW: s_res_zeros <= 16'($urandom_range(0, cfg_erased_threshold));
+      O_CRC_BAD: begin
+        s_res_weight <= '0;
+        s_res_crc_ok <= 1'b0;
+      end
+      O_ABOVE: s_res_weight <= cfg_syn_ceiling + 1'b1;
+      O_AT_CEILING: s_res_weight <= cfg_syn_ceiling;
+      O_BAD_LENGTH: s_res_zeros <= 16'($urandom_range(0, cfg_erased_threshold));
+      default: ;
+    endcase
+  endtask
+
+  function automatic void result_taken(input int tag, input int outcome);
+    case (outcome)
+      O_BYPASS: job_expect_rel[tag] = 1;
+      O_ERASED, O_ERASED_LOW: begin
+        free_slot(tag);
+        expect_fin(tag, `PLS_ST_ERASED, 0);
+      end
+      O_BAD_LENGTH: begin
+        free_slot(tag);
+        expect_fin(tag, `PLS_ST_READ_ERROR, 0);
+      end
+      O_CRC_BAD, O_ABOVE: begin
+        free_slot(tag);
+        step_failed(tag);
+      end
+      default: job_expect_dec[tag] = 1;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    hdr_valid <= 1'b0;
+    if (!rst_n) begin
+      ingest_state <= IN_IDLE;
+      s_res_valid  <= 1'b0;
+    end else begin
+      case (ingest_state)
+        IN_IDLE: begin
+          if (packets.size() > 0 && packets[0].ready_cycle <= cycle) begin
+            current = packets.pop_front();
+            ingest_state <= IN_LOOKUP;
+          end
+        end
+        IN_LOOKUP: begin
+          hdr_valid <= 1'b1;
+          hdr_rid   <= {`PLS_GEN_W'(current.gen), `PLS_TAG_W'(current.tag)};
+          hdr_sense <= `PLS_SENSE_W'(current.sense);
+          ingest_state <= IN_ANSWER;
+        end
+        IN_ANSWER: begin
+          // The request went out one edge ago; its answer is sampled on the next edge.
+          if (hdr_valid) begin
+            ingest_state <= IN_ANSWER;
+          end
+        end
+        default: ;
+      endcase
+      if (ingest_state == IN_ANSWER && !hdr_valid) begin
+        automatic int tag = current.tag;
+        automatic bit live = rid_out[tag] && rid_gen[tag] == current.gen;
+        automatic int expected = !live ? `PLS_HDR_DROP : (current.sense != 0) ? `PLS_HDR_FAIL
+            : `PLS_HDR_ACCEPT;
+        automatic int held = 0;
+        for (int slot = 0; slot < `PLS_MEMBER_SLOT; slot++) held += slot_held[slot];
+        if (!hdr_resp_valid) fail("no header answer in the cycle after the lookup");
+        if (expected == `PLS_HDR_ACCEPT && hdr_resp_action == `PLS_HDR_RETRY
+            && (held == `PLS_MEMBER_SLOT || cycle - slot_freed_cycle < 8)) begin
+          retries++;
+          ingest_state <= IN_BUSY;
+          busy_left = 4;
+          current_accepted = 0;
+          packets.push_front(current);
+          packets[0].ready_cycle = cycle + 4;
+          ingest_state <= IN_IDLE;
+        end else if (hdr_resp_action != expected) begin
+          fail($sformatf("tag %0d gen %0d sense %0d: header answer %0d, expected %0d", tag,
+                         current.gen, current.sense, hdr_resp_action, expected));
+          ingest_state <= IN_IDLE;
+        end else begin
+          current_accepted = 0;
+          case (expected)
+            `PLS_HDR_ACCEPT: begin
+              if (hdr_resp_slot >= `PLS_MEMBER_SLOT || slot_held[hdr_resp_slot]) begin
+                fail($sformatf("tag %0d: slot %0d given while held", tag, hdr_resp_slot));
+              end
+              slot_held[hdr_resp_slot] = 1;
+              job_slot[tag] = hdr_resp_slot;
+              current_slot = hdr_resp_slot;
+              current_accepted = 1;
+              rid_out[tag] = 0;
+            end
+            `PLS_HDR_FAIL: begin
+              fails++;
+              rid_out[tag] = 0;
+              rid_due[tag][current.gen] = 1;
+              expect_fin(tag, `PLS_ST_READ_ERROR, 0);
+            end
+            default: begin
+              drops++;
+              if (rid_due[tag][current.gen] > 0) rid_due[tag][current.gen]--;
+            end
+          endcase
+          busy_left = $urandom_range(packet_min, packet_max);
+          ingest_state <= IN_BUSY;
+        end
+      end
+      if (ingest_state == IN_BUSY) begin
+        if (busy_left > 0) begin
+          busy_left--;
+        end else if (current_accepted) begin
+          fill_result(current, current_slot);
+          s_res_valid  <= 1'b1;
+          ingest_state <= IN_RESULT;
+        end else begin
+          ingest_state <= IN_IDLE;
+        end
+      end
+      if (ingest_state == IN_RESULT && s_res_valid && s_res_ready) begin
+        s_res_valid <= 1'b0;
+        result_taken(current.tag, current.outcome);
+        ingest_state <= IN_IDLE;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // DISPATCH AND CORES
+  typedef struct {
+    int tag;
+    int core;
+    int half;
+    longint ready_cycle;
+  } done_t;
+  done_t dones[$];
+  done_t current_done;
+  int decodes = 0;
+
+  always @(posedge clk) begin
+    m_dec_ready <= ($urandom_range(99) < dec_ready_pct);
+    if (!rst_n) begin
+      s_dd_valid <= 1'b0;
+    end else begin
+      if (m_dec_valid && m_dec_ready) begin
+        automatic int tag = m_dec_tag;
+        done_t done;
+        if (!job_active[tag] || !job_expect_dec[tag]) begin
+          fail($sformatf("tag %0d: unexpected decode request", tag));
+        end else begin
+          if (m_dec_slot != job_slot[tag]) fail($sformatf("tag %0d: decode slot", tag));
+          if (m_dec_rclass != table_rclass(job_class[tag], job_entry[tag])) begin
+            fail($sformatf("tag %0d: retry class %0d", tag, m_dec_rclass));
+          end
+          if (m_dec_soft || m_dec_set || m_dec_member) fail("decode kind bits");
+        end
+        job_expect_dec[tag] = 0;
+        decodes++;
+        done.tag = tag;
+        done.core = $urandom_range(3);
+        done.half = $urandom_range(1);
+        done.ready_cycle = cycle + $urandom_range(dd_min, dd_max);
+        dones.push_back(done);
+      end
+      if (s_dd_valid && s_dd_ready) begin
+        automatic int tag = current_done.tag;
+        automatic int outcome = job_outcome[tag];
+        s_dd_valid <= 1'b0;
+        job_core[tag] = current_done.core;
+        job_half[tag] = current_done.half;
+        if (outcome == O_NO_CONVERGE) begin
+          free_slot(tag);
+          step_failed(tag);
+        end else begin
+          job_expect_rel[tag] = 1;
+        end
+      end else if (!s_dd_valid) begin
+        for (int index = 0; index < dones.size(); index++) begin
+          if (dones[index].ready_cycle <= cycle) begin
+            automatic int tag = dones[index].tag;
+            current_done = dones[index];
+            dones.delete(index);
+            s_dd_valid  <= 1'b1;
+            s_dd_tag    <= `PLS_TAG_W'(tag);
+            s_dd_core   <= `PLS_CORE_W'(current_done.core);
+            s_dd_half   <= current_done.half[0];
+            s_dd_reason <= (job_outcome[tag] == O_NO_CONVERGE)
+                ? `PLS_REASON_W'($urandom_range(1, 2)) : `PLS_STOP_CONVERGED;
+            s_dd_layers <= `PLS_LAYERS_RUN_W'($urandom_range(16, 320));
+            break;
+          end
+        end
+      end
+    end
+    if (hd_discard_valid) begin
+      automatic int found = 0;
+      for (int tag = 0; tag < `PLS_TAGS; tag++) begin
+        if (job_active[tag] && job_outcome[tag] == O_NO_CONVERGE && job_core[tag] == hd_discard_core
+            && job_half[tag] == hd_discard_half) found = 1;
+      end
+      if (!found) fail("discard of a half no failed decode holds");
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // RELEASE CHECKER
+  done_t releases[$];
+  done_t current_release;
+  int releases_seen = 0;
+
+  always @(posedge clk) begin
+    m_rel_ready <= ($urandom_range(99) < rel_ready_pct);
+    if (!rst_n) begin
+      s_rdone_valid <= 1'b0;
+    end else begin
+      if (m_rel_valid && m_rel_ready) begin
+        automatic int tag = m_rel_tag;
+        done_t release_item;
+        automatic bit bypass = (job_outcome[tag] == O_BYPASS);
+        if (!job_active[tag] || !job_expect_rel[tag]) begin
+          fail($sformatf("tag %0d: unexpected release request", tag));
+        end else begin
+          if (m_rel_bypass != bypass) fail($sformatf("tag %0d: release kind", tag));
+          if (m_rel_slot != job_slot[tag]) fail($sformatf("tag %0d: release slot", tag));
+          if (!bypass && (m_rel_core != job_core[tag] || m_rel_half != job_half[tag])) begin
+            fail($sformatf("tag %0d: release core or half", tag));
+          end
+        end
+        job_expect_rel[tag] = 0;
+        releases_seen++;
+        release_item.tag = tag;
+        release_item.ready_cycle = cycle + $urandom_range(rdone_min, rdone_max);
+        releases.push_back(release_item);
+      end
+      if (s_rdone_valid && s_rdone_ready) begin
+        automatic int tag = current_release.tag;
+        s_rdone_valid <= 1'b0;
+        free_slot(tag);
+        if (job_outcome[tag] == O_RELEASE_FAIL) begin
+          step_failed(tag);
+        end else begin
+          expect_fin(tag, `PLS_ST_OK, s_rdone_flips);
+        end
+      end else if (!s_rdone_valid) begin
+        for (int index = 0; index < releases.size(); index++) begin
+          if (releases[index].ready_cycle <= cycle) begin
+            automatic int tag = releases[index].tag;
+            current_release = releases[index];
+            releases.delete(index);
+            s_rdone_valid <= 1'b1;
+            s_rdone_tag   <= `PLS_TAG_W'(tag);
+            s_rdone_pass  <= (job_outcome[tag] != O_RELEASE_FAIL);
+            s_rdone_flips <= (job_outcome[tag] == O_BYPASS) ? '0
+                : `PLS_FLIPS_W'($urandom_range(1, 900));
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // COMPLETIONS, TIMEOUTS AND PULSES
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int tag = 0; tag < `PLS_TAGS; tag++) begin
+        if (job_active[tag] && job_wait_timeout[tag] && job_reach_cycle[tag] < 0) begin
+          automatic longint limit = (cfg_read_timeout == 0) ? 64'hFFFF_FFFF : cfg_read_timeout;
+          if (timer_count - job_start_count[tag] >= limit) job_reach_cycle[tag] = cycle;
+        end
+        if (check_fin_bound && job_active[tag] && job_wait_timeout[tag]
+            && job_reach_cycle[tag] >= 0 && cycle - job_reach_cycle[tag] > FIN_BOUND) begin
+          fail($sformatf("tag %0d: no completion %0d cycles after its timeout", tag,
+                         FIN_BOUND));
+          job_wait_timeout[tag] = 0;
+        end
+      end
+    end
+    if (err_no_read_id) begin
+      no_id_seen++;
+    end
+    if (m_fin_valid && m_fin_ready) begin
+      automatic int tag = m_fin_tag;
+      if (!job_active[tag]) begin
+        fail($sformatf("completion of tag %0d with no job", tag));
+      end else if (!job_expect_fin[tag]) begin
+        fail($sformatf("tag %0d: completion status %0d not expected yet", tag, m_fin_status));
+      end else begin
+        if (m_fin_status != job_exp_status[tag] || m_fin_flips != job_exp_flips[tag]
+            || m_fin_reads != job_reads[tag] || m_fin_step != step_of(
+            job_reads[tag] + job_expect_no_id[tag])) begin
+          fail($sformatf(
+               "tag %0d: completion status %0d step %0d reads %0d flips %0d, expected %0d %0d %0d %0d",
+               tag, m_fin_status, m_fin_step, m_fin_reads, m_fin_flips, job_exp_status[tag],
+               step_of(job_reads[tag] + job_expect_no_id[tag]), job_reads[tag],
+               job_exp_flips[tag]));
+        end
+        if (job_wait_timeout[tag] && check_fin_bound && job_reach_cycle[tag] >= 0
+            && cycle - job_reach_cycle[tag] > timeout_latency_max) begin
+          timeout_latency_max = cycle - job_reach_cycle[tag];
+        end
+        if (job_wait_timeout[tag] && job_reach_cycle[tag] < 0) begin
+          fail($sformatf("tag %0d: timed out before READ_TIMEOUT counted cycles", tag));
+        end
+        if (job_wait_timeout[tag]) begin
+          rid_out[tag] = 0;
+          rid_due[tag][job_gen[tag]] = 1;
+        end
+        if (m_fin_status == `PLS_ST_OK) begin
+          automatic int die = job_die[tag];
+          automatic int found = -1;
+          foreach (sticky_unmatched[die][index]) begin
+            if (found < 0 && sticky_unmatched[die][index] == job_entry[tag]) found = index;
+          end
+          if (found < 0) begin
+            fail($sformatf("tag %0d: sticky entry of die %0d not written with %0d", tag, die,
+                           job_entry[tag]));
+          end else begin
+            sticky_unmatched[die].delete(found);
+          end
+        end
+        if (job_expect_read[tag] || job_expect_dec[tag] || job_expect_rel[tag]) begin
+          fail($sformatf("tag %0d: completed with work outstanding", tag));
+        end
+        status_count[m_fin_status]++;
+      end
+      job_active[tag] = 0;
+      jobs_done++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // PATHS OF THE EVENT PIPELINE
+  // Counted only to show that a test reached them; expected values never come from here.
+  int seen_hold = 0;
+  int seen_forward_e2 = 0;
+  int seen_forward_w = 0;
+  int seen_collision = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.e1_valid_reg) begin
+      if (dut.hold) seen_hold++;
+      if (dut.e2_we_reg && dut.e2_tag_reg == dut.e1_tag_reg) seen_forward_e2++;
+      else if (!dut.cap_valid_reg && dut.w_valid_reg && dut.w_tag_reg == dut.e1_tag_reg) begin
+        seen_forward_w++;
+      end
+    end
+    if (rst_n && dut.e0_load && !dut.job_rd_en) seen_collision++;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // RESET CHECKS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (m_fin_valid || m_rd_valid || m_dec_valid || m_rel_valid || s_new_ready || s_res_ready
+          || s_dd_ready || s_rdone_ready || hdr_resp_valid || hd_discard_valid || sticky_wr_en
+          || err_no_read_id) begin
+        fail("a valid or ready output is high in reset");
+      end
+    end
+  end
+
+  task automatic reset_models();
+    s_new_valid <= 1'b0;
+    submit_queue.delete();
+    packets.delete();
+    dones.delete();
+    releases.delete();
+    for (int tag = 0; tag < `PLS_TAGS; tag++) begin
+      job_active[tag] = 0;
+      rid_out[tag] = 0;
+      rid_last[tag] = 3;  // generations restart, the first read takes generation 0
+      for (int gen = 0; gen < 4; gen++) rid_due[tag][gen] = 0;
+    end
+    for (int slot = 0; slot < `PLS_SLOTS; slot++) slot_held[slot] = 0;
+    for (int die = 0; die < `PLS_DIES; die++) sticky_unmatched[die].delete();
+  endtask
+
+  task automatic apply_reset(input int cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    reset_models();
+    s_new_valid <= 1'b0;
+    rst_n <= 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // STIMULUS HELPERS
+  task automatic submit(input int tag, input int die, input int block_class,
+                        input int outcomes[$]);
+    job_request_t request;
+    request.tag = tag;
+    request.die = die;
+    request.block_class = block_class;
+    for (int index = 0; index < MAX_READS; index++) begin
+      request.script[index] = (index < outcomes.size()) ? outcomes[index] : O_BYPASS;
+    end
+    submit_queue.push_back(request);
+  endtask
+
+  task automatic submit_random(input int tag, input int allow_lost);
+    int outcomes[$];
+    for (int index = 0; index < MAX_READS; index++) begin
+      automatic int outcome = $urandom_range(OUTCOMES - 1);
+      if (!allow_lost && (outcome == O_LOST)) outcome = O_ABOVE;
+      outcomes.push_back(outcome);
+    end
+    submit(tag, $urandom_range(`PLS_DIES - 1), $urandom_range(3), outcomes);
+  endtask
+
+  task automatic wait_idle(input int limit);
+    automatic int waited = 0;
+    automatic bit busy = 1;
+    while (busy && waited < limit) begin
+      @(posedge clk);
+      waited++;
+      busy = submit_queue.size() > 0;
+      for (int tag = 0; tag < `PLS_TAGS; tag++) busy |= job_active[tag];
+    end
+    if (busy) fail($sformatf("jobs still open after %0d cycles", limit));
+  endtask
+
+  task automatic wait_tag_done(input int tag, input int limit);
+    automatic int waited = 0;
+    @(posedge clk);
+    while ((job_active[tag] || (submit_queue.size() > 0 && submit_queue[0].tag == tag))
+           && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (job_active[tag]) fail($sformatf("tag %0d still open after %0d cycles", tag, limit));
+  endtask
+
+  task automatic pulse_retire(input int tag);
+    @(posedge clk);
+    retire_valid <= 1'b1;
+    retire_tag   <= `PLS_TAG_W'(tag);
+    @(posedge clk);
+    retire_valid <= 1'b0;
+    for (int gen = 0; gen < 4; gen++) rid_due[tag][gen] = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // TESTS
+  task automatic test_decisions();
+    // Each row: outcomes of the reads of one job.
+    cfg_retry_limit = 3;
+    submit(1, 0, 0, '{O_BYPASS});
+    submit(2, 1, 1, '{O_ERASED});
+    submit(3, 2, 2, '{O_ERASED_LOW});
+    submit(4, 3, 3, '{O_CRC_BAD, O_BYPASS});
+    submit(5, 4, 0, '{O_ABOVE, O_DECODE_OK});
+    submit(6, 5, 1, '{O_AT_CEILING});
+    submit(7, 6, 2, '{O_DECODE_OK});
+    submit(8, 7, 3, '{O_NO_CONVERGE, O_RELEASE_FAIL, O_AT_CEILING});
+    submit(9, 8, 0, '{O_BAD_LENGTH});
+    submit(10, 9, 1, '{O_ABOVE, O_ABOVE, O_ABOVE, O_ABOVE});
+    submit(11, 10, 2, '{O_CRC_BAD, O_NO_CONVERGE, O_RELEASE_FAIL, O_ERASED});
+    submit(12, 11, 3, '{O_WRONG_SENSE});
+    wait_idle(20000);
+    // Sticky entries near the end of the table wrap the walk to entry 0.
+    sticky[12] = 5'd30;
+    submit(13, 12, 1, '{O_ABOVE, O_CRC_BAD, O_ABOVE, O_DECODE_OK});
+    wait_idle(20000);
+    // The next job of die 12 starts where the last one succeeded.
+    submit(13, 12, 1, '{O_BYPASS});
+    cfg_retry_limit = 0;
+    submit(14, 13, 0, '{O_ABOVE});
+    wait_idle(20000);
+    cfg_retry_limit = 31;
+    submit(15, 14, 2, '{O_ABOVE, O_ABOVE, O_ABOVE, O_ABOVE, O_ABOVE, O_ABOVE, O_ABOVE,
+                        O_ABOVE, O_ABOVE, O_ABOVE, O_ABOVE, O_ABOVE, O_ABOVE, O_ABOVE,
+                        O_ABOVE, O_ABOVE, O_ABOVE, O_ABOVE, O_ABOVE, O_ABOVE, O_ABOVE,
+                        O_ABOVE, O_ABOVE, O_ABOVE, O_ABOVE, O_ABOVE, O_ABOVE, O_ABOVE,
+                        O_ABOVE, O_ABOVE, O_ABOVE, O_ABOVE});
+    wait_idle(40000);
+  endtask
+
+  // Timeout, then a new job on the tag, then the late packet (DR3).
+  task automatic test_timeout();
+    int old_gen;
+    cfg_read_timeout = 300;
+    count_en_pct = 50;
+    submit(20, 3, 1, '{O_LOST});
+    submit(21, 4, 2, '{O_DECODE_OK});
+    wait_tag_done(20, 5000);
+    old_gen = job_gen[20];
+    // New job on the same tag: the lost generation is skipped.
+    submit(20, 3, 1, '{O_NO_CONVERGE, O_DECODE_OK});
+    repeat (3) @(posedge clk);
+    send_late_packet(20, old_gen);
+    wait_idle(20000);
+    if (rid_due[20][old_gen] != 0) fail("late packet did not count the generation down");
+    // The generation is usable again and the walk goes on around it.
+    submit(20, 3, 1, '{O_BYPASS});
+    submit(20, 3, 1, '{O_BYPASS});
+    submit(20, 3, 1, '{O_BYPASS});
+    wait_idle(20000);
+  endtask
+
+  // The timer counts only cycles with sense_count_en (DR5).
+  task automatic test_count_enable();
+    cfg_read_timeout = 200;
+    count_en_forced = 0;
+    submit(30, 1, 0, '{O_LOST});
+    repeat (1500) @(posedge clk);
+    if (!job_active[30]) fail("read timed out while the sense port was back-pressured");
+    count_en_forced = -1;
+    count_en_pct = 30;
+    wait_idle(5000);
+  endtask
+
+  // READ_TIMEOUT = 0 means 2^32 - 1 counted cycles (DR6).
+  task automatic test_timeout_zero();
+    automatic longint skip = 64'hFFFF_FFFF - 40;
+    cfg_read_timeout = 0;
+    count_en_forced = 1;
+    submit(31, 2, 3, '{O_LOST});
+    wait (job_active[31] && job_wait_timeout[31]);
+    repeat (20) @(posedge clk);
+    if (!job_active[31]) fail("READ_TIMEOUT 0 timed out at once");
+    // The count is moved on in both the design and the reference, which stands for
+    // 2^32 - 41 counted cycles that are not simulated.
+    @(negedge clk);
+    dut.u_timer.count_reg = dut.u_timer.count_reg + skip;
+    job_start_count[31] = job_start_count[31] - skip;
+    wait_idle(400);
+  endtask
+
+  // Many reads time out close together; queued timer events meet their own tags again.
+  task automatic test_timeout_burst();
+    cfg_read_timeout = 100;
+    count_en_forced = 1;
+    for (int tag = 0; tag < 24; tag++) submit(tag, tag % 32, tag % 4, '{O_LOST});
+    wait_idle(5000);
+    for (int tag = 0; tag < 48; tag++) submit(63 - tag, tag % 32, tag % 4, '{O_LOST});
+    wait_idle(5000);
+    // Completions held back stall the engine, so timer events queue for several scans and
+    // meet their own tags again. The completion bound is not checked while they are held.
+    check_fin_bound = 0;
+    for (int tag = 0; tag < 32; tag++) submit(tag, tag, tag % 4, '{O_LOST});
+    wait (job_active[31] && job_wait_timeout[31]);
+    repeat (80) @(posedge clk);
+    m_fin_ready <= 1'b0;
+    repeat (300) @(posedge clk);
+    m_fin_ready <= 1'b1;
+    wait_idle(5000);
+    if (seen_forward_e2 == 0) fail("no timer event met its own tag in E2");
+  endtask
+
+  // Malformed packet: wrong sense fails the read and abandons its generation.
+  task automatic test_malformed();
+    int old_gen;
+    submit(40, 5, 0, '{O_WRONG_SENSE});
+    wait_tag_done(40, 5000);
+    old_gen = job_gen[40];
+    if (rid_due[40][old_gen] != 1) fail("wrong-sense read not abandoned");
+    send_late_packet(40, old_gen);
+    submit(40, 5, 0, '{O_BAD_LENGTH});
+    wait_idle(5000);
+    submit(40, 5, 0, '{O_CRC_BAD, O_BYPASS});
+    wait_idle(5000);
+  endtask
+
+  // Four lost reads use up the tag's generations, then ID_RETIRE frees them.
+  task automatic test_read_ids();
+    cfg_read_timeout = 60;
+    for (int job = 0; job < 4; job++) begin
+      submit(50, 6, 1, '{O_LOST});
+      wait_tag_done(50, 2000);
+    end
+    submit(50, 6, 1, '{O_BYPASS});
+    wait_tag_done(50, 2000);
+    if (no_id_seen != 1 || no_id_expected != 1) fail("no-read-ID error not raised once");
+    // With three generations abandoned, the walk keeps to the one left.
+    pulse_retire(50);
+    for (int job = 0; job < 3; job++) begin
+      submit(50, 6, 1, '{O_LOST});
+      wait_tag_done(50, 2000);
+    end
+    cfg_retry_limit = 5;
+    submit(50, 6, 1, '{O_ABOVE, O_CRC_BAD, O_ABOVE, O_DECODE_OK});
+    wait_tag_done(50, 5000);
+    // One late packet makes one generation usable again.
+    send_late_packet(50, 0);
+    repeat (40) @(posedge clk);
+    if (rid_due[50][0] != 0) fail("late packet did not free its generation");
+    submit(50, 6, 1, '{O_DECODE_OK});
+    wait_idle(5000);
+    pulse_retire(50);
+    submit(50, 6, 1, '{O_BYPASS});
+    wait_idle(5000);
+    if (no_id_seen != 1) fail("no-read-ID error raised again");
+  endtask
+
+  // More hard packets than slots, with decodes held long.
+  task automatic test_slots();
+    dd_min = 300;
+    dd_max = 400;
+    for (int tag = 0; tag < 12; tag++) submit(tag, tag, tag % 4, '{O_DECODE_OK});
+    wait_idle(20000);
+    if (retries == 0) fail("no RETRY answer with every slot taken");
+    dd_min = 2;
+    dd_max = 30;
+  endtask
+
+  // Stray packets of finished reads of busy tags, looked up while their jobs have events.
+  bit strays_on = 0;
+  int strays = 0;
+
+  always @(posedge clk) begin
+    if (strays_on && rst_n && $urandom_range(3) == 0) begin
+      automatic int tag = $urandom_range(7);
+      if (job_active[tag] && !rid_out[tag] && job_reads[tag] > 0
+          && (packets.size() == 0 || packets[0].tag != tag)) begin
+        automatic packet_t packet;
+        packet.tag = tag;
+        packet.gen = rid_last[tag];
+        packet.sense = 0;
+        packet.outcome = O_BYPASS;
+        packet.ready_cycle = cycle;
+        packets.push_front(packet);
+        strays++;
+      end
+    end
+  end
+
+  // Neighbours that answer at once, so events on one tag follow each other closely.
+  task automatic test_back_to_back();
+    packet_min = 0;
+    packet_max = 1;
+    dd_min = 0;
+    dd_max = 1;
+    rdone_min = 0;
+    rdone_max = 1;
+    cfg_retry_limit = 4;
+    for (int round = 0; round < 60; round++) begin
+      for (int tag = 0; tag < 4; tag++) begin
+        int outcomes[$];
+        for (int index = 0; index < 6; index++) begin
+          automatic int outcome = $urandom_range(O_RELEASE_FAIL);
+          outcomes.push_back(outcome);
+        end
+        submit(tag + 4 * (round % 2), tag, tag, outcomes);
+      end
+      strays_on = (round >= 30);
+      wait_idle(5000);
+    end
+    strays_on = 0;
+    if (seen_hold == 0) fail("no event was held behind a lookup of its tag");
+  endtask
+
+  task automatic test_random(input int jobs, input bit with_reset);
+    automatic int submitted = 0;
+    rd_ready_pct = 70;
+    dec_ready_pct = 60;
+    rel_ready_pct = 60;
+    count_en_pct = 80;
+    // Long enough that only lost packets time out while every channel queues behind the
+    // one sense stream.
+    cfg_read_timeout = 20000;
+    cfg_retry_limit = 4;
+    while (submitted < jobs) begin
+      automatic int tag = $urandom_range(`PLS_TAGS - 1);
+      automatic bit queued = 0;
+      foreach (submit_queue[index]) queued |= (submit_queue[index].tag == tag);
+      if (!job_active[tag] && !queued) begin
+        submit_random(tag, 1);
+        submitted++;
+      end
+      @(posedge clk);
+      if (with_reset && submitted == jobs / 2) begin
+        repeat ($urandom_range(50, 400)) @(posedge clk);
+        // Reset in mid-traffic; a job waits at the port and a stray packet comes at once.
+        submit_random(63, 0);
+        rst_n <= 1'b0;
+        repeat (4) @(posedge clk);
+        reset_models();
+        submit_random(63, 0);
+        rst_n <= 1'b1;
+        send_late_packet(62, 1);
+        submitted++;
+      end
+      // Lost packets may use up a tag's generations, so firmware retires now and then.
+      if ($urandom_range(999) == 0) begin
+        automatic int retire = $urandom_range(`PLS_TAGS - 1);
+        pulse_retire(retire);
+      end
+    end
+    wait_idle(200000);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // MAIN
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "decisions";
+    for (int die = 0; die < `PLS_DIES; die++) sticky[die] = 5'(die * 7);
+    reset_models();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    case (test_name)
+      "decisions": test_decisions();
+      "timeout": test_timeout();
+      "count_enable": test_count_enable();
+      "timeout_zero": test_timeout_zero();
+      "timeout_burst": test_timeout_burst();
+      "malformed": test_malformed();
+      "read_ids": test_read_ids();
+      "slots": test_slots();
+      "back_to_back": test_back_to_back();
+      "random": test_random(600, 0);
+      "reset": test_random(600, 1);
+      default: fail({"unknown test ", test_name});
+    endcase
+    repeat (50) @(posedge clk);
+    if (m_fin_valid) fail("completion left after the last job");
+    $display("%s: %0d jobs, %0d completions (ok %0d erased %0d uncorrectable %0d read error %0d)",
+             test_name, jobs_started, jobs_done, status_count[0], status_count[1],
+             status_count[2], status_count[3]);
+    $display("%s: %0d decodes, %0d releases, %0d drops, %0d fails, %0d retries", test_name,
+             decodes, releases_seen, drops, fails, retries);
+    $display("%s: pipeline hold %0d, forward from E2 %0d, from the last write %0d, table collision %0d, strays %0d",
+             test_name, seen_hold, seen_forward_e2, seen_forward_w, seen_collision, strays);
+    if (timeout_latency_max >= 0) begin
+      $display("METRIC seq_timeout_completion_cycles %0d", timeout_latency_max);
+    end
+    if (no_id_seen != no_id_expected) fail("no-read-ID errors differ from the reference");
+    if (errors == 0 && jobs_done > 0) $display("PASS %s", test_name);
+    else $display("FAIL %s: %0d errors", test_name, errors);
+    $finish;
+  end
+
+  initial begin
+    #4000000;
+    $display("FAIL %s: time limit", test_name);
+    $finish;
+  end
+
+endmodule

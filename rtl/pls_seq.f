@@ -1,0 +1,7 @@
++incdir+rtl
+rtl/pls_seq_fifo.v
+rtl/pls_seq_slots.v
+rtl/pls_seq_rid.v
+rtl/pls_seq_timer.v
+rtl/pls_seq_read_out.v
+rtl/pls_seq.v

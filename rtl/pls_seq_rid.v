@@ -1,0 +1,275 @@
+// Read-ID table and header lookup of the recovery sequencer.
+
+`include "pls_defs.vh"
+
+module pls_seq_rid (
+    input wire clk,
+    input wire rst_n,
+
+    // HEADER LOOKUP
+    input  wire                    hdr_valid,
+    input  wire [  `PLS_RID_W-1:0] hdr_rid,
+    input  wire [`PLS_SENSE_W-1:0] hdr_sense,
+    output wire                    hdr_resp_valid,
+    output reg  [             1:0] hdr_resp_action,
+    output reg  [ `PLS_SLOT_W-1:0] hdr_resp_slot,
+    output wire                    hdr_resp_soft,
+    output wire                    hdr_resp_set,
+    output wire                    lookup_active,
+    output wire [  `PLS_TAG_W-1:0] lookup_active_tag,
+
+    // SLOTS
+    input  wire [ `PLS_SLOTS-1:0] slot_free,
+    output wire                   slot_alloc_valid,
+    output wire [`PLS_SLOT_W-1:0] slot_alloc_slot,
+
+    // FIRMWARE RETIRE
+    input wire                  retire_valid,
+    input wire [`PLS_TAG_W-1:0] retire_tag,
+
+    // SEQUENCER COMMANDS AND VIEW
+    input  wire                   cmd_valid,
+    input  wire [ `PLS_TAG_W-1:0] cmd_tag,
+    input  wire [            1:0] cmd_op,
+    input  wire                   cmd_soft,
+    input  wire                   cmd_member,
+    input  wire                   cmd_set,
+    input  wire [`PLS_SLOT_W-1:0] cmd_slot,
+    output wire                   view_outstanding,
+    output wire [ `PLS_GEN_W-1:0] view_gen,
+    output wire                   view_fail,
+    output reg                    view_issue_ok,
+    output reg  [ `PLS_GEN_W-1:0] view_issue_gen,
+
+    // TIMER
+    output wire [           `PLS_TAGS-1:0] outstanding,
+    output wire [`PLS_TAGS*`PLS_GEN_W-1:0] gens,
+    output wire                            fail_valid,
+    output wire [          `PLS_TAG_W-1:0] fail_tag
+);
+
+  // COMMANDS
+  localparam [1:0] CMD_ISSUE = 2'd0;
+  localparam [1:0] CMD_ABANDON = 2'd1;
+  localparam [1:0] CMD_CLEAR_FAIL = 2'd2;
+
+  // ENTRY FIELDS
+  localparam integer F_NEXT_GEN = 0;
+  localparam integer F_OUTSTANDING = 2;
+  localparam integer F_GEN = 3;
+  localparam integer F_SOFT = 5;
+  localparam integer F_MEMBER = 6;
+  localparam integer F_SET = 7;
+  localparam integer F_SLOT = 8;
+  localparam integer F_ACCEPTED = 11;
+  localparam integer F_FAIL = 14;
+  localparam integer F_ABANDONED = 15;
+  localparam integer COUNT_W = 3;  // packets still due per generation
+  localparam integer GENS = 4;
+  localparam integer ABANDONED_W = GENS * COUNT_W;
+  localparam integer ENTRY_W = F_ABANDONED + ABANDONED_W;
+
+  localparam [COUNT_W-1:0] HARD_SENSES = 3'd1;
+  localparam [COUNT_W-1:0] SOFT_SENSES = 3'd7;
+  localparam integer LAST_JOB_SLOT = `PLS_MEMBER_SLOT - 1;
+
+  reg [`PLS_TAGS*ENTRY_W-1:0] entry_reg;
+
+  // LOOKUP REQUEST
+  // The lookup is answered from the registered request, so the engine can hold an event
+  // on the same tag for one cycle instead of merging the two updates.
+  reg                         hdr_q_valid_reg;
+  reg [       `PLS_RID_W-1:0] hdr_q_rid_reg;
+  reg [     `PLS_SENSE_W-1:0] hdr_q_sense_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hdr_q_valid_reg <= 1'b0;
+    end else begin
+      hdr_q_valid_reg <= hdr_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hdr_valid) begin
+      hdr_q_rid_reg   <= hdr_rid;
+      hdr_q_sense_reg <= hdr_sense;
+    end
+  end
+
+  // LOOKUP DECISION
+  wire [`PLS_TAG_W-1:0] lk_tag = hdr_q_rid_reg[`PLS_TAG_W-1:0];
+  wire [`PLS_GEN_W-1:0] lk_gen = hdr_q_rid_reg[`PLS_RID_W-1:`PLS_TAG_W];
+  wire [ENTRY_W-1:0] lk_entry = entry_reg[lk_tag*ENTRY_W+:ENTRY_W];
+  wire lk_live = lk_entry[F_OUTSTANDING] && (lk_entry[F_GEN+:`PLS_GEN_W] == lk_gen);
+  wire lk_soft = lk_entry[F_SOFT];
+  wire lk_member = lk_entry[F_MEMBER];
+  wire [COUNT_W-1:0] lk_accepted = lk_entry[F_ACCEPTED+:COUNT_W];
+  wire [COUNT_W-1:0] lk_total = lk_soft ? SOFT_SENSES : HARD_SENSES;
+  wire lk_expected = (hdr_q_sense_reg == lk_accepted) && (lk_accepted < lk_total);
+  wire [COUNT_W-1:0] lk_due = lk_entry[F_ABANDONED+lk_gen*COUNT_W+:COUNT_W];
+  reg pick_ok;
+  reg [`PLS_SLOT_W-1:0] pick_slot;
+  reg [ENTRY_W-1:0] lk_new;
+  reg [ABANDONED_W-1:0] lk_fresh;
+  reg lk_alloc;
+  reg lk_fail;
+  integer slot_index;
+
+  // Job reads take the lowest free slot of 0 to 6, member reads only slot 7.
+  always @* begin
+    pick_ok   = 1'b0;
+    pick_slot = {`PLS_SLOT_W{1'b0}};
+    if (lk_member) begin
+      pick_ok   = slot_free[`PLS_MEMBER_SLOT];
+      pick_slot = `PLS_MEMBER_SLOT;
+    end else begin
+      for (slot_index = LAST_JOB_SLOT; slot_index >= 0; slot_index = slot_index - 1) begin
+        if (slot_free[slot_index]) begin
+          pick_ok   = 1'b1;
+          pick_slot = slot_index[`PLS_SLOT_W-1:0];
+        end
+      end
+    end
+  end
+
+  always @* begin
+    lk_new          = lk_entry;
+    lk_fresh        = {ABANDONED_W{1'b0}};
+    lk_alloc        = 1'b0;
+    lk_fail         = 1'b0;
+    hdr_resp_action = `PLS_HDR_DROP;
+    hdr_resp_slot   = lk_entry[F_SLOT+:`PLS_SLOT_W];
+    if (lk_live && lk_expected) begin
+      if (!lk_soft && !pick_ok) begin
+        hdr_resp_action = `PLS_HDR_RETRY;
+      end else begin
+        hdr_resp_action = `PLS_HDR_ACCEPT;
+        lk_new[F_ACCEPTED+:COUNT_W] = lk_accepted + 1'b1;
+        if (lk_accepted + 1'b1 == lk_total) begin
+          lk_new[F_OUTSTANDING] = 1'b0;
+        end
+        if (!lk_soft) begin
+          lk_alloc = 1'b1;
+          hdr_resp_slot = pick_slot;
+          lk_new[F_SLOT+:`PLS_SLOT_W] = pick_slot;
+        end
+      end
+    end else if (lk_live) begin
+      hdr_resp_action = `PLS_HDR_FAIL;
+      lk_fail = 1'b1;
+      lk_new[F_OUTSTANDING] = 1'b0;
+      lk_new[F_FAIL] = 1'b1;
+      lk_new[F_ABANDONED+lk_gen*COUNT_W+:COUNT_W] = lk_total - lk_accepted;
+      lk_fresh[lk_gen*COUNT_W+:COUNT_W] = lk_total - lk_accepted;
+    end else if (lk_due != {COUNT_W{1'b0}}) begin
+      lk_new[F_ABANDONED+lk_gen*COUNT_W+:COUNT_W] = lk_due - 1'b1;
+    end
+  end
+
+  assign hdr_resp_valid    = rst_n && hdr_q_valid_reg;
+  assign hdr_resp_soft     = lk_soft && lk_live;
+  assign hdr_resp_set      = lk_entry[F_SET];
+  assign lookup_active     = hdr_q_valid_reg;
+  assign lookup_active_tag = lk_tag;
+  assign slot_alloc_valid  = hdr_q_valid_reg && lk_alloc;
+  assign slot_alloc_slot   = pick_slot;
+  assign fail_valid        = hdr_q_valid_reg && lk_fail;
+  assign fail_tag          = lk_tag;
+
+  // SEQUENCER VIEW
+  wire    [    ENTRY_W-1:0] cmd_entry = entry_reg[cmd_tag*ENTRY_W+:ENTRY_W];
+  wire    [ `PLS_GEN_W-1:0] cmd_next_gen = cmd_entry[F_NEXT_GEN+:`PLS_GEN_W];
+  wire    [ `PLS_GEN_W-1:0] cmd_gen = cmd_entry[F_GEN+:`PLS_GEN_W];
+  wire    [    COUNT_W-1:0] cmd_accepted = cmd_entry[F_ACCEPTED+:COUNT_W];
+  wire    [    COUNT_W-1:0] cmd_total = cmd_entry[F_SOFT] ? SOFT_SENSES : HARD_SENSES;
+  reg     [    ENTRY_W-1:0] cmd_new;
+  reg     [ABANDONED_W-1:0] cmd_fresh;
+  reg     [ `PLS_GEN_W-1:0] candidate;
+  integer                   step_index;
+
+  assign view_outstanding = cmd_entry[F_OUTSTANDING];
+  assign view_gen         = cmd_gen;
+  assign view_fail        = cmd_entry[F_FAIL];
+
+  // Generations are tried in the order g+1, g+2, g+3, g after the last one used.
+  always @* begin
+    view_issue_ok  = 1'b0;
+    view_issue_gen = cmd_next_gen;
+    for (step_index = GENS - 1; step_index >= 0; step_index = step_index - 1) begin
+      candidate = cmd_next_gen + step_index[`PLS_GEN_W-1:0];
+      if (cmd_entry[F_ABANDONED+candidate*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}}) begin
+        view_issue_ok  = 1'b1;
+        view_issue_gen = candidate;
+      end
+    end
+  end
+
+  always @* begin
+    cmd_new   = cmd_entry;
+    cmd_fresh = {ABANDONED_W{1'b0}};
+    case (cmd_op)
+      CMD_ISSUE: begin
+        cmd_new[F_NEXT_GEN+:`PLS_GEN_W] = view_issue_gen + 1'b1;
+        cmd_new[F_OUTSTANDING]          = 1'b1;
+        cmd_new[F_GEN+:`PLS_GEN_W]      = view_issue_gen;
+        cmd_new[F_SOFT]                 = cmd_soft;
+        cmd_new[F_MEMBER]               = cmd_member;
+        cmd_new[F_SET]                  = cmd_set;
+        cmd_new[F_SLOT+:`PLS_SLOT_W]    = cmd_slot;
+        cmd_new[F_ACCEPTED+:COUNT_W]    = {COUNT_W{1'b0}};
+        cmd_new[F_FAIL]                 = 1'b0;
+      end
+      CMD_ABANDON: begin
+        cmd_new[F_OUTSTANDING] = 1'b0;
+        cmd_new[F_ABANDONED+cmd_gen*COUNT_W+:COUNT_W] = cmd_total - cmd_accepted;
+        cmd_fresh[cmd_gen*COUNT_W+:COUNT_W] = cmd_total - cmd_accepted;
+      end
+      CMD_CLEAR_FAIL: begin
+        cmd_new[F_FAIL] = 1'b0;
+      end
+      default: begin
+        cmd_new = cmd_entry;
+      end
+    endcase
+  end
+
+  // ENTRY UPDATE
+  // The engine holds any event whose tag is being looked up, so a lookup and a command never
+  // meet on one entry. A retire clears the counts left before this cycle and keeps one set now.
+  genvar tag_index;
+  generate
+    for (tag_index = 0; tag_index < `PLS_TAGS; tag_index = tag_index + 1) begin : g_entry
+      wire lookup_hit = hdr_q_valid_reg && (lk_tag == tag_index);
+      wire command_hit = cmd_valid && (cmd_tag == tag_index);
+      wire retire_hit = retire_valid && (retire_tag == tag_index);
+      reg [ENTRY_W-1:0] entry_next;
+
+      always @* begin
+        if (lookup_hit) begin
+          entry_next = lk_new;
+        end else if (command_hit) begin
+          entry_next = cmd_new;
+        end else begin
+          entry_next = entry_reg[tag_index*ENTRY_W+:ENTRY_W];
+        end
+        if (retire_hit) begin
+          entry_next[F_ABANDONED+:ABANDONED_W] = lookup_hit ? lk_fresh :
+              command_hit ? cmd_fresh : {ABANDONED_W{1'b0}};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          entry_reg[tag_index*ENTRY_W+:ENTRY_W] <= {ENTRY_W{1'b0}};
+        end else begin
+          entry_reg[tag_index*ENTRY_W+:ENTRY_W] <= entry_next;
+        end
+      end
+
+      assign outstanding[tag_index] = entry_reg[tag_index*ENTRY_W+F_OUTSTANDING];
+      assign gens[tag_index*`PLS_GEN_W+:`PLS_GEN_W] = entry_reg[tag_index*ENTRY_W+F_GEN+:`PLS_GEN_W];
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,237 @@
+// Protocol and read-ID rules of the recovery sequencer.
+
+`include "pls_defs.vh"
+
+module pls_seq_checker (
+    input wire clk,
+    input wire rst_n,
+
+    // PORTS
+    input wire                      s_new_valid,
+    input wire                      s_new_ready,
+    input wire [    `PLS_TAG_W-1:0] s_new_tag,
+    input wire                      m_fin_valid,
+    input wire                      m_fin_ready,
+    input wire [    `PLS_TAG_W-1:0] m_fin_tag,
+    input wire [ `PLS_STATUS_W-1:0] m_fin_status,
+    input wire [   `PLS_STEP_W-1:0] m_fin_step,
+    input wire [  `PLS_READS_W-1:0] m_fin_reads,
+    input wire [  `PLS_FLIPS_W-1:0] m_fin_flips,
+    input wire                      m_rd_valid,
+    input wire                      m_rd_ready,
+    input wire [    `PLS_RID_W-1:0] m_rd_id,
+    input wire [`PLS_OFFSETS_W-1:0] m_rd_offsets,
+    input wire                      m_dec_valid,
+    input wire                      m_dec_ready,
+    input wire [    `PLS_TAG_W-1:0] m_dec_tag,
+    input wire [   `PLS_SLOT_W-1:0] m_dec_slot,
+    input wire                      m_rel_valid,
+    input wire                      m_rel_ready,
+    input wire [    `PLS_TAG_W-1:0] m_rel_tag,
+    input wire [   `PLS_SLOT_W-1:0] m_rel_slot,
+    input wire                      hdr_valid,
+    input wire                      hdr_resp_valid,
+    input wire [               1:0] hdr_resp_action,
+    input wire [   `PLS_SLOT_W-1:0] hdr_resp_slot,
+
+    // INTERNALS
+    input wire                   rid_issue,
+    input wire [ `PLS_TAG_W-1:0] e1_tag,
+    input wire [ `PLS_GEN_W-1:0] issue_gen,
+    input wire                   issue_ok,
+    input wire [  `PLS_TAGS-1:0] outstanding,
+    input wire                   lookup_active,
+    input wire [ `PLS_TAG_W-1:0] lookup_tag,
+    input wire [ `PLS_GEN_W-1:0] lookup_gen,
+    input wire                   command_valid,
+    input wire [ `PLS_SLOTS-1:0] slot_free,
+    input wire                   slot_alloc_valid,
+    input wire [`PLS_SLOT_W-1:0] slot_alloc_slot,
+    input wire                   slot_release_valid,
+    input wire [`PLS_SLOT_W-1:0] slot_release_slot,
+    input wire                   fin_push,
+    input wire                   fin_push_ready,
+    input wire                   dec_push,
+    input wire                   dec_push_ready,
+    input wire                   rel_push,
+    input wire                   rel_push_ready,
+    input wire                   read_push,
+    input wire                   read_push_ready
+);
+
+  // JOBS OPEN AT THE SEQUENCER
+  reg [`PLS_TAGS-1:0] job_open_reg;
+  reg [`PLS_GEN_W-1:0] issued_gen_reg[0:`PLS_TAGS-1];
+  wire new_fire = s_new_valid && s_new_ready;
+  wire fin_fire = m_fin_valid && m_fin_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_open_reg <= {`PLS_TAGS{1'b0}};
+    end else begin
+      if (fin_fire) begin
+        job_open_reg[m_fin_tag] <= 1'b0;
+      end
+      if (new_fire) begin
+        job_open_reg[s_new_tag] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rid_issue) begin
+      issued_gen_reg[e1_tag] <= issue_gen;
+    end
+  end
+
+  // Exactly one completion per job: none without a job, no second job on an open tag.
+  a_fin_has_job :
+  assert property (@(posedge clk) disable iff (!rst_n) fin_fire |-> job_open_reg[m_fin_tag]);
+
+  a_new_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      new_fire |-> !job_open_reg[s_new_tag] || (fin_fire && m_fin_tag == s_new_tag));
+
+  // READ IDS
+  a_one_read_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) rid_issue |-> !outstanding[e1_tag]);
+
+  a_issue_gen_usable :
+  assert property (@(posedge clk) disable iff (!rst_n) rid_issue |-> issue_ok);
+
+  a_issue_for_open_job :
+  assert property (@(posedge clk) disable iff (!rst_n) rid_issue |-> job_open_reg[e1_tag]);
+
+  // A packet is only taken for the newest read of its tag.
+  a_accept_newest_read :
+  assert property (@(posedge clk) disable iff (!rst_n) hdr_resp_valid && hdr_resp_action ==
+  `PLS_HDR_ACCEPT
+  |-> lookup_gen == issued_gen_reg[lookup_tag]);
+
+  a_hdr_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) hdr_valid |=> hdr_resp_valid);
+
+  a_hdr_no_extra_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) !hdr_valid |=> !hdr_resp_valid);
+
+  a_lookup_command_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(lookup_active && command_valid && lookup_tag == e1_tag));
+
+  // SLOTS
+  a_alloc_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_alloc_valid |-> slot_free[slot_alloc_slot]);
+
+  a_accept_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hdr_resp_valid && hdr_resp_action == `PLS_HDR_ACCEPT |-> slot_alloc_valid
+      && hdr_resp_slot == slot_alloc_slot && hdr_resp_slot != `PLS_MEMBER_SLOT);
+
+  a_release_held_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_release_valid |-> !slot_free[slot_release_slot]);
+
+  a_alloc_release_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(slot_alloc_valid && slot_release_valid && slot_alloc_slot == slot_release_slot));
+
+  // QUEUES NEVER OVERFLOW
+  a_fin_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fin_push |-> fin_push_ready);
+
+  a_dec_room :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_push |-> dec_push_ready);
+
+  a_rel_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_push |-> rel_push_ready);
+
+  a_read_room :
+  assert property (@(posedge clk) disable iff (!rst_n) read_push |-> read_push_ready);
+
+  // HANDSHAKES HOLD
+  a_fin_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_fin_valid && !m_fin_ready |=> m_fin_valid
+      && $stable(
+      {m_fin_tag, m_fin_status, m_fin_step, m_fin_reads, m_fin_flips}
+  ));
+
+  a_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rd_valid && !m_rd_ready |=> m_rd_valid && $stable(
+      {m_rd_id, m_rd_offsets}
+  ));
+
+  a_dec_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dec_valid && !m_dec_ready |=> m_dec_valid && $stable(
+      {m_dec_tag, m_dec_slot}
+  ));
+
+  a_rel_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rel_valid && !m_rel_ready |=> m_rel_valid && $stable(
+      {m_rel_tag, m_rel_slot}
+  ));
+
+  // QUIET IN RESET
+  a_reset_quiet :
+  assert property (@(posedge clk)
+      !rst_n |-> !(m_fin_valid || m_rd_valid || m_dec_valid || m_rel_valid || s_new_ready
+      || hdr_resp_valid));
+
+endmodule
+
+bind pls_seq pls_seq_checker u_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_new_valid       (s_new_valid),
+    .s_new_ready       (s_new_ready),
+    .s_new_tag         (s_new_tag),
+    .m_fin_valid       (m_fin_valid),
+    .m_fin_ready       (m_fin_ready),
+    .m_fin_tag         (m_fin_tag),
+    .m_fin_status      (m_fin_status),
+    .m_fin_step        (m_fin_step),
+    .m_fin_reads       (m_fin_reads),
+    .m_fin_flips       (m_fin_flips),
+    .m_rd_valid        (m_rd_valid),
+    .m_rd_ready        (m_rd_ready),
+    .m_rd_id           (m_rd_id),
+    .m_rd_offsets      (m_rd_offsets),
+    .m_dec_valid       (m_dec_valid),
+    .m_dec_ready       (m_dec_ready),
+    .m_dec_tag         (m_dec_tag),
+    .m_dec_slot        (m_dec_slot),
+    .m_rel_valid       (m_rel_valid),
+    .m_rel_ready       (m_rel_ready),
+    .m_rel_tag         (m_rel_tag),
+    .m_rel_slot        (m_rel_slot),
+    .hdr_valid         (hdr_valid),
+    .hdr_resp_valid    (hdr_resp_valid),
+    .hdr_resp_action   (hdr_resp_action),
+    .hdr_resp_slot     (hdr_resp_slot),
+    .rid_issue         (rid_issue),
+    .e1_tag            (e1_tag_reg),
+    .issue_gen         (view_issue_gen),
+    .issue_ok          (view_issue_ok),
+    .outstanding       (outstanding),
+    .lookup_active     (lookup_active),
+    .lookup_tag        (lookup_active_tag),
+    .lookup_gen        (u_rid.hdr_q_rid_reg[`PLS_RID_W-1:`PLS_TAG_W]),
+    .command_valid     (e1_active && rid_cmd_valid),
+    .slot_free         (slot_free),
+    .slot_alloc_valid  (slot_alloc_valid),
+    .slot_alloc_slot   (slot_alloc_slot),
+    .slot_release_valid(e1_active && slot_release),
+    .slot_release_slot (slot_release_slot),
+    .fin_push          (e2_fin_reg),
+    .fin_push_ready    (fin_s_ready),
+    .dec_push          (e2_dec_reg),
+    .dec_push_ready    (dec_s_ready),
+    .rel_push          (e2_rel_reg),
+    .rel_push_ready    (rel_s_ready),
+    .read_push         (e2_read_reg),
+    .read_push_ready   (u_read_out.queue_s_ready)
+);

@@ -1,0 +1,1 @@
+rtl/sva/pls_seq_checker.sv
