@@ -37,3 +37,8 @@ synth:
 	$(SYNTHESIS) tools/synth.tcl rtl/pls_ldpc_full.f pls_ldpc_top $(SYNTH_DIR) Z=256 NUM_CORES=4 \
 	  2>&1 | tee $(SYNTH_DIR)/synth.log
 	@grep -q "worst slack" $(SYNTH_DIR)/synth.log || { echo "FAIL no timing report"; exit 1; }
+
+# Compile only, used by the mutant runner to tell a build error from a kill
+.PHONY: sim-lint
+sim-lint:
+	$(SIMULATOR) sim --lint-only -f $(SIM_FILES) --top $(SIM_TOP)
