@@ -29,7 +29,16 @@ lint-slang:
 	done
 
 lint-format:
-	verible-verilog-format --verify $(RTL_SOURCES) rtl/sva/*.sv
+	@status=0; for file in $(RTL_SOURCES) rtl/sva/*.sv; do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "not formatted: $$file"; status=1; }; \
+	done; exit $$status
 
 test: model-lib
 	python3 dv/run_tests.py --jobs $(JOBS)
+
+# Mutants: every row, or in CI the rows of the units listed in dv/mutants/ci_units.txt
+mutants: model-lib
+	python3 dv/mutants/run.py --jobs $(JOBS)
+
+mutants-ci: model-lib
+	python3 dv/mutants/run.py --jobs $(JOBS) --units-file dv/mutants/ci_units.txt

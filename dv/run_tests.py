@@ -12,9 +12,10 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 
 
-def read_lists(pattern):
+def read_lists(pattern, only=None):
     tests = []
-    for path in sorted(ROOT.glob("dv/**/tests.list")):
+    paths = [ROOT / only] if only else sorted(ROOT.glob("dv/**/tests.list"))
+    for path in paths:
         for number, line in enumerate(path.read_text().splitlines(), 1):
             line = line.split("#", 1)[0].strip()
             if not line:
@@ -82,11 +83,12 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--match", default="")
     parser.add_argument("--build", default=str(ROOT / "build" / "test"))
+    parser.add_argument("--list", default=None, help="run only this test list")
     options = parser.parse_args()
 
     build = pathlib.Path(options.build)
     build.mkdir(parents=True, exist_ok=True)
-    tests = read_lists(options.match)
+    tests = read_lists(options.match, options.list)
     known = read_known()
     if not tests:
         print("FAIL no test found")

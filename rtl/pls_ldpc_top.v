@@ -51,13 +51,13 @@ module pls_ldpc_top #(
     // READ REQUESTS
     output wire                      m_rd_valid,
     input  wire                      m_rd_ready,
-    output wire [   `PLS_RID_W-1:0]  m_rd_id,
-    output wire [   `PLS_DIE_W-1:0]  m_rd_die,
-    output wire [ `PLS_BLOCK_W-1:0]  m_rd_block,
-    output wire [  `PLS_PAGE_W-1:0]  m_rd_page,
-    output wire [    `PLS_CW_W-1:0]  m_rd_cw,
+    output wire [    `PLS_RID_W-1:0] m_rd_id,
+    output wire [    `PLS_DIE_W-1:0] m_rd_die,
+    output wire [  `PLS_BLOCK_W-1:0] m_rd_block,
+    output wire [   `PLS_PAGE_W-1:0] m_rd_page,
+    output wire [     `PLS_CW_W-1:0] m_rd_cw,
     output wire                      m_rd_soft,
-    output wire [`PLS_OFFSET_W-1:0]  m_rd_soft_delta,
+    output wire [ `PLS_OFFSET_W-1:0] m_rd_soft_delta,
     output wire [`PLS_OFFSETS_W-1:0] m_rd_offsets,
 
     // SENSE DATA IN
@@ -87,168 +87,168 @@ module pls_ldpc_top #(
 );
 
   // CONFIGURATION
-  wire                                     cfg_enable;
-  wire                                     cfg_soft_en;
-  wire                                     cfg_rebuild_en;
-  wire                                     cfg_crc_insert;
-  wire [                  `PLS_ITER_W-1:0] cfg_max_iter;
-  wire [                 `PLS_STALL_W-1:0] cfg_stall_iters;
-  wire [            `PLS_DEC_OFFSET_W-1:0] cfg_offset;
-  wire [                `PLS_WEIGHT_W-1:0] cfg_syn_ceiling;
-  wire [                 `PLS_COUNT_W-1:0] cfg_erased_threshold;
-  wire [                 `PLS_ENTRY_W-1:0] cfg_retry_limit;
-  wire [                `PLS_OFFSET_W-1:0] cfg_soft_delta;
-  wire [                             31:0] cfg_read_timeout;
-  wire [                  `PLS_DIES-1:0]   cfg_stripe_mask;
+  wire                                        cfg_enable;
+  wire                                        cfg_soft_en;
+  wire                                        cfg_rebuild_en;
+  wire                                        cfg_crc_insert;
+  wire [                     `PLS_ITER_W-1:0] cfg_max_iter;
+  wire [                    `PLS_STALL_W-1:0] cfg_stall_iters;
+  wire [               `PLS_DEC_OFFSET_W-1:0] cfg_offset;
+  wire [                   `PLS_WEIGHT_W-1:0] cfg_syn_ceiling;
+  wire [                    `PLS_COUNT_W-1:0] cfg_erased_threshold;
+  wire [                    `PLS_ENTRY_W-1:0] cfg_retry_limit;
+  wire [                   `PLS_OFFSET_W-1:0] cfg_soft_delta;
+  wire [                                31:0] cfg_read_timeout;
+  wire [                       `PLS_DIES-1:0] cfg_stripe_mask;
   wire [`PLS_LLR_TABLES*`PLS_LLR_TABLE_W-1:0] cfg_llr_tables;
 
   // TABLES
-  wire                                   rt_rd_en;
-  wire [               `PLS_CLASS_W-1:0] rt_rd_class;
-  wire [               `PLS_ENTRY_W-1:0] rt_rd_entry;
-  wire [             `PLS_OFFSETS_W-1:0] rt_rd_offsets;
-  wire [               `PLS_CLASS_W-1:0] rt_rd_rclass;
-  wire [`PLS_DIES*`PLS_ENTRY_W-1:0]      sticky_table;
-  wire                                   sticky_wr_en;
-  wire [                 `PLS_DIE_W-1:0] sticky_wr_die;
-  wire [               `PLS_ENTRY_W-1:0] sticky_wr_entry;
-  wire                                   retire_valid;
-  wire [                 `PLS_TAG_W-1:0] retire_tag;
+  wire                                        rt_rd_en;
+  wire [                    `PLS_CLASS_W-1:0] rt_rd_class;
+  wire [                    `PLS_ENTRY_W-1:0] rt_rd_entry;
+  wire [                  `PLS_OFFSETS_W-1:0] rt_rd_offsets;
+  wire [                    `PLS_CLASS_W-1:0] rt_rd_rclass;
+  wire [          `PLS_DIES*`PLS_ENTRY_W-1:0] sticky_table;
+  wire                                        sticky_wr_en;
+  wire [                      `PLS_DIE_W-1:0] sticky_wr_die;
+  wire [                    `PLS_ENTRY_W-1:0] sticky_wr_entry;
+  wire                                        retire_valid;
+  wire [                      `PLS_TAG_W-1:0] retire_tag;
 
   // ERRORS AND STATUS
-  wire                                   err_dup_tag;
-  wire [                 `PLS_TAG_W-1:0] err_dup_tag_value;
-  wire                                   err_stray;
-  wire                                   err_no_read_id;
-  wire [                   `PLS_TAG_W:0] active_jobs;
+  wire                                        err_dup_tag;
+  wire [                      `PLS_TAG_W-1:0] err_dup_tag_value;
+  wire                                        err_stray;
+  wire                                        err_no_read_id;
+  wire [                        `PLS_TAG_W:0] active_jobs;
 
   // JOB TRACKER TO SEQUENCER
-  wire                    new_valid;
-  wire                    new_ready;
-  wire [  `PLS_TAG_W-1:0] new_tag;
-  wire [  `PLS_DIE_W-1:0] new_die;
-  wire [`PLS_CLASS_W-1:0] new_class;
-  wire [  `PLS_TAG_W-1:0] lookup_tag;
-  wire [  `PLS_DIE_W-1:0] lookup_die;
-  wire [`PLS_BLOCK_W-1:0] lookup_block;
-  wire [ `PLS_PAGE_W-1:0] lookup_page;
-  wire [   `PLS_CW_W-1:0] lookup_cw;
-  wire [`PLS_CLASS_W-1:0] lookup_class;
-  wire                     fin_valid;
-  wire                     fin_ready;
-  wire [   `PLS_TAG_W-1:0] fin_tag;
-  wire [`PLS_STATUS_W-1:0] fin_status;
-  wire [  `PLS_STEP_W-1:0] fin_step;
-  wire [ `PLS_READS_W-1:0] fin_reads;
-  wire [ `PLS_FLIPS_W-1:0] fin_flips;
+  wire                                        new_valid;
+  wire                                        new_ready;
+  wire [                      `PLS_TAG_W-1:0] new_tag;
+  wire [                      `PLS_DIE_W-1:0] new_die;
+  wire [                    `PLS_CLASS_W-1:0] new_class;
+  wire [                      `PLS_TAG_W-1:0] lookup_tag;
+  wire [                      `PLS_DIE_W-1:0] lookup_die;
+  wire [                    `PLS_BLOCK_W-1:0] lookup_block;
+  wire [                     `PLS_PAGE_W-1:0] lookup_page;
+  wire [                       `PLS_CW_W-1:0] lookup_cw;
+  wire [                    `PLS_CLASS_W-1:0] lookup_class;
+  wire                                        fin_valid;
+  wire                                        fin_ready;
+  wire [                      `PLS_TAG_W-1:0] fin_tag;
+  wire [                   `PLS_STATUS_W-1:0] fin_status;
+  wire [                     `PLS_STEP_W-1:0] fin_step;
+  wire [                    `PLS_READS_W-1:0] fin_reads;
+  wire [                    `PLS_FLIPS_W-1:0] fin_flips;
 
   // INGEST AND SEQUENCER
-  wire                    sense_count_en;
-  wire                    hdr_valid;
-  wire [  `PLS_RID_W-1:0] hdr_rid;
-  wire [`PLS_SENSE_W-1:0] hdr_sense;
-  wire                    hdr_resp_valid;
-  wire [             1:0] hdr_resp_action;
-  wire [ `PLS_SLOT_W-1:0] hdr_resp_slot;
-  wire                    hdr_resp_soft;
-  wire                    hdr_resp_set;
-  wire                     res_valid;
-  wire                     res_ready;
-  wire [   `PLS_RID_W-1:0] res_rid;
-  wire [ `PLS_SENSE_W-1:0] res_sense;
-  wire                     res_good;
-  wire [  `PLS_SLOT_W-1:0] res_slot;
-  wire [`PLS_WEIGHT_W-1:0] res_weight;
-  wire [ `PLS_COUNT_W-1:0] res_zeros;
-  wire                     res_crc_ok;
+  wire                                        sense_count_en;
+  wire                                        hdr_valid;
+  wire [                      `PLS_RID_W-1:0] hdr_rid;
+  wire [                    `PLS_SENSE_W-1:0] hdr_sense;
+  wire                                        hdr_resp_valid;
+  wire [                                 1:0] hdr_resp_action;
+  wire [                     `PLS_SLOT_W-1:0] hdr_resp_slot;
+  wire                                        hdr_resp_soft;
+  wire                                        hdr_resp_set;
+  wire                                        res_valid;
+  wire                                        res_ready;
+  wire [                      `PLS_RID_W-1:0] res_rid;
+  wire [                    `PLS_SENSE_W-1:0] res_sense;
+  wire                                        res_good;
+  wire [                     `PLS_SLOT_W-1:0] res_slot;
+  wire [                   `PLS_WEIGHT_W-1:0] res_weight;
+  wire [                    `PLS_COUNT_W-1:0] res_zeros;
+  wire                                        res_crc_ok;
 
   // CODEWORD BUFFER WRITE
-  wire                   buf_wr_en;
-  wire [`PLS_SLOT_W-1:0] buf_wr_slot;
-  wire [ `PLS_COL_W-1:0] buf_wr_col;
-  wire [          Z-1:0] buf_wr_data;
+  wire                                        buf_wr_en;
+  wire [                     `PLS_SLOT_W-1:0] buf_wr_slot;
+  wire [                      `PLS_COL_W-1:0] buf_wr_col;
+  wire [                               Z-1:0] buf_wr_data;
 
   // DECODE REQUESTS AND RESULTS
-  wire                    dec_valid;
-  wire                    dec_ready;
-  wire [  `PLS_TAG_W-1:0] dec_tag;
-  wire [ `PLS_SLOT_W-1:0] dec_slot;
-  wire                    dec_soft;
-  wire                    dec_set;
-  wire [`PLS_CLASS_W-1:0] dec_rclass;
-  wire                    dec_member;
-  wire                           dd_valid;
-  wire                           dd_ready;
-  wire [         `PLS_TAG_W-1:0] dd_tag;
-  wire [        `PLS_CORE_W-1:0] dd_core;
-  wire                           dd_half;
-  wire [       `PLS_REASON_W-1:0] dd_reason;
-  wire [`PLS_LAYERS_RUN_W-1:0]   dd_layers;
-  wire                           hd_discard_valid;
-  wire [        `PLS_CORE_W-1:0] hd_discard_core;
-  wire                           hd_discard_half;
+  wire                                        dec_valid;
+  wire                                        dec_ready;
+  wire [                      `PLS_TAG_W-1:0] dec_tag;
+  wire [                     `PLS_SLOT_W-1:0] dec_slot;
+  wire                                        dec_soft;
+  wire                                        dec_set;
+  wire [                    `PLS_CLASS_W-1:0] dec_rclass;
+  wire                                        dec_member;
+  wire                                        dd_valid;
+  wire                                        dd_ready;
+  wire [                      `PLS_TAG_W-1:0] dd_tag;
+  wire [                     `PLS_CORE_W-1:0] dd_core;
+  wire                                        dd_half;
+  wire [                   `PLS_REASON_W-1:0] dd_reason;
+  wire [               `PLS_LAYERS_RUN_W-1:0] dd_layers;
+  wire                                        hd_discard_valid;
+  wire [                     `PLS_CORE_W-1:0] hd_discard_core;
+  wire                                        hd_discard_half;
 
   // RELEASE
-  wire                     rel_valid;
-  wire                     rel_ready;
-  wire [   `PLS_TAG_W-1:0] rel_tag;
-  wire                     rel_bypass;
-  wire [  `PLS_SLOT_W-1:0] rel_slot;
-  wire [  `PLS_CORE_W-1:0] rel_core;
-  wire                     rel_half;
-  wire                     rdone_valid;
-  wire                     rdone_ready;
-  wire [   `PLS_TAG_W-1:0] rdone_tag;
-  wire                     rdone_pass;
-  wire [ `PLS_FLIPS_W-1:0] rdone_flips;
-  wire                     rel_hd_free_valid;
-  wire [  `PLS_CORE_W-1:0] rel_hd_free_core;
-  wire                     rel_hd_free_half;
-  wire                     chk_raw_rd_en;
-  wire [  `PLS_SLOT_W-1:0] chk_raw_rd_slot;
-  wire [   `PLS_COL_W-1:0] chk_raw_rd_col;
-  wire [            Z-1:0] chk_raw_rd_data;
-  wire                     out_raw_rd_en;
-  wire [  `PLS_SLOT_W-1:0] out_raw_rd_slot;
-  wire [   `PLS_COL_W-1:0] out_raw_rd_col;
-  wire [            Z-1:0] out_raw_rd_data;
-  wire [    NUM_CORES-1:0] chk_hd_rd_en;
-  wire                     chk_hd_rd_half;
-  wire [   `PLS_COL_W-1:0] chk_hd_rd_col;
-  wire [  Z*NUM_CORES-1:0] chk_hd_rd_data;
-  wire [    NUM_CORES-1:0] out_hd_rd_en;
-  wire                     out_hd_rd_half;
-  wire [   `PLS_COL_W-1:0] out_hd_rd_col;
-  wire [  Z*NUM_CORES-1:0] out_hd_rd_data;
+  wire                                        rel_valid;
+  wire                                        rel_ready;
+  wire [                      `PLS_TAG_W-1:0] rel_tag;
+  wire                                        rel_bypass;
+  wire [                     `PLS_SLOT_W-1:0] rel_slot;
+  wire [                     `PLS_CORE_W-1:0] rel_core;
+  wire                                        rel_half;
+  wire                                        rdone_valid;
+  wire                                        rdone_ready;
+  wire [                      `PLS_TAG_W-1:0] rdone_tag;
+  wire                                        rdone_pass;
+  wire [                    `PLS_FLIPS_W-1:0] rdone_flips;
+  wire                                        rel_hd_free_valid;
+  wire [                     `PLS_CORE_W-1:0] rel_hd_free_core;
+  wire                                        rel_hd_free_half;
+  wire                                        chk_raw_rd_en;
+  wire [                     `PLS_SLOT_W-1:0] chk_raw_rd_slot;
+  wire [                      `PLS_COL_W-1:0] chk_raw_rd_col;
+  wire [                               Z-1:0] chk_raw_rd_data;
+  wire                                        out_raw_rd_en;
+  wire [                     `PLS_SLOT_W-1:0] out_raw_rd_slot;
+  wire [                      `PLS_COL_W-1:0] out_raw_rd_col;
+  wire [                               Z-1:0] out_raw_rd_data;
+  wire [                       NUM_CORES-1:0] chk_hd_rd_en;
+  wire                                        chk_hd_rd_half;
+  wire [                      `PLS_COL_W-1:0] chk_hd_rd_col;
+  wire [                     Z*NUM_CORES-1:0] chk_hd_rd_data;
+  wire [                       NUM_CORES-1:0] out_hd_rd_en;
+  wire                                        out_hd_rd_half;
+  wire [                      `PLS_COL_W-1:0] out_hd_rd_col;
+  wire [                     Z*NUM_CORES-1:0] out_hd_rd_data;
 
   // DISPATCH TO CORES
-  wire [                NUM_CORES-1:0] creq_valid;
-  wire [                NUM_CORES-1:0] creq_ready;
-  wire [               `PLS_TAG_W-1:0] creq_tag;
-  wire [              `PLS_SLOT_W-1:0] creq_slot;
-  wire                                 creq_soft;
-  wire                                 creq_set;
-  wire [          `PLS_LLR_TABLE_W-1:0] creq_llr;
-  wire [              `PLS_ITER_W-1:0] creq_max_iter;
-  wire [             `PLS_STALL_W-1:0] creq_stall_iters;
-  wire [        `PLS_DEC_OFFSET_W-1:0] creq_offset;
-  wire [                NUM_CORES-1:0] cdone_valid;
-  wire [                NUM_CORES-1:0] cdone_ready;
-  wire [     `PLS_TAG_W*NUM_CORES-1:0] cdone_tag;
-  wire [                NUM_CORES-1:0] cdone_half;
-  wire [  `PLS_REASON_W*NUM_CORES-1:0] cdone_reason;
-  wire [`PLS_LAYERS_RUN_W*NUM_CORES-1:0] cdone_layers;
-  wire [                NUM_CORES-1:0] core_hazard_stall;
+  wire [                       NUM_CORES-1:0] creq_valid;
+  wire [                       NUM_CORES-1:0] creq_ready;
+  wire [                      `PLS_TAG_W-1:0] creq_tag;
+  wire [                     `PLS_SLOT_W-1:0] creq_slot;
+  wire                                        creq_soft;
+  wire                                        creq_set;
+  wire [                `PLS_LLR_TABLE_W-1:0] creq_llr;
+  wire [                     `PLS_ITER_W-1:0] creq_max_iter;
+  wire [                    `PLS_STALL_W-1:0] creq_stall_iters;
+  wire [               `PLS_DEC_OFFSET_W-1:0] creq_offset;
+  wire [                       NUM_CORES-1:0] cdone_valid;
+  wire [                       NUM_CORES-1:0] cdone_ready;
+  wire [            `PLS_TAG_W*NUM_CORES-1:0] cdone_tag;
+  wire [                       NUM_CORES-1:0] cdone_half;
+  wire [         `PLS_REASON_W*NUM_CORES-1:0] cdone_reason;
+  wire [     `PLS_LAYERS_RUN_W*NUM_CORES-1:0] cdone_layers;
+  wire [                       NUM_CORES-1:0] core_hazard_stall;
 
   // CORES TO CODEWORD BUFFER
-  wire [                   NUM_CORES-1:0] ch_rd_en;
-  wire [    `PLS_SLOT_W*NUM_CORES-1:0]    ch_rd_slot;
-  wire [                   NUM_CORES-1:0] ch_rd_soft;
-  wire [                   NUM_CORES-1:0] ch_rd_set;
-  wire [`PLS_BANK_ADDR_W*NUM_CORES-1:0]   ch_rd_addr_a;
-  wire [`PLS_BANK_ADDR_W*NUM_CORES-1:0]   ch_rd_addr_b;
-  wire [  `PLS_BIN_W*Z*NUM_CORES-1:0]     ch_rd_bins_a;
-  wire [  `PLS_BIN_W*Z*NUM_CORES-1:0]     ch_rd_bins_b;
+  wire [                       NUM_CORES-1:0] ch_rd_en;
+  wire [           `PLS_SLOT_W*NUM_CORES-1:0] ch_rd_slot;
+  wire [                       NUM_CORES-1:0] ch_rd_soft;
+  wire [                       NUM_CORES-1:0] ch_rd_set;
+  wire [      `PLS_BANK_ADDR_W*NUM_CORES-1:0] ch_rd_addr_a;
+  wire [      `PLS_BANK_ADDR_W*NUM_CORES-1:0] ch_rd_addr_b;
+  wire [          `PLS_BIN_W*Z*NUM_CORES-1:0] ch_rd_bins_a;
+  wire [          `PLS_BIN_W*Z*NUM_CORES-1:0] ch_rd_bins_b;
 
   // SENSE PORT ACTIVITY
   // The read timer counts only cycles in which the sense port is ready or idle, so that

@@ -1,8 +1,8 @@
 // One-port RAM wrapper with a registered read.
 
 module pls_ram_1p #(
-    parameter integer WIDTH = 32,
-    parameter integer DEPTH = 64,
+    parameter integer WIDTH  = 32,
+    parameter integer DEPTH  = 64,
     parameter integer ADDR_W = 6
 ) (
     input  wire              clk,
@@ -44,8 +44,10 @@ module pls_ram_1p #(
       end
 
       assign rd_data = rd_data_reg;
+    end
+
 `ifdef PLS_RAM_MACROS
-    end else begin : g_macro
+    if (USE_MACRO != 0) begin : g_macro
       wire [TILE_COLS*TILE_W-1:0] wr_data_wide;
       wire [(1<<ROW_W)*TILE_COLS*TILE_W-1:0] tile_rd_data;
       wire [ADDR_W+TILE_A-1:0] addr_wide;
@@ -81,8 +83,8 @@ module pls_ram_1p #(
       end
 
       assign rd_data = tile_rd_data[rd_row_reg*TILE_COLS*TILE_W+:WIDTH];
-`endif
     end
+`endif
   endgenerate
 
 endmodule

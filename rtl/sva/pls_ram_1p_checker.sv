@@ -1,8 +1,8 @@
 // Access rules of the one-port RAM wrapper.
 
 module pls_ram_1p_checker #(
-    parameter integer WIDTH = 32,
-    parameter integer DEPTH = 64,
+    parameter integer WIDTH  = 32,
+    parameter integer DEPTH  = 64,
     parameter integer ADDR_W = 6
 ) (
     input wire              clk,

@@ -1,8 +1,8 @@
 // Access rules of the one-read one-write RAM wrapper.
 
 module pls_ram_1r1w_checker #(
-    parameter integer WIDTH = 32,
-    parameter integer DEPTH = 64,
+    parameter integer WIDTH  = 32,
+    parameter integer DEPTH  = 64,
     parameter integer ADDR_W = 6
 ) (
     input wire              clk,

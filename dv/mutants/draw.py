@@ -1,0 +1,113 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults with shuf and append them to the mutant table."""
+
+import argparse
+import hashlib
+import pathlib
+import re
+import subprocess
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+HEADER = "id\tunit\tclass\tfile\tline\told\tnew\ttests\n"
+
+# unit: (class, file prefixes, test list that must catch the fault)
+UNITS = {
+    "seq": ("control", ["rtl/pls_seq"], "dv/unit/seq/tests.list"),
+    "job_tracker": ("control", ["rtl/pls_job_tracker"], "dv/unit/job_tracker/tests.list"),
+    "regs": ("control", ["rtl/pls_regs"], "dv/unit/regs/tests.list"),
+    "dispatch": ("control", ["rtl/pls_dispatch"], "dv/unit/dispatch/tests.list"),
+    "core": ("datapath", ["rtl/pls_core"], "dv/core/tests.list"),
+    "ingest": ("datapath", ["rtl/pls_ingest", "rtl/pls_synd_acc", "rtl/pls_crc32c"],
+               "dv/unit/ingest/tests.list"),
+    "release": ("datapath", ["rtl/pls_release"], "dv/unit/release/tests.list"),
+    "cw_buffer": ("datapath", ["rtl/pls_cw_buffer"], "dv/unit/cw_buffer/tests.list"),
+}
+
+# The fixed list of operators, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=-])>(?![>=])", ">="),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"\+ 1\b", "- 1"),
+    (r"- 1\b", "+ 1"),
+    (r"(?<![&|])&(?![&])", "|"),
+    (r"\^", "&"),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+]
+
+SKIP = re.compile(r"^\s*(//|input|output|inout|wire|reg|localparam|parameter|module|endmodule|"
+                  r"`|genvar|integer|function|endfunction|assert|a_|\.[a-z_]+\()")
+
+
+def candidates(prefixes):
+    lines = []
+    for path in sorted(ROOT.glob("rtl/*.v")):
+        rel = str(path.relative_to(ROOT))
+        if not any(rel.startswith(p) for p in prefixes):
+            continue
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            code = text.split("//", 1)[0]
+            if SKIP.match(code) or not code.strip():
+                continue
+            if any(re.search(pattern, code) for pattern, _ in OPERATORS):
+                lines.append(f"{rel}:{number}")
+    return lines
+
+
+def mutate(text):
+    code, sep, comment = text.partition("//")
+    for pattern, replacement in OPERATORS:
+        if re.search(pattern, code):
+            return re.sub(pattern, replacement, code, count=1) + sep + comment
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--units", nargs="+", required=True)
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", default="pulsatilla")
+    options = parser.parse_args()
+
+    rows = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
+    taken = {(r.split("\t")[3], r.split("\t")[4]) for r in rows}
+    next_id = len(rows) + 1
+    per_unit = max(1, options.count // len(options.units))
+    new_rows = []
+    for unit in options.units:
+        kind, prefixes, tests = UNITS[unit]
+        pool = [c for c in candidates(prefixes) if tuple(c.split(":")) not in taken]
+        source = ROOT / "build" / "mutants" / f"random_{unit}"
+        source.parent.mkdir(parents=True, exist_ok=True)
+        block, stream = f"{options.seed}-{unit}".encode(), b""
+        while len(stream) < 65536:
+            block = hashlib.sha256(block).digest()
+            stream += block
+        source.write_bytes(stream)
+        drawn = subprocess.run(["shuf", "-n", str(per_unit), f"--random-source={source}"],
+                               input="\n".join(pool), capture_output=True, text=True,
+                               check=True).stdout.split()
+        for place in drawn:
+            path, number = place.split(":")
+            text = (ROOT / path).read_text().splitlines()[int(number) - 1]
+            mutated = mutate(text)
+            new_rows.append(f"M{next_id:02d}\t{unit}\t{kind}\t{path}\t{number}\t"
+                            f"{text.strip()}\t{mutated.strip()}\t{tests}")
+            next_id += 1
+    with TABLE.open("a" if rows else "w") as out:
+        if not rows:
+            out.write(HEADER)
+        for row in new_rows:
+            out.write(row + "\n")
+    print(f"{len(new_rows)} rows added to {TABLE.relative_to(ROOT)}")
+
+
+if __name__ == "__main__":
+    main()
