@@ -78,11 +78,11 @@ module pls_ram_1r1w #(
               .wclk(clk),
               .rclk(clk),
               .wen_in(wr_en && (wr_addr_wide >> TILE_A) == row),
-              .waddr_in(wr_addr[TILE_A-1:0]),
+              .waddr_in(wr_addr_wide[TILE_A-1:0]),
               .wdata_in(wr_data_wide[col*TILE_W+:TILE_W]),
               .wmask_in({TILE_W{1'b1}}),
               .ren_in(rd_en && (rd_addr_wide >> TILE_A) == row),
-              .raddr_in(rd_addr[TILE_A-1:0]),
+              .raddr_in(rd_addr_wide[TILE_A-1:0]),
               .rdata_out(tile_rd_data[(row*TILE_COLS+col)*TILE_W+:TILE_W])
           );
         end
