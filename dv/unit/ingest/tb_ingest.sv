@@ -1,0 +1,500 @@
+`include "pls_defs.vh"
+
+module tb_ingest #(
+    parameter int Z = 256
+);
+
+  `include "pls_model_dpi.svh"
+
+  localparam int Cols = `PLS_COLS;
+  localparam int ResultLatency = 8;  // last beat to result, the architecture's Budgets
+  localparam int MaxBeats = 170;
+  localparam int TimeoutCycles = 400000;
+  localparam int BlockCycles = 307;  // cycles per codeword at 6 GB/s, the architecture's Budgets
+
+  localparam int KindGood = 0;
+  localparam int KindShort = 1;
+  localparam int KindLong = 2;
+
+  // CLOCK AND RESET
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT PORTS
+  logic                         s_sense_tvalid;
+  logic                         s_sense_tready;
+  logic [                Z-1:0] s_sense_tdata;
+  logic                         s_sense_tlast;
+  logic [`PLS_SENSE_USER_W-1:0] s_sense_tuser;
+  logic                         hdr_valid;
+  logic [       `PLS_RID_W-1:0] hdr_rid;
+  logic [     `PLS_SENSE_W-1:0] hdr_sense;
+  logic                         hdr_resp_valid;
+  logic [                  1:0] hdr_resp_action;
+  logic [      `PLS_SLOT_W-1:0] hdr_resp_slot;
+  logic                         hdr_resp_soft;
+  logic                         hdr_resp_set;
+  logic                         m_res_valid;
+  logic                         m_res_ready;
+  logic [       `PLS_RID_W-1:0] m_res_rid;
+  logic [     `PLS_SENSE_W-1:0] m_res_sense;
+  logic                         m_res_good;
+  logic [      `PLS_SLOT_W-1:0] m_res_slot;
+  logic [    `PLS_WEIGHT_W-1:0] m_res_weight;
+  logic [     `PLS_COUNT_W-1:0] m_res_zeros;
+  logic                         m_res_crc_ok;
+  logic                         buf_wr_en;
+  logic [      `PLS_SLOT_W-1:0] buf_wr_slot;
+  logic [       `PLS_COL_W-1:0] buf_wr_col;
+  logic [                Z-1:0] buf_wr_data;
+  logic                         err_stray;
+
+  pls_ingest #(
+      .Z(Z)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_sense_tvalid(s_sense_tvalid),
+      .s_sense_tready(s_sense_tready),
+      .s_sense_tdata(s_sense_tdata),
+      .s_sense_tlast(s_sense_tlast),
+      .s_sense_tuser(s_sense_tuser),
+      .hdr_valid(hdr_valid),
+      .hdr_rid(hdr_rid),
+      .hdr_sense(hdr_sense),
+      .hdr_resp_valid(hdr_resp_valid),
+      .hdr_resp_action(hdr_resp_action),
+      .hdr_resp_slot(hdr_resp_slot),
+      .hdr_resp_soft(hdr_resp_soft),
+      .hdr_resp_set(hdr_resp_set),
+      .m_res_valid(m_res_valid),
+      .m_res_ready(m_res_ready),
+      .m_res_rid(m_res_rid),
+      .m_res_sense(m_res_sense),
+      .m_res_good(m_res_good),
+      .m_res_slot(m_res_slot),
+      .m_res_weight(m_res_weight),
+      .m_res_zeros(m_res_zeros),
+      .m_res_crc_ok(m_res_crc_ok),
+      .buf_wr_en(buf_wr_en),
+      .buf_wr_slot(buf_wr_slot),
+      .buf_wr_col(buf_wr_col),
+      .buf_wr_data(buf_wr_data),
+      .err_stray(err_stray)
+  );
+
+  // TEST STATE
+  typedef struct {
+    int rid;
+    int sense;
+    int action;
+    int retries;
+    int slot;
+    int beats;
+    bit check_stats;  // weight and zero count are those of a whole codeword
+    int weight;
+    int zeros;
+    int crc_ok;
+  } packet_t;
+
+  packet_t lookups[$];  // answers still to give, in packet order
+  packet_t results[$];  // results still due, in packet order
+  logic [Z+8+`PLS_SLOT_W-1:0] writes[$];  // {slot, column, data} still due
+  longint last_beat_cycle[$];
+
+  string test_name;
+  int packets;
+  int gap_percent;
+  int ready_percent;
+  int errors = 0;
+  int drops_sent = 0;
+  int strays_seen = 0;
+  int results_seen = 0;
+  int writes_seen = 0;
+  int latency_max = 0;
+  int latency_checked = 0;
+  bit [Z-1:0] beat_data[MaxBeats];
+  longint first_beat_cycle = -1;
+  longint final_beat_cycle = 0;
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors <= 10) $display("FAIL %s: %s (cycle %0d)", test_name, message, cycle);
+    $error("%s", message);
+  endtask
+
+  // SEQUENCER LOOKUP MODEL
+  always @(posedge clk) begin
+    hdr_resp_valid <= 1'b0;
+    if (rst_n && hdr_valid) begin
+      if (lookups.size() == 0) begin
+        fail("lookup with no packet on the stream");
+      end else begin
+        if (hdr_rid != lookups[0].rid[`PLS_RID_W-1:0] || hdr_sense != lookups[0].sense[2:0]) begin
+          fail($sformatf(
+               "lookup rid %0d sense %0d, packet has %0d/%0d",
+               hdr_rid,
+               hdr_sense,
+               lookups[0].rid,
+               lookups[0].sense
+               ));
+        end
+        hdr_resp_valid <= 1'b1;
+        hdr_resp_slot  <= lookups[0].slot[`PLS_SLOT_W-1:0];
+        hdr_resp_soft  <= lookups[0].sense != 0;
+        hdr_resp_set   <= 1'b0;
+        if (lookups[0].retries > 0) begin
+          hdr_resp_action <= `PLS_HDR_RETRY;
+          lookups[0].retries--;
+        end else begin
+          hdr_resp_action <= lookups[0].action[1:0];
+          void'(lookups.pop_front());
+        end
+      end
+    end
+  end
+
+  // RESULT AND WRITE MONITORS
+  bit res_pending = 0;
+
+  always @(posedge clk) begin
+    int latency;
+    packet_t expect_packet;
+    bit good;
+    if (rst_n && err_stray) strays_seen++;
+
+    if (rst_n && m_res_valid && !res_pending && last_beat_cycle.size() > 0) begin
+      latency = int'(cycle - last_beat_cycle.pop_front());
+      if (ready_percent == 100) begin
+        latency_checked++;
+        if (latency > latency_max) latency_max = latency;
+        if (latency > ResultLatency)
+          fail($sformatf("result %0d cycles after the last beat", latency));
+      end
+    end
+    res_pending = rst_n && m_res_valid && !m_res_ready;
+
+    if (rst_n && m_res_valid && m_res_ready) begin
+      results_seen++;
+      if (results.size() == 0) begin
+        fail("result with none due");
+      end else begin
+        expect_packet = results.pop_front();
+        good = expect_packet.beats == Cols;
+        if (m_res_rid != expect_packet.rid[`PLS_RID_W-1:0] || m_res_sense != expect_packet.sense[2:0]
+            || m_res_slot != expect_packet.slot[`PLS_SLOT_W-1:0] || m_res_good != good) begin
+          fail($sformatf(
+               "result rid %0d sense %0d slot %0d good %0d, expected %0d/%0d/%0d/%0d",
+               m_res_rid,
+               m_res_sense,
+               m_res_slot,
+               m_res_good,
+               expect_packet.rid,
+               expect_packet.sense,
+               expect_packet.slot,
+               good
+               ));
+        end
+        if (expect_packet.check_stats && (m_res_weight != expect_packet.weight
+            || m_res_zeros != expect_packet.zeros)) begin
+          fail($sformatf(
+               "rid %0d weight %0d zeros %0d, model %0d and %0d",
+               expect_packet.rid,
+               m_res_weight,
+               m_res_zeros,
+               expect_packet.weight,
+               expect_packet.zeros
+               ));
+        end
+        if (m_res_crc_ok != (good && expect_packet.sense == 0 && expect_packet.crc_ok != 0)) begin
+          fail($sformatf(
+               "rid %0d crc_ok %0d, model %0d, good %0d",
+               expect_packet.rid,
+               m_res_crc_ok,
+               expect_packet.crc_ok,
+               good
+               ));
+        end
+      end
+    end
+
+    if (rst_n && buf_wr_en) begin
+      writes_seen++;
+      if (writes.size() == 0) begin
+        fail("buffer write with none due");
+      end else if ({buf_wr_slot, buf_wr_col, buf_wr_data} != writes[0]) begin
+        fail($sformatf("buffer write slot %0d column %0d differs", buf_wr_slot, buf_wr_col));
+        void'(writes.pop_front());
+      end else begin
+        void'(writes.pop_front());
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    m_res_ready <= $urandom_range(99) < ready_percent;
+  end
+
+  // PACKET BUILDING
+  function automatic void load_codeword(input int handle, inout packet_t packet);
+    bit [255:0] column;
+    for (int col = 0; col < Cols; col++) begin
+      void'(pls_cw_get_col(handle, col, column));
+      beat_data[col] = column[Z-1:0];
+    end
+    packet.weight = pls_cw_syndrome_weight(handle);
+    packet.zeros = pls_cw_zero_count(handle);
+    packet.crc_ok = pls_cw_crc_pass(handle);
+    packet.check_stats = packet.beats >= Cols;
+  endfunction
+
+  function automatic void random_beats(input int first);
+    for (int beat = first; beat < MaxBeats; beat++) begin
+      for (int word = 0; word < Z / 32; word++) beat_data[beat][word*32+:32] = $urandom;
+    end
+  endfunction
+
+  function automatic int pick_length(input int kind);
+    case (kind)
+      KindShort: return $urandom_range(Cols - 1, 1);
+      KindLong:  return $urandom_range(MaxBeats, Cols + 1);
+      default:   return Cols;
+    endcase
+  endfunction
+
+  // Hard reads of several kinds: error-free, noisy, heavy, erased, and a valid codeword
+  // whose stored CRC is wrong.
+  function automatic packet_t make_hard(input int rid, input int kind);
+    packet_t packet;
+    int handle = pls_cw_alloc();
+    packet.rid = rid;
+    packet.sense = 0;
+    packet.action = `PLS_HDR_ACCEPT;
+    packet.retries = 0;
+    packet.slot = $urandom_range(`PLS_SLOTS - 1);
+    packet.beats = pick_length(kind);
+    case ($urandom_range(
+        5
+    ))
+      0: void'(pls_cw_random(handle, 1));
+      1: begin
+        void'(pls_cw_random(handle, 1));
+        void'(pls_cw_flip_n(handle, $urandom_range(60, 1), 0, Cols - 1));
+      end
+      2: begin
+        void'(pls_cw_random(handle, 1));
+        void'(pls_cw_flip_n(handle, $urandom_range(3000, 500), 0, Cols - 1));
+      end
+      3: void'(pls_cw_all_ones(handle));
+      4: void'(pls_cw_random(handle, 0));
+      default: begin
+        void'(pls_cw_random(handle, 1));
+        void'(pls_cw_flip_n(handle, 4, 130, Cols - 1));
+      end
+    endcase
+    random_beats(Cols);
+    load_codeword(handle, packet);
+    pls_cw_free(handle);
+    return packet;
+  endfunction
+
+  function automatic packet_t make_other(input int rid);
+    packet_t packet;
+    packet.rid = rid;
+    packet.sense = $urandom_range(6, 1);
+    packet.action = `PLS_HDR_ACCEPT;
+    packet.retries = 0;
+    packet.slot = $urandom_range(`PLS_SLOTS - 1);
+    packet.beats = pick_length($urandom_range(2));
+    packet.check_stats = 0;
+    packet.crc_ok = 0;
+    random_beats(0);
+    return packet;
+  endfunction
+
+  // STREAM DRIVER
+  // With presented set, the first beat is already on the stream and the packet is queued.
+  task automatic drive_packet(input packet_t packet, input bit presented = 1'b0);
+    int beat = 0;
+    bit accept = packet.action == `PLS_HDR_ACCEPT;
+    if (!presented) begin
+      if (packet.action == `PLS_HDR_DROP) drops_sent++;
+      lookups.push_back(packet);
+      if (accept) results.push_back(packet);
+    end
+    while (beat < packet.beats) begin
+      @(negedge clk);
+      if ($urandom_range(99) < gap_percent && !(presented && beat == 0)) begin
+        s_sense_tvalid <= 1'b0;
+        @(negedge clk);
+      end
+      s_sense_tvalid <= 1'b1;
+      s_sense_tdata  <= beat_data[beat];
+      s_sense_tlast  <= beat == packet.beats - 1;
+      s_sense_tuser  <= {packet.sense[2:0], packet.rid[`PLS_RID_W-1:0]};
+      do @(posedge clk); while (!(s_sense_tvalid && s_sense_tready));
+      if (accept && packet.sense == 0 && beat < Cols) begin
+        writes.push_back({packet.slot[`PLS_SLOT_W-1:0], beat[7:0], beat_data[beat]});
+      end
+      if (accept && beat == packet.beats - 1) last_beat_cycle.push_back(cycle);
+      if (first_beat_cycle < 0) first_beat_cycle = cycle;
+      final_beat_cycle = cycle;
+      beat++;
+    end
+    @(negedge clk);
+    s_sense_tvalid <= 1'b0;
+    s_sense_tlast  <= 1'b0;
+  endtask
+
+  task automatic wait_drained();
+    int waited = 0;
+    while ((results.size() != 0 || writes.size() != 0) && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (results.size() != 0) fail($sformatf("%0d results never came", results.size()));
+    if (writes.size() != 0) fail($sformatf("%0d buffer writes never came", writes.size()));
+  endtask
+
+  // Reset in the middle of a packet, with every output checked while reset is held. The
+  // channel is reset with the block, so the packet is abandoned.
+  task automatic reset_mid_packet(input packet_t packet, input int cut, output packet_t next);
+    lookups.push_back(packet);
+    for (int beat = 0; beat < cut; beat++) begin
+      @(negedge clk);
+      s_sense_tvalid <= 1'b1;
+      s_sense_tdata  <= beat_data[beat];
+      s_sense_tlast  <= 1'b0;
+      s_sense_tuser  <= {packet.sense[2:0], packet.rid[`PLS_RID_W-1:0]};
+      do @(posedge clk); while (!(s_sense_tvalid && s_sense_tready));
+      writes.push_back({packet.slot[`PLS_SLOT_W-1:0], beat[7:0], beat_data[beat]});
+    end
+    @(negedge clk);
+    rst_n <= 1'b0;
+    for (int hold = 0; hold < 4; hold++) begin
+      @(posedge clk);
+      if (s_sense_tready || hdr_valid || m_res_valid || buf_wr_en || err_stray) begin
+        fail("an output is active in reset");
+      end
+    end
+    lookups.delete();
+    results.delete();
+    writes.delete();
+    last_beat_cycle.delete();
+    s_sense_tvalid <= 1'b0;
+    next = make_hard(100, KindGood);
+    lookups.push_back(next);
+    results.push_back(next);
+    @(negedge clk);
+    s_sense_tvalid <= 1'b1;
+    s_sense_tdata <= beat_data[0];
+    s_sense_tlast <= 1'b0;
+    s_sense_tuser <= {next.sense[2:0], next.rid[`PLS_RID_W-1:0]};
+    rst_n <= 1'b1;
+  endtask
+
+  // TEST SEQUENCES
+  task automatic run_hard();
+    for (int index = 0; index < packets; index++) begin
+      drive_packet(make_hard(index % 256, KindGood));
+    end
+  endtask
+
+  task automatic run_malformed();
+    for (int index = 0; index < packets; index++) begin
+      packet_t packet;
+      int pick = $urandom_range(9);
+      if (pick < 3) begin
+        packet = make_hard(index % 256, KindGood);
+      end else if (pick < 5) begin
+        packet = make_hard(index % 256, 1 + $urandom_range(1));
+      end else if (pick < 7) begin
+        packet = make_other(index % 256);
+      end else begin
+        packet = make_hard(index % 256, $urandom_range(2));
+        packet.action = pick == 7 ? `PLS_HDR_DROP : `PLS_HDR_FAIL;
+      end
+      if ($urandom_range(3) == 0) packet.retries = $urandom_range(3, 1);
+      drive_packet(packet);
+    end
+  endtask
+
+  task automatic run_reset();
+    packet_t next;
+    for (int round = 0; round < 3; round++) begin
+      for (int index = 0; index < packets / 3; index++) begin
+        drive_packet(make_hard(index, KindGood));
+      end
+      reset_mid_packet(make_hard(200 + round, KindGood), $urandom_range(Cols - 1, 1), next);
+      drive_packet(next, 1'b1);
+    end
+    for (int index = 0; index < 4; index++) drive_packet(make_hard(index, KindGood));
+  endtask
+
+  initial begin
+    int  seed;
+    real per_packet;
+    seed = int'($urandom_range(32767));
+    if (!$value$plusargs("test=%s", test_name)) test_name = "hard";
+    if (!$value$plusargs("packets=%d", packets)) packets = 24;
+    if (!$value$plusargs("gap=%d", gap_percent)) gap_percent = 10;
+    if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 100;
+    void'($value$plusargs("seed=%d", seed));
+    void'(pls_model_init(Z, seed));
+    s_sense_tvalid = 1'b0;
+    s_sense_tlast = 1'b0;
+    s_sense_tdata = '0;
+    s_sense_tuser = '0;
+    m_res_ready = 1'b1;
+    hdr_resp_valid = 1'b0;
+    hdr_resp_action = '0;
+    hdr_resp_slot = '0;
+    hdr_resp_soft = 1'b0;
+    hdr_resp_set = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n <= 1'b1;
+
+    fork
+      begin
+        case (test_name)
+          "malformed": run_malformed();
+          "reset": run_reset();
+          default: run_hard();
+        endcase
+        wait_drained();
+      end
+      begin
+        repeat (TimeoutCycles) @(posedge clk);
+        fail("time-out");
+      end
+    join_any
+    disable fork;
+
+    if (strays_seen != drops_sent)
+      fail($sformatf("%0d stray pulses for %0d dropped packets", strays_seen, drops_sent));
+    if (latency_checked > 0) $display("METRIC ingest_result_latency_max %0d", latency_max);
+    // Back-to-back hard packets: the stream must keep up with the block's codeword rate.
+    if (test_name == "hard" && gap_percent == 0) begin
+      per_packet = real'(final_beat_cycle - first_beat_cycle + 1) / packets;
+      $display("METRIC ingest_cycles_per_packet %0.1f", per_packet);
+      if (per_packet > BlockCycles) fail($sformatf("%0.1f cycles per packet", per_packet));
+    end
+    if (errors == 0) begin
+      $display(
+          "PASS ingest %s Z %0d: %0d results, %0d buffer writes, %0d strays, worst result latency %0d of %0d checked",
+          test_name, Z, results_seen, writes_seen, strays_seen, latency_max, latency_checked);
+    end else begin
+      $display("FAIL ingest %s Z %0d: %0d errors", test_name, Z, errors);
+    end
+    $finish;
+  end
+
+endmodule
+
+module tb_ingest_z64;
+  tb_ingest #(.Z(64)) tb ();
+endmodule

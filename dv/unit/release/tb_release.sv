@@ -1,0 +1,593 @@
+`include "pls_defs.vh"
+
+module tb_release #(
+    parameter int Z = 256,
+    parameter int NUM_CORES = 4
+);
+
+  `include "pls_model_dpi.svh"
+
+  localparam int Cols = `PLS_COLS;
+  localparam int InfoCols = `PLS_INFO_COLS;
+  localparam int Tags = `PLS_TAGS;
+  localparam int Slots = `PLS_SLOTS;
+  localparam int Halves = 2 * NUM_CORES;
+  localparam int BypassLatency = 6;  // release request to first beat, the architecture's Budgets
+  localparam int ReadLatency = 2;
+  localparam int TimeoutCycles = 400000;
+
+  localparam int KindBypass = 0;
+  localparam int KindDecoded = 1;
+
+  // CLOCK AND RESET
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT PORTS
+  logic                    s_rel_valid;
+  logic                    s_rel_ready;
+  logic [  `PLS_TAG_W-1:0] s_rel_tag;
+  logic                    s_rel_bypass;
+  logic [ `PLS_SLOT_W-1:0] s_rel_slot;
+  logic [ `PLS_CORE_W-1:0] s_rel_core;
+  logic                    s_rel_half;
+  logic                    m_rdone_valid;
+  logic                    m_rdone_ready;
+  logic [  `PLS_TAG_W-1:0] m_rdone_tag;
+  logic                    m_rdone_pass;
+  logic [`PLS_FLIPS_W-1:0] m_rdone_flips;
+  logic                    hd_free_valid;
+  logic [ `PLS_CORE_W-1:0] hd_free_core;
+  logic                    hd_free_half;
+  logic                    chk_raw_rd_en;
+  logic [ `PLS_SLOT_W-1:0] chk_raw_rd_slot;
+  logic [  `PLS_COL_W-1:0] chk_raw_rd_col;
+  logic [           Z-1:0] chk_raw_rd_data;
+  logic                    out_raw_rd_en;
+  logic [ `PLS_SLOT_W-1:0] out_raw_rd_slot;
+  logic [  `PLS_COL_W-1:0] out_raw_rd_col;
+  logic [           Z-1:0] out_raw_rd_data;
+  logic [   NUM_CORES-1:0] chk_hd_rd_en;
+  logic                    chk_hd_rd_half;
+  logic [  `PLS_COL_W-1:0] chk_hd_rd_col;
+  logic [ Z*NUM_CORES-1:0] chk_hd_rd_data;
+  logic [   NUM_CORES-1:0] out_hd_rd_en;
+  logic                    out_hd_rd_half;
+  logic [  `PLS_COL_W-1:0] out_hd_rd_col;
+  logic [ Z*NUM_CORES-1:0] out_hd_rd_data;
+  logic                    m_data_tvalid;
+  logic                    m_data_tready;
+  logic [           Z-1:0] m_data_tdata;
+  logic                    m_data_tlast;
+  logic [  `PLS_TAG_W-1:0] m_data_tid;
+  logic [  `PLS_TAG_W-1:0] m_data_tuser;
+
+  pls_release #(
+      .Z(Z),
+      .NUM_CORES(NUM_CORES)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_rel_valid(s_rel_valid),
+      .s_rel_ready(s_rel_ready),
+      .s_rel_tag(s_rel_tag),
+      .s_rel_bypass(s_rel_bypass),
+      .s_rel_slot(s_rel_slot),
+      .s_rel_core(s_rel_core),
+      .s_rel_half(s_rel_half),
+      .m_rdone_valid(m_rdone_valid),
+      .m_rdone_ready(m_rdone_ready),
+      .m_rdone_tag(m_rdone_tag),
+      .m_rdone_pass(m_rdone_pass),
+      .m_rdone_flips(m_rdone_flips),
+      .hd_free_valid(hd_free_valid),
+      .hd_free_core(hd_free_core),
+      .hd_free_half(hd_free_half),
+      .chk_raw_rd_en(chk_raw_rd_en),
+      .chk_raw_rd_slot(chk_raw_rd_slot),
+      .chk_raw_rd_col(chk_raw_rd_col),
+      .chk_raw_rd_data(chk_raw_rd_data),
+      .out_raw_rd_en(out_raw_rd_en),
+      .out_raw_rd_slot(out_raw_rd_slot),
+      .out_raw_rd_col(out_raw_rd_col),
+      .out_raw_rd_data(out_raw_rd_data),
+      .chk_hd_rd_en(chk_hd_rd_en),
+      .chk_hd_rd_half(chk_hd_rd_half),
+      .chk_hd_rd_col(chk_hd_rd_col),
+      .chk_hd_rd_data(chk_hd_rd_data),
+      .out_hd_rd_en(out_hd_rd_en),
+      .out_hd_rd_half(out_hd_rd_half),
+      .out_hd_rd_col(out_hd_rd_col),
+      .out_hd_rd_data(out_hd_rd_data),
+      .m_data_tvalid(m_data_tvalid),
+      .m_data_tready(m_data_tready),
+      .m_data_tdata(m_data_tdata),
+      .m_data_tlast(m_data_tlast),
+      .m_data_tid(m_data_tid),
+      .m_data_tuser(m_data_tuser)
+  );
+
+  // TEST STATE
+  typedef struct {
+    bit active;
+    int kind;
+    int slot;
+    int core;
+    int half;
+    bit pass;  // from the model
+    int flips;  // from the model
+    int beats;  // data beats seen
+    bit freed;  // hard-decision half released
+    longint requested;  // cycle of the request handshake
+    bit timed;  // first-beat latency is checked
+  } release_t;
+
+  release_t jobs[Tags];
+  bit [Z-1:0] slot_mem[Slots][Cols];
+  bit [Z-1:0] hd_mem[Halves][Cols];  // index 2 * core + half
+  int slot_owner[Slots];  // tag, or -1
+  int half_owner[Halves];  // tag, or -1
+
+  string test_name;
+  int requests;
+  int data_ready_percent;
+  int rdone_ready_percent;
+  int bypass_percent;
+  int fail_percent;
+  int errors = 0;
+  int done_count = 0;
+  int pass_count = 0;
+  int fail_count = 0;
+  int beat_count = 0;
+  int bypass_open = 0;  // bypass requests whose last beat is not out yet
+  int latency_max = 0;
+  int latency_checked = 0;
+  int preempt_max = 0;
+  int preempt_checked = 0;
+  bit decoded_streaming = 0;
+  int preemptions = 0;  // bypass first beats sent inside an open decoded packet
+  int fairness_events = 0;  // decoded packets finished ahead of a waiting bypass
+  int finish_tag = -1;  // decoded packet that must end before another bypass beat
+
+  function automatic int open_decoded();
+    for (int tag = 0; tag < Tags; tag++) begin
+      if (jobs[tag].active && jobs[tag].kind == KindDecoded && jobs[tag].beats > 0
+          && jobs[tag].beats < InfoCols)
+        return tag;
+    end
+    return -1;
+  endfunction
+
+  // A bypass counts as waiting once it has been queued long enough to be seen at issue.
+  function automatic bit bypass_waiting();
+    for (int tag = 0; tag < Tags; tag++) begin
+      if (jobs[tag].active && jobs[tag].kind == KindBypass && jobs[tag].beats == 0
+          && jobs[tag].requested + 8 <= cycle)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors <= 10) $display("FAIL %s: %s (cycle %0d)", test_name, message, cycle);
+    $error("%s", message);
+  endtask
+
+  // CODEWORD BUFFER AND CORE MODELS
+  logic [Z-1:0] chk_raw_stage;
+  logic [Z-1:0] out_raw_stage;
+  logic [Z-1:0] chk_raw_out;
+  logic [Z-1:0] out_raw_out;
+  logic [Z*NUM_CORES-1:0] chk_hd_stage;
+  logic [Z*NUM_CORES-1:0] out_hd_stage;
+  logic [Z*NUM_CORES-1:0] chk_hd_out;
+  logic [Z*NUM_CORES-1:0] out_hd_out;
+
+  assign chk_raw_rd_data = chk_raw_out;
+  assign out_raw_rd_data = out_raw_out;
+  assign chk_hd_rd_data  = chk_hd_out;
+  assign out_hd_rd_data  = out_hd_out;
+
+  function automatic bit owns_slot(input int slot, input int kind);
+    int tag = slot_owner[slot];
+    return tag >= 0 && jobs[tag].active && jobs[tag].kind == kind;
+  endfunction
+
+  always @(posedge clk) begin
+    chk_raw_out <= chk_raw_stage;
+    out_raw_out <= out_raw_stage;
+    chk_hd_out  <= chk_hd_stage;
+    out_hd_out  <= out_hd_stage;
+    if (rst_n && chk_raw_rd_en) begin
+      if (chk_raw_rd_col >= Cols || !owns_slot(chk_raw_rd_slot, KindDecoded)) begin
+        fail($sformatf(
+             "check read of slot %0d column %0d not held for a check",
+             chk_raw_rd_slot,
+             chk_raw_rd_col
+             ));
+      end
+      chk_raw_stage <= slot_mem[chk_raw_rd_slot][chk_raw_rd_col];
+    end
+    if (rst_n && out_raw_rd_en) begin
+      if (out_raw_rd_col >= InfoCols || !owns_slot(out_raw_rd_slot, KindBypass)) begin
+        fail($sformatf(
+             "output read of slot %0d column %0d not held for a bypass",
+             out_raw_rd_slot,
+             out_raw_rd_col
+             ));
+      end
+      out_raw_stage <= slot_mem[out_raw_rd_slot][out_raw_rd_col];
+    end
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (rst_n && chk_hd_rd_en[core]) begin
+        if (half_owner[2*core+chk_hd_rd_half] < 0 || chk_hd_rd_col >= Cols) begin
+          fail($sformatf("check read of free half %0d/%0d", core, chk_hd_rd_half));
+        end
+        chk_hd_stage[core*Z+:Z] <= hd_mem[2*core+chk_hd_rd_half][chk_hd_rd_col];
+      end
+      if (rst_n && out_hd_rd_en[core]) begin
+        if (half_owner[2*core+out_hd_rd_half] < 0 || out_hd_rd_col >= InfoCols) begin
+          fail($sformatf("output read of free half %0d/%0d", core, out_hd_rd_half));
+        end
+        out_hd_stage[core*Z+:Z] <= hd_mem[2*core+out_hd_rd_half][out_hd_rd_col];
+      end
+      if (rst_n && chk_hd_rd_en[core] && out_hd_rd_en[core] && chk_hd_rd_half == out_hd_rd_half) begin
+        fail($sformatf("both engines read half %0d/%0d", core, chk_hd_rd_half));
+      end
+    end
+  end
+
+  // SCOREBOARD
+  always @(posedge clk) begin
+    int tag;
+    int half;
+    int latency;
+    if (rst_n && m_data_tvalid && m_data_tready) begin
+      tag = m_data_tid;
+      beat_count++;
+      if (!jobs[tag].active || jobs[tag].beats >= InfoCols
+          || (jobs[tag].kind == KindDecoded && !jobs[tag].pass)) begin
+        fail($sformatf("data beat for tag %0d not due", tag));
+      end else begin
+        if (finish_tag >= 0 && tag != finish_tag) begin
+          fail($sformatf("bypass tag %0d sent before decoded tag %0d finished", tag, finish_tag));
+        end
+        if (jobs[tag].kind == KindBypass && jobs[tag].beats == 0 && open_decoded() >= 0)
+          preemptions++;
+        if (jobs[tag].kind == KindBypass && m_data_tlast && open_decoded() >= 0 && bypass_waiting()) begin
+          finish_tag = open_decoded();
+          fairness_events++;
+        end
+        if (tag == finish_tag && m_data_tlast) finish_tag = -1;
+        if (jobs[tag].beats == 0 && jobs[tag].timed) begin
+          latency = int'(cycle - jobs[tag].requested);
+          if (decoded_streaming) begin
+            preempt_checked++;
+            if (latency > preempt_max) preempt_max = latency;
+          end else begin
+            latency_checked++;
+            if (latency > latency_max) latency_max = latency;
+          end
+          if (latency > BypassLatency)
+            fail($sformatf("bypass tag %0d first beat after %0d cycles", tag, latency));
+        end
+        if (m_data_tdata != (jobs[tag].kind == KindBypass ? slot_mem[jobs[tag].slot][jobs[tag].beats]
+                                                           : hd_mem[2*jobs[tag].core+jobs[tag].half][jobs[tag].beats])) begin
+          fail($sformatf("tag %0d beat %0d data differs", tag, jobs[tag].beats));
+        end
+        if (m_data_tlast != (jobs[tag].beats == InfoCols - 1))
+          fail($sformatf("tag %0d TLAST on beat %0d", tag, jobs[tag].beats));
+        if (m_data_tuser != m_data_tid) fail("TUSER differs from TID");
+        jobs[tag].beats++;
+        if (m_data_tlast && jobs[tag].kind == KindBypass) bypass_open--;
+      end
+    end
+
+    if (rst_n && hd_free_valid) begin
+      half = 2 * hd_free_core + hd_free_half;
+      tag  = half_owner[half];
+      if (tag < 0) begin
+        fail($sformatf("free of half %0d/%0d not held", hd_free_core, hd_free_half));
+      end else if (jobs[tag].pass && jobs[tag].beats != InfoCols) begin
+        fail($sformatf("half of tag %0d freed before its last beat", tag));
+      end else begin
+        jobs[tag].freed  = 1;
+        half_owner[half] = -1;
+      end
+    end
+
+    if (rst_n && m_rdone_valid && m_rdone_ready) begin
+      tag = m_rdone_tag;
+      done_count++;
+      if (!jobs[tag].active) begin
+        fail($sformatf("release done for idle tag %0d", tag));
+      end else begin
+        if (m_rdone_pass != jobs[tag].pass)
+          fail($sformatf("tag %0d pass %0d, model %0d", tag, m_rdone_pass, jobs[tag].pass));
+        if (m_rdone_flips != jobs[tag].flips)
+          fail($sformatf("tag %0d flips %0d, model %0d", tag, m_rdone_flips, jobs[tag].flips));
+        if (jobs[tag].pass && jobs[tag].beats != InfoCols)
+          fail($sformatf("tag %0d done after %0d beats", tag, jobs[tag].beats));
+        if (m_rdone_pass) pass_count++;
+        else fail_count++;
+        jobs[tag].active = 0;
+        slot_owner[jobs[tag].slot] = -1;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    m_data_tready <= $urandom_range(99) < data_ready_percent;
+    m_rdone_ready <= $urandom_range(99) < rdone_ready_percent;
+  end
+
+  // REQUEST BUILDING
+  function automatic void load_word(input int handle, input bit to_slot, input int index);
+    bit [255:0] column;
+    for (int col = 0; col < Cols; col++) begin
+      void'(pls_cw_get_col(handle, col, column));
+      if (to_slot) slot_mem[index][col] = column[Z-1:0];
+      else hd_mem[index][col] = column[Z-1:0];
+    end
+  endfunction
+
+  function automatic int free_tag();
+    int start = $urandom_range(Tags - 1);
+    for (int step = 0; step < Tags; step++) begin
+      int tag = (start + step) % Tags;
+      if (!jobs[tag].active && (jobs[tag].kind == KindBypass || jobs[tag].freed)) return tag;
+    end
+    return -1;
+  endfunction
+
+  function automatic int free_slot();
+    int start = $urandom_range(Slots - 1);
+    for (int step = 0; step < Slots; step++) begin
+      if (slot_owner[(start+step)%Slots] < 0) return (start + step) % Slots;
+    end
+    return -1;
+  endfunction
+
+  function automatic int free_half();
+    int start = $urandom_range(Halves - 1);
+    for (int step = 0; step < Halves; step++) begin
+      if (half_owner[(start+step)%Halves] < 0) return (start + step) % Halves;
+    end
+    return -1;
+  endfunction
+
+  // A decoded codeword is the raw read with errors removed (passes), one with residual
+  // errors, or a wrong codeword whose CRC fails. Pass and flips come from the model.
+  task automatic build_request(input int kind, input int tag, input int slot, input int half);
+    int decoded = pls_cw_alloc();
+    int raw = pls_cw_alloc();
+    void'(pls_cw_random(decoded, 1));
+    jobs[tag].active = 1;
+    jobs[tag].kind   = kind;
+    jobs[tag].slot   = slot;
+    jobs[tag].beats  = 0;
+    jobs[tag].timed  = 0;
+    slot_owner[slot] = tag;
+    if (kind == KindBypass) begin
+      load_word(decoded, 1, slot);
+      jobs[tag].pass  = 1;
+      jobs[tag].flips = 0;
+      jobs[tag].freed = 0;
+    end else begin
+      if ($urandom_range(99) < fail_percent) begin
+        if ($urandom_range(1) == 0)
+          void'(pls_cw_flip_n(decoded, $urandom_range(8, 1), 0, Cols - 1));
+        else void'(pls_cw_random(decoded, 0));
+      end
+      void'(pls_cw_copy(raw, decoded));
+      void'(pls_cw_flip_n(raw, $urandom_range(400), 0, Cols - 1));
+      load_word(decoded, 0, half);
+      load_word(raw, 1, slot);
+      jobs[tag].pass   = pls_cw_syndrome_weight(decoded) == 0 && pls_cw_crc_pass(decoded) == 1;
+      jobs[tag].flips  = pls_cw_diff(decoded, raw);
+      jobs[tag].core   = half / 2;
+      jobs[tag].half   = half % 2;
+      jobs[tag].freed  = 0;
+      half_owner[half] = tag;
+    end
+    pls_cw_free(decoded);
+    pls_cw_free(raw);
+  endtask
+
+  // REQUEST DRIVER
+  // With now set, the caller is at a falling edge and the request goes out at once.
+  task automatic send_request(input int kind, input bit timed, input bit now = 1'b0);
+    int tag;
+    int slot;
+    int half;
+    bit first = 1'b1;
+    do begin
+      if (!(now && first)) @(negedge clk);
+      first = 1'b0;
+      tag   = free_tag();
+      slot  = free_slot();
+      half  = kind == KindBypass ? 0 : free_half();
+    end while (tag < 0 || slot < 0 || half < 0);
+    build_request(kind, tag, slot, half);
+    s_rel_valid <= 1'b1;
+    s_rel_tag <= tag[`PLS_TAG_W-1:0];
+    s_rel_bypass <= kind == KindBypass;
+    s_rel_slot <= slot[`PLS_SLOT_W-1:0];
+    s_rel_core <= jobs[tag].core[`PLS_CORE_W-1:0];
+    s_rel_half <= jobs[tag].half[0];
+    do @(posedge clk); while (!(s_rel_valid && s_rel_ready));
+    jobs[tag].requested = cycle;
+    jobs[tag].timed = timed && kind == KindBypass && bypass_open == 0 && data_ready_percent == 100;
+    if (kind == KindBypass) bypass_open++;
+    @(negedge clk);
+    s_rel_valid <= 1'b0;
+  endtask
+
+  function automatic bit all_done();
+    for (int tag = 0; tag < Tags; tag++) if (jobs[tag].active) return 0;
+    for (int half = 0; half < Halves; half++) if (half_owner[half] >= 0) return 0;
+    return 1;
+  endfunction
+
+  task automatic wait_drained();
+    int waited = 0;
+    while (!all_done() && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!all_done()) fail("releases still open at the end");
+  endtask
+
+  function automatic void clear_state();
+    for (int tag = 0; tag < Tags; tag++) begin
+      jobs[tag].active = 0;
+      jobs[tag].kind   = KindBypass;
+      jobs[tag].freed  = 1;
+      jobs[tag].core   = 0;
+      jobs[tag].half   = 0;
+    end
+    for (int slot = 0; slot < Slots; slot++) slot_owner[slot] = -1;
+    for (int half = 0; half < Halves; half++) half_owner[half] = -1;
+    bypass_open = 0;
+    finish_tag  = -1;
+  endfunction
+
+  // TEST SEQUENCES
+  task automatic run_mixed();
+    for (int index = 0; index < requests; index++) begin
+      send_request($urandom_range(99) < bypass_percent ? KindBypass : KindDecoded, 1'b0);
+      repeat ($urandom_range(40)) @(negedge clk);
+    end
+  endtask
+
+  // Bypass latency with the output idle, then with decoded packets streaming out.
+  task automatic run_latency();
+    for (int index = 0; index < requests / 2; index++) begin
+      wait_drained();
+      repeat (3) @(negedge clk);
+      send_request(KindBypass, 1'b1);
+    end
+    wait_drained();
+    decoded_streaming = 1;
+    fail_percent = 0;
+    for (int index = 0; index < requests / 2; index++) begin
+      send_request(KindDecoded, 1'b0);
+      send_request(KindDecoded, 1'b0);
+      repeat (180 + $urandom_range(60)) @(negedge clk);
+      send_request(KindBypass, 1'b1);
+      wait_drained();
+    end
+    if (preemptions == 0) fail("no bypass packet preempted a decoded one");
+  endtask
+
+  // Bursts of bypass packets while decoded packets stream out.
+  task automatic run_fairness();
+    fail_percent = 0;
+    for (int index = 0; index < requests / 5; index++) begin
+      send_request(KindDecoded, 1'b0);
+      send_request(KindDecoded, 1'b0);
+      repeat (170 + $urandom_range(40)) @(negedge clk);
+      repeat (3) send_request(KindBypass, 1'b0);
+      wait_drained();
+    end
+    if (fairness_events == 0)
+      fail("no bypass ended with another one waiting inside a decoded packet");
+  endtask
+
+  // Reset with checks, decodes and output in flight; every output is checked while reset is
+  // held, and a request waits at the port in the first cycle after reset.
+  task automatic run_reset();
+    for (int round = 0; round < 3; round++) begin
+      fork
+        begin
+          for (int index = 0; index < requests / 3; index++) begin
+            send_request($urandom_range(99) < bypass_percent ? KindBypass : KindDecoded, 1'b0);
+          end
+        end
+        begin
+          repeat (100 + $urandom_range(300)) @(negedge clk);
+        end
+      join_any
+      disable fork;
+      @(negedge clk);
+      rst_n <= 1'b0;
+      s_rel_valid <= 1'b0;
+      for (int hold = 0; hold < 4; hold++) begin
+        @(posedge clk);
+        if (s_rel_ready || m_rdone_valid || hd_free_valid || m_data_tvalid)
+          fail("an output is active in reset");
+      end
+      clear_state();
+      @(negedge clk);
+      rst_n <= 1'b1;
+      send_request(KindBypass, 1'b0, 1'b1);
+      wait_drained();
+    end
+  endtask
+
+  initial begin
+    int seed;
+    seed = int'($urandom_range(32767));
+    if (!$value$plusargs("test=%s", test_name)) test_name = "mixed";
+    if (!$value$plusargs("requests=%d", requests)) requests = 30;
+    if (!$value$plusargs("data_ready=%d", data_ready_percent)) data_ready_percent = 100;
+    if (!$value$plusargs("rdone_ready=%d", rdone_ready_percent)) rdone_ready_percent = 100;
+    if (!$value$plusargs("bypass=%d", bypass_percent)) bypass_percent = 40;
+    if (!$value$plusargs("fail=%d", fail_percent)) fail_percent = 30;
+    void'(pls_model_init(Z, seed));
+    clear_state();
+    s_rel_valid = 1'b0;
+    s_rel_tag = '0;
+    s_rel_bypass = 1'b0;
+    s_rel_slot = '0;
+    s_rel_core = '0;
+    s_rel_half = 1'b0;
+    m_data_tready = 1'b1;
+    m_rdone_ready = 1'b1;
+    repeat (5) @(negedge clk);
+    rst_n <= 1'b1;
+
+    fork
+      begin
+        case (test_name)
+          "latency": run_latency();
+          "reset": run_reset();
+          "fairness": run_fairness();
+          default: run_mixed();
+        endcase
+        wait_drained();
+      end
+      begin
+        repeat (TimeoutCycles) @(posedge clk);
+        fail("time-out");
+      end
+    join_any
+    disable fork;
+
+    if (latency_checked > 0) $display("METRIC release_bypass_latency_idle_max %0d", latency_max);
+    if (preempt_checked > 0)
+      $display("METRIC release_bypass_latency_streaming_max %0d", preempt_max);
+    if (errors == 0) begin
+      $display(
+          "PASS release %s Z %0d cores %0d: %0d done (%0d pass, %0d fail), %0d beats, bypass first beat worst %0d cycles idle (%0d timed), %0d with decoded streaming (%0d timed), %0d preemptions, %0d decoded finished first",
+          test_name, Z, NUM_CORES, done_count, pass_count, fail_count, beat_count, latency_max,
+          latency_checked, preempt_max, preempt_checked, preemptions, fairness_events);
+    end else begin
+      $display("FAIL release %s Z %0d cores %0d: %0d errors", test_name, Z, NUM_CORES, errors);
+    end
+    $finish;
+  end
+
+endmodule
+
+module tb_release_small;
+  tb_release #(
+      .Z(64),
+      .NUM_CORES(1)
+  ) tb ();
+endmodule

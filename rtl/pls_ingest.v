@@ -1,0 +1,371 @@
+// Sense stream ingest with line-rate syndrome weight, zero count and CRC check.
+
+`include "pls_defs.vh"
+
+module pls_ingest #(
+    parameter integer Z = 256
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // SENSE DATA IN
+    input  wire                         s_sense_tvalid,
+    output wire                         s_sense_tready,
+    input  wire [                Z-1:0] s_sense_tdata,
+    input  wire                         s_sense_tlast,
+    input  wire [`PLS_SENSE_USER_W-1:0] s_sense_tuser,
+
+    // HEADER LOOKUP
+    output wire                    hdr_valid,
+    output wire [  `PLS_RID_W-1:0] hdr_rid,
+    output wire [`PLS_SENSE_W-1:0] hdr_sense,
+    input  wire                    hdr_resp_valid,
+    input  wire [             1:0] hdr_resp_action,
+    input  wire [ `PLS_SLOT_W-1:0] hdr_resp_slot,
+    input  wire                    hdr_resp_soft,
+    input  wire                    hdr_resp_set,
+
+    // RESULTS
+    output wire                     m_res_valid,
+    input  wire                     m_res_ready,
+    output wire [   `PLS_RID_W-1:0] m_res_rid,
+    output wire [ `PLS_SENSE_W-1:0] m_res_sense,
+    output wire                     m_res_good,
+    output wire [  `PLS_SLOT_W-1:0] m_res_slot,
+    output wire [`PLS_WEIGHT_W-1:0] m_res_weight,
+    output wire [ `PLS_COUNT_W-1:0] m_res_zeros,
+    output wire                     m_res_crc_ok,
+
+    // CODEWORD BUFFER WRITE
+    output wire                   buf_wr_en,
+    output wire [`PLS_SLOT_W-1:0] buf_wr_slot,
+    output wire [ `PLS_COL_W-1:0] buf_wr_col,
+    output wire [          Z-1:0] buf_wr_data,
+
+    output wire err_stray
+);
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_LOOKUP = 3'd1;
+  localparam [2:0] ST_BACKOFF = 3'd2;
+  localparam [2:0] ST_TAKE = 3'd3;
+  localparam [2:0] ST_DISCARD = 3'd4;
+
+  localparam [1:0] RETRY_WAIT = 2'd3;  // cycles between a RETRY answer and the next lookup
+  localparam [`PLS_COL_W-1:0] LAST_COL = `PLS_COLS - 1;
+  localparam [`PLS_COL_W-1:0] LONG_BEAT = `PLS_COLS;  // saturated beat count of a long packet
+  localparam [`PLS_COL_W-1:0] CRC_LAST_COL = `PLS_INFO_COLS - 1;
+  localparam integer BEAT_ZEROS_W = $clog2(Z + 1);
+
+  wire [`PLS_RID_W-1:0] user_rid = s_sense_tuser[`PLS_RID_W-1:0];
+  wire [`PLS_SENSE_W-1:0] user_sense = s_sense_tuser[`PLS_RID_W+:`PLS_SENSE_W];
+
+  // PACKET STATE
+  reg [2:0] state_reg;
+  reg [2:0] state_next;
+  reg [1:0] backoff_reg;
+  reg [`PLS_COL_W-1:0] beat_reg;
+  reg [`PLS_RID_W-1:0] rid_reg;
+  reg [`PLS_SENSE_W-1:0] sense_reg;
+  reg [`PLS_SLOT_W-1:0] slot_reg;
+  reg hdr_valid_reg;
+  reg err_stray_reg;
+
+  // CLOSING PACKET
+  reg close_busy_reg;
+  reg [`PLS_RID_W-1:0] close_rid_reg;
+  reg [`PLS_SENSE_W-1:0] close_sense_reg;
+  reg [`PLS_SLOT_W-1:0] close_slot_reg;
+  reg close_good_reg;
+  reg close_stats_reg;  // waits for the sense-0 results
+
+  // RESULT REGISTER
+  reg m_res_valid_reg;
+  reg [`PLS_RID_W-1:0] m_res_rid_reg;
+  reg [`PLS_SENSE_W-1:0] m_res_sense_reg;
+  reg m_res_good_reg;
+  reg [`PLS_SLOT_W-1:0] m_res_slot_reg;
+  reg [`PLS_WEIGHT_W-1:0] m_res_weight_reg;
+  reg [`PLS_COUNT_W-1:0] m_res_zeros_reg;
+  reg m_res_crc_ok_reg;
+
+  // The first beat of a packet waits until the previous packet's result has left the
+  // closing stage, so the shared accumulators never hold two packets.
+  wire take_beat = state_reg == ST_TAKE && (beat_reg != 0 || !close_busy_reg);
+  wire tready = rst_n && (take_beat || state_reg == ST_DISCARD);
+  wire handshake = s_sense_tvalid && tready;
+  wire take_handshake = handshake && state_reg == ST_TAKE;
+  wire hard_sense = sense_reg == {`PLS_SENSE_W{1'b0}};
+  wire in_codeword = beat_reg < LONG_BEAT;
+  wire stats_beat = take_handshake && hard_sense && in_codeword;
+  wire crc_beat = stats_beat && beat_reg <= CRC_LAST_COL;
+  wire first_beat = beat_reg == {`PLS_COL_W{1'b0}};
+  wire stats_last = s_sense_tlast || beat_reg == LAST_COL;
+  wire crc_last = s_sense_tlast || beat_reg == CRC_LAST_COL;
+  wire packet_end = take_handshake && s_sense_tlast;
+  wire resp_here = state_reg == ST_LOOKUP && hdr_resp_valid;
+
+  assign s_sense_tready = tready;
+
+  // LOOKUP AND PACKET SEQUENCE
+  always @(*) begin
+    state_next = state_reg;
+    case (state_reg)
+      ST_IDLE: begin
+        if (s_sense_tvalid) begin
+          state_next = ST_LOOKUP;
+        end
+      end
+      ST_LOOKUP: begin
+        if (hdr_resp_valid) begin
+          case (hdr_resp_action)
+            `PLS_HDR_ACCEPT: state_next = ST_TAKE;
+            `PLS_HDR_RETRY: state_next = ST_BACKOFF;
+            default: state_next = ST_DISCARD;
+          endcase
+        end
+      end
+      ST_BACKOFF: begin
+        if (backoff_reg == 2'd0) begin
+          state_next = ST_IDLE;
+        end
+      end
+      ST_TAKE, ST_DISCARD: begin
+        if (handshake && s_sense_tlast) begin
+          state_next = ST_IDLE;
+        end
+      end
+      default: state_next = ST_IDLE;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= ST_IDLE;
+      backoff_reg <= 2'd0;
+      beat_reg <= {`PLS_COL_W{1'b0}};
+      hdr_valid_reg <= 1'b0;
+      err_stray_reg <= 1'b0;
+    end else begin
+      state_reg <= state_next;
+      hdr_valid_reg <= state_reg == ST_IDLE && s_sense_tvalid;
+      err_stray_reg <= resp_here && hdr_resp_action == `PLS_HDR_DROP;
+
+      if (resp_here) begin
+        backoff_reg <= RETRY_WAIT;
+      end else if (backoff_reg != 2'd0) begin
+        backoff_reg <= backoff_reg - 2'd1;
+      end
+
+      if (state_reg == ST_IDLE) begin
+        beat_reg <= {`PLS_COL_W{1'b0}};
+      end else if (take_handshake && beat_reg != LONG_BEAT) begin
+        beat_reg <= beat_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (state_reg == ST_IDLE && s_sense_tvalid) begin
+      rid_reg   <= user_rid;
+      sense_reg <= user_sense;
+    end
+    if (resp_here) begin
+      slot_reg <= hdr_resp_slot;
+    end
+  end
+
+  assign hdr_valid = hdr_valid_reg && rst_n;
+  assign hdr_rid   = rid_reg;
+  assign hdr_sense = sense_reg;
+  assign err_stray = err_stray_reg && rst_n;
+
+  // CODEWORD BUFFER WRITE
+  reg                   buf_wr_en_reg;
+  reg [`PLS_SLOT_W-1:0] buf_wr_slot_reg;
+  reg [ `PLS_COL_W-1:0] buf_wr_col_reg;
+  reg [          Z-1:0] buf_wr_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      buf_wr_en_reg <= 1'b0;
+    end else begin
+      buf_wr_en_reg <= stats_beat;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stats_beat) begin
+      buf_wr_slot_reg <= slot_reg;
+      buf_wr_col_reg  <= beat_reg;
+      buf_wr_data_reg <= s_sense_tdata;
+    end
+  end
+
+  assign buf_wr_en   = buf_wr_en_reg && rst_n;
+  assign buf_wr_slot = buf_wr_slot_reg;
+  assign buf_wr_col  = buf_wr_col_reg;
+  assign buf_wr_data = buf_wr_data_reg;
+
+  // SYNDROME WEIGHT
+  wire                     synd_valid;
+  wire [`PLS_WEIGHT_W-1:0] synd_weight;
+
+  pls_synd_acc #(
+      .Z(Z)
+  ) u_synd_acc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(stats_beat),
+      .in_first(first_beat),
+      .in_last(stats_last),
+      .in_col(beat_reg),
+      .in_data(s_sense_tdata),
+      .out_valid(synd_valid),
+      .out_weight(synd_weight)
+  );
+
+  // CRC
+  wire crc_valid;
+  wire crc_ok;
+
+  pls_crc32c #(
+      .Z(Z)
+  ) u_crc32c (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(crc_beat),
+      .in_first(first_beat),
+      .in_last(crc_last),
+      .in_data(s_sense_tdata),
+      .out_valid(crc_valid),
+      .out_ok(crc_ok)
+  );
+
+  // ZERO COUNT
+  wire [BEAT_ZEROS_W-1:0] beat_zeros;
+  reg  [             1:0] zero_valid_reg;
+  reg  [             1:0] zero_first_reg;
+  reg  [`PLS_COUNT_W-1:0] zeros_reg;
+
+  pls_popcount #(
+      .WIDTH(Z)
+  ) u_zero_count (
+      .clk(clk),
+      .in_bits(~s_sense_tdata),
+      .out_count(beat_zeros)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      zero_valid_reg <= 2'b00;
+      zero_first_reg <= 2'b00;
+    end else begin
+      zero_valid_reg <= {zero_valid_reg[0], stats_beat};
+      zero_first_reg <= {zero_first_reg[0], first_beat};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (zero_valid_reg[1]) begin
+      if (zero_first_reg[1]) begin
+        zeros_reg <= {{(`PLS_COUNT_W - BEAT_ZEROS_W) {1'b0}}, beat_zeros};
+      end else begin
+        zeros_reg <= zeros_reg + {{(`PLS_COUNT_W - BEAT_ZEROS_W) {1'b0}}, beat_zeros};
+      end
+    end
+  end
+
+  // SENSE-0 RESULTS
+  // The syndrome weight is the last of the three to settle, so its valid marks all of them.
+  reg stats_ready_reg;
+  reg [`PLS_WEIGHT_W-1:0] stats_weight_reg;
+  reg [`PLS_COUNT_W-1:0] stats_zeros_reg;
+  reg stats_crc_ok_reg;
+  reg crc_ok_reg;
+
+  wire stats_ready = stats_ready_reg || synd_valid;
+  wire [`PLS_WEIGHT_W-1:0] stats_weight = stats_ready_reg ? stats_weight_reg : synd_weight;
+  wire [`PLS_COUNT_W-1:0] stats_zeros = stats_ready_reg ? stats_zeros_reg : zeros_reg;
+  wire stats_crc_ok = stats_ready_reg ? stats_crc_ok_reg : crc_ok_reg;
+  wire close_done = close_busy_reg && (!close_stats_reg || stats_ready)
+      && (!m_res_valid_reg || m_res_ready);
+
+  always @(posedge clk) begin
+    if (crc_valid) begin
+      crc_ok_reg <= crc_ok;
+    end
+    if (synd_valid) begin
+      stats_weight_reg <= synd_weight;
+      stats_zeros_reg  <= zeros_reg;
+      stats_crc_ok_reg <= crc_ok_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stats_ready_reg <= 1'b0;
+    end else if (close_done && close_stats_reg) begin
+      stats_ready_reg <= 1'b0;
+    end else if (synd_valid) begin
+      stats_ready_reg <= 1'b1;
+    end
+  end
+
+  // CLOSING STAGE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      close_busy_reg <= 1'b0;
+    end else if (packet_end) begin
+      close_busy_reg <= 1'b1;
+    end else if (close_done) begin
+      close_busy_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (packet_end) begin
+      close_rid_reg   <= rid_reg;
+      close_sense_reg <= sense_reg;
+      close_slot_reg  <= slot_reg;
+      close_good_reg  <= beat_reg == LAST_COL;
+      close_stats_reg <= hard_sense;
+    end
+  end
+
+  // RESULT OUTPUT
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_res_valid_reg <= 1'b0;
+    end else if (close_done) begin
+      m_res_valid_reg <= 1'b1;
+    end else if (m_res_ready) begin
+      m_res_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (close_done) begin
+      m_res_rid_reg    <= close_rid_reg;
+      m_res_sense_reg  <= close_sense_reg;
+      m_res_good_reg   <= close_good_reg;
+      m_res_slot_reg   <= close_slot_reg;
+      m_res_weight_reg <= close_stats_reg ? stats_weight : {`PLS_WEIGHT_W{1'b0}};
+      m_res_zeros_reg  <= close_stats_reg ? stats_zeros : {`PLS_COUNT_W{1'b0}};
+      m_res_crc_ok_reg <= close_stats_reg && close_good_reg && stats_crc_ok;
+    end
+  end
+
+  assign m_res_valid = m_res_valid_reg && rst_n;
+  assign m_res_rid = m_res_rid_reg;
+  assign m_res_sense = m_res_sense_reg;
+  assign m_res_good = m_res_good_reg;
+  assign m_res_slot = m_res_slot_reg;
+  assign m_res_weight = m_res_weight_reg;
+  assign m_res_zeros = m_res_zeros_reg;
+  assign m_res_crc_ok = m_res_crc_ok_reg;
+
+  // Soft-plane writes belong to the soft-read assembler, which takes senses 1 to 6 itself.
+  wire unused_soft = hdr_resp_soft ^ hdr_resp_set;
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/sva/pls_ingest_checker.sv
+rtl/sva/pls_release_checker.sv

@@ -1,0 +1,130 @@
+// Stream, lookup and result rules of the ingest.
+
+`include "pls_defs.vh"
+
+module pls_ingest_checker #(
+    parameter integer Z = 256
+) (
+    input wire                         clk,
+    input wire                         rst_n,
+    input wire                         s_sense_tvalid,
+    input wire                         s_sense_tready,
+    input wire [                Z-1:0] s_sense_tdata,
+    input wire                         s_sense_tlast,
+    input wire [`PLS_SENSE_USER_W-1:0] s_sense_tuser,
+    input wire                         hdr_valid,
+    input wire                         hdr_resp_valid,
+    input wire                         m_res_valid,
+    input wire                         m_res_ready,
+    input wire [       `PLS_RID_W-1:0] m_res_rid,
+    input wire [     `PLS_SENSE_W-1:0] m_res_sense,
+    input wire                         m_res_good,
+    input wire [      `PLS_SLOT_W-1:0] m_res_slot,
+    input wire [    `PLS_WEIGHT_W-1:0] m_res_weight,
+    input wire [     `PLS_COUNT_W-1:0] m_res_zeros,
+    input wire                         m_res_crc_ok,
+    input wire                         buf_wr_en,
+    input wire [       `PLS_COL_W-1:0] buf_wr_col,
+    input wire                         err_stray,
+    input wire                         packet_end,
+    input wire                         close_busy_reg
+);
+
+  localparam integer RESULT_LATENCY = 8;  // last beat to result, from the architecture budget
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // RESET
+  a_quiet_in_reset :
+  assert property (!rst_n |-> !s_sense_tready && !hdr_valid && !m_res_valid && !buf_wr_en
+                   && !err_stray);
+
+  // SENSE STREAM
+  a_sense_valid_hold :
+  assert property (disable iff (!rst_n) s_sense_tvalid && !s_sense_tready |=> s_sense_tvalid);
+
+  a_sense_payload_stable :
+  assert property (disable iff (!rst_n) s_sense_tvalid && !s_sense_tready |=> $stable(
+      s_sense_tdata
+  ) && $stable(
+      s_sense_tlast
+  ) && $stable(
+      s_sense_tuser
+  ));
+
+  // HEADER LOOKUP
+  a_one_lookup :
+  assert property (disable iff (!rst_n) hdr_valid |=> !hdr_valid);
+
+  a_lookup_answered :
+  assert property (disable iff (!rst_n) hdr_valid |=> hdr_resp_valid);
+
+  a_answer_asked :
+  assert property (disable iff (!rst_n) hdr_resp_valid |-> $past(hdr_valid));
+
+  a_no_beat_in_lookup :
+  assert property (disable iff (!rst_n) hdr_valid |-> !s_sense_tready);
+
+  // RESULTS
+  a_res_valid_hold :
+  assert property (disable iff (!rst_n) m_res_valid && !m_res_ready |=> m_res_valid);
+
+  a_res_payload_stable :
+  assert property (disable iff (!rst_n) m_res_valid && !m_res_ready |=> $stable(
+      m_res_rid
+  ) && $stable(
+      m_res_sense
+  ) && $stable(
+      m_res_good
+  ) && $stable(
+      m_res_slot
+  ) && $stable(
+      m_res_weight
+  ) && $stable(
+      m_res_zeros
+  ) && $stable(
+      m_res_crc_ok
+  ));
+
+  a_crc_only_when_good :
+  assert property (disable iff (!rst_n) m_res_valid && m_res_crc_ok |-> m_res_good);
+
+  a_result_in_time :
+  assert property (disable iff (!rst_n)
+                   packet_end && !close_busy_reg && !m_res_valid |->
+                   ##[1:RESULT_LATENCY] m_res_valid);
+
+  // CODEWORD BUFFER WRITE
+  a_write_in_codeword :
+  assert property (disable iff (!rst_n) buf_wr_en |-> buf_wr_col < `PLS_COLS);
+
+endmodule
+
+bind pls_ingest pls_ingest_checker #(
+    .Z(Z)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_sense_tvalid(s_sense_tvalid),
+    .s_sense_tready(s_sense_tready),
+    .s_sense_tdata(s_sense_tdata),
+    .s_sense_tlast(s_sense_tlast),
+    .s_sense_tuser(s_sense_tuser),
+    .hdr_valid(hdr_valid),
+    .hdr_resp_valid(hdr_resp_valid),
+    .m_res_valid(m_res_valid),
+    .m_res_ready(m_res_ready),
+    .m_res_rid(m_res_rid),
+    .m_res_sense(m_res_sense),
+    .m_res_good(m_res_good),
+    .m_res_slot(m_res_slot),
+    .m_res_weight(m_res_weight),
+    .m_res_zeros(m_res_zeros),
+    .m_res_crc_ok(m_res_crc_ok),
+    .buf_wr_en(buf_wr_en),
+    .buf_wr_col(buf_wr_col),
+    .err_stray(err_stray),
+    .packet_end(packet_end),
+    .close_busy_reg(close_busy_reg)
+);

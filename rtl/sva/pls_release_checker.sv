@@ -1,0 +1,170 @@
+// Data-out packet rules and handshakes of the release checker.
+
+`include "pls_defs.vh"
+
+module pls_release_checker #(
+    parameter integer Z = 256,
+    parameter integer NUM_CORES = 4
+) (
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    s_rel_valid,
+    input wire                    s_rel_ready,
+    input wire [  `PLS_TAG_W-1:0] s_rel_tag,
+    input wire                    s_rel_bypass,
+    input wire [ `PLS_SLOT_W-1:0] s_rel_slot,
+    input wire [ `PLS_CORE_W-1:0] s_rel_core,
+    input wire                    s_rel_half,
+    input wire                    m_rdone_valid,
+    input wire                    m_rdone_ready,
+    input wire [  `PLS_TAG_W-1:0] m_rdone_tag,
+    input wire                    m_rdone_pass,
+    input wire [`PLS_FLIPS_W-1:0] m_rdone_flips,
+    input wire                    hd_free_valid,
+    input wire [   NUM_CORES-1:0] chk_hd_rd_en,
+    input wire                    chk_hd_rd_half,
+    input wire [   NUM_CORES-1:0] out_hd_rd_en,
+    input wire                    out_hd_rd_half,
+    input wire                    m_data_tvalid,
+    input wire                    m_data_tready,
+    input wire [           Z-1:0] m_data_tdata,
+    input wire                    m_data_tlast,
+    input wire [  `PLS_TAG_W-1:0] m_data_tid,
+    input wire [  `PLS_TAG_W-1:0] m_data_tuser
+);
+
+  localparam integer MAX_OPEN = 2;
+  localparam integer BEAT_W = 8;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // PACKET TRACKING
+  logic [BEAT_W-1:0] beat_count[`PLS_TAGS];  // beats sent of the tag's open packet
+  logic [`PLS_TAGS-1:0] sent;  // last beat sent, release done not yet reported
+  int open_count;
+
+  wire data_beat = m_data_tvalid && m_data_tready;
+  wire [BEAT_W-1:0] tag_beats = beat_count[m_data_tid];
+  wire opening = data_beat && tag_beats == 0 && !m_data_tlast;
+  wire closing = data_beat && m_data_tlast && tag_beats != 0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int tag = 0; tag < `PLS_TAGS; tag++) begin
+        beat_count[tag] <= '0;
+      end
+      sent <= '0;
+      open_count <= 0;
+    end else begin
+      if (data_beat) begin
+        beat_count[m_data_tid] <= m_data_tlast ? '0 : tag_beats + 1'b1;
+      end
+      open_count <= open_count + (opening ? 1 : 0) - (closing ? 1 : 0);
+      if (data_beat && m_data_tlast) begin
+        sent[m_data_tid] <= 1'b1;
+      end
+      if (m_rdone_valid && m_rdone_ready && m_rdone_pass) begin
+        sent[m_rdone_tag] <= 1'b0;
+      end
+    end
+  end
+
+  // RESET
+  a_quiet_in_reset :
+  assert property (!rst_n |-> !s_rel_ready && !m_rdone_valid && !hd_free_valid && !m_data_tvalid);
+
+  // DATA OUT
+  a_data_valid_hold :
+  assert property (disable iff (!rst_n) m_data_tvalid && !m_data_tready |=> m_data_tvalid);
+
+  a_data_payload_stable :
+  assert property (disable iff (!rst_n) m_data_tvalid && !m_data_tready |=> $stable(
+      m_data_tdata
+  ) && $stable(
+      m_data_tlast
+  ) && $stable(
+      m_data_tid
+  ) && $stable(
+      m_data_tuser
+  ));
+
+  a_id_is_user :
+  assert property (disable iff (!rst_n) m_data_tvalid |-> m_data_tid == m_data_tuser);
+
+  a_last_on_beat_129 :
+  assert property (disable iff (!rst_n)
+                   data_beat |-> m_data_tlast == (tag_beats == `PLS_INFO_COLS - 1));
+
+  a_two_open_at_most :
+  assert property (disable iff (!rst_n) open_count <= MAX_OPEN);
+
+  // RELEASE REQUESTS AND REPORTS
+  a_rel_valid_hold :
+  assert property (disable iff (!rst_n) s_rel_valid && !s_rel_ready |=> s_rel_valid);
+
+  a_rel_payload_stable :
+  assert property (disable iff (!rst_n) s_rel_valid && !s_rel_ready |=> $stable(
+      s_rel_tag
+  ) && $stable(
+      s_rel_bypass
+  ) && $stable(
+      s_rel_slot
+  ) && $stable(
+      s_rel_core
+  ) && $stable(
+      s_rel_half
+  ));
+
+  a_rdone_valid_hold :
+  assert property (disable iff (!rst_n) m_rdone_valid && !m_rdone_ready |=> m_rdone_valid);
+
+  a_rdone_payload_stable :
+  assert property (disable iff (!rst_n) m_rdone_valid && !m_rdone_ready |=> $stable(
+      m_rdone_tag
+  ) && $stable(
+      m_rdone_pass
+  ) && $stable(
+      m_rdone_flips
+  ));
+
+  // CORE HALVES
+  a_engines_on_different_halves :
+  assert property (disable iff (!rst_n)
+                   (chk_hd_rd_en & out_hd_rd_en) != '0 |-> chk_hd_rd_half != out_hd_rd_half);
+
+  a_pass_after_last_beat :
+  assert property (disable iff (!rst_n) m_rdone_valid && m_rdone_pass |-> sent[m_rdone_tag]);
+
+endmodule
+
+bind pls_release pls_release_checker #(
+    .Z(Z),
+    .NUM_CORES(NUM_CORES)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_rel_valid(s_rel_valid),
+    .s_rel_ready(s_rel_ready),
+    .s_rel_tag(s_rel_tag),
+    .s_rel_bypass(s_rel_bypass),
+    .s_rel_slot(s_rel_slot),
+    .s_rel_core(s_rel_core),
+    .s_rel_half(s_rel_half),
+    .m_rdone_valid(m_rdone_valid),
+    .m_rdone_ready(m_rdone_ready),
+    .m_rdone_tag(m_rdone_tag),
+    .m_rdone_pass(m_rdone_pass),
+    .m_rdone_flips(m_rdone_flips),
+    .hd_free_valid(hd_free_valid),
+    .chk_hd_rd_en(chk_hd_rd_en),
+    .chk_hd_rd_half(chk_hd_rd_half),
+    .out_hd_rd_en(out_hd_rd_en),
+    .out_hd_rd_half(out_hd_rd_half),
+    .m_data_tvalid(m_data_tvalid),
+    .m_data_tready(m_data_tready),
+    .m_data_tdata(m_data_tdata),
+    .m_data_tlast(m_data_tlast),
+    .m_data_tid(m_data_tid),
+    .m_data_tuser(m_data_tuser)
+);
