@@ -11,9 +11,14 @@ SIM_ARGS ?=
 sim: model-lib
 	$(MAKE) --no-print-directory sim-run
 
+# SIM_RANDOM_MODULE: modules whose state starts from random values drawn from the seed
+SIM_RANDOM_MODULE ?=
+SIM_RANDOM_ARGS = $(if $(strip $(SIM_RANDOM_MODULE)),--two-state=random:$(SIM_SEED) \
+  $(foreach module,$(SIM_RANDOM_MODULE),--two-state-module $(module)))
+
 sim-run:
 	$(SIMULATOR) sim -f $(SIM_FILES) -sv_lib $(MODEL_LIB_BASE) --top $(SIM_TOP) \
-	  --seed $(SIM_SEED) $(SIM_ARGS)
+	  --seed $(SIM_SEED) $(SIM_RANDOM_ARGS) $(SIM_ARGS)
 
 # Elaboration check of every build: no latch, loop, undriven or multiply driven net
 elab:
