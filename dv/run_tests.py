@@ -52,9 +52,12 @@ def run_one(words, build, timeout):
     log = build / f"{name}.log"
     if kind == "sim":
         top, files, seed = words[2], words[3], words[4]
-        args = " ".join(words[5:])
+        # random=MODULE starts that module's registers and memories from random values
+        randoms = [w.split("=", 1)[1] for w in words[5:] if w.startswith("random=")]
+        args = " ".join(w for w in words[5:] if not w.startswith("random="))
         command = ["make", "-s", "--no-print-directory", "sim-run", f"SIM_TOP={top}",
-                   f"SIM_FILES={files}", f"SIM_SEED={seed}", f"SIM_ARGS={args}"]
+                   f"SIM_FILES={files}", f"SIM_SEED={seed}", f"SIM_ARGS={args}",
+                   f"SIM_RANDOM_MODULE={' '.join(randoms)}"]
     else:
         command = ["bash", "-c", " ".join(words[2:])]
     start = time.time()
