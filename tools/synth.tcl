@@ -55,7 +55,7 @@ set_thread_count 8
 set_design_rules -same_polarity
 read_rtl {*}$options {*}$files
 link_design $top
-read_sdc syn/pls_ldpc.sdc
+read_sdc -read_dir syn syn/pls_ldpc_synth.sdc
 synthesize
 
 file mkdir $out_dir
