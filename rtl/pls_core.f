@@ -1,0 +1,9 @@
++incdir+rtl
+rtl/pls_core_rotator.v
+rtl/pls_core_popcount.v
+rtl/pls_core_issue.v
+rtl/pls_core_phase1.v
+rtl/pls_core_phase2.v
+rtl/pls_core_monitor.v
+rtl/pls_core_hd_mem.v
+rtl/pls_core.v

@@ -1,0 +1,252 @@
+// Phase-1 schedule sequencer with the pending-column hazard check.
+
+`include "pls_defs.vh"
+
+module pls_core_issue #(
+    parameter integer Z = 256
+) (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        start,
+    input  wire                        kill,
+    input  wire [     `PLS_ITER_W-1:0] max_iter,
+    // write-back of phase 2
+    input  wire                        clear_en_a,
+    input  wire [`PLS_BANK_ADDR_W-1:0] clear_addr_a,
+    input  wire                        clear_en_b,
+    input  wire [`PLS_BANK_ADDR_W-1:0] clear_addr_b,
+    // channel read, answered two cycles later
+    output wire                        ch_rd_en,
+    output wire [`PLS_BANK_ADDR_W-1:0] ch_rd_addr_a,
+    output wire [`PLS_BANK_ADDR_W-1:0] ch_rd_addr_b,
+    output wire                        hazard_stall,
+    // issued pair, one cycle after issue
+    output reg                         s1_valid,
+    output reg                         s1_iter1,
+    output reg                         s1_first,
+    output reg                         s1_last,
+    output reg  [                 3:0] s1_layer,
+    output reg  [                 4:0] s1_pair,
+    output reg  [                 8:0] s1_index,
+    output reg                         s1_valid_a,
+    output reg                         s1_valid_b,
+    output reg                         s1_init_a,
+    output reg                         s1_init_b,
+    output reg  [                 7:0] s1_shift_a,
+    output reg  [                 7:0] s1_shift_b,
+    output reg  [`PLS_BANK_ADDR_W-1:0] s1_addr_a,
+    output reg  [`PLS_BANK_ADDR_W-1:0] s1_addr_b
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // the table serves every unit, not every entry is used here
+  `include "pls_code_table.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [0:0] Z64 = (Z == 64);
+  localparam integer ENTRY_W = 40;
+  localparam integer LAST_INDEX_INT = PLS_SCHED_LEN - 1;
+  localparam [8:0] LAST_INDEX = LAST_INDEX_INT[8:0];
+
+  // ENTRY FIELDS
+  localparam integer F_ADDR_B = 0;
+  localparam integer F_ADDR_A = 7;
+  localparam integer F_SHIFT_B = 14;
+  localparam integer F_SHIFT_A = 22;
+  localparam integer F_INIT_B = 30;
+  localparam integer F_INIT_A = 31;
+  localparam integer F_VALID_B = 32;
+  localparam integer F_VALID_A = 33;
+  localparam integer F_LAST = 34;
+  localparam integer F_FIRST = 35;
+  localparam integer F_LAYER = 36;
+
+  function automatic [ENTRY_W-1:0] sched_entry;
+    input [8:0] index;
+    begin
+      sched_entry = {
+        pls_sched_layer(index),
+        pls_sched_first_pair(index),
+        pls_sched_last_pair(index),
+        pls_sched_valid_a(index),
+        pls_sched_valid_b(index),
+        pls_sched_init_a(index),
+        pls_sched_init_b(index),
+        pls_sched_shift_a(index, Z64),
+        pls_sched_shift_b(index, Z64),
+        pls_col_addr(pls_sched_col_a(index)),
+        pls_col_addr(pls_sched_col_b(index))
+      };
+    end
+  endfunction
+
+  reg                         active_reg;
+  reg  [     `PLS_ITER_W-1:0] iter_reg;
+  reg  [                 4:0] pair_reg;
+
+  // SCHEDULE PREFETCH
+  reg  [                 8:0] look_index_reg;
+  reg                         next_valid_reg;
+  reg  [                 8:0] next_index_reg;
+  reg  [         ENTRY_W-1:0] next_entry_reg;
+  reg                         entry_valid_reg;
+  reg  [                 8:0] entry_index_reg;
+  reg  [         ENTRY_W-1:0] entry_reg;
+
+  // PENDING COLUMNS PER BANK
+  reg  [  `PLS_BANK_COLS-1:0] pending_a_reg;
+  reg  [  `PLS_BANK_COLS-1:0] pending_b_reg;
+  wire [               127:0] pending_a_padded;  // every 7-bit address reads a defined bit
+  wire [               127:0] pending_b_padded;
+
+  wire [`PLS_BANK_ADDR_W-1:0] entry_addr_a;
+  wire [`PLS_BANK_ADDR_W-1:0] entry_addr_b;
+  wire                        entry_valid_a;
+  wire                        entry_valid_b;
+  wire                        entry_first;
+  wire                        hazard_a;
+  wire                        hazard_b;
+  wire                        stall;
+  wire                        issue;
+  wire                        advance_entry;
+  wire                        advance_next;
+  wire [     `PLS_ITER_W-1:0] iter_limit;
+  wire [                 4:0] pair_now;
+  wire [  `PLS_BANK_COLS-1:0] set_a;
+  wire [  `PLS_BANK_COLS-1:0] set_b;
+  wire [  `PLS_BANK_COLS-1:0] clear_a;
+  wire [  `PLS_BANK_COLS-1:0] clear_b;
+
+  assign entry_addr_a = entry_reg[F_ADDR_A+:`PLS_BANK_ADDR_W];
+  assign entry_addr_b = entry_reg[F_ADDR_B+:`PLS_BANK_ADDR_W];
+  assign entry_valid_a = entry_reg[F_VALID_A];
+  assign entry_valid_b = entry_reg[F_VALID_B];
+  assign entry_first = entry_reg[F_FIRST];
+
+  // HAZARD CHECK
+  assign pending_a_padded = {{(128 - `PLS_BANK_COLS) {1'b0}}, pending_a_reg};
+  assign pending_b_padded = {{(128 - `PLS_BANK_COLS) {1'b0}}, pending_b_reg};
+
+  // A column written back in this cycle may be read from the next cycle on.
+  assign hazard_a = entry_valid_a && pending_a_padded[entry_addr_a]
+      && !(clear_en_a && clear_addr_a == entry_addr_a);
+  assign hazard_b = entry_valid_b && pending_b_padded[entry_addr_b]
+      && !(clear_en_b && clear_addr_b == entry_addr_b);
+  assign stall = active_reg && entry_valid_reg && (hazard_a || hazard_b);
+  assign issue = active_reg && entry_valid_reg && !hazard_a && !hazard_b;
+  assign hazard_stall = stall;
+
+  assign advance_entry = issue || !entry_valid_reg;
+  assign advance_next = active_reg && (advance_entry || !next_valid_reg);
+
+  assign iter_limit = (max_iter == {`PLS_ITER_W{1'b0}}) ? {{(`PLS_ITER_W - 1) {1'b0}}, 1'b1} : max_iter;
+  assign pair_now = entry_first ? 5'd0 : pair_reg;
+
+  // CHANNEL READ
+  // The read repeats while the pair is stalled, so the answer always matches the issue cycle.
+  assign ch_rd_en = active_reg && entry_valid_reg && iter_reg == {{(`PLS_ITER_W - 1) {1'b0}}, 1'b1}
+      && (entry_reg[F_INIT_A] || entry_reg[F_INIT_B]);
+  assign ch_rd_addr_a = entry_addr_a;
+  assign ch_rd_addr_b = entry_addr_b;
+
+  // SEQUENCE CONTROL
+  always @(posedge clk) begin
+    if (!rst_n || kill) begin
+      active_reg      <= 1'b0;
+      iter_reg        <= {{(`PLS_ITER_W - 1) {1'b0}}, 1'b1};
+      pair_reg        <= 5'd0;
+      look_index_reg  <= 9'd0;
+      next_valid_reg  <= 1'b0;
+      entry_valid_reg <= 1'b0;
+    end else if (start) begin
+      active_reg      <= 1'b1;
+      iter_reg        <= {{(`PLS_ITER_W - 1) {1'b0}}, 1'b1};
+      pair_reg        <= 5'd0;
+      look_index_reg  <= 9'd2;
+      next_valid_reg  <= 1'b1;
+      entry_valid_reg <= 1'b1;
+    end else begin
+      if (advance_next) begin
+        next_valid_reg <= 1'b1;
+        look_index_reg <= (look_index_reg == LAST_INDEX) ? 9'd0 : look_index_reg + 9'd1;
+      end
+
+      if (advance_entry) begin
+        entry_valid_reg <= next_valid_reg;
+      end
+
+      if (issue) begin
+        pair_reg <= pair_now + 5'd1;
+        if (entry_index_reg == LAST_INDEX) begin
+          if (iter_reg == iter_limit) begin
+            active_reg <= 1'b0;
+          end else begin
+            iter_reg <= iter_reg + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // The first two entries are constants, so a codeword issues its first pair right after the request.
+  always @(posedge clk) begin
+    if (start) begin
+      next_index_reg  <= 9'd1;
+      next_entry_reg  <= sched_entry(9'd1);
+      entry_index_reg <= 9'd0;
+      entry_reg       <= sched_entry(9'd0);
+    end else begin
+      if (advance_next) begin
+        next_index_reg <= look_index_reg;
+        next_entry_reg <= sched_entry(look_index_reg);
+      end
+
+      if (advance_entry) begin
+        entry_index_reg <= next_index_reg;
+        entry_reg       <= next_entry_reg;
+      end
+    end
+  end
+
+  // PENDING MASK
+  assign set_a   = (issue && entry_valid_a) ? ({{(`PLS_BANK_COLS - 1) {1'b0}}, 1'b1} << entry_addr_a) : {`PLS_BANK_COLS{1'b0}};
+  assign set_b   = (issue && entry_valid_b) ? ({{(`PLS_BANK_COLS - 1) {1'b0}}, 1'b1} << entry_addr_b) : {`PLS_BANK_COLS{1'b0}};
+  assign clear_a = clear_en_a ? ({{(`PLS_BANK_COLS - 1) {1'b0}}, 1'b1} << clear_addr_a) : {`PLS_BANK_COLS{1'b0}};
+  assign clear_b = clear_en_b ? ({{(`PLS_BANK_COLS - 1) {1'b0}}, 1'b1} << clear_addr_b) : {`PLS_BANK_COLS{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n || kill || start) begin
+      pending_a_reg <= {`PLS_BANK_COLS{1'b0}};
+      pending_b_reg <= {`PLS_BANK_COLS{1'b0}};
+    end else begin
+      pending_a_reg <= (pending_a_reg & ~clear_a) | set_a;
+      pending_b_reg <= (pending_b_reg & ~clear_b) | set_b;
+    end
+  end
+
+  // ISSUED PAIR
+  always @(posedge clk) begin
+    if (!rst_n || kill) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_iter1   <= iter_reg == {{(`PLS_ITER_W - 1) {1'b0}}, 1'b1};
+    s1_first   <= entry_first;
+    s1_last    <= entry_reg[F_LAST];
+    s1_layer   <= entry_reg[F_LAYER+:4];
+    s1_pair    <= pair_now;
+    s1_index   <= entry_index_reg;
+    s1_valid_a <= entry_valid_a;
+    s1_valid_b <= entry_valid_b;
+    s1_init_a  <= entry_reg[F_INIT_A];
+    s1_init_b  <= entry_reg[F_INIT_B];
+    s1_shift_a <= entry_reg[F_SHIFT_A+:8];
+    s1_shift_b <= entry_reg[F_SHIFT_B+:8];
+    s1_addr_a  <= entry_addr_a;
+    s1_addr_b  <= entry_addr_b;
+  end
+
+endmodule

@@ -1,0 +1,48 @@
+// Saturation bound of the 7-bit APP and variable-to-check values.
+
+module pls_core_bound_checker #(
+    parameter integer Z = 256
+) (
+    input wire           clk,
+    input wire           rst_n,
+    input wire [7*Z-1:0] values_a,
+    input wire [7*Z-1:0] values_b
+);
+
+  function automatic bit any_wrapped(input logic [7*Z-1:0] values);
+    any_wrapped = 1'b0;
+    for (int lane = 0; lane < Z; lane++) begin
+      if (values[lane*7+:7] == 7'b1000000) begin
+        any_wrapped = 1'b1;
+      end
+    end
+  endfunction
+
+  // -64 is outside the symmetric range and is never produced. The first sample is skipped
+  // because these registers start from random state.
+  a_values_symmetric :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> !any_wrapped(
+      values_a
+  ) && !any_wrapped(
+      values_b
+  ));
+
+endmodule
+
+bind pls_core_phase1 pls_core_bound_checker #(
+    .Z(Z)
+) u_q_checker (
+    .clk(clk),
+    .rst_n(1'b1),
+    .values_a(q_a_reg),
+    .values_b(q_b_reg)
+);
+
+bind pls_core_phase2 pls_core_bound_checker #(
+    .Z(Z)
+) u_app_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .values_a(app_a_reg),
+    .values_b(app_b_reg)
+);

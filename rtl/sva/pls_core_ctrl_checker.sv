@@ -1,0 +1,179 @@
+// Handshake, memory-ownership and sequencing rules of the min-sum core.
+
+`include "pls_defs.vh"
+
+module pls_core_ctrl_checker (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       s_req_ready,
+    input wire       m_done_valid,
+    input wire       m_done_ready,
+    input wire [5:0] m_done_tag,
+    input wire       m_done_half,
+    input wire [1:0] m_done_reason,
+    input wire [9:0] m_done_layers,
+    input wire       chk_rd_en,
+    input wire       chk_rd_half,
+    input wire       out_rd_en,
+    input wire       out_rd_half,
+    input wire [1:0] hd_free,
+    input wire [1:0] state_reg,
+    input wire [1:0] hd_busy_reg,
+    input wire       half_reg,
+    input wire       accept,
+    input wire       kill,
+    input wire       s5_valid_reg,
+    input wire       p2_issue,
+    input wire       p2_load,
+    input wire       d_load,
+    input wire       d_valid_reg,
+    input wire       p2_wr_en_a,
+    input wire       p2_wr_en_b,
+    input wire       p2c_valid_reg,
+    input wire       p2c_last_reg,
+    input wire       p2c_iter_end_reg,
+    input wire       weight_valid
+);
+
+  localparam [1:0] ST_RUN = 2'd1;
+  localparam [1:0] ST_DONE = 2'd2;
+  localparam integer FIFO_DEPTH = 32;
+
+  // FIXED LATENCIES
+  // The pipeline issues the APP read one cycle after the channel read, and the hard-decision
+  // store has one request stage before its arrays.
+  initial begin
+    if (`PLS_BUF_RD_LAT != 2) $error("core pipeline is built for a channel read latency of 2");
+    if (`PLS_HD_RD_LAT != 2) $error("hard-decision read path is built for a latency of 2");
+  end
+
+  // RESET
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_req_ready && !m_done_valid);
+
+  // RESULT HANDSHAKE
+  a_done_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_done_valid && !m_done_ready |=> m_done_valid && $stable(
+      m_done_tag
+  ) && $stable(
+      m_done_half
+  ) && $stable(
+      m_done_reason
+  ) && $stable(
+      m_done_layers
+  ));
+
+  a_done_layers_min :
+  assert property (@(posedge clk) disable iff (!rst_n) m_done_valid |-> m_done_layers >= 10'd16);
+
+  a_done_reason_known :
+  assert property (@(posedge clk) disable iff (!rst_n) m_done_valid |-> m_done_reason != 2'd3);
+
+  // HARD-DECISION HALVES
+  a_accept_free_half :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> hd_busy_reg != 2'b11);
+
+  a_free_only_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (hd_free & ~hd_busy_reg) == 2'b00);
+
+  a_free_not_decoding :
+  assert property (@(posedge clk) disable iff (!rst_n) state_reg == ST_RUN |-> !hd_free[half_reg]);
+
+  a_readers_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_rd_en && out_rd_en |-> chk_rd_half != out_rd_half);
+
+  a_chk_not_decoding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_rd_en && state_reg == ST_RUN |-> chk_rd_half != half_reg);
+
+  a_out_not_decoding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_rd_en && state_reg == ST_RUN |-> out_rd_half != half_reg);
+
+  // The pair that decided the stop is the last one written.
+  a_write_only_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (p2_wr_en_a || p2_wr_en_b) |-> state_reg == ST_RUN || (state_reg == ST_DONE && $past(
+      kill
+  )));
+
+  // VARIABLE-TO-CHECK FIFO
+  integer fifo_count;
+
+  always @(posedge clk) begin
+    if (!rst_n || accept) begin
+      fifo_count <= 0;
+    end else if (kill) begin
+      fifo_count <= 0;
+    end else begin
+      fifo_count <= fifo_count + (s5_valid_reg ? 1 : 0) - (p2_issue ? 1 : 0);
+    end
+  end
+
+  a_fifo_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= FIFO_DEPTH);
+
+  a_fifo_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) p2_issue && !kill |-> fifo_count > 0);
+
+  // FINISHED-LAYER HOLDING REGISTER
+  a_layer_not_overwritten :
+  assert property (@(posedge clk) disable iff (!rst_n) d_load && d_valid_reg |-> p2_load);
+
+  // SYNDROME WEIGHT COMPLETE AT THE ITERATION DECISION
+  integer weights_due;
+
+  always @(posedge clk) begin
+    if (!rst_n || accept) begin
+      weights_due <= 0;
+    end else begin
+      weights_due <= weights_due + (p2_load ? 1 : 0) - (weight_valid ? 1 : 0);
+    end
+  end
+
+  // Only the layer that phase 2 took up in the last three cycles may still be counting.
+  a_weight_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p2c_valid_reg && p2c_last_reg && p2c_iter_end_reg
+      |-> !weight_valid && weights_due <= ((p2_load || $past(
+      p2_load
+  ) || $past(
+      p2_load, 2
+  )) ? 1 : 0));
+
+endmodule
+
+bind pls_core pls_core_ctrl_checker u_ctrl_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_req_ready(s_req_ready),
+    .m_done_valid(m_done_valid),
+    .m_done_ready(m_done_ready),
+    .m_done_tag(m_done_tag),
+    .m_done_half(m_done_half),
+    .m_done_reason(m_done_reason),
+    .m_done_layers(m_done_layers),
+    .chk_rd_en(chk_rd_en),
+    .chk_rd_half(chk_rd_half),
+    .out_rd_en(out_rd_en),
+    .out_rd_half(out_rd_half),
+    .hd_free(hd_free),
+    .state_reg(state_reg),
+    .hd_busy_reg(hd_busy_reg),
+    .half_reg(half_reg),
+    .accept(accept),
+    .kill(kill),
+    .s5_valid_reg(s5_valid_reg),
+    .p2_issue(p2_issue),
+    .p2_load(p2_load),
+    .d_load(d_load),
+    .d_valid_reg(d_valid_reg),
+    .p2_wr_en_a(p2_wr_en_a),
+    .p2_wr_en_b(p2_wr_en_b),
+    .p2c_valid_reg(p2c_valid_reg),
+    .p2c_last_reg(p2c_last_reg),
+    .p2c_iter_end_reg(p2c_iter_end_reg),
+    .weight_valid(weight_valid)
+);

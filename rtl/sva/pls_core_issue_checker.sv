@@ -1,0 +1,112 @@
+// Hazard and cadence rules of the phase-1 schedule sequencer.
+
+module pls_core_issue_checker #(
+    parameter integer SCHED_LEN = 280
+) (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        start,
+    input wire        kill,
+    input wire        issue,
+    input wire        stall,
+    input wire        hazard_stall,
+    input wire        ch_rd_en,
+    input wire [ 5:0] iter_reg,
+    input wire [ 8:0] entry_index_reg,
+    input wire        entry_valid_a,
+    input wire        entry_valid_b,
+    input wire [ 6:0] entry_addr_a,
+    input wire [ 6:0] entry_addr_b,
+    input wire [72:0] pending_a_reg,
+    input wire [72:0] pending_b_reg,
+    input wire        clear_en_a,
+    input wire [ 6:0] clear_addr_a,
+    input wire        clear_en_b,
+    input wire [ 6:0] clear_addr_b
+);
+
+  // HAZARD
+  a_no_pending_read_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && entry_valid_a |-> !pending_a_reg[entry_addr_a] || (clear_en_a && clear_addr_a == entry_addr_a));
+
+  a_no_pending_read_b :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && entry_valid_b |-> !pending_b_reg[entry_addr_b] || (clear_en_b && clear_addr_b == entry_addr_b));
+
+  a_stall_has_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hazard_stall |-> (entry_valid_a && pending_a_reg[entry_addr_a])
+      || (entry_valid_b && pending_b_reg[entry_addr_b]));
+
+  a_stall_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) hazard_stall == stall);
+
+  a_write_back_pending_a :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_en_a && !$past(
+      kill
+  ) |-> pending_a_reg[clear_addr_a]);
+
+  a_write_back_pending_b :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_en_b && !$past(
+      kill
+  ) |-> pending_b_reg[clear_addr_b]);
+
+  // With the table's order the write-back always lands before the next layer reads a shared
+  // column, so this cover is expected to stay unhit.
+  c_hazard_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) hazard_stall);
+
+  a_channel_first_iteration :
+  assert property (@(posedge clk) disable iff (!rst_n) ch_rd_en |-> iter_reg == 6'd1);
+
+  // An iteration without stalls takes exactly the schedule length.
+  integer iter_cycles;
+  integer iter_stalls;
+  reg     iter_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n || start || kill) begin
+      iter_seen   <= 1'b0;
+      iter_cycles <= 0;
+      iter_stalls <= 0;
+    end else if (issue && entry_index_reg == 9'd0) begin
+      iter_seen   <= 1'b1;
+      iter_cycles <= 1;
+      iter_stalls <= 0;
+    end else begin
+      iter_cycles <= iter_cycles + 1;
+      iter_stalls <= iter_stalls + (stall ? 1 : 0);
+    end
+  end
+
+  a_iteration_cadence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && entry_index_reg == 9'd0 && iter_seen |-> iter_cycles == SCHED_LEN + iter_stalls);
+
+endmodule
+
+bind pls_core_issue pls_core_issue_checker #(
+    .SCHED_LEN(PLS_SCHED_LEN)
+) u_issue_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start(start),
+    .kill(kill),
+    .issue(issue),
+    .stall(stall),
+    .hazard_stall(hazard_stall),
+    .ch_rd_en(ch_rd_en),
+    .iter_reg(iter_reg),
+    .entry_index_reg(entry_index_reg),
+    .entry_valid_a(entry_valid_a),
+    .entry_valid_b(entry_valid_b),
+    .entry_addr_a(entry_addr_a),
+    .entry_addr_b(entry_addr_b),
+    .pending_a_reg(pending_a_reg),
+    .pending_b_reg(pending_b_reg),
+    .clear_en_a(clear_en_a),
+    .clear_addr_a(clear_addr_a),
+    .clear_en_b(clear_en_b),
+    .clear_addr_b(clear_addr_b)
+);
