@@ -1,0 +1,378 @@
+// Unit testbench of the job tracker: random jobs, duplicate tags, completions, lookups and reset.
+
+`include "pls_defs.vh"
+
+module tb_job_tracker;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // DUT PORTS
+  logic cfg_enable = 1'b1;
+  logic s_job_valid = 1'b0, s_job_ready;
+  logic [5:0] s_job_tag = '0;
+  logic [4:0] s_job_die = '0;
+  logic [15:0] s_job_block = '0;
+  logic [11:0] s_job_page = '0;
+  logic [1:0] s_job_cw = '0;
+  logic [1:0] s_job_class = '0;
+  logic m_cpl_valid, m_cpl_ready = 1'b0;
+  logic [5:0] m_cpl_tag;
+  logic [1:0] m_cpl_status, m_cpl_step;
+  logic [10:0] m_cpl_reads;
+  logic [15:0] m_cpl_flips;
+  logic m_new_valid, m_new_ready = 1'b0;
+  logic [5:0] m_new_tag;
+  logic [4:0] m_new_die;
+  logic [1:0] m_new_class;
+  logic [5:0] lookup_tag = '0;
+  logic [4:0] lookup_die;
+  logic [15:0] lookup_block;
+  logic [11:0] lookup_page;
+  logic [1:0] lookup_cw, lookup_class;
+  logic s_fin_valid = 1'b0, s_fin_ready;
+  logic [5:0] s_fin_tag = '0;
+  logic [1:0] s_fin_status = '0, s_fin_step = '0;
+  logic [10:0] s_fin_reads = '0;
+  logic [15:0] s_fin_flips = '0;
+  logic err_dup_tag;
+  logic [5:0] err_dup_tag_value;
+  logic [6:0] active_jobs;
+
+  pls_job_tracker dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_enable(cfg_enable),
+      .s_job_valid(s_job_valid),
+      .s_job_ready(s_job_ready),
+      .s_job_tag(s_job_tag),
+      .s_job_die(s_job_die),
+      .s_job_block(s_job_block),
+      .s_job_page(s_job_page),
+      .s_job_cw(s_job_cw),
+      .s_job_class(s_job_class),
+      .m_cpl_valid(m_cpl_valid),
+      .m_cpl_ready(m_cpl_ready),
+      .m_cpl_tag(m_cpl_tag),
+      .m_cpl_status(m_cpl_status),
+      .m_cpl_step(m_cpl_step),
+      .m_cpl_reads(m_cpl_reads),
+      .m_cpl_flips(m_cpl_flips),
+      .m_new_valid(m_new_valid),
+      .m_new_ready(m_new_ready),
+      .m_new_tag(m_new_tag),
+      .m_new_die(m_new_die),
+      .m_new_class(m_new_class),
+      .lookup_tag(lookup_tag),
+      .lookup_die(lookup_die),
+      .lookup_block(lookup_block),
+      .lookup_page(lookup_page),
+      .lookup_cw(lookup_cw),
+      .lookup_class(lookup_class),
+      .s_fin_valid(s_fin_valid),
+      .s_fin_ready(s_fin_ready),
+      .s_fin_tag(s_fin_tag),
+      .s_fin_status(s_fin_status),
+      .s_fin_step(s_fin_step),
+      .s_fin_reads(s_fin_reads),
+      .s_fin_flips(s_fin_flips),
+      .err_dup_tag(err_dup_tag),
+      .err_dup_tag_value(err_dup_tag_value),
+      .active_jobs(active_jobs)
+  );
+
+  int errors = 0;
+  int checks = 0;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors < 20) $display("FAIL-DETAIL %0t %s", $time, what);
+    end
+  endtask
+
+  // MODEL
+  typedef struct packed {
+    logic [4:0]  die;
+    logic [15:0] block;
+    logic [11:0] page;
+    logic [1:0]  cw;
+    logic [1:0]  class_index;
+  } desc_t;
+
+  typedef struct packed {
+    logic [5:0]  tag;
+    logic [1:0]  status;
+    logic [1:0]  step;
+    logic [10:0] reads;
+    logic [15:0] flips;
+  } cpl_t;
+
+  bit active[64];  // accepted and not yet completed
+  bit written[64];  // the store holds a descriptor
+  desc_t store[64];
+  desc_t new_queue_desc[$];
+  int new_queue_tag[$];
+  cpl_t cpl_queue[$];
+  int running_tags[$];  // jobs the sequencer holds
+  int running_delay[$];
+  int model_active = 0;
+
+  bit expect_dup;
+  int expect_dup_tag;
+  bit lookup_checked;
+  desc_t lookup_expected;
+  int accepted = 0;
+  int duplicates = 0;
+  int completed = 0;
+
+  // Test knobs
+  int job_rate = 50;
+  int dup_rate = 15;
+  int new_ready_rate = 70;
+  int cpl_ready_rate = 60;
+  int fin_delay_max = 40;
+  bit sequencer_holds = 0;
+
+  function automatic void model_reset();
+    foreach (active[i]) active[i] = 0;
+    new_queue_desc.delete();
+    new_queue_tag.delete();
+    cpl_queue.delete();
+    running_tags.delete();
+    running_delay.delete();
+    model_active = 0;
+    expect_dup = 0;
+    lookup_checked = 0;
+  endfunction
+
+  function automatic int pick_tag();
+    int tag = $urandom_range(0, 63);
+    if ($urandom_range(0, 99) < dup_rate) return tag;
+    for (int n = 0; n < 64; n++) begin
+      if (!active[(tag+n)%64]) return (tag + n) % 64;
+    end
+    return tag;
+  endfunction
+
+  // CYCLE BY CYCLE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check(!s_job_ready && !m_cpl_valid && !m_new_valid && !s_fin_ready, "quiet in reset");
+    end else begin
+      bit job_take;
+      bit new_take;
+      bit fin_take;
+      bit cpl_take;
+      job_take = s_job_valid && s_job_ready;
+      new_take = m_new_valid && m_new_ready;
+      fin_take = s_fin_valid && s_fin_ready;
+      cpl_take = m_cpl_valid && m_cpl_ready;
+
+      // Outputs that answer the previous cycle
+      check(err_dup_tag == expect_dup, $sformatf("err_dup_tag %0b want %0b", err_dup_tag, expect_dup
+            ));
+      if (expect_dup) check(err_dup_tag_value == expect_dup_tag, "err_dup_tag_value");
+      check(active_jobs == model_active, $sformatf("active_jobs %0d want %0d", active_jobs,
+                                                   model_active));
+      if (lookup_checked) begin
+        check({lookup_die, lookup_block, lookup_page, lookup_cw, lookup_class} == lookup_expected,
+              "lookup data");
+      end
+      check(!cfg_enable ? !s_job_ready : 1'b1, "ready low while disabled");
+      if (s_fin_valid) check(s_fin_ready, "finish refused");
+
+      // New-job events leave in order of acceptance
+      if (new_take) begin
+        if (new_queue_tag.size() == 0) begin
+          check(0, "new-job event with none expected");
+        end else begin
+          desc_t want;
+          int want_tag;
+          want = new_queue_desc.pop_front();
+          want_tag = new_queue_tag.pop_front();
+          check(m_new_tag == want_tag && m_new_die == want.die && m_new_class == want.class_index,
+                $sformatf("new-job event tag %0d want %0d", m_new_tag, want_tag));
+          running_tags.push_back(want_tag);
+          running_delay.push_back($urandom_range(0, fin_delay_max));
+        end
+      end
+
+      // Completions leave in order of finishing
+      if (cpl_take) begin
+        if (cpl_queue.size() == 0) begin
+          check(0, "completion with none expected");
+        end else begin
+          cpl_t want;
+          want = cpl_queue.pop_front();
+          check({m_cpl_tag, m_cpl_status, m_cpl_step, m_cpl_reads, m_cpl_flips} == want,
+                $sformatf("completion tag %0d want %0d", m_cpl_tag, want.tag));
+          completed++;
+        end
+      end
+
+      if (fin_take) begin
+        cpl_queue.push_back({s_fin_tag, s_fin_status, s_fin_step, s_fin_reads, s_fin_flips});
+      end
+
+      // Descriptor acceptance, duplicate check against the tags active before this edge
+      expect_dup = 0;
+      if (job_take) begin
+        desc_t d;
+        d = {s_job_die, s_job_block, s_job_page, s_job_cw, s_job_class};
+        if (active[s_job_tag]) begin
+          expect_dup = 1;
+          expect_dup_tag = s_job_tag;
+          duplicates++;
+        end else begin
+          store[s_job_tag] = d;
+          written[s_job_tag] = 1;
+          new_queue_desc.push_back(d);
+          new_queue_tag.push_back(s_job_tag);
+          accepted++;
+        end
+      end
+      lookup_checked = written[lookup_tag];
+      lookup_expected = store[lookup_tag];
+
+      if (job_take && !expect_dup) begin
+        active[s_job_tag] = 1;
+        model_active++;
+      end
+      if (cpl_take) begin
+        active[m_cpl_tag] = 0;
+        model_active--;
+      end
+
+      // DRIVE THE NEXT CYCLE
+      if (!s_job_valid || job_take) begin
+        if ($urandom_range(0, 99) < job_rate) begin
+          s_job_valid <= 1'b1;
+          s_job_tag <= 6'(pick_tag());
+          s_job_die <= $urandom;
+          s_job_block <= $urandom;
+          s_job_page <= $urandom;
+          s_job_cw <= $urandom;
+          s_job_class <= $urandom;
+        end else begin
+          s_job_valid <= 1'b0;
+          s_job_tag   <= $urandom;
+        end
+      end
+      m_new_ready <= ($urandom_range(0, 99) < new_ready_rate);
+      m_cpl_ready <= ($urandom_range(0, 99) < cpl_ready_rate);
+      lookup_tag  <= $urandom;
+
+      for (int i = 0; i < running_delay.size(); i++) begin
+        if (running_delay[i] > 0) running_delay[i]--;
+      end
+      if (!s_fin_valid || fin_take) begin
+        int chosen;
+        chosen = -1;
+        if (!sequencer_holds) begin
+          for (int i = 0; i < running_tags.size(); i++) begin
+            if (running_delay[i] == 0) begin
+              chosen = i;
+              break;
+            end
+          end
+        end
+        if (chosen >= 0 && $urandom_range(0, 3) != 0) begin
+          s_fin_valid <= 1'b1;
+          s_fin_tag <= 6'(running_tags[chosen]);
+          s_fin_status <= $urandom;
+          s_fin_step <= $urandom;
+          s_fin_reads <= $urandom;
+          s_fin_flips <= $urandom;
+          running_tags.delete(chosen);
+          running_delay.delete(chosen);
+        end else begin
+          s_fin_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  task automatic idle(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // Reset in mid-traffic. The descriptor offered when reset ends must be taken in the first cycle.
+  task automatic reset_in_traffic();
+    rst_n <= 1'b0;
+    idle(4);
+    model_reset();
+    s_fin_valid <= 1'b0;
+    rst_n <= 1'b1;
+    s_job_valid <= 1'b1;
+    s_job_tag <= 6'd9;
+    @(posedge clk);
+    check(s_job_ready, "descriptor taken in the first cycle after reset");
+  endtask
+
+  string test_name;
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    for (int i = 0; i < 64; i++) written[i] = 0;
+    model_reset();
+    idle(3);
+    rst_n <= 1'b1;
+
+    if (test_name == "random") begin
+      idle(20000);
+    end else if (test_name == "full") begin
+      // Every tag active, all finished while completions are held back.
+      dup_rate = 30;
+      job_rate = 90;
+      cpl_ready_rate = 0;
+      fin_delay_max = 3;
+      idle(3000);
+      check(model_active == 64, $sformatf("table full, %0d active", model_active));
+      check(cpl_queue.size() == 64, $sformatf("64 completions queued, %0d", cpl_queue.size()));
+      cpl_ready_rate = 30;
+      idle(6000);
+      cpl_ready_rate = 100;
+      new_ready_rate = 100;
+      idle(6000);
+    end else if (test_name == "enable") begin
+      repeat (20) begin
+        idle($urandom_range(50, 400));
+        cfg_enable <= 1'b0;
+        idle($urandom_range(5, 100));
+        cfg_enable <= 1'b1;
+      end
+    end else if (test_name == "reset") begin
+      repeat (15) begin
+        idle($urandom_range(100, 1500));
+        reset_in_traffic();
+      end
+      idle(2000);
+    end
+
+    // Drain: stop new jobs and let every running job complete.
+    job_rate = 0;
+    sequencer_holds = 0;
+    cpl_ready_rate = 100;
+    new_ready_rate = 100;
+    idle(3000);
+    check(model_active == 0, $sformatf("%0d jobs never completed", model_active));
+    check(cpl_queue.size() == 0 && new_queue_tag.size() == 0, "queues empty at the end");
+    if (errors == 0 && checks > 0 && accepted > 0 && completed > 0)
+      $display("PASS tb_job_tracker %s: %0d jobs, %0d duplicates, %0d completions, %0d checks",
+               test_name, accepted, duplicates, completed, checks);
+    else
+      $display("FAIL tb_job_tracker %s: %0d of %0d checks failed (%0d jobs, %0d completions)",
+               test_name, errors, checks, accepted, completed);
+    $finish;
+  end
+
+  initial begin
+    #4000000;
+    $display("FAIL tb_job_tracker time-out");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,812 @@
+// Unit testbench of the register file: every register, the tables, errors, AXI4-Lite orders and reset.
+
+`include "pls_defs.vh"
+
+module tb_regs;
+
+  localparam integer Z = 256;
+  localparam integer NUM_CORES = 4;
+  localparam [1:0] OKAY = 2'b00;
+  localparam [1:0] SLVERR = 2'b10;
+
+`ifdef PLS_NO_SOFT
+  localparam bit SOFT_BUILT = 1'b0;
+`else
+  localparam bit SOFT_BUILT = 1'b1;
+`endif
+`ifdef PLS_NO_REBUILD
+  localparam bit REBUILD_BUILT = 1'b0;
+`else
+  localparam bit REBUILD_BUILT = 1'b1;
+`endif
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // DUT PORTS
+  logic awvalid = 1'b0, awready;
+  logic [11:0] awaddr = '0;
+  logic wvalid = 1'b0, wready;
+  logic [31:0] wdata = '0;
+  logic [3:0] wstrb = '0;
+  logic bvalid, bready = 1'b0;
+  logic [1:0] bresp;
+  logic arvalid = 1'b0, arready;
+  logic [11:0] araddr = '0;
+  logic rvalid, rready = 1'b0;
+  logic [31:0] rdata;
+  logic [1:0] rresp;
+  logic irq;
+
+  logic cfg_enable, cfg_soft_en, cfg_rebuild_en, cfg_crc_insert;
+  logic [5:0] cfg_max_iter;
+  logic [3:0] cfg_stall_iters;
+  logic [1:0] cfg_offset;
+  logic [15:0] cfg_syn_ceiling, cfg_erased_threshold;
+  logic [4:0] cfg_retry_limit;
+  logic [7:0] cfg_soft_delta;
+  logic [31:0] cfg_read_timeout, cfg_stripe_mask;
+  logic [159:0] cfg_llr_tables;
+
+  logic rt_rd_en = 1'b0;
+  logic [1:0] rt_rd_class = '0;
+  logic [4:0] rt_rd_entry = '0;
+  logic [55:0] rt_rd_offsets;
+  logic [1:0] rt_rd_rclass;
+  logic [159:0] sticky_table;
+  logic sticky_wr_en = 1'b0;
+  logic [4:0] sticky_wr_die = '0;
+  logic [4:0] sticky_wr_entry = '0;
+  logic retire_valid;
+  logic [5:0] retire_tag;
+  logic err_dup_tag = 1'b0;
+  logic [5:0] err_dup_tag_value = '0;
+  logic err_stray = 1'b0;
+  logic err_write_framing = 1'b0;
+  logic err_no_read_id = 1'b0;
+  logic [6:0] active_jobs = '0;
+
+  pls_regs #(
+      .Z(Z),
+      .NUM_CORES(NUM_CORES)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_awvalid(awvalid),
+      .s_axil_awready(awready),
+      .s_axil_awaddr(awaddr),
+      .s_axil_wvalid(wvalid),
+      .s_axil_wready(wready),
+      .s_axil_wdata(wdata),
+      .s_axil_wstrb(wstrb),
+      .s_axil_bvalid(bvalid),
+      .s_axil_bready(bready),
+      .s_axil_bresp(bresp),
+      .s_axil_arvalid(arvalid),
+      .s_axil_arready(arready),
+      .s_axil_araddr(araddr),
+      .s_axil_rvalid(rvalid),
+      .s_axil_rready(rready),
+      .s_axil_rdata(rdata),
+      .s_axil_rresp(rresp),
+      .irq(irq),
+      .cfg_enable(cfg_enable),
+      .cfg_soft_en(cfg_soft_en),
+      .cfg_rebuild_en(cfg_rebuild_en),
+      .cfg_crc_insert(cfg_crc_insert),
+      .cfg_max_iter(cfg_max_iter),
+      .cfg_stall_iters(cfg_stall_iters),
+      .cfg_offset(cfg_offset),
+      .cfg_syn_ceiling(cfg_syn_ceiling),
+      .cfg_erased_threshold(cfg_erased_threshold),
+      .cfg_retry_limit(cfg_retry_limit),
+      .cfg_soft_delta(cfg_soft_delta),
+      .cfg_read_timeout(cfg_read_timeout),
+      .cfg_stripe_mask(cfg_stripe_mask),
+      .cfg_llr_tables(cfg_llr_tables),
+      .rt_rd_en(rt_rd_en),
+      .rt_rd_class(rt_rd_class),
+      .rt_rd_entry(rt_rd_entry),
+      .rt_rd_offsets(rt_rd_offsets),
+      .rt_rd_rclass(rt_rd_rclass),
+      .sticky_table(sticky_table),
+      .sticky_wr_en(sticky_wr_en),
+      .sticky_wr_die(sticky_wr_die),
+      .sticky_wr_entry(sticky_wr_entry),
+      .retire_valid(retire_valid),
+      .retire_tag(retire_tag),
+      .err_dup_tag(err_dup_tag),
+      .err_dup_tag_value(err_dup_tag_value),
+      .err_stray(err_stray),
+      .err_write_framing(err_write_framing),
+      .err_no_read_id(err_no_read_id),
+      .active_jobs(active_jobs)
+  );
+
+  // RESULT COUNTING
+  int errors = 0;
+  int checks = 0;
+  longint cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("FAIL-DETAIL %0t %s", $time, what);
+    end
+  endtask
+
+  // EXPECTED REGISTER STATE
+  // Field layout typed from the register map, not taken from the RTL.
+  bit [31:0] exp_control;
+  bit [3:0] exp_error;
+  bit [3:0] exp_irq_enable;
+  int unsigned exp_stray;
+  bit [5:0] exp_dup_tag;
+  bit [31:0] exp_decode;
+  bit [31:0] exp_syn_ceiling;
+  bit [31:0] exp_erased;
+  bit [31:0] exp_retry;
+  bit [31:0] exp_timeout;
+  bit [31:0] exp_stripe;
+  bit [4:0] exp_sticky[32];
+  bit [4:0] exp_llr[32];
+  bit [31:0] exp_rt_word0[128];
+  bit [31:0] exp_rt_word1[128];
+  bit [31:0] exp_stage;
+
+  function automatic bit [4:0] default_llr(int bin);
+    case (bin)
+      0: return 5'd12;
+      1: return 5'd8;
+      2: return 5'd4;
+      3: return 5'd1;
+      4: return 5'h1f;
+      5: return 5'h1c;
+      6: return 5'h18;
+      default: return 5'h14;
+    endcase
+  endfunction
+
+  function automatic bit [31:0] control_mask();
+    return 32'h9 | (SOFT_BUILT ? 32'h2 : 32'h0) | (REBUILD_BUILT ? 32'h4 : 32'h0);
+  endfunction
+
+  task automatic model_reset();
+    exp_control = 32'h8 | (SOFT_BUILT ? 32'h2 : 32'h0) | (REBUILD_BUILT ? 32'h4 : 32'h0);
+    exp_error = '0;
+    exp_irq_enable = '0;
+    exp_stray = 0;
+    exp_dup_tag = '0;
+    exp_decode = 32'h0001_0414;
+    exp_syn_ceiling = 32'd1024;
+    exp_erased = 32'd256;
+    exp_retry = 32'h0000_041f;
+    exp_timeout = 32'h0010_0000;
+    exp_stripe = 32'hffff_ffff;
+    for (int i = 0; i < 32; i++) begin
+      exp_sticky[i] = '0;
+      exp_llr[i] = default_llr(i % 8);
+    end
+    for (int i = 0; i < 128; i++) begin
+      exp_rt_word0[i] = '0;
+      exp_rt_word1[i] = '0;
+    end
+    exp_stage = '0;
+  endtask
+
+  function automatic bit [31:0] strobe_mask(bit [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  function automatic bit [31:0] merge(bit [31:0] old, bit [31:0] data, bit [31:0] mask);
+    return (old & ~mask) | (data & mask);
+  endfunction
+
+  // Expected read value and response of an address.
+  task automatic expected_read(input bit [11:0] addr, output bit [31:0] value,
+                               output bit [1:0] resp);
+    bit [9:0] word = addr[11:2];
+    value = '0;
+    resp  = OKAY;
+    if (word >= 10'h200) begin
+      value = '0;
+    end else if (word >= 10'h100) begin
+      int index = (word - 10'h100) >> 1;
+      value = word[0] ? exp_rt_word1[index] : exp_rt_word0[index];
+    end else if (word >= 10'h80 && word < 10'hA0) begin
+      value = {27'd0, exp_llr[word-10'h80]};
+    end else if (word >= 10'h40 && word < 10'h60) begin
+      value = {27'd0, exp_sticky[word-10'h40]};
+    end else begin
+      case ({word, 2'b00})
+        12'h000: value = 32'h504C_5301;
+        12'h004: value = {14'd0, 10'(Z), 4'(NUM_CORES), 2'd0, REBUILD_BUILT, SOFT_BUILT};
+        12'h008: value = exp_control;
+        12'h00C: value = {25'd0, active_jobs};
+        12'h010: value = {28'd0, exp_error};
+        12'h014: value = {28'd0, exp_irq_enable};
+        12'h018: value = exp_stray;
+        12'h01C: value = {26'd0, exp_dup_tag};
+        12'h020: value = exp_decode;
+        12'h024: value = exp_syn_ceiling;
+        12'h028: value = exp_erased;
+        12'h02C: value = exp_retry;
+        12'h030: value = exp_timeout;
+        12'h034: value = exp_stripe;
+        12'h038: value = '0;
+        default: resp = SLVERR;
+      endcase
+    end
+  endtask
+
+  // Model of a write; returns the expected response.
+  function automatic bit [1:0] model_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+    bit [9:0] word = addr[11:2];
+    bit [31:0] mask = strobe_mask(strb);
+    if (word >= 10'h200) begin
+      return OKAY;
+    end else if (word >= 10'h100) begin
+      int index = (word - 10'h100) >> 1;
+      if (strb != 4'hf) return SLVERR;
+      if (!word[0]) begin
+        exp_stage = data;
+      end else begin
+        exp_rt_word0[index] = exp_stage;
+        exp_rt_word1[index] = data & 32'h03ff_ffff;
+      end
+      return OKAY;
+    end else if (word >= 10'h80 && word < 10'hA0) begin
+      exp_llr[word-10'h80] = 5'(merge({27'd0, exp_llr[word-10'h80]}, data, mask));
+      return OKAY;
+    end else if (word >= 10'h40 && word < 10'h60) begin
+      exp_sticky[word-10'h40] = 5'(merge({27'd0, exp_sticky[word-10'h40]}, data, mask));
+      return OKAY;
+    end
+    case ({word, 2'b00})
+      12'h000, 12'h004, 12'h00C, 12'h01C: return OKAY;
+      12'h008: exp_control = merge(exp_control, data, mask & control_mask());
+      12'h010: exp_error = exp_error & ~4'(data & mask);
+      12'h014: exp_irq_enable = 4'(merge({28'd0, exp_irq_enable}, data, mask & 32'hf));
+      12'h018: exp_stray = 0;
+      12'h020: exp_decode = merge(exp_decode, data, mask & 32'h0003_0f3f);
+      12'h024: exp_syn_ceiling = merge(exp_syn_ceiling, data, mask & 32'hffff);
+      12'h028: exp_erased = merge(exp_erased, data, mask & 32'hffff);
+      12'h02C: exp_retry = merge(exp_retry, data, mask & 32'hff1f);
+      12'h030: exp_timeout = merge(exp_timeout, data, mask);
+      12'h034: exp_stripe = merge(exp_stripe, data, mask);
+      12'h038: ;
+      default: return SLVERR;
+    endcase
+    return OKAY;
+  endfunction
+
+  // Configuration outputs against the model.
+  task automatic check_outputs(input string where);
+    check(cfg_enable == exp_control[0], {where, ": cfg_enable"});
+    check(cfg_soft_en == exp_control[1], {where, ": cfg_soft_en"});
+    check(cfg_rebuild_en == exp_control[2], {where, ": cfg_rebuild_en"});
+    check(cfg_crc_insert == exp_control[3], {where, ": cfg_crc_insert"});
+    check(cfg_max_iter == exp_decode[5:0], {where, ": cfg_max_iter"});
+    check(cfg_stall_iters == exp_decode[11:8], {where, ": cfg_stall_iters"});
+    check(cfg_offset == exp_decode[17:16], {where, ": cfg_offset"});
+    check(cfg_syn_ceiling == exp_syn_ceiling[15:0], {where, ": cfg_syn_ceiling"});
+    check(cfg_erased_threshold == exp_erased[15:0], {where, ": cfg_erased_threshold"});
+    check(cfg_retry_limit == exp_retry[4:0], {where, ": cfg_retry_limit"});
+    check(cfg_soft_delta == exp_retry[15:8], {where, ": cfg_soft_delta"});
+    check(cfg_read_timeout == exp_timeout, {where, ": cfg_read_timeout"});
+    check(cfg_stripe_mask == exp_stripe, {where, ": cfg_stripe_mask"});
+    check(irq == |(exp_error & exp_irq_enable), {where, ": irq"});
+    for (int i = 0; i < 32; i++) begin
+      check(cfg_llr_tables[i*5+:5] == exp_llr[i], $sformatf("%s: llr %0d", where, i));
+      check(sticky_table[i*5+:5] == exp_sticky[i], $sformatf("%s: sticky %0d", where, i));
+    end
+  endtask
+
+  // AXI4-LITE MASTER
+  int max_delay = 3;
+  int order_mode = -1;  // -1 random, 0 AW first, 1 W first, 2 together
+  longint last_aw_take;
+  longint last_w_take;
+  longint b_first_cycle;
+
+  task automatic idle(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic send_aw(bit [11:0] addr, int delay);
+    idle(delay);
+    awvalid <= 1'b1;
+    awaddr  <= addr;
+    do @(posedge clk); while (!(awvalid && awready));
+    last_aw_take = cycle;
+    awvalid <= 1'b0;
+    awaddr  <= $urandom;
+  endtask
+
+  task automatic send_w(bit [31:0] data, bit [3:0] strb, int delay);
+    idle(delay);
+    wvalid <= 1'b1;
+    wdata  <= data;
+    wstrb  <= strb;
+    do @(posedge clk); while (!(wvalid && wready));
+    last_w_take = cycle;
+    wvalid <= 1'b0;
+    wdata  <= $urandom;
+  endtask
+
+  task automatic axi_write(input bit [11:0] addr, input bit [31:0] data, input bit [3:0] strb,
+                           output bit [1:0] resp);
+    int mode = (order_mode < 0) ? $urandom_range(0, 2) : order_mode;
+    int aw_delay = (mode == 1) ? $urandom_range(1, max_delay + 1) : 0;
+    int w_delay = (mode == 0) ? $urandom_range(1, max_delay + 1) : 0;
+    fork
+      send_aw(addr, aw_delay);
+      send_w(data, strb, w_delay);
+    join
+    bready <= ($urandom_range(0, 1) == 1);
+    b_first_cycle = -1;
+    forever begin
+      @(posedge clk);
+      if (bvalid && b_first_cycle < 0) b_first_cycle = cycle;
+      if (bvalid && bready) break;
+      if (bvalid && !bready && $urandom_range(0, 2) == 0) bready <= 1'b1;
+    end
+    resp = bresp;
+    bready <= 1'b0;
+  endtask
+
+  task automatic axi_read(input bit [11:0] addr, output bit [31:0] data, output bit [1:0] resp);
+    idle($urandom_range(0, max_delay));
+    arvalid <= 1'b1;
+    araddr  <= addr;
+    do @(posedge clk); while (!(arvalid && arready));
+    arvalid <= 1'b0;
+    araddr  <= $urandom;
+    rready  <= ($urandom_range(0, 1) == 1);
+    forever begin
+      @(posedge clk);
+      if (rvalid && rready) break;
+      if (rvalid && !rready && $urandom_range(0, 2) == 0) rready <= 1'b1;
+    end
+    data = rdata;
+    resp = rresp;
+    rready <= 1'b0;
+  endtask
+
+  task automatic write_check(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hf);
+    bit [1:0] resp;
+    bit [1:0] want;
+    want = model_write(addr, data, strb);
+    axi_write(addr, data, strb, resp);
+    check(resp == want, $sformatf("write %03h resp %0d want %0d", addr, resp, want));
+  endtask
+
+  task automatic read_check(bit [11:0] addr);
+    bit [31:0] value;
+    bit [1:0] resp;
+    bit [31:0] want;
+    bit [1:0] want_resp;
+    axi_read(addr, value, resp);
+    expected_read(addr, want, want_resp);
+    check(resp == want_resp, $sformatf("read %03h resp %0d want %0d", addr, resp, want_resp));
+    check(value == want, $sformatf("read %03h = %08h want %08h", addr, value, want));
+  endtask
+
+  // Every address of the map, mapped or not.
+  task automatic read_all();
+    for (int addr = 0; addr < 12'h800; addr += 4) begin
+      if (addr < 12'h040 || (addr >= 12'h100 && addr < 12'h180) ||
+          (addr >= 12'h200 && addr < 12'h280) || addr >= 12'h400 ||
+          $urandom_range(0, 7) == 0) begin
+        read_check(12'(addr));
+      end
+    end
+    read_check(12'h800);
+    read_check(12'hffc);
+  endtask
+
+  // SEQUENCER TABLE READ
+  task automatic rt_read(input int index, output bit [57:0] entry);
+    rt_rd_en <= 1'b1;
+    rt_rd_class <= 2'(index >> 5);
+    rt_rd_entry <= 5'(index);
+    @(posedge clk);
+    rt_rd_en <= 1'b0;
+    @(posedge clk);
+    entry = {rt_rd_rclass, rt_rd_offsets};
+  endtask
+
+  function automatic bit [57:0] exp_entry(int index);
+    return {exp_rt_word1[index][25:0], exp_rt_word0[index]};
+  endfunction
+
+  task automatic do_reset(int cycles);
+    rst_n <= 1'b0;
+    idle(cycles);
+    rst_n <= 1'b1;
+    model_reset();
+  endtask
+
+  // TESTS
+  task automatic test_defaults();
+    read_all();
+    check_outputs("defaults");
+    for (int i = 0; i < 128; i++) begin
+      bit [57:0] entry;
+      rt_read(i, entry);
+      check(entry == '0, $sformatf("retry entry %0d after reset", i));
+    end
+  endtask
+
+  task automatic test_random_rw(int count);
+    bit [11:0] addresses[$];
+    for (int a = 0; a < 12'h040; a += 4) addresses.push_back(12'(a));
+    for (int i = 0; i < 8; i++) begin
+      addresses.push_back(12'(12'h100 + 4 * $urandom_range(0, 31)));
+      addresses.push_back(12'(12'h200 + 4 * $urandom_range(0, 31)));
+      addresses.push_back(12'(12'h400 + 4 * $urandom_range(0, 255)));
+    end
+    addresses.push_back(12'h044);
+    addresses.push_back(12'h180);
+    addresses.push_back(12'h3fc);
+    addresses.push_back(12'h900);
+    for (int n = 0; n < count; n++) begin
+      bit [11:0] addr = addresses[$urandom_range(0, addresses.size() - 1)];
+      bit [3:0] strb = ($urandom_range(0, 2) == 0) ? 4'($urandom) : 4'hf;
+      // The enable would let the job path run; keep it as the model has it.
+      if (addr == 12'h010 || addr == 12'h018) continue;
+      write_check(addr, $urandom, strb);
+      check_outputs($sformatf("after write %03h", addr));
+      read_check(addr);
+      if ($urandom_range(0, 3) == 0) read_check(addresses[$urandom_range(0, addresses.size() - 1)]);
+    end
+  endtask
+
+  task automatic test_errors();
+    bit [1:0] resp;
+    write_check(12'h014, 32'h0);
+    write_check(12'h010, 32'hf);
+    // Each error input sets its own bit.
+    err_dup_tag <= 1'b1;
+    err_dup_tag_value <= 6'd37;
+    @(posedge clk);
+    err_dup_tag <= 1'b0;
+    err_dup_tag_value <= 6'd5;
+    @(posedge clk);
+    exp_error[0] = 1'b1;
+    exp_dup_tag = 6'd37;
+    read_check(12'h010);
+    read_check(12'h01C);
+    err_write_framing <= 1'b1;
+    @(posedge clk);
+    err_write_framing <= 1'b0;
+    err_no_read_id <= 1'b1;
+    @(posedge clk);
+    err_no_read_id <= 1'b0;
+    @(posedge clk);
+    exp_error[2] = 1'b1;
+    exp_error[3] = 1'b1;
+    read_check(12'h010);
+    check(!irq, "irq stays low with nothing enabled");
+    write_check(12'h014, 32'h4);
+    @(posedge clk);
+    check(irq, "irq with framing error enabled");
+    check_outputs("irq");
+    // W1C of one bit leaves the others.
+    write_check(12'h010, 32'h4);
+    @(posedge clk);
+    check(!irq, "irq after clearing the enabled bit");
+    read_check(12'h010);
+    write_check(12'h010, 32'hf, 4'h0);
+    read_check(12'h010);
+    write_check(12'h010, 32'hf);
+    read_check(12'h010);
+
+    // A stray event in the cycle that a write clears STRAY_COUNT is counted.
+    repeat (5) begin
+      err_stray <= 1'b1;
+      @(posedge clk);
+    end
+    err_stray <= 1'b0;
+    @(posedge clk);
+    exp_stray = 5;
+    exp_error[1] = 1'b1;
+    read_check(12'h018);
+    order_mode = 2;
+    fork
+      write_check(12'h018, 32'h0);
+      begin
+        wait (awvalid && wvalid);
+        do @(posedge clk); while (!(awvalid && awready && wvalid && wready));
+        err_stray <= 1'b1;
+        @(posedge clk);
+        err_stray <= 1'b0;
+      end
+    join
+    order_mode = -1;
+    exp_stray = 1;
+    read_check(12'h018);
+
+    // An error event in the cycle of its W1C write stays set.
+    order_mode = 2;
+    fork
+      write_check(12'h010, 32'h2);
+      begin
+        wait (awvalid && wvalid);
+        do @(posedge clk); while (!(awvalid && awready && wvalid && wready));
+        err_stray <= 1'b1;
+        @(posedge clk);
+        err_stray <= 1'b0;
+      end
+    join
+    order_mode = -1;
+    exp_error[1] = 1'b1;
+    exp_stray = 2;
+    read_check(12'h010);
+    read_check(12'h018);
+
+    // Saturation
+    err_stray <= 1'b1;
+    repeat (70000) @(posedge clk);
+    err_stray <= 1'b0;
+    @(posedge clk);
+    exp_stray = 32'hffff;
+    read_check(12'h018);
+    write_check(12'h018, 32'h1234);
+    read_check(12'h018);
+    write_check(12'h010, 32'hf);
+    read_check(12'h010);
+    active_jobs <= 7'd64;
+    @(posedge clk);
+    read_check(12'h00C);
+    active_jobs <= 7'd17;
+    @(posedge clk);
+    read_check(12'h00C);
+  endtask
+
+  task automatic test_retire();
+    int pulses = 0;
+    bit [5:0] seen;
+    for (int n = 0; n < 6; n++) begin
+      bit [5:0] tag = 6'($urandom);
+      pulses = 0;
+      fork
+        write_check(12'h038, {$urandom_range(0, 3), 24'd0, 2'd0, tag}, 4'hf);
+        begin
+          repeat (4 * max_delay + 20) begin
+            @(posedge clk);
+            if (retire_valid) begin
+              pulses++;
+              seen = retire_tag;
+            end
+          end
+        end
+      join
+      check(pulses == 1, $sformatf("one retire pulse, saw %0d", pulses));
+      check(seen == tag, $sformatf("retire tag %0d want %0d", seen, tag));
+    end
+    read_check(12'h038);
+  endtask
+
+  task automatic test_retry_table();
+    bit [57:0] entry;
+    // Word 0 alone changes nothing the sequencer sees.
+    for (int n = 0; n < 40; n++) begin
+      int index = $urandom_range(0, 127);
+      bit [31:0] w0 = $urandom;
+      bit [31:0] w1 = $urandom;
+      write_check(12'(12'h400 + 8 * index), w0);
+      rt_read(index, entry);
+      check(entry == exp_entry(index), $sformatf("entry %0d after word 0 only", index));
+      read_check(12'(12'h400 + 8 * index));
+      write_check(12'(12'h404 + 8 * index), w1);
+      rt_read(index, entry);
+      check(entry == exp_entry(index), $sformatf("entry %0d after word 1: %h want %h", index,
+                                                 entry, exp_entry(index)));
+      read_check(12'(12'h400 + 8 * index));
+      read_check(12'(12'h404 + 8 * index));
+    end
+    // A partial strobe is refused and leaves the entry.
+    write_check(12'h404, 32'hdead_beef, 4'h3);
+    write_check(12'h400, 32'hdead_beef, 4'h1);
+    rt_read(0, entry);
+    check(entry == exp_entry(0), "entry 0 after refused writes");
+    read_check(12'h400);
+    read_check(12'h404);
+  endtask
+
+  // The sequencer reads one entry every cycle while firmware writes it. A read issued in the
+  // cycle before BVALID sees the new entry, and once seen the new entry stays.
+  task automatic test_retry_race();
+    for (int n = 0; n < 20; n++) begin
+      int index = $urandom_range(0, 127);
+      bit [57:0] old_entry;
+      bit [57:0] new_entry;
+      bit saw_new = 0;
+      bit done = 0;
+      longint seen_new_cycle = -1;
+      write_check(12'(12'h400 + 8 * index), $urandom);
+      old_entry = exp_entry(index);
+      void'(model_write(12'(12'h404 + 8 * index), $urandom & 32'h03ff_ffff, 4'hf));
+      new_entry = exp_entry(index);
+      rt_rd_en <= 1'b1;
+      rt_rd_class <= 2'(index >> 5);
+      rt_rd_entry <= 5'(index);
+      @(posedge clk);
+      fork
+        begin
+          bit [1:0] resp;
+          axi_write(12'(12'h404 + 8 * index), exp_rt_word1[index], 4'hf, resp);
+          check(resp == OKAY, "race write response");
+          idle(2);
+          done = 1;
+        end
+        begin
+          while (!done) begin
+            @(posedge clk);
+            if ({rt_rd_rclass, rt_rd_offsets} == new_entry) begin
+              if (!saw_new) seen_new_cycle = cycle;
+              saw_new = 1;
+            end else begin
+              check(!saw_new, "entry went back to the old value");
+              check({rt_rd_rclass, rt_rd_offsets} == old_entry, "entry neither old nor new");
+            end
+          end
+        end
+      join
+      rt_rd_en <= 1'b0;
+      check(saw_new, "new entry seen");
+      check(seen_new_cycle >= 0 && seen_new_cycle <= b_first_cycle,
+            $sformatf("new entry seen in cycle %0d, BVALID in %0d", seen_new_cycle, b_first_cycle));
+    end
+    // A table read over AXI waits while the sequencer reads, then completes.
+    begin
+      bit [31:0] value;
+      bit [1:0] resp;
+      int index = $urandom_range(0, 127);
+      rt_rd_en <= 1'b1;
+      fork
+        axi_read(12'(12'h404 + 8 * index), value, resp);
+        begin
+          idle(30);
+          rt_rd_en <= 1'b0;
+        end
+      join
+      check(value == exp_rt_word1[index] && resp == OKAY, "table read after sequencer reads");
+    end
+  endtask
+
+  // Firmware and the sequencer write one sticky entry in the same cycle: the sequencer's value
+  // is kept. The write takes effect in the cycle after the later of its AW and W handshakes.
+  task automatic test_sticky_race();
+    for (int n = 0; n < 24; n++) begin
+      int die = $urandom_range(0, 31);
+      int other = (die + 1 + $urandom_range(0, 30)) % 32;
+      bit [4:0] fw_value = 5'($urandom);
+      bit [4:0] hw_value = 5'($urandom);
+      bit same = (n % 2 == 0);
+      void'(model_write(12'(12'h100 + 4 * die), {27'd0, fw_value}, 4'hf));
+      fork
+        begin
+          bit [1:0] resp;
+          axi_write(12'(12'h100 + 4 * die), {27'd0, fw_value}, 4'hf, resp);
+        end
+        begin
+          bit aw_done = 0;
+          bit w_done = 0;
+          while (!(aw_done && w_done)) begin
+            @(posedge clk);
+            aw_done |= awvalid && awready;
+            w_done |= wvalid && wready;
+          end
+          sticky_wr_en <= 1'b1;
+          sticky_wr_die <= 5'(same ? die : other);
+          sticky_wr_entry <= hw_value;
+          @(posedge clk);
+          sticky_wr_en <= 1'b0;
+        end
+      join
+      exp_sticky[same ? die : other] = hw_value;
+      idle(1);
+      check_outputs("sticky race");
+      read_check(12'(12'h100 + 4 * die));
+    end
+  endtask
+
+  // Reset with traffic pending, and an access in the first cycle after reset.
+  task automatic test_reset();
+    bit [31:0] value;
+    bit [1:0] resp;
+    write_check(12'h008, 32'h1);
+    write_check(12'h020, 32'h0002_0305);
+    write_check(12'h400, 32'h1111_2222);
+    write_check(12'h404, 32'h0133_4455);
+    write_check(12'h13C, 32'h1f);
+    fork
+      begin
+        awvalid <= 1'b1;
+        awaddr  <= 12'h024;
+        wvalid  <= 1'b1;
+        wdata   <= 32'h55;
+        wstrb   <= 4'hf;
+        arvalid <= 1'b1;
+        araddr  <= 12'h020;
+        @(posedge clk);
+        rst_n <= 1'b0;
+        @(posedge clk);
+        awvalid <= 1'b1;
+        arvalid <= 1'b1;
+        wvalid  <= 1'b1;
+        repeat (5) begin
+          @(posedge clk);
+          check(!awready && !wready && !arready && !bvalid && !rvalid,
+                "ports quiet in reset");
+        end
+        awaddr <= 12'h024;
+        wdata  <= 32'h77;
+        araddr <= 12'h020;
+        rst_n  <= 1'b1;
+        model_reset();
+        @(posedge clk);
+        check(awready && wready && arready, "access taken in the first cycle after reset");
+        awvalid <= 1'b0;
+        wvalid  <= 1'b0;
+        arvalid <= 1'b0;
+        bready  <= 1'b1;
+        rready  <= 1'b1;
+        void'(model_write(12'h024, 32'h77, 4'hf));
+        while (!(bvalid && rvalid)) begin
+          @(posedge clk);
+          if (rvalid) begin
+            value = rdata;
+            resp  = rresp;
+          end
+          if (bvalid) check(bresp == OKAY, "write after reset response");
+        end
+        bready <= 1'b0;
+        rready <= 1'b0;
+        @(posedge clk);
+        check(value == 32'h0001_0414 && resp == OKAY, "read after reset sees the default");
+      end
+    join
+    check_outputs("after reset");
+    read_all();
+  endtask
+
+  // MAIN
+  string test_name;
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
+    model_reset();
+    idle(3);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (test_name == "defaults" || test_name == "all") test_defaults();
+    if (test_name == "rw" || test_name == "all") test_random_rw(400);
+    if (test_name == "errors" || test_name == "all") test_errors();
+    if (test_name == "retire" || test_name == "all") test_retire();
+    if (test_name == "retry" || test_name == "all") test_retry_table();
+    if (test_name == "race" || test_name == "all") begin
+      test_retry_race();
+      test_sticky_race();
+    end
+    if (test_name == "reset" || test_name == "all") test_reset();
+    idle(5);
+    if (errors == 0 && checks > 0) $display("PASS tb_regs %s: %0d checks", test_name, checks);
+    else $display("FAIL tb_regs %s: %0d of %0d checks failed", test_name, errors, checks);
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $display("FAIL tb_regs time-out");
+    $finish;
+  end
+
+endmodule

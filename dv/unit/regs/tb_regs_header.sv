@@ -1,0 +1,375 @@
+// Checks the software register header against the register file through register accesses.
+
+`include "pls_defs.vh"
+
+module tb_regs_header;
+
+  localparam integer Z = 256;
+  localparam integer NUM_CORES = 4;
+
+`ifdef PLS_NO_SOFT
+  localparam bit SOFT_BUILT = 1'b0;
+`else
+  localparam bit SOFT_BUILT = 1'b1;
+`endif
+`ifdef PLS_NO_REBUILD
+  localparam bit REBUILD_BUILT = 1'b0;
+`else
+  localparam bit REBUILD_BUILT = 1'b1;
+`endif
+
+  import "DPI-C" function int pls_header_value(
+    input string name,
+    output int unsigned value
+  );
+  import "DPI-C" function int unsigned pls_header_sticky(input int die);
+  import "DPI-C" function int unsigned pls_header_llr(
+    input int table_index,
+    input int bin
+  );
+  import "DPI-C" function int unsigned pls_header_retry(
+    input int class_index,
+    input int entry,
+    input int word
+  );
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic awvalid = 1'b0, awready;
+  logic [11:0] awaddr = '0;
+  logic wvalid = 1'b0, wready;
+  logic [31:0] wdata = '0;
+  logic [3:0] wstrb = 4'hf;
+  logic bvalid, bready = 1'b1;
+  logic [1:0] bresp;
+  logic arvalid = 1'b0, arready;
+  logic [11:0] araddr = '0;
+  logic rvalid, rready = 1'b1;
+  logic [31:0] rdata;
+  logic [1:0] rresp;
+  logic irq;
+  logic cfg_enable, cfg_soft_en, cfg_rebuild_en, cfg_crc_insert;
+  logic [5:0] cfg_max_iter;
+  logic [3:0] cfg_stall_iters;
+  logic [1:0] cfg_offset;
+  logic [15:0] cfg_syn_ceiling, cfg_erased_threshold;
+  logic [4:0] cfg_retry_limit;
+  logic [7:0] cfg_soft_delta;
+  logic [31:0] cfg_read_timeout, cfg_stripe_mask;
+  logic [159:0] cfg_llr_tables;
+  logic rt_rd_en = 1'b0;
+  logic [1:0] rt_rd_class = '0;
+  logic [4:0] rt_rd_entry = '0;
+  logic [55:0] rt_rd_offsets;
+  logic [1:0] rt_rd_rclass;
+  logic [159:0] sticky_table;
+  logic retire_valid;
+  logic [5:0] retire_tag;
+  logic [3:0] err_in = '0;
+  logic [5:0] err_dup_tag_value = '0;
+  logic [6:0] active_jobs = '0;
+
+  pls_regs #(
+      .Z(Z),
+      .NUM_CORES(NUM_CORES)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_awvalid(awvalid),
+      .s_axil_awready(awready),
+      .s_axil_awaddr(awaddr),
+      .s_axil_wvalid(wvalid),
+      .s_axil_wready(wready),
+      .s_axil_wdata(wdata),
+      .s_axil_wstrb(wstrb),
+      .s_axil_bvalid(bvalid),
+      .s_axil_bready(bready),
+      .s_axil_bresp(bresp),
+      .s_axil_arvalid(arvalid),
+      .s_axil_arready(arready),
+      .s_axil_araddr(araddr),
+      .s_axil_rvalid(rvalid),
+      .s_axil_rready(rready),
+      .s_axil_rdata(rdata),
+      .s_axil_rresp(rresp),
+      .irq(irq),
+      .cfg_enable(cfg_enable),
+      .cfg_soft_en(cfg_soft_en),
+      .cfg_rebuild_en(cfg_rebuild_en),
+      .cfg_crc_insert(cfg_crc_insert),
+      .cfg_max_iter(cfg_max_iter),
+      .cfg_stall_iters(cfg_stall_iters),
+      .cfg_offset(cfg_offset),
+      .cfg_syn_ceiling(cfg_syn_ceiling),
+      .cfg_erased_threshold(cfg_erased_threshold),
+      .cfg_retry_limit(cfg_retry_limit),
+      .cfg_soft_delta(cfg_soft_delta),
+      .cfg_read_timeout(cfg_read_timeout),
+      .cfg_stripe_mask(cfg_stripe_mask),
+      .cfg_llr_tables(cfg_llr_tables),
+      .rt_rd_en(rt_rd_en),
+      .rt_rd_class(rt_rd_class),
+      .rt_rd_entry(rt_rd_entry),
+      .rt_rd_offsets(rt_rd_offsets),
+      .rt_rd_rclass(rt_rd_rclass),
+      .sticky_table(sticky_table),
+      .sticky_wr_en(1'b0),
+      .sticky_wr_die(5'd0),
+      .sticky_wr_entry(5'd0),
+      .retire_valid(retire_valid),
+      .retire_tag(retire_tag),
+      .err_dup_tag(err_in[0]),
+      .err_dup_tag_value(err_dup_tag_value),
+      .err_stray(err_in[1]),
+      .err_write_framing(err_in[2]),
+      .err_no_read_id(err_in[3]),
+      .active_jobs(active_jobs)
+  );
+
+  int errors = 0;
+  int checks = 0;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("FAIL-DETAIL %s", what);
+    end
+  endtask
+
+  // Value of a header macro; a name the header lacks is an error.
+  function automatic int unsigned h(string name);
+    int unsigned value;
+    if (!pls_header_value(name, value)) begin
+      errors++;
+      $display("FAIL-DETAIL header lacks %s", name);
+      return 0;
+    end
+    return value;
+  endfunction
+
+  function automatic int unsigned field(string prefix, int unsigned value);
+    return (value << h({prefix, "_SHIFT"})) & h({prefix, "_MASK"});
+  endfunction
+
+  function automatic int unsigned get(string prefix, int unsigned word);
+    return (word & h({prefix, "_MASK"})) >> h({prefix, "_SHIFT"});
+  endfunction
+
+  task automatic write(input int unsigned addr, input int unsigned data);
+    awvalid <= 1'b1;
+    awaddr  <= 12'(addr);
+    wvalid  <= 1'b1;
+    wdata   <= data;
+    fork
+      begin
+        do @(posedge clk); while (!awready);
+        awvalid <= 1'b0;
+      end
+      begin
+        do @(posedge clk); while (!wready);
+        wvalid <= 1'b0;
+      end
+    join
+    do @(posedge clk); while (!bvalid);
+    check(bresp == 2'b00, $sformatf("write %03h response", addr));
+  endtask
+
+  task automatic read(input int unsigned addr, output int unsigned data);
+    arvalid <= 1'b1;
+    araddr  <= 12'(addr);
+    do @(posedge clk); while (!arready);
+    arvalid <= 1'b0;
+    do @(posedge clk); while (!rvalid);
+    data = rdata;
+    check(rresp == 2'b00, $sformatf("read %03h response", addr));
+  endtask
+
+  task automatic expect_reset(string reg_name, string reset_name);
+    int unsigned value;
+    read(h(reg_name), value);
+    check(value == h(reset_name), $sformatf("%s reads %08h, header reset %08h", reg_name, value,
+                                            h(reset_name)));
+  endtask
+
+  initial begin
+    int unsigned value;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // RESET VALUES
+    read(h("PLS_REG_ID"), value);
+    check(value == h("PLS_ID_VALUE"), "ID");
+    read(h("PLS_REG_CAPABILITY"), value);
+    check(get("PLS_CAPABILITY_SOFT", value) == SOFT_BUILT, "CAPABILITY soft");
+    check(get("PLS_CAPABILITY_REBUILD", value) == REBUILD_BUILT, "CAPABILITY rebuild");
+    check(get("PLS_CAPABILITY_NUM_CORES", value) == NUM_CORES, "CAPABILITY cores");
+    check(get("PLS_CAPABILITY_Z", value) == Z, "CAPABILITY Z");
+    read(h("PLS_REG_CONTROL"), value);
+    check(value == h((SOFT_BUILT && REBUILD_BUILT) ? "PLS_CONTROL_RESET" :
+                                                     "PLS_CONTROL_RESET_HARD_ONLY"),
+          $sformatf("CONTROL reset %08h", value));
+    expect_reset("PLS_REG_STATUS", "PLS_STATUS_RESET");
+    expect_reset("PLS_REG_ERROR", "PLS_ERROR_RESET");
+    expect_reset("PLS_REG_IRQ_ENABLE", "PLS_IRQ_ENABLE_RESET");
+    expect_reset("PLS_REG_STRAY_COUNT", "PLS_STRAY_COUNT_RESET");
+    expect_reset("PLS_REG_DUP_TAG", "PLS_DUP_TAG_RESET");
+    expect_reset("PLS_REG_DECODE", "PLS_DECODE_RESET");
+    expect_reset("PLS_REG_SYN_CEILING", "PLS_SYN_CEILING_RESET");
+    expect_reset("PLS_REG_ERASED_THRESHOLD", "PLS_ERASED_THRESHOLD_RESET");
+    expect_reset("PLS_REG_RETRY", "PLS_RETRY_RESET");
+    expect_reset("PLS_REG_READ_TIMEOUT", "PLS_READ_TIMEOUT_RESET");
+    expect_reset("PLS_REG_STRIPE_MASK", "PLS_STRIPE_MASK_RESET");
+    read(h("PLS_REG_STATS_BASE"), value);
+    check(value == h("PLS_STATS_RESET"), "statistics space");
+    for (int die = 0; die < 32; die++) begin
+      read(pls_header_sticky(die), value);
+      check(value == h("PLS_STICKY_RESET"), $sformatf("sticky %0d reset", die));
+    end
+    for (int t = 0; t < 4; t++) begin
+      for (int b = 0; b < 8; b++) begin
+        read(pls_header_llr(t, b), value);
+        check(value == h($sformatf("PLS_LLR_RESET_BIN%0d", b)), $sformatf("llr %0d/%0d reset", t,
+                                                                          b));
+      end
+    end
+    for (int c = 0; c < 4; c++) begin
+      for (int w = 0; w < 2; w++) begin
+        read(pls_header_retry(c, 31 - c, w), value);
+        check(value == h("PLS_RETRY_ENTRY_RESET"), "retry entry reset");
+      end
+    end
+
+    // CONFIGURATION FIELDS
+    write(h("PLS_REG_CONTROL"), field("PLS_CONTROL_ENABLE", 1));
+    @(posedge clk);
+    check(cfg_enable && !cfg_soft_en && !cfg_rebuild_en && !cfg_crc_insert, "CONTROL enable");
+    write(h("PLS_REG_CONTROL"), field("PLS_CONTROL_SOFT_EN", 1));
+    @(posedge clk);
+    check(!cfg_enable && cfg_soft_en == SOFT_BUILT && !cfg_crc_insert, "CONTROL soft");
+    write(h("PLS_REG_CONTROL"), field("PLS_CONTROL_REBUILD_EN", 1));
+    @(posedge clk);
+    check(cfg_rebuild_en == REBUILD_BUILT && !cfg_soft_en, "CONTROL rebuild");
+    write(h("PLS_REG_CONTROL"), field("PLS_CONTROL_CRC_INSERT", 1));
+    @(posedge clk);
+    check(cfg_crc_insert && !cfg_rebuild_en, "CONTROL crc insert");
+    write(h("PLS_REG_DECODE"), field("PLS_DECODE_MAX_ITER", 45) | field("PLS_DECODE_STALL_ITERS", 9
+          ) | field("PLS_DECODE_OFFSET", 2));
+    @(posedge clk);
+    check(cfg_max_iter == 45 && cfg_stall_iters == 9 && cfg_offset == 2, "DECODE fields");
+    write(h("PLS_REG_SYN_CEILING"), field("PLS_SYN_CEILING", 16'hbeef));
+    write(h("PLS_REG_ERASED_THRESHOLD"), field("PLS_ERASED_THRESHOLD", 16'h1234));
+    write(h("PLS_REG_RETRY"), field("PLS_RETRY_LIMIT", 19) | field("PLS_RETRY_SOFT_DELTA", 8'ha5));
+    write(h("PLS_REG_READ_TIMEOUT"), 32'h89ab_cdef & h("PLS_READ_TIMEOUT_MASK"));
+    write(h("PLS_REG_STRIPE_MASK"), 32'h1357_9bdf & h("PLS_STRIPE_MASK_MASK"));
+    @(posedge clk);
+    check(cfg_syn_ceiling == 16'hbeef, "SYN_CEILING field");
+    check(cfg_erased_threshold == 16'h1234, "ERASED_THRESHOLD field");
+    check(cfg_retry_limit == 19 && cfg_soft_delta == 8'ha5, "RETRY fields");
+    check(cfg_read_timeout == 32'h89ab_cdef, "READ_TIMEOUT");
+    check(cfg_stripe_mask == 32'h1357_9bdf, "STRIPE_MASK");
+
+    // ERRORS, STATUS AND RETIREMENT
+    foreach (err_in[bit_index]) begin
+      string name;
+      case (bit_index)
+        0: name = "PLS_ERR_DUP_TAG";
+        1: name = "PLS_ERR_STRAY";
+        2: name = "PLS_ERR_WRITE_FRAMING";
+        default: name = "PLS_ERR_NO_READ_ID";
+      endcase
+      err_in[bit_index] <= 1'b1;
+      err_dup_tag_value <= 6'd41;
+      @(posedge clk);
+      err_in <= '0;
+      @(posedge clk);
+      read(h("PLS_REG_ERROR"), value);
+      check(value == field(name, 1), $sformatf("%s position", name));
+      write(h("PLS_REG_IRQ_ENABLE"), field(name, 1));
+      @(posedge clk);
+      check(irq, $sformatf("%s interrupt enable position", name));
+      write(h("PLS_REG_ERROR"), h({name, "_MASK"}));
+      @(posedge clk);
+      check(!irq, $sformatf("%s cleared", name));
+    end
+    read(h("PLS_REG_DUP_TAG"), value);
+    check(get("PLS_DUP_TAG", value) == 41, "DUP_TAG field");
+    read(h("PLS_REG_STRAY_COUNT"), value);
+    check(get("PLS_STRAY_COUNT", value) == 1, "STRAY_COUNT field");
+    active_jobs <= 7'd63;
+    read(h("PLS_REG_STATUS"), value);
+    check(get("PLS_STATUS_ACTIVE_JOBS", value) == 63, "STATUS active jobs");
+    fork
+      write(h("PLS_REG_ID_RETIRE"), field("PLS_ID_RETIRE_TAG", 6'd27));
+      begin
+        do @(posedge clk); while (!retire_valid);
+        check(retire_tag == 6'd27, "ID_RETIRE tag field");
+      end
+    join
+
+    // TABLES
+    for (int die = 0; die < 32; die++) begin
+      write(pls_header_sticky(die), field("PLS_STICKY_ENTRY", 31 - die));
+    end
+    for (int t = 0; t < 4; t++) begin
+      for (int b = 0; b < 8; b++) begin
+        write(pls_header_llr(t, b), field("PLS_LLR_VALUE", 3 * t + b));
+      end
+    end
+    @(posedge clk);
+    for (int die = 0; die < 32; die++) begin
+      check(sticky_table[die*5+:5] == 31 - die, $sformatf("sticky %0d address", die));
+    end
+    for (int t = 0; t < 4; t++) begin
+      for (int b = 0; b < 8; b++) begin
+        check(cfg_llr_tables[(8*t+b)*5+:5] == 3 * t + b, $sformatf("llr %0d/%0d address", t, b));
+      end
+    end
+    for (int c = 0; c < 4; c++) begin
+      for (int e = 0; e < 32; e += 7) begin
+        bit [7:0] offsets[7];
+        int unsigned w0;
+        int unsigned w1;
+        for (int k = 0; k < 7; k++) offsets[k] = 8'(16 * c + 3 * e + k + 1);
+        w0 = (offsets[0] << h("PLS_RETRY_W0_OFFSET1_SHIFT")) |
+            (offsets[1] << h("PLS_RETRY_W0_OFFSET2_SHIFT")) |
+            (offsets[2] << h("PLS_RETRY_W0_OFFSET3_SHIFT")) |
+            (offsets[3] << h("PLS_RETRY_W0_OFFSET4_SHIFT"));
+        w1 = (offsets[4] << h("PLS_RETRY_W1_OFFSET5_SHIFT")) |
+            (offsets[5] << h("PLS_RETRY_W1_OFFSET6_SHIFT")) |
+            (offsets[6] << h("PLS_RETRY_W1_OFFSET7_SHIFT")) |
+            field("PLS_RETRY_W1_CLASS", 3 - c);
+        write(pls_header_retry(c, e, 0), w0);
+        write(pls_header_retry(c, e, 1), w1);
+        rt_rd_en <= 1'b1;
+        rt_rd_class <= 2'(c);
+        rt_rd_entry <= 5'(e);
+        @(posedge clk);
+        rt_rd_en <= 1'b0;
+        @(posedge clk);
+        for (int k = 0; k < 7; k++) begin
+          check(rt_rd_offsets[8*k+:8] == offsets[k], $sformatf("retry %0d/%0d offset %0d", c, e,
+                                                               k + 1));
+        end
+        check(rt_rd_rclass == 3 - c, $sformatf("retry %0d/%0d class", c, e));
+        read(pls_header_retry(c, e, 1), value);
+        check(value == (w1 & h("PLS_RETRY_W1_MASK")), "retry word 1 read back");
+      end
+    end
+
+    repeat (3) @(posedge clk);
+    if (errors == 0 && checks > 0) $display("PASS tb_regs_header: %0d checks", checks);
+    else $display("FAIL tb_regs_header: %0d of %0d checks failed", errors, checks);
+    $finish;
+  end
+
+  initial begin
+    #400000;
+    $display("FAIL tb_regs_header time-out");
+    $finish;
+  end
+
+endmodule

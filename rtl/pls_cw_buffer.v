@@ -1,0 +1,217 @@
+// Codeword buffer slots with their write and read crossbar.
+
+`include "pls_defs.vh"
+
+module pls_cw_buffer #(
+    parameter integer Z = 256,
+    parameter integer NUM_CORES = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // INGEST WRITE
+    input wire                   wr_en,
+    input wire [`PLS_SLOT_W-1:0] wr_slot,
+    input wire [ `PLS_COL_W-1:0] wr_col,
+    input wire [          Z-1:0] wr_data,
+
+    // CORE CHANNEL READS
+    input  wire [                 NUM_CORES-1:0] core_rd_en,
+    input  wire [     `PLS_SLOT_W*NUM_CORES-1:0] core_rd_slot,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Soft planes are not held here yet, so every read returns hard bins.
+    input  wire [                 NUM_CORES-1:0] core_rd_soft,
+    input  wire [                 NUM_CORES-1:0] core_rd_set,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [`PLS_BANK_ADDR_W*NUM_CORES-1:0] core_rd_addr_a,
+    input  wire [`PLS_BANK_ADDR_W*NUM_CORES-1:0] core_rd_addr_b,
+    output wire [    `PLS_BIN_W*Z*NUM_CORES-1:0] core_rd_bins_a,
+    output wire [    `PLS_BIN_W*Z*NUM_CORES-1:0] core_rd_bins_b,
+
+    // CHECK ENGINE READ
+    input  wire                   chk_rd_en,
+    input  wire [`PLS_SLOT_W-1:0] chk_rd_slot,
+    input  wire [ `PLS_COL_W-1:0] chk_rd_col,
+    output wire [          Z-1:0] chk_rd_data,
+
+    // OUTPUT ENGINE READ
+    input  wire                   out_rd_en,
+    input  wire [`PLS_SLOT_W-1:0] out_rd_slot,
+    input  wire [ `PLS_COL_W-1:0] out_rd_col,
+    output wire [          Z-1:0] out_rd_data
+);
+
+  // The schedule constants of the table are not needed here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "pls_code_table.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer BANKS = 2;
+  localparam integer RAMS = `PLS_SLOTS * BANKS;
+
+  // REQUEST STAGE
+  // Requests are registered and the RAM is accessed one cycle later. The column lookup runs in
+  // the access cycle to keep it off the request inputs.
+  reg                                  wr_en_reg;
+  reg [               `PLS_SLOT_W-1:0] wr_slot_reg;
+  reg [                `PLS_COL_W-1:0] wr_col_reg;
+  reg [                         Z-1:0] wr_data_reg;
+  reg [                 NUM_CORES-1:0] core_en_reg;
+  reg [     `PLS_SLOT_W*NUM_CORES-1:0] core_slot_reg;
+  reg [`PLS_BANK_ADDR_W*NUM_CORES-1:0] core_addr_a_reg;
+  reg [`PLS_BANK_ADDR_W*NUM_CORES-1:0] core_addr_b_reg;
+  reg                                  chk_en_reg;
+  reg [               `PLS_SLOT_W-1:0] chk_slot_reg;
+  reg [                `PLS_COL_W-1:0] chk_col_reg;
+  reg                                  out_en_reg;
+  reg [               `PLS_SLOT_W-1:0] out_slot_reg;
+  reg [                `PLS_COL_W-1:0] out_col_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_en_reg   <= 1'b0;
+      core_en_reg <= {NUM_CORES{1'b0}};
+      chk_en_reg  <= 1'b0;
+      out_en_reg  <= 1'b0;
+    end else begin
+      wr_en_reg   <= wr_en;
+      core_en_reg <= core_rd_en;
+      chk_en_reg  <= chk_rd_en;
+      out_en_reg  <= out_rd_en;
+    end
+  end
+
+  always @(posedge clk) begin
+    wr_slot_reg <= wr_slot;
+    wr_col_reg <= wr_col;
+    wr_data_reg <= wr_data;
+    core_slot_reg <= core_rd_slot;
+    core_addr_a_reg <= core_rd_addr_a;
+    core_addr_b_reg <= core_rd_addr_b;
+    chk_slot_reg <= chk_rd_slot;
+    chk_col_reg <= chk_rd_col;
+    out_slot_reg <= out_rd_slot;
+    out_col_reg <= out_rd_col;
+  end
+
+  // COLUMN TO BANK AND ADDRESS
+  wire                        wr_bank;
+  wire [`PLS_BANK_ADDR_W-1:0] wr_addr;
+  wire                        chk_bank;
+  wire [`PLS_BANK_ADDR_W-1:0] chk_addr;
+  wire                        out_bank;
+  wire [`PLS_BANK_ADDR_W-1:0] out_addr;
+
+  assign wr_bank  = pls_col_bank(wr_col_reg);
+  assign wr_addr  = pls_col_addr(wr_col_reg);
+  assign chk_bank = pls_col_bank(chk_col_reg);
+  assign chk_addr = pls_col_addr(chk_col_reg);
+  assign out_bank = pls_col_bank(out_col_reg);
+  assign out_addr = pls_col_addr(out_col_reg);
+
+  // SLOT BANKS
+  // The address is an AND-OR of the agents that select the bank. At most one agent uses a slot
+  // bank in a cycle, and the bound checker flags any cycle with two.
+  wire [Z-1:0] bank_rd_data[0:RAMS-1];
+
+  genvar ram_index;
+  genvar core_index;
+  generate
+    for (ram_index = 0; ram_index < RAMS; ram_index = ram_index + 1) begin : g_ram
+      localparam [31:0] SLOT_INDEX = ram_index / BANKS;
+      localparam [31:0] BANK_INDEX = ram_index % BANKS;
+      localparam [`PLS_SLOT_W-1:0] SLOT = SLOT_INDEX[`PLS_SLOT_W-1:0];
+      localparam BANK = BANK_INDEX[0];
+
+      wire [NUM_CORES-1:0] core_hit;
+      wire [`PLS_BANK_ADDR_W*NUM_CORES-1:0] core_addr_term;
+      reg [`PLS_BANK_ADDR_W-1:0] core_addr;
+      wire wr_hit;
+      wire chk_hit;
+      wire out_hit;
+      wire ram_en;
+      wire [`PLS_BANK_ADDR_W-1:0] ram_addr;
+      integer core;
+
+      assign wr_hit  = wr_en_reg && (wr_slot_reg == SLOT) && (wr_bank == BANK);
+      assign chk_hit = chk_en_reg && (chk_slot_reg == SLOT) && (chk_bank == BANK);
+      assign out_hit = out_en_reg && (out_slot_reg == SLOT) && (out_bank == BANK);
+
+      for (core_index = 0; core_index < NUM_CORES; core_index = core_index + 1) begin : g_core
+        assign core_hit[core_index] = core_en_reg[core_index] &&
+            (core_slot_reg[core_index*`PLS_SLOT_W+:`PLS_SLOT_W] == SLOT);
+        if (BANK == 0) begin : g_bank_a
+          assign core_addr_term[core_index*`PLS_BANK_ADDR_W+:`PLS_BANK_ADDR_W] =
+              {`PLS_BANK_ADDR_W{core_hit[core_index]}} &
+              core_addr_a_reg[core_index*`PLS_BANK_ADDR_W+:`PLS_BANK_ADDR_W];
+        end else begin : g_bank_b
+          assign core_addr_term[core_index*`PLS_BANK_ADDR_W+:`PLS_BANK_ADDR_W] =
+              {`PLS_BANK_ADDR_W{core_hit[core_index]}} &
+              core_addr_b_reg[core_index*`PLS_BANK_ADDR_W+:`PLS_BANK_ADDR_W];
+        end
+      end
+
+      always @(*) begin
+        core_addr = {`PLS_BANK_ADDR_W{1'b0}};
+        for (core = 0; core < NUM_CORES; core = core + 1) begin
+          core_addr = core_addr | core_addr_term[core*`PLS_BANK_ADDR_W+:`PLS_BANK_ADDR_W];
+        end
+      end
+
+      assign ram_en = wr_hit || chk_hit || out_hit || (|core_hit);
+      assign ram_addr = ({`PLS_BANK_ADDR_W{wr_hit}} & wr_addr) |
+          ({`PLS_BANK_ADDR_W{chk_hit}} & chk_addr) |
+          ({`PLS_BANK_ADDR_W{out_hit}} & out_addr) | core_addr;
+
+      pls_ram_1p #(
+          .WIDTH (Z),
+          .DEPTH (`PLS_BANK_COLS),
+          .ADDR_W(`PLS_BANK_ADDR_W)
+      ) u_ram (
+          .clk(clk),
+          .en(ram_en),
+          .wr(wr_hit),
+          .addr(ram_addr),
+          .wr_data(wr_data_reg),
+          .rd_data(bank_rd_data[ram_index])
+      );
+    end
+  endgenerate
+
+  // READ SELECT
+  // The RAM output is taken in the cycle after its access, two cycles after the request.
+  reg [`PLS_SLOT_W*NUM_CORES-1:0] core_sel_reg;
+  reg [            `PLS_SLOT_W:0] chk_sel_reg;
+  reg [            `PLS_SLOT_W:0] out_sel_reg;
+
+  always @(posedge clk) begin
+    core_sel_reg <= core_slot_reg;
+    chk_sel_reg  <= {chk_slot_reg, chk_bank};
+    out_sel_reg  <= {out_slot_reg, out_bank};
+  end
+
+  assign chk_rd_data = bank_rd_data[chk_sel_reg];
+  assign out_rd_data = bank_rd_data[out_sel_reg];
+
+  // Hard bits become bins by replication: a 1 reads as bin 7 and a 0 as bin 0.
+  generate
+    for (core_index = 0; core_index < NUM_CORES; core_index = core_index + 1) begin : g_core_out
+      wire [`PLS_SLOT_W-1:0] slot;
+      wire [Z-1:0] hard_a;
+      wire [Z-1:0] hard_b;
+      genvar bit_index;
+
+      assign slot   = core_sel_reg[core_index*`PLS_SLOT_W+:`PLS_SLOT_W];
+      assign hard_a = bank_rd_data[{slot, 1'b0}];
+      assign hard_b = bank_rd_data[{slot, 1'b1}];
+
+      for (bit_index = 0; bit_index < Z; bit_index = bit_index + 1) begin : g_bit
+        assign core_rd_bins_a[(core_index*Z+bit_index)*`PLS_BIN_W+:`PLS_BIN_W] =
+            {`PLS_BIN_W{hard_a[bit_index]}};
+        assign core_rd_bins_b[(core_index*Z+bit_index)*`PLS_BIN_W+:`PLS_BIN_W] =
+            {`PLS_BIN_W{hard_b[bit_index]}};
+      end
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,541 @@
+// AXI4-Lite register file with the decoder settings, tables, errors and status.
+
+`include "pls_defs.vh"
+
+module pls_regs #(
+    parameter integer Z = 256,
+    parameter integer NUM_CORES = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // REGISTER PORT
+    input  wire                        s_axil_awvalid,
+    output wire                        s_axil_awready,
+    // Address bits 1:0 are ignored, as every register is one aligned word.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`PLS_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                        s_axil_wvalid,
+    output wire                        s_axil_wready,
+    input  wire [                31:0] s_axil_wdata,
+    input  wire [                 3:0] s_axil_wstrb,
+    output wire                        s_axil_bvalid,
+    input  wire                        s_axil_bready,
+    output wire [                 1:0] s_axil_bresp,
+    input  wire                        s_axil_arvalid,
+    output wire                        s_axil_arready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`PLS_AXIL_ADDR_W-1:0] s_axil_araddr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                        s_axil_rvalid,
+    input  wire                        s_axil_rready,
+    output wire [                31:0] s_axil_rdata,
+    output wire [                 1:0] s_axil_rresp,
+    output wire                        irq,
+
+    // CONFIGURATION
+    output wire                                        cfg_enable,
+    output wire                                        cfg_soft_en,
+    output wire                                        cfg_rebuild_en,
+    output wire                                        cfg_crc_insert,
+    output reg  [                     `PLS_ITER_W-1:0] cfg_max_iter,
+    output reg  [                    `PLS_STALL_W-1:0] cfg_stall_iters,
+    output reg  [               `PLS_DEC_OFFSET_W-1:0] cfg_offset,
+    output reg  [                   `PLS_WEIGHT_W-1:0] cfg_syn_ceiling,
+    output reg  [                    `PLS_COUNT_W-1:0] cfg_erased_threshold,
+    output reg  [                    `PLS_ENTRY_W-1:0] cfg_retry_limit,
+    output reg  [                   `PLS_OFFSET_W-1:0] cfg_soft_delta,
+    output reg  [                                31:0] cfg_read_timeout,
+    output reg  [                       `PLS_DIES-1:0] cfg_stripe_mask,
+    output reg  [`PLS_LLR_TABLES*`PLS_LLR_TABLE_W-1:0] cfg_llr_tables,
+
+    // RETRY TABLE
+    input  wire                      rt_rd_en,
+    input  wire [  `PLS_CLASS_W-1:0] rt_rd_class,
+    input  wire [  `PLS_ENTRY_W-1:0] rt_rd_entry,
+    output wire [`PLS_OFFSETS_W-1:0] rt_rd_offsets,
+    output wire [  `PLS_CLASS_W-1:0] rt_rd_rclass,
+
+    // STICKY TABLE
+    output reg  [`PLS_DIES*`PLS_ENTRY_W-1:0] sticky_table,
+    input  wire                              sticky_wr_en,
+    input  wire [            `PLS_DIE_W-1:0] sticky_wr_die,
+    input  wire [          `PLS_ENTRY_W-1:0] sticky_wr_entry,
+
+    // READ ID RETIREMENT
+    output reg                  retire_valid,
+    output reg [`PLS_TAG_W-1:0] retire_tag,
+
+    // ERRORS AND STATUS
+    input wire                  err_dup_tag,
+    input wire [`PLS_TAG_W-1:0] err_dup_tag_value,
+    input wire                  err_stray,
+    input wire                  err_write_framing,
+    input wire                  err_no_read_id,
+    input wire [  `PLS_TAG_W:0] active_jobs
+);
+
+  localparam [1:0] RESP_OKAY = 2'b00;
+  localparam [1:0] RESP_SLVERR = 2'b10;
+  localparam integer STRAY_W = 16;
+  localparam [31:0] Z_VALUE = Z;
+  localparam [31:0] CORES_VALUE = NUM_CORES;
+
+`ifdef PLS_NO_SOFT
+  localparam SOFT_BUILT = 1'b0;
+`else
+  localparam SOFT_BUILT = 1'b1;
+`endif
+`ifdef PLS_NO_REBUILD
+  localparam REBUILD_BUILT = 1'b0;
+`else
+  localparam REBUILD_BUILT = 1'b1;
+`endif
+
+  // WRITE CHANNEL
+  reg         aw_full_reg;
+  reg  [ 9:0] aw_word_reg;
+  reg         w_full_reg;
+  reg  [31:0] w_data_reg;
+  reg  [ 3:0] w_strb_reg;
+  reg         b_valid_reg;
+  reg  [ 1:0] b_resp_reg;
+  wire        write_go;
+
+  assign s_axil_awready = rst_n && !aw_full_reg && !b_valid_reg;
+  assign s_axil_wready = rst_n && !w_full_reg && !b_valid_reg;
+  assign s_axil_bvalid = rst_n && b_valid_reg;
+  assign s_axil_bresp = b_resp_reg;
+  assign write_go = aw_full_reg && w_full_reg;
+
+  // WRITE DECODE
+  // The write is decoded from the registered address in the cycle after both halves are in.
+  wire [ 9:0] wr_word;
+  wire [11:0] wr_byte_addr;
+  wire [31:0] wr_mask;
+  wire        wr_full_strobe;
+  wire        wr_ctrl_space;
+  wire        wr_sticky;
+  wire        wr_llr;
+  wire        wr_retry;
+  wire        wr_stats;
+  wire [ 3:0] wr_ctrl_index;
+  wire        wr_mapped;
+  reg  [31:0] wr_current;  // value of the addressed register before the write
+  wire [31:0] wr_merged;
+
+  assign wr_word = aw_word_reg;
+  assign wr_byte_addr = {wr_word, 2'b00};
+  assign wr_mask = {{8{w_strb_reg[3]}}, {8{w_strb_reg[2]}}, {8{w_strb_reg[1]}}, {8{w_strb_reg[0]}}};
+  assign wr_full_strobe = &w_strb_reg;
+  assign wr_ctrl_index = wr_word[3:0];
+  assign wr_ctrl_space = (wr_word[9:4] == 6'd0) && (wr_ctrl_index != 4'd15);
+  assign wr_sticky = (wr_word[9:5] == 5'b00010);
+  assign wr_llr = (wr_word[9:5] == 5'b00100);
+  assign wr_retry = (wr_word[9:8] == 2'b01);
+  assign wr_stats = wr_word[9];
+  assign wr_mapped = wr_ctrl_space || wr_sticky || wr_llr || (wr_retry && wr_full_strobe) ||
+      wr_stats;
+
+  // Register addresses are word aligned, so the byte offset is dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic is_ctrl;
+    input [`PLS_AXIL_ADDR_W-1:0] address;
+    input [9:0] word;
+    begin
+      is_ctrl = (word == address[`PLS_AXIL_ADDR_W-1:2]);
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Merge the enabled bytes of the write into a register's current value.
+  function automatic [31:0] merge;
+    input [31:0] current;
+    input [31:0] data;
+    input [31:0] mask;
+    begin
+      merge = (current & ~mask) | (data & mask);
+    end
+  endfunction
+
+  wire wr_control;
+  wire wr_error;
+  wire wr_irq_enable;
+  wire wr_stray_count;
+  wire wr_decode;
+  wire wr_syn_ceiling;
+  wire wr_erased_threshold;
+  wire wr_retry_settings;
+  wire wr_read_timeout;
+  wire wr_stripe_mask;
+  wire wr_id_retire;
+
+  assign wr_control = write_go && is_ctrl(`PLS_REG_CONTROL, wr_word);
+  assign wr_error = write_go && is_ctrl(`PLS_REG_ERROR, wr_word);
+  assign wr_irq_enable = write_go && is_ctrl(`PLS_REG_IRQ_ENABLE, wr_word);
+  assign wr_stray_count = write_go && is_ctrl(`PLS_REG_STRAY_COUNT, wr_word);
+  assign wr_decode = write_go && is_ctrl(`PLS_REG_DECODE, wr_word);
+  assign wr_syn_ceiling = write_go && is_ctrl(`PLS_REG_SYN_CEILING, wr_word);
+  assign wr_erased_threshold = write_go && is_ctrl(`PLS_REG_ERASED_THRESHOLD, wr_word);
+  assign wr_retry_settings = write_go && is_ctrl(`PLS_REG_RETRY, wr_word);
+  assign wr_read_timeout = write_go && is_ctrl(`PLS_REG_READ_TIMEOUT, wr_word);
+  assign wr_stripe_mask = write_go && is_ctrl(`PLS_REG_STRIPE_MASK, wr_word);
+  assign wr_id_retire = write_go && is_ctrl(`PLS_REG_ID_RETIRE, wr_word);
+
+  // WRITE CHANNEL STATE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_full_reg <= 1'b0;
+      w_full_reg  <= 1'b0;
+      b_valid_reg <= 1'b0;
+      b_resp_reg  <= RESP_OKAY;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) begin
+        aw_full_reg <= 1'b1;
+      end else if (write_go) begin
+        aw_full_reg <= 1'b0;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        w_full_reg <= 1'b1;
+      end else if (write_go) begin
+        w_full_reg <= 1'b0;
+      end
+      if (write_go) begin
+        b_valid_reg <= 1'b1;
+        b_resp_reg  <= wr_mapped ? RESP_OKAY : RESP_SLVERR;
+      end else if (s_axil_bready) begin
+        b_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_axil_awvalid && s_axil_awready) begin
+      aw_word_reg <= s_axil_awaddr[`PLS_AXIL_ADDR_W-1:2];
+    end
+    if (s_axil_wvalid && s_axil_wready) begin
+      w_data_reg <= s_axil_wdata;
+      w_strb_reg <= s_axil_wstrb;
+    end
+  end
+
+  // CONTROL
+  reg         enable_reg;
+  reg         soft_en_reg;
+  reg         rebuild_en_reg;
+  reg         crc_insert_reg;
+  wire [31:0] control_value;
+
+  assign control_value = {28'd0, crc_insert_reg, rebuild_en_reg, soft_en_reg, enable_reg};
+
+  // The enables of a path that is not built read as zero and ignore writes.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enable_reg <= 1'b0;
+      soft_en_reg <= SOFT_BUILT;
+      rebuild_en_reg <= REBUILD_BUILT;
+      crc_insert_reg <= 1'b1;
+    end else if (wr_control) begin
+      enable_reg <= wr_merged[`PLS_CTRL_ENABLE];
+      soft_en_reg <= wr_merged[`PLS_CTRL_SOFT_EN] && SOFT_BUILT;
+      rebuild_en_reg <= wr_merged[`PLS_CTRL_REBUILD_EN] && REBUILD_BUILT;
+      crc_insert_reg <= wr_merged[`PLS_CTRL_CRC_INSERT];
+    end
+  end
+
+  assign cfg_enable = enable_reg;
+  assign cfg_soft_en = soft_en_reg;
+  assign cfg_rebuild_en = rebuild_en_reg;
+  assign cfg_crc_insert = crc_insert_reg;
+
+  // ERRORS AND INTERRUPT
+  // A hardware event in the cycle of a clearing write stays set to avoid losing it.
+  reg  [`PLS_ERR_BITS-1:0] error_reg;
+  reg  [`PLS_ERR_BITS-1:0] irq_enable_reg;
+  reg  [      STRAY_W-1:0] stray_count_reg;
+  reg  [   `PLS_TAG_W-1:0] dup_tag_reg;
+  wire [`PLS_ERR_BITS-1:0] error_set;
+  wire [`PLS_ERR_BITS-1:0] error_clear;
+
+  assign error_set[`PLS_ERR_DUP_TAG] = err_dup_tag;
+  assign error_set[`PLS_ERR_STRAY] = err_stray;
+  assign error_set[`PLS_ERR_WRITE_FRAMING] = err_write_framing;
+  assign error_set[`PLS_ERR_NO_READ_ID] = err_no_read_id;
+  assign error_clear = wr_error ? (w_data_reg[`PLS_ERR_BITS-1:0] & wr_mask[`PLS_ERR_BITS-1:0]) :
+      {`PLS_ERR_BITS{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      error_reg <= {`PLS_ERR_BITS{1'b0}};
+      irq_enable_reg <= {`PLS_ERR_BITS{1'b0}};
+      stray_count_reg <= {STRAY_W{1'b0}};
+      dup_tag_reg <= {`PLS_TAG_W{1'b0}};
+    end else begin
+      error_reg <= (error_reg & ~error_clear) | error_set;
+      if (wr_irq_enable) begin
+        irq_enable_reg <= wr_merged[`PLS_ERR_BITS-1:0];
+      end
+      if (wr_stray_count) begin
+        stray_count_reg <= {{(STRAY_W - 1) {1'b0}}, err_stray};
+      end else if (err_stray && !(&stray_count_reg)) begin
+        stray_count_reg <= stray_count_reg + 1'b1;
+      end
+      if (err_dup_tag) begin
+        dup_tag_reg <= err_dup_tag_value;
+      end
+    end
+  end
+
+  assign irq = |(error_reg & irq_enable_reg);
+
+  // DECODER AND LADDER SETTINGS
+  wire [31:0] decode_value;
+  wire [31:0] retry_value;
+
+  assign decode_value = {14'd0, cfg_offset, 4'd0, cfg_stall_iters, 2'd0, cfg_max_iter};
+  assign retry_value  = {16'd0, cfg_soft_delta, 3'd0, cfg_retry_limit};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_max_iter <= `PLS_DEF_MAX_ITER;
+      cfg_stall_iters <= `PLS_DEF_STALL_ITERS;
+      cfg_offset <= `PLS_DEF_OFFSET;
+      cfg_syn_ceiling <= `PLS_DEF_SYN_CEILING;
+      cfg_erased_threshold <= `PLS_DEF_ERASED_THRESHOLD;
+      cfg_retry_limit <= `PLS_DEF_RETRY_LIMIT;
+      cfg_soft_delta <= `PLS_DEF_SOFT_DELTA;
+      cfg_read_timeout <= `PLS_DEF_READ_TIMEOUT;
+      cfg_stripe_mask <= `PLS_DEF_STRIPE_MASK;
+    end else begin
+      if (wr_decode) begin
+        cfg_max_iter <= wr_merged[5:0];
+        cfg_stall_iters <= wr_merged[11:8];
+        cfg_offset <= wr_merged[17:16];
+      end
+      if (wr_syn_ceiling) begin
+        cfg_syn_ceiling <= wr_merged[15:0];
+      end
+      if (wr_erased_threshold) begin
+        cfg_erased_threshold <= wr_merged[15:0];
+      end
+      if (wr_retry_settings) begin
+        cfg_retry_limit <= wr_merged[4:0];
+        cfg_soft_delta  <= wr_merged[15:8];
+      end
+      if (wr_read_timeout) begin
+        cfg_read_timeout <= wr_merged;
+      end
+      if (wr_stripe_mask) begin
+        cfg_stripe_mask <= wr_merged;
+      end
+    end
+  end
+
+  // READ ID RETIREMENT
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retire_valid <= 1'b0;
+      retire_tag   <= {`PLS_TAG_W{1'b0}};
+    end else begin
+      retire_valid <= wr_id_retire && w_strb_reg[0];
+      if (wr_id_retire && w_strb_reg[0]) begin
+        retire_tag <= w_data_reg[`PLS_TAG_W-1:0];
+      end
+    end
+  end
+
+  // STICKY TABLE
+  // When firmware and the sequencer write the same die in one cycle, the sequencer's value is
+  // kept.
+  wire [`PLS_DIE_W-1:0] wr_die;
+
+  assign wr_die = wr_word[`PLS_DIE_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sticky_table <= {(`PLS_DIES * `PLS_ENTRY_W) {1'b0}};
+    end else begin
+      if (write_go && wr_sticky) begin
+        sticky_table[wr_die*`PLS_ENTRY_W+:`PLS_ENTRY_W] <= wr_merged[`PLS_ENTRY_W-1:0];
+      end
+      if (sticky_wr_en) begin
+        sticky_table[sticky_wr_die*`PLS_ENTRY_W+:`PLS_ENTRY_W] <= sticky_wr_entry;
+      end
+    end
+  end
+
+  // LLR TABLES
+  wire [4:0] wr_llr_index;
+
+  assign wr_llr_index = wr_word[4:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_llr_tables <= {`PLS_LLR_TABLES{`PLS_DEF_LLR_TABLE}};
+    end else if (write_go && wr_llr) begin
+      cfg_llr_tables[wr_llr_index*`PLS_LLR_W+:`PLS_LLR_W] <= wr_merged[`PLS_LLR_W-1:0];
+    end
+  end
+
+  // WRITE MERGE
+  always @(*) begin
+    wr_current = 32'd0;
+    if (wr_sticky) begin
+      wr_current = {27'd0, sticky_table[wr_die*`PLS_ENTRY_W+:`PLS_ENTRY_W]};
+    end else if (wr_llr) begin
+      wr_current = {27'd0, cfg_llr_tables[wr_llr_index*`PLS_LLR_W+:`PLS_LLR_W]};
+    end else begin
+      case (wr_byte_addr)
+        `PLS_REG_CONTROL: wr_current = control_value;
+        `PLS_REG_IRQ_ENABLE: wr_current = {28'd0, irq_enable_reg};
+        `PLS_REG_DECODE: wr_current = decode_value;
+        `PLS_REG_SYN_CEILING: wr_current = {16'd0, cfg_syn_ceiling};
+        `PLS_REG_ERASED_THRESHOLD: wr_current = {16'd0, cfg_erased_threshold};
+        `PLS_REG_RETRY: wr_current = retry_value;
+        `PLS_REG_READ_TIMEOUT: wr_current = cfg_read_timeout;
+        `PLS_REG_STRIPE_MASK: wr_current = cfg_stripe_mask;
+        default: wr_current = 32'd0;
+      endcase
+    end
+  end
+
+  assign wr_merged = merge(wr_current, w_data_reg, wr_mask);
+
+  // RETRY TABLE
+  // Word 0 of an entry is staged and word 1 writes the whole entry. A retry table write must
+  // have every strobe set, because a partial entry cannot be merged without a read.
+  wire                                   rt_stage_en;
+  wire                                   rt_commit_en;
+  wire                                   rt_axi_rd_req;
+  wire                                   rt_axi_rd_grant;
+  wire [`PLS_CLASS_W+`PLS_OFFSETS_W-1:0] rt_axi_rd_data;
+
+  assign rt_stage_en  = write_go && wr_retry && wr_full_strobe && !wr_word[0];
+  assign rt_commit_en = write_go && wr_retry && wr_full_strobe && wr_word[0];
+
+  // READ CHANNEL
+  reg         ar_full_reg;
+  reg  [ 9:0] ar_word_reg;
+  reg         rt_wait_reg;  // retry table data arrives this cycle
+  reg         r_valid_reg;
+  reg  [31:0] r_data_reg;
+  reg  [ 1:0] r_resp_reg;
+  wire [ 9:0] rd_word;
+  wire        rd_retry;
+
+  assign s_axil_arready = rst_n && !ar_full_reg && !r_valid_reg;
+  assign s_axil_rvalid = rst_n && r_valid_reg;
+  assign s_axil_rdata = r_data_reg;
+  assign s_axil_rresp = r_resp_reg;
+
+  assign rd_word = ar_word_reg;
+  assign rd_retry = (rd_word[9:8] == 2'b01);
+  assign rt_axi_rd_req = ar_full_reg && rd_retry && !rt_wait_reg;
+
+  pls_regs_retry_table u_retry_table (
+      .clk(clk),
+      .rst_n(rst_n),
+      .stage_en(rt_stage_en),
+      .stage_data(w_data_reg),
+      .commit_en(rt_commit_en),
+      .commit_index(wr_word[7:1]),
+      .commit_data(w_data_reg[25:0]),
+      .axi_rd_req(rt_axi_rd_req),
+      .axi_rd_index(rd_word[7:1]),
+      .axi_rd_grant(rt_axi_rd_grant),
+      .axi_rd_data(rt_axi_rd_data),
+      .rt_rd_en(rt_rd_en),
+      .rt_rd_class(rt_rd_class),
+      .rt_rd_entry(rt_rd_entry),
+      .rt_rd_offsets(rt_rd_offsets),
+      .rt_rd_rclass(rt_rd_rclass)
+  );
+
+  // READ MUX
+  reg  [31:0] rd_value;
+  reg         rd_mapped;
+  wire [31:0] capability_value;
+  wire [ 4:0] rd_index;
+  wire [11:0] rd_byte_addr;
+
+  assign capability_value = {
+    14'd0, Z_VALUE[9:0], CORES_VALUE[3:0], 2'd0, REBUILD_BUILT, SOFT_BUILT
+  };
+  assign rd_index = rd_word[4:0];
+  assign rd_byte_addr = {rd_word, 2'b00};
+
+  always @(*) begin
+    rd_value  = 32'd0;
+    rd_mapped = 1'b1;
+    if (rd_word[9]) begin
+      rd_value = 32'd0;
+    end else if (rd_word[9:5] == 5'b00010) begin
+      rd_value = {27'd0, sticky_table[rd_index*`PLS_ENTRY_W+:`PLS_ENTRY_W]};
+    end else if (rd_word[9:5] == 5'b00100) begin
+      rd_value = {27'd0, cfg_llr_tables[rd_index*`PLS_LLR_W+:`PLS_LLR_W]};
+    end else if (rd_word[9:4] == 6'd0) begin
+      case (rd_byte_addr)
+        `PLS_REG_ID: rd_value = `PLS_ID_VALUE;
+        `PLS_REG_CAPABILITY: rd_value = capability_value;
+        `PLS_REG_CONTROL: rd_value = control_value;
+        `PLS_REG_STATUS: rd_value = {25'd0, active_jobs};
+        `PLS_REG_ERROR: rd_value = {28'd0, error_reg};
+        `PLS_REG_IRQ_ENABLE: rd_value = {28'd0, irq_enable_reg};
+        `PLS_REG_STRAY_COUNT: rd_value = {16'd0, stray_count_reg};
+        `PLS_REG_DUP_TAG: rd_value = {26'd0, dup_tag_reg};
+        `PLS_REG_DECODE: rd_value = decode_value;
+        `PLS_REG_SYN_CEILING: rd_value = {16'd0, cfg_syn_ceiling};
+        `PLS_REG_ERASED_THRESHOLD: rd_value = {16'd0, cfg_erased_threshold};
+        `PLS_REG_RETRY: rd_value = retry_value;
+        `PLS_REG_READ_TIMEOUT: rd_value = cfg_read_timeout;
+        `PLS_REG_STRIPE_MASK: rd_value = cfg_stripe_mask;
+        `PLS_REG_ID_RETIRE: rd_value = 32'd0;
+        default: rd_mapped = 1'b0;
+      endcase
+    end else begin
+      rd_mapped = 1'b0;
+    end
+  end
+
+  wire [31:0] rt_word_value;
+
+  assign rt_word_value = rd_word[0] ?
+      {6'd0, rt_axi_rd_data[57:56], rt_axi_rd_data[55:32]} : rt_axi_rd_data[31:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_full_reg <= 1'b0;
+      rt_wait_reg <= 1'b0;
+      r_valid_reg <= 1'b0;
+    end else begin
+      if (s_axil_arvalid && s_axil_arready) begin
+        ar_full_reg <= 1'b1;
+      end else if (ar_full_reg && !rd_retry) begin
+        ar_full_reg <= 1'b0;
+        r_valid_reg <= 1'b1;
+      end else if (rt_wait_reg) begin
+        ar_full_reg <= 1'b0;
+        r_valid_reg <= 1'b1;
+      end
+      rt_wait_reg <= rt_axi_rd_grant;
+      if (r_valid_reg && s_axil_rready) begin
+        r_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_axil_arvalid && s_axil_arready) begin
+      ar_word_reg <= s_axil_araddr[`PLS_AXIL_ADDR_W-1:2];
+    end
+    if (ar_full_reg && !rd_retry) begin
+      r_resp_reg <= rd_mapped ? RESP_OKAY : RESP_SLVERR;
+      r_data_reg <= rd_value;
+    end else if (rt_wait_reg) begin
+      r_resp_reg <= RESP_OKAY;
+      r_data_reg <= rt_word_value;
+    end
+  end
+
+endmodule

@@ -1,0 +1,136 @@
+// Handshakes, queue bounds and the one-completion-per-job rule of the job tracker.
+
+`include "pls_defs.vh"
+
+module pls_job_tracker_checker (
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire                     cfg_enable,
+    input wire                     s_job_valid,
+    input wire                     s_job_ready,
+    input wire [   `PLS_TAG_W-1:0] s_job_tag,
+    input wire                     m_cpl_valid,
+    input wire                     m_cpl_ready,
+    input wire [   `PLS_TAG_W-1:0] m_cpl_tag,
+    input wire [`PLS_STATUS_W-1:0] m_cpl_status,
+    input wire [  `PLS_STEP_W-1:0] m_cpl_step,
+    input wire [ `PLS_READS_W-1:0] m_cpl_reads,
+    input wire [ `PLS_FLIPS_W-1:0] m_cpl_flips,
+    input wire                     m_new_valid,
+    input wire                     m_new_ready,
+    input wire [   `PLS_TAG_W-1:0] m_new_tag,
+    input wire                     s_fin_valid,
+    input wire                     s_fin_ready,
+    input wire [   `PLS_TAG_W-1:0] s_fin_tag,
+    input wire                     err_dup_tag,
+    input wire [   `PLS_TAG_W-1:0] err_dup_tag_value,
+    input wire [     `PLS_TAG_W:0] active_jobs
+);
+
+  localparam [1:0] TAG_IDLE = 2'd0;
+  localparam [1:0] TAG_ACTIVE = 2'd1;  // accepted, not finished
+  localparam [1:0] TAG_FINISHED = 2'd2;  // finished, completion queued
+
+  wire job_take = s_job_valid && s_job_ready;
+  wire fin_take = s_fin_valid && s_fin_ready;
+  wire cpl_take = m_cpl_valid && m_cpl_ready;
+
+  // TAG STATE
+  reg [1:0] tag_state[0:`PLS_TAGS-1];
+  reg [`PLS_TAG_W:0] busy_count;
+  integer tag;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (tag = 0; tag < `PLS_TAGS; tag = tag + 1) begin
+        tag_state[tag] <= TAG_IDLE;
+      end
+      busy_count <= '0;
+    end else begin
+      if (job_take && tag_state[s_job_tag] == TAG_IDLE) begin
+        tag_state[s_job_tag] <= TAG_ACTIVE;
+      end
+      if (fin_take) begin
+        tag_state[s_fin_tag] <= TAG_FINISHED;
+      end
+      if (cpl_take) begin
+        tag_state[m_cpl_tag] <= TAG_IDLE;
+      end
+      busy_count <= busy_count + (job_take && tag_state[s_job_tag] == TAG_IDLE) - cpl_take;
+    end
+  end
+
+  // ONE COMPLETION PER ACCEPTED JOB
+  a_fin_for_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && fin_take |-> tag_state[s_fin_tag] == TAG_ACTIVE);
+
+  a_cpl_for_finished :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && cpl_take |-> tag_state[m_cpl_tag] == TAG_FINISHED);
+
+  a_dup_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && job_take && tag_state[s_job_tag] != TAG_IDLE |=>
+      err_dup_tag && err_dup_tag_value == $past(
+      s_job_tag
+  ));
+
+  a_no_false_dup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && !(job_take && tag_state[s_job_tag] != TAG_IDLE) |=> !err_dup_tag);
+
+  a_active_count :
+  assert property (@(posedge clk) disable iff (!rst_n) active_jobs == busy_count);
+
+  // QUEUES
+  // The completion queue holds one entry per active tag at most, so it never refuses a finish.
+  a_fin_never_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && s_fin_valid |-> s_fin_ready);
+
+  a_job_needs_enable :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && s_job_ready |-> cfg_enable);
+
+  // HANDSHAKES
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |->
+      !s_job_ready && !m_cpl_valid && !m_new_valid && !s_fin_ready);
+
+  a_cpl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && m_cpl_valid && !m_cpl_ready |=> m_cpl_valid && $stable(
+      {m_cpl_tag, m_cpl_status, m_cpl_step, m_cpl_reads, m_cpl_flips}
+  ));
+
+  a_new_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && m_new_valid && !m_new_ready |=> m_new_valid && $stable(
+      m_new_tag
+  ));
+
+endmodule
+
+bind pls_job_tracker pls_job_tracker_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg_enable(cfg_enable),
+    .s_job_valid(s_job_valid),
+    .s_job_ready(s_job_ready),
+    .s_job_tag(s_job_tag),
+    .m_cpl_valid(m_cpl_valid),
+    .m_cpl_ready(m_cpl_ready),
+    .m_cpl_tag(m_cpl_tag),
+    .m_cpl_status(m_cpl_status),
+    .m_cpl_step(m_cpl_step),
+    .m_cpl_reads(m_cpl_reads),
+    .m_cpl_flips(m_cpl_flips),
+    .m_new_valid(m_new_valid),
+    .m_new_ready(m_new_ready),
+    .m_new_tag(m_new_tag),
+    .s_fin_valid(s_fin_valid),
+    .s_fin_ready(s_fin_ready),
+    .s_fin_tag(s_fin_tag),
+    .err_dup_tag(err_dup_tag),
+    .err_dup_tag_value(err_dup_tag_value),
+    .active_jobs(active_jobs)
+);

@@ -1,0 +1,162 @@
+// AXI4-Lite rules and table port rules of the register file.
+
+`include "pls_defs.vh"
+
+module pls_regs_checker (
+    input wire                              clk,
+    input wire                              rst_n,
+    input wire                              s_axil_awvalid,
+    input wire                              s_axil_awready,
+    input wire [      `PLS_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input wire                              s_axil_wvalid,
+    input wire                              s_axil_wready,
+    input wire [                      31:0] s_axil_wdata,
+    input wire [                       3:0] s_axil_wstrb,
+    input wire                              s_axil_bvalid,
+    input wire                              s_axil_bready,
+    input wire [                       1:0] s_axil_bresp,
+    input wire                              s_axil_arvalid,
+    input wire                              s_axil_arready,
+    input wire [      `PLS_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input wire                              s_axil_rvalid,
+    input wire                              s_axil_rready,
+    input wire [                      31:0] s_axil_rdata,
+    input wire [                       1:0] s_axil_rresp,
+    input wire                              irq,
+    input wire [         `PLS_ERR_BITS-1:0] error_reg,
+    input wire [         `PLS_ERR_BITS-1:0] irq_enable_reg,
+    input wire                              rt_rd_en,
+    input wire [        `PLS_OFFSETS_W-1:0] rt_rd_offsets,
+    input wire [          `PLS_CLASS_W-1:0] rt_rd_rclass,
+    input wire [`PLS_DIES*`PLS_ENTRY_W-1:0] sticky_table,
+    input wire                              sticky_wr_en,
+    input wire [            `PLS_DIE_W-1:0] sticky_wr_die,
+    input wire [          `PLS_ENTRY_W-1:0] sticky_wr_entry
+);
+
+  // OUTSTANDING ACCESSES
+  reg [1:0] writes_open;
+  reg [1:0] reads_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      writes_open <= 2'd0;
+      reads_open  <= 2'd0;
+    end else begin
+      writes_open <= writes_open + (s_axil_awvalid && s_axil_awready) -
+          (s_axil_bvalid && s_axil_bready);
+      reads_open <= reads_open + (s_axil_arvalid && s_axil_arready) -
+          (s_axil_rvalid && s_axil_rready);
+    end
+  end
+
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) writes_open <= 2'd1);
+
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_open <= 2'd1);
+
+  // NOTHING ACCEPTED IN RESET
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |->
+      !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
+
+  // SLAVE HANDSHAKES
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
+
+  a_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && s_axil_rvalid && !s_axil_rready |=>
+      s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
+
+  a_b_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && s_axil_bvalid |-> writes_open == 2'd1);
+
+  a_r_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && s_axil_rvalid |-> reads_open == 2'd1);
+
+  a_resp_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_axil_bvalid |-> !s_axil_bresp[0]) and (s_axil_rvalid |-> !s_axil_rresp[0]));
+
+  // MASTER HANDSHAKES
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
+      s_axil_awaddr
+  ));
+
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && s_axil_wvalid && !s_axil_wready |=>
+      s_axil_wvalid && $stable(
+      s_axil_wdata
+  ) && $stable(
+      s_axil_wstrb
+  ));
+
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
+      s_axil_araddr
+  ));
+
+  // TABLE PORTS
+  a_rt_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !rt_rd_en |=> $stable(
+      rt_rd_offsets
+  ) && $stable(
+      rt_rd_rclass
+  ));
+
+  a_sticky_hw_wins :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && sticky_wr_en |=> sticky_table[$past(
+      sticky_wr_die
+  )*`PLS_ENTRY_W+:`PLS_ENTRY_W] == $past(
+      sticky_wr_entry
+  ));
+
+  a_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(error_reg & irq_enable_reg));
+
+endmodule
+
+bind pls_regs pls_regs_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_awaddr(s_axil_awaddr),
+    .s_axil_wvalid(s_axil_wvalid),
+    .s_axil_wready(s_axil_wready),
+    .s_axil_wdata(s_axil_wdata),
+    .s_axil_wstrb(s_axil_wstrb),
+    .s_axil_bvalid(s_axil_bvalid),
+    .s_axil_bready(s_axil_bready),
+    .s_axil_bresp(s_axil_bresp),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_araddr(s_axil_araddr),
+    .s_axil_rvalid(s_axil_rvalid),
+    .s_axil_rready(s_axil_rready),
+    .s_axil_rdata(s_axil_rdata),
+    .s_axil_rresp(s_axil_rresp),
+    .irq(irq),
+    .error_reg(error_reg),
+    .irq_enable_reg(irq_enable_reg),
+    .rt_rd_en(rt_rd_en),
+    .rt_rd_offsets(rt_rd_offsets),
+    .rt_rd_rclass(rt_rd_rclass),
+    .sticky_table(sticky_table),
+    .sticky_wr_en(sticky_wr_en),
+    .sticky_wr_die(sticky_wr_die),
+    .sticky_wr_entry(sticky_wr_entry)
+);
