@@ -45,6 +45,8 @@ module pls_seq_timer (
 
   reg                     count_en_reg;
   reg  [      TIME_W-1:0] limit_reg;
+  reg  [      TIME_W-1:0] limit_next_reg;
+  wire [      TIME_W-1:0] limit_value;
   reg  [      TIME_W-1:0] deadline_reg;
   wire                    start_ok;
   wire [   `PLS_TAGS-1:0] start_mask;
@@ -75,17 +77,22 @@ module pls_seq_timer (
     end
   end
 
+  assign limit_value = {1'b0, (cfg_read_timeout == 32'd0) ? 32'hFFFF_FFFF : cfg_read_timeout};
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      limit_reg <= {TIME_W{1'b1}};
+      limit_reg      <= {TIME_W{1'b1}};
+      limit_next_reg <= {TIME_W{1'b1}};
     end else begin
-      limit_reg <= {1'b0, (cfg_read_timeout == 32'd0) ? 32'hFFFF_FFFF : cfg_read_timeout};
+      limit_reg      <= limit_value;
+      limit_next_reg <= limit_value + 1'b1;
     end
   end
 
   // The deadline of a read starting now is kept ready, one count ahead when the count moves.
+  // The limit plus one is registered so that only one adder sits in this path.
   always @(posedge clk) begin
-    deadline_reg <= count_reg + limit_reg + {{(TIME_W - 1) {1'b0}}, count_en_reg};
+    deadline_reg <= count_reg + (count_en_reg ? limit_next_reg : limit_reg);
   end
 
   // START AT THE REQUEST HANDSHAKE
