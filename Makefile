@@ -1,6 +1,9 @@
 ROOT := $(abspath .)
 BUILD ?= $(ROOT)/build
 MODEL_LIB_BASE ?= $(BUILD)/model/libpls_model
+REPO_ROOT := $(ROOT)
+MODEL_BUILD := $(BUILD)/model
+SVDPI_INCLUDE ?= $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 BUILDS := full no_soft no_rebuild hard_only
 JOBS ?= 8
 
