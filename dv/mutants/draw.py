@@ -17,7 +17,7 @@ UNITS = {
     "job_tracker": ("control", ["rtl/pls_job_tracker"], "dv/unit/job_tracker/tests.list"),
     "regs": ("control", ["rtl/pls_regs"], "dv/unit/regs/tests.list"),
     "dispatch": ("control", ["rtl/pls_dispatch"], "dv/unit/dispatch/tests.list"),
-    "core": ("datapath", ["rtl/pls_core"], "dv/core/tests.list"),
+    "core": ("datapath", ["rtl/pls_core"], "dv/core/tests.list:core_(hard|stop|corner|reset)_z64"),
     "ingest": ("datapath", ["rtl/pls_ingest", "rtl/pls_synd_acc", "rtl/pls_crc32c"],
                "dv/unit/ingest/tests.list"),
     "release": ("datapath", ["rtl/pls_release"], "dv/unit/release/tests.list"),
@@ -52,9 +52,15 @@ def candidates(prefixes):
         rel = str(path.relative_to(ROOT))
         if not any(rel.startswith(p) for p in prefixes):
             continue
+        waived = False
         for number, text in enumerate(path.read_text().splitlines(), 1):
             code = text.split("//", 1)[0]
-            if SKIP.match(code) or not code.strip():
+            # Sinks of unused signals sit inside lint waivers and drive nothing.
+            if "lint_off UNUSED" in text:
+                waived = True
+            if "lint_on" in text:
+                waived = False
+            if waived or SKIP.match(code) or not code.strip() or code.strip().startswith("for ("):
                 continue
             if any(re.search(pattern, code) for pattern, _ in OPERATORS):
                 lines.append(f"{rel}:{number}")
@@ -79,7 +85,15 @@ def main():
     rows = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
     taken = {(r.split("\t")[3], r.split("\t")[4]) for r in rows}
     next_id = len(rows) + 1
-    per_unit = max(1, options.count // len(options.units))
+
+    # Half of the faults go to control units and half to datapath units, spread evenly.
+    share = {}
+    for kind in ("control", "datapath"):
+        members = [u for u in options.units if UNITS[u][0] == kind]
+        total = options.count // 2 if kind == "control" else options.count - options.count // 2
+        for position, unit in enumerate(members):
+            share[unit] = total // len(members) + (1 if position < total % len(members) else 0)
+
     new_rows = []
     for unit in options.units:
         kind, prefixes, tests = UNITS[unit]
@@ -91,7 +105,7 @@ def main():
             block = hashlib.sha256(block).digest()
             stream += block
         source.write_bytes(stream)
-        drawn = subprocess.run(["shuf", "-n", str(per_unit), f"--random-source={source}"],
+        drawn = subprocess.run(["shuf", "-n", str(share[unit]), f"--random-source={source}"],
                                input="\n".join(pool), capture_output=True, text=True,
                                check=True).stdout.split()
         for place in drawn:

@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
@@ -30,15 +31,21 @@ def run_row(row, work, model_lib, timeout):
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row["id"], "line gone", ""
+        # Edits above the line move it; the fault follows its text while that is unique.
+        places = [i for i, l in enumerate(lines) if l.strip() == row["old"]]
+        if len(places) != 1:
+            return row["id"], "line gone", ""
+        index = places[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
 
     environment = {"MODEL_LIB_BASE": model_lib, "PATH": shutil.os.environ["PATH"],
                    "HOME": shutil.os.environ.get("HOME", "/tmp"), "TMPDIR": "/tmp"}
-    tests = [l.split() for l in (tree / row["tests"]).read_text().splitlines()
+    test_list, _, pattern = row["tests"].partition(":")
+    tests = [l.split() for l in (tree / test_list).read_text().splitlines()
              if l.strip() and not l.startswith("#")]
+    tests = [t for t in tests if not pattern or re.search(pattern, t[0])]
     for words in tests:
         if words[1] != "sim":
             continue
@@ -47,7 +54,8 @@ def run_row(row, work, model_lib, timeout):
                                capture_output=True, text=True)
         if build.returncode != 0:
             return row["id"], "does not build", build.stdout[-400:] + build.stderr[-400:]
-    result = subprocess.run([sys.executable, "dv/run_tests.py", "--jobs", "1", "--list", row["tests"],
+    result = subprocess.run([sys.executable, "dv/run_tests.py", "--jobs", "2", "--list", test_list,
+                             "--match", pattern or ".",
                              "--timeout", str(timeout), "--build", str(tree / "build" / "test")],
                             cwd=tree, env=environment, capture_output=True, text=True)
     caught = [l.split()[1] for l in result.stdout.splitlines() if l.startswith("FAIL ")]
