@@ -1,0 +1,367 @@
+#include <math.h>
+#include <pthread.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "pls_model_internal.h"
+
+typedef struct {
+    int soft;
+    double raw_ber;
+    int soft_delta;
+    int count;
+    uint64_t seed;
+    pls_decoder_config config;
+    int run_real;
+    double real_llr[8];
+    double real_offset;
+} point_setup;
+
+typedef struct {
+    long layers;
+    int fixed_fail;
+    int fixed_wrong;   /* converged to another codeword */
+    int real_fail;
+    long real_layers;
+    long raw_errors;
+} point_result;
+
+typedef struct {
+    const point_setup *setup;
+    point_result result;
+    int first;
+    int step;
+} worker_job;
+
+static void *worker(void *argument)
+{
+    worker_job *job = (worker_job *)argument;
+    const point_setup *setup = job->setup;
+    const pls_code *code = &pls_code_active;
+    pls_binset *bins = (pls_binset *)malloc(sizeof *bins);
+    pls_word *data = (pls_word *)malloc(sizeof *data), *hd = (pls_word *)malloc(sizeof *hd);
+    pls_word *read = (pls_word *)malloc(sizeof *read);
+    int i;
+    memset(&job->result, 0, sizeof job->result);
+    for (i = job->first; i < setup->count; i += job->step) {
+        pls_rng rng;
+        pls_decoder_result result;
+        pls_rng_seed(&rng, setup->seed * 1000003ull + (uint64_t)i);
+        pls_word_random_info(code, data, &rng);
+        pls_word_encode(code, data, 1);
+        if (setup->soft) {
+            pls_bins_soft(code, bins, data, setup->raw_ber, setup->soft_delta, &rng);
+        } else {
+            *read = *data;
+            pls_word_flip_ber(code, read, setup->raw_ber, &rng);
+            pls_bins_hard(code, bins, read);
+        }
+        job->result.raw_errors += pls_word_diff(code, &bins->sense[0], data);
+        pls_decode_fixed(code, bins, &setup->config, hd, &result);
+        job->result.layers += result.layers;
+        if (result.stop_reason != PLS_STOP_CONVERGED || pls_word_diff(code, hd, data) != 0) {
+            job->result.fixed_fail++;
+            if (result.stop_reason == PLS_STOP_CONVERGED)
+                job->result.fixed_wrong++;
+        }
+        if (setup->run_real) {
+            pls_decode_real(code, bins, setup->real_llr, setup->config.max_iter, setup->config.stall_iters,
+                            setup->real_offset, hd, &result);
+            job->result.real_layers += result.layers;
+            if (result.stop_reason != PLS_STOP_CONVERGED || pls_word_diff(code, hd, data) != 0)
+                job->result.real_fail++;
+        }
+    }
+    free(bins);
+    free(data);
+    free(hd);
+    free(read);
+    return NULL;
+}
+
+static int thread_count = 8;
+
+static point_result run_point(const point_setup *setup)
+{
+    pthread_t threads[64];
+    worker_job jobs[64];
+    point_result total;
+    int t;
+    memset(&total, 0, sizeof total);
+    for (t = 0; t < thread_count; t++) {
+        jobs[t].setup = setup;
+        jobs[t].first = t;
+        jobs[t].step = thread_count;
+        pthread_create(&threads[t], NULL, worker, &jobs[t]);
+    }
+    for (t = 0; t < thread_count; t++) {
+        pthread_join(threads[t], NULL);
+        total.layers += jobs[t].result.layers;
+        total.fixed_fail += jobs[t].result.fixed_fail;
+        total.fixed_wrong += jobs[t].result.fixed_wrong;
+        total.real_fail += jobs[t].result.real_fail;
+        total.real_layers += jobs[t].result.real_layers;
+        total.raw_errors += jobs[t].result.raw_errors;
+    }
+    return total;
+}
+
+/* Settings under test; -1 keeps the model's register defaults. */
+static int tune_magnitude = -1, tune_offset = -1, tune_stall = -1, tune_delta = -1, tune_cap = 15;
+
+/* A soft table is the channel's bin LLRs at the operating point, scaled so that bin 0 gets the
+ * magnitude, then clipped to the cap, which is also the hard read's magnitude. */
+static void scaled_table(double raw_ber, int magnitude, int soft_delta, int table[8])
+{
+    double llr[8];
+    int b;
+    pls_soft_llr_table(raw_ber, soft_delta, llr);
+    for (b = 0; b < 8; b++) {
+        int v = (int)lround(llr[b] * magnitude / llr[0]);
+        table[b] = v > tune_cap ? tune_cap : (v < -tune_cap ? -tune_cap : v);
+    }
+}
+
+/* DEFAULT DECODER SETTINGS, mirrored from the model's register defaults */
+static void setup_point(point_setup *setup, int soft, double raw_ber, int count, uint64_t seed)
+{
+    double llr[8];
+    int b;
+    memset(setup, 0, sizeof *setup);
+    setup->soft = soft;
+    setup->raw_ber = raw_ber;
+    setup->count = count;
+    setup->seed = seed;
+    setup->soft_delta = pls_default_config[PLS_CFG_SOFT_DELTA];
+    setup->config.max_iter = pls_default_config[PLS_CFG_MAX_ITER];
+    setup->config.stall_iters = pls_default_config[PLS_CFG_STALL_ITERS];
+    setup->config.offset = pls_default_config[PLS_CFG_OFFSET];
+    memcpy(setup->config.llr, pls_default_llr_table[0], sizeof setup->config.llr);
+    if (tune_delta >= 0)
+        setup->soft_delta = tune_delta;
+    if (tune_offset >= 0)
+        setup->config.offset = tune_offset;
+    if (tune_stall >= 0)
+        setup->config.stall_iters = tune_stall;
+    if (tune_magnitude >= 0)
+        scaled_table(soft ? raw_ber : 8e-3, tune_magnitude, setup->soft_delta, setup->config.llr);
+    if (soft)
+        pls_soft_llr_table(raw_ber, setup->soft_delta, llr);
+    for (b = 0; b < 8; b++)
+        setup->real_llr[b] = soft ? llr[b] : (b < 4 ? pls_hard_llr(raw_ber) : -pls_hard_llr(raw_ber));
+}
+
+static void print_point(const char *name, const point_setup *setup, const point_result *r)
+{
+    double bits = (double)setup->count * PLS_MODEL_COLS * 256;
+    printf("%-26s raw BER %.2e (measured %.3e), %d codewords: fixed fail %d (converged wrong %d), mean iter %.3f",
+           name, setup->raw_ber, r->raw_errors / bits, setup->count, r->fixed_fail, r->fixed_wrong,
+           r->layers / 16.0 / setup->count);
+    if (setup->run_real) {
+        printf(", float fail %d (offset %.2f), float mean iter %.3f", r->real_fail, setup->real_offset,
+               r->real_layers / 16.0 / setup->count);
+        if (r->real_fail)
+            printf(", ratio %.2f", (double)r->fixed_fail / r->real_fail);
+        else
+            printf(", ratio undefined (float 0)");
+    }
+    printf("\n");
+    fflush(stdout);
+}
+
+/* The float reference gets its own best offset, from the candidates below on separate codewords. */
+static double fixed_real_offset = -1.0;
+static int skip_real;
+
+static double tune_real_offset(int soft, double raw_ber, int count)
+{
+    static const double candidates[] = {0.25, 0.5, 0.75, 1.0};
+    double best = 0.0;
+    int best_fail = -1, k;
+    if (fixed_real_offset >= 0.0)
+        return fixed_real_offset;
+    for (k = 0; k < (int)(sizeof candidates / sizeof candidates[0]); k++) {
+        point_setup setup;
+        point_result r;
+        setup_point(&setup, soft, raw_ber, count, 99);
+        setup.run_real = 1;
+        setup.real_offset = candidates[k];
+        r = run_point(&setup);
+        if (best_fail < 0 || r.real_fail < best_fail) {
+            best_fail = r.real_fail;
+            best = candidates[k];
+        }
+    }
+    return best;
+}
+
+/* Bin LLRs of the TLC channel around the suggested read levels, every page type,
+ * symmetrized and scaled so that bin 0 gets the hard read's magnitude. */
+static void derive_tables(void)
+{
+    static const int shifts[4] = {20, 40, 60, 80};
+    int data, sense, bins, k;
+    pls_model_init(256, 5);
+    data = pls_cw_alloc();
+    sense = pls_cw_alloc();
+    bins = pls_bins_alloc();
+    for (k = 0; k < 4; k++) {
+        long histogram[2][8], errors = 0, total = 0;
+        double llr[8];
+        int page, cw, level, s, c, j, b;
+        memset(histogram, 0, sizeof histogram);
+        pls_nand_reset();
+        pls_nand_set_retention(0, -1, shifts[k]);
+        for (page = 0; page < 3; page++)
+            for (cw = 0; cw < 6; cw++) {
+                uint32_t offsets[2] = {0, 0};
+                uint32_t column[PLS_MODEL_BIN_WORDS];
+                pls_cw_random(data, 1);
+                pls_nand_program(0, 1, page, cw, data);
+                for (level = 1; level <= 7; level++)
+                    offsets[(level - 1) >> 2] |= (uint32_t)(pls_nand_suggested_offset(0, 1, level) & 0xFF)
+                                                 << (8 * ((level - 1) & 3));
+                for (s = 0; s < PLS_MODEL_SENSES; s++) {
+                    pls_nand_read(sense, 0, 1, page, cw, offsets, s, pls_default_config[PLS_CFG_SOFT_DELTA]);
+                    pls_bins_set_sense(bins, s, sense);
+                }
+                pls_bins_get_sense(bins, 0, sense);
+                errors += pls_cw_diff(sense, data);
+                total += PLS_MODEL_COLS * 256;
+                for (c = 0; c < PLS_MODEL_COLS; c++) {
+                    pls_bins_get_col(bins, c, column);
+                    for (j = 0; j < 256; j++) {
+                        int value = 0, bit;
+                        for (bit = 0; bit < 3; bit++)
+                            value |= (int)((column[(3 * j + bit) >> 5] >> ((3 * j + bit) & 31)) & 1u) << bit;
+                        histogram[pls_cw_get_bit(data, c, j)][value]++;
+                    }
+                }
+            }
+        for (b = 0; b < 8; b++)
+            llr[b] = log((histogram[0][b] + 0.5) / (histogram[1][b] + 0.5));
+        printf("retention %d, centre raw BER %.2e, table:", shifts[k], (double)errors / total);
+        for (b = 0; b < 8; b++) {
+            double magnitude = 0.5 * (fabs(llr[b]) + fabs(llr[7 - b]));
+            long value = lround(magnitude * 8.0 / (0.5 * (fabs(llr[0]) + fabs(llr[7]))));
+            printf(" %ld", b < 4 ? value : -value);
+        }
+        printf("   (LLR");
+        for (b = 0; b < 8; b++)
+            printf(" %.2f", llr[b]);
+        printf(")\n");
+    }
+}
+
+static void usage(const char *name)
+{
+    fprintf(stderr, "usage: %s [-n CODEWORDS] [-t THREADS] [-m MAGNITUDE] [-c CAP] [-o OFFSET] [-s STALL_ITERS] [-d SOFT_DELTA] [-f FLOAT_OFFSET] [-x] [tables] [probe hard|soft BER]...\n", name);
+}
+
+int main(int argc, char **argv)
+{
+    static const double hard_hard_point = 8e-3, soft_hard_point = 1.9e-2;
+    int count = 2000, i, b;
+    point_setup setup;
+    point_result r;
+    double hard_offset, soft_offset;
+    pls_code_setup(&pls_code_active, 256);
+    for (i = 1; i < argc; i++) {
+        if (!strcmp(argv[i], "-n") && i + 1 < argc) {
+            count = atoi(argv[++i]);
+        } else if (!strcmp(argv[i], "-t") && i + 1 < argc) {
+            thread_count = atoi(argv[++i]);
+            if (thread_count < 1 || thread_count > 64)
+                thread_count = 8;
+        } else if (!strcmp(argv[i], "-m") && i + 1 < argc) {
+            tune_magnitude = atoi(argv[++i]);
+        } else if (!strcmp(argv[i], "tables")) {
+            derive_tables();
+            return 0;
+        } else if (!strcmp(argv[i], "-x")) {
+            skip_real = 1;
+        } else if (!strcmp(argv[i], "-c") && i + 1 < argc) {
+            tune_cap = atoi(argv[++i]);
+        } else if (!strcmp(argv[i], "-o") && i + 1 < argc) {
+            tune_offset = atoi(argv[++i]);
+        } else if (!strcmp(argv[i], "-s") && i + 1 < argc) {
+            tune_stall = atoi(argv[++i]);
+        } else if (!strcmp(argv[i], "-d") && i + 1 < argc) {
+            tune_delta = atoi(argv[++i]);
+        } else if (!strcmp(argv[i], "-f") && i + 1 < argc) {
+            fixed_real_offset = atof(argv[++i]);
+        } else if (!strcmp(argv[i], "probe") && i + 2 < argc) {
+            int soft = !strcmp(argv[i + 1], "soft");
+            double ber = atof(argv[i + 2]);
+            double offset = skip_real ? 0.0 : tune_real_offset(soft, ber, count / 10 > 50 ? count / 10 : 50);
+            setup_point(&setup, soft, ber, count, 7);
+            setup.run_real = !skip_real;
+            setup.real_offset = offset;
+            r = run_point(&setup);
+            print_point(soft ? "probe soft" : "probe hard", &setup, &r);
+            i += 2;
+            if (i == argc - 1)
+                return 0;
+        } else {
+            usage(argv[0]);
+            return 2;
+        }
+    }
+
+    printf("defaults: OFFSET %d, STALL_ITERS %d, MAX_ITER %d, SOFT_DELTA %d, LLR table 0:",
+           pls_default_config[PLS_CFG_OFFSET], pls_default_config[PLS_CFG_STALL_ITERS],
+           pls_default_config[PLS_CFG_MAX_ITER], pls_default_config[PLS_CFG_SOFT_DELTA]);
+    for (b = 0; b < 8; b++)
+        printf(" %d", pls_default_llr_table[0][b]);
+    printf("\n");
+
+    /* throughput budget */
+    setup_point(&setup, 0, 1e-3, count, 1);
+    r = run_point(&setup);
+    print_point("hard 1e-3 (mean iter)", &setup, &r);
+    printf("  mean iterations %.3f, budget below 4.3: %s\n", r.layers / 16.0 / count,
+           r.layers / 16.0 / count < 4.3 ? "met" : "MISSED");
+
+    hard_offset = tune_real_offset(0, hard_hard_point, count / 10);
+    soft_offset = tune_real_offset(1, soft_hard_point, count / 10);
+
+    /* correction targets */
+    setup_point(&setup, 0, 4e-3, count, 2);
+    setup.run_real = 1;
+    setup.real_offset = hard_offset;
+    r = run_point(&setup);
+    print_point("hard 4e-3", &setup, &r);
+    printf("  decoded within %d iterations %.2f%%, target 99%%: %s; fixed %d <= 1.5 x float %d: %s\n",
+           setup.config.max_iter, 100.0 * (count - r.fixed_fail) / count,
+           count - r.fixed_fail >= 0.99 * count ? "met" : "MISSED", r.fixed_fail, r.real_fail,
+           r.fixed_fail <= 1.5 * r.real_fail ? "met" : "MISSED");
+
+    setup_point(&setup, 1, 8e-3, count, 3);
+    setup.run_real = 1;
+    setup.real_offset = soft_offset;
+    r = run_point(&setup);
+    print_point("soft 8e-3", &setup, &r);
+    printf("  decoded within %d iterations %.2f%%, target 99%%: %s; fixed %d <= 1.5 x float %d: %s\n",
+           setup.config.max_iter, 100.0 * (count - r.fixed_fail) / count,
+           count - r.fixed_fail >= 0.99 * count ? "met" : "MISSED", r.fixed_fail, r.real_fail,
+           r.fixed_fail <= 1.5 * r.real_fail ? "met" : "MISSED");
+
+    /* harder points, where the float reference fails often enough for a ratio */
+    setup_point(&setup, 0, hard_hard_point, count, 4);
+    setup.run_real = 1;
+    setup.real_offset = hard_offset;
+    r = run_point(&setup);
+    print_point("hard (harder point)", &setup, &r);
+    printf("  fixed %d <= 1.5 x float %d: %s\n", r.fixed_fail, r.real_fail,
+           r.fixed_fail <= 1.5 * r.real_fail ? "met" : "MISSED");
+
+    setup_point(&setup, 1, soft_hard_point, count, 5);
+    setup.run_real = 1;
+    setup.real_offset = soft_offset;
+    r = run_point(&setup);
+    print_point("soft (harder point)", &setup, &r);
+    printf("  fixed %d <= 1.5 x float %d: %s\n", r.fixed_fail, r.real_fail,
+           r.fixed_fail <= 1.5 * r.real_fail ? "met" : "MISSED");
+    return 0;
+}

@@ -1,0 +1,153 @@
+#ifndef PLS_MODEL_H
+#define PLS_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* SIZES */
+#define PLS_MODEL_COLS 146
+#define PLS_MODEL_INFO_COLS 130
+#define PLS_MODEL_ROWS 16
+#define PLS_MODEL_COL_WORDS 8
+#define PLS_MODEL_BIN_WORDS 24
+#define PLS_MODEL_SENSES 7
+#define PLS_MODEL_RETRY_ENTRIES 32
+#define PLS_MODEL_DIES 32
+
+/* STOP REASONS */
+#define PLS_STOP_CONVERGED 0
+#define PLS_STOP_MAX_ITER 1
+#define PLS_STOP_STALL 2
+
+/* COMPLETION STATUS */
+#define PLS_STATUS_OK 0
+#define PLS_STATUS_ERASED 1
+#define PLS_STATUS_UNCORRECTABLE 2
+#define PLS_STATUS_READ_ERROR 3
+
+/* FINAL STEP */
+#define PLS_STEP_STICKY 0
+#define PLS_STEP_RETRY 1
+#define PLS_STEP_SOFT 2
+#define PLS_STEP_REBUILD 3
+
+/* READ KIND */
+#define PLS_READ_HARD 0
+#define PLS_READ_SOFT 1
+
+/* OUTCOME OF ONE READ IN THE LADDER */
+#define PLS_OUTCOME_ERASED 0       /* zero count at or below ERASED_THRESHOLD */
+#define PLS_OUTCOME_BYPASS 1       /* zero syndrome, CRC passes, released as read */
+#define PLS_OUTCOME_CRC_FAIL 2     /* zero syndrome, CRC fails */
+#define PLS_OUTCOME_CEILING 3      /* hard read above SYN_CEILING, not decoded */
+#define PLS_OUTCOME_NOT_CONVERGED 4
+#define PLS_OUTCOME_RELEASE_FAIL 5 /* converged, release check failed */
+#define PLS_OUTCOME_DECODED 6      /* converged and released */
+
+/* CONFIGURATION FIELDS */
+#define PLS_CFG_MAX_ITER 0
+#define PLS_CFG_STALL_ITERS 1
+#define PLS_CFG_OFFSET 2
+#define PLS_CFG_SYN_CEILING 3
+#define PLS_CFG_ERASED_THRESHOLD 4
+#define PLS_CFG_RETRY_LIMIT 5
+#define PLS_CFG_SOFT_DELTA 6
+#define PLS_CFG_STRIPE_MASK 7
+#define PLS_CFG_SOFT_EN 8
+#define PLS_CFG_REBUILD_EN 9
+#define PLS_CFG_FIELDS 10
+
+/* SETUP
+ * Every function takes plain C types, so the testbench imports it directly
+ * over DPI-C. A packed vector is an array of 32-bit words with word 0 holding
+ * bits 31:0, the layout of svBitVecVal. A column of bits is 256 bits (8 words)
+ * with the low Z bits used, a column of bins 768 bits (24 words) with bits
+ * 3j+2..3j holding the bin of bit j, and an offset set 56 bits (2 words) with
+ * the signed offset of read level k+1 in bits 8k+7..8k. Handles are small
+ * non-negative integers, and a bad one gives a negative return value. */
+int pls_model_init(int z, int seed);        /* z is 256 or 64; clears every handle, NAND and config */
+int pls_model_z(void);
+int pls_model_sched_len(void);
+int pls_model_default(int field);           /* reset value of a PLS_CFG_ field */
+int pls_model_default_llr(int table_index, int bin); /* table_index 0..3, bin 0..7 */
+
+/* CODEWORD HANDLES */
+int pls_cw_alloc(void);                     /* -1 when the pool is empty */
+void pls_cw_free(int h);
+int pls_cw_random(int h, int crc_insert);   /* random information, then encode */
+int pls_cw_zero(int h);
+int pls_cw_all_ones(int h);                 /* erased page */
+int pls_cw_copy(int dst, int src);
+int pls_cw_xor(int dst, int src);           /* dst ^= src, all 146 columns */
+int pls_cw_get_col(int h, int col, uint32_t *bits);
+int pls_cw_set_col(int h, int col, const uint32_t *bits);
+int pls_cw_get_bit(int h, int col, int bit_index);
+int pls_cw_flip_bit(int h, int col, int bit_index);
+int pls_cw_flip_ber(int h, double p);       /* binary symmetric channel, returns bits flipped */
+int pls_cw_flip_n(int h, int n, int col_first, int col_last); /* exactly n distinct bits in the range */
+int pls_cw_syndrome_weight(int h);
+int pls_cw_get_syndrome_row(int h, int row, uint32_t *bits);
+int pls_cw_zero_count(int h);
+int pls_cw_crc_pass(int h);
+int pls_cw_crc_value(int h);                /* CRC-32C over the first 130*Z-32 bits */
+int pls_cw_diff(int a, int b);
+
+/* ENCODER AND CRC */
+int pls_cw_encode(int h, int crc_insert);   /* parity from columns 0..129 */
+int pls_cw_rebuild_init(int h);             /* start codeword of an even member count */
+int pls_crc32c(const uint8_t *data, int length);
+uint32_t pls_crc32c_update(uint32_t state, const uint8_t *data, int length); /* no init or final XOR */
+int pls_crc32c_add(int state, int value);   /* one byte; start from -1, the CRC is ~state */
+
+/* BINS */
+int pls_bins_alloc(void);
+void pls_bins_free(int b);
+int pls_bins_from_hard(int b, int h);       /* bins 0 and 7, sense 0 = h */
+int pls_bins_from_soft(int b, int h, double raw_ber, int soft_delta); /* two-level Gaussian channel */
+int pls_bins_get_col(int b, int col, uint32_t *bin_bits);
+int pls_bins_set_col(int b, int col, const uint32_t *bin_bits);
+int pls_bins_get_sense(int b, int sense, int h); /* copy one sense plane into h */
+int pls_bins_set_sense(int b, int sense, int h); /* store a sense plane, bins follow */
+double pls_soft_bin_llr(double raw_ber, int soft_delta, int bin); /* true LLR of a bin */
+double pls_hard_llr(double raw_ber);
+
+/* DECODERS */
+int pls_decode(int b, int out_h, int llr0, int llr1, int llr2, int llr3, int llr4, int llr5, int llr6, int llr7,
+               int max_iter, int stall_iters, int offset, int *layers, int *stop_reason, int *flipped);
+int pls_decode_float(int b, int out_h, double llr0, double llr1, double llr2, double llr3, double llr4,
+                     double llr5, double llr6, double llr7, int max_iter, int stall_iters, double offset,
+                     int *layers, int *stop_reason, int *flipped);
+
+/* TLC CHANNEL */
+void pls_nand_reset(void);
+int pls_nand_program(int die, int block, int page, int cw_index, int h);
+int pls_nand_set_retention(int die, int block, int shift); /* block -1: every block of the die */
+int pls_nand_set_noise(int die, int block, int percent);    /* cell and read noise, 100 nominal, 0 none */
+int pls_nand_read(int out_h, int die, int block, int page, int cw_index, const uint32_t *offsets, int sense,
+                  int soft_delta);
+int pls_nand_suggested_offset(int die, int block, int level); /* centre of the valley, DAC steps */
+
+/* CONFIGURATION MIRROR */
+void pls_cfg_reset(void);
+int pls_cfg_set(int field, int value);
+int pls_cfg_get(int field);
+int pls_cfg_set_retry(int block_class, int entry, const uint32_t *offsets, int retry_class);
+int pls_cfg_set_llr(int table_index, int bin, int value);
+int pls_cfg_get_llr(int table_index, int bin);
+int pls_cfg_set_sticky(int die, int entry);
+int pls_cfg_get_sticky(int die);
+
+/* ESCALATION POLICY */
+int pls_policy_run(int tag, int die, int block, int page, int cw_index, int block_class, int out_h, int *status,
+                   int *final_step, int *reads, int *corrected);
+int pls_policy_read_count(void);
+int pls_policy_get_read(int index, int *die, int *entry, int *kind, int *syndrome_weight, int *outcome);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,633 @@
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "pls_code_table.h"
+#include "pls_model.h"
+
+static int passed;
+static int failed;
+
+static void report(const char *name, int ok, const char *detail)
+{
+    printf("%-58s %s%s%s\n", name, ok ? "PASS" : "FAIL", detail[0] ? "  " : "", detail);
+    if (ok)
+        passed++;
+    else
+        failed++;
+}
+
+static int cyclic_distance(int a, int b)
+{
+    int d = abs(a - b);
+    return d < 16 - d ? d : 16 - d;
+}
+
+/* CRC */
+static void test_crc(void)
+{
+    static const char message[] = "123456789";
+    char detail[64];
+    int value = pls_crc32c((const uint8_t *)message, 9), state = -1, i;
+    snprintf(detail, sizeof detail, "got %08X", (unsigned)value);
+    report("crc32c check value of \"123456789\"", (unsigned)value == 0xE3069283u, detail);
+    for (i = 0; i < 9; i++)
+        state = pls_crc32c_add(state, message[i]);
+    report("crc32c byte-at-a-time matches", (unsigned)~state == 0xE3069283u, "");
+}
+
+/* CODE TABLE */
+static void test_structure(void)
+{
+    int degree[16] = {0}, bank_count[2] = {0, 0}, first_seen[PLS_COLS] = {0};
+    int c, k, m, ok = 1, n, layer;
+    char detail[96] = "";
+
+    for (c = 0; c < PLS_INFO_COLS; c++) {
+        if (pls_tab_col_weight[c] != 4)
+            ok = 0;
+        for (k = 0; k < 4; k++)
+            for (m = k + 1; m < 4; m++)
+                if (cyclic_distance(pls_tab_col_row[c * 4 + k], pls_tab_col_row[c * 4 + m]) < 3)
+                    ok = 0;
+        for (k = 0; k < 4; k++)
+            degree[pls_tab_col_row[c * 4 + k]]++;
+    }
+    for (k = 0; k < 16; k++)
+        if (degree[k] != 32 && degree[k] != 33)
+            ok = 0;
+    report("information columns: weight 4, rows 3 apart, degree 32/33", ok, "");
+
+    ok = pls_tab_col_weight[130] == 3 && pls_tab_col_row[130 * 4] == 0 && pls_tab_col_row[130 * 4 + 1] == 8 &&
+         pls_tab_col_row[130 * 4 + 2] == 15 && pls_tab_col_shift256[130 * 4] == 1 &&
+         pls_tab_col_shift256[130 * 4 + 1] == 0 && pls_tab_col_shift256[130 * 4 + 2] == 1 &&
+         pls_tab_col_shift64[130 * 4] == 1 && pls_tab_col_shift64[130 * 4 + 2] == 1;
+    for (k = 0; k < 15; k++) {
+        c = 131 + k;
+        if (pls_tab_col_weight[c] != 2 || pls_tab_col_row[c * 4] != k || pls_tab_col_row[c * 4 + 1] != k + 1 ||
+            pls_tab_col_shift256[c * 4] || pls_tab_col_shift256[c * 4 + 1] || pls_tab_col_shift64[c * 4] ||
+            pls_tab_col_shift64[c * 4 + 1])
+            ok = 0;
+    }
+    report("parity columns: weight-3 column and dual diagonal", ok, "");
+
+    for (c = 0; c < PLS_COLS; c++) {
+        if (pls_tab_col_addr[c] != bank_count[pls_tab_col_bank[c]])
+            ok = 0;
+        bank_count[pls_tab_col_bank[c]]++;
+    }
+    report("banks hold 73 columns each, addresses by rank", ok && bank_count[0] == 73 && bank_count[1] == 73, "");
+
+    /* schedule */
+    ok = 1;
+    for (n = 0; n < PLS_SCHED_LEN; n++)
+        for (k = 0; k < 2; k++) {
+            if (!pls_tab_sched_valid[n * 2 + k])
+                continue;
+            c = pls_tab_sched_col[n * 2 + k];
+            if (pls_tab_col_bank[c] != k)
+                ok = 0;
+            if (pls_tab_sched_init[n * 2 + k] != !first_seen[c])
+                ok = 0;
+            first_seen[c]++;
+        }
+    for (c = 0; c < PLS_COLS; c++)
+        if (first_seen[c] != pls_tab_col_weight[c])
+            ok = 0;
+    report("schedule: side matches bank, one first appearance each", ok, "");
+
+    ok = 1;
+    for (layer = 0; layer < 16; layer++) {
+        int next_shared = layer < 15 ? 131 + layer : 130, previous_shared = layer == 0 ? 130 : 130 + layer;
+        int first = -1, last = -1, found_next = 0, found_previous = 0, count = 0;
+        for (n = 0; n < PLS_SCHED_LEN; n++)
+            if (pls_tab_sched_layer[n] == layer) {
+                if (first < 0)
+                    first = n;
+                last = n;
+                count++;
+            }
+        if (!pls_tab_sched_first_pair[first] || !pls_tab_sched_last_pair[last])
+            ok = 0;
+        for (k = 0; k < 2; k++) {
+            found_next |= pls_tab_sched_valid[first * 2 + k] && pls_tab_sched_col[first * 2 + k] == next_shared;
+            found_previous |= pls_tab_sched_valid[last * 2 + k] && pls_tab_sched_col[last * 2 + k] == previous_shared;
+        }
+        if (!found_next || !found_previous || count != (degree[layer] + (layer == 8 ? 3 : 2) + 1) / 2)
+            ok = 0;
+    }
+    snprintf(detail, sizeof detail, "%d pairs", PLS_SCHED_LEN);
+    report("schedule: shared columns first and last, ceil(d/2) pairs", ok, detail);
+}
+
+/* Every pair of columns, every pair of shared rows. */
+static int count_four_cycles(const uint16_t *shift, int z)
+{
+    int c1, c2, a, b, k1, k2, cycles = 0;
+    for (c1 = 0; c1 < PLS_COLS; c1++)
+        for (c2 = c1 + 1; c2 < PLS_COLS; c2++)
+            for (a = 0; a < pls_tab_col_weight[c1]; a++)
+                for (b = a + 1; b < pls_tab_col_weight[c1]; b++)
+                    for (k1 = 0; k1 < pls_tab_col_weight[c2]; k1++)
+                        for (k2 = 0; k2 < pls_tab_col_weight[c2]; k2++) {
+                            int d1, d2;
+                            if (k1 == k2 || pls_tab_col_row[c2 * 4 + k1] != pls_tab_col_row[c1 * 4 + a] ||
+                                pls_tab_col_row[c2 * 4 + k2] != pls_tab_col_row[c1 * 4 + b])
+                                continue;
+                            d1 = ((shift[c1 * 4 + a] - shift[c1 * 4 + b]) % z + z) % z;
+                            d2 = ((shift[c2 * 4 + k1] - shift[c2 * 4 + k2]) % z + z) % z;
+                            cycles += d1 == d2;
+                        }
+    return cycles;
+}
+
+static void test_girth(void)
+{
+    int cycles256 = count_four_cycles(pls_tab_col_shift256, 256);
+    int cycles64 = count_four_cycles(pls_tab_col_shift64, 64);
+    char detail[64];
+    snprintf(detail, sizeof detail, "%d 4-cycles", cycles256);
+    report("girth at least 6, Z = 256", cycles256 == 0, detail);
+    snprintf(detail, sizeof detail, "%d 4-cycles", cycles64);
+    report("girth at least 6, Z = 64", cycles64 == 0, detail);
+}
+
+/* ENCODER */
+static void test_encoder(int z)
+{
+    char name[80], detail[64];
+    int h, i, bad = 0, crc_bad = 0, k_ok;
+    uint8_t zeros[130 * 256 / 8];
+    pls_model_init(z, 11);
+    h = pls_cw_alloc();
+    for (i = 0; i < 20; i++) {
+        pls_cw_random(h, 1);
+        bad += pls_cw_syndrome_weight(h) != 0;
+        crc_bad += pls_cw_crc_pass(h) != 1;
+    }
+    snprintf(name, sizeof name, "encoder: zero syndrome and CRC on random data, Z = %d", z);
+    snprintf(detail, sizeof detail, "%d syndrome, %d CRC failures of 20", bad, crc_bad);
+    report(name, bad == 0 && crc_bad == 0, detail);
+
+    pls_cw_random(h, 0);
+    snprintf(name, sizeof name, "encoder without CRC insertion fails CRC, Z = %d", z);
+    report(name, pls_cw_syndrome_weight(h) == 0 && pls_cw_crc_pass(h) == 0, "");
+
+    memset(zeros, 0, sizeof zeros);
+    k_ok = (unsigned)pls_crc32c(zeros, 130 * z / 8 - 4) == (z == 256 ? PLS_REBUILD_K256 : PLS_REBUILD_K64);
+    pls_cw_rebuild_init(h);
+    snprintf(name, sizeof name, "rebuild start codeword: K, zero syndrome, CRC, Z = %d", z);
+    report(name, k_ok && pls_cw_syndrome_weight(h) == 0 && pls_cw_crc_pass(h) == 1, "");
+    pls_cw_free(h);
+}
+
+/* DECODER */
+static const int hard_llr[8] = {8, 8, 8, 8, -8, -8, -8, -8};
+
+static int decode_hard(int read, int out, int max_iter, int stall, int *layers, int *stop, int *flipped)
+{
+    int b = pls_bins_alloc(), rc;
+    pls_bins_from_hard(b, read);
+    rc = pls_decode(b, out, hard_llr[0], hard_llr[1], hard_llr[2], hard_llr[3], hard_llr[4], hard_llr[5],
+                    hard_llr[6], hard_llr[7], max_iter, stall, 1, layers, stop, flipped);
+    pls_bins_free(b);
+    return rc;
+}
+
+static void test_decoder_patterns(int z)
+{
+    int data, read, out, layers, stop, flipped, i, bad;
+    char name[96], detail[96];
+    pls_model_init(z, 23);
+    data = pls_cw_alloc();
+    read = pls_cw_alloc();
+    out = pls_cw_alloc();
+    pls_cw_random(data, 1);
+
+    pls_cw_copy(read, data);
+    decode_hard(read, out, 20, 0, &layers, &stop, &flipped);
+    snprintf(name, sizeof name, "decoder: clean word stops after 16 layers, Z = %d", z);
+    snprintf(detail, sizeof detail, "layers %d stop %d flipped %d", layers, stop, flipped);
+    report(name, layers == 16 && stop == PLS_STOP_CONVERGED && flipped == 0 && pls_cw_diff(out, data) == 0, detail);
+
+    pls_cw_copy(read, data);
+    pls_cw_flip_bit(read, 0, 0);
+    decode_hard(read, out, 20, 0, &layers, &stop, &flipped);
+    snprintf(name, sizeof name, "decoder: single error at bit 0, Z = %d", z);
+    snprintf(detail, sizeof detail, "layers %d stop %d flipped %d", layers, stop, flipped);
+    report(name, stop == PLS_STOP_CONVERGED && flipped == 1 && pls_cw_diff(out, data) == 0, detail);
+
+    bad = 0;
+    for (i = 0; i < 10; i++) {
+        pls_cw_copy(read, data);
+        pls_cw_flip_n(read, z == 256 ? 48 : 12, 130, 145);
+        decode_hard(read, out, 20, 0, &layers, &stop, &flipped);
+        bad += stop != PLS_STOP_CONVERGED || pls_cw_diff(out, data) != 0 || flipped != (z == 256 ? 48 : 12);
+    }
+    snprintf(name, sizeof name, "decoder: errors confined to parity columns, Z = %d", z);
+    snprintf(detail, sizeof detail, "%d of 10 not corrected", bad);
+    report(name, bad == 0, detail);
+
+    bad = 0;
+    for (i = 0; i < 10; i++) {
+        pls_cw_copy(read, data);
+        pls_cw_flip_n(read, z == 256 ? 40 : 10, 0, 127);
+        decode_hard(read, out, 20, 0, &layers, &stop, &flipped);
+        bad += stop != PLS_STOP_CONVERGED || pls_cw_diff(out, data) != 0;
+    }
+    snprintf(name, sizeof name, "decoder: errors confined to user data, Z = %d", z);
+    snprintf(detail, sizeof detail, "%d of 10 not corrected", bad);
+    report(name, bad == 0, detail);
+
+    bad = 0;
+    for (i = 0; i < 10; i++) {
+        pls_cw_copy(read, data);
+        pls_cw_flip_ber(read, 4e-3);
+        decode_hard(read, out, 20, 0, &layers, &stop, &flipped);
+        bad += stop != PLS_STOP_CONVERGED || pls_cw_diff(out, data) != 0 || flipped != pls_cw_diff(read, data);
+    }
+    snprintf(name, sizeof name, "decoder: hard reads at raw BER 4e-3, Z = %d", z);
+    snprintf(detail, sizeof detail, "%d of 10 not corrected", bad);
+    report(name, bad == 0, detail);
+
+    pls_cw_copy(read, data);
+    pls_cw_flip_ber(read, 0.06);
+    decode_hard(read, out, 3, 0, &layers, &stop, &flipped);
+    snprintf(name, sizeof name, "decoder: MAX_ITER 3 stops after 48 layers, Z = %d", z);
+    snprintf(detail, sizeof detail, "layers %d stop %d", layers, stop);
+    report(name, layers == 48 && stop == PLS_STOP_MAX_ITER, detail);
+
+    decode_hard(read, out, 0, 0, &layers, &stop, &flipped);
+    snprintf(name, sizeof name, "decoder: MAX_ITER 0 acts as 1, Z = %d", z);
+    snprintf(detail, sizeof detail, "layers %d stop %d", layers, stop);
+    report(name, layers == 16 && stop == PLS_STOP_MAX_ITER, detail);
+
+    decode_hard(read, out, 20, 1, &layers, &stop, &flipped);
+    snprintf(name, sizeof name, "decoder: STALL_ITERS 1 stop lands on an iteration end, Z = %d", z);
+    snprintf(detail, sizeof detail, "layers %d stop %d", layers, stop);
+    report(name, layers % 16 == 0 && layers >= 32 && (stop == PLS_STOP_STALL || stop == PLS_STOP_MAX_ITER), detail);
+
+    pls_cw_free(data);
+    pls_cw_free(read);
+    pls_cw_free(out);
+}
+
+static void test_decoder_soft(void)
+{
+    int data, out, sense, b, layers, stop, flipped, i, bad = 0, flip_bad = 0;
+    int real_layers, real_stop, real_flipped;
+    char detail[96];
+    pls_model_init(256, 31);
+    data = pls_cw_alloc();
+    out = pls_cw_alloc();
+    sense = pls_cw_alloc();
+    b = pls_bins_alloc();
+    for (i = 0; i < 10; i++) {
+        pls_cw_random(data, 1);
+        pls_bins_from_soft(b, data, 8e-3, pls_model_default(PLS_CFG_SOFT_DELTA));
+        pls_decode(b, out, pls_model_default_llr(0, 0), pls_model_default_llr(0, 1), pls_model_default_llr(0, 2),
+                   pls_model_default_llr(0, 3), pls_model_default_llr(0, 4), pls_model_default_llr(0, 5),
+                   pls_model_default_llr(0, 6), pls_model_default_llr(0, 7), 20, 0, pls_model_default(PLS_CFG_OFFSET),
+                   &layers, &stop, &flipped);
+        bad += stop != PLS_STOP_CONVERGED || pls_cw_diff(out, data) != 0;
+        pls_bins_get_sense(b, 0, sense);
+        flip_bad += flipped != pls_cw_diff(sense, data);
+    }
+    snprintf(detail, sizeof detail, "%d of 10 not corrected, %d flipped counts off", bad, flip_bad);
+    report("decoder: soft reads at raw BER 8e-3 with default table", bad == 0 && flip_bad == 0, detail);
+
+    pls_cw_random(data, 1);
+    pls_bins_from_soft(b, data, 4e-3, 6);
+    pls_decode(b, out, 8, 5, 3, 1, -1, -3, -5, -8, 20, 0, 0, &layers, &stop, &flipped);
+    pls_decode_float(b, sense, 8, 5, 3, 1, -1, -3, -5, -8, 20, 0, 0.0, &real_layers, &real_stop, &real_flipped);
+    snprintf(detail, sizeof detail, "layers %d/%d", layers, real_layers);
+    report("decoder: fixed and float agree without saturation or offset",
+           layers == real_layers && stop == real_stop && pls_cw_diff(out, sense) == 0, detail);
+    pls_bins_free(b);
+    pls_cw_free(data);
+    pls_cw_free(out);
+    pls_cw_free(sense);
+}
+
+/* LADDER */
+static uint32_t entry_offsets[32][2];
+
+static void set_entry(int entry, int shift)
+{
+    int level;
+    entry_offsets[entry][0] = 0;
+    entry_offsets[entry][1] = 0;
+    for (level = 1; level <= 7; level++) {
+        int k = level - 1, value = -(shift * (2 * level - 1) + 7) / 14;
+        entry_offsets[entry][k >> 2] |= (uint32_t)(value & 0xFF) << (8 * (k & 3));
+    }
+    pls_cfg_set_retry(0, entry, entry_offsets[entry], 0);
+}
+
+/* Noiseless dies, so a read returns the programmed bits. Entry 3 follows a retention shift of 60. */
+static void ladder_setup(void)
+{
+    int die, entry;
+    pls_nand_reset();
+    pls_cfg_reset();
+    for (die = 0; die < 32; die++)
+        pls_nand_set_noise(die, -1, 0);
+    for (entry = 0; entry < 32; entry++)
+        set_entry(entry, entry == 3 ? 60 : 0);
+    pls_cfg_set(PLS_CFG_SOFT_EN, 0);
+    pls_cfg_set(PLS_CFG_REBUILD_EN, 0);
+    pls_cfg_set(PLS_CFG_RETRY_LIMIT, 0);
+}
+
+typedef struct {
+    int status;
+    int step;
+    int reads;
+    int corrected;
+} completion;
+
+static completion run_job(int die, int block, int page, int out)
+{
+    completion done;
+    pls_policy_run(1, die, block, page, 0, 0, out, &done.status, &done.step, &done.reads, &done.corrected);
+    return done;
+}
+
+static int read_is(int index, int die, int entry, int kind, int outcome)
+{
+    int d, e, k, w, o;
+    if (pls_policy_get_read(index, &d, &e, &k, &w, &o) != 0)
+        return 0;
+    return d == die && e == entry && k == kind && (outcome < 0 || o == outcome);
+}
+
+static void test_ladder(void)
+{
+    int data, out, other, parity;
+    int weight, dies[4], i;
+    completion done;
+    char detail[96];
+
+    /* bypass */
+    pls_model_init(256, 47);
+    ladder_setup();
+    data = pls_cw_alloc();
+    out = pls_cw_alloc();
+    other = pls_cw_alloc();
+    parity = pls_cw_alloc();
+    pls_cw_random(data, 1);
+    pls_nand_program(0, 10, 0, 0, data);
+    done = run_job(0, 10, 0, out);
+    snprintf(detail, sizeof detail, "status %d step %d reads %d", done.status, done.step, done.reads);
+    report("ladder: zero syndrome and good CRC bypasses", done.status == PLS_STATUS_OK &&
+           done.step == PLS_STEP_STICKY && done.reads == 1 && done.corrected == 0 && pls_cw_diff(out, data) == 0 &&
+           read_is(0, 0, 0, PLS_READ_HARD, PLS_OUTCOME_BYPASS), detail);
+
+    /* CRC failure after zero syndrome walks on */
+    pls_cw_random(other, 0);
+    pls_nand_program(0, 11, 0, 0, other);
+    pls_cfg_set(PLS_CFG_RETRY_LIMIT, 2);
+    done = run_job(0, 11, 0, out);
+    snprintf(detail, sizeof detail, "status %d step %d reads %d", done.status, done.step, done.reads);
+    report("ladder: CRC failure after zero syndrome, RETRY_LIMIT 2",
+           done.status == PLS_STATUS_UNCORRECTABLE && done.step == PLS_STEP_RETRY && done.reads == 3 &&
+           read_is(0, 0, 0, PLS_READ_HARD, PLS_OUTCOME_CRC_FAIL) &&
+           read_is(2, 0, 2, PLS_READ_HARD, PLS_OUTCOME_CRC_FAIL), detail);
+
+    /* erased page */
+    done = run_job(0, 12, 0, out);
+    snprintf(detail, sizeof detail, "status %d reads %d", done.status, done.reads);
+    report("ladder: erased page completes ERASED after one read",
+           done.status == PLS_STATUS_ERASED && done.reads == 1 && read_is(0, 0, 0, PLS_READ_HARD, PLS_OUTCOME_ERASED),
+           detail);
+
+    /* RETRY_LIMIT 0, soft and rebuild off: one step */
+    pls_cfg_set(PLS_CFG_RETRY_LIMIT, 0);
+    done = run_job(0, 11, 0, out);
+    report("ladder: RETRY_LIMIT 0 without soft or rebuild ends after one read",
+           done.status == PLS_STATUS_UNCORRECTABLE && done.step == PLS_STEP_STICKY && done.reads == 1, "");
+
+    /* ceiling exactly at and one above */
+    pls_cw_copy(parity, data);
+    pls_cw_flip_n(parity, 30, 0, 145);
+    weight = pls_cw_syndrome_weight(parity);
+    pls_nand_program(0, 13, 0, 0, parity);
+    pls_cfg_set(PLS_CFG_SYN_CEILING, weight);
+    done = run_job(0, 13, 0, out);
+    snprintf(detail, sizeof detail, "weight %d: status %d corrected %d", weight, done.status, done.corrected);
+    report("ladder: weight equal to SYN_CEILING is decoded", done.status == PLS_STATUS_OK && done.corrected == 30 &&
+           pls_cw_diff(out, data) == 0 && read_is(0, 0, 0, PLS_READ_HARD, PLS_OUTCOME_DECODED), detail);
+    pls_cfg_set(PLS_CFG_SYN_CEILING, weight - 1);
+    done = run_job(0, 13, 0, out);
+    snprintf(detail, sizeof detail, "weight %d: status %d reads %d", weight, done.status, done.reads);
+    report("ladder: weight one above SYN_CEILING skips the decode", done.status == PLS_STATUS_UNCORRECTABLE &&
+           done.reads == 1 && read_is(0, 0, 0, PLS_READ_HARD, PLS_OUTCOME_CEILING), detail);
+    pls_cfg_set(PLS_CFG_SYN_CEILING, pls_model_default(PLS_CFG_SYN_CEILING));
+
+    /* retry walk finds entry 3 and makes it sticky */
+    pls_nand_set_retention(2, -1, 60);
+    pls_nand_program(2, 20, 0, 0, data);
+    pls_cfg_set(PLS_CFG_RETRY_LIMIT, 31);
+    done = run_job(2, 20, 0, out);
+    snprintf(detail, sizeof detail, "status %d step %d reads %d sticky %d", done.status, done.step, done.reads,
+             pls_cfg_get_sticky(2));
+    report("ladder: retry walk succeeds at entry 3, sticky updated", done.status == PLS_STATUS_OK &&
+           done.step == PLS_STEP_RETRY && done.reads == 4 && pls_cfg_get_sticky(2) == 3 &&
+           pls_cw_diff(out, data) == 0 && read_is(3, 2, 3, PLS_READ_HARD, -1), detail);
+    done = run_job(2, 20, 0, out);
+    snprintf(detail, sizeof detail, "status %d step %d reads %d", done.status, done.step, done.reads);
+    report("ladder: next job on the die starts at the sticky entry",
+           done.status == PLS_STATUS_OK && done.step == PLS_STEP_STICKY && done.reads == 1 &&
+           read_is(0, 2, 3, PLS_READ_HARD, -1), detail);
+
+    /* soft step centred on the lowest weight, not bound by the ceiling */
+    pls_cfg_set_sticky(2, 0);
+    pls_cw_copy(parity, data);
+    pls_cw_flip_n(parity, 40, 0, 145);
+    pls_nand_program(2, 21, 0, 0, parity);
+    pls_cfg_set(PLS_CFG_SYN_CEILING, 0);
+    pls_cfg_set(PLS_CFG_RETRY_LIMIT, 3);
+    pls_cfg_set(PLS_CFG_SOFT_EN, 1);
+    done = run_job(2, 21, 0, out);
+    snprintf(detail, sizeof detail, "status %d step %d reads %d sticky %d", done.status, done.step, done.reads,
+             pls_cfg_get_sticky(2));
+    report("ladder: retry table exhausted, soft read at best entry", done.status == PLS_STATUS_OK &&
+           done.step == PLS_STEP_SOFT && done.reads == 5 && pls_cfg_get_sticky(2) == 3 &&
+           read_is(4, 2, 3, PLS_READ_SOFT, PLS_OUTCOME_DECODED) && pls_cw_diff(out, data) == 0, detail);
+    pls_cfg_set(PLS_CFG_SYN_CEILING, pls_model_default(PLS_CFG_SYN_CEILING));
+
+    /* rebuild with odd and even member counts */
+    for (i = 0; i < 2; i++) {
+        int members = i == 0 ? 2 : 3, m, broken = pls_cw_alloc(), member_data[3], reads_expected;
+        ladder_setup();
+        pls_cfg_set(PLS_CFG_RETRY_LIMIT, 2);
+        pls_cfg_set(PLS_CFG_SOFT_EN, 1);
+        pls_cfg_set(PLS_CFG_REBUILD_EN, 1);
+        dies[0] = 1;
+        dies[1] = 2;
+        dies[2] = 3;
+        dies[3] = 5;
+        pls_cw_random(data, 1);
+        pls_cw_copy(broken, data);
+        pls_cw_flip_n(broken, 600, 0, 145);
+        pls_nand_program(5, 30, 0, 0, broken);
+        pls_cw_copy(parity, data);
+        for (m = 0; m < members - 1; m++) {
+            member_data[m] = pls_cw_alloc();
+            pls_cw_random(member_data[m], 1);
+            pls_nand_program(dies[m], 30, 0, 0, member_data[m]);
+            pls_cw_xor(parity, member_data[m]);
+        }
+        pls_cw_encode(parity, 1);
+        pls_nand_program(dies[members - 1], 30, 0, 0, parity);
+        pls_cfg_set(PLS_CFG_STRIPE_MASK, (1 << 5) | ((1 << members) - 1) << 1);
+        done = run_job(5, 30, 0, out);
+        reads_expected = 3 + 1 + members;
+        snprintf(detail, sizeof detail, "status %d step %d reads %d", done.status, done.step, done.reads);
+        report(members & 1 ? "ladder: retry, soft, then rebuild with 3 members"
+                           : "ladder: retry, soft, then rebuild with 2 members",
+               done.status == PLS_STATUS_OK && done.step == PLS_STEP_REBUILD && done.reads == reads_expected &&
+                   pls_cw_diff(out, data) == 0 && read_is(3, 5, 0, PLS_READ_SOFT, -1) &&
+                   read_is(4, 1, 0, PLS_READ_HARD, PLS_OUTCOME_BYPASS),
+               detail);
+        for (m = 0; m < members - 1; m++)
+            pls_cw_free(member_data[m]);
+        pls_cw_free(broken);
+    }
+
+    /* die outside STRIPE_MASK */
+    pls_cfg_set(PLS_CFG_STRIPE_MASK, 0x6);
+    done = run_job(5, 30, 0, out);
+    snprintf(detail, sizeof detail, "status %d step %d reads %d", done.status, done.step, done.reads);
+    report("ladder: die outside STRIPE_MASK ends UNCORRECTABLE", done.status == PLS_STATUS_UNCORRECTABLE &&
+           done.step == PLS_STEP_REBUILD && done.reads == 4, detail);
+    pls_cfg_set(PLS_CFG_STRIPE_MASK, 1 << 5);
+    done = run_job(5, 30, 0, out);
+    report("ladder: STRIPE_MASK with the job's die alone ends UNCORRECTABLE",
+           done.status == PLS_STATUS_UNCORRECTABLE && done.reads == 4, "");
+
+    /* member that is erased fails the rebuild */
+    pls_cfg_set(PLS_CFG_STRIPE_MASK, (1 << 5) | (1 << 1) | (1 << 7));
+    done = run_job(5, 30, 0, out);
+    snprintf(detail, sizeof detail, "status %d step %d reads %d", done.status, done.step, done.reads);
+    report("ladder: erased member fails the rebuild", done.status == PLS_STATUS_UNCORRECTABLE &&
+           done.step == PLS_STEP_REBUILD && done.reads == 6 && read_is(5, 7, 0, PLS_READ_HARD, PLS_OUTCOME_ERASED),
+           detail);
+
+    /* nominal noise, retention 40, retry entries every 20 steps of shift */
+    ladder_setup();
+    pls_cfg_set(PLS_CFG_RETRY_LIMIT, 4);
+    pls_cfg_set(PLS_CFG_SOFT_EN, 1);
+    for (i = 0; i < 32; i++)
+        set_entry(i, 20 * (i % 5));
+    pls_nand_set_noise(9, -1, 100);
+    pls_nand_set_retention(9, -1, 40);
+    {
+        int ok_count = 0, step_count[4] = {0, 0, 0, 0}, page;
+        for (page = 0; page < 6; page++) {
+            pls_cw_random(data, 1);
+            pls_nand_program(9, 40, page, 0, data);
+            pls_cfg_set_sticky(9, 0);
+            done = run_job(9, 40, page, out);
+            ok_count += done.status == PLS_STATUS_OK && pls_cw_diff(out, data) == 0;
+            step_count[done.step & 3]++;
+        }
+        snprintf(detail, sizeof detail, "%d of 6 OK; sticky %d retry %d soft %d rebuild %d", ok_count, step_count[0],
+                 step_count[1], step_count[2], step_count[3]);
+        report("ladder: TLC die with retention 40 recovers every page", ok_count == 6 && step_count[0] == 0, detail);
+    }
+
+    pls_cw_free(data);
+    pls_cw_free(out);
+    pls_cw_free(other);
+    pls_cw_free(parity);
+}
+
+/* CHANNEL */
+static void test_channel(void)
+{
+    int data = 0, a, b, errors_default, errors_suggested, level, k;
+    uint32_t offsets[2] = {0, 0};
+    char detail[96];
+    pls_model_init(256, 3);
+    data = pls_cw_alloc();
+    a = pls_cw_alloc();
+    b = pls_cw_alloc();
+    pls_cw_random(data, 1);
+    pls_nand_program(4, 7, 1, 2, data);
+    pls_nand_set_retention(4, 7, 40);
+    pls_nand_read(a, 4, 7, 1, 2, offsets, 0, 0);
+    pls_nand_read(b, 4, 7, 1, 2, offsets, 0, 0);
+    report("channel: the same read gives the same bits", pls_cw_diff(a, b) == 0, "");
+    errors_default = pls_cw_diff(a, data);
+    for (level = 1; level <= 7; level++) {
+        k = level - 1;
+        offsets[k >> 2] |= (uint32_t)(pls_nand_suggested_offset(4, 7, level) & 0xFF) << (8 * (k & 3));
+    }
+    pls_nand_read(a, 4, 7, 1, 2, offsets, 0, 0);
+    errors_suggested = pls_cw_diff(a, data);
+    snprintf(detail, sizeof detail, "%d errors at default levels, %d at suggested", errors_default,
+             errors_suggested);
+    report("channel: retention shift is undone by the suggested offsets", errors_suggested * 4 < errors_default,
+           detail);
+    pls_nand_read(b, 4, 7, 1, 2, offsets, 3, 6);
+    report("channel: an offset sense differs from the centre sense", pls_cw_diff(a, b) > 0, "");
+}
+
+/* API */
+static void test_api(void)
+{
+    uint32_t column[PLS_MODEL_COL_WORDS], bins[PLS_MODEL_BIN_WORDS], back[PLS_MODEL_BIN_WORDS];
+    int a, b, set, i, ok;
+    pls_model_init(64, 5);
+    a = pls_cw_alloc();
+    b = pls_cw_alloc();
+    set = pls_bins_alloc();
+    pls_cw_random(a, 1);
+    for (i = 0; i < 146; i++) {
+        pls_cw_get_col(a, i, column);
+        pls_cw_set_col(b, i, column);
+    }
+    ok = pls_cw_diff(a, b) == 0 && column[2] == 0 && column[7] == 0;
+    report("api: column get and set round trip, Z = 64 leaves high bits zero", ok, "");
+
+    pls_bins_from_soft(set, a, 2e-2, 6);
+    pls_bins_get_col(set, 77, bins);
+    pls_bins_set_col(set, 77, bins);
+    pls_bins_get_col(set, 77, back);
+    ok = memcmp(bins, back, sizeof bins) == 0 && bins[6] == 0;
+    for (i = 0; i < 64; i++) {
+        int bin = 0, count = 0, s, k;
+        for (k = 0; k < 3; k++)
+            bin |= (int)((bins[(3 * i + k) >> 5] >> ((3 * i + k) & 31)) & 1u) << k;
+        for (s = 0; s < 7; s++) {
+            pls_bins_get_sense(set, s, b);
+            count += pls_cw_get_bit(b, 77, i);
+        }
+        ok &= bin == count;
+    }
+    report("api: bins are the count of senses reading 1", ok, "");
+
+    ok = pls_cw_get_col(999, 0, column) < 0 && pls_cw_flip_bit(a, 0, 64) < 0 && pls_bins_get_col(-1, 0, bins) < 0;
+    report("api: bad handles and indices are refused", ok, "");
+    pls_cw_free(a);
+    pls_cw_free(b);
+    pls_bins_free(set);
+}
+
+int main(void)
+{
+    test_api();
+    test_crc();
+    test_structure();
+    test_girth();
+    test_encoder(256);
+    test_encoder(64);
+    test_decoder_patterns(256);
+    test_decoder_patterns(64);
+    test_decoder_soft();
+    test_ladder();
+    test_channel();
+    printf("%d passed, %d failed\n", passed, failed);
+    return failed ? 1 : 0;
+}

@@ -1,0 +1,320 @@
+#include <limits.h>
+#include <string.h>
+
+#include "pls_model_internal.h"
+
+pls_word *pls_model_word(int h);
+
+#define BLOCK_CLASSES 4
+#define LLR_TABLES 4
+#define READS_MAX 4096
+
+/* CONFIGURATION MIRROR */
+static int config[PLS_CFG_FIELDS];
+static uint32_t retry_offsets[BLOCK_CLASSES][PLS_MODEL_RETRY_ENTRIES][2];
+static int retry_class[BLOCK_CLASSES][PLS_MODEL_RETRY_ENTRIES];
+static int llr_table[LLR_TABLES][8];
+static int sticky[PLS_MODEL_DIES];
+
+/* READ LOG OF THE LAST JOB */
+typedef struct {
+    int die;
+    int entry;
+    int kind;
+    int syndrome_weight;
+    int outcome;
+} read_record;
+
+static read_record read_log[READS_MAX];
+static int read_count;
+
+void pls_cfg_reset(void)
+{
+    memcpy(config, pls_default_config, sizeof config);
+    memset(retry_offsets, 0, sizeof retry_offsets);
+    memset(retry_class, 0, sizeof retry_class);
+    memcpy(llr_table, pls_default_llr_table, sizeof llr_table);
+    memset(sticky, 0, sizeof sticky);
+}
+
+void pls_policy_clear(void)
+{
+    pls_cfg_reset();
+    read_count = 0;
+}
+
+int pls_cfg_set(int field, int value)
+{
+    if (field < 0 || field >= PLS_CFG_FIELDS)
+        return -1;
+    config[field] = value;
+    return 0;
+}
+
+int pls_cfg_get(int field)
+{
+    if (field < 0 || field >= PLS_CFG_FIELDS)
+        return -1;
+    return config[field];
+}
+
+int pls_cfg_set_retry(int block_class, int entry, const uint32_t *offsets, int retry_class_value)
+{
+    if (block_class < 0 || block_class >= BLOCK_CLASSES || entry < 0 || entry >= PLS_MODEL_RETRY_ENTRIES ||
+        retry_class_value < 0 || retry_class_value >= LLR_TABLES)
+        return -1;
+    retry_offsets[block_class][entry][0] = offsets[0];
+    retry_offsets[block_class][entry][1] = offsets[1] & 0xFFFFFFu;
+    retry_class[block_class][entry] = retry_class_value;
+    return 0;
+}
+
+int pls_cfg_set_llr(int table_index, int bin, int value)
+{
+    if (table_index < 0 || table_index >= LLR_TABLES || bin < 0 || bin > 7 || value < -15 || value > 15)
+        return -1;
+    llr_table[table_index][bin] = value;
+    return 0;
+}
+
+int pls_cfg_get_llr(int table_index, int bin)
+{
+    if (table_index < 0 || table_index >= LLR_TABLES || bin < 0 || bin > 7)
+        return 0;
+    return llr_table[table_index][bin];
+}
+
+int pls_cfg_set_sticky(int die, int entry)
+{
+    if (die < 0 || die >= PLS_MODEL_DIES || entry < 0 || entry >= PLS_MODEL_RETRY_ENTRIES)
+        return -1;
+    sticky[die] = entry;
+    return 0;
+}
+
+int pls_cfg_get_sticky(int die)
+{
+    if (die < 0 || die >= PLS_MODEL_DIES)
+        return -1;
+    return sticky[die];
+}
+
+int pls_policy_read_count(void)
+{
+    return read_count;
+}
+
+int pls_policy_get_read(int index, int *die, int *entry, int *kind, int *syndrome_weight, int *outcome)
+{
+    if (index < 0 || index >= read_count)
+        return -1;
+    *die = read_log[index].die;
+    *entry = read_log[index].entry;
+    *kind = read_log[index].kind;
+    *syndrome_weight = read_log[index].syndrome_weight;
+    *outcome = read_log[index].outcome;
+    return 0;
+}
+
+/* LADDER */
+typedef struct {
+    int block;
+    int page;
+    int cw_index;
+    int block_class;
+    int scratch; /* handle for one sense plane */
+} job_location;
+
+typedef struct {
+    int status;
+    int step;
+    int corrected;
+    pls_word data;
+} walk_result;
+
+static pls_binset soft_bins;
+static pls_binset hard_bins;
+static walk_result member_result;
+
+static void log_read(int die, int entry, int kind, int weight, int outcome)
+{
+    if (read_count < READS_MAX) {
+        read_log[read_count].die = die;
+        read_log[read_count].entry = entry;
+        read_log[read_count].kind = kind;
+        read_log[read_count].syndrome_weight = weight;
+        read_log[read_count].outcome = outcome;
+    }
+    read_count++;
+}
+
+/* One read and the ingest decision, then decode and release check. Returns the outcome. */
+static int read_step(const job_location *where, int die, int entry, int kind, int *weight_out, walk_result *result)
+{
+    const pls_code *code = &pls_code_active;
+    pls_binset *bins = kind == PLS_READ_SOFT ? &soft_bins : &hard_bins;
+    const uint32_t *offsets = retry_offsets[where->block_class][entry];
+    const int *table = llr_table[retry_class[where->block_class][entry]];
+    pls_word *sense_word = pls_model_word(where->scratch);
+    pls_decoder_config decoder;
+    pls_decoder_result decoded;
+    int weight, zeros, outcome, s;
+
+    if (kind == PLS_READ_SOFT) {
+        for (s = 0; s < PLS_MODEL_SENSES; s++) {
+            pls_nand_read(where->scratch, die, where->block, where->page, where->cw_index, offsets, s,
+                          config[PLS_CFG_SOFT_DELTA] & 0xFF);
+            bins->sense[s] = *sense_word;
+        }
+        pls_bins_build(code, bins);
+    } else {
+        pls_nand_read(where->scratch, die, where->block, where->page, where->cw_index, offsets, 0, 0);
+        pls_bins_hard(code, bins, sense_word);
+    }
+
+    weight = pls_word_syndrome(code, &bins->sense[0], NULL);
+    zeros = pls_word_zero_count(code, &bins->sense[0]);
+    *weight_out = weight;
+    result->corrected = 0;
+    if (zeros <= config[PLS_CFG_ERASED_THRESHOLD]) {
+        outcome = PLS_OUTCOME_ERASED;
+    } else if (weight == 0) {
+        outcome = pls_word_crc_pass(code, &bins->sense[0]) ? PLS_OUTCOME_BYPASS : PLS_OUTCOME_CRC_FAIL;
+        if (outcome == PLS_OUTCOME_BYPASS)
+            result->data = bins->sense[0];
+    } else if (kind == PLS_READ_HARD && weight > config[PLS_CFG_SYN_CEILING]) {
+        outcome = PLS_OUTCOME_CEILING;
+    } else {
+        memcpy(decoder.llr, table, sizeof decoder.llr);
+        decoder.max_iter = config[PLS_CFG_MAX_ITER] & 63;
+        decoder.stall_iters = config[PLS_CFG_STALL_ITERS] & 15;
+        decoder.offset = config[PLS_CFG_OFFSET] & 3;
+        pls_decode_fixed(code, bins, &decoder, &result->data, &decoded);
+        if (decoded.stop_reason != PLS_STOP_CONVERGED) {
+            outcome = PLS_OUTCOME_NOT_CONVERGED;
+        } else if (pls_word_syndrome(code, &result->data, NULL) != 0 || !pls_word_crc_pass(code, &result->data)) {
+            outcome = PLS_OUTCOME_RELEASE_FAIL;
+        } else {
+            outcome = PLS_OUTCOME_DECODED;
+            result->corrected = decoded.flipped;
+        }
+    }
+    log_read(die, entry, kind, weight, outcome);
+    return outcome;
+}
+
+/* Steps 1 to 3 at one die. */
+static void walk_die(const job_location *where, int die, walk_result *result)
+{
+    int start = sticky[die], limit = config[PLS_CFG_RETRY_LIMIT];
+    int best_entry = start, best_weight = INT_MAX, k, outcome, weight;
+    if (limit > PLS_MODEL_RETRY_ENTRIES - 1)
+        limit = PLS_MODEL_RETRY_ENTRIES - 1;
+    if (limit < 0)
+        limit = 0;
+
+    for (k = 0; k <= limit; k++) {
+        int entry = (start + k) % PLS_MODEL_RETRY_ENTRIES;
+        result->step = k == 0 ? PLS_STEP_STICKY : PLS_STEP_RETRY;
+        outcome = read_step(where, die, entry, PLS_READ_HARD, &weight, result);
+        if (outcome == PLS_OUTCOME_ERASED) {
+            result->status = PLS_STATUS_ERASED;
+            return;
+        }
+        if (outcome == PLS_OUTCOME_BYPASS || outcome == PLS_OUTCOME_DECODED) {
+            sticky[die] = entry;
+            result->status = PLS_STATUS_OK;
+            return;
+        }
+        if (weight < best_weight) {
+            best_weight = weight;
+            best_entry = entry;
+        }
+    }
+
+    if (config[PLS_CFG_SOFT_EN]) {
+        result->step = PLS_STEP_SOFT;
+        outcome = read_step(where, die, best_entry, PLS_READ_SOFT, &weight, result);
+        if (outcome == PLS_OUTCOME_ERASED) {
+            result->status = PLS_STATUS_ERASED;
+            return;
+        }
+        if (outcome == PLS_OUTCOME_BYPASS || outcome == PLS_OUTCOME_DECODED) {
+            sticky[die] = best_entry;
+            result->status = PLS_STATUS_OK;
+            return;
+        }
+    }
+    result->status = PLS_STATUS_UNCORRECTABLE;
+}
+
+static walk_result job_result;
+
+int pls_policy_run(int tag, int die, int block, int page, int cw_index, int block_class, int out_h, int *status,
+                   int *final_step, int *reads, int *corrected)
+{
+    const pls_code *code = &pls_code_active;
+    pls_word *out = pls_model_word(out_h);
+    job_location where;
+    int mask = config[PLS_CFG_STRIPE_MASK], member, members = 0, c, i;
+    (void)tag;
+    if (!out || die < 0 || die >= PLS_MODEL_DIES || block < 0 || page < 0 || cw_index < 0 || block_class < 0 ||
+        block_class >= BLOCK_CLASSES)
+        return -1;
+    where.block = block;
+    where.page = page;
+    where.cw_index = cw_index;
+    where.block_class = block_class;
+    where.scratch = pls_cw_alloc();
+    if (where.scratch < 0)
+        return -1;
+    read_count = 0;
+
+    walk_die(&where, die, &job_result);
+
+    /* rebuild needs the job's die and at least one other die in the stripe */
+    if (job_result.status == PLS_STATUS_UNCORRECTABLE && config[PLS_CFG_REBUILD_EN]) {
+        int others = mask & ~(1 << die);
+        if ((mask >> die) & 1 && others != 0) {
+            pls_word accumulator;
+            int sum = 0, failed = 0;
+            for (member = 0; member < PLS_MODEL_DIES; member++)
+                members += (others >> member) & 1;
+            memset(&accumulator, 0, sizeof accumulator);
+            if (!(members & 1))
+                memcpy(accumulator.col, code->rebuild_init, sizeof code->rebuild_init);
+            for (member = 0; member < PLS_MODEL_DIES && !failed; member++) {
+                if (!((others >> member) & 1))
+                    continue;
+                walk_die(&where, member, &member_result);
+                if (member_result.status != PLS_STATUS_OK) {
+                    failed = 1;
+                    break;
+                }
+                sum += member_result.corrected;
+                for (c = 0; c < PLS_MODEL_COLS; c++)
+                    for (i = 0; i < PLS_WORDS_MAX; i++)
+                        accumulator.col[c][i] ^= member_result.data.col[c][i];
+            }
+            job_result.step = PLS_STEP_REBUILD;
+            job_result.status = PLS_STATUS_UNCORRECTABLE;
+            if (!failed && pls_word_syndrome(code, &accumulator, NULL) == 0 &&
+                pls_word_crc_pass(code, &accumulator)) {
+                job_result.status = PLS_STATUS_OK;
+                job_result.corrected = sum;
+                job_result.data = accumulator;
+            }
+        } else {
+            job_result.step = PLS_STEP_REBUILD;
+        }
+    }
+
+    pls_cw_free(where.scratch);
+    if (job_result.status == PLS_STATUS_OK)
+        *out = job_result.data;
+    *status = job_result.status;
+    *final_step = job_result.step;
+    *reads = read_count;
+    *corrected = job_result.status == PLS_STATUS_OK ? job_result.corrected : 0;
+    return 0;
+}
