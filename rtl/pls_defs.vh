@@ -123,15 +123,15 @@
 
 // Configuration defaults
 `define PLS_DEF_MAX_ITER 6'd20
-`define PLS_DEF_STALL_ITERS 4'd4
+`define PLS_DEF_STALL_ITERS 4'd3
 `define PLS_DEF_OFFSET 2'd1
 `define PLS_DEF_SYN_CEILING 16'd1024
 `define PLS_DEF_ERASED_THRESHOLD 16'd256
 `define PLS_DEF_RETRY_LIMIT 5'd31
-`define PLS_DEF_SOFT_DELTA 8'd4
+`define PLS_DEF_SOFT_DELTA 8'd6
 `define PLS_DEF_READ_TIMEOUT 32'h0010_0000
 `define PLS_DEF_STRIPE_MASK 32'hFFFF_FFFF
 // LLR per bin, bin 0 in the low five bits, two's complement
-`define PLS_DEF_LLR_TABLE {5'b10100, 5'b11000, 5'b11100, 5'b11111, 5'b00001, 5'b00100, 5'b01000, 5'b01100}  // bins 7 down to 0: -12, -8, -4, -1, +1, +4, +8, +12
+`define PLS_DEF_LLR_TABLE {5'b11000, 5'b11011, 5'b11101, 5'b11111, 5'b00001, 5'b00011, 5'b00101, 5'b01000}  // bins 7 down to 0: -8, -5, -3, -1, +1, +3, +5, +8
 
 `endif

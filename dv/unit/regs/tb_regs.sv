@@ -161,14 +161,14 @@ module tb_regs;
 
   function automatic bit [4:0] default_llr(int bin);
     case (bin)
-      0: return 5'd12;
-      1: return 5'd8;
-      2: return 5'd4;
+      0: return 5'd8;
+      1: return 5'd5;
+      2: return 5'd3;
       3: return 5'd1;
       4: return 5'h1f;
-      5: return 5'h1c;
-      6: return 5'h18;
-      default: return 5'h14;
+      5: return 5'h1d;
+      6: return 5'h1b;
+      default: return 5'h18;
     endcase
   endfunction
 
@@ -182,10 +182,10 @@ module tb_regs;
     exp_irq_enable = '0;
     exp_stray = 0;
     exp_dup_tag = '0;
-    exp_decode = 32'h0001_0414;
+    exp_decode = 32'h0001_0314;
     exp_syn_ceiling = 32'd1024;
     exp_erased = 32'd256;
-    exp_retry = 32'h0000_041f;
+    exp_retry = 32'h0000_061f;
     exp_timeout = 32'h0010_0000;
     exp_stripe = 32'hffff_ffff;
     for (int i = 0; i < 32; i++) begin
@@ -771,7 +771,7 @@ module tb_regs;
         bready <= 1'b0;
         rready <= 1'b0;
         @(posedge clk);
-        check(value == 32'h0001_0414 && resp == OKAY, "read after reset sees the default");
+        check(value == 32'h0001_0314 && resp == OKAY, "read after reset sees the default");
       end
     join
     check_outputs("after reset");
