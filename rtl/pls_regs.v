@@ -374,7 +374,9 @@ module pls_regs #(
     if (!rst_n) begin
       cfg_llr_tables <= {`PLS_LLR_TABLES{`PLS_DEF_LLR_TABLE}};
     end else if (write_go && wr_llr) begin
-      cfg_llr_tables[wr_llr_index*`PLS_LLR_W+:`PLS_LLR_W] <= wr_merged[`PLS_LLR_W-1:0];
+      // The decoder takes channel values in -15..+15, so -16 is stored as -15.
+      cfg_llr_tables[wr_llr_index*`PLS_LLR_W+:`PLS_LLR_W] <=
+          (wr_merged[`PLS_LLR_W-1:0] == 5'b10000) ? 5'b10001 : wr_merged[`PLS_LLR_W-1:0];
     end
   end
 

@@ -262,6 +262,7 @@ module tb_regs;
       return OKAY;
     end else if (word >= 10'h80 && word < 10'hA0) begin
       exp_llr[word-10'h80] = 5'(merge({27'd0, exp_llr[word-10'h80]}, data, mask));
+      if (exp_llr[word-10'h80] == 5'b10000) exp_llr[word-10'h80] = 5'b10001;
       return OKAY;
     end else if (word >= 10'h40 && word < 10'h60) begin
       exp_sticky[word-10'h40] = 5'(merge({27'd0, exp_sticky[word-10'h40]}, data, mask));
