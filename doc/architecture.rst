@@ -1,0 +1,388 @@
+Pulsatilla-LDPC architecture
+============================
+
+Pulsatilla-LDPC sits between the NAND channel sequencer and the buffer manager of an enterprise
+NVMe controller. Each job is one codeword of 4 KiB user data and 64 bytes of metadata. The block
+reads it, checks it at line rate while it is buffered, decodes it on one of four layered
+min-sum cores when it is not clean, and escalates through re-reads, a soft read and a die-stripe
+rebuild until it can release correct data or report an exact failure. The whole block runs in
+one clock domain at 450 MHz with one synchronous reset. What is seen at the ports and registers
+is in the interface note of this folder. This note covers the units, the code, the decoder
+arithmetic, the memories and the budgets.
+
+Block diagram
+-------------
+
+::
+
+                     descriptors                               completions
+                          |                                        ^
+                          v                                        |
+   AXI4-Lite <--> pls_regs ---cfg, tables---+         pls_job_tracker
+                     ^   ^                  |           |  new   ^ fin
+                     |   | sticky, retire   v           v        |
+                     |   +------------- pls_seq  (ladder, read IDs, slots, --> read requests
+                     |                      ^  |  soft sets, wait queues)
+                     |        hdr, res      |  |  dec               ^ rdone
+   sense in ----> pls_ingest ---------------+  v                   |  | rel
+                     | buf_wr            pls_dispatch              |  v
+                     v                      | creq    ^ cdone     pls_release ---> data out
+                pls_cw_buffer <--ch_rd-- pls_core x NUM_CORES --hd rd--^  ^
+                     |                                                    |
+                     +------------------- raw rd (check, output) ---------+
+
+   write in --> (encoder, not built) --> write out
+
+Units
+-----
+
+=============== ==================================================================================
+Unit            Job
+=============== ==================================================================================
+pls_regs        AXI4-Lite registers, retry table, LLR tables, sticky table, error bits and counters
+pls_job_tracker tag check, descriptor store, completion queue, active count
+pls_seq         ladder state per tag, read IDs, slot and soft-set allocation, wait queues, timer
+pls_ingest      header lookup, slot write, syndrome, zero count and CRC at line rate
+pls_cw_buffer   eight codeword slots in banks A and B, later the soft planes
+pls_dispatch    decode queue of eight, core assignment, decode results back to the sequencer
+pls_core        layered offset min-sum on 512 lanes with its convergence monitor
+pls_release     check engine and output engine, data-out packets
+=============== ==================================================================================
+
+The soft-read assembler, the XOR rebuild accumulator, the statistics unit and the write-path
+encoder are not built yet. Their places in the plan are described below so that the interfaces
+already fit them.
+
+Job tracker
+~~~~~~~~~~~
+
+The tracker keeps one bit per tag for active jobs and a 64-entry store of descriptors. A new
+tag becomes active and is passed to the sequencer as a new-job event. A tag that is already
+active is consumed and reported. The sequencer reads the stored fields one cycle after it gives
+the tag. Finish records from the sequencer go into a 64-deep queue that feeds the completion
+port, so the sequencer is never held by a slow completion reader, and the tag becomes inactive
+at the completion handshake.
+
+Recovery sequencer
+~~~~~~~~~~~~~~~~~~
+
+The sequencer is event driven. It accepts one event per cycle (new job, header lookup, ingest
+result, decode done, release done, timeout, grant, ID_RETIRE). The state row of the event's tag
+goes through four stages:
+
+============ ===============================================================================
+Stage        Work
+============ ===============================================================================
+R            state-table read issued
+D            table data arrives, the row is forwarded if needed, the decision is made, the
+             header answer leaves
+T            retry-table read for a read issue, a plain delay for every other event
+W            state-table write
+============ ===============================================================================
+
+Every event writes its row three cycles after its read, also when it needs no retry-table read.
+There is then one write per cycle and no structural hold. A header lookup takes the event slot
+of its own cycle ahead of every other event, so its answer always leaves one cycle later, and
+the other events wait in their queues. In D the row is taken from the youngest older event of
+the same tag in T, else in W, else from the row written in the previous cycle, else from the
+RAM. The last
+source is needed because the table RAM returns the old row when it is read in the cycle it is
+written, so an event read three cycles after another of the same tag would otherwise decide on
+the row from before that event. The pipeline model shows this case. No event is held.
+
+Jobs waiting for a soft-plane set or for rebuild sit in FIFO queues, and a resource that frees
+raises a grant event for the queue head. Grants are served ahead of a header lookup that would
+take the same slot.
+
+Per tag the state row holds the step, the walk count, the current entry, the best entry and
+its weight, the read-ID generation in use, the kind of read and the next expected sense, the
+slot and soft set, the reads count, and the rebuild member index. Per tag and generation a
+3-bit count of packets still due marks abandoned read IDs.
+
+Ingest and codeword buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Packets arrive whole, so the ingest needs one set of accumulators. It looks up the first beat,
+then writes one column per beat into the slot and folds the column into 16 rotating row
+accumulators, the zero count and the CRC. The result reaches the sequencer within 8 cycles of
+the last beat. The buffer holds eight slots of 146 x Z bits, split into bank A and bank B so
+that a core reads a pair of columns per cycle while the ingest writes another slot. Slot 7 is
+kept for rebuild members. A hard read takes a slot at its first beat. A soft read reserves a
+slot and a soft-plane set when it is issued, because its later senses can queue behind other
+packets. Soft reads therefore hold at most two of the seven job slots, one per soft-plane set.
+A hard packet that waits at the ingest for a slot then waits only for decodes and releases,
+never for packets queued behind itself. The ladder model deadlocks when the sets are as many as
+the job slots. A slot belongs to one agent at a time: the ingest while loading, one core during its
+first iteration, then the release checker.
+
+Dispatch and cores
+~~~~~~~~~~~~~~~~~~
+
+Dispatch queues up to eight decode requests and hands each to a free core in arrival order.
+Core NUM_CORES - 1 serves a waiting rebuild member first. At hand-over dispatch attaches the
+current MAX_ITER, STALL_ITERS, OFFSET and the LLR table of the read's retry class. Each core has
+two hard-decision halves, so a finished codeword waits for the release checker while the core
+decodes the next.
+
+Release checker
+~~~~~~~~~~~~~~~
+
+The check engine reads a decoded codeword one column per cycle, recomputes the syndrome with
+the ingest's accumulator module, computes the CRC and counts bits that differ from the raw read
+in the slot. The output engine sends columns 0 to 129 with the tag on TID and TUSER. The two
+engines work on different codewords at once. A codeword released as read skips the check
+engine, because the ingest checked those same bits, and may preempt an open decoded packet
+between beats.
+
+Internal buses
+~~~~~~~~~~~~~~
+
+Every bus below is valid/ready unless it is marked as a pulse or a fixed-latency read.
+
+================ ======================= ================================================================
+Bus              From, to                Payload
+================ ======================= ================================================================
+new              tracker, sequencer      tag, die, class
+lookup           sequencer, tracker      tag in cycle t, die, block, page, cw, class in t+1
+fin              sequencer, tracker      tag, status, step, reads, flips, one per job
+hdr (pulse)      ingest, sequencer       read ID, sense index
+hdr_resp (pulse) sequencer, ingest       action (ACCEPT, DROP, FAIL, RETRY), slot, soft, set, in t+1
+res              ingest, sequencer       read ID, sense, good, slot, weight, zeros, CRC ok
+buf_wr           ingest, buffer          slot, global column, Z data
+dec              sequencer, dispatch     tag, slot, soft, set, retry class, member
+creq             dispatch, cores         shared payload, one-hot valid: tag, slot, soft, set, LLR table,
+                                         MAX_ITER, STALL_ITERS, OFFSET
+cdone            cores, dispatch         tag, half, stop reason, layers run
+dd               dispatch, sequencer     tag, core, half, stop reason, layers run
+hd_discard       sequencer, cores        core, half (pulse), for a decode that did not converge
+rel              sequencer, release      tag, bypass, slot, core, half
+rdone            release, sequencer      tag, pass, flips, after the last beat's handshake or a failed
+                                         check
+hd_free (pulse)  release, cores          core, half
+ch_rd            cores, buffer           slot, soft, set, bank A and B address, bins back after 2 cycles
+chk_raw, out_raw release, buffer         slot, column, data back after 2 cycles
+chk_hd, out_hd   release, cores          one-hot core, half, column, data back after 2 cycles
+rt_rd            sequencer, regs         class, entry in t, offsets and retry class in t+1
+sticky_wr        sequencer, regs         die, entry (pulse)
+retire (pulse)   regs, sequencer         tag written to ID_RETIRE
+err_* (pulse)    units, regs             DUP_TAG with its tag, STRAY, NO_READ_ID, WRITE_FRAMING
+cfg_*            regs, all               current register values
+================ ======================= ================================================================
+
+The code
+--------
+
+The code is quasi-cyclic with a 16 x 146 base matrix. Both sizes share the structure and differ
+only in the shifts.
+
+=========================== ================= ==================
+Parameter                   Full size         Layout build
+=========================== ================= ==================
+circulant size Z            256               64
+codeword bits               37,376            9,344
+information columns         130               130
+user data, metadata         4,096 B, 64 B     1,024 B, 16 B
+decoder cores               4                 1
+=========================== ================= ==================
+
+Columns 0 to 127 carry user data, 128 and 129 metadata and 130 to 145 parity. One stream beat is
+one column in column order, and bit j of beat c is codeword bit c x Z + j. Byte k of the
+codeword is bits 8k+7 to 8k of the stream. A bit value of 1 is a cell read as 1, so an erased
+page reads all ones.
+
+The CRC is CRC-32C (reflected polynomial 0x82F63B78, initial value 0xFFFFFFFF, final XOR
+0xFFFFFFFF, check value 0xE3069283 for the bytes "123456789"). It covers the first
+130 x Z - 32 bits in stream order, bit 0 of byte 0 first. The value is stored in the top 32 bits
+of column 129 with crc[0] at bit Z - 32. K is the CRC-32C of an all-zero message of that length
+(0x79119058 for Z = 256, 0xB3AA9398 for Z = 64).
+
+Structure
+~~~~~~~~~
+
+Check j of row block r, through column c with shift s, involves bit (j + s) mod Z of column c.
+Aligning column c for row r is a right rotation by s, aligned[j] = x[(j + s) mod Z].
+
+* Information columns have weight 4, and the rows of one column are at least 3 apart cyclically
+  over the 16 rows. Row information degrees are 32 or 33.
+* Column 130 has weight 3, in rows 0, 8 and 15 with shifts 1, 0 and 1. Column 131 + j
+  (j = 0 to 14) sits in rows j and j + 1 with shift 0. Layer l therefore shares only parity
+  column 131 + l with layer l + 1, and layer 15 shares column 130 with layer 0.
+* Girth is at least 6: no two columns meet in two rows r1, r2 with
+  s(r1, c1) - s(r2, c1) = s(r1, c2) - s(r2, c2) mod Z.
+* Encoding takes the row accumulations lambda_r, the XOR over the information columns of row r
+  aligned for r. Column 130 is the XOR of all lambda_r. Column 131 is lambda_0 XOR column 130
+  aligned with shift 1, and column 131 + j is lambda_j XOR column 130 + j, with column 130
+  (shift 0) added once more at j = 8. The model's encoder is the reference.
+
+Constant table
+~~~~~~~~~~~~~~
+
+The model's matrix search checks girth and row spacing and writes two files in one run:
+``rtl/pls_code_table.vh`` for the RTL and ``dv/model/pls_code_table.h`` for the model. Both are
+committed with the generator and say so in their first line. The RTL file is included inside a
+module body and holds functions of case statements, which synthesize to ROMs.
+
+====================== ======================================================================
+Item                   Content
+====================== ======================================================================
+schedule, 280 entries  layer, first and last pair of the layer, valid, column, first
+                       appearance and shift of side A and side B, per entry index n
+column tables          weight, rows in ascending order, shifts, bank, address in the bank
+rebuild start          the start codeword of an even member count, per column
+====================== ======================================================================
+
+Every column belongs to bank A or bank B, 73 columns each, and a column's address in its bank is
+its rank among that bank's columns in column order. Layer l is issued as ceil(d_l / 2) pairs of
+one A and one B column, and one side of a pair may be empty. The column shared with the next
+layer goes in the first pair, and the column shared with the previous layer in the last. One
+iteration is 280 pairs, and the entry index n also addresses the edge-sign memories. An edge is
+a first appearance if it is the first edge of its column in layer and pair order, and every
+column has exactly one.
+
+Decoder arithmetic
+------------------
+
+The model and the RTL core are both written from this section and agree on every bit.
+
+=========================== ======= ===========
+Value                       Width   Range
+=========================== ======= ===========
+channel LLR                 5       -15 to 15
+APP                         7       -63 to 63
+variable-to-check q         7       -63 to 63
+check message               1 + 5   sign, magnitude 0 to 31
+min1, min2                  5       0 to 31, before the offset
+idx                         6       edge position in the layer
+=========================== ======= ===========
+
+sat7 clamps to -63 to 63 and the magnitude clamp limits to 31. Nothing wraps. A positive value
+means bit 0, and the hard decision is hd(v) = 1 when v < 0, else 0.
+
+Each bit has a 3-bit bin b. A hard read gives bin 0 for a bit read as 0 and bin 7 for a bit read
+as 1. A soft read gives the number of its seven senses that read 1, so a thermometer code and a
+bubbled one map alike. The channel LLR is table[b], from the 8-entry table of the decode.
+
+The edge position pos(e) is 2 x (pair index in the layer) + side, with side 0 for A and 1 for
+B. Per layer l and lane j the core keeps min1, min2 and idx, and per edge and lane the sign of
+the last check message.
+
+For iteration i = 1 to MAX_ITER and layer l = 0 to 15, every edge e of the layer (column c,
+shift s) and every lane j, with t = (j + s) mod Z:
+
+Phase 1, in schedule order::
+
+  app   = (i == 1 and e is the first appearance of c) ? LLR(bin[c][t]) : APP[c][t]
+  m     = max(((pos(e) == idx[l][j]) ? min2[l][j] : min1[l][j]) - offset, 0)
+  r_old = (i == 1) ? 0 : (sgn[e][j] ? -m : m)
+  q     = sat7(app - r_old)
+  parity[j] ^= hd(app)
+  mag   = min(|q|, 31);  neg = (q < 0)
+  if mag < min1:      min2 = min1; min1 = mag; idx = pos(e)
+  else if mag < min2: min2 = mag
+  sp ^= neg
+
+At the start of a layer min1 = min2 = 31, idx = 0, sp = 0 and parity = 0.
+
+Phase 2, after every edge of the layer went through phase 1::
+
+  m_new  = max(((pos(e) == idx_new) ? min2_new : min1_new) - offset, 0)
+  s_new  = sp ^ neg(e)
+  app'   = sat7(q(e) + (s_new ? -m_new : m_new))
+  APP[c][t] = app';  HD[c][t] = hd(app');  sgn[e][j] = s_new
+  flip  |= hd(app') != hd(app(e))
+
+Then min1_new, min2_new and idx_new are stored for layer l. The layer is clean when parity is
+zero over all Z lanes and no bit flipped. The iteration's syndrome weight adds popcount(parity)
+over its 16 layers.
+
+Every edge of the first iteration uses an old check message of zero, so nothing of the previous
+codeword leaks in. The stop rules are checked after each layer's phase 2, first match wins:
+
+1. Converged, when 16 consecutive layers were clean. The run counts across iteration
+   boundaries, and an unclean layer resets it.
+2. MAX_ITER, after layer 15 of iteration MAX_ITER (0 acts as 1).
+3. Stall, after layer 15 of iteration i >= 2: stall_run is incremented when the weight equals
+   that of iteration i - 1 and cleared otherwise, and the core stops when STALL_ITERS is not 0
+   and stall_run equals it.
+
+The result is the HD array after the stop layer's phase 2, the layers run (the stop layer
+included, at least 16), the stop reason (0 converged, 1 MAX_ITER, 2 stall) and the flipped-bit
+count against the raw hard read in the slot, which is sense 0 also for a soft read.
+
+Pipeline
+~~~~~~~~
+
+Phase 1 reads an A and a B column of APP, rotates both to the layer's alignment in a two-stage
+barrel rotator, subtracts the old check message, keeps min1, min2, idx and the sign product per
+lane, and pushes q into the variable-to-check FIFO. Phase 2 of a layer runs while phase 1 of the
+next layer reads. It selects the new check message, adds it to q, rotates back and writes APP,
+the sign and the hard decision.
+
+A 146-bit pending mask is set when a column is read in phase 1 and cleared when phase 2 writes
+it. Phase 1 stalls alone when it reaches a pending column, so the RTL reads every value after
+its write, exactly as the sequential description does. With the pair order above only the
+parity column shared by consecutive layers can be pending, and only when phase 1 reaches it
+before phase 2 writes it. The layer that overlaps the stop layer must write no hard decision,
+so that the released decisions are exactly those that the clean window checked.
+
+Memories
+--------
+
+Arrays of up to 4,096 bits sit in flops behind the RAM wrapper. Larger ones use the PDK's
+one-port SRAM macros where one access per cycle is enough (codeword buffer banks) and its 1R1W
+register-file macros, tiled in width and depth, elsewhere. Phase 2 writes two columns per cycle,
+so every core array is banked A and B.
+
+=============================== ================================== ==========
+Array, full size                Organisation                       Bits
+=============================== ================================== ==========
+APP, per core                   A and B, 73 x 1,792 each, 1R1W     261,632
+edge signs, per core            A and B, 280 x 256 each, 1R1W      143,360
+check state, per core           16 x 256 x 16 (min1, min2, idx)    65,536
+variable-to-check FIFO          32 x 3,584, 1R1W                   114,688
+hard decisions, per core        2 halves x A and B x 73 x 256      74,752
+codeword slots                  8 x A and B x 73 x 256, 1 port     299,008
+soft planes                     2 sets x 3 planes x 146 x 256      224,256
+rebuild accumulator             146 x 256                          37,376
+=============================== ================================== ==========
+
+A core holds 659,968 bits, so four cores hold 2.64 Mbit. The codeword buffer holds 0.52 Mbit.
+The edge-sign arrays are addressed by the schedule index, so the 7 empty pair sides of a
+280-entry schedule leave 7 words unused (553 edges are stored in 560 words). The
+variable-to-check FIFO must hold one layer (at most 18 pairs) plus the pairs that phase 1 pushes
+before phase 2 starts popping, so the phase 1 to phase 2 latency must stay below 14 cycles.
+
+Budgets
+-------
+
+================================================ ============================================
+Budget                                           Figure
+================================================ ============================================
+clock                                            450 MHz, 2.22 ns
+6 GB/s of 4,096-byte codewords                   1.465 M codewords/s, 307 cycles each
+per core with four cores                         1,229 cycles per codeword
+one iteration                                    280 pairs, 280 cycles without stalls
+mean iterations allowed at raw BER 1e-3          (1,229 - 20 drain) / 280 = 4.3
+sense stream, hard reads                         146 beats per codeword, 48% busy
+check engine, output engine                      146 and 130 cycles per codeword, 48% and 42%
+error-free latency, last input beat to first     24 cycles: ingest 8, sequencer 6, release 6,
+output beat                                      spare 4
+barrel rotator, popcount of 4,096, 256-bit CRC   2, 3 and up to 2 stages
+================================================ ============================================
+
+Convergence needs 16 clean layers in a row, so a codeword corrected in its first iteration
+stops at the end of its second. The 4.3-iteration budget is therefore a mean over mostly
+two-iteration decodes, and the throughput test measures it on 256 codewords at raw BER 1e-3.
+A soft read carries seven packets, 1,022 beats, and is not part of the throughput target.
+
+Builds
+------
+
+The default build has everything. ``PLS_NO_SOFT`` leaves out the soft-read assembler, the soft
+planes and the soft step. ``PLS_NO_REBUILD`` leaves out the accumulator and the rebuild step,
+so a ladder that fails its last step ends UNCORRECTABLE. All four combinations are linted, and
+the default and the build with both switches run the full regression. CAPABILITY tells software
+which parts are present.
+
+The layout build sets Z = 64 and NUM_CORES = 1 and uses SRAM macros for the large arrays. It
+uses the Z = 64 shifts of the same table. The full size is synthesized and timed.

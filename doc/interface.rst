@@ -1,0 +1,576 @@
+Pulsatilla-LDPC interface
+=========================
+
+Pulsatilla-LDPC (``pls_ldpc_top``) takes a job descriptor for one codeword, issues reads to the
+channel sequencer, takes the sense packets it returns, and ends every job with exactly one
+completion. Data is released on the data-out stream only after a zero syndrome and a passing
+CRC-32C. This note gives what is seen at the ports and registers, which is all a testbench or a
+reference model needs. The code, the units and the decoder arithmetic are in the architecture
+notes of this folder.
+
+The block has one clock (``clk``) and one synchronous, active-low reset (``rst_n``). Every
+valid/ready port follows the AXI rules: valid never waits for ready, and payload and valid hold
+until the handshake. Widths below are for the full-size build (Z = 256). ``Z`` and ``NUM_CORES``
+are top-level parameters.
+
+Ports
+-----
+
+Clock, reset and register port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==================== ====== ===== ==========================================================
+Port                 Dir    Width Meaning
+==================== ====== ===== ==========================================================
+``clk``              in     1     the only clock
+``rst_n``            in     1     synchronous reset, active low
+``s_axil_aw*``       in/out 12    write address channel (awvalid, awready, awaddr)
+``s_axil_w*``        in/out 32    write data channel (wvalid, wready, wdata, wstrb)
+``s_axil_b*``        in/out 2     write response (bvalid, bready, bresp)
+``s_axil_ar*``       in/out 12    read address channel (arvalid, arready, araddr)
+``s_axil_r*``        in/out 32    read data channel (rvalid, rready, rdata, rresp)
+``irq``              out    1     level, high while ``ERROR & IRQ_ENABLE`` is nonzero
+==================== ====== ===== ==========================================================
+
+The register port is AXI4-Lite with 32-bit data and a 12-bit byte address. Addresses are word
+aligned and the two low address bits are ignored. The port serves one write and one read at a
+time. AW and W may arrive in either order or together, and the write takes effect in the cycle
+after the later of the two handshakes. ``WSTRB`` selects the bytes written in every register
+and table entry, except the retry table, which takes only full-word writes: a retry-table write
+with ``WSTRB`` other than ``1111`` changes nothing and returns SLVERR.
+
+Job descriptors
+~~~~~~~~~~~~~~~
+
+================ ==== ===== =================================================
+Port             Dir  Width Meaning
+================ ==== ===== =================================================
+``s_job_valid``  in   1
+``s_job_ready``  out  1     low in reset and while CONTROL.ENABLE is 0
+``s_job_tag``    in   6     job tag, 64 tags
+``s_job_die``    in   5     die, 0 to 31
+``s_job_block``  in   16    block
+``s_job_page``   in   12    page
+``s_job_cw``     in   2     codeword index in the page
+``s_job_class``  in   2     block class, selects one of four retry tables
+================ ==== ===== =================================================
+
+Completions
+~~~~~~~~~~~
+
+================ ==== ===== ===================================================================
+Port             Dir  Width Meaning
+================ ==== ===== ===================================================================
+``m_cpl_valid``  out  1
+``m_cpl_ready``  in   1
+``m_cpl_tag``    out  6     job tag
+``m_cpl_status`` out  2     0 OK, 1 ERASED, 2 UNCORRECTABLE, 3 READ_ERROR
+``m_cpl_step``   out  2     0 sticky, 1 retry, 2 soft, 3 rebuild (the step of the last read)
+``m_cpl_reads``  out  11    read requests issued for the job, member reads included
+``m_cpl_flips``  out  16    corrected bits of the released codeword, saturating
+================ ==== ===== ===================================================================
+
+Read requests
+~~~~~~~~~~~~~
+
+==================== ==== ===== ===========================================================
+Port                 Dir  Width Meaning
+==================== ==== ===== ===========================================================
+``m_rd_valid``       out  1
+``m_rd_ready``       in   1
+``m_rd_id``          out  8     read ID, {generation[1:0], tag[5:0]}
+``m_rd_die``         out  5     die to read (a member die for a rebuild member)
+``m_rd_block``       out  16
+``m_rd_page``        out  12
+``m_rd_cw``          out  2
+``m_rd_soft``        out  1     0 hard read (one sense), 1 soft read (seven senses)
+``m_rd_soft_delta``  out  8     SOFT_DELTA for a soft read, 0 for a hard read
+``m_rd_offsets``     out  56    read level k+1 offset at bits [8k+7:8k], signed DAC steps
+==================== ==== ===== ===========================================================
+
+Sense data in
+~~~~~~~~~~~~~
+
+===================== ==== ===== =============================================================
+Port                  Dir  Width Meaning
+===================== ==== ===== =============================================================
+``s_sense_tvalid``    in   1
+``s_sense_tready``    out  1
+``s_sense_tdata``     in   Z     one circulant column per beat, bit j = codeword bit col*Z + j
+``s_sense_tlast``     in   1     last beat of a sense packet (beat 145)
+``s_sense_tuser``     in   11    [7:0] read ID {generation, tag}, [10:8] sense index 0 to 6
+===================== ==== ===== =============================================================
+
+Decoded data out
+~~~~~~~~~~~~~~~~
+
+==================== ==== ===== ===========================================================
+Port                 Dir  Width Meaning
+==================== ==== ===== ===========================================================
+``m_data_tvalid``    out  1
+``m_data_tready``    in   1
+``m_data_tdata``     out  Z     columns 0 to 129 of the released codeword, one per beat
+``m_data_tlast``     out  1     beat 129
+``m_data_tid``       out  6     job tag, on every beat
+``m_data_tuser``     out  6     job tag, on every beat (equal to TID)
+==================== ==== ===== ===========================================================
+
+Write path
+~~~~~~~~~~
+
+=============== ==== ===== ==================================
+Port            Dir  Width Meaning
+=============== ==== ===== ==================================
+``s_wr_tvalid`` in   1     information beats in
+``s_wr_tready`` out  1     held low
+``s_wr_tdata``  in   Z
+``s_wr_tlast``  in   1
+``m_wr_tvalid`` out  1     held low
+``m_wr_tready`` in   1
+``m_wr_tdata``  out  Z     zero
+``m_wr_tlast``  out  1     zero
+=============== ==== ===== ==================================
+
+The write-path encoder is not built yet. Its ports exist so that the top level keeps its final
+shape, and they hold ready and valid low.
+
+Registers
+---------
+
+Every register is 32 bits. Bits not listed read as zero and ignore writes. A read of an address
+outside the map returns zero with SLVERR, and a write to it changes nothing and returns SLVERR.
+Every mapped address, the statistics space included, answers OKAY.
+
+==================== ================= ====== =========== ============================================
+Register             Address           Access Reset       Fields
+==================== ================= ====== =========== ============================================
+ID                   0x000             RO     0x504C5301  block identifier
+CAPABILITY           0x004             RO     build       see below
+CONTROL              0x008             RW     0x0000000E  ENABLE [0], SOFT_EN [1], REBUILD_EN [2],
+                                                          CRC_INSERT [3]
+STATUS               0x00C             RO     0           active jobs [6:0], 0 to 64
+ERROR                0x010             W1C    0           DUP_TAG [0], STRAY [1], WRITE_FRAMING [2],
+                                                          NO_READ_ID [3]
+IRQ_ENABLE           0x014             RW     0           one enable per ERROR bit [3:0]
+STRAY_COUNT          0x018             RC     0           dropped packets [15:0], saturating
+DUP_TAG              0x01C             RO     0           tag of the last duplicate descriptor [5:0]
+DECODE               0x020             RW     0x00010414  MAX_ITER [5:0], STALL_ITERS [11:8],
+                                                          OFFSET [17:16]
+SYN_CEILING          0x024             RW     1024        syndrome weight ceiling [15:0]
+ERASED_THRESHOLD     0x028             RW     256         zero-count threshold [15:0]
+RETRY                0x02C             RW     0x0000041F  RETRY_LIMIT [4:0], SOFT_DELTA [15:8]
+READ_TIMEOUT         0x030             RW     0x00100000  counted cycles [31:0], 0 means 2^32 - 1
+STRIPE_MASK          0x034             RW     0xFFFFFFFF  one bit per die [31:0]
+ID_RETIRE            0x038             WO     none        tag [5:0], reads zero
+STICKY[d]            0x100 + 4d        RW     0           retry entry [4:0], die d = 0 to 31
+LLR[t][b]            0x200 + 32t + 4b  RW     default     LLR [4:0], table t = 0 to 3, bin b = 0 to 7
+RETRY_ENTRY[c][e]    0x400 + 256c + 8e RW     0           two words, class c = 0 to 3, entry 0 to 31
+statistics           0x800 to 0xFFC    RO     0           reads zero, writes ignored
+==================== ================= ====== =========== ============================================
+
+RC means that a write of any value clears the register.
+
+CAPABILITY
+~~~~~~~~~~
+
+========= ===== ===========================================================
+Field     Bits  Value
+========= ===== ===========================================================
+SOFT      0     1 unless the build defines ``PLS_NO_SOFT``
+REBUILD   1     1 unless the build defines ``PLS_NO_REBUILD``
+NUM_CORES 7:4   number of decoder cores, 1 to 4
+Z         17:8  circulant size, 256 or 64
+========= ===== ===========================================================
+
+CONTROL
+~~~~~~~
+
+While ENABLE is 0 the descriptor port is not ready. Jobs already accepted go on and complete.
+SOFT_EN and REBUILD_EN allow the soft step and the rebuild step. In a build without the soft
+path or without rebuild the matching bit reads 0 and ignores writes. CRC_INSERT selects whether
+the encoder writes the CRC field. It has no effect until the encoder is built.
+
+ERROR and the counters
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each ERROR bit is set by hardware and cleared by writing 1 to it. When hardware sets a bit in
+the cycle that firmware clears it, the bit stays set.
+
+=============== ===================================================================
+Bit             Set when
+=============== ===================================================================
+DUP_TAG         a descriptor arrives with a tag that is still active
+STRAY           a sense packet is dropped because it matches no outstanding read
+WRITE_FRAMING   a write-path input TLAST is not on beat 129 (never set until the
+                encoder is built)
+NO_READ_ID      a read found no usable read ID for its tag
+=============== ===================================================================
+
+STRAY_COUNT counts the packets that set STRAY (a packet that fails its read by its sense index
+is not counted) and stops at 0xFFFF. A write clears it. When a packet
+is dropped in the cycle of the clearing write, the count reads 1 afterwards. DUP_TAG holds the
+tag of the most recent duplicate descriptor.
+
+DECODE, thresholds and retry control
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================ ======= ======= =====================================================
+Field            Bits    Reset   Meaning
+================ ======= ======= =====================================================
+MAX_ITER         5:0     20      iteration limit of a decode, 0 acts as 1
+STALL_ITERS      11:8    4       stop after this many iterations of unchanged syndrome
+                                 weight, 0 turns the stall rule off
+OFFSET           17:16   1       min-sum offset
+SYN_CEILING      15:0    1024    a hard read above this weight is not decoded
+ERASED_THRESHOLD 15:0    256     a read with at most this many zeros is erased
+RETRY_LIMIT      4:0     31      most retry-walk reads after the sticky read
+SOFT_DELTA       15:8    4       soft sense step, unsigned DAC steps
+================ ======= ======= =====================================================
+
+The reset values of OFFSET, STALL_ITERS, SYN_CEILING and the LLR tables are those of the
+register header. The reference model's tuning can still change them, and the header, the
+model and this table then change together.
+
+The syndrome weight of a read is the number of unsatisfied checks of its sense-0 bits, 0 to
+4,096 (16 x Z). The zero count is the number of bits read as 0 over all 146 columns of sense 0.
+
+LLR tables
+~~~~~~~~~~
+
+Each entry is a 5-bit two's complement LLR in bits 4:0. A positive LLR means bit 0. Writing
+``10000`` (-16) stores ``10001`` (-15), so channel values stay within -15 to +15. A decode of a
+read uses the table whose number is the retry class of the read's entry. A hard read uses
+bins 0 and 7 only. Every table resets to the values below.
+
+=== ==== === === === === === === ===
+Bin 0    1   2   3   4   5   6   7
+=== ==== === === === === === === ===
+LLR +12  +8  +4  +1  -1  -4  -8  -12
+=== ==== === === === === === === ===
+
+Retry table
+~~~~~~~~~~~
+
+Each of the 4 block classes has 32 entries, and each entry spans two words.
+
+====== ========= =====================================================
+Word   Bits      Field
+====== ========= =====================================================
+0      7:0       offset of read level 1, signed
+0      15:8      offset of read level 2
+0      23:16     offset of read level 3
+0      31:24     offset of read level 4
+1      7:0       offset of read level 5
+1      15:8      offset of read level 6
+1      23:16     offset of read level 7
+1      25:24     retry class, selects the LLR table
+====== ========= =====================================================
+
+A write to word 0 goes to a staging register that is shared by the whole table. A write to
+word 1 stores the staged word 0 and word 1 together into the entry that word 1 addresses, so a
+read request never sees half an entry. Firmware writes word 0 and then word 1 of the same entry.
+Reads return the stored entry, never the staging register. After reset every entry reads as
+zero offsets and retry class 0, and the staging register is zero.
+
+Sticky table and ID_RETIRE
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+STICKY[d] holds die d's last good retry entry, where its ladder starts. Hardware writes it on
+every OK completion of a sticky, retry or soft step, also when the value is unchanged. When
+firmware and hardware write the same die in one cycle, the hardware value is kept and the
+firmware write is lost (its response is still OKAY).
+
+A write to ID_RETIRE makes every abandoned read ID of that tag usable again. Firmware writes it
+only after the channel sequencer has confirmed that every packet it sent for those reads has
+completed its TLAST handshake. A packet whose first beat is presented but not yet taken (TREADY
+low) still counts as remaining, because it is looked up against whatever read holds its ID
+when TREADY rises. A read that is outstanding for the tag is not affected.
+
+Jobs and completions
+--------------------
+
+A descriptor whose tag is not active makes the tag active and starts the ladder. A descriptor
+whose tag is active is consumed, sets ERROR.DUP_TAG, writes its tag to DUP_TAG and has no other
+effect: it gets no completion and the active job is not disturbed. A tag becomes inactive at
+its completion handshake. A descriptor in the same cycle as that handshake sees the tag still
+active.
+
+Every accepted job gets exactly one completion. Completions of different jobs come in any
+order. A job that releases data has its completion after the handshake of its last data beat.
+
+=============== =============================================================== =======
+Status          Event                                                           Step
+=============== =============================================================== =======
+OK              a read released as read (zero syndrome, CRC passes), or a       of the
+                decode whose release check passed, data sent                    read
+ERASED          a read whose zero count is at or below ERASED_THRESHOLD         of the
+                                                                                read
+UNCORRECTABLE   the ladder is exhausted, or a rebuild member failed, or         last
+                rebuild is not allowed                                          read
+READ_ERROR      a read timed out, a sense packet had the wrong length or the    of the
+                wrong sense index, or no read ID was left for the tag           read
+=============== =============================================================== =======
+
+``m_cpl_reads`` counts every read request of the job (a soft read counts once), up to 1,056.
+``m_cpl_flips`` is the number of bits in which the released codeword differs from the raw
+hard read (sense 0), 0 for a codeword released as read. For a rebuilt codeword it is the sum of
+the members' counts, saturating at 0xFFFF. It is 0 when the status is not OK.
+
+The escalation ladder
+---------------------
+
+The ladder starts at entry S = STICKY[die], in the retry table of the job's block class, and
+goes through these steps. No job ever has two reads outstanding.
+
+1. Sticky: one hard read at entry S.
+2. Retry: hard reads at entries S+1, S+2 and so on, modulo 32, at most RETRY_LIMIT reads.
+3. Soft: one soft read at the centre entry, when the build has the soft path and SOFT_EN is 1.
+   The centre is the entry whose hard read of this ladder had the lowest syndrome weight, the
+   earliest read on a tie. The sticky read counts.
+4. Rebuild, when the build has rebuild, REBUILD_EN is 1 and the entry rule below holds.
+
+A soft read is issued only when a soft-plane set and a codeword slot (slot 7 for a rebuild
+member) are both free. Jobs that wait for them are served in the order they arrived, rebuild
+members first. After a ladder with rebuild left out or refused, the job ends UNCORRECTABLE. The
+most reads a job can issue are 1 + 31 + 1 = 33 before rebuild and 33 per member, so 1,056 in
+all with 31 members.
+
+Decision after each read
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A malformed packet ends the job at once, whichever sense it carries. Otherwise a hard read is
+decided when its sense-0 result arrives, and a soft read when its sense-6 result arrives, in
+both cases from the results of sense 0. The first row that matches applies.
+
+===== ================================================ ========================================
+Order Result                                           Action
+===== ================================================ ========================================
+1     a sense packet of the read was malformed         READ_ERROR, no further read
+2     zero count <= ERASED_THRESHOLD                   ERASED, nothing released
+3     weight 0 and CRC passes                          release as read, then OK
+4     weight 0 and CRC fails                           step failed
+5     hard read and weight > SYN_CEILING               step failed, no decode
+6     otherwise (weight == SYN_CEILING is decoded)     decode
+===== ================================================ ========================================
+
+A decode that converges goes to the release check, which recomputes the syndrome and the CRC on
+the exact bits to be released. If both pass, the data is sent and the job completes OK. If
+either fails, or the decode stopped at MAX_ITER or on a stall, the step failed.
+
+A failed step moves on as follows.
+
+============================== =================================================================
+Failed step                    Next
+============================== =================================================================
+sticky read                    retry read at S+1 if RETRY_LIMIT > 0, else soft
+retry read n (n = 1, 2, ...)   retry read n+1 if n < RETRY_LIMIT, else soft
+soft read                      rebuild
+soft not allowed               rebuild
+rebuild not allowed            UNCORRECTABLE
+============================== =================================================================
+
+An OK completion at the sticky or retry step writes the entry of the released read to
+STICKY[die]. An OK completion at the soft step writes the centre entry. A rebuild leaves the
+job's own die's entry alone.
+
+Rebuild
+~~~~~~~
+
+Rebuild is entered only if STRIPE_MASK, sampled when the ladder reaches the rebuild step,
+contains the job's die and at least one other die. Otherwise the job ends UNCORRECTABLE. The
+members are the other dies of the mask, taken in increasing die order. Rebuild serves one job
+at a time, and jobs that reach it later wait in order.
+
+Each member runs steps 1 to 3 of the ladder at its own die, under the parent's tag, with the
+same block, page and codeword index, and with the member die's sticky entry. Member reads count
+as the rebuild step. A member that
+passes is added into the accumulator (all 146 columns) and writes its die's sticky entry as an
+OK completion would. A member that ends ERASED or UNCORRECTABLE fails the rebuild and the job
+ends UNCORRECTABLE. A member read that ends in READ_ERROR ends the job READ_ERROR. After the
+last member the accumulator goes through the release check, and the job completes OK at the
+rebuild step or, if the check fails, UNCORRECTABLE.
+
+The stripe's parity page holds the XOR of the stripe's data codewords with its own valid CRC.
+With an even number of members the accumulator starts from the codeword whose information bits
+are zero except the CRC field, which holds K (the CRC-32C of an all-zero message of
+130 x Z - 32 bits), together with that codeword's parity. With an odd number it starts from
+zero. The XOR rebuild is not built yet. Until it is, the rebuild step behaves as if it were not
+allowed.
+
+Read IDs
+~~~~~~~~
+
+A read ID is {generation, tag}. Each tag has four generations, kept across jobs, and every read
+takes the next usable generation after the one last used, in the order g+1, g+2, g+3, g. A
+generation is not usable while it belongs to an abandoned read. A read is abandoned when it
+times out or fails with packets still due, and the number of its packets still due is recorded.
+That number is the read's senses minus those already accepted, so a packet that fails the read
+by its sense index is not counted as one of them, and under the sense contract the count never
+frees a generation early. Each of those packets that arrives later is dropped and counts the
+number down, and the generation becomes usable again at zero or when firmware writes the tag to
+ID_RETIRE. A lost packet therefore holds its generation until ID_RETIRE.
+
+A read that finds no usable generation ends the job at once with READ_ERROR and sets
+ERROR.NO_READ_ID. No read request is sent for it.
+
+A read ID is outstanding from its request until its last expected packet has been accepted.
+After reset the first read of every tag uses generation 0.
+
+Sense data contract
+-------------------
+
+The channel sequencer answers each read request with one packet per sense: one for a hard read,
+seven for a soft read, in sense index order. Every packet has exactly 146 beats, columns 0 to
+145, with TLAST on beat 145. A packet arrives whole: no beat of another packet comes between its
+first beat and its TLAST. Gaps in TVALID within a packet are allowed. Packets of different reads
+may arrive in any order. The channel sequencer sends each packet at most once.
+
+Sense s of a soft read reads every level at ``offset + d(s) x SOFT_DELTA``, saturated to -128 to
++127, with d = 0, -1, +1, -2, +2, -3, +3 for s = 0 to 6. Sense 0 is the plain hard read at the
+centre entry. The block only sends the centre offsets and SOFT_DELTA, and the channel sequencer
+applies the steps.
+
+TUSER is taken from the first beat of a packet and ignored on the others. While the block looks
+up the first beat, TREADY is low. The packet then goes one of four ways.
+
+========================================= ===================================================
+First beat                                Outcome
+========================================= ===================================================
+ID outstanding, sense is the expected one accepted, written to its slot (sense 0) or the
+                                          soft planes
+ID outstanding, another sense index       dropped to TLAST, the read fails, READ_ERROR
+ID not outstanding                        dropped to TLAST, ERROR.STRAY, STRAY_COUNT + 1
+hard sense 0, no free slot                TREADY stays low until a slot frees
+========================================= ===================================================
+
+An accepted packet with TLAST before beat 145, or without TLAST on beat 145, fails its read with
+READ_ERROR. Beats past 145 are consumed and discarded up to TLAST. A slot taken by a packet stays
+with that packet until its TLAST, whatever happens to the job in the meantime. Late packets of
+an abandoned read are dropped and counted as stray.
+
+The block tolerates a duplicated packet only while its generation has not come round again. A
+duplicate is dropped as stray if its read is no longer outstanding, and it fails a soft read
+that is still waiting for a later sense. A duplicate that arrives after its generation was
+issued again cannot be told from a packet of the new read and is taken. A duplicate of an
+abandoned read counts the ID down in place of a packet that is still due. The channel
+sequencer therefore must not send duplicates.
+
+The soft-read assembler is not built yet. Senses 1 to 6 are consumed and checked for length,
+and a soft read is decided and decoded from sense 0 alone.
+
+Read timeout
+~~~~~~~~~~~~
+
+Each outstanding read has a timer that starts at the read request's handshake and counts the
+cycles in which the sense port is ready or idle (``s_sense_tready`` high or ``s_sense_tvalid``
+low). It stops when the lookup of the read's last expected packet is accepted. When it reaches
+READ_TIMEOUT (2^32 - 1 for a value of 0) the job ends READ_ERROR within 16 cycles, the read is
+abandoned, and its slot is freed unless a packet of the read holds it. Back-pressure from the
+block itself never counts, so a data-out port held not ready cannot time a read out. The
+timeout cannot be turned off.
+
+Decoded data out
+----------------
+
+Each released codeword is one packet of 130 beats (columns 0 to 129) with TLAST on beat 129.
+TID and TUSER both carry the job tag on every beat. A codeword released as read carries the raw
+sense-0 bits. A decoded or rebuilt codeword carries the bits that passed the release check.
+
+At most two packets are open at once, one released as read (bypass) and one decoded. A bypass
+packet may take the port from an open decoded packet between any two beats, and the decoded
+packet resumes after the bypass TLAST. Beats of the two packets therefore interleave, and a
+receiver separates them by TID. If another bypass packet is waiting at a bypass TLAST, the open
+decoded packet is finished first, so no packet waits without bound.
+
+An error-free codeword (zero syndrome, CRC passes) puts its first beat out within 24 cycles of
+its last input beat, when the data-out port is ready and no other bypass packet is open or
+waiting.
+
+Where requests meet
+-------------------
+
+================================== ==============================================================
+Case                               Outcome
+================================== ==============================================================
+descriptor with an active tag      consumed, DUP_TAG set, no completion, active job unchanged
+descriptor in the cycle of the     tag still active, so a duplicate
+tag's completion handshake
+STICKY[d] written by firmware and  hardware value kept
+hardware in one cycle
+register read and write in one     the read returns the value before the write
+cycle, same address
+ERROR bit set and cleared in one   stays set
+cycle
+STRAY_COUNT cleared and counted    reads 1
+in one cycle
+retry entry, RETRY_LIMIT,          sampled when each read is issued, so a read in flight keeps
+SOFT_DELTA, READ_TIMEOUT, sticky   its values and the next read sees the new ones
+SYN_CEILING, ERASED_THRESHOLD      sampled when the read's result is decided
+MAX_ITER, STALL_ITERS, OFFSET,     sampled when the decode is dispatched to a core
+LLR table
+SOFT_EN, REBUILD_EN, STRIPE_MASK   sampled when the ladder reaches that step
+ID_RETIRE and a read issue for the the issue sees the generations before the retire
+tag in one cycle
+statistics read                    statistics are not built yet and read zero
+a freed slot wanted by a wait      the grant takes it, and the packet waits for the next slot
+queue grant and a first beat
+bypass and decoded packet ready    bypass first, decoded resumes after its TLAST, the fairness
+                                   rule above
+completions of different jobs      order free
+decodes to cores                   arrival order, core choice free, except that core
+                                   NUM_CORES - 1 takes a rebuild member first
+================================== ==============================================================
+
+A write takes effect in the cycle after its handshake, so a value is sampled from the state
+before any write handshaken in the sampling cycle.
+
+Error cases
+-----------
+
+=============================================== =============================================
+Case                                            Outcome
+=============================================== =============================================
+read timeout                                    READ_ERROR, no further read, ID abandoned
+packet short or long                            READ_ERROR, ID abandoned if senses are due
+packet with the wrong sense index               dropped, READ_ERROR, ID abandoned
+packet matching no outstanding read             dropped, STRAY, STRAY_COUNT + 1
+late packet of an abandoned read                dropped, STRAY, counts the ID down
+no usable read ID                               READ_ERROR, NO_READ_ID, no request sent
+erased page                                     ERASED, nothing released
+zero syndrome, CRC fails                        step failed, next step
+hard weight above SYN_CEILING                   step failed without decode
+hard weight exactly SYN_CEILING                 decoded
+decode not converged                            step failed
+converged, release check fails                  step failed, nothing sent
+rebuild with die outside STRIPE_MASK or no      UNCORRECTABLE
+other die in it
+rebuild member ERASED or UNCORRECTABLE          UNCORRECTABLE
+rebuild member READ_ERROR                       READ_ERROR
+duplicate descriptor                            DUP_TAG, no completion
+=============================================== =============================================
+
+Reset
+-----
+
+Reset is synchronous and covers the whole block, which is one clock domain. While ``rst_n`` is
+low every valid and ready output is low, so no port accepts or offers a transfer, and ``irq`` is
+low. Reset clears every job without a completion, every read ID and generation, the slots, the
+soft-plane sets, the wait queues, the cores and the release checker. An open data-out packet is
+cut without its TLAST. The registers return to the reset values above, the sticky table to 0,
+the LLR tables to their defaults, and the retry table reads as zero.
+
+The first cycle with ``rst_n`` high is a normal cycle. A register access in that cycle is served
+and sees the reset values. The descriptor port stays not ready because ENABLE resets to 0. A
+sense packet in that cycle is looked up as usual and, with no read outstanding, dropped as stray.
+
+Integration rules:
+
+* The channel sequencer is reset with the block and restarts at a packet boundary. Generations
+  restart after reset, so a packet of a read issued before the reset could otherwise match a
+  new read.
+* The buffer manager is reset with the block, so both streams restart at a packet boundary. A
+  write-path packet cut by reset would otherwise be taken as a new one, shifted, and given a
+  valid CRC. The encoder sets ERROR.WRITE_FRAMING when an input TLAST is not on beat 129. The
+  encoder is not built yet.
+* Firmware treats every job active at reset as lost, and it reprograms the retry table, the
+  LLR tables and the sticky table before setting ENABLE.
