@@ -154,11 +154,11 @@ ERROR                0x010             W1C    0           DUP_TAG [0], STRAY [1]
 IRQ_ENABLE           0x014             RW     0           one enable per ERROR bit [3:0]
 STRAY_COUNT          0x018             RC     0           dropped packets [15:0], saturating
 DUP_TAG              0x01C             RO     0           tag of the last duplicate descriptor [5:0]
-DECODE               0x020             RW     0x00010414  MAX_ITER [5:0], STALL_ITERS [11:8],
+DECODE               0x020             RW     0x00010314  MAX_ITER [5:0], STALL_ITERS [11:8],
                                                           OFFSET [17:16]
 SYN_CEILING          0x024             RW     1024        syndrome weight ceiling [15:0]
 ERASED_THRESHOLD     0x028             RW     256         zero-count threshold [15:0]
-RETRY                0x02C             RW     0x0000041F  RETRY_LIMIT [4:0], SOFT_DELTA [15:8]
+RETRY                0x02C             RW     0x0000061F  RETRY_LIMIT [4:0], SOFT_DELTA [15:8]
 READ_TIMEOUT         0x030             RW     0x00100000  counted cycles [31:0], 0 means 2^32 - 1
 STRIPE_MASK          0x034             RW     0xFFFFFFFF  one bit per die [31:0]
 ID_RETIRE            0x038             WO     none        tag [5:0], reads zero
@@ -218,18 +218,18 @@ DECODE, thresholds and retry control
 Field            Bits    Reset   Meaning
 ================ ======= ======= =====================================================
 MAX_ITER         5:0     20      iteration limit of a decode, 0 acts as 1
-STALL_ITERS      11:8    4       stop after this many iterations of unchanged syndrome
+STALL_ITERS      11:8    3       stop after this many iterations of unchanged syndrome
                                  weight, 0 turns the stall rule off
 OFFSET           17:16   1       min-sum offset
 SYN_CEILING      15:0    1024    a hard read above this weight is not decoded
 ERASED_THRESHOLD 15:0    256     a read with at most this many zeros is erased
 RETRY_LIMIT      4:0     31      most retry-walk reads after the sticky read
-SOFT_DELTA       15:8    4       soft sense step, unsigned DAC steps
+SOFT_DELTA       15:8    6       soft sense step, unsigned DAC steps
 ================ ======= ======= =====================================================
 
-The reset values of OFFSET, STALL_ITERS, SYN_CEILING and the LLR tables are those of the
-register header. The reference model's tuning can still change them, and the header, the
-model and this table then change together.
+The reset values of OFFSET, STALL_ITERS, SOFT_DELTA and the LLR tables come from the
+decoder tuning on the reference model (``make fer``). The register header, the model and this
+table hold the same values.
 
 The syndrome weight of a read is the number of unsatisfied checks of its sense-0 bits, 0 to
 4,096 (16 x Z). The zero count is the number of bits read as 0 over all 146 columns of sense 0.
@@ -245,7 +245,7 @@ bins 0 and 7 only. Every table resets to the values below.
 === ==== === === === === === === ===
 Bin 0    1   2   3   4   5   6   7
 === ==== === === === === === === ===
-LLR +12  +8  +4  +1  -1  -4  -8  -12
+LLR +8   +5  +3  +1  -1  -3  -5  -8
 === ==== === === === === === === ===
 
 Retry table
