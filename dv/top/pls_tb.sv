@@ -1,0 +1,319 @@
+// Top-level testbench of the read-recovery block with its three neighbors.
+
+`include "pls_defs.vh"
+
+module pls_tb #(
+    parameter integer Z = 256,
+    parameter integer NUM_CORES = 1
+);
+
+  import pls_tb_pkg::*;
+
+  // CLOCK AND RESET
+  reg clk;
+  reg rst_n;
+
+  initial begin
+    clk = 1'b0;
+    rst_n = 1'b0;
+  end
+  always #1 clk = ~clk;
+
+  always @(posedge clk) rst_n <= !reset_request;
+
+  // Counted at the falling edge so that every process at the rising edge reads one value.
+  always @(negedge clk) cycle++;
+
+  // REGISTER PORT
+  reg                         axil_awvalid;
+  wire                        axil_awready;
+  reg  [`PLS_AXIL_ADDR_W-1:0] axil_awaddr;
+  reg                         axil_wvalid;
+  wire                        axil_wready;
+  reg  [                31:0] axil_wdata;
+  reg  [                 3:0] axil_wstrb;
+  wire                        axil_bvalid;
+  reg                         axil_bready;
+  wire [                 1:0] axil_bresp;
+  reg                         axil_arvalid;
+  wire                        axil_arready;
+  reg  [`PLS_AXIL_ADDR_W-1:0] axil_araddr;
+  wire                        axil_rvalid;
+  reg                         axil_rready;
+  wire [                31:0] axil_rdata;
+  wire [                 1:0] axil_rresp;
+  wire                        irq;
+
+  // JOB DESCRIPTORS
+  reg                     job_valid;
+  wire                    job_ready;
+  reg  [  `PLS_TAG_W-1:0] job_tag;
+  reg  [  `PLS_DIE_W-1:0] job_die;
+  reg  [`PLS_BLOCK_W-1:0] job_block;
+  reg  [ `PLS_PAGE_W-1:0] job_page;
+  reg  [   `PLS_CW_W-1:0] job_cw;
+  reg  [`PLS_CLASS_W-1:0] job_class;
+
+  // COMPLETIONS
+  wire                     cpl_valid;
+  wire                     cpl_ready;
+  wire [   `PLS_TAG_W-1:0] cpl_tag;
+  wire [`PLS_STATUS_W-1:0] cpl_status;
+  wire [  `PLS_STEP_W-1:0] cpl_step;
+  wire [ `PLS_READS_W-1:0] cpl_reads;
+  wire [ `PLS_FLIPS_W-1:0] cpl_flips;
+
+  // READ REQUESTS
+  wire                      rd_valid;
+  wire                      rd_ready;
+  wire [   `PLS_RID_W-1:0]  rd_id;
+  wire [   `PLS_DIE_W-1:0]  rd_die;
+  wire [ `PLS_BLOCK_W-1:0]  rd_block;
+  wire [  `PLS_PAGE_W-1:0]  rd_page;
+  wire [    `PLS_CW_W-1:0]  rd_cw;
+  wire                      rd_soft;
+  wire [`PLS_OFFSET_W-1:0]  rd_soft_delta;
+  wire [`PLS_OFFSETS_W-1:0] rd_offsets;
+
+  // SENSE DATA
+  wire                         sense_tvalid;
+  wire                         sense_tready;
+  wire [                Z-1:0] sense_tdata;
+  wire                         sense_tlast;
+  wire [`PLS_SENSE_USER_W-1:0] sense_tuser;
+
+  // DECODED DATA
+  wire                  data_tvalid;
+  wire                  data_tready;
+  wire [         Z-1:0] data_tdata;
+  wire                  data_tlast;
+  wire [`PLS_TAG_W-1:0] data_tid;
+  wire [`PLS_TAG_W-1:0] data_tuser;
+
+  // WRITE PATH
+  wire         wr_in_tready;
+  wire         wr_out_tvalid;
+  wire [Z-1:0] wr_out_tdata;
+  wire         wr_out_tlast;
+
+  // DESIGN UNDER TEST
+  pls_ldpc_top #(
+      .Z(Z),
+      .NUM_CORES(NUM_CORES)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_awvalid(axil_awvalid),
+      .s_axil_awready(axil_awready),
+      .s_axil_awaddr(axil_awaddr),
+      .s_axil_wvalid(axil_wvalid),
+      .s_axil_wready(axil_wready),
+      .s_axil_wdata(axil_wdata),
+      .s_axil_wstrb(axil_wstrb),
+      .s_axil_bvalid(axil_bvalid),
+      .s_axil_bready(axil_bready),
+      .s_axil_bresp(axil_bresp),
+      .s_axil_arvalid(axil_arvalid),
+      .s_axil_arready(axil_arready),
+      .s_axil_araddr(axil_araddr),
+      .s_axil_rvalid(axil_rvalid),
+      .s_axil_rready(axil_rready),
+      .s_axil_rdata(axil_rdata),
+      .s_axil_rresp(axil_rresp),
+      .irq(irq),
+      .s_job_valid(job_valid),
+      .s_job_ready(job_ready),
+      .s_job_tag(job_tag),
+      .s_job_die(job_die),
+      .s_job_block(job_block),
+      .s_job_page(job_page),
+      .s_job_cw(job_cw),
+      .s_job_class(job_class),
+      .m_cpl_valid(cpl_valid),
+      .m_cpl_ready(cpl_ready),
+      .m_cpl_tag(cpl_tag),
+      .m_cpl_status(cpl_status),
+      .m_cpl_step(cpl_step),
+      .m_cpl_reads(cpl_reads),
+      .m_cpl_flips(cpl_flips),
+      .m_rd_valid(rd_valid),
+      .m_rd_ready(rd_ready),
+      .m_rd_id(rd_id),
+      .m_rd_die(rd_die),
+      .m_rd_block(rd_block),
+      .m_rd_page(rd_page),
+      .m_rd_cw(rd_cw),
+      .m_rd_soft(rd_soft),
+      .m_rd_soft_delta(rd_soft_delta),
+      .m_rd_offsets(rd_offsets),
+      .s_sense_tvalid(sense_tvalid),
+      .s_sense_tready(sense_tready),
+      .s_sense_tdata(sense_tdata),
+      .s_sense_tlast(sense_tlast),
+      .s_sense_tuser(sense_tuser),
+      .m_data_tvalid(data_tvalid),
+      .m_data_tready(data_tready),
+      .m_data_tdata(data_tdata),
+      .m_data_tlast(data_tlast),
+      .m_data_tid(data_tid),
+      .m_data_tuser(data_tuser),
+      .s_wr_tvalid(1'b0),
+      .s_wr_tready(wr_in_tready),
+      .s_wr_tdata({Z{1'b0}}),
+      .s_wr_tlast(1'b0),
+      .m_wr_tvalid(wr_out_tvalid),
+      .m_wr_tready(1'b0),
+      .m_wr_tdata(wr_out_tdata),
+      .m_wr_tlast(wr_out_tlast)
+  );
+
+  // NEIGHBORS
+  pls_tb_channel #(
+      .Z(Z)
+  ) u_channel (
+      .clk(clk),
+      .quiet(reset_request),
+      .s_rd_valid(rd_valid),
+      .s_rd_ready(rd_ready),
+      .s_rd_id(rd_id),
+      .s_rd_die(rd_die),
+      .s_rd_block(rd_block),
+      .s_rd_page(rd_page),
+      .s_rd_cw(rd_cw),
+      .s_rd_soft(rd_soft),
+      .s_rd_soft_delta(rd_soft_delta),
+      .s_rd_offsets(rd_offsets),
+      .m_sense_tvalid(sense_tvalid),
+      .m_sense_tready(sense_tready),
+      .m_sense_tdata(sense_tdata),
+      .m_sense_tlast(sense_tlast),
+      .m_sense_tuser(sense_tuser)
+  );
+
+  pls_tb_bufmgr u_bufmgr (
+      .clk(clk),
+      .quiet(reset_request),
+      .s_data_tvalid(data_tvalid),
+      .s_data_tready(data_tready),
+      .s_cpl_valid(cpl_valid),
+      .s_cpl_ready(cpl_ready)
+  );
+
+  pls_tb_scoreboard #(
+      .Z(Z)
+  ) u_scoreboard (
+      .clk(clk),
+      .rst_n(rst_n),
+      .data_tvalid(data_tvalid),
+      .data_tready(data_tready),
+      .data_tdata(data_tdata),
+      .data_tlast(data_tlast),
+      .data_tid(data_tid),
+      .data_tuser(data_tuser),
+      .cpl_valid(cpl_valid),
+      .cpl_ready(cpl_ready),
+      .cpl_tag(cpl_tag),
+      .cpl_status(cpl_status),
+      .cpl_step(cpl_step),
+      .cpl_reads(cpl_reads),
+      .cpl_flips(cpl_flips)
+  );
+
+  pls_tb_port_checker #(
+      .Z(Z)
+  ) u_port_checker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_awvalid(axil_awvalid),
+      .s_axil_awready(axil_awready),
+      .s_axil_awaddr(axil_awaddr),
+      .s_axil_wvalid(axil_wvalid),
+      .s_axil_wready(axil_wready),
+      .s_axil_wdata(axil_wdata),
+      .s_axil_bvalid(axil_bvalid),
+      .s_axil_bready(axil_bready),
+      .s_axil_bresp(axil_bresp),
+      .s_axil_arvalid(axil_arvalid),
+      .s_axil_arready(axil_arready),
+      .s_axil_araddr(axil_araddr),
+      .s_axil_rvalid(axil_rvalid),
+      .s_axil_rready(axil_rready),
+      .s_axil_rdata(axil_rdata),
+      .s_axil_rresp(axil_rresp),
+      .s_job_valid(job_valid),
+      .s_job_ready(job_ready),
+      .s_job_tag(job_tag),
+      .m_cpl_valid(cpl_valid),
+      .m_cpl_ready(cpl_ready),
+      .m_cpl_tag(cpl_tag),
+      .m_cpl_status(cpl_status),
+      .m_cpl_step(cpl_step),
+      .m_cpl_reads(cpl_reads),
+      .m_cpl_flips(cpl_flips),
+      .m_rd_valid(rd_valid),
+      .m_rd_ready(rd_ready),
+      .m_rd_id(rd_id),
+      .m_rd_die(rd_die),
+      .m_rd_block(rd_block),
+      .m_rd_page(rd_page),
+      .m_rd_cw(rd_cw),
+      .m_rd_soft(rd_soft),
+      .m_rd_offsets(rd_offsets),
+      .s_sense_tvalid(sense_tvalid),
+      .s_sense_tready(sense_tready),
+      .s_sense_tlast(sense_tlast),
+      .s_sense_tuser(sense_tuser),
+      .m_data_tvalid(data_tvalid),
+      .m_data_tready(data_tready),
+      .m_data_tdata(data_tdata),
+      .m_data_tlast(data_tlast),
+      .m_data_tid(data_tid),
+      .m_data_tuser(data_tuser),
+      .s_wr_tready(wr_in_tready),
+      .m_wr_tvalid(wr_out_tvalid)
+  );
+
+  // JOB DRIVER
+  job_t job_current;
+  int   job_valid_pct;
+
+  always @(posedge clk) begin
+    if (reset_request) begin
+      job_valid <= 1'b0;
+    end else begin
+      bit free;
+      free = !job_valid;
+      if (job_valid && job_ready) begin
+        if (job_current.duplicate) begin
+          duplicates_sent++;
+        end else begin
+          if (expected.exists(int'(job_current.tag)))
+            error($sformatf("testbench sent tag %0d while it was active", job_current.tag));
+          expected[int'(job_current.tag)] = job_current.expected;
+          reads_by_tag[int'(job_current.tag)] = 0;
+        end
+        jobs_accepted++;
+        free = 1;
+      end
+      if (free && job_queue.size() > 0 && $urandom_range(99, 0) < job_valid_pct) begin
+        job_current = job_queue.pop_front();
+        job_valid <= 1'b1;
+        job_tag <= job_current.tag;
+        job_die <= job_current.die;
+        job_block <= job_current.block;
+        job_page <= job_current.page;
+        job_cw <= job_current.cw;
+        job_class <= job_current.block_class;
+      end else if (free) begin
+        job_valid <= 1'b0;
+      end
+    end
+  end
+
+  // FIRMWARE
+  `include "pls_tb_firmware.svh"
+
+  // TESTS
+  `include "pls_tb_tests.svh"
+
+endmodule

@@ -1,0 +1,274 @@
+// Channel sequencer model: eight channels of four dies, whole sense packets.
+
+`include "pls_defs.vh"
+
+module pls_tb_channel #(
+    parameter integer Z = 256
+) (
+    input wire clk,
+    input wire quiet,  // reset with the block
+
+    // READ REQUESTS
+    input  wire                      s_rd_valid,
+    output reg                       s_rd_ready,
+    input  wire [   `PLS_RID_W-1:0]  s_rd_id,
+    input  wire [   `PLS_DIE_W-1:0]  s_rd_die,
+    input  wire [ `PLS_BLOCK_W-1:0]  s_rd_block,
+    input  wire [  `PLS_PAGE_W-1:0]  s_rd_page,
+    input  wire [    `PLS_CW_W-1:0]  s_rd_cw,
+    input  wire                      s_rd_soft,
+    input  wire [`PLS_OFFSET_W-1:0]  s_rd_soft_delta,
+    input  wire [`PLS_OFFSETS_W-1:0] s_rd_offsets,
+
+    // SENSE DATA
+    output reg                          m_sense_tvalid,
+    input  wire                         m_sense_tready,
+    output reg  [                Z-1:0] m_sense_tdata,
+    output reg                          m_sense_tlast,
+    output reg  [`PLS_SENSE_USER_W-1:0] m_sense_tuser
+);
+
+  import pls_tb_pkg::*;
+
+  localparam int CHANNELS = 8;
+  localparam int BEATS = `PLS_COLS;
+
+  // PENDING PACKETS
+  typedef struct {
+    read_t  read;
+    int     sense;
+    int     length;
+    int     sense_sent;  // value placed in TUSER
+    longint due;
+    bit     stray;
+  } packet_t;
+
+  packet_t pending[$];
+  longint  channel_free[CHANNELS];
+
+  // PACKET IN FLIGHT
+  packet_t current;
+  bit      sending;
+  int      beat;
+  int      gap;
+  int      scratch;
+  int      source;
+  bit [255:0] column;
+
+  function automatic int data_source(packet_t packet);
+    longint key;
+    if (packet.stray) return scratch;
+    if (use_nand) begin
+      void'(pls_nand_read(scratch, packet.read.die, packet.read.block, packet.read.page,
+                          packet.read.cw, packet.read.offsets, packet.sense,
+                          int'(packet.read.soft_delta)));
+      return scratch;
+    end
+    key = location_key(packet.read.die, packet.read.block, packet.read.page, packet.read.cw);
+    if (!page_handle.exists(key)) begin
+      error($sformatf("read of an unwritten page die %0d block %0d page %0d cw %0d",
+                      packet.read.die, packet.read.block, packet.read.page, packet.read.cw));
+      void'(pls_cw_zero(scratch));
+      return scratch;
+    end
+    return page_handle[key];
+  endfunction
+
+  function automatic void queue_read(read_t read);
+    packet_t packet;
+    int channel;
+    int fault;
+    int senses;
+    int tag;
+    longint start;
+    channel = read.die % CHANNELS;
+    tag = int'(read.rid[`PLS_TAG_W-1:0]);
+    fault = FAULT_NONE;
+    if (fault_plan.exists(tag)) begin
+      fault = fault_plan[tag];
+      fault_plan.delete(tag);
+    end
+    start = (channel_free[channel] > cycle) ? channel_free[channel] : cycle;
+    channel_free[channel] = start + longint'($urandom_range(tr_max, tr_min));
+    senses = read.is_soft ? PLS_MODEL_SENSES : 1;
+    if (fault == FAULT_LOST || fault == FAULT_LATE) begin
+      if (!due_by_rid.exists(int'(read.rid))) due_by_rid[int'(read.rid)] = 0;
+      due_by_rid[int'(read.rid)] += senses;
+    end
+    if (fault == FAULT_LOST) begin
+      packets_dropped_by_plan += senses;
+      return;
+    end
+    for (int sense = 0; sense < senses; sense++) begin
+      packet.read = read;
+      packet.sense = sense;
+      packet.sense_sent = sense;
+      packet.length = BEATS;
+      packet.due = channel_free[channel];
+      packet.stray = 0;
+      if (fault == FAULT_LATE || fault == FAULT_SLOW) packet.due = packet.due + longint'(fault_delay[tag]);
+      if (fault == FAULT_SHORT && sense == senses - 1) packet.length = BEATS - 1;
+      if (fault == FAULT_LONG && sense == senses - 1) packet.length = BEATS + 1;
+      if (fault == FAULT_SENSE && sense == 0) packet.sense_sent = 1;
+      pending.push_back(packet);
+      if (fault == FAULT_DUPLICATE) begin
+        packet.due = packet.due + ((fault_delay[tag] > 0) ? longint'(fault_delay[tag]) : 2000);
+        pending.push_back(packet);
+      end
+    end
+  endfunction
+
+  // The request must name the job's page, and with the soft step off it is a hard read
+  // at the sticky entry, whose offsets read as zero after reset.
+  function automatic void check_request(read_t read);
+    int tag;
+    tag = int'(read.rid[`PLS_TAG_W-1:0]);
+    if (!expected.exists(tag)) begin
+      error($sformatf("read request for tag %0d with no active job", tag));
+      return;
+    end
+    if (location_key(read.die, read.block, read.page, read.cw) != expected[tag].location)
+      error($sformatf("tag %0d read die %0d block %0d page %0d cw %0d, not its job's page", tag,
+                      read.die, read.block, read.page, read.cw));
+    if (read.is_soft) error($sformatf("tag %0d soft read with the soft step off", tag));
+    if (!use_nand && read.offsets != '0)
+      error($sformatf("tag %0d read offsets 0x%0h, expected zero", tag, read.offsets));
+    if (due_by_rid.exists(int'(read.rid)) && due_by_rid[int'(read.rid)] > 0)
+      error($sformatf("read ID %0d reused with %0d packets of its abandoned read still due",
+                      read.rid, due_by_rid[int'(read.rid)]));
+    reads_by_tag[tag]++;
+    if (reads_by_tag[tag] > 1)
+      error($sformatf("tag %0d has %0d reads with the retry walk off", tag, reads_by_tag[tag]));
+  endfunction
+
+  // Any packet that is due may go next, except a later sense of a read whose earlier
+  // sense is still waiting, so packets of different reads are shuffled.
+  function automatic int pick_packet();
+    int candidates[$];
+    for (int index = 0; index < pending.size(); index++) begin
+      bit blocked;
+      if (pending[index].due > cycle) continue;
+      blocked = 0;
+      for (int earlier = 0; earlier < index; earlier++) begin
+        if (pending[earlier].read.rid == pending[index].read.rid &&
+            pending[earlier].sense < pending[index].sense && !pending[earlier].stray)
+          blocked = 1;
+      end
+      if (!blocked) candidates.push_back(index);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size() - 1, 0)];
+  endfunction
+
+  initial begin
+    scratch = -1;
+  end
+
+  // REQUESTS
+  always @(posedge clk) begin
+    if (quiet) begin
+      s_rd_ready <= 1'b0;
+    end else begin
+      if (s_rd_valid && s_rd_ready) begin
+        read_t read;
+        read.rid = s_rd_id;
+        read.die = int'(s_rd_die);
+        read.block = int'(s_rd_block);
+        read.page = int'(s_rd_page);
+        read.cw = int'(s_rd_cw);
+        read.is_soft = s_rd_soft;
+        read.soft_delta = s_rd_soft_delta;
+        read.offsets = s_rd_offsets;
+        read.issued = cycle;
+        read_log.push_back(read);
+        check_request(read);
+        if (trace)
+          $display("TRACE %0d read id %0d tag %0d die %0d block %0d page %0d cw %0d soft %0b", cycle,
+                   s_rd_id, s_rd_id[`PLS_TAG_W-1:0], s_rd_die, s_rd_block, s_rd_page, s_rd_cw,
+                   s_rd_soft);
+        reads_issued++;
+        queue_read(read);
+      end
+      s_rd_ready <= ($urandom_range(99, 0) < rd_ready_pct);
+    end
+  end
+
+  // SENSE STREAM
+  always @(posedge clk) begin
+    if (scratch < 0) scratch = pls_cw_alloc();
+    if (quiet) begin
+      // The sequencer is reset with the block, so nothing it held survives.
+      pending.delete();
+      due_by_rid.delete();
+      stray_queue.delete();
+      stray_length.delete();
+      for (int channel = 0; channel < CHANNELS; channel++) channel_free[channel] = 0;
+      sending = 0;
+      gap = 0;
+      m_sense_tvalid <= 1'b0;
+      m_sense_tlast <= 1'b0;
+      m_sense_tdata <= {Z{1'b0}};
+      m_sense_tuser <= '0;
+    end else begin
+      if (m_sense_tvalid && m_sense_tready) begin
+        if (beat == 0 && first_in_cycle < 0) first_in_cycle = cycle;
+        if (m_sense_tlast) begin
+          sending = 0;
+          if (!current.stray && due_by_rid.exists(int'(current.read.rid)) &&
+              due_by_rid[int'(current.read.rid)] > 0)
+            due_by_rid[int'(current.read.rid)]--;
+          packets_sent++;
+          if (!current.stray && current.sense == 0)
+            last_in_cycle[int'(current.read.rid[`PLS_TAG_W-1:0])] = cycle;
+          gap = $urandom_range(gap_max, 0);
+        end
+        beat++;
+      end
+
+      if (!sending && gap > 0) begin
+        gap--;
+      end else if (!sending) begin
+        int index;
+        index = -1;
+        if (stray_queue.size() > 0) begin
+          current.stray = 1;
+          current.read.rid = stray_queue[0][`PLS_RID_W-1:0];
+          current.sense = int'(stray_queue[0][`PLS_SENSE_USER_W-1:`PLS_RID_W]);
+          current.sense_sent = current.sense;
+          current.length = stray_length[0];
+          void'(stray_queue.pop_front());
+          void'(stray_length.pop_front());
+          void'(pls_cw_random(scratch, 1));
+          sending = 1;
+        end else begin
+          index = pick_packet();
+          if (index >= 0) begin
+            current = pending[index];
+            pending.delete(index);
+            sending = 1;
+          end
+        end
+        if (sending) begin
+          source = data_source(current);
+          beat = 0;
+          if (trace)
+            $display("TRACE %0d packet id %0d sense %0d length %0d%s", cycle, current.read.rid,
+                     current.sense_sent, current.length, current.stray ? " stray" : "");
+        end
+      end
+
+      channel_idle = !sending && pending.size() == 0 && stray_queue.size() == 0;
+      if (sending) begin
+        void'(pls_cw_get_col(source, (beat < BEATS) ? beat : BEATS - 1, column));
+        m_sense_tvalid <= 1'b1;
+        m_sense_tdata <= column[Z-1:0];
+        m_sense_tlast <= (beat == current.length - 1);
+        m_sense_tuser <= {current.sense_sent[`PLS_SENSE_W-1:0], current.read.rid};
+      end else begin
+        m_sense_tvalid <= 1'b0;
+        m_sense_tlast <= 1'b0;
+      end
+    end
+  end
+
+endmodule

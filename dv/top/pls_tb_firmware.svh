@@ -1,0 +1,332 @@
+// REGISTER ACCESS
+initial begin
+  axil_awvalid = 1'b0;
+  axil_wvalid = 1'b0;
+  axil_bready = 1'b0;
+  axil_arvalid = 1'b0;
+  axil_rready = 1'b0;
+  axil_awaddr = '0;
+  axil_wdata = '0;
+  axil_wstrb = 4'hF;
+  axil_araddr = '0;
+  job_valid = 1'b0;
+end
+
+// Handshakes are sampled at the falling edge, where every signal is settled, and
+// acted on at the next rising edge. This keeps the tasks independent of how a
+// simulator orders a resumed task against the design's own processes.
+task automatic axil_write(input bit [`PLS_AXIL_ADDR_W-1:0] address, input bit [31:0] value);
+  bit address_done;
+  bit data_done;
+  bit address_now;
+  bit data_now;
+  bit response_now;
+  bit [1:0] response;
+  int waited;
+  @(posedge clk);
+  axil_awvalid <= 1'b1;
+  axil_awaddr <= address;
+  axil_wvalid <= 1'b1;
+  axil_wdata <= value;
+  axil_wstrb <= 4'hF;
+  axil_bready <= 1'b1;
+  address_done = 0;
+  data_done = 0;
+  waited = 0;
+  while (!(address_done && data_done)) begin
+    @(negedge clk);
+    address_now = axil_awvalid && axil_awready;
+    data_now = axil_wvalid && axil_wready;
+    @(posedge clk);
+    if (address_now) begin
+      address_done = 1;
+      axil_awvalid <= 1'b0;
+    end
+    if (data_now) begin
+      data_done = 1;
+      axil_wvalid <= 1'b0;
+    end
+    if (++waited > 1000) begin
+      error($sformatf("register write 0x%03h not accepted", address));
+      axil_awvalid <= 1'b0;
+      axil_wvalid <= 1'b0;
+      axil_bready <= 1'b0;
+      return;
+    end
+  end
+  do begin
+    @(negedge clk);
+    response_now = axil_bvalid && axil_bready;
+    response = axil_bresp;
+    @(posedge clk);
+    if (++waited > 2000) begin
+      error($sformatf("no write response for 0x%03h", address));
+      axil_bready <= 1'b0;
+      return;
+    end
+  end while (!response_now);
+  axil_bready <= 1'b0;
+  if (response != 2'b00) error($sformatf("write 0x%03h response %0d", address, response));
+endtask
+
+task automatic axil_read(input bit [`PLS_AXIL_ADDR_W-1:0] address, output bit [31:0] value);
+  bit address_now;
+  bit data_now;
+  bit [1:0] response;
+  int waited;
+  @(posedge clk);
+  axil_arvalid <= 1'b1;
+  axil_araddr <= address;
+  axil_rready <= 1'b1;
+  waited = 0;
+  value = '0;
+  do begin
+    @(negedge clk);
+    address_now = axil_arvalid && axil_arready;
+    @(posedge clk);
+    if (++waited > 1000) begin
+      error($sformatf("register read 0x%03h not accepted", address));
+      axil_arvalid <= 1'b0;
+      axil_rready <= 1'b0;
+      return;
+    end
+  end while (!address_now);
+  axil_arvalid <= 1'b0;
+  do begin
+    @(negedge clk);
+    data_now = axil_rvalid && axil_rready;
+    value = axil_rdata;
+    response = axil_rresp;
+    @(posedge clk);
+    if (++waited > 2000) begin
+      error($sformatf("no read data for 0x%03h", address));
+      axil_rready <= 1'b0;
+      return;
+    end
+  end while (!data_now);
+  axil_rready <= 1'b0;
+  if (response != 2'b00) error($sformatf("read 0x%03h response %0d", address, response));
+endtask
+
+// CONFIGURATION
+bit configured_once;
+
+// The ladder ends after the first step: no retry walk, soft read or rebuild.
+task automatic configure();
+  bit [31:0] value;
+  bit [31:0] capability;
+  axil_read(`PLS_REG_ID, value);
+  if (value != `PLS_ID_VALUE) error($sformatf("ID register reads 0x%08h", value));
+  if (!configured_once) begin
+    axil_read(`PLS_REG_DECODE, value);
+    if (value != PLS_DECODE_RESET) error($sformatf("DECODE resets to 0x%08h", value));
+    axil_read(`PLS_REG_RETRY, value);
+    if (value != PLS_RETRY_RESET) error($sformatf("RETRY resets to 0x%08h", value));
+    axil_read(`PLS_REG_SYN_CEILING, value);
+    if (value != PLS_SYN_CEILING_RESET) error($sformatf("SYN_CEILING resets to 0x%08h", value));
+    axil_read(`PLS_REG_ERASED_THRESHOLD, value);
+    if (value != PLS_ERASED_THRESHOLD_RESET)
+      error($sformatf("ERASED_THRESHOLD resets to 0x%08h", value));
+    axil_read(`PLS_REG_READ_TIMEOUT, value);
+    if (value != PLS_READ_TIMEOUT_RESET) error($sformatf("READ_TIMEOUT resets to 0x%08h", value));
+    for (int table_index = 0; table_index < 4; table_index++) begin
+      for (int bin = 0; bin < 8; bin++) begin
+        axil_read(12'(`PLS_REG_LLR_BASE + 4 * (8 * table_index + bin)), value);
+        if ((value & PLS_LLR_VALUE_MASK) != 32'(PLS_LLR_RESET[bin]))
+          error($sformatf("LLR table %0d bin %0d resets to 0x%0h", table_index, bin, value));
+      end
+    end
+    axil_read(`PLS_REG_CAPABILITY, capability);
+    if ((capability & PLS_CAPABILITY_Z_MASK) >> PLS_CAPABILITY_Z_SHIFT != Z ||
+        (capability & PLS_CAPABILITY_NUM_CORES_MASK) >> PLS_CAPABILITY_NUM_CORES_SHIFT != NUM_CORES)
+      error($sformatf("CAPABILITY reads 0x%08h with Z %0d and %0d cores", capability, Z, NUM_CORES));
+    // soft and rebuild enables reset to set where the build has them
+    axil_read(`PLS_REG_CONTROL, value);
+    if (value != (PLS_CONTROL_CRC_INSERT_MASK | ((capability & PLS_CAPABILITY_SOFT_MASK) << 1) |
+                  ((capability & PLS_CAPABILITY_REBUILD_MASK) << 1)))
+      error($sformatf("CONTROL resets to 0x%08h, CAPABILITY 0x%08h", value, capability));
+    configured_once = 1;
+  end
+  cfg_retry_limit = 0;
+  axil_write(`PLS_REG_DECODE, (cfg_max_iter << PLS_DECODE_MAX_ITER_SHIFT) |
+                                  (cfg_stall_iters << PLS_DECODE_STALL_ITERS_SHIFT) |
+                                  (cfg_offset << PLS_DECODE_OFFSET_SHIFT));
+  axil_write(`PLS_REG_SYN_CEILING, cfg_syn_ceiling);
+  axil_write(`PLS_REG_ERASED_THRESHOLD, cfg_erased_threshold);
+  axil_write(`PLS_REG_RETRY, (cfg_retry_limit << PLS_RETRY_LIMIT_SHIFT) |
+                                 (cfg_soft_delta << PLS_RETRY_SOFT_DELTA_SHIFT));
+  axil_write(`PLS_REG_READ_TIMEOUT, cfg_read_timeout);
+  for (int table_index = 0; table_index < 4; table_index++) begin
+    for (int bin = 0; bin < 8; bin++) begin
+      axil_write(12'(`PLS_REG_LLR_BASE + 4 * (8 * table_index + bin)),
+                 cfg_llr[table_index][bin] & 32'h1F);
+    end
+  end
+  axil_write(`PLS_REG_CONTROL, 32'd1 << `PLS_CTRL_ENABLE);
+  mirror_config();
+endtask
+
+task automatic set_syn_ceiling(input int value);
+  cfg_syn_ceiling = value;
+  axil_write(`PLS_REG_SYN_CEILING, value);
+  mirror_config();
+endtask
+
+task automatic set_read_timeout(input int value);
+  cfg_read_timeout = value;
+  axil_write(`PLS_REG_READ_TIMEOUT, value);
+endtask
+
+task automatic read_active_jobs(output int count);
+  bit [31:0] value;
+  axil_read(`PLS_REG_STATUS, value);
+  count = int'((value & PLS_STATUS_ACTIVE_JOBS_MASK) >> PLS_STATUS_ACTIVE_JOBS_SHIFT);
+endtask
+
+// PAGES
+localparam int PAGE_CLEAN = 0;
+localparam int PAGE_BER = 1;
+localparam int PAGE_ERASED = 2;  // all ones with `count` zeros
+localparam int PAGE_NO_CRC = 3;
+localparam int PAGE_FLIPS = 4;  // `count` flipped bits in columns first..last
+
+int next_block;
+
+function automatic int make_page(input int die, input int block, input int page, input int cw,
+                                 input int kind, input real ber, input int count,
+                                 input int first, input int last);
+  int handle;
+  longint key;
+  handle = pls_cw_alloc();
+  if (handle < 0) begin
+    error("model codeword pool empty");
+    return -1;
+  end
+  case (kind)
+    PAGE_CLEAN: void'(pls_cw_random(handle, 1));
+    PAGE_BER: begin
+      void'(pls_cw_random(handle, 1));
+      void'(pls_cw_flip_ber(handle, ber));
+    end
+    PAGE_ERASED: begin
+      void'(pls_cw_all_ones(handle));
+      for (int index = 0; index < count; index++) begin
+        int col;
+        int bit_index;
+        do begin
+          col = $urandom_range(`PLS_COLS - 1, 0);
+          bit_index = $urandom_range(z - 1, 0);
+        end while (pls_cw_get_bit(handle, col, bit_index) == 0);
+        void'(pls_cw_flip_bit(handle, col, bit_index));
+      end
+    end
+    PAGE_NO_CRC: void'(pls_cw_random(handle, 0));
+    default: begin
+      void'(pls_cw_random(handle, 1));
+      void'(pls_cw_flip_n(handle, count, first, last));
+    end
+  endcase
+  key = location_key(die, block, page, cw);
+  if (page_handle.exists(key)) pls_cw_free(page_handle[key]);
+  page_handle[key] = handle;
+  if (use_nand) void'(pls_nand_program(die, block, page, cw, handle));
+  return handle;
+endfunction
+
+// JOBS
+task automatic wait_free_tag(output int tag);
+  int start;
+  int candidates[$];
+  forever begin
+    candidates.delete();
+    for (int index = 0; index < `PLS_TAGS; index++) if (!tag_in_use[index]) candidates.push_back(index);
+    if (candidates.size() > 0) break;
+    @(posedge clk);
+  end
+  tag = candidates[$urandom_range(candidates.size() - 1, 0)];
+endtask
+
+// Queue one job on a stored page with its expected completion from the model.
+task automatic submit_on(input int tag, input int die, input int block, input int page,
+                         input int cw, input int fault, input int delay, input bit keep_page);
+  job_t job;
+  longint key;
+  key = location_key(die, block, page, cw);
+  job.tag = `PLS_TAG_W'(tag);
+  job.die = `PLS_DIE_W'(die);
+  job.block = `PLS_BLOCK_W'(block);
+  job.page = `PLS_PAGE_W'(page);
+  job.cw = `PLS_CW_W'(cw);
+  job.block_class = 0;
+  job.duplicate = 0;
+  if (use_nand) job.expected = expect_policy(tag, die, block, page, cw, 0);
+  else job.expected = expect_hard_step(page_handle[key], die);
+  // a late or repeated packet reads the page after the job ends
+  job.expected.location = key;
+  job.expected.page_key = (keep_page || fault == FAULT_LATE || fault == FAULT_SLOW ||
+                           fault == FAULT_DUPLICATE) ? -1 : key;
+  if (fault == FAULT_LOST || fault == FAULT_LATE || fault == FAULT_SHORT ||
+      fault == FAULT_LONG || fault == FAULT_SENSE) begin
+    if (job.expected.owned && job.expected.data_handle >= 0) pls_cw_free(job.expected.data_handle);
+    job.expected.status = PLS_STATUS_READ_ERROR;
+    job.expected.data_handle = -1;
+    job.expected.bypass = 0;
+    job.expected.check_details = 0;
+    job.expected.owned = 0;
+  end
+  if (fault != FAULT_NONE) begin
+    fault_plan[tag] = fault;
+    fault_delay[tag] = delay;
+  end
+  tag_in_use[tag] = 1;
+  job_queue.push_back(job);
+endtask
+
+// A new page of the given kind at a fresh location, and a job on it.
+task automatic submit_new(input int kind, input real ber, input int count, input int first,
+                          input int last, input int fault, output int tag);
+  int die;
+  int block;
+  int page;
+  int cw;
+  wait_free_tag(tag);
+  die = $urandom_range(`PLS_DIES - 1, 0);
+  block = next_block++;
+  page = $urandom_range(4095, 0);
+  cw = $urandom_range(3, 0);
+  void'(make_page(die, block, page, cw, kind, ber, count, first, last));
+  submit_on(tag, die, block, page, cw, fault, 0, 0);
+endtask
+
+task automatic submit_duplicate(input int tag);
+  job_t job;
+  job.tag = `PLS_TAG_W'(tag);
+  job.die = `PLS_DIE_W'($urandom_range(`PLS_DIES - 1, 0));
+  job.block = `PLS_BLOCK_W'(next_block++);
+  job.page = 0;
+  job.cw = 0;
+  job.block_class = 0;
+  job.duplicate = 1;
+  job_queue.push_back(job);
+endtask
+
+task automatic wait_idle(input int limit, output bit idle);
+  int waited;
+  waited = 0;
+  idle = 0;
+  while (waited < limit) begin
+    if (job_queue.size() == 0 && !job_valid && expected.size() == 0) begin
+      idle = 1;
+      return;
+    end
+    @(posedge clk);
+    waited++;
+  end
+  error($sformatf("%0d jobs still active after %0d cycles", expected.size(), limit));
+  foreach (expected[tag]) $display("  tag %0d die %0d expected %s", tag, expected[tag].die,
+                                   status_name(expected[tag].status));
+endtask
+
+task automatic wait_cycles(input int count);
+  repeat (count) @(posedge clk);
+endtask

@@ -1,0 +1,319 @@
+// Shared state, register mirror and expected-value helpers of the top-level testbench.
+
+`include "pls_defs.vh"
+
+package pls_tb_pkg;
+
+  `include "pls_model_dpi.svh"
+
+  // REGISTER FIELDS
+  // Mirror of the firmware register header.
+  localparam int PLS_DECODE_MAX_ITER_SHIFT = 0;
+  localparam int PLS_DECODE_STALL_ITERS_SHIFT = 8;
+  localparam int PLS_DECODE_OFFSET_SHIFT = 16;
+  localparam int PLS_RETRY_LIMIT_SHIFT = 0;
+  localparam int PLS_RETRY_SOFT_DELTA_SHIFT = 8;
+  localparam int PLS_STATUS_ACTIVE_JOBS_SHIFT = 0;
+  localparam int PLS_STATUS_ACTIVE_JOBS_MASK = 32'h0000_007F;
+  localparam int PLS_ERR_ALL_MASK = 32'h0000_000F;
+  localparam int PLS_STRAY_COUNT_MASK = 32'h0000_FFFF;
+  localparam int PLS_DUP_TAG_MASK = 32'h0000_003F;
+  localparam int PLS_ID_RETIRE_TAG_MASK = 32'h0000_003F;
+  localparam int PLS_DECODE_RESET = 32'h0001_0314;
+  localparam int PLS_RETRY_RESET = 32'h0000_061F;
+  localparam int PLS_READ_TIMEOUT_RESET = 32'h0010_0000;
+  localparam int PLS_SYN_CEILING_RESET = 32'h0000_0400;
+  localparam int PLS_ERASED_THRESHOLD_RESET = 32'h0000_0100;
+  localparam int PLS_LLR_VALUE_MASK = 32'h0000_001F;
+  localparam bit [4:0] PLS_LLR_RESET[8] = '{5'h08, 5'h05, 5'h03, 5'h01, 5'h1F, 5'h1D, 5'h1B, 5'h18};
+  localparam int PLS_CONTROL_CRC_INSERT_MASK = 32'h0000_0008;
+  localparam int PLS_CAPABILITY_SOFT_MASK = 32'h0000_0001;
+  localparam int PLS_CAPABILITY_REBUILD_MASK = 32'h0000_0002;
+  localparam int PLS_CAPABILITY_NUM_CORES_SHIFT = 4;
+  localparam int PLS_CAPABILITY_NUM_CORES_MASK = 32'h0000_00F0;
+  localparam int PLS_CAPABILITY_Z_SHIFT = 8;
+  localparam int PLS_CAPABILITY_Z_MASK = 32'h0003_FF00;
+
+  // FAULTS ON ONE READ
+  localparam int FAULT_NONE = 0;
+  localparam int FAULT_LOST = 1;  // no packet at all
+  localparam int FAULT_LATE = 2;  // packet held back by late_delay cycles
+  localparam int FAULT_SHORT = 3;  // 145 beats
+  localparam int FAULT_LONG = 4;  // 147 beats
+  localparam int FAULT_SENSE = 5;  // wrong sense index
+  localparam int FAULT_DUPLICATE = 6;  // packet sent again, by default 2000 cycles later
+  localparam int FAULT_SLOW = 7;  // packet held back but due before the timeout
+
+  // EXPECTED COMPLETION
+  typedef struct {
+    int  status;
+    int  step;
+    int  reads;
+    int  flips;
+    int  data_handle;  // codeword whose columns 0..129 must come out, -1 for none
+    bit  bypass;
+    bit  check_reads;
+    bit  check_details;  // step and corrected bits
+    bit  owned;  // data_handle belongs to this job and is freed at its completion
+    int  die;
+    int  weight;  // syndrome weight of the hard read
+    int  layers;  // layers run by the model's decoder, 0 when not decoded
+    int  stop_reason;
+    longint page_key;  // location of the job's page, -1 when kept after completion
+    longint location;
+  } expect_t;
+
+  typedef struct {
+    bit [`PLS_TAG_W-1:0]   tag;
+    bit [`PLS_DIE_W-1:0]   die;
+    bit [`PLS_BLOCK_W-1:0] block;
+    bit [`PLS_PAGE_W-1:0]  page;
+    bit [`PLS_CW_W-1:0]    cw;
+    bit [`PLS_CLASS_W-1:0] block_class;
+    bit                    duplicate;  // sent while its tag is active on purpose
+    expect_t               expected;
+  } job_t;
+
+  typedef struct {
+    bit [`PLS_RID_W-1:0]     rid;
+    int                      die;
+    int                      block;
+    int                      page;
+    int                      cw;
+    bit                      is_soft;
+    bit [`PLS_OFFSET_W-1:0]  soft_delta;
+    bit [`PLS_OFFSETS_W-1:0] offsets;
+    longint                  issued;
+  } read_t;
+
+  // SIMULATION STATE
+  longint cycle;
+  bit     trace;  // one line per read, packet and completion
+  int     z;
+  int     errors;
+  bit     use_nand;  // pages come from the model's TLC channel, not from stored codewords
+
+  // Configuration mirror, as written to the block
+  int cfg_max_iter;
+  int cfg_stall_iters;
+  int cfg_offset;
+  int cfg_syn_ceiling;
+  int cfg_erased_threshold;
+  int cfg_retry_limit;
+  int cfg_soft_delta;
+  int cfg_read_timeout;
+  int cfg_llr[4][8];
+  int cfg_sticky[32];
+
+  // Stored pages, keyed by location
+  int page_handle[longint];
+
+  // Job traffic
+  bit     reset_request;  // drivers go quiet and the block is held in reset
+  bit     tag_in_use[`PLS_TAGS];
+  job_t   job_queue[$];
+  expect_t expected[int];  // active jobs by tag
+  int     jobs_accepted;
+  int     jobs_completed;
+  int     status_count[4];  // completions by status
+  int     reads_by_tag[int];  // read requests seen since the job was accepted
+  int     duplicates_sent;
+  longint last_cpl_cycle[int];  // cycle of the last completion by tag
+  int     last_status[int];  // status of the last completion by tag
+
+  // Channel controls
+  int     fault_plan[int];  // tag -> fault for the next read of that tag
+  int     fault_delay[int];  // tag -> extra cycles of a late packet
+  int     due_by_rid[int];  // packets of abandoned reads not yet sent, lost ones included
+  int     tr_min;
+  int     tr_max;
+  int     gap_max;
+  int     rd_ready_pct;
+  bit [`PLS_SENSE_USER_W-1:0] stray_queue[$];
+  int     stray_length[$];
+  read_t  read_log[$];
+  int     reads_issued;
+  int     packets_sent;
+  int     packets_dropped_by_plan;
+  bit     channel_idle;  // nothing pending or in flight
+
+  // Buffer manager controls
+  int     data_ready_pct;
+  int     cpl_ready_pct;
+  bit     data_hold;  // data-out held not ready
+
+  // Measurements
+  longint last_in_cycle[int];  // last beat of sense 0, by tag
+  bit     measure_latency;
+  int     latency_max;
+  int     latency_count;
+  int     bypass_preemptions;
+  int     most_open_packets;
+  int     decoded_packet_longest;
+  longint first_in_cycle;
+  longint last_out_cycle;
+  int     packets_out;
+  int     slot_full_cycles;
+
+  function automatic longint location_key(int die, int block, int page, int cw);
+    return (longint'(die) << 40) | (longint'(block) << 20) | (longint'(page) << 4) | longint'(cw);
+  endfunction
+
+  function automatic void error(string text);
+    errors++;
+    $display("ERROR %0d: %s", cycle, text);
+  endfunction
+
+  // The bench runs with the model's tuned configuration and writes all of it.
+  function automatic void config_defaults();
+    cfg_max_iter = pls_model_default(PLS_CFG_MAX_ITER);
+    cfg_stall_iters = pls_model_default(PLS_CFG_STALL_ITERS);
+    cfg_offset = pls_model_default(PLS_CFG_OFFSET);
+    cfg_syn_ceiling = pls_model_default(PLS_CFG_SYN_CEILING);
+    cfg_erased_threshold = pls_model_default(PLS_CFG_ERASED_THRESHOLD);
+    cfg_retry_limit = pls_model_default(PLS_CFG_RETRY_LIMIT);
+    cfg_soft_delta = pls_model_default(PLS_CFG_SOFT_DELTA);
+    cfg_read_timeout = PLS_READ_TIMEOUT_RESET;
+    for (int t = 0; t < 4; t++) begin
+      for (int b = 0; b < 8; b++) begin
+        cfg_llr[t][b] = pls_model_default_llr(t, b);
+      end
+    end
+    for (int d = 0; d < 32; d++) cfg_sticky[d] = 0;
+  endfunction
+
+  // The model keeps its own copy of the configuration for its ladder.
+  function automatic void mirror_config();
+    void'(pls_cfg_set(PLS_CFG_MAX_ITER, cfg_max_iter));
+    void'(pls_cfg_set(PLS_CFG_STALL_ITERS, cfg_stall_iters));
+    void'(pls_cfg_set(PLS_CFG_OFFSET, cfg_offset));
+    void'(pls_cfg_set(PLS_CFG_SYN_CEILING, cfg_syn_ceiling));
+    void'(pls_cfg_set(PLS_CFG_ERASED_THRESHOLD, cfg_erased_threshold));
+    void'(pls_cfg_set(PLS_CFG_RETRY_LIMIT, cfg_retry_limit));
+    void'(pls_cfg_set(PLS_CFG_SOFT_DELTA, cfg_soft_delta));
+    void'(pls_cfg_set(PLS_CFG_SOFT_EN, 0));
+    void'(pls_cfg_set(PLS_CFG_REBUILD_EN, 0));
+    for (int t = 0; t < 4; t++) begin
+      for (int b = 0; b < 8; b++) void'(pls_cfg_set_llr(t, b, cfg_llr[t][b]));
+    end
+    for (int d = 0; d < 32; d++) void'(pls_cfg_set_sticky(d, cfg_sticky[d]));
+  endfunction
+
+  // EXPECTED RESULT OF ONE JOB
+  // With the retry walk, soft read and rebuild switched off the ladder is one hard read
+  // at the sticky entry. The retry table reads as zero offsets and retry class 0 after
+  // reset, so the LLR table is table 0.
+  function automatic expect_t expect_hard_step(int raw, int die);
+    expect_t result;
+    int bin_handle;
+    int decoded;
+    int layers;
+    int stop_reason;
+    int flipped;
+    int weight;
+    result.status = PLS_STATUS_UNCORRECTABLE;
+    result.step = PLS_STEP_STICKY;
+    result.reads = 1;
+    result.flips = 0;
+    result.data_handle = -1;
+    result.bypass = 0;
+    result.check_reads = 1;
+    result.check_details = 0;
+    result.owned = 0;
+    result.die = die;
+    result.weight = -1;
+    result.layers = 0;
+    result.stop_reason = -1;
+
+    if (pls_cw_zero_count(raw) <= cfg_erased_threshold) begin
+      result.status = PLS_STATUS_ERASED;
+      return result;
+    end
+
+    weight = pls_cw_syndrome_weight(raw);
+    result.weight = weight;
+    if (weight == 0) begin
+      if (pls_cw_crc_pass(raw) != 0) begin
+        result.status = PLS_STATUS_OK;
+        result.data_handle = raw;
+        result.bypass = 1;
+        result.check_details = 1;
+      end
+      return result;
+    end
+    if (weight > cfg_syn_ceiling) return result;
+
+    bin_handle = pls_bins_alloc();
+    decoded = pls_cw_alloc();
+    if (bin_handle < 0 || decoded < 0) begin
+      error("model handle pool empty");
+      return result;
+    end
+    void'(pls_bins_from_hard(bin_handle, raw));
+    void'(pls_decode(bin_handle, decoded, cfg_llr[0][0], cfg_llr[0][1], cfg_llr[0][2], cfg_llr[0][3],
+                     cfg_llr[0][4], cfg_llr[0][5], cfg_llr[0][6], cfg_llr[0][7], cfg_max_iter,
+                     cfg_stall_iters, cfg_offset, layers, stop_reason, flipped));
+    pls_bins_free(bin_handle);
+    result.layers = layers;
+    result.stop_reason = stop_reason;
+    if (stop_reason == PLS_STOP_CONVERGED && pls_cw_syndrome_weight(decoded) == 0 &&
+        pls_cw_crc_pass(decoded) != 0) begin
+      result.status = PLS_STATUS_OK;
+      result.flips = pls_cw_diff(decoded, raw);
+      result.data_handle = decoded;
+      result.check_details = 1;
+      result.owned = 1;
+    end else begin
+      pls_cw_free(decoded);
+    end
+    return result;
+  endfunction
+
+  // Same job through the model's own escalation ladder and TLC channel.
+  function automatic expect_t expect_policy(int tag, int die, int block, int page, int cw,
+                                            int block_class);
+    expect_t result;
+    int out;
+    int status;
+    int final_step;
+    int reads;
+    int corrected;
+    out = pls_cw_alloc();
+    void'(pls_policy_run(tag, die, block, page, cw, block_class, out, status, final_step, reads,
+                         corrected));
+    result.status = status;
+    result.step = final_step;
+    result.reads = reads;
+    result.flips = corrected;
+    result.bypass = 0;
+    result.check_reads = 1;
+    result.check_details = (status == PLS_STATUS_OK);
+    result.owned = 1;
+    result.die = die;
+    result.weight = -1;
+    result.layers = 0;
+    result.stop_reason = -1;
+    if (status == PLS_STATUS_OK) begin
+      result.data_handle = out;
+      if (pls_policy_read_count() == 1) begin
+        int read_die, entry, kind, weight, outcome;
+        void'(pls_policy_get_read(0, read_die, entry, kind, weight, outcome));
+        result.bypass = (outcome == PLS_OUTCOME_BYPASS);
+      end
+    end else begin
+      result.data_handle = -1;
+      pls_cw_free(out);
+    end
+    return result;
+  endfunction
+
+  function automatic string status_name(int status);
+    case (status)
+      PLS_STATUS_OK: return "OK";
+      PLS_STATUS_ERASED: return "ERASED";
+      PLS_STATUS_UNCORRECTABLE: return "UNCORRECTABLE";
+      default: return "READ_ERROR";
+    endcase
+  endfunction
+
+endpackage

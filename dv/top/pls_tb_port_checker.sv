@@ -1,0 +1,344 @@
+// Handshake and reset assertions on every port of the block.
+
+`include "pls_defs.vh"
+
+module pls_tb_port_checker #(
+    parameter integer Z = 256
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // REGISTER PORT
+    input wire                        s_axil_awvalid,
+    input wire                        s_axil_awready,
+    input wire [`PLS_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input wire                        s_axil_wvalid,
+    input wire                        s_axil_wready,
+    input wire [                31:0] s_axil_wdata,
+    input wire                        s_axil_bvalid,
+    input wire                        s_axil_bready,
+    input wire [                 1:0] s_axil_bresp,
+    input wire                        s_axil_arvalid,
+    input wire                        s_axil_arready,
+    input wire [`PLS_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input wire                        s_axil_rvalid,
+    input wire                        s_axil_rready,
+    input wire [                31:0] s_axil_rdata,
+    input wire [                 1:0] s_axil_rresp,
+
+    // JOB DESCRIPTORS
+    input wire                  s_job_valid,
+    input wire                  s_job_ready,
+    input wire [`PLS_TAG_W-1:0] s_job_tag,
+
+    // COMPLETIONS
+    input wire                     m_cpl_valid,
+    input wire                     m_cpl_ready,
+    input wire [   `PLS_TAG_W-1:0] m_cpl_tag,
+    input wire [`PLS_STATUS_W-1:0] m_cpl_status,
+    input wire [  `PLS_STEP_W-1:0] m_cpl_step,
+    input wire [ `PLS_READS_W-1:0] m_cpl_reads,
+    input wire [ `PLS_FLIPS_W-1:0] m_cpl_flips,
+
+    // READ REQUESTS
+    input wire                      m_rd_valid,
+    input wire                      m_rd_ready,
+    input wire [   `PLS_RID_W-1:0]  m_rd_id,
+    input wire [   `PLS_DIE_W-1:0]  m_rd_die,
+    input wire [ `PLS_BLOCK_W-1:0]  m_rd_block,
+    input wire [  `PLS_PAGE_W-1:0]  m_rd_page,
+    input wire [    `PLS_CW_W-1:0]  m_rd_cw,
+    input wire                      m_rd_soft,
+    input wire [`PLS_OFFSETS_W-1:0] m_rd_offsets,
+
+    // SENSE DATA IN
+    input wire                         s_sense_tvalid,
+    input wire                         s_sense_tready,
+    input wire                         s_sense_tlast,
+    input wire [`PLS_SENSE_USER_W-1:0] s_sense_tuser,
+
+    // DECODED DATA OUT
+    input wire                  m_data_tvalid,
+    input wire                  m_data_tready,
+    input wire [         Z-1:0] m_data_tdata,
+    input wire                  m_data_tlast,
+    input wire [`PLS_TAG_W-1:0] m_data_tid,
+    input wire [`PLS_TAG_W-1:0] m_data_tuser,
+
+    // WRITE PATH
+    input wire s_wr_tready,
+    input wire m_wr_tvalid
+);
+
+  // OUTPUTS IN RESET
+  a_reset_s_axil_awready :
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !s_axil_awready)
+  else begin
+    $error("s_axil_awready high in reset");
+    pls_tb_pkg::errors++;
+  end
+
+  a_reset_s_axil_wready :
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !s_axil_wready)
+  else begin
+    $error("s_axil_wready high in reset");
+    pls_tb_pkg::errors++;
+  end
+
+  a_reset_s_axil_bvalid :
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !s_axil_bvalid)
+  else begin
+    $error("s_axil_bvalid high in reset");
+    pls_tb_pkg::errors++;
+  end
+
+  a_reset_s_axil_arready :
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !s_axil_arready)
+  else begin
+    $error("s_axil_arready high in reset");
+    pls_tb_pkg::errors++;
+  end
+
+  a_reset_s_axil_rvalid :
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !s_axil_rvalid)
+  else begin
+    $error("s_axil_rvalid high in reset");
+    pls_tb_pkg::errors++;
+  end
+
+  a_reset_s_job_ready :
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !s_job_ready)
+  else begin
+    $error("s_job_ready high in reset");
+    pls_tb_pkg::errors++;
+  end
+
+  a_reset_m_cpl_valid :
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !m_cpl_valid)
+  else begin
+    $error("m_cpl_valid high in reset");
+    pls_tb_pkg::errors++;
+  end
+
+  a_reset_m_rd_valid :
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !m_rd_valid)
+  else begin
+    $error("m_rd_valid high in reset");
+    pls_tb_pkg::errors++;
+  end
+
+  a_reset_s_sense_tready :
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !s_sense_tready)
+  else begin
+    $error("s_sense_tready high in reset");
+    pls_tb_pkg::errors++;
+  end
+
+  a_reset_m_data_tvalid :
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !m_data_tvalid)
+  else begin
+    $error("m_data_tvalid high in reset");
+    pls_tb_pkg::errors++;
+  end
+
+  a_reset_s_wr_tready :
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !s_wr_tready)
+  else begin
+    $error("s_wr_tready high in reset");
+    pls_tb_pkg::errors++;
+  end
+
+  a_reset_m_wr_tvalid :
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !m_wr_tvalid)
+  else begin
+    $error("m_wr_tvalid high in reset");
+    pls_tb_pkg::errors++;
+  end
+
+  // KNOWN CONTROL OUTPUTS
+  a_known_s_axil_awready :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(s_axil_awready))
+  else begin
+    $error("s_axil_awready unknown");
+    pls_tb_pkg::errors++;
+  end
+
+  a_known_s_axil_wready :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(s_axil_wready))
+  else begin
+    $error("s_axil_wready unknown");
+    pls_tb_pkg::errors++;
+  end
+
+  a_known_s_axil_bvalid :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(s_axil_bvalid))
+  else begin
+    $error("s_axil_bvalid unknown");
+    pls_tb_pkg::errors++;
+  end
+
+  a_known_s_axil_arready :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(s_axil_arready))
+  else begin
+    $error("s_axil_arready unknown");
+    pls_tb_pkg::errors++;
+  end
+
+  a_known_s_axil_rvalid :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(s_axil_rvalid))
+  else begin
+    $error("s_axil_rvalid unknown");
+    pls_tb_pkg::errors++;
+  end
+
+  a_known_s_job_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(s_job_ready))
+  else begin
+    $error("s_job_ready unknown");
+    pls_tb_pkg::errors++;
+  end
+
+  a_known_m_cpl_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(m_cpl_valid))
+  else begin
+    $error("m_cpl_valid unknown");
+    pls_tb_pkg::errors++;
+  end
+
+  a_known_m_rd_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(m_rd_valid))
+  else begin
+    $error("m_rd_valid unknown");
+    pls_tb_pkg::errors++;
+  end
+
+  a_known_s_sense_tready :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(s_sense_tready))
+  else begin
+    $error("s_sense_tready unknown");
+    pls_tb_pkg::errors++;
+  end
+
+  a_known_m_data_tvalid :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(m_data_tvalid))
+  else begin
+    $error("m_data_tvalid unknown");
+    pls_tb_pkg::errors++;
+  end
+
+  a_known_s_wr_tready :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(s_wr_tready))
+  else begin
+    $error("s_wr_tready unknown");
+    pls_tb_pkg::errors++;
+  end
+
+  a_known_m_wr_tvalid :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(m_wr_tvalid))
+  else begin
+    $error("m_wr_tvalid unknown");
+    pls_tb_pkg::errors++;
+  end
+
+  // HELD UNTIL ACCEPTED, BLOCK OUTPUTS
+  a_cpl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cpl_valid && !m_cpl_ready |=> m_cpl_valid &&
+      $stable({m_cpl_tag, m_cpl_status, m_cpl_step, m_cpl_reads, m_cpl_flips}))
+  else begin
+    $error("completion dropped or changed before it was accepted");
+    pls_tb_pkg::errors++;
+  end
+
+  a_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rd_valid && !m_rd_ready |=> m_rd_valid &&
+      $stable({m_rd_id, m_rd_die, m_rd_block, m_rd_page, m_rd_cw, m_rd_soft, m_rd_offsets}))
+  else begin
+    $error("read request dropped or changed before it was accepted");
+    pls_tb_pkg::errors++;
+  end
+
+  a_data_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_data_tvalid && !m_data_tready |=> m_data_tvalid &&
+      $stable({m_data_tdata, m_data_tlast, m_data_tid, m_data_tuser}))
+  else begin
+    $error("data-out beat dropped or changed before it was accepted");
+    pls_tb_pkg::errors++;
+  end
+
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
+  else begin
+    $error("write response dropped before it was accepted");
+    pls_tb_pkg::errors++;
+  end
+
+  a_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable({s_axil_rdata, s_axil_rresp}))
+  else begin
+    $error("read data dropped or changed before it was accepted");
+    pls_tb_pkg::errors++;
+  end
+
+  a_tag_on_every_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) m_data_tvalid |-> m_data_tid == m_data_tuser)
+  else begin
+    $error("TID and TUSER differ");
+    pls_tb_pkg::errors++;
+  end
+
+  // HELD UNTIL ACCEPTED, TESTBENCH OUTPUTS
+  a_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_job_valid && !s_job_ready |=> s_job_valid && $stable(s_job_tag))
+  else begin
+    $error("testbench dropped a job descriptor");
+    pls_tb_pkg::errors++;
+  end
+
+  a_sense_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_sense_tvalid && !s_sense_tready |=> s_sense_tvalid &&
+      $stable({s_sense_tlast, s_sense_tuser}))
+  else begin
+    $error("testbench dropped a sense beat");
+    pls_tb_pkg::errors++;
+  end
+
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(s_axil_awaddr))
+  else begin
+    $error("testbench dropped a write address");
+    pls_tb_pkg::errors++;
+  end
+
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(s_axil_wdata))
+  else begin
+    $error("testbench dropped write data");
+    pls_tb_pkg::errors++;
+  end
+
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(s_axil_araddr))
+  else begin
+    $error("testbench dropped a read address");
+    pls_tb_pkg::errors++;
+  end
+
+  // COVERAGE
+  c_sense_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) s_sense_tvalid && !s_sense_tready);
+  c_data_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) m_data_tvalid && !m_data_tready);
+  c_cpl_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) m_cpl_valid && !m_cpl_ready);
+
+endmodule

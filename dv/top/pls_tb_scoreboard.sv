@@ -1,0 +1,168 @@
+// Scoreboard: reassembles decoded packets by TID and checks completions against the model.
+
+`include "pls_defs.vh"
+
+module pls_tb_scoreboard #(
+    parameter integer Z = 256
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // DECODED DATA OUT
+    input wire                  data_tvalid,
+    input wire                  data_tready,
+    input wire [         Z-1:0] data_tdata,
+    input wire                  data_tlast,
+    input wire [`PLS_TAG_W-1:0] data_tid,
+    input wire [`PLS_TAG_W-1:0] data_tuser,
+
+    // COMPLETIONS
+    input wire                     cpl_valid,
+    input wire                     cpl_ready,
+    input wire [   `PLS_TAG_W-1:0] cpl_tag,
+    input wire [`PLS_STATUS_W-1:0] cpl_status,
+    input wire [  `PLS_STEP_W-1:0] cpl_step,
+    input wire [ `PLS_READS_W-1:0] cpl_reads,
+    input wire [ `PLS_FLIPS_W-1:0] cpl_flips
+);
+
+  import pls_tb_pkg::*;
+
+  localparam int BEATS = `PLS_INFO_COLS;
+
+  // PACKETS BY TAG
+  int         beats_seen[`PLS_TAGS];
+  bit         data_done[`PLS_TAGS];
+  longint     done_cycle[`PLS_TAGS];
+  bit         data_bad[`PLS_TAGS];
+  longint     opened_cycle[`PLS_TAGS];
+  bit [255:0] expected_column;
+  int         open_packets;
+  int         decoded_open;
+
+  function automatic void clear();
+    for (int tag = 0; tag < `PLS_TAGS; tag++) begin
+      beats_seen[tag] = 0;
+      data_done[tag] = 0;
+      data_bad[tag] = 0;
+    end
+    open_packets = 0;
+    decoded_open = 0;
+  endfunction
+
+  initial clear();
+
+  // DATA BEATS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clear();
+    end else if (data_tvalid && data_tready) begin
+      int tag;
+      tag = int'(data_tid);
+      last_out_cycle = cycle;
+      if (data_tuser != data_tid)
+        error($sformatf("data beat with TID %0d and TUSER %0d", data_tid, data_tuser));
+
+      if (!expected.exists(tag)) begin
+        error($sformatf("data beat for tag %0d with no active job", tag));
+      end else if (expected[tag].data_handle < 0) begin
+        error($sformatf("data beat for tag %0d whose job must release nothing (%s)", tag,
+                        status_name(expected[tag].status)));
+      end
+
+      if (beats_seen[tag] == 0) begin
+        open_packets++;
+        opened_cycle[tag] = cycle;
+        if (open_packets > most_open_packets) most_open_packets = open_packets;
+        if (open_packets > 2) error($sformatf("%0d output packets open at once", open_packets));
+        if (expected.exists(tag) && expected[tag].bypass) begin
+          if (decoded_open > 0) bypass_preemptions++;
+          if (last_in_cycle.exists(tag) && measure_latency) begin
+            int latency;
+            latency = int'(cycle - last_in_cycle[tag]);
+            latency_count++;
+            if (latency > latency_max) latency_max = latency;
+          end
+        end else begin
+          decoded_open++;
+        end
+      end
+
+      if (data_done[tag]) error($sformatf("second packet for tag %0d", tag));
+      if (beats_seen[tag] < BEATS && expected.exists(tag) && expected[tag].data_handle >= 0) begin
+        void'(pls_cw_get_col(expected[tag].data_handle, beats_seen[tag], expected_column));
+        if (data_tdata !== expected_column[Z-1:0]) begin
+          if (!data_bad[tag])
+            error($sformatf("tag %0d beat %0d differs from the model: %0d bits", tag,
+                            beats_seen[tag], $countones(data_tdata ^ expected_column[Z-1:0])));
+          data_bad[tag] = 1;
+        end
+      end
+
+      if (data_tlast != (beats_seen[tag] == BEATS - 1))
+        error($sformatf("tag %0d TLAST %0b on beat %0d", tag, data_tlast, beats_seen[tag]));
+      beats_seen[tag]++;
+      if (data_tlast || beats_seen[tag] == BEATS) begin
+        data_done[tag] = 1;
+        done_cycle[tag] = cycle;
+        open_packets--;
+        packets_out++;
+        if (!(expected.exists(tag) && expected[tag].bypass)) begin
+          decoded_open--;
+          if (int'(cycle - opened_cycle[tag]) > decoded_packet_longest)
+            decoded_packet_longest = int'(cycle - opened_cycle[tag]);
+        end
+        beats_seen[tag] = 0;
+      end
+    end
+  end
+
+  // COMPLETIONS
+  always @(posedge clk) begin
+    if (rst_n && cpl_valid && cpl_ready) begin
+      int tag;
+      expect_t want;
+      tag = int'(cpl_tag);
+      if (trace)
+        $display("TRACE %0d completion tag %0d status %s step %0d reads %0d flips %0d", cycle, tag,
+                 status_name(int'(cpl_status)), cpl_step, cpl_reads, cpl_flips);
+      last_cpl_cycle[tag] = cycle;
+      last_status[tag] = int'(cpl_status);
+      status_count[cpl_status]++;
+      if (!expected.exists(tag)) begin
+        error($sformatf("completion for tag %0d with no active job", tag));
+      end else begin
+        want = expected[tag];
+        if (int'(cpl_status) != want.status)
+          error($sformatf({"tag %0d die %0d status %s, model %s (block reads %0d flips %0d; ",
+                           "model weight %0d layers %0d stop %0d flips %0d)"}, tag, want.die,
+                          status_name(int'(cpl_status)), status_name(want.status), cpl_reads,
+                          cpl_flips, want.weight, want.layers, want.stop_reason, want.flips));
+        else if (want.check_reads && int'(cpl_reads) != want.reads)
+          error($sformatf("tag %0d reads %0d, model %0d", tag, cpl_reads, want.reads));
+        if (int'(cpl_status) == want.status && want.check_details) begin
+          if (int'(cpl_step) != want.step)
+            error($sformatf("tag %0d final step %0d, model %0d", tag, cpl_step, want.step));
+          if (int'(cpl_flips) != want.flips)
+            error($sformatf("tag %0d corrected bits %0d, model %0d", tag, cpl_flips, want.flips));
+        end
+        if (reads_by_tag.exists(tag) && int'(cpl_reads) != reads_by_tag[tag])
+          error($sformatf("tag %0d reports %0d reads, %0d seen at the port", tag, cpl_reads,
+                          reads_by_tag[tag]));
+        if (want.data_handle >= 0 && !(data_done[tag] && done_cycle[tag] < cycle))
+          error($sformatf("tag %0d completed before the cycle after its last data beat", tag));
+        if (want.data_handle >= 0 && want.owned) pls_cw_free(want.data_handle);
+        if (want.page_key >= 0 && page_handle.exists(want.page_key)) begin
+          pls_cw_free(page_handle[want.page_key]);
+          page_handle.delete(want.page_key);
+        end
+        expected.delete(tag);
+        tag_in_use[tag] = 0;
+        jobs_completed++;
+      end
+      data_done[tag] = 0;
+      data_bad[tag] = 0;
+    end
+  end
+
+endmodule

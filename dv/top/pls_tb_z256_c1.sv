@@ -1,0 +1,10 @@
+// Testbench top with Z = 256 and 1 decoder core.
+
+module pls_tb_z256_c1;
+
+  pls_tb #(
+      .Z(256),
+      .NUM_CORES(1)
+  ) u_tb ();
+
+endmodule
