@@ -465,7 +465,10 @@ Each outstanding read has a timer that starts at the read request's handshake an
 cycles in which the sense port is ready or idle (``s_sense_tready`` high or ``s_sense_tvalid``
 low). It stops when the lookup of the read's last expected packet is accepted. When it reaches
 READ_TIMEOUT (2^32 - 1 for a value of 0) the job ends READ_ERROR within 16 cycles, the read is
-abandoned, and its slot is freed unless a packet of the read holds it. Back-pressure from the
+abandoned, and its slot is freed unless a packet of the read holds it. A packet of the read whose
+first beat is presented within those 16 counted cycles can still be taken, and the read then ends
+as if the timer had not expired. Which of the two happens is free, and either way the job ends
+exactly once. Back-pressure from the
 block itself never counts, so a data-out port held not ready cannot time a read out. The
 timeout cannot be turned off.
 

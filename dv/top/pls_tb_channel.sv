@@ -41,6 +41,7 @@ module pls_tb_channel #(
     int     sense_sent;  // value placed in TUSER
     longint due;
     bit     stray;
+    bit     misnumbered;  // fails its read, so it is not one of the packets due
   } packet_t;
 
   packet_t pending[$];
@@ -91,9 +92,9 @@ module pls_tb_channel #(
     start = (channel_free[channel] > cycle) ? channel_free[channel] : cycle;
     channel_free[channel] = start + longint'($urandom_range(tr_max, tr_min));
     senses = read.is_soft ? PLS_MODEL_SENSES : 1;
-    if (fault == FAULT_LOST || fault == FAULT_LATE) begin
+    if (fault == FAULT_LOST || fault == FAULT_LATE || fault == FAULT_SENSE_LATE) begin
       if (!due_by_rid.exists(int'(read.rid))) due_by_rid[int'(read.rid)] = 0;
-      due_by_rid[int'(read.rid)] += senses;
+      due_by_rid[int'(read.rid)] += (fault == FAULT_SENSE_LATE) ? 1 : senses;
     end
     if (fault == FAULT_LOST) begin
       packets_dropped_by_plan += senses;
@@ -106,11 +107,21 @@ module pls_tb_channel #(
       packet.length = BEATS;
       packet.due = channel_free[channel];
       packet.stray = 0;
+      packet.misnumbered = 0;
       if (fault == FAULT_LATE || fault == FAULT_SLOW) packet.due = packet.due + longint'(fault_delay[tag]);
       if (fault == FAULT_SHORT && sense == senses - 1) packet.length = BEATS - 1;
       if (fault == FAULT_LONG && sense == senses - 1) packet.length = BEATS + 1;
-      if (fault == FAULT_SENSE && sense == 0) packet.sense_sent = 1;
+      if ((fault == FAULT_SENSE || fault == FAULT_SENSE_LATE) && sense == 0) begin
+        packet.sense_sent = 1;
+        packet.misnumbered = 1;
+      end
       pending.push_back(packet);
+      if (fault == FAULT_SENSE_LATE && sense == 0) begin
+        packet.sense_sent = 0;
+        packet.misnumbered = 0;
+        packet.due = packet.due + longint'(fault_delay[tag]);
+        pending.push_back(packet);
+      end
       if (fault == FAULT_DUPLICATE) begin
         packet.due = packet.due + ((fault_delay[tag] > 0) ? longint'(fault_delay[tag]) : 2000);
         pending.push_back(packet);
@@ -158,6 +169,11 @@ module pls_tb_channel #(
     end
     if (candidates.size() == 0) return -1;
     return candidates[$urandom_range(candidates.size() - 1, 0)];
+  endfunction
+
+  // Pending packets of one read become due now.
+  function automatic void bring_forward(bit [`PLS_RID_W-1:0] rid);
+    foreach (pending[index]) if (pending[index].read.rid == rid) pending[index].due = cycle;
   endfunction
 
   initial begin
@@ -214,8 +230,8 @@ module pls_tb_channel #(
         if (beat == 0 && first_in_cycle < 0) first_in_cycle = cycle;
         if (m_sense_tlast) begin
           sending = 0;
-          if (!current.stray && due_by_rid.exists(int'(current.read.rid)) &&
-              due_by_rid[int'(current.read.rid)] > 0)
+          if (!current.stray && !current.misnumbered &&
+              due_by_rid.exists(int'(current.read.rid)) && due_by_rid[int'(current.read.rid)] > 0)
             due_by_rid[int'(current.read.rid)]--;
           packets_sent++;
           if (!current.stray && current.sense == 0)
@@ -232,6 +248,7 @@ module pls_tb_channel #(
         index = -1;
         if (stray_queue.size() > 0) begin
           current.stray = 1;
+          current.misnumbered = 0;
           current.read.rid = stray_queue[0][`PLS_RID_W-1:0];
           current.sense = int'(stray_queue[0][`PLS_SENSE_USER_W-1:`PLS_RID_W]);
           current.sense_sent = current.sense;

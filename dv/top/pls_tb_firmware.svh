@@ -264,9 +264,9 @@ task automatic submit_on(input int tag, input int die, input int block, input in
   // a late or repeated packet reads the page after the job ends
   job.expected.location = key;
   job.expected.page_key = (keep_page || fault == FAULT_LATE || fault == FAULT_SLOW ||
-                           fault == FAULT_DUPLICATE) ? -1 : key;
+                           fault == FAULT_DUPLICATE || fault == FAULT_SENSE_LATE) ? -1 : key;
   if (fault == FAULT_LOST || fault == FAULT_LATE || fault == FAULT_SHORT ||
-      fault == FAULT_LONG || fault == FAULT_SENSE) begin
+      fault == FAULT_LONG || fault == FAULT_SENSE || fault == FAULT_SENSE_LATE) begin
     if (job.expected.owned && job.expected.data_handle >= 0) pls_cw_free(job.expected.data_handle);
     job.expected.status = PLS_STATUS_READ_ERROR;
     job.expected.data_handle = -1;

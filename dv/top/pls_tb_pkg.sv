@@ -43,6 +43,7 @@ package pls_tb_pkg;
   localparam int FAULT_SENSE = 5;  // wrong sense index
   localparam int FAULT_DUPLICATE = 6;  // packet sent again, by default 2000 cycles later
   localparam int FAULT_SLOW = 7;  // packet held back but due before the timeout
+  localparam int FAULT_SENSE_LATE = 8;  // wrong sense index, then the right packet late
 
   // EXPECTED COMPLETION
   typedef struct {
@@ -55,6 +56,7 @@ package pls_tb_pkg;
     bit  check_reads;
     bit  check_details;  // step and corrected bits
     bit  owned;  // data_handle belongs to this job and is freed at its completion
+    bit  alt_read_error;  // READ_ERROR with nothing released is also accepted
     int  die;
     int  weight;  // syndrome weight of the hard read
     int  layers;  // layers run by the model's decoder, 0 when not decoded
@@ -220,6 +222,7 @@ package pls_tb_pkg;
     result.check_reads = 1;
     result.check_details = 0;
     result.owned = 0;
+    result.alt_read_error = 0;
     result.die = die;
     result.weight = -1;
     result.layers = 0;
@@ -289,6 +292,7 @@ package pls_tb_pkg;
     result.check_reads = 1;
     result.check_details = (status == PLS_STATUS_OK);
     result.owned = 1;
+    result.alt_read_error = 0;
     result.die = die;
     result.weight = -1;
     result.layers = 0;

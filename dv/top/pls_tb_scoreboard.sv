@@ -133,6 +133,16 @@ module pls_tb_scoreboard #(
         error($sformatf("completion for tag %0d with no active job", tag));
       end else begin
         want = expected[tag];
+        // a read whose timeout and packet lookup fall within a few cycles may end either way
+        if (want.alt_read_error && want.status != PLS_STATUS_READ_ERROR &&
+            int'(cpl_status) == PLS_STATUS_READ_ERROR) begin
+          if (beats_seen[tag] > 0 || data_done[tag])
+            error($sformatf("tag %0d released data and completed READ_ERROR", tag));
+          if (want.owned && want.data_handle >= 0) pls_cw_free(want.data_handle);
+          want.status = PLS_STATUS_READ_ERROR;
+          want.data_handle = -1;
+          want.check_details = 0;
+        end
         if (int'(cpl_status) != want.status)
           error($sformatf({"tag %0d die %0d status %s, model %s (block reads %0d flips %0d; ",
                            "model weight %0d layers %0d stop %0d flips %0d)"}, tag, want.die,

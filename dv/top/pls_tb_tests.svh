@@ -627,6 +627,591 @@ task automatic test_nand();
   wait_idle(job_count * 20000, idle);
 endtask
 
+// READ-ID HELPERS
+// Generation of the read most recently issued for a tag, -1 when none since `from`.
+function automatic int last_generation(input int tag, input int from);
+  int generation;
+  generation = -1;
+  for (int index = from; index < read_log.size(); index++)
+    if (int'(read_log[index].rid[`PLS_TAG_W-1:0]) == tag)
+      generation = int'(read_log[index].rid[`PLS_RID_W-1:`PLS_TAG_W]);
+  return generation;
+endfunction
+
+// One job on a new page of a given tag, waited for, and its read's generation checked.
+task automatic run_on_tag(input int tag, input int die, input int kind, input int fault,
+                          input int delay, input int want_generation, input string what);
+  bit idle;
+  int reads_before;
+  int generation;
+  void'(make_page(die, next_block, 1, 0, kind, ber, 4, 0, `PLS_COLS - 1));
+  tag_in_use[tag] = 1;
+  reads_before = read_log.size();
+  submit_on(tag, die, next_block, 1, 0, fault, delay, 0);
+  next_block++;
+  wait_idle(40000, idle);
+  generation = last_generation(tag, reads_before);
+  $display("INFO %s: tag %0d read generation %0d, status %s", what, tag, generation,
+           status_name(last_status[tag]));
+  if (want_generation >= 0 && generation != want_generation)
+    error($sformatf("%s: tag %0d read generation %0d, expected %0d", what, tag, generation,
+                    want_generation));
+endtask
+
+// HANDSHAKES IN RESET
+// No port may take or offer a transfer once reset has been seen for a cycle.
+bit reset_seen;
+int reset_first_cycle_handshakes;
+
+always @(posedge clk) begin
+  bit any_handshake;
+  any_handshake = (axil_awvalid && axil_awready) || (axil_wvalid && axil_wready) ||
+                  (axil_bvalid && axil_bready) || (axil_arvalid && axil_arready) ||
+                  (axil_rvalid && axil_rready) || (job_valid && job_ready) ||
+                  (cpl_valid && cpl_ready) || (rd_valid && rd_ready) ||
+                  (sense_tvalid && sense_tready) || (data_tvalid && data_tready);
+  if (!rst_n && reset_seen && any_handshake)
+    error("a port completed a handshake while the block was in reset");
+  if (!rst_n && !reset_seen && any_handshake) reset_first_cycle_handshakes++;
+  reset_seen = !rst_n;
+end
+
+// READ TIMER WATCH
+// The timer of the watched tag's read is counted at the ports: it starts at the request
+// handshake and counts cycles with the sense port ready or idle. A first beat presented from
+// TIMER_MARGIN counts before READ_TIMEOUT to TIMER_WINDOW counts after it may go either way.
+// The margin before covers the cycle on which the two ends start counting.
+localparam int TIMER_MARGIN = 4;
+localparam int TIMER_WINDOW = 16;  // the specification's detection window
+bit     timer_watch;
+int     timer_tag;
+bit     timer_running;
+int     timer_count;
+int     timer_present;  // count when the read's first beat was presented, -1 before
+bit [`PLS_RID_W-1:0] timer_rid;
+bit     sense_in_packet;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    timer_running = 0;
+    sense_in_packet = 0;
+  end else begin
+    if (timer_watch && rd_valid && rd_ready && int'(rd_id[`PLS_TAG_W-1:0]) == timer_tag) begin
+      timer_running = 1;
+      timer_count = 0;
+      timer_present = -1;
+      timer_rid = rd_id;
+    end else if (timer_running && cpl_valid && cpl_ready && int'(cpl_tag) == timer_tag) begin
+      // the watched job has ended, so a later job of the tag is not touched
+      timer_running = 0;
+    end else if (timer_running) begin
+      if (sense_tvalid && !sense_in_packet && sense_tuser[`PLS_RID_W-1:0] == timer_rid &&
+          timer_present < 0)
+        timer_present = timer_count;
+      if (sense_tvalid && sense_tready && !sense_in_packet &&
+          sense_tuser[`PLS_RID_W-1:0] == timer_rid) begin
+        timer_running = 0;
+      end else if (timer_present < 0) begin
+        if (sense_tready || !sense_tvalid) timer_count++;
+        if (expected.exists(timer_tag) && timer_count == cfg_read_timeout - TIMER_MARGIN)
+          expected[timer_tag].alt_read_error = 1;
+        if (expected.exists(timer_tag) && timer_count == cfg_read_timeout + TIMER_WINDOW) begin
+          expected[timer_tag].status = PLS_STATUS_READ_ERROR;
+          expected[timer_tag].data_handle = -1;
+          expected[timer_tag].bypass = 0;
+          expected[timer_tag].check_details = 0;
+        end
+      end
+    end
+    if (sense_tvalid && sense_tready) sense_in_packet = !sense_tlast;
+  end
+end
+
+// MODEL-CHECKING COUNTEREXAMPLES
+// A late packet of an abandoned read waits while the sense port is held, and firmware
+// writes ID_RETIRE only once the channel sequencer has seen that packet's TLAST
+// handshake. The specification forbids the retire while the packet still waits, so the
+// test runs the permitted order and checks that no later read takes the late data.
+task automatic test_id_retire_presented();
+  int tag;
+  int die;
+  int other;
+  bit idle;
+  bit [`PLS_RID_W-1:0] lost_rid;
+  bit [`PLS_RID_W-1:0] late_rid;
+  int held;
+  int first_beat_waits;
+  longint tlast_cycle;
+  longint retire_cycle;
+  tag = 26;
+  die = 10;
+  set_read_timeout(1500);
+  tr_min = 100;
+  tr_max = 100;
+  gap_max = 0;
+  rd_ready_pct = 100;
+
+  // generation 0 lost, generation 1 late
+  run_on_tag(tag, die, PAGE_CLEAN, FAULT_LOST, 0, 0, "lost packet");
+  lost_rid = read_log[read_log.size() - 1].rid;
+  run_on_tag(tag, die, PAGE_CLEAN, FAULT_LATE, 1000000, 1, "late packet held back");
+  late_rid = read_log[read_log.size() - 1].rid;
+  // reads queued behind the held port count while the queue drains
+  set_read_timeout(100000);
+
+  // hold the sense port: data out stopped fills every slot, and a hard packet waits
+  data_hold = 1;
+  job_valid_pct = 100;
+  for (int index = 0; index < 10; index++) begin
+    do wait_free_tag(other); while (other == tag);
+    void'(make_page(index % 8, 1500 + index, 2, 1, PAGE_CLEAN, 0.0, 0, 0, 0));
+    tag_in_use[other] = 1;
+    submit_on(other, index % 8, 1500 + index, 2, 1, FAULT_NONE, 0, 0);
+  end
+  held = 0;
+  for (int waited = 0; waited < 30000 && held < 100; waited++) begin
+    @(posedge clk);
+    held = (sense_tvalid && !sense_tready) ? held + 1 : 0;
+  end
+  if (held < 100) error("the sense port was never held not ready");
+  u_channel.bring_forward(late_rid);
+  wait_cycles(300);
+  $display("INFO sense port held for %0d cycles with the late packet of read ID %0d waiting", held,
+           late_rid);
+  if (!due_by_rid.exists(int'(late_rid)) || due_by_rid[int'(late_rid)] != 1)
+    error("the late packet was sent while the sense port was held");
+
+  // firmware retires only after the late packet's TLAST handshake
+  data_hold = 0;
+  first_beat_waits = 0;
+  tlast_cycle = -1;
+  while (tlast_cycle < 0) begin
+    @(negedge clk);
+    if (sense_tvalid && !sense_tready && sense_tuser[`PLS_RID_W-1:0] == late_rid)
+      first_beat_waits++;
+    if (sense_tvalid && sense_tready && sense_tlast && sense_tuser[`PLS_RID_W-1:0] == late_rid)
+      tlast_cycle = cycle;
+    if (cycle > 2000000) break;
+  end
+  $display("INFO late packet first beat waited %0d cycles with TREADY low, TLAST at %0d",
+           first_beat_waits, tlast_cycle);
+  if (first_beat_waits == 0) error("the late packet's first beat never waited with TREADY low");
+  // the sequencer confirms no packet of the lost read remains either
+  due_by_rid.delete(int'(lost_rid));
+  axil_write(`PLS_REG_ID_RETIRE, tag);
+  retire_cycle = cycle;
+  $display("INFO ID_RETIRE written %0d cycles after the late TLAST", retire_cycle - tlast_cycle);
+  wait_idle(100000, idle);
+  check_stray_count(1, "late packet of an abandoned read");
+  check_error_bits(32'd1 << `PLS_ERR_STRAY, "late packet");
+
+  // generations after the retire: 2 and 3, then 0 freed by the retire, then 1 freed by
+  // the late packet; a retire with a read outstanding leaves that read alone
+  run_on_tag(tag, die, PAGE_CLEAN, FAULT_NONE, 0, 2, "after retire");
+  run_on_tag(tag, die, PAGE_FLIPS, FAULT_NONE, 0, 3, "after retire");
+  fork
+    run_on_tag(tag, die, PAGE_CLEAN, FAULT_SLOW, 600, 0, "retire with the read outstanding");
+    begin
+      wait (reads_by_tag.exists(tag) && reads_by_tag[tag] == 1);
+      wait_cycles(50);
+      axil_write(`PLS_REG_ID_RETIRE, tag);
+    end
+  join
+  run_on_tag(tag, die, PAGE_FLIPS, FAULT_NONE, 0, 1, "after retire");
+  run_on_tag(tag, die, PAGE_CLEAN, FAULT_NONE, 0, 2, "after retire");
+  // STRAY_COUNT clears only on a write, so the late packet is still the only one
+  wait_cycles(500);
+  check_stray_count(1, "after the late packet");
+  check_error_bits(0, "after the late packet");
+endtask
+
+// A packet with the wrong sense index fails its hard read and is not one of its packets
+// due, so the read's generation is held until its real packet arrives or ID_RETIRE.
+task automatic test_sense_index_fail();
+  int tag;
+  int die;
+  bit idle;
+  set_read_timeout(30000);
+  tr_min = 100;
+  tr_max = 100;
+  rd_ready_pct = 100;
+
+  // no real packet follows: generation 0 is held until ID_RETIRE
+  tag = 29;
+  die = 11;
+  run_on_tag(tag, die, PAGE_CLEAN, FAULT_SENSE, 0, 0, "wrong sense index");
+  if (last_status[tag] != PLS_STATUS_READ_ERROR) error("wrong sense index did not end READ_ERROR");
+  check_stray_count(0, "wrong sense index");
+  check_error_bits(0, "wrong sense index");
+  run_on_tag(tag, die, PAGE_CLEAN, FAULT_NONE, 0, 1, "after the failed read");
+  run_on_tag(tag, die, PAGE_FLIPS, FAULT_NONE, 0, 2, "after the failed read");
+  run_on_tag(tag, die, PAGE_CLEAN, FAULT_NONE, 0, 3, "after the failed read");
+  run_on_tag(tag, die, PAGE_FLIPS, FAULT_NONE, 0, 1, "generation 0 still held");
+  axil_write(`PLS_REG_ID_RETIRE, tag);
+  run_on_tag(tag, die, PAGE_CLEAN, FAULT_NONE, 0, 2, "after ID_RETIRE");
+  run_on_tag(tag, die, PAGE_CLEAN, FAULT_NONE, 0, 3, "after ID_RETIRE");
+  run_on_tag(tag, die, PAGE_FLIPS, FAULT_NONE, 0, 0, "after ID_RETIRE");
+
+  // the real packet arrives late while later reads of the tag are outstanding
+  tag = 30;
+  die = 12;
+  run_on_tag(tag, die, PAGE_CLEAN, FAULT_SENSE_LATE, 2500, 0,
+             "wrong sense index, real packet late");
+  run_on_tag(tag, die, PAGE_CLEAN, FAULT_SLOW, 1200, 1, "while the real packet is due");
+  run_on_tag(tag, die, PAGE_FLIPS, FAULT_SLOW, 1200, 2, "while the real packet is due");
+  if (due_by_rid.exists(int'(read_log[read_log.size() - 3].rid)) &&
+      due_by_rid[int'(read_log[read_log.size() - 3].rid)] != 0)
+    error("the late packet was not sent during the later reads");
+  run_on_tag(tag, die, PAGE_CLEAN, FAULT_NONE, 0, 3, "after the late packet");
+  run_on_tag(tag, die, PAGE_CLEAN, FAULT_NONE, 0, 0, "generation 0 freed by the late packet");
+  while (!channel_idle) @(posedge clk);
+  wait_cycles(100);
+  check_stray_count(1, "real packet of the failed read");
+  check_error_bits(32'd1 << `PLS_ERR_STRAY, "real packet of the failed read");
+
+  // the same with back-to-back traffic on other tags
+  random_traffic(24, ber);
+  wait_idle(200000, idle);
+endtask
+
+// Events of one tag close together: the packet lookup within a few cycles of the read
+// timeout, release right after decode, and the tag's next job right after completion.
+task automatic test_same_tag_events();
+  int tag;
+  int die;
+  bit idle;
+  int timeout;
+  int strays;
+  int taken;
+  int timed_out;
+  taken = 0;
+  timed_out = 0;
+  timeout = 600;
+  set_read_timeout(timeout);
+  tr_min = 100;
+  tr_max = 100;
+  gap_max = 0;
+  rd_ready_pct = 100;
+  job_valid_pct = 100;
+  tag = 44;
+  die = 13;
+  timer_watch = 1;
+  timer_tag = tag;
+
+  // packet lookup swept across the timeout
+  for (int step = -24; step <= 24; step++) begin
+    for (int kind = 0; kind < 2; kind++) begin
+      run_on_tag(tag, die, (kind == 0) ? PAGE_CLEAN : PAGE_FLIPS, FAULT_SLOW, timeout - 100 + step,
+                 -1, "lookup against timeout");
+      $display("INFO first beat presented at timer count %0d of %0d, status %s", timer_present,
+               timeout, status_name(last_status[tag]));
+      if (last_status[tag] == PLS_STATUS_READ_ERROR) timed_out++;
+      else if (last_status[tag] == PLS_STATUS_OK) taken++;
+      if (last_status[tag] == PLS_STATUS_READ_ERROR) begin
+        // the tag's next read goes out while the abandoned read's packet is due
+        run_on_tag(tag, die, PAGE_CLEAN, FAULT_NONE, 0, -1, "next job beside the late packet");
+        if (last_status[tag] != PLS_STATUS_OK) error("job after a timed-out read did not end OK");
+      end
+    end
+  end
+  timer_watch = 0;
+  while (!channel_idle) @(posedge clk);
+  wait_cycles(100);
+  strays = status_count[PLS_STATUS_READ_ERROR];
+  $display("INFO lookup against timeout: %0d taken, %0d timed out", taken, timed_out);
+  if (taken == 0 || timed_out == 0) error("the sweep did not reach both sides of the timeout");
+  check_stray_count(strays, "packets of timed-out reads");
+
+  // next job of the tag queued at the completion of the last one
+  set_read_timeout(PLS_READ_TIMEOUT_RESET);
+  tr_min = 10;
+  tr_max = 20;
+  for (int index = 0; index < 16; index++) begin
+    void'(make_page(die, next_block, 2, 0, (index % 2 == 0) ? PAGE_FLIPS : PAGE_CLEAN, 0.0,
+                    1 + index, 0, `PLS_COLS - 1));
+    tag_in_use[tag] = 1;
+    submit_on(tag, die, next_block, 2, 0, FAULT_NONE, 0, 0);
+    next_block++;
+    wait (!tag_in_use[tag]);
+  end
+  wait_idle(40000, idle);
+
+  // several tags at once, each with its next job right after its completion
+  for (int round = 0; round < 6; round++) begin
+    for (int other = 48; other < 56; other++) begin
+      void'(make_page(other % 32, next_block, 3, 1, (round % 2 == 0) ? PAGE_BER : PAGE_CLEAN,
+                      3.0e-3, 0, 0, 0));
+      tag_in_use[other] = 1;
+      submit_on(other, other % 32, next_block, 3, 1, FAULT_NONE, 0, 0);
+      next_block++;
+    end
+    for (int other = 48; other < 56; other++) wait (!tag_in_use[other]);
+  end
+  wait_idle(100000, idle);
+endtask
+
+// RESET
+// One access on every input port in the first cycle after a reset in mid-traffic.
+task automatic test_first_cycle_after_reset();
+  int tag;
+  bit idle;
+  bit [31:0] value;
+  bit [31:0] capability;
+  int accepted_before;
+  int strays_before;
+  longint waited;
+  job_valid_pct = 100;
+  tr_min = 10;
+  tr_max = 40;
+  gap_max = 0;
+  data_ready_pct = 60;
+  axil_read(`PLS_REG_CAPABILITY, capability);
+  set_syn_ceiling(500);
+  axil_write(`PLS_REG_IRQ_ENABLE, 32'hF);
+  random_traffic(30, ber);
+
+  // reset with a sense packet and a data-out packet both open
+  waited = 0;
+  while (!(jobs_completed >= 3 && sense_tvalid && data_tvalid) && waited < 40000) begin
+    @(posedge clk);
+    waited++;
+  end
+  $display("INFO reset at cycle %0d with %0d jobs active, sense valid %0b, data valid %0b", cycle,
+           expected.size(), sense_tvalid, data_tvalid);
+  if (!(sense_tvalid && data_tvalid)) error("no open sense and data packets to reset");
+  hold_reset(6);
+  accepted_before = jobs_accepted;
+
+  // every neighbor starts an access in the first cycle with rst_n high
+  config_defaults();
+  mirror_config();
+  stray_queue.push_back({3'd0, 2'd2, 6'd37});
+  stray_length.push_back(`PLS_COLS);
+  void'(make_page(14, 1600, 0, 0, PAGE_CLEAN, 0.0, 0, 0, 0));
+  tag_in_use[40] = 1;
+  submit_on(40, 14, 1600, 0, 0, FAULT_NONE, 0, 0);
+  data_ready_pct = 100;
+  cpl_ready_pct = 100;
+  @(posedge clk);
+  axil_arvalid <= 1'b1;
+  axil_araddr <= `PLS_REG_SYN_CEILING;
+  axil_rready <= 1'b1;
+  axil_awvalid <= 1'b1;
+  axil_awaddr <= `PLS_REG_ERASED_THRESHOLD;
+  axil_wvalid <= 1'b1;
+  axil_wdata <= 32'd77;
+  axil_wstrb <= 4'hF;
+  axil_bready <= 1'b1;
+  @(negedge clk);
+  if (!(rst_n && axil_arvalid && axil_awvalid && axil_wvalid && job_valid && sense_tvalid &&
+        data_tready))
+    error($sformatf({"first cycle after reset: rst_n %0b arvalid %0b awvalid %0b wvalid %0b ",
+                     "job %0b sense %0b data ready %0b"}, rst_n, axil_arvalid, axil_awvalid,
+                    axil_wvalid, job_valid, sense_tvalid, data_tready));
+  if (job_ready) error("descriptor port ready in the first cycle after reset, ENABLE is 0");
+  if (data_tvalid) error("data out valid in the first cycle after reset");
+  if (irq) error("irq raised in the first cycle after reset");
+  begin
+    bit read_done;
+    bit write_done;
+    bit address_now;
+    bit data_now;
+    bit read_address_now;
+    bit read_data_now;
+    bit response_now;
+    bit [31:0] read_value;
+    bit [1:0] read_response;
+    bit [1:0] write_response;
+    read_done = 0;
+    write_done = 0;
+    for (int count = 0; count < 200 && !(read_done && write_done); count++) begin
+      if (count > 0) @(negedge clk);
+      read_address_now = axil_arvalid && axil_arready;
+      address_now = axil_awvalid && axil_awready;
+      data_now = axil_wvalid && axil_wready;
+      read_data_now = axil_rvalid && axil_rready;
+      response_now = axil_bvalid && axil_bready;
+      read_value = axil_rdata;
+      read_response = axil_rresp;
+      write_response = axil_bresp;
+      if (job_ready) error("descriptor port ready before ENABLE");
+      @(posedge clk);
+      if (read_address_now) axil_arvalid <= 1'b0;
+      if (address_now) axil_awvalid <= 1'b0;
+      if (data_now) axil_wvalid <= 1'b0;
+      if (read_data_now) begin
+        read_done = 1;
+        axil_rready <= 1'b0;
+        if (read_value != PLS_SYN_CEILING_RESET || read_response != 2'b00)
+          error($sformatf("SYN_CEILING read in the first cycle gave 0x%0h response %0d",
+                          read_value, read_response));
+      end
+      if (response_now) begin
+        write_done = 1;
+        axil_bready <= 1'b0;
+        if (write_response != 2'b00)
+          error($sformatf("write in the first cycle answered %0d", write_response));
+      end
+    end
+    if (!(read_done && write_done)) error("register access in the first cycle after reset lost");
+  end
+  axil_read(`PLS_REG_ERASED_THRESHOLD, value);
+  if (value != 32'd77)
+    error($sformatf("ERASED_THRESHOLD written in the first cycle reads %0d", value));
+  axil_read(`PLS_REG_IRQ_ENABLE, value);
+  if (value != 0) error($sformatf("IRQ_ENABLE reads 0x%0h after reset", value));
+  axil_read(`PLS_REG_CONTROL, value);
+  if (value != (PLS_CONTROL_CRC_INSERT_MASK | ((capability & PLS_CAPABILITY_SOFT_MASK) << 1) |
+                ((capability & PLS_CAPABILITY_REBUILD_MASK) << 1)))
+    error($sformatf("CONTROL reads 0x%0h after reset", value));
+  wait_cycles(400);
+  if (data_tvalid) error("data out after reset with no job");
+  check_stray_count(1, "stray packet in the first cycle after reset");
+  check_error_bits(32'd1 << `PLS_ERR_STRAY, "stray packet in the first cycle after reset");
+  if (jobs_accepted != accepted_before) error("descriptor accepted before CONTROL.ENABLE");
+  $display("INFO handshakes in the first cycle of reset: %0d", reset_first_cycle_handshakes);
+
+  configure();
+  wait_idle(50000, idle);
+  if (last_status[40] != PLS_STATUS_OK) error("descriptor held over reset did not complete OK");
+  random_traffic(30, ber);
+  wait_idle(400000, idle);
+endtask
+
+// Reset while four cores decode. The ports show a decode in progress as a codeword
+// whose packet was taken and whose model decode needs more layers than the time since.
+task automatic test_reset_4core_busy();
+  int tag;
+  bit idle;
+  int decoding;
+  longint waited;
+  job_valid_pct = 100;
+  tr_min = 10;
+  tr_max = 30;
+  gap_max = 0;
+  rd_ready_pct = 100;
+  for (int index = 0; index < 40; index++) submit_new(PAGE_BER, ber, 0, 0, 0, FAULT_NONE, tag);
+  decoding = 0;
+  waited = 0;
+  while (decoding < NUM_CORES + 1 && waited < 100000) begin
+    @(posedge clk);
+    waited++;
+    decoding = 0;
+    foreach (expected[active]) begin
+      // a layer takes at least 8 cycles, and results reach the sequencer in 8
+      if (last_in_cycle.exists(active) && expected[active].layers > 0 &&
+          cycle - last_in_cycle[active] > 24 &&
+          cycle - last_in_cycle[active] < longint'(8 * expected[active].layers))
+        decoding++;
+    end
+  end
+  $display("INFO reset with %0d decodes in progress and %0d jobs active", decoding,
+           expected.size());
+  if (decoding < NUM_CORES + 1) error("four cores were never seen busy at once");
+  hold_reset(10);
+  configure();
+  wait_cycles(200);
+  if (data_tvalid || cpl_valid) error("output after reset with no job");
+  for (int index = 0; index < 40; index++) submit_new(PAGE_BER, ber, 0, 0, 0, FAULT_NONE, tag);
+  random_traffic(30, ber);
+  wait_idle(400000, idle);
+  if (jobs_completed < 70) error($sformatf("only %0d jobs completed after reset", jobs_completed));
+endtask
+
+// Z = 256 CORNERS
+// Every error in the parity columns, bit-exact against the model.
+task automatic test_parity_only();
+  int tag;
+  bit idle;
+  int counts[6] = '{1, 3, 8, 24, 48, 96};
+  foreach (counts[index])
+    submit_new(PAGE_FLIPS, 0.0, counts[index], `PLS_INFO_COLS, `PLS_COLS - 1, FAULT_NONE, tag);
+  // one column alone: the weight-3 column, a middle one and the last
+  submit_new(PAGE_FLIPS, 0.0, 6, `PLS_INFO_COLS, `PLS_INFO_COLS, FAULT_NONE, tag);
+  submit_new(PAGE_FLIPS, 0.0, 6, `PLS_INFO_COLS + 7, `PLS_INFO_COLS + 7, FAULT_NONE, tag);
+  submit_new(PAGE_FLIPS, 0.0, 6, `PLS_COLS - 1, `PLS_COLS - 1, FAULT_NONE, tag);
+  submit_new(PAGE_FLIPS, 0.0, 40, `PLS_COLS - 2, `PLS_COLS - 1, FAULT_NONE, tag);
+  wait_idle(400000, idle);
+  if (status_count[PLS_STATUS_OK] < 8)
+    error($sformatf("only %0d parity-only codewords released", status_count[PLS_STATUS_OK]));
+endtask
+
+// Weight exactly SYN_CEILING is decoded, one above is not, with RETRY_LIMIT 0. The weight
+// is odd only with an odd number of flips in the weight-3 column, so pages one apart are
+// drawn from two pools, one of them with a flip there.
+function automatic int weight_three_column();
+  int handle;
+  int found;
+  found = -1;
+  handle = pls_cw_alloc();
+  for (int col = `PLS_INFO_COLS; col < `PLS_COLS && found < 0; col++) begin
+    void'(pls_cw_random(handle, 1));
+    void'(pls_cw_flip_bit(handle, col, 0));
+    if (pls_cw_syndrome_weight(handle) == 3) found = col;
+  end
+  pls_cw_free(handle);
+  return found;
+endfunction
+
+function automatic bit correctable(int handle);
+  expect_t probe;
+  int saved;
+  saved = cfg_syn_ceiling;
+  cfg_syn_ceiling = 16 * z;
+  probe = expect_hard_step(handle, 0);
+  cfg_syn_ceiling = saved;
+  if (probe.owned && probe.data_handle >= 0) pls_cw_free(probe.data_handle);
+  return probe.status == PLS_STATUS_OK && !probe.bypass;
+endfunction
+
+task automatic test_ceiling_exact();
+  bit idle;
+  int column;
+  int pairs;
+  column = weight_three_column();
+  $display("INFO weight-3 column %0d", column);
+  if (column < 0) begin
+    error("no parity column of weight 3");
+    return;
+  end
+  pairs = 0;
+  for (int attempt = 0; attempt < 60 && pairs < 3; attempt++) begin
+    int even_handle;
+    int odd_handle;
+    int even_weight;
+    int odd_weight;
+    int block;
+    int tag;
+    block = 1700 + 2 * attempt;
+    even_handle = make_page(15, block, 4, 0, PAGE_FLIPS, 0.0, $urandom_range(10, 3), 0,
+                            `PLS_COLS - 1);
+    odd_handle = make_page(15, block + 1, 4, 0, PAGE_FLIPS, 0.0, $urandom_range(10, 3), 0,
+                           `PLS_COLS - 1);
+    void'(pls_cw_flip_n(odd_handle, 1, column, column));
+    even_weight = pls_cw_syndrome_weight(even_handle);
+    odd_weight = pls_cw_syndrome_weight(odd_handle);
+    // either page may be the one at the ceiling
+    if (odd_weight != even_weight + 1 && even_weight != odd_weight + 1) continue;
+    if (!correctable(even_handle) || !correctable(odd_handle)) continue;
+    pairs++;
+    tag = 2 * pairs;
+    set_syn_ceiling((odd_weight < even_weight) ? odd_weight : even_weight);
+    $display("INFO SYN_CEILING %0d: pages at %0d and %0d", cfg_syn_ceiling, even_weight,
+             odd_weight);
+    tag_in_use[tag] = 1;
+    submit_on(tag, 15, block, 4, 0, FAULT_NONE, 0, 0);
+    tag_in_use[tag + 1] = 1;
+    submit_on(tag + 1, 15, block + 1, 4, 0, FAULT_NONE, 0, 0);
+    wait_idle(100000, idle);
+    if (last_status[(even_weight == cfg_syn_ceiling) ? tag : tag + 1] != PLS_STATUS_OK)
+      error("weight exactly at SYN_CEILING was not decoded");
+    if (last_status[(even_weight == cfg_syn_ceiling) ? tag + 1 : tag] != PLS_STATUS_UNCORRECTABLE)
+      error("weight one above SYN_CEILING did not end UNCORRECTABLE");
+  end
+  if (pairs < 3) error($sformatf("only %0d page pairs one weight apart found", pairs));
+  set_syn_ceiling(pls_model_default(PLS_CFG_SYN_CEILING));
+endtask
+
 // MAIN
 initial begin
   bit idle;
@@ -674,6 +1259,13 @@ initial begin
     "reset": test_reset();
     "throughput": test_throughput();
     "nand": test_nand();
+    "id_retire_presented": test_id_retire_presented();
+    "sense_index_fail": test_sense_index_fail();
+    "same_tag_events": test_same_tag_events();
+    "first_cycle_after_reset": test_first_cycle_after_reset();
+    "reset_4core_busy": test_reset_4core_busy();
+    "parity_only": test_parity_only();
+    "ceiling_exact": test_ceiling_exact();
     "mixed": begin
       data_ready_pct = 70;
       cpl_ready_pct = 60;
