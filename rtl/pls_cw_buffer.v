@@ -158,7 +158,9 @@ module pls_cw_buffer #(
         end
       end
 
-      assign ram_en = wr_hit || chk_hit || out_hit || (|core_hit);
+      // Banks stay idle in reset, because the request registers hold their power-up values
+      // until the first reset edge.
+      assign ram_en = rst_n && (wr_hit || chk_hit || out_hit || (|core_hit));
       assign ram_addr = ({`PLS_BANK_ADDR_W{wr_hit}} & wr_addr) |
           ({`PLS_BANK_ADDR_W{chk_hit}} & chk_addr) |
           ({`PLS_BANK_ADDR_W{out_hit}} & out_addr) | core_addr;
