@@ -100,7 +100,9 @@ module pls_seq_read_out (
   assign rt_rd_en = queue_pop;
   assign rt_rd_class = head_class;
   assign rt_rd_entry = head_entry;
-  assign lookup_tag = head_tag;
+  // The descriptor store reads every cycle, so its address is kept known while the queue is
+  // empty and the head register has never been filled.
+  assign lookup_tag = queue_valid ? head_tag : {`PLS_TAG_W{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -142,7 +144,7 @@ module pls_seq_read_out (
       m_rd_page       <= lookup_page;
       m_rd_cw         <= lookup_cw;
       m_rd_soft       <= p1_soft_reg;
-      m_rd_soft_delta <= cfg_soft_delta;
+      m_rd_soft_delta <= p1_soft_reg ? cfg_soft_delta : {`PLS_OFFSET_W{1'b0}};
       m_rd_offsets    <= rt_rd_offsets;
     end
   end

@@ -498,7 +498,7 @@ module tb_seq;
         end
         if (m_rd_die != job_die[tag] || m_rd_block != job_block[tag]
             || m_rd_page != job_page[tag] || m_rd_cw != job_cw[tag] || m_rd_soft !== 1'b0
-            || m_rd_soft_delta != cfg_soft_delta) begin
+            || m_rd_soft_delta != {`PLS_OFFSET_W{1'b0}}) begin
           fail($sformatf("tag %0d: read request fields", tag));
         end
         if (gen != expected_gen) begin
