@@ -500,7 +500,7 @@ static void test_ladder(void)
     done = run_job(5, 30, 0, out);
     snprintf(detail, sizeof detail, "status %d step %d reads %d", done.status, done.step, done.reads);
     report("ladder: die outside STRIPE_MASK ends UNCORRECTABLE", done.status == PLS_STATUS_UNCORRECTABLE &&
-           done.step == PLS_STEP_REBUILD && done.reads == 4, detail);
+           done.step == PLS_STEP_SOFT && done.reads == 4, detail);
     pls_cfg_set(PLS_CFG_STRIPE_MASK, 1 << 5);
     done = run_job(5, 30, 0, out);
     report("ladder: STRIPE_MASK with the job's die alone ends UNCORRECTABLE",

@@ -304,9 +304,8 @@ int pls_policy_run(int tag, int die, int block, int page, int cw_index, int bloc
                 job_result.corrected = sum;
                 job_result.data = accumulator;
             }
-        } else {
-            job_result.step = PLS_STEP_REBUILD;
         }
+        /* a refused rebuild issues no read, so the step of the last read stands */
     }
 
     pls_cw_free(where.scratch);
