@@ -135,7 +135,7 @@
 /* LLR table entry, 5-bit two's complement */
 #define PLS_LLR_VALUE_SHIFT 0
 #define PLS_LLR_VALUE_MASK 0x0000001Fu
-/* Reset value of bins 0 to 7 in every table: +12, +8, +4, +1, -1, -4, -8, -12 */
+/* Reset value of bins 0 to 7 in every table: +8, +5, +3, +1, -1, -3, -5, -8 */
 #define PLS_LLR_RESET_BIN0 0x00000008u
 #define PLS_LLR_RESET_BIN1 0x00000005u
 #define PLS_LLR_RESET_BIN2 0x00000003u
