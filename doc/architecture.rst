@@ -41,58 +41,93 @@ Unit            Job
 =============== ==================================================================================
 pls_regs        AXI4-Lite registers, retry table, LLR tables, sticky table, error bits and counters
 pls_job_tracker tag check, descriptor store, completion queue, active count
-pls_seq         ladder state per tag, read IDs, slot and soft-set allocation, wait queues, timer
+pls_seq         ladder state per tag, read IDs, slot allocation, read timer
 pls_ingest      header lookup, slot write, syndrome, zero count and CRC at line rate
-pls_cw_buffer   eight codeword slots in banks A and B, later the soft planes
+pls_cw_buffer   eight codeword slots in banks A and B
 pls_dispatch    decode queue of eight, core assignment, decode results back to the sequencer
 pls_core        layered offset min-sum on 512 lanes with its convergence monitor
 pls_release     check engine and output engine, data-out packets
 =============== ==================================================================================
 
 The soft-read assembler, the XOR rebuild accumulator, the statistics unit and the write-path
-encoder are not built yet. Their places in the plan are described below so that the interfaces
-already fit them.
+encoder are not built yet, and neither are the sequencer's soft step, wait queues and grants
+or the soft planes of the buffer. Their places in the plan are described below so that the
+interfaces already fit them.
 
 Job tracker
 ~~~~~~~~~~~
 
 The tracker keeps one bit per tag for active jobs and a 64-entry store of descriptors. A new
-tag becomes active and is passed to the sequencer as a new-job event. A tag that is already
-active is consumed and reported. The sequencer reads the stored fields one cycle after it gives
-the tag. Finish records from the sequencer go into a 64-deep queue that feeds the completion
+tag becomes active and is passed to the sequencer through a 4-entry new-job queue, and
+``s_job_ready`` falls while that queue is full. A tag that is already active is consumed and
+reported, also in the cycle of its completion handshake. The sequencer reads the stored fields
+one cycle after it gives the tag, and a lookup of the tag accepted in that same cycle returns
+the new descriptor. Finish records from the sequencer go into a 64-deep queue that feeds the completion
 port, so the sequencer is never held by a slow completion reader, and the tag becomes inactive
 at the completion handshake.
 
 Recovery sequencer
 ~~~~~~~~~~~~~~~~~~
 
-The sequencer is event driven. It accepts one event per cycle (new job, header lookup, ingest
-result, decode done, release done, timeout, grant, ID_RETIRE). The state row of the event's tag
-goes through four stages:
+The sequencer is event driven and takes one event per cycle. When several are waiting, the
+first in this order goes:
 
-============ ===============================================================================
-Stage        Work
-============ ===============================================================================
-R            state-table read issued
-D            table data arrives, the row is forwarded if needed, the decision is made, the
-             header answer leaves
-T            retry-table read for a read issue, a plain delay for every other event
-W            state-table write
-============ ===============================================================================
+1. timer (a read timeout or a malformed packet),
+2. release done,
+3. decode done,
+4. ingest result,
+5. new job.
 
-Every event writes its row three cycles after its read, also when it needs no retry-table read.
-There is then one write per cycle and no structural hold. A header lookup takes the event slot
-of its own cycle ahead of every other event, so its answer always leaves one cycle later, and
-the other events wait in their queues. In D the row is taken from the youngest older event of
-the same tag in T, else in W, else from the row written in the previous cycle, else from the
-RAM. The last
-source is needed because the table RAM returns the old row when it is read in the cycle it is
-written, so an event read three cycles after another of the same tag would otherwise decide on
-the row from before that event. The pipeline model shows this case. No event is held.
+The state row of the event's tag goes through three stages:
 
-Jobs waiting for a soft-plane set or for rebuild sit in FIFO queues, and a resource that frees
-raises a grant event for the queue head. Grants are served ahead of a header lookup that would
-take the same slot.
+===== ==============================================================================
+Stage Work
+===== ==============================================================================
+E0    state-table read issued
+E1    row arrives and is forwarded if needed, the decision is made
+E2    state-table write
+===== ==============================================================================
+
+In E1 the row is taken from the event in E2 when it has the same tag, else from the copy
+captured while the event was held, else from the row written in the previous cycle, else from
+the RAM. The third source is needed because the table RAM returns the old row when it is read
+in the cycle it is written, so an event that follows another of its tag by two cycles would
+otherwise decide on the row from before it.
+
+Header lookups from the ingest are answered in the cycle after the first beat and update the
+read-ID fields of the row. An event whose tag is being looked up in the same cycle waits one
+cycle, so that the lookup is applied first.
+
+The sequencer's outputs are queued: read requests 64 deep, decode and release requests 8 each,
+and finish records 4. STICKY[die] is read once, when the new-job event is decided. The offsets,
+the retry class and SOFT_DELTA are sampled when a request enters the output stage of the
+read-request port, after its queue. SYN_CEILING and ERASED_THRESHOLD are sampled when the
+ingest result event is taken. A result that arrives for a job that has already ended only frees
+its slot.
+
+The ladder is built up to the retry walk (entries S+1, S+2 and so on, modulo 32, at most
+RETRY_LIMIT reads). A walk that fails ends UNCORRECTABLE whatever SOFT_EN, REBUILD_EN and
+STRIPE_MASK hold. In the plan, jobs waiting for a soft-plane set or for rebuild sit in FIFO
+queues, a resource that frees raises a grant event for the queue head, and grants are served
+ahead of a header lookup that would take the same slot.
+
+Read IDs and the read timer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A read is outstanding until the lookup of its last expected packet is accepted. When a read is
+abandoned, its generation records the number of senses not yet looked up, and every late packet
+dropped for it counts the number down. A packet with the wrong sense index abandons the read at
+its lookup and is not counted as due. When ID_RETIRE and a new abandonment of the same tag meet
+in one cycle, the new count is kept. After reset the first read of every tag uses generation 0.
+
+The timer keeps one count for the whole block, which advances in the cycles in which the sense
+port is ready or idle. Each read stores its deadline on that count when its request is
+handshaken, and the deadline is dropped when the read's last expected packet is accepted (for a
+hard read, at its first beat). A scanner compares the deadlines of eight tags per cycle, so it
+visits all 64 tags in eight cycles, and a timeout is seen at most 10 cycles after the count
+reaches the limit. It then enters as a timer event. A packet whose lookup is answered after the
+count reached READ_TIMEOUT but before the timer event reaches the engine is still accepted, and
+the job completes normally, because the timeout takes effect only when the engine processes it.
 
 Per tag the state row holds the step, the walk count, the current entry, the best entry and
 its weight, the read-ID generation in use, the kind of read and the next expected sense, the
@@ -104,12 +139,17 @@ Ingest and codeword buffer
 
 Packets arrive whole, so the ingest needs one set of accumulators. It looks up the first beat,
 then writes one column per beat into the slot and folds the column into 16 rotating row
-accumulators, the zero count and the CRC. The result reaches the sequencer within 8 cycles of
-the last beat. The buffer holds eight slots of 146 x Z bits, split into bank A and bank B so
-that a core reads a pair of columns per cycle while the ingest writes another slot. Slot 7 is
-kept for rebuild members. A hard read takes a slot at its first beat. A soft read reserves a
-slot and a soft-plane set when it is issued, because its later senses can queue behind other
-packets. Soft reads therefore hold at most two of the seven job slots, one per soft-plane set.
+accumulators, the zero count and the CRC. The result reaches the sequencer 7 cycles after the
+last beat, and the first beat of the next packet is taken about 7 cycles after the previous
+TLAST. Only sense 0 is accumulated, so senses 1 to 6 report a weight and a zero count of 0. A
+long packet's weight and zero count cover its first 146 beats, and the CRC is reported good
+only for a packet that is good.
+
+The buffer holds eight slots of 146 x Z bits, split into bank A and bank B so that a core reads
+a pair of columns per cycle while the ingest writes another slot. Its contents survive reset,
+and a column that was never written reads undefined. Slot 7 is kept for rebuild members. A
+hard read takes a slot at its first beat. In the plan, a soft read reserves a slot and a
+soft-plane set when it is issued, because its later senses can queue behind other packets. Soft reads therefore hold at most two of the seven job slots, one per soft-plane set.
 A hard packet that waits at the ingest for a slot then waits only for decodes and releases,
 never for packets queued behind itself. The ladder model deadlocks when the sets are as many as
 the job slots. A slot belongs to one agent at a time: the ingest while loading, one core during its
@@ -119,8 +159,11 @@ Dispatch and cores
 ~~~~~~~~~~~~~~~~~~
 
 Dispatch queues up to eight decode requests and hands each to a free core in arrival order.
-Core NUM_CORES - 1 serves a waiting rebuild member first. At hand-over dispatch attaches the
-current MAX_ITER, STALL_ITERS, OFFSET and the LLR table of the read's retry class. Each core has
+It chooses from the cores' ready signals of the previous cycle, makes at most one assignment
+every two cycles and takes the lowest free core first. Core NUM_CORES - 1 serves a waiting
+rebuild member first. Dispatch attaches MAX_ITER, STALL_ITERS, OFFSET and the LLR table of the
+read's retry class, sampled in the cycle before the core request's valid rises. Results are
+collected from the cores by a rotating token. Each core has
 two hard-decision halves, so a finished codeword waits for the release checker while the core
 decodes the next.
 
@@ -129,10 +172,12 @@ Release checker
 
 The check engine reads a decoded codeword one column per cycle, recomputes the syndrome with
 the ingest's accumulator module, computes the CRC and counts bits that differ from the raw read
-in the slot. The output engine sends columns 0 to 129 with the tag on TID and TUSER. The two
-engines work on different codewords at once. A codeword released as read skips the check
-engine, because the ingest checked those same bits, and may preempt an open decoded packet
-between beats.
+in the slot. A failed check still reports its flip count to the sequencer. The output engine
+sends columns 0 to 129 with the tag on TID and TUSER. The two engines work on different
+codewords at once. A codeword released as read skips the check engine, because the ingest
+checked those same bits, and may preempt an open decoded packet between beats. Its first beat
+leaves 4 cycles after the release request. The release-done report to the sequencer and the
+free of the core's hard-decision half follow one cycle after the TLAST handshake.
 
 Internal buses
 ~~~~~~~~~~~~~~
@@ -195,6 +240,10 @@ The CRC is CRC-32C (reflected polynomial 0x82F63B78, initial value 0xFFFFFFFF, f
 130 x Z - 32 bits in stream order, bit 0 of byte 0 first. The value is stored in the top 32 bits
 of column 129 with crc[0] at bit Z - 32. K is the CRC-32C of an all-zero message of that length
 (0x79119058 for Z = 256, 0xB3AA9398 for Z = 64).
+
+The ingest and the check engine run the CRC over all 130 information columns, the stored CRC
+included, and compare the result with the fixed CRC-32C residue. This is equivalent to
+comparing the CRC of the first 130 x Z - 32 bits with the stored value.
 
 Structure
 ~~~~~~~~~
@@ -318,11 +367,22 @@ lane, and pushes q into the variable-to-check FIFO. Phase 2 of a layer runs whil
 next layer reads. It selects the new check message, adds it to q, rotates back and writes APP,
 the sign and the hard decision.
 
+Each entry of the variable-to-check FIFO holds both columns of a pair, 16 bits per lane (two
+7-bit q values and the two phase-1 hard decisions). The check state is stored with the offset
+already applied, 16 bits per lane, which gives the same messages as the equations above.
+
+Without stalls an iteration takes exactly 280 cycles, one per pair. From request to done a
+decode takes one cycle per pair of the layers it ran, plus its stall cycles, plus 28 cycles of
+start and drain.
+
 A 146-bit pending mask is set when a column is read in phase 1 and cleared when phase 2 writes
 it. Phase 1 stalls alone when it reaches a pending column, so the RTL reads every value after
 its write, exactly as the sequential description does. With the pair order above only the
-parity column shared by consecutive layers can be pending, and only when phase 1 reaches it
-before phase 2 writes it. The layer that overlaps the stop layer must write no hard decision,
+parity column shared by consecutive layers can be pending. With the generated table the stall
+is never reached, because that column is written back about 12 cycles after the layer's last
+issue and read no sooner than 17 cycles after it. The stall logic is exercised by the issue
+sequencer's own tests (core_issue_stall_short, core_issue_stall_long), which delay the write
+back at random. The layer that overlaps the stop layer must write no hard decision,
 so that the released decisions are exactly those that the clean window checked.
 
 Memories
@@ -339,14 +399,14 @@ Array, full size                Organisation                       Bits
 APP, per core                   A and B, 73 x 1,792 each, 1R1W     261,632
 edge signs, per core            A and B, 280 x 256 each, 1R1W      143,360
 check state, per core           16 x 256 x 16 (min1, min2, idx)    65,536
-variable-to-check FIFO          32 x 3,584, 1R1W                   114,688
+variable-to-check FIFO          32 x 4,096, 1R1W                   131,072
 hard decisions, per core        2 halves x A and B x 73 x 256      74,752
 codeword slots                  8 x A and B x 73 x 256, 1 port     299,008
-soft planes                     2 sets x 3 planes x 146 x 256      224,256
-rebuild accumulator             146 x 256                          37,376
+soft planes (not built yet)     2 sets x 3 planes x 146 x 256      224,256
+rebuild accumulator (not built) 146 x 256                          37,376
 =============================== ================================== ==========
 
-A core holds 659,968 bits, so four cores hold 2.64 Mbit. The codeword buffer holds 0.52 Mbit.
+A core holds 676,352 bits, so four cores hold 2.71 Mbit. The codeword buffer holds 0.52 Mbit.
 The edge-sign arrays are addressed by the schedule index, so the 7 empty pair sides of a
 280-entry schedule leave 7 words unused (553 edges are stored in 560 words). The
 variable-to-check FIFO must hold one layer (at most 18 pairs) plus the pairs that phase 1 pushes
@@ -362,7 +422,7 @@ clock                                            450 MHz, 2.22 ns
 6 GB/s of 4,096-byte codewords                   1.465 M codewords/s, 307 cycles each
 per core with four cores                         1,229 cycles per codeword
 one iteration                                    280 pairs, 280 cycles without stalls
-mean iterations allowed at raw BER 1e-3          (1,229 - 20 drain) / 280 = 4.3
+mean iterations allowed at raw BER 1e-3          (1,229 - 28 start and drain) / 280 = 4.3
 sense stream, hard reads                         146 beats per codeword, 48% busy
 check engine, output engine                      146 and 130 cycles per codeword, 48% and 42%
 error-free latency, last input beat to first     24 cycles: ingest 8, sequencer 6, release 6,
@@ -370,9 +430,24 @@ output beat                                      spare 4
 barrel rotator, popcount of 4,096, 256-bit CRC   2, 3 and up to 2 stages
 ================================================ ============================================
 
+Two of these figures are measured by ``make test`` at Z = 256:
+
+=============================================== ============== ======================
+Figure                                          Measured       Test
+=============================================== ============== ======================
+error-free latency, idle and with decoded       15 cycles      top_bypass_latency
+packets streaming out
+user data rate, four cores, raw BER 1e-3,       9.29 GB/s      top_throughput
+256 codewords, data out always ready
+=============================================== ============== ======================
+
+The other figures are design values. core_budget_z256 checks that one core stays within 1,229
+cycles per codeword over 256 codewords. Every core test checks that a decode's cycles, less its
+stall cycles, exceed the schedule's pairs by an amount that depends only on the stop layer.
+
 Convergence needs 16 clean layers in a row, so a codeword corrected in its first iteration
 stops at the end of its second. The 4.3-iteration budget is therefore a mean over mostly
-two-iteration decodes, and the throughput test measures it on 256 codewords at raw BER 1e-3.
+two-iteration decodes, and the throughput test covers it on 256 codewords at raw BER 1e-3.
 A soft read carries seven packets, 1,022 beats, and is not part of the throughput target.
 
 Builds
@@ -380,9 +455,10 @@ Builds
 
 The default build has everything. ``PLS_NO_SOFT`` leaves out the soft-read assembler, the soft
 planes and the soft step. ``PLS_NO_REBUILD`` leaves out the accumulator and the rebuild step,
-so a ladder that fails its last step ends UNCORRECTABLE. All four combinations are linted, and
-the default and the build with both switches run the full regression. CAPABILITY tells software
-which parts are present.
+so a ladder that fails its last step ends UNCORRECTABLE. All four combinations are linted by
+``make lint``. ``make test`` runs the default build, and the build with both switches only in
+the register tests (regs_all_hard_only, regs_header_hard_only). CAPABILITY tells software which
+parts are present.
 
 The layout build sets Z = 64 and NUM_CORES = 1 and uses SRAM macros for the large arrays. It
 uses the Z = 64 shifts of the same table. The full size is synthesized and timed.

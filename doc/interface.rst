@@ -34,10 +34,14 @@ Port                 Dir    Width Meaning
 
 The register port is AXI4-Lite with 32-bit data and a 12-bit byte address. Addresses are word
 aligned and the two low address bits are ignored. The port serves one write and one read at a
-time. AW and W may arrive in either order or together, and the write takes effect in the cycle
-after the later of the two handshakes. ``WSTRB`` selects the bytes written in every register
-and table entry, except the retry table, which takes only full-word writes: a retry-table write
-with ``WSTRB`` other than ``1111`` changes nothing and returns SLVERR.
+time. AW and W may arrive in either order or together. The write takes effect in the cycle
+after the later of the two handshakes, and BVALID rises one cycle after that. RVALID rises in
+the cycle after the AR handshake. A read of the retry table takes one cycle more, and it waits
+for as long as the sequencer is reading the table for a read request.
+
+``WSTRB`` selects the bytes written in every register and table entry, the W1C bits of ERROR
+included. The retry table takes only full-word writes. A retry-table write with ``WSTRB`` other
+than ``1111`` changes nothing and returns SLVERR.
 
 Job descriptors
 ~~~~~~~~~~~~~~~
@@ -46,7 +50,8 @@ Job descriptors
 Port             Dir  Width Meaning
 ================ ==== ===== =================================================
 ``s_job_valid``  in   1
-``s_job_ready``  out  1     low in reset and while CONTROL.ENABLE is 0
+``s_job_ready``  out  1     low in reset, while CONTROL.ENABLE is 0 and while the
+                            4-entry new-job queue is full
 ``s_job_tag``    in   6     job tag, 64 tags
 ``s_job_die``    in   5     die, 0 to 31
 ``s_job_block``  in   16    block
@@ -137,16 +142,18 @@ shape, and they hold ready and valid low.
 Registers
 ---------
 
-Every register is 32 bits. Bits not listed read as zero and ignore writes. A read of an address
-outside the map returns zero with SLVERR, and a write to it changes nothing and returns SLVERR.
-Every mapped address, the statistics space included, answers OKAY.
+Every register is 32 bits. Bits not listed read as zero and ignore writes. The addresses outside
+the map are 0x03C, 0x040 to 0x0FC, 0x180 to 0x1FC and 0x280 to 0x3FC. A read there returns zero
+with SLVERR, and a write changes nothing and returns SLVERR. Every mapped address answers OKAY,
+except a retry-table write with a partial strobe. A write to a read-only register or to the
+statistics space is ignored.
 
 ==================== ================= ====== =========== ============================================
 Register             Address           Access Reset       Fields
 ==================== ================= ====== =========== ============================================
 ID                   0x000             RO     0x504C5301  block identifier
 CAPABILITY           0x004             RO     build       see below
-CONTROL              0x008             RW     0x0000000E  ENABLE [0], SOFT_EN [1], REBUILD_EN [2],
+CONTROL              0x008             RW     build       ENABLE [0], SOFT_EN [1], REBUILD_EN [2],
                                                           CRC_INSERT [3]
 STATUS               0x00C             RO     0           active jobs [6:0], 0 to 64
 ERROR                0x010             W1C    0           DUP_TAG [0], STRAY [1], WRITE_FRAMING [2],
@@ -185,16 +192,19 @@ Z         17:8  circulant size, 256 or 64
 CONTROL
 ~~~~~~~
 
-While ENABLE is 0 the descriptor port is not ready. Jobs already accepted go on and complete.
+CONTROL resets to 0x0000000E, so ENABLE starts at 0 and the other three bits at 1. While
+ENABLE is 0 the descriptor port is not ready. Jobs already accepted go on and complete.
 SOFT_EN and REBUILD_EN allow the soft step and the rebuild step. In a build without the soft
-path or without rebuild the matching bit reads 0 and ignores writes. CRC_INSERT selects whether
-the encoder writes the CRC field. It has no effect until the encoder is built.
+path or without rebuild the matching bit reads 0 and ignores writes, so the hard-only build
+resets to 0x00000008. SOFT_DELTA and STRIPE_MASK stay writable in every build. CRC_INSERT
+selects whether the encoder writes the CRC field. It has no effect until the encoder is built.
 
 ERROR and the counters
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Each ERROR bit is set by hardware and cleared by writing 1 to it. When hardware sets a bit in
-the cycle that firmware clears it, the bit stays set.
+the cycle that firmware clears it, the bit stays set. ``irq`` is decoded from ERROR and
+IRQ_ENABLE without a register, so it changes in the same cycle as they do.
 
 =============== ===================================================================
 Bit             Set when
@@ -206,9 +216,10 @@ WRITE_FRAMING   a write-path input TLAST is not on beat 129 (never set until the
 NO_READ_ID      a read found no usable read ID for its tag
 =============== ===================================================================
 
-STRAY_COUNT counts the packets that set STRAY (a packet that fails its read by its sense index
-is not counted) and stops at 0xFFFF. A write clears it. When a packet
-is dropped in the cycle of the clearing write, the count reads 1 afterwards. DUP_TAG holds the
+STRAY_COUNT is 16 bits wide. It counts the packets that set STRAY (a packet that fails its
+read by its sense index is not counted) and stops at 0xFFFF. A write clears it, whatever its
+strobes. When a packet is dropped in the cycle of the clearing write, the count reads 1
+afterwards. DUP_TAG holds the
 tag of the most recent duplicate descriptor.
 
 DECODE, thresholds and retry control
@@ -269,8 +280,10 @@ Word   Bits      Field
 A write to word 0 goes to a staging register that is shared by the whole table. A write to
 word 1 stores the staged word 0 and word 1 together into the entry that word 1 addresses, so a
 read request never sees half an entry. Firmware writes word 0 and then word 1 of the same entry.
-Reads return the stored entry, never the staging register. After reset every entry reads as
-zero offsets and retry class 0, and the staging register is zero.
+Reads return the stored entry, never the staging register, and bits 31:26 of word 1 read as
+zero. A read request whose entry is taken in the cycle that word 1 is stored gets the new
+entry. After reset every entry reads as zero offsets and retry class 0, and the staging
+register is zero.
 
 Sticky table and ID_RETIRE
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -280,7 +293,10 @@ every OK completion of a sticky, retry or soft step, also when the value is unch
 firmware and hardware write the same die in one cycle, the hardware value is kept and the
 firmware write is lost (its response is still OKAY).
 
-A write to ID_RETIRE makes every abandoned read ID of that tag usable again. Firmware writes it
+A write to ID_RETIRE makes every abandoned read ID of that tag usable again. The tag is taken
+from bits 5:0, the write acts only when ``WSTRB[0]`` is set, and the retire takes effect one
+cycle after the write does. A read of that tag that is abandoned in the same cycle keeps its count of
+packets due, so its generation stays held. Firmware writes ID_RETIRE
 only after the channel sequencer has confirmed that every packet it sent for those reads has
 completed its TLAST handshake. A packet whose first beat is presented but not yet taken (TREADY
 low) still counts as remaining, because it is looked up against whatever read holds its ID
@@ -311,6 +327,10 @@ READ_ERROR      a read timed out, a sense packet had the wrong length or the    
                 wrong sense index, or no read ID was left for the tag           read
 =============== =============================================================== =======
 
+A job that ends because no read ID was left reports the step of the read that could not be
+issued, and that read is not counted in ``m_cpl_reads``. An UNCORRECTABLE job reports the step
+of its last read.
+
 ``m_cpl_reads`` counts every read request of the job (a soft read counts once), up to 1,056.
 ``m_cpl_flips`` is the number of bits in which the released codeword differs from the raw
 hard read (sense 0), 0 for a codeword released as read. For a rebuilt codeword it is the sum of
@@ -319,8 +339,8 @@ the members' counts, saturating at 0xFFFF. It is 0 when the status is not OK.
 The escalation ladder
 ---------------------
 
-The ladder starts at entry S = STICKY[die], in the retry table of the job's block class, and
-goes through these steps. No job ever has two reads outstanding.
+The ladder starts at entry S = STICKY[die], read once when the job starts, in the retry table
+of the job's block class, and goes through these steps. No job ever has two reads outstanding.
 
 1. Sticky: one hard read at entry S.
 2. Retry: hard reads at entries S+1, S+2 and so on, modulo 32, at most RETRY_LIMIT reads.
@@ -334,6 +354,10 @@ member) are both free. Jobs that wait for them are served in the order they arri
 members first. After a ladder with rebuild left out or refused, the job ends UNCORRECTABLE. The
 most reads a job can issue are 1 + 31 + 1 = 33 before rebuild and 33 per member, so 1,056 in
 all with 31 members.
+
+The soft step, its wait queues and rebuild are not built yet. Until they are, no soft read is
+issued, and a job whose sticky read and retry walk fail ends UNCORRECTABLE, whatever SOFT_EN,
+REBUILD_EN and STRIPE_MASK hold.
 
 Decision after each read
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -455,8 +479,8 @@ issued again cannot be told from a packet of the new read and is taken. A duplic
 abandoned read counts the ID down in place of a packet that is still due. The channel
 sequencer therefore must not send duplicates.
 
-The soft-read assembler is not built yet. Senses 1 to 6 are consumed and checked for length,
-and a soft read is decided and decoded from sense 0 alone.
+Because no soft read is issued yet, a packet with sense index 1 to 6 always fails the hard
+read it names.
 
 Read timeout
 ~~~~~~~~~~~~
@@ -506,14 +530,23 @@ ERROR bit set and cleared in one   stays set
 cycle
 STRAY_COUNT cleared and counted    reads 1
 in one cycle
-retry entry, RETRY_LIMIT,          sampled when each read is issued, so a read in flight keeps
-SOFT_DELTA, READ_TIMEOUT, sticky   its values and the next read sees the new ones
+retry entry (offsets and retry     sampled when the request enters the output stage of the
+class), SOFT_DELTA                 read-request port, after the 64-entry request queue
+RETRY_LIMIT, READ_TIMEOUT          sampled when each read is issued, so a read in flight keeps
+                                   its values and the next read sees the new ones
+STICKY[die]                        sampled once, when the sequencer starts the job
 SYN_CEILING, ERASED_THRESHOLD      sampled when the read's result is decided
 MAX_ITER, STALL_ITERS, OFFSET,     sampled when the decode is dispatched to a core
 LLR table
 SOFT_EN, REBUILD_EN, STRIPE_MASK   sampled when the ladder reaches that step
 ID_RETIRE and a read issue for the the issue sees the generations before the retire
 tag in one cycle
+ID_RETIRE and a new abandonment of the abandoned read keeps its count of packets due
+a read of the tag in one cycle
+retry entry stored by a word-1     a read request that takes the entry in that cycle gets the
+write and read by the sequencer    new entry
+retry-table register read while    the register read waits until the sequencer's read ends
+the sequencer reads the table
 statistics read                    statistics are not built yet and read zero
 a freed slot wanted by a wait      the grant takes it, and the packet waits for the next slot
 queue grant and a first beat
@@ -524,8 +557,8 @@ decodes to cores                   arrival order, core choice free, except that 
                                    NUM_CORES - 1 takes a rebuild member first
 ================================== ==============================================================
 
-A write takes effect in the cycle after its handshake, so a value is sampled from the state
-before any write handshaken in the sampling cycle.
+A write takes effect in the cycle after the later of its AW and W handshakes, so a value is
+sampled from the state before any write handshaken in the sampling cycle.
 
 Error cases
 -----------

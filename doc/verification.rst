@@ -34,20 +34,20 @@ Testbenches
 Testbench    Scope
 ============ =====================================================================================
 top          ``pls_ldpc_top`` with behavioural models of the channel sequencer (tR scaled down,
-             random back-pressure, loss, delay, malformed packets on request), the buffer
-             manager (random TREADY on data out) and firmware (register access, descriptors,
-             completions, ID_RETIRE)
+             random back-pressure, loss, delay, malformed and repeated packets on request), the
+             buffer manager (random TREADY on data out) and firmware (register access,
+             descriptors, completions, ID_RETIRE), at Z = 64 and Z = 256 with one or four cores
 core         one ``pls_core`` with a behavioural codeword buffer, checked bit for bit against the
-             model's decoder, with cycle counts of every layer
-model        the C model alone: code properties, CRC values, decoder against the floating-point
-             decoder, the policy on fixed cases
+             model's decoder, with the cycle count of every decode
+unit         the register file, job tracker, sequencer, ingest, codeword buffer, dispatch,
+             release checker and the core's phase-1 issue sequencer, each with behavioural
+             neighbours and its own reference
+model        the C model alone: code properties, CRC values, the policy on fixed cases, and the
+             committed code tables against a fresh run of the generator
 Murphi       the ladder message model and the sequencer pipeline model, run by ``make model``
 ============ =====================================================================================
 
-Only the core has a testbench of its own. Every other unit is verified at the top level. The
-testbenches run in the simulator and in Verilator, which gives line and branch coverage.
-Tests run on fixed seeds, directed and random, with assertions on, and each test runs from a
-random initial state of every register that reset does not set.
+The tests run in the simulator on fixed seeds, directed and random, with assertions on.
 
 Scoreboard checks
 ~~~~~~~~~~~~~~~~~
@@ -60,17 +60,22 @@ Scoreboard checks
 * Every data-out packet: 130 beats, TLAST on beat 129, TID equal to TUSER equal to the tag,
   data equal to the model's released codeword, never data of a job that does not complete OK,
   at most two packets open, and the fairness rule.
-* Registers: reset values, access types and the outcomes of the interface note's table of
-  requests that meet.
+* Registers, in the register unit tests: reset values of each build, access types, strobes,
+  SLVERR cases and the outcomes of the interface note's table of requests that meet.
 * Protocol assertions on every valid/ready port, and no valid or ready output high in reset.
 
-Tests
------
+Test lists
+----------
 
-The top-level tests are listed in ``dv/top/tests.list`` and the core tests in
-``dv/core/tests.list``. Tests marked planned are not in the lists yet. A test whose feature is
-not built yet is listed with its name and stays in the known-issues list until the feature
-lands.
+``make test`` runs every ``tests.list`` under ``dv`` (``dv/top``, ``dv/core``, ``dv/model`` and
+each unit under ``dv/unit``) and fails if any test fails that is not a known issue. A line gives
+the test name, ``sim`` with the testbench top, its file list, the seed and the plusargs, or
+``exec`` with a command.
+
+A ``sim`` line may also carry ``random=MODULE``. The test then starts every register and memory
+of that module from random values, so it shows that reset sets every control flop and that
+nothing relies on initial values. top_random_init (``pls_ldpc_top``), core_reset_random_z256 and
+core_hard_random_z64 (``pls_core``) use it.
 
 Jobs and the ladder
 ~~~~~~~~~~~~~~~~~~~
@@ -78,29 +83,21 @@ Jobs and the ladder
 =========================== ========================================================================
 Test                        Case
 =========================== ========================================================================
-top_decode_ber1e3           raw BER 1e-3, clean codewords released as read and decoded ones
-top_decode_ber4e3           raw BER 4e-3, flips equal to the model
-top_nand_ladder             reads answered by the TLC channel with retention shift, the retry walk,
-                            STICKY updates, soft reads at the lowest-weight entry
-top_parity_errors           every error confined to parity columns (130 to 145)
+top_decode_ber1e3           raw BER 1e-3 at Z = 256, clean codewords released as read and decoded
+                            ones, bit-exact with the model
+top_decode_ber4e3           raw BER 4e-3 at Z = 256, flips equal to the model
+top_nand_ladder             reads answered by the TLC channel with retention shift, the retry walk
+                            and STICKY updates against the model's policy
+top_parity_errors           every error confined to parity columns (130 to 145), Z = 64
+top_parity_only_z256        the same at Z = 256, bit-exact with the model
 top_ceiling                 weight exactly SYN_CEILING is decoded, SYN_CEILING + 1 goes to the next
-                            entry without decode
+                            entry without decode, Z = 64
+top_ceiling_exact_z256      the same at Z = 256 with RETRY_LIMIT 0
 top_crc_fail                zero syndrome with a failing CRC
 top_erased                  erased page, zero count at and one above ERASED_THRESHOLD
 top_duplicate_tag           duplicate descriptor, DUP_TAG register, no second completion
 top_job_table_full          all 64 tags active, descriptor port and completions
 top_mixed_4core             mixed traffic on four cores
-top_random_init             mixed traffic from a random initial state
-top_retry_limit             RETRY_LIMIT 0, 1 and 31, read count of each ladder (planned)
-top_ladder_exhausted        end of the retry table, soft failure, then rebuild, UNCORRECTABLE until
-                            rebuild is built (planned)
-top_miscorrection           a decode converging to a wrong codeword fails the release check
-                            (planned)
-top_soft_disabled           SOFT_EN 0 and the hard-only build skip the soft step (planned)
-top_enable                  ENABLE 0 holds the descriptor port, jobs in flight complete (planned)
-top_config_sampling         configuration and table writes while reads are in flight take effect
-                            at the sampling points of the interface note (planned)
-top_sticky_collision        firmware and hardware write one sticky entry in one cycle (planned)
 =========================== ========================================================================
 
 Sense stream and read IDs
@@ -111,23 +108,23 @@ Test                        Case
 =========================== ========================================================================
 top_slots_contend           channels contending with every slot taken, packets reordered between
                             reads
-top_malformed               short and long packets, READ_ERROR
-top_timeout                 lost packets, READ_ERROR, the slot freed
+top_malformed               stray, short, long, misnumbered and repeated packets, READ_ERROR,
+                            STRAY_COUNT
+top_timeout                 a lost packet, READ_ERROR, tag reuse and the late packet afterwards
 top_late_wrap               a late packet of an abandoned read after the tag's generations wrapped,
                             dropped and counted as stray
-top_timeout_backpressure    data out held not ready longer than READ_TIMEOUT, true statuses
-top_timeout_zero            READ_TIMEOUT 0 with a lost packet ends READ_ERROR
+top_duplicate_wrap          a repeated packet of a completed read after the generation wrapped
+                            (known issue)
+top_timeout_backpressure    data out held not ready longer than READ_TIMEOUT, no READ_ERROR
+top_timeout_zero            READ_TIMEOUT 0, a lost read does not time out within 60,000 cycles
 top_id_exhaustion           four abandoned reads on one tag, NO_READ_ID, ID_RETIRE frees them
-top_backpressure            random back-pressure on every stream
-top_soft_sets_contended     more soft reads than soft-plane sets with the buffer full (planned)
-top_stray_packet            STRAY_COUNT saturation and clearing (planned)
-top_sense_index_fail        wrong sense index, READ_ERROR, generation held until the due packets
-                            arrive (planned)
-top_timeout_mid_packet      timeout raised while a packet of the read is mid-stream (planned)
-top_id_retire_presented     ID_RETIRE only after the late packet's TLAST handshake (planned)
-top_duplicate_packet        a duplicate before its generation comes round is dropped, and fails a
-                            soft read still waiting for a later sense (planned)
-top_same_tag_events         events of one tag one, two, three and four cycles apart (planned)
+top_id_retire_presented     ID_RETIRE only after the late packet's TLAST handshake, and no later
+                            read takes the late data
+top_sense_index_fail        wrong sense index, READ_ERROR, generation held until the due packet
+                            arrives or ID_RETIRE
+top_same_tag_events         events of one tag close together: a lookup near the timeout, release
+                            right after decode, the next job right after completion
+top_backpressure            random back-pressure on data out and completions
 =========================== ========================================================================
 
 Output, latency and throughput
@@ -136,44 +133,55 @@ Output, latency and throughput
 =========================== ========================================================================
 Test                        Case
 =========================== ========================================================================
-top_bypass_latency          first beat within 24 cycles of the last input beat, with decoded
-                            packets streaming out
+top_bypass_latency          first beat within 24 cycles of the last input beat, idle and with
+                            decoded packets streaming out
 top_output_packets          bypass packets preempt decoded ones under back-pressure, decoded packets
-                            finish within a bound, packets rebuilt by TID, TID equal to TUSER
-top_throughput              256 codewords at raw BER 1e-3, data out ready, at least 6 GB/s at
-                            450 MHz
+                            finish, TID equal to TUSER
+top_throughput              256 codewords at raw BER 1e-3 on four cores, data out ready, at least
+                            6 GB/s at 450 MHz
 =========================== ========================================================================
 
-Registers and reset
-~~~~~~~~~~~~~~~~~~~
-
-=========================== ========================================================================
-Test                        Case
-=========================== ========================================================================
-top_reset                   reset while four cores decode, every port quiet in reset, then an access
-                            on every port in the first cycle after it
-top_regs_reset              reset value of every register, ID and CAPABILITY of each build (planned)
-top_regs_access             access types, unmapped SLVERR, statistics space, LLR -16 stored as
-                            -15, retry entry staging, W1C and counter races (planned)
-top_reset_idle              reset alone with no traffic (planned)
-=========================== ========================================================================
-
-Features not built yet
+Reset and random start
 ~~~~~~~~~~~~~~~~~~~~~~
 
-=========================== ========================================================================
-Test                        Case
-=========================== ========================================================================
-top_soft_decode             soft bins from seven senses, decoded with the retry class's table
-top_rebuild_even_odd        rebuild with odd and even member counts
-top_rebuild_stripe_mask     job die outside STRIPE_MASK, mask without another die
-top_rebuild_queue           two jobs reach rebuild together, members take the reserved core
-top_rebuild_member_fail     a member ends ERASED, UNCORRECTABLE or READ_ERROR
-top_reset_rebuild           reset while rebuild reads are in flight
-top_stats_rebuild           statistics after a rebuild, snapshot at the interval end
-top_encoder                 write path round trip, CRC_INSERT
-top_reset_write_framing     reset in mid-write, WRITE_FRAMING
-=========================== ========================================================================
+=============================== ====================================================================
+Test                            Case
+=============================== ====================================================================
+top_reset                       reset with cores busy, every port quiet in reset, then an access on
+                                every port in the first cycle after it
+top_first_cycle_after_reset     reset in mid-traffic, then one access on every input port in the
+                                first cycle after it
+top_reset_4core_busy            reset while all four cores decode
+top_random_init                 mixed traffic on four cores from a random initial state
+=============================== ====================================================================
+
+Units
+~~~~~
+
+============= ===================================================================================
+Unit          Tests
+============= ===================================================================================
+regs          regs_defaults, regs_random_rw, regs_errors, regs_retire, regs_retry_table,
+              regs_races, regs_reset, regs_all, regs_all_hard_only, and regs_header,
+              regs_header_hard_only (the software register header against the register file)
+job_tracker   job_tracker_random, job_tracker_random_2, job_tracker_full, job_tracker_enable,
+              job_tracker_reset
+seq           seq_decisions, seq_timeout_late_packet, seq_count_enable, seq_timeout_zero,
+              seq_timeout_burst, seq_malformed, seq_read_ids, seq_slots, seq_back_to_back,
+              seq_random_1, seq_random_2, seq_reset, seq_reset_2
+ingest        ingest_hard, ingest_malformed, ingest_reset, ingest_z64, ingest_back_to_back
+cw_buffer     cw_buffer_random, cw_buffer_random_2, cw_buffer_reset, cw_buffer_random_z64,
+              cw_buffer_reset_z64
+dispatch      dispatch_random, dispatch_members, dispatch_collect, dispatch_reset, with one,
+              three and four cores (dispatch_random_3_cores, dispatch_members_3_cores,
+              dispatch_collect_3_cores, dispatch_random_1_core, dispatch_reset_1_core)
+release       release_mixed, release_latency, release_fairness, release_reset, release_small
+core_issue    core_issue_stall_short, core_issue_stall_long (hazard stalls under random
+              write-back delays)
+============= ===================================================================================
+
+seq_timeout_zero reaches the READ_TIMEOUT = 0 bound by moving the timer's count forward in the
+design and in its reference, in place of 2^32 - 41 simulated cycles.
 
 Core and model
 ~~~~~~~~~~~~~~
@@ -187,22 +195,27 @@ core_soft_z256, core_soft_z64      soft bins through the LLR table
 core_stop_z256, core_stop_z64      converged, MAX_ITER (0 acts as 1), stall with STALL_ITERS 0
                                    and 1
 core_corner_z256, core_corner_z64  LLR +-15 inputs, APP and q clamp at +-63 and never wrap
-core_budget_z256                   an iteration without stalls takes exactly 280 cycles, cycles
-                                   per codeword within the budget
+core_budget_z256                   256 codewords on one core within 1,229 cycles each
 core_reset_z256, core_reset_z64    reset in mid-decode
 core_reset_random_z256             reset from a random initial state
 core_hard_random_z64               hard decodes from a random initial state
 model_test                         code properties, CRC check value 0xE3069283, K, encoder,
                                    rebuild start codeword, policy cases
-model_fer                          2,000 codewords: 99% within 20 iterations at raw BER 4e-3 hard
-                                   and 8e-3 soft, fixed-point failures at most 1.5 times floating
-                                   point
+model_code_table_check             the committed code tables equal a fresh run of the generator
 ================================== ==============================================================
+
+Every core test also checks that a decode's cycles, less its stall cycles, exceed the
+schedule's pairs by an amount that depends only on the stop layer. The decoder figures
+(2,000 codewords per point, fixed-point against floating-point failures) are measured by
+``make fer`` on the model, outside ``make test``.
 
 Cover points
 ------------
 
-Each cover point is a named SVA cover or a covergroup bin, read from the coverage data.
+Each cover point will be a named SVA cover or a covergroup bin, read from the coverage data.
+Coverage is not collected yet, so none of them has been measured. Some cannot be hit yet: the
+soft and rebuild cases, a timeout while a packet is mid-stream, and the hazard stall of a core,
+which the generated schedule never reaches (the issue sequencer's tests reach it).
 
 * Every completion status with every step, and reads counts of 1, 2, 33.
 * Every decision row of the interface note, weight at and one above SYN_CEILING, zero count at
@@ -241,12 +254,15 @@ and a duplicate still in flight when its ID is issued again is removed, because 
 excludes both (row M2 of the design review).
 
 The pipeline model (``dv/murphi/seq_pipe.m``) runs the sequencer's state table cycle by cycle
-for two tags: read in R, decide in D, delay or retry-table read in T, write in W, with a RAM
-that returns the old row in its write cycle. Events (read issue, timeout, header lookup,
+for two tags as planned: read in R, decide in D, delay or retry-table read in T, write in W,
+with a RAM that returns the old row in its write cycle and the header lookup in the event slot. Events (read issue, timeout, header lookup,
 ID_RETIRE) arrive in any cycle on either tag. It checks every answer and every row against the
 same events applied one at a time in order. It covers the read-ID fields of the row (outstanding,
 generation, packets looked up, packets due) and leaves out the ladder fields, which follow the
-same forwarding paths.
+same forwarding paths. The sequencer as built has three stages (E0, E1, E2) and holds an
+event for one cycle when its tag is being looked up, which the model does not describe. The
+built pipeline is checked by seq_back_to_back, the random sequencer tests and
+top_same_tag_events.
 
 Counterexamples and their tests:
 
@@ -254,27 +270,31 @@ Counterexamples and their tests:
 Counterexample                                            Test
 ========================================================= ===================================
 ID_RETIRE while a late packet waits at the ingest (M1)    top_id_retire_presented
-a duplicate outlives its generation (M2)                  top_duplicate_packet
+a duplicate outlives its generation (M2)                  top_malformed, top_duplicate_wrap
 failing packet counted as a due sense (M3)                top_sense_index_fail
 row read in the write cycle of the same tag (M4)          top_same_tag_events
-soft reservations hold every job slot (M5)                top_soft_sets_contended
+soft reservations hold every job slot (M5)                top_slots_contend (hard reads only)
 ========================================================= ===================================
 
 Known issues
 ------------
 
-A test that fails stays in its list and is entered in the known-issues list, one line with the
-test name and the reason. A listed failure is reported in every run but does not fail CI. A
-test that passes while listed is reported, so the entry can be removed. A feature that is not
-built yet and a missed target are entered the same way. A release has an empty list apart from
-later work.
+``dv/known_issues.txt`` holds one line per test that fails on the design as it stands: the test
+name, then the reason. A listed test still runs in every ``make test`` and is reported as a
+known issue, but it does not fail the target. A listed test that passes is reported as such,
+so its line can be removed. The list now holds top_duplicate_wrap, whose failure the
+specification leaves to the channel sequencer (row KI1 of the design review).
 
 Not covered yet
 ---------------
 
-* The soft-read assembler, rebuild, statistics and the encoder are not built. Their tests are
-  listed above and are known issues.
-* Formal proofs, the mutant table and coverage closure start once every unit runs at the top
-  level.
+* Coverage is not measured, and the cover points above are not collected.
+* There are no formal proofs yet.
+* Soft reads, rebuild, statistics and the encoder are not built and have no tests. The
+  sequencer's soft step, wait queues and grants are part of that.
+* Completion at READ_TIMEOUT = 0 after 2^32 - 1 simulated cycles is not checked.
+* A timeout while a packet of the read is mid-stream cannot be reached with hard reads.
+* The hard-only build runs only the register tests. The other top-level and unit tests run
+  the default build.
 * The Murphi models leave out what is listed above. Reset is covered only by simulation.
 * The gate-level run from unknown values and the layout runs are outside this plan.
