@@ -779,6 +779,74 @@ module tb_regs;
     read_all();
   endtask
 
+  // PIPELINED WRITES
+  // An AXI master may present the next write's address and data while the previous response
+  // is still held. They must wait at the port and leave the earlier write's data alone.
+  task automatic test_pipelined_writes(int count);
+    bit [11:0] first_addr;
+    bit [11:0] second_addr;
+    bit [31:0] first_data;
+    bit [31:0] second_data;
+    bit [ 1:0] first_want;
+    bit [ 1:0] second_want;
+    for (int n = 0; n < count; n++) begin
+      first_addr  = ($urandom_range(0, 1) == 1) ? 12'h024 : 12'h028;
+      second_addr = (first_addr == 12'h024) ? 12'h028 : 12'h024;
+      first_data  = $urandom;
+      second_data = $urandom;
+      first_want  = model_write(first_addr, first_data, 4'hf);
+      second_want = model_write(second_addr, second_data, 4'hf);
+      bready <= 1'b0;
+
+      // Half the time the first write's data leads its address, and the second write's data
+      // is presented before the first address arrives.
+      if ((n % 2) == 0) begin
+        fork
+          send_aw(first_addr, $urandom_range(3, 6));
+          begin
+            send_w(first_data, 4'hf, 0);
+            wvalid <= 1'b1;
+            wdata  <= second_data;
+            wstrb  <= 4'hf;
+          end
+        join
+      end else begin
+        fork
+          send_aw(first_addr, 0);
+          send_w(first_data, 4'hf, 0);
+        join
+        wvalid <= 1'b1;
+        wdata  <= second_data;
+        wstrb  <= 4'hf;
+      end
+      awvalid <= 1'b1;
+      awaddr  <= second_addr;
+      idle($urandom_range(2, 6));
+      while (!bvalid) @(posedge clk);
+      check(bresp == first_want, "pipelined first write response");
+      bready <= 1'b1;
+      @(posedge clk);
+      bready <= 1'b0;
+      fork
+        begin
+          while (!(awvalid && awready)) @(posedge clk);
+          awvalid <= 1'b0;
+        end
+        begin
+          while (!(wvalid && wready)) @(posedge clk);
+          wvalid <= 1'b0;
+        end
+      join
+      while (!bvalid) @(posedge clk);
+      check(bresp == second_want, "pipelined second write response");
+      bready <= 1'b1;
+      @(posedge clk);
+      bready <= 1'b0;
+      read_check(first_addr);
+      read_check(second_addr);
+    end
+  endtask
+
   // MAIN
   string test_name;
 
@@ -797,6 +865,7 @@ module tb_regs;
       test_retry_race();
       test_sticky_race();
     end
+    if (test_name == "pipelined" || test_name == "all") test_pipelined_writes(40);
     if (test_name == "reset" || test_name == "all") test_reset();
     idle(5);
     if (errors == 0 && checks > 0) $display("PASS tb_regs %s: %0d checks", test_name, checks);
