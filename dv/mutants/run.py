@@ -71,6 +71,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", nargs="*", default=None, help="only the rows of these units")
     parser.add_argument("--units-file", default=None)
+    parser.add_argument("--ids", nargs="*", default=None, help="only these rows")
     parser.add_argument("--jobs", type=int, default=8)
     parser.add_argument("--timeout", type=int, default=900)
     options = parser.parse_args()
@@ -87,6 +88,8 @@ def main():
                   if l.strip() and not l.startswith("#")}
     if units:
         rows = [r for r in rows if r["unit"] in units]
+    if options.ids:
+        rows = [r for r in rows if r["id"] in options.ids]
     if not rows:
         print("FAIL no mutant selected")
         return 1
