@@ -129,7 +129,24 @@ module pls_tb_channel #(
     end
   endfunction
 
-  // The request must name the job's page, and with the soft step off it is a hard read
+  // A walk read must carry the offsets of the entry that the model read at this point of
+  // its ladder, in the job's block class.
+  function automatic void check_walk_read(int tag, read_t read);
+    int entry;
+    bit [`PLS_OFFSETS_W-1:0] want;
+    if (walk_entries[tag].size() == 0) begin
+      error($sformatf("tag %0d read %0d is past the end of the model's walk", tag,
+                      reads_by_tag[tag]));
+      return;
+    end
+    entry = walk_entries[tag].pop_front();
+    want = cfg_retry_offsets[walk_class[tag]][entry];
+    if (read.offsets != want)
+      error($sformatf("tag %0d read %0d offsets 0x%014h, model entry %0d of class %0d has 0x%014h",
+                      tag, reads_by_tag[tag], read.offsets, entry, walk_class[tag], want));
+  endfunction
+
+  // The request must name the job's page and be a hard read. Without the retry walk it is
   // at the sticky entry, whose offsets read as zero after reset.
   function automatic void check_request(read_t read);
     int tag;
@@ -142,14 +159,18 @@ module pls_tb_channel #(
       error($sformatf("tag %0d read die %0d block %0d page %0d cw %0d, not its job's page", tag,
                       read.die, read.block, read.page, read.cw));
     if (read.is_soft) error($sformatf("tag %0d soft read with the soft step off", tag));
+    if (!read.is_soft && read.soft_delta != '0)
+      error($sformatf("tag %0d hard read with SOFT_DELTA %0d", tag, read.soft_delta));
     if (!use_nand && read.offsets != '0)
       error($sformatf("tag %0d read offsets 0x%0h, expected zero", tag, read.offsets));
     if (due_by_rid.exists(int'(read.rid)) && due_by_rid[int'(read.rid)] > 0)
       error($sformatf("read ID %0d reused with %0d packets of its abandoned read still due",
                       read.rid, due_by_rid[int'(read.rid)]));
     reads_by_tag[tag]++;
-    if (reads_by_tag[tag] > 1)
-      error($sformatf("tag %0d has %0d reads with the retry walk off", tag, reads_by_tag[tag]));
+    if (reads_by_tag[tag] > cfg_retry_limit + 1)
+      error($sformatf("tag %0d has %0d reads with RETRY_LIMIT %0d", tag, reads_by_tag[tag],
+                      cfg_retry_limit));
+    if (walk_entries.exists(tag)) check_walk_read(tag, read);
   endfunction
 
   // Any packet that is due may go next, except a later sense of a read whose earlier

@@ -106,6 +106,8 @@ package pls_tb_pkg;
   int cfg_read_timeout;
   int cfg_llr[4][8];
   int cfg_sticky[32];
+  bit [`PLS_OFFSETS_W-1:0] cfg_retry_offsets[4][32];
+  int cfg_retry_class[4][32];
 
   // Stored pages, keyed by location
   int page_handle[longint];
@@ -121,6 +123,9 @@ package pls_tb_pkg;
   int     reads_by_tag[int];  // read requests seen since the job was accepted
   int     duplicates_sent;
   longint last_cpl_cycle[int];  // cycle of the last completion by tag
+  int     die_active[`PLS_DIES];  // jobs queued or active per die
+  int     walk_entries[int][$];  // tag -> retry entries the model read, in order
+  int     walk_class[int];  // tag -> block class of the job
   int     last_status[int];  // status of the last completion by tag
 
   // Channel controls
@@ -182,6 +187,12 @@ package pls_tb_pkg;
       end
     end
     for (int d = 0; d < 32; d++) cfg_sticky[d] = 0;
+    for (int c = 0; c < 4; c++) begin
+      for (int e = 0; e < 32; e++) begin
+        cfg_retry_offsets[c][e] = '0;
+        cfg_retry_class[c][e] = 0;
+      end
+    end
   endfunction
 
   // The model keeps its own copy of the configuration for its ladder.
@@ -199,6 +210,10 @@ package pls_tb_pkg;
       for (int b = 0; b < 8; b++) void'(pls_cfg_set_llr(t, b, cfg_llr[t][b]));
     end
     for (int d = 0; d < 32; d++) void'(pls_cfg_set_sticky(d, cfg_sticky[d]));
+    for (int c = 0; c < 4; c++) begin
+      for (int e = 0; e < 32; e++)
+        void'(pls_cfg_set_retry(c, e, cfg_retry_offsets[c][e], cfg_retry_class[c][e]));
+    end
   endfunction
 
   // EXPECTED RESULT OF ONE JOB
@@ -299,9 +314,11 @@ package pls_tb_pkg;
     result.stop_reason = -1;
     if (status == PLS_STATUS_OK) begin
       result.data_handle = out;
-      if (pls_policy_read_count() == 1) begin
+      // only the released read decides whether the data bypasses the decoder
+      if (pls_policy_read_count() > 0) begin
         int read_die, entry, kind, weight, outcome;
-        void'(pls_policy_get_read(0, read_die, entry, kind, weight, outcome));
+        void'(pls_policy_get_read(pls_policy_read_count() - 1, read_die, entry, kind, weight,
+                                  outcome));
         result.bypass = (outcome == PLS_OUTCOME_BYPASS);
       end
     end else begin

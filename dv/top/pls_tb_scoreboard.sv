@@ -166,6 +166,11 @@ module pls_tb_scoreboard #(
           pls_cw_free(page_handle[want.page_key]);
           page_handle.delete(want.page_key);
         end
+        if (walk_entries.exists(tag) && walk_entries[tag].size() > 0)
+          error($sformatf("tag %0d completed with %0d reads of the model's walk not issued", tag,
+                          walk_entries[tag].size()));
+        walk_entries.delete(tag);
+        if (die_active[want.die] > 0) die_active[want.die]--;
         expected.delete(tag);
         tag_in_use[tag] = 0;
         jobs_completed++;

@@ -34,7 +34,9 @@ task automatic hold_reset(input int cycles);
   fault_delay.delete();
   last_in_cycle.delete();
   reads_by_tag.delete();
+  walk_entries.delete();
   for (int tag = 0; tag < `PLS_TAGS; tag++) tag_in_use[tag] = 0;
+  for (int die = 0; die < `PLS_DIES; die++) die_active[die] = 0;
   @(negedge clk);
   reset_request = 0;
 endtask
@@ -1212,6 +1214,295 @@ task automatic test_ceiling_exact();
   set_syn_ceiling(pls_model_default(PLS_CFG_SYN_CEILING));
 endtask
 
+// RETRY WALK
+// Entry e of block class c is set for a retention shift of 3 x ((e + rotation) mod 32) DAC
+// steps. The rotation puts the low-shift entries of each class at a different place in its
+// table, and class 3 has them just past the wrap.
+localparam int RETRY_SHIFT_STEP = 3;
+localparam int RETRY_ROTATION[4] = '{0, 8, 16, 30};
+localparam int WALK_DECODABLE_SHIFT = 45;
+
+// One LLR table per retry class, each with its own hard magnitude. Table 3 has magnitude 1,
+// which OFFSET 1 cancels, so a decode at a class-3 entry never converges and a wrong table
+// choice shows at the ports.
+localparam int WALK_LLR[4][8] = '{
+    '{8, 5, 3, 1, -1, -3, -5, -8},
+    '{6, 4, 2, 1, -1, -2, -4, -6},
+    '{11, 7, 4, 1, -1, -4, -7, -11},
+    '{1, 1, 1, 1, -1, -1, -1, -1}
+};
+
+int walk_sticky_ok;
+int walk_retry_ok;
+int walk_exhausted;
+int walk_other;
+
+function automatic int retry_target_shift(input int block_class, input int entry);
+  return RETRY_SHIFT_STEP * ((entry + RETRY_ROTATION[block_class]) % `PLS_ENTRIES);
+endfunction
+
+// Level k sits between states k-1 and k, so it moves down by about shift x (2k - 1) / 14.
+function automatic bit [`PLS_OFFSETS_W-1:0] retry_offsets_for(input int block_class,
+                                                             input int entry);
+  bit [`PLS_OFFSETS_W-1:0] offsets;
+  int shift;
+  shift = retry_target_shift(block_class, entry);
+  for (int level = 1; level <= `PLS_LEVELS; level++) begin
+    int offset;
+    offset = -((shift * (2 * level - 1) * 2 + 14) / 28);
+    offsets[8*(level-1)+:8] = 8'(offset);
+  end
+  return offsets;
+endfunction
+
+// Full retry tables, LLR tables per retry class, sticky presets and RETRY_LIMIT, written
+// over the register port, read back and mirrored into the model.
+task automatic program_retry_walk(input int limit);
+  bit [31:0] value;
+  bit [`PLS_OFFSETS_W-1:0] offsets;
+  for (int block_class = 0; block_class < 4; block_class++) begin
+    for (int entry = 0; entry < `PLS_ENTRIES; entry++) begin
+      cfg_retry_offsets[block_class][entry] = retry_offsets_for(block_class, entry);
+      cfg_retry_class[block_class][entry] = (entry + block_class) % 4;
+      for (int earlier = 0; earlier < entry; earlier++)
+        if (cfg_retry_offsets[block_class][earlier] == cfg_retry_offsets[block_class][entry])
+          error($sformatf("class %0d entries %0d and %0d share offsets", block_class, earlier,
+                          entry));
+    end
+  end
+
+  for (int block_class = 0; block_class < 4; block_class++) begin
+    for (int entry = 0; entry < `PLS_ENTRIES; entry++) begin
+      bit [11:0] address;
+      address = 12'(`PLS_REG_RETRY_BASE + 8 * (`PLS_ENTRIES * block_class + entry));
+      offsets = cfg_retry_offsets[block_class][entry];
+      axil_write(address, offsets[31:0]);
+      axil_write(address + 12'd4, {6'd0, 2'(cfg_retry_class[block_class][entry]), offsets[55:32]});
+    end
+  end
+
+  for (int block_class = 0; block_class < 4; block_class++) begin
+    for (int entry = 0; entry < `PLS_ENTRIES; entry++) begin
+      bit [11:0] address;
+      address = 12'(`PLS_REG_RETRY_BASE + 8 * (`PLS_ENTRIES * block_class + entry));
+      offsets = cfg_retry_offsets[block_class][entry];
+      axil_read(address, value);
+      if (value != offsets[31:0])
+        error($sformatf("retry class %0d entry %0d word 0 reads 0x%08h, written 0x%08h",
+                        block_class, entry, value, offsets[31:0]));
+      axil_read(address + 12'd4, value);
+      if (value != {6'd0, 2'(cfg_retry_class[block_class][entry]), offsets[55:32]})
+        error($sformatf("retry class %0d entry %0d word 1 reads 0x%08h", block_class, entry,
+                        value));
+    end
+  end
+
+  for (int table_index = 0; table_index < 4; table_index++) begin
+    for (int bin = 0; bin < 8; bin++) begin
+      cfg_llr[table_index][bin] = WALK_LLR[table_index][bin];
+      axil_write(12'(`PLS_REG_LLR_BASE + 4 * (8 * table_index + bin)),
+                 cfg_llr[table_index][bin] & PLS_LLR_VALUE_MASK);
+    end
+  end
+
+  for (int die = 0; die < `PLS_DIES; die++)
+    axil_write(12'(`PLS_REG_STICKY_BASE + 4 * die), cfg_sticky[die]);
+
+  cfg_retry_limit = limit;
+  axil_write(`PLS_REG_RETRY, (cfg_retry_limit << PLS_RETRY_LIMIT_SHIFT) |
+                                 (cfg_soft_delta << PLS_RETRY_SOFT_DELTA_SHIFT));
+  mirror_config();
+endtask
+
+// The sticky table read back over the register port against the model's copy.
+task automatic check_sticky_table(input string what);
+  bit [31:0] value;
+  for (int die = 0; die < `PLS_DIES; die++) begin
+    axil_read(12'(`PLS_REG_STICKY_BASE + 4 * die), value);
+    if (value != 32'(pls_cfg_get_sticky(die)))
+      error($sformatf("%s: STICKY[%0d] reads %0d, model %0d", what, die, value,
+                      pls_cfg_get_sticky(die)));
+  end
+endtask
+
+task automatic set_sticky(input int die, input int entry);
+  cfg_sticky[die] = entry;
+  axil_write(12'(`PLS_REG_STICKY_BASE + 4 * die), entry);
+  void'(pls_cfg_set_sticky(die, entry));
+endtask
+
+// One job on a fresh page of a die with no job in flight. The model walks the ladder now,
+// so its sticky copy moves on here, and the entries it read are kept for the read check.
+task automatic submit_walk(input int die, input int block_class, input int shift,
+                           output int tag, output int status, output int reads);
+  job_t job;
+  int block;
+  int page;
+  int cw;
+  int start;
+  longint key;
+  if (die_active[die] != 0) error($sformatf("die %0d already has a job in flight", die));
+  wait_free_tag(tag);
+  block = next_block++;
+  page = $urandom_range(4095, 0);
+  cw = $urandom_range(3, 0);
+  key = location_key(die, block, page, cw);
+  void'(make_page(die, block, page, cw, PAGE_CLEAN, 0.0, 0, 0, 0));
+  void'(pls_nand_set_retention(die, block, shift));
+  start = pls_cfg_get_sticky(die);
+
+  job.tag = `PLS_TAG_W'(tag);
+  job.die = `PLS_DIE_W'(die);
+  job.block = `PLS_BLOCK_W'(block);
+  job.page = `PLS_PAGE_W'(page);
+  job.cw = `PLS_CW_W'(cw);
+  job.block_class = `PLS_CLASS_W'(block_class);
+  job.duplicate = 0;
+  job.expected = expect_policy(tag, die, block, page, cw, block_class);
+  job.expected.check_details = 1;
+  job.expected.location = key;
+  job.expected.page_key = key;
+  status = job.expected.status;
+  reads = job.expected.reads;
+
+  // the walk order itself does not come from the model
+  walk_entries[tag] = {};
+  walk_class[tag] = block_class;
+  for (int index = 0; index < pls_policy_read_count(); index++) begin
+    int read_die, entry, kind, weight, outcome;
+    void'(pls_policy_get_read(index, read_die, entry, kind, weight, outcome));
+    if (read_die != die || kind != PLS_READ_HARD ||
+        entry != (start + index) % `PLS_ENTRIES)
+      error($sformatf("model read %0d of die %0d is die %0d kind %0d entry %0d, walk from %0d",
+                      index, die, read_die, kind, entry, start));
+    walk_entries[tag].push_back(entry);
+  end
+  if (reads != pls_policy_read_count() || reads > cfg_retry_limit + 1)
+    error($sformatf("model reports %0d reads, logs %0d, RETRY_LIMIT %0d", reads,
+                    pls_policy_read_count(), cfg_retry_limit));
+
+  if (status == PLS_STATUS_OK && reads == 1) walk_sticky_ok++;
+  else if (status == PLS_STATUS_OK) walk_retry_ok++;
+  else if (status == PLS_STATUS_UNCORRECTABLE && reads == cfg_retry_limit + 1) walk_exhausted++;
+  else walk_other++;
+  if (trace)
+    $display("TRACE %0d job tag %0d die %0d class %0d shift %0d sticky %0d: model %s after %0d reads",
+             cycle, tag, die, block_class, shift, start, status_name(status), reads);
+
+  die_active[die]++;
+  tag_in_use[tag] = 1;
+  job_queue.push_back(job);
+endtask
+
+// Retention shifts picked against the die's sticky entry: about a quarter of the jobs suit
+// the sticky entry, half suit a later entry of the walk and the rest suit none.
+task automatic test_retry_walk();
+  int dies[$];
+  int limit;
+  bit idle;
+  use_nand = 1;
+  data_ready_pct = 85;
+  cpl_ready_pct = 85;
+  limit = $urandom_range(12, 3);
+  while (dies.size() < 8) begin
+    int die;
+    die = $urandom_range(`PLS_DIES - 1, 0);
+    if (!(die inside {dies})) dies.push_back(die);
+  end
+  for (int die = 0; die < `PLS_DIES; die++) cfg_sticky[die] = $urandom_range(31, 0);
+  foreach (dies[index]) cfg_sticky[dies[index]] = $urandom_range(12, 0);
+  $display("INFO RETRY_LIMIT %0d, dies %p", limit, dies);
+  program_retry_walk(limit);
+
+  for (int index = 0; index < job_count; index++) begin
+    int free_dies[$];
+    int die;
+    int block_class;
+    int start;
+    int shift;
+    int pick;
+    int tag;
+    int status;
+    int reads;
+    forever begin
+      free_dies = dies.find(d) with (die_active[d] == 0);
+      if (free_dies.size() > 0) break;
+      @(posedge clk);
+    end
+    die = free_dies[$urandom_range(free_dies.size() - 1, 0)];
+    block_class = $urandom_range(3, 0);
+    start = pls_cfg_get_sticky(die);
+    pick = $urandom_range(99, 0);
+    shift = 70 + $urandom_range(20, 0);
+    if (pick < 75) begin
+      int choices[$];
+      for (int candidate = 0; candidate < 4; candidate++) begin
+        int sticky_shift;
+        sticky_shift = retry_target_shift(candidate, start);
+        if (pick < 25 && sticky_shift <= WALK_DECODABLE_SHIFT) choices.push_back(candidate * 32);
+        for (int step = 1; step <= limit && pick >= 25; step++) begin
+          int later;
+          later = retry_target_shift(candidate, (start + step) % `PLS_ENTRIES);
+          if (later <= WALK_DECODABLE_SHIFT && (later - sticky_shift > 8 || sticky_shift - later > 8))
+            choices.push_back(candidate * 32 + step);
+        end
+      end
+      if (choices.size() > 0) begin
+        int choice;
+        choice = choices[$urandom_range(choices.size() - 1, 0)];
+        block_class = choice / 32;
+        shift = retry_target_shift(block_class, (start + choice % 32) % `PLS_ENTRIES) +
+            $urandom_range(2, 0) - 1;
+      end else begin
+        shift = $urandom_range(30, 0);
+      end
+    end
+    if (shift < 0) shift = 0;
+    submit_walk(die, block_class, shift, tag, status, reads);
+  end
+
+  wait_idle(job_count * 100000, idle);
+  check_sticky_table("after the walk jobs");
+  $display("INFO model walks: %0d OK at the sticky entry, %0d OK in the walk, %0d exhausted, %0d other",
+           walk_sticky_ok, walk_retry_ok, walk_exhausted, walk_other);
+  if (walk_retry_ok == 0 || walk_exhausted == 0)
+    error("the jobs did not reach both a retry success and an exhausted walk");
+endtask
+
+// Sticky entry 30 with RETRY_LIMIT 4, so the walk reads 31, 0, 1 and 2.
+task automatic run_wrap_job(input int die, input int block_class, input int shift,
+                            input int want_status, input int want_reads, input string what);
+  int tag;
+  int status;
+  int reads;
+  bit idle;
+  submit_walk(die, block_class, shift, tag, status, reads);
+  if (status != want_status || reads != want_reads)
+    error($sformatf("%s: model gives %s after %0d reads, the case needs %s after %0d", what,
+                    status_name(status), reads, status_name(want_status), want_reads));
+  wait_idle(400000, idle);
+  check_sticky_table(what);
+endtask
+
+task automatic test_retry_wrap();
+  use_nand = 1;
+  for (int die = 0; die < `PLS_DIES; die++) cfg_sticky[die] = die;
+  cfg_sticky[5] = 30;
+  cfg_sticky[9] = 30;
+  program_retry_walk(4);
+
+  // class 3 suits shift 0 only at entry 2
+  run_wrap_job(5, 3, 0, PLS_STATUS_OK, 5, "success at entry 2");
+  if (pls_cfg_get_sticky(5) != 2) error("model sticky entry of die 5 is not 2");
+  set_sticky(5, 30);
+  run_wrap_job(5, 3, 60, PLS_STATUS_UNCORRECTABLE, 5, "walk 30, 31, 0, 1, 2 exhausted");
+  if (pls_cfg_get_sticky(5) != 30) error("model sticky entry of die 5 moved");
+
+  // class 0 suits shift 0 at entry 0
+  run_wrap_job(9, 0, 0, PLS_STATUS_OK, 3, "success at entry 0 after the wrap");
+  if (pls_cfg_get_sticky(9) != 0) error("model sticky entry of die 9 is not 0");
+endtask
+
 // MAIN
 initial begin
   bit idle;
@@ -1266,6 +1557,8 @@ initial begin
     "reset_4core_busy": test_reset_4core_busy();
     "parity_only": test_parity_only();
     "ceiling_exact": test_ceiling_exact();
+    "retry_walk": test_retry_walk();
+    "retry_wrap": test_retry_wrap();
     "mixed": begin
       data_ready_pct = 70;
       cpl_ready_pct = 60;
