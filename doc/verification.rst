@@ -88,6 +88,11 @@ top_decode_ber1e3           raw BER 1e-3 at Z = 256, clean codewords released as
 top_decode_ber4e3           raw BER 4e-3 at Z = 256, flips equal to the model
 top_nand_ladder             reads answered by the TLC channel with retention shift, the retry walk
                             and STICKY updates against the model's policy
+top_retry_walk              RETRY_LIMIT 3 to 12, full retry tables per block class, one LLR table
+                            per retry class, every read's offsets, every completion and STICKY
+                            against the model, one core
+top_retry_walk_4core        the same on four cores
+top_retry_wrap              S = 30 with RETRY_LIMIT 4 reads entries 30, 31, 0, 1, 2
 top_parity_errors           every error confined to parity columns (130 to 145), Z = 64
 top_parity_only_z256        the same at Z = 256, bit-exact with the model
 top_ceiling                 weight exactly SYN_CEILING is decoded, SYN_CEILING + 1 goes to the next
@@ -294,7 +299,8 @@ Not covered yet
   sequencer's soft step, wait queues and grants are part of that.
 * Completion at READ_TIMEOUT = 0 after 2^32 - 1 simulated cycles is not checked.
 * A timeout while a packet of the read is mid-stream cannot be reached with hard reads.
-* The hard-only build runs only the register tests. The other top-level and unit tests run
-  the default build.
+* The hard-only build runs the register tests and eleven top-level tests (the ``*_hard_only``
+  lines of the top-level list, with the file list ``dv/top/tb_top_hard_only.f``). The other
+  tests run the default build.
 * The Murphi models leave out what is listed above. Reset is covered only by simulation.
 * The gate-level run from unknown values and the layout runs are outside this plan.
