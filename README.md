@@ -114,9 +114,11 @@ tests are also in `dv/known_issues.txt`, so that `make test` runs and reports th
 - At soft reads of raw BER 1.9e-2, beyond the required point, the fixed-point decoder fails 5.67
   times as often as floating point. Hard reads share the LLR table entries 0 and 7 and the offset
   with soft reads, and two tuning rounds found no setting that serves both.
-- Full-size synthesis meets 450 MHz only by the layout estimate of synthesis (6 ps). Before repair, with
-  ideal wires and no buffering, the worst path is -5.7 ns on the pending-column clear decode in
-  each core, a high-fan-out net. No layout has been run yet.
+- Full-size synthesis meets 450 MHz only by the layout estimate of synthesis (6 ps), whose latest
+  path runs in each core from the phase-2 pair register to the APP register of bank A. Before
+  repair, with ideal wires and no buffering, the worst path is -5.7 ns, from the write-back
+  address register through the pending-column clear decode of the core's issue sequencer, a
+  high-fan-out net. No layout has been run yet.
 - The core's hazard stall is never reached with the generated column order, so the core testbench
   cannot see it. The stall logic is exercised by the issue sequencer's own test (core_issue_*).
 - A completion after 2^32 - 1 counted cycles with READ_TIMEOUT = 0 is checked only in the
