@@ -173,7 +173,8 @@ job_tracker   job_tracker_random, job_tracker_random_2, job_tracker_full, job_tr
               job_tracker_reset
 seq           seq_decisions, seq_timeout_late_packet, seq_count_enable, seq_timeout_zero,
               seq_timeout_burst, seq_malformed, seq_read_ids, seq_slots, seq_back_to_back,
-              seq_random_1, seq_random_2, seq_reset, seq_reset_2
+              seq_random_1, seq_random_2, seq_reset, seq_reset_2, seq_same_tag_burst,
+              seq_same_tag_burst_2
 ingest        ingest_hard, ingest_malformed, ingest_reset, ingest_z64, ingest_back_to_back
 cw_buffer     cw_buffer_random, cw_buffer_random_2, cw_buffer_reset, cw_buffer_random_z64,
               cw_buffer_reset_z64
@@ -266,8 +267,13 @@ same events applied one at a time in order. It covers the read-ID fields of the 
 generation, packets looked up, packets due) and leaves out the ladder fields, which follow the
 same forwarding paths. The sequencer as built has three stages (E0, E1, E2) and holds an
 event for one cycle when its tag is being looked up, which the model does not describe. The
-built pipeline is checked by seq_back_to_back, the random sequencer tests and
-top_same_tag_events.
+built pipeline is checked by seq_back_to_back, seq_same_tag_burst, the random sequencer tests
+and top_same_tag_events. The hold is needed: without it seq_same_tag_burst fails. The three
+forwarding paths (from E2, from the held copy and from the previous write) are not reached by
+any event sequence that the neighbours of this build can produce, because every event that
+reads a job's row answers a request sent at least four cycles earlier. Tests pass with each
+path removed, and no proof of that equivalence has been run. Grant events of the soft-plane
+sets and of rebuild will reach them.
 
 Counterexamples and their tests:
 

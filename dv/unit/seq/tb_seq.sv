@@ -19,6 +19,7 @@ module tb_seq;
   localparam int O_WRONG_SENSE = 10;
   localparam int O_BAD_LENGTH = 11;
   localparam int OUTCOMES = 12;
+  localparam int O_LATE = 12;  // packet looked up close to the timeout, never drawn at random
 
   localparam int MAX_READS = 40;
   localparam int FIN_BOUND = 16;  // cycles from the timer reaching its count to the completion
@@ -259,6 +260,11 @@ module tb_seq;
   int dd_max = 30;
   int rdone_min = 2;
   int rdone_max = 20;
+  bit packet_any_order = 0;  // the ingest takes the first packet that is ready
+  int echo_pct = 0;  // duplicate lookup of a read next to its own result
+  int fin_ready_pct = 100;
+  int late_early = 4;  // a late packet comes this many cycles before the timeout at most
+  int late_after = 12;
 
   // ---------------------------------------------------------------------------------------
   // REGISTER FILE MODEL
@@ -332,6 +338,7 @@ module tb_seq;
   bit job_expect_fin[`PLS_TAGS];
   bit job_expect_no_id[`PLS_TAGS];
   bit job_wait_timeout[`PLS_TAGS];
+  bit job_late_dropped[`PLS_TAGS];  // late packet dropped, its generation already counted down
   int job_exp_status[`PLS_TAGS];
   int job_exp_flips[`PLS_TAGS];
   int job_slot[`PLS_TAGS];
@@ -439,6 +446,7 @@ module tb_seq;
       job_expect_fin[tag] = 0;
       job_expect_no_id[tag] = 0;
       job_wait_timeout[tag] = 0;
+      job_late_dropped[tag] = 0;
       job_slot[tag] = -1;
       jobs_started++;
       issue_next(tag);
@@ -466,6 +474,7 @@ module tb_seq;
     int gen;
     int sense;
     int outcome;
+    bit late;
     longint ready_cycle;
   } packet_t;
   packet_t packets[$];
@@ -512,17 +521,31 @@ module tb_seq;
         outcome = job_script[tag][job_reads[tag]];
         job_outcome[tag] = outcome;
         job_reads[tag]++;
-        if (outcome == O_LOST) begin
+        if (outcome == O_LOST || outcome == O_LATE) begin
           job_wait_timeout[tag] = 1;
           job_start_count[tag] = timer_count;
           job_reach_cycle[tag] = -1;
           expect_fin(tag, `PLS_ST_READ_ERROR, 0);
-        end else begin
+        end
+        if (outcome == O_LATE) begin
+          // The packet races the timeout. Its payload is what the read gives if it wins.
+          packet_t packet;
+          automatic longint limit = (cfg_read_timeout == 0) ? 64'hFFFF_FFFF : cfg_read_timeout;
+          packet.tag = tag;
+          packet.gen = gen;
+          packet.sense = 0;
+          packet.outcome = ($urandom_range(1) == 0) ? O_DECODE_OK : O_ABOVE;
+          packet.late = 1;
+          packet.ready_cycle = cycle + limit + $urandom_range(0, late_early + late_after)
+              - late_early;
+          packets.push_back(packet);
+        end else if (outcome != O_LOST) begin
           packet_t packet;
           packet.tag = tag;
           packet.gen = gen;
           packet.sense = (outcome == O_WRONG_SENSE) ? 3 : 0;
           packet.outcome = outcome;
+          packet.late = 0;
           packet.ready_cycle = cycle + $urandom_range(1, 12);
           packets.push_back(packet);
         end
@@ -537,6 +560,7 @@ module tb_seq;
     packet.gen = gen;
     packet.sense = 0;
     packet.outcome = O_BYPASS;
+    packet.late = 0;
     packet.ready_cycle = cycle;
     packets.push_back(packet);
   endtask
@@ -558,6 +582,21 @@ module tb_seq;
   int drops = 0;
   int retries = 0;
   int fails = 0;
+  int late_accepted = 0;
+  int late_dropped = 0;
+  int echoes = 0;
+  int echo_delay;
+  int echo_tag;
+  longint echo_cycle = -10;
+
+  task automatic send_echo();
+    hdr_valid  <= 1'b1;
+    hdr_rid    <= {`PLS_GEN_W'(current.gen), `PLS_TAG_W'(current.tag)};
+    hdr_sense  <= '0;
+    echo_cycle = cycle;
+    echo_tag   = current.tag;
+    echoes++;
+  endtask
 
   task automatic fill_result(input packet_t packet, input int slot);
     automatic int outcome = packet.outcome;
@@ -613,8 +652,22 @@ module tb_seq;
     end else begin
       case (ingest_state)
         IN_IDLE: begin
-          if (packets.size() > 0 && packets[0].ready_cycle <= cycle) begin
-            current = packets.pop_front();
+          // A late packet goes ahead of the others, so that it meets its timeout.
+          automatic int pick = -1;
+          foreach (packets[index]) begin
+            if (pick < 0 && packets[index].ready_cycle <= cycle && packets[index].late) begin
+              pick = index;
+            end
+          end
+          foreach (packets[index]) begin
+            if (pick < 0 && packets[index].ready_cycle <= cycle
+                && (index == 0 || packet_any_order)) begin
+              pick = index;
+            end
+          end
+          if (pick >= 0) begin
+            current = packets[pick];
+            packets.delete(pick);
             ingest_state <= IN_LOOKUP;
           end
         end
@@ -638,6 +691,22 @@ module tb_seq;
         automatic int expected = !live ? `PLS_HDR_DROP : (current.sense != 0) ? `PLS_HDR_FAIL
             : `PLS_HDR_ACCEPT;
         automatic int held = 0;
+        // A late packet is accepted unless the timeout was processed first, which is legal
+        // only once the read has counted READ_TIMEOUT cycles.
+        if (current.late && live) begin
+          if (hdr_resp_action == `PLS_HDR_DROP && job_reach_cycle[tag] >= 0) begin
+            late_dropped++;
+            expected = `PLS_HDR_DROP;
+            rid_out[tag] = 0;
+            rid_due[tag][current.gen] = 1;
+            job_late_dropped[tag] = 1;
+          end else if (hdr_resp_action == `PLS_HDR_ACCEPT) begin
+            late_accepted++;
+            job_outcome[tag] = current.outcome;
+            job_wait_timeout[tag] = 0;
+            job_expect_fin[tag] = 0;
+          end
+        end
         for (int slot = 0; slot < `PLS_MEMBER_SLOT; slot++) held += slot_held[slot];
         if (!hdr_resp_valid) fail("no header answer in the cycle after the lookup");
         if (expected == `PLS_HDR_ACCEPT && hdr_resp_action == `PLS_HDR_RETRY
@@ -688,8 +757,24 @@ module tb_seq;
           fill_result(current, current_slot);
           s_res_valid  <= 1'b1;
           ingest_state <= IN_RESULT;
+          echo_delay = -1;
+          if ($urandom_range(99) < echo_pct && next_gen(current.tag) != current.gen) begin
+            echo_delay = $urandom_range(0, 2);
+          end
+          if (echo_delay == 0) send_echo();
         end else begin
           ingest_state <= IN_IDLE;
+        end
+      end
+      // A duplicate of the packet just accepted is looked up next to its result.
+      if (ingest_state == IN_RESULT && echo_delay > 0) begin
+        echo_delay--;
+        if (echo_delay == 0) send_echo();
+      end
+      if (cycle == echo_cycle + 2) begin
+        if (!hdr_resp_valid || hdr_resp_action != `PLS_HDR_DROP) begin
+          fail($sformatf("tag %0d: duplicate lookup answered %0d, expected a drop", echo_tag,
+                         hdr_resp_action));
         end
       end
       if (ingest_state == IN_RESULT && s_res_valid && s_res_ready) begin
@@ -837,6 +922,10 @@ module tb_seq;
   // ---------------------------------------------------------------------------------------
   // COMPLETIONS, TIMEOUTS AND PULSES
   always @(posedge clk) begin
+    if (fin_ready_pct < 100) m_fin_ready <= ($urandom_range(99) < fin_ready_pct);
+  end
+
+  always @(posedge clk) begin
     if (rst_n) begin
       for (int tag = 0; tag < `PLS_TAGS; tag++) begin
         if (job_active[tag] && job_wait_timeout[tag] && job_reach_cycle[tag] < 0) begin
@@ -877,7 +966,7 @@ module tb_seq;
         if (job_wait_timeout[tag] && job_reach_cycle[tag] < 0) begin
           fail($sformatf("tag %0d: timed out before READ_TIMEOUT counted cycles", tag));
         end
-        if (job_wait_timeout[tag]) begin
+        if (job_wait_timeout[tag] && !job_late_dropped[tag]) begin
           rid_out[tag] = 0;
           rid_due[tag][job_gen[tag]] = 1;
         end
@@ -910,17 +999,43 @@ module tb_seq;
   int seen_hold = 0;
   int seen_forward_e2 = 0;
   int seen_forward_w = 0;
+  int seen_forward_cap = 0;
   int seen_collision = 0;
 
   always @(posedge clk) begin
     if (rst_n && dut.e1_valid_reg) begin
       if (dut.hold) seen_hold++;
       if (dut.e2_we_reg && dut.e2_tag_reg == dut.e1_tag_reg) seen_forward_e2++;
-      else if (!dut.cap_valid_reg && dut.w_valid_reg && dut.w_tag_reg == dut.e1_tag_reg) begin
-        seen_forward_w++;
-      end
+      else if (dut.cap_valid_reg) seen_forward_cap++;
+      else if (dut.w_valid_reg && dut.w_tag_reg == dut.e1_tag_reg) seen_forward_w++;
     end
     if (rst_n && dut.e0_load && !dut.job_rd_en) seen_collision++;
+  end
+
+  // Events of one tag taken one and two cycles apart, timer events included, and events taken
+  // in the cycle their tag's lookup is answered.
+  longint port_event_cycle[`PLS_TAGS];
+  int close_events[3];
+  int lookup_meets_event = 0;
+
+  initial foreach (port_event_cycle[tag]) port_event_cycle[tag] = -100;
+
+  always @(posedge clk) begin
+    automatic int taken_tag = -1;
+    if (dut.take_timer) taken_tag = dut.timer_ev_tag;
+    else if (s_rdone_valid && s_rdone_ready) taken_tag = s_rdone_tag;
+    else if (s_dd_valid && s_dd_ready) taken_tag = s_dd_tag;
+    else if (s_res_valid && s_res_ready) taken_tag = s_res_rid[`PLS_TAG_W-1:0];
+    else if (s_new_valid && s_new_ready) taken_tag = s_new_tag;
+    if (rst_n && taken_tag >= 0) begin
+      if (cycle - port_event_cycle[taken_tag] <= 2) begin
+        close_events[cycle-port_event_cycle[taken_tag]]++;
+      end
+      port_event_cycle[taken_tag] = cycle;
+    end
+    if (rst_n && hdr_resp_valid && taken_tag >= 0 && dut.u_rid.lk_tag == taken_tag) begin
+      lookup_meets_event++;
+    end
   end
 
   // ---------------------------------------------------------------------------------------
@@ -1193,6 +1308,7 @@ module tb_seq;
         packet.gen = rid_last[tag];
         packet.sense = 0;
         packet.outcome = O_BYPASS;
+        packet.late = 0;
         packet.ready_cycle = cycle;
         packets.push_front(packet);
         strays++;
@@ -1223,6 +1339,62 @@ module tb_seq;
     end
     strays_on = 0;
     if (seen_hold == 0) fail("no event was held behind a lookup of its tag");
+  endtask
+
+  // Events of a few hot tags close together: zero-latency neighbours, the next job of a hot tag
+  // waiting at the port for its completion, duplicate lookups next to results, and packets
+  // that race their read's timeout, while other tags keep the engine busy.
+  task automatic test_same_tag_burst(input int jobs);
+    localparam int HOT_TAGS = 4;
+    localparam int BUSY_TAGS = 12;  // other tags active at most, so only late packets time out
+    automatic int submitted = 0;
+    int menu[$];
+    menu = '{O_BYPASS, O_DECODE_OK, O_ABOVE, O_CRC_BAD, O_NO_CONVERGE, O_RELEASE_FAIL,
+             O_AT_CEILING, O_ERASED, O_LATE, O_LATE, O_LATE};
+    packet_any_order = 1;
+    packet_min = 0;
+    packet_max = 2;
+    dd_min = 0;
+    dd_max = 1;
+    rdone_min = 0;
+    rdone_max = 1;
+    echo_pct = 70;
+    count_en_forced = 1;
+    cfg_read_timeout = 200;
+    cfg_retry_limit = 3;
+    strays_on = 1;
+    while (submitted < jobs && errors == 0) begin
+      automatic int busy = 0;
+      // In the second half completions are back-pressured, so a timer event can wait while the
+      // late packet is accepted and its result arrives. The completion bound is not checked then.
+      if (submitted == jobs / 2) begin
+        check_fin_bound = 0;
+        fin_ready_pct = 40;
+      end
+      for (int tag = HOT_TAGS * 2; tag < `PLS_TAGS; tag++) busy += job_active[tag];
+      if (submit_queue.size() < 2) begin
+        automatic bit hot = $urandom_range(1) || busy >= BUSY_TAGS;
+        automatic int tag = hot ? $urandom_range(HOT_TAGS - 1)
+            : $urandom_range(HOT_TAGS * 2, `PLS_TAGS - 1);
+        automatic bit queued = 0;
+        foreach (submit_queue[index]) queued |= (submit_queue[index].tag == tag);
+        if (!queued && (hot || !job_active[tag])) begin
+          int outcomes[$];
+          for (int index = 0; index < 6; index++) begin
+            outcomes.push_back(menu[$urandom_range(menu.size() - 1)]);
+          end
+          submit(tag, $urandom_range(`PLS_DIES - 1), $urandom_range(3), outcomes);
+          submitted++;
+        end
+      end
+      @(posedge clk);
+    end
+    fin_ready_pct = 100;
+    m_fin_ready <= 1'b1;
+    wait_idle(50000);
+    strays_on = 0;
+    if (seen_hold == 0) fail("no event was held behind a lookup of its tag");
+    if (late_accepted == 0 || late_dropped == 0) fail("late packets did not both win and lose");
   endtask
 
   task automatic test_random(input int jobs, input bit with_reset);
@@ -1283,6 +1455,7 @@ module tb_seq;
       "read_ids": test_read_ids();
       "slots": test_slots();
       "back_to_back": test_back_to_back();
+      "same_tag_burst": test_same_tag_burst(1500);
       "random": test_random(600, 0);
       "reset": test_random(600, 1);
       default: fail({"unknown test ", test_name});
@@ -1294,8 +1467,12 @@ module tb_seq;
              status_count[2], status_count[3]);
     $display("%s: %0d decodes, %0d releases, %0d drops, %0d fails, %0d retries", test_name,
              decodes, releases_seen, drops, fails, retries);
-    $display("%s: pipeline hold %0d, forward from E2 %0d, from the last write %0d, table collision %0d, strays %0d",
-             test_name, seen_hold, seen_forward_e2, seen_forward_w, seen_collision, strays);
+    $display("%s: pipeline hold %0d, forward from E2 %0d, from the held copy %0d, from the last write %0d, table collision %0d, strays %0d",
+             test_name, seen_hold, seen_forward_e2, seen_forward_cap, seen_forward_w,
+             seen_collision, strays);
+    $display("%s: same tag taken 1 apart %0d, 2 apart %0d, lookup next to an event %0d, duplicate lookups %0d, late packets accepted %0d dropped %0d",
+             test_name, close_events[1], close_events[2], lookup_meets_event, echoes,
+             late_accepted, late_dropped);
     if (timeout_latency_max >= 0) begin
       $display("METRIC seq_timeout_completion_cycles %0d", timeout_latency_max);
     end

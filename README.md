@@ -130,3 +130,5 @@ tests are also in `dv/known_issues.txt`, so that `make test` runs and reports th
   gate-level test have not been run. They join once every unit runs at the top level.
 - One mutant (M05, the job tracker's bypass reset value) survives and is waived in
   `dv/mutants/waivers.txt`.
+- The sequencer's three forwarding paths of job state are not reached by any event sequence of
+  this build, so no test fails when one is removed. No equivalence proof has been run.
