@@ -123,21 +123,20 @@ Port                 Dir  Width Meaning
 Write path
 ~~~~~~~~~~
 
-=============== ==== ===== ==================================
+=============== ==== ===== ===================================================
 Port            Dir  Width Meaning
-=============== ==== ===== ==================================
+=============== ==== ===== ===================================================
 ``s_wr_tvalid`` in   1     information beats in
-``s_wr_tready`` out  1     held low
-``s_wr_tdata``  in   Z
-``s_wr_tlast``  in   1
-``m_wr_tvalid`` out  1     held low
+``s_wr_tready`` out  1
+``s_wr_tdata``  in   Z     information column, one per beat, columns 0 to 129
+``s_wr_tlast``  in   1     last beat of a codeword (beat 129)
+``m_wr_tvalid`` out  1     codeword beats out
 ``m_wr_tready`` in   1
-``m_wr_tdata``  out  Z     zero
-``m_wr_tlast``  out  1     zero
-=============== ==== ===== ==================================
+``m_wr_tdata``  out  Z     codeword column, one per beat, columns 0 to 145
+``m_wr_tlast``  out  1     last beat of a codeword (beat 145)
+=============== ==== ===== ===================================================
 
-The write-path encoder is not built yet. Its ports exist so that the top level keeps its final
-shape, and they hold ready and valid low.
+The write path is described under Write-path encoder below.
 
 Registers
 ---------
@@ -145,8 +144,9 @@ Registers
 Every register is 32 bits. Bits not listed read as zero and ignore writes. The addresses outside
 the map are 0x03C, 0x040 to 0x0FC, 0x180 to 0x1FC and 0x280 to 0x3FC. A read there returns zero
 with SLVERR, and a write changes nothing and returns SLVERR. Every mapped address answers OKAY,
-except a retry-table write with a partial strobe. A write to a read-only register or to the
-statistics space is ignored.
+except a retry-table write with a partial strobe. A write to a read-only register is ignored.
+The statistics space runs from 0x800 to 0xFFC. Its unlisted addresses read zero, ignore writes
+and answer OKAY.
 
 ==================== ================= ====== =========== ============================================
 Register             Address           Access Reset       Fields
@@ -172,7 +172,14 @@ ID_RETIRE            0x038             WO     none        tag [5:0], reads zero
 STICKY[d]            0x100 + 4d        RW     0           retry entry [4:0], die d = 0 to 31
 LLR[t][b]            0x200 + 32t + 4b  RW     default     LLR [4:0], table t = 0 to 3, bin b = 0 to 7
 RETRY_ENTRY[c][e]    0x400 + 256c + 8e RW     0           two words, class c = 0 to 3, entry 0 to 31
-statistics           0x800 to 0xFFC    RO     0           reads zero, writes ignored
+STATS_CONTROL        0x800             RW     0x00000A02  BIN_SHIFT [3:0], INTERVAL_SHIFT [12:8]
+STATS_SEQUENCE       0x804             RO     0           snapshots taken [31:0], wraps
+STATS_COUNT          0x808             RO     0           codewords in the snapshot [31:0]
+STATS_MIN            0x80C             RO     0           least error weight [15:0]
+STATS_MAX            0x810             RO     0           greatest error weight [15:0]
+STATS_SUM            0x814             RO     0           sum of error weights [31:0], saturating
+STATS_HIST[b]        0x840 + 4b        RO     0           codewords in bin b = 0 to 15 [31:0],
+                                                          saturating
 ==================== ================= ====== =========== ============================================
 
 RC means that a write of any value clears the register.
@@ -197,7 +204,7 @@ ENABLE is 0 the descriptor port is not ready. Jobs already accepted go on and co
 SOFT_EN and REBUILD_EN allow the soft step and the rebuild step. In a build without the soft
 path or without rebuild the matching bit reads 0 and ignores writes, so the hard-only build
 resets to 0x00000008. SOFT_DELTA and STRIPE_MASK stay writable in every build. CRC_INSERT
-selects whether the encoder writes the CRC field. It has no effect until the encoder is built.
+selects whether the encoder writes the CRC field.
 
 ERROR and the counters
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -211,8 +218,7 @@ Bit             Set when
 =============== ===================================================================
 DUP_TAG         a descriptor arrives with a tag that is still active
 STRAY           a sense packet is dropped because it matches no outstanding read
-WRITE_FRAMING   a write-path input TLAST is not on beat 129 (never set until the
-                encoder is built)
+WRITE_FRAMING   a write-path input TLAST is not on beat 129
 NO_READ_ID      a read found no usable read ID for its tag
 =============== ===================================================================
 
@@ -513,6 +519,73 @@ An error-free codeword (zero syndrome, CRC passes) puts its first beat out withi
 its last input beat, when the data-out port is ready and no other bypass packet is open or
 waiting.
 
+Statistics
+----------
+
+The block keeps an error-weight histogram of the codewords it checks, so that firmware can
+estimate the raw bit error rate without reading the completions. The error weight of a codeword
+is its corrected-bit count from the release check, the value that ``m_cpl_flips`` carries for an
+OK job (0 for a codeword released as read).
+
+A codeword is counted when its release check passes and it has been used: after the handshake
+of its last data beat for a codeword released as read or decoded, and after it has been added to
+the accumulator for a stripe member. Stripe members count, because each is a read of its own
+die and its weight is its own. A rebuilt codeword is not counted, because its weight is a sum
+over other dies. A release check that fails counts nothing.
+
+Counting runs in intervals of 2^INTERVAL_SHIFT codewords. For every counted codeword the running
+interval adds one to the bin min(weight >> BIN_SHIFT, 15), adds the weight to the sum and keeps
+the least and the greatest weight. When the interval holds 2^INTERVAL_SHIFT codewords, its
+figures are copied to the snapshot registers in one cycle, STATS_SEQUENCE increases by one, and
+the next codeword starts a new interval. Every count and the sum stop at 0xFFFFFFFF.
+
+================ ======= ======= ==========================================================
+Field            Bits    Reset   Meaning
+================ ======= ======= ==========================================================
+BIN_SHIFT        3:0     2       histogram bin width, 2^BIN_SHIFT corrected bits
+INTERVAL_SHIFT   12:8    10      interval length, 2^INTERVAL_SHIFT codewords, 0 to 31
+================ ======= ======= ==========================================================
+
+A write to STATS_CONTROL empties the running interval, and the new settings apply from the next
+codeword. The snapshot is kept. STATS_SEQUENCE is a sequence number, not a count, and wraps to 0.
+A register read whose AR handshake falls in the cycle of a snapshot update returns the value
+from before the update. To read a consistent snapshot, firmware reads STATS_SEQUENCE, the
+fields it needs and STATS_SEQUENCE again, and reads again if the two differ. The raw BER
+estimate is STATS_SUM over STATS_COUNT x 146 x Z bits. Reset clears the snapshot, the running
+interval and STATS_SEQUENCE.
+
+Write-path encoder
+------------------
+
+The encoder takes the 130 information columns of a codeword on ``s_wr`` and sends the whole
+codeword of 146 columns on ``m_wr``. Columns 0 to 129 leave as they came in, except that with
+CRC_INSERT set the top 32 bits of column 129 are replaced by the CRC-32C of the codeword's first
+130 x Z - 32 bits, with crc[0] at bit Z - 32. Columns 130 to 145 are the parity of the code,
+computed from the columns as sent. CRC_INSERT is sampled at the first beat of each codeword.
+
+Both streams follow the AXI rules, and ``s_wr_tready`` never depends on ``s_wr_tvalid``. With
+the input always valid and the output always ready, the output carries one beat in every cycle,
+146 beats per codeword and no idle cycle between codewords, and the input is ready in 130 of
+every 146 cycles. The rate is one codeword per 146 cycles, 4,096 bytes of user data per 325 ns
+at 450 MHz.
+
+A codeword whose input is not framed as 130 beats with TLAST on beat 129 sets
+ERROR.WRITE_FRAMING and gets no parity:
+
+================================= =============================================================
+Input                             Output
+================================= =============================================================
+TLAST on beat k, k < 129          columns 0 to k, TLAST on column k. The next input beat
+                                  starts a new codeword.
+no TLAST on beat 129              columns 0 to 129, TLAST on column 129. The input beats that
+                                  follow are consumed and dropped up to and including the next
+                                  TLAST, and the beat after it starts a new codeword.
+================================= =============================================================
+
+An output packet shorter than 146 beats is therefore always a framing error, and the buffer
+manager discards it. Reset empties the encoder, and the first input beat after reset is beat 0
+of a codeword.
+
 Where requests meet
 -------------------
 
@@ -547,7 +620,10 @@ retry entry stored by a word-1     a read request that takes the entry in that c
 write and read by the sequencer    new entry
 retry-table register read while    the register read waits until the sequencer's read ends
 the sequencer reads the table
-statistics read                    statistics are not built yet and read zero
+statistics read in the cycle of a   the read returns the snapshot from before the update
+snapshot update
+STATS_CONTROL write and a counted  the codeword is counted in the interval that the write
+codeword in one cycle              starts
 a freed slot wanted by a wait      the grant takes it, and the packet waits for the next slot
 queue grant and a first beat
 bypass and decoded packet ready    bypass first, decoded resumes after its TLAST, the fairness
@@ -606,7 +682,6 @@ Integration rules:
   new read.
 * The buffer manager is reset with the block, so both streams restart at a packet boundary. A
   write-path packet cut by reset would otherwise be taken as a new one, shifted, and given a
-  valid CRC. The encoder sets ERROR.WRITE_FRAMING when an input TLAST is not on beat 129. The
-  encoder is not built yet.
+  valid CRC. The encoder sets ERROR.WRITE_FRAMING when an input TLAST is not on beat 129.
 * Firmware treats every job active at reset as lost, and it reprograms the retry table, the
   LLR tables and the sticky table before setting ENABLE.
