@@ -105,6 +105,13 @@
 `define PLS_REG_LLR_BASE 12'h200  // + 4 * (8 * table + bin)
 `define PLS_REG_RETRY_BASE 12'h400  // + 8 * (32 * class + entry), two words
 `define PLS_REG_STATS_BASE 12'h800
+`define PLS_REG_STATS_CONTROL 12'h800
+`define PLS_REG_STATS_SEQUENCE 12'h804
+`define PLS_REG_STATS_COUNT 12'h808
+`define PLS_REG_STATS_MIN 12'h80C
+`define PLS_REG_STATS_MAX 12'h810
+`define PLS_REG_STATS_SUM 12'h814
+`define PLS_REG_STATS_HIST_BASE 12'h840  // + 4 * bin
 
 `define PLS_ID_VALUE 32'h504C_5301
 
@@ -121,6 +128,15 @@
 `define PLS_ERR_NO_READ_ID 3
 `define PLS_ERR_BITS 4
 
+// STATS_CONTROL fields
+`define PLS_STATS_BIN_SHIFT_LSB 0
+`define PLS_STATS_BIN_SHIFT_W 4
+`define PLS_STATS_INTERVAL_SHIFT_LSB 8
+`define PLS_STATS_INTERVAL_SHIFT_W 5
+`define PLS_STATS_BINS 16
+`define PLS_STATS_BIN_W 4  // histogram bin index
+`define PLS_STATS_WORD_W 9  // word offset inside the statistics space
+
 // Configuration defaults
 `define PLS_DEF_MAX_ITER 6'd20
 `define PLS_DEF_STALL_ITERS 4'd3
@@ -131,6 +147,8 @@
 `define PLS_DEF_SOFT_DELTA 8'd6
 `define PLS_DEF_READ_TIMEOUT 32'h0010_0000
 `define PLS_DEF_STRIPE_MASK 32'hFFFF_FFFF
+`define PLS_DEF_STATS_BIN_SHIFT 4'd2
+`define PLS_DEF_STATS_INTERVAL_SHIFT 5'd10
 // LLR per bin, bin 0 in the low five bits, two's complement
 `define PLS_DEF_LLR_TABLE {5'b11000, 5'b11011, 5'b11101, 5'b11111, 5'b00001, 5'b00011, 5'b00101, 5'b01000}  // bins 7 down to 0: -8, -5, -3, -1, +1, +3, +5, +8
 

@@ -261,6 +261,36 @@ module pls_ldpc_top #(
   assign m_wr_tdata = {Z{1'b0}};
   assign m_wr_tlast = 1'b0;
 
+  // STATISTICS
+  // A codeword counts when its release check passed and its release is done, which covers
+  // stripe members and leaves out the rebuilt codeword, whose done goes to the rebuild unit.
+  wire                                   st_valid;
+  wire [               `PLS_FLIPS_W-1:0] st_weight;
+  wire                                   stats_ctl_wr_en;
+  wire [     `PLS_STATS_BIN_SHIFT_W-1:0] stats_ctl_wr_bin_shift;
+  wire [`PLS_STATS_INTERVAL_SHIFT_W-1:0] stats_ctl_wr_interval_shift;
+  wire [                           31:0] stats_ctl_value;
+  wire                                   stats_rd_en;
+  wire [          `PLS_STATS_WORD_W-1:0] stats_rd_word;
+  wire [                           31:0] stats_rd_data;
+
+  assign st_valid  = rdone_valid && rdone_ready && rdone_pass;
+  assign st_weight = rdone_flips;
+
+  pls_stats u_stats (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_st_valid(st_valid),
+      .s_st_weight(st_weight),
+      .ctl_wr_en(stats_ctl_wr_en),
+      .ctl_wr_bin_shift(stats_ctl_wr_bin_shift),
+      .ctl_wr_interval_shift(stats_ctl_wr_interval_shift),
+      .ctl_value(stats_ctl_value),
+      .rd_en(stats_rd_en),
+      .rd_word(stats_rd_word),
+      .rd_data(stats_rd_data)
+  );
+
   // REGISTER FILE AND TABLES
   pls_regs #(
       .Z(Z),
@@ -316,7 +346,14 @@ module pls_ldpc_top #(
       .err_stray(err_stray),
       .err_write_framing(1'b0),
       .err_no_read_id(err_no_read_id),
-      .active_jobs(active_jobs)
+      .active_jobs(active_jobs),
+      .stats_ctl_wr_en(stats_ctl_wr_en),
+      .stats_ctl_wr_bin_shift(stats_ctl_wr_bin_shift),
+      .stats_ctl_wr_interval_shift(stats_ctl_wr_interval_shift),
+      .stats_ctl_value(stats_ctl_value),
+      .stats_rd_en(stats_rd_en),
+      .stats_rd_word(stats_rd_word),
+      .stats_rd_data(stats_rd_data)
   );
 
   // JOB TRACKER

@@ -73,7 +73,16 @@ module pls_regs #(
     input wire                  err_stray,
     input wire                  err_write_framing,
     input wire                  err_no_read_id,
-    input wire [  `PLS_TAG_W:0] active_jobs
+    input wire [  `PLS_TAG_W:0] active_jobs,
+
+    // STATISTICS
+    output wire                                   stats_ctl_wr_en,
+    output wire [     `PLS_STATS_BIN_SHIFT_W-1:0] stats_ctl_wr_bin_shift,
+    output wire [`PLS_STATS_INTERVAL_SHIFT_W-1:0] stats_ctl_wr_interval_shift,
+    input  wire [                           31:0] stats_ctl_value,
+    output wire                                   stats_rd_en,
+    output wire [          `PLS_STATS_WORD_W-1:0] stats_rd_word,
+    input  wire [                           31:0] stats_rd_data
 );
 
   localparam [1:0] RESP_OKAY = 2'b00;
@@ -182,6 +191,7 @@ module pls_regs #(
   assign wr_read_timeout = write_go && is_ctrl(`PLS_REG_READ_TIMEOUT, wr_word);
   assign wr_stripe_mask = write_go && is_ctrl(`PLS_REG_STRIPE_MASK, wr_word);
   assign wr_id_retire = write_go && is_ctrl(`PLS_REG_ID_RETIRE, wr_word);
+  assign stats_ctl_wr_en = write_go && is_ctrl(`PLS_REG_STATS_CONTROL, wr_word);
 
   // WRITE CHANNEL STATE
   always @(posedge clk) begin
@@ -397,12 +407,16 @@ module pls_regs #(
         `PLS_REG_RETRY: wr_current = retry_value;
         `PLS_REG_READ_TIMEOUT: wr_current = cfg_read_timeout;
         `PLS_REG_STRIPE_MASK: wr_current = cfg_stripe_mask;
+        `PLS_REG_STATS_CONTROL: wr_current = stats_ctl_value;
         default: wr_current = 32'd0;
       endcase
     end
   end
 
   assign wr_merged = merge(wr_current, w_data_reg, wr_mask);
+  assign stats_ctl_wr_bin_shift = wr_merged[`PLS_STATS_BIN_SHIFT_LSB+:`PLS_STATS_BIN_SHIFT_W];
+  assign stats_ctl_wr_interval_shift =
+      wr_merged[`PLS_STATS_INTERVAL_SHIFT_LSB+:`PLS_STATS_INTERVAL_SHIFT_W];
 
   // RETRY TABLE
   // Word 0 of an entry is staged and word 1 writes the whole entry. A retry table write must
@@ -432,6 +446,9 @@ module pls_regs #(
   assign s_axil_rresp = r_resp_reg;
 
   assign rd_word = ar_word_reg;
+  // The statistics unit takes its snapshot value on the AR handshake edge.
+  assign stats_rd_en = s_axil_arvalid && s_axil_arready;
+  assign stats_rd_word = s_axil_araddr[2+:`PLS_STATS_WORD_W];
   assign rd_retry = (rd_word[9:8] == 2'b01);
   assign rt_axi_rd_req = ar_full_reg && rd_retry && !rt_wait_reg;
 
@@ -471,7 +488,7 @@ module pls_regs #(
     rd_value  = 32'd0;
     rd_mapped = 1'b1;
     if (rd_word[9]) begin
-      rd_value = 32'd0;
+      rd_value = (rd_byte_addr == `PLS_REG_STATS_CONTROL) ? stats_ctl_value : stats_rd_data;
     end else if (rd_word[9:5] == 5'b00010) begin
       rd_value = {27'd0, sticky_table[rd_index*`PLS_ENTRY_W+:`PLS_ENTRY_W]};
     end else if (rd_word[9:5] == 5'b00100) begin
