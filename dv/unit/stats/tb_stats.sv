@@ -1,0 +1,588 @@
+// Unit testbench of the statistics unit behind the register file, against a reference model.
+
+`include "pls_defs.vh"
+
+module tb_stats;
+
+  localparam [1:0] OKAY = 2'b00;
+  localparam [11:0] A_CONTROL = 12'h800;
+  localparam [11:0] A_SEQUENCE = 12'h804;
+  localparam [11:0] A_COUNT = 12'h808;
+  localparam [11:0] A_MIN = 12'h80C;
+  localparam [11:0] A_MAX = 12'h810;
+  localparam [11:0] A_SUM = 12'h814;
+  localparam [11:0] A_HIST = 12'h840;
+  localparam [31:0] CONTROL_RESET = 32'h0000_0A02;
+  localparam [31:0] CONTROL_FIELDS = 32'h0000_1F0F;
+  // The snapshot of an interval is read by an AR handshake from the third cycle after the
+  // counted codeword on, and the update cycle itself still reads the old snapshot.
+  localparam integer SNAPSHOT_DELAY = 3;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // DUT PORTS
+  logic awvalid = 1'b0, awready;
+  logic [11:0] awaddr = '0;
+  logic wvalid = 1'b0, wready;
+  logic [31:0] wdata = '0;
+  logic [3:0] wstrb = '0;
+  logic bvalid, bready = 1'b0;
+  logic [1:0] bresp;
+  logic arvalid = 1'b0, arready;
+  logic [11:0] araddr = '0;
+  logic rvalid, rready = 1'b0;
+  logic [31:0] rdata;
+  logic [1:0] rresp;
+  logic st_valid = 1'b0;
+  logic [15:0] st_weight = '0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic irq, cfg_enable, cfg_soft_en, cfg_rebuild_en, cfg_crc_insert;
+  logic [5:0] cfg_max_iter;
+  logic [3:0] cfg_stall_iters;
+  logic [1:0] cfg_offset;
+  logic [15:0] cfg_syn_ceiling, cfg_erased_threshold;
+  logic [4:0] cfg_retry_limit;
+  logic [7:0] cfg_soft_delta;
+  logic [31:0] cfg_read_timeout, cfg_stripe_mask;
+  logic [159:0] cfg_llr_tables;
+  logic [55:0] rt_rd_offsets;
+  logic [1:0] rt_rd_rclass;
+  logic [159:0] sticky_table;
+  logic retire_valid;
+  logic [5:0] retire_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic stats_ctl_wr_en;
+  logic [3:0] stats_ctl_wr_bin_shift;
+  logic [4:0] stats_ctl_wr_interval_shift;
+  logic [31:0] stats_ctl_value;
+  logic stats_rd_en;
+  logic [8:0] stats_rd_word;
+  logic [31:0] stats_rd_data;
+
+  pls_stats u_stats (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_st_valid(st_valid),
+      .s_st_weight(st_weight),
+      .ctl_wr_en(stats_ctl_wr_en),
+      .ctl_wr_bin_shift(stats_ctl_wr_bin_shift),
+      .ctl_wr_interval_shift(stats_ctl_wr_interval_shift),
+      .ctl_value(stats_ctl_value),
+      .rd_en(stats_rd_en),
+      .rd_word(stats_rd_word),
+      .rd_data(stats_rd_data)
+  );
+
+  pls_regs #(
+      .Z(256),
+      .NUM_CORES(4)
+  ) u_regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_awvalid(awvalid),
+      .s_axil_awready(awready),
+      .s_axil_awaddr(awaddr),
+      .s_axil_wvalid(wvalid),
+      .s_axil_wready(wready),
+      .s_axil_wdata(wdata),
+      .s_axil_wstrb(wstrb),
+      .s_axil_bvalid(bvalid),
+      .s_axil_bready(bready),
+      .s_axil_bresp(bresp),
+      .s_axil_arvalid(arvalid),
+      .s_axil_arready(arready),
+      .s_axil_araddr(araddr),
+      .s_axil_rvalid(rvalid),
+      .s_axil_rready(rready),
+      .s_axil_rdata(rdata),
+      .s_axil_rresp(rresp),
+      .irq(irq),
+      .cfg_enable(cfg_enable),
+      .cfg_soft_en(cfg_soft_en),
+      .cfg_rebuild_en(cfg_rebuild_en),
+      .cfg_crc_insert(cfg_crc_insert),
+      .cfg_max_iter(cfg_max_iter),
+      .cfg_stall_iters(cfg_stall_iters),
+      .cfg_offset(cfg_offset),
+      .cfg_syn_ceiling(cfg_syn_ceiling),
+      .cfg_erased_threshold(cfg_erased_threshold),
+      .cfg_retry_limit(cfg_retry_limit),
+      .cfg_soft_delta(cfg_soft_delta),
+      .cfg_read_timeout(cfg_read_timeout),
+      .cfg_stripe_mask(cfg_stripe_mask),
+      .cfg_llr_tables(cfg_llr_tables),
+      .rt_rd_en(1'b0),
+      .rt_rd_class(2'd0),
+      .rt_rd_entry(5'd0),
+      .rt_rd_offsets(rt_rd_offsets),
+      .rt_rd_rclass(rt_rd_rclass),
+      .sticky_table(sticky_table),
+      .sticky_wr_en(1'b0),
+      .sticky_wr_die(5'd0),
+      .sticky_wr_entry(5'd0),
+      .retire_valid(retire_valid),
+      .retire_tag(retire_tag),
+      .err_dup_tag(1'b0),
+      .err_dup_tag_value(6'd0),
+      .err_stray(1'b0),
+      .err_write_framing(1'b0),
+      .err_no_read_id(1'b0),
+      .active_jobs(7'd0),
+      .stats_ctl_wr_en(stats_ctl_wr_en),
+      .stats_ctl_wr_bin_shift(stats_ctl_wr_bin_shift),
+      .stats_ctl_wr_interval_shift(stats_ctl_wr_interval_shift),
+      .stats_ctl_value(stats_ctl_value),
+      .stats_rd_en(stats_rd_en),
+      .stats_rd_word(stats_rd_word),
+      .stats_rd_data(stats_rd_data)
+  );
+
+  // RESULT COUNTING
+  int errors = 0;
+  int checks = 0;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors < 30) $display("FAIL-DETAIL %0t %s", $time, what);
+    end
+  endtask
+
+  // REFERENCE MODEL
+  // Written from the statistics section of the interface note: intervals of 2^INTERVAL_SHIFT
+  // codewords, bin min(weight >> BIN_SHIFT, 15), sum stopping at 0xFFFFFFFF.
+  typedef struct {
+    longint unsigned count;
+    longint unsigned sum;
+    int unsigned min;
+    int unsigned max;
+    longint unsigned hist[16];
+  } figures_t;
+
+  typedef struct {
+    longint visible;  // first AR handshake cycle that reads it
+    int unsigned seq_number;
+    figures_t figures;
+  } snapshot_t;
+
+  figures_t running;
+  snapshot_t snapshots[$];
+  bit [31:0] model_control;
+  int unsigned model_sequence;
+  int unsigned snapshots_taken;
+
+  function automatic figures_t empty_figures();
+    figures_t f;
+    f.count = 0;
+    f.sum = 0;
+    f.min = 32'hffff_ffff;
+    f.max = 0;
+    foreach (f.hist[b]) f.hist[b] = 0;
+    return f;
+  endfunction
+
+  function automatic void model_reset();
+    figures_t zero;
+    zero = empty_figures();
+    zero.min = 0;
+    running = empty_figures();
+    model_control = CONTROL_RESET;
+    model_sequence = 0;
+    snapshots.delete();
+    snapshots.push_back('{visible: 0, seq_number: 0, figures: zero});
+  endfunction
+
+  function automatic void model_codeword(longint now, int unsigned weight);
+    int unsigned bin_shift = model_control[3:0];
+    int unsigned interval_shift = model_control[12:8];
+    int unsigned bin = weight >> bin_shift;
+    if (bin > 15) bin = 15;
+    running.count++;
+    running.sum += weight;
+    if (running.sum > 64'hffff_ffff) running.sum = 64'hffff_ffff;
+    if (weight < running.min) running.min = weight;
+    if (weight > running.max) running.max = weight;
+    running.hist[bin]++;
+    if (running.count == (64'd1 << interval_shift)) begin
+      model_sequence++;
+      snapshots_taken++;
+      snapshots.push_back('{visible: now + SNAPSHOT_DELAY, seq_number: model_sequence,
+                            figures: running});
+      running = empty_figures();
+      while (snapshots.size() > 2 && snapshots[1].visible <= now) void'(snapshots.pop_front());
+    end
+  endfunction
+
+  function automatic bit [31:0] model_read(longint ar_cycle, bit [11:0] addr);
+    snapshot_t s;
+    int index = 0;
+    for (int i = 0; i < snapshots.size(); i++) begin
+      if (snapshots[i].visible <= ar_cycle) index = i;
+    end
+    s = snapshots[index];
+    if (addr == A_CONTROL) return model_control;
+    if (addr == A_SEQUENCE) return s.seq_number;
+    if (addr == A_COUNT) return 32'(s.figures.count);
+    if (addr == A_MIN) return s.figures.min;
+    if (addr == A_MAX) return s.figures.max;
+    if (addr == A_SUM) return 32'(s.figures.sum);
+    if (addr >= A_HIST && addr < A_HIST + 64) return 32'(s.figures.hist[(addr-A_HIST)>>2]);
+    return 32'd0;
+  endfunction
+
+  // PORT MONITOR
+  // Takes every event from the pins in cycle order. A write takes effect in the cycle after
+  // the later of its handshakes, ahead of a codeword counted in that cycle.
+  longint cycle = 0;
+  bit aw_seen = 0;
+  bit w_seen = 0;
+  bit [11:0] aw_seen_addr;
+  bit [31:0] w_seen_data;
+  bit [3:0] w_seen_strb;
+  bit ctl_pending = 0;
+  bit [31:0] ctl_pending_data;
+  bit [3:0] ctl_pending_strb;
+  bit [31:0] expected_reads[$];
+  longint update_cycles[$];
+  longint st_cycles[$];
+  int reads_in_update = 0;
+  int writes_meet_codeword = 0;
+  int saturated_sums = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      aw_seen <= 0;
+      w_seen <= 0;
+      ctl_pending <= 0;
+      expected_reads.delete();
+      model_reset();
+    end else begin
+      bit aw_now;
+      bit w_now;
+      bit [11:0] aw_addr_now;
+      bit [31:0] w_data_now;
+      bit [3:0] w_strb_now;
+      aw_now = aw_seen;
+      w_now = w_seen;
+      aw_addr_now = aw_seen_addr;
+      w_data_now = w_seen_data;
+      w_strb_now = w_seen_strb;
+
+      if (ctl_pending) begin
+        bit [31:0] mask;
+        mask = {{8{ctl_pending_strb[3]}}, {8{ctl_pending_strb[2]}}, {8{ctl_pending_strb[1]}},
+                {8{ctl_pending_strb[0]}}} & CONTROL_FIELDS;
+        model_control = (model_control & ~mask) | (ctl_pending_data & mask);
+        running = empty_figures();
+        if (st_valid) writes_meet_codeword++;
+      end
+      ctl_pending <= 0;
+
+      if (st_valid) begin
+        int unsigned taken_before;
+        taken_before = snapshots_taken;
+        model_codeword(cycle, st_weight);
+        if (snapshots_taken != taken_before) begin
+          update_cycles.push_back(cycle + SNAPSHOT_DELAY - 1);
+          if (snapshots[$].figures.sum == 64'hffff_ffff) saturated_sums++;
+        end
+      end
+      while (update_cycles.size() > 0 && update_cycles[0] < cycle) void'(update_cycles.pop_front());
+
+      if (arvalid && arready) begin
+        expected_reads.push_back(model_read(cycle, araddr));
+        if (update_cycles.size() > 0 && update_cycles[0] == cycle && araddr != A_CONTROL)
+          reads_in_update++;
+      end
+      if (rvalid && rready) begin
+        check(expected_reads.size() > 0, "read data without a read");
+        if (expected_reads.size() > 0) begin
+          bit [31:0] want;
+          want = expected_reads.pop_front();
+          check(rdata == want && rresp == OKAY, $sformatf(
+                "cycle %0d read data %08h resp %0d want %08h", cycle, rdata, rresp, want));
+        end
+      end
+
+      if (awvalid && awready) begin
+        aw_now = 1;
+        aw_addr_now = awaddr;
+      end
+      if (wvalid && wready) begin
+        w_now = 1;
+        w_data_now = wdata;
+        w_strb_now = wstrb;
+      end
+      if (aw_now && w_now) begin
+        if (aw_addr_now[11:2] == A_CONTROL[11:2]) begin
+          ctl_pending <= 1;
+          ctl_pending_data <= w_data_now;
+          ctl_pending_strb <= w_strb_now;
+        end
+        aw_now = 0;
+        w_now  = 0;
+      end
+      aw_seen <= aw_now;
+      w_seen <= w_now;
+      aw_seen_addr <= aw_addr_now;
+      w_seen_data <= w_data_now;
+      w_seen_strb <= w_strb_now;
+      if (bvalid && bready) check(bresp == OKAY, "write response");
+    end
+  end
+
+  // AXI4-LITE MASTER
+  int max_delay = 3;
+
+  task automatic idle(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic axi_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+    fork
+      begin
+        idle($urandom_range(0, max_delay));
+        awvalid <= 1'b1;
+        awaddr  <= addr;
+        do @(posedge clk); while (!(awvalid && awready));
+        awvalid <= 1'b0;
+      end
+      begin
+        idle($urandom_range(0, max_delay));
+        wvalid <= 1'b1;
+        wdata  <= data;
+        wstrb  <= strb;
+        do @(posedge clk); while (!(wvalid && wready));
+        wvalid <= 1'b0;
+      end
+    join
+    bready <= ($urandom_range(0, 1) == 1);
+    forever begin
+      @(posedge clk);
+      if (bvalid && bready) break;
+      if (bvalid && $urandom_range(0, 2) == 0) bready <= 1'b1;
+    end
+    bready <= 1'b0;
+  endtask
+
+  // Reads are checked by the monitor; the task only runs the handshakes.
+  task automatic axi_read(bit [11:0] addr, int delay);
+    idle(delay);
+    arvalid <= 1'b1;
+    araddr  <= addr;
+    do @(posedge clk); while (!(arvalid && arready));
+    arvalid <= 1'b0;
+    rready  <= ($urandom_range(0, 3) != 0);
+    forever begin
+      @(posedge clk);
+      if (rvalid && rready) break;
+      if (rvalid && $urandom_range(0, 2) == 0) rready <= 1'b1;
+    end
+    rready <= 1'b0;
+  endtask
+
+  function automatic bit [11:0] random_stats_address();
+    case ($urandom_range(0, 9))
+      0: return A_CONTROL;
+      1: return A_SEQUENCE;
+      2: return A_COUNT;
+      3: return A_MIN;
+      4: return A_MAX;
+      5: return A_SUM;
+      6: return 12'(12'h800 + 4 * $urandom_range(0, 511));
+      default: return 12'(A_HIST + 4 * $urandom_range(0, 15));
+    endcase
+  endfunction
+
+  task automatic read_all();
+    axi_read(A_CONTROL, 0);
+    for (bit [11:0] addr = A_SEQUENCE; addr <= A_SUM; addr += 4) axi_read(addr, 0);
+    for (int b = 0; b < 16; b++) axi_read(12'(A_HIST + 4 * b), 0);
+  endtask
+
+  // CODEWORD SOURCE
+  // mode 0 random weights, 1 small weights, 2 the largest weight, 3 weights spread over bins
+  int weight_mode = 0;
+  int gap_percent = 0;
+  bit source_on = 0;
+
+  function automatic int unsigned next_weight();
+    case (weight_mode)
+      1: return $urandom_range(0, 80);
+      2: return 16'hffff;
+      3: return $urandom_range(0, 1) ? $urandom_range(0, 63) : (1 << $urandom_range(0, 15)) +
+          $urandom_range(0, 3);
+      default: return 16'($urandom);
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (source_on && rst_n && $urandom_range(0, 99) >= gap_percent) begin
+      st_valid  <= 1'b1;
+      st_weight <= 16'(next_weight());
+    end else begin
+      st_valid  <= 1'b0;
+      st_weight <= 16'($urandom);
+    end
+  end
+
+  task automatic codewords(int cycles_on, int mode, int gaps);
+    weight_mode = mode;
+    gap_percent = gaps;
+    source_on = 1;
+    idle(cycles_on);
+    source_on = 0;
+    idle(2);
+  endtask
+
+  task automatic set_control(int bin_shift, int interval_shift);
+    axi_write(A_CONTROL, {19'd0, 5'(interval_shift), 4'd0, 4'(bin_shift)}, 4'hf);
+  endtask
+
+  // Reads of random statistics addresses for a number of cycles.
+  task automatic reader(int cycles);
+    longint stop = cycle + cycles;
+    while (cycle < stop) axi_read(random_stats_address(), $urandom_range(0, max_delay));
+  endtask
+
+  // TESTS
+  task automatic test_intervals();
+    int shifts[] = '{0, 1, 2, 3, 5, 7, 10};
+    foreach (shifts[i]) begin
+      set_control($urandom_range(0, 6), shifts[i]);
+      fork
+        codewords(1500, (i % 2 == 0) ? 0 : 3, (i % 3 == 0) ? 0 : 40);
+        reader(1500);
+      join
+      read_all();
+    end
+  endtask
+
+  task automatic test_bins();
+    int bin_shifts[] = '{0, 15, 1, 4, 8};
+    foreach (bin_shifts[i]) begin
+      set_control(bin_shifts[i], 6);
+      fork
+        codewords(700, 3, 0);
+        reader(700);
+      join
+      read_all();
+      set_control(bin_shifts[i], 6);
+      codewords(640, 0, 0);
+      read_all();
+    end
+  endtask
+
+  // Reads placed in the cycle of a snapshot update, with one-codeword intervals in a burst.
+  task automatic test_update_read();
+    set_control(2, 0);
+    fork
+      codewords(600, 0, 0);
+      reader(600);
+    join
+    set_control(3, 2);
+    fork
+      codewords(600, 1, 30);
+      repeat (60) begin
+        axi_read(random_stats_address(), $urandom_range(0, 6));
+      end
+    join
+    read_all();
+    check(reads_in_update > 20, $sformatf("reads in an update cycle: %0d", reads_in_update));
+  endtask
+
+  // STATS_CONTROL writes, some with partial strobes, while codewords arrive every cycle.
+  task automatic test_control_race();
+    fork
+      codewords(6000, 0, 0);
+      repeat (60) begin
+        idle($urandom_range(10, 60));
+        axi_write(A_CONTROL, $urandom, ($urandom_range(0, 2) == 0) ? 4'($urandom) : 4'hf);
+        axi_read(random_stats_address(), 0);
+        if ($urandom_range(0, 1)) axi_read(A_CONTROL, 0);
+      end
+    join
+    read_all();
+    check(writes_meet_codeword > 20, $sformatf("writes meeting a codeword: %0d",
+                                               writes_meet_codeword));
+  endtask
+
+  // 2^17 codewords of the largest weight take the sum past 0xFFFFFFFF after 65,537 of them.
+  task automatic test_saturation();
+    set_control(15, 17);
+    codewords(140000, 2, 0);
+    read_all();
+    set_control(15, 17);
+    codewords(150000, 0, 0);
+    read_all();
+    check(saturated_sums >= 1, $sformatf("saturated snapshots: %0d", saturated_sums));
+  endtask
+
+  // Reset in mid-interval with codewords still arriving, then a read in the first cycle after
+  // reset.
+  task automatic test_reset();
+    for (int n = 0; n < 6; n++) begin
+      set_control($urandom_range(0, 4), 3 + n);
+      weight_mode = n % 4;
+      gap_percent = 10 * (n % 3);
+      source_on = 1;
+      reader(100 + 37 * n);
+      idle($urandom_range(0, 5));
+      rst_n <= 1'b0;
+      idle($urandom_range(1, 4));
+      arvalid <= 1'b1;
+      araddr <= (n % 2 == 0) ? A_CONTROL : 12'(A_SEQUENCE + 4 * (n % 5));
+      rst_n <= 1'b1;
+      @(negedge clk);
+      check(arready, "read taken in the first cycle after reset");
+      @(posedge clk);
+      arvalid <= 1'b0;
+      rready  <= 1'b1;
+      do @(posedge clk); while (!rvalid);
+      rready <= 1'b0;
+      reader(200);
+      source_on = 0;
+      idle(2);
+      read_all();
+    end
+  endtask
+
+
+  // MAIN
+  string test_name;
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
+    model_reset();
+    idle(3);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    read_all();
+    if (test_name == "intervals" || test_name == "all") test_intervals();
+    if (test_name == "bins" || test_name == "all") test_bins();
+    if (test_name == "update_read" || test_name == "all") test_update_read();
+    if (test_name == "control_race" || test_name == "all") test_control_race();
+    if (test_name == "saturation" || test_name == "all") test_saturation();
+    if (test_name == "reset" || test_name == "all") test_reset();
+    idle(10);
+    check(expected_reads.size() == 0, "every read answered");
+    $display("METRIC stats_snapshots %0d", snapshots_taken);
+    if (errors == 0 && checks > 0) $display("PASS tb_stats %s: %0d checks", test_name, checks);
+    else $display("FAIL tb_stats %s: %0d of %0d checks failed", test_name, errors, checks);
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $display("FAIL tb_stats time-out");
+    $finish;
+  end
+
+endmodule
