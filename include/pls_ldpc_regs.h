@@ -22,6 +22,13 @@
 #define PLS_REG_LLR_BASE 0x200u
 #define PLS_REG_RETRY_BASE 0x400u
 #define PLS_REG_STATS_BASE 0x800u
+#define PLS_REG_STATS_CONTROL 0x800u
+#define PLS_REG_STATS_SEQUENCE 0x804u
+#define PLS_REG_STATS_COUNT 0x808u
+#define PLS_REG_STATS_MIN 0x80Cu
+#define PLS_REG_STATS_MAX 0x810u
+#define PLS_REG_STATS_SUM 0x814u
+#define PLS_REG_STATS_HIST_BASE 0x840u
 
 /* Table addresses */
 #define PLS_DIES 32u
@@ -34,6 +41,8 @@
 #define PLS_REG_RETRY_WORD0(block_class, entry) \
   (PLS_REG_RETRY_BASE + 8u * (PLS_RETRY_ENTRIES * (block_class) + (entry)))
 #define PLS_REG_RETRY_WORD1(block_class, entry) (PLS_REG_RETRY_WORD0(block_class, entry) + 4u)
+#define PLS_STATS_BINS 16u
+#define PLS_REG_STATS_HIST(bin) (PLS_REG_STATS_HIST_BASE + 4u * (bin))
 
 /* ID */
 #define PLS_ID_VALUE 0x504C5301u
@@ -160,7 +169,20 @@
 #define PLS_RETRY_OFFSET_MASK 0xFFu
 #define PLS_RETRY_ENTRY_RESET 0x00000000u
 
-/* Statistics space reads as 0. */
-#define PLS_STATS_RESET 0x00000000u
+/* STATS_CONTROL. A write empties the running interval. */
+#define PLS_STATS_CONTROL_BIN_SHIFT_SHIFT 0
+#define PLS_STATS_CONTROL_BIN_SHIFT_MASK 0x0000000Fu
+#define PLS_STATS_CONTROL_INTERVAL_SHIFT_SHIFT 8
+#define PLS_STATS_CONTROL_INTERVAL_SHIFT_MASK 0x00001F00u
+#define PLS_STATS_CONTROL_RESET 0x00000A02u
+
+/* Snapshot of the last full interval, read only. Counts and the sum stop at 0xFFFFFFFF. */
+#define PLS_STATS_SEQUENCE_MASK 0xFFFFFFFFu
+#define PLS_STATS_COUNT_MASK 0xFFFFFFFFu
+#define PLS_STATS_MIN_MASK 0x0000FFFFu
+#define PLS_STATS_MAX_MASK 0x0000FFFFu
+#define PLS_STATS_SUM_MASK 0xFFFFFFFFu
+#define PLS_STATS_HIST_MASK 0xFFFFFFFFu
+#define PLS_STATS_SNAPSHOT_RESET 0x00000000u
 
 #endif

@@ -122,7 +122,26 @@ static const struct header_value header_values[] = {
     VALUE(PLS_RETRY_W1_MASK),
     VALUE(PLS_RETRY_OFFSET_MASK),
     VALUE(PLS_RETRY_ENTRY_RESET),
-    VALUE(PLS_STATS_RESET),
+    VALUE(PLS_REG_STATS_CONTROL),
+    VALUE(PLS_REG_STATS_SEQUENCE),
+    VALUE(PLS_REG_STATS_COUNT),
+    VALUE(PLS_REG_STATS_MIN),
+    VALUE(PLS_REG_STATS_MAX),
+    VALUE(PLS_REG_STATS_SUM),
+    VALUE(PLS_REG_STATS_HIST_BASE),
+    VALUE(PLS_STATS_BINS),
+    VALUE(PLS_STATS_CONTROL_BIN_SHIFT_SHIFT),
+    VALUE(PLS_STATS_CONTROL_BIN_SHIFT_MASK),
+    VALUE(PLS_STATS_CONTROL_INTERVAL_SHIFT_SHIFT),
+    VALUE(PLS_STATS_CONTROL_INTERVAL_SHIFT_MASK),
+    VALUE(PLS_STATS_CONTROL_RESET),
+    VALUE(PLS_STATS_SEQUENCE_MASK),
+    VALUE(PLS_STATS_COUNT_MASK),
+    VALUE(PLS_STATS_MIN_MASK),
+    VALUE(PLS_STATS_MAX_MASK),
+    VALUE(PLS_STATS_SUM_MASK),
+    VALUE(PLS_STATS_HIST_MASK),
+    VALUE(PLS_STATS_SNAPSHOT_RESET),
 };
 
 /* Returns 1 and the macro's value when the header defines it, 0 otherwise. */
@@ -139,6 +158,8 @@ int pls_header_value(const char *name, unsigned *value) {
 unsigned pls_header_sticky(int die) { return PLS_REG_STICKY(die); }
 
 unsigned pls_header_llr(int table, int bin) { return PLS_REG_LLR(table, bin); }
+
+unsigned pls_header_stats_hist(int bin) { return PLS_REG_STATS_HIST(bin); }
 
 unsigned pls_header_retry(int block_class, int entry, int word) {
   return word ? PLS_REG_RETRY_WORD1(block_class, entry) : PLS_REG_RETRY_WORD0(block_class, entry);

@@ -27,6 +27,7 @@ module tb_regs_header;
     input int table_index,
     input int bin
   );
+  import "DPI-C" function int unsigned pls_header_stats_hist(input int bin);
   import "DPI-C" function int unsigned pls_header_retry(
     input int class_index,
     input int entry,
@@ -70,6 +71,29 @@ module tb_regs_header;
   logic [3:0] err_in = '0;
   logic [5:0] err_dup_tag_value = '0;
   logic [6:0] active_jobs = '0;
+  logic st_valid = 1'b0;
+  logic [15:0] st_weight = '0;
+  logic stats_ctl_wr_en;
+  logic [3:0] stats_ctl_wr_bin_shift;
+  logic [4:0] stats_ctl_wr_interval_shift;
+  logic [31:0] stats_ctl_value;
+  logic stats_rd_en;
+  logic [8:0] stats_rd_word;
+  logic [31:0] stats_rd_data;
+
+  pls_stats u_stats (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_st_valid(st_valid),
+      .s_st_weight(st_weight),
+      .ctl_wr_en(stats_ctl_wr_en),
+      .ctl_wr_bin_shift(stats_ctl_wr_bin_shift),
+      .ctl_wr_interval_shift(stats_ctl_wr_interval_shift),
+      .ctl_value(stats_ctl_value),
+      .rd_en(stats_rd_en),
+      .rd_word(stats_rd_word),
+      .rd_data(stats_rd_data)
+  );
 
   pls_regs #(
       .Z(Z),
@@ -125,11 +149,19 @@ module tb_regs_header;
       .err_stray(err_in[1]),
       .err_write_framing(err_in[2]),
       .err_no_read_id(err_in[3]),
-      .active_jobs(active_jobs)
+      .active_jobs(active_jobs),
+      .stats_ctl_wr_en(stats_ctl_wr_en),
+      .stats_ctl_wr_bin_shift(stats_ctl_wr_bin_shift),
+      .stats_ctl_wr_interval_shift(stats_ctl_wr_interval_shift),
+      .stats_ctl_value(stats_ctl_value),
+      .stats_rd_en(stats_rd_en),
+      .stats_rd_word(stats_rd_word),
+      .stats_rd_data(stats_rd_data)
   );
 
   int errors = 0;
   int checks = 0;
+  int unsigned stats_weights[4] = '{3, 9, 40, 1000};
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -223,8 +255,17 @@ module tb_regs_header;
     expect_reset("PLS_REG_RETRY", "PLS_RETRY_RESET");
     expect_reset("PLS_REG_READ_TIMEOUT", "PLS_READ_TIMEOUT_RESET");
     expect_reset("PLS_REG_STRIPE_MASK", "PLS_STRIPE_MASK_RESET");
-    read(h("PLS_REG_STATS_BASE"), value);
-    check(value == h("PLS_STATS_RESET"), "statistics space");
+    check(h("PLS_REG_STATS_BASE") == h("PLS_REG_STATS_CONTROL"), "statistics space base");
+    expect_reset("PLS_REG_STATS_CONTROL", "PLS_STATS_CONTROL_RESET");
+    expect_reset("PLS_REG_STATS_SEQUENCE", "PLS_STATS_SNAPSHOT_RESET");
+    expect_reset("PLS_REG_STATS_COUNT", "PLS_STATS_SNAPSHOT_RESET");
+    expect_reset("PLS_REG_STATS_MIN", "PLS_STATS_SNAPSHOT_RESET");
+    expect_reset("PLS_REG_STATS_MAX", "PLS_STATS_SNAPSHOT_RESET");
+    expect_reset("PLS_REG_STATS_SUM", "PLS_STATS_SNAPSHOT_RESET");
+    for (int b = 0; b < h("PLS_STATS_BINS"); b++) begin
+      read(pls_header_stats_hist(b), value);
+      check(value == h("PLS_STATS_SNAPSHOT_RESET"), $sformatf("STATS_HIST %0d reset", b));
+    end
     for (int die = 0; die < 32; die++) begin
       read(pls_header_sticky(die), value);
       check(value == h("PLS_STICKY_RESET"), $sformatf("sticky %0d reset", die));
@@ -360,6 +401,38 @@ module tb_regs_header;
         read(pls_header_retry(c, e, 1), value);
         check(value == (w1 & h("PLS_RETRY_W1_MASK")), "retry word 1 read back");
       end
+    end
+
+    // STATISTICS
+    // Four codewords of weights 3, 9, 40 and 1,000 close an interval of 2^2 with bins of 2^3.
+    write(h("PLS_REG_STATS_CONTROL"), field("PLS_STATS_CONTROL_BIN_SHIFT", 3) |
+          field("PLS_STATS_CONTROL_INTERVAL_SHIFT", 2));
+    read(h("PLS_REG_STATS_CONTROL"), value);
+    check(get("PLS_STATS_CONTROL_BIN_SHIFT", value) == 3 &&
+              get("PLS_STATS_CONTROL_INTERVAL_SHIFT", value) == 2, "STATS_CONTROL fields");
+    foreach (stats_weights[i]) begin
+      st_valid  <= 1'b1;
+      st_weight <= 16'(stats_weights[i]);
+      @(posedge clk);
+    end
+    st_valid <= 1'b0;
+    repeat (4) @(posedge clk);
+    read(h("PLS_REG_STATS_SEQUENCE"), value);
+    check((value & h("PLS_STATS_SEQUENCE_MASK")) == 1, "STATS_SEQUENCE");
+    read(h("PLS_REG_STATS_COUNT"), value);
+    check((value & h("PLS_STATS_COUNT_MASK")) == 4, "STATS_COUNT");
+    read(h("PLS_REG_STATS_MIN"), value);
+    check((value & h("PLS_STATS_MIN_MASK")) == 3, "STATS_MIN");
+    read(h("PLS_REG_STATS_MAX"), value);
+    check((value & h("PLS_STATS_MAX_MASK")) == 1000, "STATS_MAX");
+    read(h("PLS_REG_STATS_SUM"), value);
+    check((value & h("PLS_STATS_SUM_MASK")) == 1052, "STATS_SUM");
+    for (int b = 0; b < h("PLS_STATS_BINS"); b++) begin
+      int unsigned want;
+      want = (b == 0 || b == 1 || b == 5 || b == 15) ? 1 : 0;
+      read(pls_header_stats_hist(b), value);
+      check((value & h("PLS_STATS_HIST_MASK")) == want, $sformatf("STATS_HIST %0d = %0d", b,
+                                                                   value));
     end
 
     repeat (3) @(posedge clk);
