@@ -67,6 +67,29 @@ module tb_regs;
   logic err_write_framing = 1'b0;
   logic err_no_read_id = 1'b0;
   logic [6:0] active_jobs = '0;
+  logic st_valid = 1'b0;
+  logic [15:0] st_weight = '0;
+  logic stats_ctl_wr_en;
+  logic [3:0] stats_ctl_wr_bin_shift;
+  logic [4:0] stats_ctl_wr_interval_shift;
+  logic [31:0] stats_ctl_value;
+  logic stats_rd_en;
+  logic [8:0] stats_rd_word;
+  logic [31:0] stats_rd_data;
+
+  pls_stats u_stats (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_st_valid(st_valid),
+      .s_st_weight(st_weight),
+      .ctl_wr_en(stats_ctl_wr_en),
+      .ctl_wr_bin_shift(stats_ctl_wr_bin_shift),
+      .ctl_wr_interval_shift(stats_ctl_wr_interval_shift),
+      .ctl_value(stats_ctl_value),
+      .rd_en(stats_rd_en),
+      .rd_word(stats_rd_word),
+      .rd_data(stats_rd_data)
+  );
 
   pls_regs #(
       .Z(Z),
@@ -122,7 +145,14 @@ module tb_regs;
       .err_stray(err_stray),
       .err_write_framing(err_write_framing),
       .err_no_read_id(err_no_read_id),
-      .active_jobs(active_jobs)
+      .active_jobs(active_jobs),
+      .stats_ctl_wr_en(stats_ctl_wr_en),
+      .stats_ctl_wr_bin_shift(stats_ctl_wr_bin_shift),
+      .stats_ctl_wr_interval_shift(stats_ctl_wr_interval_shift),
+      .stats_ctl_value(stats_ctl_value),
+      .stats_rd_en(stats_rd_en),
+      .stats_rd_word(stats_rd_word),
+      .stats_rd_data(stats_rd_data)
   );
 
   // RESULT COUNTING
@@ -158,6 +188,7 @@ module tb_regs;
   bit [31:0] exp_rt_word0[128];
   bit [31:0] exp_rt_word1[128];
   bit [31:0] exp_stage;
+  bit [31:0] exp_stats_control;
 
   function automatic bit [4:0] default_llr(int bin);
     case (bin)
@@ -197,6 +228,7 @@ module tb_regs;
       exp_rt_word1[i] = '0;
     end
     exp_stage = '0;
+    exp_stats_control = 32'h0000_0A02;
   endtask
 
   function automatic bit [31:0] strobe_mask(bit [3:0] strb);
@@ -214,7 +246,8 @@ module tb_regs;
     value = '0;
     resp  = OKAY;
     if (word >= 10'h200) begin
-      value = '0;
+      // No codeword is counted here, so the snapshot keeps its reset value of zero.
+      value = (word == 10'h200) ? exp_stats_control : '0;
     end else if (word >= 10'h100) begin
       int index = (word - 10'h100) >> 1;
       value = word[0] ? exp_rt_word1[index] : exp_rt_word0[index];
@@ -249,6 +282,7 @@ module tb_regs;
     bit [9:0] word = addr[11:2];
     bit [31:0] mask = strobe_mask(strb);
     if (word >= 10'h200) begin
+      if (word == 10'h200) exp_stats_control = merge(exp_stats_control, data, mask & 32'h1f0f);
       return OKAY;
     end else if (word >= 10'h100) begin
       int index = (word - 10'h100) >> 1;
@@ -407,7 +441,9 @@ module tb_regs;
         read_check(12'(addr));
       end
     end
-    read_check(12'h800);
+    for (int addr = 12'h800; addr < 12'h880; addr += 4) read_check(12'(addr));
+    read_check(12'h880);
+    read_check(12'hc14);
     read_check(12'hffc);
   endtask
 
@@ -456,6 +492,12 @@ module tb_regs;
     addresses.push_back(12'h180);
     addresses.push_back(12'h3fc);
     addresses.push_back(12'h900);
+    addresses.push_back(12'h800);
+    addresses.push_back(12'h800);
+    addresses.push_back(12'h804);
+    addresses.push_back(12'h814);
+    addresses.push_back(12'h818);
+    addresses.push_back(12'(12'h840 + 4 * $urandom_range(0, 15)));
     for (int n = 0; n < count; n++) begin
       bit [11:0] addr = addresses[$urandom_range(0, addresses.size() - 1)];
       bit [3:0] strb = ($urandom_range(0, 2) == 0) ? 4'($urandom) : 4'hf;
@@ -728,6 +770,7 @@ module tb_regs;
     write_check(12'h400, 32'h1111_2222);
     write_check(12'h404, 32'h0133_4455);
     write_check(12'h13C, 32'h1f);
+    write_check(12'h800, 32'h0000_1f0f);
     fork
       begin
         awvalid <= 1'b1;
