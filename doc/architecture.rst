@@ -47,6 +47,7 @@ pls_cw_buffer   eight codeword slots in banks A and B
 pls_dispatch    decode queue of eight, core assignment, decode results back to the sequencer
 pls_core        layered offset min-sum on 512 lanes with its convergence monitor
 pls_release     check engine and output engine, data-out packets
+pls_stats       error-weight histogram, minimum, maximum and sum per interval, snapshot registers
 =============== ==================================================================================
 
 The soft-read assembler, the XOR rebuild accumulator, the statistics unit and the write-path
@@ -167,6 +168,73 @@ collected from the cores by a rotating token. Each core has
 two hard-decision halves, so a finished codeword waits for the release checker while the core
 decodes the next.
 
+Statistics
+~~~~~~~~~~
+
+pls_stats sits beside the register file. Its input is the rdone handshake from the release
+checker to the sequencer with pass set, and the weight is that report's flip count. These are
+the codewords that the interface note counts. A codeword released as read reports 0 flips, a
+stripe member's rdone follows its addition to the accumulator, and the rebuilt codeword's done
+goes to the rebuild unit, so it never reaches this port. At most one codeword is counted per
+cycle, and a burst may count one in every cycle.
+
+The unit is a three-stage pipeline.
+
+1. The input register takes the pulse and the weight. STATS_CONTROL loads on the same edge.
+2. The weight is shifted right by BIN_SHIFT and clamped to bin 15, and the bin is registered
+   one-hot. The interval length is registered as the mask 2^INTERVAL_SHIFT - 1.
+3. The running interval adds the codeword. When the running count equals the mask, the
+   codeword closes the interval. The snapshot registers then load from the same adder outputs
+   that would have updated the running interval, STATS_SEQUENCE steps, and the running interval
+   is emptied, all on one edge.
+
+The sum is the only figure that can saturate. An interval closes at 2^INTERVAL_SHIFT
+codewords, at most 2^31, so the count and the bins never reach 0xFFFFFFFF and have no
+saturation logic. The sum takes a 16-bit weight into a 32-bit saturating add. The add is about
+1.1 ns at the slow corner and the carry-out select and the empty select follow it, which leaves
+margin in the 2.22 ns cycle. The interval-end compare is a 32-bit equality on registers and
+runs beside the adders. The running minimum starts at 0xFFFF when an interval is emptied, while
+the snapshot minimum resets to 0 as the register table gives it.
+
+A write to STATS_CONTROL takes effect in cycle W, the cycle after its later handshake. The
+write pulse is registered beside the stage-1 codeword, and it empties the running interval on
+the edge where stage 3 adds the codeword that is one stage older. That older codeword came
+before the write, so it may still close its interval and make a snapshot, and the write then
+discards whatever it left. The codeword whose pulse falls in cycle W is binned with the new
+BIN_SHIFT, compared with the new interval length, and starts the new interval.
+
+The timing below is what a testbench needs. Cycle C is the cycle of the rdone handshake that
+closes an interval.
+
+============================================== =========================================
+Event                                          Cycle
+============================================== =========================================
+snapshot update (load enable high)             C + 2
+register read whose AR handshake is at or      returns the snapshot from before the
+before C + 2                                   update
+register read whose AR handshake is at C + 3   returns the new snapshot
+or later
+STATS_CONTROL written with effect in W         codewords counted in W and later are in
+                                               the new interval
+============================================== =========================================
+
+A read of a snapshot register takes its value on the AR handshake edge into a read register of
+pls_stats, and the register file copies it to RDATA in the following cycle. RVALID therefore
+rises at the same time as for every other register. A read of STATS_CONTROL goes through the
+register file's own path, which samples one cycle after the AR handshake, so that a write and a
+read of it meet as they do on every other writable register.
+
+The unit holds about 1,370 flops: 608 for the running interval, 640 for the snapshot and
+STATS_SEQUENCE, and the rest in the pipeline, the control fields and the read register. Reset
+clears the control fields to 0x00000A02, the pipeline valids, the running interval, the
+snapshot and STATS_SEQUENCE.
+
+The unit testbench (dv/unit/stats) drives the pulse directly and checks every read against a
+reference model in the testbench. We simulate the sum's saturation with 2^17 codewords of
+weight 0xFFFF, which pass 0xFFFFFFFF after 65,537 of them. Intervals longer than 2^17 are not
+simulated to their end, because 2^31 codewords cannot be run in a unit test, so the 32-bit
+count is checked only up to 2^17.
+
 Release checker
 ~~~~~~~~~~~~~~~
 
@@ -212,6 +280,9 @@ sticky_wr        sequencer, regs         die, entry (pulse)
 retire (pulse)   regs, sequencer         tag written to ID_RETIRE
 err_* (pulse)    units, regs             DUP_TAG with its tag, STRAY, NO_READ_ID, WRITE_FRAMING
 cfg_*            regs, all               current register values
+st (pulse)       release, stats          weight (rdone flips), on an rdone handshake with pass
+stats_ctl        regs, stats             STATS_CONTROL fields with a write pulse, current value back
+stats_rd         regs, stats             word offset on the AR handshake, snapshot value in t+1
 ================ ======================= ================================================================
 
 The code
