@@ -201,7 +201,8 @@ write pulse is registered beside the stage-1 codeword, and it empties the runnin
 the edge where stage 3 adds the codeword that is one stage older. That older codeword came
 before the write, so it may still close its interval and make a snapshot, and the write then
 discards whatever it left. The codeword whose pulse falls in cycle W is binned with the new
-BIN_SHIFT, compared with the new interval length, and starts the new interval.
+BIN_SHIFT, compared with the new interval length, and starts the new interval. Every write
+to STATS_CONTROL empties the interval, also one whose strobes change no field.
 
 The timing below is what a testbench needs. Cycle C is the cycle of the rdone handshake that
 closes an interval.
