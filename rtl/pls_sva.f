@@ -3,3 +3,4 @@
 -f rtl/sva/pls_seq_sva.f
 -f rtl/sva/pls_frontend_sva.f
 -f rtl/sva/pls_core_sva.f
+-f rtl/sva/pls_encoder_sva.f

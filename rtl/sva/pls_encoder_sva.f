@@ -1,0 +1,1 @@
+rtl/sva/pls_encoder_checker.sv
