@@ -1,12 +1,5 @@
 `verilator_config
 
-// The write-path encoder is not built yet, so its input stream is unread.
-lint_off -rule UNUSEDSIGNAL -file "*/pls_ldpc_top.v" -match "*s_wr_t*"
-lint_off -rule UNUSEDSIGNAL -file "*/pls_ldpc_top.v" -match "*m_wr_tready*"
-
-// CRC insertion belongs to the encoder, which is not built yet.
-lint_off -rule UNUSEDSIGNAL -file "*/pls_ldpc_top.v" -match "*cfg_crc_insert*"
-
 // Hazard stall pulses feed the statistics unit, which is not built yet.
 lint_off -rule UNUSEDSIGNAL -file "*/pls_ldpc_top.v" -match "*core_hazard_stall*"
 

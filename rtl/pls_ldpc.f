@@ -3,4 +3,5 @@
 -f rtl/pls_seq.f
 -f rtl/pls_frontend.f
 -f rtl/pls_core.f
+-f rtl/pls_encoder.f
 rtl/pls_ldpc_top.v

@@ -255,11 +255,25 @@ module pls_ldpc_top #(
   // back-pressure from the block itself never times a read out.
   assign sense_count_en = ~s_sense_tvalid | s_sense_tready;
 
-  // WRITE PATH, NOT BUILT
-  assign s_wr_tready = 1'b0;
-  assign m_wr_tvalid = 1'b0;
-  assign m_wr_tdata = {Z{1'b0}};
-  assign m_wr_tlast = 1'b0;
+  // WRITE-PATH ENCODER
+  wire err_write_framing;
+
+  pls_encoder #(
+      .Z(Z)
+  ) u_encoder (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_crc_insert(cfg_crc_insert),
+      .s_wr_tvalid(s_wr_tvalid),
+      .s_wr_tready(s_wr_tready),
+      .s_wr_tdata(s_wr_tdata),
+      .s_wr_tlast(s_wr_tlast),
+      .m_wr_tvalid(m_wr_tvalid),
+      .m_wr_tready(m_wr_tready),
+      .m_wr_tdata(m_wr_tdata),
+      .m_wr_tlast(m_wr_tlast),
+      .err_write_framing(err_write_framing)
+  );
 
   // STATISTICS
   // A codeword counts when its release check passed and its release is done, which covers
@@ -344,7 +358,7 @@ module pls_ldpc_top #(
       .err_dup_tag(err_dup_tag),
       .err_dup_tag_value(err_dup_tag_value),
       .err_stray(err_stray),
-      .err_write_framing(1'b0),
+      .err_write_framing(err_write_framing),
       .err_no_read_id(err_no_read_id),
       .active_jobs(active_jobs),
       .stats_ctl_wr_en(stats_ctl_wr_en),
