@@ -207,7 +207,7 @@ to STATS_CONTROL empties the interval, also one whose strobes change no field.
 The timing below is what a testbench needs. Cycle C is the cycle of the rdone handshake that
 closes an interval.
 
-============================================== =========================================
+============================================== ==================================
 Event                                          Cycle
 ============================================== =========================================
 snapshot update (load enable high)             C + 2
@@ -232,9 +232,76 @@ snapshot and STATS_SEQUENCE.
 
 The unit testbench (dv/unit/stats) drives the pulse directly and checks every read against a
 reference model in the testbench. We simulate the sum's saturation with 2^17 codewords of
-weight 0xFFFF, which pass 0xFFFFFFFF after 65,537 of them. Intervals longer than 2^17 are not
+weight 0xFFFF. The sum reaches 0xFFFFFFFF at the 65,537th and holds there. Intervals longer than 2^17 are not
 simulated to their end, because 2^31 codewords cannot be run in a unit test, so the 32-bit
 count is checked only up to 2^17.
+
+Write-path encoder
+~~~~~~~~~~~~~~~~~~
+
+The encoder (``pls_encoder``) issues every output beat at one point, either an input beat or
+one of the 16 parity slots that follow beat 129. A beat is issued only when the 8-entry output
+FIFO has room for it, counting every beat still in the pipeline, so the stages behind the issue
+point never stall. ``m_wr_tready`` therefore reaches only the credit count and the FIFO, and
+``s_wr_tready`` is decoded from the issue state and the credit count. Seven beats are in flight
+between issue and output at full rate, which leaves one credit spare.
+
+===== ==========================================================================
+Cycle Work
+===== ==========================================================================
+0     input handshake or parity slot, column count, CRC_INSERT sampled at column 0
+1     input register, CRC data terms
+2     CRC state and closing value, row and shift lookup in the constant table
+3     CRC inserted into column 129, coarse rotation (shift bits 7:4) of four edges
+4     fine rotation (shift bits 3:0)
+5     row accumulation or parity column, FIFO write
+7     earliest output beat
+===== ==========================================================================
+
+The CRC register runs over whole columns. Column 129 is run with its top 32 bits forced to
+zero, and 32 backward steps of the register then remove those zero bits, which gives the CRC of
+the first 130 x Z - 32 bits. The backward steps are folded into the forward matrix at
+elaboration, so the closing value costs one XOR level more than an ordinary column.
+
+The 16 row accumulators sit in the cycle 5 stage. Column 0 loads them, and every later
+information column adds its four aligned edges. The parity slots then pass through the same
+stage in column order:
+
+* column 130 is the XOR of all 16 rows and is also kept for columns 131 and 139,
+* column 131 is row 0 XOR column 130 rotated by one,
+* each later column is the next row XOR the previous parity column, with column 130 added
+  again at column 139.
+
+The rows shift down by one after each of columns 131 to 145, so the next row is always row 0.
+The accumulators are not double-buffered. The next codeword's column 0 always reaches the
+accumulation stage after column 145 of the previous one, because parity slots and input beats
+share the issue point, so one bank is enough and no output cycle is lost.
+
+The issue state is one of three:
+
+======== ===================================================================================
+State    Behaviour
+======== ===================================================================================
+INFO     ready while a credit is free, takes beats 0 to 129
+PARITY   not ready, issues slots 130 to 145, one per free credit
+DROP     always ready, consumes beats up to and including the next TLAST, issues nothing
+======== ===================================================================================
+
+An input TLAST before beat 129 ends the output packet on that beat and returns to column 0. A
+beat 129 without TLAST ends the output packet there and enters DROP. Either case raises
+``err_write_framing`` for one cycle, one cycle after the handshake. A packet cut at beat 129
+still carries the CRC in column 129 when CRC_INSERT was set at its beat 0.
+
+The unit tests (``dv/unit/encoder``, run by ``make test``) compare every output beat with the
+model's encoder at Z = 256 and 64. With the input always valid and the output always ready they
+measure:
+
+============================================ ============== =================
+Figure                                       Measured       Test
+============================================ ============== =================
+output beats per cycle, 32 codewords         4,672 / 4,672  encoder_rate
+input ready cycles, codewords 2 to 31        3,900 / 4,380  encoder_rate
+============================================ ============== =================
 
 Release checker
 ~~~~~~~~~~~~~~~
