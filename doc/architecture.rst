@@ -246,17 +246,17 @@ point never stall. ``m_wr_tready`` therefore reaches only the credit count and t
 ``s_wr_tready`` is decoded from the issue state and the credit count. Seven beats are in flight
 between issue and output at full rate, which leaves one credit spare.
 
-===== ==========================================================================
+===== ====================================================================================
 Cycle Work
-===== ==========================================================================
+===== ====================================================================================
 0     input handshake or parity slot, column count, CRC_INSERT sampled at column 0
 1     input register, CRC data terms
 2     CRC state and closing value, row and shift lookup in the constant table
-3     CRC inserted into column 129, coarse rotation (shift bits 7:4) of four edges
+3     CRC inserted into column 129, coarse rotation (shift bits 7:4) of four edges, row decode
 4     fine rotation (shift bits 3:0)
 5     row accumulation or parity column, FIFO write
 7     earliest output beat
-===== ==========================================================================
+===== ====================================================================================
 
 The CRC register runs over whole columns. Column 129 is run with its top 32 bits forced to
 zero, and 32 backward steps of the register then remove those zero bits, which gives the CRC of

@@ -36,7 +36,8 @@ module pls_encoder_fold #(
   reg  [   `PLS_COL_W-1:0] lookup_col_reg;
   reg                      lookup_last_reg;
   reg  [EDGES*SHIFT_W-1:0] lookup_shift_reg;
-  reg  [   EDGES*ROWS-1:0] lookup_hit_reg;
+  reg  [  EDGES*ROW_W-1:0] lookup_row_reg;
+  reg  [        EDGES-1:0] lookup_used_reg;
   wire                     in_info;
 
   assign in_info = in_col < FIRST_PARITY_COL;
@@ -48,10 +49,8 @@ module pls_encoder_fold #(
     lookup_last_reg <= in_last;
     for (edge_index = 0; edge_index < EDGES; edge_index = edge_index + 1) begin
       lookup_shift_reg[edge_index*SHIFT_W+:SHIFT_W] <= pls_col_shift(in_col, edge_index[1:0], Z64);
-      for (row_index = 0; row_index < ROWS; row_index = row_index + 1) begin
-        lookup_hit_reg[edge_index*ROWS+row_index] <= in_info && edge_index[2:0] <
-            pls_col_weight(in_col) && pls_col_row(in_col, edge_index[1:0]) == row_index[ROW_W-1:0];
-      end
+      lookup_row_reg[edge_index*ROW_W+:ROW_W] <= pls_col_row(in_col, edge_index[1:0]);
+      lookup_used_reg[edge_index] <= in_info && edge_index[2:0] < pls_col_weight(in_col);
     end
   end
 
@@ -105,12 +104,15 @@ module pls_encoder_fold #(
     coarse_col_reg  <= lookup_col_reg;
     coarse_last_reg <= lookup_last_reg;
     coarse_data_reg <= in_data;
-    coarse_hit_reg  <= lookup_hit_reg;
     fine_col_reg    <= coarse_col_reg;
     fine_last_reg   <= coarse_last_reg;
     fine_data_reg   <= coarse_data_reg;
     fine_hit_reg    <= coarse_hit_reg;
     for (edge_index = 0; edge_index < EDGES; edge_index = edge_index + 1) begin
+      for (row_index = 0; row_index < ROWS; row_index = row_index + 1) begin
+        coarse_hit_reg[edge_index*ROWS+row_index] <= lookup_used_reg[edge_index]
+            && lookup_row_reg[edge_index*ROW_W+:ROW_W] == row_index[ROW_W-1:0];
+      end
       coarse_aligned_reg[edge_index*Z+:Z] <= rotate_right(
           in_data, {lookup_shift_reg[edge_index*SHIFT_W+FINE_W+:SHIFT_W-FINE_W], {FINE_W{1'b0}}}
       );
