@@ -6,21 +6,21 @@ module pls_encoder_checker #(
     parameter integer Z = 256,
     parameter integer OUT_DEPTH = 8
 ) (
-    input wire         clk,
-    input wire         rst_n,
-    input wire         s_wr_tvalid,
-    input wire         s_wr_tready,
-    input wire [Z-1:0] s_wr_tdata,
-    input wire         s_wr_tlast,
-    input wire         m_wr_tvalid,
-    input wire         m_wr_tready,
-    input wire [Z-1:0] m_wr_tdata,
-    input wire         m_wr_tlast,
-    input wire         err_write_framing,
-    input wire [  1:0] state,
-    input wire [  3:0] outstanding,
-    input wire         fold_valid,
-    input wire         out_fifo_ready
+    input wire                           clk,
+    input wire                           rst_n,
+    input wire                           s_wr_tvalid,
+    input wire                           s_wr_tready,
+    input wire [                  Z-1:0] s_wr_tdata,
+    input wire                           s_wr_tlast,
+    input wire                           m_wr_tvalid,
+    input wire                           m_wr_tready,
+    input wire [                  Z-1:0] m_wr_tdata,
+    input wire                           m_wr_tlast,
+    input wire                           err_write_framing,
+    input wire [                    1:0] state,
+    input wire [$clog2(OUT_DEPTH+1)-1:0] outstanding,
+    input wire                           fold_valid,
+    input wire                           out_fifo_ready
 );
 
   localparam [1:0] ST_INFO = 2'd0;
