@@ -1,4 +1,4 @@
-// Write-path encoder: information columns in, whole codewords with CRC and parity out.
+// Write-path encoder that sends each codeword with its CRC and parity columns.
 
 `include "pls_defs.vh"
 
