@@ -122,6 +122,8 @@ module tb_encoder #(
       void'(pls_cw_set_col(handle, col, bits));
     end
     void'(pls_cw_encode(handle, int'(crc)));
+    if (pls_cw_syndrome_weight(handle) != 0) fail("model codeword has a nonzero syndrome");
+    if (crc && pls_cw_crc_pass(handle) != 1) fail("model codeword fails its own CRC");
     for (int col = 0; col < Cols; col++) begin
       void'(pls_cw_get_col(handle, col, bits));
       codeword[col] = bits[Z-1:0];
