@@ -496,9 +496,11 @@ cycles in which the sense port is ready or idle (``s_sense_tready`` high or ``s_
 low). It stops when the lookup of the read's last expected packet is accepted. When it reaches
 READ_TIMEOUT (2^32 - 1 for a value of 0) the job ends READ_ERROR within 16 cycles, the read is
 abandoned, and its slot is freed unless a packet of the read holds it. A packet of the read whose
-first beat is presented within those 16 counted cycles can still be taken, and the read then ends
-as if the timer had not expired. Which of the two happens is free, and either way the job ends
-exactly once. Back-pressure from the
+first beat is presented within those 16 counted cycles can still be taken. If it is the read's
+last expected packet (sense 0 of a hard read, sense 6 of a soft read), the read then ends as if
+the timer had not expired. An earlier sense of a soft read does not stop the timer, so the job
+still ends READ_ERROR and that packet only holds its slot and set until its TLAST. Which of the
+two happens is free, and either way the job ends exactly once. Back-pressure from the
 block itself never counts, so a data-out port held not ready cannot time a read out. The
 timeout cannot be turned off.
 
@@ -547,12 +549,17 @@ INTERVAL_SHIFT   12:8    10      interval length, 2^INTERVAL_SHIFT codewords, 0 
 ================ ======= ======= ==========================================================
 
 A write to STATS_CONTROL empties the running interval, and the new settings apply from the next
-codeword. The snapshot is kept. STATS_SEQUENCE is a sequence number, not a count, and wraps to 0.
+codeword. An empty interval has a minimum of 0xFFFF and a maximum of 0, so the first codeword
+sets both. The snapshot is kept. STATS_SEQUENCE is a sequence number, not a count, and wraps to 0.
 A register read whose AR handshake falls in the cycle of a snapshot update returns the value
 from before the update. To read a consistent snapshot, firmware reads STATS_SEQUENCE, the
 fields it needs and STATS_SEQUENCE again, and reads again if the two differ. The raw BER
-estimate is STATS_SUM over STATS_COUNT x 146 x Z bits. Reset clears the snapshot, the running
-interval and STATS_SEQUENCE.
+estimate is STATS_SUM over STATS_COUNT x 146 x Z bits. Reset clears the snapshot registers to
+0 and STATS_SEQUENCE to 0, and empties the running interval.
+
+A counted codeword is in the running interval before its job's completion is presented. A
+snapshot that the codeword closes can be read from the cycle in which ``m_cpl_valid`` first
+presents that job's completion, and in every later cycle until the next snapshot update.
 
 Write-path encoder
 ------------------
@@ -583,7 +590,11 @@ no TLAST on beat 129              columns 0 to 129, TLAST on column 129. The inp
 ================================= =============================================================
 
 An output packet shorter than 146 beats is therefore always a framing error, and the buffer
-manager discards it. Reset empties the encoder, and the first input beat after reset is beat 0
+manager discards it. With CRC_INSERT set, column 129 of a 130-beat packet carries the CRC as
+usual. ERROR.WRITE_FRAMING is set once per codeword, and reads as 1 from the second cycle after
+the handshake of the offending input beat (the early TLAST, or beat 129 without TLAST). The
+latency from an input beat to its output beat, and the input ready pattern after a framing
+error, are not specified beyond the rates above. Reset empties the encoder, and the first input beat after reset is beat 0
 of a codeword.
 
 Where requests meet
@@ -624,8 +635,9 @@ statistics read in the cycle of a   the read returns the snapshot from before th
 snapshot update
 STATS_CONTROL write and a counted  the codeword is counted in the interval that the write
 codeword in one cycle              starts
-a freed slot wanted by a wait      the grant takes it, and the packet waits for the next slot
-queue grant and a first beat
+the last free slot wanted by a     the soft read takes it, and the packet waits for the next slot
+soft-read reservation (at issue
+or by a grant) and a first beat
 bypass and decoded packet ready    bypass first, decoded resumes after its TLAST, the fairness
                                    rule above
 completions of different jobs      order free
@@ -667,7 +679,8 @@ Reset
 Reset is synchronous and covers the whole block, which is one clock domain. While ``rst_n`` is
 low every valid and ready output is low, so no port accepts or offers a transfer, and ``irq`` is
 low. Reset clears every job without a completion, every read ID and generation, the slots, the
-soft-plane sets, the wait queues, the cores and the release checker. An open data-out packet is
+soft-plane sets, the wait queues, the cores, the release checker, the rebuild unit (its job,
+its request queue and the accumulator), the statistics and the encoder. An open data-out packet is
 cut without its TLAST. The registers return to the reset values above, the sticky table to 0,
 the LLR tables to their defaults, and the retry table reads as zero.
 
