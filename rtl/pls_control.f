@@ -5,4 +5,6 @@ rtl/pls_regs.v
 rtl/pls_stats.v
 rtl/pls_job_tracker.v
 rtl/pls_dispatch.v
+rtl/pls_soft_assembler.v
+rtl/pls_soft_planes.v
 rtl/pls_cw_buffer.v

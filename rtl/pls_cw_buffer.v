@@ -15,14 +15,18 @@ module pls_cw_buffer #(
     input wire [ `PLS_COL_W-1:0] wr_col,
     input wire [          Z-1:0] wr_data,
 
+    // SOFT PLANE WRITE
+    input wire                    plane_wr_en,
+    input wire                    plane_wr_set,
+    input wire [`PLS_SENSE_W-1:0] plane_wr_sense,
+    input wire [  `PLS_COL_W-1:0] plane_wr_col,
+    input wire [           Z-1:0] plane_wr_data,
+
     // CORE CHANNEL READS
     input  wire [                 NUM_CORES-1:0] core_rd_en,
     input  wire [     `PLS_SLOT_W*NUM_CORES-1:0] core_rd_slot,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Soft planes are not held here yet, so every read returns hard bins.
     input  wire [                 NUM_CORES-1:0] core_rd_soft,
     input  wire [                 NUM_CORES-1:0] core_rd_set,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`PLS_BANK_ADDR_W*NUM_CORES-1:0] core_rd_addr_a,
     input  wire [`PLS_BANK_ADDR_W*NUM_CORES-1:0] core_rd_addr_b,
     output wire [    `PLS_BIN_W*Z*NUM_CORES-1:0] core_rd_bins_a,
@@ -60,6 +64,8 @@ module pls_cw_buffer #(
   reg [     `PLS_SLOT_W*NUM_CORES-1:0] core_slot_reg;
   reg [`PLS_BANK_ADDR_W*NUM_CORES-1:0] core_addr_a_reg;
   reg [`PLS_BANK_ADDR_W*NUM_CORES-1:0] core_addr_b_reg;
+  reg [                 NUM_CORES-1:0] core_soft_reg;
+  reg [                 NUM_CORES-1:0] core_set_reg;
   reg                                  chk_en_reg;
   reg [               `PLS_SLOT_W-1:0] chk_slot_reg;
   reg [                `PLS_COL_W-1:0] chk_col_reg;
@@ -88,6 +94,8 @@ module pls_cw_buffer #(
     core_slot_reg <= core_rd_slot;
     core_addr_a_reg <= core_rd_addr_a;
     core_addr_b_reg <= core_rd_addr_b;
+    core_soft_reg <= core_rd_soft;
+    core_set_reg <= core_rd_set;
     chk_slot_reg <= chk_rd_slot;
     chk_col_reg <= chk_rd_col;
     out_slot_reg <= out_rd_slot;
@@ -108,6 +116,13 @@ module pls_cw_buffer #(
   assign chk_addr = pls_col_addr(chk_col_reg);
   assign out_bank = pls_col_bank(out_col_reg);
   assign out_addr = pls_col_addr(out_col_reg);
+
+  // A soft read takes its bins from the planes and leaves the slot banks alone.
+`ifdef PLS_NO_SOFT
+  wire [NUM_CORES-1:0] core_slot_en = core_en_reg;
+`else
+  wire [NUM_CORES-1:0] core_slot_en = core_en_reg & ~core_soft_reg;
+`endif
 
   // SLOT BANKS
   // The address is an AND-OR of the agents that select the bank. At most one agent uses a slot
@@ -138,7 +153,7 @@ module pls_cw_buffer #(
       assign out_hit = out_en_reg && (out_slot_reg == SLOT) && (out_bank == BANK);
 
       for (core_index = 0; core_index < NUM_CORES; core_index = core_index + 1) begin : g_core
-        assign core_hit[core_index] = core_en_reg[core_index] &&
+        assign core_hit[core_index] = core_slot_en[core_index] &&
             (core_slot_reg[core_index*`PLS_SLOT_W+:`PLS_SLOT_W] == SLOT);
         if (BANK == 0) begin : g_bank_a
           assign core_addr_term[core_index*`PLS_BANK_ADDR_W+:`PLS_BANK_ADDR_W] =
@@ -186,16 +201,22 @@ module pls_cw_buffer #(
   reg [            `PLS_SLOT_W:0] chk_sel_reg;
   reg [            `PLS_SLOT_W:0] out_sel_reg;
 
+  reg [            NUM_CORES-1:0] core_soft_sel_reg;
+
   always @(posedge clk) begin
     core_sel_reg <= core_slot_reg;
-    chk_sel_reg  <= {chk_slot_reg, chk_bank};
-    out_sel_reg  <= {out_slot_reg, out_bank};
+    core_soft_sel_reg <= core_soft_reg;
+    chk_sel_reg <= {chk_slot_reg, chk_bank};
+    out_sel_reg <= {out_slot_reg, out_bank};
   end
 
   assign chk_rd_data = bank_rd_data[chk_sel_reg];
   assign out_rd_data = bank_rd_data[out_sel_reg];
 
   // Hard bits become bins by replication: a 1 reads as bin 7 and a 0 as bin 0.
+  wire [`PLS_BIN_W*Z*NUM_CORES-1:0] hard_bins_a;
+  wire [`PLS_BIN_W*Z*NUM_CORES-1:0] hard_bins_b;
+
   generate
     for (core_index = 0; core_index < NUM_CORES; core_index = core_index + 1) begin : g_core_out
       wire [`PLS_SLOT_W-1:0] slot;
@@ -208,12 +229,105 @@ module pls_cw_buffer #(
       assign hard_b = bank_rd_data[{slot, 1'b1}];
 
       for (bit_index = 0; bit_index < Z; bit_index = bit_index + 1) begin : g_bit
-        assign core_rd_bins_a[(core_index*Z+bit_index)*`PLS_BIN_W+:`PLS_BIN_W] =
+        assign hard_bins_a[(core_index*Z+bit_index)*`PLS_BIN_W+:`PLS_BIN_W] =
             {`PLS_BIN_W{hard_a[bit_index]}};
-        assign core_rd_bins_b[(core_index*Z+bit_index)*`PLS_BIN_W+:`PLS_BIN_W] =
+        assign hard_bins_b[(core_index*Z+bit_index)*`PLS_BIN_W+:`PLS_BIN_W] =
             {`PLS_BIN_W{hard_b[bit_index]}};
       end
     end
   endgenerate
+
+`ifdef PLS_NO_SOFT
+  assign core_rd_bins_a = hard_bins_a;
+  assign core_rd_bins_b = hard_bins_b;
+
+  // The hard-only build has no planes, so every read returns hard bins.
+  wire unused_soft = ^{
+    plane_wr_en,
+    plane_wr_set,
+    plane_wr_sense,
+    plane_wr_col,
+    plane_wr_data,
+    core_soft_reg,
+    core_set_reg,
+    core_soft_sel_reg
+  };
+`else
+  // SOFT PLANES
+  wire                              asm_rd_en;
+  wire                              asm_rd_set;
+  wire                              asm_rd_bank;
+  wire [      `PLS_BANK_ADDR_W-1:0] asm_rd_addr;
+  wire [          `PLS_BIN_W*Z-1:0] asm_rd_bins;
+  wire                              asm_wr_en;
+  wire                              asm_wr_set;
+  wire                              asm_wr_bank;
+  wire [      `PLS_BANK_ADDR_W-1:0] asm_wr_addr;
+  wire [          `PLS_BIN_W*Z-1:0] asm_wr_bins;
+  wire [`PLS_BIN_W*Z*NUM_CORES-1:0] soft_bins_a;
+  wire [`PLS_BIN_W*Z*NUM_CORES-1:0] soft_bins_b;
+  wire [             NUM_CORES-1:0] core_plane_en = core_en_reg & core_soft_reg;
+
+  pls_soft_assembler #(
+      .Z(Z)
+  ) u_soft_assembler (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_beat_valid(plane_wr_en),
+      .s_beat_set(plane_wr_set),
+      .s_beat_sense(plane_wr_sense),
+      .s_beat_col(plane_wr_col),
+      .s_beat_data(plane_wr_data),
+      .plane_rd_en(asm_rd_en),
+      .plane_rd_set(asm_rd_set),
+      .plane_rd_bank(asm_rd_bank),
+      .plane_rd_addr(asm_rd_addr),
+      .plane_rd_bins(asm_rd_bins),
+      .plane_wr_en(asm_wr_en),
+      .plane_wr_set(asm_wr_set),
+      .plane_wr_bank(asm_wr_bank),
+      .plane_wr_addr(asm_wr_addr),
+      .plane_wr_bins(asm_wr_bins)
+  );
+
+  pls_soft_planes #(
+      .Z(Z),
+      .NUM_CORES(NUM_CORES)
+  ) u_soft_planes (
+      .clk(clk),
+      .rst_n(rst_n),
+      .asm_rd_en(asm_rd_en),
+      .asm_rd_set(asm_rd_set),
+      .asm_rd_bank(asm_rd_bank),
+      .asm_rd_addr(asm_rd_addr),
+      .asm_rd_bins(asm_rd_bins),
+      .asm_wr_en(asm_wr_en),
+      .asm_wr_set(asm_wr_set),
+      .asm_wr_bank(asm_wr_bank),
+      .asm_wr_addr(asm_wr_addr),
+      .asm_wr_bins(asm_wr_bins),
+      .core_rd_en(core_plane_en),
+      .core_rd_set(core_set_reg),
+      .core_rd_addr_a(core_addr_a_reg),
+      .core_rd_addr_b(core_addr_b_reg),
+      .core_rd_bins_a(soft_bins_a),
+      .core_rd_bins_b(soft_bins_b)
+  );
+
+  // BIN SELECT
+  genvar select_index;
+  generate
+    for (
+        select_index = 0; select_index < NUM_CORES; select_index = select_index + 1
+    ) begin : g_bin_select
+      localparam integer WORD_W = `PLS_BIN_W * Z;
+
+      assign core_rd_bins_a[select_index*WORD_W+:WORD_W] = core_soft_sel_reg[select_index] ?
+          soft_bins_a[select_index*WORD_W+:WORD_W] : hard_bins_a[select_index*WORD_W+:WORD_W];
+      assign core_rd_bins_b[select_index*WORD_W+:WORD_W] = core_soft_sel_reg[select_index] ?
+          soft_bins_b[select_index*WORD_W+:WORD_W] : hard_bins_b[select_index*WORD_W+:WORD_W];
+    end
+  endgenerate
+`endif
 
 endmodule

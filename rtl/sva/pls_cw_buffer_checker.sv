@@ -1,4 +1,4 @@
-// One agent per slot bank per cycle, and addresses in range, for the codeword buffer.
+// Slot bank and soft-plane ownership rules of the codeword buffer.
 
 `include "pls_defs.vh"
 
@@ -10,8 +10,14 @@ module pls_cw_buffer_checker #(
     input wire                                  wr_en,
     input wire [               `PLS_SLOT_W-1:0] wr_slot,
     input wire [                `PLS_COL_W-1:0] wr_col,
+    input wire                                  plane_wr_en,
+    input wire                                  plane_wr_set,
+    input wire [              `PLS_SENSE_W-1:0] plane_wr_sense,
+    input wire [                `PLS_COL_W-1:0] plane_wr_col,
     input wire [                 NUM_CORES-1:0] core_rd_en,
     input wire [     `PLS_SLOT_W*NUM_CORES-1:0] core_rd_slot,
+    input wire [                 NUM_CORES-1:0] core_rd_soft,
+    input wire [                 NUM_CORES-1:0] core_rd_set,
     input wire [`PLS_BANK_ADDR_W*NUM_CORES-1:0] core_rd_addr_a,
     input wire [`PLS_BANK_ADDR_W*NUM_CORES-1:0] core_rd_addr_b,
     input wire                                  chk_rd_en,
@@ -25,6 +31,12 @@ module pls_cw_buffer_checker #(
   `include "pls_code_table.vh"
 
   // AGENTS PER SLOT BANK
+  // A soft read takes its bins from the planes and uses no slot bank.
+`ifdef PLS_NO_SOFT
+  wire [NUM_CORES-1:0] soft_built = {NUM_CORES{1'b0}};
+`else
+  wire [NUM_CORES-1:0] soft_built = core_rd_soft;
+`endif
   reg     [2:0] agents  [0:2*`PLS_SLOTS-1];
   reg           addr_ok;
   integer       ram;
@@ -50,7 +62,7 @@ module pls_cw_buffer_checker #(
       addr_ok = addr_ok && (out_rd_col < `PLS_COLS);
     end
     for (core = 0; core < NUM_CORES; core = core + 1) begin
-      if (core_rd_en[core]) begin
+      if (core_rd_en[core] && !soft_built[core]) begin
         agents[{
           core_rd_slot[core*`PLS_SLOT_W+:`PLS_SLOT_W], 1'b0
         }] = agents[{core_rd_slot[core*`PLS_SLOT_W+:`PLS_SLOT_W], 1'b0}] + 3'd1;
@@ -75,6 +87,96 @@ module pls_cw_buffer_checker #(
   a_addr_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) addr_ok);
 
+`ifndef PLS_NO_SOFT
+  // SOFT PLANE SETS
+  // A set loads from its sense-0 first beat to its sense-6 last beat, and a core may read it
+  // only once it is loaded and the assembler has written that last beat.
+  localparam [`PLS_COL_W-1:0] LAST_COL = `PLS_COLS - 1;
+  localparam [`PLS_SENSE_W-1:0] LAST_SENSE = `PLS_SENSE_W'd6;
+
+  reg [`PLS_SOFT_SETS-1:0] loading_reg;
+  reg [`PLS_SOFT_SETS-1:0] loaded_reg;
+  reg [`PLS_SOFT_SETS-1:0] recent_reg;
+  reg [`PLS_SENSE_W-1:0] sense_reg[0:`PLS_SOFT_SETS-1];
+  reg [`PLS_SOFT_SETS-1:0] beat_to_set;
+  reg [`PLS_SOFT_SETS-1:0] core_to_set;
+  reg [`PLS_SOFT_SETS-1:0] core_twice;
+  integer set;
+
+  wire packet_first = plane_wr_en && plane_wr_col == {`PLS_COL_W{1'b0}};
+  wire load_end = plane_wr_en && plane_wr_col == LAST_COL && plane_wr_sense == LAST_SENSE;
+
+  always @(*) begin
+    core_to_set = {`PLS_SOFT_SETS{1'b0}};
+    core_twice  = {`PLS_SOFT_SETS{1'b0}};
+    for (set = 0; set < `PLS_SOFT_SETS; set = set + 1) begin
+      beat_to_set[set] = plane_wr_en && plane_wr_set == set;
+    end
+    for (core = 0; core < NUM_CORES; core = core + 1) begin
+      if (core_rd_en[core] && core_rd_soft[core]) begin
+        core_twice[core_rd_set[core]]  = core_twice[core_rd_set[core]] | core_to_set[core_rd_set[core]];
+        core_to_set[core_rd_set[core]] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      loading_reg <= {`PLS_SOFT_SETS{1'b0}};
+      loaded_reg  <= {`PLS_SOFT_SETS{1'b0}};
+      recent_reg  <= {`PLS_SOFT_SETS{1'b0}};
+    end else begin
+      recent_reg <= beat_to_set;
+      if (packet_first && plane_wr_sense == {`PLS_SENSE_W{1'b0}}) begin
+        loading_reg[plane_wr_set] <= 1'b1;
+        loaded_reg[plane_wr_set]  <= 1'b0;
+      end else if (load_end) begin
+        loading_reg[plane_wr_set] <= 1'b0;
+        loaded_reg[plane_wr_set]  <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (packet_first) begin
+      sense_reg[plane_wr_set] <= plane_wr_sense;
+    end
+  end
+
+  // Senses 1 to 6 add to a set that sense 0 opened, in order, so no bin exceeds 7.
+  a_plane_add_to_loading_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plane_wr_en && plane_wr_sense != 0 |-> loading_reg[plane_wr_set]);
+
+  a_plane_sense_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      packet_first && plane_wr_sense != 0 |-> sense_reg[plane_wr_set] + 1'b1 == plane_wr_sense);
+
+  a_plane_sense_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plane_wr_en |-> plane_wr_sense <= LAST_SENSE && plane_wr_col <= LAST_COL);
+
+  genvar set_index;
+  generate
+    for (set_index = 0; set_index < `PLS_SOFT_SETS; set_index = set_index + 1) begin : g_set
+      a_core_reads_loaded_set :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          core_to_set[set_index] |-> loaded_reg[set_index] && !loading_reg[set_index]);
+
+      a_core_read_after_last_write :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          core_to_set[set_index] |-> !beat_to_set[set_index] && !recent_reg[set_index]);
+
+      a_one_core_per_set :
+      assert property (@(posedge clk) disable iff (!rst_n) !core_twice[set_index]);
+
+      c_read_while_other_loads :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          core_to_set[set_index] && beat_to_set[1-set_index]);
+    end
+  endgenerate
+`endif
+
 endmodule
 
 bind pls_cw_buffer pls_cw_buffer_checker #(
@@ -85,8 +187,14 @@ bind pls_cw_buffer pls_cw_buffer_checker #(
     .wr_en(wr_en),
     .wr_slot(wr_slot),
     .wr_col(wr_col),
+    .plane_wr_en(plane_wr_en),
+    .plane_wr_set(plane_wr_set),
+    .plane_wr_sense(plane_wr_sense),
+    .plane_wr_col(plane_wr_col),
     .core_rd_en(core_rd_en),
     .core_rd_slot(core_rd_slot),
+    .core_rd_soft(core_rd_soft),
+    .core_rd_set(core_rd_set),
     .core_rd_addr_a(core_rd_addr_a),
     .core_rd_addr_b(core_rd_addr_b),
     .chk_rd_en(chk_rd_en),

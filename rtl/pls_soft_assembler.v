@@ -1,0 +1,122 @@
+// Soft-read assembler that counts the senses reading 1 into a 3-bit bin per bit.
+
+`include "pls_defs.vh"
+
+module pls_soft_assembler #(
+    parameter integer Z = 256
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // SENSE BEATS
+    input wire                    s_beat_valid,
+    input wire                    s_beat_set,
+    input wire [`PLS_SENSE_W-1:0] s_beat_sense,
+    input wire [  `PLS_COL_W-1:0] s_beat_col,
+    input wire [           Z-1:0] s_beat_data,
+
+    // PLANE READ
+    output wire                        plane_rd_en,
+    output wire                        plane_rd_set,
+    output wire                        plane_rd_bank,
+    output wire [`PLS_BANK_ADDR_W-1:0] plane_rd_addr,
+    input  wire [    `PLS_BIN_W*Z-1:0] plane_rd_bins,
+
+    // PLANE WRITE
+    output wire                        plane_wr_en,
+    output wire                        plane_wr_set,
+    output wire                        plane_wr_bank,
+    output wire [`PLS_BANK_ADDR_W-1:0] plane_wr_addr,
+    output wire [    `PLS_BIN_W*Z-1:0] plane_wr_bins
+);
+
+  // Only the column map of the table is used here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "pls_code_table.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // LOOKUP STAGE
+  reg                  lookup_valid_reg;
+  reg                  lookup_set_reg;
+  reg                  lookup_first_reg;  // sense 0 sets the bins, later senses add
+  reg [`PLS_COL_W-1:0] lookup_col_reg;
+  reg [         Z-1:0] lookup_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_valid_reg <= 1'b0;
+    end else begin
+      lookup_valid_reg <= s_beat_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_beat_valid) begin
+      lookup_set_reg   <= s_beat_set;
+      lookup_first_reg <= s_beat_sense == {`PLS_SENSE_W{1'b0}};
+      lookup_col_reg   <= s_beat_col;
+      lookup_data_reg  <= s_beat_data;
+    end
+  end
+
+  wire                        lookup_bank = pls_col_bank(lookup_col_reg);
+  wire [`PLS_BANK_ADDR_W-1:0] lookup_addr = pls_col_addr(lookup_col_reg);
+
+  assign plane_rd_en   = lookup_valid_reg && !lookup_first_reg && rst_n;
+  assign plane_rd_set  = lookup_set_reg;
+  assign plane_rd_bank = lookup_bank;
+  assign plane_rd_addr = lookup_addr;
+
+  // ADD STAGE
+  // The write lands one cycle after the read of the same beat, so a beat may read a column
+  // only if the beat just before it wrote another one. Beats of a packet go to increasing
+  // columns and the first-beat lookup separates packets, so no bypass is needed.
+  reg                        add_valid_reg;
+  reg                        add_set_reg;
+  reg                        add_first_reg;
+  reg                        add_bank_reg;
+  reg [`PLS_BANK_ADDR_W-1:0] add_addr_reg;
+  reg [               Z-1:0] add_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      add_valid_reg <= 1'b0;
+    end else begin
+      add_valid_reg <= lookup_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lookup_valid_reg) begin
+      add_set_reg   <= lookup_set_reg;
+      add_first_reg <= lookup_first_reg;
+      add_bank_reg  <= lookup_bank;
+      add_addr_reg  <= lookup_addr;
+      add_data_reg  <= lookup_data_reg;
+    end
+  end
+
+  reg     [`PLS_BIN_W*Z-1:0] sum_bins;
+  integer                    bit_index;
+
+  always @(*) begin
+    for (bit_index = 0; bit_index < Z; bit_index = bit_index + 1) begin
+      if (add_first_reg) begin
+        sum_bins[bit_index*`PLS_BIN_W+:`PLS_BIN_W] = {
+          {(`PLS_BIN_W - 1) {1'b0}}, add_data_reg[bit_index]
+        };
+      end else begin
+        sum_bins[bit_index*`PLS_BIN_W+:`PLS_BIN_W] =
+            plane_rd_bins[bit_index*`PLS_BIN_W+:`PLS_BIN_W] +
+            {{(`PLS_BIN_W - 1) {1'b0}}, add_data_reg[bit_index]};
+      end
+    end
+  end
+
+  assign plane_wr_en   = add_valid_reg && rst_n;
+  assign plane_wr_set  = add_set_reg;
+  assign plane_wr_bank = add_bank_reg;
+  assign plane_wr_addr = add_addr_reg;
+  assign plane_wr_bins = sum_bins;
+
+endmodule

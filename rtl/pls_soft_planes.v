@@ -1,0 +1,126 @@
+// Two soft-plane sets of 3-bit bins, banked A and B, with the core read select.
+
+`include "pls_defs.vh"
+
+module pls_soft_planes #(
+    parameter integer Z = 256,
+    parameter integer NUM_CORES = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // ASSEMBLER READ
+    input  wire                        asm_rd_en,
+    input  wire                        asm_rd_set,
+    input  wire                        asm_rd_bank,
+    input  wire [`PLS_BANK_ADDR_W-1:0] asm_rd_addr,
+    output wire [    `PLS_BIN_W*Z-1:0] asm_rd_bins,
+
+    // ASSEMBLER WRITE
+    input wire                        asm_wr_en,
+    input wire                        asm_wr_set,
+    input wire                        asm_wr_bank,
+    input wire [`PLS_BANK_ADDR_W-1:0] asm_wr_addr,
+    input wire [    `PLS_BIN_W*Z-1:0] asm_wr_bins,
+
+    // CORE READS
+    input  wire [                 NUM_CORES-1:0] core_rd_en,
+    input  wire [                 NUM_CORES-1:0] core_rd_set,
+    input  wire [`PLS_BANK_ADDR_W*NUM_CORES-1:0] core_rd_addr_a,
+    input  wire [`PLS_BANK_ADDR_W*NUM_CORES-1:0] core_rd_addr_b,
+    output wire [    `PLS_BIN_W*Z*NUM_CORES-1:0] core_rd_bins_a,
+    output wire [    `PLS_BIN_W*Z*NUM_CORES-1:0] core_rd_bins_b
+);
+
+  localparam integer BANKS = 2;
+  localparam integer RAMS = `PLS_SOFT_SETS * BANKS;
+  localparam integer WORD_W = `PLS_BIN_W * Z;
+
+  // PLANE BANKS
+  // The read address is an AND-OR of the assembler and the cores. A set is loaded by the
+  // assembler or read by one core, never both, and the bound checker flags a cycle with two.
+  wire [WORD_W-1:0] bank_rd_data[0:RAMS-1];
+
+  genvar ram_index;
+  genvar core_index;
+  generate
+    for (ram_index = 0; ram_index < RAMS; ram_index = ram_index + 1) begin : g_ram
+      localparam [31:0] SET_INDEX = ram_index / BANKS;
+      localparam [31:0] BANK_INDEX = ram_index % BANKS;
+      localparam SET = SET_INDEX[0];
+      localparam BANK = BANK_INDEX[0];
+
+      wire [NUM_CORES-1:0] core_hit;
+      wire [`PLS_BANK_ADDR_W*NUM_CORES-1:0] core_addr_term;
+      reg [`PLS_BANK_ADDR_W-1:0] core_addr;
+      wire asm_rd_hit;
+      wire wr_hit;
+      wire rd_en;
+      wire [`PLS_BANK_ADDR_W-1:0] rd_addr;
+      integer core;
+
+      assign asm_rd_hit = asm_rd_en && (asm_rd_set == SET) && (asm_rd_bank == BANK);
+      assign wr_hit = asm_wr_en && (asm_wr_set == SET) && (asm_wr_bank == BANK);
+
+      for (core_index = 0; core_index < NUM_CORES; core_index = core_index + 1) begin : g_core
+        assign core_hit[core_index] = core_rd_en[core_index] && (core_rd_set[core_index] == SET);
+        if (BANK == 0) begin : g_bank_a
+          assign core_addr_term[core_index*`PLS_BANK_ADDR_W+:`PLS_BANK_ADDR_W] =
+              {`PLS_BANK_ADDR_W{core_hit[core_index]}} &
+              core_rd_addr_a[core_index*`PLS_BANK_ADDR_W+:`PLS_BANK_ADDR_W];
+        end else begin : g_bank_b
+          assign core_addr_term[core_index*`PLS_BANK_ADDR_W+:`PLS_BANK_ADDR_W] =
+              {`PLS_BANK_ADDR_W{core_hit[core_index]}} &
+              core_rd_addr_b[core_index*`PLS_BANK_ADDR_W+:`PLS_BANK_ADDR_W];
+        end
+      end
+
+      always @(*) begin
+        core_addr = {`PLS_BANK_ADDR_W{1'b0}};
+        for (core = 0; core < NUM_CORES; core = core + 1) begin
+          core_addr = core_addr | core_addr_term[core*`PLS_BANK_ADDR_W+:`PLS_BANK_ADDR_W];
+        end
+      end
+
+      assign rd_en   = rst_n && (asm_rd_hit || (|core_hit));
+      assign rd_addr = ({`PLS_BANK_ADDR_W{asm_rd_hit}} & asm_rd_addr) | core_addr;
+
+      pls_ram_1r1w #(
+          .WIDTH (WORD_W),
+          .DEPTH (`PLS_BANK_COLS),
+          .ADDR_W(`PLS_BANK_ADDR_W)
+      ) u_ram (
+          .clk(clk),
+          .wr_en(rst_n && wr_hit),
+          .wr_addr(asm_wr_addr),
+          .wr_data(asm_wr_bins),
+          .rd_en(rd_en),
+          .rd_addr(rd_addr),
+          .rd_data(bank_rd_data[ram_index])
+      );
+    end
+  endgenerate
+
+  // READ SELECT
+  reg [          1:0] asm_sel_reg;
+  reg [NUM_CORES-1:0] core_sel_reg;
+
+  always @(posedge clk) begin
+    asm_sel_reg  <= {asm_rd_set, asm_rd_bank};
+    core_sel_reg <= core_rd_set;
+  end
+
+  assign asm_rd_bins = bank_rd_data[asm_sel_reg];
+
+  generate
+    for (core_index = 0; core_index < NUM_CORES; core_index = core_index + 1) begin : g_core_out
+      assign core_rd_bins_a[core_index*WORD_W+:WORD_W] = bank_rd_data[{
+        core_sel_reg[core_index], 1'b0
+      }];
+      assign core_rd_bins_b[core_index*WORD_W+:WORD_W] = bank_rd_data[{
+        core_sel_reg[core_index], 1'b1
+      }];
+    end
+  endgenerate
+
+endmodule
