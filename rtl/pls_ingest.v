@@ -42,6 +42,13 @@ module pls_ingest #(
     output wire [ `PLS_COL_W-1:0] buf_wr_col,
     output wire [          Z-1:0] buf_wr_data,
 
+    // SOFT PLANE WRITE
+    output wire                    plane_wr_en,
+    output wire                    plane_wr_set,
+    output wire [`PLS_SENSE_W-1:0] plane_wr_sense,
+    output wire [  `PLS_COL_W-1:0] plane_wr_col,
+    output wire [           Z-1:0] plane_wr_data,
+
     output wire err_stray
 );
 
@@ -165,6 +172,39 @@ module pls_ingest #(
     end
   end
 
+  // SOFT READ ROUTING
+  // Every sense of a soft read goes to its plane set, and sense 0 also goes to the slot.
+  wire soft_read;
+  wire soft_set;
+
+`ifdef PLS_NO_SOFT
+  assign soft_read = 1'b0;
+  assign soft_set  = 1'b0;
+  wire unused_soft = hdr_resp_soft ^ hdr_resp_set;
+`else
+  reg soft_read_reg;
+  reg soft_set_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      soft_read_reg <= 1'b0;
+    end else if (resp_here) begin
+      soft_read_reg <= hdr_resp_soft;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (resp_here) begin
+      soft_set_reg <= hdr_resp_set;
+    end
+  end
+
+  assign soft_read = soft_read_reg;
+  assign soft_set  = soft_set_reg;
+`endif
+
+  wire plane_beat = take_handshake && soft_read && in_codeword;
+
   always @(posedge clk) begin
     if (state_reg == ST_IDLE && s_sense_tvalid) begin
       rid_reg   <= user_rid;
@@ -180,32 +220,44 @@ module pls_ingest #(
   assign hdr_sense = sense_reg;
   assign err_stray = err_stray_reg && rst_n;
 
-  // CODEWORD BUFFER WRITE
-  reg                   buf_wr_en_reg;
-  reg [`PLS_SLOT_W-1:0] buf_wr_slot_reg;
-  reg [ `PLS_COL_W-1:0] buf_wr_col_reg;
-  reg [          Z-1:0] buf_wr_data_reg;
+  // BUFFER AND PLANE WRITE
+  reg                    buf_wr_en_reg;
+  reg                    plane_wr_en_reg;
+  reg [ `PLS_SLOT_W-1:0] buf_wr_slot_reg;
+  reg                    plane_wr_set_reg;
+  reg [`PLS_SENSE_W-1:0] plane_wr_sense_reg;
+  reg [  `PLS_COL_W-1:0] beat_col_reg;
+  reg [           Z-1:0] beat_data_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      buf_wr_en_reg <= 1'b0;
+      buf_wr_en_reg   <= 1'b0;
+      plane_wr_en_reg <= 1'b0;
     end else begin
-      buf_wr_en_reg <= stats_beat;
+      buf_wr_en_reg   <= stats_beat;
+      plane_wr_en_reg <= plane_beat;
     end
   end
 
   always @(posedge clk) begin
-    if (stats_beat) begin
-      buf_wr_slot_reg <= slot_reg;
-      buf_wr_col_reg  <= beat_reg;
-      buf_wr_data_reg <= s_sense_tdata;
+    if (stats_beat || plane_beat) begin
+      buf_wr_slot_reg    <= slot_reg;
+      plane_wr_set_reg   <= soft_set;
+      plane_wr_sense_reg <= sense_reg;
+      beat_col_reg       <= beat_reg;
+      beat_data_reg      <= s_sense_tdata;
     end
   end
 
-  assign buf_wr_en   = buf_wr_en_reg && rst_n;
-  assign buf_wr_slot = buf_wr_slot_reg;
-  assign buf_wr_col  = buf_wr_col_reg;
-  assign buf_wr_data = buf_wr_data_reg;
+  assign buf_wr_en      = buf_wr_en_reg && rst_n;
+  assign buf_wr_slot    = buf_wr_slot_reg;
+  assign buf_wr_col     = beat_col_reg;
+  assign buf_wr_data    = beat_data_reg;
+  assign plane_wr_en    = plane_wr_en_reg && rst_n;
+  assign plane_wr_set   = plane_wr_set_reg;
+  assign plane_wr_sense = plane_wr_sense_reg;
+  assign plane_wr_col   = beat_col_reg;
+  assign plane_wr_data  = beat_data_reg;
 
   // SYNDROME WEIGHT
   wire                     synd_valid;
@@ -364,8 +416,5 @@ module pls_ingest #(
   assign m_res_weight = m_res_weight_reg;
   assign m_res_zeros = m_res_zeros_reg;
   assign m_res_crc_ok = m_res_crc_ok_reg;
-
-  // Soft-plane writes belong to the soft-read assembler, which takes senses 1 to 6 itself.
-  wire unused_soft = hdr_resp_soft ^ hdr_resp_set;
 
 endmodule

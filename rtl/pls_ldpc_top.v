@@ -168,6 +168,13 @@ module pls_ldpc_top #(
   wire [                      `PLS_COL_W-1:0] buf_wr_col;
   wire [                               Z-1:0] buf_wr_data;
 
+  // SOFT PLANE WRITE
+  wire                                        plane_wr_en;
+  wire                                        plane_wr_set;
+  wire [                    `PLS_SENSE_W-1:0] plane_wr_sense;
+  wire [                      `PLS_COL_W-1:0] plane_wr_col;
+  wire [                               Z-1:0] plane_wr_data;
+
   // DECODE REQUESTS AND RESULTS
   wire                                        dec_valid;
   wire                                        dec_ready;
@@ -551,6 +558,11 @@ module pls_ldpc_top #(
       .buf_wr_slot(buf_wr_slot),
       .buf_wr_col(buf_wr_col),
       .buf_wr_data(buf_wr_data),
+      .plane_wr_en(plane_wr_en),
+      .plane_wr_set(plane_wr_set),
+      .plane_wr_sense(plane_wr_sense),
+      .plane_wr_col(plane_wr_col),
+      .plane_wr_data(plane_wr_data),
       .err_stray(err_stray)
   );
 
@@ -565,6 +577,11 @@ module pls_ldpc_top #(
       .wr_slot(buf_wr_slot),
       .wr_col(buf_wr_col),
       .wr_data(buf_wr_data),
+      .plane_wr_en(plane_wr_en),
+      .plane_wr_set(plane_wr_set),
+      .plane_wr_sense(plane_wr_sense),
+      .plane_wr_col(plane_wr_col),
+      .plane_wr_data(plane_wr_data),
       .core_rd_en(ch_rd_en),
       .core_rd_slot(ch_rd_slot),
       .core_rd_soft(ch_rd_soft),

@@ -25,6 +25,10 @@ module pls_ingest_checker #(
     input wire                         m_res_crc_ok,
     input wire                         buf_wr_en,
     input wire [       `PLS_COL_W-1:0] buf_wr_col,
+    input wire                         plane_wr_en,
+    input wire                         plane_wr_set,
+    input wire [     `PLS_SENSE_W-1:0] plane_wr_sense,
+    input wire [       `PLS_COL_W-1:0] plane_wr_col,
     input wire                         err_stray,
     input wire                         packet_end,
     input wire                         close_busy_reg
@@ -38,7 +42,7 @@ module pls_ingest_checker #(
   // RESET
   a_quiet_in_reset :
   assert property (!rst_n |-> !s_sense_tready && !hdr_valid && !m_res_valid && !buf_wr_en
-                   && !err_stray);
+                   && !plane_wr_en && !err_stray);
 
   // SENSE STREAM
   a_sense_valid_hold :
@@ -99,6 +103,34 @@ module pls_ingest_checker #(
   a_write_in_codeword :
   assert property (disable iff (!rst_n) buf_wr_en |-> buf_wr_col < `PLS_COLS);
 
+  a_write_after_beat :
+  assert property (disable iff (!rst_n) buf_wr_en || plane_wr_en |-> $past(
+      s_sense_tvalid && s_sense_tready
+  ));
+
+  // SOFT PLANE WRITE
+  a_plane_in_codeword :
+  assert property (disable iff (!rst_n) plane_wr_en |-> plane_wr_col < `PLS_COLS);
+
+  a_slot_write_is_sense_zero :
+  assert property (disable iff (!rst_n) buf_wr_en && plane_wr_en |-> plane_wr_sense == 0);
+
+  a_plane_only_for_soft :
+  assert property (disable iff (!rst_n) plane_wr_en && plane_wr_sense != 0 |-> !buf_wr_en);
+
+  // The assembler writes a column one cycle after reading it, so back-to-back beats of one set
+  // must name different columns.
+  a_plane_column_distance :
+  assert property (disable iff (!rst_n) plane_wr_en ##1 plane_wr_en |-> plane_wr_set != $past(
+      plane_wr_set
+  ) || plane_wr_col != $past(
+      plane_wr_col
+  ));
+
+  a_soft_sense_result_empty :
+  assert property (disable iff (!rst_n) m_res_valid && m_res_sense != 0 |->
+                   m_res_weight == 0 && m_res_zeros == 0 && !m_res_crc_ok);
+
 endmodule
 
 bind pls_ingest pls_ingest_checker #(
@@ -124,6 +156,10 @@ bind pls_ingest pls_ingest_checker #(
     .m_res_crc_ok(m_res_crc_ok),
     .buf_wr_en(buf_wr_en),
     .buf_wr_col(buf_wr_col),
+    .plane_wr_en(plane_wr_en),
+    .plane_wr_set(plane_wr_set),
+    .plane_wr_sense(plane_wr_sense),
+    .plane_wr_col(plane_wr_col),
     .err_stray(err_stray),
     .packet_end(packet_end),
     .close_busy_reg(close_busy_reg)
