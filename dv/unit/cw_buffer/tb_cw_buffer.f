@@ -1,3 +1,5 @@
++incdir+rtl
++incdir+dv/model
 -f rtl/pls_common.f
 -f rtl/pls_control.f
 -f rtl/sva/pls_common_sva.f

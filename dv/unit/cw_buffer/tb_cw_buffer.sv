@@ -1,4 +1,5 @@
 // Unit testbench of the codeword buffer: random writes and reads on every port, latency and bins.
+// Soft-plane sets are loaded sense by sense and the expected bins come from the C model.
 
 `include "pls_defs.vh"
 
@@ -14,9 +15,13 @@ module tb_cw_buffer #(
   localparam integer COLS = 146;
   localparam integer BANK_COLS = 73;
   localparam integer SLOTS = 8;
+  localparam integer SETS = 2;
+  localparam integer SENSES = 7;
+  localparam integer DRAIN = 3;  // last plane beat to a core read of the set, the checker's rule
 
   // Only the column banks are taken from the table; the addresses are ranked here.
-`include "pls_code_table.vh"
+  `include "pls_code_table.vh"
+  `include "pls_model_dpi.svh"
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -27,6 +32,11 @@ module tb_cw_buffer #(
   logic [2:0] wr_slot = '0;
   logic [7:0] wr_col = '0;
   logic [Z-1:0] wr_data = '0;
+  logic plane_wr_en = 1'b0;
+  logic plane_wr_set = 1'b0;
+  logic [2:0] plane_wr_sense = '0;
+  logic [7:0] plane_wr_col = '0;
+  logic [Z-1:0] plane_wr_data = '0;
   logic [NUM_CORES-1:0] core_rd_en = '0;
   logic [3*NUM_CORES-1:0] core_rd_slot = '0;
   logic [NUM_CORES-1:0] core_rd_soft = '0;
@@ -54,6 +64,11 @@ module tb_cw_buffer #(
       .wr_slot(wr_slot),
       .wr_col(wr_col),
       .wr_data(wr_data),
+      .plane_wr_en(plane_wr_en),
+      .plane_wr_set(plane_wr_set),
+      .plane_wr_sense(plane_wr_sense),
+      .plane_wr_col(plane_wr_col),
+      .plane_wr_data(plane_wr_data),
       .core_rd_en(core_rd_en),
       .core_rd_slot(core_rd_slot),
       .core_rd_soft(core_rd_soft),
@@ -107,6 +122,8 @@ module tb_cw_buffer #(
     bit valid;
     bit known;
     logic [Z-1:0] data;
+    bit from_planes;
+    logic [3*Z-1:0] bin_word;
   } expect_t;
 
   expect_t core_a_pipe[DEPTH][NUM_CORES];
@@ -118,7 +135,32 @@ module tb_cw_buffer #(
     expect_t e;
     e.valid = 1;
     e.known = written[slot][col];
-    e.data  = memory[slot][col];
+    e.data = memory[slot][col];
+    e.from_planes = 0;
+    for (int j = 0; j < Z; j++) e.bin_word[3*j+:3] = e.data[j] ? 3'd7 : 3'd0;
+    return e;
+  endfunction
+
+  // SOFT PLANE MODEL
+  int bins_handle[SETS];
+  int sense_handle;
+  bit loaded[SETS];
+  bit loading[SETS];
+  int loads_done = 0;
+  int loads_cut = 0;
+  int soft_reads_checked = 0;
+  int reads_during_load = 0;
+  int epoch = 0;  // counts resets, so that a load cut by reset is abandoned
+
+  function automatic expect_t expect_soft(int set, int col);
+    expect_t e;
+    bit [767:0] bin_bits;
+    void'(pls_bins_get_col(bins_handle[set], col, bin_bits));
+    e.valid = 1;
+    e.known = 1;
+    e.data = '0;
+    e.from_planes = 1;
+    e.bin_word = bin_bits[3*Z-1:0];
     return e;
   endfunction
 
@@ -133,11 +175,8 @@ module tb_cw_buffer #(
     end
   endfunction
 
-  function automatic bit bins_match(logic [3*Z-1:0] bin_word, logic [Z-1:0] bits);
-    for (int j = 0; j < Z; j++) begin
-      if (bin_word[3*j+:3] != (bits[j] ? 3'd7 : 3'd0)) return 0;
-    end
-    return 1;
+  function automatic bit bins_match(logic [3*Z-1:0] bin_word, logic [3*Z-1:0] expected);
+    return bin_word === expected;
   endfunction
 
   // Knobs
@@ -145,11 +184,14 @@ module tb_cw_buffer #(
   int core_rate = 50;
   int check_rate = 50;
   int out_rate = 50;
+  int soft_rate = 0;
+  int plane_gap = 20;  // percent of cycles without a plane beat inside a packet
   bit running = 0;
 
   always @(posedge clk) begin
     if (rst_n && running) begin
       bit busy[SLOTS][2];
+      bit set_busy[SETS];
       int order[4];
       expect_t new_core_a[NUM_CORES];
       expect_t new_core_b[NUM_CORES];
@@ -171,19 +213,23 @@ module tb_cw_buffer #(
       end
       for (int core = 0; core < NUM_CORES; core++) begin
         if (core_a_pipe[DEPTH-1][core].valid && core_a_pipe[DEPTH-1][core].known) begin
-          check(bins_match(core_rd_bins_a[core*3*Z+:3*Z], core_a_pipe[DEPTH-1][core].data),
-                $sformatf("core %0d bank A bins", core));
+          check(bins_match(core_rd_bins_a[core*3*Z+:3*Z], core_a_pipe[DEPTH-1][core].bin_word),
+                $sformatf(
+                "core %0d bank A bins, soft %0d", core, core_a_pipe[DEPTH-1][core].from_planes));
           reads_checked++;
+          if (core_a_pipe[DEPTH-1][core].from_planes) soft_reads_checked++;
         end
         if (core_b_pipe[DEPTH-1][core].valid && core_b_pipe[DEPTH-1][core].known) begin
-          check(bins_match(core_rd_bins_b[core*3*Z+:3*Z], core_b_pipe[DEPTH-1][core].data),
-                $sformatf("core %0d bank B bins", core));
+          check(bins_match(core_rd_bins_b[core*3*Z+:3*Z], core_b_pipe[DEPTH-1][core].bin_word),
+                $sformatf(
+                "core %0d bank B bins, soft %0d", core, core_b_pipe[DEPTH-1][core].from_planes));
           reads_checked++;
         end
       end
 
       // New requests, one agent per slot bank
       foreach (busy[s, b]) busy[s][b] = 0;
+      foreach (set_busy[s]) set_busy[s] = 0;
       for (int i = 0; i < 4; i++) order[i] = i;
       order.shuffle();
       new_chk.valid = 0;
@@ -208,26 +254,42 @@ module tb_cw_buffer #(
               write_slot = slot;
               write_col = col;
               for (int w = 0; w < Z; w += 32) write_data[w+:32] = $urandom;
-              wr_en <= 1'b1;
+              wr_en   <= 1'b1;
               wr_slot <= 3'(slot);
-              wr_col <= 8'(col);
+              wr_col  <= 8'(col);
               wr_data <= write_data;
             end
           end
           1: begin
             for (int core = 0; core < NUM_CORES; core++) begin
               automatic int slot = $urandom_range(0, SLOTS - 1);
-              if ($urandom_range(0, 99) < core_rate && !busy[slot][0] && !busy[slot][1]) begin
-                automatic int addr_a = $urandom_range(0, BANK_COLS - 1);
-                automatic int addr_b = $urandom_range(0, BANK_COLS - 1);
+              automatic int set = $urandom_range(0, SETS - 1);
+              automatic int addr_a = $urandom_range(0, BANK_COLS - 1);
+              automatic int addr_b = $urandom_range(0, BANK_COLS - 1);
+              automatic bit want_soft = $urandom_range(0, 99) < soft_rate;
+              if ($urandom_range(0, 99) >= core_rate) begin
+                // no read from this core
+              end else if (want_soft && loaded[set] && !loading[set] && !set_busy[set]) begin
+                // A soft read uses one plane set and no slot bank.
+                set_busy[set] = 1;
+                if (loading[1-set]) reads_during_load++;
+                core_rd_en[core] <= 1'b1;
+                core_rd_slot[core*3+:3] <= 3'(slot);
+                core_rd_addr_a[core*7+:7] <= 7'(addr_a);
+                core_rd_addr_b[core*7+:7] <= 7'(addr_b);
+                core_rd_soft[core] <= 1'b1;
+                core_rd_set[core] <= 1'(set);
+                new_core_a[core] = expect_soft(set, col_of[0][addr_a]);
+                new_core_b[core] = expect_soft(set, col_of[1][addr_b]);
+              end else if (!want_soft && !busy[slot][0] && !busy[slot][1]) begin
                 busy[slot][0] = 1;
                 busy[slot][1] = 1;
                 core_rd_en[core] <= 1'b1;
                 core_rd_slot[core*3+:3] <= 3'(slot);
                 core_rd_addr_a[core*7+:7] <= 7'(addr_a);
                 core_rd_addr_b[core*7+:7] <= 7'(addr_b);
-                core_rd_soft[core] <= $urandom;
-                core_rd_set[core] <= $urandom;
+                core_rd_soft[core] <= 1'b0;
+                core_rd_set[core] <= 1'($urandom);
                 new_core_a[core] = expect_of(slot, col_of[0][addr_a]);
                 new_core_b[core] = expect_of(slot, col_of[1][addr_b]);
               end
@@ -238,9 +300,9 @@ module tb_cw_buffer #(
             automatic int col = $urandom_range(0, COLS - 1);
             if ($urandom_range(0, 99) < check_rate && !busy[slot][bank_of[col]]) begin
               busy[slot][bank_of[col]] = 1;
-              chk_rd_en <= 1'b1;
+              chk_rd_en   <= 1'b1;
               chk_rd_slot <= 3'(slot);
-              chk_rd_col <= 8'(col);
+              chk_rd_col  <= 8'(col);
               new_chk = expect_of(slot, col);
             end
           end
@@ -249,9 +311,9 @@ module tb_cw_buffer #(
             automatic int col = $urandom_range(0, COLS - 1);
             if ($urandom_range(0, 99) < out_rate && !busy[slot][bank_of[col]]) begin
               busy[slot][bank_of[col]] = 1;
-              out_rd_en <= 1'b1;
+              out_rd_en   <= 1'b1;
               out_rd_slot <= 3'(slot);
-              out_rd_col <= 8'(col);
+              out_rd_col  <= 8'(col);
               new_out = expect_of(slot, col);
             end
           end
@@ -280,6 +342,91 @@ module tb_cw_buffer #(
     end
   end
 
+  // PLANE LOADER
+  // One voltage per bit against the seven sense levels gives a thermometer code, and
+  // independent random senses give bubbled codes. Both must count alike.
+  localparam int SenseLevel[SENSES] = '{0, -1, 1, -2, 2, -3, 3};
+
+  logic [Z-1:0] sense_bits[SENSES][COLS];
+
+  function automatic void make_senses(input int mode);
+    for (int col = 0; col < COLS; col++) begin
+      for (int j = 0; j < Z; j++) begin
+        int voltage = $urandom_range(0, 7) - 4;
+        for (int sense = 0; sense < SENSES; sense++) begin
+          case (mode)
+            0: sense_bits[sense][col][j] = voltage < SenseLevel[sense];
+            1: sense_bits[sense][col][j] = $urandom_range(0, 1);
+            default: sense_bits[sense][col][j] = mode == 2;
+          endcase
+        end
+      end
+    end
+  endfunction
+
+  function automatic void model_senses(input int set);
+    for (int sense = 0; sense < SENSES; sense++) begin
+      for (int col = 0; col < COLS; col++) begin
+        bit [255:0] column = '0;
+        column[Z-1:0] = sense_bits[sense][col];
+        void'(pls_cw_set_col(sense_handle, col, column));
+      end
+      void'(pls_bins_set_sense(bins_handle[set], sense, sense_handle));
+    end
+  endfunction
+
+  // Drives one packet of 146 beats, or stops early when a reset cuts it.
+  task automatic drive_plane_packet(input int set, input int sense, input int start_epoch);
+    for (int col = 0; col < COLS && epoch == start_epoch; col++) begin
+      while ($urandom_range(
+          0, 99
+      ) < plane_gap && epoch == start_epoch) begin
+        plane_wr_en <= 1'b0;
+        @(posedge clk);
+      end
+      if (epoch != start_epoch) break;
+      plane_wr_en <= 1'b1;
+      plane_wr_set <= 1'(set);
+      plane_wr_sense <= 3'(sense);
+      plane_wr_col <= 8'(col);
+      plane_wr_data <= sense_bits[sense][col];
+      @(posedge clk);
+    end
+    plane_wr_en <= 1'b0;
+  endtask
+
+  task automatic load_set(input int set, input int mode);
+    int start_epoch = epoch;
+    loading[set] = 1;
+    loaded[set]  = 0;
+    // Reads of the set already issued must reach the RAM before the first plane write.
+    repeat (2) @(posedge clk);
+    make_senses(mode);
+    for (int sense = 0; sense < SENSES && epoch == start_epoch; sense++) begin
+      drive_plane_packet(set, sense, start_epoch);
+      repeat ($urandom_range(0, 4)) @(posedge clk);
+    end
+    if (epoch == start_epoch) begin
+      model_senses(set);
+      repeat (DRAIN) @(posedge clk);
+    end
+    if (epoch == start_epoch) begin
+      loading[set] = 0;
+      loaded[set]  = 1;
+      loads_done++;
+    end else begin
+      loads_cut++;
+    end
+  endtask
+
+  task automatic loader(input int loads);
+    for (int load = 0; load < loads; load++) begin
+      while (!running) @(posedge clk);
+      load_set(load % SETS, load % 4);
+      repeat ($urandom_range(0, 200)) @(posedge clk);
+    end
+  endtask
+
   task automatic idle(int cycles);
     repeat (cycles) @(posedge clk);
   endtask
@@ -287,9 +434,9 @@ module tb_cw_buffer #(
   // Fill every slot in column order, as the ingest does, before reading.
   task automatic fill_all();
     write_rate = 100;
-    core_rate = 0;
+    core_rate  = 0;
     check_rate = 0;
-    out_rate = 0;
+    out_rate   = 0;
     idle(SLOTS * COLS * 6);
   endtask
 
@@ -297,6 +444,14 @@ module tb_cw_buffer #(
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    void'(pls_model_init(Z, 1));
+    bins_handle[0] = pls_bins_alloc();
+    bins_handle[1] = pls_bins_alloc();
+    sense_handle   = pls_cw_alloc();
+    foreach (loaded[set]) begin
+      loaded[set]  = 0;
+      loading[set] = 0;
+    end
     build_map();
     foreach (written[s, c]) written[s][c] = 0;
     flush();
@@ -306,16 +461,32 @@ module tb_cw_buffer #(
     running = 1;
     fill_all();
     write_rate = 40;
-    core_rate = 60;
+    core_rate  = 60;
     check_rate = 60;
-    out_rate = 60;
+    out_rate   = 60;
+    soft_rate  = test_name == "soft" || test_name == "reset" ? 50 : 0;
     if (test_name == "random") begin
       idle(20000);
+    end else if (test_name == "soft") begin
+      // Back-to-back sets: gaps inside packets, then none.
+      loader(8);
+      plane_gap = 0;
+      loader(8);
+      idle(200);
     end else if (test_name == "reset") begin
+      fork
+        loader(1000);
+      join_none
       repeat (10) begin
         idle($urandom_range(200, 2000));
         running = 0;
+        epoch++;
+        foreach (loaded[set]) begin
+          loaded[set]  = 0;
+          loading[set] = 0;
+        end
         rst_n <= 1'b0;
+        plane_wr_en <= 1'b0;
         wr_en <= 1'b0;
         core_rd_en <= '0;
         chk_rd_en <= 1'b0;
@@ -327,16 +498,38 @@ module tb_cw_buffer #(
         running <= 1;
         @(posedge clk);
       end
-      idle(2000);
+      idle(8000);
+      disable fork;
+      plane_wr_en <= 1'b0;
     end
     running = 0;
     idle(DEPTH + 2);
+    if (soft_rate > 0 && (soft_reads_checked < 1000 || reads_during_load < 100)) begin
+      errors++;
+      $display("FAIL-DETAIL %0d soft reads checked, %0d while the other set loaded",
+               soft_reads_checked, reads_during_load);
+    end
     if (errors == 0 && checks > 0 && reads_checked > 1000)
-      $display("PASS tb_cw_buffer %s Z=%0d cores=%0d: %0d reads checked, %0d checks", test_name,
-               Z, NUM_CORES, reads_checked, checks);
+      $display(
+          "PASS tb_cw_buffer %s Z=%0d cores=%0d: %0d reads checked (%0d soft, %0d while the other set loaded), %0d loads, %0d cut by reset, %0d checks",
+          test_name,
+          Z,
+          NUM_CORES,
+          reads_checked,
+          soft_reads_checked,
+          reads_during_load,
+          loads_done,
+          loads_cut,
+          checks
+      );
     else
-      $display("FAIL tb_cw_buffer %s: %0d of %0d checks failed, %0d reads checked", test_name,
-               errors, checks, reads_checked);
+      $display(
+          "FAIL tb_cw_buffer %s: %0d of %0d checks failed, %0d reads checked",
+          test_name,
+          errors,
+          checks,
+          reads_checked
+      );
     $finish;
   end
 

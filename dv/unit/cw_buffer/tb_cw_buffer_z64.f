@@ -1,5 +1,7 @@
 -GZ=64
 -GNUM_CORES=1
++incdir+rtl
++incdir+dv/model
 -f rtl/pls_common.f
 -f rtl/pls_control.f
 -f rtl/sva/pls_common_sva.f
