@@ -5,6 +5,7 @@ module tb_ingest #(
 );
 
   `include "pls_model_dpi.svh"
+  `include "pls_code_table.vh"
 
   localparam int Cols = `PLS_COLS;
   localparam int ResultLatency = 8;  // last beat to result, the architecture's Budgets
@@ -15,6 +16,11 @@ module tb_ingest #(
   localparam int KindGood = 0;
   localparam int KindShort = 1;
   localparam int KindLong = 2;
+
+  localparam int Senses = 7;
+  localparam int Sets = 2;
+  localparam int BankCols = `PLS_BANK_COLS;
+  localparam int ReadLatency = 2;  // core channel read, request to bins
 
   // CLOCK AND RESET
   logic   clk = 1'b0;
@@ -51,6 +57,11 @@ module tb_ingest #(
   logic [      `PLS_SLOT_W-1:0] buf_wr_slot;
   logic [       `PLS_COL_W-1:0] buf_wr_col;
   logic [                Z-1:0] buf_wr_data;
+  logic                         plane_wr_en;
+  logic                         plane_wr_set;
+  logic [     `PLS_SENSE_W-1:0] plane_wr_sense;
+  logic [       `PLS_COL_W-1:0] plane_wr_col;
+  logic [                Z-1:0] plane_wr_data;
   logic                         err_stray;
 
   pls_ingest #(
@@ -84,7 +95,56 @@ module tb_ingest #(
       .buf_wr_slot(buf_wr_slot),
       .buf_wr_col(buf_wr_col),
       .buf_wr_data(buf_wr_data),
+      .plane_wr_en(plane_wr_en),
+      .plane_wr_set(plane_wr_set),
+      .plane_wr_sense(plane_wr_sense),
+      .plane_wr_col(plane_wr_col),
+      .plane_wr_data(plane_wr_data),
       .err_stray(err_stray)
+  );
+
+  // CODEWORD BUFFER
+  // The buffer is attached so that soft reads are checked from the sense stream to the bins.
+  logic                        core_rd_en = 1'b0;
+  logic                        core_rd_set = 1'b0;
+  logic [`PLS_BANK_ADDR_W-1:0] core_rd_addr_a = '0;
+  logic [`PLS_BANK_ADDR_W-1:0] core_rd_addr_b = '0;
+  logic [    `PLS_BIN_W*Z-1:0] core_rd_bins_a;
+  logic [    `PLS_BIN_W*Z-1:0] core_rd_bins_b;
+  logic [               Z-1:0] chk_rd_data;
+  logic [               Z-1:0] out_rd_data;
+
+  pls_cw_buffer #(
+      .Z(Z),
+      .NUM_CORES(1)
+  ) u_buffer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(buf_wr_en),
+      .wr_slot(buf_wr_slot),
+      .wr_col(buf_wr_col),
+      .wr_data(buf_wr_data),
+      .plane_wr_en(plane_wr_en),
+      .plane_wr_set(plane_wr_set),
+      .plane_wr_sense(plane_wr_sense),
+      .plane_wr_col(plane_wr_col),
+      .plane_wr_data(plane_wr_data),
+      .core_rd_en(core_rd_en),
+      .core_rd_slot(3'd0),
+      .core_rd_soft(1'b1),
+      .core_rd_set(core_rd_set),
+      .core_rd_addr_a(core_rd_addr_a),
+      .core_rd_addr_b(core_rd_addr_b),
+      .core_rd_bins_a(core_rd_bins_a),
+      .core_rd_bins_b(core_rd_bins_b),
+      .chk_rd_en(1'b0),
+      .chk_rd_slot(3'd0),
+      .chk_rd_col(8'd0),
+      .chk_rd_data(chk_rd_data),
+      .out_rd_en(1'b0),
+      .out_rd_slot(3'd0),
+      .out_rd_col(8'd0),
+      .out_rd_data(out_rd_data)
   );
 
   // TEST STATE
@@ -99,11 +159,14 @@ module tb_ingest #(
     int weight;
     int zeros;
     int crc_ok;
+    bit is_soft;
+    int set;
   } packet_t;
 
   packet_t lookups[$];  // answers still to give, in packet order
   packet_t results[$];  // results still due, in packet order
   logic [Z+8+`PLS_SLOT_W-1:0] writes[$];  // {slot, column, data} still due
+  logic [Z+8+3:0] plane_writes[$];  // {set, sense, column, data} still due
   longint last_beat_cycle[$];
 
   string test_name;
@@ -115,11 +178,35 @@ module tb_ingest #(
   int strays_seen = 0;
   int results_seen = 0;
   int writes_seen = 0;
+  int plane_writes_seen = 0;
   int latency_max = 0;
   int latency_checked = 0;
   bit [Z-1:0] beat_data[MaxBeats];
   longint first_beat_cycle = -1;
   longint final_beat_cycle = 0;
+
+  // SOFT READS
+  typedef struct {
+    bit active;
+    int rid;
+    int next_sense;
+    int slot;
+    int mode;  // 0 sparse flips of sense 0, 1 random senses, 2 copies of sense 0
+  } soft_read_t;
+
+  soft_read_t reads[Sets];
+  bit verifying[Sets];
+  int sets_to_read[$];  // sets whose sense-6 result arrived, for the core reader
+  bit reader_busy = 0;
+  int epoch = 0;  // counts resets, so that a read of the planes cut by reset is abandoned
+  int bins_handle[Sets];
+  int sense_handle;
+  logic [Z-1:0] soft_data[Sets][Senses][Cols];
+  int soft_loads_checked = 0;
+  int bin_words_checked = 0;
+  int reads_while_loading = 0;
+  int next_rid = 0;
+  int bank_col[2][BankCols];
 
   task automatic fail(input string message);
     errors++;
@@ -145,8 +232,8 @@ module tb_ingest #(
         end
         hdr_resp_valid <= 1'b1;
         hdr_resp_slot  <= lookups[0].slot[`PLS_SLOT_W-1:0];
-        hdr_resp_soft  <= lookups[0].sense != 0;
-        hdr_resp_set   <= 1'b0;
+        hdr_resp_soft  <= lookups[0].is_soft;
+        hdr_resp_set   <= 1'(lookups[0].set);
         if (lookups[0].retries > 0) begin
           hdr_resp_action <= `PLS_HDR_RETRY;
           lookups[0].retries--;
@@ -210,6 +297,17 @@ module tb_ingest #(
                expect_packet.zeros
                ));
         end
+        if (expect_packet.sense != 0 && (m_res_weight != 0 || m_res_zeros != 0)) begin
+          fail($sformatf(
+               "sense %0d result with weight %0d zeros %0d",
+               expect_packet.sense,
+               m_res_weight,
+               m_res_zeros
+               ));
+        end
+        if (expect_packet.is_soft && expect_packet.sense == Senses - 1 && good) begin
+          sets_to_read.push_back(expect_packet.set);
+        end
         if (m_res_crc_ok != (good && expect_packet.sense == 0 && expect_packet.crc_ok != 0)) begin
           fail($sformatf(
                "rid %0d crc_ok %0d, model %0d, good %0d",
@@ -219,6 +317,23 @@ module tb_ingest #(
                good
                ));
         end
+      end
+    end
+
+    if (rst_n && plane_wr_en) begin
+      plane_writes_seen++;
+      if (plane_writes.size() == 0) begin
+        fail("plane write with none due");
+      end else begin
+        if ({plane_wr_set, plane_wr_sense, plane_wr_col, plane_wr_data} != plane_writes[0]) begin
+          fail($sformatf(
+               "plane write set %0d sense %0d column %0d differs",
+               plane_wr_set,
+               plane_wr_sense,
+               plane_wr_col
+               ));
+        end
+        void'(plane_writes.pop_front());
       end
     end
 
@@ -277,6 +392,8 @@ module tb_ingest #(
     packet.retries = 0;
     packet.slot = $urandom_range(`PLS_SLOTS - 1);
     packet.beats = pick_length(kind);
+    packet.is_soft = 0;
+    packet.set = 0;
     case ($urandom_range(
         5
     ))
@@ -312,8 +429,21 @@ module tb_ingest #(
     packet.beats = pick_length($urandom_range(2));
     packet.check_stats = 0;
     packet.crc_ok = 0;
+    // A hard read that names another sense is consumed and written nowhere.
+    packet.is_soft = 0;
+    packet.set = 0;
     random_beats(0);
     return packet;
+  endfunction
+
+  function automatic void expect_beat(input packet_t packet, input int beat);
+    if (beat >= Cols) return;
+    if (packet.sense == 0) begin
+      writes.push_back({packet.slot[`PLS_SLOT_W-1:0], beat[7:0], beat_data[beat]});
+    end
+    if (packet.is_soft) begin
+      plane_writes.push_back({packet.set[0], packet.sense[2:0], beat[7:0], beat_data[beat]});
+    end
   endfunction
 
   // STREAM DRIVER
@@ -337,9 +467,7 @@ module tb_ingest #(
       s_sense_tlast  <= beat == packet.beats - 1;
       s_sense_tuser  <= {packet.sense[2:0], packet.rid[`PLS_RID_W-1:0]};
       do @(posedge clk); while (!(s_sense_tvalid && s_sense_tready));
-      if (accept && packet.sense == 0 && beat < Cols) begin
-        writes.push_back({packet.slot[`PLS_SLOT_W-1:0], beat[7:0], beat_data[beat]});
-      end
+      if (accept) expect_beat(packet, beat);
       if (accept && beat == packet.beats - 1) last_beat_cycle.push_back(cycle);
       if (first_beat_cycle < 0) first_beat_cycle = cycle;
       final_beat_cycle = cycle;
@@ -352,12 +480,15 @@ module tb_ingest #(
 
   task automatic wait_drained();
     int waited = 0;
-    while ((results.size() != 0 || writes.size() != 0) && waited < 2000) begin
+    while ((results.size() != 0 || writes.size() != 0 || plane_writes.size() != 0 ||
+            sets_to_read.size() != 0 || reader_busy) && waited < 2000) begin
       @(posedge clk);
       waited++;
     end
     if (results.size() != 0) fail($sformatf("%0d results never came", results.size()));
     if (writes.size() != 0) fail($sformatf("%0d buffer writes never came", writes.size()));
+    if (plane_writes.size() != 0)
+      fail($sformatf("%0d plane writes never came", plane_writes.size()));
   endtask
 
   // Reset in the middle of a packet, with every output checked while reset is held. The
@@ -371,19 +502,23 @@ module tb_ingest #(
       s_sense_tlast  <= 1'b0;
       s_sense_tuser  <= {packet.sense[2:0], packet.rid[`PLS_RID_W-1:0]};
       do @(posedge clk); while (!(s_sense_tvalid && s_sense_tready));
-      writes.push_back({packet.slot[`PLS_SLOT_W-1:0], beat[7:0], beat_data[beat]});
+      expect_beat(packet, beat);
     end
     @(negedge clk);
     rst_n <= 1'b0;
+    epoch++;
     for (int hold = 0; hold < 4; hold++) begin
       @(posedge clk);
-      if (s_sense_tready || hdr_valid || m_res_valid || buf_wr_en || err_stray) begin
+      if (s_sense_tready || hdr_valid || m_res_valid || buf_wr_en || plane_wr_en || err_stray) begin
         fail("an output is active in reset");
       end
     end
     lookups.delete();
     results.delete();
     writes.delete();
+    plane_writes.delete();
+    sets_to_read.delete();
+    foreach (reads[set]) reads[set].active = 0;
     last_beat_cycle.delete();
     s_sense_tvalid <= 1'b0;
     next = make_hard(100, KindGood);
@@ -395,6 +530,142 @@ module tb_ingest #(
     s_sense_tlast <= 1'b0;
     s_sense_tuser <= {next.sense[2:0], next.rid[`PLS_RID_W-1:0]};
     rst_n <= 1'b1;
+  endtask
+
+  // SOFT PACKETS
+  function automatic packet_t make_soft(input int set, input int kind);
+    packet_t packet;
+    int sense = reads[set].next_sense;
+    if (sense == 0) begin
+      packet = make_hard(reads[set].rid, kind);
+    end else begin
+      packet.beats = pick_length(kind);
+      packet.check_stats = 0;
+      packet.crc_ok = 0;
+      packet.weight = 0;
+      packet.zeros = 0;
+      random_beats(Cols);
+      for (int col = 0; col < Cols; col++) begin
+        for (int word = 0; word < Z / 32; word++) begin
+          logic [31:0] base = soft_data[set][0][col][word*32+:32];
+          case (reads[set].mode)
+            0: beat_data[col][word*32+:32] = base ^ ($urandom & $urandom & $urandom);
+            1: beat_data[col][word*32+:32] = $urandom;
+            default: beat_data[col][word*32+:32] = base;
+          endcase
+        end
+      end
+    end
+    packet.rid = reads[set].rid;
+    packet.sense = sense;
+    packet.action = `PLS_HDR_ACCEPT;
+    packet.retries = 0;
+    packet.slot = reads[set].slot;
+    packet.is_soft = 1;
+    packet.set = set;
+    for (int col = 0; col < Cols; col++) soft_data[set][sense][col] = beat_data[col];
+    return packet;
+  endfunction
+
+  function automatic void model_bins(input int set);
+    for (int sense = 0; sense < Senses; sense++) begin
+      for (int col = 0; col < Cols; col++) begin
+        bit [255:0] column = '0;
+        column[Z-1:0] = soft_data[set][sense][col];
+        void'(pls_cw_set_col(sense_handle, col, column));
+      end
+      void'(pls_bins_set_sense(bins_handle[set], sense, sense_handle));
+    end
+  endfunction
+
+  // Drives the next sense of the soft read on a set, opening a new read when none is active.
+  task automatic drive_soft(input int set);
+    packet_t packet;
+    int kind = $urandom_range(19) == 0 ? 1 + $urandom_range(1) : KindGood;
+    if (!reads[set].active) begin
+      reads[set].active = 1;
+      reads[set].rid = next_rid;
+      reads[set].next_sense = 0;
+      reads[set].slot = $urandom_range(`PLS_SLOTS - 2);
+      reads[set].mode = $urandom_range(2);
+      next_rid = (next_rid + 1) % 128;
+    end
+    packet = make_soft(set, kind);
+    drive_packet(packet);
+    if (packet.beats != Cols) begin
+      // A wrong length fails the read, and the set is free for the next one.
+      reads[set].active = 0;
+    end else if (packet.sense == Senses - 1) begin
+      model_bins(set);
+      reads[set].active = 0;
+      verifying[set] = 1;
+    end else begin
+      reads[set].next_sense++;
+    end
+  endtask
+
+  // CORE READER
+  // Once a set is loaded, all of its column pairs are read back as a core would.
+  typedef struct {
+    bit valid;
+    logic [3*Z-1:0] bins_a;
+    logic [3*Z-1:0] bins_b;
+  } bin_read_t;
+
+  bin_read_t read_pipe[ReadLatency];
+
+  function automatic logic [3*Z-1:0] model_col(input int set, input int col);
+    bit [767:0] bin_bits;
+    void'(pls_bins_get_col(bins_handle[set], col, bin_bits));
+    return bin_bits[3*Z-1:0];
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (read_pipe[stage]) read_pipe[stage].valid = 0;
+    end else begin
+      if (read_pipe[ReadLatency-1].valid) begin
+        bin_words_checked += 2;
+        if (core_rd_bins_a !== read_pipe[ReadLatency-1].bins_a)
+          fail("bank A bins differ from the model");
+        if (core_rd_bins_b !== read_pipe[ReadLatency-1].bins_b)
+          fail("bank B bins differ from the model");
+      end
+      for (int stage = ReadLatency - 1; stage > 0; stage--) read_pipe[stage] = read_pipe[stage-1];
+      read_pipe[0].valid = core_rd_en;
+      if (core_rd_en) begin
+        read_pipe[0].bins_a = model_col(core_rd_set, bank_col[0][core_rd_addr_a]);
+        read_pipe[0].bins_b = model_col(core_rd_set, bank_col[1][core_rd_addr_b]);
+      end
+    end
+  end
+
+  task automatic core_reader();
+    forever begin
+      int set;
+      int start_epoch;
+      @(negedge clk);
+      if (sets_to_read.size() == 0) continue;
+      set = sets_to_read.pop_front();
+      reader_busy = 1;
+      start_epoch = epoch;
+      repeat ($urandom_range(3)) @(negedge clk);
+      for (int pair = 0; pair < BankCols && epoch == start_epoch; pair++) begin
+        if (reads[1-set].active && reads[1-set].next_sense > 0) reads_while_loading++;
+        core_rd_en <= 1'b1;
+        core_rd_set <= 1'(set);
+        core_rd_addr_a <= 7'(pair);
+        core_rd_addr_b <= 7'(BankCols - 1 - pair);
+        @(negedge clk);
+        core_rd_en <= 1'b0;
+        if ($urandom_range(3) == 0) @(negedge clk);
+      end
+      core_rd_en <= 1'b0;
+      if (epoch == start_epoch) soft_loads_checked++;
+      repeat (ReadLatency + 1) @(negedge clk);
+      verifying[set] = 0;
+      reader_busy = 0;
+    end
   endtask
 
   // TEST SEQUENCES
@@ -423,6 +694,46 @@ module tb_ingest #(
     end
   endtask
 
+  // Soft reads on both sets mixed with hard packets. A set is loaded again only after the core
+  // reader has checked it, so one set is read while the other loads.
+  task automatic run_soft(input int count);
+    for (int index = 0; index < count; index++) begin
+      int set = $urandom_range(1);
+      if (verifying[set]) set = 1 - set;
+      if ($urandom_range(9) < 2 || verifying[set]) begin
+        drive_packet(make_hard(128 + index % 128, KindGood));
+      end else begin
+        drive_soft(set);
+      end
+    end
+  endtask
+
+  task automatic run_soft_reset();
+    packet_t next;
+    for (int round = 0; round < 3; round++) begin
+      int set = $urandom_range(1);
+      run_soft(packets / 3);
+      while (verifying[0] || verifying[1]) @(negedge clk);
+      // The packet cut by reset belongs to a soft read that has taken some of its senses.
+      repeat ($urandom_range(
+          4
+      )) begin
+        if (!reads[set].active || reads[set].next_sense < Senses - 1) drive_soft(set);
+      end
+      if (!reads[set].active) begin
+        reads[set].active = 1;
+        reads[set].rid = 120 + round;
+        reads[set].next_sense = 0;
+        reads[set].slot = 0;
+        reads[set].mode = 1;
+      end
+      reset_mid_packet(make_soft(set, KindGood), $urandom_range(Cols - 1, 1), next);
+      foreach (verifying[index]) verifying[index] = 0;
+      drive_packet(next, 1'b1);
+    end
+    run_soft(packets / 3);
+  endtask
+
   task automatic run_reset();
     packet_t next;
     for (int round = 0; round < 3; round++) begin
@@ -445,6 +756,21 @@ module tb_ingest #(
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 100;
     void'($value$plusargs("seed=%d", seed));
     void'(pls_model_init(Z, seed));
+    bins_handle[0] = pls_bins_alloc();
+    bins_handle[1] = pls_bins_alloc();
+    sense_handle   = pls_cw_alloc();
+    foreach (reads[set]) begin
+      reads[set].active = 0;
+      verifying[set] = 0;
+    end
+    begin
+      automatic int count[2] = '{0, 0};
+      for (int col = 0; col < Cols; col++) begin
+        automatic int bank = pls_col_bank(8'(col));
+        bank_col[bank][count[bank]] = col;
+        count[bank]++;
+      end
+    end
     s_sense_tvalid = 1'b0;
     s_sense_tlast = 1'b0;
     s_sense_tdata = '0;
@@ -459,10 +785,13 @@ module tb_ingest #(
     rst_n <= 1'b1;
 
     fork
+      core_reader();
       begin
         case (test_name)
           "malformed": run_malformed();
           "reset": run_reset();
+          "soft": run_soft(packets);
+          "soft_reset": run_soft_reset();
           default: run_hard();
         endcase
         wait_drained();
@@ -476,6 +805,15 @@ module tb_ingest #(
 
     if (strays_seen != drops_sent)
       fail($sformatf("%0d stray pulses for %0d dropped packets", strays_seen, drops_sent));
+    if (test_name.substr(
+            0, 3
+        ) == "soft" && (soft_loads_checked < 2 || reads_while_loading == 0)) begin
+      fail($sformatf(
+           "%0d soft loads read back, %0d reads while the other set loaded",
+           soft_loads_checked,
+           reads_while_loading
+           ));
+    end
     if (latency_checked > 0) $display("METRIC ingest_result_latency_max %0d", latency_max);
     // Back-to-back hard packets: the stream must keep up with the block's codeword rate.
     if (test_name == "hard" && gap_percent == 0) begin
@@ -485,8 +823,9 @@ module tb_ingest #(
     end
     if (errors == 0) begin
       $display(
-          "PASS ingest %s Z %0d: %0d results, %0d buffer writes, %0d strays, worst result latency %0d of %0d checked",
-          test_name, Z, results_seen, writes_seen, strays_seen, latency_max, latency_checked);
+          "PASS ingest %s Z %0d: %0d results, %0d buffer writes, %0d plane writes, %0d strays, worst result latency %0d of %0d checked, %0d soft loads read back (%0d bin words, %0d pairs while the other set loaded)",
+          test_name, Z, results_seen, writes_seen, plane_writes_seen, strays_seen, latency_max,
+          latency_checked, soft_loads_checked, bin_words_checked, reads_while_loading);
     end else begin
       $display("FAIL ingest %s Z %0d: %0d errors", test_name, Z, errors);
     end
