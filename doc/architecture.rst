@@ -146,6 +146,14 @@ TLAST. Only sense 0 is accumulated, so senses 1 to 6 report a weight and a zero 
 long packet's weight and zero count cover its first 146 beats, and the CRC is reported good
 only for a packet that is good.
 
+The lookup answer also says whether the read is soft and which soft-plane set it holds. For a
+soft read the ingest passes each of the first 146 beats of every sense to the soft-read
+assembler on the plane write bus (set, sense index, column, Z data), one cycle after the beat's
+handshake. Sense 0 is also written to the slot exactly as a hard read, so the syndrome weight,
+the zero count, the CRC, a release as read and the flip count all use the raw sense-0 bits.
+Senses 1 to 6 are written to the planes only. Every sense reports a result, and for senses 1 to
+6 good means that the packet had exactly 146 beats.
+
 The buffer holds eight slots of 146 x Z bits, split into bank A and bank B so that a core reads
 a pair of columns per cycle while the ingest writes another slot. Its contents survive reset,
 and a column that was never written reads undefined. Slot 7 is kept for rebuild members. A
@@ -155,6 +163,37 @@ A hard packet that waits at the ingest for a slot then waits only for decodes an
 never for packets queued behind itself. The ladder model deadlocks when the sets are as many as
 the job slots. A slot belongs to one agent at a time: the ingest while loading, one core during its
 first iteration, then the release checker.
+
+Soft planes
+^^^^^^^^^^^
+
+The buffer also holds two soft-plane sets. A set keeps a 3-bit bin for every bit of a codeword,
+banked A and B with the column map of the slots, one word of Z bins (3 x Z bits) per column. Each
+set and bank is one 1R1W RAM behind the RAM wrapper, because the assembler reads and writes in
+the same cycle. A set is loaded by the assembler from the first beat of sense 0 to the last beat
+of sense 6, and is then read by one core during its first iteration. The two never use a set at
+the same time, so a core reads one set while the other loads.
+
+The soft-read assembler (pls_soft_assembler) is a two-stage read-add-write pipeline that takes
+one beat per cycle and never stalls the sense port:
+
+- Stage 1 maps the column to its bank and address and reads the word of the set. A sense-0 beat
+  reads nothing.
+- Stage 2 writes bin = bit for sense 0 and bin + bit for senses 1 to 6.
+
+After seven senses each bin is the number of senses that read 1, so a bubbled pattern counts
+like a thermometer code. A beat writes its column one cycle after reading it, so the beat that
+directly follows must name another column of the set. Beats of a packet go to increasing
+columns and the first-beat lookup separates packets, so no bypass is built. The ingest checker
+asserts that distance, and the RAM wrapper's checker flags a read and a write of one address in
+the same cycle. The last write of a set lands 2 cycles after its beat enters the buffer, and the
+buffer checker flags a core read of the set that enters the buffer sooner.
+
+A core read with soft = 1 returns the bins of its set and leaves the slot banks alone. With
+soft = 0 it returns bin 0 or 7 from the slot. Both arrive ``PLS_BUF_RD_LAT`` (2) cycles after the
+request. Reset cuts a load in progress, and the set must then be loaded again from sense 0.
+Under ``PLS_NO_SOFT`` the planes and the assembler are left out, the ingest writes no plane, and
+every core read returns hard bins.
 
 Dispatch and cores
 ~~~~~~~~~~~~~~~~~~
@@ -541,7 +580,7 @@ check state, per core           16 x 256 x 16 (min1, min2, idx)    65,536
 variable-to-check FIFO          32 x 4,096, 1R1W                   131,072
 hard decisions, per core        2 halves x A and B x 73 x 256      74,752
 codeword slots                  8 x A and B x 73 x 256, 1 port     299,008
-soft planes (not built yet)     2 sets x 3 planes x 146 x 256      224,256
+soft planes                     2 sets x A and B x 73 x 768, 1R1W  224,256
 rebuild accumulator (not built) 146 x 256                          37,376
 =============================== ================================== ==========
 
