@@ -64,8 +64,6 @@ module pls_cw_buffer #(
   reg [     `PLS_SLOT_W*NUM_CORES-1:0] core_slot_reg;
   reg [`PLS_BANK_ADDR_W*NUM_CORES-1:0] core_addr_a_reg;
   reg [`PLS_BANK_ADDR_W*NUM_CORES-1:0] core_addr_b_reg;
-  reg [                 NUM_CORES-1:0] core_soft_reg;
-  reg [                 NUM_CORES-1:0] core_set_reg;
   reg                                  chk_en_reg;
   reg [               `PLS_SLOT_W-1:0] chk_slot_reg;
   reg [                `PLS_COL_W-1:0] chk_col_reg;
@@ -94,8 +92,6 @@ module pls_cw_buffer #(
     core_slot_reg <= core_rd_slot;
     core_addr_a_reg <= core_rd_addr_a;
     core_addr_b_reg <= core_rd_addr_b;
-    core_soft_reg <= core_rd_soft;
-    core_set_reg <= core_rd_set;
     chk_slot_reg <= chk_rd_slot;
     chk_col_reg <= chk_rd_col;
     out_slot_reg <= out_rd_slot;
@@ -118,10 +114,20 @@ module pls_cw_buffer #(
   assign out_addr = pls_col_addr(out_col_reg);
 
   // A soft read takes its bins from the planes and leaves the slot banks alone.
+  wire [NUM_CORES-1:0] core_slot_en;
+
 `ifdef PLS_NO_SOFT
-  wire [NUM_CORES-1:0] core_slot_en = core_en_reg;
+  assign core_slot_en = core_en_reg;
 `else
-  wire [NUM_CORES-1:0] core_slot_en = core_en_reg & ~core_soft_reg;
+  reg [NUM_CORES-1:0] core_soft_reg;
+  reg [NUM_CORES-1:0] core_set_reg;
+
+  always @(posedge clk) begin
+    core_soft_reg <= core_rd_soft;
+    core_set_reg  <= core_rd_set;
+  end
+
+  assign core_slot_en = core_en_reg & ~core_soft_reg;
 `endif
 
   // SLOT BANKS
@@ -201,13 +207,10 @@ module pls_cw_buffer #(
   reg [            `PLS_SLOT_W:0] chk_sel_reg;
   reg [            `PLS_SLOT_W:0] out_sel_reg;
 
-  reg [            NUM_CORES-1:0] core_soft_sel_reg;
-
   always @(posedge clk) begin
     core_sel_reg <= core_slot_reg;
-    core_soft_sel_reg <= core_soft_reg;
-    chk_sel_reg <= {chk_slot_reg, chk_bank};
-    out_sel_reg <= {out_slot_reg, out_bank};
+    chk_sel_reg  <= {chk_slot_reg, chk_bank};
+    out_sel_reg  <= {out_slot_reg, out_bank};
   end
 
   assign chk_rd_data = bank_rd_data[chk_sel_reg];
@@ -248,9 +251,8 @@ module pls_cw_buffer #(
     plane_wr_sense,
     plane_wr_col,
     plane_wr_data,
-    core_soft_reg,
-    core_set_reg,
-    core_soft_sel_reg
+    core_rd_soft,
+    core_rd_set
   };
 `else
   // SOFT PLANES
@@ -267,6 +269,11 @@ module pls_cw_buffer #(
   wire [`PLS_BIN_W*Z*NUM_CORES-1:0] soft_bins_a;
   wire [`PLS_BIN_W*Z*NUM_CORES-1:0] soft_bins_b;
   wire [             NUM_CORES-1:0] core_plane_en = core_en_reg & core_soft_reg;
+  reg  [             NUM_CORES-1:0] core_soft_sel_reg;
+
+  always @(posedge clk) begin
+    core_soft_sel_reg <= core_soft_reg;
+  end
 
   pls_soft_assembler #(
       .Z(Z)

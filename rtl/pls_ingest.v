@@ -175,11 +175,9 @@ module pls_ingest #(
   // SOFT READ ROUTING
   // Every sense of a soft read goes to its plane set, and sense 0 also goes to the slot.
   wire soft_read;
-  wire soft_set;
 
 `ifdef PLS_NO_SOFT
   assign soft_read = 1'b0;
-  assign soft_set  = 1'b0;
   wire unused_soft = hdr_resp_soft ^ hdr_resp_set;
 `else
   reg soft_read_reg;
@@ -200,7 +198,6 @@ module pls_ingest #(
   end
 
   assign soft_read = soft_read_reg;
-  assign soft_set  = soft_set_reg;
 `endif
 
   wire plane_beat = take_handshake && soft_read && in_codeword;
@@ -220,44 +217,67 @@ module pls_ingest #(
   assign hdr_sense = sense_reg;
   assign err_stray = err_stray_reg && rst_n;
 
-  // BUFFER AND PLANE WRITE
-  reg                    buf_wr_en_reg;
-  reg                    plane_wr_en_reg;
-  reg [ `PLS_SLOT_W-1:0] buf_wr_slot_reg;
-  reg                    plane_wr_set_reg;
-  reg [`PLS_SENSE_W-1:0] plane_wr_sense_reg;
-  reg [  `PLS_COL_W-1:0] beat_col_reg;
-  reg [           Z-1:0] beat_data_reg;
+  // BUFFER WRITE
+  reg                   buf_wr_en_reg;
+  reg [`PLS_SLOT_W-1:0] buf_wr_slot_reg;
+  reg [ `PLS_COL_W-1:0] beat_col_reg;
+  reg [          Z-1:0] beat_data_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      buf_wr_en_reg   <= 1'b0;
-      plane_wr_en_reg <= 1'b0;
+      buf_wr_en_reg <= 1'b0;
     end else begin
-      buf_wr_en_reg   <= stats_beat;
-      plane_wr_en_reg <= plane_beat;
+      buf_wr_en_reg <= stats_beat;
     end
   end
 
   always @(posedge clk) begin
     if (stats_beat || plane_beat) begin
-      buf_wr_slot_reg    <= slot_reg;
-      plane_wr_set_reg   <= soft_set;
-      plane_wr_sense_reg <= sense_reg;
-      beat_col_reg       <= beat_reg;
-      beat_data_reg      <= s_sense_tdata;
+      buf_wr_slot_reg <= slot_reg;
+      beat_col_reg    <= beat_reg;
+      beat_data_reg   <= s_sense_tdata;
     end
   end
 
-  assign buf_wr_en      = buf_wr_en_reg && rst_n;
-  assign buf_wr_slot    = buf_wr_slot_reg;
-  assign buf_wr_col     = beat_col_reg;
-  assign buf_wr_data    = beat_data_reg;
+  assign buf_wr_en   = buf_wr_en_reg && rst_n;
+  assign buf_wr_slot = buf_wr_slot_reg;
+  assign buf_wr_col  = beat_col_reg;
+  assign buf_wr_data = beat_data_reg;
+
+  // PLANE WRITE
+  // The plane write shares the column and data registers of the buffer write.
+`ifdef PLS_NO_SOFT
+  assign plane_wr_en    = 1'b0;
+  assign plane_wr_set   = 1'b0;
+  assign plane_wr_sense = {`PLS_SENSE_W{1'b0}};
+  assign plane_wr_col   = {`PLS_COL_W{1'b0}};
+  assign plane_wr_data  = {Z{1'b0}};
+`else
+  reg                    plane_wr_en_reg;
+  reg                    plane_wr_set_reg;
+  reg [`PLS_SENSE_W-1:0] plane_wr_sense_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      plane_wr_en_reg <= 1'b0;
+    end else begin
+      plane_wr_en_reg <= plane_beat;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (plane_beat) begin
+      plane_wr_set_reg   <= soft_set_reg;
+      plane_wr_sense_reg <= sense_reg;
+    end
+  end
+
   assign plane_wr_en    = plane_wr_en_reg && rst_n;
   assign plane_wr_set   = plane_wr_set_reg;
   assign plane_wr_sense = plane_wr_sense_reg;
   assign plane_wr_col   = beat_col_reg;
   assign plane_wr_data  = beat_data_reg;
+`endif
 
   // SYNDROME WEIGHT
   wire                     synd_valid;
