@@ -203,46 +203,19 @@ module pls_cw_buffer #(
 
   // READ SELECT
   // The RAM output is taken in the cycle after its access, two cycles after the request.
-  reg [`PLS_SLOT_W*NUM_CORES-1:0] core_sel_reg;
-  reg [            `PLS_SLOT_W:0] chk_sel_reg;
-  reg [            `PLS_SLOT_W:0] out_sel_reg;
+  reg [`PLS_SLOT_W:0] chk_sel_reg;
+  reg [`PLS_SLOT_W:0] out_sel_reg;
 
   always @(posedge clk) begin
-    core_sel_reg <= core_slot_reg;
-    chk_sel_reg  <= {chk_slot_reg, chk_bank};
-    out_sel_reg  <= {out_slot_reg, out_bank};
+    chk_sel_reg <= {chk_slot_reg, chk_bank};
+    out_sel_reg <= {out_slot_reg, out_bank};
   end
 
   assign chk_rd_data = bank_rd_data[chk_sel_reg];
   assign out_rd_data = bank_rd_data[out_sel_reg];
 
-  // Hard bits become bins by replication: a 1 reads as bin 7 and a 0 as bin 0.
-  wire [`PLS_BIN_W*Z*NUM_CORES-1:0] hard_bins_a;
-  wire [`PLS_BIN_W*Z*NUM_CORES-1:0] hard_bins_b;
-
-  generate
-    for (core_index = 0; core_index < NUM_CORES; core_index = core_index + 1) begin : g_core_out
-      wire [`PLS_SLOT_W-1:0] slot;
-      wire [Z-1:0] hard_a;
-      wire [Z-1:0] hard_b;
-      genvar bit_index;
-
-      assign slot   = core_sel_reg[core_index*`PLS_SLOT_W+:`PLS_SLOT_W];
-      assign hard_a = bank_rd_data[{slot, 1'b0}];
-      assign hard_b = bank_rd_data[{slot, 1'b1}];
-
-      for (bit_index = 0; bit_index < Z; bit_index = bit_index + 1) begin : g_bit
-        assign hard_bins_a[(core_index*Z+bit_index)*`PLS_BIN_W+:`PLS_BIN_W] =
-            {`PLS_BIN_W{hard_a[bit_index]}};
-        assign hard_bins_b[(core_index*Z+bit_index)*`PLS_BIN_W+:`PLS_BIN_W] =
-            {`PLS_BIN_W{hard_b[bit_index]}};
-      end
-    end
-  endgenerate
-
 `ifdef PLS_NO_SOFT
-  assign core_rd_bins_a = hard_bins_a;
-  assign core_rd_bins_b = hard_bins_b;
+  localparam integer SETS = 0;
 
   // The hard-only build has no planes, so every read returns hard bins.
   wire unused_soft = ^{
@@ -255,25 +228,23 @@ module pls_cw_buffer #(
     core_rd_set
   };
 `else
-  // SOFT PLANES
-  wire                              asm_rd_en;
-  wire                              asm_rd_set;
-  wire                              asm_rd_bank;
-  wire [      `PLS_BANK_ADDR_W-1:0] asm_rd_addr;
-  wire [          `PLS_BIN_W*Z-1:0] asm_rd_bins;
-  wire                              asm_wr_en;
-  wire                              asm_wr_set;
-  wire                              asm_wr_bank;
-  wire [      `PLS_BANK_ADDR_W-1:0] asm_wr_addr;
-  wire [          `PLS_BIN_W*Z-1:0] asm_wr_bins;
-  wire [`PLS_BIN_W*Z*NUM_CORES-1:0] soft_bins_a;
-  wire [`PLS_BIN_W*Z*NUM_CORES-1:0] soft_bins_b;
-  wire [             NUM_CORES-1:0] core_plane_en = core_en_reg & core_soft_reg;
-  reg  [             NUM_CORES-1:0] core_soft_sel_reg;
+  localparam integer SETS = `PLS_SOFT_SETS;
 
-  always @(posedge clk) begin
-    core_soft_sel_reg <= core_soft_reg;
-  end
+  // SOFT PLANES
+  localparam integer WORD_W = `PLS_BIN_W * Z;
+
+  wire                                         asm_rd_en;
+  wire                                         asm_rd_set;
+  wire                                         asm_rd_bank;
+  wire [                 `PLS_BANK_ADDR_W-1:0] asm_rd_addr;
+  wire [                     `PLS_BIN_W*Z-1:0] asm_rd_bins;
+  wire                                         asm_wr_en;
+  wire                                         asm_wr_set;
+  wire                                         asm_wr_bank;
+  wire [                 `PLS_BANK_ADDR_W-1:0] asm_wr_addr;
+  wire [                     `PLS_BIN_W*Z-1:0] asm_wr_bins;
+  wire [`PLS_BIN_W*Z*BANKS*`PLS_SOFT_SETS-1:0] plane_words;
+  wire [                        NUM_CORES-1:0] core_plane_en = core_en_reg & core_soft_reg;
 
   pls_soft_assembler #(
       .Z(Z)
@@ -317,24 +288,90 @@ module pls_cw_buffer #(
       .core_rd_set(core_set_reg),
       .core_rd_addr_a(core_addr_a_reg),
       .core_rd_addr_b(core_addr_b_reg),
-      .core_rd_bins_a(soft_bins_a),
-      .core_rd_bins_b(soft_bins_b)
+      .core_rd_words(plane_words)
   );
+`endif
 
-  // BIN SELECT
-  genvar select_index;
+  // CORE BIN SELECT
+  // Each core read's source (a slot, or a plane set) is decoded one-hot in the access cycle and
+  // registered once per group of lanes, because a single select net across a whole column was
+  // the latest path into the cores. A hard bit reads as bin 7 for a 1 and bin 0 for a 0.
+  localparam integer GROUP_LANES = (Z < 32) ? Z : 32;
+  localparam integer GROUPS = Z / GROUP_LANES;
+  localparam integer SOURCES = `PLS_SLOTS + SETS;
+
+  genvar group_index;
+  genvar lane_index;
+  genvar source_index;
   generate
-    for (
-        select_index = 0; select_index < NUM_CORES; select_index = select_index + 1
-    ) begin : g_bin_select
-      localparam integer WORD_W = `PLS_BIN_W * Z;
+    for (core_index = 0; core_index < NUM_CORES; core_index = core_index + 1) begin : g_core_out
+      wire [SOURCES-1:0] source;
 
-      assign core_rd_bins_a[select_index*WORD_W+:WORD_W] = core_soft_sel_reg[select_index] ?
-          soft_bins_a[select_index*WORD_W+:WORD_W] : hard_bins_a[select_index*WORD_W+:WORD_W];
-      assign core_rd_bins_b[select_index*WORD_W+:WORD_W] = core_soft_sel_reg[select_index] ?
-          soft_bins_b[select_index*WORD_W+:WORD_W] : hard_bins_b[select_index*WORD_W+:WORD_W];
+      for (
+          source_index = 0; source_index < `PLS_SLOTS; source_index = source_index + 1
+      ) begin : g_slot_source
+        localparam [31:0] SLOT_INDEX = source_index;
+
+        assign source[source_index] = core_slot_en[core_index] &&
+            core_slot_reg[core_index*`PLS_SLOT_W+:`PLS_SLOT_W] == SLOT_INDEX[`PLS_SLOT_W-1:0];
+      end
+
+`ifndef PLS_NO_SOFT
+      for (
+          source_index = 0; source_index < SETS; source_index = source_index + 1
+      ) begin : g_set_source
+        localparam [31:0] SET_INDEX = source_index;
+
+        assign source[`PLS_SLOTS+source_index] = core_plane_en[core_index] &&
+            core_set_reg[core_index] == SET_INDEX[0];
+      end
+`endif
+
+      for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin : g_group
+        reg [SOURCES-1:0] source_reg;
+
+        always @(posedge clk) begin
+          source_reg <= source;
+        end
+
+        for (lane_index = 0; lane_index < GROUP_LANES; lane_index = lane_index + 1) begin : g_lane
+          localparam integer LANE = group_index * GROUP_LANES + lane_index;
+          localparam integer OUT_BIT = (core_index * Z + LANE) * `PLS_BIN_W;
+
+          wire [`PLS_SLOTS-1:0] slot_bits_a;
+          wire [`PLS_SLOTS-1:0] slot_bits_b;
+          wire                  hard_a;
+          wire                  hard_b;
+
+          for (
+              source_index = 0; source_index < `PLS_SLOTS; source_index = source_index + 1
+          ) begin : g_slot_bit
+            assign slot_bits_a[source_index] = bank_rd_data[source_index*BANKS][LANE];
+            assign slot_bits_b[source_index] = bank_rd_data[source_index*BANKS+1][LANE];
+          end
+
+          assign hard_a = |(slot_bits_a & source_reg[`PLS_SLOTS-1:0]);
+          assign hard_b = |(slot_bits_b & source_reg[`PLS_SLOTS-1:0]);
+
+`ifdef PLS_NO_SOFT
+          assign core_rd_bins_a[OUT_BIT+:`PLS_BIN_W] = {`PLS_BIN_W{hard_a}};
+          assign core_rd_bins_b[OUT_BIT+:`PLS_BIN_W] = {`PLS_BIN_W{hard_b}};
+`else
+          localparam integer SET0_A = LANE * `PLS_BIN_W;
+          localparam integer SET0_B = WORD_W + LANE * `PLS_BIN_W;
+          localparam integer SET1_A = 2 * WORD_W + LANE * `PLS_BIN_W;
+          localparam integer SET1_B = 3 * WORD_W + LANE * `PLS_BIN_W;
+
+          assign core_rd_bins_a[OUT_BIT+:`PLS_BIN_W] = {`PLS_BIN_W{hard_a}} |
+              ({`PLS_BIN_W{source_reg[`PLS_SLOTS]}} & plane_words[SET0_A+:`PLS_BIN_W]) |
+              ({`PLS_BIN_W{source_reg[`PLS_SLOTS+1]}} & plane_words[SET1_A+:`PLS_BIN_W]);
+          assign core_rd_bins_b[OUT_BIT+:`PLS_BIN_W] = {`PLS_BIN_W{hard_b}} |
+              ({`PLS_BIN_W{source_reg[`PLS_SLOTS]}} & plane_words[SET0_B+:`PLS_BIN_W]) |
+              ({`PLS_BIN_W{source_reg[`PLS_SLOTS+1]}} & plane_words[SET1_B+:`PLS_BIN_W]);
+`endif
+        end
+      end
     end
   endgenerate
-`endif
 
 endmodule

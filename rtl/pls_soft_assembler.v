@@ -71,9 +71,12 @@ module pls_soft_assembler #(
   // The write lands one cycle after the read of the same beat, so a beat may read a column
   // only if the beat just before it wrote another one. Beats of a packet go to increasing
   // columns and the first-beat lookup separates packets, so no bypass is needed.
+  localparam integer GROUP_LANES = (Z < 32) ? Z : 32;
+  localparam integer GROUPS = Z / GROUP_LANES;
+
   reg                        add_valid_reg;
   reg                        add_set_reg;
-  reg                        add_first_reg;
+  reg [          GROUPS-1:0] add_first_reg;  // one copy per group of lanes, to limit fan-out
   reg                        add_bank_reg;
   reg [`PLS_BANK_ADDR_W-1:0] add_addr_reg;
   reg [               Z-1:0] add_data_reg;
@@ -89,29 +92,30 @@ module pls_soft_assembler #(
   always @(posedge clk) begin
     if (lookup_valid_reg) begin
       add_set_reg   <= lookup_set_reg;
-      add_first_reg <= lookup_first_reg;
+      add_first_reg <= {GROUPS{lookup_first_reg}};
       add_bank_reg  <= lookup_bank;
       add_addr_reg  <= lookup_addr;
       add_data_reg  <= lookup_data_reg;
     end
   end
 
-  reg     [`PLS_BIN_W*Z-1:0] sum_bins;
-  integer                    bit_index;
+  wire [`PLS_BIN_W*Z-1:0] sum_bins;
 
-  always @(*) begin
-    for (bit_index = 0; bit_index < Z; bit_index = bit_index + 1) begin
-      if (add_first_reg) begin
-        sum_bins[bit_index*`PLS_BIN_W+:`PLS_BIN_W] = {
-          {(`PLS_BIN_W - 1) {1'b0}}, add_data_reg[bit_index]
-        };
-      end else begin
-        sum_bins[bit_index*`PLS_BIN_W+:`PLS_BIN_W] =
-            plane_rd_bins[bit_index*`PLS_BIN_W+:`PLS_BIN_W] +
-            {{(`PLS_BIN_W - 1) {1'b0}}, add_data_reg[bit_index]};
+  genvar group_index;
+  genvar lane_index;
+  generate
+    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin : g_group
+      for (lane_index = 0; lane_index < GROUP_LANES; lane_index = lane_index + 1) begin : g_lane
+        localparam integer LANE = group_index * GROUP_LANES + lane_index;
+        localparam integer BIN = LANE * `PLS_BIN_W;
+
+        wire [`PLS_BIN_W-1:0] bit_value = {{(`PLS_BIN_W - 1) {1'b0}}, add_data_reg[LANE]};
+
+        assign sum_bins[BIN+:`PLS_BIN_W] = add_first_reg[group_index] ? bit_value :
+            plane_rd_bins[BIN+:`PLS_BIN_W] + bit_value;
       end
     end
-  end
+  endgenerate
 
   assign plane_wr_en   = add_valid_reg && rst_n;
   assign plane_wr_set  = add_set_reg;

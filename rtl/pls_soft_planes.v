@@ -1,4 +1,4 @@
-// Two soft-plane sets of 3-bit bins, banked A and B, with the core read select.
+// Two soft-plane sets of 3-bit bins, banked A and B.
 
 `include "pls_defs.vh"
 
@@ -24,12 +24,11 @@ module pls_soft_planes #(
     input wire [    `PLS_BIN_W*Z-1:0] asm_wr_bins,
 
     // CORE READS
-    input  wire [                 NUM_CORES-1:0] core_rd_en,
-    input  wire [                 NUM_CORES-1:0] core_rd_set,
-    input  wire [`PLS_BANK_ADDR_W*NUM_CORES-1:0] core_rd_addr_a,
-    input  wire [`PLS_BANK_ADDR_W*NUM_CORES-1:0] core_rd_addr_b,
-    output wire [    `PLS_BIN_W*Z*NUM_CORES-1:0] core_rd_bins_a,
-    output wire [    `PLS_BIN_W*Z*NUM_CORES-1:0] core_rd_bins_b
+    input  wire [                    NUM_CORES-1:0] core_rd_en,
+    input  wire [                    NUM_CORES-1:0] core_rd_set,
+    input  wire [   `PLS_BANK_ADDR_W*NUM_CORES-1:0] core_rd_addr_a,
+    input  wire [   `PLS_BANK_ADDR_W*NUM_CORES-1:0] core_rd_addr_b,
+    output wire [`PLS_BIN_W*Z*2*`PLS_SOFT_SETS-1:0] core_rd_words
 );
 
   localparam integer BANKS = 2;
@@ -101,25 +100,30 @@ module pls_soft_planes #(
     end
   endgenerate
 
-  // READ SELECT
-  reg [          1:0] asm_sel_reg;
-  reg [NUM_CORES-1:0] core_sel_reg;
+  // READ DATA
+  // The assembler's select is kept once per group of lanes to limit its fan-out, and the buffer
+  // selects each core's set itself, so the RAM outputs leave as they are.
+  localparam integer GROUP_LANES = (Z < 32) ? Z : 32;
+  localparam integer GROUPS = Z / GROUP_LANES;
+  localparam integer GROUP_W = `PLS_BIN_W * GROUP_LANES;
 
-  always @(posedge clk) begin
-    asm_sel_reg  <= {asm_rd_set, asm_rd_bank};
-    core_sel_reg <= core_rd_set;
-  end
+  genvar group_index;
+  generate
+    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin : g_group
+      reg [1:0] asm_sel_reg;
 
-  assign asm_rd_bins = bank_rd_data[asm_sel_reg];
+      always @(posedge clk) begin
+        asm_sel_reg <= {asm_rd_set, asm_rd_bank};
+      end
+
+      assign asm_rd_bins[group_index*GROUP_W+:GROUP_W] =
+          bank_rd_data[asm_sel_reg][group_index*GROUP_W+:GROUP_W];
+    end
+  endgenerate
 
   generate
-    for (core_index = 0; core_index < NUM_CORES; core_index = core_index + 1) begin : g_core_out
-      assign core_rd_bins_a[core_index*WORD_W+:WORD_W] = bank_rd_data[{
-        core_sel_reg[core_index], 1'b0
-      }];
-      assign core_rd_bins_b[core_index*WORD_W+:WORD_W] = bank_rd_data[{
-        core_sel_reg[core_index], 1'b1
-      }];
+    for (ram_index = 0; ram_index < RAMS; ram_index = ram_index + 1) begin : g_out
+      assign core_rd_words[ram_index*WORD_W+:WORD_W] = bank_rd_data[ram_index];
     end
   endgenerate
 
