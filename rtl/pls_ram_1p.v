@@ -82,7 +82,13 @@ module pls_ram_1p #(
         end
       end
 
-      assign rd_data = tile_rd_data[rd_row_reg*TILE_COLS*TILE_W+:WIDTH];
+      // A single tile row selects nothing, so the read data bypasses the row register and its
+      // fan-out to every read bit.
+      if (TILE_ROWS == 1) begin : g_one_row
+        assign rd_data = tile_rd_data[WIDTH-1:0];
+      end else begin : g_rows
+        assign rd_data = tile_rd_data[rd_row_reg*TILE_COLS*TILE_W+:WIDTH];
+      end
     end
 `endif
   endgenerate
