@@ -9,8 +9,8 @@ MODEL_CC ?= gcc
 MODEL_CFLAGS ?= -O2 -Wall -Wextra -std=gnu99
 MODEL_LIBS := -lm -lpthread
 
-MODEL_CORE := $(addprefix $(MODEL_DIR)/,pls_code.c pls_decoder.c pls_channel.c pls_model.c pls_nand.c pls_policy.c)
-MODEL_HEADERS := $(addprefix $(MODEL_DIR)/,pls_model.h pls_model_internal.h pls_code_table.h)
+MODEL_CORE := $(addprefix $(MODEL_DIR)/,pls_code.c pls_decoder.c pls_channel.c pls_model.c pls_nand.c pls_policy.c pls_stats.c)
+MODEL_HEADERS := $(addprefix $(MODEL_DIR)/,pls_model.h pls_model_internal.h pls_code_table.h pls_stats.h)
 
 .PHONY: model-lib model-test fer code-table code-table-check
 

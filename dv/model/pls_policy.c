@@ -2,6 +2,7 @@
 #include <string.h>
 
 #include "pls_model_internal.h"
+#include "pls_stats.h"
 
 pls_word *pls_model_word(int h);
 
@@ -27,6 +28,7 @@ typedef struct {
 
 static read_record read_log[READS_MAX];
 static int read_count;
+static int read_flips[READS_MAX]; /* corrected bits of a used codeword, -1 for none */
 
 void pls_cfg_reset(void)
 {
@@ -199,6 +201,9 @@ static int read_step(const job_location *where, int die, int entry, int kind, in
             result->corrected = decoded.flipped;
         }
     }
+    if (read_count < READS_MAX)
+        read_flips[read_count] =
+            outcome == PLS_OUTCOME_DECODED ? result->corrected : outcome == PLS_OUTCOME_BYPASS ? 0 : -1;
     log_read(die, entry, kind, weight, outcome);
     return outcome;
 }
@@ -316,4 +321,11 @@ int pls_policy_run(int tag, int die, int block, int page, int cw_index, int bloc
     *reads = read_count;
     *corrected = job_result.status == PLS_STATUS_OK ? job_result.corrected : 0;
     return 0;
+}
+
+int pls_policy_get_read_flips(int index)
+{
+    if (index < 0 || index >= read_count || index >= READS_MAX)
+        return -1;
+    return read_flips[index];
 }

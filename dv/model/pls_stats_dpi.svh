@@ -1,0 +1,29 @@
+`ifndef PLS_STATS_DPI_SVH
+`define PLS_STATS_DPI_SVH
+
+// STATISTICS REGISTERS
+/* verilator lint_off UNUSEDPARAM */
+localparam int PLS_STATS_CONTROL = 'h800;
+localparam int PLS_STATS_SEQUENCE = 'h804;
+localparam int PLS_STATS_COUNT = 'h808;
+localparam int PLS_STATS_MIN = 'h80C;
+localparam int PLS_STATS_MAX = 'h810;
+localparam int PLS_STATS_SUM = 'h814;
+localparam int PLS_STATS_HIST_BASE = 'h840;
+localparam int PLS_STATS_BINS = 16;
+localparam int PLS_STATS_CONTROL_RESET = 'h0000_0A02;
+/* verilator lint_on UNUSEDPARAM */
+
+// STATISTICS REFERENCE
+import "DPI-C" function void pls_stats_reset();
+import "DPI-C" function void pls_stats_control(input int value);
+import "DPI-C" function int pls_stats_count(input int weight);
+import "DPI-C" function int pls_stats_read(input int address);
+import "DPI-C" function int pls_stats_running_count();
+import "DPI-C" function void pls_stats_save();
+import "DPI-C" function void pls_stats_restore();
+
+// CODEWORDS COUNTED BY THE LADDER
+import "DPI-C" function int pls_policy_get_read_flips(input int index);
+
+`endif
