@@ -91,8 +91,12 @@ module pls_tb #(
   wire [`PLS_TAG_W-1:0] data_tuser;
 
   // WRITE PATH
+  reg          wr_in_tvalid;
   wire         wr_in_tready;
+  reg  [Z-1:0] wr_in_tdata;
+  reg          wr_in_tlast;
   wire         wr_out_tvalid;
+  reg          wr_out_tready;
   wire [Z-1:0] wr_out_tdata;
   wire         wr_out_tlast;
 
@@ -157,12 +161,12 @@ module pls_tb #(
       .m_data_tlast(data_tlast),
       .m_data_tid(data_tid),
       .m_data_tuser(data_tuser),
-      .s_wr_tvalid(1'b0),
+      .s_wr_tvalid(wr_in_tvalid),
       .s_wr_tready(wr_in_tready),
-      .s_wr_tdata({Z{1'b0}}),
-      .s_wr_tlast(1'b0),
+      .s_wr_tdata(wr_in_tdata),
+      .s_wr_tlast(wr_in_tlast),
       .m_wr_tvalid(wr_out_tvalid),
-      .m_wr_tready(1'b0),
+      .m_wr_tready(wr_out_tready),
       .m_wr_tdata(wr_out_tdata),
       .m_wr_tlast(wr_out_tlast)
   );
@@ -269,8 +273,14 @@ module pls_tb #(
       .m_data_tlast(data_tlast),
       .m_data_tid(data_tid),
       .m_data_tuser(data_tuser),
+      .s_wr_tvalid(wr_in_tvalid),
       .s_wr_tready(wr_in_tready),
-      .m_wr_tvalid(wr_out_tvalid)
+      .s_wr_tdata(wr_in_tdata),
+      .s_wr_tlast(wr_in_tlast),
+      .m_wr_tvalid(wr_out_tvalid),
+      .m_wr_tready(wr_out_tready),
+      .m_wr_tdata(wr_out_tdata),
+      .m_wr_tlast(wr_out_tlast)
   );
 
   // JOB DRIVER
@@ -315,5 +325,7 @@ module pls_tb #(
 
   // TESTS
   `include "pls_tb_tests.svh"
+  `include "pls_tb_tests_write.svh"
+  `include "pls_tb_tests_stats.svh"
 
 endmodule

@@ -5,6 +5,7 @@
 package pls_tb_pkg;
 
   `include "pls_model_dpi.svh"
+  `include "pls_stats_dpi.svh"
 
   // REGISTER FIELDS
   // Mirror of the firmware register header.
@@ -148,6 +149,10 @@ package pls_tb_pkg;
   int     data_ready_pct;
   int     cpl_ready_pct;
   bit     data_hold;  // data-out held not ready
+
+  // Write-path source and sink
+  int     wr_valid_pct = 100;
+  int     wr_ready_pct = 100;
 
   // Measurements
   longint last_in_cycle[int];  // last beat of sense 0, by tag

@@ -66,8 +66,14 @@ module pls_tb_port_checker #(
     input wire [`PLS_TAG_W-1:0] m_data_tuser,
 
     // WRITE PATH
-    input wire s_wr_tready,
-    input wire m_wr_tvalid
+    input wire         s_wr_tvalid,
+    input wire         s_wr_tready,
+    input wire [Z-1:0] s_wr_tdata,
+    input wire         s_wr_tlast,
+    input wire         m_wr_tvalid,
+    input wire         m_wr_tready,
+    input wire [Z-1:0] m_wr_tdata,
+    input wire         m_wr_tlast
 );
 
   // OUTPUTS IN RESET
@@ -291,7 +297,30 @@ module pls_tb_port_checker #(
     pls_tb_pkg::errors++;
   end
 
+  a_wr_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_wr_tvalid && !m_wr_tready |=> m_wr_tvalid && $stable({m_wr_tdata, m_wr_tlast}))
+  else begin
+    $error("write-path output beat dropped or changed before it was accepted");
+    pls_tb_pkg::errors++;
+  end
+
+  a_known_m_wr_tlast :
+  assert property (@(posedge clk) disable iff (!rst_n) m_wr_tvalid |-> !$isunknown(m_wr_tlast))
+  else begin
+    $error("m_wr_tlast unknown while m_wr_tvalid is high");
+    pls_tb_pkg::errors++;
+  end
+
   // HELD UNTIL ACCEPTED, TESTBENCH OUTPUTS
+  a_wr_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_wr_tvalid && !s_wr_tready |=> s_wr_tvalid && $stable({s_wr_tdata, s_wr_tlast}))
+  else begin
+    $error("testbench dropped a write-path input beat");
+    pls_tb_pkg::errors++;
+  end
+
   a_job_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_job_valid && !s_job_ready |=> s_job_valid && $stable(s_job_tag))
@@ -340,5 +369,9 @@ module pls_tb_port_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) m_data_tvalid && !m_data_tready);
   c_cpl_stalled :
   cover property (@(posedge clk) disable iff (!rst_n) m_cpl_valid && !m_cpl_ready);
+  c_wr_in_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) s_wr_tvalid && !s_wr_tready);
+  c_wr_out_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) m_wr_tvalid && !m_wr_tready);
 
 endmodule

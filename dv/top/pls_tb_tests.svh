@@ -1559,6 +1559,13 @@ initial begin
     "ceiling_exact": test_ceiling_exact();
     "retry_walk": test_retry_walk();
     "retry_wrap": test_retry_wrap();
+    "write_random": test_write_random();
+    "write_full_rate": test_write_full_rate();
+    "write_round_trip": test_write_round_trip();
+    "write_framing": test_write_framing();
+    "write_reset": test_write_reset();
+    "stats_mixed": test_stats_mixed();
+    "stats_races": test_stats_races();
     "mixed": begin
       data_ready_pct = 70;
       cpl_ready_pct = 60;
