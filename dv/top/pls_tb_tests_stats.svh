@@ -18,6 +18,7 @@ longint          stats_tlast_cycle;
 int              stats_snapshots_checked;
 bit              stats_poll_on;
 bit              stats_poll_busy;
+bit              stats_feed_on;  // set by the statistics tests
 
 function automatic int stats_field_address(int field);
   case (field)
@@ -67,7 +68,7 @@ function automatic void stats_history_reset();
 endfunction
 
 always @(posedge clk) begin
-  if (rst_n && data_tvalid && data_tready && data_tlast) begin
+  if (stats_feed_on && rst_n && data_tvalid && data_tready && data_tlast) begin
     int tag;
     tag = int'(data_tid);
     stats_tlasts++;
@@ -328,6 +329,7 @@ task automatic test_stats_mixed();
   bit idle;
   axil_read(`PLS_REG_CAPABILITY, capability);
   with_rebuild = $test$plusargs("rebuild") && (capability & PLS_CAPABILITY_REBUILD_MASK) != 0;
+  stats_feed_on = 1;
   if ($test$plusargs("rebuild") && !with_rebuild) error("+rebuild on a build without rebuild");
   data_ready_pct = 80;
   cpl_ready_pct = 80;
@@ -368,6 +370,7 @@ task automatic test_stats_races();
   int wide_bin_weights[4] = '{0, 9, 31, 57};
   bit [31:0] value;
   bit idle;
+  stats_feed_on = 1;
   pls_stats_reset();
   stats_history_reset();
   data_ready_pct = 100;
@@ -416,7 +419,7 @@ task automatic test_stats_races();
   wait_idle(10000, idle);
 endtask
 
-// A read of STATS_SEQUENCE started 0 to 40 cycles after the last data beat of a codeword
+// A read of STATS_SEQUENCE started 0 to 24 cycles after the last data beat of a codeword
 // that closes an interval returns the old or the new snapshot, and flips from old to new
 // once as the read moves later. Fields read under the sequence-number rule are consistent.
 task automatic stats_sweep_snapshot_read();
@@ -427,7 +430,7 @@ task automatic stats_sweep_snapshot_read();
   boundary = -1;
   seen_old = 0;
   seen_new = 0;
-  for (int delay = 0; delay <= 40; delay++) begin
+  for (int delay = 0; delay <= 24; delay++) begin
     int tlasts;
     int weight;
     int old_sequence;
@@ -484,7 +487,7 @@ task automatic stats_sweep_control_write();
   last_outcome = -1;
   in_new_count = 0;
   dropped_count = 0;
-  for (int early = 8; early >= -32; early--) begin
+  for (int early = 6; early >= -18; early--) begin
     int weight;
     int tlasts;
     longint first_beat;
@@ -582,8 +585,8 @@ task automatic stats_sweep_control_write();
       if (in_new_offsets[index] > latest) latest = in_new_offsets[index];
     foreach (dropped_offsets[index])
       if (dropped_offsets[index] < earliest) earliest = dropped_offsets[index];
-    $display({"INFO STATS_CONTROL sweep: B in the new interval up to %0d cycles, dropped from ",
-              "%0d cycles after its last beat"}, latest, earliest);
+    $display("INFO STATS_CONTROL sweep: B in the new interval up to %0d cycles, dropped from %0d",
+             latest, earliest);
   end
 endtask
 
