@@ -160,6 +160,85 @@ top_reset_4core_busy            reset while all four cores decode
 top_random_init                 mixed traffic on four cores from a random initial state
 =============================== ====================================================================
 
+Write path and statistics
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench drives the write path as the buffer manager does. A source sends the beats that
+a test queues and holds each beat until it is taken, and a sink drives ``m_wr_tready`` at random.
+An input monitor applies the framing rules of the interface note to the beats taken and builds
+each expected output packet. A framed codeword is encoded by the model (``pls_cw_encode``) with
+the CRC_INSERT value in force at its beat 0, mirrored from the CONTROL writes seen at the
+register port. A short or unended packet is expected as its input columns. Output packets are
+compared at their TLAST, column by column, and a framed codeword is also checked for zero
+syndrome and, with CRC_INSERT, for a passing CRC, which does not use the model's encoder.
+
+The statistics reference (``dv/model/pls_stats.c``) is written from the interface note. The
+testbench feeds it every codeword released as read or decoded at the handshake of its last data
+beat, with the model's corrected-bit count as the weight, and every stripe member with the
+policy's count for that member read. A rebuilt codeword is not fed. Jobs that rebuild run
+alone, so that their members cannot be counted between other codewords. A poller reads
+snapshots while traffic runs, with the sequence-number rule, and each snapshot it reads is
+compared with the reference snapshot of the same number. At every quiet point every statistics
+register and a few unlisted addresses of the space are compared with the reference.
+
+================================== ====================================================================
+Test                               Case
+================================== ====================================================================
+top_write_random                   random, all-zero and all-one payloads, random back-pressure on both
+                                   streams, CRC_INSERT changed while codewords stream, Z = 64
+top_write_random_z256              the same at Z = 256
+top_write_full_rate                12 codewords with the input always valid and the output always
+                                   ready: no idle output cycle, 146 of 146 output beats, input ready in
+                                   exactly 130 of every 146 cycles in steady state
+top_write_round_trip               encoder output stored as pages, read at raw BER 1e-3 through jobs,
+                                   released data equal to what was written where the model decodes OK
+top_write_framing                  TLAST on beats 0, 64 and 128, no TLAST on beat 129 with six beats
+                                   dropped after it, two short packets back to back, each followed by
+                                   a framed codeword, ERROR.WRITE_FRAMING and ``irq`` set and cleared
+top_write_reset                    reset with both streams in the middle of a codeword, then a
+                                   codeword and a CONTROL read in the first cycle after reset (the
+                                   codeword runs with the reset value of CRC_INSERT), three times
+top_stats_mixed                    six traffic phases (released as read, decoded, erased, CRC failing,
+                                   uncorrectable, failing the release check) and three rebuild jobs of
+                                   2, 3 and 4 members, INTERVAL_SHIFT 3 and then 2, every snapshot read
+                                   and every register against the reference
+top_stats_races                    register space (read-only and unlisted addresses, field widths),
+                                   INTERVAL_SHIFT 0 with BIN_SHIFT 0 across every bin, BIN_SHIFT 15,
+                                   reads swept across a snapshot update, a STATS_CONTROL write swept
+                                   across a counted codeword, reset in a running interval
+================================== ====================================================================
+
+Both features also run on the other builds: top_write_random_no_soft, top_stats_mixed_no_soft
+(rebuild members without the soft step) on ``dv/top/tb_top_no_soft.f``,
+top_write_framing_no_rebuild and top_stats_mixed_no_rebuild on ``dv/top/tb_top_no_rebuild.f``,
+and top_write_full_rate_hard_only, top_write_round_trip_hard_only, top_write_reset_hard_only,
+top_stats_mixed_hard_only and top_stats_races_hard_only on the hard-only build.
+
+The ports do not show the cycle in which a snapshot is taken or a codeword is counted, so two
+rules of the interface note are checked through their outcomes:
+
+* A read whose AR handshake meets a snapshot update. The test starts a read of STATS_SEQUENCE 0
+  to 24 cycles after the last data beat of a codeword that closes an interval. Each read must
+  return the old or the new number, the answer must change from old to new once, and the fields
+  read under the sequence-number rule must equal the reference snapshot of the number read.
+* A STATS_CONTROL write that meets a counted codeword B. The write is swept from about 6 cycles
+  before to 18 cycles after B's last data beat. The snapshot closed four codewords later must
+  equal the reference with B in the new interval or with B in the emptied one, and B must be in
+  the new interval for every write earlier than any write that drops it. The write keeps the
+  setting unchanged, because the interface note does not say whether a codeword counted in the
+  cycle of a write that changes BIN_SHIFT uses the old or the new width.
+
+What these tests do not reach:
+
+* Saturation of STATS_SUM at 0xFFFFFFFF and the wrap of STATS_SEQUENCE. They need an interval
+  of more than 2^16 codewords of the largest weight, or 2^32 snapshots, which no top-level run
+  reaches. They are left to the unit testbench of the statistics. STATS_COUNT and the bins
+  cannot saturate at all, because an interval holds at most 2^31 codewords.
+* The top 32 bits of column 129 of an unended codeword with CRC_INSERT set. The interface note
+  does not say whether they carry the CRC, so they are not compared.
+* The order in which codewords are counted is taken to be the order of their last data beats.
+  The interface note does not state it.
+
 Units
 ~~~~~
 
