@@ -180,6 +180,8 @@ alone, so that their members cannot be counted between other codewords. A poller
 snapshots while traffic runs, with the sequence-number rule, and each snapshot it reads is
 compared with the reference snapshot of the same number. At every quiet point every statistics
 register and a few unlisted addresses of the space are compared with the reference.
+model_stats_test checks the reference itself on fixed cases, among them a sum that saturates
+over an interval of 2^17 codewords of weight 0xFFFF.
 
 ================================== ====================================================================
 Test                               Case
