@@ -4,4 +4,5 @@
 -f rtl/pls_frontend.f
 -f rtl/pls_core.f
 -f rtl/pls_encoder.f
+-f rtl/pls_rebuild.f
 rtl/pls_ldpc_top.v

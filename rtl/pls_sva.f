@@ -4,3 +4,4 @@
 -f rtl/sva/pls_frontend_sva.f
 -f rtl/sva/pls_core_sva.f
 -f rtl/sva/pls_encoder_sva.f
+-f rtl/sva/pls_rebuild_sva.f

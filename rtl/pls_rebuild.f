@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/pls_rebuild_acc.v
+rtl/pls_rebuild.v

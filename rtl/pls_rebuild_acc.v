@@ -1,0 +1,143 @@
+// XOR rebuild accumulator: one codeword of 146 columns with a start value per column.
+
+`include "pls_defs.vh"
+
+module pls_rebuild_acc #(
+    parameter integer Z = 256
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // START
+    input wire start,
+    input wire start_even, // start from the constant codeword, else from zero
+
+    // XOR WRITE
+    input wire                  xor_en,
+    input wire [`PLS_COL_W-1:0] xor_col,
+    input wire [         Z-1:0] xor_data,
+
+    // READ
+    input  wire                  rd_en,
+    input  wire [`PLS_COL_W-1:0] rd_col,
+    output wire [         Z-1:0] rd_data
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // the table serves every unit, not every entry is used here
+  `include "pls_code_table.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer ADDR_W = `PLS_COL_W;
+  localparam TAB_Z64 = (Z == 64) ? 1'b1 : 1'b0;
+  localparam integer INDEX_RANGE = 1 << `PLS_COL_W;
+
+  // START VALUE
+  // A column not yet written since the start reads its start value, so a start costs one cycle
+  // instead of a fill of all 146 columns.
+  reg  [  `PLS_COLS-1:0] unwritten_reg;
+  reg                    even_reg;
+  // Padded to the index range, so that a lookup never reads past the mask
+  wire [INDEX_RANGE-1:0] unwritten_index = {{(INDEX_RANGE - `PLS_COLS) {1'b0}}, unwritten_reg};
+
+  wire [  `PLS_COLS-1:0] write_mask;
+  reg                    write_pending_reg;
+  reg  [ `PLS_COL_W-1:0] write_col_reg;
+  reg  [          Z-1:0] write_add_reg;
+  reg                    write_unwritten_reg;
+
+  genvar col;
+  generate
+    for (col = 0; col < `PLS_COLS; col = col + 1) begin : g_mask
+      assign write_mask[col] = write_pending_reg && write_col_reg == col;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unwritten_reg <= {`PLS_COLS{1'b1}};
+      even_reg <= 1'b0;
+    end else if (start) begin
+      unwritten_reg <= {`PLS_COLS{1'b1}};
+      even_reg <= start_even;
+    end else begin
+      unwritten_reg <= unwritten_reg & ~write_mask;
+    end
+  end
+
+  function automatic [Z-1:0] start_col;
+    input [`PLS_COL_W-1:0] column;
+    input even;
+    reg [`PLS_MAX_Z-1:0] table_col;
+    begin
+      table_col = pls_rebuild_init_col(column, TAB_Z64);
+      start_col = even ? table_col[Z-1:0] : {Z{1'b0}};
+    end
+  endfunction
+
+  // RAM
+  wire ram_rd_en = xor_en || rd_en;
+  wire [`PLS_COL_W-1:0] ram_rd_col = xor_en ? xor_col : rd_col;
+  wire [Z-1:0] ram_rd_data;
+  wire [Z-1:0] write_old = write_unwritten_reg ? start_col(write_col_reg, even_reg) : ram_rd_data;
+
+  pls_ram_1r1w #(
+      .WIDTH (Z),
+      .DEPTH (`PLS_COLS),
+      .ADDR_W(ADDR_W)
+  ) u_ram (
+      .clk(clk),
+      .wr_en(write_pending_reg),
+      .wr_addr(write_col_reg),
+      .wr_data(write_add_reg ^ write_old),
+      .rd_en(ram_rd_en),
+      .rd_addr(ram_rd_col),
+      .rd_data(ram_rd_data)
+  );
+
+  // READ-MODIFY-WRITE
+  // The old column arrives one cycle after the XOR request and is written back in that cycle.
+  // Consecutive requests must name different columns, which holds because a codeword is added
+  // in column order.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_pending_reg <= 1'b0;
+    end else begin
+      write_pending_reg <= xor_en;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (xor_en) begin
+      write_col_reg <= xor_col;
+      write_add_reg <= xor_data;
+      write_unwritten_reg <= unwritten_index[xor_col];
+    end
+  end
+
+  // READ PORT
+  reg                  read_pending_reg;
+  reg [`PLS_COL_W-1:0] read_col_reg;
+  reg                  read_unwritten_reg;
+  reg [         Z-1:0] rd_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_pending_reg <= 1'b0;
+    end else begin
+      read_pending_reg <= rd_en && !xor_en;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_en) begin
+      read_col_reg <= rd_col;
+      read_unwritten_reg <= unwritten_index[rd_col];
+    end
+    if (read_pending_reg) begin
+      rd_data_reg <= read_unwritten_reg ? start_col(read_col_reg, even_reg) : ram_rd_data;
+    end
+  end
+
+  assign rd_data = rd_data_reg;
+
+endmodule

@@ -1,0 +1,45 @@
+// Access rules of the rebuild accumulator.
+
+`include "pls_defs.vh"
+
+module pls_rebuild_acc_checker (
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire                  start,
+    input wire                  xor_en,
+    input wire [`PLS_COL_W-1:0] xor_col,
+    input wire                  rd_en,
+    input wire [`PLS_COL_W-1:0] rd_col
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  a_one_access :
+  assert property (disable iff (!rst_n) !(xor_en && rd_en));
+
+  a_xor_col_in_range :
+  assert property (disable iff (!rst_n) xor_en |-> xor_col < `PLS_COLS);
+
+  a_rd_col_in_range :
+  assert property (disable iff (!rst_n) rd_en |-> rd_col < `PLS_COLS);
+
+  // The old column is read in the cycle after the request, so back-to-back requests must
+  // name different columns.
+  a_xor_new_col :
+  assert property (disable iff (!rst_n) xor_en && $past(xor_en) |-> xor_col != $past(xor_col));
+
+  a_start_alone :
+  assert property (disable iff (!rst_n) start |-> !xor_en && !$past(xor_en) && !rd_en);
+
+endmodule
+
+bind pls_rebuild_acc pls_rebuild_acc_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start(start),
+    .xor_en(xor_en),
+    .xor_col(xor_col),
+    .rd_en(rd_en),
+    .rd_col(rd_col)
+);

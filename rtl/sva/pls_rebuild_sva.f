@@ -1,0 +1,2 @@
+rtl/sva/pls_rebuild_checker.sv
+rtl/sva/pls_rebuild_acc_checker.sv
