@@ -16,6 +16,8 @@ module pls_release_check #(
     input  wire [`PLS_SLOT_W-1:0] req_slot,
     input  wire [`PLS_CORE_W-1:0] req_core,
     input  wire                   req_half,
+    input  wire                   req_member,
+    input  wire                   req_final,     // rebuilt codeword in the accumulator
 
     // RAW SLOT READ
     output wire                   raw_rd_en,
@@ -29,6 +31,11 @@ module pls_release_check #(
     output wire [ `PLS_COL_W-1:0] hd_rd_col,
     input  wire [Z*NUM_CORES-1:0] hd_rd_data,
 
+    // ACCUMULATOR READ
+    output wire                  acc_rd_en,
+    output wire [`PLS_COL_W-1:0] acc_rd_col,
+    input  wire [         Z-1:0] acc_rd_data,
+
     // VERDICT
     output wire                    verdict_valid,
     input  wire                    verdict_ready,
@@ -36,26 +43,31 @@ module pls_release_check #(
     output wire [  `PLS_TAG_W-1:0] verdict_tag,
     output wire [ `PLS_CORE_W-1:0] verdict_core,
     output wire                    verdict_half,
+    output wire                    verdict_member,
+    output wire                    verdict_final,
     output wire [`PLS_FLIPS_W-1:0] verdict_flips
 );
 
   localparam integer QUEUE_DEPTH = 2;
-  localparam integer REQ_W = `PLS_TAG_W + `PLS_SLOT_W + `PLS_CORE_W + 1;
-  localparam integer CTX_W = `PLS_TAG_W + `PLS_CORE_W + 1;
+  localparam integer REQ_W = `PLS_TAG_W + `PLS_SLOT_W + `PLS_CORE_W + 3;
+  localparam integer CTX_W = `PLS_TAG_W + `PLS_CORE_W + 3;
   localparam [`PLS_COL_W-1:0] LAST_COL = `PLS_COLS - 1;
   localparam [`PLS_COL_W-1:0] CRC_LAST_COL = `PLS_INFO_COLS - 1;
   localparam integer COL_FLIPS_W = $clog2(Z + 1);
 
   // REQUEST QUEUE
-  reg  [REQ_W*QUEUE_DEPTH-1:0] queue_reg;
-  reg  [                  1:0] queue_count_reg;
-  wire                         queue_pop;
+  reg [REQ_W*QUEUE_DEPTH-1:0] queue_reg;
+  reg [1:0] queue_count_reg;
+  wire queue_pop;
 
-  wire [            REQ_W-1:0] queue_head = queue_reg[REQ_W-1:0];
-  wire [       `PLS_TAG_W-1:0] head_tag = queue_head[`PLS_SLOT_W+`PLS_CORE_W+1+:`PLS_TAG_W];
-  wire [      `PLS_SLOT_W-1:0] head_slot = queue_head[`PLS_CORE_W+1+:`PLS_SLOT_W];
-  wire [      `PLS_CORE_W-1:0] head_core = queue_head[1+:`PLS_CORE_W];
-  wire                         head_half = queue_head[0];
+  wire [REQ_W-1:0] queue_head = queue_reg[REQ_W-1:0];
+  wire [`PLS_TAG_W-1:0] head_tag = queue_head[`PLS_SLOT_W+`PLS_CORE_W+3+:`PLS_TAG_W];
+  wire [`PLS_SLOT_W-1:0] head_slot = queue_head[`PLS_CORE_W+3+:`PLS_SLOT_W];
+  wire [`PLS_CORE_W-1:0] head_core = queue_head[3+:`PLS_CORE_W];
+  wire head_half = queue_head[2];
+  wire head_member = queue_head[1];
+  wire head_final = queue_head[0];
+  wire [REQ_W-1:0] req_entry = {req_tag, req_slot, req_core, req_half, req_member, req_final};
 
   assign req_can_take = rst_n && queue_count_reg != QUEUE_DEPTH[1:0];
 
@@ -74,9 +86,9 @@ module pls_release_check #(
     end
     if (req_push) begin
       if (queue_count_reg == 2'd0 || (queue_count_reg == 2'd1 && queue_pop)) begin
-        queue_reg[REQ_W-1:0] <= {req_tag, req_slot, req_core, req_half};
+        queue_reg[REQ_W-1:0] <= req_entry;
       end else begin
-        queue_reg[2*REQ_W-1:REQ_W] <= {req_tag, req_slot, req_core, req_half};
+        queue_reg[2*REQ_W-1:REQ_W] <= req_entry;
       end
     end
   end
@@ -89,6 +101,8 @@ module pls_release_check #(
   reg  [`PLS_SLOT_W-1:0] slot_reg;
   reg  [`PLS_CORE_W-1:0] core_reg;
   reg                    half_reg;
+  reg                    member_reg;
+  reg                    final_reg;
   reg                    held_reg;  // verdict context occupied
   reg  [      CTX_W-1:0] held_ctx_reg;
   wire                   verdict_take;
@@ -123,33 +137,39 @@ module pls_release_check #(
 
   always @(posedge clk) begin
     if (queue_pop) begin
-      tag_reg  <= head_tag;
+      tag_reg <= head_tag;
       slot_reg <= head_slot;
       core_reg <= head_core;
       half_reg <= head_half;
+      member_reg <= head_member;
+      final_reg <= head_final;
     end
     if (issue_last) begin
-      held_ctx_reg <= {tag_reg, core_reg, half_reg};
+      held_ctx_reg <= {tag_reg, core_reg, half_reg, member_reg, final_reg};
     end
   end
 
-  assign raw_rd_en   = issue;
+  // A rebuilt codeword is read from the accumulator and has no raw read to count flips against.
+  assign raw_rd_en   = issue && !final_reg;
   assign raw_rd_slot = slot_reg;
   assign raw_rd_col  = col_reg;
 
   genvar core;
   generate
     for (core = 0; core < NUM_CORES; core = core + 1) begin : g_core_en
-      assign hd_rd_en[core] = issue && core_reg == core;
+      assign hd_rd_en[core] = issue && !final_reg && core_reg == core;
     end
   endgenerate
   assign hd_rd_half = half_reg;
   assign hd_rd_col  = col_reg;
+  assign acc_rd_en  = issue && final_reg;
+  assign acc_rd_col = col_reg;
 
   // READ DATA ALIGNMENT
   reg  [              1:0] read_valid_reg;
   reg  [ 2*`PLS_COL_W-1:0] read_col_reg;
   reg  [2*`PLS_CORE_W-1:0] read_core_reg;
+  reg  [              1:0] read_final_reg;
   reg                      data_valid_reg;
   reg  [   `PLS_COL_W-1:0] data_col_reg;
   reg  [            Z-1:0] hd_data_reg;
@@ -168,11 +188,12 @@ module pls_release_check #(
   end
 
   always @(posedge clk) begin
-    read_col_reg  <= {read_col_reg[0+:`PLS_COL_W], col_reg};
+    read_col_reg <= {read_col_reg[0+:`PLS_COL_W], col_reg};
     read_core_reg <= {read_core_reg[0+:`PLS_CORE_W], core_reg};
-    data_col_reg  <= read_col_reg[`PLS_COL_W+:`PLS_COL_W];
-    hd_data_reg   <= hd_rd_data[arrive_core*Z+:Z];
-    raw_data_reg  <= raw_rd_data;
+    read_final_reg <= {read_final_reg[0], final_reg};
+    data_col_reg <= read_col_reg[`PLS_COL_W+:`PLS_COL_W];
+    hd_data_reg <= read_final_reg[1] ? acc_rd_data : hd_rd_data[arrive_core*Z+:Z];
+    raw_data_reg <= read_final_reg[1] ? acc_rd_data : raw_rd_data;
   end
 
   wire                     data_first = data_col_reg == {`PLS_COL_W{1'b0}};
@@ -283,10 +304,12 @@ module pls_release_check #(
   end
 
   assign verdict_valid = verdict_valid_reg && rst_n;
-  assign verdict_pass  = verdict_pass_reg;
-  assign verdict_tag   = held_ctx_reg[`PLS_CORE_W+1+:`PLS_TAG_W];
-  assign verdict_core  = held_ctx_reg[1+:`PLS_CORE_W];
-  assign verdict_half  = held_ctx_reg[0];
+  assign verdict_pass = verdict_pass_reg;
+  assign verdict_tag = held_ctx_reg[`PLS_CORE_W+3+:`PLS_TAG_W];
+  assign verdict_core = held_ctx_reg[3+:`PLS_CORE_W];
+  assign verdict_half = held_ctx_reg[2];
+  assign verdict_member = held_ctx_reg[1];
+  assign verdict_final = held_ctx_reg[0];
   assign verdict_flips = verdict_flips_reg;
 
 endmodule

@@ -14,6 +14,7 @@ module pls_release_out #(
     output wire                   bypass_can_take,
     input  wire [ `PLS_TAG_W-1:0] bypass_tag,
     input  wire [`PLS_SLOT_W-1:0] bypass_slot,
+    input  wire                   bypass_member,
 
     // CHECKED CODEWORDS
     input  wire                    decoded_push,
@@ -21,6 +22,8 @@ module pls_release_out #(
     input  wire [  `PLS_TAG_W-1:0] decoded_tag,
     input  wire [ `PLS_CORE_W-1:0] decoded_core,
     input  wire                    decoded_half,
+    input  wire                    decoded_member,
+    input  wire                    decoded_final,
     input  wire [`PLS_FLIPS_W-1:0] decoded_flips,
 
     // RAW SLOT READ
@@ -35,6 +38,14 @@ module pls_release_out #(
     output wire [ `PLS_COL_W-1:0] hd_rd_col,
     input  wire [Z*NUM_CORES-1:0] hd_rd_data,
 
+    // ACCUMULATOR
+    output wire                  acc_rd_en,
+    output wire [`PLS_COL_W-1:0] acc_rd_col,
+    input  wire [         Z-1:0] acc_rd_data,
+    output wire                  acc_xor_en,
+    output wire [`PLS_COL_W-1:0] acc_xor_col,
+    output wire [         Z-1:0] acc_xor_data,
+
     // DECODED DATA OUT
     output wire                  m_data_tvalid,
     input  wire                  m_data_tready,
@@ -44,31 +55,46 @@ module pls_release_out #(
     output wire [`PLS_TAG_W-1:0] m_data_tuser,
 
     // PACKET RETIREMENT
-    input  wire                    allow_last,      // a last beat may be presented
+    input  wire                    allow_last,        // a last beat may be presented
+    input  wire                    allow_final_last,  // the same for a rebuilt codeword
     output wire                    last_presented,
     output wire                    retire_valid,
+    output wire                    retire_final,
     output wire [  `PLS_TAG_W-1:0] retire_tag,
     output wire                    retire_bypass,
     output wire [ `PLS_CORE_W-1:0] retire_core,
     output wire                    retire_half,
-    output wire [`PLS_FLIPS_W-1:0] retire_flips
+    output wire [`PLS_FLIPS_W-1:0] retire_flips,
+
+    // MEMBER RETIREMENT
+    output wire                    member_done_valid,
+    input  wire                    member_done_ready,
+    output wire [  `PLS_TAG_W-1:0] member_done_tag,
+    output wire                    member_done_bypass,
+    output wire [ `PLS_CORE_W-1:0] member_done_core,
+    output wire                    member_done_half,
+    output wire [`PLS_FLIPS_W-1:0] member_done_flips
 );
 
-  localparam integer BYPASS_W = `PLS_TAG_W + `PLS_SLOT_W;
-  localparam integer DECODED_W = `PLS_TAG_W + `PLS_CORE_W + 1 + `PLS_FLIPS_W;
-  localparam integer CTX_W = `PLS_TAG_W + 1 + `PLS_CORE_W + 1 + `PLS_FLIPS_W;  // with bypass flag
-  localparam integer BEAT_W = Z + 1 + CTX_W;  // data, last, context
+  localparam integer BYPASS_W = `PLS_TAG_W + `PLS_SLOT_W + 1;
+  localparam integer DECODED_W = `PLS_TAG_W + `PLS_CORE_W + 3 + `PLS_FLIPS_W;
+  // tag, bypass, core, half, member, final, flips
+  localparam integer CTX_W = `PLS_TAG_W + 1 + `PLS_CORE_W + 3 + `PLS_FLIPS_W;
+  localparam integer BEAT_CTX_W = CTX_W - 1;  // without the member flag
+  localparam integer BEAT_W = Z + 1 + BEAT_CTX_W;  // data, last, context
   localparam integer FIFO_DEPTH = 4;
   localparam integer PTR_W = 2;
   localparam [`PLS_COL_W-1:0] LAST_COL = `PLS_INFO_COLS - 1;
+  localparam [`PLS_COL_W-1:0] MEMBER_LAST_COL = `PLS_COLS - 1;
 
   // BYPASS QUEUE
   reg  [ 2*BYPASS_W-1:0] bypass_queue_reg;
   reg  [            1:0] bypass_count_reg;
   wire                   bypass_pop;
 
-  wire [ `PLS_TAG_W-1:0] bypass_head_tag = bypass_queue_reg[`PLS_SLOT_W+:`PLS_TAG_W];
-  wire [`PLS_SLOT_W-1:0] bypass_head_slot = bypass_queue_reg[0+:`PLS_SLOT_W];
+  wire [ `PLS_TAG_W-1:0] bypass_head_tag = bypass_queue_reg[`PLS_SLOT_W+1+:`PLS_TAG_W];
+  wire [`PLS_SLOT_W-1:0] bypass_head_slot = bypass_queue_reg[1+:`PLS_SLOT_W];
+  wire                   bypass_head_member = bypass_queue_reg[0];
 
   assign bypass_can_take = rst_n && bypass_count_reg != 2'd2;
 
@@ -86,9 +112,9 @@ module pls_release_out #(
     end
     if (bypass_push) begin
       if (bypass_count_reg == 2'd0 || (bypass_count_reg == 2'd1 && bypass_pop)) begin
-        bypass_queue_reg[0+:BYPASS_W] <= {bypass_tag, bypass_slot};
+        bypass_queue_reg[0+:BYPASS_W] <= {bypass_tag, bypass_slot, bypass_member};
       end else begin
-        bypass_queue_reg[BYPASS_W+:BYPASS_W] <= {bypass_tag, bypass_slot};
+        bypass_queue_reg[BYPASS_W+:BYPASS_W] <= {bypass_tag, bypass_slot, bypass_member};
       end
     end
   end
@@ -99,10 +125,15 @@ module pls_release_out #(
   wire decoded_pop;
 
   wire [  `PLS_TAG_W-1:0] decoded_head_tag =
-      decoded_queue_reg[`PLS_CORE_W+1+`PLS_FLIPS_W+:`PLS_TAG_W];
-  wire [`PLS_CORE_W-1:0] decoded_head_core = decoded_queue_reg[1+`PLS_FLIPS_W+:`PLS_CORE_W];
-  wire decoded_head_half = decoded_queue_reg[`PLS_FLIPS_W];
+      decoded_queue_reg[`PLS_CORE_W+3+`PLS_FLIPS_W+:`PLS_TAG_W];
+  wire [`PLS_CORE_W-1:0] decoded_head_core = decoded_queue_reg[3+`PLS_FLIPS_W+:`PLS_CORE_W];
+  wire decoded_head_half = decoded_queue_reg[2+`PLS_FLIPS_W];
+  wire decoded_head_member = decoded_queue_reg[1+`PLS_FLIPS_W];
+  wire decoded_head_final = decoded_queue_reg[`PLS_FLIPS_W];
   wire [`PLS_FLIPS_W-1:0] decoded_head_flips = decoded_queue_reg[0+:`PLS_FLIPS_W];
+  wire [DECODED_W-1:0] decoded_entry = {
+    decoded_tag, decoded_core, decoded_half, decoded_member, decoded_final, decoded_flips
+  };
 
   assign decoded_can_take = rst_n && decoded_count_reg != 2'd2;
 
@@ -120,11 +151,9 @@ module pls_release_out #(
     end
     if (decoded_push) begin
       if (decoded_count_reg == 2'd0 || (decoded_count_reg == 2'd1 && decoded_pop)) begin
-        decoded_queue_reg[0+:DECODED_W] <= {decoded_tag, decoded_core, decoded_half, decoded_flips};
+        decoded_queue_reg[0+:DECODED_W] <= decoded_entry;
       end else begin
-        decoded_queue_reg[DECODED_W+:DECODED_W] <= {
-          decoded_tag, decoded_core, decoded_half, decoded_flips
-        };
+        decoded_queue_reg[DECODED_W+:DECODED_W] <= decoded_entry;
       end
     end
   end
@@ -146,10 +175,21 @@ module pls_release_out #(
   wire decoded_waiting = decoded_count_reg != 2'd0;
   wire decoded_open = decoded_col_reg != {`PLS_COL_W{1'b0}};
   wire pick_bypass = bypass_waiting && !finish_decoded_reg;
-  wire issue_bypass = credit && pick_bypass;
-  wire issue_decoded = credit && !pick_bypass && decoded_waiting;
-  wire bypass_end = issue_bypass && bypass_col_reg == LAST_COL;
-  wire decoded_end = issue_decoded && decoded_col_reg == LAST_COL;
+
+  // A stripe member goes to the accumulator, so it needs no room in the beat FIFO. Its last
+  // column waits until the previous member's report has been taken.
+  reg member_busy_reg;
+  wire bypass_end_col = bypass_head_member ? bypass_col_reg == MEMBER_LAST_COL
+      : bypass_col_reg == LAST_COL;
+  wire decoded_end_col = decoded_head_member ? decoded_col_reg == MEMBER_LAST_COL
+      : decoded_col_reg == LAST_COL;
+  wire bypass_blocked = bypass_head_member ? bypass_end_col && member_busy_reg : !credit;
+  wire decoded_blocked = decoded_head_member ? decoded_end_col && member_busy_reg : !credit;
+  wire issue_bypass = pick_bypass && !bypass_blocked;
+  wire issue_decoded = !pick_bypass && decoded_waiting && !decoded_blocked;
+  wire bypass_end = issue_bypass && bypass_end_col;
+  wire decoded_end = issue_decoded && decoded_end_col;
+  wire member_end = (bypass_end && bypass_head_member) || (decoded_end && decoded_head_member);
 
   assign bypass_pop  = bypass_end;
   assign decoded_pop = decoded_end;
@@ -187,23 +227,32 @@ module pls_release_out #(
   genvar core;
   generate
     for (core = 0; core < NUM_CORES; core = core + 1) begin : g_core_en
-      assign hd_rd_en[core] = issue_decoded && decoded_head_core == core;
+      assign hd_rd_en[core] = issue_decoded && !decoded_head_final && decoded_head_core == core;
     end
   endgenerate
   assign hd_rd_half = decoded_head_half;
   assign hd_rd_col  = decoded_col_reg;
+  assign acc_rd_en  = issue_decoded && decoded_head_final;
+  assign acc_rd_col = decoded_col_reg;
 
   // READ DATA ALIGNMENT
   reg [2*CTX_W-1:0] read_ctx_reg;
   reg [1:0] read_last_reg;
 
+  reg [2*`PLS_COL_W-1:0] read_col_reg;
+
   wire [CTX_W-1:0] issue_ctx = issue_bypass
-      ? {bypass_head_tag, 1'b1, {`PLS_CORE_W{1'b0}}, 1'b0, {`PLS_FLIPS_W{1'b0}}}
-      : {decoded_head_tag, 1'b0, decoded_head_core, decoded_head_half, decoded_head_flips};
+      ? {bypass_head_tag, 1'b1, {`PLS_CORE_W{1'b0}}, 1'b0, bypass_head_member, 1'b0,
+         {`PLS_FLIPS_W{1'b0}}}
+      : {decoded_head_tag, 1'b0, decoded_head_core, decoded_head_half, decoded_head_member,
+         decoded_head_final, decoded_head_flips};
   wire [CTX_W-1:0] arrive_ctx = read_ctx_reg[CTX_W+:CTX_W];
-  wire arrive_bypass = arrive_ctx[`PLS_CORE_W+1+`PLS_FLIPS_W];
-  wire [`PLS_CORE_W-1:0] arrive_core = arrive_ctx[1+`PLS_FLIPS_W+:`PLS_CORE_W];
-  wire [Z-1:0] arrive_data = arrive_bypass ? raw_rd_data : hd_rd_data[arrive_core*Z+:Z];
+  wire arrive_bypass = arrive_ctx[`PLS_CORE_W+3+`PLS_FLIPS_W];
+  wire [`PLS_CORE_W-1:0] arrive_core = arrive_ctx[3+`PLS_FLIPS_W+:`PLS_CORE_W];
+  wire arrive_member = arrive_ctx[1+`PLS_FLIPS_W];
+  wire arrive_final = arrive_ctx[`PLS_FLIPS_W];
+  wire [Z-1:0] arrive_data = arrive_final ? acc_rd_data
+      : arrive_bypass ? raw_rd_data : hd_rd_data[arrive_core*Z+:Z];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -216,20 +265,71 @@ module pls_release_out #(
   always @(posedge clk) begin
     read_ctx_reg  <= {read_ctx_reg[0+:CTX_W], issue_ctx};
     read_last_reg <= {read_last_reg[0], bypass_end || decoded_end};
+    read_col_reg  <= {read_col_reg[0+:`PLS_COL_W], issue_bypass ? bypass_col_reg : decoded_col_reg};
   end
 
-  // BEAT FIFO
-  reg  [BEAT_W*FIFO_DEPTH-1:0] fifo_reg;
-  reg  [            PTR_W-1:0] fifo_head_reg;
-  reg  [            PTR_W-1:0] fifo_tail_reg;
+  // ACCUMULATION
+  wire member_arrive = read_valid_reg[1] && arrive_member;
+  reg member_done_valid_reg;
+  reg [`PLS_TAG_W-1:0] member_done_tag_reg;
+  reg member_done_bypass_reg;
+  reg [`PLS_CORE_W-1:0] member_done_core_reg;
+  reg member_done_half_reg;
+  reg [`PLS_FLIPS_W-1:0] member_done_flips_reg;
 
-  wire                         fifo_push = read_valid_reg[1];
-  wire [           BEAT_W-1:0] head_beat = fifo_reg[fifo_head_reg*BEAT_W+:BEAT_W];
-  wire                         head_valid = fifo_count_reg != {(PTR_W + 1) {1'b0}};
-  wire                         head_last = head_beat[CTX_W];
-  wire [            CTX_W-1:0] head_ctx = head_beat[CTX_W-1:0];
-  wire                         out_valid = head_valid && (!head_last || allow_last);
-  wire                         fifo_pop = out_valid && m_data_tready;
+  assign acc_xor_en   = member_arrive;
+  assign acc_xor_col  = read_col_reg[`PLS_COL_W+:`PLS_COL_W];
+  assign acc_xor_data = arrive_data;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      member_busy_reg <= 1'b0;
+      member_done_valid_reg <= 1'b0;
+    end else begin
+      if (member_end) begin
+        member_busy_reg <= 1'b1;
+      end else if (member_done_valid && member_done_ready) begin
+        member_busy_reg <= 1'b0;
+      end
+
+      if (member_arrive && read_last_reg[1]) begin
+        member_done_valid_reg <= 1'b1;
+      end else if (member_done_ready) begin
+        member_done_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (member_arrive && read_last_reg[1]) begin
+      member_done_tag_reg <= arrive_ctx[`PLS_CORE_W+4+`PLS_FLIPS_W+:`PLS_TAG_W];
+      member_done_bypass_reg <= arrive_bypass;
+      member_done_core_reg <= arrive_core;
+      member_done_half_reg <= arrive_ctx[2+`PLS_FLIPS_W];
+      member_done_flips_reg <= arrive_ctx[0+:`PLS_FLIPS_W];
+    end
+  end
+
+  assign member_done_valid = member_done_valid_reg && rst_n;
+  assign member_done_tag = member_done_tag_reg;
+  assign member_done_bypass = member_done_bypass_reg;
+  assign member_done_core = member_done_core_reg;
+  assign member_done_half = member_done_half_reg;
+  assign member_done_flips = member_done_flips_reg;
+
+  // BEAT FIFO
+  reg [BEAT_W*FIFO_DEPTH-1:0] fifo_reg;
+  reg [PTR_W-1:0] fifo_head_reg;
+  reg [PTR_W-1:0] fifo_tail_reg;
+
+  wire fifo_push = read_valid_reg[1] && !arrive_member;
+  wire [BEAT_W-1:0] head_beat = fifo_reg[fifo_head_reg*BEAT_W+:BEAT_W];
+  wire head_valid = fifo_count_reg != {(PTR_W + 1) {1'b0}};
+  wire head_last = head_beat[BEAT_CTX_W];
+  wire [BEAT_CTX_W-1:0] head_ctx = head_beat[BEAT_CTX_W-1:0];
+  wire head_final = head_ctx[`PLS_FLIPS_W];
+  wire out_valid = head_valid && (!head_last || (head_final ? allow_final_last : allow_last));
+  wire fifo_pop = out_valid && m_data_tready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -249,23 +349,29 @@ module pls_release_out #(
 
   always @(posedge clk) begin
     if (fifo_push) begin
-      fifo_reg[fifo_tail_reg*BEAT_W+:BEAT_W] <= {arrive_data, read_last_reg[1], arrive_ctx};
+      fifo_reg[fifo_tail_reg*BEAT_W+:BEAT_W] <= {
+        arrive_data,
+        read_last_reg[1],
+        arrive_ctx[CTX_W-1:`PLS_FLIPS_W+2],
+        arrive_ctx[`PLS_FLIPS_W:0]
+      };
     end
   end
 
   assign m_data_tvalid = out_valid && rst_n;
-  assign m_data_tdata = head_beat[CTX_W+1+:Z];
+  assign m_data_tdata = head_beat[BEAT_CTX_W+1+:Z];
   assign m_data_tlast = head_last;
-  assign m_data_tid = head_ctx[`PLS_CORE_W+2+`PLS_FLIPS_W+:`PLS_TAG_W];
+  assign m_data_tid = head_ctx[`PLS_CORE_W+3+`PLS_FLIPS_W+:`PLS_TAG_W];
   assign m_data_tuser = m_data_tid;
 
   // RETIREMENT
-  assign last_presented = head_valid && head_last;
+  assign last_presented = head_valid && head_last && !head_final;
   assign retire_valid = fifo_pop && head_last && rst_n;
+  assign retire_final = head_final;
   assign retire_tag = m_data_tid;
-  assign retire_bypass = head_ctx[`PLS_CORE_W+1+`PLS_FLIPS_W];
-  assign retire_core = head_ctx[1+`PLS_FLIPS_W+:`PLS_CORE_W];
-  assign retire_half = head_ctx[`PLS_FLIPS_W];
+  assign retire_bypass = head_ctx[`PLS_CORE_W+2+`PLS_FLIPS_W];
+  assign retire_core = head_ctx[2+`PLS_FLIPS_W+:`PLS_CORE_W];
+  assign retire_half = head_ctx[1+`PLS_FLIPS_W];
   assign retire_flips = head_ctx[0+:`PLS_FLIPS_W];
 
 endmodule

@@ -15,6 +15,15 @@ module pls_release_checker #(
     input wire [ `PLS_SLOT_W-1:0] s_rel_slot,
     input wire [ `PLS_CORE_W-1:0] s_rel_core,
     input wire                    s_rel_half,
+    input wire                    s_rel_member,
+    input wire                    s_frel_valid,
+    input wire                    s_frel_ready,
+    input wire [  `PLS_TAG_W-1:0] s_frel_tag,
+    input wire                    m_fdone_valid,
+    input wire                    m_fdone_ready,
+    input wire                    m_fdone_pass,
+    input wire                    acc_rd_en,
+    input wire                    acc_xor_en,
     input wire                    m_rdone_valid,
     input wire                    m_rdone_ready,
     input wire [  `PLS_TAG_W-1:0] m_rdone_tag,
@@ -42,7 +51,15 @@ module pls_release_checker #(
   // PACKET TRACKING
   logic [BEAT_W-1:0] beat_count[`PLS_TAGS];  // beats sent of the tag's open packet
   logic [`PLS_TAGS-1:0] sent;  // last beat sent, release done not yet reported
+  logic [`PLS_TAGS-1:0] member_open;  // member release accepted, done not yet reported
+  logic final_open;
+  logic [`PLS_TAG_W-1:0] final_tag;
   int open_count;
+
+  wire rel_take = s_rel_valid && s_rel_ready;
+  wire frel_take = s_frel_valid && s_frel_ready;
+  wire rdone_take = m_rdone_valid && m_rdone_ready;
+  wire fdone_take = m_fdone_valid && m_fdone_ready;
 
   wire data_beat = m_data_tvalid && m_data_tready;
   wire [BEAT_W-1:0] tag_beats = beat_count[m_data_tid];
@@ -55,8 +72,22 @@ module pls_release_checker #(
         beat_count[tag] <= '0;
       end
       sent <= '0;
+      member_open <= '0;
+      final_open <= 1'b0;
       open_count <= 0;
     end else begin
+      if (rel_take && s_rel_member) begin
+        member_open[s_rel_tag] <= 1'b1;
+      end
+      if (rdone_take && member_open[m_rdone_tag]) begin
+        member_open[m_rdone_tag] <= 1'b0;
+      end
+      if (frel_take) begin
+        final_open <= 1'b1;
+        final_tag  <= s_frel_tag;
+      end else if (fdone_take) begin
+        final_open <= 1'b0;
+      end
       if (data_beat) begin
         beat_count[m_data_tid] <= m_data_tlast ? '0 : tag_beats + 1'b1;
       end
@@ -64,15 +95,19 @@ module pls_release_checker #(
       if (data_beat && m_data_tlast) begin
         sent[m_data_tid] <= 1'b1;
       end
-      if (m_rdone_valid && m_rdone_ready && m_rdone_pass) begin
+      if (rdone_take && m_rdone_pass) begin
         sent[m_rdone_tag] <= 1'b0;
+      end
+      if (fdone_take && m_fdone_pass) begin
+        sent[final_tag] <= 1'b0;
       end
     end
   end
 
   // RESET
   a_quiet_in_reset :
-  assert property (!rst_n |-> !s_rel_ready && !m_rdone_valid && !hd_free_valid && !m_data_tvalid);
+  assert property (!rst_n |-> !s_rel_ready && !m_rdone_valid && !hd_free_valid && !m_data_tvalid
+                   && !s_frel_ready && !m_fdone_valid && !acc_rd_en && !acc_xor_en);
 
   // DATA OUT
   a_data_valid_hold :
@@ -134,7 +169,42 @@ module pls_release_checker #(
                    (chk_hd_rd_en & out_hd_rd_en) != '0 |-> chk_hd_rd_half != out_hd_rd_half);
 
   a_pass_after_last_beat :
-  assert property (disable iff (!rst_n) m_rdone_valid && m_rdone_pass |-> sent[m_rdone_tag]);
+  assert property (disable iff (!rst_n)
+                   m_rdone_valid && m_rdone_pass && !member_open[m_rdone_tag] |-> sent[m_rdone_tag]);
+
+  // XOR REBUILD
+  a_no_member_data :
+  assert property (disable iff (!rst_n) data_beat |-> !member_open[m_data_tid]);
+
+  a_member_done_without_data :
+  assert property (disable iff (!rst_n)
+                   m_rdone_valid && member_open[m_rdone_tag] |-> !sent[m_rdone_tag]);
+
+  a_one_final_at_a_time :
+  assert property (disable iff (!rst_n) frel_take |-> !final_open);
+
+  a_final_done_when_open :
+  assert property (disable iff (!rst_n) m_fdone_valid |-> final_open);
+
+  a_final_pass_after_last_beat :
+  assert property (disable iff (!rst_n) m_fdone_valid && m_fdone_pass |-> sent[final_tag]);
+
+  a_final_never_reports_to_sequencer :
+  assert property (disable iff (!rst_n) m_rdone_valid && final_open |-> m_rdone_tag != final_tag);
+
+  a_accumulator_one_user :
+  assert property (disable iff (!rst_n) !(acc_rd_en && acc_xor_en));
+
+  a_fdone_valid_hold :
+  assert property (disable iff (!rst_n) m_fdone_valid && !m_fdone_ready |=> m_fdone_valid
+                   && $stable(
+      m_fdone_pass
+  ));
+
+  a_frel_valid_hold :
+  assert property (disable iff (!rst_n) s_frel_valid && !s_frel_ready |=> s_frel_valid && $stable(
+      s_frel_tag
+  ));
 
 endmodule
 
@@ -151,6 +221,15 @@ bind pls_release pls_release_checker #(
     .s_rel_slot(s_rel_slot),
     .s_rel_core(s_rel_core),
     .s_rel_half(s_rel_half),
+    .s_rel_member(s_rel_member),
+    .s_frel_valid(s_frel_valid),
+    .s_frel_ready(s_frel_ready),
+    .s_frel_tag(s_frel_tag),
+    .m_fdone_valid(m_fdone_valid),
+    .m_fdone_ready(m_fdone_ready),
+    .m_fdone_pass(m_fdone_pass),
+    .acc_rd_en(acc_rd_en),
+    .acc_xor_en(acc_xor_en),
     .m_rdone_valid(m_rdone_valid),
     .m_rdone_ready(m_rdone_ready),
     .m_rdone_tag(m_rdone_tag),
