@@ -257,6 +257,61 @@ module pls_ldpc_top #(
   wire [          `PLS_BIN_W*Z*NUM_CORES-1:0] ch_rd_bins_a;
   wire [          `PLS_BIN_W*Z*NUM_CORES-1:0] ch_rd_bins_b;
 
+  // XOR REBUILD
+  wire                                        rbreq_ready;
+  wire                                        mstart_valid;
+  wire [                      `PLS_TAG_W-1:0] mstart_tag;
+  wire [                      `PLS_DIE_W-1:0] mstart_die;
+  wire                                        mdone_ready;
+  wire                                        rbdone_valid;
+  wire [                      `PLS_TAG_W-1:0] rbdone_tag;
+  wire [                   `PLS_STATUS_W-1:0] rbdone_status;
+  wire [                    `PLS_FLIPS_W-1:0] rbdone_flips;
+  wire                                        frel_valid;
+  wire                                        frel_ready;
+  wire [                      `PLS_TAG_W-1:0] frel_tag;
+  wire                                        fdone_valid;
+  wire                                        fdone_ready;
+  wire                                        fdone_pass;
+  wire                                        acc_rd_en;
+  wire [                      `PLS_COL_W-1:0] acc_rd_col;
+  wire [                               Z-1:0] acc_rd_data;
+  wire                                        acc_xor_en;
+  wire [                      `PLS_COL_W-1:0] acc_xor_col;
+  wire [                               Z-1:0] acc_xor_data;
+
+  // SEQUENCER REBUILD PORTS
+  // The sequencer does not drive the rebuild wires yet, so they are held idle here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                        rbreq_valid;
+  wire [                      `PLS_TAG_W-1:0] rbreq_tag;
+  wire [                      `PLS_DIE_W-1:0] rbreq_die;
+  wire [                       `PLS_DIES-1:0] rbreq_mask;
+  wire                                        mstart_ready;
+  wire                                        mdone_valid;
+  wire [                      `PLS_TAG_W-1:0] mdone_tag;
+  wire [                   `PLS_STATUS_W-1:0] mdone_status;
+  wire [                    `PLS_FLIPS_W-1:0] mdone_flips;
+  wire                                        rbdone_ready;
+  wire                                        rel_member;
+
+  assign rbreq_valid = 1'b0;
+  assign rbreq_tag = {`PLS_TAG_W{1'b0}};
+  assign rbreq_die = {`PLS_DIE_W{1'b0}};
+  assign rbreq_mask = {`PLS_DIES{1'b0}};
+  assign mstart_ready = 1'b1;
+  assign mdone_valid = 1'b0;
+  assign mdone_tag = {`PLS_TAG_W{1'b0}};
+  assign mdone_status = `PLS_ST_OK;
+  assign mdone_flips = {`PLS_FLIPS_W{1'b0}};
+  assign rbdone_ready = 1'b1;
+  assign rel_member = 1'b0;
+  wire unused_rebuild_ports = &{
+    1'b0, rbreq_ready, mstart_valid, mstart_tag, mstart_die, mdone_ready, rbdone_valid,
+    rbdone_tag, rbdone_status, rbdone_flips
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // SENSE PORT ACTIVITY
   // The read timer counts only cycles in which the sense port is ready or idle, so that
   // back-pressure from the block itself never times a read out.
@@ -712,6 +767,13 @@ module pls_ldpc_top #(
       .s_rel_slot(rel_slot),
       .s_rel_core(rel_core),
       .s_rel_half(rel_half),
+      .s_rel_member(rel_member),
+      .s_frel_valid(frel_valid),
+      .s_frel_ready(frel_ready),
+      .s_frel_tag(frel_tag),
+      .m_fdone_valid(fdone_valid),
+      .m_fdone_ready(fdone_ready),
+      .m_fdone_pass(fdone_pass),
       .m_rdone_valid(rdone_valid),
       .m_rdone_ready(rdone_ready),
       .m_rdone_tag(rdone_tag),
@@ -736,6 +798,12 @@ module pls_ldpc_top #(
       .out_hd_rd_half(out_hd_rd_half),
       .out_hd_rd_col(out_hd_rd_col),
       .out_hd_rd_data(out_hd_rd_data),
+      .acc_rd_en(acc_rd_en),
+      .acc_rd_col(acc_rd_col),
+      .acc_rd_data(acc_rd_data),
+      .acc_xor_en(acc_xor_en),
+      .acc_xor_col(acc_xor_col),
+      .acc_xor_data(acc_xor_data),
       .m_data_tvalid(m_data_tvalid),
       .m_data_tready(m_data_tready),
       .m_data_tdata(m_data_tdata),
@@ -743,5 +811,80 @@ module pls_ldpc_top #(
       .m_data_tid(m_data_tid),
       .m_data_tuser(m_data_tuser)
   );
+
+`ifndef PLS_NO_REBUILD
+  // XOR REBUILD CONTROL
+  wire acc_start;
+  wire acc_start_even;
+
+  pls_rebuild u_rebuild (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_rbreq_valid(rbreq_valid),
+      .s_rbreq_ready(rbreq_ready),
+      .s_rbreq_tag(rbreq_tag),
+      .s_rbreq_die(rbreq_die),
+      .s_rbreq_mask(rbreq_mask),
+      .m_mstart_valid(mstart_valid),
+      .m_mstart_ready(mstart_ready),
+      .m_mstart_tag(mstart_tag),
+      .m_mstart_die(mstart_die),
+      .s_mdone_valid(mdone_valid),
+      .s_mdone_ready(mdone_ready),
+      .s_mdone_tag(mdone_tag),
+      .s_mdone_status(mdone_status),
+      .s_mdone_flips(mdone_flips),
+      .m_rbdone_valid(rbdone_valid),
+      .m_rbdone_ready(rbdone_ready),
+      .m_rbdone_tag(rbdone_tag),
+      .m_rbdone_status(rbdone_status),
+      .m_rbdone_flips(rbdone_flips),
+      .acc_start(acc_start),
+      .acc_start_even(acc_start_even),
+      .m_frel_valid(frel_valid),
+      .m_frel_ready(frel_ready),
+      .m_frel_tag(frel_tag),
+      .s_fdone_valid(fdone_valid),
+      .s_fdone_ready(fdone_ready),
+      .s_fdone_pass(fdone_pass)
+  );
+
+  // REBUILD ACCUMULATOR
+  pls_rebuild_acc #(
+      .Z(Z)
+  ) u_rebuild_acc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(acc_start),
+      .start_even(acc_start_even),
+      .xor_en(acc_xor_en),
+      .xor_col(acc_xor_col),
+      .xor_data(acc_xor_data),
+      .rd_en(acc_rd_en),
+      .rd_col(acc_rd_col),
+      .rd_data(acc_rd_data)
+  );
+`else
+  // REBUILD LEFT OUT
+  /* verilator lint_off UNUSEDSIGNAL */
+  assign rbreq_ready = 1'b0;
+  assign mstart_valid = 1'b0;
+  assign mstart_tag = {`PLS_TAG_W{1'b0}};
+  assign mstart_die = {`PLS_DIE_W{1'b0}};
+  assign mdone_ready = 1'b0;
+  assign rbdone_valid = 1'b0;
+  assign rbdone_tag = {`PLS_TAG_W{1'b0}};
+  assign rbdone_status = `PLS_ST_OK;
+  assign rbdone_flips = {`PLS_FLIPS_W{1'b0}};
+  assign frel_valid = 1'b0;
+  assign frel_tag = {`PLS_TAG_W{1'b0}};
+  assign fdone_ready = 1'b1;
+  assign acc_rd_data = {Z{1'b0}};
+  wire unused_rebuild_release = &{
+    1'b0, frel_ready, fdone_valid, fdone_pass, acc_rd_en, acc_rd_col, acc_xor_en,
+    acc_xor_col, acc_xor_data
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+`endif
 
 endmodule
