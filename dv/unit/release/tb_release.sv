@@ -18,6 +18,9 @@ module tb_release #(
 
   localparam int KindBypass = 0;
   localparam int KindDecoded = 1;
+  localparam int KindMemberBypass = 2;  // stripe member released as read
+  localparam int KindMemberDecoded = 3;
+  localparam int KindFinal = 4;  // rebuilt codeword from the accumulator
 
   // CLOCK AND RESET
   logic   clk = 1'b0;
@@ -35,6 +38,21 @@ module tb_release #(
   logic [ `PLS_SLOT_W-1:0] s_rel_slot;
   logic [ `PLS_CORE_W-1:0] s_rel_core;
   logic                    s_rel_half;
+  logic                    s_rel_member;
+  logic                    s_frel_valid;
+  logic                    s_frel_ready;
+  logic [  `PLS_TAG_W-1:0] s_frel_tag;
+  logic                    m_fdone_valid;
+  logic                    m_fdone_ready;
+  logic                    m_fdone_pass;
+  logic                    acc_start;
+  logic                    acc_start_even;
+  logic                    acc_rd_en;
+  logic [  `PLS_COL_W-1:0] acc_rd_col;
+  logic [           Z-1:0] acc_rd_data;
+  logic                    acc_xor_en;
+  logic [  `PLS_COL_W-1:0] acc_xor_col;
+  logic [           Z-1:0] acc_xor_data;
   logic                    m_rdone_valid;
   logic                    m_rdone_ready;
   logic [  `PLS_TAG_W-1:0] m_rdone_tag;
@@ -79,6 +97,13 @@ module tb_release #(
       .s_rel_slot(s_rel_slot),
       .s_rel_core(s_rel_core),
       .s_rel_half(s_rel_half),
+      .s_rel_member(s_rel_member),
+      .s_frel_valid(s_frel_valid),
+      .s_frel_ready(s_frel_ready),
+      .s_frel_tag(s_frel_tag),
+      .m_fdone_valid(m_fdone_valid),
+      .m_fdone_ready(m_fdone_ready),
+      .m_fdone_pass(m_fdone_pass),
       .m_rdone_valid(m_rdone_valid),
       .m_rdone_ready(m_rdone_ready),
       .m_rdone_tag(m_rdone_tag),
@@ -103,12 +128,33 @@ module tb_release #(
       .out_hd_rd_half(out_hd_rd_half),
       .out_hd_rd_col(out_hd_rd_col),
       .out_hd_rd_data(out_hd_rd_data),
+      .acc_rd_en(acc_rd_en),
+      .acc_rd_col(acc_rd_col),
+      .acc_rd_data(acc_rd_data),
+      .acc_xor_en(acc_xor_en),
+      .acc_xor_col(acc_xor_col),
+      .acc_xor_data(acc_xor_data),
       .m_data_tvalid(m_data_tvalid),
       .m_data_tready(m_data_tready),
       .m_data_tdata(m_data_tdata),
       .m_data_tlast(m_data_tlast),
       .m_data_tid(m_data_tid),
       .m_data_tuser(m_data_tuser)
+  );
+
+  pls_rebuild_acc #(
+      .Z(Z)
+  ) acc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(acc_start),
+      .start_even(acc_start_even),
+      .xor_en(acc_xor_en),
+      .xor_col(acc_xor_col),
+      .xor_data(acc_xor_data),
+      .rd_en(acc_rd_en),
+      .rd_col(acc_rd_col),
+      .rd_data(acc_rd_data)
   );
 
   // TEST STATE
@@ -124,6 +170,7 @@ module tb_release #(
     bit freed;  // hard-decision half released
     longint requested;  // cycle of the request handshake
     bit timed;  // first-beat latency is checked
+    int word;  // model handle of a member's codeword as it is added
   } release_t;
 
   release_t jobs[Tags];
@@ -152,6 +199,23 @@ module tb_release #(
   int preemptions = 0;  // bypass first beats sent inside an open decoded packet
   int fairness_events = 0;  // decoded packets finished ahead of a waiting bypass
   int finish_tag = -1;  // decoded packet that must end before another bypass beat
+  int stripe_tag = -1;  // tag kept for the rebuild rounds
+  bit port_busy = 1'b0;  // a request thread owns the release request port
+  int acc_expect = -1;  // model handle of the accumulator contents
+  bit [Z-1:0] final_mem[Cols];  // rebuilt codeword expected on data out
+  int member_count = 0;
+  int member_added = 0;
+  int final_count = 0;
+  int final_pass_count = 0;
+  int resets_in_rebuild = 0;  // resets with a member or final release open
+
+  function automatic bit is_member(input int kind);
+    return kind == KindMemberBypass || kind == KindMemberDecoded;
+  endfunction
+
+  function automatic bit from_slot(input int kind);
+    return kind == KindBypass || kind == KindMemberBypass;
+  endfunction
 
   function automatic int open_decoded();
     for (int tag = 0; tag < Tags; tag++) begin
@@ -204,7 +268,8 @@ module tb_release #(
     chk_hd_out  <= chk_hd_stage;
     out_hd_out  <= out_hd_stage;
     if (rst_n && chk_raw_rd_en) begin
-      if (chk_raw_rd_col >= Cols || !owns_slot(chk_raw_rd_slot, KindDecoded)) begin
+      if (chk_raw_rd_col >= Cols || !(owns_slot(chk_raw_rd_slot, KindDecoded)
+          || owns_slot(chk_raw_rd_slot, KindMemberDecoded))) begin
         fail($sformatf(
              "check read of slot %0d column %0d not held for a check",
              chk_raw_rd_slot,
@@ -214,7 +279,8 @@ module tb_release #(
       chk_raw_stage <= slot_mem[chk_raw_rd_slot][chk_raw_rd_col];
     end
     if (rst_n && out_raw_rd_en) begin
-      if (out_raw_rd_col >= InfoCols || !owns_slot(out_raw_rd_slot, KindBypass)) begin
+      if (!(out_raw_rd_col < InfoCols && owns_slot(out_raw_rd_slot, KindBypass))
+          && !(out_raw_rd_col < Cols && owns_slot(out_raw_rd_slot, KindMemberBypass))) begin
         fail($sformatf(
              "output read of slot %0d column %0d not held for a bypass",
              out_raw_rd_slot,
@@ -231,7 +297,9 @@ module tb_release #(
         chk_hd_stage[core*Z+:Z] <= hd_mem[2*core+chk_hd_rd_half][chk_hd_rd_col];
       end
       if (rst_n && out_hd_rd_en[core]) begin
-        if (half_owner[2*core+out_hd_rd_half] < 0 || out_hd_rd_col >= InfoCols) begin
+        if (half_owner[2*core+out_hd_rd_half] < 0 || out_hd_rd_col >= Cols
+            || (out_hd_rd_col >= InfoCols
+                && jobs[half_owner[2*core+out_hd_rd_half]].kind != KindMemberDecoded)) begin
           fail($sformatf("output read of free half %0d/%0d", core, out_hd_rd_half));
         end
         out_hd_stage[core*Z+:Z] <= hd_mem[2*core+out_hd_rd_half][out_hd_rd_col];
@@ -250,8 +318,8 @@ module tb_release #(
     if (rst_n && m_data_tvalid && m_data_tready) begin
       tag = m_data_tid;
       beat_count++;
-      if (!jobs[tag].active || jobs[tag].beats >= InfoCols
-          || (jobs[tag].kind == KindDecoded && !jobs[tag].pass)) begin
+      if (!jobs[tag].active || jobs[tag].beats >= InfoCols || is_member(jobs[tag].kind)
+          || (jobs[tag].kind != KindBypass && !jobs[tag].pass)) begin
         fail($sformatf("data beat for tag %0d not due", tag));
       end else begin
         if (finish_tag >= 0 && tag != finish_tag) begin
@@ -277,7 +345,8 @@ module tb_release #(
             fail($sformatf("bypass tag %0d first beat after %0d cycles", tag, latency));
         end
         if (m_data_tdata != (jobs[tag].kind == KindBypass ? slot_mem[jobs[tag].slot][jobs[tag].beats]
-                                                           : hd_mem[2*jobs[tag].core+jobs[tag].half][jobs[tag].beats])) begin
+                             : jobs[tag].kind == KindFinal ? final_mem[jobs[tag].beats]
+                             : hd_mem[2*jobs[tag].core+jobs[tag].half][jobs[tag].beats])) begin
           fail($sformatf("tag %0d beat %0d data differs", tag, jobs[tag].beats));
         end
         if (m_data_tlast != (jobs[tag].beats == InfoCols - 1))
@@ -293,7 +362,7 @@ module tb_release #(
       tag  = half_owner[half];
       if (tag < 0) begin
         fail($sformatf("free of half %0d/%0d not held", hd_free_core, hd_free_half));
-      end else if (jobs[tag].pass && jobs[tag].beats != InfoCols) begin
+      end else if (jobs[tag].pass && !is_member(jobs[tag].kind) && jobs[tag].beats != InfoCols) begin
         fail($sformatf("half of tag %0d freed before its last beat", tag));
       end else begin
         jobs[tag].freed  = 1;
@@ -304,19 +373,39 @@ module tb_release #(
     if (rst_n && m_rdone_valid && m_rdone_ready) begin
       tag = m_rdone_tag;
       done_count++;
-      if (!jobs[tag].active) begin
-        fail($sformatf("release done for idle tag %0d", tag));
+      if (!jobs[tag].active || jobs[tag].kind == KindFinal) begin
+        fail($sformatf("release done for tag %0d, which has no release open", tag));
       end else begin
         if (m_rdone_pass != jobs[tag].pass)
           fail($sformatf("tag %0d pass %0d, model %0d", tag, m_rdone_pass, jobs[tag].pass));
         if (m_rdone_flips != jobs[tag].flips)
           fail($sformatf("tag %0d flips %0d, model %0d", tag, m_rdone_flips, jobs[tag].flips));
-        if (jobs[tag].pass && jobs[tag].beats != InfoCols)
+        if (jobs[tag].pass && !is_member(jobs[tag].kind) && jobs[tag].beats != InfoCols)
           fail($sformatf("tag %0d done after %0d beats", tag, jobs[tag].beats));
+        if (is_member(jobs[tag].kind) && jobs[tag].pass) begin
+          void'(pls_cw_xor(acc_expect, jobs[tag].word));
+          member_added++;
+        end
+        if (is_member(jobs[tag].kind)) pls_cw_free(jobs[tag].word);
         if (m_rdone_pass) pass_count++;
         else fail_count++;
         jobs[tag].active = 0;
         slot_owner[jobs[tag].slot] = -1;
+      end
+    end
+
+    if (rst_n && m_fdone_valid && m_fdone_ready) begin
+      tag = stripe_tag;
+      final_count++;
+      if (tag < 0 || !jobs[tag].active || jobs[tag].kind != KindFinal) begin
+        fail("final done with no final release open");
+      end else begin
+        if (m_fdone_pass != jobs[tag].pass)
+          fail($sformatf("final pass %0d, model %0d", m_fdone_pass, jobs[tag].pass));
+        if (jobs[tag].pass && jobs[tag].beats != InfoCols)
+          fail($sformatf("final done after %0d beats", jobs[tag].beats));
+        if (m_fdone_pass) final_pass_count++;
+        jobs[tag].active = 0;
       end
     end
   end
@@ -324,6 +413,7 @@ module tb_release #(
   always @(negedge clk) begin
     m_data_tready <= $urandom_range(99) < data_ready_percent;
     m_rdone_ready <= $urandom_range(99) < rdone_ready_percent;
+    m_fdone_ready <= $urandom_range(99) < rdone_ready_percent;
   end
 
   // REQUEST BUILDING
@@ -340,7 +430,8 @@ module tb_release #(
     int start = $urandom_range(Tags - 1);
     for (int step = 0; step < Tags; step++) begin
       int tag = (start + step) % Tags;
-      if (!jobs[tag].active && (jobs[tag].kind == KindBypass || jobs[tag].freed)) return tag;
+      if (!jobs[tag].active && tag != stripe_tag && (from_slot(jobs[tag].kind) || jobs[tag].freed))
+        return tag;
     end
     return -1;
   endfunction
@@ -373,7 +464,10 @@ module tb_release #(
     jobs[tag].beats  = 0;
     jobs[tag].timed  = 0;
     slot_owner[slot] = tag;
-    if (kind == KindBypass) begin
+    if (from_slot(kind)) begin
+      // A member read as read can still be wrong, because nothing checks it on the way in.
+      if (kind == KindMemberBypass && $urandom_range(99) < fail_percent / 3)
+        void'(pls_cw_flip_n(decoded, 1, 0, Cols - 1));
       load_word(decoded, 1, slot);
       jobs[tag].pass  = 1;
       jobs[tag].flips = 0;
@@ -395,6 +489,10 @@ module tb_release #(
       jobs[tag].freed  = 0;
       half_owner[half] = tag;
     end
+    if (is_member(kind)) begin
+      jobs[tag].word = pls_cw_alloc();
+      void'(pls_cw_copy(jobs[tag].word, decoded));
+    end
     pls_cw_free(decoded);
     pls_cw_free(raw);
   endtask
@@ -409,14 +507,16 @@ module tb_release #(
     do begin
       if (!(now && first)) @(negedge clk);
       first = 1'b0;
-      tag   = free_tag();
+      tag   = is_member(kind) ? (jobs[stripe_tag].active ? -1 : stripe_tag) : free_tag();
       slot  = free_slot();
-      half  = kind == KindBypass ? 0 : free_half();
-    end while (tag < 0 || slot < 0 || half < 0);
+      half  = from_slot(kind) ? 0 : free_half();
+    end while (tag < 0 || slot < 0 || half < 0 || port_busy);
+    port_busy = 1'b1;
     build_request(kind, tag, slot, half);
     s_rel_valid <= 1'b1;
     s_rel_tag <= tag[`PLS_TAG_W-1:0];
-    s_rel_bypass <= kind == KindBypass;
+    s_rel_bypass <= from_slot(kind);
+    s_rel_member <= is_member(kind);
     s_rel_slot <= slot[`PLS_SLOT_W-1:0];
     s_rel_core <= jobs[tag].core[`PLS_CORE_W-1:0];
     s_rel_half <= jobs[tag].half[0];
@@ -426,6 +526,69 @@ module tb_release #(
     if (kind == KindBypass) bypass_open++;
     @(negedge clk);
     s_rel_valid <= 1'b0;
+    port_busy = 1'b0;
+  endtask
+
+  // REBUILD ROUNDS
+  // Each round starts the accumulator, adds members one after the other and asks for the final
+  // release. The start follows the number of members that should pass, and now and then the
+  // other one, so that a final check fails on its CRC.
+  task automatic run_rebuild_round();
+    int members = $urandom_range(4, 1);
+    bit even;
+    int tag = stripe_tag;
+    wait (!jobs[tag].active);
+    @(negedge clk);
+    even = (members % 2 == 0) ^ ($urandom_range(99) < 15);
+    if (acc_expect < 0) acc_expect = pls_cw_alloc();
+    if (even) void'(pls_cw_rebuild_init(acc_expect));
+    else void'(pls_cw_zero(acc_expect));
+    acc_start <= 1'b1;
+    acc_start_even <= even;
+    @(negedge clk);
+    acc_start <= 1'b0;
+    for (int index = 0; index < members; index++) begin
+      member_count++;
+      send_request($urandom_range(1) ? KindMemberBypass : KindMemberDecoded, 1'b0);
+      wait (!jobs[tag].active);
+    end
+    @(negedge clk);
+    for (int col = 0; col < Cols; col++) begin
+      bit [255:0] column;
+      void'(pls_cw_get_col(acc_expect, col, column));
+      final_mem[col] = column[Z-1:0];
+    end
+    jobs[tag].active = 1;
+    jobs[tag].kind = KindFinal;
+    jobs[tag].beats = 0;
+    jobs[tag].timed = 0;
+    jobs[tag].pass = pls_cw_syndrome_weight(acc_expect) == 0 && pls_cw_crc_pass(acc_expect) == 1;
+    jobs[tag].flips = 0;
+    jobs[tag].freed = 1;
+    s_frel_valid <= 1'b1;
+    s_frel_tag <= tag[`PLS_TAG_W-1:0];
+    do @(posedge clk); while (!(s_frel_valid && s_frel_ready));
+    @(negedge clk);
+    s_frel_valid <= 1'b0;
+    wait (!jobs[tag].active);
+  endtask
+
+  // Rebuild rounds beside ordinary releases, which share both engines with them.
+  task automatic run_rebuild();
+    stripe_tag = Tags - 1;
+    fork
+      begin
+        for (int round = 0; round < requests / 6; round++) run_rebuild_round();
+      end
+      begin
+        for (int index = 0; index < requests; index++) begin
+          send_request($urandom_range(99) < bypass_percent ? KindBypass : KindDecoded, 1'b0);
+          repeat ($urandom_range(60)) @(negedge clk);
+        end
+      end
+    join
+    if (final_pass_count == 0 || final_pass_count == final_count)
+      fail("the final checks did not both pass and fail");
   endtask
 
   function automatic bit all_done();
@@ -455,6 +618,7 @@ module tb_release #(
     for (int half = 0; half < Halves; half++) half_owner[half] = -1;
     bypass_open = 0;
     finish_tag  = -1;
+    port_busy   = 1'b0;
   endfunction
 
   // TEST SEQUENCES
@@ -501,7 +665,9 @@ module tb_release #(
 
   // Reset with checks, decodes and output in flight; every output is checked while reset is
   // held, and a request waits at the port in the first cycle after reset.
-  task automatic run_reset();
+  // With rebuild set, rebuild rounds run beside the requests, and a round follows each reset.
+  task automatic run_reset(input bit rebuild);
+    if (rebuild) stripe_tag = Tags - 1;
     for (int round = 0; round < 3; round++) begin
       fork
         begin
@@ -510,24 +676,34 @@ module tb_release #(
           end
         end
         begin
+          if (rebuild) forever run_rebuild_round();
+          else wait (0);
+        end
+        begin
           repeat (100 + $urandom_range(300)) @(negedge clk);
         end
       join_any
       disable fork;
       @(negedge clk);
+      if (rebuild && jobs[stripe_tag].active) resets_in_rebuild++;
       rst_n <= 1'b0;
       s_rel_valid <= 1'b0;
+      s_frel_valid <= 1'b0;
+      acc_start <= 1'b0;
       for (int hold = 0; hold < 4; hold++) begin
         @(posedge clk);
-        if (s_rel_ready || m_rdone_valid || hd_free_valid || m_data_tvalid)
+        if (s_rel_ready || m_rdone_valid || hd_free_valid || m_data_tvalid || s_frel_ready
+            || m_fdone_valid || acc_rd_en || acc_xor_en)
           fail("an output is active in reset");
       end
       clear_state();
       @(negedge clk);
       rst_n <= 1'b1;
       send_request(KindBypass, 1'b0, 1'b1);
+      if (rebuild) run_rebuild_round();
       wait_drained();
     end
+    if (rebuild && resets_in_rebuild == 0) fail("no reset hit a rebuild round");
   endtask
 
   initial begin
@@ -547,6 +723,12 @@ module tb_release #(
     s_rel_slot = '0;
     s_rel_core = '0;
     s_rel_half = 1'b0;
+    s_rel_member = 1'b0;
+    s_frel_valid = 1'b0;
+    s_frel_tag = '0;
+    m_fdone_ready = 1'b1;
+    acc_start = 1'b0;
+    acc_start_even = 1'b0;
     m_data_tready = 1'b1;
     m_rdone_ready = 1'b1;
     repeat (5) @(negedge clk);
@@ -556,8 +738,10 @@ module tb_release #(
       begin
         case (test_name)
           "latency": run_latency();
-          "reset": run_reset();
+          "reset": run_reset(1'b0);
+          "rebuild_reset": run_reset(1'b1);
           "fairness": run_fairness();
+          "rebuild": run_rebuild();
           default: run_mixed();
         endcase
         wait_drained();
@@ -574,9 +758,10 @@ module tb_release #(
       $display("METRIC release_bypass_latency_streaming_max %0d", preempt_max);
     if (errors == 0) begin
       $display(
-          "PASS release %s Z %0d cores %0d: %0d done (%0d pass, %0d fail), %0d beats, bypass first beat worst %0d cycles idle (%0d timed), %0d with decoded streaming (%0d timed), %0d preemptions, %0d decoded finished first",
+          "PASS release %s Z %0d cores %0d: %0d done (%0d pass, %0d fail), %0d beats, bypass first beat worst %0d cycles idle (%0d timed), %0d with decoded streaming (%0d timed), %0d preemptions, %0d decoded finished first, %0d members (%0d added), %0d final releases (%0d pass)",
           test_name, Z, NUM_CORES, done_count, pass_count, fail_count, beat_count, latency_max,
-          latency_checked, preempt_max, preempt_checked, preemptions, fairness_events);
+          latency_checked, preempt_max, preempt_checked, preemptions, fairness_events,
+          member_count, member_added, final_count, final_pass_count);
     end else begin
       $display("FAIL release %s Z %0d cores %0d: %0d errors", test_name, Z, NUM_CORES, errors);
     end

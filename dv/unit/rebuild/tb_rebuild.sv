@@ -1,0 +1,614 @@
+`include "pls_defs.vh"
+
+module tb_rebuild #(
+    parameter int Z = 256
+);
+
+  `include "pls_model_dpi.svh"
+
+  localparam int Cols = `PLS_COLS;
+  localparam int Tags = `PLS_TAGS;
+  localparam int Dies = `PLS_DIES;
+  localparam int FlipsMax = 16'hFFFF;
+  localparam int RefuseLatency = 4;  // request handshake to its refusal on an idle done port
+  localparam int TimeoutCycles = 2000000;
+
+  localparam int StOk = `PLS_ST_OK;
+  localparam int StErased = `PLS_ST_ERASED;
+  localparam int StUncorrectable = `PLS_ST_UNCORRECTABLE;
+  localparam int StReadError = `PLS_ST_READ_ERROR;
+
+  // CLOCK AND RESET
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT PORTS
+  logic                     s_rbreq_valid;
+  logic                     s_rbreq_ready;
+  logic [   `PLS_TAG_W-1:0] s_rbreq_tag;
+  logic [   `PLS_DIE_W-1:0] s_rbreq_die;
+  logic [    `PLS_DIES-1:0] s_rbreq_mask;
+  logic                     m_mstart_valid;
+  logic                     m_mstart_ready;
+  logic [   `PLS_TAG_W-1:0] m_mstart_tag;
+  logic [   `PLS_DIE_W-1:0] m_mstart_die;
+  logic                     s_mdone_valid;
+  logic                     s_mdone_ready;
+  logic [   `PLS_TAG_W-1:0] s_mdone_tag;
+  logic [`PLS_STATUS_W-1:0] s_mdone_status;
+  logic [ `PLS_FLIPS_W-1:0] s_mdone_flips;
+  logic                     m_rbdone_valid;
+  logic                     m_rbdone_ready;
+  logic [   `PLS_TAG_W-1:0] m_rbdone_tag;
+  logic [`PLS_STATUS_W-1:0] m_rbdone_status;
+  logic [ `PLS_FLIPS_W-1:0] m_rbdone_flips;
+  logic                     acc_start;
+  logic                     acc_start_even;
+  logic                     m_frel_valid;
+  logic                     m_frel_ready;
+  logic [   `PLS_TAG_W-1:0] m_frel_tag;
+  logic                     s_fdone_valid;
+  logic                     s_fdone_ready;
+  logic                     s_fdone_pass;
+  logic                     acc_xor_en;
+  logic [   `PLS_COL_W-1:0] acc_xor_col;
+  logic [            Z-1:0] acc_xor_data;
+  logic                     acc_rd_en;
+  logic [   `PLS_COL_W-1:0] acc_rd_col;
+  logic [            Z-1:0] acc_rd_data;
+
+  pls_rebuild dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_rbreq_valid(s_rbreq_valid),
+      .s_rbreq_ready(s_rbreq_ready),
+      .s_rbreq_tag(s_rbreq_tag),
+      .s_rbreq_die(s_rbreq_die),
+      .s_rbreq_mask(s_rbreq_mask),
+      .m_mstart_valid(m_mstart_valid),
+      .m_mstart_ready(m_mstart_ready),
+      .m_mstart_tag(m_mstart_tag),
+      .m_mstart_die(m_mstart_die),
+      .s_mdone_valid(s_mdone_valid),
+      .s_mdone_ready(s_mdone_ready),
+      .s_mdone_tag(s_mdone_tag),
+      .s_mdone_status(s_mdone_status),
+      .s_mdone_flips(s_mdone_flips),
+      .m_rbdone_valid(m_rbdone_valid),
+      .m_rbdone_ready(m_rbdone_ready),
+      .m_rbdone_tag(m_rbdone_tag),
+      .m_rbdone_status(m_rbdone_status),
+      .m_rbdone_flips(m_rbdone_flips),
+      .acc_start(acc_start),
+      .acc_start_even(acc_start_even),
+      .m_frel_valid(m_frel_valid),
+      .m_frel_ready(m_frel_ready),
+      .m_frel_tag(m_frel_tag),
+      .s_fdone_valid(s_fdone_valid),
+      .s_fdone_ready(s_fdone_ready),
+      .s_fdone_pass(s_fdone_pass)
+  );
+
+  pls_rebuild_acc #(
+      .Z(Z)
+  ) acc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(acc_start),
+      .start_even(acc_start_even),
+      .xor_en(acc_xor_en),
+      .xor_col(acc_xor_col),
+      .xor_data(acc_xor_data),
+      .rd_en(acc_rd_en),
+      .rd_col(acc_rd_col),
+      .rd_data(acc_rd_data)
+  );
+
+  // TEST STATE
+  // Expected outcomes follow the rebuild rules of the specification: the entry rule, members in
+  // increasing die order, the status of the first failing member, the sum of the members'
+  // flips saturating at 0xFFFF, and the release check of the rebuilt codeword by the model.
+  typedef struct {
+    bit active;  // request sent, done not yet seen
+    bit allowed;
+    int die;
+    bit [Dies-1:0] mask;
+    int member_status[Dies];
+    int member_flips[Dies];
+    bit member_corrupt[Dies];  // member codeword with one bit flipped
+    int word[Dies];  // model handle of each member codeword
+    int expect_status;
+    int expect_flips;
+    longint requested;
+  } request_t;
+
+  request_t requests[Tags];
+  int accepted_order[$];  // tags of allowed requests in arrival order
+  int started_order[$];  // tags of allowed requests in the order they started
+  int sent_order[$];  // tags ready to be sent
+
+  string test_name;
+  int request_count;
+  int ready_percent;
+  int mdone_delay_max;
+  int errors = 0;
+  int done_count = 0;
+  int refused_count = 0;
+  int member_count = 0;
+  int final_count = 0;
+  int final_pass_count = 0;
+  int saturated_count = 0;
+  int resets_in_flight = 0;  // resets that hit a running rebuild
+  int status_count[4] = '{0, 0, 0, 0};
+  int even_count = 0;
+  int odd_count = 0;
+  int running_tag = -1;
+  int next_member = 0;
+  int acc_expect = -1;
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors <= 10) $display("FAIL %s: %s (cycle %0d)", test_name, message, cycle);
+    $error("%s", message);
+  endtask
+
+  function automatic int expected_member(input int tag, input int after);
+    for (int die = after + 1; die < Dies; die++) begin
+      if (requests[tag].mask[die] && die != requests[tag].die) return die;
+    end
+    return -1;
+  endfunction
+
+  // REQUEST BUILDING
+  // Members pass unless the plan says otherwise. Statuses and flips are chosen here, and the
+  // expected outcome is worked out from them and from the model's check of the sum.
+  function automatic void plan_request(input int tag, input int die, input bit [Dies-1:0] mask,
+                                       input int fail_die, input int fail_status,
+                                       input int corrupt_die, input int flips_base);
+    int sum = 0;
+    int count = 0;
+    int check = pls_cw_alloc();
+    bit stop = 0;
+    requests[tag].die = die;
+    requests[tag].mask = mask;
+    requests[tag].allowed = mask[die] && (mask & ~(Dies'(1) << die)) != '0;
+    requests[tag].expect_status = requests[tag].allowed ? StOk : StUncorrectable;
+    for (int member = 0; member < Dies; member++) begin
+      requests[tag].member_status[member] = StOk;
+      requests[tag].member_flips[member] = flips_base + $urandom_range(200);
+      requests[tag].member_corrupt[member] = member == corrupt_die;
+      requests[tag].word[member] = -1;
+      if (!requests[tag].allowed || !mask[member] || member == die) continue;
+      count++;
+      requests[tag].word[member] = pls_cw_alloc();
+      void'(pls_cw_random(requests[tag].word[member], 1));
+      if (member == corrupt_die) void'(pls_cw_flip_n(requests[tag].word[member], 1, 0, Cols - 1));
+      if (member == fail_die) requests[tag].member_status[member] = fail_status;
+      if (stop) continue;
+      if (requests[tag].member_status[member] != StOk) begin
+        stop = 1;
+        requests[tag].expect_status =
+            requests[tag].member_status[member] == StReadError ? StReadError : StUncorrectable;
+      end else begin
+        sum += requests[tag].member_flips[member];
+      end
+    end
+    if (requests[tag].allowed && !stop) begin
+      if (count % 2 == 0) void'(pls_cw_rebuild_init(check));
+      else void'(pls_cw_zero(check));
+      for (int member = 0; member < Dies; member++)
+        if (requests[tag].word[member] >= 0) void'(pls_cw_xor(check, requests[tag].word[member]));
+      if (pls_cw_syndrome_weight(check) != 0 || pls_cw_crc_pass(check) != 1)
+        requests[tag].expect_status = StUncorrectable;
+    end
+    requests[tag].expect_flips = requests[tag].expect_status != StOk ? 0
+        : (sum > FlipsMax ? FlipsMax : sum);
+    pls_cw_free(check);
+  endfunction
+
+  function automatic void free_words(input int tag);
+    for (int member = 0; member < Dies; member++) begin
+      if (requests[tag].word[member] >= 0) pls_cw_free(requests[tag].word[member]);
+      requests[tag].word[member] = -1;
+    end
+  endfunction
+
+  // REQUEST DRIVER
+  task automatic send_request(input int tag);
+    requests[tag].active = 1;
+    s_rbreq_valid <= 1'b1;
+    s_rbreq_tag <= tag[`PLS_TAG_W-1:0];
+    s_rbreq_die <= requests[tag].die[`PLS_DIE_W-1:0];
+    s_rbreq_mask <= requests[tag].mask;
+    do @(posedge clk); while (!(s_rbreq_valid && s_rbreq_ready));
+    requests[tag].requested = cycle;
+    if (requests[tag].allowed) accepted_order.push_back(tag);
+    @(negedge clk);
+    s_rbreq_valid <= 1'b0;
+  endtask
+
+  // SEQUENCER MEMBER MODEL
+  // A member that passes is added to the accumulator column by column with random gaps, as the
+  // release checker would, before its done is sent.
+  task automatic run_member(input int tag, input int die);
+    bit [255:0] column;
+    repeat ($urandom_range(mdone_delay_max)) @(negedge clk);
+    if (requests[tag].member_status[die] == StOk) begin
+      for (int col = 0; col < Cols; col++) begin
+        void'(pls_cw_get_col(requests[tag].word[die], col, column));
+        acc_xor_en   <= 1'b1;
+        acc_xor_col  <= col[`PLS_COL_W-1:0];
+        acc_xor_data <= column[Z-1:0];
+        @(negedge clk);
+        acc_xor_en <= 1'b0;
+        if ($urandom_range(99) < 10) repeat ($urandom_range(3, 1)) @(negedge clk);
+      end
+      void'(pls_cw_xor(acc_expect, requests[tag].word[die]));
+    end
+    s_mdone_valid  <= 1'b1;
+    s_mdone_tag    <= tag[`PLS_TAG_W-1:0];
+    s_mdone_status <= requests[tag].member_status[die][`PLS_STATUS_W-1:0];
+    s_mdone_flips  <= requests[tag].member_flips[die][`PLS_FLIPS_W-1:0];
+    do @(posedge clk); while (!(s_mdone_valid && s_mdone_ready));
+    @(negedge clk);
+    s_mdone_valid <= 1'b0;
+  endtask
+
+  task automatic member_responder();
+    forever begin
+      @(posedge clk);
+      if (rst_n && acc_start) begin
+        if (accepted_order.size() == 0) begin
+          fail("accumulator start with no request accepted");
+        end else begin
+          running_tag = accepted_order.pop_front();
+          started_order.push_back(running_tag);
+          next_member = expected_member(running_tag, -1);
+          if (acc_start_even) even_count++;
+          else odd_count++;
+          if (acc_start_even != ($countones(
+                  requests[running_tag].mask & ~(Dies'(1) << requests[running_tag].die)
+              ) % 2 == 0))
+            fail($sformatf("tag %0d started the accumulator with the wrong parity", running_tag));
+          if (acc_start_even) void'(pls_cw_rebuild_init(acc_expect));
+          else void'(pls_cw_zero(acc_expect));
+        end
+      end
+      if (rst_n && m_mstart_valid && m_mstart_ready) begin
+        member_count++;
+        if (m_mstart_tag != running_tag || m_mstart_die != next_member) begin
+          fail($sformatf("member start tag %0d die %0d, expected tag %0d die %0d", m_mstart_tag,
+                         m_mstart_die, running_tag, next_member));
+        end else begin
+          @(negedge clk);
+          fork
+            begin
+              fork
+                run_member(running_tag, next_member);
+                @(negedge rst_n);
+              join_any
+              disable fork;
+            end
+          join
+          next_member = expected_member(running_tag, next_member);
+        end
+      end
+    end
+  endtask
+
+  // RELEASE MODEL
+  // The final release reads the accumulator and compares it with the model's sum, then answers
+  // with the model's check of that sum.
+  task automatic final_responder();
+    forever begin
+      @(posedge clk);
+      if (rst_n && m_frel_valid && m_frel_ready) begin
+        final_count++;
+        if (m_frel_tag != running_tag || next_member >= 0)
+          fail($sformatf("final release of tag %0d before its members ended", m_frel_tag));
+        @(negedge clk);
+        fork
+          begin
+            fork
+              answer_final();
+              @(negedge rst_n);
+            join_any
+            disable fork;
+          end
+        join
+      end
+    end
+  endtask
+
+  task automatic answer_final();
+    bit [255:0] column;
+    bit pass;
+    // Data comes back two cycles after the request, so it is sampled one falling edge later.
+    for (int col = 0; col <= Cols; col++) begin
+      acc_rd_en  <= col < Cols;
+      acc_rd_col <= col[`PLS_COL_W-1:0];
+      @(negedge clk);
+      if (col >= 1) begin
+        void'(pls_cw_get_col(acc_expect, col - 1, column));
+        if (acc_rd_data !== column[Z-1:0])
+          fail($sformatf("tag %0d accumulator column %0d differs", running_tag, col - 1));
+      end
+    end
+    acc_rd_en <= 1'b0;
+    pass = pls_cw_syndrome_weight(acc_expect) == 0 && pls_cw_crc_pass(acc_expect) == 1;
+    if (pass) final_pass_count++;
+    repeat ($urandom_range(20)) @(negedge clk);
+    s_fdone_valid <= 1'b1;
+    s_fdone_pass  <= pass;
+    do @(posedge clk); while (!(s_fdone_valid && s_fdone_ready));
+    @(negedge clk);
+    s_fdone_valid <= 1'b0;
+  endtask
+
+  // DONE SCOREBOARD
+  always @(posedge clk) begin
+    int tag;
+    if (rst_n && m_rbdone_valid && m_rbdone_ready) begin
+      tag = m_rbdone_tag;
+      done_count++;
+      if (!requests[tag].active) begin
+        fail($sformatf("rebuild done for tag %0d, which has no request open", tag));
+      end else begin
+        if (m_rbdone_status != requests[tag].expect_status)
+          fail($sformatf("tag %0d status %0d, expected %0d", tag, m_rbdone_status,
+                         requests[tag].expect_status));
+        if (m_rbdone_flips != requests[tag].expect_flips)
+          fail($sformatf("tag %0d flips %0d, expected %0d", tag, m_rbdone_flips,
+                         requests[tag].expect_flips));
+        if (!requests[tag].allowed) begin
+          refused_count++;
+          if (ready_percent == 100 && cycle - requests[tag].requested > RefuseLatency)
+            fail($sformatf("refusal of tag %0d took %0d cycles", tag,
+                           cycle - requests[tag].requested));
+        end else if (started_order.size() == 0 || started_order[0] != tag) begin
+          fail($sformatf("done of tag %0d out of start order", tag));
+        end else begin
+          void'(started_order.pop_front());
+        end
+        if (m_rbdone_flips == FlipsMax) saturated_count++;
+        status_count[m_rbdone_status]++;
+        requests[tag].active = 0;
+        free_words(tag);
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    m_rbdone_ready <= $urandom_range(99) < ready_percent;
+    m_mstart_ready <= $urandom_range(99) < ready_percent;
+    m_frel_ready   <= $urandom_range(99) < ready_percent;
+  end
+
+  function automatic int free_tag();
+    int start = $urandom_range(Tags - 1);
+    for (int step = 0; step < Tags; step++) begin
+      if (!requests[(start+step)%Tags].active) return (start + step) % Tags;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit all_done();
+    for (int tag = 0; tag < Tags; tag++) if (requests[tag].active) return 0;
+    return 1;
+  endfunction
+
+  task automatic wait_drained();
+    int waited = 0;
+    while (!all_done() && waited < 200000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!all_done()) fail("requests still open at the end");
+  endtask
+
+
+  // One request, planned and sent; the caller is at a falling edge.
+  task automatic request(input int die, input bit [Dies-1:0] mask, input int fail_die = -1,
+                         input int fail_status = StOk, input int corrupt_die = -1,
+                         input int flips_base = 0);
+    int tag;
+    do begin
+      tag = free_tag();
+      if (tag < 0) @(negedge clk);
+    end while (tag < 0);
+    plan_request(tag, die, mask, fail_die, fail_status, corrupt_die, flips_base);
+    send_request(tag);
+  endtask
+
+  // TEST SEQUENCES
+  task automatic run_directed();
+    // Even and odd member counts
+    request(3, 32'h0000_000C);
+    wait_drained();
+    request(0, 32'h0000_000F);
+    wait_drained();
+    request(31, 32'hFFFF_FFFF);
+    wait_drained();
+    request(5, 32'h0000_0120);
+    wait_drained();
+
+    // Refused: job die absent, only the job die, empty mask
+    request(4, 32'h0000_000F);
+    request(2, 32'h0000_0004);
+    request(7, 32'h0000_0000);
+    wait_drained();
+
+    // A member failing with each status, early and late in the stripe
+    request(1, 32'h0000_00FF, 3, StErased);
+    wait_drained();
+    request(1, 32'h0000_00FF, 7, StUncorrectable);
+    wait_drained();
+    request(6, 32'h0000_00FF, 0, StReadError);
+    wait_drained();
+
+    // Two and then three requests queued behind a running one, with a refusal among them
+    request(0, 32'h0000_00F0 | 32'h1);
+    request(9, 32'h0000_0300);
+    request(12, 32'h0000_1000);
+    wait_drained();
+    request(16, 32'h000F_0000);
+    request(20, 32'h00F0_0000);
+    request(24, 32'h0F00_0000, 26, StUncorrectable);
+    request(28, 32'hF000_0000);
+    wait_drained();
+
+    // Flips saturate
+    request(0, 32'h0000_001F, -1, StOk, -1, 16'h5000);
+    wait_drained();
+
+    // A rebuilt codeword that fails its release check
+    request(10, 32'h0000_0F00, -1, StOk, 9);
+    wait_drained();
+
+    if (refused_count < 4) fail("fewer refusals than planned");
+    if (saturated_count == 0) fail("no flips sum saturated");
+    if (final_pass_count == final_count) fail("no final check failed");
+  endtask
+
+  task automatic run_random();
+    for (int index = 0; index < request_count; index++) begin
+      int die = $urandom_range(Dies - 1);
+      bit [Dies-1:0] mask = $urandom();
+      int roll = $urandom_range(99);
+      if (roll < 60) mask = mask & $urandom() & $urandom();  // fewer members, shorter runs
+      if (roll < 50) mask[die] = 1'b1;
+      request(die, mask, $urandom_range(99) < 20 ? $urandom_range(Dies - 1) : -1,
+              $urandom_range(3, 1), $urandom_range(99) < 10 ? $urandom_range(Dies - 1) : -1,
+              $urandom_range(99) < 5 ? 16'h4000 : 0);
+      repeat ($urandom_range(400)) @(negedge clk);
+    end
+  endtask
+
+  // Reset while members and the final release are in flight; every output is checked while reset
+  // is held, and a request waits at the port in the first cycle after reset.
+  task automatic run_reset();
+    for (int round = 0; round < 4; round++) begin
+      fork
+        begin
+          fork
+            begin
+              forever begin
+                int die = $urandom_range(Dies - 1);
+                request(die, $urandom() | Dies'(1) << die | Dies'(1) << ((die + 1) % Dies));
+              end
+            end
+            begin
+              repeat (200 + $urandom_range(1500)) @(negedge clk);
+            end
+          join_any
+          disable fork;
+        end
+      join
+      if (running_tag >= 0 && started_order.size() > 0) resets_in_flight++;
+      rst_n <= 1'b0;
+      s_rbreq_valid <= 1'b0;
+      s_mdone_valid <= 1'b0;
+      s_fdone_valid <= 1'b0;
+      acc_xor_en <= 1'b0;
+      acc_rd_en <= 1'b0;
+      for (int hold = 0; hold < 4; hold++) begin
+        @(posedge clk);
+        if (s_rbreq_ready || m_mstart_valid || s_mdone_ready || m_rbdone_valid || m_frel_valid
+            || s_fdone_ready || acc_start)
+          fail("an output is active in reset");
+      end
+      clear_state();
+      @(negedge clk);
+      rst_n <= 1'b1;
+      request(5, 32'h0000_0060);
+      wait_drained();
+    end
+    if (resets_in_flight == 0) fail("no reset hit a running rebuild");
+  endtask
+
+  function automatic void clear_state();
+    for (int tag = 0; tag < Tags; tag++) begin
+      if (requests[tag].active) free_words(tag);
+      requests[tag].active = 0;
+    end
+    accepted_order.delete();
+    started_order.delete();
+    running_tag = -1;
+    next_member = -1;
+  endfunction
+
+  initial begin
+    int seed;
+    seed = int'($urandom_range(32767));
+    if (!$value$plusargs("test=%s", test_name)) test_name = "directed";
+    if (!$value$plusargs("requests=%d", request_count)) request_count = 30;
+    if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 100;
+    if (!$value$plusargs("mdone_delay=%d", mdone_delay_max)) mdone_delay_max = 40;
+    void'(pls_model_init(Z, seed));
+    acc_expect = pls_cw_alloc();
+    for (int tag = 0; tag < Tags; tag++) begin
+      requests[tag].active = 0;
+      for (int member = 0; member < Dies; member++) requests[tag].word[member] = -1;
+    end
+    s_rbreq_valid = 1'b0;
+    s_rbreq_tag = '0;
+    s_rbreq_die = '0;
+    s_rbreq_mask = '0;
+    s_mdone_valid = 1'b0;
+    s_mdone_tag = '0;
+    s_mdone_status = '0;
+    s_mdone_flips = '0;
+    s_fdone_valid = 1'b0;
+    s_fdone_pass = 1'b0;
+    acc_xor_en = 1'b0;
+    acc_xor_col = '0;
+    acc_xor_data = '0;
+    acc_rd_en = 1'b0;
+    acc_rd_col = '0;
+    m_rbdone_ready = 1'b1;
+    m_mstart_ready = 1'b1;
+    m_frel_ready = 1'b1;
+    repeat (5) @(negedge clk);
+    rst_n <= 1'b1;
+
+    fork
+      begin
+        fork
+          member_responder();
+          final_responder();
+        join_none
+        case (test_name)
+          "random": run_random();
+          "reset": run_reset();
+          default: run_directed();
+        endcase
+        wait_drained();
+      end
+      begin
+        repeat (TimeoutCycles) @(posedge clk);
+        fail("time-out");
+      end
+    join_any
+    disable fork;
+
+    if (errors == 0) begin
+      $display(
+          "PASS rebuild %s Z %0d: %0d done (%0d OK, %0d ERASED, %0d UNCORRECTABLE, %0d READ_ERROR), %0d refused, %0d members, %0d final releases (%0d pass), %0d even and %0d odd starts, %0d saturated, %0d resets in a rebuild",
+          test_name, Z, done_count, status_count[0], status_count[1], status_count[2],
+          status_count[3], refused_count, member_count, final_count, final_pass_count,
+          even_count, odd_count, saturated_count, resets_in_flight);
+    end else begin
+      $display("FAIL rebuild %s Z %0d: %0d errors", test_name, Z, errors);
+    end
+    $finish;
+  end
+
+endmodule
+
+module tb_rebuild_small;
+  tb_rebuild #(.Z(64)) tb ();
+endmodule
