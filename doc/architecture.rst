@@ -342,6 +342,44 @@ output beats per cycle, 32 codewords         4,672 / 4,672  encoder_rate
 input ready cycles, codewords 2 to 31        3,900 / 4,380  encoder_rate
 ============================================ ============== =================
 
+XOR rebuild
+~~~~~~~~~~~
+
+``pls_rebuild`` runs one stripe rebuild at a time. It applies the entry rule to each request as
+it arrives. A refused request is answered UNCORRECTABLE at once and starts no member. Accepted
+requests wait in a 64-entry FIFO, which cannot overflow because each tag has at most one
+request. Refusals and finished rebuilds share a 4-entry done queue, so rbdone reports leave in
+the order in which they arose, and the request port is not ready while that queue is full.
+
+=========== ==================================================================
+State       Work
+=========== ==================================================================
+IDLE        take the next request from the FIFO, load the other dies of its mask
+START       start the accumulator
+MEMBER      mstart for the lowest remaining die (priority encoder on the mask)
+MEMBER_WAIT wait for mdone, add the flips, saturating at 0xFFFF
+FINAL       final release request to the release checker
+FINAL_WAIT  wait for the final done
+END         push the report into the done queue
+=========== ==================================================================
+
+A member that ends ERASED or UNCORRECTABLE ends the rebuild UNCORRECTABLE, and READ_ERROR ends
+it READ_ERROR. No further member is started in either case. A rebuild that reaches the final
+release ends OK with the summed flips when the check passes, else UNCORRECTABLE with flips 0.
+The next request is taken only after the report was queued, and by then the final packet's last
+beat has been handshaken, so the accumulator belongs to one rebuild at a time.
+
+``pls_rebuild_acc`` holds one codeword of 146 x Z bits behind the 1R1W RAM wrapper. The start
+value follows the parity of the member count, which is the XOR of the remaining mask: the
+constant codeword of the code table (``pls_rebuild_init_col``) for an even count, zero for an
+odd one. The start takes one cycle. It sets a 146-bit mask of unwritten columns, and an
+unwritten column reads as its start value, so the RAM is never filled. The release output
+engine adds one member column per cycle. The old column is read in the cycle of the request and
+the sum is written in the next, so two consecutive requests must not name the same column,
+which holds in column order. The check and output engines read the accumulator with the
+buffer's 2-cycle latency. Reads and XOR writes never meet, because a rebuild's members have
+all ended before its final release.
+
 Release checker
 ~~~~~~~~~~~~~~~
 
@@ -353,6 +391,20 @@ codewords at once. A codeword released as read skips the check engine, because t
 checked those same bits, and may preempt an open decoded packet between beats. Its first beat
 leaves 4 cycles after the release request. The release-done report to the sequencer and the
 free of the core's hard-decision half follow one cycle after the TLAST handshake.
+
+A stripe member (``rel_member``) is checked the same way, or skips the check when it is released
+as read. The output engine then reads all 146 columns and sends each one into the rebuild
+accumulator instead of the beat FIFO. A member therefore needs no FIFO room and never reaches
+the data-out port. Its release done, with the flip count of a decoded member or 0, and the free
+of its core half follow once the last column has been added. A member's last column waits while
+the previous member's report is still held, so one report register serves all members.
+
+The final release of a rebuilt codeword is requested by the rebuild unit on its own port and
+enters the check queue ahead of a decoded request in the same cycle. The check engine reads it
+from the accumulator and reads no slot, so its flip count is zero by construction. On a pass the
+output engine sends columns 0 to 129 from the accumulator like a decoded packet, under the same
+preemption and fairness rules. Its done goes only to the rebuild unit, after the TLAST handshake
+or at a failed check, and it frees no core half.
 
 Internal buses
 ~~~~~~~~~~~~~~
@@ -581,7 +633,7 @@ variable-to-check FIFO          32 x 4,096, 1R1W                   131,072
 hard decisions, per core        2 halves x A and B x 73 x 256      74,752
 codeword slots                  8 x A and B x 73 x 256, 1 port     299,008
 soft planes                     2 sets x A and B x 73 x 768, 1R1W  224,256
-rebuild accumulator (not built) 146 x 256                          37,376
+rebuild accumulator             146 x 256, 1R1W                    37,376
 =============================== ================================== ==========
 
 A core holds 676,352 bits, so four cores hold 2.71 Mbit. The codeword buffer holds 0.52 Mbit.
