@@ -40,10 +40,13 @@ module pls_rebuild_acc #(
   wire [INDEX_RANGE-1:0] unwritten_index = {{(INDEX_RANGE - `PLS_COLS) {1'b0}}, unwritten_reg};
 
   wire [  `PLS_COLS-1:0] write_mask;
+  reg                    add_pending_reg;
+  reg  [ `PLS_COL_W-1:0] add_col_reg;
+  reg  [          Z-1:0] add_data_reg;
+  reg                    add_unwritten_reg;
   reg                    write_pending_reg;
   reg  [ `PLS_COL_W-1:0] write_col_reg;
-  reg  [          Z-1:0] write_add_reg;
-  reg                    write_unwritten_reg;
+  reg  [          Z-1:0] write_sum_reg;
 
   genvar col;
   generate
@@ -78,7 +81,7 @@ module pls_rebuild_acc #(
   wire ram_rd_en = xor_en || rd_en;
   wire [`PLS_COL_W-1:0] ram_rd_col = xor_en ? xor_col : rd_col;
   wire [Z-1:0] ram_rd_data;
-  wire [Z-1:0] write_old = write_unwritten_reg ? start_col(write_col_reg, even_reg) : ram_rd_data;
+  wire [Z-1:0] add_old = add_unwritten_reg ? start_col(add_col_reg, even_reg) : ram_rd_data;
 
   pls_ram_1r1w #(
       .WIDTH (Z),
@@ -88,29 +91,36 @@ module pls_rebuild_acc #(
       .clk(clk),
       .wr_en(write_pending_reg),
       .wr_addr(write_col_reg),
-      .wr_data(write_add_reg ^ write_old),
+      .wr_data(write_sum_reg),
       .rd_en(ram_rd_en),
       .rd_addr(ram_rd_col),
       .rd_data(ram_rd_data)
   );
 
   // READ-MODIFY-WRITE
-  // The old column arrives one cycle after the XOR request and is written back in that cycle.
-  // Consecutive requests must name different columns, which holds because a codeword is added
-  // in column order.
+  // The old column arrives one cycle after the XOR request, and the sum is written one cycle
+  // later from a register to keep the RAM output off the write path. Requests less than three
+  // cycles apart must name different columns, which holds because a codeword is added in
+  // column order.
   always @(posedge clk) begin
     if (!rst_n) begin
+      add_pending_reg   <= 1'b0;
       write_pending_reg <= 1'b0;
     end else begin
-      write_pending_reg <= xor_en;
+      add_pending_reg   <= xor_en;
+      write_pending_reg <= add_pending_reg;
     end
   end
 
   always @(posedge clk) begin
     if (xor_en) begin
-      write_col_reg <= xor_col;
-      write_add_reg <= xor_data;
-      write_unwritten_reg <= unwritten_index[xor_col];
+      add_col_reg <= xor_col;
+      add_data_reg <= xor_data;
+      add_unwritten_reg <= unwritten_index[xor_col];
+    end
+    if (add_pending_reg) begin
+      write_col_reg <= add_col_reg;
+      write_sum_reg <= add_data_reg ^ add_old;
     end
   end
 

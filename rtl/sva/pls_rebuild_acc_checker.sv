@@ -24,13 +24,24 @@ module pls_rebuild_acc_checker (
   a_rd_col_in_range :
   assert property (disable iff (!rst_n) rd_en |-> rd_col < `PLS_COLS);
 
-  // The old column is read in the cycle after the request, so back-to-back requests must
-  // name different columns.
+  // The old column is read in the cycle after a request and the sum written one cycle later,
+  // so requests less than three cycles apart must name different columns.
   a_xor_new_col :
   assert property (disable iff (!rst_n) xor_en && $past(xor_en) |-> xor_col != $past(xor_col));
 
+  a_xor_new_col_2 :
+  assert property (disable iff (!rst_n) xor_en && $past(
+      xor_en, 2
+  ) |-> xor_col != $past(
+      xor_col, 2
+  ));
+
   a_start_alone :
-  assert property (disable iff (!rst_n) start |-> !xor_en && !$past(xor_en) && !rd_en);
+  assert property (disable iff (!rst_n) start |-> !xor_en && !$past(
+      xor_en
+  ) && !$past(
+      xor_en, 2
+  ) && !rd_en);
 
 endmodule
 
