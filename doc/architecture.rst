@@ -374,9 +374,10 @@ value follows the parity of the member count, which is the XOR of the remaining 
 constant codeword of the code table (``pls_rebuild_init_col``) for an even count, zero for an
 odd one. The start takes one cycle. It sets a 146-bit mask of unwritten columns, and an
 unwritten column reads as its start value, so the RAM is never filled. The release output
-engine adds one member column per cycle. The old column is read in the cycle of the request and
-the sum is written in the next, so two consecutive requests must not name the same column,
-which holds in column order. The check and output engines read the accumulator with the
+engine adds one member column per cycle. The old column is read in the cycle of the request,
+and the sum is registered and written two cycles later to keep the RAM output off the write
+path. Requests less than three cycles apart must therefore name different columns, which holds
+in column order. The check and output engines read the accumulator with the
 buffer's 2-cycle latency. Reads and XOR writes never meet, because a rebuild's members have
 all ended before its final release.
 
