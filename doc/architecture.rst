@@ -397,12 +397,13 @@ A stripe member (``rel_member``) is checked the same way, or skips the check whe
 as read. The output engine then reads all 146 columns and sends each one into the rebuild
 accumulator instead of the beat FIFO. A member therefore needs no FIFO room and never reaches
 the data-out port. Its release done, with the flip count of a decoded member or 0, and the free
-of its core half follow once the last column has been added. A member's last column waits while
-the previous member's report is still held, so one report register serves all members.
+of its core half follow once the last column has been added. Members come one at a time, because
+the sequencer reads the next member only after the previous one's done, so one report register
+serves them.
 
 The final release of a rebuilt codeword is requested by the rebuild unit on its own port and
 enters the check queue ahead of a decoded request in the same cycle. The check engine reads it
-from the accumulator and reads no slot, so its flip count is zero by construction. On a pass the
+from the accumulator and reads no slot, and its flip count is discarded. On a pass the
 output engine sends columns 0 to 129 from the accumulator like a decoded packet, under the same
 preemption and fairness rules. Its done goes only to the rebuild unit, after the TLAST handshake
 or at a failed check, and it frees no core half.

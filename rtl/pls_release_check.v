@@ -149,7 +149,8 @@ module pls_release_check #(
     end
   end
 
-  // A rebuilt codeword is read from the accumulator and has no raw read to count flips against.
+  // A rebuilt codeword is read from the accumulator. No slot is read for it, and its flip count
+  // is discarded.
   assign raw_rd_en   = issue && !final_reg;
   assign raw_rd_slot = slot_reg;
   assign raw_rd_col  = col_reg;
@@ -193,7 +194,7 @@ module pls_release_check #(
     read_final_reg <= {read_final_reg[0], final_reg};
     data_col_reg <= read_col_reg[`PLS_COL_W+:`PLS_COL_W];
     hd_data_reg <= read_final_reg[1] ? acc_rd_data : hd_rd_data[arrive_core*Z+:Z];
-    raw_data_reg <= read_final_reg[1] ? acc_rd_data : raw_rd_data;
+    raw_data_reg <= raw_rd_data;
   end
 
   wire                     data_first = data_col_reg == {`PLS_COL_W{1'b0}};

@@ -176,20 +176,16 @@ module pls_release_out #(
   wire decoded_open = decoded_col_reg != {`PLS_COL_W{1'b0}};
   wire pick_bypass = bypass_waiting && !finish_decoded_reg;
 
-  // A stripe member goes to the accumulator, so it needs no room in the beat FIFO. Its last
-  // column waits until the previous member's report has been taken.
-  reg member_busy_reg;
+  // A stripe member goes to the accumulator, so it needs no room in the beat FIFO. Members
+  // come one at a time, because the next one is read only after this one's done.
   wire bypass_end_col = bypass_head_member ? bypass_col_reg == MEMBER_LAST_COL
       : bypass_col_reg == LAST_COL;
   wire decoded_end_col = decoded_head_member ? decoded_col_reg == MEMBER_LAST_COL
       : decoded_col_reg == LAST_COL;
-  wire bypass_blocked = bypass_head_member ? bypass_end_col && member_busy_reg : !credit;
-  wire decoded_blocked = decoded_head_member ? decoded_end_col && member_busy_reg : !credit;
-  wire issue_bypass = pick_bypass && !bypass_blocked;
-  wire issue_decoded = !pick_bypass && decoded_waiting && !decoded_blocked;
+  wire issue_bypass = pick_bypass && (bypass_head_member || credit);
+  wire issue_decoded = !pick_bypass && decoded_waiting && (decoded_head_member || credit);
   wire bypass_end = issue_bypass && bypass_end_col;
   wire decoded_end = issue_decoded && decoded_end_col;
-  wire member_end = (bypass_end && bypass_head_member) || (decoded_end && decoded_head_member);
 
   assign bypass_pop  = bypass_end;
   assign decoded_pop = decoded_end;
@@ -283,15 +279,8 @@ module pls_release_out #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      member_busy_reg <= 1'b0;
       member_done_valid_reg <= 1'b0;
     end else begin
-      if (member_end) begin
-        member_busy_reg <= 1'b1;
-      end else if (member_done_valid && member_done_ready) begin
-        member_busy_reg <= 1'b0;
-      end
-
       if (member_arrive && read_last_reg[1]) begin
         member_done_valid_reg <= 1'b1;
       end else if (member_done_ready) begin

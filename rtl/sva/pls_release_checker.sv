@@ -176,6 +176,10 @@ module pls_release_checker #(
   a_no_member_data :
   assert property (disable iff (!rst_n) data_beat |-> !member_open[m_data_tid]);
 
+  // The member report register holds one report, so members must come one at a time.
+  a_one_member_at_a_time :
+  assert property (disable iff (!rst_n) rel_take && s_rel_member |-> member_open == '0);
+
   a_member_done_without_data :
   assert property (disable iff (!rst_n)
                    m_rdone_valid && member_open[m_rdone_tag] |-> !sent[m_rdone_tag]);
