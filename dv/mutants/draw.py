@@ -22,6 +22,10 @@ UNITS = {
                "dv/unit/ingest/tests.list"),
     "release": ("datapath", ["rtl/pls_release"], "dv/unit/release/tests.list"),
     "cw_buffer": ("datapath", ["rtl/pls_cw_buffer"], "dv/unit/cw_buffer/tests.list"),
+    "rebuild": ("control", ["rtl/pls_rebuild"], "dv/unit/rebuild/tests.list"),
+    "stats": ("control", ["rtl/pls_stats"], "dv/unit/stats/tests.list"),
+    "soft": ("datapath", ["rtl/pls_soft_"], "dv/unit/ingest/tests.list"),
+    "encoder": ("datapath", ["rtl/pls_encoder"], "dv/unit/encoder/tests.list"),
 }
 
 # The fixed list of operators, tried in this order on a drawn line
