@@ -152,6 +152,10 @@ module pls_core #(
   // PHASE 1 ISSUE
   wire          p2_wr_en_a;
   wire          p2_wr_en_b;
+  wire          p2_clear_next_a;
+  wire          p2_clear_next_b;
+  reg  [BA-1:0] p2c_addr_a_reg;
+  reg  [BA-1:0] p2c_addr_b_reg;
   reg  [BA-1:0] p2d_addr_a_reg;
   reg  [BA-1:0] p2d_addr_b_reg;
 
@@ -181,10 +185,10 @@ module pls_core #(
       .start(accept),
       .kill(kill),
       .max_iter(max_iter_reg),
-      .clear_en_a(p2_wr_en_a),
-      .clear_addr_a(p2d_addr_a_reg),
-      .clear_en_b(p2_wr_en_b),
-      .clear_addr_b(p2d_addr_b_reg),
+      .clear_next_en_a(p2_clear_next_a),
+      .clear_next_addr_a(p2c_addr_a_reg),
+      .clear_next_en_b(p2_clear_next_b),
+      .clear_next_addr_b(p2c_addr_b_reg),
       .ch_rd_en(ch_rd_en),
       .ch_rd_addr_a(ch_rd_addr_a),
       .ch_rd_addr_b(ch_rd_addr_b),
@@ -601,8 +605,6 @@ module pls_core #(
   reg           p2c_parity_zero_reg;
   reg           p2c_valid_a_reg;
   reg           p2c_valid_b_reg;
-  reg  [BA-1:0] p2c_addr_a_reg;
-  reg  [BA-1:0] p2c_addr_b_reg;
 
   reg           p2d_valid_reg;
   reg           p2d_valid_a_reg;
@@ -722,6 +724,10 @@ module pls_core #(
 
   assign p2_wr_en_a = rst_n && p2d_valid_reg && p2d_valid_a_reg;
   assign p2_wr_en_b = rst_n && p2d_valid_reg && p2d_valid_b_reg;
+
+  // The issue sequencer gets each write-back one cycle early and times it itself.
+  assign p2_clear_next_a = p2c_valid_reg && p2c_valid_a_reg;
+  assign p2_clear_next_b = p2c_valid_reg && p2c_valid_b_reg;
 
   always @* begin
     for (lane = 0; lane < Z; lane = lane + 1) begin

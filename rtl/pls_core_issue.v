@@ -10,11 +10,11 @@ module pls_core_issue #(
     input  wire                        start,
     input  wire                        kill,
     input  wire [     `PLS_ITER_W-1:0] max_iter,
-    // write-back of phase 2
-    input  wire                        clear_en_a,
-    input  wire [`PLS_BANK_ADDR_W-1:0] clear_addr_a,
-    input  wire                        clear_en_b,
-    input  wire [`PLS_BANK_ADDR_W-1:0] clear_addr_b,
+    // phase-2 write-back due in the next cycle
+    input  wire                        clear_next_en_a,
+    input  wire [`PLS_BANK_ADDR_W-1:0] clear_next_addr_a,
+    input  wire                        clear_next_en_b,
+    input  wire [`PLS_BANK_ADDR_W-1:0] clear_next_addr_b,
     // channel read, answered two cycles later
     output wire                        ch_rd_en,
     output wire [`PLS_BANK_ADDR_W-1:0] ch_rd_addr_a,
@@ -79,6 +79,16 @@ module pls_core_issue #(
     end
   endfunction
 
+  function automatic column_pending;
+    input [`PLS_BANK_COLS-1:0] mask;
+    input [`PLS_BANK_ADDR_W-1:0] address;
+    reg [127:0] padded;  // every 7-bit address reads a defined bit
+    begin
+      padded = {{(128 - `PLS_BANK_COLS) {1'b0}}, mask};
+      column_pending = padded[address];
+    end
+  endfunction
+
   reg                         active_reg;
   reg  [     `PLS_ITER_W-1:0] iter_reg;
   reg  [                 4:0] pair_reg;
@@ -95,26 +105,24 @@ module pls_core_issue #(
   // PENDING COLUMNS PER BANK
   reg  [  `PLS_BANK_COLS-1:0] pending_a_reg;
   reg  [  `PLS_BANK_COLS-1:0] pending_b_reg;
-  wire [               127:0] pending_a_padded;  // every 7-bit address reads a defined bit
-  wire [               127:0] pending_b_padded;
+  reg                         clear_en_a_reg;
+  reg  [`PLS_BANK_ADDR_W-1:0] clear_addr_a_reg;
+  reg                         clear_en_b_reg;
+  reg  [`PLS_BANK_ADDR_W-1:0] clear_addr_b_reg;
+  reg                         hazard_a_reg;
+  reg                         hazard_b_reg;
 
   wire [`PLS_BANK_ADDR_W-1:0] entry_addr_a;
   wire [`PLS_BANK_ADDR_W-1:0] entry_addr_b;
   wire                        entry_valid_a;
   wire                        entry_valid_b;
   wire                        entry_first;
-  wire                        hazard_a;
-  wire                        hazard_b;
   wire                        stall;
   wire                        issue;
   wire                        advance_entry;
   wire                        advance_next;
   wire [     `PLS_ITER_W-1:0] iter_limit;
   wire [                 4:0] pair_now;
-  wire [  `PLS_BANK_COLS-1:0] set_a;
-  wire [  `PLS_BANK_COLS-1:0] set_b;
-  wire [  `PLS_BANK_COLS-1:0] clear_a;
-  wire [  `PLS_BANK_COLS-1:0] clear_b;
 
   assign entry_addr_a = entry_reg[F_ADDR_A+:`PLS_BANK_ADDR_W];
   assign entry_addr_b = entry_reg[F_ADDR_B+:`PLS_BANK_ADDR_W];
@@ -122,17 +130,9 @@ module pls_core_issue #(
   assign entry_valid_b = entry_reg[F_VALID_B];
   assign entry_first = entry_reg[F_FIRST];
 
-  // HAZARD CHECK
-  assign pending_a_padded = {{(128 - `PLS_BANK_COLS) {1'b0}}, pending_a_reg};
-  assign pending_b_padded = {{(128 - `PLS_BANK_COLS) {1'b0}}, pending_b_reg};
-
-  // A column written back in this cycle may be read from the next cycle on.
-  assign hazard_a = entry_valid_a && pending_a_padded[entry_addr_a]
-      && !(clear_en_a && clear_addr_a == entry_addr_a);
-  assign hazard_b = entry_valid_b && pending_b_padded[entry_addr_b]
-      && !(clear_en_b && clear_addr_b == entry_addr_b);
-  assign stall = active_reg && entry_valid_reg && (hazard_a || hazard_b);
-  assign issue = active_reg && entry_valid_reg && !hazard_a && !hazard_b;
+  // HAZARD DECISION
+  assign stall = active_reg && entry_valid_reg && (hazard_a_reg || hazard_b_reg);
+  assign issue = active_reg && entry_valid_reg && !hazard_a_reg && !hazard_b_reg;
   assign hazard_stall = stall;
 
   assign advance_entry = issue || !entry_valid_reg;
@@ -208,18 +208,101 @@ module pls_core_issue #(
   end
 
   // PENDING MASK
-  assign set_a   = (issue && entry_valid_a) ? ({{(`PLS_BANK_COLS - 1) {1'b0}}, 1'b1} << entry_addr_a) : {`PLS_BANK_COLS{1'b0}};
-  assign set_b   = (issue && entry_valid_b) ? ({{(`PLS_BANK_COLS - 1) {1'b0}}, 1'b1} << entry_addr_b) : {`PLS_BANK_COLS{1'b0}};
-  assign clear_a = clear_en_a ? ({{(`PLS_BANK_COLS - 1) {1'b0}}, 1'b1} << clear_addr_a) : {`PLS_BANK_COLS{1'b0}};
-  assign clear_b = clear_en_b ? ({{(`PLS_BANK_COLS - 1) {1'b0}}, 1'b1} << clear_addr_b) : {`PLS_BANK_COLS{1'b0}};
+  // The write-back arrives one cycle ahead and is registered here, so that the clear decode and the
+  // hazard decision for the next cycle start from flops instead of the far write-back address.
+  function automatic [`PLS_BANK_COLS-1:0] column_bit;
+    input [`PLS_BANK_ADDR_W-1:0] address;
+    begin
+      column_bit = {{(`PLS_BANK_COLS - 1) {1'b0}}, 1'b1} << address;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clear_en_a_reg <= 1'b0;
+      clear_en_b_reg <= 1'b0;
+    end else begin
+      clear_en_a_reg <= clear_next_en_a;
+      clear_en_b_reg <= clear_next_en_b;
+    end
+  end
+
+  always @(posedge clk) begin
+    clear_addr_a_reg <= clear_next_addr_a;
+    clear_addr_b_reg <= clear_next_addr_b;
+  end
+
+  wire [`PLS_BANK_COLS-1:0] set_a;
+  wire [`PLS_BANK_COLS-1:0] set_b;
+  wire [`PLS_BANK_COLS-1:0] kept_a;
+  wire [`PLS_BANK_COLS-1:0] kept_b;
+
+  assign set_a  = (issue && entry_valid_a) ? column_bit(entry_addr_a) : {`PLS_BANK_COLS{1'b0}};
+  assign set_b  = (issue && entry_valid_b) ? column_bit(entry_addr_b) : {`PLS_BANK_COLS{1'b0}};
+  assign kept_a = clear_en_a_reg ? (pending_a_reg & ~column_bit(clear_addr_a_reg)) : pending_a_reg;
+  assign kept_b = clear_en_b_reg ? (pending_b_reg & ~column_bit(clear_addr_b_reg)) : pending_b_reg;
 
   always @(posedge clk) begin
     if (!rst_n || kill || start) begin
       pending_a_reg <= {`PLS_BANK_COLS{1'b0}};
       pending_b_reg <= {`PLS_BANK_COLS{1'b0}};
     end else begin
-      pending_a_reg <= (pending_a_reg & ~clear_a) | set_a;
-      pending_b_reg <= (pending_b_reg & ~clear_b) | set_b;
+      pending_a_reg <= kept_a | set_a;
+      pending_b_reg <= kept_b | set_b;
+    end
+  end
+
+  // NEXT HAZARD
+  // A column written back in one cycle may be read from the next cycle on. The decision for the
+  // next cycle is made for both candidate entries, the one held and the one that follows, and
+  // issue only picks between them. A pair that issues now makes its own columns pending.
+  wire [`PLS_BANK_ADDR_W-1:0] next_addr_a;
+  wire [`PLS_BANK_ADDR_W-1:0] next_addr_b;
+  wire                        next_valid_a;
+  wire                        next_valid_b;
+  wire                        hold_pending_a;
+  wire                        hold_pending_b;
+  wire                        hold_cleared_a;
+  wire                        hold_cleared_b;
+  wire                        move_kept_a;
+  wire                        move_kept_b;
+  wire                        move_same_a;
+  wire                        move_same_b;
+  wire                        move_cleared_a;
+  wire                        move_cleared_b;
+  wire                        hold_hazard_a;
+  wire                        hold_hazard_b;
+  wire                        move_hazard_a;
+  wire                        move_hazard_b;
+
+  assign next_addr_a = next_entry_reg[F_ADDR_A+:`PLS_BANK_ADDR_W];
+  assign next_addr_b = next_entry_reg[F_ADDR_B+:`PLS_BANK_ADDR_W];
+  assign next_valid_a = next_entry_reg[F_VALID_A];
+  assign next_valid_b = next_entry_reg[F_VALID_B];
+
+  assign hold_pending_a = column_pending(kept_a, entry_addr_a);
+  assign hold_pending_b = column_pending(kept_b, entry_addr_b);
+  assign hold_cleared_a = clear_next_en_a && clear_next_addr_a == entry_addr_a;
+  assign hold_cleared_b = clear_next_en_b && clear_next_addr_b == entry_addr_b;
+  assign hold_hazard_a = entry_valid_a && hold_pending_a && !hold_cleared_a;
+  assign hold_hazard_b = entry_valid_b && hold_pending_b && !hold_cleared_b;
+
+  assign move_kept_a = column_pending(kept_a, next_addr_a);
+  assign move_kept_b = column_pending(kept_b, next_addr_b);
+  assign move_same_a = entry_valid_reg && entry_valid_a && entry_addr_a == next_addr_a;
+  assign move_same_b = entry_valid_reg && entry_valid_b && entry_addr_b == next_addr_b;
+  assign move_cleared_a = clear_next_en_a && clear_next_addr_a == next_addr_a;
+  assign move_cleared_b = clear_next_en_b && clear_next_addr_b == next_addr_b;
+  assign move_hazard_a = next_valid_a && (move_kept_a || move_same_a) && !move_cleared_a;
+  assign move_hazard_b = next_valid_b && (move_kept_b || move_same_b) && !move_cleared_b;
+
+  always @(posedge clk) begin
+    if (!rst_n || kill || start) begin
+      hazard_a_reg <= 1'b0;
+      hazard_b_reg <= 1'b0;
+    end else begin
+      hazard_a_reg <= advance_entry ? move_hazard_a : hold_hazard_a;
+      hazard_b_reg <= advance_entry ? move_hazard_b : hold_hazard_b;
     end
   end
 

@@ -29,6 +29,8 @@ module pls_core_ctrl_checker (
     input wire       d_valid_reg,
     input wire       p2_wr_en_a,
     input wire       p2_wr_en_b,
+    input wire       p2_clear_next_a,
+    input wire       p2_clear_next_b,
     input wire       p2c_valid_reg,
     input wire       p2c_last_reg,
     input wire       p2c_iter_end_reg,
@@ -98,6 +100,16 @@ module pls_core_ctrl_checker (
       (p2_wr_en_a || p2_wr_en_b) |-> state_reg == ST_RUN || (state_reg == ST_DONE && $past(
       kill
   )));
+
+  // The issue sequencer times its pending-column clear from this notice.
+  a_write_back_announced :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> p2_wr_en_a == $past(
+      p2_clear_next_a
+  ) && p2_wr_en_b == $past(
+      p2_clear_next_b
+  ));
 
   // VARIABLE-TO-CHECK FIFO
   integer fifo_count;
@@ -172,6 +184,8 @@ bind pls_core pls_core_ctrl_checker u_ctrl_checker (
     .d_valid_reg(d_valid_reg),
     .p2_wr_en_a(p2_wr_en_a),
     .p2_wr_en_b(p2_wr_en_b),
+    .p2_clear_next_a(p2_clear_next_a),
+    .p2_clear_next_b(p2_clear_next_b),
     .p2c_valid_reg(p2c_valid_reg),
     .p2c_last_reg(p2c_last_reg),
     .p2c_iter_end_reg(p2c_iter_end_reg),

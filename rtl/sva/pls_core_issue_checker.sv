@@ -10,6 +10,10 @@ module pls_core_issue_checker #(
     input wire        issue,
     input wire        stall,
     input wire        hazard_stall,
+    input wire        hazard_a_reg,
+    input wire        hazard_b_reg,
+    input wire        active_reg,
+    input wire        entry_valid_reg,
     input wire        ch_rd_en,
     input wire [ 5:0] iter_reg,
     input wire [ 8:0] entry_index_reg,
@@ -33,6 +37,17 @@ module pls_core_issue_checker #(
   a_no_pending_read_b :
   assert property (@(posedge clk) disable iff (!rst_n)
       issue && entry_valid_b |-> !pending_b_reg[entry_addr_b] || (clear_en_b && clear_addr_b == entry_addr_b));
+
+  // The registered decision must equal the rule applied to this cycle's mask and write-back.
+  a_hazard_rule_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_reg && entry_valid_reg |-> hazard_a_reg == (entry_valid_a && pending_a_reg[entry_addr_a]
+      && !(clear_en_a && clear_addr_a == entry_addr_a)));
+
+  a_hazard_rule_b :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_reg && entry_valid_reg |-> hazard_b_reg == (entry_valid_b && pending_b_reg[entry_addr_b]
+      && !(clear_en_b && clear_addr_b == entry_addr_b)));
 
   a_stall_has_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -96,6 +111,10 @@ bind pls_core_issue pls_core_issue_checker #(
     .issue(issue),
     .stall(stall),
     .hazard_stall(hazard_stall),
+    .hazard_a_reg(hazard_a_reg),
+    .hazard_b_reg(hazard_b_reg),
+    .active_reg(active_reg),
+    .entry_valid_reg(entry_valid_reg),
     .ch_rd_en(ch_rd_en),
     .iter_reg(iter_reg),
     .entry_index_reg(entry_index_reg),
@@ -105,8 +124,8 @@ bind pls_core_issue pls_core_issue_checker #(
     .entry_addr_b(entry_addr_b),
     .pending_a_reg(pending_a_reg),
     .pending_b_reg(pending_b_reg),
-    .clear_en_a(clear_en_a),
-    .clear_addr_a(clear_addr_a),
-    .clear_en_b(clear_en_b),
-    .clear_addr_b(clear_addr_b)
+    .clear_en_a(clear_en_a_reg),
+    .clear_addr_a(clear_addr_a_reg),
+    .clear_en_b(clear_en_b_reg),
+    .clear_addr_b(clear_addr_b_reg)
 );

@@ -24,10 +24,10 @@ module tb_core_issue;
       .start,
       .kill,
       .max_iter(6'd3),
-      .clear_en_a(ce_a),
-      .clear_addr_a(ca_a),
-      .clear_en_b(ce_b),
-      .clear_addr_b(ca_b),
+      .clear_next_en_a(ce_a),
+      .clear_next_addr_a(ca_a),
+      .clear_next_en_b(ce_b),
+      .clear_next_addr_b(ca_b),
       .ch_rd_en,
       .ch_rd_addr_a(cha),
       .ch_rd_addr_b(chb),
@@ -48,7 +48,8 @@ module tb_core_issue;
       .s1_addr_a,
       .s1_addr_b
   );
-  // write-back model: each issued column comes back after a random delay, one per bank per cycle
+  // write-back model: each issued column comes back after a random delay, one per bank per cycle,
+  // announced to the sequencer one cycle before it lands
   int due_a[int];
   int due_b[int];  // addr -> cycle
   int cyc = 0, expect_index = 0, issued = 0, stalls = 0, errors = 0, delay_max;
