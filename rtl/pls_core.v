@@ -584,7 +584,6 @@ module pls_core #(
   reg           p2a_iter_end_reg;
   reg           p2a_valid_a_reg;
   reg           p2a_valid_b_reg;
-  reg  [   4:0] p2a_pair_reg;
   reg  [   8:0] p2a_index_reg;
   reg  [   7:0] p2a_shift_a_reg;
   reg  [   7:0] p2a_shift_b_reg;
@@ -632,7 +631,6 @@ module pls_core #(
     p2a_iter_end_reg    <= p2_now[P2_LAYER15] && p2_now[P2_LAST];
     p2a_valid_a_reg     <= p2_now[P2_VALID_A];
     p2a_valid_b_reg     <= p2_now[P2_VALID_B];
-    p2a_pair_reg        <= p2_pair_reg;
     p2a_index_reg       <= p2_index_reg;
     p2a_shift_a_reg     <= p2_now[P2_SHIFT_A+:8];
     p2a_shift_b_reg     <= p2_now[P2_SHIFT_B+:8];
@@ -683,13 +681,14 @@ module pls_core #(
       .parity_zero(parity_zero),
       .weight_valid(weight_valid),
       .weight_count(weight_count),
+      .issue_first(!p2_in_layer_reg),
+      .issue_pair(p2_pair_reg),
       .q_a(fifo_rd_data[0+:AW*Z]),
       .q_b(fifo_rd_data[AW*Z+:AW*Z]),
       .hd_a(fifo_rd_data[2*AW*Z+:Z]),
       .hd_b(fifo_rd_data[2*AW*Z+Z+:Z]),
       .a_valid_a(p2a_valid_reg && p2a_valid_a_reg),
       .a_valid_b(p2a_valid_reg && p2a_valid_b_reg),
-      .a_pair(p2a_pair_reg),
       .sign_a(sign_wr_a),
       .sign_b(sign_wr_b),
       .b_shift_a(p2b_shift_a_reg),

@@ -17,6 +17,9 @@ module pls_core_phase2 #(
     output wire                    parity_zero,
     output wire                    weight_valid,
     output wire [             8:0] weight_count,
+    // check message choice in the issue cycle of a pair
+    input  wire                    issue_first,
+    input  wire [             4:0] issue_pair,
     // stored variable-to-check messages at stage A
     input  wire [`PLS_APP_W*Z-1:0] q_a,
     input  wire [`PLS_APP_W*Z-1:0] q_b,
@@ -24,7 +27,6 @@ module pls_core_phase2 #(
     input  wire [           Z-1:0] hd_b,
     input  wire                    a_valid_a,
     input  wire                    a_valid_b,
-    input  wire [             4:0] a_pair,
     // edge signs and restoring rotation at stage B
     output wire [           Z-1:0] sign_a,
     output wire [           Z-1:0] sign_b,
@@ -104,25 +106,50 @@ module pls_core_phase2 #(
       .out_count(weight_count)
   );
 
+  // ISSUE STAGE MESSAGE MAGNITUDE
+  // The magnitude of each side is chosen one cycle before its q arrives, so that stage A is only
+  // the add. The first pair of a layer takes the finished state directly, because the layer
+  // registers load in that same cycle.
+  reg [MW*Z-1:0] mag_a_next;
+  reg [MW*Z-1:0] mag_b_next;
+  reg [MW*Z-1:0] mag_a_reg;
+  reg [MW*Z-1:0] mag_b_reg;
+  reg [IW-1:0] issue_index;
+  reg [MW-1:0] issue_min1;
+  reg [MW-1:0] issue_min2;
+
+  integer lane;
+
+  always @* begin
+    for (lane = 0; lane < Z; lane = lane + 1) begin
+      issue_index = issue_first ? d_index[lane*IW+:IW] : index_reg[lane*IW+:IW];
+      issue_min1 = issue_first ? d_min1[lane*MW+:MW] : min1_reg[lane*MW+:MW];
+      issue_min2 = issue_first ? d_min2[lane*MW+:MW] : min2_reg[lane*MW+:MW];
+      mag_a_next[lane*MW+:MW] = (issue_index == {issue_pair, 1'b0}) ? issue_min2 : issue_min1;
+      mag_b_next[lane*MW+:MW] = (issue_index == {issue_pair, 1'b1}) ? issue_min2 : issue_min1;
+    end
+  end
+
+  always @(posedge clk) begin
+    mag_a_reg <= mag_a_next;
+    mag_b_reg <= mag_b_next;
+  end
+
   // STAGE A NEW MESSAGE AND APP
   reg [AW*Z-1:0] app_a_next;
   reg [AW*Z-1:0] app_b_next;
   reg [   Z-1:0] sign_a_next;
   reg [   Z-1:0] sign_b_next;
   reg [   Z-1:0] flip_next;
-  reg [  MW-1:0] mag_a;
-  reg [  MW-1:0] mag_b;
-
-  integer lane;
 
   always @* begin
     for (lane = 0; lane < Z; lane = lane + 1) begin
-      mag_a = (index_reg[lane*IW+:IW] == {a_pair, 1'b0}) ? min2_reg[lane*MW+:MW] : min1_reg[lane*MW+:MW];
-      mag_b = (index_reg[lane*IW+:IW] == {a_pair, 1'b1}) ? min2_reg[lane*MW+:MW] : min1_reg[lane*MW+:MW];
       sign_a_next[lane] = sign_reg[lane] ^ q_a[lane*AW+AW-1];
       sign_b_next[lane] = sign_reg[lane] ^ q_b[lane*AW+AW-1];
-      app_a_next[lane*AW+:AW] = add_new(q_a[lane*AW+:AW], sign_a_next[lane], mag_a);
-      app_b_next[lane*AW+:AW] = add_new(q_b[lane*AW+:AW], sign_b_next[lane], mag_b);
+      app_a_next[lane*AW+:AW] =
+          add_new(q_a[lane*AW+:AW], sign_a_next[lane], mag_a_reg[lane*MW+:MW]);
+      app_b_next[lane*AW+:AW] =
+          add_new(q_b[lane*AW+:AW], sign_b_next[lane], mag_b_reg[lane*MW+:MW]);
       flip_next[lane] = (a_valid_a && (app_a_next[lane*AW+AW-1] != hd_a[lane]))
           || (a_valid_b && (app_b_next[lane*AW+AW-1] != hd_b[lane]));
     end
