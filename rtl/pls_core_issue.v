@@ -59,11 +59,13 @@ module pls_core_issue #(
   localparam integer F_LAST = 34;
   localparam integer F_FIRST = 35;
   localparam integer F_LAYER = 36;
+  localparam integer LOOK_W = ENTRY_W - F_SHIFT_B + 16;  // addresses still as columns
 
-  function automatic [ENTRY_W-1:0] sched_entry;
+  // The column-to-address table is applied one stage after the schedule table.
+  function automatic [LOOK_W-1:0] sched_look;
     input [8:0] index;
     begin
-      sched_entry = {
+      sched_look = {
         pls_sched_layer(index),
         pls_sched_first_pair(index),
         pls_sched_last_pair(index),
@@ -73,19 +75,16 @@ module pls_core_issue #(
         pls_sched_init_b(index),
         pls_sched_shift_a(index, Z64),
         pls_sched_shift_b(index, Z64),
-        pls_col_addr(pls_sched_col_a(index)),
-        pls_col_addr(pls_sched_col_b(index))
+        pls_sched_col_a(index),
+        pls_sched_col_b(index)
       };
     end
   endfunction
 
-  function automatic column_pending;
-    input [`PLS_BANK_COLS-1:0] mask;
-    input [`PLS_BANK_ADDR_W-1:0] address;
-    reg [127:0] padded;  // every 7-bit address reads a defined bit
+  function automatic [ENTRY_W-1:0] look_entry;
+    input [LOOK_W-1:0] look;
     begin
-      padded = {{(128 - `PLS_BANK_COLS) {1'b0}}, mask};
-      column_pending = padded[address];
+      look_entry = {look[LOOK_W-1:16], pls_col_addr(look[15:8]), pls_col_addr(look[7:0])};
     end
   endfunction
 
@@ -94,7 +93,10 @@ module pls_core_issue #(
   reg  [                 4:0] pair_reg;
 
   // SCHEDULE PREFETCH
+  reg  [                 8:0] fetch_index_reg;
+  reg                         look_valid_reg;
   reg  [                 8:0] look_index_reg;
+  reg  [          LOOK_W-1:0] look_reg;
   reg                         next_valid_reg;
   reg  [                 8:0] next_index_reg;
   reg  [         ENTRY_W-1:0] next_entry_reg;
@@ -105,10 +107,6 @@ module pls_core_issue #(
   // PENDING COLUMNS PER BANK
   reg  [  `PLS_BANK_COLS-1:0] pending_a_reg;
   reg  [  `PLS_BANK_COLS-1:0] pending_b_reg;
-  reg                         clear_en_a_reg;
-  reg  [`PLS_BANK_ADDR_W-1:0] clear_addr_a_reg;
-  reg                         clear_en_b_reg;
-  reg  [`PLS_BANK_ADDR_W-1:0] clear_addr_b_reg;
   reg                         hazard_a_reg;
   reg                         hazard_b_reg;
 
@@ -121,6 +119,7 @@ module pls_core_issue #(
   wire                        issue;
   wire                        advance_entry;
   wire                        advance_next;
+  wire                        advance_look;
   wire [     `PLS_ITER_W-1:0] iter_limit;
   wire [                 4:0] pair_now;
 
@@ -137,6 +136,7 @@ module pls_core_issue #(
 
   assign advance_entry = issue || !entry_valid_reg;
   assign advance_next = active_reg && (advance_entry || !next_valid_reg);
+  assign advance_look = active_reg && (advance_next || !look_valid_reg);
 
   assign iter_limit = (max_iter == {`PLS_ITER_W{1'b0}}) ? {{(`PLS_ITER_W - 1) {1'b0}}, 1'b1} : max_iter;
   assign pair_now = entry_first ? 5'd0 : pair_reg;
@@ -154,20 +154,23 @@ module pls_core_issue #(
       active_reg      <= 1'b0;
       iter_reg        <= {{(`PLS_ITER_W - 1) {1'b0}}, 1'b1};
       pair_reg        <= 5'd0;
-      look_index_reg  <= 9'd0;
+      fetch_index_reg <= 9'd0;
       next_valid_reg  <= 1'b0;
       entry_valid_reg <= 1'b0;
     end else if (start) begin
       active_reg      <= 1'b1;
       iter_reg        <= {{(`PLS_ITER_W - 1) {1'b0}}, 1'b1};
       pair_reg        <= 5'd0;
-      look_index_reg  <= 9'd2;
+      fetch_index_reg <= 9'd3;
       next_valid_reg  <= 1'b1;
       entry_valid_reg <= 1'b1;
     end else begin
+      if (advance_look) begin
+        fetch_index_reg <= (fetch_index_reg == LAST_INDEX) ? 9'd0 : fetch_index_reg + 9'd1;
+      end
+
       if (advance_next) begin
-        next_valid_reg <= 1'b1;
-        look_index_reg <= (look_index_reg == LAST_INDEX) ? 9'd0 : look_index_reg + 9'd1;
+        next_valid_reg <= look_valid_reg;
       end
 
       if (advance_entry) begin
@@ -187,17 +190,32 @@ module pls_core_issue #(
     end
   end
 
-  // The first two entries are constants, so a codeword issues its first pair right after the request.
+  always @(posedge clk) begin
+    if (!rst_n || kill) begin
+      look_valid_reg <= 1'b0;
+    end else if (start || advance_look) begin
+      look_valid_reg <= 1'b1;
+    end
+  end
+
+  // The first three entries are constants, so a codeword issues its first pair right after the request.
   always @(posedge clk) begin
     if (start) begin
+      look_index_reg  <= 9'd2;
+      look_reg        <= sched_look(9'd2);
       next_index_reg  <= 9'd1;
-      next_entry_reg  <= sched_entry(9'd1);
+      next_entry_reg  <= look_entry(sched_look(9'd1));
       entry_index_reg <= 9'd0;
-      entry_reg       <= sched_entry(9'd0);
+      entry_reg       <= look_entry(sched_look(9'd0));
     end else begin
+      if (advance_look) begin
+        look_index_reg <= fetch_index_reg;
+        look_reg       <= sched_look(fetch_index_reg);
+      end
+
       if (advance_next) begin
         next_index_reg <= look_index_reg;
-        next_entry_reg <= sched_entry(look_index_reg);
+        next_entry_reg <= look_entry(look_reg);
       end
 
       if (advance_entry) begin
@@ -208,8 +226,9 @@ module pls_core_issue #(
   end
 
   // PENDING MASK
-  // The write-back arrives one cycle ahead and is registered here, so that the clear decode and the
-  // hazard decision for the next cycle start from flops instead of the far write-back address.
+  // The write-back arrives one cycle ahead and is decoded into a registered clear mask, so that the
+  // hazard decision for the next cycle starts from local flops. A copy of the write-back address
+  // would be merged with the RAM address register by synthesis and inherit its fan-out.
   function automatic [`PLS_BANK_COLS-1:0] column_bit;
     input [`PLS_BANK_ADDR_W-1:0] address;
     begin
@@ -217,19 +236,17 @@ module pls_core_issue #(
     end
   endfunction
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      clear_en_a_reg <= 1'b0;
-      clear_en_b_reg <= 1'b0;
-    end else begin
-      clear_en_a_reg <= clear_next_en_a;
-      clear_en_b_reg <= clear_next_en_b;
-    end
-  end
+  reg [`PLS_BANK_COLS-1:0] clear_a_reg;
+  reg [`PLS_BANK_COLS-1:0] clear_b_reg;
 
   always @(posedge clk) begin
-    clear_addr_a_reg <= clear_next_addr_a;
-    clear_addr_b_reg <= clear_next_addr_b;
+    if (!rst_n) begin
+      clear_a_reg <= {`PLS_BANK_COLS{1'b0}};
+      clear_b_reg <= {`PLS_BANK_COLS{1'b0}};
+    end else begin
+      clear_a_reg <= clear_next_en_a ? column_bit(clear_next_addr_a) : {`PLS_BANK_COLS{1'b0}};
+      clear_b_reg <= clear_next_en_b ? column_bit(clear_next_addr_b) : {`PLS_BANK_COLS{1'b0}};
+    end
   end
 
   wire [`PLS_BANK_COLS-1:0] set_a;
@@ -239,8 +256,8 @@ module pls_core_issue #(
 
   assign set_a  = (issue && entry_valid_a) ? column_bit(entry_addr_a) : {`PLS_BANK_COLS{1'b0}};
   assign set_b  = (issue && entry_valid_b) ? column_bit(entry_addr_b) : {`PLS_BANK_COLS{1'b0}};
-  assign kept_a = clear_en_a_reg ? (pending_a_reg & ~column_bit(clear_addr_a_reg)) : pending_a_reg;
-  assign kept_b = clear_en_b_reg ? (pending_b_reg & ~column_bit(clear_addr_b_reg)) : pending_b_reg;
+  assign kept_a = pending_a_reg & ~clear_a_reg;
+  assign kept_b = pending_b_reg & ~clear_b_reg;
 
   always @(posedge clk) begin
     if (!rst_n || kill || start) begin
@@ -256,6 +273,16 @@ module pls_core_issue #(
   // A column written back in one cycle may be read from the next cycle on. The decision for the
   // next cycle is made for both candidate entries, the one held and the one that follows, and
   // issue only picks between them. A pair that issues now makes its own columns pending.
+  function automatic column_pending;
+    input [`PLS_BANK_COLS-1:0] mask;
+    input [`PLS_BANK_ADDR_W-1:0] address;
+    reg [127:0] padded;  // every 7-bit address reads a defined bit
+    begin
+      padded = {{(128 - `PLS_BANK_COLS) {1'b0}}, mask};
+      column_pending = padded[address];
+    end
+  endfunction
+
   wire [`PLS_BANK_ADDR_W-1:0] next_addr_a;
   wire [`PLS_BANK_ADDR_W-1:0] next_addr_b;
   wire                        next_valid_a;

@@ -23,31 +23,29 @@ module pls_core_issue_checker #(
     input wire [ 6:0] entry_addr_b,
     input wire [72:0] pending_a_reg,
     input wire [72:0] pending_b_reg,
-    input wire        clear_en_a,
-    input wire [ 6:0] clear_addr_a,
-    input wire        clear_en_b,
-    input wire [ 6:0] clear_addr_b
+    input wire [72:0] clear_a_reg,
+    input wire [72:0] clear_b_reg
 );
 
   // HAZARD
   a_no_pending_read_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue && entry_valid_a |-> !pending_a_reg[entry_addr_a] || (clear_en_a && clear_addr_a == entry_addr_a));
+      issue && entry_valid_a |-> !pending_a_reg[entry_addr_a] || clear_a_reg[entry_addr_a]);
 
   a_no_pending_read_b :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue && entry_valid_b |-> !pending_b_reg[entry_addr_b] || (clear_en_b && clear_addr_b == entry_addr_b));
+      issue && entry_valid_b |-> !pending_b_reg[entry_addr_b] || clear_b_reg[entry_addr_b]);
 
   // The registered decision must equal the rule applied to this cycle's mask and write-back.
   a_hazard_rule_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       active_reg && entry_valid_reg |-> hazard_a_reg == (entry_valid_a && pending_a_reg[entry_addr_a]
-      && !(clear_en_a && clear_addr_a == entry_addr_a)));
+      && !clear_a_reg[entry_addr_a]));
 
   a_hazard_rule_b :
   assert property (@(posedge clk) disable iff (!rst_n)
       active_reg && entry_valid_reg |-> hazard_b_reg == (entry_valid_b && pending_b_reg[entry_addr_b]
-      && !(clear_en_b && clear_addr_b == entry_addr_b)));
+      && !clear_b_reg[entry_addr_b]));
 
   a_stall_has_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -57,15 +55,22 @@ module pls_core_issue_checker #(
   a_stall_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) hazard_stall == stall);
 
+  a_clear_one_column :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      clear_a_reg
+  ) && $onehot0(
+      clear_b_reg
+  ));
+
   a_write_back_pending_a :
-  assert property (@(posedge clk) disable iff (!rst_n) clear_en_a && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) clear_a_reg != 73'd0 && !$past(
       kill
-  ) |-> pending_a_reg[clear_addr_a]);
+  ) |-> (clear_a_reg & ~pending_a_reg) == 73'd0);
 
   a_write_back_pending_b :
-  assert property (@(posedge clk) disable iff (!rst_n) clear_en_b && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) clear_b_reg != 73'd0 && !$past(
       kill
-  ) |-> pending_b_reg[clear_addr_b]);
+  ) |-> (clear_b_reg & ~pending_b_reg) == 73'd0);
 
   // With the table's order the write-back always lands before the next layer reads a shared
   // column, so this cover is expected to stay unhit.
@@ -124,8 +129,6 @@ bind pls_core_issue pls_core_issue_checker #(
     .entry_addr_b(entry_addr_b),
     .pending_a_reg(pending_a_reg),
     .pending_b_reg(pending_b_reg),
-    .clear_en_a(clear_en_a_reg),
-    .clear_addr_a(clear_addr_a_reg),
-    .clear_en_b(clear_en_b_reg),
-    .clear_addr_b(clear_addr_b_reg)
+    .clear_a_reg(clear_a_reg),
+    .clear_b_reg(clear_b_reg)
 );
