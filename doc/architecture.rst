@@ -607,15 +607,38 @@ Without stalls an iteration takes exactly 280 cycles, one per pair. From request
 decode takes one cycle per pair of the layers it ran, plus its stall cycles, plus 28 cycles of
 start and drain.
 
+The issue sequencer prefetches the schedule three entries deep. The schedule table gives the
+columns of an entry, and the column table turns them into bank addresses one stage later, so
+the two lookups never share a cycle. The first three entries are constants, and the first pair
+still issues in the cycle after the request.
+
+Phase 2 chooses the check-message magnitude of each side (min1 or min2 of the layer) in the
+cycle in which the pair is popped, and registers it. The first pair of a layer takes it from the
+finished phase-1 state, because the phase-2 copy of that state loads in the same cycle. Stage A
+then only adds and saturates.
+
 A 146-bit pending mask is set when a column is read in phase 1 and cleared when phase 2 writes
 it. Phase 1 stalls alone when it reaches a pending column, so the RTL reads every value after
-its write, exactly as the sequential description does. With the pair order above only the
-parity column shared by consecutive layers can be pending. With the generated table the stall
-is never reached, because that column is written back about 12 cycles after the layer's last
-issue and read no sooner than 17 cycles after it. The stall logic is exercised by the issue
-sequencer's own tests (core_issue_stall_short, core_issue_stall_long), which delay the write
-back at random. The layer that overlaps the stop layer must write no hard decision,
-so that the released decisions are exactly those that the clean window checked.
+its write, exactly as the sequential description does. A column written back in one cycle may
+be read from the next cycle on. With the pair order above only the parity column shared by
+consecutive layers can be pending. With the generated table the stall is never reached, because
+that column is written back about 12 cycles after the layer's last issue and read no sooner
+than 17 cycles after it. The stall logic is exercised by the issue sequencer's own tests
+(core_issue_stall_short, core_issue_stall_long), which delay the write back at random. The
+layer that overlaps the stop layer must write no hard decision, so that the released decisions
+are exactly those that the clean window checked.
+
+Phase 2 announces every write-back one cycle before it lands. The issue sequencer decodes the
+announcement into a registered clear mask and decides the hazard of the next cycle for both the
+held entry and the one that follows, and issue only picks between the two. Issue is therefore an
+AND of flops, although it enables the schedule prefetch and the pending mask. We register the
+decoded mask rather than a copy of the write-back address, because synthesis merges such a copy
+with the APP write-address register and its fan-out to the RAM macros.
+
+None of the stages added for timing (the third prefetch entry, the registered magnitude and the
+clear mask) lies between the issue of a pair and its write-back, or between phase 1 and phase 2.
+The 280-cycle iteration, the 28 cycles of start and drain, the write-back timing above and the
+FIFO depth rule under Memories are therefore unchanged.
 
 Memories
 --------
