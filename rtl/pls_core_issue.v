@@ -323,8 +323,9 @@ module pls_core_issue #(
   assign move_hazard_a = next_valid_a && (move_kept_a || move_same_a) && !move_cleared_a;
   assign move_hazard_b = next_valid_b && (move_kept_b || move_same_b) && !move_cleared_b;
 
+  // The decision is held at zero while idle, because the schedule registers are not reset.
   always @(posedge clk) begin
-    if (!rst_n || kill || start) begin
+    if (!rst_n || kill || start || !active_reg) begin
       hazard_a_reg <= 1'b0;
       hazard_b_reg <= 1'b0;
     end else begin

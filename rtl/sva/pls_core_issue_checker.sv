@@ -47,6 +47,9 @@ module pls_core_issue_checker #(
       active_reg && entry_valid_reg |-> hazard_b_reg == (entry_valid_b && pending_b_reg[entry_addr_b]
       && !clear_b_reg[entry_addr_b]));
 
+  a_hazard_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({hazard_a_reg, hazard_b_reg}));
+
   a_stall_has_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
       hazard_stall |-> (entry_valid_a && pending_a_reg[entry_addr_a])
