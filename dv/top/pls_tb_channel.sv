@@ -42,6 +42,8 @@ module pls_tb_channel #(
     longint due;
     bit     stray;
     bit     misnumbered;  // fails its read, so it is not one of the packets due
+    int     stall_at;  // beat before which TVALID drops, -1 for none
+    int     stall_left;
   } packet_t;
 
   packet_t pending[$];
@@ -81,24 +83,46 @@ module pls_tb_channel #(
     int fault;
     int senses;
     int tag;
+    int fault_at;
+    int wrong_sense;
+    int due;
     longint start;
     channel = read.die % CHANNELS;
     tag = int'(read.rid[`PLS_TAG_W-1:0]);
     fault = FAULT_NONE;
-    if (fault_plan.exists(tag)) begin
+    fault_at = -1;
+    wrong_sense = 1;
+    if (fault_plan.exists(tag) && (!fault_die.exists(tag) || fault_die[tag] == read.die) &&
+        (!fault_soft.exists(tag) || read.is_soft)) begin
       fault = fault_plan[tag];
       fault_plan.delete(tag);
+      if (fault_sense.exists(tag)) fault_at = fault_sense[tag];
+      if (fault_sense_value.exists(tag)) wrong_sense = fault_sense_value[tag];
+      fault_sense.delete(tag);
+      fault_sense_value.delete(tag);
+      fault_die.delete(tag);
+      fault_soft.delete(tag);
     end
     start = (channel_free[channel] > cycle) ? channel_free[channel] : cycle;
     channel_free[channel] = start + longint'($urandom_range(tr_max, tr_min));
     senses = read.is_soft ? PLS_MODEL_SENSES : 1;
-    if (fault == FAULT_LOST || fault == FAULT_LATE || fault == FAULT_SENSE_LATE) begin
+    // the sense that carries the fault, by default the first or, for a length fault, the last
+    if (fault_at < 0 || fault_at >= senses)
+      fault_at = (fault == FAULT_SHORT || fault == FAULT_LONG) ? senses - 1 : 0;
+    // packets that reach or never reach the port after the read has failed
+    due = 0;
+    if (fault == FAULT_LOST || fault == FAULT_STALL) due = senses - fault_at;
+    if (fault == FAULT_LATE) due = senses;
+    if (fault == FAULT_SENSE_LATE) due = 1;
+    if (fault == FAULT_SHORT || fault == FAULT_LONG || fault == FAULT_SENSE)
+      due = senses - 1 - fault_at;
+    if (due > 0) begin
       if (!due_by_rid.exists(int'(read.rid))) due_by_rid[int'(read.rid)] = 0;
-      due_by_rid[int'(read.rid)] += (fault == FAULT_SENSE_LATE) ? 1 : senses;
+      due_by_rid[int'(read.rid)] += due;
     end
     if (fault == FAULT_LOST) begin
-      packets_dropped_by_plan += senses;
-      return;
+      packets_dropped_by_plan += senses - fault_at;
+      senses = fault_at;
     end
     for (int sense = 0; sense < senses; sense++) begin
       packet.read = read;
@@ -108,11 +132,17 @@ module pls_tb_channel #(
       packet.due = channel_free[channel];
       packet.stray = 0;
       packet.misnumbered = 0;
+      packet.stall_at = -1;
+      packet.stall_left = 0;
       if (fault == FAULT_LATE || fault == FAULT_SLOW) packet.due = packet.due + longint'(fault_delay[tag]);
-      if (fault == FAULT_SHORT && sense == senses - 1) packet.length = BEATS - 1;
-      if (fault == FAULT_LONG && sense == senses - 1) packet.length = BEATS + 1;
-      if ((fault == FAULT_SENSE || fault == FAULT_SENSE_LATE) && sense == 0) begin
-        packet.sense_sent = 1;
+      if (fault == FAULT_SHORT && sense == fault_at) packet.length = BEATS - 1;
+      if (fault == FAULT_LONG && sense == fault_at) packet.length = BEATS + 1;
+      if (fault == FAULT_STALL && sense == fault_at) begin
+        packet.stall_at = BEATS / 2;
+        packet.stall_left = fault_delay[tag];
+      end
+      if ((fault == FAULT_SENSE || fault == FAULT_SENSE_LATE) && sense == fault_at) begin
+        packet.sense_sent = (fault == FAULT_SENSE) ? wrong_sense : 1;
         packet.misnumbered = 1;
       end
       pending.push_back(packet);
@@ -146,19 +176,48 @@ module pls_tb_channel #(
                       tag, reads_by_tag[tag], read.offsets, entry, walk_class[tag], want));
   endfunction
 
-  // The request must name the job's page and be a hard read. Without the retry walk it is
-  // at the sticky entry, whose offsets read as zero after reset.
+  // A read of the model's ladder must be of the die, kind and entry that the model read at
+  // this point, in the job's block class, and a soft read must carry SOFT_DELTA.
+  function automatic void check_ladder_read(int tag, read_t read);
+    ladder_read_t want;
+    bit [`PLS_OFFSETS_W-1:0] offsets;
+    if (ladder_reads[tag].size() == 0) begin
+      error($sformatf("tag %0d read %0d (die %0d soft %0b) is past the end of the model's ladder",
+                      tag, reads_by_tag[tag], read.die, read.is_soft));
+      return;
+    end
+    want = ladder_reads[tag].pop_front();
+    offsets = cfg_retry_offsets[want.block_class][want.entry];
+    if (read.die != want.die || read.is_soft != (want.kind == PLS_READ_SOFT) ||
+        read.offsets != offsets)
+      error($sformatf({"tag %0d read %0d die %0d soft %0b offsets 0x%014h, model die %0d ",
+                       "soft %0b entry %0d offsets 0x%014h"}, tag, reads_by_tag[tag], read.die,
+                      read.is_soft, read.offsets, want.die, want.kind == PLS_READ_SOFT,
+                      want.entry, offsets));
+    if (read.is_soft && int'(read.soft_delta) != cfg_soft_delta)
+      error($sformatf("tag %0d soft read with SOFT_DELTA %0d, written %0d", tag, read.soft_delta,
+                      cfg_soft_delta));
+  endfunction
+
+  // The request must name the job's page, or with rebuild the same page of a member die. With
+  // the soft step off it is a hard read. Without the retry walk it is at the sticky entry,
+  // whose offsets read as zero after reset.
   function automatic void check_request(read_t read);
     int tag;
+    int bound;
+    int dies;
+    bit member;
     tag = int'(read.rid[`PLS_TAG_W-1:0]);
     if (!expected.exists(tag)) begin
       error($sformatf("read request for tag %0d with no active job", tag));
       return;
     end
-    if (location_key(read.die, read.block, read.page, read.cw) != expected[tag].location)
+    member = cfg_rebuild_en && read.die != expected[tag].die && cfg_stripe_mask[read.die] &&
+        location_key(expected[tag].die, read.block, read.page, read.cw) == expected[tag].location;
+    if (location_key(read.die, read.block, read.page, read.cw) != expected[tag].location && !member)
       error($sformatf("tag %0d read die %0d block %0d page %0d cw %0d, not its job's page", tag,
                       read.die, read.block, read.page, read.cw));
-    if (read.is_soft) error($sformatf("tag %0d soft read with the soft step off", tag));
+    if (read.is_soft && !cfg_soft_en) error($sformatf("tag %0d soft read with the soft step off", tag));
     if (!read.is_soft && read.soft_delta != '0)
       error($sformatf("tag %0d hard read with SOFT_DELTA %0d", tag, read.soft_delta));
     if (!use_nand && read.offsets != '0)
@@ -167,10 +226,14 @@ module pls_tb_channel #(
       error($sformatf("read ID %0d reused with %0d packets of its abandoned read still due",
                       read.rid, due_by_rid[int'(read.rid)]));
     reads_by_tag[tag]++;
-    if (reads_by_tag[tag] > cfg_retry_limit + 1)
-      error($sformatf("tag %0d has %0d reads with RETRY_LIMIT %0d", tag, reads_by_tag[tag],
-                      cfg_retry_limit));
+    // the ladder's bound: the walk and the soft read at the job's die and at every member
+    dies = cfg_rebuild_en ? $countones(cfg_stripe_mask) : 1;
+    bound = (cfg_retry_limit + 1 + int'(cfg_soft_en)) * ((dies > 0) ? dies : 1);
+    if (reads_by_tag[tag] > bound)
+      error($sformatf("tag %0d has %0d reads, the ladder's bound is %0d with RETRY_LIMIT %0d",
+                      tag, reads_by_tag[tag], bound, cfg_retry_limit));
     if (walk_entries.exists(tag)) check_walk_read(tag, read);
+    if (ladder_reads.exists(tag)) check_ladder_read(tag, read);
   endfunction
 
   // Any packet that is due may go next, except a later sense of a read whose earlier
@@ -274,6 +337,8 @@ module pls_tb_channel #(
           current.sense = int'(stray_queue[0][`PLS_SENSE_USER_W-1:`PLS_RID_W]);
           current.sense_sent = current.sense;
           current.length = stray_length[0];
+          current.stall_at = -1;
+          current.stall_left = 0;
           void'(stray_queue.pop_front());
           void'(stray_length.pop_front());
           void'(pls_cw_random(scratch, 1));
@@ -296,7 +361,11 @@ module pls_tb_channel #(
       end
 
       channel_idle = !sending && pending.size() == 0 && stray_queue.size() == 0;
-      if (sending) begin
+      if (sending && beat == current.stall_at && current.stall_left > 0) begin
+        current.stall_left--;
+        m_sense_tvalid <= 1'b0;
+        m_sense_tlast <= 1'b0;
+      end else if (sending) begin
         void'(pls_cw_get_col(source, (beat < BEATS) ? beat : BEATS - 1, column));
         m_sense_tvalid <= 1'b1;
         m_sense_tdata <= column[Z-1:0];

@@ -163,6 +163,8 @@ task automatic configure();
     end
   end
   axil_write(`PLS_REG_CONTROL, 32'd1 << `PLS_CTRL_ENABLE);
+  cfg_soft_en = 0;
+  cfg_rebuild_en = 0;
   mirror_config();
 endtask
 

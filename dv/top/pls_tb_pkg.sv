@@ -45,6 +45,7 @@ package pls_tb_pkg;
   localparam int FAULT_DUPLICATE = 6;  // packet sent again, by default 2000 cycles later
   localparam int FAULT_SLOW = 7;  // packet held back but due before the timeout
   localparam int FAULT_SENSE_LATE = 8;  // wrong sense index, then the right packet late
+  localparam int FAULT_STALL = 9;  // TVALID low for fault_delay cycles in the middle of a packet
 
   // EXPECTED COMPLETION
   typedef struct {
@@ -56,6 +57,7 @@ package pls_tb_pkg;
     bit  bypass;
     bit  check_reads;
     bit  check_details;  // step and corrected bits
+    bit  check_step;  // step also when the status is not OK
     bit  owned;  // data_handle belongs to this job and is freed at its completion
     bit  alt_read_error;  // READ_ERROR with nothing released is also accepted
     int  die;
@@ -89,6 +91,14 @@ package pls_tb_pkg;
     longint                  issued;
   } read_t;
 
+  // One read of the model's ladder, checked against the read request
+  typedef struct {
+    int die;
+    int entry;
+    int kind;
+    int block_class;
+  } ladder_read_t;
+
   // SIMULATION STATE
   longint cycle;
   bit     trace;  // one line per read, packet and completion
@@ -109,6 +119,9 @@ package pls_tb_pkg;
   int cfg_sticky[32];
   bit [`PLS_OFFSETS_W-1:0] cfg_retry_offsets[4][32];
   int cfg_retry_class[4][32];
+  bit cfg_soft_en;
+  bit cfg_rebuild_en;
+  int cfg_stripe_mask;
 
   // Stored pages, keyed by location
   int page_handle[longint];
@@ -128,10 +141,15 @@ package pls_tb_pkg;
   int     walk_entries[int][$];  // tag -> retry entries the model read, in order
   int     walk_class[int];  // tag -> block class of the job
   int     last_status[int];  // status of the last completion by tag
+  ladder_read_t ladder_reads[int][$];  // tag -> reads of the model's ladder not yet issued
 
   // Channel controls
   int     fault_plan[int];  // tag -> fault for the next read of that tag
   int     fault_delay[int];  // tag -> extra cycles of a late packet
+  int     fault_sense[int];  // tag -> sense that carries the fault, else the default one
+  int     fault_sense_value[int];  // tag -> sense index sent by FAULT_SENSE, else 1
+  int     fault_die[int];  // tag -> the fault waits for a read of this die
+  bit     fault_soft[int];  // tag -> the fault waits for a soft read
   int     due_by_rid[int];  // packets of abandoned reads not yet sent, lost ones included
   int     tr_min;
   int     tr_max;
@@ -192,6 +210,9 @@ package pls_tb_pkg;
       end
     end
     for (int d = 0; d < 32; d++) cfg_sticky[d] = 0;
+    cfg_soft_en = 0;
+    cfg_rebuild_en = 0;
+    cfg_stripe_mask = -1;
     for (int c = 0; c < 4; c++) begin
       for (int e = 0; e < 32; e++) begin
         cfg_retry_offsets[c][e] = '0;
@@ -209,8 +230,9 @@ package pls_tb_pkg;
     void'(pls_cfg_set(PLS_CFG_ERASED_THRESHOLD, cfg_erased_threshold));
     void'(pls_cfg_set(PLS_CFG_RETRY_LIMIT, cfg_retry_limit));
     void'(pls_cfg_set(PLS_CFG_SOFT_DELTA, cfg_soft_delta));
-    void'(pls_cfg_set(PLS_CFG_SOFT_EN, 0));
-    void'(pls_cfg_set(PLS_CFG_REBUILD_EN, 0));
+    void'(pls_cfg_set(PLS_CFG_SOFT_EN, int'(cfg_soft_en)));
+    void'(pls_cfg_set(PLS_CFG_REBUILD_EN, int'(cfg_rebuild_en)));
+    void'(pls_cfg_set(PLS_CFG_STRIPE_MASK, cfg_stripe_mask));
     for (int t = 0; t < 4; t++) begin
       for (int b = 0; b < 8; b++) void'(pls_cfg_set_llr(t, b, cfg_llr[t][b]));
     end

@@ -150,6 +150,10 @@ module pls_tb_scoreboard #(
                           cpl_flips, want.weight, want.layers, want.stop_reason, want.flips));
         else if (want.check_reads && int'(cpl_reads) != want.reads)
           error($sformatf("tag %0d reads %0d, model %0d", tag, cpl_reads, want.reads));
+        if (int'(cpl_status) == want.status && want.check_step && !want.check_details &&
+            int'(cpl_step) != want.step)
+          error($sformatf("tag %0d %s at step %0d, model step %0d", tag,
+                          status_name(int'(cpl_status)), cpl_step, want.step));
         if (int'(cpl_status) == want.status && want.check_details) begin
           if (int'(cpl_step) != want.step)
             error($sformatf("tag %0d final step %0d, model %0d", tag, cpl_step, want.step));
@@ -170,6 +174,11 @@ module pls_tb_scoreboard #(
           error($sformatf("tag %0d completed with %0d reads of the model's walk not issued", tag,
                           walk_entries[tag].size()));
         walk_entries.delete(tag);
+        if (ladder_reads.exists(tag) && ladder_reads[tag].size() > 0 &&
+            int'(cpl_status) == want.status)
+          error($sformatf("tag %0d completed with %0d reads of the model's ladder not issued", tag,
+                          ladder_reads[tag].size()));
+        ladder_reads.delete(tag);
         if (die_active[want.die] > 0) die_active[want.die]--;
         expected.delete(tag);
         tag_in_use[tag] = 0;
