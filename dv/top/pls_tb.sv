@@ -327,5 +327,7 @@ module pls_tb #(
   `include "pls_tb_tests.svh"
   `include "pls_tb_tests_write.svh"
   `include "pls_tb_tests_stats.svh"
+  `include "pls_tb_tests_soft.svh"
+  `include "pls_tb_tests_rebuild.svh"
 
 endmodule
