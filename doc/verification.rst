@@ -296,6 +296,87 @@ schedule's pairs by an amount that depends only on the stop layer. The decoder f
 (2,000 codewords per point, fixed-point against floating-point failures) are measured by
 ``make fer`` on the model, outside ``make test``.
 
+Soft path and rebuild
+~~~~~~~~~~~~~~~~~~~~~
+
+These tests take every expected value from the model's escalation policy and TLC channel. The
+policy walks each job's ladder when the job is queued and lists its reads, and the channel
+sequencer model answers every read, soft senses included, from the same channel. Each read
+request is checked against that list (die, kind, entry offsets, SOFT_DELTA), and each completion
+against the policy's status, step, reads and flips, whatever the status. A fault planned on a
+read turns the policy's result into READ_ERROR at that read's step after that many reads.
+Stripes are built in the testbench from the encoder: random codewords on the data dies, and on
+the parity die their XOR, with the start codeword added when the data dies are even in number.
+An OK rebuild in the policy must give back the codeword that the stripe was built from.
+
+The channel's noise is set per die and block. A search over the noise setting finds the one
+whose centre read at zero offsets has the asked raw BER on middle pages, and the log gives the
+value it found.
+
+=================================== ===============================================================
+Test                                Case
+=================================== ===============================================================
+top_soft_decode_z256                64 codewords at raw BER 8e-3 of the centre read, Z = 256, one
+                                    core, RETRY_LIMIT 0, so a failed hard read goes to the soft read
+                                    at the same entry; every data beat, status, step, reads, flips
+top_soft_mix_4core                  hard and soft jobs on four cores with back-pressure on data
+                                    out, completions and read requests
+top_soft_ladder                     retention shift with full retry tables and one LLR table per
+                                    retry class: sticky, retry walk and soft step, STICKY read back
+top_soft_fail                       a failing soft read with REBUILD_EN 0 ends UNCORRECTABLE at the
+                                    soft step after RETRY_LIMIT + 2 reads; later jobs still run
+top_soft_sets_busy                  all 64 jobs active and wanting the soft step (SYN_CEILING 1):
+                                    soft reads start in the order of the hard reads' results, and
+                                    at most two are between request and last sense at once
+top_soft_faults                     on the soft read: a timeout while sense 3 stalls halfway,
+                                    short and long packets at senses 0, 3 and 6, a wrong sense
+                                    index at senses 0, 3 and 6; READ_ERROR at the soft step, the
+                                    later senses counted in STRAY_COUNT, then soft jobs again
+top_soft_reset                      reset during sense 3 of a soft read, CONTROL read and a stray
+                                    sense-4 packet in the first cycle after it, then soft traffic
+top_sense_index_sweep               a hard read answered with sense index 1 to 6 ends READ_ERROR
+                                    and is not stray, with the soft step on
+top_rebuild_corner                  RETRY_LIMIT 31 from sticky entry 7, a failing soft read, then
+                                    rebuild OK at the rebuild step with four clean members, and
+                                    with three members that need a decode (flips summed)
+top_rebuild_masks                   three, two and one member, members that need the soft step,
+                                    and masks without the job's die, with only the job's die and
+                                    empty (UNCORRECTABLE at the step of the last read, no member
+                                    read)
+top_rebuild_member_fail             the middle member UNCORRECTABLE, an erased member, a member read
+                                    lost and timed out (READ_ERROR), and a parity page from another
+                                    stripe, released OK with the model's wrong codeword
+top_rebuild_table_full              64 jobs active on four cores with eight rebuilds among decodes
+                                    and soft reads, every job done within the cycle watchdog
+top_rebuild_order                   two, then three jobs reaching rebuild close together: member
+                                    reads of one rebuild never interleave with another's, and
+                                    rebuilds start in the order the jobs' own reads ended
+top_rebuild_reset                   reset with four decodes pending and a rebuild between member
+                                    reads, STRIPE_MASK read and a stray packet in the first cycle
+                                    after it, then traffic with rebuilds
+=================================== ===============================================================
+
+The ``*_no_rebuild`` tests run the soft tests on the build without rebuild
+(``dv/top/tb_top_no_rebuild.f``). There, top_soft_fail also asks for REBUILD_EN, which reads 0,
+and the job still ends at the soft step. The ``*_no_soft`` tests run the rebuild tests on the
+build without the soft path (``dv/top/tb_top_no_soft.f``), where the job and its members skip the
+soft step. top_sense_index_sweep_hard_only runs the sweep on the hard-only build, where a job
+whose hard read fails ends UNCORRECTABLE at the sticky step with no soft read.
+
+Some checks are weaker than the rule they stand for:
+
+* A plane set is held until the soft read's decode and release are over, which the ports do not
+  show. top_soft_sets_busy counts a soft read from its request to the TLAST of its sense 6 only.
+* The time a job reaches rebuild is not seen at the ports either. top_rebuild_order makes every
+  own read fail at its last packet without a decode (zero syndrome, failing CRC), so the order of
+  those packets is the order of arrival.
+* top_rebuild_reset takes a job whose single read has arrived and whose model result is a decode
+  as a decode pending. It asks for four of them, which does not show that all four cores are busy.
+* No test makes the final release check of a rebuild fail. When every member passes its own
+  check, the rebuilt codeword is a valid codeword with a passing CRC, because the code and the
+  CRC are linear and the start codeword corrects the CRC for an even member count. A member from
+  another stripe is therefore released OK with wrong data, which top_rebuild_member_fail shows.
+
 Cover points
 ------------
 
