@@ -336,6 +336,9 @@ top_soft_reset                      reset during sense 3 of a soft read, CONTROL
                                     sense-4 packet in the first cycle after it, then soft traffic
 top_sense_index_sweep               a hard read answered with sense index 1 to 6 ends READ_ERROR
                                     and is not stray, with the soft step on
+top_hard_stall                      a hard packet whose TVALID stops halfway for three times
+                                    READ_TIMEOUT still completes as the model says, because the
+                                    timer stopped at its lookup (also on the hard-only build)
 top_rebuild_corner                  RETRY_LIMIT 31 from sticky entry 7, a failing soft read, then
                                     rebuild OK at the rebuild step with four clean members, and
                                     with three members that need a decode (flips summed)

@@ -1579,6 +1579,7 @@ initial begin
     "soft_faults": test_soft_faults();
     "soft_reset": test_soft_reset();
     "sense_index_sweep": test_sense_index_sweep();
+    "hard_stall": test_hard_stall();
     "rebuild_corner": test_rebuild_corner();
     "rebuild_masks": test_rebuild_masks();
     "rebuild_member_fail": test_rebuild_member_fail();

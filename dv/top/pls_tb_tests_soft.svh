@@ -592,3 +592,25 @@ task automatic test_sense_index_sweep();
     submit_noisy($urandom_range(`PLS_DIES - 2, 0), (index % 2 == 0) ? 30 : 400, -1, tag, want);
   wait_idle(400000, idle);
 endtask
+
+// A hard packet that stalls halfway for longer than READ_TIMEOUT completes as read, because
+// the read's timer stopped when its only packet was looked up.
+task automatic test_hard_stall();
+  int tag;
+  bit idle;
+  expect_t want;
+  use_nand = 1;
+  set_read_timeout(2000);
+  rd_ready_pct = 100;
+  for (int index = 0; index < 6; index++) begin
+    wait_free_tag(tag);
+    fault_plan[tag] = FAULT_STALL;
+    fault_delay[tag] = 3 * cfg_read_timeout;
+    submit_noisy_on(tag, $urandom_range(`PLS_DIES - 2, 0), (index % 2 == 0) ? 30 : 100, -1, want);
+    wait_idle(100000, idle);
+    if (last_status[tag] != want.status)
+      error($sformatf("stalled hard packet of tag %0d ended %s, model %s", tag,
+                      status_name(last_status[tag]), status_name(want.status)));
+  end
+  check_stray_count(0, "stalled hard packets");
+endtask
