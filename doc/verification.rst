@@ -354,6 +354,8 @@ top_rebuild_table_full              64 jobs active on four cores with eight rebu
 top_rebuild_order                   two, then three jobs reaching rebuild close together: member
                                     reads of one rebuild never interleave with another's, and
                                     rebuilds start in the order the jobs' own reads ended
+top_soft_member_first               a rebuild member whose hard read fails while jobs wait for a
+                                    plane set gets the next soft read ahead of them
 top_rebuild_reset                   reset with four decodes pending and a rebuild between member
                                     reads, STRIPE_MASK read and a stray packet in the first cycle
                                     after it, then traffic with rebuilds

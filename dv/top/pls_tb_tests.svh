@@ -1586,6 +1586,7 @@ initial begin
     "rebuild_table_full": test_rebuild_table_full();
     "rebuild_order": test_rebuild_order();
     "rebuild_reset": test_rebuild_reset();
+    "soft_member_first": test_soft_member_first();
     "mixed": begin
       data_ready_pct = 70;
       cpl_ready_pct = 60;

@@ -497,3 +497,75 @@ task automatic test_rebuild_reset();
   wait_idle(2000000, idle);
   report_ladder();
 endtask
+
+// A member that needs the soft step goes ahead of jobs already waiting for a plane set. The
+// member's hard read fails at SYN_CEILING 1 while soft jobs queue, so the next soft read
+// after its result must be the member's. Another job's soft read within a margin of the
+// result may have been granted first.
+localparam int MEMBER_GRANT_MARGIN = 40;
+
+task automatic test_soft_member_first();
+  int rebuild_tag;
+  int tag;
+  int percent;
+  int member_index;
+  int first_after;
+  int overtaken;
+  longint failed_at;
+  bit idle;
+  expect_t want;
+  use_nand = 1;
+  percent = noise_for_ber(6.0e-3);
+  enable_ladder(1, 1, 32'h0000_0003);
+  set_syn_ceiling(1);
+  job_valid_pct = 100;
+  rd_ready_pct = 100;
+  tr_min = 20;
+  tr_max = 60;
+  submit_stripe(0, 32'h0000_0003, OWN_BAD_CRC, percent, -1, rebuild_tag, want);
+  need_model(want, PLS_STATUS_OK, PLS_STEP_REBUILD, "member with a soft read");
+  if (want.reads != 4) error($sformatf("the model reads %0d times, the case needs 4", want.reads));
+  for (int index = 0; index < 40; index++)
+    submit_noisy(8 + $urandom_range(`PLS_DIES - 10, 0), percent, -1, tag, want);
+  wait_idle(2000000, idle);
+
+  member_index = -1;
+  foreach (read_log[index])
+    if (int'(read_log[index].rid[`PLS_TAG_W-1:0]) == rebuild_tag && read_log[index].die == 1 &&
+        read_log[index].is_soft)
+      member_index = index;
+  if (member_index < 0 || !member_hard_cycle.exists(rebuild_tag)) begin
+    error("no soft read of the member was seen");
+    return;
+  end
+  failed_at = member_hard_cycle[rebuild_tag];
+  first_after = -1;
+  overtaken = 0;
+  // a soft read of another job within the margin may have been granted before the member queued
+  foreach (read_log[index]) begin
+    if (!read_log[index].is_soft || read_log[index].issued <= failed_at) continue;
+    if (index == member_index ||
+        read_log[index].issued > failed_at + MEMBER_GRANT_MARGIN) begin
+      first_after = index;
+      break;
+    end
+  end
+  // jobs whose hard read had failed before the member's and whose soft read came later
+  foreach (hard_done_tag[done]) begin
+    if (hard_done_tag[done] == rebuild_tag || hard_done_at[done] >= failed_at) continue;
+    foreach (read_log[index]) begin
+      if (read_log[index].is_soft && read_log[index].issued > hard_done_at[done] &&
+          int'(read_log[index].rid[`PLS_TAG_W-1:0]) == hard_done_tag[done]) begin
+        if (index > member_index) overtaken++;
+        break;
+      end
+    end
+  end
+  $display("INFO member hard read failed at %0d, member soft read issued at %0d, %0d waiting jobs overtaken",
+           failed_at, read_log[member_index].issued, overtaken);
+  if (first_after != member_index)
+    error($sformatf("first soft read after the member's hard result is read %0d of tag %0d, not the member's",
+                    first_after, (first_after >= 0) ? int'(read_log[first_after].rid[`PLS_TAG_W-1:0]) : -1));
+  if (overtaken == 0) error("no job was waiting when the member asked for a plane set");
+  set_syn_ceiling(pls_model_default(PLS_CFG_SYN_CEILING));
+endtask

@@ -189,6 +189,9 @@ int     hard_failed_order[$];  // tags in the order of their hard read's TLAST
 bit     rid_soft[int];
 int     rid_die[int];
 longint own_done_cycle[int];  // tag -> TLAST of the job's last packet at its own die
+longint member_hard_cycle[int];  // tag -> TLAST of the job's last hard member packet
+int     hard_done_tag[$];  // every hard packet's tag and TLAST cycle, in order
+longint hard_done_at[$];
 bit [`PLS_RID_W-1:0] packet_rid;
 int     packet_sense;
 bit     packet_open;
@@ -229,6 +232,11 @@ always @(posedge clk) begin
         int tag;
         tag = int'(packet_rid[`PLS_TAG_W-1:0]);
         if (rid_die[int'(packet_rid)] == expected[tag].die) own_done_cycle[tag] = cycle;
+        else if (!rid_soft[int'(packet_rid)]) member_hard_cycle[tag] = cycle;
+        if (!rid_soft[int'(packet_rid)]) begin
+          hard_done_tag.push_back(tag);
+          hard_done_at.push_back(cycle);
+        end
         if (soft_watch && !rid_soft[int'(packet_rid)] && packet_sense == 0)
           hard_failed_order.push_back(tag);
       end
