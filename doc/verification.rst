@@ -322,7 +322,9 @@ top_soft_decode_z256                64 codewords at raw BER 8e-3 of the centre r
 top_soft_mix_4core                  hard and soft jobs on four cores with back-pressure on data
                                     out, completions and read requests
 top_soft_ladder                     retention shift with full retry tables and one LLR table per
-                                    retry class: sticky, retry walk and soft step, STICKY read back
+                                    retry class: sticky, retry walk and soft step, STICKY read back;
+                                    every other job sits at a walk entry set for almost no shift
+                                    with raw BER 1.2e-2, so that some soft reads pass
 top_soft_fail                       a failing soft read with REBUILD_EN 0 ends UNCORRECTABLE at the
                                     soft step after RETRY_LIMIT + 2 reads; later jobs still run
 top_soft_sets_busy                  all 64 jobs active and wanting the soft step (SYN_CEILING 1):

@@ -297,11 +297,17 @@ endtask
 
 // Retention shift through sticky, the retry walk and the soft step, with full retry tables
 // and one LLR table per retry class. One job per die at a time keeps the sticky table exact.
+// Every other job, where its walk allows, sits at an entry set for almost no shift, with the
+// noise of a soft read, so that the walk fails and the soft read at that centre can pass.
+localparam int SOFT_LADDER_SHIFT = 3;
+
 task automatic test_soft_ladder();
   int dies[$];
   int limit;
+  int soft_noise;
   bit idle;
   use_nand = 1;
+  soft_noise = noise_for_ber(1.2e-2);
   data_ready_pct = 85;
   cpl_ready_pct = 85;
   limit = $urandom_range(6, 2);
@@ -316,11 +322,14 @@ task automatic test_soft_ladder();
   $display("INFO RETRY_LIMIT %0d, dies %p", limit, dies);
   for (int index = 0; index < job_count; index++) begin
     int free_dies[$];
+    int choices[$];
     int die;
     int tag;
     int block;
     int page;
     int cw;
+    int block_class;
+    int shift;
     expect_t want;
     forever begin
       free_dies = dies.find(d) with (die_active[d] == 0);
@@ -332,14 +341,34 @@ task automatic test_soft_ladder();
     block = next_block++;
     page = middle_page();
     cw = $urandom_range(3, 0);
+    block_class = $urandom_range(3, 0);
+    shift = $urandom_range(95, 0);
     void'(make_page(die, block, page, cw, PAGE_CLEAN, 0.0, 0, 0, 0));
-    void'(pls_nand_set_retention(die, block, $urandom_range(95, 0)));
-    submit_ladder(tag, die, block, page, cw, $urandom_range(3, 0), -1, want);
+    // walk entries of any class set for almost no shift, whose LLR table can converge
+    for (int candidate = 0; candidate < 4 && index % 2 == 1; candidate++) begin
+      for (int step = 0; step <= limit; step++) begin
+        int entry;
+        entry = (pls_cfg_get_sticky(die) + step) % `PLS_ENTRIES;
+        if (retry_target_shift(candidate, entry) <= SOFT_LADDER_SHIFT &&
+            cfg_retry_class[candidate][entry] != 3)
+          choices.push_back(candidate * `PLS_ENTRIES + entry);
+      end
+    end
+    if (choices.size() > 0) begin
+      int choice;
+      choice = choices[$urandom_range(choices.size() - 1, 0)];
+      block_class = choice / `PLS_ENTRIES;
+      shift = retry_target_shift(block_class, choice % `PLS_ENTRIES);
+      void'(pls_nand_set_noise(die, block, soft_noise));
+    end
+    void'(pls_nand_set_retention(die, block, shift));
+    submit_ladder(tag, die, block, page, cw, block_class, -1, want);
   end
   wait_idle(job_count * 100000, idle);
   check_sticky_table("after the ladder jobs");
   report_ladder();
-  if (ladder_soft_reads == 0) error("no job reached the soft step");
+  if (ladder_soft_reads == 0 || ladder_soft_ok == 0)
+    error("no job reached the soft step, or none passed it");
 endtask
 
 // A soft read that fails with rebuild off, or left out of the build, ends UNCORRECTABLE at
