@@ -276,10 +276,7 @@ task automatic stats_rebuild_job(input int members);
     void'(pls_nand_program(dies[index], block, page, 0, handles[index]));
 
   stats_poll_stop();
-  axil_write(`PLS_REG_STRIPE_MASK, mask);
-  axil_write(`PLS_REG_CONTROL, (32'd1 << `PLS_CTRL_ENABLE) | (32'd1 << `PLS_CTRL_REBUILD_EN));
-  void'(pls_cfg_set(PLS_CFG_STRIPE_MASK, mask));
-  void'(pls_cfg_set(PLS_CFG_REBUILD_EN, 1));
+  enable_ladder(1'b0, 1'b1, mask);
   use_nand = 1;
 
   wait_free_tag(tag);
@@ -314,8 +311,7 @@ task automatic stats_rebuild_job(input int members);
   foreach (member_weights[index])
     stats_count(member_weights[index], $sformatf("rebuild member %0d of tag %0d", index, tag));
   use_nand = 0;
-  axil_write(`PLS_REG_CONTROL, 32'd1 << `PLS_CTRL_ENABLE);
-  void'(pls_cfg_set(PLS_CFG_REBUILD_EN, 0));
+  enable_ladder(1'b0, 1'b0, mask);
   foreach (handles[index]) pls_cw_free(handles[index]);
   pls_cw_free(own);
 endtask
