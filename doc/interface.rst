@@ -361,9 +361,8 @@ members first. After a ladder with rebuild left out or refused, the job ends UNC
 most reads a job can issue are 1 + 31 + 1 = 33 before rebuild and 33 per member, so 1,056 in
 all with 31 members.
 
-The soft step, its wait queues and rebuild are not built yet. Until they are, no soft read is
-issued, and a job whose sticky read and retry walk fail ends UNCORRECTABLE, whatever SOFT_EN,
-REBUILD_EN and STRIPE_MASK hold.
+A soft read always passes through its wait queue, also when a set and a slot are free, so it
+is issued a few cycles after the decision that asks for it.
 
 Decision after each read
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -416,16 +415,22 @@ same block, page and codeword index, and with the member die's sticky entry. Mem
 as the rebuild step. A member that
 passes is added into the accumulator (all 146 columns) and writes its die's sticky entry as an
 OK completion would. A member that ends ERASED or UNCORRECTABLE fails the rebuild and the job
-ends UNCORRECTABLE. A member read that ends in READ_ERROR ends the job READ_ERROR. After the
-last member the accumulator goes through the release check, and the job completes OK at the
+ends UNCORRECTABLE. A member read that ends in READ_ERROR ends the job READ_ERROR. No further
+member is read after a member fails. After the last member the accumulator goes through the release check, and the job completes OK at the
 rebuild step or, if the check fails, UNCORRECTABLE.
 
 The stripe's parity page holds the XOR of the stripe's data codewords with its own valid CRC.
 With an even number of members the accumulator starts from the codeword whose information bits
 are zero except the CRC field, which holds K (the CRC-32C of an all-zero message of
 130 x Z - 32 bits), together with that codeword's parity. With an odd number it starts from
-zero. The XOR rebuild is not built yet. Until it is, the rebuild step behaves as if it were not
-allowed.
+zero.
+
+The release check of a rebuilt codeword proves that it is a codeword of the code with a valid
+CRC, and nothing more. Because the XOR of valid codewords is itself valid, a stripe whose
+members do not belong together (a stale or misplaced parity page, for example) rebuilds to
+wrong data that passes the check and is released OK. The block cannot detect this. Firmware
+must check the metadata of a rebuilt codeword (its logical address, for example) before it
+uses the data.
 
 Read IDs
 ~~~~~~~~
@@ -485,8 +490,8 @@ issued again cannot be told from a packet of the new read and is taken. A duplic
 abandoned read counts the ID down in place of a packet that is still due. The channel
 sequencer therefore must not send duplicates.
 
-Because no soft read is issued yet, a packet with sense index 1 to 6 always fails the hard
-read it names.
+A packet with sense index 1 to 6 fails a hard read, and a packet whose sense index is not the
+next one due fails a soft read.
 
 Read timeout
 ~~~~~~~~~~~~
@@ -519,7 +524,8 @@ decoded packet is finished first, so no packet waits without bound.
 
 An error-free codeword (zero syndrome, CRC passes) puts its first beat out within 24 cycles of
 its last input beat, when the data-out port is ready and no other bypass packet is open or
-waiting.
+waiting. A rebuild member released as read is added to the accumulator through the bypass
+path, so it counts as an open bypass packet for this rule.
 
 Statistics
 ----------
