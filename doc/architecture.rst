@@ -19,19 +19,21 @@ Block diagram
                           |                                        ^
                           v                                        |
    AXI4-Lite <--> pls_regs ---cfg, tables---+         pls_job_tracker
-                     ^   ^                  |           |  new   ^ fin
-                     |   | sticky, retire   v           v        |
-                     |   +------------- pls_seq  (ladder, read IDs, slots, --> read requests
-                     |                      ^  |  soft sets, wait queues)
-                     |        hdr, res      |  |  dec               ^ rdone
-   sense in ----> pls_ingest ---------------+  v                   |  | rel
-                     | buf_wr            pls_dispatch              |  v
-                     v                      | creq    ^ cdone     pls_release ---> data out
-                pls_cw_buffer <--ch_rd-- pls_core x NUM_CORES --hd rd--^  ^
-                     |                                                    |
-                     +------------------- raw rd (check, output) ---------+
+                  ^  ^   ^                  |           |  new   ^ fin
+        pls_stats-+  |   | sticky, retire   v           v        |
+            ^        |   +------------- pls_seq  (ladder, read IDs, slots, --> read requests
+            |        |                      ^  |  soft sets, wait queues)
+            |        |        hdr, res      |  |  dec       rbreq, mdone  ^ rdone
+   sense in ----> pls_ingest ---------------+  v           mstart, rbdone |  | rel
+            |        | buf_wr, plane_wr  pls_dispatch         |           |  v
+            |        v                      | creq    ^ cdone  pls_rebuild  pls_release ---> data out
+            |   pls_cw_buffer <--ch_rd-- pls_core x NUM_CORES   | acc       ^  ^   |
+            |   (slots, soft planes)          |  hd rd          v           |  |   |
+            |        |                        +---------> pls_rebuild_acc <-+  |   |
+            |        +------------------- raw rd (check, output) ------------+   |
+            +------------------------------- rdone (pass, flips) ----------------+
 
-   write in --> (encoder, not built) --> write out
+   write in --> pls_encoder --> write out
 
 Units
 -----
@@ -41,19 +43,22 @@ Unit            Job
 =============== ==================================================================================
 pls_regs        AXI4-Lite registers, retry table, LLR tables, sticky table, error bits and counters
 pls_job_tracker tag check, descriptor store, completion queue, active count
-pls_seq         ladder state per tag, read IDs, slot allocation, read timer
+pls_seq         ladder state per tag, read IDs, slot and soft-set ownership, wait queues, read timer,
+                member ladders of a rebuild
 pls_ingest      header lookup, slot write, syndrome, zero count and CRC at line rate
-pls_cw_buffer   eight codeword slots in banks A and B
+pls_cw_buffer   eight codeword slots in banks A and B, two soft-plane sets with the soft-read
+                assembler (pls_soft_planes, pls_soft_assembler)
 pls_dispatch    decode queue of eight, core assignment, decode results back to the sequencer
 pls_core        layered offset min-sum on 512 lanes with its convergence monitor
-pls_release     check engine and output engine, data-out packets
+pls_release     check engine and output engine, data-out packets, member and rebuilt releases
+pls_rebuild     rebuild request queue, entry rule, member order, flip sum, accumulator start
+                (pls_rebuild_acc holds the accumulator)
 pls_stats       error-weight histogram, minimum, maximum and sum per interval, snapshot registers
+pls_encoder     write-path encoder, CRC insertion and dual-diagonal parity at one column per cycle
 =============== ==================================================================================
 
-The soft-read assembler, the XOR rebuild accumulator, the statistics unit and the write-path
-encoder are not built yet, and neither are the sequencer's soft step, wait queues and grants
-or the soft planes of the buffer. Their places in the plan are described below so that the
-interfaces already fit them.
+The builds without the soft path or without rebuild leave out the soft planes and the soft
+step, or the rebuild unit and its accumulator, as the Builds section below says.
 
 Job tracker
 ~~~~~~~~~~~

@@ -481,7 +481,10 @@ hard sense 0, no free slot                TREADY stays low until a slot frees
 An accepted packet with TLAST before beat 145, or without TLAST on beat 145, fails its read with
 READ_ERROR. Beats past 145 are consumed and discarded up to TLAST. A slot taken by a packet stays
 with that packet until its TLAST, whatever happens to the job in the meantime. Late packets of
-an abandoned read are dropped and counted as stray.
+an abandoned read are dropped and counted as stray. A length fault takes effect when the
+packet's result reaches the sequencer, a few cycles after its TLAST. The next packet of the
+same soft read can be looked up before that, and it is then accepted and discarded instead of
+dropped as stray, so STRAY_COUNT may count one packet fewer. Which of the two happens is free.
 
 The block tolerates a duplicated packet only while its generation has not come round again. A
 duplicate is dropped as stray if its read is no longer outstanding, and it fails a soft read
