@@ -5,10 +5,11 @@ The plan was reviewed before design work by reviewers who worked concrete cases 
 ordinary operation, limits, errors and mode changes, and the budgets. A later review of the
 plan looked at rebuild, reset, read IDs and the output stream (rows R2). The Murphi models of
 the ladder and of the sequencer pipeline added rows M1 to M5, and row KI1 comes from a
-top-level test that fails and stands in the known-issues list. Every accepted finding has a fix
-in the interface or architecture notes. The last column names the tests of ``make test`` and
-the runs of ``make model`` that cover it. Where the part that carries the fix is not built yet,
-the row says so and no simulation test covers it.
+top-level test that fails and stands in the known-issues list. The unit plan for the soft path,
+rebuild, statistics and the encoder got the same review before its RTL was written (rows R3),
+and two rows come from its top-level tests. Every accepted finding has a fix in the interface
+or architecture notes. The last column names the tests of ``make test`` and the runs of
+``make model`` that cover it.
 
 Severity is critical for a hang or wrong data released as good, major for a wrong status, a
 missed target or a lost bound, and minor for a wrong report.
@@ -45,16 +46,16 @@ Findings
      - critical
      - A slot stays with its packet until TLAST. Generations are kept across jobs, and an
        abandoned read ID waits until its packets still due have arrived.
-     - top_late_wrap, top_timeout, seq_timeout_late_packet, make model. A timeout while a
-       packet is mid-stream cannot be reached with hard reads, because the timer stops at the
-       read's first beat. It becomes reachable with soft reads, which are not built yet.
+     - top_late_wrap, top_timeout, seq_timeout_late_packet, seq_soft_stream_timeout,
+       top_soft_faults (timeout while sense 3 stalls halfway), make model
    * - DR4
      - A job finishes its walk while both soft-plane sets are held. No later event names it,
        so it never completes. Freed slots go to waiting hard packets first.
      - critical
      - FIFO wait queues per resource with a grant event for the head, members first, and
        grants served before first-beat slot allocation.
-     - make model. The soft step, its wait queues and rebuild are not built yet.
+     - top_soft_sets_busy (64 jobs, soft reads start in arrival order, at most two at once),
+       top_soft_member_first, seq_soft_queue, seq_soft_full_table, make model
    * - DR5
      - Data-out is held not ready, slots stay full, the ingest holds TREADY low, and queued
        reads time out with their data ready.
@@ -75,7 +76,8 @@ Findings
      - major
      - The accumulator starts from the codeword carrying K in the CRC field when the member
        count is even.
-     - model_test checks the start codeword. Rebuild is not built yet.
+     - model_test, rebuild_directed, top_rebuild_masks (one, two and three members),
+       top_rebuild_corner (four members)
    * - DR8
      - The first iteration subtracts check state left by the previous codeword, so results
        depend on history.
@@ -95,7 +97,8 @@ Findings
      - minor
      - It reports the sum of its members' counts, flagged, and is left out of the histogram
        and the BER sum.
-     - none yet. Statistics and rebuild are not built.
+     - top_stats_mixed (rebuilt jobs left out of every snapshot), top_rebuild_corner (flips are
+       the sum of the members'), release_rebuild
    * - DR11
      - The large 1R1W arrays were taken to have only one-port macros.
      - not accepted
@@ -113,14 +116,15 @@ Findings
      - critical
      - Rebuild is entered only if the sampled mask holds the job's die and at least one other
        die. Otherwise the job ends UNCORRECTABLE.
-     - none yet. This is a rule of the specification, and rebuild is not built.
+     - top_rebuild_masks (mask without the job's die, mask with only the job's die, empty
+       mask), rebuild_directed, seq_rebuild_events
    * - R2-2
      - Reset in mid-write leaves the encoder misaligned, and a shifted codeword gets a valid
        CRC.
      - critical
      - The buffer manager is reset with the block, and the encoder sets WRITE_FRAMING when an
        input TLAST is not on beat 129.
-     - none yet. This is a rule of the specification, and the encoder is not built.
+     - top_write_reset, top_write_framing, encoder_framing, encoder_reset
    * - R2-3
      - Lost packets hold their read IDs for good, so one dead die uses up every generation of
        every tag that reads it.
@@ -180,7 +184,7 @@ Findings
      - Two soft-plane sets against seven job slots, so a hard packet at the ingest waits only
        for decodes and releases. The model runs with fewer sets than slots and fails with as
        many.
-     - make model, top_slots_contend. Soft reads are not built yet.
+     - make model, top_slots_contend, top_soft_sets_busy
    * - KI1
      - A sense packet of a read that completed normally is repeated. The copy arrives after the
        tag's 2-bit generation has wrapped, is taken for a later read with the same read ID,
@@ -189,3 +193,72 @@ Findings
      - None in the block, which cannot tell the copy from a packet of the new read. The
        specification forbids the channel sequencer to repeat packets.
      - top_duplicate_wrap, which fails and stands in the known-issues list
+   * - R3-1
+     - A soft read ends between a packet's TLAST and that packet's result. The job's end frees
+       the slot and the set, a clean hard packet takes the slot, and the late result frees it
+       again while the bypass packet is read out of it, so another packet overwrites released
+       data.
+     - critical
+     - Each slot counts its accepted packets whose result is not yet taken. A release frees a
+       slot and its set only when the count is zero, and the result of the last one frees them
+       if the job has ended.
+     - seq_soft_stream_timeout, seq_soft_faults, top_soft_faults, the slot checker's no-free
+       while a packet is unresolved
+   * - R3-2
+     - A grant is taken after decode-done events, so a job whose decode fails finds the freed
+       set first and passes the job at the head of the wait queue, without bound.
+     - major
+     - Every soft read goes through the wait queue, also when a set and a slot are free, and a
+       freed set is reserved for the queue head by its grant.
+     - seq_soft_queue, top_soft_sets_busy, the wait-queue checker's FIFO order
+   * - R3-3
+     - Two soft reads decided in consecutive cycles both take the last free set, because the
+       shared pools are not forwarded like a job row.
+     - major
+     - Sets and slots are reserved together in the slot unit by the one grant in flight, not in
+       the E1 decision.
+     - seq_soft_claim, seq_soft_full_table, the slot checker's single owner
+   * - R3-4
+     - A full rebuild request queue stalls the sequencer, so the active rebuild's member
+       events are never taken and nothing drains.
+     - critical
+     - The request queue holds 64 tags and is always ready outside reset, and refusals and
+       finished rebuilds share a done queue that never blocks a member report.
+     - rebuild_random, top_rebuild_table_full, the rebuild checker
+   * - R3-5
+     - A soft read's sense 3 is taken within the timeout window, and the job still ends
+       READ_ERROR, against the rule that a taken packet ends the read as if the timer had not
+       expired.
+     - minor
+     - Only the last expected packet stops the timer, and the interface says so.
+     - top_soft_faults, seq_soft_stream_timeout
+   * - R3-6
+     - Reset or an emptied interval leaves the running minimum at 0, so STATS_MIN reads 0 for a
+       run of weight-3 codewords.
+     - minor
+     - An empty interval has a minimum of 0xFFFF and a maximum of 0, and the interface says
+       so.
+     - stats_intervals, stats_reset, top_stats_mixed
+   * - R3-7
+     - The statistics and WRITE_FRAMING rules were stated on internal events that a testbench
+       cannot see.
+     - minor
+     - Both are now given at the ports: a snapshot is readable from its job's completion, and
+       WRITE_FRAMING two cycles after the offending beat.
+     - top_stats_races, top_write_framing
+   * - R3-8
+     - A stripe with a stale parity page rebuilds to wrong data that is a valid codeword with a
+       valid CRC, so the final release check passes and wrong data is released OK.
+     - critical
+     - None in the block: the XOR of valid codewords is always valid, and the block has no
+       stripe identity to compare. The interface states the limit, and firmware must check
+       the rebuilt codeword's metadata.
+     - top_rebuild_member_fail (a parity page from another stripe is released OK, as the
+       model says)
+   * - R3-9
+     - A soft packet is short, and the next sense of the same read is looked up before the
+       failure takes effect. It is accepted and discarded, and STRAY_COUNT counts one packet
+       fewer than the rule for late packets gives.
+     - minor
+     - The interface states that either outcome may happen for that one packet.
+     - top_soft_faults_no_rebuild, top_soft_faults
