@@ -1,6 +1,7 @@
 // Recovery sequencer: walks each job's escalation ladder, one event per cycle.
 
 `include "pls_defs.vh"
+`include "pls_seq_row.vh"
 
 /* verilator lint_off UNUSEDPARAM */
 // The sequencer has no datapath, and the sizes are kept for a common parameter list.
@@ -123,61 +124,55 @@ module pls_seq #(
     output wire                    s_rdone_ready,
     input  wire [  `PLS_TAG_W-1:0] s_rdone_tag,
     input  wire                    s_rdone_pass,
-    input  wire [`PLS_FLIPS_W-1:0] s_rdone_flips
+    input  wire [`PLS_FLIPS_W-1:0] s_rdone_flips,
+    output wire                    m_rel_member,
+
+    // REBUILD
+    output wire                     m_rbreq_valid,
+    input  wire                     m_rbreq_ready,
+    output wire [   `PLS_TAG_W-1:0] m_rbreq_tag,
+    output wire [   `PLS_DIE_W-1:0] m_rbreq_die,
+    output wire [    `PLS_DIES-1:0] m_rbreq_mask,
+    input  wire                     s_mstart_valid,
+    output wire                     s_mstart_ready,
+    input  wire [   `PLS_TAG_W-1:0] s_mstart_tag,
+    input  wire [   `PLS_DIE_W-1:0] s_mstart_die,
+    output wire                     m_mdone_valid,
+    input  wire                     m_mdone_ready,
+    output wire [   `PLS_TAG_W-1:0] m_mdone_tag,
+    output wire [`PLS_STATUS_W-1:0] m_mdone_status,
+    output wire [ `PLS_FLIPS_W-1:0] m_mdone_flips,
+    input  wire                     s_rbdone_valid,
+    output wire                     s_rbdone_ready,
+    input  wire [   `PLS_TAG_W-1:0] s_rbdone_tag,
+    input  wire [`PLS_STATUS_W-1:0] s_rbdone_status,
+    input  wire [ `PLS_FLIPS_W-1:0] s_rbdone_flips
 );
 
-  // EVENT KINDS
-  // Grant events and the wait phase belong to the soft-plane and rebuild wait queues.
-  /* verilator lint_off UNUSEDPARAM */
-  localparam [2:0] EV_NEW = 3'd0;
-  localparam [2:0] EV_RESULT = 3'd1;
-  localparam [2:0] EV_DECODE = 3'd2;
-  localparam [2:0] EV_RELEASE = 3'd3;
-  localparam [2:0] EV_TIMER = 3'd4;  // timeout or malformed packet
-  localparam [2:0] EV_GRANT = 3'd5;  // raised by the soft-plane and rebuild wait queues
-
-  // JOB PHASES
-  localparam [2:0] PH_IDLE = 3'd0;
-  localparam [2:0] PH_READ = 3'd1;
-  localparam [2:0] PH_DECODE = 3'd2;
-  localparam [2:0] PH_RELEASE = 3'd3;
-  localparam [2:0] PH_WAIT = 3'd4;  // in a soft-plane or rebuild wait queue
-  /* verilator lint_on UNUSEDPARAM */
-
-  // READ-ID COMMANDS
-  localparam [1:0] CMD_ISSUE = 2'd0;
-  localparam [1:0] CMD_ABANDON = 2'd1;
-  localparam [1:0] CMD_CLEAR_FAIL = 2'd2;
-
-  // JOB STATE FIELDS
-  localparam integer J_PHASE = 0;
-  localparam integer J_STEP = 3;
-  localparam integer J_DIE = 5;
-  localparam integer J_CLASS = 10;
-  localparam integer J_ENTRY = 12;
-  localparam integer J_WALK = 17;
-  localparam integer J_READS = 22;
-  localparam integer J_SLOT = 33;
-  localparam integer J_CORE = 36;
-  localparam integer J_HALF = 38;
-  localparam integer J_GEN = 39;
-  localparam integer J_BEST_WEIGHT = 41;
-  localparam integer J_BEST_ENTRY = 57;
-  localparam integer JOB_W = 62;
+  // BUILD
+`ifdef PLS_NO_SOFT
+  localparam SOFT_BUILT = 1'b0;
+`else
+  localparam SOFT_BUILT = 1'b1;
+`endif
 
   // QUEUES
   localparam integer FIN_DEPTH = 4;
   localparam integer FIN_ADDR_W = 2;
   localparam integer FIN_W = `PLS_TAG_W + `PLS_STATUS_W + `PLS_STEP_W + `PLS_READS_W + `PLS_FLIPS_W;
+  localparam integer MDONE_DEPTH = 4;
+  localparam integer MDONE_ADDR_W = 2;
+  localparam integer MDONE_W = `PLS_TAG_W + `PLS_STATUS_W + `PLS_FLIPS_W;
+  localparam integer RBREQ_DEPTH = `PLS_TAGS;  // one request per tag at most
+  localparam integer RBREQ_ADDR_W = `PLS_TAG_W;
+  localparam integer RBREQ_W = `PLS_TAG_W + `PLS_DIE_W + `PLS_DIES;
   localparam integer SLOT_QUEUE_DEPTH = `PLS_SLOTS;  // one request per slot at most
   localparam integer SLOT_QUEUE_ADDR_W = `PLS_SLOT_W;
-  localparam integer DEC_W = `PLS_TAG_W + `PLS_SLOT_W + `PLS_CLASS_W;
-  localparam integer REL_W = `PLS_TAG_W + 1 + `PLS_SLOT_W + `PLS_CORE_W + 1;
+  localparam integer DEC_W = `PLS_TAG_W + `PLS_SLOT_W + 1 + 1 + `PLS_CLASS_W + 1;
+  localparam integer REL_W = `PLS_TAG_W + 1 + `PLS_SLOT_W + `PLS_CORE_W + 1 + 1;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Soft, rebuild and statistics inputs are taken by the steps that are not built yet.
-  wire unused_inputs = cfg_enable ^ cfg_soft_en ^ cfg_rebuild_en ^ (^cfg_stripe_mask)
-      ^ (^lookup_class) ^ (^s_dd_layers);
+  wire unused_inputs = cfg_enable ^ (^lookup_class) ^ (^s_dd_layers);
   /* verilator lint_on UNUSEDSIGNAL */
 
   // E0 ARBITRATION
@@ -186,7 +181,11 @@ module pls_seq #(
   wire [`PLS_TAG_W-1:0] timer_ev_tag;
   wire [`PLS_GEN_W-1:0] timer_ev_gen;
   wire timer_ev_ready;
+  wire grant_ev_valid;
+  wire [`PLS_TAG_W-1:0] grant_ev_tag;
+  wire grant_ev_ready;
   wire [FIN_ADDR_W:0] fin_level;
+  wire [MDONE_ADDR_W:0] mdone_level;
   wire fin_stall;
   wire hold;
   wire e1_advance;
@@ -194,6 +193,9 @@ module pls_seq #(
   wire take_timer;
   wire take_release;
   wire take_decode;
+  wire take_rbdone;
+  wire take_mstart;
+  wire take_grant;
   wire take_result;
   wire take_new;
   wire e0_load;
@@ -217,41 +219,58 @@ module pls_seq #(
   reg e1_dd_converged_reg;
   reg e1_rdone_pass_reg;
   reg [`PLS_FLIPS_W-1:0] e1_rdone_flips_reg;
+  reg [`PLS_STATUS_W-1:0] e1_rb_status_reg;
+  reg [`PLS_FLIPS_W-1:0] e1_rb_flips_reg;
   reg [`PLS_DIE_W-1:0] e1_new_die_reg;
   reg [`PLS_CLASS_W-1:0] e1_new_class_reg;
 
-  // The fin queue must take what E1 and E2 may still push.
-  assign fin_stall = fin_level > FIN_DEPTH[FIN_ADDR_W:0] - 3'd3;
+  // The fin and mdone queues must take what E1 and E2 may still push.
+  assign fin_stall = fin_level > FIN_DEPTH[FIN_ADDR_W:0] - 3'd3
+      || mdone_level > MDONE_DEPTH[MDONE_ADDR_W:0] - 3'd3;
   assign e1_advance = !e1_valid_reg || !hold;
   assign e0_open = rst_n && e1_advance && !fin_stall;
   assign take_timer = e0_open && timer_ev_valid;
   assign take_release = e0_open && !timer_ev_valid && s_rdone_valid;
   assign take_decode = e0_open && !timer_ev_valid && !s_rdone_valid && s_dd_valid;
-  assign take_result = e0_open && !timer_ev_valid && !s_rdone_valid && !s_dd_valid && s_res_valid;
-  assign take_new       = e0_open && !timer_ev_valid && !s_rdone_valid && !s_dd_valid
-      && !s_res_valid && s_new_valid;
-  assign e0_load = take_timer || take_release || take_decode || take_result || take_new;
+  assign take_rbdone = s_rbdone_ready && s_rbdone_valid;
+  assign take_mstart = s_mstart_ready && s_mstart_valid;
+  assign take_grant = grant_ev_ready && grant_ev_valid;
+  assign take_result = s_res_ready && s_res_valid;
+  assign take_new = s_new_ready && s_new_valid;
+  assign e0_load = take_timer || take_release || take_decode || take_rbdone || take_mstart
+      || take_grant || take_result || take_new;
   assign timer_ev_ready = take_timer;
   assign s_rdone_ready = rst_n && e0_open && !timer_ev_valid;
   assign s_dd_ready = rst_n && e0_open && !timer_ev_valid && !s_rdone_valid;
-  assign s_res_ready = rst_n && e0_open && !timer_ev_valid && !s_rdone_valid && !s_dd_valid;
-  assign s_new_ready    = rst_n && e0_open && !timer_ev_valid && !s_rdone_valid && !s_dd_valid
-      && !s_res_valid;
+  assign s_rbdone_ready = s_dd_ready && !s_dd_valid;
+  assign s_mstart_ready = s_rbdone_ready && !s_rbdone_valid;
+  assign grant_ev_ready = s_mstart_ready && !s_mstart_valid;
+  assign s_res_ready = grant_ev_ready && !grant_ev_valid;
+  assign s_new_ready = s_res_ready && !s_res_valid;
 
   always @* begin
-    e0_kind = EV_NEW;
+    e0_kind = `PLS_EV_NEW;
     e0_tag  = s_new_tag;
     if (timer_ev_valid) begin
-      e0_kind = EV_TIMER;
+      e0_kind = `PLS_EV_TIMER;
       e0_tag  = timer_ev_tag;
     end else if (s_rdone_valid) begin
-      e0_kind = EV_RELEASE;
+      e0_kind = `PLS_EV_RELEASE;
       e0_tag  = s_rdone_tag;
     end else if (s_dd_valid) begin
-      e0_kind = EV_DECODE;
+      e0_kind = `PLS_EV_DECODE;
       e0_tag  = s_dd_tag;
+    end else if (s_rbdone_valid) begin
+      e0_kind = `PLS_EV_RBDONE;
+      e0_tag  = s_rbdone_tag;
+    end else if (s_mstart_valid) begin
+      e0_kind = `PLS_EV_MSTART;
+      e0_tag  = s_mstart_tag;
+    end else if (grant_ev_valid) begin
+      e0_kind = `PLS_EV_GRANT;
+      e0_tag  = grant_ev_tag;
     end else if (s_res_valid) begin
-      e0_kind = EV_RESULT;
+      e0_kind = `PLS_EV_RESULT;
       e0_tag  = s_res_rid[`PLS_TAG_W-1:0];
     end
   end
@@ -264,7 +283,7 @@ module pls_seq #(
     end
   end
 
-  // Thresholds are compared as the result is taken.
+  // Thresholds are compared as the result is taken. A member start uses the new-job die.
   always @(posedge clk) begin
     if (e0_load) begin
       e1_kind_reg         <= e0_kind;
@@ -283,7 +302,9 @@ module pls_seq #(
       e1_dd_converged_reg <= s_dd_reason == `PLS_STOP_CONVERGED;
       e1_rdone_pass_reg   <= s_rdone_pass;
       e1_rdone_flips_reg  <= s_rdone_flips;
-      e1_new_die_reg      <= s_new_die;
+      e1_rb_status_reg    <= s_rbdone_status;
+      e1_rb_flips_reg     <= s_rbdone_flips;
+      e1_new_die_reg      <= take_mstart ? s_mstart_die : s_new_die;
       e1_new_class_reg    <= s_new_class;
     end
   end
@@ -293,21 +314,21 @@ module pls_seq #(
   // captured while held, from the write of the cycle before, or from the table, in that order.
   reg                   e2_we_reg;
   reg  [`PLS_TAG_W-1:0] e2_tag_reg;
-  reg  [     JOB_W-1:0] e2_job_reg;
+  reg  [`PLS_ROW_W-1:0] e2_job_reg;
   reg                   w_valid_reg;
   reg  [`PLS_TAG_W-1:0] w_tag_reg;
-  reg  [     JOB_W-1:0] w_job_reg;
+  reg  [`PLS_ROW_W-1:0] w_job_reg;
   reg                   cap_valid_reg;
-  reg  [     JOB_W-1:0] cap_job_reg;
-  wire [     JOB_W-1:0] job_rd_data;
+  reg  [`PLS_ROW_W-1:0] cap_job_reg;
+  wire [`PLS_ROW_W-1:0] job_rd_data;
   wire                  job_rd_en;
-  reg  [     JOB_W-1:0] job_cur;
+  reg  [`PLS_ROW_W-1:0] job_cur;
 
   // A read of the entry being written is left out and served by the write-back copy.
   assign job_rd_en = e0_load && !(e2_we_reg && e2_tag_reg == e0_tag);
 
   pls_ram_1r1w #(
-      .WIDTH (JOB_W),
+      .WIDTH (`PLS_ROW_W),
       .DEPTH (`PLS_TAGS),
       .ADDR_W(`PLS_TAG_W)
   ) u_job_table (
@@ -349,14 +370,6 @@ module pls_seq #(
   end
 
   // E1 DECISION
-  wire [2:0] cur_phase = job_cur[J_PHASE+:3];
-  wire [`PLS_STEP_W-1:0] cur_step = job_cur[J_STEP+:`PLS_STEP_W];
-  wire [`PLS_ENTRY_W-1:0] cur_entry = job_cur[J_ENTRY+:`PLS_ENTRY_W];
-  wire [`PLS_ENTRY_W-1:0] cur_walk = job_cur[J_WALK+:`PLS_ENTRY_W];
-  wire [`PLS_SLOT_W-1:0] cur_slot = job_cur[J_SLOT+:`PLS_SLOT_W];
-  wire [`PLS_GEN_W-1:0] cur_gen = job_cur[J_GEN+:`PLS_GEN_W];
-  wire [`PLS_WEIGHT_W-1:0] cur_best_weight = job_cur[J_BEST_WEIGHT+:`PLS_WEIGHT_W];
-
   wire view_outstanding;
   wire [`PLS_GEN_W-1:0] view_gen;
   wire view_fail;
@@ -364,187 +377,94 @@ module pls_seq #(
   wire [`PLS_GEN_W-1:0] view_issue_gen;
   wire [`PLS_ENTRY_W-1:0] new_sticky = sticky_table[e1_new_die_reg*`PLS_ENTRY_W+:`PLS_ENTRY_W];
   wire e1_active = e1_valid_reg && !hold;
-  wire read_live = (cur_phase == PH_READ) && (cur_gen == e1_gen_reg);
+  wire [`PLS_SLOT_W-1:0] grant_slot;
+  wire grant_set;
   reg [`PLS_CLASS_W*`PLS_TAGS-1:0] rclass_reg;
 
-  reg [JOB_W-1:0] nx_job;
-  reg nx_we;
-  reg start_read;
-  reg step_failed;
-  reg fin_push;
-  reg [`PLS_STATUS_W-1:0] fin_status;
-  reg [`PLS_FLIPS_W-1:0] fin_flips;
-  reg read_push;
-  reg dec_push;
-  reg rel_push;
-  reg rel_bypass;
-  reg discard;
-  reg sticky_write;
-  reg no_read_id;
-  reg rid_cmd_valid;
-  reg [1:0] rid_cmd_op;
-  reg slot_release;
-  reg [`PLS_SLOT_W-1:0] slot_release_slot;
+  wire [`PLS_ROW_W-1:0] nx_job;
+  wire nx_we;
+  wire fin_push;
+  wire [`PLS_STATUS_W-1:0] fin_status;
+  wire [`PLS_STEP_W-1:0] fin_step;
+  wire [`PLS_FLIPS_W-1:0] fin_flips;
+  wire mdone_push;
+  wire [`PLS_STATUS_W-1:0] end_status;
+  wire [`PLS_FLIPS_W-1:0] end_flips;
+  wire read_push;
+  wire dec_push;
+  wire rel_push;
+  wire rel_bypass;
+  wire discard;
+  wire sticky_write;
+  wire no_read_id;
+  wire wait_push;
+  wire rbreq_push;
+  wire grant_alloc;
+  wire grant_done;
+  wire rid_cmd_valid;
+  wire [1:0] rid_cmd_op;
+  wire result_done;
+  wire slot_release;
+  wire [`PLS_SLOT_W-1:0] slot_release_slot;
 
-  always @* begin
-    nx_job            = job_cur;
-    nx_we             = 1'b0;
-    start_read        = 1'b0;
-    step_failed       = 1'b0;
-    fin_push          = 1'b0;
-    fin_status        = `PLS_ST_OK;
-    fin_flips         = {`PLS_FLIPS_W{1'b0}};
-    read_push         = 1'b0;
-    dec_push          = 1'b0;
-    rel_push          = 1'b0;
-    rel_bypass        = 1'b0;
-    discard           = 1'b0;
-    sticky_write      = 1'b0;
-    no_read_id        = 1'b0;
-    rid_cmd_valid     = 1'b0;
-    rid_cmd_op        = CMD_ISSUE;
-    slot_release      = 1'b0;
-    slot_release_slot = e1_res_slot_reg;
-
-    case (e1_kind_reg)
-      EV_NEW: begin
-        nx_we = 1'b1;
-        nx_job = {JOB_W{1'b0}};
-        nx_job[J_STEP+:`PLS_STEP_W] = `PLS_STEP_STICKY;
-        nx_job[J_DIE+:`PLS_DIE_W] = e1_new_die_reg;
-        nx_job[J_CLASS+:`PLS_CLASS_W] = e1_new_class_reg;
-        nx_job[J_ENTRY+:`PLS_ENTRY_W] = new_sticky;
-        nx_job[J_BEST_WEIGHT+:`PLS_WEIGHT_W] = {`PLS_WEIGHT_W{1'b1}};
-        nx_job[J_BEST_ENTRY+:`PLS_ENTRY_W] = new_sticky;
-        start_read = 1'b1;
-      end
-
-      EV_RESULT: begin
-        if (!read_live) begin
-          // Result of a read whose job has already ended: only its slot is given back.
-          slot_release = e1_res_sense_reg == {`PLS_SENSE_W{1'b0}};
-        end else begin
-          nx_we = 1'b1;
-          nx_job[J_SLOT+:`PLS_SLOT_W] = e1_res_slot_reg;
-          if (!e1_res_good_reg) begin
-            slot_release = 1'b1;
-            fin_push = 1'b1;
-            fin_status = `PLS_ST_READ_ERROR;
-            if (view_outstanding && view_gen == e1_gen_reg) begin
-              rid_cmd_valid = 1'b1;
-              rid_cmd_op = CMD_ABANDON;
-            end
-          end else if (e1_res_erased_reg) begin
-            slot_release = 1'b1;
-            fin_push = 1'b1;
-            fin_status = `PLS_ST_ERASED;
-          end else begin
-            if (e1_res_weight_reg < cur_best_weight) begin
-              nx_job[J_BEST_WEIGHT+:`PLS_WEIGHT_W] = e1_res_weight_reg;
-              nx_job[J_BEST_ENTRY+:`PLS_ENTRY_W]   = cur_entry;
-            end
-            if (e1_res_zero_reg && e1_res_crc_ok_reg) begin
-              rel_push = 1'b1;
-              rel_bypass = 1'b1;
-              nx_job[J_PHASE+:3] = PH_RELEASE;
-            end else if (e1_res_zero_reg || e1_res_above_reg) begin
-              slot_release = 1'b1;
-              step_failed  = 1'b1;
-            end else begin
-              dec_push = 1'b1;
-              nx_job[J_PHASE+:3] = PH_DECODE;
-            end
-          end
-        end
-      end
-
-      EV_DECODE: begin
-        nx_we = 1'b1;
-        nx_job[J_CORE+:`PLS_CORE_W] = e1_dd_core_reg;
-        nx_job[J_HALF] = e1_dd_half_reg;
-        if (e1_dd_converged_reg) begin
-          rel_push = 1'b1;
-          nx_job[J_PHASE+:3] = PH_RELEASE;
-        end else begin
-          discard = 1'b1;
-          slot_release = 1'b1;
-          slot_release_slot = cur_slot;
-          step_failed = 1'b1;
-        end
-      end
-
-      EV_RELEASE: begin
-        nx_we = 1'b1;
-        slot_release = 1'b1;
-        slot_release_slot = cur_slot;
-        if (e1_rdone_pass_reg) begin
-          fin_push = 1'b1;
-          fin_status = `PLS_ST_OK;
-          fin_flips = e1_rdone_flips_reg;
-          sticky_write = (cur_step == `PLS_STEP_STICKY) || (cur_step == `PLS_STEP_RETRY);
-        end else begin
-          step_failed = 1'b1;
-        end
-      end
-
-      EV_TIMER: begin
-        if (view_fail && view_gen == e1_gen_reg) begin
-          rid_cmd_valid = 1'b1;
-          rid_cmd_op = CMD_CLEAR_FAIL;
-          if (read_live) begin
-            nx_we = 1'b1;
-            fin_push = 1'b1;
-            fin_status = `PLS_ST_READ_ERROR;
-          end
-        end else if (view_outstanding && view_gen == e1_gen_reg && read_live) begin
-          rid_cmd_valid = 1'b1;
-          rid_cmd_op = CMD_ABANDON;
-          nx_we = 1'b1;
-          fin_push = 1'b1;
-          fin_status = `PLS_ST_READ_ERROR;
-        end
-      end
-
-      default: begin
-        nx_job = job_cur;
-      end
-    endcase
-
-    // NEXT LADDER STEP
-    // The soft and rebuild steps are not built, so a ladder that reaches them ends here.
-    if (step_failed) begin
-      if ((cur_step == `PLS_STEP_STICKY || cur_step == `PLS_STEP_RETRY)
-          && cur_walk < cfg_retry_limit) begin
-        nx_job[J_STEP+:`PLS_STEP_W] = `PLS_STEP_RETRY;
-        nx_job[J_ENTRY+:`PLS_ENTRY_W] = cur_entry + 1'b1;
-        nx_job[J_WALK+:`PLS_ENTRY_W] = cur_walk + 1'b1;
-        start_read = 1'b1;
-      end else begin
-        fin_push   = 1'b1;
-        fin_status = `PLS_ST_UNCORRECTABLE;
-      end
-    end
-
-    // READ ISSUE
-    if (start_read) begin
-      if (view_issue_ok) begin
-        rid_cmd_valid = 1'b1;
-        rid_cmd_op = CMD_ISSUE;
-        read_push = 1'b1;
-        nx_job[J_PHASE+:3] = PH_READ;
-        nx_job[J_GEN+:`PLS_GEN_W] = view_issue_gen;
-        nx_job[J_READS+:`PLS_READS_W] = nx_job[J_READS+:`PLS_READS_W] + 1'b1;
-      end else begin
-        no_read_id = 1'b1;
-        fin_push   = 1'b1;
-        fin_status = `PLS_ST_READ_ERROR;
-      end
-    end
-
-    if (fin_push) begin
-      nx_job[J_PHASE+:3] = PH_IDLE;
-    end
-  end
+  pls_seq_decide u_decide (
+      .cfg_soft_en      (cfg_soft_en),
+      .cfg_rebuild_en   (cfg_rebuild_en),
+      .cfg_retry_limit  (cfg_retry_limit),
+      .kind             (e1_kind_reg),
+      .gen              (e1_gen_reg),
+      .res_sense        (e1_res_sense_reg),
+      .res_good         (e1_res_good_reg),
+      .res_slot         (e1_res_slot_reg),
+      .res_erased       (e1_res_erased_reg),
+      .res_zero         (e1_res_zero_reg),
+      .res_crc_ok       (e1_res_crc_ok_reg),
+      .res_above        (e1_res_above_reg),
+      .res_weight       (e1_res_weight_reg),
+      .dd_core          (e1_dd_core_reg),
+      .dd_half          (e1_dd_half_reg),
+      .dd_converged     (e1_dd_converged_reg),
+      .rdone_pass       (e1_rdone_pass_reg),
+      .rdone_flips      (e1_rdone_flips_reg),
+      .rb_status        (e1_rb_status_reg),
+      .rb_flips         (e1_rb_flips_reg),
+      .new_die          (e1_new_die_reg),
+      .new_class        (e1_new_class_reg),
+      .new_sticky       (new_sticky),
+      .grant_slot       (grant_slot),
+      .grant_set        (grant_set),
+      .job_cur          (job_cur),
+      .view_outstanding (view_outstanding),
+      .view_gen         (view_gen),
+      .view_fail        (view_fail),
+      .view_issue_ok    (view_issue_ok),
+      .view_issue_gen   (view_issue_gen),
+      .nx_job           (nx_job),
+      .nx_we            (nx_we),
+      .fin_push         (fin_push),
+      .fin_status       (fin_status),
+      .fin_step         (fin_step),
+      .fin_flips        (fin_flips),
+      .mdone_push       (mdone_push),
+      .end_status       (end_status),
+      .end_flips        (end_flips),
+      .read_push        (read_push),
+      .dec_push         (dec_push),
+      .rel_push         (rel_push),
+      .rel_bypass       (rel_bypass),
+      .discard          (discard),
+      .sticky_write     (sticky_write),
+      .no_read_id       (no_read_id),
+      .wait_push        (wait_push),
+      .rbreq_push       (rbreq_push),
+      .grant_alloc      (grant_alloc),
+      .grant_done       (grant_done),
+      .rid_cmd_valid    (rid_cmd_valid),
+      .rid_cmd_op       (rid_cmd_op),
+      .result_done      (result_done),
+      .slot_release     (slot_release),
+      .slot_release_slot(slot_release_slot)
+  );
 
   // E2 OUTPUT REGISTERS
   reg                     e2_fin_reg;
@@ -552,6 +472,9 @@ module pls_seq #(
   reg [  `PLS_STEP_W-1:0] e2_fin_step_reg;
   reg [ `PLS_READS_W-1:0] e2_fin_reads_reg;
   reg [ `PLS_FLIPS_W-1:0] e2_fin_flips_reg;
+  reg                     e2_mdone_reg;
+  reg [`PLS_STATUS_W-1:0] e2_mdone_status_reg;
+  reg [ `PLS_FLIPS_W-1:0] e2_mdone_flips_reg;
   reg                     e2_read_reg;
   reg [   `PLS_GEN_W-1:0] e2_read_gen_reg;
   reg [ `PLS_ENTRY_W-1:0] e2_read_entry_reg;
@@ -563,68 +486,93 @@ module pls_seq #(
   reg                     e2_discard_reg;
   reg                     e2_sticky_reg;
   reg                     e2_no_read_id_reg;
+  reg                     e2_wait_reg;
+  reg                     e2_rbreq_reg;
+  reg [    `PLS_DIES-1:0] e2_rbreq_mask_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       e2_we_reg         <= 1'b0;
       e2_fin_reg        <= 1'b0;
+      e2_mdone_reg      <= 1'b0;
       e2_read_reg       <= 1'b0;
       e2_dec_reg        <= 1'b0;
       e2_rel_reg        <= 1'b0;
       e2_discard_reg    <= 1'b0;
       e2_sticky_reg     <= 1'b0;
       e2_no_read_id_reg <= 1'b0;
+      e2_wait_reg       <= 1'b0;
+      e2_rbreq_reg      <= 1'b0;
     end else begin
       e2_we_reg         <= e1_active && nx_we;
       e2_fin_reg        <= e1_active && fin_push;
+      e2_mdone_reg      <= e1_active && mdone_push;
       e2_read_reg       <= e1_active && read_push;
       e2_dec_reg        <= e1_active && dec_push;
       e2_rel_reg        <= e1_active && rel_push;
       e2_discard_reg    <= e1_active && discard;
       e2_sticky_reg     <= e1_active && sticky_write;
       e2_no_read_id_reg <= e1_active && no_read_id;
+      e2_wait_reg       <= e1_active && wait_push;
+      e2_rbreq_reg      <= e1_active && rbreq_push;
     end
   end
 
+  // STRIPE_MASK is sampled as the ladder reaches the rebuild step.
   always @(posedge clk) begin
-    e2_tag_reg        <= e1_tag_reg;
-    e2_job_reg        <= nx_job;
-    e2_fin_status_reg <= fin_status;
-    e2_fin_step_reg   <= nx_job[J_STEP+:`PLS_STEP_W];
-    e2_fin_reads_reg  <= nx_job[J_READS+:`PLS_READS_W];
-    e2_fin_flips_reg  <= fin_flips;
-    e2_read_gen_reg   <= view_issue_gen;
-    e2_read_entry_reg <= nx_job[J_ENTRY+:`PLS_ENTRY_W];
-    e2_read_class_reg <= nx_job[J_CLASS+:`PLS_CLASS_W];
-    e2_dec_rclass_reg <= rclass_reg[e1_tag_reg*`PLS_CLASS_W+:`PLS_CLASS_W];
-    e2_rel_bypass_reg <= rel_bypass;
+    e2_tag_reg          <= e1_tag_reg;
+    e2_job_reg          <= nx_job;
+    e2_fin_status_reg   <= fin_status;
+    e2_fin_step_reg     <= fin_step;
+    e2_fin_reads_reg    <= nx_job[`PLS_ROW_READS+:`PLS_READS_W];
+    e2_fin_flips_reg    <= fin_flips;
+    e2_mdone_status_reg <= end_status;
+    e2_mdone_flips_reg  <= end_flips;
+    e2_read_gen_reg     <= view_issue_gen;
+    e2_read_entry_reg   <= nx_job[`PLS_ROW_ENTRY+:`PLS_ENTRY_W];
+    e2_read_class_reg   <= nx_job[`PLS_ROW_CLASS+:`PLS_CLASS_W];
+    e2_dec_rclass_reg   <= rclass_reg[e1_tag_reg*`PLS_CLASS_W+:`PLS_CLASS_W];
+    e2_rel_bypass_reg   <= rel_bypass;
+    e2_rbreq_mask_reg   <= cfg_stripe_mask;
   end
 
-  wire [`PLS_SLOT_W-1:0] e2_slot = e2_job_reg[J_SLOT+:`PLS_SLOT_W];
+  wire [`PLS_SLOT_W-1:0] e2_slot = e2_job_reg[`PLS_ROW_SLOT+:`PLS_SLOT_W];
+  wire [ `PLS_DIE_W-1:0] e2_die = e2_job_reg[`PLS_ROW_DIE+:`PLS_DIE_W];
+  wire                   e2_soft = e2_job_reg[`PLS_ROW_SOFT];
+  wire                   e2_set = e2_job_reg[`PLS_ROW_SET];
+  wire                   e2_member = e2_job_reg[`PLS_ROW_MEMBER];
 
   assign sticky_wr_en     = rst_n && e2_sticky_reg;
-  assign sticky_wr_die    = e2_job_reg[J_DIE+:`PLS_DIE_W];
-  assign sticky_wr_entry  = e2_job_reg[J_ENTRY+:`PLS_ENTRY_W];
+  assign sticky_wr_die    = e2_die;
+  assign sticky_wr_entry  = e2_job_reg[`PLS_ROW_ENTRY+:`PLS_ENTRY_W];
   assign err_no_read_id   = rst_n && e2_no_read_id_reg;
   assign hd_discard_valid = rst_n && e2_discard_reg;
-  assign hd_discard_core  = e2_job_reg[J_CORE+:`PLS_CORE_W];
-  assign hd_discard_half  = e2_job_reg[J_HALF];
+  assign hd_discard_core  = e2_job_reg[`PLS_ROW_CORE+:`PLS_CORE_W];
+  assign hd_discard_half  = e2_job_reg[`PLS_ROW_HALF];
 
-  // READ IDS AND SLOTS
-  wire [          `PLS_SLOTS-1:0] slot_free;
-  wire                            slot_alloc_valid;
-  wire [         `PLS_SLOT_W-1:0] slot_alloc_slot;
-  wire                            lookup_active;
-  wire [          `PLS_TAG_W-1:0] lookup_active_tag;
-  wire [           `PLS_TAGS-1:0] outstanding;
+  // READ IDS, SLOTS AND SETS
+  wire [`PLS_SLOTS-1:0] slot_free;
+  wire [`PLS_SOFT_SETS-1:0] set_free;
+  wire [`PLS_SLOTS-1:0] slot_claim;
+  wire slot_alloc_valid;
+  wire [`PLS_SLOT_W-1:0] slot_alloc_slot;
+  wire lookup_active;
+  wire [`PLS_TAG_W-1:0] lookup_active_tag;
+  wire [`PLS_TAGS-1:0] outstanding;
   wire [`PLS_TAGS*`PLS_GEN_W-1:0] gens;
-  wire                            fail_valid;
-  wire [          `PLS_TAG_W-1:0] fail_tag;
-  wire                            rid_issue = e1_active && rid_cmd_valid && rid_cmd_op == CMD_ISSUE;
+  wire fail_valid;
+  wire [`PLS_TAG_W-1:0] fail_tag;
+  wire rid_issue = e1_active && rid_cmd_valid && rid_cmd_op == `PLS_CMD_ISSUE;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire grant_ready;  // watched by the bound checker
+  wire [`PLS_TAG_W:0] wait_job_level;  // watched by the bound checker
+  wire [1:0] wait_member_level;  // watched by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // An event on the tag being looked up waits one cycle, so the lookup is applied first.
   assign hold = e1_valid_reg && lookup_active && lookup_active_tag == e1_tag_reg;
 
+  // A slot claimed by the wait queue head is hidden from the lookup, so the grant takes it.
   pls_seq_rid u_rid (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -638,7 +586,7 @@ module pls_seq #(
       .hdr_resp_set     (hdr_resp_set),
       .lookup_active    (lookup_active),
       .lookup_active_tag(lookup_active_tag),
-      .slot_free        (slot_free),
+      .slot_free        (slot_free & ~slot_claim),
       .slot_alloc_valid (slot_alloc_valid),
       .slot_alloc_slot  (slot_alloc_slot),
       .retire_valid     (retire_valid),
@@ -646,10 +594,10 @@ module pls_seq #(
       .cmd_valid        (e1_active && rid_cmd_valid),
       .cmd_tag          (e1_tag_reg),
       .cmd_op           (rid_cmd_op),
-      .cmd_soft         (1'b0),
-      .cmd_member       (1'b0),
-      .cmd_set          (1'b0),
-      .cmd_slot         ({`PLS_SLOT_W{1'b0}}),
+      .cmd_soft         (nx_job[`PLS_ROW_SOFT]),
+      .cmd_member       (nx_job[`PLS_ROW_MEMBER]),
+      .cmd_set          (nx_job[`PLS_ROW_SET]),
+      .cmd_slot         (nx_job[`PLS_ROW_SLOT+:`PLS_SLOT_W]),
       .view_outstanding (view_outstanding),
       .view_gen         (view_gen),
       .view_fail        (view_fail),
@@ -665,10 +613,39 @@ module pls_seq #(
       .clk          (clk),
       .rst_n        (rst_n),
       .free         (slot_free),
+      .set_free     (set_free),
       .alloc_valid  (slot_alloc_valid),
       .alloc_slot   (slot_alloc_slot),
+      .accept_valid (hdr_resp_valid && hdr_resp_action == `PLS_HDR_ACCEPT),
+      .accept_slot  (hdr_resp_slot),
+      .grant_valid  (e1_active && grant_alloc),
+      .grant_slot   (grant_slot),
+      .grant_set    (grant_set),
+      .result_valid (e1_active && result_done),
+      .result_slot  (e1_res_slot_reg),
       .release_valid(e1_active && slot_release),
       .release_slot (slot_release_slot)
+  );
+
+  // SOFT WAIT QUEUES
+  pls_seq_wait u_wait (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid  (SOFT_BUILT && e2_wait_reg),
+      .push_tag    (e2_tag_reg),
+      .push_member (e2_member),
+      .slot_free   (slot_free),
+      .set_free    (set_free),
+      .claim       (slot_claim),
+      .grant_slot  (grant_slot),
+      .grant_set   (grant_set),
+      .grant_ready (grant_ready),
+      .ev_valid    (grant_ev_valid),
+      .ev_ready    (grant_ev_ready),
+      .ev_tag      (grant_ev_tag),
+      .done        (e1_active && grant_done),
+      .job_level   (wait_job_level),
+      .member_level(wait_member_level)
   );
 
   // READ TIMER
@@ -710,7 +687,9 @@ module pls_seq #(
       .s_gen          (e2_read_gen_reg),
       .s_entry        (e2_read_entry_reg),
       .s_class        (e2_read_class_reg),
-      .s_soft         (1'b0),
+      .s_soft         (e2_soft),
+      .s_member       (e2_member),
+      .s_die          (e2_die),
       .rt_rd_en       (rt_rd_en),
       .rt_rd_class    (rt_rd_class),
       .rt_rd_entry    (rt_rd_entry),
@@ -756,10 +735,13 @@ module pls_seq #(
   // OUTPUT QUEUES
   /* verilator lint_off UNUSEDSIGNAL */
   wire                       fin_s_ready;  // the fin stall keeps room
+  wire                       mdone_s_ready;  // the fin stall keeps room
+  wire                       rbreq_s_ready;  // one request per tag at most
   wire                       dec_s_ready;  // one request per slot at most
   wire                       rel_s_ready;  // one request per slot at most
   wire [SLOT_QUEUE_ADDR_W:0] dec_level;  // watched by the bound checker
   wire [SLOT_QUEUE_ADDR_W:0] rel_level;  // watched by the bound checker
+  wire [     RBREQ_ADDR_W:0] rbreq_level;  // watched by the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
 
   pls_seq_fifo #(
@@ -779,6 +761,38 @@ module pls_seq #(
   );
 
   pls_seq_fifo #(
+      .WIDTH (MDONE_W),
+      .DEPTH (MDONE_DEPTH),
+      .ADDR_W(MDONE_ADDR_W)
+  ) u_mdone_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(e2_mdone_reg),
+      .s_ready(mdone_s_ready),
+      .s_data ({e2_tag_reg, e2_mdone_status_reg, e2_mdone_flips_reg}),
+      .m_valid(m_mdone_valid),
+      .m_ready(m_mdone_ready),
+      .m_data ({m_mdone_tag, m_mdone_status, m_mdone_flips}),
+      .level  (mdone_level)
+  );
+
+  pls_seq_fifo #(
+      .WIDTH (RBREQ_W),
+      .DEPTH (RBREQ_DEPTH),
+      .ADDR_W(RBREQ_ADDR_W)
+  ) u_rbreq_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(e2_rbreq_reg),
+      .s_ready(rbreq_s_ready),
+      .s_data ({e2_tag_reg, e2_die, e2_rbreq_mask_reg}),
+      .m_valid(m_rbreq_valid),
+      .m_ready(m_rbreq_ready),
+      .m_data ({m_rbreq_tag, m_rbreq_die, m_rbreq_mask}),
+      .level  (rbreq_level)
+  );
+
+  pls_seq_fifo #(
       .WIDTH (DEC_W),
       .DEPTH (SLOT_QUEUE_DEPTH),
       .ADDR_W(SLOT_QUEUE_ADDR_W)
@@ -787,31 +801,29 @@ module pls_seq #(
       .rst_n  (rst_n),
       .s_valid(e2_dec_reg),
       .s_ready(dec_s_ready),
-      .s_data ({e2_tag_reg, e2_slot, e2_dec_rclass_reg}),
+      .s_data ({e2_tag_reg, e2_slot, e2_soft, e2_set, e2_dec_rclass_reg, e2_member}),
       .m_valid(m_dec_valid),
       .m_ready(m_dec_ready),
-      .m_data ({m_dec_tag, m_dec_slot, m_dec_rclass}),
+      .m_data ({m_dec_tag, m_dec_slot, m_dec_soft, m_dec_set, m_dec_rclass, m_dec_member}),
       .level  (dec_level)
   );
-
-  assign m_dec_soft   = 1'b0;
-  assign m_dec_set    = 1'b0;
-  assign m_dec_member = 1'b0;
 
   pls_seq_fifo #(
       .WIDTH (REL_W),
       .DEPTH (SLOT_QUEUE_DEPTH),
       .ADDR_W(SLOT_QUEUE_ADDR_W)
   ) u_rel_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .s_valid(e2_rel_reg),
       .s_ready(rel_s_ready),
-      .s_data ({e2_tag_reg, e2_rel_bypass_reg, e2_slot, hd_discard_core, hd_discard_half}),
+      .s_data({
+        e2_tag_reg, e2_rel_bypass_reg, e2_slot, hd_discard_core, hd_discard_half, e2_member
+      }),
       .m_valid(m_rel_valid),
       .m_ready(m_rel_ready),
-      .m_data ({m_rel_tag, m_rel_bypass, m_rel_slot, m_rel_core, m_rel_half}),
-      .level  (rel_level)
+      .m_data({m_rel_tag, m_rel_bypass, m_rel_slot, m_rel_core, m_rel_half, m_rel_member}),
+      .level(rel_level)
   );
 
 endmodule

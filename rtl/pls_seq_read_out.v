@@ -14,6 +14,8 @@ module pls_seq_read_out (
     input wire [`PLS_ENTRY_W-1:0] s_entry,
     input wire [`PLS_CLASS_W-1:0] s_class,
     input wire                    s_soft,
+    input wire                    s_member,
+    input wire [  `PLS_DIE_W-1:0] s_die,     // member die
 
     // TABLE LOOKUPS
     output wire                      rt_rd_en,
@@ -53,7 +55,8 @@ module pls_seq_read_out (
   // One entry per tag is enough, because a job never has two reads outstanding.
   localparam integer QUEUE_DEPTH = `PLS_TAGS;
   localparam integer QUEUE_ADDR_W = `PLS_TAG_W;
-  localparam integer QUEUE_W = `PLS_TAG_W + `PLS_GEN_W + `PLS_ENTRY_W + `PLS_CLASS_W + 1;
+  localparam integer QUEUE_W = `PLS_TAG_W + `PLS_GEN_W + `PLS_ENTRY_W + `PLS_CLASS_W + 1 + 1
+      + `PLS_DIE_W;
 
   wire                    queue_valid;
   wire                    queue_pop;
@@ -63,10 +66,14 @@ module pls_seq_read_out (
   wire [`PLS_ENTRY_W-1:0] head_entry;
   wire [`PLS_CLASS_W-1:0] head_class;
   wire                    head_soft;
+  wire                    head_member;
+  wire [  `PLS_DIE_W-1:0] head_die;
   reg                     p1_valid_reg;
   reg  [  `PLS_TAG_W-1:0] p1_tag_reg;
   reg  [  `PLS_GEN_W-1:0] p1_gen_reg;
   reg                     p1_soft_reg;
+  reg                     p1_member_reg;
+  reg  [  `PLS_DIE_W-1:0] p1_die_reg;
   reg                     out_valid_reg;
   reg  [  `PLS_TAG_W-1:0] out_tag_reg;
   reg  [  `PLS_GEN_W-1:0] out_gen_reg;
@@ -85,14 +92,14 @@ module pls_seq_read_out (
       .rst_n  (rst_n),
       .s_valid(s_valid),
       .s_ready(queue_s_ready),
-      .s_data ({s_tag, s_gen, s_entry, s_class, s_soft}),
+      .s_data ({s_tag, s_gen, s_entry, s_class, s_soft, s_member, s_die}),
       .m_valid(queue_valid),
       .m_ready(queue_pop),
       .m_data (queue_data),
       .level  (queue_level)
   );
 
-  assign {head_tag, head_gen, head_entry, head_class, head_soft} = queue_data;
+  assign {head_tag, head_gen, head_entry, head_class, head_soft, head_member, head_die} = queue_data;
 
   // LOOKUP STAGE
   // A request leaves the queue only when the output register is free by the next cycle.
@@ -114,9 +121,11 @@ module pls_seq_read_out (
 
   always @(posedge clk) begin
     if (queue_pop) begin
-      p1_tag_reg  <= head_tag;
-      p1_gen_reg  <= head_gen;
+      p1_tag_reg <= head_tag;
+      p1_gen_reg <= head_gen;
       p1_soft_reg <= head_soft;
+      p1_member_reg <= head_member;
+      p1_die_reg <= head_die;
     end
   end
 
@@ -139,7 +148,7 @@ module pls_seq_read_out (
     if (p1_valid_reg) begin
       out_tag_reg     <= p1_tag_reg;
       out_gen_reg     <= p1_gen_reg;
-      m_rd_die        <= lookup_die;
+      m_rd_die        <= p1_member_reg ? p1_die_reg : lookup_die;
       m_rd_block      <= lookup_block;
       m_rd_page       <= lookup_page;
       m_rd_cw         <= lookup_cw;

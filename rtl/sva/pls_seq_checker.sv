@@ -33,6 +33,7 @@ module pls_seq_checker (
     input wire                      hdr_resp_valid,
     input wire [               1:0] hdr_resp_action,
     input wire [   `PLS_SLOT_W-1:0] hdr_resp_slot,
+    input wire                      hdr_resp_soft,
 
     // INTERNALS
     input wire                   rid_issue,
@@ -123,10 +124,11 @@ module pls_seq_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_alloc_valid |-> slot_free[slot_alloc_slot]);
 
+  // A hard read takes its slot at its first beat, slot 7 for a member and 0 to 6 otherwise.
   a_accept_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hdr_resp_valid && hdr_resp_action == `PLS_HDR_ACCEPT |-> slot_alloc_valid
-      && hdr_resp_slot == slot_alloc_slot && hdr_resp_slot != `PLS_MEMBER_SLOT);
+      hdr_resp_valid && hdr_resp_action == `PLS_HDR_ACCEPT && !hdr_resp_soft |-> slot_alloc_valid
+      && hdr_resp_slot == slot_alloc_slot);
 
   a_release_held_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -212,6 +214,7 @@ bind pls_seq pls_seq_checker u_checker (
     .hdr_resp_valid    (hdr_resp_valid),
     .hdr_resp_action   (hdr_resp_action),
     .hdr_resp_slot     (hdr_resp_slot),
+    .hdr_resp_soft     (hdr_resp_soft),
     .rid_issue         (rid_issue),
     .e1_tag            (e1_tag_reg),
     .issue_gen         (view_issue_gen),

@@ -1,1 +1,3 @@
+rtl/sva/pls_seq_slots_checker.sv
+rtl/sva/pls_seq_wait_checker.sv
 rtl/sva/pls_seq_checker.sv

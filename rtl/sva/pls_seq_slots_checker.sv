@@ -1,0 +1,124 @@
+// Ownership rules of the codeword slots and soft-plane sets.
+
+`include "pls_defs.vh"
+
+module pls_seq_slots_checker (
+    input wire clk,
+    input wire rst_n,
+    input wire [`PLS_SLOTS-1:0] free,
+    input wire [`PLS_SLOTS-1:0] pending,
+    input wire [`PLS_SOFT_SETS-1:0] set_free,
+    input wire [`PLS_SLOT_W-1:0] set_slot0,
+    input wire [`PLS_SLOT_W-1:0] set_slot1,
+    input wire [3*`PLS_SLOTS-1:0] flight,
+    input wire alloc_valid,
+    input wire [`PLS_SLOT_W-1:0] alloc_slot,
+    input wire accept_valid,
+    input wire [`PLS_SLOT_W-1:0] accept_slot,
+    input wire grant_valid,
+    input wire [`PLS_SLOT_W-1:0] grant_slot,
+    input wire grant_set,
+    input wire result_valid,
+    input wire [`PLS_SLOT_W-1:0] result_slot,
+    input wire release_valid,
+    input wire [`PLS_SLOT_W-1:0] release_slot
+);
+
+  // TAKING
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> free[alloc_slot]);
+
+  a_grant_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid |-> free[grant_slot] && set_free[grant_set]
+      && !(alloc_valid && alloc_slot == grant_slot));
+
+  a_accept_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept_valid |-> !free[accept_slot] || (alloc_valid && alloc_slot == accept_slot));
+
+  a_flight_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept_valid |-> flight[accept_slot*3+:3] != 3'd7);
+
+  a_flight_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid |-> flight[result_slot*3+:3] != 3'd0 || (accept_valid && accept_slot == result_slot));
+
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> !free[release_slot]);
+
+  // At most two soft reads hold sets, and a set is paired with a held slot.
+  a_set_pairs_held_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!set_free[0] |-> !free[set_slot0]) and (!set_free[1] |-> !free[set_slot1]));
+
+  a_sets_on_distinct_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) set_free == '0 |-> set_slot0 != set_slot1);
+
+  // FREEING
+  // Neither a slot nor its set frees while a packet written into the slot is unresolved.
+  genvar slot_index;
+  generate
+    for (slot_index = 0; slot_index < `PLS_SLOTS; slot_index = slot_index + 1) begin : g_slot
+      a_free_drained :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !free[slot_index] ##1 free[slot_index] |-> $past(
+          flight[slot_index*3+:3] == 3'd0 || (result_valid && result_slot == slot_index
+          && flight[slot_index*3+:3] == 3'd1)
+      ));
+
+      a_free_only_pending :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !free[slot_index] ##1 free[slot_index] |-> $past(
+          pending[slot_index] || (release_valid && release_slot == slot_index)
+      ));
+    end
+  endgenerate
+
+  a_set0_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) !set_free[0] ##1 set_free[0] |-> $past(
+      !free[set_slot0]
+  ) && free[$past(
+      set_slot0
+  )]);
+
+  a_set1_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) !set_free[1] ##1 set_free[1] |-> $past(
+      !free[set_slot1]
+  ) && free[$past(
+      set_slot1
+  )]);
+
+endmodule
+
+bind pls_seq_slots pls_seq_slots_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .free(free_reg),
+    .pending(pending_reg),
+    .set_free(set_free_reg),
+    .set_slot0(set_slot_reg[0]),
+    .set_slot1(set_slot_reg[1]),
+    .flight({
+      flight_reg[7],
+      flight_reg[6],
+      flight_reg[5],
+      flight_reg[4],
+      flight_reg[3],
+      flight_reg[2],
+      flight_reg[1],
+      flight_reg[0]
+    }),
+    .alloc_valid(alloc_valid),
+    .alloc_slot(alloc_slot),
+    .accept_valid(accept_valid),
+    .accept_slot(accept_slot),
+    .grant_valid(grant_valid),
+    .grant_slot(grant_slot),
+    .grant_set(grant_set),
+    .result_valid(result_valid),
+    .result_slot(result_slot),
+    .release_valid(release_valid),
+    .release_slot(release_slot)
+);

@@ -1,0 +1,132 @@
+// Order and resource rules of the soft wait queues.
+
+`include "pls_defs.vh"
+
+module pls_seq_wait_checker (
+    input wire clk,
+    input wire rst_n,
+    input wire push_valid,
+    input wire [`PLS_TAG_W-1:0] push_tag,
+    input wire push_member,
+    input wire [`PLS_SLOTS-1:0] slot_free,
+    input wire [`PLS_SOFT_SETS-1:0] set_free,
+    input wire [`PLS_SLOTS-1:0] claim,
+    input wire grant_ready,
+    input wire ev_valid,
+    input wire ev_ready,
+    input wire [`PLS_TAG_W-1:0] ev_tag,
+    input wire serve_member,
+    input wire busy,
+    input wire done,
+    input wire [`PLS_TAG_W:0] job_level,
+    input wire [1:0] member_level
+);
+
+  // SHADOW OF THE QUEUES
+  // Each waiting tag keeps the number of its push, so order is checked by comparison.
+  reg [`PLS_TAGS-1:0] waiting_reg;
+  reg [`PLS_TAGS-1:0] member_reg;
+  reg [15:0] stamp_reg[0:`PLS_TAGS-1];
+  reg [15:0] push_count_reg;
+  reg [`PLS_TAG_W-1:0] granted_tag_reg;
+  wire take = ev_valid && ev_ready;
+  integer tag_index;
+  integer waiting_jobs;
+  integer waiting_members;
+  reg older_waits;
+  reg member_waits;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_reg    <= {`PLS_TAGS{1'b0}};
+      member_reg     <= {`PLS_TAGS{1'b0}};
+      push_count_reg <= 16'd0;
+    end else begin
+      if (done) begin
+        waiting_reg[granted_tag_reg] <= 1'b0;
+      end
+      if (push_valid) begin
+        waiting_reg[push_tag] <= 1'b1;
+        member_reg[push_tag]  <= push_member;
+        stamp_reg[push_tag]   <= push_count_reg;
+        push_count_reg        <= push_count_reg + 16'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      granted_tag_reg <= ev_tag;
+    end
+  end
+
+  always @* begin
+    waiting_jobs = 0;
+    waiting_members = 0;
+    older_waits = 1'b0;
+    member_waits = 1'b0;
+    for (tag_index = 0; tag_index < `PLS_TAGS; tag_index = tag_index + 1) begin
+      if (waiting_reg[tag_index]) begin
+        if (member_reg[tag_index]) waiting_members = waiting_members + 1;
+        else waiting_jobs = waiting_jobs + 1;
+        member_waits = member_waits || member_reg[tag_index];
+        if (member_reg[tag_index] == member_reg[ev_tag]
+            && stamp_reg[tag_index] < stamp_reg[ev_tag]) begin
+          older_waits = 1'b1;
+        end
+      end
+    end
+  end
+
+  // NO LOSS, NO DUPLICATE, FIFO ORDER, MEMBERS FIRST
+  a_push_not_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> !waiting_reg[push_tag]);
+
+  a_levels_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_level == waiting_jobs && member_level == waiting_members);
+
+  a_grant_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take |-> waiting_reg[ev_tag] && member_reg[ev_tag] == serve_member);
+
+  a_grant_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> !older_waits);
+
+  a_members_first :
+  assert property (@(posedge clk) disable iff (!rst_n) take && !serve_member |-> !member_waits);
+
+  a_one_grant_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> !busy);
+
+  // RESOURCES
+  a_grant_has_resources :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_valid |-> grant_ready && (|set_free));
+
+  a_done_has_resources :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> busy && grant_ready);
+
+  a_claim_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (claim & ~slot_free) == '0);
+
+endmodule
+
+bind pls_seq_wait pls_seq_wait_checker u_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .push_valid  (push_valid),
+    .push_tag    (push_tag),
+    .push_member (push_member),
+    .slot_free   (slot_free),
+    .set_free    (set_free),
+    .claim       (claim),
+    .grant_ready (grant_ready),
+    .ev_valid    (ev_valid),
+    .ev_ready    (ev_ready),
+    .ev_tag      (ev_tag),
+    .serve_member(serve_member),
+    .busy        (busy_reg),
+    .done        (done),
+    .job_level   (job_level),
+    .member_level(member_level)
+);
