@@ -208,6 +208,7 @@ module pls_ldpc_top #(
   wire [                      `PLS_TAG_W-1:0] rdone_tag;
   wire                                        rdone_pass;
   wire [                    `PLS_FLIPS_W-1:0] rdone_flips;
+  wire                                        rel_member;
   wire                                        rel_hd_free_valid;
   wire [                     `PLS_CORE_W-1:0] rel_hd_free_core;
   wire                                        rel_hd_free_half;
@@ -578,8 +579,45 @@ module pls_ldpc_top #(
       .s_rdone_ready(rdone_ready),
       .s_rdone_tag(rdone_tag),
       .s_rdone_pass(rdone_pass),
-      .s_rdone_flips(rdone_flips)
+      .s_rdone_flips(rdone_flips),
+      .m_rel_member(rel_member),
+      .m_rbreq_valid(rbreq_valid),
+      .m_rbreq_ready(rbreq_ready),
+      .m_rbreq_tag(rbreq_tag),
+      .m_rbreq_die(rbreq_die),
+      .m_rbreq_mask(rbreq_mask),
+      .s_mstart_valid(mstart_valid),
+      .s_mstart_ready(mstart_ready),
+      .s_mstart_tag(mstart_tag),
+      .s_mstart_die(mstart_die),
+      .m_mdone_valid(mdone_valid),
+      .m_mdone_ready(mdone_ready),
+      .m_mdone_tag(mdone_tag),
+      .m_mdone_status(mdone_status),
+      .m_mdone_flips(mdone_flips),
+      .s_rbdone_valid(rbdone_valid),
+      .s_rbdone_ready(rbdone_ready),
+      .s_rbdone_tag(rbdone_tag),
+      .s_rbdone_status(rbdone_status),
+      .s_rbdone_flips(rbdone_flips)
   );
+
+  // REBUILD UNIT
+  // Idle stand-in: requests and member reports are taken and never answered.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_rebuild = rbreq_valid ^ (^rbreq_tag) ^ (^rbreq_die) ^ (^rbreq_mask) ^ mstart_ready
+      ^ mdone_valid ^ (^mdone_tag) ^ (^mdone_status) ^ (^mdone_flips) ^ rbdone_ready ^ rel_member;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rbreq_ready   = 1'b1;
+  assign mstart_valid  = 1'b0;
+  assign mstart_tag    = {`PLS_TAG_W{1'b0}};
+  assign mstart_die    = {`PLS_DIE_W{1'b0}};
+  assign mdone_ready   = 1'b1;
+  assign rbdone_valid  = 1'b0;
+  assign rbdone_tag    = {`PLS_TAG_W{1'b0}};
+  assign rbdone_status = `PLS_ST_UNCORRECTABLE;
+  assign rbdone_flips  = {`PLS_FLIPS_W{1'b0}};
 
   // INGEST SYNDROME UNIT
   pls_ingest #(
