@@ -20,8 +20,9 @@ module tb_seq;
   localparam int O_BAD_LENGTH = 11;
   localparam int OUTCOMES = 12;
   localparam int O_LATE = 12;  // packet looked up close to the timeout, never drawn at random
+  localparam int O_STREAM_LOST = 13;  // soft packet streams past the timeout, later ones lost
 
-  localparam int MAX_READS = 40;
+  localparam int MAX_READS = 160;
   localparam int FIN_BOUND = 16;  // cycles from the timer reaching its count to the completion
 
   logic clk = 1'b0;
@@ -127,6 +128,26 @@ module tb_seq;
   logic [        `PLS_TAG_W-1:0] s_rdone_tag = '0;
   logic                          s_rdone_pass = 1'b0;
   logic [      `PLS_FLIPS_W-1:0] s_rdone_flips = '0;
+  logic                          m_rel_member;
+  logic                          m_rbreq_valid;
+  logic                          m_rbreq_ready = 1'b1;
+  logic [        `PLS_TAG_W-1:0] m_rbreq_tag;
+  logic [        `PLS_DIE_W-1:0] m_rbreq_die;
+  logic [         `PLS_DIES-1:0] m_rbreq_mask;
+  logic                          s_mstart_valid = 1'b0;
+  logic                          s_mstart_ready;
+  logic [        `PLS_TAG_W-1:0] s_mstart_tag = '0;
+  logic [        `PLS_DIE_W-1:0] s_mstart_die = '0;
+  logic                          m_mdone_valid;
+  logic                          m_mdone_ready = 1'b1;
+  logic [        `PLS_TAG_W-1:0] m_mdone_tag;
+  logic [     `PLS_STATUS_W-1:0] m_mdone_status;
+  logic [      `PLS_FLIPS_W-1:0] m_mdone_flips;
+  logic                          s_rbdone_valid = 1'b0;
+  logic                          s_rbdone_ready;
+  logic [        `PLS_TAG_W-1:0] s_rbdone_tag = '0;
+  logic [     `PLS_STATUS_W-1:0] s_rbdone_status = '0;
+  logic [      `PLS_FLIPS_W-1:0] s_rbdone_flips = '0;
 
   pls_seq #(
       .Z(256),
@@ -230,7 +251,27 @@ module tb_seq;
       .s_rdone_ready(s_rdone_ready),
       .s_rdone_tag(s_rdone_tag),
       .s_rdone_pass(s_rdone_pass),
-      .s_rdone_flips(s_rdone_flips)
+      .s_rdone_flips(s_rdone_flips),
+      .m_rel_member(m_rel_member),
+      .m_rbreq_valid(m_rbreq_valid),
+      .m_rbreq_ready(m_rbreq_ready),
+      .m_rbreq_tag(m_rbreq_tag),
+      .m_rbreq_die(m_rbreq_die),
+      .m_rbreq_mask(m_rbreq_mask),
+      .s_mstart_valid(s_mstart_valid),
+      .s_mstart_ready(s_mstart_ready),
+      .s_mstart_tag(s_mstart_tag),
+      .s_mstart_die(s_mstart_die),
+      .m_mdone_valid(m_mdone_valid),
+      .m_mdone_ready(m_mdone_ready),
+      .m_mdone_tag(m_mdone_tag),
+      .m_mdone_status(m_mdone_status),
+      .m_mdone_flips(m_mdone_flips),
+      .s_rbdone_valid(s_rbdone_valid),
+      .s_rbdone_ready(s_rbdone_ready),
+      .s_rbdone_tag(s_rbdone_tag),
+      .s_rbdone_status(s_rbdone_status),
+      .s_rbdone_flips(s_rbdone_flips)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -265,6 +306,8 @@ module tb_seq;
   int fin_ready_pct = 100;
   int late_early = 4;  // a late packet comes this many cycles before the timeout at most
   int late_after = 12;
+  int soft_fault_sense = -1;  // sense of a faulty soft packet, -1 draws one
+  int stream_stall = 0;
 
   // ---------------------------------------------------------------------------------------
   // REGISTER FILE MODEL
@@ -354,6 +397,29 @@ module tb_seq;
   longint new_cycle[`PLS_TAGS];
   int new_sticky[`PLS_TAGS];
 
+  // Soft step and rebuild members
+  bit job_soft[`PLS_TAGS];  // the current or expected read is soft
+  int job_set[`PLS_TAGS];
+  int job_step[`PLS_TAGS];
+  int job_best_weight[`PLS_TAGS];
+  int job_best_entry[`PLS_TAGS];
+  int job_accepted[`PLS_TAGS];  // packets of the current read accepted
+  int job_fault_sense[`PLS_TAGS];
+  bit job_member[`PLS_TAGS];  // a member ladder runs
+  int job_mdie[`PLS_TAGS];
+  bit job_member_started[`PLS_TAGS];
+  bit job_expect_rbreq[`PLS_TAGS];
+  bit job_rebuilt[`PLS_TAGS];  // completion comes from the rebuild's end
+  int job_ladder_reads[`PLS_TAGS];
+  longint job_ladder_cycle[`PLS_TAGS];
+  int job_ladder_sticky[`PLS_TAGS];
+  int soft_reads_issued = 0;
+  int soft_reads_done = 0;
+  int members_started = 0;
+  int mdones_seen = 0;
+  int soft_waiting = 0;  // jobs between the soft step and their soft read request
+  int stream_results = 0;
+
   bit rid_out[`PLS_TAGS];
   int rid_gen[`PLS_TAGS];
   int rid_last[`PLS_TAGS];
@@ -370,10 +436,11 @@ module tb_seq;
     return -1;
   endfunction
 
-  function automatic int step_of(input int reads);
-    return (reads <= 1) ? `PLS_STEP_STICKY : `PLS_STEP_RETRY;
+  function automatic int fin_step_of(input int tag);
+    return job_member_started[tag] ? `PLS_STEP_REBUILD : job_step[tag];
   endfunction
 
+  // The end of a ladder: a completion for a job, a member report for a member.
   function automatic void expect_fin(input int tag, input int status, input int flips);
     if (job_expect_fin[tag]) fail($sformatf("tag %0d: second completion expected", tag));
     job_expect_fin[tag] = 1;
@@ -384,6 +451,7 @@ module tb_seq;
   // Next read of the ladder, or the end of the job.
   function automatic void issue_next(input int tag);
     if (next_gen(tag) < 0) begin
+      if (job_soft[tag]) soft_waiting--;
       job_expect_no_id[tag] = 1;
       no_id_expected++;
       expect_fin(tag, `PLS_ST_READ_ERROR, 0);
@@ -392,14 +460,38 @@ module tb_seq;
     end
   endfunction
 
+  // Ladder order: retry walk, soft read at the centre entry, rebuild.
   function automatic void step_failed(input int tag);
-    if (job_walk[tag] < int'(cfg_retry_limit)) begin
+    automatic bit walk = (job_step[tag] != `PLS_STEP_SOFT);
+    if (walk && job_walk[tag] < int'(cfg_retry_limit)) begin
       job_walk[tag]++;
+      job_step[tag] = `PLS_STEP_RETRY;
       job_entry[tag] = (job_entry[tag] + 1) % 32;
       issue_next(tag);
+    end else if (walk && cfg_soft_en) begin
+      job_step[tag] = `PLS_STEP_SOFT;
+      job_entry[tag] = job_best_entry[tag];
+      job_soft[tag] = 1;
+      soft_waiting++;
+      issue_next(tag);
+    end else if (!job_member[tag] && cfg_rebuild_en) begin
+      job_expect_rbreq[tag] = 1;
     end else begin
       expect_fin(tag, `PLS_ST_UNCORRECTABLE, 0);
     end
+  endfunction
+
+  function automatic void start_ladder(input int tag, input int die);
+    job_walk[tag] = 0;
+    job_step[tag] = `PLS_STEP_STICKY;
+    job_entry[tag] = sticky[die];
+    job_ladder_sticky[tag] = sticky[die];
+    job_best_weight[tag] = 1 << 20;
+    job_best_entry[tag] = sticky[die];
+    job_soft[tag] = 0;
+    job_ladder_reads[tag] = 0;
+    job_ladder_cycle[tag] = cycle;
+    job_slot[tag] = -1;
   endfunction
 
   function automatic void free_slot(input int tag);
@@ -436,8 +528,11 @@ module tb_seq;
       job_active[tag] = 1;
       job_script[tag] = request.script;
       job_reads[tag] = 0;
-      job_walk[tag] = 0;
-      job_entry[tag] = sticky[request.die];
+      start_ladder(tag, request.die);
+      job_member[tag] = 0;
+      job_member_started[tag] = 0;
+      job_expect_rbreq[tag] = 0;
+      job_rebuilt[tag] = 0;
       new_cycle[tag] = cycle;
       new_sticky[tag] = sticky[request.die];
       job_expect_read[tag] = 0;
@@ -475,6 +570,9 @@ module tb_seq;
     int sense;
     int outcome;
     bit late;
+    bit bad;  // wrong length
+    bit is_soft;
+    int busy;  // streaming cycles beyond the drawn ones
     longint ready_cycle;
   } packet_t;
   packet_t packets[$];
@@ -489,25 +587,26 @@ module tb_seq;
       if (!job_active[tag] || !job_expect_read[tag]) begin
         fail($sformatf("tag %0d: unexpected read request", tag));
       end else begin
+        automatic int die = job_member[tag] ? job_mdie[tag] : job_die[tag];
         if (job_reads[tag] == 0 && job_entry[tag] != new_sticky[tag]) begin
           fail($sformatf("tag %0d: start entry", tag));
         end
         if (m_rd_offsets !== table_offsets(job_class[tag], job_entry[tag])) begin
           // The sticky entry may have been rewritten by another job of the die between
-          // the new-job handshake and the issue.
-          if (!(job_reads[tag] == 0
-                && sticky_written_cycle[job_die[tag]] >= new_cycle[tag] - 1
+          // the start of the ladder and the issue.
+          if (!(job_ladder_reads[tag] == 0
+                && sticky_written_cycle[die] >= job_ladder_cycle[tag] - 1
                 && m_rd_offsets === table_offsets(
-                job_class[tag], sticky_written_value[job_die[tag]]))) begin
+                job_class[tag], sticky_written_value[die]))) begin
             fail($sformatf("tag %0d read %0d: offsets %h, expected entry %0d", tag,
                            job_reads[tag], m_rd_offsets, job_entry[tag]));
           end else begin
-            job_entry[tag] = sticky_written_value[job_die[tag]];
+            job_entry[tag] = sticky_written_value[die];
           end
         end
-        if (m_rd_die != job_die[tag] || m_rd_block != job_block[tag]
-            || m_rd_page != job_page[tag] || m_rd_cw != job_cw[tag] || m_rd_soft !== 1'b0
-            || m_rd_soft_delta != {`PLS_OFFSET_W{1'b0}}) begin
+        if (m_rd_die != die || m_rd_block != job_block[tag]
+            || m_rd_page != job_page[tag] || m_rd_cw != job_cw[tag] || m_rd_soft !== job_soft[tag]
+            || m_rd_soft_delta != (job_soft[tag] ? cfg_soft_delta : {`PLS_OFFSET_W{1'b0}})) begin
           fail($sformatf("tag %0d: read request fields", tag));
         end
         if (gen != expected_gen) begin
@@ -518,16 +617,46 @@ module tb_seq;
         rid_gen[tag] = gen;
         rid_last[tag] = gen;
         job_gen[tag] = gen;
+        job_accepted[tag] = 0;
         outcome = job_script[tag][job_reads[tag]];
+        if (job_soft[tag] && outcome == O_LATE) outcome = O_LOST;
+        if (!job_soft[tag] && outcome == O_STREAM_LOST) outcome = O_LOST;
         job_outcome[tag] = outcome;
         job_reads[tag]++;
-        if (outcome == O_LOST || outcome == O_LATE) begin
+        job_ladder_reads[tag]++;
+        if (outcome == O_LOST || outcome == O_LATE || outcome == O_STREAM_LOST) begin
           job_wait_timeout[tag] = 1;
           job_start_count[tag] = timer_count;
           job_reach_cycle[tag] = -1;
           expect_fin(tag, `PLS_ST_READ_ERROR, 0);
         end
-        if (outcome == O_LATE) begin
+        if (job_soft[tag]) begin
+          // Seven senses in order, cut at the fault sense for a faulty read.
+          automatic int fault = (soft_fault_sense >= 0) ? soft_fault_sense : $urandom_range(6);
+          automatic int last = 6;
+          automatic longint ready = cycle;
+          soft_waiting--;
+          soft_reads_issued++;
+          if (outcome == O_STREAM_LOST && fault == 6) fault = 5;
+          job_fault_sense[tag] = fault;
+          if (outcome == O_LOST) last = fault - 1;
+          else if (outcome inside {O_BAD_LENGTH, O_WRONG_SENSE, O_STREAM_LOST}) last = fault;
+          for (int sense = 0; sense <= last; sense++) begin
+            packet_t packet;
+            ready = ready + $urandom_range(1, 6);
+            packet.tag = tag;
+            packet.gen = gen;
+            packet.sense = sense;
+            packet.outcome = outcome;
+            packet.late = 0;
+            packet.bad = (sense == fault) && (outcome == O_BAD_LENGTH);
+            packet.is_soft = 1;
+            packet.busy = ((sense == fault) && (outcome == O_STREAM_LOST)) ? stream_stall : 0;
+            if ((sense == fault) && (outcome == O_WRONG_SENSE)) packet.sense = (sense + 1) % 7;
+            packet.ready_cycle = ready;
+            packets.push_back(packet);
+          end
+        end else if (outcome == O_LATE) begin
           // The packet races the timeout. Its payload is what the read gives if it wins.
           packet_t packet;
           automatic longint limit = (cfg_read_timeout == 0) ? 64'hFFFF_FFFF : cfg_read_timeout;
@@ -536,6 +665,9 @@ module tb_seq;
           packet.sense = 0;
           packet.outcome = ($urandom_range(1) == 0) ? O_DECODE_OK : O_ABOVE;
           packet.late = 1;
+          packet.bad = 0;
+          packet.is_soft = 0;
+          packet.busy = 0;
           packet.ready_cycle = cycle + limit + $urandom_range(0, late_early + late_after)
               - late_early;
           packets.push_back(packet);
@@ -546,6 +678,9 @@ module tb_seq;
           packet.sense = (outcome == O_WRONG_SENSE) ? 3 : 0;
           packet.outcome = outcome;
           packet.late = 0;
+          packet.bad = (outcome == O_BAD_LENGTH);
+          packet.is_soft = 0;
+          packet.busy = 0;
           packet.ready_cycle = cycle + $urandom_range(1, 12);
           packets.push_back(packet);
         end
@@ -561,6 +696,9 @@ module tb_seq;
     packet.sense = 0;
     packet.outcome = O_BYPASS;
     packet.late = 0;
+    packet.bad = 0;
+    packet.is_soft = 0;
+    packet.busy = 0;
     packet.ready_cycle = cycle;
     packets.push_back(packet);
   endtask
@@ -598,34 +736,85 @@ module tb_seq;
     echoes++;
   endtask
 
+  int result_weight;  // sense-0 weight of the result being offered
+
   task automatic fill_result(input packet_t packet, input int slot);
     automatic int outcome = packet.outcome;
-    s_res_rid    <= {`PLS_GEN_W'(packet.gen), `PLS_TAG_W'(packet.tag)};
-    s_res_sense  <= '0;
-    s_res_slot   <= `PLS_SLOT_W'(slot);
-    s_res_good   <= (outcome != O_BAD_LENGTH);
-    s_res_zeros  <= cfg_erased_threshold + 16'($urandom_range(1, 5000));
-    s_res_weight <= 16'($urandom_range(1, cfg_syn_ceiling - 1));
-    s_res_crc_ok <= 1'($urandom_range(1));
+    automatic int weight = $urandom_range(1, cfg_syn_ceiling - 1);
+    automatic int zeros = cfg_erased_threshold + $urandom_range(1, 5000);
+    automatic bit crc_ok = 1'($urandom_range(1));
     case (outcome)
       O_BYPASS: begin
-        s_res_weight <= '0;
-        s_res_crc_ok <= 1'b1;
+        weight = 0;
+        crc_ok = 1'b1;
       end
-      O_ERASED: s_res_zeros <= cfg_erased_threshold;
-      O_ERASED_LOW: s_res_zeros <= 16'($urandom_range(0, cfg_erased_threshold));
+      O_ERASED: zeros = cfg_erased_threshold;
+      O_ERASED_LOW: zeros = $urandom_range(0, cfg_erased_threshold);
       O_CRC_BAD: begin
-        s_res_weight <= '0;
-        s_res_crc_ok <= 1'b0;
+        weight = 0;
+        crc_ok = 1'b0;
       end
-      O_ABOVE: s_res_weight <= cfg_syn_ceiling + 1'b1;
-      O_AT_CEILING: s_res_weight <= cfg_syn_ceiling;
-      O_BAD_LENGTH: s_res_zeros <= 16'($urandom_range(0, cfg_erased_threshold));
+      O_ABOVE: weight = cfg_syn_ceiling + 1;
+      O_AT_CEILING: weight = cfg_syn_ceiling;
+      O_BAD_LENGTH: zeros = $urandom_range(0, cfg_erased_threshold);
       default: ;
     endcase
+    // Senses 1 to 6 report no weight, zero count or CRC.
+    if (packet.sense != 0) begin
+      weight = 0;
+      zeros  = 0;
+      crc_ok = 1'b0;
+    end
+    result_weight = weight;
+    s_res_rid    <= {`PLS_GEN_W'(packet.gen), `PLS_TAG_W'(packet.tag)};
+    s_res_sense  <= `PLS_SENSE_W'(packet.sense);
+    s_res_slot   <= `PLS_SLOT_W'(slot);
+    s_res_good   <= !packet.bad;
+    s_res_zeros  <= 16'(zeros);
+    s_res_weight <= 16'(weight);
+    s_res_crc_ok <= crc_ok;
   endtask
 
-  function automatic void result_taken(input int tag, input int outcome);
+  function automatic void result_taken(input packet_t packet, input int weight);
+    automatic int tag = packet.tag;
+    automatic int outcome = packet.outcome;
+    if (packet.is_soft) begin
+      // The packet that streamed past the timeout reports after its read was abandoned.
+      if (outcome == O_STREAM_LOST && packet.sense == job_fault_sense[tag]) begin
+        stream_results++;
+        if (job_slot[tag] >= 0) slot_held[job_slot[tag]] = 0;
+        return;
+      end
+      if (packet.bad) begin
+        free_slot(tag);
+        if (rid_out[tag] && rid_gen[tag] == packet.gen) begin
+          rid_out[tag] = 0;
+          rid_due[tag][packet.gen] = 7 - job_accepted[tag];
+        end
+        expect_fin(tag, `PLS_ST_READ_ERROR, 0);
+        return;
+      end
+      if (packet.sense != 6) return;
+      soft_reads_done++;
+      case (outcome)
+        O_BYPASS: job_expect_rel[tag] = 1;
+        O_ERASED, O_ERASED_LOW: begin
+          free_slot(tag);
+          expect_fin(tag, `PLS_ST_ERASED, 0);
+        end
+        O_CRC_BAD: begin
+          free_slot(tag);
+          step_failed(tag);
+        end
+        default: job_expect_dec[tag] = 1;
+      endcase
+      return;
+    end
+    if (outcome != O_ERASED && outcome != O_ERASED_LOW && !packet.bad
+        && weight < job_best_weight[tag]) begin
+      job_best_weight[tag] = weight;
+      job_best_entry[tag]  = job_entry[tag];
+    end
     case (outcome)
       O_BYPASS: job_expect_rel[tag] = 1;
       O_ERASED, O_ERASED_LOW: begin
@@ -688,8 +877,8 @@ module tb_seq;
       if (ingest_state == IN_ANSWER && !hdr_valid) begin
         automatic int tag = current.tag;
         automatic bit live = rid_out[tag] && rid_gen[tag] == current.gen;
-        automatic int expected = !live ? `PLS_HDR_DROP : (current.sense != 0) ? `PLS_HDR_FAIL
-            : `PLS_HDR_ACCEPT;
+        automatic int expected = !live ? `PLS_HDR_DROP
+            : (current.sense != job_accepted[tag]) ? `PLS_HDR_FAIL : `PLS_HDR_ACCEPT;
         automatic int held = 0;
         // A late packet is accepted unless the timeout was processed first, which is legal
         // only once the read has counted READ_TIMEOUT cycles.
@@ -710,7 +899,8 @@ module tb_seq;
         for (int slot = 0; slot < `PLS_MEMBER_SLOT; slot++) held += slot_held[slot];
         if (!hdr_resp_valid) fail("no header answer in the cycle after the lookup");
         if (expected == `PLS_HDR_ACCEPT && hdr_resp_action == `PLS_HDR_RETRY
-            && (held == `PLS_MEMBER_SLOT || cycle - slot_freed_cycle < 8)) begin
+            && !current.is_soft && (held == `PLS_MEMBER_SLOT || cycle - slot_freed_cycle < 8
+            || soft_waiting > 0 || job_member[tag])) begin
           retries++;
           ingest_state <= IN_BUSY;
           busy_left = 4;
@@ -726,19 +916,27 @@ module tb_seq;
           current_accepted = 0;
           case (expected)
             `PLS_HDR_ACCEPT: begin
-              if (hdr_resp_slot >= `PLS_MEMBER_SLOT || slot_held[hdr_resp_slot]) begin
+              if ((hdr_resp_slot == `PLS_MEMBER_SLOT) != job_member[tag]
+                  || (job_accepted[tag] == 0 && slot_held[hdr_resp_slot])) begin
                 fail($sformatf("tag %0d: slot %0d given while held", tag, hdr_resp_slot));
+              end
+              if (hdr_resp_soft !== current.is_soft) fail($sformatf("tag %0d: soft answer", tag));
+              if (current.is_soft && job_accepted[tag] > 0
+                  && (hdr_resp_slot != job_slot[tag] || hdr_resp_set != job_set[tag])) begin
+                fail($sformatf("tag %0d: soft sense %0d slot or set moved", tag, current.sense));
               end
               slot_held[hdr_resp_slot] = 1;
               job_slot[tag] = hdr_resp_slot;
+              if (current.is_soft) job_set[tag] = hdr_resp_set;
               current_slot = hdr_resp_slot;
               current_accepted = 1;
-              rid_out[tag] = 0;
+              job_accepted[tag]++;
+              if (job_accepted[tag] == (current.is_soft ? 7 : 1)) rid_out[tag] = 0;
             end
             `PLS_HDR_FAIL: begin
               fails++;
               rid_out[tag] = 0;
-              rid_due[tag][current.gen] = 1;
+              rid_due[tag][current.gen] = (current.is_soft ? 7 : 1) - job_accepted[tag];
               expect_fin(tag, `PLS_ST_READ_ERROR, 0);
             end
             default: begin
@@ -746,7 +944,7 @@ module tb_seq;
               if (rid_due[tag][current.gen] > 0) rid_due[tag][current.gen]--;
             end
           endcase
-          busy_left = $urandom_range(packet_min, packet_max);
+          busy_left = $urandom_range(packet_min, packet_max) + current.busy;
           ingest_state <= IN_BUSY;
         end
       end
@@ -758,7 +956,8 @@ module tb_seq;
           s_res_valid  <= 1'b1;
           ingest_state <= IN_RESULT;
           echo_delay = -1;
-          if ($urandom_range(99) < echo_pct && next_gen(current.tag) != current.gen) begin
+          if ($urandom_range(99) < echo_pct && next_gen(current.tag) != current.gen
+              && !current.is_soft) begin
             echo_delay = $urandom_range(0, 2);
           end
           if (echo_delay == 0) send_echo();
@@ -779,7 +978,7 @@ module tb_seq;
       end
       if (ingest_state == IN_RESULT && s_res_valid && s_res_ready) begin
         s_res_valid <= 1'b0;
-        result_taken(current.tag, current.outcome);
+        result_taken(current, result_weight);
         ingest_state <= IN_IDLE;
       end
     end
@@ -812,7 +1011,10 @@ module tb_seq;
           if (m_dec_rclass != table_rclass(job_class[tag], job_entry[tag])) begin
             fail($sformatf("tag %0d: retry class %0d", tag, m_dec_rclass));
           end
-          if (m_dec_soft || m_dec_set || m_dec_member) fail("decode kind bits");
+          if (m_dec_soft !== job_soft[tag] || m_dec_member !== job_member[tag]
+              || (job_soft[tag] && m_dec_set != job_set[tag])) begin
+            fail($sformatf("tag %0d: decode kind bits", tag));
+          end
         end
         job_expect_dec[tag] = 0;
         decodes++;
@@ -882,6 +1084,7 @@ module tb_seq;
         end else begin
           if (m_rel_bypass != bypass) fail($sformatf("tag %0d: release kind", tag));
           if (m_rel_slot != job_slot[tag]) fail($sformatf("tag %0d: release slot", tag));
+          if (m_rel_member !== job_member[tag]) fail($sformatf("tag %0d: release member", tag));
           if (!bypass && (m_rel_core != job_core[tag] || m_rel_half != job_half[tag])) begin
             fail($sformatf("tag %0d: release core or half", tag));
           end
@@ -947,49 +1150,203 @@ module tb_seq;
       automatic int tag = m_fin_tag;
       if (!job_active[tag]) begin
         fail($sformatf("completion of tag %0d with no job", tag));
-      end else if (!job_expect_fin[tag]) begin
+      end else if (!job_expect_fin[tag] || job_member[tag]) begin
         fail($sformatf("tag %0d: completion status %0d not expected yet", tag, m_fin_status));
       end else begin
         if (m_fin_status != job_exp_status[tag] || m_fin_flips != job_exp_flips[tag]
-            || m_fin_reads != job_reads[tag] || m_fin_step != step_of(
-            job_reads[tag] + job_expect_no_id[tag])) begin
+            || m_fin_reads != job_reads[tag] || m_fin_step != fin_step_of(tag)) begin
           fail($sformatf(
                "tag %0d: completion status %0d step %0d reads %0d flips %0d, expected %0d %0d %0d %0d",
                tag, m_fin_status, m_fin_step, m_fin_reads, m_fin_flips, job_exp_status[tag],
-               step_of(job_reads[tag] + job_expect_no_id[tag]), job_reads[tag],
-               job_exp_flips[tag]));
+               fin_step_of(tag), job_reads[tag], job_exp_flips[tag]));
         end
-        if (job_wait_timeout[tag] && check_fin_bound && job_reach_cycle[tag] >= 0
-            && cycle - job_reach_cycle[tag] > timeout_latency_max) begin
-          timeout_latency_max = cycle - job_reach_cycle[tag];
-        end
-        if (job_wait_timeout[tag] && job_reach_cycle[tag] < 0) begin
-          fail($sformatf("tag %0d: timed out before READ_TIMEOUT counted cycles", tag));
-        end
-        if (job_wait_timeout[tag] && !job_late_dropped[tag]) begin
-          rid_out[tag] = 0;
-          rid_due[tag][job_gen[tag]] = 1;
-        end
-        if (m_fin_status == `PLS_ST_OK) begin
-          automatic int die = job_die[tag];
-          automatic int found = -1;
-          foreach (sticky_unmatched[die][index]) begin
-            if (found < 0 && sticky_unmatched[die][index] == job_entry[tag]) found = index;
-          end
-          if (found < 0) begin
-            fail($sformatf("tag %0d: sticky entry of die %0d not written with %0d", tag, die,
-                           job_entry[tag]));
-          end else begin
-            sticky_unmatched[die].delete(found);
-          end
-        end
-        if (job_expect_read[tag] || job_expect_dec[tag] || job_expect_rel[tag]) begin
-          fail($sformatf("tag %0d: completed with work outstanding", tag));
-        end
+        close_ladder(tag, m_fin_status);
+        if (job_expect_rbreq[tag]) fail($sformatf("tag %0d: completed before rebuild", tag));
         status_count[m_fin_status]++;
       end
       job_active[tag] = 0;
       jobs_done++;
+    end
+
+    if (m_mdone_valid && m_mdone_ready) begin
+      automatic int tag = m_mdone_tag;
+      mdones_seen++;
+      if (!job_active[tag] || !job_member[tag] || !job_expect_fin[tag]) begin
+        fail($sformatf("tag %0d: member report status %0d not expected", tag, m_mdone_status));
+      end else begin
+        if (m_mdone_status != job_exp_status[tag] || m_mdone_flips != job_exp_flips[tag]) begin
+          fail($sformatf("tag %0d: member report status %0d flips %0d, expected %0d %0d", tag,
+                         m_mdone_status, m_mdone_flips, job_exp_status[tag],
+                         job_exp_flips[tag]));
+        end
+        close_ladder(tag, m_mdone_status);
+        rebuild_member_done(tag, m_mdone_status, m_mdone_flips);
+      end
+      job_expect_fin[tag] = 0;
+    end
+  end
+
+  // Bookkeeping of a ladder that ended: the read ID of a timed-out read, the sticky entry of
+  // an OK read and the work that must be over.
+  function automatic void close_ladder(input int tag, input int status);
+    automatic int die = job_member[tag] ? job_mdie[tag] : job_die[tag];
+    if (job_wait_timeout[tag] && check_fin_bound && job_reach_cycle[tag] >= 0
+        && cycle - job_reach_cycle[tag] > timeout_latency_max) begin
+      timeout_latency_max = cycle - job_reach_cycle[tag];
+    end
+    if (job_wait_timeout[tag] && job_reach_cycle[tag] < 0) begin
+      fail($sformatf("tag %0d: timed out before READ_TIMEOUT counted cycles", tag));
+    end
+    if (job_wait_timeout[tag] && !job_late_dropped[tag]) begin
+      rid_out[tag] = 0;
+      rid_due[tag][job_gen[tag]] = (job_soft[tag] ? 7 : 1) - job_accepted[tag];
+      if (job_soft[tag] && job_outcome[tag] != O_STREAM_LOST) free_slot(tag);
+    end
+    job_wait_timeout[tag] = 0;
+    if (status == `PLS_ST_OK && !job_rebuilt[tag]) begin
+      automatic int found = -1;
+      foreach (sticky_unmatched[die][index]) begin
+        if (found < 0 && sticky_unmatched[die][index] == job_entry[tag]) found = index;
+      end
+      if (found < 0) begin
+        fail($sformatf("tag %0d: sticky entry of die %0d not written with %0d", tag, die,
+                       job_entry[tag]));
+      end else begin
+        sticky_unmatched[die].delete(found);
+      end
+    end
+    if (job_expect_read[tag] || job_expect_dec[tag] || job_expect_rel[tag]) begin
+      fail($sformatf("tag %0d: ladder ended with work outstanding", tag));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // REBUILD UNIT
+  // One job at a time in request order. Members are the other dies of the mask, in increasing
+  // order. The final check is passed unless rebuild_final_fail is set.
+  typedef struct {
+    int tag;
+    int die;
+    logic [`PLS_DIES-1:0] mask;
+  } rebuild_request_t;
+  rebuild_request_t rebuild_queue[$];
+  bit rebuild_busy = 0;
+  int rebuild_tag;
+  int rebuild_members[$];
+  int rebuild_flips;
+  longint rebuild_go_cycle;
+  bit rebuild_final_fail = 0;
+  int rebuild_ready_pct = 100;
+  int rebuild_delay_max = 10;
+  int rebuild_requests = 0;
+  int rebuild_refused = 0;
+  int rebuild_order[$];  // tags in the order their rebuild requests arrived
+  typedef enum int {
+    RB_START,
+    RB_MEMBER,
+    RB_WAIT,
+    RB_DONE
+  } rebuild_next_t;
+  rebuild_next_t rebuild_next;
+  int rebuild_status;
+
+  function automatic void rebuild_member_done(input int tag, input int status, input int flips);
+    if (!rebuild_busy || tag != rebuild_tag) begin
+      fail($sformatf("tag %0d: member report outside its rebuild", tag));
+      return;
+    end
+    rebuild_go_cycle = cycle + $urandom_range(0, rebuild_delay_max);
+    if (status == `PLS_ST_OK) begin
+      rebuild_flips = (rebuild_flips + flips > 16'hFFFF) ? 16'hFFFF : rebuild_flips + flips;
+      if (rebuild_members.size() > 0) begin
+        rebuild_next = RB_MEMBER;
+      end else begin
+        rebuild_next = RB_DONE;
+        rebuild_status = rebuild_final_fail ? `PLS_ST_UNCORRECTABLE : `PLS_ST_OK;
+      end
+    end else begin
+      rebuild_next = RB_DONE;
+      rebuild_status = (status == `PLS_ST_READ_ERROR) ? `PLS_ST_READ_ERROR
+          : `PLS_ST_UNCORRECTABLE;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    m_rbreq_ready <= ($urandom_range(99) < rebuild_ready_pct);
+    if (!rst_n) begin
+      s_mstart_valid <= 1'b0;
+      s_rbdone_valid <= 1'b0;
+      rebuild_queue.delete();
+      rebuild_busy = 0;
+    end else begin
+      if (m_rbreq_valid && m_rbreq_ready) begin
+        automatic int tag = m_rbreq_tag;
+        automatic rebuild_request_t request;
+        if (!job_active[tag] || !job_expect_rbreq[tag]) begin
+          fail($sformatf("tag %0d: unexpected rebuild request", tag));
+        end else if (m_rbreq_die != job_die[tag] || m_rbreq_mask !== cfg_stripe_mask) begin
+          fail($sformatf("tag %0d: rebuild request die %0d mask %h", tag, m_rbreq_die,
+                         m_rbreq_mask));
+        end
+        job_expect_rbreq[tag] = 0;
+        request.tag = tag;
+        request.die = m_rbreq_die;
+        request.mask = m_rbreq_mask;
+        rebuild_queue.push_back(request);
+        rebuild_order.push_back(tag);
+        rebuild_requests++;
+      end
+      if (s_mstart_valid && s_mstart_ready) begin
+        automatic int tag = s_mstart_tag;
+        s_mstart_valid <= 1'b0;
+        job_member[tag] = 1;
+        job_member_started[tag] = 1;
+        job_mdie[tag] = s_mstart_die;
+        start_ladder(tag, s_mstart_die);
+        members_started++;
+        issue_next(tag);
+        rebuild_next = RB_WAIT;
+      end
+      if (s_rbdone_valid && s_rbdone_ready) begin
+        automatic int tag = s_rbdone_tag;
+        s_rbdone_valid <= 1'b0;
+        job_member[tag] = 0;
+        job_rebuilt[tag] = 1;
+        expect_fin(tag, s_rbdone_status, (s_rbdone_status == `PLS_ST_OK) ? s_rbdone_flips : 0);
+        rebuild_busy = 0;
+      end
+      if (!rebuild_busy && rebuild_queue.size() > 0) begin
+        automatic rebuild_request_t request = rebuild_queue.pop_front();
+        rebuild_busy = 1;
+        rebuild_tag = request.tag;
+        rebuild_flips = 0;
+        rebuild_members.delete();
+        for (int die = 0; die < `PLS_DIES; die++) begin
+          if (request.mask[die] && die != request.die) rebuild_members.push_back(die);
+        end
+        rebuild_go_cycle = cycle + $urandom_range(0, rebuild_delay_max);
+        if (!request.mask[request.die] || rebuild_members.size() == 0) begin
+          rebuild_refused++;
+          rebuild_next = RB_DONE;
+          rebuild_status = `PLS_ST_UNCORRECTABLE;
+        end else begin
+          rebuild_next = RB_MEMBER;
+        end
+      end
+      if (rebuild_busy && cycle >= rebuild_go_cycle && !s_mstart_valid && !s_rbdone_valid) begin
+        if (rebuild_next == RB_MEMBER) begin
+          s_mstart_valid <= 1'b1;
+          s_mstart_tag <= `PLS_TAG_W'(rebuild_tag);
+          s_mstart_die <= `PLS_DIE_W'(rebuild_members.pop_front());
+          rebuild_next = RB_WAIT;
+        end else if (rebuild_next == RB_DONE) begin
+          s_rbdone_valid <= 1'b1;
+          s_rbdone_tag <= `PLS_TAG_W'(rebuild_tag);
+          s_rbdone_status <= `PLS_STATUS_W'(rebuild_status);
+          s_rbdone_flips <= `PLS_FLIPS_W'(rebuild_flips);
+          rebuild_next = RB_WAIT;
+        end
+      end
     end
   end
 
@@ -1064,6 +1421,8 @@ module tb_seq;
     end
     for (int slot = 0; slot < `PLS_SLOTS; slot++) slot_held[slot] = 0;
     for (int die = 0; die < `PLS_DIES; die++) sticky_unmatched[die].delete();
+    soft_waiting = 0;
+    rebuild_order.delete();
   endtask
 
   task automatic apply_reset(input int cycles);
@@ -1309,6 +1668,9 @@ module tb_seq;
         packet.sense = 0;
         packet.outcome = O_BYPASS;
         packet.late = 0;
+        packet.bad = 0;
+        packet.is_soft = 0;
+        packet.busy = 0;
         packet.ready_cycle = cycle;
         packets.push_front(packet);
         strays++;
