@@ -92,7 +92,6 @@ module pls_seq_decide (
   wire [`PLS_SLOT_W-1:0] cur_slot = job_cur[`PLS_ROW_SLOT+:`PLS_SLOT_W];
   wire [`PLS_GEN_W-1:0] cur_gen = job_cur[`PLS_ROW_GEN+:`PLS_GEN_W];
   wire [`PLS_WEIGHT_W-1:0] cur_best_weight = job_cur[`PLS_ROW_BEST_WEIGHT+:`PLS_WEIGHT_W];
-  wire [`PLS_ENTRY_W-1:0] cur_best_entry = job_cur[`PLS_ROW_BEST_ENTRY+:`PLS_ENTRY_W];
   wire cur_soft = job_cur[`PLS_ROW_SOFT];
   wire cur_member = job_cur[`PLS_ROW_MEMBER];
   wire cur_member_read = job_cur[`PLS_ROW_MEMBER_READ];
@@ -317,7 +316,7 @@ module pls_seq_decide (
         start_read = 1'b1;
       end else if (walk_step && SOFT_BUILT && cfg_soft_en) begin
         nx_job[`PLS_ROW_STEP+:`PLS_STEP_W] = `PLS_STEP_SOFT;
-        nx_job[`PLS_ROW_ENTRY+:`PLS_ENTRY_W] = cur_best_entry;
+        nx_job[`PLS_ROW_ENTRY+:`PLS_ENTRY_W] = nx_job[`PLS_ROW_BEST_ENTRY+:`PLS_ENTRY_W];
         nx_job[`PLS_ROW_PHASE+:3] = `PLS_PH_WAIT;
         wait_push = 1'b1;
       end else if (!cur_member && REBUILD_BUILT && cfg_rebuild_en) begin

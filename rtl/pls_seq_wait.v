@@ -89,8 +89,9 @@ module pls_seq_wait (
 
   // HEAD AND RESOURCES
   // The queue in service is fixed from the grant event to its E1, so the claimed slot cannot
-  // move to the other queue while the grant is in flight.
-  assign serve_member = busy_reg ? busy_member_reg : member_valid;
+  // move to the other queue while the grant is in flight. A member still being fetched into
+  // the queue head already counts, so no job is granted ahead of it.
+  assign serve_member = busy_reg ? busy_member_reg : (member_level != 2'd0);
   assign head_valid   = serve_member ? member_valid : job_valid;
 
   always @* begin

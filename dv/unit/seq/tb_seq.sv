@@ -22,7 +22,7 @@ module tb_seq;
   localparam int O_LATE = 12;  // packet looked up close to the timeout, never drawn at random
   localparam int O_STREAM_LOST = 13;  // soft packet streams past the timeout, later ones lost
 
-  localparam int MAX_READS = 160;
+  localparam int MAX_READS = 1100;
   localparam int FIN_BOUND = 16;  // cycles from the timer reaching its count to the completion
 
   logic clk = 1'b0;
@@ -306,6 +306,7 @@ module tb_seq;
   int fin_ready_pct = 100;
   int late_early = 4;  // a late packet comes this many cycles before the timeout at most
   int late_after = 12;
+  int debug_tag = -1;
   int soft_fault_sense = -1;  // sense of a faulty soft packet, -1 draws one
   int stream_stall = 0;
 
@@ -413,6 +414,11 @@ module tb_seq;
   int job_ladder_reads[`PLS_TAGS];
   longint job_ladder_cycle[`PLS_TAGS];
   int job_ladder_sticky[`PLS_TAGS];
+  logic [`PLS_DIES-1:0] job_mask[`PLS_TAGS];  // STRIPE_MASK when the ladder reached rebuild
+  longint job_mask_cycle[`PLS_TAGS];
+  logic [`PLS_DIES-1:0] mask_before_change;
+  logic [`PLS_DIES-1:0] mask_after_change;
+  longint mask_changed_cycle = -100;
   int soft_reads_issued = 0;
   int soft_reads_done = 0;
   int members_started = 0;
@@ -469,6 +475,7 @@ module tb_seq;
       job_entry[tag] = (job_entry[tag] + 1) % 32;
       issue_next(tag);
     end else if (walk && cfg_soft_en) begin
+      if (!job_member[tag]) soft_order.push_back(tag);
       job_step[tag] = `PLS_STEP_SOFT;
       job_entry[tag] = job_best_entry[tag];
       job_soft[tag] = 1;
@@ -476,6 +483,8 @@ module tb_seq;
       issue_next(tag);
     end else if (!job_member[tag] && cfg_rebuild_en) begin
       job_expect_rbreq[tag] = 1;
+      job_mask[tag] = cfg_stripe_mask;
+      job_mask_cycle[tag] = cycle;
     end else begin
       expect_fin(tag, `PLS_ST_UNCORRECTABLE, 0);
     end
@@ -624,6 +633,7 @@ module tb_seq;
         job_outcome[tag] = outcome;
         job_reads[tag]++;
         job_ladder_reads[tag]++;
+        if (debug_tag == tag) $display("DBG %0d tag %0d read %0d outcome %0d soft %0d entry %0d member %0d", cycle, tag, job_reads[tag], outcome, job_soft[tag], job_entry[tag], job_member[tag]);
         if (outcome == O_LOST || outcome == O_LATE || outcome == O_STREAM_LOST) begin
           job_wait_timeout[tag] = 1;
           job_start_count[tag] = timer_count;
@@ -810,6 +820,7 @@ module tb_seq;
       endcase
       return;
     end
+    if (debug_tag == tag) $display("DBG %0d tag %0d result outcome %0d weight %0d entry %0d best %0d/%0d", cycle, tag, outcome, weight, job_entry[tag], job_best_weight[tag], job_best_entry[tag]);
     if (outcome != O_ERASED && outcome != O_ERASED_LOW && !packet.bad
         && weight < job_best_weight[tag]) begin
       job_best_weight[tag] = weight;
@@ -937,6 +948,7 @@ module tb_seq;
               fails++;
               rid_out[tag] = 0;
               rid_due[tag][current.gen] = (current.is_soft ? 7 : 1) - job_accepted[tag];
+              if (current.is_soft) free_slot(tag);
               expect_fin(tag, `PLS_ST_READ_ERROR, 0);
             end
             default: begin
@@ -1284,7 +1296,11 @@ module tb_seq;
         automatic rebuild_request_t request;
         if (!job_active[tag] || !job_expect_rbreq[tag]) begin
           fail($sformatf("tag %0d: unexpected rebuild request", tag));
-        end else if (m_rbreq_die != job_die[tag] || m_rbreq_mask !== cfg_stripe_mask) begin
+        end else if (m_rbreq_die != job_die[tag] || (m_rbreq_mask !== job_mask[tag]
+                     && !(job_mask_cycle[tag] - mask_changed_cycle <= 2
+                     && job_mask_cycle[tag] - mask_changed_cycle >= -2
+                     && (m_rbreq_mask === mask_before_change
+                     || m_rbreq_mask === mask_after_change)))) begin
           fail($sformatf("tag %0d: rebuild request die %0d mask %h", tag, m_rbreq_die,
                          m_rbreq_mask));
         end
@@ -1382,6 +1398,9 @@ module tb_seq;
     if (dut.take_timer) taken_tag = dut.timer_ev_tag;
     else if (s_rdone_valid && s_rdone_ready) taken_tag = s_rdone_tag;
     else if (s_dd_valid && s_dd_ready) taken_tag = s_dd_tag;
+    else if (s_rbdone_valid && s_rbdone_ready) taken_tag = s_rbdone_tag;
+    else if (s_mstart_valid && s_mstart_ready) taken_tag = s_mstart_tag;
+    else if (dut.take_grant) taken_tag = dut.grant_ev_tag;
     else if (s_res_valid && s_res_ready) taken_tag = s_res_rid[`PLS_TAG_W-1:0];
     else if (s_new_valid && s_new_ready) taken_tag = s_new_tag;
     if (rst_n && taken_tag >= 0) begin
@@ -1800,9 +1819,316 @@ module tb_seq;
   endtask
 
   // ---------------------------------------------------------------------------------------
+  // SOFT STEP AND REBUILD TESTS
+  function automatic void fill_walk(ref int outcomes[$], input int reads, input int outcome);
+    for (int index = 0; index < reads; index++) outcomes.push_back(outcome);
+  endfunction
+
+  // Soft read at the centre entry, decided on sense 6 from sense 0, for every result row.
+  task automatic test_soft_decisions();
+    int menu[$];
+    menu = '{O_BYPASS, O_DECODE_OK, O_ABOVE, O_AT_CEILING, O_ERASED, O_ERASED_LOW, O_CRC_BAD,
+             O_NO_CONVERGE, O_RELEASE_FAIL};
+    cfg_soft_en = 1;
+    cfg_retry_limit = 3;
+    foreach (menu[index]) begin
+      int outcomes[$];
+      // Hard reads fail with drawn weights, so the centre is one of the four entries.
+      for (int read = 0; read < 4; read++) outcomes.push_back(read % 2 ? O_NO_CONVERGE : O_RELEASE_FAIL);
+      outcomes.push_back(menu[index]);
+      submit(index, index, index % 4, outcomes);
+    end
+    wait_idle(40000);
+    // Weight above the ceiling on every hard read: the earliest of equal weights is the centre.
+    for (int tag = 10; tag < 14; tag++) begin
+      int outcomes[$];
+      fill_walk(outcomes, 4, O_ABOVE);
+      outcomes.push_back(O_DECODE_OK);
+      submit(tag, tag, tag % 4, outcomes);
+    end
+    wait_idle(40000);
+    // No retry walk: the soft read follows the sticky read.
+    cfg_retry_limit = 0;
+    submit(20, 20, 1, '{O_CRC_BAD, O_DECODE_OK});
+    submit(21, 21, 2, '{O_ABOVE, O_BYPASS});
+    wait_idle(20000);
+    // SOFT_EN off: the walk ends the job.
+    cfg_soft_en = 0;
+    cfg_retry_limit = 2;
+    submit(22, 22, 3, '{O_ABOVE, O_ABOVE, O_ABOVE});
+    wait_idle(20000);
+    if (soft_reads_done != 15) fail($sformatf("%0d soft reads decided", soft_reads_done));
+  endtask
+
+  // Malformed and wrong-index packets at sense 0, a middle sense and sense 6.
+  task automatic test_soft_faults();
+    int senses[$];
+    senses = '{0, 3, 6};
+    cfg_soft_en = 1;
+    cfg_retry_limit = 1;
+    cfg_read_timeout = 400;
+    foreach (senses[index]) begin
+      soft_fault_sense = senses[index];
+      submit(2 * index, 2 * index, 0, '{O_ABOVE, O_ABOVE, O_BAD_LENGTH});
+      wait_idle(20000);
+      submit(2 * index + 1, 2 * index + 1, 1, '{O_ABOVE, O_ABOVE, O_WRONG_SENSE});
+      wait_idle(20000);
+      // Lost packets from that sense on hold the generation, which a retire frees.
+      submit(10 + index, 10 + index, 2, '{O_ABOVE, O_ABOVE, O_LOST});
+      wait_idle(20000);
+    end
+    for (int tag = 0; tag < 16; tag++) pulse_retire(tag);
+    soft_fault_sense = -1;
+    cfg_read_timeout = 20000;
+    for (int tag = 0; tag < 16; tag++) begin
+      submit(tag, tag, tag % 4, '{O_ABOVE, O_ABOVE, O_DECODE_OK});
+    end
+    wait_idle(40000);
+    if (fails != 3) fail($sformatf("%0d wrong-index answers, expected 3", fails));
+  endtask
+
+  // A timeout while a soft packet streams: its slot and set stay held until its result.
+  task automatic test_soft_stream_timeout();
+    int slot;
+    int set;
+    longint fin_cycle;
+    cfg_soft_en = 1;
+    cfg_retry_limit = 0;
+    cfg_read_timeout = 300;
+    count_en_forced = 1;
+    stream_stall = 900;
+    soft_fault_sense = 2;
+    submit(5, 5, 0, '{O_ABOVE, O_STREAM_LOST});
+    wait (job_active[5] && job_soft[5] && job_accepted[5] == 3);
+    slot = job_slot[5];
+    set  = job_set[5];
+    wait (!job_active[5]);
+    fin_cycle = cycle;
+    while (stream_results == 0) begin
+      @(posedge clk);
+      if (dut.u_slots.free_reg[slot] || dut.u_slots.set_free_reg[set]) begin
+        fail("slot or set freed while a packet of the read streams");
+        break;
+      end
+    end
+    repeat (4) @(posedge clk);
+    if (!dut.u_slots.free_reg[slot] || !dut.u_slots.set_free_reg[set]) begin
+      fail("slot or set not freed after the streaming packet's result");
+    end
+    if (cycle - fin_cycle < 200) fail("the streaming packet ended before the test wanted");
+    wait_idle(20000);
+    stream_stall = 0;
+    soft_fault_sense = -1;
+    pulse_retire(5);
+    submit(5, 5, 0, '{O_ABOVE, O_BYPASS});
+    wait_idle(20000);
+  endtask
+
+  // Both sets busy: jobs park in arrival order and wake as sets free, a full job table too.
+  int soft_order[$];  // tags in the order they reached the soft step
+  int soft_request_order[$];
+
+  task automatic test_soft_queue(input int tags);
+    automatic int mismatches = 0;
+    cfg_soft_en = 1;
+    cfg_retry_limit = 1;
+    dd_min = 200;
+    dd_max = 400;
+    for (int tag = 0; tag < tags; tag++) begin
+      int outcomes[$];
+      fill_walk(outcomes, 2, O_ABOVE);
+      outcomes.push_back((tag % 5 == 4) ? O_NO_CONVERGE : O_DECODE_OK);
+      submit(tag, tag % 32, tag % 4, outcomes);
+    end
+    wait_idle(400000);
+    if (soft_order.size() != tags || soft_request_order.size() != tags) begin
+      fail($sformatf("%0d jobs reached the soft step, %0d soft reads", soft_order.size(),
+                     soft_request_order.size()));
+    end
+    foreach (soft_order[index]) begin
+      if (index < soft_request_order.size() && soft_order[index] != soft_request_order[index]) begin
+        mismatches++;
+      end
+    end
+    if (mismatches != 0) fail($sformatf("%0d soft reads out of arrival order", mismatches));
+    if (max_wait_level < 10) fail($sformatf("wait queue reached only %0d", max_wait_level));
+    dd_min = 2;
+    dd_max = 30;
+  endtask
+
+  // Rebuild: refused masks, members that pass, members that fail with each status.
+  task automatic test_rebuild_events();
+    int outcomes[$];
+    cfg_soft_en = 0;
+    cfg_rebuild_en = 1;
+    cfg_retry_limit = 1;
+    cfg_read_timeout = 400;
+    // Refused: the job's die is not in the mask, or no other die is.
+    cfg_stripe_mask = 32'h0000_00F0;
+    submit(1, 2, 0, '{O_ABOVE, O_ABOVE});
+    wait_idle(20000);
+    cfg_stripe_mask = 32'h0000_0004;
+    submit(1, 2, 0, '{O_ABOVE, O_ABOVE});
+    wait_idle(20000);
+    if (rebuild_refused != 2) fail("refused rebuilds not reported");
+    // Members OK: dies 1, 3 and 6 for a job of die 4.
+    cfg_stripe_mask = 32'h0000_005A;
+    outcomes = '{O_ABOVE, O_ABOVE, O_BYPASS, O_ABOVE, O_DECODE_OK, O_NO_CONVERGE,
+                 O_AT_CEILING};
+    submit(2, 4, 1, outcomes);
+    wait_idle(20000);
+    if (sticky[4] != 5'(4 * 7)) fail("rebuild wrote the job's own sticky entry");
+    // The final check fails.
+    rebuild_final_fail = 1;
+    submit(3, 4, 1, '{O_ABOVE, O_ABOVE, O_BYPASS, O_BYPASS, O_BYPASS});
+    wait_idle(20000);
+    rebuild_final_fail = 0;
+    // Member ERASED, UNCORRECTABLE, READ_ERROR by timeout and by length.
+    submit(4, 4, 2, '{O_ABOVE, O_ABOVE, O_BYPASS, O_ERASED});
+    wait_idle(20000);
+    submit(5, 4, 2, '{O_ABOVE, O_ABOVE, O_ABOVE, O_ABOVE});
+    wait_idle(20000);
+    submit(6, 4, 3, '{O_ABOVE, O_ABOVE, O_DECODE_OK, O_ABOVE, O_LOST});
+    wait_idle(20000);
+    submit(7, 4, 3, '{O_ABOVE, O_ABOVE, O_BAD_LENGTH});
+    wait_idle(20000);
+    submit(8, 4, 0, '{O_ABOVE, O_ABOVE, O_WRONG_SENSE});
+    wait_idle(20000);
+    // Several jobs wait for the rebuild unit, with members reading soft.
+    cfg_soft_en = 1;
+    cfg_stripe_mask = 32'h0000_0F00;
+    for (int tag = 10; tag < 14; tag++) begin
+      outcomes.delete();
+      fill_walk(outcomes, 2, O_ABOVE);
+      outcomes.push_back(O_NO_CONVERGE);
+      for (int member = 0; member < 3; member++) begin
+        outcomes.push_back(O_ABOVE);
+        outcomes.push_back(O_ABOVE);
+        outcomes.push_back((tag + member) % 3 == 0 ? O_BYPASS : O_DECODE_OK);
+      end
+      submit(tag, 8 + tag % 4, tag % 4, outcomes);
+    end
+    wait_idle(80000);
+    if (members_started != 25 || mdones_seen != 25) begin
+      fail($sformatf("%0d members started, %0d reported", members_started, mdones_seen));
+    end
+  endtask
+
+  // The read bound: 33 reads at the job's die and at each of 31 members.
+  task automatic test_read_bound();
+    int outcomes[$];
+    cfg_soft_en = 1;
+    cfg_rebuild_en = 1;
+    cfg_retry_limit = 31;
+    cfg_stripe_mask = '1;
+    packet_min = 0;
+    packet_max = 1;
+    for (int die = 0; die < 32; die++) begin
+      fill_walk(outcomes, 32, O_ABOVE);
+      outcomes.push_back(die == 0 ? O_NO_CONVERGE : O_DECODE_OK);
+    end
+    submit(9, 0, 2, outcomes);
+    wait_idle(1000000);
+    if (max_reads != 1056) fail($sformatf("most reads of a job %0d, expected 1056", max_reads));
+  endtask
+
+  // Random ladders with the soft step and rebuild over small stripes.
+  task automatic test_random_ladders(input int jobs, input bit with_reset);
+    automatic int submitted = 0;
+    int failing[$];
+    failing = '{O_ABOVE, O_NO_CONVERGE, O_RELEASE_FAIL, O_CRC_BAD};
+    rd_ready_pct = 70;
+    dec_ready_pct = 60;
+    rel_ready_pct = 60;
+    rebuild_ready_pct = 70;
+    count_en_pct = 80;
+    cfg_read_timeout = 20000;
+    cfg_retry_limit = 2;
+    cfg_soft_en = 1;
+    cfg_rebuild_en = 1;
+    cfg_stripe_mask = 32'h0000_0311;
+    while (submitted < jobs) begin
+      automatic int tag = $urandom_range(`PLS_TAGS - 1);
+      automatic bit queued = 0;
+      foreach (submit_queue[index]) queued |= (submit_queue[index].tag == tag);
+      if (!job_active[tag] && !queued) begin
+        int outcomes[$];
+        int die;
+        // Mostly failing reads, so that ladders reach the soft step and rebuild.
+        for (int index = 0; index < 40; index++) begin
+          automatic int outcome = $urandom_range(OUTCOMES - 1);
+          if ($urandom_range(99) < 75) outcome = failing[$urandom_range(failing.size() - 1)];
+          outcomes.push_back(outcome);
+        end
+        die = $urandom_range(`PLS_DIES - 1);
+        // Most jobs read a die of the stripe, so that rebuild is entered.
+        if ($urandom_range(3) != 0) begin
+          while (!cfg_stripe_mask[die]) die = $urandom_range(`PLS_DIES - 1);
+        end
+        submit(tag, die, $urandom_range(3), outcomes);
+        submitted++;
+      end
+      @(posedge clk);
+      if ($urandom_range(199) == 0) begin
+        // The sequencer samples the mask one cycle after the reference does.
+        mask_before_change = cfg_stripe_mask;
+        mask_changed_cycle = cycle;
+        cfg_stripe_mask = 32'($urandom_range(15)) << (4 * $urandom_range(7));
+        cfg_stripe_mask |= 32'(1) << $urandom_range(31);
+        mask_after_change = cfg_stripe_mask;
+      end
+      if (with_reset && submitted == jobs / 2) begin
+        // Reset while soft reads stream and members run, then traffic again.
+        wait (soft_and_member_live());
+        reset_in_flight++;
+        repeat ($urandom_range(0, 40)) @(posedge clk);
+        rst_n <= 1'b0;
+        repeat (3) @(posedge clk);
+        reset_models();
+        rst_n <= 1'b1;
+        submitted++;
+        if (!dut.u_slots.free_reg[0] || dut.u_slots.set_free_reg != 2'b11) begin
+          fail("slots or sets held after reset");
+        end
+      end
+      if ($urandom_range(999) == 0) pulse_retire($urandom_range(`PLS_TAGS - 1));
+    end
+    wait_idle(400000);
+    if (soft_reads_done == 0 || members_started == 0 || mdones_seen == 0) begin
+      fail("random ladders reached neither soft reads nor members");
+    end
+  endtask
+
+  int reset_in_flight = 0;
+
+  // A soft read with packets still due and a member ladder are both in flight.
+  function automatic bit soft_and_member_live();
+    automatic bit soft_live = 0;
+    automatic bit member_live = 0;
+    for (int tag = 0; tag < `PLS_TAGS; tag++) begin
+      soft_live |= job_active[tag] && job_soft[tag] && rid_out[tag] && job_accepted[tag] > 0;
+      member_live |= job_active[tag] && job_member[tag];
+    end
+    return soft_live && member_live;
+  endfunction
+
+  // Soft-step entry order, soft read order, queue depth and the most reads of a job.
+  int max_wait_level = 0;
+  int max_reads = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_wait.job_level > max_wait_level) max_wait_level = dut.u_wait.job_level;
+    if (m_fin_valid && m_fin_ready && m_fin_reads > max_reads) max_reads = m_fin_reads;
+    if (m_rd_valid && m_rd_ready && m_rd_soft && !job_member[m_rd_id[`PLS_TAG_W-1:0]]) begin
+      soft_request_order.push_back(m_rd_id[`PLS_TAG_W-1:0]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "decisions";
+    void'($value$plusargs("debug_tag=%d", debug_tag));
     for (int die = 0; die < `PLS_DIES; die++) sticky[die] = 5'(die * 7);
     reset_models();
     repeat (5) @(posedge clk);
@@ -1819,6 +2145,15 @@ module tb_seq;
       "back_to_back": test_back_to_back();
       "same_tag_burst": test_same_tag_burst(1500);
       "random": test_random(600, 0);
+      "soft_decisions": test_soft_decisions();
+      "soft_faults": test_soft_faults();
+      "soft_stream_timeout": test_soft_stream_timeout();
+      "soft_queue": test_soft_queue(24);
+      "soft_full_table": test_soft_queue(64);
+      "rebuild_events": test_rebuild_events();
+      "read_bound": test_read_bound();
+      "random_ladders": test_random_ladders(500, 0);
+      "reset_ladders": test_random_ladders(500, 1);
       "reset": test_random(600, 1);
       default: fail({"unknown test ", test_name});
     endcase
@@ -1835,6 +2170,9 @@ module tb_seq;
     $display("%s: same tag taken 1 apart %0d, 2 apart %0d, lookup next to an event %0d, duplicate lookups %0d, late packets accepted %0d dropped %0d",
              test_name, close_events[1], close_events[2], lookup_meets_event, echoes,
              late_accepted, late_dropped);
+    $display("%s: soft reads %0d issued %0d decided, wait queue max %0d, rebuild requests %0d refused %0d, members %0d reported %0d, most reads %0d, resets in flight %0d",
+             test_name, soft_reads_issued, soft_reads_done, max_wait_level, rebuild_requests,
+             rebuild_refused, members_started, mdones_seen, max_reads, reset_in_flight);
     if (timeout_latency_max >= 0) begin
       $display("METRIC seq_timeout_completion_cycles %0d", timeout_latency_max);
     end
