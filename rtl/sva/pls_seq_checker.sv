@@ -34,6 +34,17 @@ module pls_seq_checker (
     input wire [               1:0] hdr_resp_action,
     input wire [   `PLS_SLOT_W-1:0] hdr_resp_slot,
     input wire                      hdr_resp_soft,
+    input wire                      m_rbreq_valid,
+    input wire                      m_rbreq_ready,
+    input wire [    `PLS_TAG_W-1:0] m_rbreq_tag,
+    input wire [     `PLS_DIES-1:0] m_rbreq_mask,
+    input wire                      m_mdone_valid,
+    input wire                      m_mdone_ready,
+    input wire [    `PLS_TAG_W-1:0] m_mdone_tag,
+    input wire [ `PLS_STATUS_W-1:0] m_mdone_status,
+    input wire [  `PLS_FLIPS_W-1:0] m_mdone_flips,
+    input wire                      s_mstart_ready,
+    input wire                      s_rbdone_ready,
 
     // INTERNALS
     input wire                   rid_issue,
@@ -177,11 +188,32 @@ module pls_seq_checker (
       {m_rel_tag, m_rel_slot}
   ));
 
+  a_rbreq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rbreq_valid && !m_rbreq_ready |=> m_rbreq_valid && $stable(
+      {m_rbreq_tag, m_rbreq_mask}
+  ));
+
+  a_mdone_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_mdone_valid && !m_mdone_ready |=> m_mdone_valid && $stable(
+      {m_mdone_tag, m_mdone_status, m_mdone_flips}
+  ));
+
+  // REBUILD EVENTS BELONG TO OPEN JOBS
+  a_rbreq_open_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rbreq_valid && m_rbreq_ready |-> job_open_reg[m_rbreq_tag]);
+
+  a_mdone_open_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_mdone_valid && m_mdone_ready |-> job_open_reg[m_mdone_tag]);
+
   // QUIET IN RESET
   a_reset_quiet :
   assert property (@(posedge clk)
       !rst_n |-> !(m_fin_valid || m_rd_valid || m_dec_valid || m_rel_valid || s_new_ready
-      || hdr_resp_valid));
+      || hdr_resp_valid || m_rbreq_valid || m_mdone_valid || s_mstart_ready || s_rbdone_ready));
 
 endmodule
 
@@ -215,6 +247,17 @@ bind pls_seq pls_seq_checker u_checker (
     .hdr_resp_action   (hdr_resp_action),
     .hdr_resp_slot     (hdr_resp_slot),
     .hdr_resp_soft     (hdr_resp_soft),
+    .m_rbreq_valid     (m_rbreq_valid),
+    .m_rbreq_ready     (m_rbreq_ready),
+    .m_rbreq_tag       (m_rbreq_tag),
+    .m_rbreq_mask      (m_rbreq_mask),
+    .m_mdone_valid     (m_mdone_valid),
+    .m_mdone_ready     (m_mdone_ready),
+    .m_mdone_tag       (m_mdone_tag),
+    .m_mdone_status    (m_mdone_status),
+    .m_mdone_flips     (m_mdone_flips),
+    .s_mstart_ready    (s_mstart_ready),
+    .s_rbdone_ready    (s_rbdone_ready),
     .rid_issue         (rid_issue),
     .e1_tag            (e1_tag_reg),
     .issue_gen         (view_issue_gen),

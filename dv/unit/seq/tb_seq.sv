@@ -1420,7 +1420,8 @@ module tb_seq;
     if (!rst_n) begin
       if (m_fin_valid || m_rd_valid || m_dec_valid || m_rel_valid || s_new_ready || s_res_ready
           || s_dd_ready || s_rdone_ready || hdr_resp_valid || hd_discard_valid || sticky_wr_en
-          || err_no_read_id) begin
+          || err_no_read_id || m_rbreq_valid || m_mdone_valid || s_mstart_ready
+          || s_rbdone_ready) begin
         fail("a valid or ready output is high in reset");
       end
     end
