@@ -81,8 +81,27 @@ first in this order goes:
 1. timer (a read timeout or a malformed packet),
 2. release done,
 3. decode done,
-4. ingest result,
-5. new job.
+4. rebuild done, then member start, both from the rebuild unit,
+5. grant for the head of a soft wait queue,
+6. ingest result,
+7. new job.
+
+It is split into these modules:
+
+================= ==========================================================================
+Module            Work
+================= ==========================================================================
+pls_seq           E0 arbitration, the state table and its forwarding, E2 registers, queues
+pls_seq_decide    the E1 decision, one event at a time
+pls_seq_wait      the two soft wait queues, the grant event and the slot claim
+pls_seq_slots     codeword slots and soft-plane sets, with packets in flight per slot
+pls_seq_rid       read IDs, generations and the header lookup
+pls_seq_timer     read timer and its scan
+pls_seq_read_out  read-request queue with the retry-table and descriptor lookups
+================= ==========================================================================
+
+Pipeline
+^^^^^^^^
 
 The state row of the event's tag goes through three stages:
 
@@ -91,31 +110,132 @@ Stage Work
 ===== ==============================================================================
 E0    state-table read issued
 E1    row arrives and is forwarded if needed, the decision is made
-E2    state-table write
+E2    state-table write, pushes into the output queues
 ===== ==============================================================================
 
 In E1 the row is taken from the event in E2 when it has the same tag, else from the copy
 captured while the event was held, else from the row written in the previous cycle, else from
-the RAM. The third source is needed because the table RAM returns the old row when it is read
-in the cycle it is written, so an event that follows another of its tag by two cycles would
-otherwise decide on the row from before it.
+the RAM. The table RAM returns the old row when it is read in the cycle it is written, and a
+read in the cycle its entry is written is left out, so an event that follows another of its tag
+by one or two cycles needs the first or the third source.
 
 Header lookups from the ingest are answered in the cycle after the first beat and update the
-read-ID fields of the row. An event whose tag is being looked up in the same cycle waits one
-cycle, so that the lookup is applied first.
+read-ID table. An event whose tag is being looked up in the same cycle waits one cycle, so that
+the lookup is applied first. The read-ID table is flops, so the decision sees every command and
+lookup of earlier cycles without forwarding.
 
-The sequencer's outputs are queued: read requests 64 deep, decode and release requests 8 each,
-and finish records 4. STICKY[die] is read once, when the new-job event is decided. The offsets,
-the retry class and SOFT_DELTA are sampled when a request enters the output stage of the
-read-request port, after its queue. SYN_CEILING and ERASED_THRESHOLD are sampled when the
-ingest result event is taken. A result that arrives for a job that has already ended only frees
-its slot.
+We checked which of the three forwarding sources the event sequences reach. The sequencer
+tests count every cycle in which each source is selected, and the counts are printed in their
+logs:
 
-The ladder is built up to the retry walk (entries S+1, S+2 and so on, modulo 32, at most
-RETRY_LIMIT reads). A walk that fails ends UNCORRECTABLE whatever SOFT_EN, REBUILD_EN and
-STRIPE_MASK hold. In the plan, jobs waiting for a soft-plane set or for rebuild sit in FIFO
-queues, a resource that frees raises a grant event for the queue head, and grants are served
-ahead of a header lookup that would take the same slot.
+* the held copy is selected in seq_back_to_back and seq_same_tag_burst, where results and
+  duplicate lookups of one tag meet,
+* the E2 copy and the previous write are selected in seq_timeout_burst, where queued timer
+  events meet their own tags,
+* no source is selected in the soft and rebuild tests, as expected, because each new event
+  kind (grant, member start, rebuild done) answers a push from E2 that passes a queue and, for
+  the rebuild events, the rebuild unit first, at least four cycles after the E1 that caused it.
+
+With each source removed in turn from a copy of the design, all 24 sequencer tests still pass.
+In every sequence we found, the events that reach a forwarding source either end a job that
+has already ended, which the read-ID view stops, or leave the fields that the next decision
+uses unchanged. We keep the three sources, because without them the design would be correct
+only through the latency of the ingest and the rebuild unit, which neither unit promises. No
+proof of the equivalence has been run.
+
+Queues and sampling
+^^^^^^^^^^^^^^^^^^^
+
+The outputs are queued: read requests 64 deep, decode and release requests 8 each, rebuild
+requests 64, member reports 4 and finish records 4. E0 stops while the finish or member-report
+queue could not take what E1 and E2 may still push.
+
+* STICKY[die] is read when a new-job or member-start event is decided.
+* The offsets, the retry class and SOFT_DELTA are sampled when a request enters the output
+  stage of the read-request port, after its queue.
+* SYN_CEILING and ERASED_THRESHOLD are compared when the ingest result event is taken.
+* RETRY_LIMIT is compared in E1 each time a step fails, and SOFT_EN, REBUILD_EN and
+  STRIPE_MASK are sampled in the E1 whose failure reaches their step.
+
+Ladder
+^^^^^^
+
+The retry walk takes entries S+1, S+2 and so on, modulo 32, for at most RETRY_LIMIT reads.
+Every hard read of the ladder that neither ends the job nor fails its packet updates the best
+weight and its entry, the read being decided included, with a strict comparison so that the
+earliest read wins a tie. When the walk fails, the next step is chosen in the same E1:
+
+* soft, when the build has the soft path and SOFT_EN is 1, at the best entry,
+* rebuild, for a job (never for a member) when the build has rebuild and REBUILD_EN is 1,
+* otherwise the ladder ends UNCORRECTABLE.
+
+Soft step
+^^^^^^^^^
+
+A job that reaches the soft step always enters a wait queue, even when a set and a slot are
+free, and is woken by a grant event. This keeps the reservation out of the deep E1 decision
+path. The cost is about four cycles per soft read, against 1,022 beats of sense data.
+
+There are two FIFO queues, one for members (depth 2, since rebuild serves one job at a time)
+and one for jobs (64, one entry per tag). The head served is the member head whenever a member
+is in its queue, counted from the cycle after its push, and it stays fixed from the grant event to
+its E1. A grant event is raised when no other grant is in flight and the head has a free set and a
+free slot of its kind (slot 7 for a member, the lowest free slot of 0 to 6 for a job). From then on the slot it will
+take is claimed, which hides it from the header lookup, so a hard first beat in that cycle gets
+RETRY and waits for the next slot. In E1 the grant reserves the slot and the set and issues
+the soft read with its soft, set and slot fields in the read-ID table. When no generation is
+usable, nothing is reserved and the job ends READ_ERROR at the soft step.
+
+The sense packets of a soft read are accepted in order into the reserved slot and set. The
+result of sense 0 stores its erased, zero-weight and CRC flags in the row, the results of
+senses 1 to 5 change nothing, and the result of sense 6 decides from the stored flags with the
+rows of the decision table, the ceiling row left out. A result with a bad packet length at any
+sense ends the ladder READ_ERROR and abandons the read ID with the senses not yet accepted
+counted as due. A wrong sense index fails the read at its lookup and ends through the timer
+event path, as for a hard read.
+
+Slot and set ownership
+^^^^^^^^^^^^^^^^^^^^^^
+
+Each slot keeps a count of packets written into it whose result has not been taken, and a
+pending flag set by the sequencer when its owner is done with it. A slot is freed in the cycle
+in which it is pending and the count is zero, so a release never frees a slot that an accepted
+packet still streams into. A set is paired with the slot of its soft read and frees with it.
+
+The owner is done with a soft read's slot and set after a failed decode, after the release
+done, after a sense-6 decision that ends or fails the step, or when its job ends by a timeout,
+a malformed packet or a bad length. A result that arrives for a read that is no longer live
+counts its slot down and marks it pending, so the last packet of an abandoned read frees the
+slot and the set. Hard reads take their slot at the first beat as before and go through the
+same count.
+
+Rebuild
+^^^^^^^
+
+At the rebuild step the job sends a rebuild request with its tag, its own die and STRIPE_MASK,
+and its row waits in the rebuild phase. The rebuild unit checks the entry rule and starts the
+members in order.
+
+============== ===========================================================================
+Event          Action of the sequencer
+============== ===========================================================================
+member start   starts steps 1 to 3 at the member die, with the member's own STICKY entry,
+               under the parent tag, and marks the row as a member
+member end     sends a member report (OK after the release done of the member codeword,
+               ERASED, UNCORRECTABLE or READ_ERROR) and waits for the next member start
+rebuild done   completes the job with the status and, for OK, the flips of the rebuild done
+============== ===========================================================================
+
+Member reads carry the member die on the read-request port and use slot 7, member decodes and
+releases carry the member flag, and a member OK writes the member die's STICKY entry. The die
+field of the row holds the member die while a member runs, because the job's own die is not
+needed after the rebuild request. The completion reports the rebuild step once a member ladder
+was started (a member whose first read found no read ID included), else the step of the last
+read. Reads count over the job and all members, at most 1,056.
+
+Under ``PLS_NO_SOFT`` the soft step is never chosen, and under ``PLS_NO_REBUILD`` a job whose
+walk or soft read fails ends UNCORRECTABLE at the step of its last read. The wait queues and
+the rebuild ports stay in place and are never used.
 
 Read IDs and the read timer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
