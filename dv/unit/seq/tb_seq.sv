@@ -23,6 +23,16 @@ module tb_seq;
   localparam int O_STREAM_LOST = 13;  // soft packet streams past the timeout, later ones lost
 
   localparam int MAX_READS = 1100;
+`ifdef PLS_NO_SOFT
+  localparam bit SOFT_BUILT = 0;
+`else
+  localparam bit SOFT_BUILT = 1;
+`endif
+`ifdef PLS_NO_REBUILD
+  localparam bit REBUILD_BUILT = 0;
+`else
+  localparam bit REBUILD_BUILT = 1;
+`endif
   localparam int FIN_BOUND = 16;  // cycles from the timer reaching its count to the completion
 
   logic clk = 1'b0;
@@ -474,14 +484,14 @@ module tb_seq;
       job_step[tag] = `PLS_STEP_RETRY;
       job_entry[tag] = (job_entry[tag] + 1) % 32;
       issue_next(tag);
-    end else if (walk && cfg_soft_en) begin
+    end else if (walk && cfg_soft_en && SOFT_BUILT) begin
       if (!job_member[tag]) soft_order.push_back(tag);
       job_step[tag] = `PLS_STEP_SOFT;
       job_entry[tag] = job_best_entry[tag];
       job_soft[tag] = 1;
       soft_waiting++;
       issue_next(tag);
-    end else if (!job_member[tag] && cfg_rebuild_en) begin
+    end else if (!job_member[tag] && cfg_rebuild_en && REBUILD_BUILT) begin
       job_expect_rbreq[tag] = 1;
       job_mask[tag] = cfg_stripe_mask;
       job_mask_cycle[tag] = cycle;
@@ -2095,8 +2105,10 @@ module tb_seq;
       if ($urandom_range(999) == 0) pulse_retire($urandom_range(`PLS_TAGS - 1));
     end
     wait_idle(400000);
-    if (soft_reads_done == 0 || members_started == 0 || mdones_seen == 0) begin
-      fail("random ladders reached neither soft reads nor members");
+    if ((soft_reads_done > 0) != SOFT_BUILT || (members_started > 0) != REBUILD_BUILT
+        || (mdones_seen > 0) != REBUILD_BUILT) begin
+      fail($sformatf("%0d soft reads and %0d members in a build with soft %0d, rebuild %0d",
+                     soft_reads_done, members_started, SOFT_BUILT, REBUILD_BUILT));
     end
   endtask
 
@@ -2110,7 +2122,7 @@ module tb_seq;
       soft_live |= job_active[tag] && job_soft[tag] && rid_out[tag] && job_accepted[tag] > 0;
       member_live |= job_active[tag] && job_member[tag];
     end
-    return soft_live && member_live;
+    return (soft_live || !SOFT_BUILT) && (member_live || !REBUILD_BUILT);
   endfunction
 
   // Soft-step entry order, soft read order, queue depth and the most reads of a job.

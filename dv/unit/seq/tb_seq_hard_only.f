@@ -1,0 +1,3 @@
++define+PLS_NO_SOFT
++define+PLS_NO_REBUILD
+-f dv/unit/seq/tb_seq.f
