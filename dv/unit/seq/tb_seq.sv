@@ -317,6 +317,7 @@ module tb_seq;
   int late_early = 4;  // a late packet comes this many cycles before the timeout at most
   int late_after = 12;
   int debug_tag = -1;
+  int retry_delay = 4;  // cycles before a packet answered RETRY is looked up again
   int soft_fault_sense = -1;  // sense of a faulty soft packet, -1 draws one
   int stream_stall = 0;
 
@@ -426,9 +427,21 @@ module tb_seq;
   int job_ladder_sticky[`PLS_TAGS];
   logic [`PLS_DIES-1:0] job_mask[`PLS_TAGS];  // STRIPE_MASK when the ladder reached rebuild
   longint job_mask_cycle[`PLS_TAGS];
-  logic [`PLS_DIES-1:0] mask_before_change;
-  logic [`PLS_DIES-1:0] mask_after_change;
-  longint mask_changed_cycle = -100;
+  longint mask_change_cycle[$];  // changes of STRIPE_MASK made by the random test
+  logic [`PLS_DIES-1:0] mask_change_value[$];
+
+  // The sequencer samples the mask a cycle or two after the reference does, so a mask that
+  // was in force within two cycles of the reference's sample is taken.
+  function automatic bit mask_near(input logic [`PLS_DIES-1:0] mask, input longint at);
+    for (int index = 0; index < mask_change_cycle.size(); index++) begin
+      if (mask_change_cycle[index] >= at - 2 && mask_change_cycle[index] <= at + 2
+          && (mask === mask_change_value[index]
+          || (index > 0 && mask === mask_change_value[index-1]))) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
   int soft_reads_issued = 0;
   int soft_reads_done = 0;
   int members_started = 0;
@@ -918,6 +931,11 @@ module tb_seq;
           end
         end
         for (int slot = 0; slot < `PLS_MEMBER_SLOT; slot++) held += slot_held[slot];
+        // Soft reads reserve their slot before their first packet is accepted.
+        for (int other = 0; other < `PLS_TAGS; other++) begin
+          held += job_active[other] && job_soft[other] && !job_member[other]
+              && job_accepted[other] == 0 && rid_out[other];
+        end
         if (!hdr_resp_valid) fail("no header answer in the cycle after the lookup");
         if (expected == `PLS_HDR_ACCEPT && hdr_resp_action == `PLS_HDR_RETRY
             && !current.is_soft && (held == `PLS_MEMBER_SLOT || cycle - slot_freed_cycle < 8
@@ -927,7 +945,7 @@ module tb_seq;
           busy_left = 4;
           current_accepted = 0;
           packets.push_front(current);
-          packets[0].ready_cycle = cycle + 4;
+          packets[0].ready_cycle = cycle + retry_delay;
           ingest_state <= IN_IDLE;
         end else if (hdr_resp_action != expected) begin
           fail($sformatf("tag %0d gen %0d sense %0d: header answer %0d, expected %0d", tag,
@@ -1307,10 +1325,7 @@ module tb_seq;
         if (!job_active[tag] || !job_expect_rbreq[tag]) begin
           fail($sformatf("tag %0d: unexpected rebuild request", tag));
         end else if (m_rbreq_die != job_die[tag] || (m_rbreq_mask !== job_mask[tag]
-                     && !(job_mask_cycle[tag] - mask_changed_cycle <= 2
-                     && job_mask_cycle[tag] - mask_changed_cycle >= -2
-                     && (m_rbreq_mask === mask_before_change
-                     || m_rbreq_mask === mask_after_change)))) begin
+                     && !mask_near(m_rbreq_mask, job_mask_cycle[tag]))) begin
           fail($sformatf("tag %0d: rebuild request die %0d mask %h", tag, m_rbreq_die,
                          m_rbreq_mask));
         end
@@ -1967,6 +1982,35 @@ module tb_seq;
     dd_max = 30;
   endtask
 
+  // Every job slot held by slow decodes: a freed slot goes to the waiting soft read, and a hard
+  // first beat in that cycle waits for the next slot.
+  task automatic test_soft_claim();
+    cfg_soft_en = 1;
+    cfg_retry_limit = 0;
+    dd_min = 300;
+    dd_max = 500;
+    cfg_read_timeout = 100000;
+    retry_delay = 2;
+    packet_any_order = 1;
+    // Completions held back stall the engine, so a claim lasts until the grant event is taken.
+    check_fin_bound = 0;
+    fin_ready_pct = 15;
+    for (int round = 0; round < 3; round++) begin
+      for (int tag = 0; tag < 60; tag++) begin
+        if (tag % 4 == 3) submit(tag, tag % 32, tag % 4, '{O_CRC_BAD, O_BYPASS});
+        else submit(tag, tag % 32, tag % 4, '{O_DECODE_OK});
+      end
+      wait_idle(400000);
+    end
+    if (claim_retries == 0) fail("no first beat met a grant on the freed slot");
+    dd_min = 2;
+    dd_max = 30;
+    retry_delay = 4;
+    packet_any_order = 0;
+    fin_ready_pct = 100;
+    m_fin_ready <= 1'b1;
+  endtask
+
   // Rebuild: refused masks, members that pass, members that fail with each status.
   task automatic test_rebuild_events();
     int outcomes[$];
@@ -2058,6 +2102,8 @@ module tb_seq;
     cfg_soft_en = 1;
     cfg_rebuild_en = 1;
     cfg_stripe_mask = 32'h0000_0311;
+    mask_change_cycle.push_back(cycle);
+    mask_change_value.push_back(cfg_stripe_mask);
     while (submitted < jobs) begin
       automatic int tag = $urandom_range(`PLS_TAGS - 1);
       automatic bit queued = 0;
@@ -2081,12 +2127,10 @@ module tb_seq;
       end
       @(posedge clk);
       if ($urandom_range(199) == 0) begin
-        // The sequencer samples the mask one cycle after the reference does.
-        mask_before_change = cfg_stripe_mask;
-        mask_changed_cycle = cycle;
         cfg_stripe_mask = 32'($urandom_range(15)) << (4 * $urandom_range(7));
         cfg_stripe_mask |= 32'(1) << $urandom_range(31);
-        mask_after_change = cfg_stripe_mask;
+        mask_change_cycle.push_back(cycle);
+        mask_change_value.push_back(cfg_stripe_mask);
       end
       if (with_reset && submitted == jobs / 2) begin
         // Reset while soft reads stream and members run, then traffic again.
@@ -2113,6 +2157,15 @@ module tb_seq;
   endtask
 
   int reset_in_flight = 0;
+  int claim_retries = 0;  // a hard first beat waited because the grant claimed the free slot
+
+  always @(posedge clk) begin
+    if (rst_n && hdr_resp_valid && hdr_resp_action == `PLS_HDR_RETRY
+        && (dut.u_slots.free_reg[`PLS_MEMBER_SLOT-1:0] & ~dut.slot_claim[`PLS_MEMBER_SLOT-1:0])
+        == '0 && dut.slot_claim[`PLS_MEMBER_SLOT-1:0] != '0) begin
+      claim_retries++;
+    end
+  end
 
   // A soft read with packets still due and a member ladder are both in flight.
   function automatic bit soft_and_member_live();
@@ -2163,6 +2216,7 @@ module tb_seq;
       "soft_stream_timeout": test_soft_stream_timeout();
       "soft_queue": test_soft_queue(24);
       "soft_full_table": test_soft_queue(64);
+      "soft_claim": test_soft_claim();
       "rebuild_events": test_rebuild_events();
       "read_bound": test_read_bound();
       "random_ladders": test_random_ladders(500, 0);
@@ -2186,6 +2240,7 @@ module tb_seq;
     $display("%s: soft reads %0d issued %0d decided, wait queue max %0d, rebuild requests %0d refused %0d, members %0d reported %0d, most reads %0d, resets in flight %0d",
              test_name, soft_reads_issued, soft_reads_done, max_wait_level, rebuild_requests,
              rebuild_refused, members_started, mdones_seen, max_reads, reset_in_flight);
+    $display("%s: first beats held back by a grant's claim %0d", test_name, claim_retries);
     if (timeout_latency_max >= 0) begin
       $display("METRIC seq_timeout_completion_cycles %0d", timeout_latency_max);
     end
