@@ -136,8 +136,8 @@ logs:
   kind (grant, member start, rebuild done) answers a push from E2 that passes a queue and, for
   the rebuild events, the rebuild unit first, at least four cycles after the E1 that caused it.
 
-With each source removed in turn from a copy of the design, all 30 sequencer tests still pass.
-In every sequence we found, the events that reach a forwarding source either end a job that
+With each source removed in turn from a copy of the design, all 31 sequencer tests still
+pass. In every sequence we found, the events that reach a forwarding source either end a job that
 has already ended, which the read-ID view stops, or leave the fields that the next decision
 uses unchanged. We keep the three sources, because without them the design would be correct
 only through the latency of the ingest and the rebuild unit, which neither unit promises. No
