@@ -1,6 +1,7 @@
 // Protocol and read-ID rules of the recovery sequencer.
 
 `include "pls_defs.vh"
+`include "pls_seq_row.vh"
 
 module pls_seq_checker (
     input wire clk,
@@ -45,6 +46,9 @@ module pls_seq_checker (
     input wire [  `PLS_FLIPS_W-1:0] m_mdone_flips,
     input wire                      s_mstart_ready,
     input wire                      s_rbdone_ready,
+    input wire                      e1_active,
+    input wire [               2:0] e1_kind,
+    input wire [               2:0] e1_phase,
 
     // INTERNALS
     input wire                   rid_issue,
@@ -209,6 +213,17 @@ module pls_seq_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_mdone_valid && m_mdone_ready |-> job_open_reg[m_mdone_tag]);
 
+  // Member starts and rebuild ends come only for a job that waits for them, and grants only
+  // for a job in a wait queue.
+  a_rebuild_event_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      e1_active && (e1_kind == `PLS_EV_MSTART || e1_kind == `PLS_EV_RBDONE)
+      |-> e1_phase == `PLS_PH_REBUILD);
+
+  a_grant_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      e1_active && e1_kind == `PLS_EV_GRANT |-> e1_phase == `PLS_PH_WAIT);
+
   // QUIET IN RESET
   a_reset_quiet :
   assert property (@(posedge clk)
@@ -258,6 +273,9 @@ bind pls_seq pls_seq_checker u_checker (
     .m_mdone_flips     (m_mdone_flips),
     .s_mstart_ready    (s_mstart_ready),
     .s_rbdone_ready    (s_rbdone_ready),
+    .e1_active         (e1_active),
+    .e1_kind           (e1_kind_reg),
+    .e1_phase          (job_cur[`PLS_ROW_PHASE+:3]),
     .rid_issue         (rid_issue),
     .e1_tag            (e1_tag_reg),
     .issue_gen         (view_issue_gen),
