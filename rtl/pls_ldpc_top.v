@@ -280,10 +280,6 @@ module pls_ldpc_top #(
   wire                                        acc_xor_en;
   wire [                      `PLS_COL_W-1:0] acc_xor_col;
   wire [                               Z-1:0] acc_xor_data;
-
-  // SEQUENCER REBUILD PORTS
-  // The sequencer does not drive the rebuild wires yet, so they are held idle here.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                                        rbreq_valid;
   wire [                      `PLS_TAG_W-1:0] rbreq_tag;
   wire [                      `PLS_DIE_W-1:0] rbreq_die;
@@ -294,24 +290,6 @@ module pls_ldpc_top #(
   wire [                   `PLS_STATUS_W-1:0] mdone_status;
   wire [                    `PLS_FLIPS_W-1:0] mdone_flips;
   wire                                        rbdone_ready;
-  wire                                        rel_member;
-
-  assign rbreq_valid = 1'b0;
-  assign rbreq_tag = {`PLS_TAG_W{1'b0}};
-  assign rbreq_die = {`PLS_DIE_W{1'b0}};
-  assign rbreq_mask = {`PLS_DIES{1'b0}};
-  assign mstart_ready = 1'b1;
-  assign mdone_valid = 1'b0;
-  assign mdone_tag = {`PLS_TAG_W{1'b0}};
-  assign mdone_status = `PLS_ST_OK;
-  assign mdone_flips = {`PLS_FLIPS_W{1'b0}};
-  assign rbdone_ready = 1'b1;
-  assign rel_member = 1'b0;
-  wire unused_rebuild_ports = &{
-    1'b0, rbreq_ready, mstart_valid, mstart_tag, mstart_die, mdone_ready, rbdone_valid,
-    rbdone_tag, rbdone_status, rbdone_flips
-  };
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // SENSE PORT ACTIVITY
   // The read timer counts only cycles in which the sense port is ready or idle, so that
@@ -601,23 +579,6 @@ module pls_ldpc_top #(
       .s_rbdone_status(rbdone_status),
       .s_rbdone_flips(rbdone_flips)
   );
-
-  // REBUILD UNIT
-  // Idle stand-in: requests and member reports are taken and never answered.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_rebuild = rbreq_valid ^ (^rbreq_tag) ^ (^rbreq_die) ^ (^rbreq_mask) ^ mstart_ready
-      ^ mdone_valid ^ (^mdone_tag) ^ (^mdone_status) ^ (^mdone_flips) ^ rbdone_ready ^ rel_member;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign rbreq_ready   = 1'b1;
-  assign mstart_valid  = 1'b0;
-  assign mstart_tag    = {`PLS_TAG_W{1'b0}};
-  assign mstart_die    = {`PLS_DIE_W{1'b0}};
-  assign mdone_ready   = 1'b1;
-  assign rbdone_valid  = 1'b0;
-  assign rbdone_tag    = {`PLS_TAG_W{1'b0}};
-  assign rbdone_status = `PLS_ST_UNCORRECTABLE;
-  assign rbdone_flips  = {`PLS_FLIPS_W{1'b0}};
 
   // INGEST SYNDROME UNIT
   pls_ingest #(
@@ -920,7 +881,8 @@ module pls_ldpc_top #(
   assign acc_rd_data = {Z{1'b0}};
   wire unused_rebuild_release = &{
     1'b0, frel_ready, fdone_valid, fdone_pass, acc_rd_en, acc_rd_col, acc_xor_en,
-    acc_xor_col, acc_xor_data
+    acc_xor_col, acc_xor_data, rbreq_valid, rbreq_tag, rbreq_die, rbreq_mask, mstart_ready,
+    mdone_valid, mdone_tag, mdone_status, mdone_flips, rbdone_ready
   };
   /* verilator lint_on UNUSEDSIGNAL */
 `endif
