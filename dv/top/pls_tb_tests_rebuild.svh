@@ -420,6 +420,8 @@ task automatic test_rebuild_reset();
   tr_min = 10;
   tr_max = 40;
   gap_max = 0;
+  // A short walk brings the stripes to their member reads while the noisy jobs still decode.
+  set_retry_limit(1);
   for (int index = 0; index < 2; index++)
     submit_stripe(index, 32'h0000_003F, OWN_BAD_CRC, MEMBER_CLEAN, -1, tag, want);
   for (int index = 0; index < 40; index++)
@@ -444,6 +446,9 @@ task automatic test_rebuild_reset();
         member_out = 1;
     end
     if (decoding > decoding_most) decoding_most = decoding;
+    // keep the cores busy until the members are read
+    if (!member_out && decoding < NUM_CORES && waited % 64 == 0 && expected.size() < 48)
+      submit_noisy(8 + $urandom_range(`PLS_DIES - 10, 0), 115, -1, tag, want);
   end
   $display("INFO reset at cycle %0d with %0d decodes pending (at most %0d), member read out %0b",
            cycle, decoding, decoding_most, member_out);
