@@ -834,11 +834,13 @@ Builds
 ------
 
 The default build has everything. ``PLS_NO_SOFT`` leaves out the soft-read assembler, the soft
-planes and the soft step. ``PLS_NO_REBUILD`` leaves out the accumulator and the rebuild step,
-so a ladder that fails its last step ends UNCORRECTABLE. All four combinations are linted by
-``make lint``. ``make test`` runs the default build, and the build with both switches only in
-the register tests (regs_all_hard_only, regs_header_hard_only). CAPABILITY tells software which
-parts are present.
+planes and the soft step, and rebuild members then skip the soft step. ``PLS_NO_REBUILD``
+leaves out the rebuild unit, the accumulator and the rebuild step, so a ladder that fails its
+last step ends UNCORRECTABLE. The statistics unit and the encoder are in every build. All four
+combinations are linted by ``make lint`` and read by ``make elab``. ``make test`` runs the
+default build in full and the other three in the register tests, the sequencer's ladder tests
+and the top-level tests whose names end in ``_no_soft``, ``_no_rebuild`` and ``_hard_only``.
+CAPABILITY tells software which parts are present.
 
 The layout build sets Z = 64 and NUM_CORES = 1 and uses SRAM macros for the large arrays. It
 uses the Z = 64 shifts of the same table. The full size is synthesized and timed.

@@ -462,7 +462,7 @@ Known issues
 ``dv/known_issues.txt`` holds one line per test that fails on the design as it stands: the test
 name, then the reason. A listed test still runs in every ``make test`` and is reported as a
 known issue, but it does not fail the target. A listed test that passes is reported as such,
-so its line can be removed. The list now holds top_duplicate_wrap, whose failure the
+so its line can be removed. The list holds top_duplicate_wrap, whose failure the
 specification leaves to the channel sequencer (row KI1 of the design review).
 
 Not covered yet
@@ -470,12 +470,14 @@ Not covered yet
 
 * Coverage is not measured, and the cover points above are not collected.
 * There are no formal proofs yet.
-* Soft reads, rebuild, statistics and the encoder are not built and have no tests. The
-  sequencer's soft step, wait queues and grants are part of that.
 * Completion at READ_TIMEOUT = 0 after 2^32 - 1 simulated cycles is not checked.
-* A timeout while a packet of the read is mid-stream cannot be reached with hard reads.
-* The hard-only build runs the register tests and eleven top-level tests (the ``*_hard_only``
-  lines of the top-level list, with the file list ``dv/top/tb_top_hard_only.f``). The other
-  tests run the default build.
+* A rebuilt codeword whose final release check fails cannot be built from a stripe whose members
+  pass their own checks (row R3-8 of the design review). The failing final check is exercised
+  in the sequencer's and the release checker's unit tests only.
+* Statistics counts and bins never reach 0xFFFFFFFF in simulation. The sum saturates in the
+  statistics unit test, and the STATS_SEQUENCE wrap is checked in the C reference only.
+* The builds without the soft path, without rebuild and with neither run the register tests,
+  the sequencer's ladder tests and the ``*_no_soft``, ``*_no_rebuild`` and ``*_hard_only``
+  lines of the top-level list. The other tests run the default build.
 * The Murphi models leave out what is listed above. Reset is covered only by simulation.
 * The gate-level run from unknown values and the layout runs are outside this plan.
