@@ -36,12 +36,14 @@ Testbench    Scope
 top          ``pls_ldpc_top`` with behavioural models of the channel sequencer (tR scaled down,
              random back-pressure, loss, delay, malformed and repeated packets on request), the
              buffer manager (random TREADY on data out) and firmware (register access,
-             descriptors, completions, ID_RETIRE), at Z = 64 and Z = 256 with one or four cores
+             descriptors, completions, ID_RETIRE, the write stream and statistics reads), at
+             Z = 64 and Z = 256 with one or four cores
 core         one ``pls_core`` with a behavioural codeword buffer, checked bit for bit against the
              model's decoder, with the cycle count of every decode
-unit         the register file, job tracker, sequencer, ingest, codeword buffer, dispatch,
-             release checker and the core's phase-1 issue sequencer, each with behavioural
-             neighbours and its own reference
+unit         the register file, statistics unit, job tracker, sequencer, ingest with the soft
+             planes, codeword buffer, dispatch, release checker, rebuild unit with its
+             accumulator, write-path encoder and the core's phase-1 issue sequencer, each with
+             behavioural neighbours and its own reference
 model        the C model alone: code properties, CRC values, the policy on fixed cases, and the
              committed code tables against a fresh run of the generator
 Murphi       the ladder message model and the sequencer pipeline model, run by ``make model``
