@@ -67,3 +67,38 @@ report_checks -path_count 10 -format end
 report_checks -path_count 3
 report_design_area
 report_memories
+
+# WORST PATH PER UNIT
+# SYNTH_UNITS lists the top's instances as patterns of flattened cell names. A unit that
+# matches no cell is a failure, so that a renamed instance is never reported as clean.
+set unit_failures 0
+if {[info exists ::env(SYNTH_UNITS)]} {
+  foreach unit $::env(SYNTH_UNITS) {
+    set unit_cells [get_cells -quiet "$unit.*"]
+    if {[llength $unit_cells] == 0} {
+      puts "FAIL unit $unit matches no cell"
+      incr unit_failures
+      continue
+    }
+    puts "unit $unit registers and macros [llength $unit_cells]"
+    report_checks -to $unit_cells -path_count 1
+  }
+}
+
+# MACROS
+set macro_cells [get_cells -quiet -filter "is_macro==true" *]
+puts "macros [llength $macro_cells]"
+set macro_refs [dict create]
+foreach cell $macro_cells {
+  dict incr macro_refs [get_property $cell ref_name]
+}
+dict for {ref count} $macro_refs {
+  puts "macro $ref $count"
+}
+
+# LAYOUT ESTIMATE
+report_estimate -path_count 4
+
+if {$unit_failures > 0} {
+  error "$unit_failures units matched no cell"
+}
