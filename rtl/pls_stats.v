@@ -31,6 +31,7 @@ module pls_stats (
   localparam [WEIGHT_W-1:0] WEIGHT_MAX = {WEIGHT_W{1'b1}};
   localparam [COUNT_W-1:0] SUM_MAX = {COUNT_W{1'b1}};
   localparam [BIN_W-1:0] BIN_LAST = {BIN_W{1'b1}};
+  localparam COUNT_AT_LAST_RESET = (`PLS_DEF_STATS_INTERVAL_SHIFT == 0) ? 1'b1 : 1'b0;
   localparam integer WORD_W = `PLS_STATS_WORD_W;
   localparam [`PLS_AXIL_ADDR_W-1:0] ADDR_SEQUENCE = `PLS_REG_STATS_SEQUENCE;
   localparam [`PLS_AXIL_ADDR_W-1:0] ADDR_COUNT = `PLS_REG_STATS_COUNT;
@@ -112,11 +113,12 @@ module pls_stats (
   // STAGE 3, RUNNING INTERVAL
   // Bins and the count never pass 2^31 because an interval closes at 2^INTERVAL_SHIFT
   // codewords, so only the sum needs a saturating add.
+  reg                 count_at_last_reg;
   reg  [ COUNT_W-1:0] count_reg;
   reg  [ COUNT_W-1:0] sum_reg;
   reg  [WEIGHT_W-1:0] min_reg;
   reg  [WEIGHT_W-1:0] max_reg;
-  reg  [ COUNT_W-1:0] hist_reg       [0:BINS-1];
+  reg  [ COUNT_W-1:0] hist_reg          [0:BINS-1];
   wire                interval_last;
   wire                interval_empty;
   wire [ COUNT_W-1:0] count_next;
@@ -124,9 +126,9 @@ module pls_stats (
   wire [ COUNT_W-1:0] sum_next;
   wire [WEIGHT_W-1:0] min_next;
   wire [WEIGHT_W-1:0] max_next;
-  wire [ COUNT_W-1:0] hist_next      [0:BINS-1];
+  wire [ COUNT_W-1:0] hist_next         [0:BINS-1];
 
-  assign interval_last = p2_valid_reg && (count_reg == p2_last_count_reg);
+  assign interval_last = p2_valid_reg && count_at_last_reg;
   // A write in stage 1 empties the interval behind the codeword now in stage 3, which came
   // before it.
   assign interval_empty = interval_last || p1_clear_reg;
@@ -152,6 +154,19 @@ module pls_stats (
       end
     end
   endgenerate
+
+  // The interval end is decided one codeword ahead, because the snapshot and clear enables
+  // reach some 1,300 flops and a 32-bit compare in front of them missed the clock. An emptied
+  // interval is already full when the new length is 1 (INTERVAL_SHIFT = 0).
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_at_last_reg <= COUNT_AT_LAST_RESET;
+    end else if (interval_empty) begin
+      count_at_last_reg <= interval_shift_reg == {INTERVAL_W{1'b0}};
+    end else if (p2_valid_reg) begin
+      count_at_last_reg <= count_next == p2_last_count_reg;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin

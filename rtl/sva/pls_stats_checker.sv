@@ -8,6 +8,7 @@ module pls_stats_checker (
     input wire                    p2_valid_reg,
     input wire [            15:0] p2_hit_reg,
     input wire [            31:0] p2_last_count_reg,
+    input wire                    count_at_last_reg,
     input wire                    interval_last,
     input wire                    interval_empty,
     input wire [            31:0] count_reg,
@@ -24,6 +25,10 @@ module pls_stats_checker (
   // RUNNING INTERVAL
   a_count_in_interval :
   assert property (@(posedge clk) disable iff (!rst_n) count_reg <= p2_last_count_reg);
+
+  a_count_at_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_at_last_reg == (count_reg == p2_last_count_reg));
 
   a_one_bin :
   assert property (@(posedge clk) disable iff (!rst_n) p2_valid_reg |-> $onehot(p2_hit_reg));
@@ -86,6 +91,7 @@ bind pls_stats pls_stats_checker u_checker (
     .p2_valid_reg(p2_valid_reg),
     .p2_hit_reg(p2_hit_reg),
     .p2_last_count_reg(p2_last_count_reg),
+    .count_at_last_reg(count_at_last_reg),
     .interval_last(interval_last),
     .interval_empty(interval_empty),
     .count_reg(count_reg),
