@@ -127,7 +127,6 @@ module pls_rebuild_acc #(
   // READ PORT
   reg                  read_pending_reg;
   reg [`PLS_COL_W-1:0] read_col_reg;
-  reg                  read_unwritten_reg;
   reg [         Z-1:0] rd_data_reg;
 
   always @(posedge clk) begin
@@ -138,13 +137,16 @@ module pls_rebuild_acc #(
     end
   end
 
+  // The mask is looked up in the data cycle, because the column decode behind the release
+  // checker's column register was the latest path into this unit. No start and no XOR write
+  // lands in the cycle of a read request, so the mask is still the one of that cycle.
   always @(posedge clk) begin
     if (rd_en) begin
       read_col_reg <= rd_col;
-      read_unwritten_reg <= unwritten_index[rd_col];
     end
     if (read_pending_reg) begin
-      rd_data_reg <= read_unwritten_reg ? start_col(read_col_reg, even_reg) : ram_rd_data;
+      rd_data_reg <= unwritten_index[read_col_reg] ? start_col(read_col_reg, even_reg) :
+          ram_rd_data;
     end
   end
 

@@ -36,6 +36,11 @@ module pls_rebuild_acc_checker (
       xor_col, 2
   ));
 
+  // A read samples the unwritten mask one cycle late, which is exact only while no sum is
+  // written in the cycle of its request.
+  a_read_apart_from_write :
+  assert property (disable iff (!rst_n) rd_en |-> !$past(xor_en, 2));
+
   a_start_alone :
   assert property (disable iff (!rst_n) start |-> !xor_en && !$past(
       xor_en
