@@ -10,6 +10,7 @@
 `define PLS_BANK_COLS 73
 `define PLS_MAX_Z 256
 `define PLS_COL_W 8  // column index
+`define PLS_NIBBLE_HOT_W 16  // one-hot nibble of a column index
 `define PLS_BANK_ADDR_W 7  // column address inside a bank
 `define PLS_BIN_W 3  // soft bin per bit
 

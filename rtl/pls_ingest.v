@@ -62,6 +62,7 @@ module pls_ingest #(
   localparam [`PLS_COL_W-1:0] LAST_COL = `PLS_COLS - 1;
   localparam [`PLS_COL_W-1:0] LONG_BEAT = `PLS_COLS;  // saturated beat count of a long packet
   localparam [`PLS_COL_W-1:0] CRC_LAST_COL = `PLS_INFO_COLS - 1;
+  localparam [`PLS_NIBBLE_HOT_W-1:0] NIBBLE_ONE = 1;
   localparam integer BEAT_ZEROS_W = $clog2(Z + 1);
 
   wire [`PLS_RID_W-1:0] user_rid = s_sense_tuser[`PLS_RID_W-1:0];
@@ -72,6 +73,8 @@ module pls_ingest #(
   reg [2:0] state_next;
   reg [1:0] backoff_reg;
   reg [`PLS_COL_W-1:0] beat_reg;
+  reg [`PLS_NIBBLE_HOT_W-1:0] beat_low_reg;  // one-hot nibbles of beat_reg
+  reg [`PLS_NIBBLE_HOT_W-1:0] beat_high_reg;
   reg [`PLS_RID_W-1:0] rid_reg;
   reg [`PLS_SENSE_W-1:0] sense_reg;
   reg [`PLS_SLOT_W-1:0] slot_reg;
@@ -151,6 +154,8 @@ module pls_ingest #(
       state_reg <= ST_IDLE;
       backoff_reg <= 2'd0;
       beat_reg <= {`PLS_COL_W{1'b0}};
+      beat_low_reg <= NIBBLE_ONE;
+      beat_high_reg <= NIBBLE_ONE;
       hdr_valid_reg <= 1'b0;
       err_stray_reg <= 1'b0;
     end else begin
@@ -166,8 +171,14 @@ module pls_ingest #(
 
       if (state_reg == ST_IDLE) begin
         beat_reg <= {`PLS_COL_W{1'b0}};
+        beat_low_reg <= NIBBLE_ONE;
+        beat_high_reg <= NIBBLE_ONE;
       end else if (take_handshake && beat_reg != LONG_BEAT) begin
         beat_reg <= beat_reg + 1'b1;
+        beat_low_reg <= {beat_low_reg[`PLS_NIBBLE_HOT_W-2:0], beat_low_reg[`PLS_NIBBLE_HOT_W-1]};
+        if (beat_low_reg[`PLS_NIBBLE_HOT_W-1]) begin
+          beat_high_reg <= {beat_high_reg[`PLS_NIBBLE_HOT_W-2:0], 1'b0};
+        end
       end
     end
   end
@@ -291,7 +302,8 @@ module pls_ingest #(
       .in_valid(stats_beat),
       .in_first(first_beat),
       .in_last(stats_last),
-      .in_col(beat_reg),
+      .in_col_low(beat_low_reg),
+      .in_col_high(beat_high_reg),
       .in_data(s_sense_tdata),
       .out_valid(synd_valid),
       .out_weight(synd_weight)

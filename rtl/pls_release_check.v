@@ -54,6 +54,7 @@ module pls_release_check #(
   localparam [`PLS_COL_W-1:0] LAST_COL = `PLS_COLS - 1;
   localparam [`PLS_COL_W-1:0] CRC_LAST_COL = `PLS_INFO_COLS - 1;
   localparam integer COL_FLIPS_W = $clog2(Z + 1);
+  localparam [`PLS_NIBBLE_HOT_W-1:0] NIBBLE_ONE = 1;
 
   // REQUEST QUEUE
   reg [REQ_W*QUEUE_DEPTH-1:0] queue_reg;
@@ -167,16 +168,18 @@ module pls_release_check #(
   assign acc_rd_col = col_reg;
 
   // READ DATA ALIGNMENT
-  reg  [              1:0] read_valid_reg;
-  reg  [ 2*`PLS_COL_W-1:0] read_col_reg;
-  reg  [2*`PLS_CORE_W-1:0] read_core_reg;
-  reg  [              1:0] read_final_reg;
-  reg                      data_valid_reg;
-  reg  [   `PLS_COL_W-1:0] data_col_reg;
-  reg  [            Z-1:0] hd_data_reg;
-  reg  [            Z-1:0] raw_data_reg;
+  reg  [                  1:0] read_valid_reg;
+  reg  [     2*`PLS_COL_W-1:0] read_col_reg;
+  reg  [    2*`PLS_CORE_W-1:0] read_core_reg;
+  reg  [                  1:0] read_final_reg;
+  reg                          data_valid_reg;
+  reg  [       `PLS_COL_W-1:0] data_col_reg;
+  reg  [`PLS_NIBBLE_HOT_W-1:0] data_col_low_reg;
+  reg  [`PLS_NIBBLE_HOT_W-1:0] data_col_high_reg;
+  reg  [                Z-1:0] hd_data_reg;
+  reg  [                Z-1:0] raw_data_reg;
 
-  wire [  `PLS_CORE_W-1:0] arrive_core = read_core_reg[`PLS_CORE_W+:`PLS_CORE_W];
+  wire [      `PLS_CORE_W-1:0] arrive_core = read_core_reg[`PLS_CORE_W+:`PLS_CORE_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -193,6 +196,8 @@ module pls_release_check #(
     read_core_reg <= {read_core_reg[0+:`PLS_CORE_W], core_reg};
     read_final_reg <= {read_final_reg[0], final_reg};
     data_col_reg <= read_col_reg[`PLS_COL_W+:`PLS_COL_W];
+    data_col_low_reg <= NIBBLE_ONE << read_col_reg[`PLS_COL_W+:4];
+    data_col_high_reg <= NIBBLE_ONE << read_col_reg[`PLS_COL_W+4+:4];
     hd_data_reg <= read_final_reg[1] ? acc_rd_data : hd_rd_data[arrive_core*Z+:Z];
     raw_data_reg <= raw_rd_data;
   end
@@ -211,7 +216,8 @@ module pls_release_check #(
       .in_valid(data_valid_reg),
       .in_first(data_first),
       .in_last(data_col_reg == LAST_COL),
-      .in_col(data_col_reg),
+      .in_col_low(data_col_low_reg),
+      .in_col_high(data_col_high_reg),
       .in_data(hd_data_reg),
       .out_valid(synd_valid),
       .out_weight(synd_weight)

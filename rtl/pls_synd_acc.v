@@ -5,15 +5,16 @@
 module pls_synd_acc #(
     parameter integer Z = 256
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     in_valid,
-    input  wire                     in_first,   // first column of a codeword
-    input  wire                     in_last,    // closes the codeword
-    input  wire [   `PLS_COL_W-1:0] in_col,
-    input  wire [            Z-1:0] in_data,
-    output reg                      out_valid,
-    output reg  [`PLS_WEIGHT_W-1:0] out_weight
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         in_valid,
+    input  wire                         in_first,     // first column of a codeword
+    input  wire                         in_last,      // closes the codeword
+    input  wire [`PLS_NIBBLE_HOT_W-1:0] in_col_low,   // one-hot low nibble of the column
+    input  wire [`PLS_NIBBLE_HOT_W-1:0] in_col_high,  // one-hot high nibble
+    input  wire [                Z-1:0] in_data,
+    output reg                          out_valid,
+    output reg  [    `PLS_WEIGHT_W-1:0] out_weight
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -53,6 +54,8 @@ module pls_synd_acc #(
   endfunction
 
   // STAGE 1: TABLE LOOKUP
+  // The callers keep the column as two one-hot nibbles, so every table entry is selected by a
+  // single AND gate. A decode of the binary index here was the latest path of both callers.
   reg                         s1_valid_reg;
   reg                         s1_first_reg;
   reg                         s1_last_reg;
@@ -60,15 +63,37 @@ module pls_synd_acc #(
   reg     [  EDGES*ROW_W-1:0] s1_row_reg;
   reg     [EDGES*SHIFT_W-1:0] s1_shift_reg;
   reg     [        EDGES-1:0] s1_used_reg;
+  reg     [  EDGES*ROW_W-1:0] row_lookup;
+  reg     [EDGES*SHIFT_W-1:0] shift_lookup;
+  reg     [        EDGES-1:0] used_lookup;
+  reg                         col_hit;
 
   integer                     edge_index;
-  always @(posedge clk) begin
-    s1_data_reg <= in_data;
-    for (edge_index = 0; edge_index < EDGES; edge_index = edge_index + 1) begin
-      s1_row_reg[edge_index*ROW_W+:ROW_W] <= pls_col_row(in_col, edge_index[1:0]);
-      s1_shift_reg[edge_index*SHIFT_W+:SHIFT_W] <= pls_col_shift(in_col, edge_index[1:0], Z64);
-      s1_used_reg[edge_index] <= edge_index[2:0] < pls_col_weight(in_col);
+  integer                     col_index;
+  always @(*) begin
+    row_lookup   = {(EDGES * ROW_W) {1'b0}};
+    shift_lookup = {(EDGES * SHIFT_W) {1'b0}};
+    used_lookup  = {EDGES{1'b0}};
+    for (col_index = 0; col_index < `PLS_COLS; col_index = col_index + 1) begin
+      col_hit = in_col_high[col_index[7:4]] && in_col_low[col_index[3:0]];
+      for (edge_index = 0; edge_index < EDGES; edge_index = edge_index + 1) begin
+        if (col_hit) begin
+          row_lookup[edge_index*ROW_W+:ROW_W] = row_lookup[edge_index*ROW_W+:ROW_W] |
+              pls_col_row(col_index[7:0], edge_index[1:0]);
+          shift_lookup[edge_index*SHIFT_W+:SHIFT_W] = shift_lookup[edge_index*SHIFT_W+:SHIFT_W] |
+              pls_col_shift(col_index[7:0], edge_index[1:0], Z64);
+          used_lookup[edge_index] = used_lookup[edge_index] |
+              (edge_index[2:0] < pls_col_weight(col_index[7:0]));
+        end
+      end
     end
+  end
+
+  always @(posedge clk) begin
+    s1_data_reg  <= in_data;
+    s1_row_reg   <= row_lookup;
+    s1_shift_reg <= shift_lookup;
+    s1_used_reg  <= used_lookup;
   end
 
   always @(posedge clk) begin

@@ -31,7 +31,10 @@ module pls_ingest_checker #(
     input wire [       `PLS_COL_W-1:0] plane_wr_col,
     input wire                         err_stray,
     input wire                         packet_end,
-    input wire                         close_busy_reg
+    input wire                         close_busy_reg,
+    input wire [       `PLS_COL_W-1:0] beat_reg,
+    input wire [`PLS_NIBBLE_HOT_W-1:0] beat_low_reg,
+    input wire [`PLS_NIBBLE_HOT_W-1:0] beat_high_reg
 );
 
   localparam integer RESULT_LATENCY = 8;  // last beat to result, from the architecture budget
@@ -56,6 +59,12 @@ module pls_ingest_checker #(
   ) && $stable(
       s_sense_tuser
   ));
+
+  // BEAT COUNT
+  // The syndrome lookup reads the beat count as one-hot nibbles kept beside it.
+  a_beat_nibbles :
+  assert property (disable iff (!rst_n) beat_low_reg == 16'd1 << beat_reg[3:0] &&
+                   beat_high_reg == 16'd1 << beat_reg[7:4]);
 
   // HEADER LOOKUP
   a_one_lookup :
@@ -162,5 +171,8 @@ bind pls_ingest pls_ingest_checker #(
     .plane_wr_col(plane_wr_col),
     .err_stray(err_stray),
     .packet_end(packet_end),
-    .close_busy_reg(close_busy_reg)
+    .close_busy_reg(close_busy_reg),
+    .beat_reg(beat_reg),
+    .beat_low_reg(beat_low_reg),
+    .beat_high_reg(beat_high_reg)
 );

@@ -1,0 +1,52 @@
+// Column input rules of the syndrome accumulator.
+
+`include "pls_defs.vh"
+
+module pls_synd_acc_checker (
+    input wire                         clk,
+    input wire                         rst_n,
+    input wire                         in_valid,
+    input wire [`PLS_NIBBLE_HOT_W-1:0] in_col_low,
+    input wire [`PLS_NIBBLE_HOT_W-1:0] in_col_high
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // COLUMN NIBBLES
+  // Exactly one table entry is selected, so a column outside the code adds nothing.
+  reg     [3:0] low_index;
+  reg     [3:0] high_index;
+  integer       bit_index;
+
+  always @(*) begin
+    low_index  = 4'd0;
+    high_index = 4'd0;
+    for (bit_index = 0; bit_index < `PLS_NIBBLE_HOT_W; bit_index = bit_index + 1) begin
+      if (in_col_low[bit_index]) begin
+        low_index = bit_index[3:0];
+      end
+      if (in_col_high[bit_index]) begin
+        high_index = bit_index[3:0];
+      end
+    end
+  end
+
+  a_low_one_hot :
+  assert property (disable iff (!rst_n) in_valid |-> $onehot(in_col_low));
+
+  a_high_one_hot :
+  assert property (disable iff (!rst_n) in_valid |-> $onehot(in_col_high));
+
+  a_col_in_code :
+  assert property (disable iff (!rst_n) in_valid |-> {high_index, low_index} < `PLS_COLS);
+
+endmodule
+
+bind pls_synd_acc pls_synd_acc_checker u_col_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(in_valid),
+    .in_col_low(in_col_low),
+    .in_col_high(in_col_high)
+);
