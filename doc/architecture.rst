@@ -265,11 +265,13 @@ Ingest and codeword buffer
 
 Packets arrive whole, so the ingest needs one set of accumulators. It looks up the first beat,
 then writes one column per beat into the slot and folds the column into 16 rotating row
-accumulators, the zero count and the CRC. The result reaches the sequencer 7 cycles after the
-last beat, and the first beat of the next packet is taken about 7 cycles after the previous
-TLAST. Only sense 0 is accumulated, so senses 1 to 6 report a weight and a zero count of 0. A
-long packet's weight and zero count cover its first 146 beats, and the CRC is reported good
-only for a packet that is good.
+accumulators, the zero count and the CRC. The accumulator selects each column's rows and shifts
+from the code table by the column's two one-hot nibbles, which the ingest keeps beside its beat
+count, because a decode of the binary count missed the clock. The result reaches the sequencer 7
+cycles after the last beat, and the first beat of the next packet is taken about 7 cycles after
+the previous TLAST. Only sense 0 is accumulated, so senses 1 to 6 report a weight and a zero
+count of 0. A long packet's weight and zero count cover its first 146 beats, and the CRC is
+reported good only for a packet that is good.
 
 The lookup answer also says whether the read is soft and which soft-plane set it holds. For a
 soft read the ingest passes each of the first 146 beats of every sense to the soft-read
@@ -356,9 +358,11 @@ The sum is the only figure that can saturate. An interval closes at 2^INTERVAL_S
 codewords, at most 2^31, so the count and the bins never reach 0xFFFFFFFF and have no
 saturation logic. The sum takes a 16-bit weight into a 32-bit saturating add. The add is about
 1.1 ns at the slow corner and the carry-out select and the empty select follow it, which leaves
-margin in the 2.22 ns cycle. The interval-end compare is a 32-bit equality on registers and
-runs beside the adders. The running minimum starts at 0xFFFF when an interval is emptied, while
-the snapshot minimum resets to 0 as the register table gives it.
+margin in the 2.22 ns cycle. The interval end is a flag register that is set one codeword
+ahead, when the incremented count equals the interval length, because the snapshot and clear
+enables reach some 1,300 flops and a compare in front of them missed the clock. The running
+minimum starts at 0xFFFF when an interval is emptied, while the snapshot minimum resets to 0 as
+the register table gives it.
 
 A write to STATS_CONTROL takes effect in cycle W, the cycle after its later handshake. The
 write pulse is registered beside the stage-1 codeword, and it empties the running interval on
@@ -503,20 +507,23 @@ engine adds one member column per cycle. The old column is read in the cycle of 
 and the sum is registered and written two cycles later to keep the RAM output off the write
 path. Requests less than three cycles apart must therefore name different columns, which holds
 in column order. The check and output engines read the accumulator with the
-buffer's 2-cycle latency. Reads and XOR writes never meet, because a rebuild's members have
-all ended before its final release.
+buffer's 2-cycle latency. A read looks up the unwritten mask in its data cycle, which keeps the
+column decode off the path from the check engine's column register. Reads and XOR writes never
+meet, because a rebuild's members have all ended before its final release, and the checker
+asserts that no sum is written in the cycle of a read request.
 
 Release checker
 ~~~~~~~~~~~~~~~
 
-The check engine reads a decoded codeword one column per cycle, recomputes the syndrome with
-the ingest's accumulator module, computes the CRC and counts bits that differ from the raw read
-in the slot. A failed check still reports its flip count to the sequencer. The output engine
-sends columns 0 to 129 with the tag on TID and TUSER. The two engines work on different
-codewords at once. A codeword released as read skips the check engine, because the ingest
-checked those same bits, and may preempt an open decoded packet between beats. Its first beat
-leaves 4 cycles after the release request. The release-done report to the sequencer and the
-free of the core's hard-decision half follow one cycle after the TLAST handshake.
+The check engine reads a decoded codeword one column per cycle, recomputes the syndrome with the
+ingest's accumulator module (its column nibbles are registered one stage ahead), computes the
+CRC and counts bits that differ from the raw read in the slot. A failed check still reports its
+flip count to the sequencer. The output engine sends columns 0 to 129 with the tag on TID and
+TUSER. The two engines work on different codewords at once. A codeword released as read skips
+the check engine, because the ingest checked those same bits, and may preempt an open decoded
+packet between beats. Its first beat leaves 4 cycles after the release request. The release-done
+report to the sequencer and the free of the core's hard-decision half follow one cycle after the
+TLAST handshake.
 
 A stripe member (``rel_member``) is checked the same way, or skips the check when it is released
 as read. The output engine then reads all 146 columns and sends each one into the rebuild
