@@ -32,6 +32,8 @@ module pls_stats (
   localparam [COUNT_W-1:0] SUM_MAX = {COUNT_W{1'b1}};
   localparam [BIN_W-1:0] BIN_LAST = {BIN_W{1'b1}};
   localparam COUNT_AT_LAST_RESET = (`PLS_DEF_STATS_INTERVAL_SHIFT == 0) ? 1'b1 : 1'b0;
+  localparam integer HALF_W = COUNT_W / 2;
+  localparam [HALF_W-1:0] HALF_BEFORE_FULL = {{(HALF_W - 1) {1'b1}}, 1'b0};
   localparam integer WORD_W = `PLS_STATS_WORD_W;
   localparam [`PLS_AXIL_ADDR_W-1:0] ADDR_SEQUENCE = `PLS_REG_STATS_SEQUENCE;
   localparam [`PLS_AXIL_ADDR_W-1:0] ADDR_COUNT = `PLS_REG_STATS_COUNT;
@@ -112,13 +114,16 @@ module pls_stats (
 
   // STAGE 3, RUNNING INTERVAL
   // Bins and the count never pass 2^31 because an interval closes at 2^INTERVAL_SHIFT
-  // codewords, so only the sum needs a saturating add.
+  // codewords, so only the sum needs a saturating add. Every 32-bit count steps in two halves
+  // with a registered carry, because synthesis builds a plain increment as a ripple chain that
+  // missed the clock behind the stage-3 enables.
   reg                 count_at_last_reg;
-  reg  [ COUNT_W-1:0] count_reg;
+  reg  [  HALF_W-1:0] count_low_reg;
+  reg  [  HALF_W-1:0] count_high_reg;
+  reg                 count_low_full_reg;
   reg  [ COUNT_W-1:0] sum_reg;
   reg  [WEIGHT_W-1:0] min_reg;
   reg  [WEIGHT_W-1:0] max_reg;
-  reg  [ COUNT_W-1:0] hist_reg          [0:BINS-1];
   wire                interval_last;
   wire                interval_empty;
   wire [ COUNT_W-1:0] count_next;
@@ -126,13 +131,13 @@ module pls_stats (
   wire [ COUNT_W-1:0] sum_next;
   wire [WEIGHT_W-1:0] min_next;
   wire [WEIGHT_W-1:0] max_next;
-  wire [ COUNT_W-1:0] hist_next         [0:BINS-1];
+  wire [ COUNT_W-1:0] hist_next          [0:BINS-1];
 
   assign interval_last = p2_valid_reg && count_at_last_reg;
   // A write in stage 1 empties the interval behind the codeword now in stage 3, which came
   // before it.
   assign interval_empty = interval_last || p1_clear_reg;
-  assign count_next = count_reg + 1'b1;
+  assign count_next = {count_high_reg + count_low_full_reg, count_low_reg + 1'b1};
   assign sum_wide = {1'b0, sum_reg} + {{(COUNT_W + 1 - WEIGHT_W) {1'b0}}, p2_weight_reg};
   assign sum_next = sum_wide[COUNT_W] ? SUM_MAX : sum_wide[COUNT_W-1:0];
   assign min_next = (p2_weight_reg < min_reg) ? p2_weight_reg : min_reg;
@@ -141,15 +146,26 @@ module pls_stats (
   genvar bin;
   generate
     for (bin = 0; bin < BINS; bin = bin + 1) begin : g_hist
-      assign hist_next[bin] = hist_reg[bin] + p2_hit_reg[bin];
+      reg [HALF_W-1:0] low_reg;
+      reg [HALF_W-1:0] high_reg;
+      reg              low_full_reg;
+
+      assign hist_next[bin] = {
+        high_reg + (p2_hit_reg[bin] && low_full_reg), low_reg + p2_hit_reg[bin]
+      };
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          hist_reg[bin] <= {COUNT_W{1'b0}};
+          low_reg <= {HALF_W{1'b0}};
+          high_reg <= {HALF_W{1'b0}};
+          low_full_reg <= 1'b0;
         end else if (interval_empty) begin
-          hist_reg[bin] <= {COUNT_W{1'b0}};
-        end else if (p2_valid_reg) begin
-          hist_reg[bin] <= hist_next[bin];
+          low_reg <= {HALF_W{1'b0}};
+          high_reg <= {HALF_W{1'b0}};
+          low_full_reg <= 1'b0;
+        end else if (p2_valid_reg && p2_hit_reg[bin]) begin
+          {high_reg, low_reg} <= hist_next[bin];
+          low_full_reg <= low_reg == HALF_BEFORE_FULL;
         end
       end
     end
@@ -170,25 +186,29 @@ module pls_stats (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      count_reg <= {COUNT_W{1'b0}};
-      sum_reg   <= {COUNT_W{1'b0}};
-      min_reg   <= WEIGHT_MAX;
-      max_reg   <= {WEIGHT_W{1'b0}};
+      count_low_reg <= {HALF_W{1'b0}};
+      count_high_reg <= {HALF_W{1'b0}};
+      count_low_full_reg <= 1'b0;
+      sum_reg <= {COUNT_W{1'b0}};
+      min_reg <= WEIGHT_MAX;
+      max_reg <= {WEIGHT_W{1'b0}};
     end else if (interval_empty) begin
-      count_reg <= {COUNT_W{1'b0}};
-      sum_reg   <= {COUNT_W{1'b0}};
-      min_reg   <= WEIGHT_MAX;
-      max_reg   <= {WEIGHT_W{1'b0}};
+      count_low_reg <= {HALF_W{1'b0}};
+      count_high_reg <= {HALF_W{1'b0}};
+      count_low_full_reg <= 1'b0;
+      sum_reg <= {COUNT_W{1'b0}};
+      min_reg <= WEIGHT_MAX;
+      max_reg <= {WEIGHT_W{1'b0}};
     end else if (p2_valid_reg) begin
-      count_reg <= count_next;
-      sum_reg   <= sum_next;
-      min_reg   <= min_next;
-      max_reg   <= max_next;
+      {count_high_reg, count_low_reg} <= count_next;
+      count_low_full_reg <= count_low_reg == HALF_BEFORE_FULL;
+      sum_reg <= sum_next;
+      min_reg <= min_next;
+      max_reg <= max_next;
     end
   end
 
   // SNAPSHOT
-  reg [ COUNT_W-1:0] sequence_reg;
   reg [ COUNT_W-1:0] snap_count_reg;
   reg [ COUNT_W-1:0] snap_sum_reg;
   reg [WEIGHT_W-1:0] snap_min_reg;
@@ -197,13 +217,11 @@ module pls_stats (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      sequence_reg   <= {COUNT_W{1'b0}};
       snap_count_reg <= {COUNT_W{1'b0}};
       snap_sum_reg   <= {COUNT_W{1'b0}};
       snap_min_reg   <= {WEIGHT_W{1'b0}};
       snap_max_reg   <= {WEIGHT_W{1'b0}};
     end else if (interval_last) begin
-      sequence_reg   <= sequence_reg + 1'b1;
       snap_count_reg <= count_next;
       snap_sum_reg   <= sum_next;
       snap_min_reg   <= min_next;
@@ -223,6 +241,28 @@ module pls_stats (
     end
   endgenerate
 
+  // SEQUENCE COUNT
+  // STATS_SEQUENCE steps in two halves like the interval counts. Both halves load on the same
+  // edge, so a read never sees a half-carried value.
+  reg  [ HALF_W-1:0] sequence_low_reg;
+  reg  [ HALF_W-1:0] sequence_high_reg;
+  reg                sequence_low_full_reg;
+  wire [COUNT_W-1:0] sequence_value = {sequence_high_reg, sequence_low_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sequence_low_reg <= {HALF_W{1'b0}};
+      sequence_high_reg <= {HALF_W{1'b0}};
+      sequence_low_full_reg <= 1'b0;
+    end else if (interval_last) begin
+      sequence_low_reg <= sequence_low_reg + 1'b1;
+      sequence_low_full_reg <= sequence_low_reg == HALF_BEFORE_FULL;
+      if (sequence_low_full_reg) begin
+        sequence_high_reg <= sequence_high_reg + 1'b1;
+      end
+    end
+  end
+
   // SNAPSHOT READ
   // The value is taken on the AR handshake edge, so a read that meets a snapshot update in the
   // same cycle returns the snapshot from before it.
@@ -234,7 +274,7 @@ module pls_stats (
       rd_value = snap_hist_reg[rd_word[BIN_W-1:0]];
     end else begin
       case (rd_word)
-        WORD_SEQUENCE: rd_value = sequence_reg;
+        WORD_SEQUENCE: rd_value = sequence_value;
         WORD_COUNT: rd_value = snap_count_reg;
         WORD_MIN: rd_value = {{(32 - WEIGHT_W) {1'b0}}, snap_min_reg};
         WORD_MAX: rd_value = {{(32 - WEIGHT_W) {1'b0}}, snap_max_reg};

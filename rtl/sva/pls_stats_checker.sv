@@ -12,10 +12,14 @@ module pls_stats_checker (
     input wire                    interval_last,
     input wire                    interval_empty,
     input wire [            31:0] count_reg,
+    input wire [            15:0] count_low_reg,
+    input wire                    count_low_full_reg,
     input wire [            31:0] sum_reg,
     input wire [`PLS_FLIPS_W-1:0] min_reg,
     input wire [`PLS_FLIPS_W-1:0] max_reg,
     input wire [            31:0] sequence_reg,
+    input wire [            15:0] sequence_low_reg,
+    input wire                    sequence_low_full_reg,
     input wire [            31:0] snap_count_reg,
     input wire [            31:0] snap_sum_reg,
     input wire [`PLS_FLIPS_W-1:0] snap_min_reg,
@@ -25,6 +29,10 @@ module pls_stats_checker (
   // RUNNING INTERVAL
   a_count_in_interval :
   assert property (@(posedge clk) disable iff (!rst_n) count_reg <= p2_last_count_reg);
+
+  a_count_carry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_low_full_reg == (count_low_reg == 16'hFFFF));
 
   a_count_at_last :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -53,6 +61,10 @@ module pls_stats_checker (
   ));
 
   // SNAPSHOT
+  a_sequence_carry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sequence_low_full_reg == (sequence_low_reg == 16'hFFFF));
+
   a_sequence_step :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && interval_last |=> sequence_reg == $past(
       sequence_reg
@@ -94,11 +106,15 @@ bind pls_stats pls_stats_checker u_checker (
     .count_at_last_reg(count_at_last_reg),
     .interval_last(interval_last),
     .interval_empty(interval_empty),
-    .count_reg(count_reg),
+    .count_reg({count_high_reg, count_low_reg}),
+    .count_low_reg(count_low_reg),
+    .count_low_full_reg(count_low_full_reg),
     .sum_reg(sum_reg),
     .min_reg(min_reg),
     .max_reg(max_reg),
-    .sequence_reg(sequence_reg),
+    .sequence_reg(sequence_value),
+    .sequence_low_reg(sequence_low_reg),
+    .sequence_low_full_reg(sequence_low_full_reg),
     .snap_count_reg(snap_count_reg),
     .snap_sum_reg(snap_sum_reg),
     .snap_min_reg(snap_min_reg),
