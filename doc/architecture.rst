@@ -354,15 +354,17 @@ The unit is a three-stage pipeline.
    that would have updated the running interval, STATS_SEQUENCE steps, and the running interval
    is emptied, all on one edge.
 
-The sum is the only figure that can saturate. An interval closes at 2^INTERVAL_SHIFT
-codewords, at most 2^31, so the count and the bins never reach 0xFFFFFFFF and have no
-saturation logic. The sum takes a 16-bit weight into a 32-bit saturating add. The add is about
-1.1 ns at the slow corner and the carry-out select and the empty select follow it, which leaves
-margin in the 2.22 ns cycle. The interval end is a flag register that is set one codeword
-ahead, when the incremented count equals the interval length, because the snapshot and clear
-enables reach some 1,300 flops and a compare in front of them missed the clock. The running
-minimum starts at 0xFFFF when an interval is emptied, while the snapshot minimum resets to 0 as
-the register table gives it.
+The sum is the only figure that can saturate. An interval closes at 2^INTERVAL_SHIFT codewords,
+at most 2^31, so the count and the bins never reach 0xFFFFFFFF and have no saturation logic. The
+sum takes a 16-bit weight into a 32-bit saturating add. The add is about 1.1 ns at the slow
+corner and the carry-out select and the empty select follow it, which leaves margin in the
+2.22 ns cycle. The interval end is a flag register that is set one codeword ahead, when the
+incremented count equals the interval length, because the snapshot and clear enables reach some
+1,300 flops and a compare in front of them missed the clock. For the same reason the count, the
+16 bins and STATS_SEQUENCE each step in two 16-bit halves, with a flag register that marks a low
+half of all ones and carries into the high half on the next step. Both halves load on one edge,
+so every read sees a whole value. The running minimum starts at 0xFFFF when an interval is
+emptied, while the snapshot minimum resets to 0 as the register table gives it.
 
 A write to STATS_CONTROL takes effect in cycle W, the cycle after its later handshake. The
 write pulse is registered beside the stage-1 codeword, and it empties the running interval on
@@ -393,10 +395,10 @@ rises at the same time as for every other register. A read of STATS_CONTROL goes
 register file's own path, which samples one cycle after the AR handshake, so that a write and a
 read of it meet as they do on every other writable register.
 
-The unit holds about 1,370 flops: 608 for the running interval, 640 for the snapshot and
-STATS_SEQUENCE, and the rest in the pipeline, the control fields and the read register. Reset
-clears the control fields to 0x00000A02, the pipeline valids, the running interval, the
-snapshot and STATS_SEQUENCE.
+The unit holds about 1,390 flops: 626 for the running interval with its flags, 641 for the
+snapshot and STATS_SEQUENCE, and the rest in the pipeline, the control fields and the read
+register. Reset clears the control fields to 0x00000A02, the pipeline valids, the running
+interval, the snapshot and STATS_SEQUENCE.
 
 The unit testbench (dv/unit/stats) drives the pulse directly and checks every read against a
 reference model in the testbench. We simulate the sum's saturation with 2^17 codewords of
