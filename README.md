@@ -88,7 +88,7 @@ the requirements' figures, or the architecture's budgets where the requirements 
 | core cycles per codeword at raw BER 1e-3, 256 codewords | at most 1,229 (budget per core) | 771 | `make test` (core_budget_z256) |
 | cycles per iteration without stalls | 280 (the schedule) | 280 | `make test` (core tests) |
 | RTL against the bit-exact model | every bit on 64 codewords | every bit on 64 codewords at raw BER 1e-3 and at 4e-3 (Z = 256) | `make test` (top_decode_ber1e3, top_decode_ber4e3) |
-| full-size synthesis, ASAP7 slow corner | 450 MHz (2,220 ps) | met by the synthesis layout estimate with 6 ps to spare, 1.66 M cells | `make synth` |
+| full-size synthesis, ASAP7 slow corner | 450 MHz (2,220 ps) | missed by 10 ps in the synthesis layout estimate, 1.71 M cells, 969 RAM macros (see known issues) | `make synth` |
 | one-line RTL faults | 30, at most two waived | 29 caught, 1 waived | `make mutants` |
 | Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.27 M and 2.51 M states | `make model` |
 
@@ -114,11 +114,14 @@ tests are also in `dv/known_issues.txt`, so that `make test` runs and reports th
 - At soft reads of raw BER 1.9e-2, beyond the required point, the fixed-point decoder fails 5.67
   times as often as floating point. Hard reads share the LLR table entries 0 and 7 and the offset
   with soft reads, and two tuning rounds found no setting that serves both.
-- Full-size synthesis meets 450 MHz only by the layout estimate of synthesis (6 ps), whose latest
-  path runs in each core from the phase-2 pair register to the APP register of bank A. Before
-  repair, with ideal wires and no buffering, the worst path is -5.7 ns, from the write-back
-  address register through the pending-column clear decode of the core's issue sequencer, a
-  high-fan-out net. No layout has been run yet.
+- Full-size synthesis misses 450 MHz by 10 ps in the layout estimate of synthesis. Its latest
+  path runs in the statistics unit from the interval-end enable through the 32-bit increment of
+  STATS_SEQUENCE. The statistics counts were then split into 16-bit halves with a registered
+  carry, which shortens that path, and no full-size run has been made since. The next paths of
+  the estimate are in the cores, 7 to 11 ps inside the clock. Before repair, with ideal wires and
+  no buffering, the worst path is -5.1 ns, from the write-back address register through the
+  pending-column clear decode of a core's issue sequencer, a high-fan-out net. No layout has
+  been run yet.
 - The core's hazard stall is never reached with the generated column order, so the core testbench
   cannot see it. The stall logic is exercised by the issue sequencer's own test (core_issue_*).
 - A completion after 2^32 - 1 counted cycles with READ_TIMEOUT = 0 is checked only in the
