@@ -458,6 +458,21 @@ row read in the write cycle of the same tag (M4)          top_same_tag_events
 soft reservations hold every job slot (M5)                top_slots_contend (hard reads only)
 ========================================================= ===================================
 
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds the one-line faults, deliberate test bugs that are applied to a
+copy of the RTL and never to the product. ``dv/mutants/draw.py`` draws the lines with shuf from a
+fixed seed, half in control units and half in datapath units, and picks each fault from a fixed
+list of operators. Rows M01 to M30 were drawn over the first eight units and rows M31 to M38
+over the rebuild unit, the statistics unit, the soft planes and the encoder. Each row was
+committed before it was first run. A row follows its text when edits above it move the line.
+Rows M28, M30 and M34 have left the table because their lines are gone: the codeword buffer's
+bin select was rewritten for the soft planes and the statistics maximum for the split counters.
+``make mutants`` runs every row against the tests it names, and CI runs the rows of the units
+listed in ``dv/mutants/ci_units.txt``, which now lists every unit. A survivor gets a new test or
+a waiver with its reason in ``dv/mutants/waivers.txt``, at most two in all.
+
 Known issues
 ------------
 
