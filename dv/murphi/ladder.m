@@ -503,7 +503,9 @@ rule "header lookup"
 ==>
 var t: tag_t;
 var want: slot_t;
-var soft_head_waits: boolean;
+var head_ready: boolean;
+var claimed: slot_t;
+var found: boolean;
 begin
   t := ing_pkt.tag;
   if !rd[t].out | rd[t].gen != ing_pkt.gen then
@@ -528,18 +530,34 @@ begin
       endif;
     end;
     if !rd[t].soft then
-      -- hard read: take a slot now, after any grant that is due
+      -- hard read: take a slot now, but not the one claimed by a wait queue head that can be
+      -- granted, which is the member slot for a member head, else the lowest free job slot
+      head_ready := false;
+      if soft_len > 0 & exists s: set_t do soft_set[s].state = SLOT_FREE endexists then
+        if job[soft_q[0]].member then
+          head_ready := slot[JOB_SLOTS].state = SLOT_FREE;
+          claimed := JOB_SLOTS;
+        else
+          head_ready := exists s: slot_t do s < JOB_SLOTS & slot[s].state = SLOT_FREE endexists;
+          claimed := 0;
+          for s := JOB_SLOTS-1 to 0 by -1 do
+            if slot[s].state = SLOT_FREE then claimed := s; endif;
+          end;
+        endif;
+      endif;
+      found := false;
+      want := JOB_SLOTS;
       if job[t].member then
-        want := JOB_SLOTS;
+        found := slot[JOB_SLOTS].state = SLOT_FREE & !(head_ready & claimed = JOB_SLOTS);
       else
-        want := 0;
         for s := JOB_SLOTS-1 to 0 by -1 do
-          if slot[s].state = SLOT_FREE then want := s; endif;
+          if slot[s].state = SLOT_FREE & !(head_ready & claimed = s) then
+            want := s;
+            found := true;
+          endif;
         end;
       endif;
-      soft_head_waits := soft_len > 0 &
-        (exists s: set_t do soft_set[s].state = SLOT_FREE endexists);
-      if slot[want].state = SLOT_FREE & !(soft_head_waits & !job[t].member & want < JOB_SLOTS) then
+      if found then
         slot[want].state := SLOT_HELD;
         job[t].has_slot := true;
         job[t].slot := want;
@@ -659,7 +677,6 @@ ruleset t: tag_t do
     job[t].phase := NEED_READ;
   end;
 
-  -- STRIPE_MASK holds the job's die and another die, or it does not.
   rule "rebuild entered"
     job[t].phase = TO_REBUILD
   ==>
@@ -668,10 +685,16 @@ ruleset t: tag_t do
     queue_push(rebuild_q, rebuild_len, t, false);
   end;
 
+  -- The rebuild unit checks the entry rule on a request that waits in its queue.
   rule "rebuild refused"
-    job[t].phase = TO_REBUILD
+    job[t].phase = WAIT_REBUILD
   ==>
   begin
+    for i: qidx_t do
+      if i < rebuild_len then
+        if rebuild_q[i] = t then queue_pop(rebuild_q, rebuild_len, i); endif;
+      endif;
+    end;
     finish(t, UNCORRECTABLE);
   end;
 
