@@ -140,8 +140,22 @@ With each source removed in turn from a copy of the design, all 31 sequencer tes
 pass. In every sequence we found, the events that reach a forwarding source either end a job that
 has already ended, which the read-ID view stops, or leave the fields that the next decision
 uses unchanged. We keep the three sources, because without them the design would be correct
-only through the latency of the ingest and the rebuild unit, which neither unit promises. No
-proof of the equivalence has been run.
+only through the latency of the ingest and the rebuild unit, which neither unit promises.
+
+The pipeline model of ``make model`` settles it. It reaches all three sources, and with any one
+removed it finds a counterexample:
+
+* without the E2 row, a result that follows the timeout of its soft read by one cycle reads
+  the row from before the timeout, stores its sense-0 flags and writes the read phase back over
+  the ended job, and the slot is then freed under it,
+* without the held copy, an event held for a lookup of its tag has no valid row, because the
+  RAM is not read again while E1 holds,
+* without the written row, an event taken while E2 writes its tag has no valid row, because
+  that RAM read is left out.
+
+A grant takes only the held copy. The only other events a waiting job receives are results of
+reads it no longer owns, and those write no row, so the model asserts that a grant never needs
+the E2 or the written row.
 
 Queues and sampling
 ^^^^^^^^^^^^^^^^^^^

@@ -430,21 +430,28 @@ the duplicate-descriptor path. Duplicates are delivered only while their read is
 and a duplicate still in flight when its ID is issued again is removed, because the interface
 excludes both (row M2 of the design review).
 
-The pipeline model (``dv/murphi/seq_pipe.m``) runs the sequencer's state table cycle by cycle
-for two tags as planned: read in R, decide in D, delay or retry-table read in T, write in W,
-with a RAM that returns the old row in its write cycle and the header lookup in the event slot. Events (read issue, timeout, header lookup,
-ID_RETIRE) arrive in any cycle on either tag. It checks every answer and every row against the
-same events applied one at a time in order. It covers the read-ID fields of the row (outstanding,
-generation, packets looked up, packets due) and leaves out the ladder fields, which follow the
-same forwarding paths. The sequencer as built has three stages (E0, E1, E2) and holds an
-event for one cycle when its tag is being looked up, which the model does not describe. The
-built pipeline is checked by seq_back_to_back, seq_same_tag_burst, the random sequencer tests
-and top_same_tag_events. The hold is needed: without it seq_same_tag_burst fails. The three
-forwarding paths (from E2, from the held copy and from the previous write) are not reached by
-any event sequence that the neighbours of this build can produce, because every event that
-reads a job's row answers a request sent at least four cycles earlier. Tests pass with each
-path removed, and no proof of that equivalence has been run. Grant events of the soft-plane
-sets and of rebuild will reach them.
+The pipeline model (``dv/murphi/seq_pipe.m``) follows the sequencer as built, cycle by cycle:
+E0 arbitration in the event order, the state-table RAM that returns the old row, the read left
+out when E2 writes the same tag, E1 with its three forwarding sources, the hold while the
+event's tag is looked up, E2, the read-ID table with its lookup, the slot and set allocator
+with its packets in flight, and the two wait queues with the claim and the grant event. The
+channel, ingest, timer, cores, release checker, rebuild unit and firmware answer after any
+delay. It holds two tags, two generations, two senses per soft read, two job slots and the
+member slot, one soft-plane set, two pending ingest results and at most three jobs per run. It
+checks that every E1 decision sees the row that the events before it left, field by field, that
+a slot or set is taken only when free and released only by its holder, that each wait queue
+grants in push order with members first, that a grant finds its job waiting, and that every job
+can complete. It leaves out the retry walk, malformed and duplicated packets, ID_RETIRE, bad
+packet lengths, erased pages, failed releases, refused rebuilds, the finish and member-report
+queues with their stall, and the read-request queue. The forwarding paths it reaches are in the
+design notes (Recovery sequencer).
+
+============ =============================== ==========================
+Model        States                          Run time (``make model``)
+============ =============================== ==========================
+ladder       5,267,900                       119 s
+seq_pipe     3,294,831                       149 s
+============ =============================== ==========================
 
 Counterexamples and their tests:
 
@@ -455,7 +462,7 @@ ID_RETIRE while a late packet waits at the ingest (M1)    top_id_retire_presente
 a duplicate outlives its generation (M2)                  top_malformed, top_duplicate_wrap
 failing packet counted as a due sense (M3)                top_sense_index_fail
 row read in the write cycle of the same tag (M4)          top_same_tag_events
-soft reservations hold every job slot (M5)                top_slots_contend (hard reads only)
+soft reservations hold every job slot (M5)                top_slots_contend, top_soft_sets_busy
 ========================================================= ===================================
 
 Mutants
