@@ -373,6 +373,7 @@ module pls_seq #(
   wire view_outstanding;
   wire [`PLS_GEN_W-1:0] view_gen;
   wire view_fail;
+  wire view_stale;
   wire view_issue_ok;
   wire [`PLS_GEN_W-1:0] view_issue_gen;
   wire [`PLS_ENTRY_W-1:0] new_sticky = sticky_table[e1_new_die_reg*`PLS_ENTRY_W+:`PLS_ENTRY_W];
@@ -437,6 +438,7 @@ module pls_seq #(
       .view_outstanding (view_outstanding),
       .view_gen         (view_gen),
       .view_fail        (view_fail),
+      .view_stale       (view_stale),
       .view_issue_ok    (view_issue_ok),
       .view_issue_gen   (view_issue_gen),
       .nx_job           (nx_job),
@@ -598,9 +600,11 @@ module pls_seq #(
       .cmd_member       (nx_job[`PLS_ROW_MEMBER]),
       .cmd_set          (nx_job[`PLS_ROW_SET]),
       .cmd_slot         (nx_job[`PLS_ROW_SLOT+:`PLS_SLOT_W]),
+      .cmd_result       (e1_active && result_done),
       .view_outstanding (view_outstanding),
       .view_gen         (view_gen),
       .view_fail        (view_fail),
+      .view_stale       (view_stale),
       .view_issue_ok    (view_issue_ok),
       .view_issue_gen   (view_issue_gen),
       .outstanding      (outstanding),

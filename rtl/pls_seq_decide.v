@@ -38,6 +38,7 @@ module pls_seq_decide (
     input wire                  view_outstanding,
     input wire [`PLS_GEN_W-1:0] view_gen,
     input wire                  view_fail,
+    input wire                  view_stale,
     input wire                  view_issue_ok,
     input wire [`PLS_GEN_W-1:0] view_issue_gen,
 
@@ -189,8 +190,8 @@ module pls_seq_decide (
       `PLS_EV_RESULT: begin
         result_done = 1'b1;
         slot_release_slot = res_slot;
-        if (!read_live) begin
-          // Result of a read whose job has moved on: its slot goes back once drained.
+        if (!read_live || view_stale) begin
+          // Result of a read that has ended or been replaced: its slot goes back once drained.
           slot_release = 1'b1;
         end else if (!res_good) begin
           nx_we = 1'b1;

@@ -35,9 +35,11 @@ module pls_seq_rid (
     input  wire                   cmd_member,
     input  wire                   cmd_set,
     input  wire [`PLS_SLOT_W-1:0] cmd_slot,
+    input  wire                   cmd_result,
     output wire                   view_outstanding,
     output wire [ `PLS_GEN_W-1:0] view_gen,
     output wire                   view_fail,
+    output wire                   view_stale,
     output reg                    view_issue_ok,
     output reg  [ `PLS_GEN_W-1:0] view_issue_gen,
 
@@ -63,7 +65,9 @@ module pls_seq_rid (
   localparam integer F_SLOT = 8;
   localparam integer F_ACCEPTED = 11;
   localparam integer F_FAIL = 14;
-  localparam integer F_ABANDONED = 15;
+  localparam integer F_LIVE = 15;  // results owed to the current read
+  localparam integer F_STALE = 18;  // results owed to earlier reads
+  localparam integer F_ABANDONED = 21;
   localparam integer COUNT_W = 3;  // packets still due per generation
   localparam integer GENS = 4;
   localparam integer ABANDONED_W = GENS * COUNT_W;
@@ -146,6 +150,7 @@ module pls_seq_rid (
       end else begin
         hdr_resp_action = `PLS_HDR_ACCEPT;
         lk_new[F_ACCEPTED+:COUNT_W] = lk_accepted + 1'b1;
+        lk_new[F_LIVE+:COUNT_W] = lk_entry[F_LIVE+:COUNT_W] + 1'b1;
         if (lk_accepted + 1'b1 == lk_total) begin
           lk_new[F_OUTSTANDING] = 1'b0;
         end
@@ -183,6 +188,10 @@ module pls_seq_rid (
   wire    [ `PLS_GEN_W-1:0] cmd_gen = cmd_entry[F_GEN+:`PLS_GEN_W];
   wire    [    COUNT_W-1:0] cmd_accepted = cmd_entry[F_ACCEPTED+:COUNT_W];
   wire    [    COUNT_W-1:0] cmd_total = cmd_entry[F_SOFT] ? SOFT_SENSES : HARD_SENSES;
+  wire    [    COUNT_W-1:0] cmd_live = cmd_entry[F_LIVE+:COUNT_W];
+  wire    [    COUNT_W-1:0] cmd_stale = cmd_entry[F_STALE+:COUNT_W];
+  reg     [    COUNT_W-1:0] live_left;
+  reg     [    COUNT_W-1:0] stale_left;
   reg     [    ENTRY_W-1:0] cmd_new;
   reg     [ABANDONED_W-1:0] cmd_fresh;
   reg     [ `PLS_GEN_W-1:0] candidate;
@@ -191,6 +200,20 @@ module pls_seq_rid (
   assign view_outstanding = cmd_entry[F_OUTSTANDING];
   assign view_gen         = cmd_gen;
   assign view_fail        = cmd_entry[F_FAIL];
+  assign view_stale       = cmd_stale != {COUNT_W{1'b0}};
+
+  // RESULT COUNTS
+  // The ingest returns results in packet order, so the results owed to earlier reads of a tag
+  // all come before any result of its current read, however late they are.
+  always @* begin
+    live_left  = cmd_live;
+    stale_left = cmd_stale;
+    if (cmd_result && view_stale) begin
+      stale_left = cmd_stale - 1'b1;
+    end else if (cmd_result) begin
+      live_left = cmd_live - 1'b1;
+    end
+  end
 
   // Generations are tried in the order g+1, g+2, g+3, g after the last one used.
   always @* begin
@@ -205,43 +228,43 @@ module pls_seq_rid (
     end
   end
 
+  // A result taken with a command is counted first, so an issue moves what is left.
   always @* begin
-    cmd_new   = cmd_entry;
-    cmd_fresh = {ABANDONED_W{1'b0}};
-    case (cmd_op)
-      CMD_ISSUE: begin
-        cmd_new[F_NEXT_GEN+:`PLS_GEN_W] = view_issue_gen + 1'b1;
-        cmd_new[F_OUTSTANDING]          = 1'b1;
-        cmd_new[F_GEN+:`PLS_GEN_W]      = view_issue_gen;
-        cmd_new[F_SOFT]                 = cmd_soft;
-        cmd_new[F_MEMBER]               = cmd_member;
-        cmd_new[F_SET]                  = cmd_set;
-        cmd_new[F_SLOT+:`PLS_SLOT_W]    = cmd_slot;
-        cmd_new[F_ACCEPTED+:COUNT_W]    = {COUNT_W{1'b0}};
-        cmd_new[F_FAIL]                 = 1'b0;
-      end
-      CMD_ABANDON: begin
-        cmd_new[F_OUTSTANDING] = 1'b0;
-        cmd_new[F_ABANDONED+cmd_gen*COUNT_W+:COUNT_W] = cmd_total - cmd_accepted;
-        cmd_fresh[cmd_gen*COUNT_W+:COUNT_W] = cmd_total - cmd_accepted;
-      end
-      CMD_CLEAR_FAIL: begin
-        cmd_new[F_FAIL] = 1'b0;
-      end
-      default: begin
-        cmd_new = cmd_entry;
-      end
-    endcase
+    cmd_new                   = cmd_entry;
+    cmd_new[F_LIVE+:COUNT_W]  = live_left;
+    cmd_new[F_STALE+:COUNT_W] = stale_left;
+    cmd_fresh                 = {ABANDONED_W{1'b0}};
+    if (cmd_valid && cmd_op == CMD_ISSUE) begin
+      cmd_new[F_NEXT_GEN+:`PLS_GEN_W] = view_issue_gen + 1'b1;
+      cmd_new[F_OUTSTANDING]          = 1'b1;
+      cmd_new[F_GEN+:`PLS_GEN_W]      = view_issue_gen;
+      cmd_new[F_SOFT]                 = cmd_soft;
+      cmd_new[F_MEMBER]               = cmd_member;
+      cmd_new[F_SET]                  = cmd_set;
+      cmd_new[F_SLOT+:`PLS_SLOT_W]    = cmd_slot;
+      cmd_new[F_ACCEPTED+:COUNT_W]    = {COUNT_W{1'b0}};
+      cmd_new[F_FAIL]                 = 1'b0;
+      cmd_new[F_LIVE+:COUNT_W]        = {COUNT_W{1'b0}};
+      cmd_new[F_STALE+:COUNT_W]       = stale_left + live_left;
+    end
+    if (cmd_valid && cmd_op == CMD_ABANDON) begin
+      cmd_new[F_OUTSTANDING] = 1'b0;
+      cmd_new[F_ABANDONED+cmd_gen*COUNT_W+:COUNT_W] = cmd_total - cmd_accepted;
+      cmd_fresh[cmd_gen*COUNT_W+:COUNT_W] = cmd_total - cmd_accepted;
+    end
+    if (cmd_valid && cmd_op == CMD_CLEAR_FAIL) begin
+      cmd_new[F_FAIL] = 1'b0;
+    end
   end
 
   // ENTRY UPDATE
-  // The engine holds any event whose tag is being looked up, so a lookup and a command never
-  // meet on one entry. A retire clears the counts left before this cycle and keeps one set now.
+  // The engine holds any event whose tag is being looked up, so a lookup never meets a command
+  // or a result on one entry. A retire clears the counts left before this cycle and keeps one set now.
   genvar tag_index;
   generate
     for (tag_index = 0; tag_index < `PLS_TAGS; tag_index = tag_index + 1) begin : g_entry
       wire lookup_hit = hdr_q_valid_reg && (lk_tag == tag_index);
-      wire command_hit = cmd_valid && (cmd_tag == tag_index);
+      wire command_hit = (cmd_valid || cmd_result) && (cmd_tag == tag_index);
       wire retire_hit = retire_valid && (retire_tag == tag_index);
       reg [ENTRY_W-1:0] entry_next;
 

@@ -51,28 +51,33 @@ module pls_seq_checker (
     input wire [               2:0] e1_phase,
 
     // INTERNALS
-    input wire                   rid_issue,
-    input wire [ `PLS_TAG_W-1:0] e1_tag,
-    input wire [ `PLS_GEN_W-1:0] issue_gen,
-    input wire                   issue_ok,
-    input wire [  `PLS_TAGS-1:0] outstanding,
-    input wire                   lookup_active,
-    input wire [ `PLS_TAG_W-1:0] lookup_tag,
-    input wire [ `PLS_GEN_W-1:0] lookup_gen,
-    input wire                   command_valid,
-    input wire [ `PLS_SLOTS-1:0] slot_free,
-    input wire                   slot_alloc_valid,
-    input wire [`PLS_SLOT_W-1:0] slot_alloc_slot,
-    input wire                   slot_release_valid,
-    input wire [`PLS_SLOT_W-1:0] slot_release_slot,
-    input wire                   fin_push,
-    input wire                   fin_push_ready,
-    input wire                   dec_push,
-    input wire                   dec_push_ready,
-    input wire                   rel_push,
-    input wire                   rel_push_ready,
-    input wire                   read_push,
-    input wire                   read_push_ready
+    input wire                    rid_issue,
+    input wire [  `PLS_TAG_W-1:0] e1_tag,
+    input wire [  `PLS_GEN_W-1:0] e1_gen,
+    input wire [`PLS_SENSE_W-1:0] e1_sense,
+    input wire                    e1_effect,
+    input wire                    result_stale,
+    input wire [`PLS_SENSE_W-1:0] lookup_sense,
+    input wire [  `PLS_GEN_W-1:0] issue_gen,
+    input wire                    issue_ok,
+    input wire [   `PLS_TAGS-1:0] outstanding,
+    input wire                    lookup_active,
+    input wire [  `PLS_TAG_W-1:0] lookup_tag,
+    input wire [  `PLS_GEN_W-1:0] lookup_gen,
+    input wire                    command_valid,
+    input wire [  `PLS_SLOTS-1:0] slot_free,
+    input wire                    slot_alloc_valid,
+    input wire [ `PLS_SLOT_W-1:0] slot_alloc_slot,
+    input wire                    slot_release_valid,
+    input wire [ `PLS_SLOT_W-1:0] slot_release_slot,
+    input wire                    fin_push,
+    input wire                    fin_push_ready,
+    input wire                    dec_push,
+    input wire                    dec_push_ready,
+    input wire                    rel_push,
+    input wire                    rel_push_ready,
+    input wire                    read_push,
+    input wire                    read_push_ready
 );
 
   // JOBS OPEN AT THE SEQUENCER
@@ -123,6 +128,72 @@ module pls_seq_checker (
   assert property (@(posedge clk) disable iff (!rst_n) hdr_resp_valid && hdr_resp_action ==
   `PLS_HDR_ACCEPT
   |-> lookup_gen == issued_gen_reg[lookup_tag]);
+
+  // STALE RESULTS
+  // Accepted packets are queued with the number of reads their tag had issued. A result whose
+  // number is behind its tag's belongs to an earlier read, and it may only give back its slot.
+  localparam integer ACCEPT_DEPTH = 8;
+  localparam integer ACCEPT_ADDR_W = 3;
+  localparam integer ISSUE_W = 8;
+  localparam integer ACCEPT_W = `PLS_TAG_W + `PLS_GEN_W + `PLS_SENSE_W + ISSUE_W;
+
+  reg [ISSUE_W-1:0] issue_count_reg[0:`PLS_TAGS-1];
+  reg [ACCEPT_W-1:0] accept_queue_reg[0:ACCEPT_DEPTH-1];
+  reg [ACCEPT_ADDR_W-1:0] accept_wr_reg;
+  reg [ACCEPT_ADDR_W-1:0] accept_rd_reg;
+  reg [ACCEPT_ADDR_W:0] accept_level_reg;
+  wire accept_push = hdr_resp_valid && hdr_resp_action == `PLS_HDR_ACCEPT;
+  wire result_pop = e1_active && e1_kind == `PLS_EV_RESULT;
+  wire [ACCEPT_W-1:0] accept_head = accept_queue_reg[accept_rd_reg];
+  wire [`PLS_TAG_W-1:0] head_tag = accept_head[ACCEPT_W-1-:`PLS_TAG_W];
+  wire [`PLS_GEN_W-1:0] head_gen = accept_head[ISSUE_W+`PLS_SENSE_W+:`PLS_GEN_W];
+  wire [`PLS_SENSE_W-1:0] head_sense = accept_head[ISSUE_W+:`PLS_SENSE_W];
+  wire [ISSUE_W-1:0] head_issue = accept_head[ISSUE_W-1:0];
+  wire head_stale = head_issue != issue_count_reg[e1_tag];
+  integer tag_index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (tag_index = 0; tag_index < `PLS_TAGS; tag_index = tag_index + 1) begin
+        issue_count_reg[tag_index] <= {ISSUE_W{1'b0}};
+      end
+      accept_wr_reg <= {ACCEPT_ADDR_W{1'b0}};
+      accept_rd_reg <= {ACCEPT_ADDR_W{1'b0}};
+      accept_level_reg <= {(ACCEPT_ADDR_W + 1) {1'b0}};
+    end else begin
+      if (rid_issue) begin
+        issue_count_reg[e1_tag] <= issue_count_reg[e1_tag] + 1'b1;
+      end
+      if (accept_push) begin
+        accept_queue_reg[accept_wr_reg] <= {
+          lookup_tag, lookup_gen, lookup_sense, issue_count_reg[lookup_tag]
+        };
+        accept_wr_reg <= accept_wr_reg + 1'b1;
+      end
+      if (result_pop) begin
+        accept_rd_reg <= accept_rd_reg + 1'b1;
+      end
+      accept_level_reg <= accept_level_reg + accept_push - result_pop;
+    end
+  end
+
+  a_accept_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept_push |-> accept_level_reg < ACCEPT_DEPTH || result_pop);
+
+  // The fix rests on the ingest returning results in the order their packets were accepted.
+  a_result_in_packet_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_pop |-> accept_level_reg != 0 && head_tag == e1_tag && head_gen == e1_gen
+      && head_sense == e1_sense);
+
+  a_result_stale_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_pop && accept_level_reg != 0 |-> result_stale == head_stale);
+
+  a_stale_result_inert :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_pop && accept_level_reg != 0 && head_stale |-> !e1_effect);
 
   a_hdr_answer :
   assert property (@(posedge clk) disable iff (!rst_n) hdr_valid |=> hdr_resp_valid);
@@ -233,69 +304,75 @@ module pls_seq_checker (
 endmodule
 
 bind pls_seq pls_seq_checker u_checker (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .s_new_valid       (s_new_valid),
-    .s_new_ready       (s_new_ready),
-    .s_new_tag         (s_new_tag),
-    .m_fin_valid       (m_fin_valid),
-    .m_fin_ready       (m_fin_ready),
-    .m_fin_tag         (m_fin_tag),
-    .m_fin_status      (m_fin_status),
-    .m_fin_step        (m_fin_step),
-    .m_fin_reads       (m_fin_reads),
-    .m_fin_flips       (m_fin_flips),
-    .m_rd_valid        (m_rd_valid),
-    .m_rd_ready        (m_rd_ready),
-    .m_rd_id           (m_rd_id),
-    .m_rd_offsets      (m_rd_offsets),
-    .m_dec_valid       (m_dec_valid),
-    .m_dec_ready       (m_dec_ready),
-    .m_dec_tag         (m_dec_tag),
-    .m_dec_slot        (m_dec_slot),
-    .m_rel_valid       (m_rel_valid),
-    .m_rel_ready       (m_rel_ready),
-    .m_rel_tag         (m_rel_tag),
-    .m_rel_slot        (m_rel_slot),
-    .hdr_valid         (hdr_valid),
-    .hdr_resp_valid    (hdr_resp_valid),
-    .hdr_resp_action   (hdr_resp_action),
-    .hdr_resp_slot     (hdr_resp_slot),
-    .hdr_resp_soft     (hdr_resp_soft),
-    .m_rbreq_valid     (m_rbreq_valid),
-    .m_rbreq_ready     (m_rbreq_ready),
-    .m_rbreq_tag       (m_rbreq_tag),
-    .m_rbreq_mask      (m_rbreq_mask),
-    .m_mdone_valid     (m_mdone_valid),
-    .m_mdone_ready     (m_mdone_ready),
-    .m_mdone_tag       (m_mdone_tag),
-    .m_mdone_status    (m_mdone_status),
-    .m_mdone_flips     (m_mdone_flips),
-    .s_mstart_ready    (s_mstart_ready),
-    .s_rbdone_ready    (s_rbdone_ready),
-    .e1_active         (e1_active),
-    .e1_kind           (e1_kind_reg),
-    .e1_phase          (job_cur[`PLS_ROW_PHASE+:3]),
-    .rid_issue         (rid_issue),
-    .e1_tag            (e1_tag_reg),
-    .issue_gen         (view_issue_gen),
-    .issue_ok          (view_issue_ok),
-    .outstanding       (outstanding),
-    .lookup_active     (lookup_active),
-    .lookup_tag        (lookup_active_tag),
-    .lookup_gen        (u_rid.hdr_q_rid_reg[`PLS_RID_W-1:`PLS_TAG_W]),
-    .command_valid     (e1_active && rid_cmd_valid),
-    .slot_free         (slot_free),
-    .slot_alloc_valid  (slot_alloc_valid),
-    .slot_alloc_slot   (slot_alloc_slot),
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_new_valid(s_new_valid),
+    .s_new_ready(s_new_ready),
+    .s_new_tag(s_new_tag),
+    .m_fin_valid(m_fin_valid),
+    .m_fin_ready(m_fin_ready),
+    .m_fin_tag(m_fin_tag),
+    .m_fin_status(m_fin_status),
+    .m_fin_step(m_fin_step),
+    .m_fin_reads(m_fin_reads),
+    .m_fin_flips(m_fin_flips),
+    .m_rd_valid(m_rd_valid),
+    .m_rd_ready(m_rd_ready),
+    .m_rd_id(m_rd_id),
+    .m_rd_offsets(m_rd_offsets),
+    .m_dec_valid(m_dec_valid),
+    .m_dec_ready(m_dec_ready),
+    .m_dec_tag(m_dec_tag),
+    .m_dec_slot(m_dec_slot),
+    .m_rel_valid(m_rel_valid),
+    .m_rel_ready(m_rel_ready),
+    .m_rel_tag(m_rel_tag),
+    .m_rel_slot(m_rel_slot),
+    .hdr_valid(hdr_valid),
+    .hdr_resp_valid(hdr_resp_valid),
+    .hdr_resp_action(hdr_resp_action),
+    .hdr_resp_slot(hdr_resp_slot),
+    .hdr_resp_soft(hdr_resp_soft),
+    .m_rbreq_valid(m_rbreq_valid),
+    .m_rbreq_ready(m_rbreq_ready),
+    .m_rbreq_tag(m_rbreq_tag),
+    .m_rbreq_mask(m_rbreq_mask),
+    .m_mdone_valid(m_mdone_valid),
+    .m_mdone_ready(m_mdone_ready),
+    .m_mdone_tag(m_mdone_tag),
+    .m_mdone_status(m_mdone_status),
+    .m_mdone_flips(m_mdone_flips),
+    .s_mstart_ready(s_mstart_ready),
+    .s_rbdone_ready(s_rbdone_ready),
+    .e1_active(e1_active),
+    .e1_kind(e1_kind_reg),
+    .e1_phase(job_cur[`PLS_ROW_PHASE+:3]),
+    .rid_issue(rid_issue),
+    .e1_tag(e1_tag_reg),
+    .e1_gen(e1_gen_reg),
+    .e1_sense(e1_res_sense_reg),
+    .e1_effect         (nx_we || rid_cmd_valid || fin_push || mdone_push || read_push
+        || dec_push || rel_push || wait_push || rbreq_push),
+    .result_stale(view_stale),
+    .lookup_sense(u_rid.hdr_q_sense_reg),
+    .issue_gen(view_issue_gen),
+    .issue_ok(view_issue_ok),
+    .outstanding(outstanding),
+    .lookup_active(lookup_active),
+    .lookup_tag(lookup_active_tag),
+    .lookup_gen(u_rid.hdr_q_rid_reg[`PLS_RID_W-1:`PLS_TAG_W]),
+    .command_valid(e1_active && (rid_cmd_valid || result_done)),
+    .slot_free(slot_free),
+    .slot_alloc_valid(slot_alloc_valid),
+    .slot_alloc_slot(slot_alloc_slot),
     .slot_release_valid(e1_active && slot_release),
-    .slot_release_slot (slot_release_slot),
-    .fin_push          (e2_fin_reg),
-    .fin_push_ready    (fin_s_ready),
-    .dec_push          (e2_dec_reg),
-    .dec_push_ready    (dec_s_ready),
-    .rel_push          (e2_rel_reg),
-    .rel_push_ready    (rel_s_ready),
-    .read_push         (e2_read_reg),
-    .read_push_ready   (u_read_out.queue_s_ready)
+    .slot_release_slot(slot_release_slot),
+    .fin_push(e2_fin_reg),
+    .fin_push_ready(fin_s_ready),
+    .dec_push(e2_dec_reg),
+    .dec_push_ready(dec_s_ready),
+    .rel_push(e2_rel_reg),
+    .rel_push_ready(rel_s_ready),
+    .read_push(e2_read_reg),
+    .read_push_ready(u_read_out.queue_s_ready)
 );
