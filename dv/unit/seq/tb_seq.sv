@@ -320,6 +320,8 @@ module tb_seq;
   int retry_delay = 4;  // cycles before a packet answered RETRY is looked up again
   int soft_fault_sense = -1;  // sense of a faulty soft packet, -1 draws one
   int stream_stall = 0;
+  bit send_after_fault = 0;  // the channel sends the senses after a bad-length one
+  int result_hold = 0;  // cycles a result waits while the next first beat is looked up
 
   // ---------------------------------------------------------------------------------------
   // REGISTER FILE MODEL
@@ -448,6 +450,7 @@ module tb_seq;
   int mdones_seen = 0;
   int soft_waiting = 0;  // jobs between the soft step and their soft read request
   int stream_results = 0;
+  int stale_results = 0;  // results of reads that had ended or been replaced
 
   bit rid_out[`PLS_TAGS];
   int rid_gen[`PLS_TAGS];
@@ -605,8 +608,11 @@ module tb_seq;
     bit bad;  // wrong length
     bit is_soft;
     int busy;  // streaming cycles beyond the drawn ones
+    int serial;  // read the packet answers, -1 for none
     longint ready_cycle;
   } packet_t;
+  int read_serial = 0;
+  int job_serial[`PLS_TAGS];  // current read of the tag, -1 once its result has ended it
   packet_t packets[$];
 
   always @(posedge clk) begin
@@ -650,6 +656,8 @@ module tb_seq;
         rid_last[tag] = gen;
         job_gen[tag] = gen;
         job_accepted[tag] = 0;
+        read_serial++;
+        job_serial[tag] = read_serial;
         outcome = job_script[tag][job_reads[tag]];
         if (job_soft[tag] && outcome == O_LATE) outcome = O_LOST;
         if (!job_soft[tag] && outcome == O_STREAM_LOST) outcome = O_LOST;
@@ -673,6 +681,7 @@ module tb_seq;
           if (outcome == O_STREAM_LOST && fault == 6) fault = 5;
           job_fault_sense[tag] = fault;
           if (outcome == O_LOST) last = fault - 1;
+          else if (outcome == O_BAD_LENGTH && send_after_fault) last = 6;
           else if (outcome inside {O_BAD_LENGTH, O_WRONG_SENSE, O_STREAM_LOST}) last = fault;
           for (int sense = 0; sense <= last; sense++) begin
             packet_t packet;
@@ -685,6 +694,7 @@ module tb_seq;
             packet.bad = (sense == fault) && (outcome == O_BAD_LENGTH);
             packet.is_soft = 1;
             packet.busy = ((sense == fault) && (outcome == O_STREAM_LOST)) ? stream_stall : 0;
+            packet.serial = read_serial;
             if ((sense == fault) && (outcome == O_WRONG_SENSE)) packet.sense = (sense + 1) % 7;
             packet.ready_cycle = ready;
             packets.push_back(packet);
@@ -701,6 +711,7 @@ module tb_seq;
           packet.bad = 0;
           packet.is_soft = 0;
           packet.busy = 0;
+          packet.serial = read_serial;
           packet.ready_cycle = cycle + limit + $urandom_range(0, late_early + late_after)
               - late_early;
           packets.push_back(packet);
@@ -714,6 +725,7 @@ module tb_seq;
           packet.bad = (outcome == O_BAD_LENGTH);
           packet.is_soft = 0;
           packet.busy = 0;
+          packet.serial = read_serial;
           packet.ready_cycle = cycle + $urandom_range(1, 12);
           packets.push_back(packet);
         end
@@ -732,6 +744,7 @@ module tb_seq;
     packet.bad = 0;
     packet.is_soft = 0;
     packet.busy = 0;
+    packet.serial = -1;
     packet.ready_cycle = cycle;
     packets.push_back(packet);
   endtask
@@ -759,6 +772,11 @@ module tb_seq;
   int echo_delay;
   int echo_tag;
   longint echo_cycle = -10;
+  bit held_valid = 0;  // a result waits while the ingest looks up the next packet
+  bit held_offered = 0;
+  int held_wait;
+  int held_slot;
+  packet_t held_packet;
 
   task automatic send_echo();
     hdr_valid  <= 1'b1;
@@ -811,6 +829,11 @@ module tb_seq;
   function automatic void result_taken(input packet_t packet, input int weight);
     automatic int tag = packet.tag;
     automatic int outcome = packet.outcome;
+    // A result of a read that has ended or been replaced changes nothing.
+    if (packet.serial != job_serial[tag]) begin
+      stale_results++;
+      return;
+    end
     if (packet.is_soft) begin
       // The packet that streamed past the timeout reports after its read was abandoned.
       if (outcome == O_STREAM_LOST && packet.sense == job_fault_sense[tag]) begin
@@ -820,6 +843,7 @@ module tb_seq;
       end
       if (packet.bad) begin
         free_slot(tag);
+        job_serial[tag] = -1;
         if (rid_out[tag] && rid_gen[tag] == packet.gen) begin
           rid_out[tag] = 0;
           rid_due[tag][packet.gen] = 7 - job_accepted[tag];
@@ -872,6 +896,8 @@ module tb_seq;
     if (!rst_n) begin
       ingest_state <= IN_IDLE;
       s_res_valid  <= 1'b0;
+      held_valid = 0;
+      held_offered = 0;
     end else begin
       case (ingest_state)
         IN_IDLE: begin
@@ -991,6 +1017,16 @@ module tb_seq;
       if (ingest_state == IN_BUSY) begin
         if (busy_left > 0) begin
           busy_left--;
+        end else if (current_accepted && result_hold > 0) begin
+          // The packet's result is held, and its stream waits until the one before has gone.
+          if (!held_valid) begin
+            held_valid = 1;
+            held_offered = 0;
+            held_wait = result_hold;
+            held_packet = current;
+            held_slot = current_slot;
+            ingest_state <= IN_IDLE;
+          end
         end else if (current_accepted) begin
           fill_result(current, current_slot);
           s_res_valid  <= 1'b1;
@@ -1020,6 +1056,20 @@ module tb_seq;
         s_res_valid <= 1'b0;
         result_taken(current, result_weight);
         ingest_state <= IN_IDLE;
+      end
+      if (held_offered && s_res_valid && s_res_ready) begin
+        s_res_valid <= 1'b0;
+        result_taken(held_packet, result_weight);
+        held_valid   = 0;
+        held_offered = 0;
+      end else if (held_valid && !held_offered) begin
+        if (held_wait > 0) begin
+          held_wait--;
+        end else begin
+          fill_result(held_packet, held_slot);
+          s_res_valid <= 1'b1;
+          held_offered = 1;
+        end
       end
     end
   end
@@ -1716,6 +1766,7 @@ module tb_seq;
         packet.bad = 0;
         packet.is_soft = 0;
         packet.busy = 0;
+        packet.serial = -1;
         packet.ready_cycle = cycle;
         packets.push_front(packet);
         strays++;
@@ -1947,6 +1998,44 @@ module tb_seq;
     soft_fault_sense = -1;
     pulse_retire(5);
     submit(5, 5, 0, '{O_ABOVE, O_BYPASS});
+    wait_idle(20000);
+  endtask
+
+  // The last sense of a soft read is looked up behind a bad-length sense, and its result is held
+  // until the next job of the tag has issued its read at the same generation, the other three
+  // being held by lost packets.
+  task automatic test_stale_result();
+    localparam int TAG = 9;
+    int soft_gen;
+    cfg_soft_en = 1;
+    cfg_retry_limit = 0;
+    cfg_read_timeout = 200;
+    count_en_forced = 1;
+    for (int job = 0; job < 3; job++) begin
+      submit(TAG, 3, 1, '{O_LOST});
+      wait_tag_done(TAG, 2000);
+    end
+    cfg_read_timeout = 20000;
+    soft_fault_sense = 5;
+    send_after_fault = 1;
+    result_hold = 150;
+    submit(TAG, 3, 1, '{O_ABOVE, O_BAD_LENGTH});
+    wait_tag_done(TAG, 5000);
+    soft_gen = job_gen[TAG];
+    if (!held_valid || held_packet.sense != 6) fail("no sense-6 result held past the read's end");
+    submit(TAG, 3, 1, '{O_DECODE_OK});
+    wait (!held_valid);
+    if (job_gen[TAG] != soft_gen || job_serial[TAG] == held_packet.serial) begin
+      fail("the next read did not reuse the soft read's generation");
+    end
+    wait_idle(5000);
+    if (stale_results != 1) fail($sformatf("%0d stale results, expected 1", stale_results));
+    wait (!held_valid);
+    result_hold = 0;
+    send_after_fault = 0;
+    soft_fault_sense = -1;
+    pulse_retire(TAG);
+    submit(TAG, 3, 1, '{O_ABOVE, O_BYPASS});
     wait_idle(20000);
   endtask
 
@@ -2217,6 +2306,7 @@ module tb_seq;
       "soft_queue": test_soft_queue(24);
       "soft_full_table": test_soft_queue(64);
       "soft_claim": test_soft_claim();
+      "stale_result": test_stale_result();
       "rebuild_events": test_rebuild_events();
       "read_bound": test_read_bound();
       "random_ladders": test_random_ladders(500, 0);
