@@ -6,8 +6,6 @@
 -- the finish and member-report queues and their stall, the read-request queue and its table
 -- lookups, best weight, sticky entries, reads counts, cores and halves. A run starts at most
 -- three jobs. Outcomes are chosen freely, and every neighbour answers after any delay.
--- A run that issues a read ID again while a result of its last use waits at the ingest is
--- ended there, because the design does not prevent it yet.
 
 -- SIZES
 const
@@ -24,9 +22,6 @@ const
   FORWARD_HELD: true;
   FORWARD_WRITTEN: true;
   ROW_CHECK: true;        -- false checks only the actions, to see what a removed source breaks
-  -- A read ID can be issued again while a result of its last use still waits at the ingest.
-  -- True ends such a run at the issue, false shows the case as an error.
-  STALE_RESULT_LEFT_OUT: true;
   -- Outcomes that repeat the transitions of others, left out to keep the run short.
   BAD_LENGTH: false;      -- a bad packet length ends the ladder as a timeout does
   ERASED: false;          -- an erased page ends the ladder as a release pass does
@@ -42,6 +37,7 @@ type
   set_t: 0..SETS-1;
   res_index_t: 0..RESULTS-1;
   res_count_t: 0..RESULTS;
+  owed_t: 0..RESULTS+1;   -- accepted packets of a tag whose result E1 has not decided
   wait_index_t: 0..WAIT_DEPTH-1;
   wait_count_t: 0..WAIT_DEPTH;
 
@@ -72,6 +68,7 @@ type
     good: boolean;        -- result
     slot: slot_t;         -- result
     outcome: outcome_t;   -- result
+    stale: boolean;       -- result, ghost: its tag has issued a read since the packet's lookup
     pass: boolean;        -- decode converged, release passed
   end;
 
@@ -85,6 +82,8 @@ type
     slot: slot_t;
     accepted: count_t;
     due: array [gen_t] of count_t;
+    live: owed_t;         -- results owed to the current read
+    stale: owed_t;        -- results owed to earlier reads
   end;
 
   result_t: record
@@ -95,6 +94,7 @@ type
     shown: boolean;       -- the ingest drives s_res_valid
     good: boolean;
     outcome: outcome_t;
+    stale: boolean;       -- ghost, as in the event
   end;
 
   wait_queue_t: record
@@ -181,7 +181,6 @@ var
   set_owner: array [set_t] of tag_t;
   waiting_members: ghost_queue_t;       -- in push order
   waiting_jobs: ghost_queue_t;
-  stale_result: boolean;                -- the run ends here
   jobs_started: 0..JOBS;
   env_step: 0..8;                       -- neighbours act in a fixed order between two clocks
 
@@ -336,6 +335,8 @@ begin
     undefine rid[t];
     rid[t].next_gen := 0;
     rid[t].out := false;
+    rid[t].live := 0;
+    rid[t].stale := 0;
     for g: gen_t do
       rid[t].due[g] := 0;
       stream[t][g].sent := 0;
@@ -411,14 +412,13 @@ begin
   waiting_members.count := 0;
   undefine waiting_jobs;
   waiting_jobs.count := 0;
-  stale_result := false;
   env_step := 0;
   jobs_started := 0;
 end;
 
 -- ONE CLOCK CYCLE
 rule "clock"
-  !stale_result
+  true
 ==>
 var serve_member: boolean;
 var head_valid: boolean;
@@ -531,6 +531,7 @@ begin
       else
         action := ACT_ACCEPT;
         lk_new.accepted := rid[hdr_q_tag].accepted + 1;
+        lk_new.live := rid[hdr_q_tag].live + 1;
         if rid[hdr_q_tag].soft then
           lk_slot := rid[hdr_q_tag].slot;
         else
@@ -543,6 +544,8 @@ begin
           lk_new.next_gen := rid[hdr_q_tag].next_gen;
           lk_new.out := false;
           lk_new.due := rid[hdr_q_tag].due;
+          lk_new.live := rid[hdr_q_tag].live + 1;
+          lk_new.stale := rid[hdr_q_tag].stale;
         endif;
       endif;
     elsif rid[hdr_q_tag].due[hdr_q_gen] != 0 then
@@ -588,6 +591,7 @@ begin
       e0.valid := true; e0.kind := EV_RESULT; e0.tag := results[0].tag;
       e0.gen := results[0].gen; e0.sense := results[0].sense; e0.good := results[0].good;
       e0.slot := results[0].slot;
+      e0.stale := results[0].stale;
       if !isundefined(results[0].outcome) then e0.outcome := results[0].outcome; endif;
       for i := 0 to RESULTS-2 do
         if i + 1 < result_count then results[i] := results[i+1]; endif;
@@ -679,7 +683,8 @@ begin
     case EV_RESULT:
       result_done := true;
       release_slot := e1.slot;
-      if !read_live then
+      assert (rid[e1.tag].stale != 0) = e1.stale "result counted for the wrong read";
+      if !read_live | rid[e1.tag].stale != 0 then
         slot_release := true;
       elsif !e1.good then
         nx_we := true;
@@ -788,6 +793,10 @@ begin
     trim_row(nx);
 
     -- ownership and data of what leaves E1
+    if result_done & e1.stale then
+      assert !(nx_we | read_push | dec_push | rel_push | wait_push | rbreq_push | mdone_push |
+               fin_push | cmd_abandon) "a result of an earlier read is decided";
+    endif;
     if slot_release then
       assert !slot_free[release_slot] & owner[release_slot] = e1.tag
         "slot released by a job that does not hold it";
@@ -812,24 +821,30 @@ begin
   endif;
 
   -- READ-ID TABLE
-  if e1_active & (cmd_issue | cmd_abandon) then
+  -- A result is counted down first, so an issue moves to the stale count what is left.
+  if e1_active & (cmd_issue | cmd_abandon | result_done) then
     assert !(hdr_q_valid & hdr_q_tag = e1.tag) "lookup and command meet on one entry";
     cmd_new := rid[e1.tag];
+    if result_done then
+      if cmd_new.stale != 0 then
+        cmd_new.stale := cmd_new.stale - 1;
+      else
+        assert cmd_new.live != 0 "result of a packet that was never accepted";
+        cmd_new.live := cmd_new.live - 1;
+      endif;
+    endif;
     if cmd_issue then
+      -- every result of the tag still on its way now belongs to an earlier read
       if e0.valid & e0.kind = EV_RESULT then
-        if e0.tag = e1.tag & e0.gen = issue_gen then
-          assert STALE_RESULT_LEFT_OUT "read ID issued with a result of its last use pending";
-          stale_result := true;
-        endif;
+        if e0.tag = e1.tag then e0.stale := true; endif;
       endif;
       for i: res_index_t do
         if i < result_count then
-          if results[i].tag = e1.tag & results[i].gen = issue_gen then
-            assert STALE_RESULT_LEFT_OUT "read ID issued with a result of its last use pending";
-            stale_result := true;
-          endif;
+          if results[i].tag = e1.tag then results[i].stale := true; endif;
         endif;
       end;
+      cmd_new.stale := cmd_new.stale + cmd_new.live;
+      cmd_new.live := 0;
       cmd_new.next_gen := (issue_gen + 1) % GENS;
       cmd_new.out := true;
       cmd_new.gen := issue_gen;
@@ -843,7 +858,7 @@ begin
         undefine cmd_new.set;
         undefine cmd_new.slot;
       endif;
-    else
+    elsif cmd_abandon then
       cmd_new.due[cmd_new.gen] := (cmd_new.soft ? SOFT_SENSES : 1) - cmd_new.accepted;
       undefine cmd_new.gen;
       undefine cmd_new.soft;
@@ -969,6 +984,7 @@ begin
       results[result_count].sense := hdr_q_sense;
       results[result_count].slot := lk_slot;
       results[result_count].shown := false;
+      results[result_count].stale := false;
       result_count := result_count + 1;
       ing_valid := false;
       undefine ing_tag; undefine ing_gen; undefine ing_sense;
@@ -992,7 +1008,7 @@ end;
 -- FIRMWARE
 ruleset t: tag_t do
   rule "new job offered"
-    env_step < 1 & !stale_result & !active[t] & !new_valid & jobs_started < JOBS
+    env_step < 1 & !active[t] & !new_valid & jobs_started < JOBS
   ==>
   begin
     env_step := 1;
@@ -1007,7 +1023,7 @@ end;
 -- Packets of one read come in sense order, packets of different reads in any order.
 ruleset t: tag_t; g: gen_t do
   rule "packet reaches the ingest"
-    env_step < 2 & !stale_result & !ing_valid & stream[t][g].sent < stream[t][g].total & result_count < RESULTS
+    env_step < 2 & !ing_valid & stream[t][g].sent < stream[t][g].total & result_count < RESULTS
   ==>
   begin
     env_step := 2;
@@ -1020,7 +1036,7 @@ ruleset t: tag_t; g: gen_t do
 end;
 
 rule "first beat offered"
-  env_step < 3 & !stale_result & ing_valid & !ing_present & !hdr_q_valid
+  env_step < 3 & ing_valid & !ing_present & !hdr_q_valid
 ==>
 begin
   env_step := 3;
@@ -1029,7 +1045,7 @@ end;
 
 ruleset good: boolean; outcome: outcome_t do
   rule "result offered"
-    env_step < 4 & !stale_result & result_count > 0 & !results[0].shown & (good | outcome = OUT_ERASED) &
+    env_step < 4 & result_count > 0 & !results[0].shown & (good | outcome = OUT_ERASED) &
     (results[0].sense = 0 | outcome = OUT_ERASED) & (good | BAD_LENGTH) &
     (ERASED | outcome != OUT_ERASED | !good | results[0].sense != 0)
   ==>
@@ -1048,7 +1064,7 @@ end;
 -- READ TIMER
 ruleset t: tag_t do
   rule "read timeout"
-    env_step < 5 & !stale_result & !timer_valid & rid[t].out
+    env_step < 5 & !timer_valid & rid[t].out
   ==>
   begin
     env_step := 5;
@@ -1061,7 +1077,7 @@ end;
 -- CORES AND RELEASE CHECKER
 ruleset t: tag_t; pass: boolean do
   rule "decode done offered"
-    env_step < 6 & !stale_result & dec_pending[t] & !dd_valid
+    env_step < 6 & dec_pending[t] & !dd_valid
   ==>
   begin
     env_step := 6;
@@ -1072,7 +1088,7 @@ ruleset t: tag_t; pass: boolean do
   end;
 
   rule "release done offered"
-    env_step < 7 & !stale_result & rel_pending[t] & !rdone_valid & (pass | RELEASE_FAIL)
+    env_step < 7 & rel_pending[t] & !rdone_valid & (pass | RELEASE_FAIL)
   ==>
   begin
     env_step := 7;
@@ -1087,7 +1103,7 @@ end;
 -- One job at a time, with one member. A refused request ends at once.
 ruleset refused: boolean do
   rule "rebuild request taken"
-    env_step < 8 & !stale_result & rebuild_state = RB_IDLE & rebuild_queue.count > 0 & (!refused | REFUSAL)
+    env_step < 8 & rebuild_state = RB_IDLE & rebuild_queue.count > 0 & (!refused | REFUSAL)
   ==>
   begin
     env_step := 8;
@@ -1095,12 +1111,6 @@ ruleset refused: boolean do
     ghost_pop(rebuild_queue);
     rebuild_state := refused ? RB_DONE : RB_START;
   end;
-end;
-
-rule "run ended at a stale result"
-  stale_result
-==>
-begin
 end;
 
 -- PROPERTIES
@@ -1134,4 +1144,4 @@ invariant "one soft read per set"
   endforall endforall;
 
 liveness "every job completes"
-  stale_result | forall t: tag_t do !active[t] endforall;
+  forall t: tag_t do !active[t] endforall;
