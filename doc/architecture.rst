@@ -223,6 +223,19 @@ counts its slot down and marks it pending, so the last packet of an abandoned re
 slot and the set. Hard reads take their slot at the first beat as before and go through the
 same count.
 
+A read ID can be issued again while a result of its last use still waits for the sequencer, for
+example after a soft read times out with a sense mid-stream. To keep such a result from being
+taken for the new read, the read-ID table keeps two 3-bit counts per tag: results owed to the
+current read and results owed to earlier reads. An accepted lookup adds one to the first. A read
+issue moves the first into the second. A result taken in E1 counts the second down while it is
+not zero and is then stale, so it only gives back its slot, otherwise it counts the first down.
+This is exact because the ingest returns results in packet order, so a tag's stale results come
+before any result of its current read. A single count of the current read, cleared at the issue,
+is not enough, because the ingest can accept the new read's first packet before the old result
+is taken (a copy of the pipeline model with that rule fails). We did not count pending results
+into the abandoned generation's due count either, because that needs the same per-tag count,
+must also act where a read ends without being abandoned, and keeps generations blocked longer.
+
 Rebuild
 ^^^^^^^
 
