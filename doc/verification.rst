@@ -449,8 +449,8 @@ design notes (Recovery sequencer).
 ============ =============================== ==========================
 Model        States                          Run time (``make model``)
 ============ =============================== ==========================
-ladder       5,267,900                       119 s
-seq_pipe     3,294,831                       149 s
+ladder       5,267,900                       80 s
+seq_pipe     3,303,005                       114 s
 ============ =============================== ==========================
 
 Counterexamples and their tests:
@@ -463,6 +463,8 @@ a duplicate outlives its generation (M2)                  top_malformed, top_dup
 failing packet counted as a due sense (M3)                top_sense_index_fail
 row read in the write cycle of the same tag (M4)          top_same_tag_events
 soft reservations hold every job slot (M5)                top_slots_contend, top_soft_sets_busy
+a read ID issued again while a result of its last use     seq_stale_result
+waits at the ingest (M6)
 ========================================================= ===================================
 
 Mutants
