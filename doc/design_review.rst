@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who worked concrete cases through it:
 ordinary operation, limits, errors and mode changes, and the budgets. A later review of the
 plan looked at rebuild, reset, read IDs and the output stream (rows R2). The Murphi models of
-the ladder and of the sequencer pipeline added rows M1 to M5, and row KI1 comes from a
+the ladder and of the sequencer pipeline added rows M1 to M6, and row KI1 comes from a
 top-level test that fails and stands in the known-issues list. The unit plan for the soft path,
 rebuild, statistics and the encoder got the same review before its RTL was written (rows R3),
 and two rows come from its top-level tests. Every accepted finding has a fix in the interface
@@ -185,6 +185,15 @@ Findings
        for decodes and releases. The model runs with fewer sets than slots and fails with as
        many.
      - make model, top_slots_contend, top_soft_sets_busy
+   * - M6
+     - A soft read ends while the result of its last accepted packet still waits at the ingest.
+       The tag's other generations are blocked, so the next read reuses the generation, and the
+       old result is decided as the new read's result. The old slot is released as the new
+       job's data.
+     - critical
+     - Each tag counts the results owed to its current read and to earlier reads. A result
+       owed to an earlier read is stale and only gives back its slot and set.
+     - seq_stale_result, make model (seq_pipe checks that no stale result is decided)
    * - KI1
      - A sense packet of a read that completed normally is repeated. The copy arrives after the
        tag's 2-bit generation has wrapped, is taken for a later read with the same read ID,
