@@ -1,4 +1,4 @@
-// Bounds and handshake rules of the synchronous FIFO.
+// Order, bounds and handshake rules of the synchronous FIFO.
 
 module pls_fifo_checker #(
     parameter integer WIDTH  = 32,
@@ -9,6 +9,7 @@ module pls_fifo_checker #(
     input wire             rst_n,
     input wire             s_valid,
     input wire             s_ready,
+    input wire [WIDTH-1:0] s_data,
     input wire             m_valid,
     input wire             m_ready,
     input wire [WIDTH-1:0] m_data,
@@ -16,6 +17,52 @@ module pls_fifo_checker #(
     input wire [ ADDR_W:0] ram_count,
     input wire             out_valid
 );
+
+  // SHADOW QUEUE
+  // The checker keeps its own copy of the queue with the cycle of each push.
+  reg  [WIDTH-1:0] shadow_data_reg           [0:DEPTH-1];
+  reg  [     31:0] shadow_cycle_reg          [0:DEPTH-1];
+  bit  [     31:0] cycle_reg;
+  int              shadow_head_reg;
+  int              shadow_tail_reg;
+  int              shadow_count_reg;
+  wire             push = s_valid && s_ready;
+  wire             pop = m_valid && m_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle_reg        <= 32'd0;
+      shadow_head_reg  <= 0;
+      shadow_tail_reg  <= 0;
+      shadow_count_reg <= 0;
+    end else begin
+      cycle_reg        <= cycle_reg + 32'd1;
+      shadow_count_reg <= shadow_count_reg + push - pop;
+      if (push) begin
+        shadow_data_reg[shadow_tail_reg] <= s_data;
+        shadow_cycle_reg[shadow_tail_reg] <= cycle_reg;
+        shadow_tail_reg <= (shadow_tail_reg == DEPTH - 1) ? 0 : shadow_tail_reg + 1;
+      end
+      if (pop) begin
+        shadow_head_reg <= (shadow_head_reg == DEPTH - 1) ? 0 : shadow_head_reg + 1;
+      end
+    end
+  end
+
+  // ORDER, NO LOSS, NO DUPLICATE
+  a_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && pop |-> shadow_count_reg != 0 && m_data == shadow_data_reg[shadow_head_reg]);
+
+  a_no_phantom :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && m_valid |-> shadow_count_reg != 0);
+
+  a_ready_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> s_ready == (shadow_count_reg < DEPTH));
+
+  a_head_by_two :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && shadow_count_reg != 0 && cycle_reg - shadow_cycle_reg[shadow_head_reg] >= 32'd2 |-> m_valid);
 
   a_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH);
@@ -45,6 +92,7 @@ bind pls_fifo pls_fifo_checker #(
     .rst_n(rst_n),
     .s_valid(s_valid),
     .s_ready(s_ready),
+    .s_data(s_data),
     .m_valid(m_valid),
     .m_ready(m_ready),
     .m_data(m_data),
