@@ -24,6 +24,24 @@ module pls_seq_slots_checker (
     input wire [`PLS_SLOT_W-1:0] release_slot
 );
 
+  // SHADOW OWNERS
+  reg [`PLS_SLOTS-1:0] owned_reg;  // taken and not yet released
+  integer slot;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owned_reg <= {`PLS_SLOTS{1'b0}};
+    end else begin
+      for (slot = 0; slot < `PLS_SLOTS; slot = slot + 1) begin
+        if ((alloc_valid && alloc_slot == slot) || (grant_valid && grant_slot == slot)) begin
+          owned_reg[slot] <= 1'b1;
+        end else if (release_valid && release_slot == slot) begin
+          owned_reg[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // TAKING
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> free[alloc_slot]);
@@ -68,6 +86,16 @@ module pls_seq_slots_checker (
           && flight[slot_index*3+:3] == 3'd1)
       ));
 
+      a_free_unowned :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rst_n && free[slot_index] |-> !owned_reg[slot_index]);
+
+      // A released slot with nothing in flight frees in the next cycle.
+      a_drained_frees :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rst_n && !free[slot_index] && !owned_reg[slot_index] && flight[slot_index*3+:3] == 3'd0
+          && !(accept_valid && accept_slot == slot_index) |=> free[slot_index]);
+
       a_free_only_pending :
       assert property (@(posedge clk) disable iff (!rst_n)
           !free[slot_index] ##1 free[slot_index] |-> $past(
@@ -82,6 +110,18 @@ module pls_seq_slots_checker (
   ) && free[$past(
       set_slot0
   )]);
+
+  a_set0_frees_with_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && !set_free[0] && !free[set_slot0] |=> !free[$past(
+      set_slot0
+  )] || set_free[0]);
+
+  a_set1_frees_with_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && !set_free[1] && !free[set_slot1] |=> !free[$past(
+      set_slot1
+  )] || set_free[1]);
 
   a_set1_drained :
   assert property (@(posedge clk) disable iff (!rst_n) !set_free[1] ##1 set_free[1] |-> $past(

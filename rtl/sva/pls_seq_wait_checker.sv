@@ -11,6 +11,8 @@ module pls_seq_wait_checker (
     input wire [`PLS_SLOTS-1:0] slot_free,
     input wire [`PLS_SOFT_SETS-1:0] set_free,
     input wire [`PLS_SLOTS-1:0] claim,
+    input wire [`PLS_SLOT_W-1:0] grant_slot,
+    input wire grant_set,
     input wire grant_ready,
     input wire ev_valid,
     input wire ev_ready,
@@ -35,21 +37,27 @@ module pls_seq_wait_checker (
   integer waiting_members;
   reg older_waits;
   reg member_waits;
+  bit [31:0] cycle_reg;
+  reg [31:0] push_cycle_reg[0:`PLS_TAGS-1];
+  reg all_fetched;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       waiting_reg    <= {`PLS_TAGS{1'b0}};
       member_reg     <= {`PLS_TAGS{1'b0}};
       push_count_reg <= 16'd0;
+      cycle_reg      <= 32'd0;
     end else begin
+      cycle_reg <= cycle_reg + 32'd1;
       if (done) begin
         waiting_reg[granted_tag_reg] <= 1'b0;
       end
       if (push_valid) begin
-        waiting_reg[push_tag] <= 1'b1;
-        member_reg[push_tag]  <= push_member;
-        stamp_reg[push_tag]   <= push_count_reg;
-        push_count_reg        <= push_count_reg + 16'd1;
+        waiting_reg[push_tag]    <= 1'b1;
+        member_reg[push_tag]     <= push_member;
+        stamp_reg[push_tag]      <= push_count_reg;
+        push_cycle_reg[push_tag] <= cycle_reg;
+        push_count_reg           <= push_count_reg + 16'd1;
       end
     end
   end
@@ -65,11 +73,13 @@ module pls_seq_wait_checker (
     waiting_members = 0;
     older_waits = 1'b0;
     member_waits = 1'b0;
+    all_fetched = 1'b1;
     for (tag_index = 0; tag_index < `PLS_TAGS; tag_index = tag_index + 1) begin
       if (waiting_reg[tag_index]) begin
         if (member_reg[tag_index]) waiting_members = waiting_members + 1;
         else waiting_jobs = waiting_jobs + 1;
         member_waits = member_waits || member_reg[tag_index];
+        if (cycle_reg - push_cycle_reg[tag_index] < 32'd2) all_fetched = 1'b0;
         if (member_reg[tag_index] == member_reg[ev_tag]
             && stamp_reg[tag_index] < stamp_reg[ev_tag]) begin
           older_waits = 1'b1;
@@ -99,7 +109,23 @@ module pls_seq_wait_checker (
   a_one_grant_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> !busy);
 
+  // A waiting head is offered within two cycles of its push once the grant before it is done.
+  a_grant_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && !busy && (|waiting_reg) && all_fetched && (|set_free) && slot_free[`PLS_MEMBER_SLOT]
+      && (|slot_free[`PLS_MEMBER_SLOT-1:0]) |-> ev_valid);
+
   // RESOURCES
+  a_grant_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && take |-> member_reg[ev_tag] == (grant_slot == `PLS_MEMBER_SLOT));
+
+  a_grant_set_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && ev_valid |-> set_free[grant_set]);
+
+  a_claim_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && ev_valid |-> $onehot(claim));
+
   a_grant_has_resources :
   assert property (@(posedge clk) disable iff (!rst_n) ev_valid |-> grant_ready && (|set_free));
 
@@ -120,6 +146,8 @@ bind pls_seq_wait pls_seq_wait_checker u_checker (
     .slot_free   (slot_free),
     .set_free    (set_free),
     .claim       (claim),
+    .grant_slot  (grant_slot),
+    .grant_set   (grant_set),
     .grant_ready (grant_ready),
     .ev_valid    (ev_valid),
     .ev_ready    (ev_ready),
