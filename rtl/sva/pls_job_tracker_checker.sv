@@ -2,13 +2,18 @@
 
 `include "pls_defs.vh"
 
-module pls_job_tracker_checker (
+module pls_job_tracker_checker #(
+    parameter integer DESC_W = `PLS_DIE_W + `PLS_BLOCK_W + `PLS_PAGE_W + `PLS_CW_W + `PLS_CLASS_W
+) (
     input wire                     clk,
     input wire                     rst_n,
     input wire                     cfg_enable,
     input wire                     s_job_valid,
     input wire                     s_job_ready,
     input wire [   `PLS_TAG_W-1:0] s_job_tag,
+    input wire [       DESC_W-1:0] s_job_desc,
+    input wire [   `PLS_TAG_W-1:0] lookup_tag,
+    input wire [       DESC_W-1:0] lookup_desc,
     input wire                     m_cpl_valid,
     input wire                     m_cpl_ready,
     input wire [   `PLS_TAG_W-1:0] m_cpl_tag,
@@ -59,6 +64,66 @@ module pls_job_tracker_checker (
       busy_count <= busy_count + (job_take && tag_state[s_job_tag] == TAG_IDLE) - cpl_take;
     end
   end
+
+  // NEW-JOB EVENTS, PROGRESS AND DESCRIPTORS
+  wire                  new_take = m_new_valid && m_new_ready;
+  wire                  job_new = job_take && tag_state[s_job_tag] == TAG_IDLE;
+  reg  [ `PLS_TAGS-1:0] new_due_reg;  // new-job event not yet taken
+  bit  [          31:0] cycle_reg;
+  reg  [          31:0] new_cycle_reg                                          [0:`PLS_TAGS-1];
+  reg  [          31:0] finished_cycle_reg                                     [0:`PLS_TAGS-1];
+  reg  [    DESC_W-1:0] desc_reg                                               [0:`PLS_TAGS-1];
+  reg                   lookup_due_reg;
+  reg  [`PLS_TAG_W-1:0] lookup_tag_reg;
+  reg                   new_waits;
+  reg                   finished_waits;
+
+  always @(posedge clk) begin
+    lookup_due_reg <= rst_n
+        && (tag_state[lookup_tag] != TAG_IDLE || (job_new && s_job_tag == lookup_tag));
+    lookup_tag_reg <= lookup_tag;
+    if (!rst_n) begin
+      new_due_reg <= {`PLS_TAGS{1'b0}};
+      cycle_reg   <= 32'd0;
+    end else begin
+      cycle_reg <= cycle_reg + 32'd1;
+      if (job_new) begin
+        new_due_reg[s_job_tag]   <= 1'b1;
+        new_cycle_reg[s_job_tag] <= cycle_reg;
+        desc_reg[s_job_tag]      <= s_job_desc;
+      end
+      if (new_take) begin
+        new_due_reg[m_new_tag] <= 1'b0;
+      end
+      if (fin_take) begin
+        finished_cycle_reg[s_fin_tag] <= cycle_reg;
+      end
+    end
+  end
+
+  always @* begin
+    new_waits      = 1'b0;
+    finished_waits = 1'b0;
+    for (tag = 0; tag < `PLS_TAGS; tag = tag + 1) begin
+      if (new_due_reg[tag] && cycle_reg - new_cycle_reg[tag] >= 32'd2) new_waits = 1'b1;
+      if (tag_state[tag] == TAG_FINISHED && cycle_reg - finished_cycle_reg[tag] >= 32'd2) begin
+        finished_waits = 1'b1;
+      end
+    end
+  end
+
+  a_new_once :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && new_take |-> new_due_reg[m_new_tag]);
+
+  a_new_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && new_waits |-> m_new_valid);
+
+  a_cpl_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && finished_waits |-> m_cpl_valid);
+
+  a_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && lookup_due_reg |-> lookup_desc == desc_reg[lookup_tag_reg]);
 
   // ONE COMPLETION PER ACCEPTED JOB
   a_fin_for_active :
@@ -117,6 +182,9 @@ bind pls_job_tracker pls_job_tracker_checker u_checker (
     .s_job_valid(s_job_valid),
     .s_job_ready(s_job_ready),
     .s_job_tag(s_job_tag),
+    .s_job_desc({s_job_die, s_job_block, s_job_page, s_job_cw, s_job_class}),
+    .lookup_tag(lookup_tag),
+    .lookup_desc({lookup_die, lookup_block, lookup_page, lookup_cw, lookup_class}),
     .m_cpl_valid(m_cpl_valid),
     .m_cpl_ready(m_cpl_ready),
     .m_cpl_tag(m_cpl_tag),
