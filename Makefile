@@ -12,6 +12,7 @@ all: lint test elab
 
 include dv/model/model.mk
 -include dv/murphi/murphi.mk
+include formal/formal.mk
 include tools/tools.mk
 
 RTL_SOURCES = $(wildcard rtl/*.v)

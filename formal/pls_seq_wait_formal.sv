@@ -1,0 +1,182 @@
+// Order, ownership and progress proof of the soft wait queues at four tags.
+
+`include "pls_defs.vh"
+
+// Four tags are enough for every ordering of two queues and keep the job queue at four entries.
+`undef PLS_TAG_W
+`define PLS_TAG_W 2
+`undef PLS_TAGS
+`define PLS_TAGS 4
+
+module pls_seq_wait_formal (
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire                      push_valid,
+    input wire [    `PLS_TAG_W-1:0] push_tag,
+    input wire                      push_member,
+    input wire [    `PLS_SLOTS-1:0] slot_free,
+    input wire [`PLS_SOFT_SETS-1:0] set_free,
+    input wire                      ev_ready,
+    input wire                      done
+);
+
+  localparam integer MEMBER_DEPTH = 2;
+  localparam integer LAST_JOB_SLOT = `PLS_MEMBER_SLOT - 1;
+
+  wire [ `PLS_SLOTS-1:0] claim;
+  wire [`PLS_SLOT_W-1:0] grant_slot;
+  wire                   grant_set;
+  wire                   grant_ready;
+  wire                   ev_valid;
+  wire [ `PLS_TAG_W-1:0] ev_tag;
+  wire [   `PLS_TAG_W:0] job_level;
+  wire [            1:0] member_level;
+
+  pls_seq_wait dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid  (push_valid),
+      .push_tag    (push_tag),
+      .push_member (push_member),
+      .slot_free   (slot_free),
+      .set_free    (set_free),
+      .claim       (claim),
+      .grant_slot  (grant_slot),
+      .grant_set   (grant_set),
+      .grant_ready (grant_ready),
+      .ev_valid    (ev_valid),
+      .ev_ready    (ev_ready),
+      .ev_tag      (ev_tag),
+      .done        (done),
+      .job_level   (job_level),
+      .member_level(member_level)
+  );
+
+  // RESET AT START
+  reg started_reg = 1'b0;
+  always @(posedge clk) begin
+    started_reg <= 1'b1;
+  end
+
+  always @* begin
+    if (!started_reg) assume (!rst_n);
+  end
+
+  // SHADOW OF THE QUEUES
+  // older_reg[a][b] is set while both tags wait and a was pushed first.
+  wire                                    take = ev_valid && ev_ready;
+  reg     [ `PLS_TAGS-1:0]                waiting_reg;
+  reg     [ `PLS_TAGS-1:0]                member_reg;
+  reg     [ `PLS_TAGS-1:0][`PLS_TAGS-1:0] older_reg;
+  reg     [ `PLS_TAGS-1:0][          1:0] age_reg;  // cycles since the push, saturating
+  reg                                     busy_reg;
+  reg     [`PLS_TAG_W-1:0]                granted_tag_reg;
+  integer                                 tag;
+  integer                                 other;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_reg <= {`PLS_TAGS{1'b0}};
+      busy_reg    <= 1'b0;
+    end else begin
+      if (take) begin
+        busy_reg        <= 1'b1;
+        granted_tag_reg <= ev_tag;
+      end else if (done) begin
+        busy_reg <= 1'b0;
+      end
+
+      for (tag = 0; tag < `PLS_TAGS; tag = tag + 1) begin
+        if (age_reg[tag] != 2'd3) age_reg[tag] <= age_reg[tag] + 1'b1;
+      end
+
+      if (done) begin
+        waiting_reg[granted_tag_reg] <= 1'b0;
+        for (other = 0; other < `PLS_TAGS; other = other + 1) begin
+          older_reg[granted_tag_reg][other] <= 1'b0;
+        end
+      end
+
+      if (push_valid) begin
+        waiting_reg[push_tag] <= 1'b1;
+        member_reg[push_tag]  <= push_member;
+        age_reg[push_tag]     <= 2'd1;
+        for (other = 0; other < `PLS_TAGS; other = other + 1) begin
+          older_reg[push_tag][other] <= 1'b0;
+          older_reg[other][push_tag] <= waiting_reg[other] && !(done && granted_tag_reg == other);
+        end
+      end
+    end
+  end
+
+  // Counts and order of the waiting tags
+  integer waiting_jobs;
+  integer waiting_members;
+  reg     older_waits;
+  reg     member_waits;
+  reg     all_fetched;
+
+  always @* begin
+    waiting_jobs    = 0;
+    waiting_members = 0;
+    older_waits     = 1'b0;
+    member_waits    = 1'b0;
+    all_fetched     = 1'b1;
+    for (tag = 0; tag < `PLS_TAGS; tag = tag + 1) begin
+      if (waiting_reg[tag]) begin
+        if (member_reg[tag]) waiting_members = waiting_members + 1;
+        else waiting_jobs = waiting_jobs + 1;
+        member_waits = member_waits || member_reg[tag];
+        if (member_reg[tag] == member_reg[ev_tag] && older_reg[tag][ev_tag]) older_waits = 1'b1;
+        if (age_reg[tag] < 2'd2) all_fetched = 1'b0;
+      end
+    end
+  end
+
+  // SEQUENCER RULES
+  // A tag waits once, the member queue is never pushed full, and a grant ends only while its
+  // resources are still free.
+  always @* begin
+    if (rst_n) begin
+      if (push_valid) begin
+        assume (!waiting_reg[push_tag]);
+        if (push_member) assume (waiting_members < MEMBER_DEPTH);
+      end
+      if (done) assume (busy_reg && grant_ready);
+    end
+  end
+
+  // PROPERTIES
+  a_levels :
+  assert property (@(posedge clk)
+      !rst_n || (job_level == waiting_jobs && member_level == waiting_members));
+
+  a_grant_waiting :
+  assert property (@(posedge clk) !(rst_n && take) || waiting_reg[ev_tag]);
+
+  a_grant_oldest :
+  assert property (@(posedge clk) !(rst_n && take) || !older_waits);
+
+  a_members_first :
+  assert property (@(posedge clk) !(rst_n && take && !member_reg[ev_tag]) || !member_waits);
+
+  a_one_grant_in_flight :
+  assert property (@(posedge clk) !(rst_n && ev_valid) || !busy_reg);
+
+  a_grant_resources :
+  assert property (@(posedge clk)
+      !(rst_n && ev_valid) || ((|set_free) && (claim & slot_free) == claim && claim != 0 && (claim & (claim - 1)) == 0));
+
+  a_grant_slot :
+  assert property (@(posedge clk)
+      !(rst_n && take) || (member_reg[ev_tag] == (grant_slot == `PLS_MEMBER_SLOT)));
+
+  a_grant_set_free :
+  assert property (@(posedge clk) !(rst_n && ev_valid) || set_free[grant_set]);
+
+  a_grant_progress :
+  assert property (@(posedge clk)
+      !(rst_n && !busy_reg && (|waiting_reg) && all_fetched && (|set_free)
+      && slot_free[`PLS_MEMBER_SLOT] && (|slot_free[LAST_JOB_SLOT:0])) || ev_valid);
+
+endmodule
