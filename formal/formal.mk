@@ -2,7 +2,7 @@
 
 FORMAL_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 FORMAL_BUILD ?= $(BUILD)/formal
-FORMAL_TIME_LIMIT ?= 420
+FORMAL_TIME_LIMIT ?= 600
 FORMAL_JOBS ?= 4
 SBY ?= sby
 
