@@ -481,6 +481,104 @@ bin select was rewritten for the soft planes and the statistics maximum for the 
 ``make mutants`` runs every row against the tests it names, and CI runs the rows of the units
 listed in ``dv/mutants/ci_units.txt``, which now lists every unit. A survivor gets a new test or
 a waiver with its reason in ``dv/mutants/waivers.txt``, at most two in all.
+Formal proofs
+-------------
+
+``make formal`` runs every proof in ``formal/`` with SymbiYosys and fails unless each one ends
+with PASS within ten minutes (``FORMAL_TIME_LIMIT``). A harness instantiates the unchanged RTL,
+holds reset in the first cycle and lets it assert again in any later cycle, constrains the inputs
+by the rules that the neighbouring units keep, and follows the unit with a shadow model of its
+own. Every proof is a full proof by property-directed reachability (abc pdr), so no depth
+applies. Each property is also a concurrent assertion in the unit's bound checker, where the
+simulation tests run it.
+
+The job tracker and the wait queues take their sizes from ``pls_defs.vh``. Their harnesses
+redefine ``PLS_TAG_W`` to 2 and ``PLS_TAGS`` to 4, which gives four tags and a completion queue
+and job wait queue of four entries. The slot allocator is proved at its full size of eight slots
+and two soft-plane sets. The queues are proved with 2-bit data at the depths listed.
+
+The properties in detail:
+
+* ``pls_fifo`` and ``pls_seq_fifo``. The harness picks one entry at random at its push and
+  counts the entries ahead of it. That entry leaves with its own data when it reaches the head,
+  so no entry is lost, duplicated or reordered. ``s_ready`` is high exactly when fewer than
+  DEPTH entries are held, ``m_valid`` is low when none is held, and the head is valid and
+  stable from the second cycle after its push.
+* ``pls_seq_slots``. A free slot has no owner and no packet in flight. A slot that its owner
+  released, with no packet in flight and none accepted in the cycle, is free in the next cycle.
+  A set is free exactly when it has not been granted since its slot last became free, a held
+  set is paired with a held slot, and two held sets are on different slots.
+* ``pls_seq_wait``. ``job_level`` and ``member_level`` equal the tags waiting in each queue. A
+  grant goes to a waiting tag that no older tag of its queue precedes, a job is granted only
+  while no member waits, and no grant is offered while one is in flight. A grant has a free
+  set, claims exactly one free slot, and takes the member slot if and only if it serves a
+  member. With no grant in flight, every slot and a set free, and every waiting tag pushed two
+  or more cycles earlier, a grant is offered.
+* ``pls_job_tracker``. ``s_fin_ready`` is high whenever a finish is offered. Every completion
+  carries a tag that is finished, and its handshake makes the tag idle, so an accepted job
+  completes once. ``err_dup_tag`` is set in the cycle after a descriptor exactly when that
+  descriptor's tag was active, with its tag in ``err_dup_tag_value``. ``active_jobs`` counts the
+  tags between acceptance and completion. Each accepted job gives one new-job event, and a
+  pending new-job event or completion is valid on its port from the second cycle after it was
+  queued.
+
+The input rules that the harnesses assume:
+
+* ``pls_seq_slots``. A slot is allocated or granted only while free, a grant takes a free set
+  and never the slot allocated in the same cycle, a packet is accepted only into a held slot,
+  a slot has at most seven packets in flight, a result comes only for a packet in flight, and
+  only the owner releases a slot.
+* ``pls_seq_wait``. A tag is pushed only while it does not wait, at most two members wait, and
+  ``done`` comes only for a grant in flight while its slot and set are still free.
+* ``pls_job_tracker``. A finish comes once per job, only for an active tag whose new-job event
+  was taken.
+
+The run times below were measured by ``make formal`` on this machine while other jobs shared
+it. The proofs run four at a time. The times of the two long proofs vary from run to run, and
+the range seen is given. The whole target took between 2 min 40 s and 6 min 8 s, so it does
+not always stay within five minutes.
+
+=================== =================== =================== ======= ================
+Proof               Unit                Size                Engine  Run time
+=================== =================== =================== ======= ================
+pls_fifo_depth3     ``pls_fifo``        depth 3, 2-bit data abc pdr 2 s
+pls_fifo_depth4     ``pls_fifo``        depth 4, 2-bit data abc pdr 3 s
+pls_seq_fifo_depth2 ``pls_seq_fifo``    depth 2, 2-bit data abc pdr 1 s
+pls_seq_fifo_depth4 ``pls_seq_fifo``    depth 4, 2-bit data abc pdr 2 s
+pls_seq_slots       ``pls_seq_slots``   8 slots, 2 sets     abc pdr 3 s
+pls_seq_wait        ``pls_seq_wait``    4 tags              abc pdr 59 to 160 s
+pls_job_tracker     ``pls_job_tracker`` 4 tags              abc pdr 100 to 368 s
+=================== =================== =================== ======= ================
+
+Every proof is full (an invariant was found), none is bounded. Each proof was also run on a
+copy of its unit with one planted fault, which is a deliberate test bug and not part of the
+design. abc pdr found a failing trace for every one of them. For the two ``pls_fifo`` faults the
+trace could not be written out, because the witness conversion stopped with an error, so the run
+ended with ERROR, which the target also counts as a failure. The faults were:
+
+* ``pls_seq_fifo`` with the head kept valid after a pop, or ``s_ready`` high when full.
+* ``pls_fifo`` with the output taken only from the hold register, or the read pointer wrapped
+  at 4 for a depth of 3.
+* ``pls_seq_slots`` with a slot freed while packets are in flight, or a set freed by the
+  slot's old free flag.
+* ``pls_seq_wait`` with the served queue chosen by the member queue's head valid in place of
+  its level (a job is then granted ahead of a member still being fetched).
+* ``pls_job_tracker`` with the duplicate test removed.
+
+What the proofs do not cover:
+
+* The queues at the depths they are built with (64 entries for the completion, rebuild and job
+  wait queues). abc pdr gave no result within five minutes for ``pls_seq_fifo`` at 64 entries
+  of 6 bits.
+* The job tracker and the wait queues at 64 tags.
+* The descriptor lookup of the job tracker, with its bypass for a lookup in the write cycle.
+  abc pdr gave no result within seven minutes, and bounded checks did not reach 16 cycles
+  (smtbmc with yices, 400 s) or 24 cycles (abc bmc3, 200 s). It is checked only by the
+  assertion ``a_lookup`` in simulation.
+* ``pls_rebuild`` (one rebuild at a time, members in increasing die order) has no proof.
+* The input rules above are assumed, not proved. The unit checkers assert most of them in
+  simulation, but no assertion checks that at most two members wait or that a finish comes
+  after the job's new-job event was taken.
 
 Known issues
 ------------
