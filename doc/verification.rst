@@ -535,20 +535,21 @@ The input rules that the harnesses assume:
 
 The run times below were measured by ``make formal`` on this machine while other jobs shared
 it. The proofs run four at a time. The times of the two long proofs vary from run to run, and
-the range seen is given. The whole target took between 2 min 40 s and 6 min 8 s, so it does
-not always stay within five minutes.
+the range seen is given. The whole target took between 2 min 40 s and 6 min 8 s when it passed.
+In one of four runs of the job tracker proof without the lookup property, abc pdr gave no result
+within ten minutes and the target failed, so ``make formal`` does not pass reliably yet.
 
-=================== =================== =================== ======= ================
+=================== =================== =================== ======= =====================
 Proof               Unit                Size                Engine  Run time
-=================== =================== =================== ======= ================
+=================== =================== =================== ======= =====================
 pls_fifo_depth3     ``pls_fifo``        depth 3, 2-bit data abc pdr 2 s
 pls_fifo_depth4     ``pls_fifo``        depth 4, 2-bit data abc pdr 3 s
 pls_seq_fifo_depth2 ``pls_seq_fifo``    depth 2, 2-bit data abc pdr 1 s
 pls_seq_fifo_depth4 ``pls_seq_fifo``    depth 4, 2-bit data abc pdr 2 s
 pls_seq_slots       ``pls_seq_slots``   8 slots, 2 sets     abc pdr 3 s
 pls_seq_wait        ``pls_seq_wait``    4 tags              abc pdr 59 to 160 s
-pls_job_tracker     ``pls_job_tracker`` 4 tags              abc pdr 100 to 368 s
-=================== =================== =================== ======= ================
+pls_job_tracker     ``pls_job_tracker`` 4 tags              abc pdr 100 to 368 s, or none
+=================== =================== =================== ======= =====================
 
 Every proof is full (an invariant was found), none is bounded. Each proof was also run on a
 copy of its unit with one planted fault, which is a deliberate test bug and not part of the
