@@ -481,6 +481,7 @@ bin select was rewritten for the soft planes and the statistics maximum for the 
 ``make mutants`` runs every row against the tests it names, and CI runs the rows of the units
 listed in ``dv/mutants/ci_units.txt``, which now lists every unit. A survivor gets a new test or
 a waiver with its reason in ``dv/mutants/waivers.txt``, at most two in all.
+
 Formal proofs
 -------------
 
@@ -537,7 +538,9 @@ The run times below were measured by ``make formal`` on this machine while other
 it. The proofs run four at a time. The times of the two long proofs vary from run to run, and
 the range seen is given. The whole target took between 2 min 40 s and 6 min 8 s when it passed.
 In one of four runs of the job tracker proof without the lookup property, abc pdr gave no result
-within ten minutes and the target failed, so ``make formal`` does not pass reliably yet.
+within ten minutes and the target failed, so ``make formal`` does not pass reliably yet. CI
+therefore runs ``make formal-ci``, which is every proof but the job tracker's, and the job
+tracker's properties run in CI only as simulation assertions.
 
 =================== =================== =================== ======= =====================
 Proof               Unit                Size                Engine  Run time
@@ -594,7 +597,8 @@ Not covered yet
 ---------------
 
 * Coverage is not measured, and the cover points above are not collected.
-* There are no formal proofs yet.
+* The formal proofs run at small sizes only, as the Formal proofs section says, and CI leaves
+  out the job tracker proof, whose result is not reliable within its time limit.
 * Completion at READ_TIMEOUT = 0 after 2^32 - 1 simulated cycles is not checked.
 * A rebuilt codeword whose final release check fails cannot be built from a stripe whose members
   pass their own checks (row R3-8 of the design review). The failing final check is exercised

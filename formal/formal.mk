@@ -10,10 +10,18 @@ SBY ?= sby
 FORMAL_PROOFS := pls_job_tracker. pls_seq_wait. pls_seq_slots. \
   pls_seq_fifo.depth2 pls_seq_fifo.depth4 pls_fifo.depth3 pls_fifo.depth4
 
-.PHONY: formal formal-proofs $(addprefix formal-,$(FORMAL_PROOFS))
+# CI leaves out the job tracker proof: abc pdr once gave no result within the ten-minute limit,
+# and a proof without a result fails, so CI would fail on the run time alone.
+FORMAL_CI_PROOFS := $(filter-out pls_job_tracker.,$(FORMAL_PROOFS))
+
+.PHONY: formal formal-ci formal-proofs $(addprefix formal-,$(FORMAL_PROOFS))
 formal:
 	@rm -rf $(FORMAL_BUILD)
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) formal-proofs
+
+formal-ci:
+	@rm -rf $(FORMAL_BUILD)
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) formal-proofs FORMAL_PROOFS="$(FORMAL_CI_PROOFS)"
 
 formal-proofs: $(addprefix formal-,$(FORMAL_PROOFS))
 
