@@ -74,13 +74,13 @@ of the plan is `doc/design_review.rst`. The test plan is `doc/verification.rst`.
 | `make lint` | Verilator `-Wall` and slang on the four builds, Verible format check |
 | `make elab` | synthesis reads every build and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` against their tests |
-| `make formal` | the formal proofs of `formal/` at small sizes |
+| `make formal` | the formal proofs of `formal/` at small sizes (`make formal-ci`: all but the job tracker's) |
 | `make synth` | full size (Z = 256, four cores) at 450 MHz on ASAP7 with RAM macros |
 | `make model` | the Murphi models of the escalation ladder and the sequencer pipeline (needs the Debian package rumur) |
 | `make fer` | decoder figures on the bit-exact model, about seven minutes |
 
 CI runs `.ci/run`, which installs what it needs and calls `make lint`, `make elab`, `make test`,
-`make formal` and the mutants of every unit. The builds are selected with `PLS_NO_SOFT` and
+`make formal-ci` and the mutants of every unit. The builds are selected with `PLS_NO_SOFT` and
 `PLS_NO_REBUILD` (file lists `rtl/pls_ldpc_{full,no_soft,no_rebuild,hard_only}.f`). The
 simulator, synthesis and the other tools that the flow calls, with their versions, are listed in
 `tools/README.rst`.
@@ -157,6 +157,10 @@ in `dv/known_issues.txt`, so that `make test` runs and reports them without fail
 - A completion after 2^32 - 1 counted cycles with READ_TIMEOUT = 0 is checked only in the
   sequencer's unit test, which advances the count. The top-level test checks that the timer does
   not expire within 60,000 cycles.
+- The formal proof of the job tracker found its invariant in three of four runs and gave no
+  result within its ten-minute limit in the fourth, so CI runs every proof but that one
+  (`make formal-ci`). The queues are proved at depths 2 to 4 and the job tracker and wait
+  queues with four tags, not at their built sizes.
 - Line and branch coverage, layout (`make pnr`), equivalence of a netlist and the gate-level
   test have not been run.
 - One mutant (M05, the job tracker's bypass reset value) survives and is waived in
