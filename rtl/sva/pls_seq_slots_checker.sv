@@ -104,9 +104,13 @@ module pls_seq_slots_checker (
     end
   endgenerate
 
+  // Keep the held slot's bit in a wire, because Verilator folds a variable select inside $past to X.
+  wire set0_slot_free = free[set_slot0];
+  wire set1_slot_free = free[set_slot1];
+
   a_set0_drained :
   assert property (@(posedge clk) disable iff (!rst_n) !set_free[0] ##1 set_free[0] |-> $past(
-      !free[set_slot0]
+      !set0_slot_free
   ) && free[$past(
       set_slot0
   )]);
@@ -125,7 +129,7 @@ module pls_seq_slots_checker (
 
   a_set1_drained :
   assert property (@(posedge clk) disable iff (!rst_n) !set_free[1] ##1 set_free[1] |-> $past(
-      !free[set_slot1]
+      !set1_slot_free
   ) && free[$past(
       set_slot1
   )]);
