@@ -7,7 +7,7 @@ SVDPI_INCLUDE ?= $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 BUILDS := full no_soft no_rebuild hard_only
 JOBS ?= 8
 
-.PHONY: all lint lint-verilator lint-slang lint-format test mutants
+.PHONY: all lint lint-verilator lint-slang lint-format test mutants coverage
 all: lint test elab
 
 include dv/model/model.mk
@@ -39,6 +39,10 @@ lint-format:
 
 test: model-lib
 	python3 dv/run_tests.py --jobs $(JOBS)
+
+# Line and branch coverage of rtl/ from every simulation test, built in Verilator
+coverage: model-lib
+	python3 dv/coverage.py --jobs $(JOBS)
 
 # Mutants: every row, or in CI the rows of the units listed in dv/mutants/ci_units.txt
 mutants: model-lib
