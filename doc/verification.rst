@@ -386,6 +386,61 @@ Some checks are weaker than the rule they stand for:
   CRC are linear and the start codeword corrects the CRC for an even member count. A member from
   another stripe is therefore released OK with wrong data, which top_rebuild_member_fail shows.
 
+Coverage
+--------
+
+``make coverage`` builds every simulation testbench in Verilator with line coverage and the SVA
+cover points, runs the lines of the test lists with their seeds and plusargs, and merges the
+data of the passing runs with ``verilator_coverage``. It reports line and branch coverage of
+each ``rtl/*.v`` file and in total, and the hit count of every cover property. The target fails
+below 90% of lines or of branches, on a cover point that is never hit, and on any testbench that
+does not build or test that does not pass. No line or branch is excluded. The report is written
+to ``build/coverage/coverage.txt`` and ``build/coverage/covers.txt``.
+
+A test that asks for a random start of a module (``random=``) starts from zero in Verilator,
+so those runs do not repeat the random initial state. A test that stops on a failed assertion
+writes no data. The bound checkers in ``rtl/sva`` are built and checked, but their lines are not
+counted.
+
+We ran the unit and core testbenches with ``python3 dv/coverage.py --match '^(?!top_)'``. Their
+126 test lines use 28 builds, which all built, and 110 runs passed. The figures below are
+from the passing runs. Every file not listed reached 100% of lines and branches.
+
+================= ================= =================
+File              Lines             Branches
+================= ================= =================
+pls_core.v        172/174 (98.9%)   191/193 (99.0%)
+pls_crc32c.v      28/55 (50.9%)     33/63 (52.4%)
+pls_encoder_crc.v 22/68 (32.4%)     26/73 (35.6%)
+pls_ingest.v      137/138 (99.3%)   170/171 (99.4%)
+pls_rebuild_acc.v 42/42 (100%)      54/55 (98.2%)
+pls_seq_decide.v  200/202 (99.0%)   37/38 (97.4%)
+pls_seq_rid.v     93/95 (97.9%)     34/36 (94.4%)
+pls_stats.v       112/113 (99.1%)   128/130 (98.5%)
+Total of 38 files 2332/2413 (96.6%) 2316/2402 (96.4%)
+================= ================= =================
+
+The lines missed in ``pls_crc32c.v`` and ``pls_encoder_crc.v`` are the bodies of the constant
+functions that build the CRC matrices. They run once at elaboration, so Verilator never counts
+them. They are reported as missed, not excluded.
+
+All four cover properties of the checkers were hit (c_hazard_stall 267, c_read_while_other_loads
+584, c_snapshot 6,823, c_clear_meets_codeword 109). The port checker's stall covers are in the
+top-level testbench and were not measured.
+
+The target does not pass yet:
+
+* The top-level testbench passes Verilator's front end, but its test program becomes one
+  coroutine of about 28 MB of C++, which the C++ compiler had not compiled after 20 minutes.
+  ``pls_ldpc_top.v`` and ``pls_rebuild.v`` are therefore not measured, and none of the top-level
+  tests ran in Verilator.
+* In Verilator, every codeword buffer test but cw_buffer_random_z64, every rebuild unit test,
+  seq_reset_ladders and release_rebuild fail, although they pass in the simulator. Their cause
+  has not been found. Until it is, they count as failures of the target and their data is left
+  out.
+* The cover points listed below are not written as cover properties yet, so they are not
+  measured.
+
 Cover points
 ------------
 
