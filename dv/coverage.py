@@ -23,8 +23,11 @@ VERILATOR_OPTIONS = [
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     # Split the large always blocks, or the C++ compiler spends minutes on one function
     "--output-split", "5000", "--output-split-cfuncs", "500",
-    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0",
 ]
+OPTIMIZE = "OPT_FAST=-O1 OPT_SLOW=-O0"
+# The top-level test program becomes one coroutine of about 28 MB of C++. At -O1 it had not
+# compiled after 20 minutes, and at -O0 it takes under two.
+OPTIMIZE_TOP = "OPT_FAST=-O0 OPT_SLOW=-O0"
 
 
 def build_name(top, files):
@@ -35,7 +38,8 @@ def build_one(top, files, build, model_lib, threads, timeout):
     name = build_name(top, files)
     folder = build / "obj" / name
     log = build / "logs" / f"build_{name}.log"
-    command = ["verilator", *VERILATOR_OPTIONS, "-j", str(threads), "-f", files,
+    optimize = OPTIMIZE_TOP if files.startswith("dv/top/") else OPTIMIZE
+    command = ["verilator", *VERILATOR_OPTIONS, "-MAKEFLAGS", optimize, "-j", str(threads), "-f", files,
                "--top-module", top, "-Mdir", str(folder), str(model_lib),
                "-LDFLAGS", f"-Wl,-rpath,{model_lib.parent}"]
     start = time.time()
@@ -236,10 +240,18 @@ def main():
             total_branch_hit += branch_hit
             report.append(f"{source:36s} {line_hit:7d}/{line_total:<7d} {percent(line_hit, line_total):6.1f}%"
                           f" {branch_hit:7d}/{branch_total:<7d} {percent(branch_hit, branch_total):7.1f}%")
-        missing = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "rtl").glob("*.v")
-                         if str(p.relative_to(ROOT)) not in design)
-        for source in missing:
-            report.append(f"{source:36s} not measured, in no built testbench")
+        compiled = set()
+        for depend in (build / "obj").glob("*/V*__ver.d"):
+            compiled |= {os.path.relpath(ROOT / w, ROOT) for w in depend.read_text().split()
+                         if re.fullmatch(r"rtl/[^/]+\.v", w)}
+        unmeasured = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "rtl").glob("*.v")
+                            if str(p.relative_to(ROOT)) not in design)
+        missing = [source for source in unmeasured if source not in compiled]
+        for source in unmeasured:
+            if source in missing:
+                report.append(f"{source:36s} not measured, in no built testbench")
+            else:
+                report.append(f"{source:36s} built, but no data from a passing run")
         report.append(f"{'total':36s} {total_line_hit:7d}/{total_line:<7d}"
                       f" {percent(total_line_hit, total_line):6.1f}%"
                       f" {total_branch_hit:7d}/{total_branch:<7d}"
