@@ -430,10 +430,12 @@ top-level testbench and were not measured.
 
 The target does not pass yet:
 
-* The top-level testbench passes Verilator's front end, but its test program becomes one
-  coroutine of about 28 MB of C++, which the C++ compiler had not compiled after 20 minutes.
-  ``pls_ldpc_top.v`` and ``pls_rebuild.v`` are therefore not measured, and none of the top-level
-  tests ran in Verilator.
+* The top-level testbench was not part of the measured run. Its test program becomes one
+  coroutine of about 28 MB of C++, which had not compiled at -O1 after 20 minutes, so the target
+  builds the top-level testbenches at -O0. The build of pls_tb_z64_c1 then took 3.7 minutes,
+  and top_erased, top_crc_fail and top_ceiling passed in it by hand. The whole target with the
+  top-level lists has not been run, so ``pls_ldpc_top.v`` and ``pls_rebuild.v`` are not measured
+  and its run time is not known.
 * In Verilator, every codeword buffer test but cw_buffer_random_z64, every rebuild unit test,
   seq_reset_ladders and release_rebuild fail, although they pass in the simulator. Their cause
   has not been found. Until it is, they count as failures of the target and their data is left
