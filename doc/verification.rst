@@ -446,10 +446,12 @@ The target does not pass yet:
 Cover points
 ------------
 
-Each cover point will be a named SVA cover or a covergroup bin, read from the coverage data.
-Coverage is not collected yet, so none of them has been measured. Some cannot be hit yet: the
-soft and rebuild cases, a timeout while a packet is mid-stream, and the hazard stall of a core,
-which the generated schedule never reaches (the issue sequencer's tests reach it).
+Each cover point is meant to be a named SVA cover or a covergroup bin, read from the coverage
+data. Four are written as SVA covers so far (the hazard stall, a core reading one soft-plane
+set while the other loads, a statistics snapshot, and a STATS_CONTROL write meeting a counted
+codeword), and the coverage run of the unit testbenches hit all four. The others below are
+reached by the tests named in the test lists but not yet counted. The hazard stall of a core is
+never reached with the generated schedule (the issue sequencer's tests reach it).
 
 * Every completion status with every step, and reads counts of 1, 2, 33.
 * Every decision row of the interface note, weight at and one above SYN_CEILING, zero count at
@@ -653,7 +655,10 @@ specification leaves to the channel sequencer (row KI1 of the design review).
 Not covered yet
 ---------------
 
-* Coverage is not measured, and the cover points above are not collected.
+* ``make coverage`` does not pass. Sixteen unit tests fail when built in Verilator, although
+  they pass in the simulator, and the cause has not been found. The top-level testbench was not
+  part of the measured run, so ``pls_ldpc_top.v`` and ``pls_rebuild.v`` have no figure, and the
+  target is not in CI.
 * The formal proofs run at small sizes only, as the Formal proofs section says, and CI leaves
   out the job tracker proof, whose result is not reliable within its time limit.
 * Completion at READ_TIMEOUT = 0 after 2^32 - 1 simulated cycles is not checked.
