@@ -75,6 +75,7 @@ of the plan is `doc/design_review.rst`. The test plan is `doc/verification.rst`.
 | `make elab` | synthesis reads every build and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` against their tests |
 | `make formal` | the formal proofs of `formal/` at small sizes (`make formal-ci`: all but the job tracker's) |
+| `make coverage` | line and branch coverage of the RTL from the testbenches built in Verilator (does not pass yet, see known issues) |
 | `make synth` | full size (Z = 256, four cores) at 450 MHz on ASAP7 with RAM macros |
 | `make model` | the Murphi models of the escalation ladder and the sequencer pipeline (needs the Debian package rumur) |
 | `make fer` | decoder figures on the bit-exact model, about seven minutes |
@@ -103,7 +104,8 @@ the requirements' figures, or the architecture's budgets where the requirements 
 | RTL against the bit-exact model, hard reads | every bit on 64 codewords | every bit on 64 codewords at raw BER 1e-3 and at 4e-3 (Z = 256) | `make test` (top_decode_ber1e3, top_decode_ber4e3) |
 | RTL against the bit-exact model, soft reads | every bit on 64 codewords | every bit on 64 codewords at raw BER 8e-3 of the centre sense (Z = 256) | `make test` (top_soft_decode_z256) |
 | write-path encoder rate, both streams always ready | 146 output beats in 146 cycles, input 130 of 146 (specification) | 146 of 146 and 130 of 146 | `make test` (encoder_rate, top_write_full_rate) |
-| full-size synthesis, ASAP7 slow corner | 450 MHz (2,220 ps) | met by the synthesis layout estimate with 2 ps to spare, 1.75 M cells, 971 RAM macros | `make synth` |
+| full-size synthesis, ASAP7 slow corner | 450 MHz (2,220 ps) | met by the synthesis layout estimate with 2 ps to spare, 1.75 M cells, 971 RAM macros | `make coverage` | line and branch coverage of the RTL from the testbenches built in Verilator (does not pass yet, see known issues) |
+| `make synth` |
 | one-line RTL faults | at least 30, at most two waived | 34 of 35 caught, 1 waived | `make mutants` |
 | Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.27 M and 3.30 M states | `make model` |
 
@@ -161,8 +163,12 @@ in `dv/known_issues.txt`, so that `make test` runs and reports them without fail
   result within its ten-minute limit in the fourth, so CI runs every proof but that one
   (`make formal-ci`). The queues are proved at depths 2 to 4 and the job tracker and wait
   queues with four tags, not at their built sizes.
-- Line and branch coverage, layout (`make pnr`), equivalence of a netlist and the gate-level
-  test have not been run.
+- `make coverage` fails and is not in CI. On the unit and core testbenches it measures 96.6% of
+  the lines and 96.4% of the branches of the files they reach, but sixteen unit tests
+  (codeword buffer, rebuild, one sequencer and one release test) fail when built in Verilator
+  although they pass in the simulator, and the cause has not been found. The top-level
+  testbench was not part of that run.
+- Layout (`make pnr`), equivalence of a netlist and the gate-level test have not been run.
 - One mutant (M05, the job tracker's bypass reset value) survives and is waived in
   `dv/mutants/waivers.txt`. Rows M28, M30 and M34 left the mutant table because their lines
   were rewritten.
