@@ -12,7 +12,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
-COPIED = ["rtl", "dv", "include", "tools", "lint", "Makefile"]
+COPIED = ["rtl", "dv", "include", "tools", "lint", "formal", "Makefile"]
 
 
 def run_row(row, work, model_lib, timeout):
