@@ -151,7 +151,8 @@ and answer OKAY.
 ==================== ================= ====== =========== ============================================
 Register             Address           Access Reset       Fields
 ==================== ================= ====== =========== ============================================
-ID                   0x000             RO     0x504C5301  block identifier
+ID                   0x000             RO     0x504C5310  block "PLS" [31:8], version MAJOR [7:4],
+                                                          MINOR [3:0], release 1.0
 CAPABILITY           0x004             RO     build       see below
 CONTROL              0x008             RW     build       ENABLE [0], SOFT_EN [1], REBUILD_EN [2],
                                                           CRC_INSERT [3]
@@ -178,6 +179,8 @@ STATS_COUNT          0x808             RO     0           codewords in the snaps
 STATS_MIN            0x80C             RO     0           least error weight [15:0]
 STATS_MAX            0x810             RO     0           greatest error weight [15:0]
 STATS_SUM            0x814             RO     0           sum of error weights [31:0], saturating
+STATS_MEAN           0x818             RO     0           mean error weight [31:0], 8 fraction bits
+STATS_RAW_BER        0x81C             RO     0           raw BER estimate [31:0], 32 fraction bits
 STATS_HIST[b]        0x840 + 4b        RO     0           codewords in bin b = 0 to 15 [31:0],
                                                           saturating
 ==================== ================= ====== =========== ============================================
@@ -562,9 +565,27 @@ codeword. An empty interval has a minimum of 0xFFFF and a maximum of 0, so the f
 sets both. The snapshot is kept. STATS_SEQUENCE is a sequence number, not a count, and wraps to 0.
 A register read whose AR handshake falls in the cycle of a snapshot update returns the value
 from before the update. To read a consistent snapshot, firmware reads STATS_SEQUENCE, the
-fields it needs and STATS_SEQUENCE again, and reads again if the two differ. The raw BER
-estimate is STATS_SUM over STATS_COUNT x 146 x Z bits. Reset clears the snapshot registers to
-0 and STATS_SEQUENCE to 0, and empties the running interval.
+fields it needs and STATS_SEQUENCE again, and reads again if the two differ. Reset clears the
+snapshot registers to 0 and STATS_SEQUENCE to 0, and empties the running interval.
+
+Every snapshot also carries two figures derived from its sum, copied with the rest in the same
+cycle. Because an interval closes at exactly 2^INTERVAL_SHIFT codewords, STATS_COUNT is that
+power of two, and both figures are exact quotients rounded down:
+
+============== ===================================================================
+Register       Value
+============== ===================================================================
+STATS_MEAN     floor(STATS_SUM x 2^8 / STATS_COUNT), the mean error weight with 8
+               fraction bits, held at 0xFFFFFFFF if it does not fit
+STATS_RAW_BER  floor(STATS_SUM x 2^32 / (STATS_COUNT x 146 x Z)), the corrected bits
+               over the bits read, as a fraction with 32 fraction bits, held at
+               0xFFFFFFFF if it does not fit
+============== ===================================================================
+
+Z is the build's circulant size (CAPABILITY.Z), so 146 x Z is the codeword length in bits. A
+saturated STATS_SUM gives figures computed from 0xFFFFFFFF. For example, an interval of 1,024
+codewords at Z = 256 with a sum of 38,273 gives STATS_MEAN = 9,568 (37.375) and STATS_RAW_BER =
+floor(38,273 x 2^32 / 38,273,024) = 4,294,964, about 1.0e-3.
 
 A counted codeword is in the running interval before its job's completion is presented. A
 snapshot that the codeword closes can be read from the cycle in which ``m_cpl_valid`` first
