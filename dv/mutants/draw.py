@@ -88,7 +88,8 @@ def main():
 
     rows = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
     taken = {(r.split("\t")[3], r.split("\t")[4]) for r in rows}
-    next_id = len(rows) + 1
+    # Rows leave the table when their lines go, so numbering continues after the highest id.
+    next_id = max((int(r.split("\t")[0][1:]) for r in rows), default=0) + 1
 
     # Half of the faults go to control units and half to datapath units, spread evenly.
     share = {}
