@@ -48,6 +48,23 @@ synth:
 	@grep -q "^Path from" $(SYNTH_DIR)/synth.log || { echo "FAIL no layout estimate"; exit 1; }
 	@! grep -E "^(FAIL|ERROR)" $(SYNTH_DIR)/synth.log || { echo "FAIL synthesis script"; exit 1; }
 
+# One unit alone at 450 MHz with the slow corner, to measure its paths before full synthesis:
+# make synth-unit UNIT=pls_stats UNIT_FILES=rtl/pls_stats.v [UNIT_PARAMS="Z=64"]
+UNIT ?=
+UNIT_FILES ?=
+UNIT_PARAMS ?=
+UNIT_SYNTH_DIR = $(BUILD)/synth_unit/$(UNIT)
+.PHONY: synth-unit
+synth-unit:
+	@test -n "$(UNIT)" -a -n "$(UNIT_FILES)" || { echo "FAIL set UNIT and UNIT_FILES"; exit 1; }
+	mkdir -p $(UNIT_SYNTH_DIR)
+	printf '%s\n' +incdir+rtl $(UNIT_FILES) > $(UNIT_SYNTH_DIR)/files.f
+	$(SYNTHESIS) tools/synth.tcl $(UNIT_SYNTH_DIR)/files.f $(UNIT) $(UNIT_SYNTH_DIR) \
+	  $(UNIT_PARAMS) 2>&1 | tee $(UNIT_SYNTH_DIR)/synth.log
+	@grep -q "worst slack" $(UNIT_SYNTH_DIR)/synth.log || { echo "FAIL no timing report"; exit 1; }
+	@grep -q "^Path from" $(UNIT_SYNTH_DIR)/synth.log || { echo "FAIL no layout estimate"; exit 1; }
+	@! grep -E "^(FAIL|ERROR)" $(UNIT_SYNTH_DIR)/synth.log || { echo "FAIL synthesis script"; exit 1; }
+
 # Compile only, used by the mutant runner to tell a build error from a kill
 .PHONY: sim-lint
 sim-lint:
