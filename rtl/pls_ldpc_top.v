@@ -332,7 +332,9 @@ module pls_ldpc_top #(
   assign st_valid  = rdone_valid && rdone_ready && rdone_pass;
   assign st_weight = rdone_flips;
 
-  pls_stats u_stats (
+  pls_stats #(
+      .Z(Z)
+  ) u_stats (
       .clk(clk),
       .rst_n(rst_n),
       .s_st_valid(st_valid),

@@ -1,8 +1,10 @@
-// Error-weight histogram, minimum, maximum and sum over intervals of counted codewords.
+// Error-weight histogram and figures over intervals of counted codewords.
 
 `include "pls_defs.vh"
 
-module pls_stats (
+module pls_stats #(
+    parameter integer Z = 256
+) (
     input wire clk,
     input wire rst_n,
 
@@ -40,13 +42,37 @@ module pls_stats (
   localparam [`PLS_AXIL_ADDR_W-1:0] ADDR_MIN = `PLS_REG_STATS_MIN;
   localparam [`PLS_AXIL_ADDR_W-1:0] ADDR_MAX = `PLS_REG_STATS_MAX;
   localparam [`PLS_AXIL_ADDR_W-1:0] ADDR_SUM = `PLS_REG_STATS_SUM;
+  localparam [`PLS_AXIL_ADDR_W-1:0] ADDR_MEAN = `PLS_REG_STATS_MEAN;
+  localparam [`PLS_AXIL_ADDR_W-1:0] ADDR_RAW_BER = `PLS_REG_STATS_RAW_BER;
   localparam [`PLS_AXIL_ADDR_W-1:0] ADDR_HIST = `PLS_REG_STATS_HIST_BASE;
   localparam [WORD_W-1:0] WORD_SEQUENCE = ADDR_SEQUENCE[2+:WORD_W];
   localparam [WORD_W-1:0] WORD_COUNT = ADDR_COUNT[2+:WORD_W];
   localparam [WORD_W-1:0] WORD_MIN = ADDR_MIN[2+:WORD_W];
   localparam [WORD_W-1:0] WORD_MAX = ADDR_MAX[2+:WORD_W];
   localparam [WORD_W-1:0] WORD_SUM = ADDR_SUM[2+:WORD_W];
+  localparam [WORD_W-1:0] WORD_MEAN = ADDR_MEAN[2+:WORD_W];
+  localparam [WORD_W-1:0] WORD_RAW_BER = ADDR_RAW_BER[2+:WORD_W];
   localparam [WORD_W-1:0] WORD_HIST = ADDR_HIST[2+:WORD_W];
+
+  // Raw BER scale: 2^32 / (146 x Z) = 2^BER_SCALE / 146 for a power-of-two Z
+  localparam integer BER_SCALE = 32 - $clog2(Z);
+  localparam integer MEAN_FRACTION_W = 8;
+  localparam integer MEAN_W = COUNT_W + MEAN_FRACTION_W;
+  localparam integer RECIP_FRACTION_W = 23;
+  localparam integer CHUNKS = 3;  // 16-bit chunks of the reciprocal
+  localparam integer BYTES = COUNT_W / 8;  // 8-bit parts of the sum
+  localparam integer PART_W = 8 + HALF_W;  // sum byte x reciprocal chunk
+  localparam integer PRODUCT_W = 80;  // sum x reciprocal, of which 74 bits at most are used
+  localparam integer SPLIT_W = 40;  // low part of the final add
+  localparam integer QUOTIENT_W = PRODUCT_W - RECIP_FRACTION_W;
+  localparam integer LATE_STAGES = 4;  // the four figure stages below
+  localparam [63:0] CODEWORD_COLS_WIDE = `PLS_COLS;
+  localparam [63:0] RECIP_WIDE = ((64'd1 << (BER_SCALE + RECIP_FRACTION_W)) + CODEWORD_COLS_WIDE -
+      64'd1) / CODEWORD_COLS_WIDE;
+  localparam [CHUNKS*HALF_W-1:0] RECIP = RECIP_WIDE[CHUNKS*HALF_W-1:0];
+  localparam [7:0] CODEWORD_COLS = `PLS_COLS;
+  localparam integer MEAN_HELD_BASE = COUNT_W - MEAN_FRACTION_W;
+  localparam integer BER_HELD_BASE = COUNT_W - BER_SCALE;
 
   // CONTROL REGISTER
   reg [   SHIFT_W-1:0] bin_shift_reg;
@@ -87,12 +113,13 @@ module pls_stats (
   end
 
   // STAGE 2, BIN AND INTERVAL LENGTH
-  wire [WEIGHT_W-1:0] shifted_weight;
-  wire [   BIN_W-1:0] bin_index;
-  reg                 p2_valid_reg;
-  reg  [    BINS-1:0] p2_hit_reg;
-  reg  [WEIGHT_W-1:0] p2_weight_reg;
-  reg  [ COUNT_W-1:0] p2_last_count_reg;  // 2^INTERVAL_SHIFT - 1
+  wire [  WEIGHT_W-1:0] shifted_weight;
+  wire [     BIN_W-1:0] bin_index;
+  reg                   p2_valid_reg;
+  reg  [      BINS-1:0] p2_hit_reg;
+  reg  [  WEIGHT_W-1:0] p2_weight_reg;
+  reg  [   COUNT_W-1:0] p2_last_count_reg;  // 2^INTERVAL_SHIFT - 1
+  reg  [INTERVAL_W-1:0] p2_interval_shift_reg;
 
   assign shifted_weight = p1_weight_reg >> bin_shift_reg;
   assign bin_index = (|shifted_weight[WEIGHT_W-1:BIN_W]) ? BIN_LAST : shifted_weight[BIN_W-1:0];
@@ -101,9 +128,11 @@ module pls_stats (
     if (!rst_n) begin
       p2_valid_reg <= 1'b0;
       p2_last_count_reg <= ~({COUNT_W{1'b1}} << `PLS_DEF_STATS_INTERVAL_SHIFT);
+      p2_interval_shift_reg <= `PLS_DEF_STATS_INTERVAL_SHIFT;
     end else begin
       p2_valid_reg <= p1_valid_reg;
       p2_last_count_reg <= ~({COUNT_W{1'b1}} << interval_shift_reg);
+      p2_interval_shift_reg <= interval_shift_reg;
     end
   end
 
@@ -112,26 +141,21 @@ module pls_stats (
     p2_weight_reg <= p1_weight_reg;
   end
 
-  // STAGE 3, RUNNING INTERVAL
-  // Bins and the count never pass 2^31 because an interval closes at 2^INTERVAL_SHIFT
-  // codewords, so only the sum needs a saturating add. Every 32-bit count steps in two halves
-  // with a registered carry, because synthesis builds a plain increment as a ripple chain that
-  // missed the clock behind the stage-3 enables.
-  reg                 count_at_last_reg;
-  reg  [  HALF_W-1:0] count_low_reg;
-  reg  [  HALF_W-1:0] count_high_reg;
-  reg                 count_low_full_reg;
-  reg  [ COUNT_W-1:0] sum_reg;
-  reg  [WEIGHT_W-1:0] min_reg;
-  reg  [WEIGHT_W-1:0] max_reg;
-  wire                interval_last;
-  wire                interval_empty;
-  wire [ COUNT_W-1:0] count_next;
-  wire [   COUNT_W:0] sum_wide;
-  wire [ COUNT_W-1:0] sum_next;
-  wire [WEIGHT_W-1:0] min_next;
-  wire [WEIGHT_W-1:0] max_next;
-  wire [ COUNT_W-1:0] hist_next          [0:BINS-1];
+  // STAGE 3, COUNT, SUM AND INTERVAL END
+  // The count never passes 2^31 because an interval closes at 2^INTERVAL_SHIFT codewords, so
+  // only the sum needs a saturating add. Every 32-bit count steps in two halves with a
+  // registered carry, because synthesis builds a plain increment as a ripple chain that missed
+  // the clock behind the stage-3 enables.
+  reg                count_at_last_reg;
+  reg  [ HALF_W-1:0] count_low_reg;
+  reg  [ HALF_W-1:0] count_high_reg;
+  reg                count_low_full_reg;
+  reg  [COUNT_W-1:0] sum_reg;
+  wire               interval_last;
+  wire               interval_empty;
+  wire [COUNT_W-1:0] count_next;
+  wire [  COUNT_W:0] sum_wide;
+  wire [COUNT_W-1:0] sum_next;
 
   assign interval_last = p2_valid_reg && count_at_last_reg;
   // A write in stage 1 empties the interval behind the codeword now in stage 3, which came
@@ -140,40 +164,10 @@ module pls_stats (
   assign count_next = {count_high_reg + count_low_full_reg, count_low_reg + 1'b1};
   assign sum_wide = {1'b0, sum_reg} + {{(COUNT_W + 1 - WEIGHT_W) {1'b0}}, p2_weight_reg};
   assign sum_next = sum_wide[COUNT_W] ? SUM_MAX : sum_wide[COUNT_W-1:0];
-  assign min_next = (p2_weight_reg < min_reg) ? p2_weight_reg : min_reg;
-  assign max_next = (p2_weight_reg > max_reg) ? p2_weight_reg : max_reg;
 
-  genvar bin;
-  generate
-    for (bin = 0; bin < BINS; bin = bin + 1) begin : g_hist
-      reg [HALF_W-1:0] low_reg;
-      reg [HALF_W-1:0] high_reg;
-      reg              low_full_reg;
-
-      assign hist_next[bin] = {
-        high_reg + (p2_hit_reg[bin] && low_full_reg), low_reg + p2_hit_reg[bin]
-      };
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          low_reg <= {HALF_W{1'b0}};
-          high_reg <= {HALF_W{1'b0}};
-          low_full_reg <= 1'b0;
-        end else if (interval_empty) begin
-          low_reg <= {HALF_W{1'b0}};
-          high_reg <= {HALF_W{1'b0}};
-          low_full_reg <= 1'b0;
-        end else if (p2_valid_reg && p2_hit_reg[bin]) begin
-          {high_reg, low_reg} <= hist_next[bin];
-          low_full_reg <= low_reg == HALF_BEFORE_FULL;
-        end
-      end
-    end
-  endgenerate
-
-  // The interval end is decided one codeword ahead, because the snapshot and clear enables
-  // reach some 1,300 flops and a 32-bit compare in front of them missed the clock. An emptied
-  // interval is already full when the new length is 1 (INTERVAL_SHIFT = 0).
+  // The interval end is decided one codeword ahead, because a 32-bit compare in front of the
+  // clear enables missed the clock. An emptied interval is already full when the new length is
+  // 1 (INTERVAL_SHIFT = 0).
   always @(posedge clk) begin
     if (!rst_n) begin
       count_at_last_reg <= COUNT_AT_LAST_RESET;
@@ -190,27 +184,275 @@ module pls_stats (
       count_high_reg <= {HALF_W{1'b0}};
       count_low_full_reg <= 1'b0;
       sum_reg <= {COUNT_W{1'b0}};
-      min_reg <= WEIGHT_MAX;
-      max_reg <= {WEIGHT_W{1'b0}};
     end else if (interval_empty) begin
       count_low_reg <= {HALF_W{1'b0}};
       count_high_reg <= {HALF_W{1'b0}};
       count_low_full_reg <= 1'b0;
       sum_reg <= {COUNT_W{1'b0}};
-      min_reg <= WEIGHT_MAX;
-      max_reg <= {WEIGHT_W{1'b0}};
     end else if (p2_valid_reg) begin
       {count_high_reg, count_low_reg} <= count_next;
       count_low_full_reg <= count_low_reg == HALF_BEFORE_FULL;
       sum_reg <= sum_next;
+    end
+  end
+
+  // LATE STAGE DELAY
+  // The histogram, minimum and maximum replay stage 3 four cycles later, so that the closed
+  // interval's mean and raw BER are ready when the whole snapshot is copied.
+  reg [   LATE_STAGES-1:0] late_valid_reg;
+  reg [   LATE_STAGES-1:0] late_last_reg;
+  reg [   LATE_STAGES-1:0] late_empty_reg;
+  reg [LATE_STAGES*BINS-1:0] late_hit_reg;
+  reg [LATE_STAGES*WEIGHT_W-1:0] late_weight_reg;
+  wire late_valid;
+  wire late_last;
+  wire late_empty;
+  wire [BINS-1:0] late_hit;
+  wire [WEIGHT_W-1:0] late_weight;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      late_valid_reg <= {LATE_STAGES{1'b0}};
+      late_last_reg  <= {LATE_STAGES{1'b0}};
+      late_empty_reg <= {LATE_STAGES{1'b0}};
+    end else begin
+      late_valid_reg <= {late_valid_reg[LATE_STAGES-2:0], p2_valid_reg};
+      late_last_reg  <= {late_last_reg[LATE_STAGES-2:0], interval_last};
+      late_empty_reg <= {late_empty_reg[LATE_STAGES-2:0], interval_empty};
+    end
+  end
+
+  always @(posedge clk) begin
+    late_hit_reg <= {late_hit_reg[(LATE_STAGES-1)*BINS-1:0], p2_hit_reg};
+    late_weight_reg <= {late_weight_reg[(LATE_STAGES-1)*WEIGHT_W-1:0], p2_weight_reg};
+  end
+
+  assign late_valid = late_valid_reg[LATE_STAGES-1];
+  assign late_last = late_last_reg[LATE_STAGES-1];
+  assign late_empty = late_empty_reg[LATE_STAGES-1];
+  assign late_hit = late_hit_reg[(LATE_STAGES-1)*BINS+:BINS];
+  assign late_weight = late_weight_reg[(LATE_STAGES-1)*WEIGHT_W+:WEIGHT_W];
+
+  // LATE STAGE, HISTOGRAM, MINIMUM AND MAXIMUM
+  reg  [WEIGHT_W-1:0] min_reg;
+  reg  [WEIGHT_W-1:0] max_reg;
+  wire [WEIGHT_W-1:0] min_next;
+  wire [WEIGHT_W-1:0] max_next;
+  wire [ COUNT_W-1:0] hist_next[0:BINS-1];
+
+  assign min_next = (late_weight < min_reg) ? late_weight : min_reg;
+  assign max_next = (late_weight > max_reg) ? late_weight : max_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      min_reg <= WEIGHT_MAX;
+      max_reg <= {WEIGHT_W{1'b0}};
+    end else if (late_empty) begin
+      min_reg <= WEIGHT_MAX;
+      max_reg <= {WEIGHT_W{1'b0}};
+    end else if (late_valid) begin
       min_reg <= min_next;
       max_reg <= max_next;
     end
   end
 
+  genvar bin;
+  generate
+    for (bin = 0; bin < BINS; bin = bin + 1) begin : g_hist
+      reg [HALF_W-1:0] low_reg;
+      reg [HALF_W-1:0] high_reg;
+      reg              low_full_reg;
+
+      assign hist_next[bin] = {high_reg + (late_hit[bin] && low_full_reg), low_reg + late_hit[bin]};
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          low_reg <= {HALF_W{1'b0}};
+          high_reg <= {HALF_W{1'b0}};
+          low_full_reg <= 1'b0;
+        end else if (late_empty) begin
+          low_reg <= {HALF_W{1'b0}};
+          high_reg <= {HALF_W{1'b0}};
+          low_full_reg <= 1'b0;
+        end else if (late_valid && late_hit[bin]) begin
+          {high_reg, low_reg} <= hist_next[bin];
+          low_full_reg <= low_reg == HALF_BEFORE_FULL;
+        end
+      end
+    end
+  endgenerate
+
+  // FIGURE STAGE 1, PARTIAL PRODUCTS AND HOLD FLAGS
+  // The raw BER is floor(sum x 2^BER_SCALE / 146 / 2^INTERVAL_SHIFT), held at all ones when
+  // it reaches 2^32, which is decided exactly from the sum here. The reciprocal
+  // ceil(2^(BER_SCALE + 23) / 146) is too large by less than 1, so the quotient before the
+  // floor is too large by e < sum / 2^(23 + INTERVAL_SHIFT). While INTERVAL_SHIFT <= BER_SCALE
+  // the exact quotient is a multiple of 1/146, and a figure that is not held has
+  // sum < 146 x 2^(32 + INTERVAL_SHIFT - BER_SCALE), so e < 146 x 2^(9 - BER_SCALE) < 1/146 for
+  // Z <= 256. Past that the quotient is a multiple of 2^(BER_SCALE - INTERVAL_SHIFT) / 146,
+  // which e < 2^(9 - INTERVAL_SHIFT) stays below. The floor is therefore exact for every
+  // 32-bit sum and every INTERVAL_SHIFT.
+  reg  [            COUNT_W-1:0] f1_sum_reg;
+  reg  [         INTERVAL_W-1:0] f1_shift_reg;
+  reg  [            COUNT_W-1:0] f2_sum_reg;
+  reg  [         INTERVAL_W-1:0] f2_shift_reg;
+  reg                            f2_mean_held_reg;
+  reg                            f2_ber_held_reg;
+  reg  [BYTES*CHUNKS*PART_W-1:0] f2_product_reg;  // sum byte b x chunk c at CHUNKS x b + c
+  wire [                   31:0] f1_shift_wide;
+  wire [            COUNT_W-1:0] mean_limit;
+  wire [            COUNT_W-1:0] ber_scaled_sum;
+
+  // Loaded in every cycle, so that it holds the closing sum in the cycle after interval_last.
+  always @(posedge clk) begin
+    f1_sum_reg   <= sum_next;
+    f1_shift_reg <= p2_interval_shift_reg;
+  end
+
+  genvar part;
+  genvar chunk;
+  generate
+    for (part = 0; part < BYTES; part = part + 1) begin : g_part
+      for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin : g_chunk
+        always @(posedge clk) begin
+          f2_product_reg[(CHUNKS*part+chunk)*PART_W+:PART_W] <=
+              {{HALF_W{1'b0}}, f1_sum_reg[part*8+:8]} *
+              {8'd0, RECIP[chunk*HALF_W+:HALF_W]};
+        end
+      end
+    end
+  endgenerate
+
+  // The mean is held when sum >= 2^(24 + INTERVAL_SHIFT) and the raw BER when
+  // sum >= 146 x 2^(32 - BER_SCALE + INTERVAL_SHIFT).
+  assign f1_shift_wide = {{(32 - INTERVAL_W) {1'b0}}, f1_shift_reg};
+  assign mean_limit = {COUNT_W{1'b1}} << (MEAN_HELD_BASE + f1_shift_wide);
+  assign ber_scaled_sum = f1_sum_reg >> (BER_HELD_BASE + f1_shift_wide);
+
+  always @(posedge clk) begin
+    f2_sum_reg <= f1_sum_reg;
+    f2_shift_reg <= f1_shift_reg;
+    f2_mean_held_reg <= |(f1_sum_reg & mean_limit);
+    f2_ber_held_reg <= ber_scaled_sum >= {{(COUNT_W - 8) {1'b0}}, CODEWORD_COLS};
+  end
+
+  // FIGURE STAGE 2, CARRY-SAVE SUM AND LOW ADD
+  // Three 3:2 levels take the six rows to a sum and a carry vector. No carry leaves the top
+  // bit, because the product is below 2^74.
+  function automatic [2*PRODUCT_W-1:0] carry_save;
+    input [PRODUCT_W-1:0] first;
+    input [PRODUCT_W-1:0] second;
+    input [PRODUCT_W-1:0] third;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [PRODUCT_W-1:0] majority;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      majority   = (first & second) | (first & third) | (second & third);
+      carry_save = {majority[PRODUCT_W-2:0], 1'b0, first ^ second ^ third};
+    end
+  endfunction
+
+  function automatic [PART_W-1:0] part_product;
+    input [BYTES*CHUNKS*PART_W-1:0] products;
+    input integer byte_index;
+    input integer chunk_index;
+    begin
+      part_product = products[(CHUNKS*byte_index+chunk_index)*PART_W+:PART_W];
+    end
+  endfunction
+
+  wire [               PRODUCT_W-1:0] row               [0:5];
+  wire [               PRODUCT_W-1:0] save_sum          [0:3];
+  wire [               PRODUCT_W-1:0] save_carry        [0:3];
+  wire [                   SPLIT_W:0] low_total;
+  reg  [                 COUNT_W-1:0] f3_sum_reg;
+  reg  [              INTERVAL_W-1:0] f3_shift_reg;
+  reg                                 f3_mean_held_reg;
+  reg                                 f3_ber_held_reg;
+  reg  [       PRODUCT_W-SPLIT_W-1:0] f3_high_sum_reg;
+  reg  [       PRODUCT_W-SPLIT_W-1:0] f3_high_carry_reg;
+  reg                                 f3_low_carry_reg;
+  reg  [SPLIT_W-RECIP_FRACTION_W-1:0] f3_low_reg;
+
+  // Byte b and chunk c weigh 2^(8 x b + 16 x c), and the products of a row do not overlap.
+  assign row[0] = {
+    8'd0,
+    part_product(f2_product_reg, 2, 2),
+    part_product(f2_product_reg, 3, 0),
+    part_product(f2_product_reg, 0, 0)
+  };
+  assign row[1] = {
+    part_product(f2_product_reg, 3, 2),
+    part_product(f2_product_reg, 2, 1),
+    part_product(f2_product_reg, 1, 0),
+    8'd0
+  };
+  assign row[2] = {
+    16'd0, part_product(f2_product_reg, 1, 2), part_product(f2_product_reg, 2, 0), 16'd0
+  };
+  assign row[3] = {
+    16'd0, part_product(f2_product_reg, 3, 1), part_product(f2_product_reg, 0, 1), 16'd0
+  };
+  assign row[4] = {32'd0, part_product(f2_product_reg, 1, 1), 24'd0};
+  assign row[5] = {24'd0, part_product(f2_product_reg, 0, 2), 32'd0};
+
+  assign {save_carry[0], save_sum[0]} = carry_save(row[0], row[1], row[2]);
+  assign {save_carry[1], save_sum[1]} = carry_save(row[3], row[4], row[5]);
+  assign {save_carry[2], save_sum[2]} = carry_save(save_sum[0], save_carry[0], save_sum[1]);
+  assign {save_carry[3], save_sum[3]} = carry_save(save_sum[2], save_carry[2], save_carry[1]);
+  assign low_total = {1'b0, save_sum[3][SPLIT_W-1:0]} + {1'b0, save_carry[3][SPLIT_W-1:0]};
+
+  always @(posedge clk) begin
+    f3_sum_reg <= f2_sum_reg;
+    f3_shift_reg <= f2_shift_reg;
+    f3_mean_held_reg <= f2_mean_held_reg;
+    f3_ber_held_reg <= f2_ber_held_reg;
+    f3_high_sum_reg <= save_sum[3][PRODUCT_W-1:SPLIT_W];
+    f3_high_carry_reg <= save_carry[3][PRODUCT_W-1:SPLIT_W];
+    f3_low_carry_reg <= low_total[SPLIT_W];
+    f3_low_reg <= low_total[SPLIT_W-1:RECIP_FRACTION_W];
+  end
+
+  // FIGURE STAGE 3, HIGH ADD
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PRODUCT_W-SPLIT_W:0] high_total;  // bit 0 is the carry doubled
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [        COUNT_W-1:0] f4_sum_reg;
+  reg  [     INTERVAL_W-1:0] f4_shift_reg;
+  reg                        f4_mean_held_reg;
+  reg                        f4_ber_held_reg;
+  reg  [     QUOTIENT_W-1:0] f4_quotient_reg;  // about sum x 2^BER_SCALE / 146
+
+  // The low carry enters below bit 0 of both operands, so that the add has two operands.
+  assign high_total = {f3_high_sum_reg, f3_low_carry_reg} + {f3_high_carry_reg, f3_low_carry_reg};
+
+  always @(posedge clk) begin
+    f4_sum_reg <= f3_sum_reg;
+    f4_shift_reg <= f3_shift_reg;
+    f4_mean_held_reg <= f3_mean_held_reg;
+    f4_ber_held_reg <= f3_ber_held_reg;
+    f4_quotient_reg <= {high_total[PRODUCT_W-SPLIT_W:1], f3_low_reg};
+  end
+
+  // FIGURE STAGE 4, INTERVAL SHIFT
+  // The bits above 31 are covered by the hold flags.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [    MEAN_W-1:0] mean_wide;
+  wire [QUOTIENT_W-1:0] ber_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [   COUNT_W-1:0] mean_value;
+  wire [   COUNT_W-1:0] ber_value;
+
+  assign mean_wide  = {f4_sum_reg, {MEAN_FRACTION_W{1'b0}}} >> f4_shift_reg;
+  assign ber_wide   = f4_quotient_reg >> f4_shift_reg;
+  assign mean_value = f4_mean_held_reg ? SUM_MAX : mean_wide[COUNT_W-1:0];
+  assign ber_value  = f4_ber_held_reg ? SUM_MAX : ber_wide[COUNT_W-1:0];
+
   // SNAPSHOT
   reg [ COUNT_W-1:0] snap_count_reg;
   reg [ COUNT_W-1:0] snap_sum_reg;
+  reg [ COUNT_W-1:0] snap_mean_reg;
+  reg [ COUNT_W-1:0] snap_ber_reg;
   reg [WEIGHT_W-1:0] snap_min_reg;
   reg [WEIGHT_W-1:0] snap_max_reg;
   reg [ COUNT_W-1:0] snap_hist_reg  [0:BINS-1];
@@ -219,11 +461,15 @@ module pls_stats (
     if (!rst_n) begin
       snap_count_reg <= {COUNT_W{1'b0}};
       snap_sum_reg   <= {COUNT_W{1'b0}};
+      snap_mean_reg  <= {COUNT_W{1'b0}};
+      snap_ber_reg   <= {COUNT_W{1'b0}};
       snap_min_reg   <= {WEIGHT_W{1'b0}};
       snap_max_reg   <= {WEIGHT_W{1'b0}};
-    end else if (interval_last) begin
-      snap_count_reg <= count_next;
-      snap_sum_reg   <= sum_next;
+    end else if (late_last) begin
+      snap_count_reg <= {{(COUNT_W - 1) {1'b0}}, 1'b1} << f4_shift_reg;
+      snap_sum_reg   <= f4_sum_reg;
+      snap_mean_reg  <= mean_value;
+      snap_ber_reg   <= ber_value;
       snap_min_reg   <= min_next;
       snap_max_reg   <= max_next;
     end
@@ -234,7 +480,7 @@ module pls_stats (
       always @(posedge clk) begin
         if (!rst_n) begin
           snap_hist_reg[bin] <= {COUNT_W{1'b0}};
-        end else if (interval_last) begin
+        end else if (late_last) begin
           snap_hist_reg[bin] <= hist_next[bin];
         end
       end
@@ -254,7 +500,7 @@ module pls_stats (
       sequence_low_reg <= {HALF_W{1'b0}};
       sequence_high_reg <= {HALF_W{1'b0}};
       sequence_low_full_reg <= 1'b0;
-    end else if (interval_last) begin
+    end else if (late_last) begin
       sequence_low_reg <= sequence_low_reg + 1'b1;
       sequence_low_full_reg <= sequence_low_reg == HALF_BEFORE_FULL;
       if (sequence_low_full_reg) begin
@@ -264,29 +510,31 @@ module pls_stats (
   end
 
   // SNAPSHOT READ
-  // The value is taken on the AR handshake edge, so a read that meets a snapshot update in the
-  // same cycle returns the snapshot from before it.
-  reg [31:0] rd_value;
-
-  always @(*) begin
-    rd_value = 32'd0;
-    if (rd_word[WORD_W-1:BIN_W] == WORD_HIST[WORD_W-1:BIN_W]) begin
-      rd_value = snap_hist_reg[rd_word[BIN_W-1:0]];
-    end else begin
-      case (rd_word)
-        WORD_SEQUENCE: rd_value = sequence_value;
-        WORD_COUNT: rd_value = snap_count_reg;
-        WORD_MIN: rd_value = {{(32 - WEIGHT_W) {1'b0}}, snap_min_reg};
-        WORD_MAX: rd_value = {{(32 - WEIGHT_W) {1'b0}}, snap_max_reg};
-        WORD_SUM: rd_value = snap_sum_reg;
-        default: rd_value = 32'd0;
-      endcase
-    end
-  end
+  // The word is taken on the AR handshake edge and the value is muxed from it in the next
+  // cycle, when the register file copies it to RDATA.
+  reg [WORD_W-1:0] rd_word_reg;
 
   always @(posedge clk) begin
     if (rd_en) begin
-      rd_data <= rd_value;
+      rd_word_reg <= rd_word;
+    end
+  end
+
+  always @(*) begin
+    rd_data = 32'd0;
+    if (rd_word_reg[WORD_W-1:BIN_W] == WORD_HIST[WORD_W-1:BIN_W]) begin
+      rd_data = snap_hist_reg[rd_word_reg[BIN_W-1:0]];
+    end else begin
+      case (rd_word_reg)
+        WORD_SEQUENCE: rd_data = sequence_value;
+        WORD_COUNT: rd_data = snap_count_reg;
+        WORD_MIN: rd_data = {{(32 - WEIGHT_W) {1'b0}}, snap_min_reg};
+        WORD_MAX: rd_data = {{(32 - WEIGHT_W) {1'b0}}, snap_max_reg};
+        WORD_SUM: rd_data = snap_sum_reg;
+        WORD_MEAN: rd_data = snap_mean_reg;
+        WORD_RAW_BER: rd_data = snap_ber_reg;
+        default: rd_data = 32'd0;
+      endcase
     end
   end
 

@@ -2,15 +2,21 @@
 
 `include "pls_defs.vh"
 
-module pls_stats_checker (
+module pls_stats_checker #(
+    parameter integer Z = 256
+) (
     input wire                    clk,
     input wire                    rst_n,
     input wire                    p2_valid_reg,
     input wire [            15:0] p2_hit_reg,
     input wire [            31:0] p2_last_count_reg,
+    input wire [             4:0] p2_interval_shift_reg,
     input wire                    count_at_last_reg,
     input wire                    interval_last,
     input wire                    interval_empty,
+    input wire [            31:0] count_next,
+    input wire                    late_last,
+    input wire                    late_empty,
     input wire [            31:0] count_reg,
     input wire [            15:0] count_low_reg,
     input wire                    count_low_full_reg,
@@ -23,8 +29,23 @@ module pls_stats_checker (
     input wire [            31:0] snap_count_reg,
     input wire [            31:0] snap_sum_reg,
     input wire [`PLS_FLIPS_W-1:0] snap_min_reg,
-    input wire [`PLS_FLIPS_W-1:0] snap_max_reg
+    input wire [`PLS_FLIPS_W-1:0] snap_max_reg,
+    input wire [            31:0] snap_mean_reg,
+    input wire [            31:0] snap_ber_reg
 );
+
+  // Reference figures of a snapshot, by plain wide division
+  function automatic [31:0] mean_of(input [31:0] sum, input [31:0] count);
+    logic [63:0] quotient;
+    quotient = ({32'd0, sum} << 8) / {32'd0, count};
+    mean_of  = (quotient > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : quotient[31:0];
+  endfunction
+
+  function automatic [31:0] ber_of(input [31:0] sum, input [31:0] count);
+    logic [95:0] quotient;
+    quotient = ({64'd0, sum} << 32) / ({64'd0, count} * 96'd146 * 96'(Z));
+    ber_of   = (quotient > 96'hFFFF_FFFF) ? 32'hFFFF_FFFF : quotient[31:0];
+  endfunction
 
   // RUNNING INTERVAL
   a_count_in_interval :
@@ -42,7 +63,12 @@ module pls_stats_checker (
   assert property (@(posedge clk) disable iff (!rst_n) p2_valid_reg |-> $onehot(p2_hit_reg));
 
   a_min_max_order :
-  assert property (@(posedge clk) disable iff (!rst_n) count_reg != 32'd0 |-> min_reg <= max_reg);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      min_reg <= max_reg || (min_reg == {`PLS_FLIPS_W{1'b1}} && max_reg == '0));
+
+  a_close_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      interval_last |-> count_next == 32'd1 << p2_interval_shift_reg);
 
   // The sum saturates and never wraps. Each property with |=> names rst_n in its antecedent
   // as well, because the disable condition alone let an attempt that started on the last reset
@@ -66,12 +92,12 @@ module pls_stats_checker (
       sequence_low_full_reg == (sequence_low_reg == 16'hFFFF));
 
   a_sequence_step :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && interval_last |=> sequence_reg == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && late_last |=> sequence_reg == $past(
       sequence_reg
   ) + 32'd1);
 
   a_snapshot_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !interval_last |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !late_last |=> $stable(
       sequence_reg
   ) && $stable(
       snap_count_reg
@@ -81,15 +107,37 @@ module pls_stats_checker (
       snap_min_reg
   ) && $stable(
       snap_max_reg
+  ) && $stable(
+      snap_mean_reg
+  ) && $stable(
+      snap_ber_reg
   ));
 
+  // The late stage closes the interval that stage 3 closed four cycles earlier.
+  a_late_last :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && interval_last |-> ##4 late_last);
+
+  a_late_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && interval_empty |-> ##4 late_empty);
+
   a_snapshot_full :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && interval_last |=> snap_count_reg == $past(
-      p2_last_count_reg
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && late_last |=> snap_count_reg == $past(
+      p2_last_count_reg, 5
   ) + 32'd1 && snap_min_reg <= snap_max_reg);
 
+  a_snapshot_figures :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && late_last |=>
+      snap_mean_reg == mean_of(
+      snap_sum_reg, snap_count_reg
+  ) && snap_ber_reg == ber_of(
+      snap_sum_reg, snap_count_reg
+  ));
+
   c_snapshot :
-  cover property (@(posedge clk) disable iff (!rst_n) interval_last);
+  cover property (@(posedge clk) disable iff (!rst_n) late_last);
+
+  c_snapshot_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) late_last && snap_sum_reg == 32'hFFFF_FFFF);
 
   c_clear_meets_codeword :
   cover property (@(posedge clk) disable iff (!rst_n) interval_empty && !interval_last &&
@@ -97,15 +145,21 @@ module pls_stats_checker (
 
 endmodule
 
-bind pls_stats pls_stats_checker u_checker (
+bind pls_stats pls_stats_checker #(
+    .Z(Z)
+) u_checker (
     .clk(clk),
     .rst_n(rst_n),
     .p2_valid_reg(p2_valid_reg),
     .p2_hit_reg(p2_hit_reg),
     .p2_last_count_reg(p2_last_count_reg),
+    .p2_interval_shift_reg(p2_interval_shift_reg),
     .count_at_last_reg(count_at_last_reg),
     .interval_last(interval_last),
     .interval_empty(interval_empty),
+    .count_next(count_next),
+    .late_last(late_last),
+    .late_empty(late_empty),
     .count_reg({count_high_reg, count_low_reg}),
     .count_low_reg(count_low_reg),
     .count_low_full_reg(count_low_full_reg),
@@ -118,5 +172,7 @@ bind pls_stats pls_stats_checker u_checker (
     .snap_count_reg(snap_count_reg),
     .snap_sum_reg(snap_sum_reg),
     .snap_min_reg(snap_min_reg),
-    .snap_max_reg(snap_max_reg)
+    .snap_max_reg(snap_max_reg),
+    .snap_mean_reg(snap_mean_reg),
+    .snap_ber_reg(snap_ber_reg)
 );

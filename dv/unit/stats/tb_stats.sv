@@ -11,12 +11,18 @@ module tb_stats;
   localparam [11:0] A_MIN = 12'h80C;
   localparam [11:0] A_MAX = 12'h810;
   localparam [11:0] A_SUM = 12'h814;
+  localparam [11:0] A_MEAN = 12'h818;
+  localparam [11:0] A_RAW_BER = 12'h81C;
   localparam [11:0] A_HIST = 12'h840;
   localparam [31:0] CONTROL_RESET = 32'h0000_0A02;
   localparam [31:0] CONTROL_FIELDS = 32'h0000_1F0F;
-  // The snapshot of an interval is read by an AR handshake from the third cycle after the
-  // counted codeword on, and the update cycle itself still reads the old snapshot.
-  localparam integer SNAPSHOT_DELAY = 3;
+  // The snapshot of an interval is read by an AR handshake from the sixth cycle after the
+  // counted codeword on, and the cycle before still reads the old snapshot.
+  localparam integer SNAPSHOT_DELAY = 6;
+  // The unit behind the register file is built for Z = 256, and a second unit for Z = 64 sees
+  // the same codewords, writes and read words.
+  localparam longint unsigned Z_MAIN = 256;
+  localparam longint unsigned Z_SMALL = 64;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -64,7 +70,9 @@ module tb_stats;
   logic [8:0] stats_rd_word;
   logic [31:0] stats_rd_data;
 
-  pls_stats u_stats (
+  pls_stats #(
+      .Z(256)
+  ) u_stats (
       .clk(clk),
       .rst_n(rst_n),
       .s_st_valid(st_valid),
@@ -76,6 +84,25 @@ module tb_stats;
       .rd_en(stats_rd_en),
       .rd_word(stats_rd_word),
       .rd_data(stats_rd_data)
+  );
+
+  logic [31:0] small_ctl_value;
+  logic [31:0] small_rd_data;
+
+  pls_stats #(
+      .Z(64)
+  ) u_stats_small (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_st_valid(st_valid),
+      .s_st_weight(st_weight),
+      .ctl_wr_en(stats_ctl_wr_en),
+      .ctl_wr_bin_shift(stats_ctl_wr_bin_shift),
+      .ctl_wr_interval_shift(stats_ctl_wr_interval_shift),
+      .ctl_value(small_ctl_value),
+      .rd_en(stats_rd_en),
+      .rd_word(stats_rd_word),
+      .rd_data(small_rd_data)
   );
 
   pls_regs #(
@@ -219,7 +246,28 @@ module tb_stats;
     end
   endfunction
 
-  function automatic bit [31:0] model_read(longint ar_cycle, bit [11:0] addr);
+  // STATS_MEAN and STATS_RAW_BER of a snapshot, by exact integer division. The sum is below
+  // 2^32 and the divisor below 2^47, so 64 bits hold every operand.
+  function automatic bit [31:0] reference_mean(longint unsigned sum, longint unsigned count);
+    longint unsigned quotient;
+    if (count == 0) return 32'd0;
+    quotient = (sum << 8) / count;
+    return (quotient > 64'hffff_ffff) ? 32'hffff_ffff : 32'(quotient);
+  endfunction
+
+  function automatic bit [31:0] reference_raw_ber(longint unsigned sum, longint unsigned count,
+                                                  longint unsigned z);
+    longint unsigned quotient;
+    if (count == 0) return 32'd0;
+    quotient = (sum << 32) / (count * 146 * z);
+    return (quotient > 64'hffff_ffff) ? 32'hffff_ffff : 32'(quotient);
+  endfunction
+
+  int figure_reads = 0;
+  int figure_reads_saturated_sum = 0;
+  int figure_reads_held = 0;
+
+  function automatic bit [31:0] model_read(longint ar_cycle, bit [11:0] addr, longint unsigned z);
     snapshot_t s;
     int index = 0;
     for (int i = 0; i < snapshots.size(); i++) begin
@@ -232,6 +280,15 @@ module tb_stats;
     if (addr == A_MIN) return s.figures.min;
     if (addr == A_MAX) return s.figures.max;
     if (addr == A_SUM) return 32'(s.figures.sum);
+    if (addr == A_MEAN || addr == A_RAW_BER) begin
+      bit [31:0] value;
+      value = (addr == A_MEAN) ? reference_mean(s.figures.sum, s.figures.count) :
+          reference_raw_ber(s.figures.sum, s.figures.count, z);
+      figure_reads++;
+      if (s.figures.sum == 64'hffff_ffff) figure_reads_saturated_sum++;
+      if (value == 32'hffff_ffff) figure_reads_held++;
+      return value;
+    end
     if (addr >= A_HIST && addr < A_HIST + 64) return 32'(s.figures.hist[(addr-A_HIST)>>2]);
     return 32'd0;
   endfunction
@@ -249,6 +306,10 @@ module tb_stats;
   bit [31:0] ctl_pending_data;
   bit [3:0] ctl_pending_strb;
   bit [31:0] expected_reads[$];
+  bit small_check_due = 0;
+  bit [31:0] small_expected;
+  bit [11:0] small_address;
+  int small_checks = 0;
   longint update_cycles[$];
   longint st_cycles[$];
   int reads_in_update = 0;
@@ -296,8 +357,22 @@ module tb_stats;
       end
       while (update_cycles.size() > 0 && update_cycles[0] < cycle) void'(update_cycles.pop_front());
 
+      // The Z = 64 unit's value is checked at its port in the cycle that RDATA is loaded.
+      if (small_check_due) begin
+        small_checks++;
+        check(small_rd_data == small_expected, $sformatf(
+              "cycle %0d Z = 64 unit reads %08h at %03h, want %08h", cycle, small_rd_data,
+              small_address, small_expected));
+      end
+      small_check_due <= 0;
+
       if (arvalid && arready) begin
-        expected_reads.push_back(model_read(cycle, araddr));
+        expected_reads.push_back(model_read(cycle, araddr, Z_MAIN));
+        if (araddr != A_CONTROL && araddr[11]) begin
+          small_check_due <= 1;
+          small_expected <= model_read(cycle, araddr, Z_SMALL);
+          small_address <= araddr;
+        end
         if (update_cycles.size() > 0 && update_cycles[0] == cycle && araddr != A_CONTROL)
           reads_in_update++;
       end
@@ -391,19 +466,20 @@ module tb_stats;
   function automatic bit [11:0] random_stats_address();
     case ($urandom_range(0, 9))
       0: return A_CONTROL;
-      1: return A_SEQUENCE;
+      1: return ($urandom_range(0, 1) == 0) ? A_SEQUENCE : A_MEAN;
       2: return A_COUNT;
       3: return A_MIN;
       4: return A_MAX;
       5: return A_SUM;
       6: return 12'(12'h800 + 4 * $urandom_range(0, 511));
+      7: return A_RAW_BER;
       default: return 12'(A_HIST + 4 * $urandom_range(0, 15));
     endcase
   endfunction
 
   task automatic read_all();
     axi_read(A_CONTROL, 0);
-    for (bit [11:0] addr = A_SEQUENCE; addr <= A_SUM; addr += 4) axi_read(addr, 0);
+    for (bit [11:0] addr = A_SEQUENCE; addr <= A_RAW_BER; addr += 4) axi_read(addr, 0);
     for (int b = 0; b < 16; b++) axi_read(12'(A_HIST + 4 * b), 0);
   endtask
 
@@ -423,6 +499,8 @@ module tb_stats;
     endcase
   endfunction
 
+  // Directed codewords and writes are driven at the falling edge by the tests below, and the
+  // source takes the signals back at the next rising edge.
   always @(posedge clk) begin
     if (source_on && rst_n && $urandom_range(0, 99) >= gap_percent) begin
       st_valid  <= 1'b1;
@@ -554,6 +632,167 @@ module tb_stats;
     end
   endtask
 
+  // A read whose data the test checks itself, besides the monitor.
+  task automatic axi_read_value(bit [11:0] addr, output bit [31:0] value);
+    arvalid <= 1'b1;
+    araddr  <= addr;
+    do @(posedge clk); while (!(arvalid && arready));
+    arvalid <= 1'b0;
+    rready  <= 1'b1;
+    do @(posedge clk); while (!(rvalid && rready));
+    value  = rdata;
+    rready <= 1'b0;
+  endtask
+
+  // Running count and sum put straight into both units and the reference, in a quiet cycle
+  // after a STATS_CONTROL write, so that long intervals and large sums close within the test.
+  task automatic preload(longint unsigned count, longint unsigned sum);
+    idle(SNAPSHOT_DELAY + 2);
+    // The deposit breaks the rule that the sum changes only with a codeword.
+    $assertoff(0, u_stats.u_checker.a_sum_held, u_stats_small.u_checker.a_sum_held);
+    @(negedge clk);
+    u_stats.count_low_reg = 16'(count);
+    u_stats.count_high_reg = 16'(count >> 16);
+    u_stats.count_low_full_reg = (16'(count) == 16'hffff);
+    u_stats.count_at_last_reg = (count == (64'd1 << model_control[12:8]) - 1);
+    u_stats.sum_reg = 32'(sum);
+    u_stats_small.count_low_reg = 16'(count);
+    u_stats_small.count_high_reg = 16'(count >> 16);
+    u_stats_small.count_low_full_reg = (16'(count) == 16'hffff);
+    u_stats_small.count_at_last_reg = (count == (64'd1 << model_control[12:8]) - 1);
+    u_stats_small.sum_reg = 32'(sum);
+    running.count = count;
+    running.sum = sum;
+    idle(2);
+    $asserton(0, u_stats.u_checker.a_sum_held, u_stats_small.u_checker.a_sum_held);
+  endtask
+
+  // A sum that the interval could have reached with `count` codewords, often near the top.
+  function automatic longint unsigned reachable_sum(longint unsigned count);
+    longint unsigned top;
+    top = count * 64'hffff;
+    if (top > 64'hffff_ffff) top = 64'hffff_ffff;
+    case ($urandom_range(0, 4))
+      0: return top;
+      1: return top - ((top > 64'hfffff) ? $urandom_range(0, 'hfffff) : 0);
+      2: return $urandom_range(0, 'hffff);
+      default: return {$urandom, $urandom} % (top + 1);
+    endcase
+  endfunction
+
+  // STATS_MEAN and STATS_RAW_BER at both Z over the interval lengths around the mean's eight
+  // fraction bits and the longest one, natural intervals first, then preloaded random sums.
+  task automatic test_figures();
+    int natural_shifts[] = '{0, 7, 8, 9};
+    int preload_shifts[] = '{0, 7, 8, 9, 16, 17, 31};
+    foreach (natural_shifts[i]) begin
+      set_control($urandom_range(0, 15), natural_shifts[i]);
+      fork
+        codewords((natural_shifts[i] == 0) ? 300 : 1100, (i % 2 == 0) ? 0 : 2, 10 * i);
+        reader((natural_shifts[i] == 0) ? 300 : 1100);
+      join
+      read_all();
+    end
+    foreach (preload_shifts[i]) begin
+      for (int round = 0; round < 12; round++) begin
+        longint unsigned length;
+        longint unsigned count;
+        length = 64'd1 << preload_shifts[i];
+        set_control($urandom_range(0, 15), preload_shifts[i]);
+        count = length - ((length > 4) ? $urandom_range(1, 4) : length);
+        if (count > 0) preload(count, reachable_sum(count));
+        codewords($urandom_range(1, 6), (round % 3 == 0) ? 2 : 0, 0);
+        read_all();
+      end
+    end
+    check(figure_reads_saturated_sum > 0, $sformatf("figure reads of a saturated sum: %0d",
+                                                    figure_reads_saturated_sum));
+    check(figure_reads_held > 0, $sformatf("figure reads held at 0xFFFFFFFF: %0d",
+                                           figure_reads_held));
+    check(small_checks > 0, "Z = 64 unit checked");
+  endtask
+
+  // Three codewords into an interval of four, then the fourth in cycle W + offset of a
+  // STATS_CONTROL write that takes effect in cycle W. A codeword in W or later belongs to the
+  // interval that the write starts, so only an earlier one closes the old interval.
+  task automatic test_control_close();
+    int offsets[] = '{-3, -2, -1, 0, 1, 2};
+    int new_shifts[] = '{2, 0};
+    foreach (new_shifts[n]) begin
+      foreach (offsets[i]) begin
+        bit [31:0] sequence_before;
+        bit [31:0] value;
+        int unsigned weights[4];
+        longint handshake;
+        longint fourth;
+        bit response_seen;
+        int unsigned old_sum;
+        set_control(1, 2);
+        old_sum = 0;
+        foreach (weights[w]) begin
+          weights[w] = $urandom_range(0, 2000);
+          if (w < 3) old_sum += weights[w];
+        end
+        for (int w = 0; w < 3; w++) begin
+          @(negedge clk);
+          st_valid  = 1'b1;
+          st_weight = 16'(weights[w]);
+          idle($urandom_range(1, 3));
+        end
+        idle(SNAPSHOT_DELAY + 2);
+        axi_read_value(A_SEQUENCE, sequence_before);
+
+        @(negedge clk);
+        handshake = cycle + 4;
+        fourth = handshake + 1 + offsets[i];
+        response_seen = 0;
+        while (cycle <= handshake + 1 || cycle <= fourth || !response_seen) begin
+          if (bvalid && bready) response_seen = 1;
+          if (cycle == handshake) begin
+            check(awready && wready, "directed write taken at once");
+            awvalid = 1'b1;
+            awaddr  = A_CONTROL;
+            wvalid  = 1'b1;
+            wdata   = {19'd0, 5'(new_shifts[n]), 8'd1};
+            wstrb   = 4'hf;
+            bready  = 1'b1;
+          end else if (cycle == handshake + 1) begin
+            awvalid = 1'b0;
+            wvalid  = 1'b0;
+          end
+          if (cycle == fourth) begin
+            st_valid  = 1'b1;
+            st_weight = 16'(weights[3]);
+          end
+          @(negedge clk);
+        end
+        bready = 1'b0;
+        idle(SNAPSHOT_DELAY + 2);
+
+        axi_read_value(A_SEQUENCE, value);
+        if (offsets[i] < 0) begin
+          check(value == sequence_before + 1, $sformatf(
+                "offset %0d: the fourth codeword did not close the old interval", offsets[i]));
+          axi_read_value(A_COUNT, value);
+          check(value == 4, $sformatf("offset %0d: STATS_COUNT %0d, want 4", offsets[i], value));
+          axi_read_value(A_SUM, value);
+          check(value == old_sum + weights[3], $sformatf("offset %0d: STATS_SUM %0d", offsets[i],
+                                                         value));
+        end else if (new_shifts[n] == 0) begin
+          check(value == sequence_before + 1, $sformatf(
+                "offset %0d: one-codeword interval did not close", offsets[i]));
+          axi_read_value(A_COUNT, value);
+          check(value == 1, $sformatf("offset %0d: STATS_COUNT %0d, want 1", offsets[i], value));
+          axi_read_value(A_SUM, value);
+          check(value == weights[3], $sformatf("offset %0d: STATS_SUM %0d", offsets[i], value));
+        end else begin
+          check(value == sequence_before, $sformatf(
+                "offset %0d: a snapshot was taken of the emptied interval", offsets[i]));
+        end
+        read_all();
+      end
+    end
+  endtask
 
   // MAIN
   string test_name;
@@ -571,6 +810,8 @@ module tb_stats;
     if (test_name == "control_race" || test_name == "all") test_control_race();
     if (test_name == "saturation" || test_name == "all") test_saturation();
     if (test_name == "reset" || test_name == "all") test_reset();
+    if (test_name == "figures" || test_name == "all") test_figures();
+    if (test_name == "control_close" || test_name == "all") test_control_close();
     idle(10);
     check(expected_reads.size() == 0, "every read answered");
     $display("METRIC stats_snapshots %0d", snapshots_taken);
