@@ -116,7 +116,7 @@
 `define PLS_REG_STATS_RAW_BER 12'h81C
 `define PLS_REG_STATS_HIST_BASE 12'h840  // + 4 * bin
 
-`define PLS_ID_VALUE 32'h504C_5301
+`define PLS_ID_VALUE 32'h504C_5310  // "PLS", release 1.0
 
 // CONTROL fields
 `define PLS_CTRL_ENABLE 0

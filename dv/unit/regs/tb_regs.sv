@@ -257,7 +257,7 @@ module tb_regs;
       value = {27'd0, exp_sticky[word-10'h40]};
     end else begin
       case ({word, 2'b00})
-        12'h000: value = 32'h504C_5301;
+        12'h000: value = 32'h504C_5310;
         12'h004: value = {14'd0, 10'(Z), 4'(NUM_CORES), 2'd0, REBUILD_BUILT, SOFT_BUILT};
         12'h008: value = exp_control;
         12'h00C: value = {25'd0, active_jobs};

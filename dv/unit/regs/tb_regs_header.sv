@@ -235,6 +235,9 @@ module tb_regs_header;
     // RESET VALUES
     read(h("PLS_REG_ID"), value);
     check(value == h("PLS_ID_VALUE"), "ID");
+    // Release 1.0 of block "PLS" (interface note, Registers)
+    check(get("PLS_ID_BLOCK", value) == 24'h504C53 && get("PLS_ID_MAJOR", value) == 1 &&
+              get("PLS_ID_MINOR", value) == 0, "ID fields");
     read(h("PLS_REG_CAPABILITY"), value);
     check(get("PLS_CAPABILITY_SOFT", value) == SOFT_BUILT, "CAPABILITY soft");
     check(get("PLS_CAPABILITY_REBUILD", value) == REBUILD_BUILT, "CAPABILITY rebuild");
@@ -262,6 +265,8 @@ module tb_regs_header;
     expect_reset("PLS_REG_STATS_MIN", "PLS_STATS_SNAPSHOT_RESET");
     expect_reset("PLS_REG_STATS_MAX", "PLS_STATS_SNAPSHOT_RESET");
     expect_reset("PLS_REG_STATS_SUM", "PLS_STATS_SNAPSHOT_RESET");
+    expect_reset("PLS_REG_STATS_MEAN", "PLS_STATS_SNAPSHOT_RESET");
+    expect_reset("PLS_REG_STATS_RAW_BER", "PLS_STATS_SNAPSHOT_RESET");
     for (int b = 0; b < h("PLS_STATS_BINS"); b++) begin
       read(pls_header_stats_hist(b), value);
       check(value == h("PLS_STATS_SNAPSHOT_RESET"), $sformatf("STATS_HIST %0d reset", b));
@@ -416,7 +421,7 @@ module tb_regs_header;
       @(posedge clk);
     end
     st_valid <= 1'b0;
-    repeat (4) @(posedge clk);
+    repeat (8) @(posedge clk);
     read(h("PLS_REG_STATS_SEQUENCE"), value);
     check((value & h("PLS_STATS_SEQUENCE_MASK")) == 1, "STATS_SEQUENCE");
     read(h("PLS_REG_STATS_COUNT"), value);
@@ -427,6 +432,11 @@ module tb_regs_header;
     check((value & h("PLS_STATS_MAX_MASK")) == 1000, "STATS_MAX");
     read(h("PLS_REG_STATS_SUM"), value);
     check((value & h("PLS_STATS_SUM_MASK")) == 1052, "STATS_SUM");
+    // 1,052 x 2^8 / 4 and 1,052 x 2^32 / (4 x 146 x 256), rounded down
+    read(h("PLS_REG_STATS_MEAN"), value);
+    check((value & h("PLS_STATS_MEAN_MASK")) == 67328, $sformatf("STATS_MEAN %0d", value));
+    read(h("PLS_REG_STATS_RAW_BER"), value);
+    check((value & h("PLS_STATS_RAW_BER_MASK")) == 30221971, $sformatf("STATS_RAW_BER %0d", value));
     for (int b = 0; b < h("PLS_STATS_BINS"); b++) begin
       int unsigned want;
       want = (b == 0 || b == 1 || b == 5 || b == 15) ? 1 : 0;
