@@ -355,19 +355,35 @@ module pls_regs #(
     end
   end
 
+  // TABLE WRITES
+  // A sticky or LLR entry sits in byte 0, so a write without WSTRB[0] leaves it unchanged and
+  // the entry takes the write data without the read-modify-write merge. The table flags are
+  // decoded when the address is taken, which keeps the address decode off the table enables.
+  reg aw_sticky_reg;
+  reg aw_llr_reg;
+
+  always @(posedge clk) begin
+    if (s_axil_awvalid && s_axil_awready) begin
+      aw_sticky_reg <= s_axil_awaddr[`PLS_AXIL_ADDR_W-1:7] == 5'b00010;
+      aw_llr_reg <= s_axil_awaddr[`PLS_AXIL_ADDR_W-1:7] == 5'b00100;
+    end
+  end
+
   // STICKY TABLE
   // When firmware and the sequencer write the same die in one cycle, the sequencer's value is
   // kept.
   wire [`PLS_DIE_W-1:0] wr_die;
+  wire                  sticky_write;
 
   assign wr_die = wr_word[`PLS_DIE_W-1:0];
+  assign sticky_write = write_go && aw_sticky_reg && w_strb_reg[0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       sticky_table <= {(`PLS_DIES * `PLS_ENTRY_W) {1'b0}};
     end else begin
-      if (write_go && wr_sticky) begin
-        sticky_table[wr_die*`PLS_ENTRY_W+:`PLS_ENTRY_W] <= wr_merged[`PLS_ENTRY_W-1:0];
+      if (sticky_write) begin
+        sticky_table[wr_die*`PLS_ENTRY_W+:`PLS_ENTRY_W] <= w_data_reg[`PLS_ENTRY_W-1:0];
       end
       if (sticky_wr_en) begin
         sticky_table[sticky_wr_die*`PLS_ENTRY_W+:`PLS_ENTRY_W] <= sticky_wr_entry;
@@ -376,17 +392,21 @@ module pls_regs #(
   end
 
   // LLR TABLES
-  wire [4:0] wr_llr_index;
+  wire [           4:0] wr_llr_index;
+  wire                  llr_write;
+  wire [`PLS_LLR_W-1:0] llr_value;
 
   assign wr_llr_index = wr_word[4:0];
+  assign llr_write = write_go && aw_llr_reg && w_strb_reg[0];
+  // The decoder takes channel values in -15..+15, so -16 is stored as -15.
+  assign llr_value = (w_data_reg[`PLS_LLR_W-1:0] == 5'b10000) ? 5'b10001 :
+      w_data_reg[`PLS_LLR_W-1:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       cfg_llr_tables <= {`PLS_LLR_TABLES{`PLS_DEF_LLR_TABLE}};
-    end else if (write_go && wr_llr) begin
-      // The decoder takes channel values in -15..+15, so -16 is stored as -15.
-      cfg_llr_tables[wr_llr_index*`PLS_LLR_W+:`PLS_LLR_W] <=
-          (wr_merged[`PLS_LLR_W-1:0] == 5'b10000) ? 5'b10001 : wr_merged[`PLS_LLR_W-1:0];
+    end else if (llr_write) begin
+      cfg_llr_tables[wr_llr_index*`PLS_LLR_W+:`PLS_LLR_W] <= llr_value;
     end
   end
 
@@ -414,9 +434,14 @@ module pls_regs #(
   end
 
   assign wr_merged = merge(wr_current, w_data_reg, wr_mask);
-  assign stats_ctl_wr_bin_shift = wr_merged[`PLS_STATS_BIN_SHIFT_LSB+:`PLS_STATS_BIN_SHIFT_W];
-  assign stats_ctl_wr_interval_shift =
-      wr_merged[`PLS_STATS_INTERVAL_SHIFT_LSB+:`PLS_STATS_INTERVAL_SHIFT_W];
+  // Each STATS_CONTROL field lies in one byte, so it is merged from its own strobe without
+  // the register mux, which would put the whole write decode in front of the statistics unit.
+  assign stats_ctl_wr_bin_shift = w_strb_reg[`PLS_STATS_BIN_SHIFT_LSB/8] ?
+      w_data_reg[`PLS_STATS_BIN_SHIFT_LSB+:`PLS_STATS_BIN_SHIFT_W] :
+      stats_ctl_value[`PLS_STATS_BIN_SHIFT_LSB+:`PLS_STATS_BIN_SHIFT_W];
+  assign stats_ctl_wr_interval_shift = w_strb_reg[`PLS_STATS_INTERVAL_SHIFT_LSB/8] ?
+      w_data_reg[`PLS_STATS_INTERVAL_SHIFT_LSB+:`PLS_STATS_INTERVAL_SHIFT_W] :
+      stats_ctl_value[`PLS_STATS_INTERVAL_SHIFT_LSB+:`PLS_STATS_INTERVAL_SHIFT_W];
 
   // RETRY TABLE
   // Word 0 of an entry is staged and word 1 writes the whole entry. A retry table write must
