@@ -53,7 +53,8 @@ pls_core        layered offset min-sum on 512 lanes with its convergence monitor
 pls_release     check engine and output engine, data-out packets, member and rebuilt releases
 pls_rebuild     rebuild request queue, entry rule, member order, flip sum, accumulator start
                 (pls_rebuild_acc holds the accumulator)
-pls_stats       error-weight histogram, minimum, maximum and sum per interval, snapshot registers
+pls_stats       error-weight histogram, minimum, maximum, sum, mean and raw BER per interval,
+                snapshot registers
 pls_encoder     write-path encoder, CRC insertion and dual-diagonal parity at one column per cycle
 =============== ==================================================================================
 
@@ -371,27 +372,71 @@ stripe member's rdone follows its addition to the accumulator, and the rebuilt c
 goes to the rebuild unit, so it never reaches this port. At most one codeword is counted per
 cycle, and a burst may count one in every cycle.
 
-The unit is a three-stage pipeline.
+The unit has three input stages, four figure stages that follow the closing sum, and a late
+stage that replays stage 3 four cycles later for the histogram, the minimum and the maximum.
 
 1. The input register takes the pulse and the weight. STATS_CONTROL loads on the same edge.
 2. The weight is shifted right by BIN_SHIFT and clamped to bin 15, and the bin is registered
-   one-hot. The interval length is registered as the mask 2^INTERVAL_SHIFT - 1.
-3. The running interval adds the codeword. When the running count equals the mask, the
-   codeword closes the interval. The snapshot registers then load from the same adder outputs
-   that would have updated the running interval, STATS_SEQUENCE steps, and the running interval
-   is emptied, all on one edge.
+   one-hot. The interval length is registered as the mask 2^INTERVAL_SHIFT - 1, together with
+   INTERVAL_SHIFT itself.
+3. The count and the sum add the codeword. When the running count equals the mask, the codeword
+   closes the interval, the count and the sum are emptied, and the closing sum and
+   INTERVAL_SHIFT enter the figure stages. The pulse, the one-hot bin, the weight, the close and
+   the empty flags enter a four-stage delay.
+4. Figure stages F1 to F4 compute STATS_MEAN and STATS_RAW_BER (below).
+5. The late stage adds the delayed codeword to the 16 bins, the minimum and the maximum. On a
+   delayed close it copies them to the snapshot registers, together with the sum, the count
+   (2^INTERVAL_SHIFT), the two figures from F4, and steps STATS_SEQUENCE, all on one edge.
 
 The sum is the only figure that can saturate. An interval closes at 2^INTERVAL_SHIFT codewords,
 at most 2^31, so the count and the bins never reach 0xFFFFFFFF and have no saturation logic. The
 sum takes a 16-bit weight into a 32-bit saturating add. The add is about 1.1 ns at the slow
 corner and the carry-out select and the empty select follow it, which leaves margin in the
 2.22 ns cycle. The interval end is a flag register that is set one codeword ahead, when the
-incremented count equals the interval length, because the snapshot and clear enables reach some
-1,300 flops and a compare in front of them missed the clock. For the same reason the count, the
-16 bins and STATS_SEQUENCE each step in two 16-bit halves, with a flag register that marks a low
-half of all ones and carries into the high half on the next step. Both halves load on one edge,
-so every read sees a whole value. The running minimum starts at 0xFFFF when an interval is
-emptied, while the snapshot minimum resets to 0 as the register table gives it.
+incremented count equals the interval length, because a compare in front of the clear enables
+missed the clock. For the same reason the count, the 16 bins and STATS_SEQUENCE each step in two
+16-bit halves, with a flag register that marks a low half of all ones and carries into the high
+half on the next step. Both halves load on one edge, so every read sees a whole value. The
+running minimum starts at 0xFFFF when an interval is emptied, while the snapshot minimum resets
+to 0 as the register table gives it.
+
+Figures
+^^^^^^^
+
+STATS_COUNT is 2^k for k = INTERVAL_SHIFT of the closed interval, so the mean is the sum shifted
+left by 8 and right by k. For a power-of-two Z the raw BER is
+floor(S x 2^B / 146 / 2^k), where S is the sum and B = 32 - log2(Z) (24 at Z = 256, 26 at
+Z = 64). No divider is built. The sum is multiplied by the constant
+R = ceil(2^(B + 23) / 146), the product is shifted right by 23 and then by k:
+
+=========== ======================================================================
+Stage       Work
+=========== ======================================================================
+F1          twelve partial products, each sum byte times a 16-bit chunk of R
+            (8 x 16 bits), and the two hold flags
+F2          three carry-save levels take the six rows of products to two vectors,
+            and the low 40 bits are added
+F3          the high bits are added with the low carry, giving the quotient
+F4          the quotient and the mean are shifted right by k, and a held figure
+            becomes 0xFFFFFFFF
+=========== ======================================================================
+
+R is 40 bits at Z = 256 and 42 bits at Z = 64. The quotient is exact, by this bound. R is too
+large by less than 1, so the quotient before the floor is too large by e < S / 2^(23 + k). For
+k <= B the exact quotient is a multiple of 1/146, and a raw BER below 2^32 needs
+S < 146 x 2^(32 + k - B), so e < 146 x 2^(9 - B), which is below 1/146 for every Z up to 256.
+For k > B the exact quotient is a multiple of 2^(B - k) / 146, and e < 2^(9 - k) stays below
+that step. A held figure needs no exact quotient, because the flags are decided from the sum
+alone in F1: the mean is held when S >= 2^(24 + k), and the raw BER when
+S >= 146 x 2^(32 - B + k). With 39 fraction bits instead of 23 the quotient would be exact
+before the shift too, for every sum, but the products would be a third wider.
+
+The widest single-cycle steps are the 8 x 16 constant products in F1 and the 40-bit adds in F2
+and F3. The count of figure stages fixes the late-stage delay at four, so that the figures and
+the rest of the snapshot are copied in one cycle, including a saturated sum.
+
+Snapshot timing
+^^^^^^^^^^^^^^^
 
 A write to STATS_CONTROL takes effect in cycle W, the cycle after its later handshake. The
 write pulse is registered beside the stage-1 codeword, and it empties the running interval on
@@ -399,39 +444,69 @@ the edge where stage 3 adds the codeword that is one stage older. That older cod
 before the write, so it may still close its interval and make a snapshot, and the write then
 discards whatever it left. The codeword whose pulse falls in cycle W is binned with the new
 BIN_SHIFT, compared with the new interval length, and starts the new interval. Every write
-to STATS_CONTROL empties the interval, also one whose strobes change no field.
+to STATS_CONTROL empties the interval, also one whose strobes change no field. The late stage
+sees the same close and empty flags four cycles later, so the histogram empties in step.
+
+A read of a snapshot register takes the word offset on the AR handshake edge into a register of
+pls_stats. In the next cycle the value is selected from that register and the register file
+copies it to RDATA, so the statistics read path starts at a register, and RVALID rises at the
+same time as for every other register. A read of STATS_CONTROL goes through the register file's
+own path, so that a write and a read of it meet as they do on every other writable register.
 
 The timing below is what a testbench needs. Cycle C is the cycle of the rdone handshake that
 closes an interval.
 
-============================================== ==================================
+============================================== =========================================
 Event                                          Cycle
 ============================================== =========================================
-snapshot update (load enable high)             C + 2
+snapshot update (late-stage load enable high)  C + 6
 register read whose AR handshake is at or      returns the snapshot from before the
-before C + 2                                   update
-register read whose AR handshake is at C + 3   returns the new snapshot
+before C + 5                                   update
+register read whose AR handshake is at C + 6   returns the new snapshot
 or later
 STATS_CONTROL written with effect in W         codewords counted in W and later are in
                                                the new interval
 ============================================== =========================================
 
-A read of a snapshot register takes its value on the AR handshake edge into a read register of
-pls_stats, and the register file copies it to RDATA in the following cycle. RVALID therefore
-rises at the same time as for every other register. A read of STATS_CONTROL goes through the
-register file's own path, which samples one cycle after the AR handshake, so that a write and a
-read of it meet as they do on every other writable register.
+The interface note promises the snapshot from the cycle in which ``m_cpl_valid`` first presents
+the closing job's completion. That completion cannot come sooner than C + 6: the sequencer
+decides the rdone event in C + 1 and pushes the finish record in C + 2, its finish queue
+presents it in C + 4, and the job tracker's completion queue presents it in C + 6. The rule
+therefore holds with no cycle to spare, and any shortening of that path, or a longer statistics
+pipeline, breaks it. In one run of top_stats_races, a monitor bound to the top for that run
+only, and not part of the test suite, measured a least distance of 6 cycles over 193
+completions.
 
-The unit holds about 1,390 flops: 626 for the running interval with its flags, 641 for the
-snapshot and STATS_SEQUENCE, and the rest in the pipeline, the control fields and the read
-register. Reset clears the control fields to 0x00000A02, the pipeline valids, the running
-interval, the snapshot and STATS_SEQUENCE.
+The unit holds about 2,010 flops at Z = 256 by unit synthesis (``make synth-unit``), against
+1,390 before the figures: the running interval, the snapshot and STATS_SEQUENCE as before, 140
+in the four-stage delay, and the rest in the figure stages and the two new snapshot registers. Reset clears the control fields to 0x00000A02, the pipeline valids, the
+running interval, the snapshot and STATS_SEQUENCE. The figure stages hold data only and are
+not reset.
 
 The unit testbench (dv/unit/stats) drives the pulse directly and checks every read against a
-reference model in the testbench. We simulate the sum's saturation with 2^17 codewords of
-weight 0xFFFF. The sum reaches 0xFFFFFFFF at the 65,537th and holds there. Intervals longer than 2^17 are not
-simulated to their end, because 2^31 codewords cannot be run in a unit test, so the 32-bit
-count is checked only up to 2^17.
+reference model in the testbench, which computes the mean and the raw BER by integer division.
+A second unit built for Z = 64 sees the same codewords and writes, and its read port is checked
+against the same model at Z = 64. We simulate the sum's saturation with 2^17 codewords of
+weight 0xFFFF. The sum reaches 0xFFFFFFFF at the 65,537th and holds there. Intervals longer than
+2^17 are not simulated to their end, because 2^31 codewords cannot be run in a unit test. For
+INTERVAL_SHIFT 0, 7, 8, 9, 16, 17 and 31 the figures test instead puts a running count a few
+codewords short of the end and a sum that such a count can reach (often the largest, up to
+0xFFFFFFFF) straight into the count and sum registers of both units and the model, and then
+closes the interval with real codewords. The sum-hold assertion is switched off for that cycle.
+The directed test stats_control_close puts the last codeword of an interval of four from
+three cycles before to two cycles after the effect cycle of a STATS_CONTROL write and checks
+STATS_SEQUENCE, STATS_COUNT and STATS_SUM against the rule above.
+
+Register file
+~~~~~~~~~~~~~
+
+A write is decoded from the registered AW address in the cycle after both halves are in, and
+most registers take the merge of the write data and the addressed register's current value by
+WSTRB. The sticky entries, the LLR entries and the STATS_CONTROL fields each lie within one
+byte, so they take the write data directly under their own strobe, and the table flags are
+decoded from AWADDR when the address is taken. This keeps the register mux and the address
+decode off the 160 sticky and 160 LLR enables and off the path to the statistics settings,
+with the same result as the merge.
 
 Write-path encoder
 ~~~~~~~~~~~~~~~~~~

@@ -563,8 +563,10 @@ INTERVAL_SHIFT   12:8    10      interval length, 2^INTERVAL_SHIFT codewords, 0 
 A write to STATS_CONTROL empties the running interval, and the new settings apply from the next
 codeword. An empty interval has a minimum of 0xFFFF and a maximum of 0, so the first codeword
 sets both. The snapshot is kept. STATS_SEQUENCE is a sequence number, not a count, and wraps to 0.
-A register read whose AR handshake falls in the cycle of a snapshot update returns the value
-from before the update. To read a consistent snapshot, firmware reads STATS_SEQUENCE, the
+A snapshot update reaches every snapshot register and STATS_SEQUENCE at the same cycle
+boundary. A read whose AR handshake falls in the first cycle after that boundary or later
+returns the new value, and a read whose AR handshake falls earlier returns the value from before
+the update. To read a consistent snapshot, firmware reads STATS_SEQUENCE, the
 fields it needs and STATS_SEQUENCE again, and reads again if the two differ. Reset clears the
 snapshot registers to 0 and STATS_SEQUENCE to 0, and empties the running interval.
 
@@ -661,10 +663,10 @@ retry entry stored by a word-1     a read request that takes the entry in that c
 write and read by the sequencer    new entry
 retry-table register read while    the register read waits until the sequencer's read ends
 the sequencer reads the table
-statistics read in the cycle of a   the read returns the snapshot from before the update
-snapshot update
+statistics read and a snapshot     the read returns the old or the new value by its AR
+update                             handshake, the rule under Statistics, never a mix of the two
 STATS_CONTROL write and a counted  the codeword is counted in the interval that the write
-codeword in one cycle              starts
+codeword in one cycle              starts, so it closes no snapshot of the emptied interval
 the last free slot wanted by a     the soft read takes it, and the packet waits for the next slot
 soft-read reservation (at issue
 or by a grant) and a first beat
