@@ -563,11 +563,11 @@ INTERVAL_SHIFT   12:8    10      interval length, 2^INTERVAL_SHIFT codewords, 0 
 A write to STATS_CONTROL empties the running interval, and the new settings apply from the next
 codeword. An empty interval has a minimum of 0xFFFF and a maximum of 0, so the first codeword
 sets both. The snapshot is kept. STATS_SEQUENCE is a sequence number, not a count, and wraps to 0.
-A snapshot update reaches every snapshot register and STATS_SEQUENCE at the same cycle
-boundary. A read whose AR handshake falls in the first cycle after that boundary or later
-returns the new value, and a read whose AR handshake falls earlier returns the value from before
-the update. To read a consistent snapshot, firmware reads STATS_SEQUENCE, the
-fields it needs and STATS_SEQUENCE again, and reads again if the two differ. Reset clears the
+Every snapshot register and STATS_SEQUENCE take their new values in the same cycle. A read
+returns the value that its register holds in the cycle after the AR handshake, as for every other
+register, so each read returns the old or the new snapshot, and once a read returns the new one
+every later read does. To read a consistent snapshot, firmware reads STATS_SEQUENCE, the fields
+it needs and STATS_SEQUENCE again, and reads again if the two differ. Reset clears the
 snapshot registers to 0 and STATS_SEQUENCE to 0, and empties the running interval.
 
 Every snapshot also carries two figures derived from its sum, copied with the rest in the same
@@ -663,8 +663,8 @@ retry entry stored by a word-1     a read request that takes the entry in that c
 write and read by the sequencer    new entry
 retry-table register read while    the register read waits until the sequencer's read ends
 the sequencer reads the table
-statistics read and a snapshot     the read returns the old or the new value by its AR
-update                             handshake, the rule under Statistics, never a mix of the two
+statistics read and a snapshot     the read returns the value held in the cycle after its AR
+update                             handshake, so the old or the new snapshot, never a mix
 STATS_CONTROL write and a counted  the codeword is counted in the interval that the write
 codeword in one cycle              starts, so it closes no snapshot of the emptied interval
 the last free slot wanted by a     the soft read takes it, and the packet waits for the next slot
