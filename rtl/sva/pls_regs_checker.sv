@@ -3,35 +3,40 @@
 `include "pls_defs.vh"
 
 module pls_regs_checker (
-    input wire                              clk,
-    input wire                              rst_n,
-    input wire                              s_axil_awvalid,
-    input wire                              s_axil_awready,
-    input wire [      `PLS_AXIL_ADDR_W-1:0] s_axil_awaddr,
-    input wire                              s_axil_wvalid,
-    input wire                              s_axil_wready,
-    input wire [                      31:0] s_axil_wdata,
-    input wire [                       3:0] s_axil_wstrb,
-    input wire                              s_axil_bvalid,
-    input wire                              s_axil_bready,
-    input wire [                       1:0] s_axil_bresp,
-    input wire                              s_axil_arvalid,
-    input wire                              s_axil_arready,
-    input wire [      `PLS_AXIL_ADDR_W-1:0] s_axil_araddr,
-    input wire                              s_axil_rvalid,
-    input wire                              s_axil_rready,
-    input wire [                      31:0] s_axil_rdata,
-    input wire [                       1:0] s_axil_rresp,
-    input wire                              irq,
-    input wire [         `PLS_ERR_BITS-1:0] error_reg,
-    input wire [         `PLS_ERR_BITS-1:0] irq_enable_reg,
-    input wire                              rt_rd_en,
-    input wire [        `PLS_OFFSETS_W-1:0] rt_rd_offsets,
-    input wire [          `PLS_CLASS_W-1:0] rt_rd_rclass,
-    input wire [`PLS_DIES*`PLS_ENTRY_W-1:0] sticky_table,
-    input wire                              sticky_wr_en,
-    input wire [            `PLS_DIE_W-1:0] sticky_wr_die,
-    input wire [          `PLS_ENTRY_W-1:0] sticky_wr_entry
+    input wire                                        clk,
+    input wire                                        rst_n,
+    input wire                                        s_axil_awvalid,
+    input wire                                        s_axil_awready,
+    input wire [                `PLS_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input wire                                        s_axil_wvalid,
+    input wire                                        s_axil_wready,
+    input wire [                                31:0] s_axil_wdata,
+    input wire [                                 3:0] s_axil_wstrb,
+    input wire                                        s_axil_bvalid,
+    input wire                                        s_axil_bready,
+    input wire [                                 1:0] s_axil_bresp,
+    input wire                                        s_axil_arvalid,
+    input wire                                        s_axil_arready,
+    input wire [                `PLS_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input wire                                        s_axil_rvalid,
+    input wire                                        s_axil_rready,
+    input wire [                                31:0] s_axil_rdata,
+    input wire [                                 1:0] s_axil_rresp,
+    input wire                                        irq,
+    input wire [                   `PLS_ERR_BITS-1:0] error_reg,
+    input wire [                   `PLS_ERR_BITS-1:0] irq_enable_reg,
+    input wire                                        rt_rd_en,
+    input wire [                  `PLS_OFFSETS_W-1:0] rt_rd_offsets,
+    input wire [                    `PLS_CLASS_W-1:0] rt_rd_rclass,
+    input wire [          `PLS_DIES*`PLS_ENTRY_W-1:0] sticky_table,
+    input wire                                        sticky_wr_en,
+    input wire [                      `PLS_DIE_W-1:0] sticky_wr_die,
+    input wire [                    `PLS_ENTRY_W-1:0] sticky_wr_entry,
+    input wire                                        aw_full_reg,
+    input wire [                                 9:0] aw_word_reg,
+    input wire                                        aw_sticky_reg,
+    input wire                                        aw_llr_reg,
+    input wire [`PLS_LLR_TABLES*`PLS_LLR_TABLE_W-1:0] cfg_llr_tables
 );
 
   // OUTSTANDING ACCESSES
@@ -127,6 +132,24 @@ module pls_regs_checker (
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(error_reg & irq_enable_reg));
 
+  // The table flags taken with the address agree with the decode of the held address.
+  a_sticky_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_full_reg |-> aw_sticky_reg == (aw_word_reg[9:5] == 5'b00010));
+
+  a_llr_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_full_reg |-> aw_llr_reg == (aw_word_reg[9:5] == 5'b00100));
+
+  // No LLR entry holds -16.
+  generate
+    for (genvar entry = 0; entry < `PLS_LLR_TABLES * 8; entry++) begin : g_llr_range
+      a_llr_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cfg_llr_tables[entry*`PLS_LLR_W+:`PLS_LLR_W] != 5'b10000);
+    end
+  endgenerate
+
 endmodule
 
 bind pls_regs pls_regs_checker u_checker (
@@ -158,5 +181,10 @@ bind pls_regs pls_regs_checker u_checker (
     .sticky_table(sticky_table),
     .sticky_wr_en(sticky_wr_en),
     .sticky_wr_die(sticky_wr_die),
-    .sticky_wr_entry(sticky_wr_entry)
+    .sticky_wr_entry(sticky_wr_entry),
+    .aw_full_reg(aw_full_reg),
+    .aw_word_reg(aw_word_reg),
+    .aw_sticky_reg(aw_sticky_reg),
+    .aw_llr_reg(aw_llr_reg),
+    .cfg_llr_tables(cfg_llr_tables)
 );
