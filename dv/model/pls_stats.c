@@ -18,6 +18,7 @@ static interval_figures snapshot;
 static uint32_t sequence;
 static int bin_shift;
 static int interval_shift;
+static int circulant = 256;
 
 typedef struct {
     interval_figures running;
@@ -33,6 +34,32 @@ static uint32_t add_saturating(uint32_t a, uint32_t b)
 {
     uint64_t total = (uint64_t)a + b;
     return total > SATURATED ? SATURATED : (uint32_t)total;
+}
+
+/* DERIVED FIGURES */
+static uint32_t quotient_saturating(unsigned __int128 numerator, unsigned __int128 denominator)
+{
+    unsigned __int128 quotient;
+    if (denominator == 0)
+        return 0;
+    quotient = numerator / denominator;
+    return quotient > SATURATED ? SATURATED : (uint32_t)quotient;
+}
+
+unsigned pls_stats_mean(unsigned sum, unsigned count)
+{
+    return quotient_saturating((unsigned __int128)sum << 8, count);
+}
+
+unsigned pls_stats_raw_ber(unsigned sum, unsigned count, int z)
+{
+    return quotient_saturating((unsigned __int128)sum << 32,
+                               (unsigned __int128)count * PLS_STATS_CODEWORD_COLUMNS * (unsigned)z);
+}
+
+void pls_stats_set_z(int z)
+{
+    circulant = z;
 }
 
 void pls_stats_reset(void)
@@ -98,6 +125,10 @@ int pls_stats_read(int address)
         return (int)snapshot.greatest;
     case PLS_STATS_SUM:
         return (int)snapshot.sum;
+    case PLS_STATS_MEAN:
+        return (int)pls_stats_mean(snapshot.sum, snapshot.count);
+    case PLS_STATS_RAW_BER:
+        return (int)pls_stats_raw_ber(snapshot.sum, snapshot.count, circulant);
     default:
         return 0;
     }

@@ -14,9 +14,12 @@ extern "C" {
 #define PLS_STATS_MIN 0x80C
 #define PLS_STATS_MAX 0x810
 #define PLS_STATS_SUM 0x814
+#define PLS_STATS_MEAN 0x818
+#define PLS_STATS_RAW_BER 0x81C
 #define PLS_STATS_HIST_BASE 0x840
 #define PLS_STATS_BINS 16
 #define PLS_STATS_CONTROL_RESET 0x00000A02
+#define PLS_STATS_CODEWORD_COLUMNS 146
 
 /* STATISTICS REFERENCE
  * One instance, kept in the order in which the block counts codewords. */
@@ -27,6 +30,12 @@ int pls_stats_read(int address);            /* register value at a byte address 
 int pls_stats_running_count(void);          /* codewords in the running interval */
 void pls_stats_save(void);                  /* keep the whole state, to try an order of events */
 void pls_stats_restore(void);               /* go back to the kept state */
+void pls_stats_set_z(int z);                /* circulant size of the build, 256 until set */
+
+/* DERIVED FIGURES
+ * Exact quotients rounded down, held at 0xFFFFFFFF when they do not fit, 0 for a count of 0. */
+unsigned pls_stats_mean(unsigned sum, unsigned count);
+unsigned pls_stats_raw_ber(unsigned sum, unsigned count, int z);
 
 /* CODEWORDS COUNTED BY THE LADDER
  * Corrected bits of read `index` of the last pls_policy_run when its codeword passed the release
