@@ -1571,6 +1571,8 @@ initial begin
     "write_reset": test_write_reset();
     "stats_mixed": test_stats_mixed();
     "stats_races": test_stats_races();
+    "stats_derived": test_stats_derived();
+    "stats_control_close": test_stats_control_close();
     "soft_decode": test_soft_decode();
     "soft_mix": test_soft_mix();
     "soft_ladder": test_soft_ladder();

@@ -19,6 +19,9 @@ int              stats_snapshots_checked;
 bit              stats_poll_on;
 bit              stats_poll_busy;
 bit              stats_feed_on;  // set by the statistics tests
+bit              stats_derived_on;  // STATS_MEAN and STATS_RAW_BER in the register checks
+
+import "DPI-C" function int unsigned pls_tb_header_id();
 
 function automatic int stats_field_address(int field);
   case (field)
@@ -101,8 +104,12 @@ endtask
 task automatic stats_check_registers(input string what);
   bit [31:0] value;
   int addresses[$];
-  addresses = '{PLS_STATS_CONTROL, PLS_STATS_SEQUENCE, 'h818, 'h83C, 'h880, 'hFFC};
+  addresses = '{PLS_STATS_CONTROL, PLS_STATS_SEQUENCE, 'h820, 'h83C, 'h880, 'hFFC};
   for (int field = 0; field < STATS_FIELDS; field++) addresses.push_back(stats_field_address(field));
+  if (stats_derived_on) begin
+    addresses.push_back(PLS_STATS_MEAN);
+    addresses.push_back(PLS_STATS_RAW_BER);
+  end
   foreach (addresses[index]) begin
     stats_read(addresses[index], value);
     if (value != 32'(pls_stats_read(addresses[index])))
@@ -395,7 +402,7 @@ task automatic test_stats_races();
   stats_check_registers("BIN_SHIFT 15");
 
   stats_sweep_snapshot_read();
-  stats_sweep_control_write();
+  stats_sweep_control_write(32'h0000_0202);
 
   // reset clears the snapshot, the running interval and the sequence number
   stats_control_write(32'h0000_0100);
@@ -471,15 +478,13 @@ endtask
 // STATS_CONTROL written while codeword B is counted. B lands in the new interval when the write
 // takes effect before or in the cycle of its count, and in the emptied one after. The snapshot
 // closed later tells which, and the outcome may change only once as the write moves later.
-task automatic stats_sweep_control_write();
-  bit [31:0] setting;
+task automatic stats_sweep_control_write(input bit [31:0] setting);
   int weights[6] = '{5, 2, 11, 3, 6, 9};  // A, B, C, D, E, F
   int in_new_offsets[$];  // write offsets from B's last beat with B in the new interval
   int dropped_offsets[$];  // the same with B dropped
   int last_outcome;
   int in_new_count;
   int dropped_count;
-  setting = 32'h0000_0202;
   last_outcome = -1;
   in_new_count = 0;
   dropped_count = 0;
@@ -556,6 +561,7 @@ task automatic stats_sweep_control_write();
       for (int index = 1; index < 6; index++) void'(pls_stats_count(weights[index]));
     end
     stats_history[pls_stats_read(PLS_STATS_SEQUENCE)] = stats_reference_snapshot();
+    if (stats_derived_on) stats_check_registers($sformatf("STATS_CONTROL write %0d cycles after B", offset));
     if (trace)
       $display("TRACE write %0d cycles after the last beat of B: %s", offset,
                (last_outcome == 0) ? "B in the new interval" : "B dropped");
@@ -627,4 +633,222 @@ task automatic stats_write_timed(input bit [31:0] value, output longint effect);
   end
   if (!response_done) error("timed STATS_CONTROL write not answered");
   effect = later + 1;
+endtask
+
+// FIRST-CYCLE READ
+// AR is raised in the cycle in which the completion of the armed tag is first presented,
+// which is the first cycle in which the interface note lets the snapshot that its codeword
+// closed be read.
+bit stats_snipe_armed;
+int stats_snipe_tag;
+int stats_snipe_address;
+
+always @(cpl_valid or cpl_tag) begin
+  if (stats_snipe_armed && rst_n && cpl_valid && int'(cpl_tag) == stats_snipe_tag) begin
+    stats_snipe_armed = 0;
+    if (trace)
+      $display("TRACE %0d completion of tag %0d presented at %0t, AR of 0x%03h raised", cycle,
+               stats_snipe_tag, $time, stats_snipe_address);
+    axil_araddr <= 12'(stats_snipe_address);
+    axil_arvalid <= 1'b1;
+    axil_rready <= 1'b1;
+  end
+end
+
+// One register read whose AR is presented with the completion of `tag`. `late` counts the
+// cycles that the AR handshake came after that first cycle.
+task automatic stats_read_at_completion(input int tag, input int address,
+                                        output bit [31:0] value, output int late);
+  bit address_now;
+  bit data_now;
+  bit [1:0] response;
+  int waited;
+  value = '0;
+  late = -1;
+  stats_snipe_tag = tag;
+  stats_snipe_address = address;
+  stats_snipe_armed = 1;
+  waited = 0;
+  do begin
+    @(negedge clk);
+    waited++;
+  end while (stats_snipe_armed && waited < 400000);
+  if (stats_snipe_armed) begin
+    stats_snipe_armed = 0;
+    error($sformatf("no completion of tag %0d for the first-cycle read", tag));
+    return;
+  end
+
+  // this falling edge lies in the first cycle of the completion
+  late = 0;
+  forever begin
+    address_now = axil_arvalid && axil_arready;
+    if (address_now || late > 1000) break;
+    late++;
+    @(negedge clk);
+  end
+  if (trace && address_now)
+    $display("TRACE %0d AR handshake at the rising edge after %0t, cpl_valid %0b tag %0d", cycle,
+             $time, cpl_valid, cpl_tag);
+  @(posedge clk);
+  axil_arvalid <= 1'b0;
+  if (!address_now) begin
+    error($sformatf("first-cycle read of 0x%03h not accepted", address));
+    axil_rready <= 1'b0;
+    return;
+  end
+  waited = 0;
+  do begin
+    @(negedge clk);
+    data_now = axil_rvalid && axil_rready;
+    value = axil_rdata;
+    response = axil_rresp;
+    @(posedge clk);
+  end while (!data_now && ++waited < 1000);
+  axil_rready <= 1'b0;
+  if (!data_now) error($sformatf("no read data for the first-cycle read of 0x%03h", address));
+  else if (response != 2'b00)
+    error($sformatf("first-cycle read of 0x%03h response %0d", address, response));
+endtask
+
+function automatic string stats_register_name(input int address);
+  case (address)
+    PLS_STATS_SEQUENCE: return "STATS_SEQUENCE";
+    PLS_STATS_COUNT: return "STATS_COUNT";
+    PLS_STATS_SUM: return "STATS_SUM";
+    PLS_STATS_MEAN: return "STATS_MEAN";
+    PLS_STATS_RAW_BER: return "STATS_RAW_BER";
+    default: return $sformatf("0x%03h", address);
+  endcase
+endfunction
+
+// DERIVED FIGURES
+// Fills the running interval to one codeword short of its end, then runs the closing
+// codeword alone and reads one register in the first cycle of its completion. Returns 0
+// when no closing codeword could be run.
+task automatic stats_close_interval(input int address, input string what, output bit closed);
+  int length;
+  int tag;
+  int weight;
+  int late;
+  bit idle;
+  bit [31:0] value;
+  int old_number;
+  length = 1 << ((pls_stats_read(PLS_STATS_CONTROL) >> 8) & 'h1F);
+  closed = 0;
+  for (int round = 0; round < 8 && pls_stats_running_count() != length - 1; round++) begin
+    int need;
+    need = length - 1 - pls_stats_running_count();
+    for (int index = 0; index < need; index++)
+      stats_submit((index % 3 == 0) ? PAGE_CLEAN : PAGE_FLIPS, 0.0, $urandom_range(60, 1), weight);
+    wait_idle(need * 20000 + 20000, idle);
+  end
+  if (pls_stats_running_count() != length - 1) begin
+    error($sformatf("%s: running interval holds %0d codewords, %0d wanted", what,
+                    pls_stats_running_count(), length - 1));
+    return;
+  end
+
+  for (int attempt = 0; attempt < 4 && !closed; attempt++) begin
+    old_number = pls_stats_read(PLS_STATS_SEQUENCE);
+    stats_submit(PAGE_FLIPS, 0.0, $urandom_range(60, 1), weight);
+    tag = int'(job_queue[$].tag);
+    if (weight < 0) begin
+      wait_idle(20000, idle);
+      continue;
+    end
+    stats_read_at_completion(tag, address, value, late);
+    wait_idle(20000, idle);
+    if (pls_stats_read(PLS_STATS_SEQUENCE) != old_number + 1) begin
+      error($sformatf("%s: tag %0d did not close an interval in the reference", what, tag));
+      return;
+    end
+    closed = 1;
+    if (late != 0)
+      error($sformatf("%s: the read of %s was accepted %0d cycles after the completion of tag %0d was first presented",
+                      what, stats_register_name(address), late, tag));
+    if (value != 32'(pls_stats_read(address)))
+      error($sformatf("%s: %s read with the completion of tag %0d gave 0x%08h, reference 0x%08h (sum %0d over %0d codewords)",
+                      what, stats_register_name(address), tag, value, pls_stats_read(address),
+                      pls_stats_read(PLS_STATS_SUM), pls_stats_read(PLS_STATS_COUNT)));
+    $display("INFO %s: snapshot %0d, sum %0d over %0d, %s 0x%08h in the first cycle of tag %0d",
+             what, pls_stats_read(PLS_STATS_SEQUENCE), pls_stats_read(PLS_STATS_SUM),
+             pls_stats_read(PLS_STATS_COUNT), stats_register_name(address), value, tag);
+  end
+  if (!closed) error($sformatf("%s: no closing codeword was counted in four tries", what));
+endtask
+
+// STATS_MEAN and STATS_RAW_BER of every snapshot against the reference, with mixed traffic
+// between snapshots and the register read in the first cycle in which each closing
+// codeword's snapshot is readable. Also the ID register against the software header.
+task automatic test_stats_derived();
+  int reads[7] = '{PLS_STATS_MEAN, PLS_STATS_RAW_BER, PLS_STATS_SEQUENCE, PLS_STATS_MEAN,
+                   PLS_STATS_RAW_BER, PLS_STATS_SUM, PLS_STATS_COUNT};
+  bit [31:0] settings[3] = '{32'h0000_0302, 32'h0000_0000, 32'h0000_0401};
+  int snapshots_per_setting[3] = '{3, 3, 2};
+  bit [31:0] capability;
+  bit [31:0] value;
+  bit with_rebuild;
+  bit closed;
+  bit idle;
+  int closes;
+  axil_read(`PLS_REG_ID, value);
+  if (value != pls_tb_header_id())
+    error($sformatf("ID register reads 0x%08h, the register header gives 0x%08h", value,
+                    pls_tb_header_id()));
+  axil_read(`PLS_REG_CAPABILITY, capability);
+  with_rebuild = $test$plusargs("rebuild") && (capability & PLS_CAPABILITY_REBUILD_MASK) != 0;
+  if ($test$plusargs("rebuild") && !with_rebuild) error("+rebuild on a build without rebuild");
+
+  stats_feed_on = 1;
+  stats_derived_on = 1;
+  data_ready_pct = 80;
+  cpl_ready_pct = 80;
+  pls_stats_set_z(Z);
+  pls_stats_reset();
+  stats_history_reset();
+  stats_check_registers("after reset");
+
+  closes = 0;
+  foreach (settings[index]) begin
+    stats_control_write(settings[index]);
+    stats_check_registers($sformatf("after STATS_CONTROL 0x%08h", settings[index]));
+    for (int snapshot = 0; snapshot < snapshots_per_setting[index]; snapshot++) begin
+      string what;
+      what = $sformatf("STATS_CONTROL 0x%08h, snapshot %0d", settings[index], snapshot);
+      stats_poll_on = 1;
+      stats_traffic(job_count);
+      wait_idle(job_count * 20000, idle);
+      stats_poll_stop();
+      stats_check_seen(what);
+      stats_check_registers($sformatf("%s, after traffic", what));
+      stats_close_interval(reads[closes % 7], what, closed);
+      closes += closed;
+      stats_check_registers($sformatf("%s, closed", what));
+    end
+    if (with_rebuild && index == 0) begin
+      stats_rebuild_job(2);
+      stats_check_registers("after a rebuild of two members");
+    end
+  end
+  $display("INFO statistics: %0d codewords counted, %0d snapshots, %0d closed with a first-cycle read",
+           stats_counted, pls_stats_read(PLS_STATS_SEQUENCE), closes);
+  if (closes < 8) error($sformatf("only %0d snapshots were closed with a first-cycle read", closes));
+endtask
+
+// A STATS_CONTROL write swept across the count of the codeword that closes an interval of
+// two. The interface note puts a codeword counted in the cycle of the write into the interval
+// that the write starts, so that interval does not close there.
+task automatic test_stats_control_close();
+  bit idle;
+  stats_feed_on = 1;
+  stats_derived_on = 1;
+  data_ready_pct = 100;
+  cpl_ready_pct = 100;
+  pls_stats_set_z(Z);
+  pls_stats_reset();
+  stats_history_reset();
+  stats_sweep_control_write(32'h0000_0102);
+  stats_check_registers("after the sweep");
+  wait_idle(10000, idle);
 endtask

@@ -14,3 +14,4 @@ dv/top/pls_tb_z64_c1.sv
 dv/top/pls_tb_z64_c4.sv
 dv/top/pls_tb_z256_c1.sv
 dv/top/pls_tb_z256_c4.sv
+dv/top/pls_tb_header.c
