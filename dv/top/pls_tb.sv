@@ -329,5 +329,6 @@ module pls_tb #(
   `include "pls_tb_tests_stats.svh"
   `include "pls_tb_tests_soft.svh"
   `include "pls_tb_tests_rebuild.svh"
+  `include "pls_tb_tests_corners.svh"
 
 endmodule

@@ -1573,6 +1573,8 @@ initial begin
     "stats_races": test_stats_races();
     "stats_derived": test_stats_derived();
     "stats_control_close": test_stats_control_close();
+    "bypass_between_beats": test_bypass_between_beats();
+    "reset_cores_members": test_reset_cores_members();
     "soft_decode": test_soft_decode();
     "soft_mix": test_soft_mix();
     "soft_ladder": test_soft_ladder();
