@@ -146,6 +146,14 @@ top_output_packets          bypass packets preempt decoded ones under back-press
                             finish, TID equal to TUSER
 top_throughput              256 codewords at raw BER 1e-3 on four cores, data out ready, at least
                             6 GB/s at 450 MHz
+top_bypass_between_beats    a decoded packet stopped by data out held not ready after 1 to 110
+                            beats while two error-free codewords arrive: the first bypass packet
+                            starts before the decoded TLAST and is not interleaved, the decoded
+                            packet resumes after its TLAST, and the second bypass packet, waiting
+                            at that TLAST, starts only after the decoded packet ends (also on the
+                            hard-only build); the interface note does not bound the decoded beats
+                            taken after the port is ready again and before the first bypass beat,
+                            so their number is logged, not checked
 =========================== ========================================================================
 
 Reset and random start
@@ -159,6 +167,12 @@ top_reset                       reset with cores busy, every port quiet in reset
 top_first_cycle_after_reset     reset in mid-traffic, then one access on every input port in the
                                 first cycle after it
 top_reset_4core_busy            reset while all four cores decode
+top_reset_cores_members         four decodes of 63 iterations with the stall rule off, first shown
+                                to run at once (each completes one decode time after its packet),
+                                then reset while they run and a rebuild's second member read is on
+                                its way; a register read and a stray packet in the first cycle
+                                after it, then the same case to its end (also without the soft
+                                path)
 top_random_init                 mixed traffic on four cores from a random initial state
 =============================== ====================================================================
 
@@ -182,8 +196,13 @@ alone, so that their members cannot be counted between other codewords. A poller
 snapshots while traffic runs, with the sequence-number rule, and each snapshot it reads is
 compared with the reference snapshot of the same number. At every quiet point every statistics
 register and a few unlisted addresses of the space are compared with the reference.
-model_stats_test checks the reference itself on fixed cases, among them a sum that saturates
-over an interval of 2^17 codewords of weight 0xFFFF.
+The reference computes STATS_MEAN and STATS_RAW_BER from the snapshot's sum and count with
+128-bit integers, for the build's Z. model_stats_test checks the reference itself on fixed,
+hand-computed cases, among them a sum that saturates over an interval of 2^17 codewords of
+weight 0xFFFF (and the figures derived from it, STATS_RAW_BER held at 0xFFFFFFFF at Z = 64),
+the worked example of the interface note at both sizes, INTERVAL_SHIFT 0, 8 and 31, a raw BER
+of one codeword with every bit or all but one bit corrected, and the hold of the mean, which
+16-bit weights cannot reach and which is checked on the quotient alone.
 
 ================================== ====================================================================
 Test                               Case
@@ -210,13 +229,27 @@ top_stats_races                    register space (read-only and unlisted addres
                                    INTERVAL_SHIFT 0 with BIN_SHIFT 0 across every bin, BIN_SHIFT 15,
                                    reads swept across a snapshot update, a STATS_CONTROL write swept
                                    across a counted codeword, reset in a running interval
+top_stats_derived                  STATS_MEAN and STATS_RAW_BER of every snapshot against the
+                                   reference, INTERVAL_SHIFT 3, 0 and 4, mixed traffic and a rebuild
+                                   of two members; the codeword that closes each of eight intervals
+                                   runs alone, and a snapshot register (STATS_MEAN, STATS_RAW_BER,
+                                   STATS_SEQUENCE, STATS_SUM or STATS_COUNT) is read with its AR
+                                   handshake in the first cycle that its completion is presented;
+                                   ID against the register header
+top_stats_derived_z256             the same at Z = 256
+top_stats_control_close            a STATS_CONTROL write swept across the count of the codeword that
+                                   closes an interval of two; that interval must not close when the
+                                   write is as early as or earlier than any write after which it
+                                   does, and both outcomes must be met
 ================================== ====================================================================
 
 Both features also run on the other builds: top_write_random_no_soft, top_stats_mixed_no_soft
-(rebuild members without the soft step) on ``dv/top/tb_top_no_soft.f``,
-top_write_framing_no_rebuild and top_stats_mixed_no_rebuild on ``dv/top/tb_top_no_rebuild.f``,
+(rebuild members without the soft step) and top_stats_derived_no_soft on
+``dv/top/tb_top_no_soft.f``, top_write_framing_no_rebuild,
+top_stats_mixed_no_rebuild and top_stats_derived_no_rebuild on ``dv/top/tb_top_no_rebuild.f``,
 and top_write_full_rate_hard_only, top_write_round_trip_hard_only, top_write_reset_hard_only,
-top_stats_mixed_hard_only and top_stats_races_hard_only on the hard-only build.
+top_stats_mixed_hard_only, top_stats_races_hard_only, top_stats_derived_hard_only and
+top_stats_control_close_hard_only on the hard-only build.
 
 The ports do not show the cycle in which a snapshot is taken or a codeword is counted, so two
 rules of the interface note are checked through their outcomes:
@@ -231,6 +264,15 @@ rules of the interface note are checked through their outcomes:
   the new interval for every write earlier than any write that drops it. The write keeps the
   setting unchanged, because the interface note does not say whether a codeword counted in the
   cycle of a write that changes BIN_SHIFT uses the old or the new width.
+  top_stats_control_close runs the same sweep with an interval of two, so that B is the
+  codeword that closes it. B in the new interval then means that the interval of A and B never
+  closes, and STATS_SEQUENCE, the snapshot and STATS_MEAN and STATS_RAW_BER must match that
+  order.
+
+The first cycle in which a closed snapshot can be read is that in which the closing job's
+completion is first presented, and it is checked exactly. top_stats_derived runs that job
+alone, raises ARVALID from ``m_cpl_valid`` and ``m_cpl_tag`` in that cycle, and fails if the
+AR handshake comes later or the value is not the reference snapshot's.
 
 What these tests do not reach:
 
@@ -238,6 +280,10 @@ What these tests do not reach:
   of more than 2^16 codewords of the largest weight, or 2^32 snapshots, which no top-level run
   reaches. They are left to the unit testbench of the statistics. STATS_COUNT and the bins
   cannot saturate at all, because an interval holds at most 2^31 codewords.
+* STATS_MEAN and STATS_RAW_BER of a saturated sum, and STATS_RAW_BER held at 0xFFFFFFFF. A sum
+  past 2^32 - 1 needs over 459,000 codewords at Z = 64 even with every bit corrected, and far
+  more at the weights a decode corrects, and the raw BER holds only when every bit of a
+  codeword is corrected. Both are checked in model_stats_test only.
 * The top 32 bits of column 129 of an unended codeword with CRC_INSERT set. The interface note
   does not say whether they carry the CRC, so they are not compared.
 * The order in which codewords are counted is taken to be the order of their last data beats.
