@@ -636,25 +636,9 @@ task automatic stats_write_timed(input bit [31:0] value, output longint effect);
 endtask
 
 // FIRST-CYCLE READ
-// AR is raised in the cycle in which the completion of the armed tag is first presented,
-// which is the first cycle in which the interface note lets the snapshot that its codeword
-// closed be read.
-bit stats_snipe_armed;
-int stats_snipe_tag;
-int stats_snipe_address;
-
-always @(cpl_valid or cpl_tag) begin
-  if (stats_snipe_armed && rst_n && cpl_valid && int'(cpl_tag) == stats_snipe_tag) begin
-    stats_snipe_armed = 0;
-    if (trace)
-      $display("TRACE %0d completion of tag %0d presented at %0t, AR of 0x%03h raised", cycle,
-               stats_snipe_tag, $time, stats_snipe_address);
-    axil_araddr <= 12'(stats_snipe_address);
-    axil_arvalid <= 1'b1;
-    axil_rready <= 1'b1;
-  end
-end
-
+// AR is raised in the cycle in which the completion of the job is first presented, which is
+// the first cycle in which the interface note lets the snapshot that its codeword closed be
+// read. The task wakes on the completion port itself, so AR follows within that cycle.
 // One register read whose AR is presented with the completion of `tag`. `late` counts the
 // cycles that the AR handshake came after that first cycle.
 task automatic stats_read_at_completion(input int tag, input int address,
@@ -665,19 +649,17 @@ task automatic stats_read_at_completion(input int tag, input int address,
   int waited;
   value = '0;
   late = -1;
-  stats_snipe_tag = tag;
-  stats_snipe_address = address;
-  stats_snipe_armed = 1;
-  waited = 0;
-  do begin
-    @(negedge clk);
-    waited++;
-  end while (stats_snipe_armed && waited < 400000);
-  if (stats_snipe_armed) begin
-    stats_snipe_armed = 0;
-    error($sformatf("no completion of tag %0d for the first-cycle read", tag));
-    return;
+  forever begin
+    @(cpl_valid or cpl_tag);
+    if (rst_n && cpl_valid && int'(cpl_tag) == tag) break;
   end
+  if (trace)
+    $display("TRACE %0d completion of tag %0d presented at %0t, AR of 0x%03h raised", cycle, tag,
+             $time, address);
+  axil_araddr <= 12'(address);
+  axil_arvalid <= 1'b1;
+  axil_rready <= 1'b1;
+  @(negedge clk);
 
   // this falling edge lies in the first cycle of the completion
   late = 0;
