@@ -61,7 +61,8 @@ Scoreboard checks
   of the policy, and after the last data beat of its job.
 * Every data-out packet: 130 beats, TLAST on beat 129, TID equal to TUSER equal to the tag,
   data equal to the model's released codeword, never data of a job that does not complete OK,
-  at most two packets open, and the fairness rule.
+  and at most two packets open. The scoreboard does not check the fairness rule. The release
+  unit test release_fairness and the top-level test top_bypass_between_beats check it.
 * Registers, in the register unit tests: reset values of each build, access types, strobes,
   SLVERR cases and the outcomes of the interface note's table of requests that meet.
 * Protocol assertions on every valid/ready port, and no valid or ready output high in reset.
