@@ -218,6 +218,10 @@ module tb_rebuild #(
   endfunction
 
   // REQUEST DRIVER
+  // Every driver drops its valid or enable at the handshake edge or before an idle cycle, never
+  // at the falling edge at which the next transfer may set it again. In a process that waits,
+  // the nonblocking assignments are applied by Verilator in the order of their source lines
+  // rather than the order in which they ran, so the later set would be lost there.
   task automatic send_request(input int tag);
     requests[tag].active = 1;
     s_rbreq_valid <= 1'b1;
@@ -225,10 +229,10 @@ module tb_rebuild #(
     s_rbreq_die <= requests[tag].die[`PLS_DIE_W-1:0];
     s_rbreq_mask <= requests[tag].mask;
     do @(posedge clk); while (!(s_rbreq_valid && s_rbreq_ready));
+    s_rbreq_valid <= 1'b0;
     requests[tag].requested = cycle;
     if (requests[tag].allowed) accepted_order.push_back(tag);
     @(negedge clk);
-    s_rbreq_valid <= 1'b0;
   endtask
 
   // SEQUENCER MEMBER MODEL
@@ -244,9 +248,12 @@ module tb_rebuild #(
         acc_xor_col  <= col[`PLS_COL_W-1:0];
         acc_xor_data <= column[Z-1:0];
         @(negedge clk);
-        acc_xor_en <= 1'b0;
-        if ($urandom_range(99) < 10) repeat ($urandom_range(3, 1)) @(negedge clk);
+        if ($urandom_range(99) < 10) begin
+          acc_xor_en <= 1'b0;
+          repeat ($urandom_range(3, 1)) @(negedge clk);
+        end
       end
+      acc_xor_en <= 1'b0;
       void'(pls_cw_xor(acc_expect, requests[tag].word[die]));
     end
     s_mdone_valid  <= 1'b1;
@@ -254,8 +261,8 @@ module tb_rebuild #(
     s_mdone_status <= requests[tag].member_status[die][`PLS_STATUS_W-1:0];
     s_mdone_flips  <= requests[tag].member_flips[die][`PLS_FLIPS_W-1:0];
     do @(posedge clk); while (!(s_mdone_valid && s_mdone_ready));
-    @(negedge clk);
     s_mdone_valid <= 1'b0;
+    @(negedge clk);
   endtask
 
   task automatic member_responder();
@@ -345,8 +352,8 @@ module tb_rebuild #(
     s_fdone_valid <= 1'b1;
     s_fdone_pass  <= pass;
     do @(posedge clk); while (!(s_fdone_valid && s_fdone_ready));
-    @(negedge clk);
     s_fdone_valid <= 1'b0;
+    @(negedge clk);
   endtask
 
   // DONE SCOREBOARD
