@@ -121,6 +121,7 @@ module tb_rebuild #(
     int member_flips[Dies];
     bit member_corrupt[Dies];  // member codeword with one bit flipped
     int word[Dies];  // model handle of each member codeword
+    bit [Cols-1:0] written[Dies];  // columns that each member adds to the accumulator
     int expect_status;
     int expect_flips;
     longint requested;
@@ -149,6 +150,9 @@ module tb_rebuild #(
   int running_tag = -1;
   int next_member = 0;
   int acc_expect = -1;
+  bit acc_even = 0;  // start value of the running rebuild
+  bit [Cols-1:0] acc_touched;  // columns that a member of the running rebuild added
+  int unwritten_reads[2] = '{0, 0};  // final reads of columns no member wrote, odd and even
 
   task automatic fail(input string message);
     errors++;
@@ -163,16 +167,47 @@ module tb_rebuild #(
     return -1;
   endfunction
 
+  // The columns of src selected by the mask are added into dst.
+  function automatic void xor_columns(input int dst, input int src, input bit [Cols-1:0] mask);
+    bit [255:0] sum;
+    bit [255:0] column;
+    for (int col = 0; col < Cols; col++) begin
+      if (!mask[col]) continue;
+      void'(pls_cw_get_col(dst, col, sum));
+      void'(pls_cw_get_col(src, col, column));
+      void'(pls_cw_set_col(dst, col, sum ^ column));
+    end
+  endfunction
+
   // REQUEST BUILDING
   // Members pass unless the plan says otherwise. Statuses and flips are chosen here, and the
   // expected outcome is worked out from them and from the model's check of the sum.
+  // Partial members add only some columns, and a few columns are left to no member at all, so
+  // that the final release reads them as their start value. Empty members add none.
+  localparam int AddAll = 0;
+  localparam int AddPartial = 1;
+  localparam int AddNone = 2;
+
   function automatic void plan_request(input int tag, input int die, input bit [Dies-1:0] mask,
                                        input int fail_die, input int fail_status,
-                                       input int corrupt_die, input int flips_base);
+                                       input int corrupt_die, input int flips_base,
+                                       input int adds = AddAll);
     int sum = 0;
     int count = 0;
     int check = pls_cw_alloc();
     bit stop = 0;
+    bit [Cols-1:0] left_out = '0;
+    if (adds == AddPartial) begin
+      // Both ends of the information columns and of the parity columns, and a random few
+      left_out[0] = 1'b1;
+      left_out[1] = 1'b1;
+      left_out[72] = 1'b1;
+      left_out[73] = 1'b1;
+      left_out[129] = 1'b1;
+      left_out[130] = 1'b1;
+      left_out[Cols-1] = 1'b1;
+      for (int col = 0; col < Cols; col++) if ($urandom_range(99) < 10) left_out[col] = 1'b1;
+    end
     requests[tag].die = die;
     requests[tag].mask = mask;
     requests[tag].allowed = mask[die] && (mask & ~(Dies'(1) << die)) != '0;
@@ -182,6 +217,13 @@ module tb_rebuild #(
       requests[tag].member_flips[member] = flips_base + $urandom_range(200);
       requests[tag].member_corrupt[member] = member == corrupt_die;
       requests[tag].word[member] = -1;
+      requests[tag].written[member] = '1;
+      if (adds == AddNone) begin
+        requests[tag].written[member] = '0;
+      end else if (adds == AddPartial) begin
+        for (int col = 0; col < Cols; col++)
+          requests[tag].written[member][col] = !left_out[col] && $urandom_range(99) < 70;
+      end
       if (!requests[tag].allowed || !mask[member] || member == die) continue;
       count++;
       requests[tag].word[member] = pls_cw_alloc();
@@ -201,7 +243,8 @@ module tb_rebuild #(
       if (count % 2 == 0) void'(pls_cw_rebuild_init(check));
       else void'(pls_cw_zero(check));
       for (int member = 0; member < Dies; member++)
-        if (requests[tag].word[member] >= 0) void'(pls_cw_xor(check, requests[tag].word[member]));
+        if (requests[tag].word[member] >= 0)
+          xor_columns(check, requests[tag].word[member], requests[tag].written[member]);
       if (pls_cw_syndrome_weight(check) != 0 || pls_cw_crc_pass(check) != 1)
         requests[tag].expect_status = StUncorrectable;
     end
@@ -243,6 +286,7 @@ module tb_rebuild #(
     repeat ($urandom_range(mdone_delay_max)) @(negedge clk);
     if (requests[tag].member_status[die] == StOk) begin
       for (int col = 0; col < Cols; col++) begin
+        if (!requests[tag].written[die][col]) continue;
         void'(pls_cw_get_col(requests[tag].word[die], col, column));
         acc_xor_en   <= 1'b1;
         acc_xor_col  <= col[`PLS_COL_W-1:0];
@@ -254,7 +298,8 @@ module tb_rebuild #(
         end
       end
       acc_xor_en <= 1'b0;
-      void'(pls_cw_xor(acc_expect, requests[tag].word[die]));
+      xor_columns(acc_expect, requests[tag].word[die], requests[tag].written[die]);
+      acc_touched |= requests[tag].written[die];
     end
     s_mdone_valid  <= 1'b1;
     s_mdone_tag    <= tag[`PLS_TAG_W-1:0];
@@ -283,6 +328,8 @@ module tb_rebuild #(
             fail($sformatf("tag %0d started the accumulator with the wrong parity", running_tag));
           if (acc_start_even) void'(pls_cw_rebuild_init(acc_expect));
           else void'(pls_cw_zero(acc_expect));
+          acc_even = acc_start_even;
+          acc_touched = '0;
         end
       end
       if (rst_n && m_mstart_valid && m_mstart_ready) begin
@@ -343,6 +390,7 @@ module tb_rebuild #(
         void'(pls_cw_get_col(acc_expect, col - 1, column));
         if (acc_rd_data !== column[Z-1:0])
           fail($sformatf("tag %0d accumulator column %0d differs", running_tag, col - 1));
+        if (!acc_touched[col-1]) unwritten_reads[acc_even]++;
       end
     end
     acc_rd_en <= 1'b0;
@@ -421,13 +469,13 @@ module tb_rebuild #(
   // One request, planned and sent; the caller is at a falling edge.
   task automatic request(input int die, input bit [Dies-1:0] mask, input int fail_die = -1,
                          input int fail_status = StOk, input int corrupt_die = -1,
-                         input int flips_base = 0);
+                         input int flips_base = 0, input int adds = AddAll);
     int tag;
     do begin
       tag = free_tag();
       if (tag < 0) @(negedge clk);
     end while (tag < 0);
-    plan_request(tag, die, mask, fail_die, fail_status, corrupt_die, flips_base);
+    plan_request(tag, die, mask, fail_die, fail_status, corrupt_die, flips_base, adds);
     send_request(tag);
   endtask
 
@@ -479,6 +527,32 @@ module tb_rebuild #(
     if (refused_count < 4) fail("fewer refusals than planned");
     if (saturated_count == 0) fail("no flips sum saturated");
     if (final_pass_count == final_count) fail("no final check failed");
+  endtask
+
+  // Final reads of columns that no member wrote, with either start value. Each partial rebuild
+  // follows one that wrote every column with other data, so a stale column would show.
+  task automatic run_unwritten();
+    bit [Dies-1:0] odd_masks[3] = '{32'h0000_0030, 32'h0000_0F00, 32'h000F_0000};
+    bit [Dies-1:0] even_masks[3] = '{32'h0000_0007, 32'h0000_7000, 32'h0F80_0000};
+    int dies[2][3] = '{'{4, 8, 16}, '{0, 12, 23}};
+    for (int round = 0; round < 3; round++) begin
+      request(31, 32'hC000_0000);
+      wait_drained();
+      request(dies[1][round], even_masks[round], -1, StOk, -1, 0, AddPartial);
+      wait_drained();
+      request(dies[0][round], odd_masks[round], -1, StOk, -1, 0, AddPartial);
+      wait_drained();
+    end
+    // Nothing written: the even start is the constant codeword and passes, the odd one fails.
+    request(3, 32'h0000_001C, -1, StOk, -1, 0, AddNone);
+    wait_drained();
+    request(3, 32'h0000_0018, -1, StOk, -1, 0, AddNone);
+    wait_drained();
+    if (unwritten_reads[0] == 0 || unwritten_reads[1] == 0)
+      fail($sformatf("unwritten columns read %0d times from zero, %0d from the constant codeword",
+                     unwritten_reads[0], unwritten_reads[1]));
+    if (final_pass_count == 0 || final_pass_count == final_count)
+      fail("the final checks did not both pass and fail");
   endtask
 
   task automatic run_random();
@@ -591,6 +665,7 @@ module tb_rebuild #(
         case (test_name)
           "random": run_random();
           "reset": run_reset();
+          "unwritten": run_unwritten();
           default: run_directed();
         endcase
         wait_drained();
@@ -604,10 +679,11 @@ module tb_rebuild #(
 
     if (errors == 0) begin
       $display(
-          "PASS rebuild %s Z %0d: %0d done (%0d OK, %0d ERASED, %0d UNCORRECTABLE, %0d READ_ERROR), %0d refused, %0d members, %0d final releases (%0d pass), %0d even and %0d odd starts, %0d saturated, %0d resets in a rebuild",
+          "PASS rebuild %s Z %0d: %0d done (%0d OK, %0d ERASED, %0d UNCORRECTABLE, %0d READ_ERROR), %0d refused, %0d members, %0d final releases (%0d pass), %0d even and %0d odd starts, %0d saturated, %0d resets in a rebuild, %0d and %0d unwritten columns read after odd and even starts",
           test_name, Z, done_count, status_count[0], status_count[1], status_count[2],
           status_count[3], refused_count, member_count, final_count, final_pass_count,
-          even_count, odd_count, saturated_count, resets_in_flight);
+          even_count, odd_count, saturated_count, resets_in_flight, unwritten_reads[0],
+          unwritten_reads[1]);
     end else begin
       $display("FAIL rebuild %s Z %0d: %0d errors", test_name, Z, errors);
     end
