@@ -197,6 +197,12 @@ module tb_cw_buffer #(
       expect_t new_core_b[NUM_CORES];
       expect_t new_chk;
       expect_t new_out;
+      logic [NUM_CORES-1:0] core_en;
+      logic [3*NUM_CORES-1:0] core_slot;
+      logic [NUM_CORES-1:0] core_soft;
+      logic [NUM_CORES-1:0] core_set;
+      logic [7*NUM_CORES-1:0] core_addr_a;
+      logic [7*NUM_CORES-1:0] core_addr_b;
       bit do_write;
       int write_slot;
       int write_col;
@@ -239,7 +245,15 @@ module tb_cw_buffer #(
         new_core_a[core].valid = 0;
         new_core_b[core].valid = 0;
       end
-      core_rd_en <= '0;
+      // Core requests are gathered here and driven once. Verilator keeps one pending bit per
+      // nonblocking assignment to a bit of core_rd_en, so in a loop only the last core's
+      // request reached the buffer.
+      core_en = '0;
+      core_slot = core_rd_slot;
+      core_soft = core_rd_soft;
+      core_set = core_rd_set;
+      core_addr_a = core_rd_addr_a;
+      core_addr_b = core_rd_addr_b;
       chk_rd_en <= 1'b0;
       out_rd_en <= 1'b0;
       wr_en <= 1'b0;
@@ -273,23 +287,23 @@ module tb_cw_buffer #(
                 // A soft read uses one plane set and no slot bank.
                 set_busy[set] = 1;
                 if (loading[1-set]) reads_during_load++;
-                core_rd_en[core] <= 1'b1;
-                core_rd_slot[core*3+:3] <= 3'(slot);
-                core_rd_addr_a[core*7+:7] <= 7'(addr_a);
-                core_rd_addr_b[core*7+:7] <= 7'(addr_b);
-                core_rd_soft[core] <= 1'b1;
-                core_rd_set[core] <= 1'(set);
+                core_en[core] = 1'b1;
+                core_slot[core*3+:3] = 3'(slot);
+                core_addr_a[core*7+:7] = 7'(addr_a);
+                core_addr_b[core*7+:7] = 7'(addr_b);
+                core_soft[core] = 1'b1;
+                core_set[core] = 1'(set);
                 new_core_a[core] = expect_soft(set, col_of[0][addr_a]);
                 new_core_b[core] = expect_soft(set, col_of[1][addr_b]);
               end else if (!want_soft && !busy[slot][0] && !busy[slot][1]) begin
                 busy[slot][0] = 1;
                 busy[slot][1] = 1;
-                core_rd_en[core] <= 1'b1;
-                core_rd_slot[core*3+:3] <= 3'(slot);
-                core_rd_addr_a[core*7+:7] <= 7'(addr_a);
-                core_rd_addr_b[core*7+:7] <= 7'(addr_b);
-                core_rd_soft[core] <= 1'b0;
-                core_rd_set[core] <= 1'($urandom);
+                core_en[core] = 1'b1;
+                core_slot[core*3+:3] = 3'(slot);
+                core_addr_a[core*7+:7] = 7'(addr_a);
+                core_addr_b[core*7+:7] = 7'(addr_b);
+                core_soft[core] = 1'b0;
+                core_set[core] = 1'($urandom);
                 new_core_a[core] = expect_of(slot, col_of[0][addr_a]);
                 new_core_b[core] = expect_of(slot, col_of[1][addr_b]);
               end
@@ -319,6 +333,13 @@ module tb_cw_buffer #(
           end
         endcase
       end
+
+      core_rd_en <= core_en;
+      core_rd_slot <= core_slot;
+      core_rd_soft <= core_soft;
+      core_rd_set <= core_set;
+      core_rd_addr_a <= core_addr_a;
+      core_rd_addr_b <= core_addr_b;
 
       // Requests made now are seen by the DUT in the next cycle
       for (int stage = DEPTH - 1; stage > 0; stage--) begin
@@ -392,7 +413,17 @@ module tb_cw_buffer #(
       plane_wr_data <= sense_bits[sense][col];
       @(posedge clk);
     end
-    plane_wr_en <= 1'b0;
+  endtask
+
+  // The enable is dropped here, before an idle cycle, and not at the end of a packet, so that a
+  // packet that follows at once sets it with the only assignment of that time step. In a
+  // process that waits, Verilator applies nonblocking assignments in the order of their source
+  // lines, and the first beat of the next packet would be lost.
+  task automatic plane_idle(input int cycles);
+    if (cycles > 0) begin
+      plane_wr_en <= 1'b0;
+      repeat (cycles) @(posedge clk);
+    end
   endtask
 
   task automatic load_set(input int set, input int mode);
@@ -404,11 +435,12 @@ module tb_cw_buffer #(
     make_senses(mode);
     for (int sense = 0; sense < SENSES && epoch == start_epoch; sense++) begin
       drive_plane_packet(set, sense, start_epoch);
-      repeat ($urandom_range(0, 4)) @(posedge clk);
+      plane_idle($urandom_range(0, 4));
     end
+    plane_idle(1);
     if (epoch == start_epoch) begin
       model_senses(set);
-      repeat (DRAIN) @(posedge clk);
+      plane_idle(DRAIN - 1);
     end
     if (epoch == start_epoch) begin
       loading[set] = 0;
