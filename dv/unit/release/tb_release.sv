@@ -521,12 +521,15 @@ module tb_release #(
     s_rel_core <= jobs[tag].core[`PLS_CORE_W-1:0];
     s_rel_half <= jobs[tag].half[0];
     do @(posedge clk); while (!(s_rel_valid && s_rel_ready));
+    // Valid is cleared and the port freed at the handshake edge, so that a request waiting for
+    // the port sets valid with the only assignment of its falling edge. Verilator applies the
+    // nonblocking assignments of waiting processes in source order and would lose that set.
+    s_rel_valid <= 1'b0;
+    port_busy = 1'b0;
     jobs[tag].requested = cycle;
     jobs[tag].timed = timed && kind == KindBypass && bypass_open == 0 && data_ready_percent == 100;
     if (kind == KindBypass) bypass_open++;
     @(negedge clk);
-    s_rel_valid <= 1'b0;
-    port_busy = 1'b0;
   endtask
 
   // REBUILD ROUNDS
@@ -568,8 +571,8 @@ module tb_release #(
     s_frel_valid <= 1'b1;
     s_frel_tag <= tag[`PLS_TAG_W-1:0];
     do @(posedge clk); while (!(s_frel_valid && s_frel_ready));
-    @(negedge clk);
     s_frel_valid <= 1'b0;
+    @(negedge clk);
     wait (!jobs[tag].active);
   endtask
 
