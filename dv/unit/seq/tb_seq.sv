@@ -2223,7 +2223,9 @@ module tb_seq;
       end
       if (with_reset && submitted == jobs / 2) begin
         // Reset while soft reads stream and members run, then traffic again.
-        wait (soft_and_member_live());
+        // Polled, because a wait on a function call need not wake when the variables that the
+        // function reads change (Verilator never wakes it).
+        while (!soft_and_member_live()) @(posedge clk);
         reset_in_flight++;
         repeat ($urandom_range(0, 40)) @(posedge clk);
         rst_n <= 1'b0;
