@@ -2073,6 +2073,9 @@ module tb_seq;
 
   // Every job slot held by slow decodes: a freed slot goes to the waiting soft read, and a hard
   // first beat in that cycle waits for the next slot.
+  localparam int ClaimRounds = 20;
+  int claim_rounds = 0;
+
   task automatic test_soft_claim();
     cfg_soft_en = 1;
     cfg_retry_limit = 0;
@@ -2084,14 +2087,19 @@ module tb_seq;
     // Completions held back stall the engine, so a claim lasts until the grant event is taken.
     check_fin_bound = 0;
     fin_ready_pct = 15;
-    for (int round = 0; round < 3; round++) begin
+    // Whether a round meets the case depends on the seed, so rounds go on until it has.
+    for (int round = 0; round < 3 || (claim_retries == 0 && round < ClaimRounds); round++) begin
       for (int tag = 0; tag < 60; tag++) begin
         if (tag % 4 == 3) submit(tag, tag % 32, tag % 4, '{O_CRC_BAD, O_BYPASS});
         else submit(tag, tag % 32, tag % 4, '{O_DECODE_OK});
       end
       wait_idle(400000);
+      claim_rounds = round + 1;
     end
-    if (claim_retries == 0) fail("no first beat met a grant on the freed slot");
+    if (claim_retries == 0) begin
+      fail($sformatf("no first beat met a grant on the freed slot in %0d rounds", claim_rounds));
+      $error("soft_claim did not reach its case");
+    end
     dd_min = 2;
     dd_max = 30;
     retry_delay = 4;
@@ -2332,7 +2340,8 @@ module tb_seq;
     $display("%s: soft reads %0d issued %0d decided, wait queue max %0d, rebuild requests %0d refused %0d, members %0d reported %0d, most reads %0d, resets in flight %0d",
              test_name, soft_reads_issued, soft_reads_done, max_wait_level, rebuild_requests,
              rebuild_refused, members_started, mdones_seen, max_reads, reset_in_flight);
-    $display("%s: first beats held back by a grant's claim %0d", test_name, claim_retries);
+    $display("%s: first beats held back by a grant's claim %0d in %0d rounds", test_name,
+             claim_retries, claim_rounds);
     if (timeout_latency_max >= 0) begin
       $display("METRIC seq_timeout_completion_cycles %0d", timeout_latency_max);
     end
