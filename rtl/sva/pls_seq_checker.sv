@@ -51,33 +51,37 @@ module pls_seq_checker (
     input wire [               2:0] e1_phase,
 
     // INTERNALS
-    input wire                    rid_issue,
-    input wire [  `PLS_TAG_W-1:0] e1_tag,
-    input wire [  `PLS_GEN_W-1:0] e1_gen,
-    input wire [`PLS_SENSE_W-1:0] e1_sense,
-    input wire                    e1_effect,
-    input wire                    result_stale,
-    input wire [`PLS_SENSE_W-1:0] lookup_sense,
-    input wire [  `PLS_GEN_W-1:0] issue_gen,
-    input wire                    issue_ok,
-    input wire [   `PLS_TAGS-1:0] outstanding,
-    input wire                    lookup_active,
-    input wire [  `PLS_TAG_W-1:0] lookup_tag,
-    input wire [  `PLS_GEN_W-1:0] lookup_gen,
-    input wire                    command_valid,
-    input wire [  `PLS_SLOTS-1:0] slot_free,
-    input wire                    slot_alloc_valid,
-    input wire [ `PLS_SLOT_W-1:0] slot_alloc_slot,
-    input wire                    slot_release_valid,
-    input wire [ `PLS_SLOT_W-1:0] slot_release_slot,
-    input wire                    fin_push,
-    input wire                    fin_push_ready,
-    input wire                    dec_push,
-    input wire                    dec_push_ready,
-    input wire                    rel_push,
-    input wire                    rel_push_ready,
-    input wire                    read_push,
-    input wire                    read_push_ready
+    input wire                            rid_issue,
+    input wire                            rid_abandon,
+    input wire                            issue_soft,
+    input wire                            issue_member,
+    input wire [`PLS_TAGS*`PLS_GEN_W-1:0] gens,
+    input wire [          `PLS_TAG_W-1:0] e1_tag,
+    input wire [          `PLS_GEN_W-1:0] e1_gen,
+    input wire [        `PLS_SENSE_W-1:0] e1_sense,
+    input wire                            e1_effect,
+    input wire                            result_stale,
+    input wire [        `PLS_SENSE_W-1:0] lookup_sense,
+    input wire [          `PLS_GEN_W-1:0] issue_gen,
+    input wire                            issue_ok,
+    input wire [           `PLS_TAGS-1:0] outstanding,
+    input wire                            lookup_active,
+    input wire [          `PLS_TAG_W-1:0] lookup_tag,
+    input wire [          `PLS_GEN_W-1:0] lookup_gen,
+    input wire                            command_valid,
+    input wire [          `PLS_SLOTS-1:0] slot_free,
+    input wire                            slot_alloc_valid,
+    input wire [         `PLS_SLOT_W-1:0] slot_alloc_slot,
+    input wire                            slot_release_valid,
+    input wire [         `PLS_SLOT_W-1:0] slot_release_slot,
+    input wire                            fin_push,
+    input wire                            fin_push_ready,
+    input wire                            dec_push,
+    input wire                            dec_push_ready,
+    input wire                            rel_push,
+    input wire                            rel_push_ready,
+    input wire                            read_push,
+    input wire                            read_push_ready
 );
 
   // JOBS OPEN AT THE SEQUENCER
@@ -128,6 +132,68 @@ module pls_seq_checker (
   assert property (@(posedge clk) disable iff (!rst_n) hdr_resp_valid && hdr_resp_action ==
   `PLS_HDR_ACCEPT
   |-> lookup_gen == issued_gen_reg[lookup_tag]);
+
+  // OUTSTANDING READS
+  // Per tag the newest read, whether it still expects packets and the senses it accepted.
+  // Member reads run under the parent tag and share its entry.
+  reg [`PLS_TAGS-1:0] live_reg;
+  reg [`PLS_TAGS-1:0] live_soft_reg;
+  reg [`PLS_TAGS-1:0] live_member_reg;
+  reg [`PLS_GEN_W-1:0] live_gen_reg[0:`PLS_TAGS-1];
+  reg [2:0] accepted_reg[0:`PLS_TAGS-1];
+  wire lookup_accept = hdr_resp_valid && hdr_resp_action == `PLS_HDR_ACCEPT;
+  wire lookup_fail = hdr_resp_valid && hdr_resp_action == `PLS_HDR_FAIL;
+  wire [2:0] lookup_senses = live_soft_reg[lookup_tag] ? 3'd7 : 3'd1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      live_reg <= {`PLS_TAGS{1'b0}};
+    end else begin
+      if (rid_issue) begin
+        live_reg[e1_tag]        <= 1'b1;
+        live_soft_reg[e1_tag]   <= issue_soft;
+        live_member_reg[e1_tag] <= issue_member;
+        live_gen_reg[e1_tag]    <= issue_gen;
+        accepted_reg[e1_tag]    <= 3'd0;
+      end
+      if (rid_abandon) live_reg[e1_tag] <= 1'b0;
+      if (lookup_accept) begin
+        accepted_reg[lookup_tag] <= accepted_reg[lookup_tag] + 3'd1;
+        if (accepted_reg[lookup_tag] + 3'd1 == lookup_senses) live_reg[lookup_tag] <= 1'b0;
+      end
+      if (lookup_fail) live_reg[lookup_tag] <= 1'b0;
+    end
+  end
+
+  // A tag's entry is outstanding exactly while its newest read expects packets.
+  a_outstanding_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding == live_reg);
+
+  genvar gen_tag;
+  generate
+    for (gen_tag = 0; gen_tag < `PLS_TAGS; gen_tag = gen_tag + 1) begin : g_gen
+      a_gen_current :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          live_reg[gen_tag] |-> gens[gen_tag*`PLS_GEN_W+:`PLS_GEN_W] == live_gen_reg[gen_tag]);
+    end
+  endgenerate
+
+  // Packets are accepted in sense order and never past the read's last sense, and a lookup
+  // fails only a read that still expects packets.
+  a_accept_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_accept |-> live_reg[lookup_tag] && lookup_gen == live_gen_reg[lookup_tag]
+      && lookup_sense == accepted_reg[lookup_tag] && accepted_reg[lookup_tag] < lookup_senses);
+
+  a_fail_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_fail |-> live_reg[lookup_tag] && lookup_gen == live_gen_reg[lookup_tag]);
+
+  // A hard packet takes slot 7 for a member read and one of 0 to 6 for a job read.
+  a_alloc_member_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_alloc_valid |-> !live_soft_reg[lookup_tag]
+      && (slot_alloc_slot == `PLS_MEMBER_SLOT) == live_member_reg[lookup_tag]);
 
   // STALE RESULTS
   // Accepted packets are queued with the number of reads their tag had issued. A result whose
@@ -348,6 +414,10 @@ bind pls_seq pls_seq_checker u_checker (
     .e1_kind(e1_kind_reg),
     .e1_phase(job_cur[`PLS_ROW_PHASE+:3]),
     .rid_issue(rid_issue),
+    .rid_abandon(e1_active && rid_cmd_valid && rid_cmd_op == `PLS_CMD_ABANDON),
+    .issue_soft(nx_job[`PLS_ROW_SOFT]),
+    .issue_member(nx_job[`PLS_ROW_MEMBER]),
+    .gens(gens),
     .e1_tag(e1_tag_reg),
     .e1_gen(e1_gen_reg),
     .e1_sense(e1_res_sense_reg),
