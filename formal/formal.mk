@@ -8,7 +8,9 @@ SBY ?= sby
 
 # proof.task, with an empty task for a file of one task
 FORMAL_PROOFS := pls_job_tracker. pls_seq_wait. pls_seq_slots. \
-  pls_seq_fifo.depth2 pls_seq_fifo.depth4 pls_fifo.depth3 pls_fifo.depth4
+  pls_seq_fifo.depth2 pls_seq_fifo.depth4 pls_fifo.depth3 pls_fifo.depth4 \
+  pls_dispatch.queue pls_dispatch.order pls_dispatch.progress pls_dispatch.slot \
+  pls_dispatch.result pls_seq_rid.
 
 # CI leaves out the job tracker proof: abc pdr once gave no result within the ten-minute limit,
 # and a proof without a result fails, so CI would fail on the run time alone.
