@@ -8,8 +8,8 @@ the ladder and of the sequencer pipeline added rows M1 to M6, and row KI1 comes 
 top-level test that fails and stands in the known-issues list. The unit plan for the soft path,
 rebuild, statistics and the encoder got the same review before its RTL was written (rows R3),
 and two rows come from its top-level tests. Every accepted finding has a fix in the interface
-or architecture notes. The last column names the tests of ``make test`` and the runs of
-``make model`` that cover it.
+or architecture notes. The last column names the tests of ``make test``, the runs of
+``make model`` and the proofs of ``make formal`` that cover it.
 
 Severity is critical for a hang or wrong data released as good, major for a wrong status, a
 missed target or a lost bound, and minor for a wrong report.
@@ -55,7 +55,9 @@ Findings
      - FIFO wait queues per resource with a grant event for the head, members first, and
        grants served before first-beat slot allocation.
      - top_soft_sets_busy (64 jobs, soft reads start in arrival order, at most two at once),
-       top_soft_member_first, seq_soft_queue, seq_soft_full_table, make model
+       top_soft_member_first, seq_soft_queue, seq_soft_full_table, make model, make formal
+       (pls_seq_wait: oldest first, members first, a grant whenever the head's resources are
+       free)
    * - DR5
      - Data-out is held not ready, slots stay full, the ingest holds TREADY low, and queued
        reads time out with their data ready.
@@ -193,7 +195,8 @@ Findings
      - critical
      - Each tag counts the results owed to its current read and to earlier reads. A result
        owed to an earlier read is stale and only gives back its slot and set.
-     - seq_stale_result, make model (seq_pipe checks that no stale result is decided)
+     - seq_stale_result, make model (seq_pipe checks that no stale result is decided), make
+       formal (pls_seq_rid: a result is stale exactly when an earlier read is owed one)
    * - KI1
      - A sense packet of a read that completed normally is repeated. The copy arrives after the
        tag's 2-bit generation has wrapped, is taken for a later read with the same read ID,
@@ -212,21 +215,25 @@ Findings
        slot and its set only when the count is zero, and the result of the last one frees them
        if the job has ended.
      - seq_soft_stream_timeout, seq_soft_faults, top_soft_faults, the slot checker's no-free
-       while a packet is unresolved
+       while a packet is unresolved, make formal (pls_seq_slots: a free slot has no packet in
+       flight)
    * - R3-2
      - A grant is taken after decode-done events, so a job whose decode fails finds the freed
        set first and passes the job at the head of the wait queue, without bound.
      - major
      - Every soft read goes through the wait queue, also when a set and a slot are free, and a
        freed set is reserved for the queue head by its grant.
-     - seq_soft_queue, top_soft_sets_busy, the wait-queue checker's FIFO order
+     - seq_soft_queue, top_soft_sets_busy, the wait-queue checker's FIFO order, make formal
+       (pls_seq_wait)
    * - R3-3
      - Two soft reads decided in consecutive cycles both take the last free set, because the
        shared pools are not forwarded like a job row.
      - major
      - Sets and slots are reserved together in the slot unit by the one grant in flight, not in
        the E1 decision.
-     - seq_soft_claim, seq_soft_full_table, the slot checker's single owner
+     - seq_soft_claim, seq_soft_full_table, the slot checker's single owner, make formal
+       (pls_seq_wait: one grant in flight with a free slot and set, pls_seq_slots: held sets on
+       different slots, pls_seq_rid: a hard packet takes a free slot that is not claimed)
    * - R3-4
      - A full rebuild request queue stalls the sequencer, so the active rebuild's member
        events are never taken and nothing drains.

@@ -595,14 +595,24 @@ Formal proofs
 with PASS within ten minutes (``FORMAL_TIME_LIMIT``). A harness instantiates the unchanged RTL,
 holds reset in the first cycle and lets it assert again in any later cycle, constrains the inputs
 by the rules that the neighbouring units keep, and follows the unit with a shadow model of its
-own. Every proof is a full proof by property-directed reachability (abc pdr), so no depth
-applies. Each property is also a concurrent assertion in the unit's bound checker, where the
+own. Every proof is unbounded. Most are found by property-directed reachability (abc pdr).
+Four of the five dispatch proofs are by k-induction (smtbmc with yices) of length 6, with
+helper properties on the queue's registers that make the invariant inductive, and the helpers
+are proved like the others. Each property is also a concurrent assertion in the unit's bound checker, where the
 simulation tests run it.
 
 The job tracker and the wait queues take their sizes from ``pls_defs.vh``. Their harnesses
 redefine ``PLS_TAG_W`` to 2 and ``PLS_TAGS`` to 4, which gives four tags and a completion queue
 and job wait queue of four entries. The slot allocator is proved at its full size of eight slots
 and two soft-plane sets. The queues are proved with 2-bit data at the depths listed.
+
+Dispatch is proved with two cores, so core 1 is the reserved core, and with its built queue of
+eight entries and eight slots. Its harness redefines ``PLS_TAG_W`` to 2. Two tags and one slot
+are chosen freely at the start and followed, and the other tags are left unconstrained, so
+they may even be queued twice. Because the tracked tags and slot are arbitrary, a property of
+them holds for every tag and slot. The LLR tables are tied to zero, and the decoder settings
+are not checked. The read-ID table is proved with two tags (``PLS_TAG_W`` redefined to 1), its
+four generations and 3-bit counts.
 
 The properties in detail:
 
@@ -628,6 +638,26 @@ The properties in detail:
   tags between acceptance and completion. Each accepted job gives one new-job event, and a
   pending new-job event or completion is valid on its port from the second cycle after it was
   queued.
+* ``pls_dispatch`` (five proofs). Queue: a tracked request waiting for a core is held exactly
+  once, in the queue below its count or in the output stage, with the slot, soft and set
+  fields it was queued with, and a request given to a core was waiting, so no decode is lost,
+  duplicated or invented. Order: a request enters the output stage only if no older request
+  of its kind waits, and a job request only if no older request waits at all, so jobs keep
+  arrival order and members overtake only jobs. When the reserved core is given a request
+  while a member waits, the request is a member. Progress: with the output stage empty, a
+  request waiting and a core that showed ready in the previous cycle and took nothing in the
+  two cycles before, a request is in the output stage in the next cycle. Slot: a request is
+  given to a core only while no other core decodes its slot. Result: a result taken from a
+  core is on the decode result port in the next cycle with its tag and core, and the port
+  holds exactly the results taken and not yet passed on.
+* ``pls_seq_rid``. A tag's outstanding flag is set exactly while its newest read expects
+  packets: from the issue until its last sense is accepted, a wrong sense fails it or it is
+  abandoned. The generation of a live read is the one issued. A packet is accepted only for
+  the newest read of its tag, in sense order and never past the read's last sense, and a
+  lookup fails only a live read. A hard packet takes a free slot, slot 7 for a member read and
+  one of 0 to 6 for a job read. A result is stale exactly when an earlier read of its tag is
+  still owed one. Member reads use the parent's entry, so the rule of one read per entry
+  covers them.
 
 The input rules that the harnesses assume:
 
@@ -639,6 +669,14 @@ The input rules that the harnesses assume:
   ``done`` comes only for a grant in flight while its slot and set are still free.
 * ``pls_job_tracker``. A finish comes once per job, only for an active tag whose new-job event
   was taken.
+* ``pls_dispatch``. A tracked tag is pushed only while it has no decode queued or in a core,
+  and the tracked slot only while no decode of it is queued or in a core. A core shows ready
+  only while it decodes nothing, offers a result only for the request it took, answers with
+  that request's tag, and holds the result until it is taken.
+* ``pls_seq_rid``. An event is never applied to the tag being looked up. A read is issued only
+  while its tag has none outstanding and a generation is usable, and abandoned only while
+  outstanding. A result is taken only for an accepted packet, and fewer than seven results of
+  one tag wait at the ingest.
 
 The run times below were measured by ``make formal`` on this machine while other jobs shared
 it. The proofs run four at a time. The times of the two long proofs vary from run to run, and
@@ -648,23 +686,33 @@ within ten minutes and the target failed, so ``make formal`` does not pass relia
 therefore runs ``make formal-ci``, which is every proof but the job tracker's, and the job
 tracker's properties run in CI only as simulation assertions.
 
-=================== =================== =================== ======= =====================
-Proof               Unit                Size                Engine  Run time
-=================== =================== =================== ======= =====================
-pls_fifo_depth3     ``pls_fifo``        depth 3, 2-bit data abc pdr 2 s
-pls_fifo_depth4     ``pls_fifo``        depth 4, 2-bit data abc pdr 3 s
-pls_seq_fifo_depth2 ``pls_seq_fifo``    depth 2, 2-bit data abc pdr 1 s
-pls_seq_fifo_depth4 ``pls_seq_fifo``    depth 4, 2-bit data abc pdr 2 s
-pls_seq_slots       ``pls_seq_slots``   8 slots, 2 sets     abc pdr 3 s
-pls_seq_wait        ``pls_seq_wait``    4 tags              abc pdr 59 to 160 s
-pls_job_tracker     ``pls_job_tracker`` 4 tags              abc pdr 100 to 368 s, or none
-=================== =================== =================== ======= =====================
+===================== =================== =================== ================== =====================
+Proof                 Unit                Size                Engine             Run time
+===================== =================== =================== ================== =====================
+pls_fifo_depth3       ``pls_fifo``        depth 3, 2-bit data abc pdr            2 s
+pls_fifo_depth4       ``pls_fifo``        depth 4, 2-bit data abc pdr            3 s
+pls_seq_fifo_depth2   ``pls_seq_fifo``    depth 2, 2-bit data abc pdr            1 s
+pls_seq_fifo_depth4   ``pls_seq_fifo``    depth 4, 2-bit data abc pdr            2 s
+pls_seq_slots         ``pls_seq_slots``   8 slots, 2 sets     abc pdr            3 s
+pls_seq_wait          ``pls_seq_wait``    4 tags              abc pdr            59 to 160 s
+pls_seq_rid           ``pls_seq_rid``     2 tags              abc pdr            15 to 74 s
+pls_dispatch_queue    ``pls_dispatch``    2 cores, 4 tags     smtbmc yices, k 6  10 to 28 s
+pls_dispatch_order    ``pls_dispatch``    2 cores, 4 tags     smtbmc yices, k 6  21 to 47 s
+pls_dispatch_progress ``pls_dispatch``    2 cores, 4 tags     smtbmc yices, k 6  2 to 12 s
+pls_dispatch_slot     ``pls_dispatch``    2 cores, 4 tags     smtbmc yices, k 6  2 to 18 s
+pls_dispatch_result   ``pls_dispatch``    2 cores, 4 tags     abc pdr            2 to 10 s
+pls_job_tracker       ``pls_job_tracker`` 4 tags              abc pdr            100 to 368 s, or none
+===================== =================== =================== ================== =====================
 
-Every proof is full (an invariant was found), none is bounded. Each proof was also run on a
-copy of its unit with one planted fault, which is a deliberate test bug and not part of the
-design. abc pdr found a failing trace for every one of them. For the two ``pls_fifo`` faults the
-trace could not be written out, because the witness conversion stopped with an error, so the run
-ended with ERROR, which the target also counts as a failure. The faults were:
+The dispatch and read-ID times are the range of six runs each, three alone and three beside
+other proofs. With them, ``make formal-ci`` took 2 min 19 s.
+
+Every proof is full (an invariant was found, or k-induction closed), none is bounded. Each
+proof was also run on a copy of its unit with one planted fault, which is a deliberate test bug
+and not part of the design. The proof's engine found a failing trace for every one of them. For
+the two ``pls_fifo`` faults the trace could not be written out, because the witness conversion
+stopped with an error, so the run ended with ERROR, which the target also counts as a failure.
+The faults were:
 
 * ``pls_seq_fifo`` with the head kept valid after a pop, or ``s_ready`` high when full.
 * ``pls_fifo`` with the output taken only from the hold register, or the read pointer wrapped
@@ -674,6 +722,14 @@ ended with ERROR, which the target also counts as a failure. The faults were:
 * ``pls_seq_wait`` with the served queue chosen by the member queue's head valid in place of
   its level (a job is then granted ahead of a member still being fetched).
 * ``pls_job_tracker`` with the duplicate test removed.
+* ``pls_dispatch`` with the core request's tag taken from the queue head for a member, the
+  member's entry left in place at its issue, or the count not lowered at an issue (queue), the
+  member search starting from the youngest entry, or the member choice tied to core 0 in
+  place of the reserved core (order), an entry waiting while it is alone in the queue
+  (progress), and a result taken while the output register is full (result).
+* ``pls_seq_rid`` with the outstanding flag cleared one sense late, member reads given job
+  slots, or an issue that does not move the results owed to the current read to the earlier
+  ones.
 
 What the proofs do not cover:
 
@@ -686,6 +742,31 @@ What the proofs do not cover:
   (smtbmc with yices, 400 s) or 24 cycles (abc bmc3, 200 s). It is checked only by the
   assertion ``a_lookup`` in simulation.
 * ``pls_rebuild`` (one rebuild at a time, members in increasing die order) has no proof.
+* The sequencer's engine (``pls_seq`` with ``pls_seq_decide``) has no proof. That a read is
+  issued only while its tag has none outstanding, members included, is an input rule of the
+  read-ID proof. It is checked in simulation by ``a_one_read_outstanding`` and at message level
+  by the ladder model's invariant "one outstanding read per job" (``make model``). A proof of
+  the whole sequencer was not tried, because it holds the 64-deep read-request queue, the
+  state table and the 32-bit read timer.
+* No proof shows that an abandoned generation is issued again only after its packets still due
+  have arrived or been retired (rows DR3 and M3 of the design review).
+* Exclusive ownership of slots and sets is proved where it is decided, in three proofs whose
+  input rules meet: the read-ID proof shows that a hard packet takes a slot that is free and
+  not claimed (``pls_seq`` passes the free slots less the claimed one), the wait proof that a
+  grant claims a free slot and a free set, and the slot proof that, under those rules, a free
+  slot has no owner and two held sets are on different slots. That the claimed slot stays free
+  from the grant event until the grant takes it is an input rule of the wait proof, and no
+  proof runs the three units together.
+* The codeword buffer has no proof. Its agents (ingest, cores, release checker) are checked
+  against one another only by ``a_one_agent`` in simulation.
+* Dispatch is proved with two of its four cores and without the LLR tables and decoder
+  settings. The rule that the sequencer pushes a tag or a slot only while none of it is in
+  flight is assumed, not proved. The dispatch checker applies its request properties only
+  while that rule has held since reset. The unit tests number their tags, so every request
+  property runs in them. They draw slots at random, and in seven of the nine a slot repeats
+  after at most three handovers, so the slot property is checked there only until then. In
+  top_mixed_4core, top_soft_mix_4core, top_rebuild_order and top_reset_4core_busy, where it
+  was counted, the rule held throughout.
 * The input rules above are assumed, not proved. The unit checkers assert most of them in
   simulation, but no assertion checks that at most two members wait or that a finish comes
   after the job's new-job event was taken.

@@ -7,6 +7,7 @@ abc pdr
 [script]
 read_slang --single-unit pls_seq_rid_formal.sv pls_seq_rid.v --top pls_seq_rid_formal
 prep -top pls_seq_rid_formal
+# Out-of-range part selects give x bits, which are made free inputs, so the proof covers any value.
 flatten
 techmap t:$shiftx
 setundef -anyseq
