@@ -35,6 +35,7 @@ module pls_seq_checker (
     input wire [               1:0] hdr_resp_action,
     input wire [   `PLS_SLOT_W-1:0] hdr_resp_slot,
     input wire                      hdr_resp_soft,
+    input wire                      hdr_resp_set,
     input wire                      m_rbreq_valid,
     input wire                      m_rbreq_ready,
     input wire [    `PLS_TAG_W-1:0] m_rbreq_tag,
@@ -70,6 +71,10 @@ module pls_seq_checker (
     input wire [          `PLS_GEN_W-1:0] lookup_gen,
     input wire                            command_valid,
     input wire [          `PLS_SLOTS-1:0] slot_free,
+    input wire [      `PLS_SOFT_SETS-1:0] set_free,
+    input wire                            grant_valid,
+    input wire [         `PLS_SLOT_W-1:0] grant_slot,
+    input wire                            grant_set,
     input wire                            slot_alloc_valid,
     input wire [         `PLS_SLOT_W-1:0] slot_alloc_slot,
     input wire                            slot_release_valid,
@@ -194,6 +199,54 @@ module pls_seq_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_alloc_valid |-> !live_soft_reg[lookup_tag]
       && (slot_alloc_slot == `PLS_MEMBER_SLOT) == live_member_reg[lookup_tag]);
+
+  // SLOT OWNERS
+  // The job that took each slot, until that job releases it.
+  reg [`PLS_SLOTS-1:0] owned_reg;
+  reg [`PLS_TAG_W-1:0] owner_reg[0:`PLS_SLOTS-1];
+  reg [`PLS_SLOT_W-1:0] set_slot_reg[0:`PLS_SOFT_SETS-1];  // slot of the set's last grant
+  integer slot_index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owned_reg <= {`PLS_SLOTS{1'b0}};
+    end else begin
+      for (slot_index = 0; slot_index < `PLS_SLOTS; slot_index = slot_index + 1) begin
+        if (slot_alloc_valid && slot_alloc_slot == slot_index) begin
+          owned_reg[slot_index] <= 1'b1;
+          owner_reg[slot_index] <= lookup_tag;
+        end else if (grant_valid && grant_slot == slot_index) begin
+          owned_reg[slot_index] <= 1'b1;
+          owner_reg[slot_index] <= e1_tag;
+        end else if (slot_release_valid && slot_release_slot == slot_index
+            && owner_reg[slot_index] == e1_tag) begin
+          owned_reg[slot_index] <= 1'b0;
+        end
+      end
+      if (grant_valid) set_slot_reg[grant_set] <= grant_slot;
+    end
+  end
+
+  // A slot is taken only while no job holds it.
+  a_alloc_unowned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_alloc_valid |-> !owned_reg[slot_alloc_slot]);
+
+  a_grant_unowned :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> !owned_reg[grant_slot]);
+
+  // A packet is written only into a slot that its own job holds, and a soft packet only into
+  // the set paired with that slot.
+  a_accept_own_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_accept |-> (hdr_resp_soft ? owned_reg[hdr_resp_slot]
+      && owner_reg[hdr_resp_slot] == lookup_tag
+      : slot_alloc_valid && slot_alloc_slot == hdr_resp_slot));
+
+  a_accept_own_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_accept && hdr_resp_soft |-> !set_free[hdr_resp_set]
+      && set_slot_reg[hdr_resp_set] == hdr_resp_slot);
 
   // STALE RESULTS
   // Accepted packets are queued with the number of reads their tag had issued. A result whose
@@ -399,6 +452,7 @@ bind pls_seq pls_seq_checker u_checker (
     .hdr_resp_action(hdr_resp_action),
     .hdr_resp_slot(hdr_resp_slot),
     .hdr_resp_soft(hdr_resp_soft),
+    .hdr_resp_set(hdr_resp_set),
     .m_rbreq_valid(m_rbreq_valid),
     .m_rbreq_ready(m_rbreq_ready),
     .m_rbreq_tag(m_rbreq_tag),
@@ -433,6 +487,10 @@ bind pls_seq pls_seq_checker u_checker (
     .lookup_gen(u_rid.hdr_q_rid_reg[`PLS_RID_W-1:`PLS_TAG_W]),
     .command_valid(e1_active && (rid_cmd_valid || result_done)),
     .slot_free(slot_free),
+    .set_free(set_free),
+    .grant_valid(e1_active && grant_alloc),
+    .grant_slot(grant_slot),
+    .grant_set(grant_set),
     .slot_alloc_valid(slot_alloc_valid),
     .slot_alloc_slot(slot_alloc_slot),
     .slot_release_valid(e1_active && slot_release),
