@@ -10,7 +10,7 @@ SBY ?= sby
 FORMAL_PROOFS := pls_job_tracker. pls_seq_wait. pls_seq_slots. \
   pls_seq_fifo.depth2 pls_seq_fifo.depth4 pls_fifo.depth3 pls_fifo.depth4 \
   pls_dispatch.queue pls_dispatch.order pls_dispatch.progress pls_dispatch.slot \
-  pls_dispatch.result pls_seq_rid.
+  pls_dispatch.result pls_seq_rid. pls_seq_owner.
 
 # CI leaves out the job tracker proof: abc pdr once gave no result within the ten-minute limit,
 # and a proof without a result fails, so CI would fail on the run time alone.
