@@ -233,7 +233,7 @@ Findings
        the E1 decision.
      - seq_soft_claim, seq_soft_full_table, the slot checker's single owner, make formal
        (pls_seq_wait: one grant in flight with a free slot and set, pls_seq_slots: held sets on
-       different slots, pls_seq_rid: a hard packet takes a free slot that is not claimed)
+       different slots, pls_seq_owner: a slot is taken only while no job holds it)
    * - R3-4
      - A full rebuild request queue stalls the sequencer, so the active rebuild's member
        events are never taken and nothing drains.

@@ -612,7 +612,8 @@ are chosen freely at the start and followed, and the other tags are left unconst
 they may even be queued twice. Because the tracked tags and slot are arbitrary, a property of
 them holds for every tag and slot. The LLR tables are tied to zero, and the decoder settings
 are not checked. The read-ID table is proved with two tags (``PLS_TAG_W`` redefined to 1), its
-four generations and 3-bit counts.
+four generations and 3-bit counts. The ownership proof runs the read-ID table and the slot
+allocator together, with two tags, eight slots and two sets.
 
 The properties in detail:
 
@@ -658,6 +659,10 @@ The properties in detail:
   one of 0 to 6 for a job read. A result is stale exactly when an earlier read of its tag is
   still owed one. Member reads use the parent's entry, so the rule of one read per entry
   covers them.
+* ``pls_seq_owner``. A slot is taken, by a hard packet's lookup or by a grant, only while no job
+  holds it, so a slot belongs to one job at a time. A packet is accepted only into a slot that
+  its own job holds (a hard packet into the slot it takes in that cycle), and a soft packet
+  only into the held set that is paired with that slot, so a set belongs to one read.
 
 The input rules that the harnesses assume:
 
@@ -677,6 +682,11 @@ The input rules that the harnesses assume:
   while its tag has none outstanding and a generation is usable, and abandoned only while
   outstanding. A result is taken only for an accepted packet, and fewer than seven results of
   one tag wait at the ingest.
+* ``pls_seq_owner``. The read-ID rules above. At most one slot is claimed, and only a free one.
+  A grant takes the slot claimed in its cycle and the one before, with a free set, in the
+  decision that issues the job's soft read. A job releases only its own slot, and only once its
+  read expects no packets or together with that read's abandon. The result of an ended read
+  gives back the slot of its packet. A slot has at most six packets in flight.
 
 The run times below were measured by ``make formal`` on this machine while other jobs shared
 it. The proofs run four at a time. The times of the two long proofs vary from run to run, and
@@ -696,6 +706,7 @@ pls_seq_fifo_depth4   ``pls_seq_fifo``    depth 4, 2-bit data abc pdr           
 pls_seq_slots         ``pls_seq_slots``   8 slots, 2 sets     abc pdr            3 s
 pls_seq_wait          ``pls_seq_wait``    4 tags              abc pdr            59 to 160 s
 pls_seq_rid           ``pls_seq_rid``     2 tags              abc pdr            15 to 74 s
+pls_seq_owner         read IDs and slots  2 tags, 8 slots     abc pdr            17 to 81 s
 pls_dispatch_queue    ``pls_dispatch``    2 cores, 4 tags     smtbmc yices, k 6  10 to 28 s
 pls_dispatch_order    ``pls_dispatch``    2 cores, 4 tags     smtbmc yices, k 6  21 to 47 s
 pls_dispatch_progress ``pls_dispatch``    2 cores, 4 tags     smtbmc yices, k 6  2 to 12 s
@@ -705,7 +716,8 @@ pls_job_tracker       ``pls_job_tracker`` 4 tags              abc pdr           
 ===================== =================== =================== ================== =====================
 
 The dispatch and read-ID times are the range of six runs each, three alone and three beside
-other proofs. With them, ``make formal-ci`` took 2 min 19 s.
+other proofs, and the ownership time the range of five runs, four of them beside lint and
+simulation jobs. With the dispatch and read-ID proofs, ``make formal-ci`` took 2 min 19 s.
 
 Every proof is full (an invariant was found, or k-induction closed), none is bounded. Each
 proof was also run on a copy of its unit with one planted fault, which is a deliberate test bug
@@ -730,6 +742,8 @@ The faults were:
 * ``pls_seq_rid`` with the outstanding flag cleared one sense late, member reads given job
   slots, or an issue that does not move the results owed to the current read to the earlier
   ones.
+* ``pls_seq_owner`` with the job slot search ignoring the free flags, a soft packet answered
+  with slot 0, or a set freed by slot 0 in place of its own slot.
 
 What the proofs do not cover:
 
@@ -750,13 +764,11 @@ What the proofs do not cover:
   state table and the 32-bit read timer.
 * No proof shows that an abandoned generation is issued again only after its packets still due
   have arrived or been retired (rows DR3 and M3 of the design review).
-* Exclusive ownership of slots and sets is proved where it is decided, in three proofs whose
-  input rules meet: the read-ID proof shows that a hard packet takes a slot that is free and
-  not claimed (``pls_seq`` passes the free slots less the claimed one), the wait proof that a
-  grant claims a free slot and a free set, and the slot proof that, under those rules, a free
-  slot has no owner and two held sets are on different slots. That the claimed slot stays free
-  from the grant event until the grant takes it is an input rule of the wait proof, and no
-  proof runs the three units together.
+* Exclusive ownership of slots and sets is proved on the read-ID table and the slot allocator
+  together. The wait queues' part, that the claimed slot is free and a grant has a free set,
+  is proved by the wait proof and is an input rule of the ownership proof. That the claimed
+  slot stays free from the grant event until the grant takes it is an input rule of both, and
+  the engine's releases are input rules, so no proof runs the whole sequencer.
 * The codeword buffer has no proof. Its agents (ingest, cores, release checker) are checked
   against one another only by ``a_one_agent`` in simulation.
 * Dispatch is proved with two of its four cores and without the LLR tables and decoder
