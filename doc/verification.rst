@@ -706,18 +706,19 @@ pls_seq_fifo_depth4   ``pls_seq_fifo``    depth 4, 2-bit data abc pdr           
 pls_seq_slots         ``pls_seq_slots``   8 slots, 2 sets     abc pdr            3 s
 pls_seq_wait          ``pls_seq_wait``    4 tags              abc pdr            59 to 160 s
 pls_seq_rid           ``pls_seq_rid``     2 tags              abc pdr            15 to 74 s
-pls_seq_owner         read IDs and slots  2 tags, 8 slots     abc pdr            17 to 81 s
-pls_dispatch_queue    ``pls_dispatch``    2 cores, 4 tags     smtbmc yices, k 6  10 to 28 s
-pls_dispatch_order    ``pls_dispatch``    2 cores, 4 tags     smtbmc yices, k 6  21 to 47 s
+pls_seq_owner         read IDs and slots  2 tags, 8 slots     abc pdr            16 to 81 s
+pls_dispatch_queue    ``pls_dispatch``    2 cores, 4 tags     smtbmc yices, k 6  4 to 28 s
+pls_dispatch_order    ``pls_dispatch``    2 cores, 4 tags     smtbmc yices, k 6  12 to 47 s
 pls_dispatch_progress ``pls_dispatch``    2 cores, 4 tags     smtbmc yices, k 6  2 to 12 s
 pls_dispatch_slot     ``pls_dispatch``    2 cores, 4 tags     smtbmc yices, k 6  2 to 18 s
 pls_dispatch_result   ``pls_dispatch``    2 cores, 4 tags     abc pdr            2 to 10 s
 pls_job_tracker       ``pls_job_tracker`` 4 tags              abc pdr            100 to 368 s, or none
 ===================== =================== =================== ================== =====================
 
-The dispatch and read-ID times are the range of six runs each, three alone and three beside
-other proofs, and the ownership time the range of five runs, four of them beside lint and
-simulation jobs. With the dispatch and read-ID proofs, ``make formal-ci`` took 2 min 19 s.
+The dispatch and read-ID times are the range of seven runs each, three alone and four beside
+other proofs, and the ownership time the range of six runs, four of them beside lint and
+simulation jobs. With every proof of this table but the job tracker's, ``make formal-ci`` took
+1 min 19 s, and 2 min 19 s without the ownership proof on a busier machine.
 
 Every proof is full (an invariant was found, or k-induction closed), none is bounded. Each
 proof was also run on a copy of its unit with one planted fault, which is a deliberate test bug
