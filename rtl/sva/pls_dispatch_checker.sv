@@ -230,7 +230,6 @@ module pls_dispatch_checker #(
   a_result_once :
   assert property (@(posedge clk) disable iff (!rst_n) result_due_reg == {1'b0, m_dd_valid});
 
-
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) count <= 4'd8);
 
