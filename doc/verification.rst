@@ -598,8 +598,9 @@ by the rules that the neighbouring units keep, and follows the unit with a shado
 own. Every proof is unbounded. Most are found by property-directed reachability (abc pdr).
 Four of the five dispatch proofs are by k-induction (smtbmc with yices) of length 6, with
 helper properties on the queue's registers that make the invariant inductive, and the helpers
-are proved like the others. Each property is also a concurrent assertion in the unit's bound checker, where the
-simulation tests run it.
+are proved like the others. Each property, the helpers aside, is also a concurrent assertion
+in the unit's bound checker, where the simulation tests run it. The properties of the read-ID
+and ownership proofs are in the sequencer's checker.
 
 The job tracker and the wait queues take their sizes from ``pls_defs.vh``. Their harnesses
 redefine ``PLS_TAG_W`` to 2 and ``PLS_TAGS`` to 4, which gives four tags and a completion queue
@@ -770,6 +771,10 @@ What the proofs do not cover:
   is proved by the wait proof and is an input rule of the ownership proof. That the claimed
   slot stays free from the grant event until the grant takes it is an input rule of both, and
   the engine's releases are input rules, so no proof runs the whole sequencer.
+* The slot proof assumes that only the owner releases a slot, while the sequencer also gives
+  back a slot at the result of a read that has ended, after its owner released it. The
+  ownership proof allows that release, but it checks ownership only, not the slot proof's
+  drain properties.
 * The codeword buffer has no proof. Its agents (ingest, cores, release checker) are checked
   against one another only by ``a_one_agent`` in simulation.
 * Dispatch is proved with two of its four cores and without the LLR tables and decoder
