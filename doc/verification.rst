@@ -669,8 +669,9 @@ The input rules that the harnesses assume:
 
 * ``pls_seq_slots``. A slot is allocated or granted only while free, a grant takes a free set
   and never the slot allocated in the same cycle, a packet is accepted only into a held slot,
-  a slot has at most seven packets in flight, a result comes only for a packet in flight, and
-  only the owner releases a slot.
+  a slot has at most seven packets in flight, and a result comes only for a packet in flight.
+  A slot is released by its owner, or again by the result of a read that has ended, which
+  gives back the slot of its packet while the slot is still held.
 * ``pls_seq_wait``. A tag is pushed only while it does not wait, at most two members wait, and
   ``done`` comes only for a grant in flight while its slot and set are still free.
 * ``pls_job_tracker``. A finish comes once per job, only for an active tag whose new-job event
@@ -771,10 +772,6 @@ What the proofs do not cover:
   is proved by the wait proof and is an input rule of the ownership proof. That the claimed
   slot stays free from the grant event until the grant takes it is an input rule of both, and
   the engine's releases are input rules, so no proof runs the whole sequencer.
-* The slot proof assumes that only the owner releases a slot, while the sequencer also gives
-  back a slot at the result of a read that has ended, after its owner released it. The
-  ownership proof allows that release, but it checks ownership only, not the slot proof's
-  drain properties.
 * The codeword buffer has no proof. Its agents (ingest, cores, release checker) are checked
   against one another only by ``a_one_agent`` in simulation.
 * Dispatch is proved with two of its four cores and without the LLR tables and decoder

@@ -111,7 +111,10 @@ module pls_seq_slots_formal (
       if (result_valid) begin
         assume (flight_reg[result_slot] != 0 || (accept_valid && accept_slot == result_slot));
       end
-      if (release_valid) assume (owned_reg[release_slot]);
+      if (release_valid) begin
+        assume (owned_reg[release_slot] || (!free[release_slot] && result_valid
+            && result_slot == release_slot));
+      end
     end
   end
 
