@@ -1,4 +1,4 @@
-# Formal proofs of the queues, slot ownership and job tags at small sizes.
+# Formal proofs at small sizes, run by make formal.
 
 FORMAL_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 FORMAL_BUILD ?= $(BUILD)/formal
@@ -6,24 +6,31 @@ FORMAL_TIME_LIMIT ?= 600
 FORMAL_JOBS ?= 4
 SBY ?= sby
 
-# proof.task, with an empty task for a file of one task
-FORMAL_PROOFS := pls_job_tracker. pls_seq_wait. pls_seq_slots. \
-  pls_seq_fifo.depth2 pls_seq_fifo.depth4 pls_fifo.depth3 pls_fifo.depth4 \
-  pls_dispatch.queue pls_dispatch.order pls_dispatch.progress pls_dispatch.slot \
-  pls_dispatch.result pls_seq_rid. pls_seq_owner.
-
-# CI leaves out the job tracker proof: abc pdr once gave no result within the ten-minute limit,
-# and a proof without a result fails, so CI would fail on the run time alone.
-FORMAL_CI_PROOFS := $(filter-out pls_job_tracker.,$(FORMAL_PROOFS))
+# proof.task, with an empty task for a file of one task. A new proof is one more word here.
+FORMAL_PROOFS := \
+  pls_fifo.depth3 \
+  pls_fifo.depth4 \
+  pls_job_tracker. \
+  pls_rebuild. \
+  pls_seq_fifo.depth2 \
+  pls_seq_fifo.depth4 \
+  pls_seq_slots. \
+  pls_seq_wait. \
+  pls_dispatch.queue \
+  pls_dispatch.order \
+  pls_dispatch.progress \
+  pls_dispatch.slot \
+  pls_dispatch.result \
+  pls_seq_rid. \
+  pls_seq_owner.
 
 .PHONY: formal formal-ci formal-proofs $(addprefix formal-,$(FORMAL_PROOFS))
 formal:
 	@rm -rf $(FORMAL_BUILD)
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) formal-proofs
 
-formal-ci:
-	@rm -rf $(FORMAL_BUILD)
-	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) formal-proofs FORMAL_PROOFS="$(FORMAL_CI_PROOFS)"
+# CI runs the same set
+formal-ci: formal
 
 formal-proofs: $(addprefix formal-,$(FORMAL_PROOFS))
 

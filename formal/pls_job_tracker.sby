@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 6
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang --single-unit pls_job_tracker_formal.sv pls_ram_1r1w.v pls_fifo.v pls_job_tracker.v --top pls_job_tracker_formal

@@ -1,4 +1,4 @@
-// Tag lifetime and completion proof of the job tracker at four tags.
+// Tag lifetime, completion and descriptor proof of the job tracker at four tags.
 
 `include "pls_defs.vh"
 
@@ -108,21 +108,31 @@ module pls_job_tracker_formal (
   end
 
   // SHADOW TAG STATES
-  wire                          job_take = s_job_valid && s_job_ready;
-  wire                          fin_take = s_fin_valid && s_fin_ready;
-  wire                          cpl_take = m_cpl_valid && m_cpl_ready;
-  wire                          new_take = m_new_valid && m_new_ready;
-  reg     [ `PLS_TAGS-1:0][1:0] state_reg;
-  reg     [ `PLS_TAGS-1:0][1:0] age_reg;  // cycles in the state, saturating
-  reg     [ `PLS_TAGS-1:0]      new_due_reg;  // new-job event not yet taken
-  reg                           dup_due_reg;
-  reg     [`PLS_TAG_W-1:0]      dup_tag_reg;
-  wire                          job_new = job_take && state_reg[s_job_tag] == TAG_IDLE;
-  integer                       tag;
+  localparam integer DESC_W = `PLS_DIE_W + `PLS_BLOCK_W + `PLS_PAGE_W + `PLS_CW_W + `PLS_CLASS_W;
+
+  wire job_take = s_job_valid && s_job_ready;
+  wire fin_take = s_fin_valid && s_fin_ready;
+  wire cpl_take = m_cpl_valid && m_cpl_ready;
+  wire new_take = m_new_valid && m_new_ready;
+  wire [DESC_W-1:0] job_desc = {s_job_die, s_job_block, s_job_page, s_job_cw, s_job_class};
+  wire [DESC_W-1:0] lookup_desc = {lookup_die, lookup_block, lookup_page, lookup_cw, lookup_class};
+  reg [`PLS_TAGS-1:0][1:0] state_reg;
+  reg [`PLS_TAGS-1:0][1:0] age_reg;  // cycles in the state, saturating
+  reg [`PLS_TAGS-1:0] new_due_reg;  // new-job event not yet taken
+  reg [`PLS_TAGS-1:0][DESC_W-1:0] desc_reg;
+  reg dup_due_reg;
+  reg [`PLS_TAG_W-1:0] dup_tag_reg;
+  reg lookup_due_reg;
+  reg [`PLS_TAG_W-1:0] lookup_tag_reg;
+  wire job_new = job_take && state_reg[s_job_tag] == TAG_IDLE;
+  integer tag;
 
   always @(posedge clk) begin
     dup_due_reg <= rst_n && job_take && state_reg[s_job_tag] != TAG_IDLE;
     dup_tag_reg <= s_job_tag;
+    lookup_due_reg <= rst_n
+        && (state_reg[lookup_tag] != TAG_IDLE || (job_new && s_job_tag == lookup_tag));
+    lookup_tag_reg <= lookup_tag;
 
     if (!rst_n) begin
       state_reg   <= {`PLS_TAGS{TAG_IDLE}};
@@ -135,6 +145,7 @@ module pls_job_tracker_formal (
         state_reg[s_job_tag]   <= TAG_ACTIVE;
         new_due_reg[s_job_tag] <= 1'b1;
         age_reg[s_job_tag]     <= 2'd1;
+        desc_reg[s_job_tag]    <= job_desc;
       end
       if (new_take) new_due_reg[m_new_tag] <= 1'b0;
       if (fin_take) begin
@@ -146,17 +157,33 @@ module pls_job_tracker_formal (
   end
 
   integer busy_tags;
+  integer finished_tags;
+  integer new_tags;
   reg     finished_waits;
   reg     new_waits;
+  reg     finished_young;  // every finished tag entered its state one cycle ago
+  reg     new_young;  // the same for every pending new-job event
+  reg     flags_match;
 
   always @* begin
     busy_tags      = 0;
+    finished_tags  = 0;
+    new_tags       = 0;
     finished_waits = 1'b0;
     new_waits      = 1'b0;
+    finished_young = 1'b1;
+    new_young      = 1'b1;
+    flags_match    = 1'b1;
     for (tag = 0; tag < `PLS_TAGS; tag = tag + 1) begin
       if (state_reg[tag] != TAG_IDLE) busy_tags = busy_tags + 1;
+      if (state_reg[tag] == TAG_FINISHED) finished_tags = finished_tags + 1;
+      if (new_due_reg[tag]) new_tags = new_tags + 1;
       if (state_reg[tag] == TAG_FINISHED && age_reg[tag] >= 2'd2) finished_waits = 1'b1;
       if (new_due_reg[tag] && age_reg[tag] >= 2'd2) new_waits = 1'b1;
+      if (state_reg[tag] == TAG_FINISHED && age_reg[tag] != 2'd1) finished_young = 1'b0;
+      if (new_due_reg[tag] && age_reg[tag] != 2'd1) new_young = 1'b0;
+      if (dut.active_reg[tag] != (state_reg[tag] != TAG_IDLE)) flags_match = 1'b0;
+      if (new_due_reg[tag] && state_reg[tag] != TAG_ACTIVE) flags_match = 1'b0;
     end
   end
 
@@ -165,6 +192,82 @@ module pls_job_tracker_formal (
   always @* begin
     if (rst_n && s_fin_valid) begin
       assume (state_reg[s_fin_tag] == TAG_ACTIVE && !new_due_reg[s_fin_tag]);
+    end
+  end
+
+  // QUEUE CONTENTS
+  // Both queues hold exactly the tags of their shadow set, each once. These invariants make the
+  // properties inductive.
+  localparam integer DEPTH = `PLS_TAGS;  // both queues at four tags
+  localparam integer NEW_TAG_LSB = `PLS_DIE_W + `PLS_CLASS_W;
+  localparam integer CPL_TAG_LSB = `PLS_STATUS_W + `PLS_STEP_W + `PLS_READS_W + `PLS_FLIPS_W;
+
+  reg [`PLS_TAG_W-1:0] new_entry[DEPTH+1];  // entry 0 is the output stage
+  reg [`PLS_TAG_W-1:0] cpl_entry[DEPTH+1];
+  reg new_queue_ok;
+  reg cpl_queue_ok;
+  integer entry;
+  integer other;
+
+  always @* begin
+    new_entry[0] = dut.u_new_fifo.fetched_reg ? dut.u_new_fifo.u_ram.g_flops.rd_data_reg[NEW_TAG_LSB+:`PLS_TAG_W]
+        : dut.u_new_fifo.hold_data_reg[NEW_TAG_LSB+:`PLS_TAG_W];
+    cpl_entry[0] = dut.u_cpl_fifo.fetched_reg ? dut.u_cpl_fifo.u_ram.g_flops.rd_data_reg[CPL_TAG_LSB+:`PLS_TAG_W]
+        : dut.u_cpl_fifo.hold_data_reg[CPL_TAG_LSB+:`PLS_TAG_W];
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      new_entry[entry+1] = dut.u_new_fifo.u_ram.g_flops.mem[
+          (dut.u_new_fifo.rd_ptr_reg + entry) % DEPTH][NEW_TAG_LSB+:`PLS_TAG_W];
+      cpl_entry[entry+1] = dut.u_cpl_fifo.u_ram.g_flops.mem[
+          (dut.u_cpl_fifo.rd_ptr_reg + entry) % DEPTH][CPL_TAG_LSB+:`PLS_TAG_W];
+    end
+
+    new_queue_ok = dut.u_new_fifo.count_reg == dut.u_new_fifo.ram_count_reg
+        + dut.u_new_fifo.out_valid_reg
+        && dut.u_new_fifo.wr_ptr_reg == (dut.u_new_fifo.rd_ptr_reg + dut.u_new_fifo.ram_count_reg) % DEPTH
+        && dut.u_new_fifo.count_reg == new_tags
+        && (!dut.u_new_fifo.fetched_reg || dut.u_new_fifo.out_valid_reg)
+        && (dut.u_new_fifo.out_valid_reg || new_young);
+    cpl_queue_ok = dut.u_cpl_fifo.count_reg == dut.u_cpl_fifo.ram_count_reg
+        + dut.u_cpl_fifo.out_valid_reg
+        && dut.u_cpl_fifo.wr_ptr_reg == (dut.u_cpl_fifo.rd_ptr_reg + dut.u_cpl_fifo.ram_count_reg) % DEPTH
+        && dut.u_cpl_fifo.count_reg == finished_tags
+        && (!dut.u_cpl_fifo.fetched_reg || dut.u_cpl_fifo.out_valid_reg)
+        && (dut.u_cpl_fifo.out_valid_reg || finished_young);
+
+    // entry e of the output stage and the RAM is live if it is held
+    for (entry = 0; entry <= DEPTH; entry = entry + 1) begin
+      if (entry == 0 ? dut.u_new_fifo.out_valid_reg : entry <= dut.u_new_fifo.ram_count_reg) begin
+        if (!new_due_reg[new_entry[entry]]) new_queue_ok = 1'b0;
+        for (other = entry + 1; other <= DEPTH; other = other + 1) begin
+          if (other <= dut.u_new_fifo.ram_count_reg && new_entry[other] == new_entry[entry]) begin
+            new_queue_ok = 1'b0;
+          end
+        end
+      end
+      if (entry == 0 ? dut.u_cpl_fifo.out_valid_reg : entry <= dut.u_cpl_fifo.ram_count_reg) begin
+        if (state_reg[cpl_entry[entry]] != TAG_FINISHED) cpl_queue_ok = 1'b0;
+        for (other = entry + 1; other <= DEPTH; other = other + 1) begin
+          if (other <= dut.u_cpl_fifo.ram_count_reg && cpl_entry[other] == cpl_entry[entry]) begin
+            cpl_queue_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // DESCRIPTOR STORE CONTENTS
+  reg store_ok;
+
+  always @* begin
+    store_ok = !dut.bypass_reg || dut.bypass_data_reg == desc_reg[lookup_tag_reg];
+    for (tag = 0; tag < `PLS_TAGS; tag = tag + 1) begin
+      if (state_reg[tag] != TAG_IDLE && dut.u_store.g_flops.mem[tag] != desc_reg[tag]) begin
+        store_ok = 1'b0;
+      end
+    end
+    if (lookup_due_reg && !dut.bypass_reg
+        && dut.u_store.g_flops.rd_data_reg != desc_reg[lookup_tag_reg]) begin
+      store_ok = 1'b0;
     end
   end
 
@@ -190,5 +293,22 @@ module pls_job_tracker_formal (
 
   a_active_count :
   assert property (@(posedge clk) !rst_n || active_jobs == busy_tags);
+
+  a_lookup :
+  assert property (@(posedge clk)
+      !(rst_n && lookup_due_reg) || lookup_desc == desc_reg[lookup_tag_reg]);
+
+  // STRENGTHENING INVARIANTS
+  a_flags_match :
+  assert property (@(posedge clk) !rst_n || flags_match);
+
+  a_new_queue :
+  assert property (@(posedge clk) !rst_n || new_queue_ok);
+
+  a_cpl_queue :
+  assert property (@(posedge clk) !rst_n || cpl_queue_ok);
+
+  a_store :
+  assert property (@(posedge clk) !rst_n || store_ok);
 
 endmodule

@@ -29,7 +29,10 @@ module pls_job_tracker_checker #(
     input wire [   `PLS_TAG_W-1:0] s_fin_tag,
     input wire                     err_dup_tag,
     input wire [   `PLS_TAG_W-1:0] err_dup_tag_value,
-    input wire [     `PLS_TAG_W:0] active_jobs
+    input wire [     `PLS_TAG_W:0] active_jobs,
+    input wire [    `PLS_TAGS-1:0] active_flags,
+    input wire [              2:0] new_queue_level,
+    input wire [     `PLS_TAG_W:0] cpl_queue_level
 );
 
   localparam [1:0] TAG_IDLE = 2'd0;
@@ -156,6 +159,33 @@ module pls_job_tracker_checker #(
   a_job_needs_enable :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && s_job_ready |-> cfg_enable);
 
+  // QUEUE LEVELS
+  // The formal proof needs these to close its induction. Each queue holds one entry per tag of
+  // its kind, so neither can overflow.
+  reg [`PLS_TAGS-1:0] busy_flags;
+  reg [ `PLS_TAG_W:0] finished_count;
+  reg [ `PLS_TAG_W:0] new_count;
+
+  always @* begin
+    busy_flags = '0;
+    finished_count = '0;
+    new_count = '0;
+    for (tag = 0; tag < `PLS_TAGS; tag = tag + 1) begin
+      busy_flags[tag] = tag_state[tag] != TAG_IDLE;
+      finished_count = finished_count + (tag_state[tag] == TAG_FINISHED);
+      new_count = new_count + new_due_reg[tag];
+    end
+  end
+
+  a_active_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) active_flags == busy_flags);
+
+  a_new_queue_level :
+  assert property (@(posedge clk) disable iff (!rst_n) new_queue_level == new_count);
+
+  a_cpl_queue_level :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_queue_level == finished_count);
+
   // HANDSHAKES
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |->
@@ -200,5 +230,8 @@ bind pls_job_tracker pls_job_tracker_checker u_checker (
     .s_fin_tag(s_fin_tag),
     .err_dup_tag(err_dup_tag),
     .err_dup_tag_value(err_dup_tag_value),
-    .active_jobs(active_jobs)
+    .active_jobs(active_jobs),
+    .active_flags(active_reg),
+    .new_queue_level(u_new_fifo.count_reg),
+    .cpl_queue_level(u_cpl_fifo.count_reg)
 );
