@@ -17,6 +17,7 @@ module pls_rebuild_checker (
     input wire                     s_mdone_valid,
     input wire                     s_mdone_ready,
     input wire [   `PLS_TAG_W-1:0] s_mdone_tag,
+    input wire [`PLS_STATUS_W-1:0] s_mdone_status,
     input wire                     m_rbdone_valid,
     input wire                     m_rbdone_ready,
     input wire [   `PLS_TAG_W-1:0] m_rbdone_tag,
@@ -154,6 +155,76 @@ module pls_rebuild_checker (
   a_ok_only_after_final :
   assert property (disable iff (!rst_n) end_push && end_status == `PLS_ST_OK |-> final_sent);
 
+  // PROGRESS
+  // A rebuild's report leaves within REPORT_BOUND cycles of its failed member or final-release
+  // result, counting cycles in which the report port is ready and no refusal is queued. The
+  // formal proof gives 3 at four tags. With 64 tags the done queue can be full at the end,
+  // which adds one cycle.
+  localparam integer REPORT_BOUND = 4;
+
+  wire refused = rbreq_take && !request_allowed;
+  wire member_ok = mdone_take && s_mdone_status == `PLS_ST_OK;
+  wire [`PLS_DIES-1:0] members_left = running_mask & ~(`PLS_DIES'(1) << running_die) & ~started;
+  logic next_member_due;
+  logic final_due;
+  logic ending;
+  logic [`PLS_TAG_W-1:0] ending_tag;
+  int wait_count;
+
+  always_ff @(posedge clk) begin
+    next_member_due <= rst_n && member_ok && members_left != '0;
+    final_due <= rst_n && member_ok && members_left == '0;
+    if (!rst_n) begin
+      ending <= 1'b0;
+      wait_count <= 0;
+    end else begin
+      if (rbdone_take && ending && m_rbdone_tag == ending_tag) begin
+        ending <= 1'b0;
+      end
+      if ((mdone_take && s_mdone_status != `PLS_ST_OK) || fdone_take) begin
+        ending <= 1'b1;
+        ending_tag <= running_tag;
+        wait_count <= 0;
+      end else if (ending && m_rbdone_ready && !refused) begin
+        wait_count <= wait_count + 1;
+      end
+    end
+  end
+
+  // A report is queued once per request, for a refusal at once and otherwise at the end.
+  logic [`PLS_TAGS-1:0] reported;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reported <= '0;
+    end else begin
+      if (rbdone_take) begin
+        reported[m_rbdone_tag] <= 1'b0;
+      end
+      if (refused) begin
+        reported[s_rbreq_tag] <= 1'b1;
+      end
+      if (end_push) begin
+        reported[running_tag] <= 1'b1;
+      end
+    end
+  end
+
+  a_report_queued :
+  assert property (disable iff (!rst_n) m_rbdone_valid |-> reported[m_rbdone_tag]);
+
+  a_end_not_reported :
+  assert property (disable iff (!rst_n) end_push |-> !reported[running_tag]);
+
+  a_next_member :
+  assert property (disable iff (!rst_n) next_member_due |-> m_mstart_valid);
+
+  a_final_release :
+  assert property (disable iff (!rst_n) final_due |-> m_frel_valid);
+
+  a_report_bound :
+  assert property (disable iff (!rst_n) ending |-> wait_count <= REPORT_BOUND);
+
   // HANDSHAKES
   a_quiet_in_reset :
   assert property (!rst_n |-> !s_rbreq_ready && !m_mstart_valid && !s_mdone_ready
@@ -199,6 +270,7 @@ bind pls_rebuild pls_rebuild_checker u_checker (
     .s_mdone_valid(s_mdone_valid),
     .s_mdone_ready(s_mdone_ready),
     .s_mdone_tag(s_mdone_tag),
+    .s_mdone_status(s_mdone_status),
     .m_rbdone_valid(m_rbdone_valid),
     .m_rbdone_ready(m_rbdone_ready),
     .m_rbdone_tag(m_rbdone_tag),
