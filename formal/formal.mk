@@ -12,6 +12,8 @@ FORMAL_PROOFS := \
   pls_fifo.depth4 \
   pls_job_tracker. \
   pls_rebuild. \
+  pls_release.cols2 \
+  pls_release.cols4 \
   pls_seq_fifo.depth2 \
   pls_seq_fifo.depth4 \
   pls_seq_slots. \

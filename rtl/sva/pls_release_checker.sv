@@ -39,7 +39,16 @@ module pls_release_checker #(
     input wire [           Z-1:0] m_data_tdata,
     input wire                    m_data_tlast,
     input wire [  `PLS_TAG_W-1:0] m_data_tid,
-    input wire [  `PLS_TAG_W-1:0] m_data_tuser
+    input wire [  `PLS_TAG_W-1:0] m_data_tuser,
+    input wire                    pass_take,
+    input wire [  `PLS_TAG_W-1:0] verdict_tag,
+    input wire                    verdict_member,
+    input wire                    out_bypass_end,
+    input wire                    out_bypass_push,
+    input wire [             1:0] out_bypass_count,
+    input wire                    out_decoded_open,
+    input wire                    out_decoded_head_member,
+    input wire [  `PLS_TAG_W-1:0] out_decoded_head_tag
 );
 
   localparam integer MAX_OPEN = 2;
@@ -199,6 +208,82 @@ module pls_release_checker #(
   a_accumulator_one_user :
   assert property (disable iff (!rst_n) !(acc_rd_en && acc_xor_en));
 
+  // RELEASE GATING
+  // A beat leaves only for a bypass release or a passed check whose report is not yet taken,
+  // never after its TLAST, and a failed check reports with no beat sent.
+  logic [`PLS_TAGS-1:0] released;
+  logic [`PLS_TAGS-1:0] beat_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      released  <= '0;
+      beat_seen <= '0;
+    end else begin
+      if (rdone_take) begin
+        released[m_rdone_tag]  <= 1'b0;
+        beat_seen[m_rdone_tag] <= 1'b0;
+      end
+      if (fdone_take) begin
+        released[final_tag]  <= 1'b0;
+        beat_seen[final_tag] <= 1'b0;
+      end
+      if (data_beat) begin
+        beat_seen[m_data_tid] <= 1'b1;
+      end
+      if (pass_take && !verdict_member) begin
+        released[verdict_tag] <= 1'b1;
+      end
+      if (rel_take && s_rel_bypass && !s_rel_member) begin
+        released[s_rel_tag] <= 1'b1;
+      end
+    end
+  end
+
+  a_beat_released :
+  assert property (disable iff (!rst_n) data_beat |-> released[m_data_tid]);
+
+  a_beat_not_after_last :
+  assert property (disable iff (!rst_n) data_beat |-> !sent[m_data_tid]);
+
+  a_fail_silent :
+  assert property (disable iff (!rst_n) m_rdone_valid && !m_rdone_pass |-> !beat_seen[m_rdone_tag]);
+
+  a_final_fail_silent :
+  assert property (disable iff (!rst_n) m_fdone_valid && !m_fdone_pass |-> !beat_seen[final_tag]);
+
+  // FAIRNESS
+  // From a bypass TLAST issued while a decoded packet is open and another bypass waits, the
+  // decoded TLAST leaves within FAIR_BOUND cycles in which data out and both done ports are
+  // ready. The formal proof gives the bound as four cycles per column plus eight.
+  localparam integer FAIR_BOUND = 4 * `PLS_INFO_COLS + 8;
+
+  wire fair_start = out_bypass_end && out_decoded_open
+      && (out_bypass_count == 2'd2 || out_bypass_push) && !out_decoded_head_member;
+  wire all_ready = m_data_tready && m_rdone_ready && m_fdone_ready;
+  logic fair;
+  logic [`PLS_TAG_W-1:0] fair_tag;
+  int fair_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fair <= 1'b0;
+      fair_wait <= 0;
+    end else if (fair_start && !fair) begin
+      fair <= 1'b1;
+      fair_tag <= out_decoded_head_tag;
+      fair_wait <= 0;
+    end else if (fair) begin
+      if (data_beat && m_data_tlast && m_data_tid == fair_tag) begin
+        fair <= 1'b0;
+      end else if (all_ready) begin
+        fair_wait <= fair_wait + 1;
+      end
+    end
+  end
+
+  a_fair_bound :
+  assert property (disable iff (!rst_n) fair |-> fair_wait <= FAIR_BOUND);
+
   a_fdone_valid_hold :
   assert property (disable iff (!rst_n) m_fdone_valid && !m_fdone_ready |=> m_fdone_valid
                    && $stable(
@@ -249,5 +334,14 @@ bind pls_release pls_release_checker #(
     .m_data_tdata(m_data_tdata),
     .m_data_tlast(m_data_tlast),
     .m_data_tid(m_data_tid),
-    .m_data_tuser(m_data_tuser)
+    .m_data_tuser(m_data_tuser),
+    .pass_take(pass_take),
+    .verdict_tag(verdict_tag),
+    .verdict_member(verdict_member),
+    .out_bypass_end(u_out.bypass_end),
+    .out_bypass_push(u_out.bypass_push),
+    .out_bypass_count(u_out.bypass_count_reg),
+    .out_decoded_open(u_out.decoded_open),
+    .out_decoded_head_member(u_out.decoded_head_member),
+    .out_decoded_head_tag(u_out.decoded_head_tag)
 );

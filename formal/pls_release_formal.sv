@@ -1,0 +1,561 @@
+// Release gating, member and fairness proof of the release checker at short packets.
+
+`include "pls_defs.vh"
+
+// Packets of INFO_COLS beats (members COLS) in place of 130 and 146 keep every counter small.
+// The task sets the size, and the rules do not depend on it.
+`undef PLS_TAG_W
+`define PLS_TAG_W 2
+`undef PLS_TAGS
+`define PLS_TAGS 4
+`undef PLS_INFO_COLS
+`define PLS_INFO_COLS `PLS_FORMAL_INFO_COLS
+`undef PLS_COLS
+`define PLS_COLS (`PLS_FORMAL_INFO_COLS + 2)
+`undef PLS_COL_W
+`define PLS_COL_W 4
+
+module pls_release_formal #(
+    parameter integer Z = 1,
+    parameter integer NUM_CORES = 1
+) (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   s_rel_valid,
+    input wire [ `PLS_TAG_W-1:0] s_rel_tag,
+    input wire                   s_rel_bypass,
+    input wire [`PLS_SLOT_W-1:0] s_rel_slot,
+    input wire [`PLS_CORE_W-1:0] s_rel_core,
+    input wire                   s_rel_half,
+    input wire                   s_rel_member,
+    input wire                   s_frel_valid,
+    input wire [ `PLS_TAG_W-1:0] s_frel_tag,
+    input wire                   m_fdone_ready,
+    input wire                   m_rdone_ready,
+    input wire [          Z-1:0] chk_raw_rd_data,
+    input wire [          Z-1:0] out_raw_rd_data,
+    input wire [Z*NUM_CORES-1:0] chk_hd_rd_data,
+    input wire [Z*NUM_CORES-1:0] out_hd_rd_data,
+    input wire [          Z-1:0] acc_rd_data,
+    input wire                   m_data_tready
+);
+
+  // Cycles from the fairness rule to the open decoded packet's TLAST, counting only cycles in
+  // which data out and both done ports are ready.
+  localparam integer FAIR_BOUND = 4 * `PLS_FORMAL_INFO_COLS + 8;
+
+  wire                    s_rel_ready;
+  wire                    s_frel_ready;
+  wire                    m_fdone_valid;
+  wire                    m_fdone_pass;
+  wire                    m_rdone_valid;
+  wire [  `PLS_TAG_W-1:0] m_rdone_tag;
+  wire                    m_rdone_pass;
+  wire [`PLS_FLIPS_W-1:0] m_rdone_flips;
+  wire                    hd_free_valid;
+  wire [ `PLS_CORE_W-1:0] hd_free_core;
+  wire                    hd_free_half;
+  wire                    chk_raw_rd_en;
+  wire [ `PLS_SLOT_W-1:0] chk_raw_rd_slot;
+  wire [  `PLS_COL_W-1:0] chk_raw_rd_col;
+  wire                    out_raw_rd_en;
+  wire [ `PLS_SLOT_W-1:0] out_raw_rd_slot;
+  wire [  `PLS_COL_W-1:0] out_raw_rd_col;
+  wire [   NUM_CORES-1:0] chk_hd_rd_en;
+  wire                    chk_hd_rd_half;
+  wire [  `PLS_COL_W-1:0] chk_hd_rd_col;
+  wire [   NUM_CORES-1:0] out_hd_rd_en;
+  wire                    out_hd_rd_half;
+  wire [  `PLS_COL_W-1:0] out_hd_rd_col;
+  wire                    acc_rd_en;
+  wire [  `PLS_COL_W-1:0] acc_rd_col;
+  wire                    acc_xor_en;
+  wire [  `PLS_COL_W-1:0] acc_xor_col;
+  wire [           Z-1:0] acc_xor_data;
+  wire                    m_data_tvalid;
+  wire [           Z-1:0] m_data_tdata;
+  wire                    m_data_tlast;
+  wire [  `PLS_TAG_W-1:0] m_data_tid;
+  wire [  `PLS_TAG_W-1:0] m_data_tuser;
+
+  pls_release #(
+      .Z(Z),
+      .NUM_CORES(NUM_CORES)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_rel_valid(s_rel_valid),
+      .s_rel_ready(s_rel_ready),
+      .s_rel_tag(s_rel_tag),
+      .s_rel_bypass(s_rel_bypass),
+      .s_rel_slot(s_rel_slot),
+      .s_rel_core(s_rel_core),
+      .s_rel_half(s_rel_half),
+      .s_rel_member(s_rel_member),
+      .s_frel_valid(s_frel_valid),
+      .s_frel_ready(s_frel_ready),
+      .s_frel_tag(s_frel_tag),
+      .m_fdone_valid(m_fdone_valid),
+      .m_fdone_ready(m_fdone_ready),
+      .m_fdone_pass(m_fdone_pass),
+      .m_rdone_valid(m_rdone_valid),
+      .m_rdone_ready(m_rdone_ready),
+      .m_rdone_tag(m_rdone_tag),
+      .m_rdone_pass(m_rdone_pass),
+      .m_rdone_flips(m_rdone_flips),
+      .hd_free_valid(hd_free_valid),
+      .hd_free_core(hd_free_core),
+      .hd_free_half(hd_free_half),
+      .chk_raw_rd_en(chk_raw_rd_en),
+      .chk_raw_rd_slot(chk_raw_rd_slot),
+      .chk_raw_rd_col(chk_raw_rd_col),
+      .chk_raw_rd_data(chk_raw_rd_data),
+      .out_raw_rd_en(out_raw_rd_en),
+      .out_raw_rd_slot(out_raw_rd_slot),
+      .out_raw_rd_col(out_raw_rd_col),
+      .out_raw_rd_data(out_raw_rd_data),
+      .chk_hd_rd_en(chk_hd_rd_en),
+      .chk_hd_rd_half(chk_hd_rd_half),
+      .chk_hd_rd_col(chk_hd_rd_col),
+      .chk_hd_rd_data(chk_hd_rd_data),
+      .out_hd_rd_en(out_hd_rd_en),
+      .out_hd_rd_half(out_hd_rd_half),
+      .out_hd_rd_col(out_hd_rd_col),
+      .out_hd_rd_data(out_hd_rd_data),
+      .acc_rd_en(acc_rd_en),
+      .acc_rd_col(acc_rd_col),
+      .acc_rd_data(acc_rd_data),
+      .acc_xor_en(acc_xor_en),
+      .acc_xor_col(acc_xor_col),
+      .acc_xor_data(acc_xor_data),
+      .m_data_tvalid(m_data_tvalid),
+      .m_data_tready(m_data_tready),
+      .m_data_tdata(m_data_tdata),
+      .m_data_tlast(m_data_tlast),
+      .m_data_tid(m_data_tid),
+      .m_data_tuser(m_data_tuser)
+  );
+
+  // RESET AT START
+  reg started_reg = 1'b0;
+  always @(posedge clk) begin
+    started_reg <= 1'b1;
+  end
+
+  always @* begin
+    if (!started_reg) assume (!rst_n);
+  end
+
+  // SHADOW RELEASES
+  wire                  rel_take = s_rel_valid && s_rel_ready;
+  wire                  frel_take = s_frel_valid && s_frel_ready;
+  wire                  rdone_take = m_rdone_valid && m_rdone_ready;
+  wire                  fdone_take = m_fdone_valid && m_fdone_ready;
+  wire                  data_beat = m_data_tvalid && m_data_tready;
+  wire                  pass_take = dut.verdict_valid && dut.verdict_ready && dut.verdict_pass;
+
+  reg  [ `PLS_TAGS-1:0] busy_reg;  // request taken, its report not yet taken
+  reg  [ `PLS_TAGS-1:0] released_reg;  // bypass taken or check passed, report not yet taken
+  reg  [ `PLS_TAGS-1:0] member_reg;
+  reg  [ `PLS_TAGS-1:0] beat_sent_reg;  // a beat of the release was sent
+  reg  [ `PLS_TAGS-1:0] last_sent_reg;
+  reg                   final_open_reg;
+  reg  [`PLS_TAG_W-1:0] final_tag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg <= {`PLS_TAGS{1'b0}};
+      released_reg <= {`PLS_TAGS{1'b0}};
+      member_reg <= {`PLS_TAGS{1'b0}};
+      beat_sent_reg <= {`PLS_TAGS{1'b0}};
+      last_sent_reg <= {`PLS_TAGS{1'b0}};
+      final_open_reg <= 1'b0;
+    end else begin
+      if (rdone_take) begin
+        busy_reg[m_rdone_tag] <= 1'b0;
+        released_reg[m_rdone_tag] <= 1'b0;
+        member_reg[m_rdone_tag] <= 1'b0;
+        beat_sent_reg[m_rdone_tag] <= 1'b0;
+        last_sent_reg[m_rdone_tag] <= 1'b0;
+      end
+      if (fdone_take) begin
+        busy_reg[final_tag_reg] <= 1'b0;
+        released_reg[final_tag_reg] <= 1'b0;
+        beat_sent_reg[final_tag_reg] <= 1'b0;
+        last_sent_reg[final_tag_reg] <= 1'b0;
+        final_open_reg <= 1'b0;
+      end
+      if (data_beat) begin
+        beat_sent_reg[m_data_tid] <= 1'b1;
+        if (m_data_tlast) last_sent_reg[m_data_tid] <= 1'b1;
+      end
+      if (pass_take && !dut.verdict_member) released_reg[dut.verdict_tag] <= 1'b1;
+      if (rel_take) begin
+        busy_reg[s_rel_tag]   <= 1'b1;
+        member_reg[s_rel_tag] <= s_rel_member;
+        if (s_rel_bypass && !s_rel_member) released_reg[s_rel_tag] <= 1'b1;
+      end
+      if (frel_take) begin
+        busy_reg[s_frel_tag] <= 1'b1;
+        final_open_reg <= 1'b1;
+        final_tag_reg <= s_frel_tag;
+      end
+    end
+  end
+
+  // SEQUENCER AND REBUILD RULES
+  // One release per tag at a time, members one at a time, one final release at a time, and
+  // decodes only on built cores.
+  always @* begin
+    if (rst_n && s_rel_valid) begin
+      assume (!busy_reg[s_rel_tag] && s_rel_core < NUM_CORES);
+      assume (!s_rel_member || member_reg == {`PLS_TAGS{1'b0}});
+    end
+    if (rst_n && s_frel_valid) assume (!busy_reg[s_frel_tag] && !final_open_reg);
+    if (rst_n && s_rel_valid && s_frel_valid) assume (s_rel_tag != s_frel_tag);
+  end
+
+  // FAIRNESS
+  // The rule applies at a bypass TLAST issued while a decoded packet is open and another bypass
+  // packet waits.
+  wire fair_start = dut.u_out.bypass_end && dut.u_out.decoded_open
+      && (dut.u_out.bypass_count_reg == 2'd2 || dut.u_out.bypass_push)
+      && !dut.u_out.decoded_head_member;
+  wire all_ready = m_data_tready && m_rdone_ready && m_fdone_ready;
+  reg fair_reg;
+  reg [`PLS_TAG_W-1:0] fair_tag_reg;
+  reg [7:0] fair_wait_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fair_reg <= 1'b0;
+    end else if (fair_start && !fair_reg) begin
+      fair_reg <= 1'b1;
+      fair_tag_reg <= dut.u_out.decoded_head_tag;
+      fair_wait_reg <= 8'd0;
+    end else if (fair_reg) begin
+      if (data_beat && m_data_tlast && m_data_tid == fair_tag_reg) begin
+        fair_reg <= 1'b0;
+      end else if (all_ready && fair_wait_reg != 8'hFF) begin
+        fair_wait_reg <= fair_wait_reg + 1'b1;
+      end
+    end
+  end
+
+  // PROPERTIES
+  // A beat leaves only for a bypass release or a passed check, never for a stripe member.
+  a_beat_released :
+  assert property (@(posedge clk) !(rst_n && data_beat) || released_reg[m_data_tid]);
+
+  a_beat_not_after_last :
+  assert property (@(posedge clk) !(rst_n && data_beat) || !last_sent_reg[m_data_tid]);
+
+  a_beat_not_member :
+  assert property (@(posedge clk) !(rst_n && data_beat) || !member_reg[m_data_tid]);
+
+  // A failed check reports with no beat sent, and a pass is reported after the TLAST.
+  a_fail_silent :
+  assert property (@(posedge clk)
+      !(rst_n && m_rdone_valid && !m_rdone_pass) || !beat_sent_reg[m_rdone_tag]);
+
+  a_pass_after_last :
+  assert property (@(posedge clk)
+      !(rst_n && m_rdone_valid && m_rdone_pass && !member_reg[m_rdone_tag])
+      || last_sent_reg[m_rdone_tag]);
+
+  a_member_no_beat :
+  assert property (@(posedge clk)
+      !(rst_n && m_rdone_valid && member_reg[m_rdone_tag]) || !beat_sent_reg[m_rdone_tag]);
+
+  a_final_fail_silent :
+  assert property (@(posedge clk)
+      !(rst_n && m_fdone_valid && !m_fdone_pass) || !beat_sent_reg[final_tag_reg]);
+
+  a_final_pass_after_last :
+  assert property (@(posedge clk)
+      !(rst_n && m_fdone_valid && m_fdone_pass) || last_sent_reg[final_tag_reg]);
+
+  // The open decoded packet ends within the bound once the fairness rule applies.
+  a_fair_bound :
+  assert property (@(posedge clk) !(rst_n && fair_reg) || fair_wait_reg <= FAIR_BOUND);
+
+
+  // STRENGTHENING INVARIANTS
+  // Every request, verdict, queue entry, read in flight and beat in the FIFO belongs to a busy
+  // tag and agrees with the shadow. A tag has one holder outside the open packet's beats.
+  localparam integer CHECK_W = `PLS_TAG_W + `PLS_CORE_W + 3;
+  localparam integer BYPASS_W = `PLS_TAG_W + `PLS_SLOT_W + 1;
+  localparam integer DECODED_W = `PLS_TAG_W + `PLS_CORE_W + 3 + `PLS_FLIPS_W;
+  localparam integer CTX_W = `PLS_TAG_W + 1 + `PLS_CORE_W + 3 + `PLS_FLIPS_W;
+  localparam integer BEAT_CTX_W = CTX_W - 1;
+  localparam integer BEAT_W = Z + 1 + BEAT_CTX_W;
+  localparam integer HOLDERS = 9;  // check queue 2, verdict, bypass 2, decoded 2, reports 2
+
+  reg                      holder_live   [HOLDERS];
+  reg     [`PLS_TAG_W-1:0] holder_tag    [HOLDERS];
+  reg                      read_live     [      2];
+  reg     [`PLS_TAG_W-1:0] read_tag      [      2];
+  reg                      read_member   [      2];
+  reg                      read_final    [      2];
+  reg                      read_last     [      2];
+  reg                      beat_live     [      4];
+  reg     [`PLS_TAG_W-1:0] beat_tag      [      4];
+  reg                      beat_final    [      4];
+  reg                      beat_last     [      4];
+  reg     [    BEAT_W-1:0] beat_entry;
+  reg     [   CHECK_W-1:0] check_entry;
+  reg     [  BYPASS_W-1:0] bypass_entry;
+  reg     [ DECODED_W-1:0] decoded_entry;
+  reg     [     CTX_W-1:0] read_ctx;
+  reg                      release_ok;
+  reg                      ok_check;
+  reg                      ok_bypass;
+  reg                      ok_decoded;
+  reg                      ok_reports;
+  reg                      ok_holders;
+  reg                      ok_reads;
+  reg                      ok_beats;
+  reg                      ok_flight;
+  reg                      ok_fair;
+
+  integer                  item;
+  integer                  other;
+
+  function automatic final_of(input [`PLS_TAG_W-1:0] value);
+    final_of = final_open_reg && final_tag_reg == value;
+  endfunction
+
+  always @* begin
+    ok_check = 1'b1;
+    ok_bypass = 1'b1;
+    ok_decoded = 1'b1;
+    ok_reports = 1'b1;
+    ok_holders = 1'b1;
+    ok_reads = 1'b1;
+    ok_beats = 1'b1;
+    ok_flight = 1'b1;
+    release_ok = dut.u_check.count_reg <= 2'd2 && dut.u_out.bypass_count_reg <= 2'd2
+        && dut.u_out.decoded_count_reg <= 2'd2 && dut.u_out.fifo_count_reg <= 3'd4
+        && dut.u_out.fifo_tail_reg == dut.u_out.fifo_head_reg + dut.u_out.fifo_count_reg[1:0]
+        && dut.u_out.fifo_count_reg + (read_live[0] && !read_member[0]) + (read_live[1] && !read_member[1]) <= 4;
+
+    // shadow
+    if (((released_reg | member_reg | beat_sent_reg | last_sent_reg) & ~busy_reg) != 0
+        || (last_sent_reg & ~beat_sent_reg) != 0 || (member_reg & released_reg) != 0
+        || (beat_sent_reg & ~released_reg) != 0
+        || (member_reg & (member_reg - 1'b1)) != 0
+        || (final_open_reg && (!busy_reg[final_tag_reg] || member_reg[final_tag_reg]))) begin
+      release_ok = 1'b0;
+    end
+
+    // check queue and verdict
+    for (item = 0; item < 3; item = item + 1) begin
+      check_entry = item == 2 ? dut.u_check.held_ctx_reg : dut.u_check.queue_reg[item*CHECK_W+:CHECK_W];
+      holder_live[item] = item == 2 ? dut.u_check.held_reg : item < dut.u_check.count_reg;
+      holder_tag[item] = check_entry[`PLS_CORE_W+3+:`PLS_TAG_W];
+      if (holder_live[item]) begin
+        if (!busy_reg[holder_tag[item]] || released_reg[holder_tag[item]]
+            || beat_sent_reg[holder_tag[item]] || member_reg[holder_tag[item]] != check_entry[1]
+            || check_entry[0] != final_of(
+                holder_tag[item]
+            )) begin
+          ok_check = 1'b0;
+        end
+      end
+    end
+
+    // bypass queue
+    for (item = 0; item < 2; item = item + 1) begin
+      bypass_entry = dut.u_out.bypass_queue_reg[item*BYPASS_W+:BYPASS_W];
+      holder_live[3+item] = item < dut.u_out.bypass_count_reg;
+      holder_tag[3+item] = bypass_entry[`PLS_SLOT_W+1+:`PLS_TAG_W];
+      if (holder_live[3+item]) begin
+        if (!busy_reg[holder_tag[3+item]] || member_reg[holder_tag[3+item]] != bypass_entry[0]
+            || (!bypass_entry[0] && !released_reg[holder_tag[3+item]])
+            || last_sent_reg[holder_tag[3+item]] || final_of(
+                holder_tag[3+item]
+            ) || (item == 1 && beat_sent_reg[holder_tag[3+item]])) begin
+          ok_bypass = 1'b0;
+        end
+      end
+    end
+    if (dut.u_out.bypass_col_reg != 0 && dut.u_out.bypass_count_reg == 2'd0) ok_bypass = 1'b0;
+    if (dut.u_out.bypass_col_reg > (dut.u_out.bypass_head_member ? `PLS_COLS - 1 : `PLS_INFO_COLS - 1)) begin
+      ok_bypass = 1'b0;
+    end
+
+    // decoded queue
+    for (item = 0; item < 2; item = item + 1) begin
+      decoded_entry = dut.u_out.decoded_queue_reg[item*DECODED_W+:DECODED_W];
+      holder_live[5+item] = item < dut.u_out.decoded_count_reg;
+      holder_tag[5+item] = decoded_entry[`PLS_CORE_W+3+`PLS_FLIPS_W+:`PLS_TAG_W];
+      if (holder_live[5+item]) begin
+        if (!busy_reg[holder_tag[5+item]]
+            || member_reg[holder_tag[5+item]] != decoded_entry[1+`PLS_FLIPS_W]
+            || (!decoded_entry[1+`PLS_FLIPS_W] && !released_reg[holder_tag[5+item]])
+            || last_sent_reg[holder_tag[5+item]]
+            || decoded_entry[`PLS_FLIPS_W] != final_of(
+                holder_tag[5+item]
+            ) || (item == 1 && beat_sent_reg[holder_tag[5+item]])) begin
+          ok_decoded = 1'b0;
+        end
+      end
+    end
+    if (dut.u_out.decoded_col_reg != 0 && dut.u_out.decoded_count_reg == 2'd0) ok_decoded = 1'b0;
+    if (dut.u_out.decoded_col_reg > (dut.u_out.decoded_head_member ? `PLS_COLS - 1 : `PLS_INFO_COLS - 1)) begin
+      ok_decoded = 1'b0;
+    end
+
+    // reports
+    holder_live[7] = dut.u_out.member_done_valid_reg;
+    holder_tag[7]  = dut.u_out.member_done_tag_reg;
+    if (holder_live[7] && (!busy_reg[holder_tag[7]] || !member_reg[holder_tag[7]]
+        || beat_sent_reg[holder_tag[7]])) begin
+      ok_reports = 1'b0;
+    end
+    holder_live[8] = dut.rdone_valid_reg;
+    holder_tag[8]  = dut.rdone_tag_reg;
+    if (holder_live[8]) begin
+      if (!busy_reg[holder_tag[8]] || final_of(holder_tag[8])) ok_reports = 1'b0;
+      if (member_reg[holder_tag[8]] && beat_sent_reg[holder_tag[8]]) begin
+        ok_reports = 1'b0;
+      end
+      if (!member_reg[holder_tag[8]] && dut.rdone_pass_reg && !last_sent_reg[holder_tag[8]]) begin
+        ok_reports = 1'b0;
+      end
+      if (!dut.rdone_pass_reg && beat_sent_reg[holder_tag[8]]) ok_reports = 1'b0;
+    end
+    if (dut.fdone_valid_reg) begin
+      if (!final_open_reg || !busy_reg[final_tag_reg]) ok_reports = 1'b0;
+      if (dut.fdone_pass_reg && !last_sent_reg[final_tag_reg]) ok_reports = 1'b0;
+      if (!dut.fdone_pass_reg && beat_sent_reg[final_tag_reg]) ok_reports = 1'b0;
+    end
+
+    // one holder per tag
+    for (item = 0; item < HOLDERS; item = item + 1) begin
+      for (other = item + 1; other < HOLDERS; other = other + 1) begin
+        if (holder_live[item] && holder_live[other] && holder_tag[item] == holder_tag[other]) begin
+          ok_holders = 1'b0;
+        end
+      end
+      if (holder_live[item] && dut.fdone_valid_reg && holder_tag[item] == final_tag_reg) begin
+        ok_holders = 1'b0;
+      end
+    end
+
+    // reads in flight, older first
+    for (item = 0; item < 2; item = item + 1) begin
+      read_ctx = dut.u_out.read_ctx_reg[(1-item)*CTX_W+:CTX_W];
+      read_live[item] = dut.u_out.read_valid_reg[1-item];
+      read_tag[item] = read_ctx[`PLS_CORE_W+4+`PLS_FLIPS_W+:`PLS_TAG_W];
+      read_member[item] = read_ctx[1+`PLS_FLIPS_W];
+      read_final[item] = read_ctx[`PLS_FLIPS_W];
+      read_last[item] = dut.u_out.read_last_reg[1-item];
+      if (read_live[item]) begin
+        if (!busy_reg[read_tag[item]] || member_reg[read_tag[item]] != read_member[item]
+            || (!read_member[item] && !released_reg[read_tag[item]])
+            || last_sent_reg[read_tag[item]] || read_final[item] != final_of(
+                read_tag[item]
+            )) begin
+          ok_reads = 1'b0;
+        end
+      end
+    end
+
+    // beats in the FIFO, oldest first
+    for (item = 0; item < 4; item = item + 1) begin
+      beat_entry = dut.u_out.fifo_reg[((dut.u_out.fifo_head_reg+item)%4)*BEAT_W+:BEAT_W];
+      beat_live[item] = item < dut.u_out.fifo_count_reg;
+      beat_tag[item] = beat_entry[`PLS_CORE_W+3+`PLS_FLIPS_W+:`PLS_TAG_W];
+      beat_final[item] = beat_entry[`PLS_FLIPS_W];
+      beat_last[item] = beat_entry[BEAT_CTX_W];
+      if (beat_live[item]) begin
+        if (!busy_reg[beat_tag[item]] || !released_reg[beat_tag[item]]
+            || member_reg[beat_tag[item]] || last_sent_reg[beat_tag[item]]
+            || beat_final[item] != final_of(
+                beat_tag[item]
+            )) begin
+          ok_beats = 1'b0;
+        end
+      end
+    end
+
+    // Beats of a tag in the FIFO and in flight belong to the open packet at the queue head,
+    // and none follows a last beat.
+    for (item = 0; item < 6; item = item + 1) begin
+      if (item < 4 ? beat_live[item] : read_live[item-4]) begin
+        for (other = 0; other < HOLDERS; other = other + 1) begin
+          if (holder_live[other] && holder_tag[other] == (item < 4 ? beat_tag[item] : read_tag[item-4])
+              && !(other == 3 && dut.u_out.bypass_col_reg != 0)
+              && !(other == 5 && dut.u_out.decoded_col_reg != 0)) begin
+            ok_flight = 1'b0;
+          end
+        end
+        if (dut.fdone_valid_reg && final_tag_reg == (item < 4 ? beat_tag[item] : read_tag[item-4])) begin
+          ok_flight = 1'b0;
+        end
+        if (item < 4 ? beat_last[item] : read_last[item-4]) begin
+          for (other = item + 1; other < 6; other = other + 1) begin
+            if ((other < 4 ? beat_live[other] && beat_tag[other] == beat_tag[item]
+                : read_live[other-4] && read_tag[other-4] == (item < 4 ? beat_tag[item] : read_tag[item-4]))) begin
+              ok_flight = 1'b0;
+            end
+          end
+          for (other = 0; other < HOLDERS; other = other + 1) begin
+            if (holder_live[other] && holder_tag[other] == (item < 4 ? beat_tag[item] : read_tag[item-4])) begin
+              ok_flight = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+
+  // FAIRNESS INVARIANT
+  // Work left before the open decoded packet's TLAST leaves: four per column still to issue,
+  // three and two for reads in flight, one per beat in the FIFO up to that TLAST, and one per
+  // TLAST that may wait a cycle for its done register. Every counted cycle takes one off.
+  reg       fair_issuing;
+  reg       fair_found;
+  reg [9:0] fair_work;
+  reg       fair_ok;
+  reg       head_blocked;
+
+  always @* begin
+    fair_issuing = dut.u_out.decoded_count_reg != 2'd0 && dut.u_out.decoded_head_tag == fair_tag_reg
+        && !dut.u_out.decoded_head_member;
+    ok_fair = 1'b1;
+    fair_found = 1'b0;
+    fair_work = 10'd0;
+    fair_ok = 1'b1;
+    head_blocked = beat_live[0] && beat_last[0]
+        && (beat_final[0] ? dut.fdone_valid_reg : dut.rdone_valid_reg);
+    if (fair_issuing) begin
+      fair_work = 10'd4 * (`PLS_INFO_COLS - dut.u_out.decoded_col_reg) + 10'd1;
+      if (!dut.u_out.finish_decoded_reg || dut.u_out.decoded_col_reg == 0) fair_ok = 1'b0;
+    end
+    for (item = 0; item < 6; item = item + 1) begin
+      if (!fair_found && (item < 4 ? beat_live[item] : read_live[item-4])) begin
+        fair_work = fair_work + (item < 4 ? 10'd1 : item == 4 ? 10'd2 : 10'd3);
+        if (item < 4 ? beat_last[item] : read_last[item-4]) begin
+          if (item != 0 || head_blocked) fair_work = fair_work + 10'd1;
+        end
+        if ((item < 4 ? beat_last[item] && beat_tag[item] == fair_tag_reg
+            : read_last[item-4] && read_tag[item-4] == fair_tag_reg && !read_member[item-4])) begin
+          fair_found = 1'b1;
+        end
+      end
+    end
+    if (fair_issuing == fair_found) fair_ok = 1'b0;
+    if (fair_reg && (!fair_ok || fair_wait_reg + fair_work > FAIR_BOUND)) ok_fair = 1'b0;
+  end
+
+  a_release_state :
+  assert property (@(posedge clk) !rst_n || (release_ok && ok_check && ok_bypass && ok_decoded
+      && ok_reports && ok_holders && ok_reads && ok_beats && ok_flight));
+
+  a_fair_state :
+  assert property (@(posedge clk) !rst_n || ok_fair);
+
+endmodule
