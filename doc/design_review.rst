@@ -140,7 +140,7 @@ Findings
      - major
      - At a bypass TLAST with another bypass waiting, the open decoded packet is finished
        first.
-     - release_fairness, top_output_packets
+     - release_fairness, top_output_packets, make formal (pls_release, the fairness bound)
    * - R2-5
      - Interleaved output packets carry the tag only in TUSER, which breaks AXI4-Stream packet
        framing.

@@ -592,20 +592,40 @@ Formal proofs
 -------------
 
 ``make formal`` runs every proof in ``formal/`` with SymbiYosys and fails unless each one ends
-with PASS within ten minutes (``FORMAL_TIME_LIMIT``). A harness instantiates the unchanged RTL,
-holds reset in the first cycle and lets it assert again in any later cycle, constrains the inputs
-by the rules that the neighbouring units keep, and follows the unit with a shadow model of its
-own. Every proof is unbounded. Most are found by property-directed reachability (abc pdr).
-Four of the five dispatch proofs are by k-induction (smtbmc with yices) of length 6, with
-helper properties on the queue's registers that make the invariant inductive, and the helpers
-are proved like the others. Each property, the helpers aside, is also a concurrent assertion
-in the unit's bound checker, where the simulation tests run it. The properties of the read-ID
-and ownership proofs are in the sequencer's checker.
+with PASS within ten minutes (``FORMAL_TIME_LIMIT``). A time-out, an UNKNOWN or an ERROR fails
+the target. CI runs the same set (``make formal-ci`` is another name for it), and a new proof
+is one more word in ``FORMAL_PROOFS`` of ``formal/formal.mk``. A harness instantiates the
+unchanged RTL, holds reset in the first cycle and lets it assert again in any later cycle,
+constrains the inputs by the rules that the neighbouring units keep, and follows the unit with
+a shadow model of its own. Each property is also a concurrent assertion in the unit's bound
+checker, where the simulation tests run it. The properties of the read-ID and ownership proofs
+are in the sequencer's checker.
 
-The job tracker and the wait queues take their sizes from ``pls_defs.vh``. Their harnesses
-redefine ``PLS_TAG_W`` to 2 and ``PLS_TAGS`` to 4, which gives four tags and a completion queue
-and job wait queue of four entries. The slot allocator is proved at its full size of eight slots
-and two soft-plane sets. The queues are proved with 2-bit data at the depths listed.
+Every proof is unbounded. The queues, the slot allocator and the wait queues are proved by
+property-directed reachability (abc pdr), and so are the read-ID table, the ownership proof and
+the dispatch result proof. The job tracker, the rebuild control, the release checker and four
+of the five dispatch proofs are proved by k-induction (smtbmc). Their harnesses add strengthening
+invariants that read the unit's queues and registers through hierarchical names and tie them to
+the shadow model, for example that a queue holds exactly the tags of one shadow state, each
+once. The invariants are asserted and proved with the properties. The depth given for these
+proofs is the induction length, and the base case checks the same number of cycles from reset.
+The invariants name the internal layout of the queues, so the checkers repeat only the job
+tracker's queue levels and active flags of them. Every property listed below is in a checker.
+
+The harnesses redefine sizes from ``pls_defs.vh``:
+
+* The job tracker, the wait queues and the rebuild control run with ``PLS_TAG_W`` = 2, which
+  gives four tags and queues of four entries. The rebuild control also runs with four dies, so
+  a stripe has up to three members.
+* The release checker runs with four tags, Z = 1, one core and packets of ``PLS_INFO_COLS`` = 2
+  or 4 beats (members 4 or 6 beats) in place of 130 and 146. Its check engine is replaced by an
+  abstract one (``formal/pls_release_abstract_check.v``) that takes requests in order into a
+  queue of two, may refuse a request in any cycle, and gives each request one verdict in order
+  after a free delay with a free pass bit. The syndrome and CRC arithmetic is therefore not
+  part of the proof, which proves the gating on the control: whatever the check decides, only
+  a passed verdict or a bypass release lets a beat out.
+* The slot allocator is proved at its full size of eight slots and two soft-plane sets. The
+  queues are proved with 2-bit data at the depths listed.
 
 Dispatch is proved with two cores, so core 1 is the reserved core, and with its built queue of
 eight entries and eight slots. Its harness redefines ``PLS_TAG_W`` to 2. Two tags and one slot
@@ -635,11 +655,12 @@ The properties in detail:
   or more cycles earlier, a grant is offered.
 * ``pls_job_tracker``. ``s_fin_ready`` is high whenever a finish is offered. Every completion
   carries a tag that is finished, and its handshake makes the tag idle, so an accepted job
-  completes once. ``err_dup_tag`` is set in the cycle after a descriptor exactly when that
-  descriptor's tag was active, with its tag in ``err_dup_tag_value``. ``active_jobs`` counts the
-  tags between acceptance and completion. Each accepted job gives one new-job event, and a
-  pending new-job event or completion is valid on its port from the second cycle after it was
-  queued.
+  completes exactly once and its tag can then be reused. ``err_dup_tag`` is set in the cycle
+  after a descriptor exactly when that descriptor's tag was active, with its tag in
+  ``err_dup_tag_value``. ``active_jobs`` counts the tags between acceptance and completion.
+  Each accepted job gives one new-job event, and a pending new-job event or completion is valid
+  on its port from the second cycle after it was queued. A descriptor lookup of an active tag,
+  or of the tag written in the same cycle, returns that job's descriptor in the next cycle.
 * ``pls_dispatch`` (five proofs). Queue: a tracked request waiting for a core is held exactly
   once, in the queue below its count or in the output stage, with the slot, soft and set
   fields it was queued with, and a request given to a core was waiting, so no decode is lost,
@@ -664,6 +685,28 @@ The properties in detail:
   holds it, so a slot belongs to one job at a time. A packet is accepted only into a slot that
   its own job holds (a hard packet into the slot it takes in that cycle), and a soft packet
   only into the held set that is paired with that slot, so a set belongs to one read.
+* ``pls_rebuild``. A request is popped only while queued, a rebuild ends only while running,
+  and a report is offered only for a tag whose report is queued, so every accepted request,
+  refused or run, ends with exactly one report. One rebuild runs at a time. A member result
+  with members left offers the next member start in the following cycle, and the last member's
+  result offers the final release in the following cycle. The report of a rebuild leaves
+  within 3 cycles of its failed member result or its final-release result, counting only
+  cycles in which ``m_rbdone_ready`` is high and no refused request is accepted.
+* ``pls_release``. A data-out beat leaves only for a tag with an accepted bypass release or a
+  passed verdict whose report has not been taken, never after that tag's TLAST, and never for
+  a stripe member. A failed verdict, of a decoded codeword or of a rebuilt one, is reported with
+  no beat of its tag sent. A passed report comes after the TLAST. A member report comes with no
+  beat sent. Fairness: from a bypass TLAST issued while a decoded packet is open and another
+  bypass packet waits, the decoded packet's TLAST leaves data-out within 4 x ``PLS_INFO_COLS``
+  + 8 cycles, counting only cycles in which ``m_data_tready``, ``m_rdone_ready`` and
+  ``m_fdone_ready`` are all high. At 130 columns that is 528 cycles.
+
+The fairness bound comes from the proof's measure of the work left (four cycles per column
+still to issue, a few for the reads and beats ahead), so it is loose. In release_fairness and
+release_mixed the checker's assertion still passes with the bound set to 120 counted cycles,
+and fails at 50. The bounds of the checkers at full size are 528 for the fairness rule and 4
+for the rebuild report, which is one more than the proof gives at four tags, because with 64
+tags the done queue can be full when a rebuild ends. That value is checked by simulation only.
 
 The input rules that the harnesses assume:
 
@@ -689,54 +732,82 @@ The input rules that the harnesses assume:
   decision that issues the job's soft read. A job releases only its own slot, and only once its
   read expects no packets or together with that read's abandon. The result of an ended read
   gives back the slot of its packet. A slot has at most six packets in flight.
+* ``pls_rebuild``. A tag is requested only while it has no request or report outstanding, a
+  member result comes only for the member started last and carries the running tag, and a
+  final-release result comes only after the final release.
+* ``pls_release``. A tag is released only while it has no release or report outstanding, a
+  member is released only while no other member is open, a final release only while none is
+  open and never for the tag of a release offered in the same cycle, and decodes name built
+  cores only.
 
-The run times below were measured by ``make formal`` on this machine while other jobs shared
-it. The proofs run four at a time. The times of the two long proofs vary from run to run, and
-the range seen is given. The whole target took between 2 min 40 s and 6 min 8 s when it passed.
-In one of four runs of the job tracker proof without the lookup property, abc pdr gave no result
-within ten minutes and the target failed, so ``make formal`` does not pass reliably yet. CI
-therefore runs ``make formal-ci``, which is every proof but the job tracker's, and the job
-tracker's properties run in CI only as simulation assertions.
+The run times below were measured by the ``make formal`` targets of each proof on this machine
+while other jobs shared it, so they vary with the load. k is the induction length.
 
-===================== =================== =================== ================== =====================
-Proof                 Unit                Size                Engine             Run time
-===================== =================== =================== ================== =====================
-pls_fifo_depth3       ``pls_fifo``        depth 3, 2-bit data abc pdr            2 s
-pls_fifo_depth4       ``pls_fifo``        depth 4, 2-bit data abc pdr            3 s
-pls_seq_fifo_depth2   ``pls_seq_fifo``    depth 2, 2-bit data abc pdr            1 s
-pls_seq_fifo_depth4   ``pls_seq_fifo``    depth 4, 2-bit data abc pdr            2 s
-pls_seq_slots         ``pls_seq_slots``   8 slots, 2 sets     abc pdr            3 s
-pls_seq_wait          ``pls_seq_wait``    4 tags              abc pdr            59 to 160 s
-pls_seq_rid           ``pls_seq_rid``     2 tags              abc pdr            15 to 74 s
-pls_seq_owner         read IDs and slots  2 tags, 8 slots     abc pdr            16 to 81 s
-pls_dispatch_queue    ``pls_dispatch``    2 cores, 4 tags     smtbmc yices, k 6  4 to 28 s
-pls_dispatch_order    ``pls_dispatch``    2 cores, 4 tags     smtbmc yices, k 6  12 to 47 s
-pls_dispatch_progress ``pls_dispatch``    2 cores, 4 tags     smtbmc yices, k 6  2 to 12 s
-pls_dispatch_slot     ``pls_dispatch``    2 cores, 4 tags     smtbmc yices, k 6  2 to 18 s
-pls_dispatch_result   ``pls_dispatch``    2 cores, 4 tags     abc pdr            2 to 10 s
-pls_job_tracker       ``pls_job_tracker`` 4 tags              abc pdr            100 to 368 s, or none
-===================== =================== =================== ================== =====================
+=================== =================== ================== ============ ========= ===========
+Proof               Unit                Size               Kind         Engine    Run time
+=================== =================== ================== ============ ========= ===========
+pls_fifo_depth3     ``pls_fifo``        depth 3, 2-bit     unbounded    abc pdr   2 s
+pls_fifo_depth4     ``pls_fifo``        depth 4, 2-bit     unbounded    abc pdr   3 s
+pls_seq_fifo_depth2 ``pls_seq_fifo``    depth 2, 2-bit     unbounded    abc pdr   1 s
+pls_seq_fifo_depth4 ``pls_seq_fifo``    depth 4, 2-bit     unbounded    abc pdr   2 s
+pls_seq_slots       ``pls_seq_slots``   8 slots, 2 sets    unbounded    abc pdr   3 s
+pls_seq_wait        ``pls_seq_wait``    4 tags             unbounded    abc pdr   59 to 160 s
+pls_seq_rid         ``pls_seq_rid``     2 tags             unbounded    abc pdr   15 to 74 s
+pls_seq_owner       read IDs and slots  2 tags, 8 slots    unbounded    abc pdr   16 to 81 s
+pls_dispatch_queue  ``pls_dispatch``    2 cores, 4 tags    unbounded,   smtbmc    4 to 28 s
+                                                           k = 6
+pls_dispatch_order  ``pls_dispatch``    2 cores, 4 tags    unbounded,   smtbmc    12 to 47 s
+                                                           k = 6
+pls_dispatch_       ``pls_dispatch``    2 cores, 4 tags    unbounded,   smtbmc    2 to 12 s
+progress                                                   k = 6
+pls_dispatch_slot   ``pls_dispatch``    2 cores, 4 tags    unbounded,   smtbmc    2 to 18 s
+                                                           k = 6
+pls_dispatch_result ``pls_dispatch``    2 cores, 4 tags    unbounded    abc pdr   2 to 10 s
+pls_job_tracker     ``pls_job_tracker`` 4 tags             unbounded,   smtbmc    4 to 33 s
+                                                           k = 6
+pls_rebuild         ``pls_rebuild``     4 tags, 4 dies     unbounded,   smtbmc    10 to 21 s
+                                                           k = 14
+pls_release_cols2   ``pls_release``     4 tags, 2 beats    unbounded,   smtbmc    60 to 107 s
+                                                           k = 6
+pls_release_cols4   ``pls_release``     4 tags, 4 beats    unbounded,   smtbmc    96 to 158 s
+                                                           k = 6
+=================== =================== ================== ============ ========= ===========
 
-The dispatch and read-ID times are the range of seven runs each, three alone and four beside
-other proofs, and the ownership time the range of six runs, four of them beside lint and
-simulation jobs. With every proof of this table but the job tracker's, ``make formal-ci`` took
-1 min 19 s, and 2 min 19 s without the ownership proof on a busier machine.
+The smtbmc proofs use Yices, except the release proofs, which use Bitwuzla. The dispatch and
+read-ID times are the range of seven runs each, three alone and four beside other proofs, and
+the ownership time the range of six runs. The job tracker's range covers eight runs, the
+rebuild's four and the release proofs' three each. The other rows are from earlier runs of the
+whole target.
 
-Every proof is full (an invariant was found, or k-induction closed), none is bounded. Each
-proof was also run on a copy of its unit with one planted fault, which is a deliberate test bug
-and not part of the design. The proof's engine found a failing trace for every one of them. For
-the two ``pls_fifo`` faults the trace could not be written out, because the witness conversion
-stopped with an error, so the run ended with ERROR, which the target also counts as a failure.
-The faults were:
+abc pdr was tried first for these three. On the job tracker it found an invariant in 100 to
+368 s in three of four runs and gave no result within ten minutes in the fourth, and two more
+runs on the loaded machine gave none within fifteen minutes. It gave no
+result within ten minutes for an earlier form of the rebuild proof without invariants, nor
+within 500 s for the release proof at 4-beat packets.
+
+Each proof was also run on a copy of its unit with one planted fault, which is a deliberate test
+bug and not part of the design. Every run ended without PASS, so the target fails on each. A
+failed base case gives a trace from reset, and a failed induction step gives a trace that
+shows which invariant no longer holds. The faults were:
 
 * ``pls_seq_fifo`` with the head kept valid after a pop, or ``s_ready`` high when full.
 * ``pls_fifo`` with the output taken only from the hold register, or the read pointer wrapped
-  at 4 for a depth of 3.
+  at 4 for a depth of 3. For these two the trace could not be written out, because the witness
+  conversion stopped with an error, so the run ended with ERROR.
 * ``pls_seq_slots`` with a slot freed while packets are in flight, or a set freed by the
   slot's old free flag.
 * ``pls_seq_wait`` with the served queue chosen by the member queue's head valid in place of
   its level (a job is then granted ahead of a member still being fetched).
-* ``pls_job_tracker`` with the duplicate test removed.
+* ``pls_job_tracker`` with the duplicate test removed (base case fails), with the lookup bypass
+  register never set (base case fails), and with a completion queue of three entries
+  (induction fails).
+* ``pls_rebuild`` with the report bound set to 2 (base case fails), with the end report given
+  the done queue's write port ahead of a refusal, with the rebuild taken to the final release
+  after its first member, and with the end state left without queuing the report (induction
+  fails for the last three).
+* ``pls_release`` with a failed verdict pushed to the output engine as if it passed (base case
+  fails), with stripe members written into the beat FIFO, and with the fairness rule removed
+  (induction fails for both).
 * ``pls_dispatch`` with the core request's tag taken from the queue head for a member, the
   member's entry left in place at its issue, or the count not lowered at an issue (queue), the
   member search starting from the youngest entry, or the member choice tied to core 0 in
@@ -753,12 +824,19 @@ What the proofs do not cover:
 * The queues at the depths they are built with (64 entries for the completion, rebuild and job
   wait queues). abc pdr gave no result within five minutes for ``pls_seq_fifo`` at 64 entries
   of 6 bits.
-* The job tracker and the wait queues at 64 tags.
-* The descriptor lookup of the job tracker, with its bypass for a lookup in the write cycle.
-  abc pdr gave no result within seven minutes, and bounded checks did not reach 16 cycles
-  (smtbmc with yices, 400 s) or 24 cycles (abc bmc3, 200 s). It is checked only by the
-  assertion ``a_lookup`` in simulation.
-* ``pls_rebuild`` (one rebuild at a time, members in increasing die order) has no proof.
+* The job tracker, the wait queues and the rebuild control at 64 tags, and the rebuild control
+  at 32 dies.
+* The release checker's check engine. Its syndrome and CRC-32C are checked against the model in
+  simulation only, and the proof does not show that the bits released are the bits checked.
+  The release proof also leaves out full-length packets, Z > 1 and more than one core.
+* The rebuild report bound counts no cycle in which a refused request is accepted, because a
+  refusal takes the done queue's write port first. At the unit's ports, refusals that arrive
+  while the done queue is full can hold a finished rebuild's report back for as long as they
+  continue. In the block each refusal needs a job that has walked its whole ladder, so this is
+  bounded by the number of tags, but that was not proved.
+* The fairness rule bounds only a decoded packet that is open. A decoded packet that has not
+  started waits for as long as bypass packets follow one another without a gap. In the block
+  the sense port (146 beats for a 130-beat packet) leaves such gaps, but that was not proved.
 * The sequencer's engine (``pls_seq`` with ``pls_seq_decide``) has no proof. That a read is
   issued only while its tag has none outstanding, members included, is an input rule of the
   read-ID proof. It is checked in simulation by ``a_one_read_outstanding`` and at message level
@@ -802,8 +880,8 @@ Not covered yet
   they pass in the simulator, and the cause has not been found. The top-level testbench was not
   part of the measured run, so ``pls_ldpc_top.v`` and ``pls_rebuild.v`` have no figure, and the
   target is not in CI.
-* The formal proofs run at small sizes only, as the Formal proofs section says, and CI leaves
-  out the job tracker proof, whose result is not reliable within its time limit.
+* The formal proofs run at small sizes only, and the release proof abstracts the check
+  engine, as the Formal proofs section says.
 * Completion at READ_TIMEOUT = 0 after 2^32 - 1 simulated cycles is not checked.
 * A rebuilt codeword whose final release check fails cannot be built from a stripe whose members
   pass their own checks (row R3-8 of the design review). The failing final check is exercised

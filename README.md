@@ -74,7 +74,7 @@ of the plan is `doc/design_review.rst`. The test plan is `doc/verification.rst`.
 | `make lint` | Verilator `-Wall` and slang on the four builds, Verible format check |
 | `make elab` | synthesis reads every build and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` against their tests |
-| `make formal` | the formal proofs of `formal/` at small sizes (`make formal-ci`: all but the job tracker's) |
+| `make formal` | the formal proofs of `formal/` at small sizes (`make formal-ci` is the same set) |
 | `make coverage` | line and branch coverage of the RTL from the testbenches built in Verilator (does not pass yet, see known issues) |
 | `make synth` | full size (Z = 256, four cores) at 450 MHz on ASAP7 with RAM macros |
 | `make model` | the Murphi models of the escalation ladder and the sequencer pipeline (needs the Debian package rumur) |
@@ -159,10 +159,14 @@ in `dv/known_issues.txt`, so that `make test` runs and reports them without fail
 - A completion after 2^32 - 1 counted cycles with READ_TIMEOUT = 0 is checked only in the
   sequencer's unit test, which advances the count. The top-level test checks that the timer does
   not expire within 60,000 cycles.
-- The formal proof of the job tracker found its invariant in three of four runs and gave no
-  result within its ten-minute limit in the fourth, so CI runs every proof but that one
-  (`make formal-ci`). The queues are proved at depths 2 to 4 and the job tracker and wait
-  queues with four tags, not at their built sizes.
+- The formal proofs run at small sizes: the queues at depths 2 to 4, the job tracker, wait
+  queues and rebuild control with four tags, and the release checker with 2- and 4-beat packets
+  and an abstract check engine, so the syndrome and CRC arithmetic is checked by simulation only.
+  The fairness bound proved for the output engine (528 counted cycles at 130 columns) is loose.
+- Two progress limits were found by reasoning and are not proved away. A decoded packet that has
+  not started waits while bypass packets follow one another without a gap, and a finished
+  rebuild's report waits while refused requests keep taking the full done queue. In the block
+  the sense port's rate and the ladder's length bound both, but no proof or test shows it.
 - `make coverage` fails and is not in CI. On the unit and core testbenches it measures 96.6% of
   the lines and 96.4% of the branches of the files they reach, but sixteen unit tests
   (codeword buffer, rebuild, one sequencer and one release test) fail when built in Verilator
