@@ -609,8 +609,9 @@ invariants that read the unit's queues and registers through hierarchical names 
 the shadow model, for example that a queue holds exactly the tags of one shadow state, each
 once. The invariants are asserted and proved with the properties. The depth given for these
 proofs is the induction length, and the base case checks the same number of cycles from reset.
-The invariants name the internal layout of the queues, so the checkers repeat only the job
-tracker's queue levels and active flags of them. Every property listed below is in a checker.
+Because the invariants name the internal layout of the queues, the checkers repeat only two
+kinds of them, the job tracker's queue levels and its active flags. Every property listed
+below is in a checker.
 
 The harnesses redefine sizes from ``pls_defs.vh``:
 
@@ -697,9 +698,9 @@ The properties in detail:
   a stripe member. A failed verdict, of a decoded codeword or of a rebuilt one, is reported with
   no beat of its tag sent. A passed report comes after the TLAST. A member report comes with no
   beat sent. Fairness: from a bypass TLAST issued while a decoded packet is open and another
-  bypass packet waits, the decoded packet's TLAST leaves data-out within 4 x ``PLS_INFO_COLS``
-  + 8 cycles, counting only cycles in which ``m_data_tready``, ``m_rdone_ready`` and
-  ``m_fdone_ready`` are all high. At 130 columns that is 528 cycles.
+  bypass packet waits, the decoded packet's TLAST leaves data-out within
+  4 x ``PLS_INFO_COLS`` + 8 cycles, counting only cycles in which ``m_data_tready``,
+  ``m_rdone_ready`` and ``m_fdone_ready`` are all high. At 130 columns that is 528 cycles.
 
 The fairness bound comes from the proof's measure of the work left (four cycles per column
 still to issue, a few for the reads and beats ahead), so it is loose. In release_fairness and
