@@ -836,8 +836,11 @@ What the proofs do not cover:
   continue. In the block each refusal needs a job that has walked its whole ladder, so this is
   bounded by the number of tags, but that was not proved.
 * The fairness rule bounds only a decoded packet that is open. A decoded packet that has not
-  started waits for as long as bypass packets follow one another without a gap. In the block
-  the sense port (146 beats for a 130-beat packet) leaves such gaps, but that was not proved.
+  started waits for as long as bypass packets follow one another without a gap. With data out
+  ready, the sense port (146 beats for a 130-beat packet) leaves such gaps. With data out held
+  back, clean codewords can arrive as fast as bypass packets leave, and no gap need come, so
+  the wait is then bounded only by the end of the clean traffic. This was found by reasoning,
+  not by a proof or a test, and stands in the README's known issues.
 * The sequencer's engine (``pls_seq`` with ``pls_seq_decide``) has no proof. That a read is
   issued only while its tag has none outstanding, members included, is an input rule of the
   read-ID proof. It is checked in simulation by ``a_one_read_outstanding`` and at message level

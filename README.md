@@ -164,9 +164,12 @@ in `dv/known_issues.txt`, so that `make test` runs and reports them without fail
   and an abstract check engine, so the syndrome and CRC arithmetic is checked by simulation only.
   The fairness bound proved for the output engine (528 counted cycles at 130 columns) is loose.
 - Two progress limits were found by reasoning and are not proved away. A decoded packet that has
-  not started waits while bypass packets follow one another without a gap, and a finished
-  rebuild's report waits while refused requests keep taking the full done queue. In the block
-  the sense port's rate and the ladder's length bound both, but no proof or test shows it.
+  not started waits while bypass packets follow one another without a gap. With data out held
+  back, clean codewords can arrive as fast as bypass packets leave, so a decoded packet can
+  then wait for as long as clean traffic lasts, which the fairness rule of the specification
+  does not allow. A finished rebuild's report waits while refused requests keep taking the full
+  done queue, which the number of tags bounds, because each refusal needs a job that walked its
+  whole ladder. No test shows either case.
 - `make coverage` fails and is not in CI. On the unit and core testbenches it measures 96.6% of
   the lines and 96.4% of the branches of the files they reach, but sixteen unit tests
   (codeword buffer, rebuild, one sequencer and one release test) fail when built in Verilator
