@@ -604,14 +604,17 @@ are in the sequencer's checker.
 Every proof is unbounded. The queues, the slot allocator and the wait queues are proved by
 property-directed reachability (abc pdr), and so are the read-ID table, the ownership proof and
 the dispatch result proof. The job tracker, the rebuild control, the release checker and four
-of the five dispatch proofs are proved by k-induction (smtbmc). Their harnesses add strengthening
+of the five dispatch proofs are proved by k-induction with smtbmc, on Yices except the release checker, which runs on
+Bitwuzla because Yices gave no result for it within ten minutes. Their harnesses add
+strengthening
 invariants that read the unit's queues and registers through hierarchical names and tie them to
 the shadow model, for example that a queue holds exactly the tags of one shadow state, each
 once. The invariants are asserted and proved with the properties. The depth given for these
 proofs is the induction length, and the base case checks the same number of cycles from reset.
 Because the invariants name the internal layout of the queues, the checkers repeat only two
 kinds of them, the job tracker's queue levels and its active flags. Every property listed
-below is in a checker.
+below is in a checker, except the data of decoded beats, which needs a model of the core's
+hard decisions. The simulation scoreboard checks every released bit against the C model.
 
 The harnesses redefine sizes from ``pls_defs.vh``:
 
@@ -624,7 +627,8 @@ The harnesses redefine sizes from ``pls_defs.vh``:
   queue of two, may refuse a request in any cycle, and gives each request one verdict in order
   after a free delay with a free pass bit. The syndrome and CRC arithmetic is therefore not
   part of the proof, which proves the gating on the control: whatever the check decides, only
-  a passed verdict or a bypass release lets a beat out.
+  a passed verdict or a bypass release lets a beat out. The harness gives the core's two
+  hard-decision halves constant contents, read with the core's latency of two cycles.
 * The slot allocator is proved at its full size of eight slots and two soft-plane sets. The
   queues are proved with 2-bit data at the depths listed.
 
@@ -697,7 +701,9 @@ The properties in detail:
   passed verdict whose report has not been taken, never after that tag's TLAST, and never for
   a stripe member. A failed verdict, of a decoded codeword or of a rebuilt one, is reported with
   no beat of its tag sent. A passed report comes after the TLAST. A member report comes with no
-  beat sent. Fairness: from a bypass TLAST issued while a decoded packet is open and another
+  beat sent. Every beat of a decoded codeword carries, in column order, the hard decisions of
+  the core half named by its passed verdict. Fairness: from a bypass TLAST issued while a
+  decoded packet is open and another
   bypass packet waits, the decoded packet's TLAST leaves data-out within
   4 x ``PLS_INFO_COLS`` + 8 cycles, counting only cycles in which ``m_data_tready``,
   ``m_rdone_ready`` and ``m_fdone_ready`` are all high. At 130 columns that is 528 cycles.
@@ -738,8 +744,8 @@ The input rules that the harnesses assume:
   final-release result comes only after the final release.
 * ``pls_release``. A tag is released only while it has no release or report outstanding, a
   member is released only while no other member is open, a final release only while none is
-  open and never for the tag of a release offered in the same cycle, and decodes name built
-  cores only.
+  open and never for the tag of a release offered in the same cycle, decodes name built cores
+  only, and the core's hard decisions do not change.
 
 The run times below were measured by the ``make formal`` targets of each proof on this machine
 while other jobs shared it, so they vary with the load. k is the induction length.
@@ -768,9 +774,9 @@ pls_job_tracker     ``pls_job_tracker`` 4 tags             unbounded,   smtbmc  
                                                            k = 6
 pls_rebuild         ``pls_rebuild``     4 tags, 4 dies     unbounded,   smtbmc    10 to 21 s
                                                            k = 14
-pls_release_cols2   ``pls_release``     4 tags, 2 beats    unbounded,   smtbmc    60 to 107 s
+pls_release_cols2   ``pls_release``     4 tags, 2 beats    unbounded,   smtbmc    8 to 12 s
                                                            k = 6
-pls_release_cols4   ``pls_release``     4 tags, 4 beats    unbounded,   smtbmc    96 to 158 s
+pls_release_cols4   ``pls_release``     4 tags, 4 beats    unbounded,   smtbmc    9 to 13 s
                                                            k = 6
 =================== =================== ================== ============ ========= ===========
 
@@ -784,7 +790,8 @@ abc pdr was tried first for these three. On the job tracker it found an invarian
 368 s in three of four runs and gave no result within ten minutes in the fourth, and two more
 runs on the loaded machine gave none within fifteen minutes. It gave no
 result within ten minutes for an earlier form of the rebuild proof without invariants, nor
-within 500 s for the release proof at 4-beat packets.
+within 500 s for the release proof at 4-beat packets. With Yices the release proof took 60 to
+158 s before the data property was added, and no result within ten minutes after.
 
 Each proof was also run on a copy of its unit with one planted fault, which is a deliberate test
 bug and not part of the design. Every run ended without PASS, so the target fails on each. A
@@ -807,8 +814,9 @@ shows which invariant no longer holds. The faults were:
   after its first member, and with the end state left without queuing the report (induction
   fails for the last three).
 * ``pls_release`` with a failed verdict pushed to the output engine as if it passed (base case
-  fails), with stripe members written into the beat FIFO, and with the fairness rule removed
-  (induction fails for both).
+  fails), with stripe members written into the beat FIFO, with the fairness rule removed, with
+  the output engine reading the other core half, and with decoded beats taken from the slot
+  read data (induction fails for the last four).
 * ``pls_dispatch`` with the core request's tag taken from the queue head for a member, the
   member's entry left in place at its issue, or the count not lowered at an issue (queue), the
   member search starting from the youngest entry, or the member choice tied to core 0 in
@@ -827,9 +835,11 @@ What the proofs do not cover:
   of 6 bits.
 * The job tracker, the wait queues and the rebuild control at 64 tags, and the rebuild control
   at 32 dies.
-* The release checker's check engine. Its syndrome and CRC-32C are checked against the model in
-  simulation only, and the proof does not show that the bits released are the bits checked.
-  The release proof also leaves out full-length packets, Z > 1 and more than one core.
+* The release checker's check engine. Its syndrome and CRC-32C, and its reads of the core half
+  named in its verdict, are checked against the model in simulation only. The release proof
+  shows that the bits released are those of that half, not that they are the bits checked.
+  It also leaves out full-length packets, Z > 1, more than one core, the data of bypass and
+  rebuilt packets, and a core half that changes while its codeword is released.
 * The rebuild report bound counts no cycle in which a refused request is accepted, because a
   refusal takes the done queue's write port first. At the unit's ports, refusals that arrive
   while the done queue is full can hold a finished rebuild's report back for as long as they

@@ -7,7 +7,7 @@ mode prove
 depth 6
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 cols2: read_slang -D PLS_FORMAL_INFO_COLS=2 --single-unit pls_release_formal.sv pls_release_abstract_check.v pls_release_out.v pls_release.v --top pls_release_formal

@@ -1,4 +1,4 @@
-// Release gating, member and fairness proof of the release checker at short packets.
+// Release gating, data, member and fairness proof of the release checker at short packets.
 
 `include "pls_defs.vh"
 
@@ -35,7 +35,6 @@ module pls_release_formal #(
     input wire [          Z-1:0] chk_raw_rd_data,
     input wire [          Z-1:0] out_raw_rd_data,
     input wire [Z*NUM_CORES-1:0] chk_hd_rd_data,
-    input wire [Z*NUM_CORES-1:0] out_hd_rd_data,
     input wire [          Z-1:0] acc_rd_data,
     input wire                   m_data_tready
 );
@@ -72,6 +71,7 @@ module pls_release_formal #(
   wire                    acc_xor_en;
   wire [  `PLS_COL_W-1:0] acc_xor_col;
   wire [           Z-1:0] acc_xor_data;
+  wire [ Z*NUM_CORES-1:0] out_hd_rd_data;
   wire                    m_data_tvalid;
   wire [           Z-1:0] m_data_tdata;
   wire                    m_data_tlast;
@@ -511,6 +511,172 @@ module pls_release_formal #(
     end
   end
 
+
+
+  // HARD DECISIONS
+  // The core's two halves hold constant hard decisions, read with the core's latency of two
+  // cycles. A decoded beat must carry the bit of its column from the half of its verdict.
+  reg [2*`PLS_COLS-1:0] hd_mem_reg;
+  reg                   hd_half_1_reg;
+  reg                   hd_half_2_reg;
+  reg [ `PLS_COL_W-1:0] hd_col_1_reg;
+  reg [ `PLS_COL_W-1:0] hd_col_2_reg;
+
+  always @(posedge clk) begin
+    hd_mem_reg    <= hd_mem_reg;
+    hd_half_1_reg <= out_hd_rd_half;
+    hd_col_1_reg  <= out_hd_rd_col;
+    hd_half_2_reg <= hd_half_1_reg;
+    hd_col_2_reg  <= hd_col_1_reg;
+  end
+
+  assign out_hd_rd_data = hd_mem_reg[hd_half_2_reg*`PLS_COLS+hd_col_2_reg];
+
+  reg [`PLS_TAGS-1:0]                 bypass_tag_reg;
+  reg [`PLS_TAGS-1:0]                 half_tag_reg;
+  reg [`PLS_TAGS-1:0][`PLS_COL_W-1:0] beat_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bypass_tag_reg <= {`PLS_TAGS{1'b0}};
+      beat_count_reg <= {(`PLS_TAGS * `PLS_COL_W) {1'b0}};
+    end else begin
+      if (rdone_take) bypass_tag_reg[m_rdone_tag] <= 1'b0;
+      if (fdone_take) bypass_tag_reg[final_tag_reg] <= 1'b0;
+      if (data_beat) begin
+        beat_count_reg[m_data_tid] <= m_data_tlast ? {`PLS_COL_W{1'b0}}
+            : beat_count_reg[m_data_tid] + 1'b1;
+      end
+      if (rel_take && s_rel_bypass) bypass_tag_reg[s_rel_tag] <= 1'b1;
+    end
+    if (pass_take) half_tag_reg[dut.verdict_tag] <= dut.verdict_half;
+  end
+
+  wire decoded_beat = data_beat && !bypass_tag_reg[m_data_tid] && !final_of(m_data_tid);
+
+  a_beat_data :
+  assert property (@(posedge clk)
+      !(rst_n && decoded_beat)
+      || m_data_tdata == hd_mem_reg[half_tag_reg[m_data_tid]*`PLS_COLS+beat_count_reg[m_data_tid]]);
+
+  // Each decoded beat in the FIFO or in flight, and the open packet's next column, sit at the
+  // column that follows the beats of their tag already sent or ahead of them.
+  reg                  ok_data;
+  reg                  ok_fifo_data;
+  reg                  ok_read_data;
+  reg                  ok_queue_data;
+  reg [`PLS_COL_W-1:0] column;
+  reg [    BEAT_W-1:0] data_entry;
+  reg [     CTX_W-1:0] data_ctx;
+  reg [ DECODED_W-1:0] head_entry;
+
+  always @* begin
+    ok_data = 1'b1;
+    ok_fifo_data = 1'b1;
+    ok_read_data = 1'b1;
+    ok_queue_data = 1'b1;
+    for (item = 0; item < 4; item = item + 1) begin
+      data_entry = dut.u_out.fifo_reg[((dut.u_out.fifo_head_reg+item)%4)*BEAT_W+:BEAT_W];
+      if (beat_live[item] && !bypass_tag_reg[beat_tag[item]] && !beat_final[item]) begin
+        column = beat_count_reg[beat_tag[item]];
+        for (other = 0; other < item; other = other + 1) begin
+          if (beat_live[other] && beat_tag[other] == beat_tag[item]) column = column + 1'b1;
+        end
+        if (data_entry[1+`PLS_FLIPS_W] != half_tag_reg[beat_tag[item]]
+            || beat_last[item] != (column == `PLS_INFO_COLS - 1)
+            || data_entry[BEAT_CTX_W+1+:Z] != hd_mem_reg[half_tag_reg[beat_tag[item]]*`PLS_COLS+column]) begin
+          ok_fifo_data = 1'b0;
+        end
+      end
+    end
+    for (item = 0; item < 2; item = item + 1) begin
+      data_ctx = dut.u_out.read_ctx_reg[(1-item)*CTX_W+:CTX_W];
+      if (read_live[item] && !bypass_tag_reg[read_tag[item]] && !read_member[item]
+          && !read_final[item]) begin
+        column = beat_count_reg[read_tag[item]];
+        for (other = 0; other < 4; other = other + 1) begin
+          if (beat_live[other] && beat_tag[other] == read_tag[item]) column = column + 1'b1;
+        end
+        if (item == 1 && read_live[0] && read_tag[0] == read_tag[item]) column = column + 1'b1;
+        if (data_ctx[2+`PLS_FLIPS_W] != half_tag_reg[read_tag[item]]
+            || read_last[item] != (column == `PLS_INFO_COLS - 1)
+            || dut.u_out.read_col_reg[(1-item)*`PLS_COL_W+:`PLS_COL_W] != column
+            || (item == 0 ? hd_half_2_reg != data_ctx[2+`PLS_FLIPS_W] || hd_col_2_reg != column
+            : hd_half_1_reg != data_ctx[2+`PLS_FLIPS_W] || hd_col_1_reg != column)) begin
+          ok_read_data = 1'b0;
+        end
+      end
+    end
+    for (item = 0; item < 2; item = item + 1) begin
+      head_entry = dut.u_out.decoded_queue_reg[item*DECODED_W+:DECODED_W];
+      if (holder_live[5+item] && !head_entry[1+`PLS_FLIPS_W] && !head_entry[`PLS_FLIPS_W]) begin
+        column = beat_count_reg[holder_tag[5+item]];
+        for (other = 0; other < 4; other = other + 1) begin
+          if (beat_live[other] && beat_tag[other] == holder_tag[5+item]) column = column + 1'b1;
+        end
+        for (other = 0; other < 2; other = other + 1) begin
+          if (read_live[other] && read_tag[other] == holder_tag[5+item]) column = column + 1'b1;
+        end
+        if (head_entry[2+`PLS_FLIPS_W] != half_tag_reg[holder_tag[5+item]]
+            || bypass_tag_reg[holder_tag[5+item]]
+            || (item == 0 ? dut.u_out.decoded_col_reg : {`PLS_COL_W{1'b0}}) != column) begin
+          ok_queue_data = 1'b0;
+        end
+      end
+    end
+    // bypass flags and beat counts
+    if ((bypass_tag_reg & ~busy_reg) != 0 || (final_open_reg && bypass_tag_reg[final_tag_reg])) begin
+      ok_data = 1'b0;
+    end
+    for (item = 0; item < `PLS_TAGS; item = item + 1) begin
+      if ((beat_count_reg[item] >= `PLS_INFO_COLS && !bypass_tag_reg[item] && !final_of(
+              item
+          )) || (beat_count_reg[item] != 0 && (!beat_sent_reg[item] || last_sent_reg[item]))) begin
+        ok_data = 1'b0;
+      end
+    end
+    for (item = 0; item < 7; item = item + 1) begin
+      if (holder_live[item] && bypass_tag_reg[holder_tag[item]] != (item == 3 || item == 4)) begin
+        ok_data = 1'b0;
+      end
+    end
+    for (item = 0; item < 4; item = item + 1) begin
+      data_entry = dut.u_out.fifo_reg[((dut.u_out.fifo_head_reg+item)%4)*BEAT_W+:BEAT_W];
+      if (beat_live[item] && data_entry[`PLS_CORE_W+2+`PLS_FLIPS_W] != bypass_tag_reg[beat_tag[item]]) begin
+        ok_data = 1'b0;
+      end
+    end
+    for (item = 0; item < 2; item = item + 1) begin
+      data_ctx = dut.u_out.read_ctx_reg[(1-item)*CTX_W+:CTX_W];
+      if (read_live[item] && data_ctx[`PLS_CORE_W+3+`PLS_FLIPS_W] != bypass_tag_reg[read_tag[item]]) begin
+        ok_data = 1'b0;
+      end
+    end
+    // one core
+    for (item = 0; item < 2; item = item + 1) begin
+      data_ctx   = dut.u_out.read_ctx_reg[(1-item)*CTX_W+:CTX_W];
+      head_entry = dut.u_out.decoded_queue_reg[item*DECODED_W+:DECODED_W];
+      if ((read_live[item] && !read_final[item] && !data_ctx[`PLS_CORE_W+3+`PLS_FLIPS_W]
+          && data_ctx[3+`PLS_FLIPS_W+:`PLS_CORE_W] >= NUM_CORES)
+          || (holder_live[5+item] && !head_entry[`PLS_FLIPS_W]
+          && head_entry[3+`PLS_FLIPS_W+:`PLS_CORE_W] >= NUM_CORES)
+          || (holder_live[item] && !dut.u_check.queue_reg[item*CHECK_W]
+          && dut.u_check.queue_reg[item*CHECK_W+3+:`PLS_CORE_W] >= NUM_CORES)) begin
+        ok_data = 1'b0;
+      end
+    end
+    if (dut.u_check.held_reg && !dut.u_check.held_ctx_reg[0]
+        && dut.u_check.held_ctx_reg[3+:`PLS_CORE_W] >= NUM_CORES) begin
+      ok_data = 1'b0;
+    end
+    if (dut.u_check.held_reg && !bypass_tag_reg[holder_tag[2]]
+        && beat_count_reg[holder_tag[2]] != 0) begin
+      ok_data = 1'b0;
+    end
+  end
+
+  a_data_state :
+  assert property (@(posedge clk) !rst_n || (ok_data && ok_fifo_data && ok_read_data && ok_queue_data));
 
   // FAIRNESS INVARIANT
   // Work left before the open decoded packet's TLAST leaves: four per column still to issue,
