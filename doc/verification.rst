@@ -774,23 +774,23 @@ pls_job_tracker     ``pls_job_tracker`` 4 tags             unbounded,   smtbmc  
                                                            k = 6
 pls_rebuild         ``pls_rebuild``     4 tags, 4 dies     unbounded,   smtbmc    10 to 21 s
                                                            k = 14
-pls_release_cols2   ``pls_release``     4 tags, 2 beats    unbounded,   smtbmc    8 to 12 s
+pls_release_cols2   ``pls_release``     4 tags, 2 beats    unbounded,   smtbmc    8 to 14 s
                                                            k = 6
-pls_release_cols4   ``pls_release``     4 tags, 4 beats    unbounded,   smtbmc    9 to 13 s
+pls_release_cols4   ``pls_release``     4 tags, 4 beats    unbounded,   smtbmc    9 to 15 s
                                                            k = 6
 =================== =================== ================== ============ ========= ===========
 
 The smtbmc proofs use Yices, except the release proofs, which use Bitwuzla. The dispatch and
 read-ID times are the range of seven runs each, three alone and four beside other proofs, and
 the ownership time the range of six runs. The job tracker's range covers eight runs, the
-rebuild's four and the release proofs' three each. The other rows are from earlier runs of the
+rebuild's six and each release proof's five. The other rows are from earlier runs of the
 whole target.
 
 abc pdr was tried first for these three. On the job tracker it found an invariant in 100 to
 368 s in three of four runs and gave no result within ten minutes in the fourth, and two more
-runs on the loaded machine gave none within fifteen minutes. It gave no
-result within ten minutes for an earlier form of the rebuild proof without invariants, nor
-within 500 s for the release proof at 4-beat packets. With Yices the release proof took 60 to
+runs on the loaded machine gave none within fifteen minutes. It gave no result within ten
+minutes for an earlier form of the rebuild proof without invariants, nor within 500 s for the
+release proof at 4-beat packets. With Yices the release proof took 60 to
 158 s before the data property was added, and no result within ten minutes after.
 
 Each proof was also run on a copy of its unit with one planted fault, which is a deliberate test
