@@ -39,9 +39,11 @@ module pls_release_formal #(
     input wire                   m_data_tready
 );
 
-  // Cycles from the fairness rule to the open decoded packet's TLAST, counting only cycles in
-  // which data out and both done ports are ready.
-  localparam integer FAIR_BOUND = 4 * `PLS_FORMAL_INFO_COLS + 8;
+  // Cycles from the fairness rule to the decoded packet's TLAST, counting only cycles in which
+  // data out and both done ports are ready. The slack covers the beats, reads and TLAST waits
+  // ahead of a decoded packet that has not started.
+  localparam integer FAIR_SLACK = 12;
+  localparam integer FAIR_BOUND = 4 * `PLS_FORMAL_INFO_COLS + FAIR_SLACK;
 
   wire                    s_rel_ready;
   wire                    s_frel_ready;
@@ -216,11 +218,10 @@ module pls_release_formal #(
   end
 
   // FAIRNESS
-  // The rule applies at a bypass TLAST issued while a decoded packet is open and another bypass
-  // packet waits.
-  wire fair_start = dut.u_out.bypass_end && dut.u_out.decoded_open
-      && (dut.u_out.bypass_count_reg == 2'd2 || dut.u_out.bypass_push)
-      && !dut.u_out.decoded_head_member;
+  // The rule applies at a bypass TLAST issued while another bypass packet waits and a decoded
+  // packet is open or queued to start.
+  wire fair_start = dut.u_out.bypass_end && dut.u_out.decoded_waiting
+      && dut.u_out.another_bypass && !dut.u_out.decoded_head_member;
   wire all_ready = m_data_tready && m_rdone_ready && m_fdone_ready;
   reg fair_reg;
   reg [`PLS_TAG_W-1:0] fair_tag_reg;
@@ -275,7 +276,7 @@ module pls_release_formal #(
   assert property (@(posedge clk)
       !(rst_n && m_fdone_valid && m_fdone_pass) || last_sent_reg[final_tag_reg]);
 
-  // The open decoded packet ends within the bound once the fairness rule applies.
+  // The decoded packet ends within the bound once the fairness rule applies.
   a_fair_bound :
   assert property (@(posedge clk) !(rst_n && fair_reg) || fair_wait_reg <= FAIR_BOUND);
 
@@ -679,7 +680,7 @@ module pls_release_formal #(
   assert property (@(posedge clk) !rst_n || (ok_data && ok_fifo_data && ok_read_data && ok_queue_data));
 
   // FAIRNESS INVARIANT
-  // Work left before the open decoded packet's TLAST leaves: four per column still to issue,
+  // Work left before the decoded packet's TLAST leaves: four per column still to issue,
   // three and two for reads in flight, one per beat in the FIFO up to that TLAST, and one per
   // TLAST that may wait a cycle for its done register. Every counted cycle takes one off.
   reg       fair_issuing;
@@ -699,7 +700,7 @@ module pls_release_formal #(
         && (beat_final[0] ? dut.fdone_valid_reg : dut.rdone_valid_reg);
     if (fair_issuing) begin
       fair_work = 10'd4 * (`PLS_INFO_COLS - dut.u_out.decoded_col_reg) + 10'd1;
-      if (!dut.u_out.finish_decoded_reg || dut.u_out.decoded_col_reg == 0) fair_ok = 1'b0;
+      if (!dut.u_out.finish_decoded_reg) fair_ok = 1'b0;
     end
     for (item = 0; item < 6; item = item + 1) begin
       if (!fair_found && (item < 4 ? beat_live[item] : read_live[item-4])) begin

@@ -159,9 +159,9 @@ module pls_release_out #(
   end
 
   // BEAT ISSUE
-  // A waiting bypass packet takes the stream from an open decoded packet between beats. When a
-  // bypass packet ends with another one queued, the decoded packet is finished first so that
-  // it cannot be held off without bound.
+  // A waiting bypass packet takes the stream from a decoded packet between beats. When a bypass
+  // packet ends with another one queued, the decoded packet at the queue head, open or not yet
+  // started, is sent to its TLAST first so that back-to-back bypass packets cannot starve it.
   reg [`PLS_COL_W-1:0] bypass_col_reg;
   reg [`PLS_COL_W-1:0] decoded_col_reg;
   reg finish_decoded_reg;
@@ -173,7 +173,7 @@ module pls_release_out #(
   wire credit = in_use < FIFO_DEPTH[PTR_W:0];
   wire bypass_waiting = bypass_count_reg != 2'd0;
   wire decoded_waiting = decoded_count_reg != 2'd0;
-  wire decoded_open = decoded_col_reg != {`PLS_COL_W{1'b0}};
+  wire another_bypass = bypass_count_reg == 2'd2 || bypass_push;
   wire pick_bypass = bypass_waiting && !finish_decoded_reg;
 
   // A stripe member goes to the accumulator, so it needs no room in the beat FIFO. Members
@@ -210,7 +210,7 @@ module pls_release_out #(
 
       if (decoded_end) begin
         finish_decoded_reg <= 1'b0;
-      end else if (bypass_end && decoded_open && (bypass_count_reg == 2'd2 || bypass_push)) begin
+      end else if (bypass_end && decoded_waiting && another_bypass) begin
         finish_decoded_reg <= 1'b1;
       end
     end

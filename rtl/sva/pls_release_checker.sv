@@ -44,9 +44,8 @@ module pls_release_checker #(
     input wire [  `PLS_TAG_W-1:0] verdict_tag,
     input wire                    verdict_member,
     input wire                    out_bypass_end,
-    input wire                    out_bypass_push,
-    input wire [             1:0] out_bypass_count,
-    input wire                    out_decoded_open,
+    input wire                    out_another_bypass,
+    input wire                    out_decoded_waiting,
     input wire                    out_decoded_head_member,
     input wire [  `PLS_TAG_W-1:0] out_decoded_head_tag
 );
@@ -252,13 +251,15 @@ module pls_release_checker #(
   assert property (disable iff (!rst_n) m_fdone_valid && !m_fdone_pass |-> !beat_seen[final_tag]);
 
   // FAIRNESS
-  // From a bypass TLAST issued while a decoded packet is open and another bypass waits, the
-  // decoded TLAST leaves within FAIR_BOUND cycles in which data out and both done ports are
-  // ready. The formal proof gives the bound as four cycles per column plus eight.
-  localparam integer FAIR_BOUND = 4 * `PLS_INFO_COLS + 8;
+  // From a bypass TLAST issued while another bypass waits and a decoded packet is open or
+  // queued to start, the decoded TLAST leaves within FAIR_BOUND cycles in which data out and
+  // both done ports are ready. The formal proof gives the bound as four cycles per column plus
+  // FAIR_SLACK.
+  localparam integer FAIR_SLACK = 12;
+  localparam integer FAIR_BOUND = 4 * `PLS_INFO_COLS + FAIR_SLACK;
 
-  wire fair_start = out_bypass_end && out_decoded_open
-      && (out_bypass_count == 2'd2 || out_bypass_push) && !out_decoded_head_member;
+  wire fair_start = out_bypass_end && out_decoded_waiting && out_another_bypass
+      && !out_decoded_head_member;
   wire all_ready = m_data_tready && m_rdone_ready && m_fdone_ready;
   logic fair;
   logic [`PLS_TAG_W-1:0] fair_tag;
@@ -339,9 +340,8 @@ bind pls_release pls_release_checker #(
     .verdict_tag(verdict_tag),
     .verdict_member(verdict_member),
     .out_bypass_end(u_out.bypass_end),
-    .out_bypass_push(u_out.bypass_push),
-    .out_bypass_count(u_out.bypass_count_reg),
-    .out_decoded_open(u_out.decoded_open),
+    .out_another_bypass(u_out.another_bypass),
+    .out_decoded_waiting(u_out.decoded_waiting),
     .out_decoded_head_member(u_out.decoded_head_member),
     .out_decoded_head_tag(u_out.decoded_head_tag)
 );
