@@ -14,6 +14,8 @@ module tb_release #(
   localparam int Halves = 2 * NUM_CORES;
   localparam int BypassLatency = 6;  // release request to first beat, the architecture's Budgets
   localparam int ReadLatency = 2;
+  localparam int OutputAhead = 4;  // issued beats not yet out, the architecture's Release checker
+  localparam int CheckLatency = 160;  // request to output queue with the check engine idle, same
   localparam int TimeoutCycles = 400000;
 
   localparam int KindBypass = 0;
@@ -199,6 +201,10 @@ module tb_release #(
   int preemptions = 0;  // bypass first beats sent inside an open decoded packet
   int fairness_events = 0;  // decoded packets finished ahead of a waiting bypass
   int finish_tag = -1;  // decoded packet that must end before another bypass beat
+  int due_tag = -1;  // queued or open decoded packet that must end before another bypass beat
+  int due_events = 0;  // bypass TLASTs that made a queued or open decoded packet due
+  int due_started = 0;  // of those, decoded packets that had not started
+  longint out_cycles[OutputAhead];  // data-out cycles of the last beats, oldest first
   int stripe_tag = -1;  // tag kept for the rebuild rounds
   bit port_busy = 1'b0;  // a request thread owns the release request port
   int acc_expect = -1;  // model handle of the accumulator contents
@@ -231,6 +237,29 @@ module tb_release #(
     for (int tag = 0; tag < Tags; tag++) begin
       if (jobs[tag].active && jobs[tag].kind == KindBypass && jobs[tag].beats == 0
           && jobs[tag].requested + 8 <= cycle)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // In fairness_start the check engine is idle at each decoded request, so a decoded release is
+  // queued for output once CheckLatency cycles have passed. Returns the tag of one that was
+  // queued, open or not started, before the given cycle.
+  function automatic int queued_decoded(input longint cutoff);
+    if (test_name != "fairness_start") return -1;
+    for (int tag = 0; tag < Tags; tag++) begin
+      if (jobs[tag].active && jobs[tag].kind == KindDecoded && jobs[tag].pass
+          && jobs[tag].beats < InfoCols && jobs[tag].requested + CheckLatency <= cutoff)
+        return tag;
+    end
+    return -1;
+  endfunction
+
+  // A bypass other than the given one was taken before the given cycle and has not started.
+  function automatic bit bypass_taken_before(input int sending, input longint cutoff);
+    for (int tag = 0; tag < Tags; tag++) begin
+      if (tag != sending && jobs[tag].active && jobs[tag].kind == KindBypass && jobs[tag].beats == 0
+          && jobs[tag].requested <= cutoff)
         return 1;
     end
     return 0;
@@ -332,6 +361,24 @@ module tb_release #(
           fairness_events++;
         end
         if (tag == finish_tag && m_data_tlast) finish_tag = -1;
+
+        // Stream order is issue order, and a TLAST is issued only after the beat OutputAhead
+        // places ahead of it has left, so anything taken by that beat's cycle was there at the
+        // TLAST's issue.
+        if (due_tag >= 0 && tag != due_tag) begin
+          fail($sformatf("bypass tag %0d sent before due decoded tag %0d finished", tag, due_tag));
+          due_tag = -1;
+        end
+        if (tag == due_tag && m_data_tlast) due_tag = -1;
+        if (jobs[tag].kind == KindBypass && m_data_tlast && out_cycles[0] >= 0
+            && queued_decoded(out_cycles[0]) >= 0 && bypass_taken_before(tag, out_cycles[0])) begin
+          due_tag = queued_decoded(out_cycles[0]);
+          due_events++;
+          if (jobs[due_tag].beats == 0) due_started++;
+        end
+        for (int index = 0; index < OutputAhead - 1; index++)
+          out_cycles[index] = out_cycles[index+1];
+        out_cycles[OutputAhead-1] = cycle;
         if (jobs[tag].beats == 0 && jobs[tag].timed) begin
           latency = int'(cycle - jobs[tag].requested);
           if (decoded_streaming) begin
@@ -621,7 +668,9 @@ module tb_release #(
     for (int half = 0; half < Halves; half++) half_owner[half] = -1;
     bypass_open = 0;
     finish_tag  = -1;
+    due_tag     = -1;
     port_busy   = 1'b0;
+    for (int index = 0; index < OutputAhead; index++) out_cycles[index] = -1;
   endfunction
 
   // TEST SEQUENCES
@@ -664,6 +713,26 @@ module tb_release #(
     end
     if (fairness_events == 0)
       fail("no bypass ended with another one waiting inside a decoded packet");
+  endtask
+
+  // Bypass packets back to back under data-out back-pressure, with one decoded release queued
+  // behind them at a different point of the stream in each round.
+  task automatic run_fairness_start();
+    fail_percent = 0;
+    for (int round = 0; round < 4; round++) begin
+      fork
+        begin
+          for (int index = 0; index < requests; index++) send_request(KindBypass, 1'b0);
+        end
+        begin
+          repeat (20 + $urandom_range(500)) @(negedge clk);
+          send_request(KindDecoded, 1'b0);
+        end
+      join
+      wait_drained();
+    end
+    if (due_started == 0)
+      fail("no bypass ended with another one waiting while a decoded packet was queued to start");
   endtask
 
   // Reset with checks, decodes and output in flight; every output is checked while reset is
@@ -744,6 +813,7 @@ module tb_release #(
           "reset": run_reset(1'b0);
           "rebuild_reset": run_reset(1'b1);
           "fairness": run_fairness();
+          "fairness_start": run_fairness_start();
           "rebuild": run_rebuild();
           default: run_mixed();
         endcase
@@ -761,9 +831,10 @@ module tb_release #(
       $display("METRIC release_bypass_latency_streaming_max %0d", preempt_max);
     if (errors == 0) begin
       $display(
-          "PASS release %s Z %0d cores %0d: %0d done (%0d pass, %0d fail), %0d beats, bypass first beat worst %0d cycles idle (%0d timed), %0d with decoded streaming (%0d timed), %0d preemptions, %0d decoded finished first, %0d members (%0d added), %0d final releases (%0d pass)",
+          "PASS release %s Z %0d cores %0d: %0d done (%0d pass, %0d fail), %0d beats, bypass first beat worst %0d cycles idle (%0d timed), %0d with decoded streaming (%0d timed), %0d preemptions, %0d decoded finished first, %0d decoded due (%0d not started), %0d members (%0d added), %0d final releases (%0d pass)",
           test_name, Z, NUM_CORES, done_count, pass_count, fail_count, beat_count, latency_max,
-          latency_checked, preempt_max, preempt_checked, preemptions, fairness_events,
+          latency_checked, preempt_max, preempt_checked, preemptions, fairness_events, due_events,
+          due_started,
           member_count, member_added, final_count, final_pass_count);
     end else begin
       $display("FAIL release %s Z %0d cores %0d: %0d errors", test_name, Z, NUM_CORES, errors);
