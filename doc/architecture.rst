@@ -624,10 +624,23 @@ ingest's accumulator module (its column nibbles are registered one stage ahead),
 CRC and counts bits that differ from the raw read in the slot. A failed check still reports its
 flip count to the sequencer. The output engine sends columns 0 to 129 with the tag on TID and
 TUSER. The two engines work on different codewords at once. A codeword released as read skips
-the check engine, because the ingest checked those same bits, and may preempt an open decoded
-packet between beats. Its first beat leaves 4 cycles after the release request. The release-done
+the check engine, because the ingest checked those same bits, and may preempt a decoded packet
+between beats. Its first beat leaves 4 cycles after the release request. The release-done
 report to the sequencer and the free of the core's hard-decision half follow one cycle after the
 TLAST handshake.
+
+The output engine keeps two queues of two entries, one for bypass releases and one for passed
+decoded releases, and issues one column per cycle into a 4-entry beat FIFO. The two read cycles
+count against the FIFO, so at most four beats are issued and not yet out, and a beat is issued
+only after the beat four places ahead of it has left. Bypass beats are issued first unless a
+finish flag is set. When a bypass TLAST is issued with a second bypass release queued, or one
+arriving in that cycle, the flag is set if the decoded queue holds a release, whether its packet
+is open or not yet started. The flag holds the bypass queue until the decoded TLAST has been
+issued. The flag covers a packet that has not started too, because bypass packets that follow
+one another under data-out back-pressure would otherwise hold it, and its job's completion,
+until the clean traffic ended. With the check engine idle and room in the decoded queue, a
+passed release is queued 157 cycles after its request, which is 146 column reads and the check
+pipeline.
 
 A stripe member (``rel_member``) is checked the same way, or skips the check when it is released
 as read. The output engine then reads all 146 columns and sends each one into the rebuild

@@ -2,14 +2,15 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who worked concrete cases through it:
-ordinary operation, limits, errors and mode changes, and the budgets. A later review of the
-plan looked at rebuild, reset, read IDs and the output stream (rows R2). The Murphi models of
-the ladder and of the sequencer pipeline added rows M1 to M6, and row KI1 comes from a
-top-level test that fails and stands in the known-issues list. The unit plan for the soft path,
-rebuild, statistics and the encoder got the same review before its RTL was written (rows R3),
-and two rows come from its top-level tests. Every accepted finding has a fix in the interface
-or architecture notes. The last column names the tests of ``make test``, the runs of
-``make model`` and the proofs of ``make formal`` that cover it.
+ordinary operation, limits, errors and mode changes, and the budgets. A later review of the plan
+looked at rebuild, reset, read IDs and the output stream (rows R2). The Murphi models of the
+ladder and of the sequencer pipeline added rows M1 to M6, and row KI1 comes from a top-level
+test that fails and stands in the known-issues list. The unit plan for the soft path, rebuild,
+statistics and the encoder got the same review before its RTL was written (rows R3), and two
+rows come from its top-level tests. Row F1 was found later by reasoning about the release proof.
+Every accepted finding has a fix in the interface or architecture notes. The last column names
+the tests of ``make test``, the runs of ``make model`` and the proofs of ``make formal`` that
+cover it.
 
 Severity is critical for a hang or wrong data released as good, major for a wrong status, a
 missed target or a lost bound, and minor for a wrong report.
@@ -278,3 +279,14 @@ Findings
      - minor
      - The interface states that either outcome may happen for that one packet.
      - top_soft_faults_no_rebuild, top_soft_faults
+   * - F1
+     - Data out is held back, and clean codewords arrive as fast as bypass packets leave, so a
+       bypass release is always waiting at each bypass TLAST. A decoded packet that has not
+       started is never finished by the rule of R2-4, which protects only an open one, and it
+       and its job's completion wait until the clean traffic ends.
+     - major
+     - At a bypass TLAST with another bypass waiting, the decoded packet at the head of the
+       output engine's queue, open or ready to start, is sent to its TLAST before the next
+       bypass packet starts.
+     - release_fairness_start (fails on the earlier rule), release_fairness, make formal
+       (pls_release, the fairness bound from a decoded packet that is open or ready to start)

@@ -523,10 +523,13 @@ TID and TUSER both carry the job tag on every beat. A codeword released as read 
 sense-0 bits. A decoded or rebuilt codeword carries the bits that passed the release check.
 
 At most two packets are open at once, one released as read (bypass) and one decoded. A bypass
-packet may take the port from an open decoded packet between any two beats, and the decoded
-packet resumes after the bypass TLAST. Beats of the two packets therefore interleave, and a
-receiver separates them by TID. If another bypass packet is waiting at a bypass TLAST, the open
-decoded packet is finished first, so no packet waits without bound.
+packet may take the port from a decoded packet between any two beats, and the decoded packet
+resumes after the bypass TLAST. Beats of the two packets therefore interleave, and a receiver
+separates them by TID. Decoded packets leave in the order in which their release checks pass,
+and one is ready to start once its check has passed and every release checked before it has
+left the output engine. If another bypass packet is waiting at a bypass TLAST, the decoded packet that is
+open or ready to start is sent to its TLAST before the next bypass packet starts. A decoded
+packet therefore starts after at most one such bypass TLAST, so no packet waits without bound.
 
 An error-free codeword (zero syndrome, CRC passes) puts its first beat out within 24 cycles of
 its last input beat, when the data-out port is ready and no other bypass packet is open or
@@ -670,8 +673,9 @@ codeword in one cycle              starts, so it closes no snapshot of the empti
 the last free slot wanted by a     the soft read takes it, and the packet waits for the next slot
 soft-read reservation (at issue
 or by a grant) and a first beat
-bypass and decoded packet ready    bypass first, decoded resumes after its TLAST, the fairness
-                                   rule above
+bypass and decoded packet ready    bypass first, except at a bypass TLAST at which another
+                                   bypass waits: the decoded packet, open or ready to start,
+                                   then runs to its TLAST before the next bypass starts
 completions of different jobs      order free
 decodes to cores                   arrival order, core choice free, except that core
                                    NUM_CORES - 1 takes a rebuild member first

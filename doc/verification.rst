@@ -62,7 +62,9 @@ Scoreboard checks
 * Every data-out packet: 130 beats, TLAST on beat 129, TID equal to TUSER equal to the tag,
   data equal to the model's released codeword, never data of a job that does not complete OK,
   and at most two packets open. The scoreboard does not check the fairness rule. The release
-  unit test release_fairness and the top-level test top_bypass_between_beats check it.
+  unit tests release_fairness (an open decoded packet) and release_fairness_start (a decoded
+  packet ready to start behind back-to-back bypass packets) and the top-level test
+  top_bypass_between_beats check it.
 * Registers, in the register unit tests: reset values of each build, access types, strobes,
   SLVERR cases and the outcomes of the interface note's table of requests that meet.
 * Protocol assertions on every valid/ready port, and no valid or ready output high in reset.
@@ -311,7 +313,8 @@ cw_buffer     cw_buffer_random, cw_buffer_random_2, cw_buffer_reset, cw_buffer_r
 dispatch      dispatch_random, dispatch_members, dispatch_collect, dispatch_reset, with one,
               three and four cores (dispatch_random_3_cores, dispatch_members_3_cores,
               dispatch_collect_3_cores, dispatch_random_1_core, dispatch_reset_1_core)
-release       release_mixed, release_latency, release_fairness, release_reset, release_small
+release       release_mixed, release_latency, release_fairness, release_fairness_start,
+              release_reset, release_small
 core_issue    core_issue_stall_short, core_issue_stall_long (hazard stalls under random
               write-back delays)
 ============= ===================================================================================
@@ -702,18 +705,22 @@ The properties in detail:
   a stripe member. A failed verdict, of a decoded codeword or of a rebuilt one, is reported with
   no beat of its tag sent. A passed report comes after the TLAST. A member report comes with no
   beat sent. Every beat of a decoded codeword carries, in column order, the hard decisions of
-  the core half named by its passed verdict. Fairness: from a bypass TLAST issued while a
-  decoded packet is open and another
-  bypass packet waits, the decoded packet's TLAST leaves data-out within
-  4 x ``PLS_INFO_COLS`` + 8 cycles, counting only cycles in which ``m_data_tready``,
-  ``m_rdone_ready`` and ``m_fdone_ready`` are all high. At 130 columns that is 528 cycles.
+  the core half named by its passed verdict. Fairness: from a bypass TLAST issued while
+  another bypass packet waits and a decoded packet is open or at the head of the decoded queue
+  (ready to start), that decoded packet's TLAST leaves data-out within
+  4 x ``PLS_INFO_COLS`` + 12 cycles, counting only cycles in which ``m_data_tready``,
+  ``m_rdone_ready`` and ``m_fdone_ready`` are all high. At 130 columns that is 532 cycles.
 
-The fairness bound comes from the proof's measure of the work left (four cycles per column
-still to issue, a few for the reads and beats ahead), so it is loose. In release_fairness and
-release_mixed the checker's assertion still passes with the bound set to 120 counted cycles,
-and fails at 50. The bounds of the checkers at full size are 528 for the fairness rule and 4
-for the rebuild report, which is one more than the proof gives at four tags, because with 64
-tags the done queue can be full when a rebuild ends. That value is checked by simulation only.
+The fairness bound comes from the proof's measure of the work left (four cycles per column still
+to issue, a few for the reads and beats ahead), so it is loose. The slack of 12 covers a packet
+that has not started, with up to four beats and reads of other packets ahead of it. With a slack
+of 8 or 10 the induction step failed, which may come from the measure's looseness and not from a
+real trace. In release_fairness and release_fairness_start the checker's assertion passes with
+the bound set to 150 counted cycles and fails at 120, because the rule now also starts before
+the first beat of a decoded packet, which then has all 130 beats to send. release_mixed passes
+at 50. The bounds of the checkers at full size are 532 for the fairness rule and 4 for the
+rebuild report, which is one more than the proof gives at four tags, because with 64 tags the
+done queue can be full when a rebuild ends. That value is checked by simulation only.
 
 The input rules that the harnesses assume:
 
@@ -774,17 +781,18 @@ pls_job_tracker     ``pls_job_tracker`` 4 tags             unbounded,   smtbmc  
                                                            k = 6
 pls_rebuild         ``pls_rebuild``     4 tags, 4 dies     unbounded,   smtbmc    10 to 21 s
                                                            k = 14
-pls_release_cols2   ``pls_release``     4 tags, 2 beats    unbounded,   smtbmc    8 to 14 s
+pls_release_cols2   ``pls_release``     4 tags, 2 beats    unbounded,   smtbmc    11 to 44 s
                                                            k = 6
-pls_release_cols4   ``pls_release``     4 tags, 4 beats    unbounded,   smtbmc    9 to 15 s
+pls_release_cols4   ``pls_release``     4 tags, 4 beats    unbounded,   smtbmc    13 to 17 s
                                                            k = 6
 =================== =================== ================== ============ ========= ===========
 
 The smtbmc proofs use Yices, except the release proofs, which use Bitwuzla. The dispatch and
 read-ID times are the range of seven runs each, three alone and four beside other proofs, and
-the ownership time the range of six runs. The job tracker's range covers eight runs, the
-rebuild's six and each release proof's five. The other rows are from earlier runs of the
-whole target.
+the ownership time the range of six runs. The job tracker's range covers eight runs and the
+rebuild's six. Each release proof's range covers three runs of the proof with the fairness rule
+for a decoded packet that is open or ready to start, one of them beside five top-level tests.
+The other rows are from earlier runs of the whole target.
 
 abc pdr was tried first for these three. On the job tracker it found an invariant in 100 to
 368 s in three of four runs and gave no result within ten minutes in the fourth, and two more
@@ -815,8 +823,9 @@ shows which invariant no longer holds. The faults were:
   fails for the last three).
 * ``pls_release`` with a failed verdict pushed to the output engine as if it passed (base case
   fails), with stripe members written into the beat FIFO, with the fairness rule removed, with
-  the output engine reading the other core half, and with decoded beats taken from the slot
-  read data (induction fails for the last four).
+  the fairness rule applied only to an open decoded packet (the earlier rule), with the output
+  engine reading the other core half, and with decoded beats taken from the slot read data
+  (induction fails for the last five).
 * ``pls_dispatch`` with the core request's tag taken from the queue head for a member, the
   member's entry left in place at its issue, or the count not lowered at an issue (queue), the
   member search starting from the youngest entry, or the member choice tied to core 0 in
@@ -845,12 +854,6 @@ What the proofs do not cover:
   while the done queue is full can hold a finished rebuild's report back for as long as they
   continue. In the block each refusal needs a job that has walked its whole ladder, so this is
   bounded by the number of tags, but that was not proved.
-* The fairness rule bounds only a decoded packet that is open. A decoded packet that has not
-  started waits for as long as bypass packets follow one another without a gap. With data out
-  ready, the sense port (146 beats for a 130-beat packet) leaves such gaps. With data out held
-  back, clean codewords can arrive as fast as bypass packets leave, and no gap need come, so
-  the wait is then bounded only by the end of the clean traffic. This was found by reasoning,
-  not by a proof or a test, and stands in the README's known issues.
 * The sequencer's engine (``pls_seq`` with ``pls_seq_decide``) has no proof. That a read is
   issued only while its tag has none outstanding, members included, is an input rule of the
   read-ID proof. It is checked in simulation by ``a_one_read_outstanding`` and at message level

@@ -15,7 +15,7 @@ module tb_release #(
   localparam int BypassLatency = 6;  // release request to first beat, the architecture's Budgets
   localparam int ReadLatency = 2;
   localparam int OutputAhead = 4;  // issued beats not yet out, the architecture's Release checker
-  localparam int CheckLatency = 160;  // request to output queue with the check engine idle, same
+  localparam int CheckLatency = 160;  // idle check engine, 157 in the same section, 3 spare
   localparam int TimeoutCycles = 400000;
 
   localparam int KindBypass = 0;
