@@ -757,42 +757,43 @@ The input rules that the harnesses assume:
 The run times below were measured by the ``make formal`` targets of each proof on this machine
 while other jobs shared it, so they vary with the load. k is the induction length.
 
-=================== =================== ================== ============ ========= ===========
-Proof               Unit                Size               Kind         Engine    Run time
-=================== =================== ================== ============ ========= ===========
-pls_fifo_depth3     ``pls_fifo``        depth 3, 2-bit     unbounded    abc pdr   2 s
-pls_fifo_depth4     ``pls_fifo``        depth 4, 2-bit     unbounded    abc pdr   3 s
-pls_seq_fifo_depth2 ``pls_seq_fifo``    depth 2, 2-bit     unbounded    abc pdr   1 s
-pls_seq_fifo_depth4 ``pls_seq_fifo``    depth 4, 2-bit     unbounded    abc pdr   2 s
-pls_seq_slots       ``pls_seq_slots``   8 slots, 2 sets    unbounded    abc pdr   3 s
-pls_seq_wait        ``pls_seq_wait``    4 tags             unbounded    abc pdr   59 to 160 s
-pls_seq_rid         ``pls_seq_rid``     2 tags             unbounded    abc pdr   15 to 74 s
-pls_seq_owner       read IDs and slots  2 tags, 8 slots    unbounded    abc pdr   16 to 81 s
-pls_dispatch_queue  ``pls_dispatch``    2 cores, 4 tags    unbounded,   smtbmc    4 to 28 s
-                                                           k = 6
-pls_dispatch_order  ``pls_dispatch``    2 cores, 4 tags    unbounded,   smtbmc    12 to 47 s
-                                                           k = 6
-pls_dispatch_       ``pls_dispatch``    2 cores, 4 tags    unbounded,   smtbmc    2 to 12 s
-progress                                                   k = 6
-pls_dispatch_slot   ``pls_dispatch``    2 cores, 4 tags    unbounded,   smtbmc    2 to 18 s
-                                                           k = 6
-pls_dispatch_result ``pls_dispatch``    2 cores, 4 tags    unbounded    abc pdr   2 to 10 s
-pls_job_tracker     ``pls_job_tracker`` 4 tags             unbounded,   smtbmc    4 to 33 s
-                                                           k = 6
-pls_rebuild         ``pls_rebuild``     4 tags, 4 dies     unbounded,   smtbmc    10 to 21 s
-                                                           k = 14
-pls_release_cols2   ``pls_release``     4 tags, 2 beats    unbounded,   smtbmc    11 to 44 s
-                                                           k = 6
-pls_release_cols4   ``pls_release``     4 tags, 4 beats    unbounded,   smtbmc    13 to 17 s
-                                                           k = 6
-=================== =================== ================== ============ ========= ===========
+===================== =================== ================== ============ ========= ===========
+Proof                 Unit                Size               Kind         Engine    Run time
+===================== =================== ================== ============ ========= ===========
+pls_fifo_depth3       ``pls_fifo``        depth 3, 2-bit     unbounded    abc pdr   2 s
+pls_fifo_depth4       ``pls_fifo``        depth 4, 2-bit     unbounded    abc pdr   3 s
+pls_seq_fifo_depth2   ``pls_seq_fifo``    depth 2, 2-bit     unbounded    abc pdr   1 s
+pls_seq_fifo_depth4   ``pls_seq_fifo``    depth 4, 2-bit     unbounded    abc pdr   2 s
+pls_seq_slots         ``pls_seq_slots``   8 slots, 2 sets    unbounded    abc pdr   3 s
+pls_seq_wait          ``pls_seq_wait``    4 tags             unbounded    abc pdr   59 to 160 s
+pls_seq_rid           ``pls_seq_rid``     2 tags             unbounded    abc pdr   15 to 74 s
+pls_seq_owner         read IDs and slots  2 tags, 8 slots    unbounded    abc pdr   16 to 81 s
+pls_dispatch_queue    ``pls_dispatch``    2 cores, 4 tags    unbounded,   smtbmc    4 to 28 s
+                                                             k = 6
+pls_dispatch_order    ``pls_dispatch``    2 cores, 4 tags    unbounded,   smtbmc    12 to 47 s
+                                                             k = 6
+pls_dispatch_progress ``pls_dispatch``    2 cores, 4 tags    unbounded,   smtbmc    2 to 12 s
+                                                             k = 6
+pls_dispatch_slot     ``pls_dispatch``    2 cores, 4 tags    unbounded,   smtbmc    2 to 18 s
+                                                             k = 6
+pls_dispatch_result   ``pls_dispatch``    2 cores, 4 tags    unbounded    abc pdr   2 to 10 s
+pls_job_tracker       ``pls_job_tracker`` 4 tags             unbounded,   smtbmc    4 to 33 s
+                                                             k = 6
+pls_rebuild           ``pls_rebuild``     4 tags, 4 dies     unbounded,   smtbmc    10 to 21 s
+                                                             k = 14
+pls_release_cols2     ``pls_release``     4 tags, 2 beats    unbounded,   smtbmc    11 to 44 s
+                                                             k = 6
+pls_release_cols4     ``pls_release``     4 tags, 4 beats    unbounded,   smtbmc    13 to 17 s
+                                                             k = 6
+===================== =================== ================== ============ ========= ===========
 
 The smtbmc proofs use Yices, except the release proofs, which use Bitwuzla. The dispatch and
 read-ID times are the range of seven runs each, three alone and four beside other proofs, and
 the ownership time the range of six runs. The job tracker's range covers eight runs and the
 rebuild's six. Each release proof's range covers three runs of the proof with the fairness rule
 for a decoded packet that is open or ready to start, one of them beside five top-level tests.
-The other rows are from earlier runs of the whole target.
+The other rows are from earlier runs of the whole target. The whole target, four proofs at a
+time, passed all seventeen proofs in 117 s on a machine shared with other jobs.
 
 abc pdr was tried first for these three. On the job tracker it found an invariant in 100 to
 368 s in three of four runs and gave no result within ten minutes in the fourth, and two more
