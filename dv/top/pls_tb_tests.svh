@@ -1533,64 +1533,66 @@ initial begin
   wait_cycles(4);
   configure();
 
+  // Each test runs in a fork of its own, so that Verilator makes it a coroutine of its own. One
+  // coroutine with every test inlined was too large for the C++ compiler to optimise.
   case (test_name)
-    "bypass_latency": test_bypass_latency();
-    "decode": test_decode();
-    "erased": test_erased();
-    "crc_fail": test_crc_fail();
-    "parity_errors": test_parity_errors();
-    "ceiling": test_ceiling();
-    "duplicate_tag": test_duplicate_tag();
-    "malformed": test_malformed();
-    "timeout": test_timeout();
-    "timeout_backpressure": test_timeout_backpressure();
-    "late_wrap": test_late_wrap();
-    "duplicate_wrap": test_duplicate_wrap();
-    "timeout_zero": test_timeout_zero();
-    "id_exhaustion": test_id_exhaustion();
-    "slots_contend": test_slots_contend();
-    "job_table_full": test_job_table_full();
-    "backpressure": test_backpressure();
-    "output_packets": test_output_packets();
-    "reset": test_reset();
-    "throughput": test_throughput();
-    "nand": test_nand();
-    "id_retire_presented": test_id_retire_presented();
-    "sense_index_fail": test_sense_index_fail();
-    "same_tag_events": test_same_tag_events();
-    "first_cycle_after_reset": test_first_cycle_after_reset();
-    "reset_4core_busy": test_reset_4core_busy();
-    "parity_only": test_parity_only();
-    "ceiling_exact": test_ceiling_exact();
-    "retry_walk": test_retry_walk();
-    "retry_wrap": test_retry_wrap();
-    "write_random": test_write_random();
-    "write_full_rate": test_write_full_rate();
-    "write_round_trip": test_write_round_trip();
-    "write_framing": test_write_framing();
-    "write_reset": test_write_reset();
-    "stats_mixed": test_stats_mixed();
-    "stats_races": test_stats_races();
-    "stats_derived": test_stats_derived();
-    "stats_control_close": test_stats_control_close();
-    "bypass_between_beats": test_bypass_between_beats();
-    "reset_cores_members": test_reset_cores_members();
-    "soft_decode": test_soft_decode();
-    "soft_mix": test_soft_mix();
-    "soft_ladder": test_soft_ladder();
-    "soft_fail": test_soft_fail();
-    "soft_sets_busy": test_soft_sets_busy();
-    "soft_faults": test_soft_faults();
-    "soft_reset": test_soft_reset();
-    "sense_index_sweep": test_sense_index_sweep();
-    "hard_stall": test_hard_stall();
-    "rebuild_corner": test_rebuild_corner();
-    "rebuild_masks": test_rebuild_masks();
-    "rebuild_member_fail": test_rebuild_member_fail();
-    "rebuild_table_full": test_rebuild_table_full();
-    "rebuild_order": test_rebuild_order();
-    "rebuild_reset": test_rebuild_reset();
-    "soft_member_first": test_soft_member_first();
+    "bypass_latency": fork test_bypass_latency(); join
+    "decode": fork test_decode(); join
+    "erased": fork test_erased(); join
+    "crc_fail": fork test_crc_fail(); join
+    "parity_errors": fork test_parity_errors(); join
+    "ceiling": fork test_ceiling(); join
+    "duplicate_tag": fork test_duplicate_tag(); join
+    "malformed": fork test_malformed(); join
+    "timeout": fork test_timeout(); join
+    "timeout_backpressure": fork test_timeout_backpressure(); join
+    "late_wrap": fork test_late_wrap(); join
+    "duplicate_wrap": fork test_duplicate_wrap(); join
+    "timeout_zero": fork test_timeout_zero(); join
+    "id_exhaustion": fork test_id_exhaustion(); join
+    "slots_contend": fork test_slots_contend(); join
+    "job_table_full": fork test_job_table_full(); join
+    "backpressure": fork test_backpressure(); join
+    "output_packets": fork test_output_packets(); join
+    "reset": fork test_reset(); join
+    "throughput": fork test_throughput(); join
+    "nand": fork test_nand(); join
+    "id_retire_presented": fork test_id_retire_presented(); join
+    "sense_index_fail": fork test_sense_index_fail(); join
+    "same_tag_events": fork test_same_tag_events(); join
+    "first_cycle_after_reset": fork test_first_cycle_after_reset(); join
+    "reset_4core_busy": fork test_reset_4core_busy(); join
+    "parity_only": fork test_parity_only(); join
+    "ceiling_exact": fork test_ceiling_exact(); join
+    "retry_walk": fork test_retry_walk(); join
+    "retry_wrap": fork test_retry_wrap(); join
+    "write_random": fork test_write_random(); join
+    "write_full_rate": fork test_write_full_rate(); join
+    "write_round_trip": fork test_write_round_trip(); join
+    "write_framing": fork test_write_framing(); join
+    "write_reset": fork test_write_reset(); join
+    "stats_mixed": fork test_stats_mixed(); join
+    "stats_races": fork test_stats_races(); join
+    "stats_derived": fork test_stats_derived(); join
+    "stats_control_close": fork test_stats_control_close(); join
+    "bypass_between_beats": fork test_bypass_between_beats(); join
+    "reset_cores_members": fork test_reset_cores_members(); join
+    "soft_decode": fork test_soft_decode(); join
+    "soft_mix": fork test_soft_mix(); join
+    "soft_ladder": fork test_soft_ladder(); join
+    "soft_fail": fork test_soft_fail(); join
+    "soft_sets_busy": fork test_soft_sets_busy(); join
+    "soft_faults": fork test_soft_faults(); join
+    "soft_reset": fork test_soft_reset(); join
+    "sense_index_sweep": fork test_sense_index_sweep(); join
+    "hard_stall": fork test_hard_stall(); join
+    "rebuild_corner": fork test_rebuild_corner(); join
+    "rebuild_masks": fork test_rebuild_masks(); join
+    "rebuild_member_fail": fork test_rebuild_member_fail(); join
+    "rebuild_table_full": fork test_rebuild_table_full(); join
+    "rebuild_order": fork test_rebuild_order(); join
+    "rebuild_reset": fork test_rebuild_reset(); join
+    "soft_member_first": fork test_soft_member_first(); join
     "mixed": begin
       data_ready_pct = 70;
       cpl_ready_pct = 60;
