@@ -224,7 +224,8 @@ module pls_tb #(
   );
 
   pls_tb_port_checker #(
-      .Z(Z)
+      .Z(Z),
+      .NUM_CORES(NUM_CORES)
   ) u_port_checker (
       .clk(clk),
       .rst_n(rst_n),

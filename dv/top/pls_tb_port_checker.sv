@@ -1,9 +1,11 @@
 // Handshake and reset assertions on every port of the block.
 
 `include "pls_defs.vh"
+`include "pls_seq_row.vh"
 
 module pls_tb_port_checker #(
-    parameter integer Z = 256
+    parameter integer Z = 256,
+    parameter integer NUM_CORES = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -373,5 +375,56 @@ module pls_tb_port_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) s_wr_tvalid && !s_wr_tready);
   c_wr_out_stalled :
   cover property (@(posedge clk) disable iff (!rst_n) m_wr_tvalid && !m_wr_tready);
+
+  // COVER POINTS OF THE WHOLE BLOCK
+  // These read the sequencer, the cores and the rebuild unit through the hierarchy, because no
+  // single unit sees them together.
+  reg [`PLS_TAGS-1:0] packet_open_reg;
+  reg [`PLS_TAGS-1:0] soft_read_reg;
+  wire [`PLS_TAG_W-1:0] sense_tag = s_sense_tuser[`PLS_TAG_W-1:0];
+  wire [`PLS_TAG_W-1:0] request_tag = m_rd_id[`PLS_TAG_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      packet_open_reg <= '0;
+      soft_read_reg   <= '0;
+    end else begin
+      if (s_sense_tvalid && s_sense_tready) begin
+        packet_open_reg[sense_tag] <= !s_sense_tlast;
+      end
+      if (m_rd_valid && m_rd_ready) begin
+        soft_read_reg[request_tag] <= m_rd_soft;
+      end
+    end
+  end
+
+  wire [`PLS_TAG_W-1:0] timer_tag = pls_tb.u_dut.u_seq.e1_tag_reg;
+  wire timer_abandon = pls_tb.u_dut.u_seq.e1_active
+      && pls_tb.u_dut.u_seq.e1_kind_reg == `PLS_EV_TIMER
+      && pls_tb.u_dut.u_seq.u_decide.rid_cmd_valid
+      && pls_tb.u_dut.u_seq.u_decide.rid_cmd_op == `PLS_CMD_ABANDON;
+
+  c_timeout_mid_hard_packet :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      timer_abandon && packet_open_reg[timer_tag] && !soft_read_reg[timer_tag]);
+  c_timeout_mid_soft_packet :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      timer_abandon && packet_open_reg[timer_tag] && soft_read_reg[timer_tag]);
+
+  // Reset comes while every core decodes and a member ladder of a rebuild is running.
+`ifndef PLS_NO_REBUILD
+  generate
+    if (NUM_CORES == 4) begin : g_reset_cover
+      wire cores_busy = pls_tb.u_dut.g_core[0].u_core.state_reg == 2'd1
+          && pls_tb.u_dut.g_core[1].u_core.state_reg == 2'd1
+          && pls_tb.u_dut.g_core[2].u_core.state_reg == 2'd1
+          && pls_tb.u_dut.g_core[3].u_core.state_reg == 2'd1;
+      wire member_running = pls_tb.u_dut.u_rebuild.state_reg == 3'd3;
+
+      c_reset_cores_and_members :
+      cover property (@(posedge clk) rst_n && cores_busy && member_running ##1 !rst_n);
+    end
+  endgenerate
+`endif
 
 endmodule

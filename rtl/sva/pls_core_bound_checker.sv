@@ -27,6 +27,31 @@ module pls_core_bound_checker #(
       values_b
   ));
 
+  // COVER POINTS
+  function automatic bit any_arrived(input logic [7*Z-1:0] values, input logic [7*Z-1:0] previous,
+                                     input logic [6:0] rail);
+    any_arrived = 1'b0;
+    for (int lane = 0; lane < Z; lane++) begin
+      if (values[lane*7+:7] == rail && previous[lane*7+:7] != rail) begin
+        any_arrived = 1'b1;
+      end
+    end
+  endfunction
+
+  // A value counts when it reaches the rail, so a random start state does not hit these.
+  c_rail_high :
+  cover property (@(posedge clk) disable iff (!rst_n) any_arrived(
+      values_a, $past(values_a), 7'd63
+  ) || any_arrived(
+      values_b, $past(values_b), 7'd63
+  ));
+  c_rail_low :
+  cover property (@(posedge clk) disable iff (!rst_n) any_arrived(
+      values_a, $past(values_a), -7'sd63
+  ) || any_arrived(
+      values_b, $past(values_b), -7'sd63
+  ));
+
 endmodule
 
 bind pls_core_phase1 pls_core_bound_checker #(

@@ -155,6 +155,32 @@ module pls_core_ctrl_checker (
       p2_load, 2
   )) ? 1 : 0));
 
+  // COVER POINTS
+  wire done_take = m_done_valid && m_done_ready;
+
+  c_stop_converged :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      done_take && m_done_reason == `PLS_STOP_CONVERGED);
+  c_stop_max_iter :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      done_take && m_done_reason == `PLS_STOP_MAX_ITER);
+  c_stop_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) done_take && m_done_reason == `PLS_STOP_STALL);
+
+  // A check whose smallest magnitude is at the limit sends every message at the limit. Lanes
+  // above Z read as zero, so 256 lanes serve every size.
+  function automatic bit any_min_at_limit(input logic [`PLS_MAG_W*256-1:0] min1);
+    any_min_at_limit = 1'b0;
+    for (int lane = 0; lane < 256; lane++) begin
+      if (min1[lane*`PLS_MAG_W+:`PLS_MAG_W] == {`PLS_MAG_W{1'b1}}) begin
+        any_min_at_limit = 1'b1;
+      end
+    end
+  endfunction
+
+  c_check_message_at_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) d_load && any_min_at_limit(pls_core.d_min1));
+
 endmodule
 
 bind pls_core pls_core_ctrl_checker u_ctrl_checker (

@@ -274,6 +274,12 @@ module pls_dispatch_checker #(
   assert property (@(posedge clk) !rst_n |->
       !s_dec_ready && m_creq_valid == '0 && s_cdone_ready == '0 && !m_dd_valid);
 
+  // COVER POINTS
+  // The reserved core takes a member that queued behind an older job.
+  c_member_ahead_of_older_decode :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pls_dispatch.issue && pls_dispatch.take_member && pls_dispatch.member_index != '0);
+
 endmodule
 
 bind pls_dispatch pls_dispatch_checker #(

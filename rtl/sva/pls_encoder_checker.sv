@@ -128,6 +128,15 @@ module pls_encoder_checker #(
   a_framing_pulse :
   assert property (disable iff (!rst_n) err_write_framing == $past(framing_seen));
 
+  // COVER POINTS
+  c_framing_early_last :
+  cover property (@(posedge clk) disable iff (!rst_n) pls_encoder.framing_error && s_wr_tlast);
+  c_framing_missing_last :
+  cover property (@(posedge clk) disable iff (!rst_n) pls_encoder.framing_error && !s_wr_tlast);
+  c_framing_drop_ends :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state == 2'd2 && s_wr_tvalid && s_wr_tready && s_wr_tlast);
+
 endmodule
 
 bind pls_encoder pls_encoder_checker #(

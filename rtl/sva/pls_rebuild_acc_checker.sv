@@ -48,6 +48,20 @@ module pls_rebuild_acc_checker (
       xor_en, 2
   ) && !rd_en);
 
+  // COVER POINTS
+  reg [`PLS_COLS-1:0] cover_written_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      cover_written_reg <= {`PLS_COLS{1'b0}};
+    end else if (xor_en) begin
+      cover_written_reg[xor_col] <= 1'b1;
+    end
+  end
+
+  c_read_unwritten_column :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_en && !start && !cover_written_reg[rd_col]);
+
 endmodule
 
 bind pls_rebuild_acc pls_rebuild_acc_checker u_checker (

@@ -296,6 +296,40 @@ module pls_release_checker #(
       s_frel_tag
   ));
 
+  // COVER POINTS
+  // A bypass packet starts while a decoded packet is open.
+  c_bypass_between_decoded_beats :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pls_release.u_out.issue_bypass && pls_release.u_out.bypass_col_reg == {`PLS_COL_W{1'b0}}
+      && pls_release.u_out.decoded_open && !pls_release.u_out.bypass_head_member);
+
+  // Flipped bits of the information columns, counted beside the check engine's own sum
+  reg [`PLS_COL_W-1:0] cover_col_reg;
+  reg [15:0] cover_info_flips_reg;
+  reg cover_parity_only_reg;
+  wire cover_first = pls_release.u_check.diff_first_reg[1];
+  wire [`PLS_COL_W-1:0] cover_col = cover_first ? {`PLS_COL_W{1'b0}} : cover_col_reg + 1'b1;
+  wire [          15:0] cover_info_flips = (cover_first ? 16'd0 : cover_info_flips_reg)
+      + ((cover_col < `PLS_INFO_COLS) ? 16'(pls_release.u_check.col_flips) : 16'd0);
+
+  always @(posedge clk) begin
+    if (pls_release.u_check.diff_valid_reg[1]) begin
+      cover_col_reg <= cover_col;
+      cover_info_flips_reg <= cover_info_flips;
+      if (pls_release.u_check.diff_last_reg[1]) begin
+        cover_parity_only_reg <= cover_info_flips == 16'd0
+            && pls_release.u_check.flips_sum_next != {`PLS_FLIPS_W{1'b0}};
+      end
+    end
+  end
+
+  // Every corrected bit of a codeword that passes lies in a parity column.
+  c_parity_only_decode :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pls_release.u_check.synd_valid && pls_release.u_check.synd_weight == {`PLS_WEIGHT_W{1'b0}}
+      && pls_release.u_check.crc_ok_reg && cover_parity_only_reg
+      && !pls_release.u_check.held_ctx_reg[0]);
+
 endmodule
 
 bind pls_release pls_release_checker #(

@@ -420,6 +420,76 @@ module pls_seq_checker (
       !rst_n |-> !(m_fin_valid || m_rd_valid || m_dec_valid || m_rel_valid || s_new_ready
       || hdr_resp_valid || m_rbreq_valid || m_mdone_valid || s_mstart_ready || s_rbdone_ready));
 
+  // COVER POINTS
+  wire fin_take = m_fin_valid && m_fin_ready;
+  wire e1_result = e1_active && e1_kind == `PLS_EV_RESULT;
+
+  // completions the ladder allows, by status and step
+  c_ok_sticky :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fin_take && m_fin_status == `PLS_ST_OK && m_fin_step == `PLS_STEP_STICKY);
+  c_ok_retry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fin_take && m_fin_status == `PLS_ST_OK && m_fin_step == `PLS_STEP_RETRY);
+  c_ok_soft :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fin_take && m_fin_status == `PLS_ST_OK && m_fin_step == `PLS_STEP_SOFT);
+  c_ok_rebuild :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fin_take && m_fin_status == `PLS_ST_OK && m_fin_step == `PLS_STEP_REBUILD);
+  c_erased_sticky :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fin_take && m_fin_status == `PLS_ST_ERASED && m_fin_step == `PLS_STEP_STICKY);
+  c_erased_retry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fin_take && m_fin_status == `PLS_ST_ERASED && m_fin_step == `PLS_STEP_RETRY);
+  c_erased_soft :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fin_take && m_fin_status == `PLS_ST_ERASED && m_fin_step == `PLS_STEP_SOFT);
+  c_uncorrectable_sticky :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fin_take && m_fin_status == `PLS_ST_UNCORRECTABLE && m_fin_step == `PLS_STEP_STICKY);
+  c_uncorrectable_retry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fin_take && m_fin_status == `PLS_ST_UNCORRECTABLE && m_fin_step == `PLS_STEP_RETRY);
+  c_uncorrectable_soft :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fin_take && m_fin_status == `PLS_ST_UNCORRECTABLE && m_fin_step == `PLS_STEP_SOFT);
+  c_uncorrectable_rebuild :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fin_take && m_fin_status == `PLS_ST_UNCORRECTABLE && m_fin_step == `PLS_STEP_REBUILD);
+  c_read_error_sticky :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fin_take && m_fin_status == `PLS_ST_READ_ERROR && m_fin_step == `PLS_STEP_STICKY);
+  c_read_error_retry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fin_take && m_fin_status == `PLS_ST_READ_ERROR && m_fin_step == `PLS_STEP_RETRY);
+  c_read_error_soft :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fin_take && m_fin_status == `PLS_ST_READ_ERROR && m_fin_step == `PLS_STEP_SOFT);
+  c_read_error_rebuild :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fin_take && m_fin_status == `PLS_ST_READ_ERROR && m_fin_step == `PLS_STEP_REBUILD);
+
+  // decisions of a hard read
+  c_weight_at_ceiling :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      e1_result && !pls_seq.u_decide.cur_soft && pls_seq.u_decide.dec_push
+      && pls_seq.e1_res_weight_reg == pls_seq.cfg_syn_ceiling);
+  c_weight_above_ceiling :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      e1_result && !pls_seq.u_decide.cur_soft && pls_seq.u_decide.step_failed
+      && pls_seq.e1_res_weight_reg == pls_seq.cfg_syn_ceiling + 1'b1);
+  c_erased_page :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      e1_result && pls_seq.u_decide.ladder_end && pls_seq.u_decide.end_status == `PLS_ST_ERASED);
+
+  // A walk of RETRY_LIMIT 31 has read every entry of the table.
+  c_table_end_soft_fail_rebuild :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      e1_active && pls_seq.u_decide.rbreq_push
+      && pls_seq.u_decide.cur_step == `PLS_STEP_SOFT && pls_seq.u_decide.cur_walk == 5'd31);
+
 endmodule
 
 bind pls_seq pls_seq_checker u_checker (

@@ -135,6 +135,25 @@ module pls_seq_wait_checker (
   a_claim_free :
   assert property (@(posedge clk) disable iff (!rst_n) (claim & ~slot_free) == '0);
 
+  // COVER POINTS
+  reg cover_older_job;
+
+  always @* begin
+    cover_older_job = 1'b0;
+    for (int index = 0; index < `PLS_TAGS; index++) begin
+      if (waiting_reg[index] && !member_reg[index] && stamp_reg[index] < stamp_reg[ev_tag]) begin
+        cover_older_job = 1'b1;
+      end
+    end
+  end
+
+  c_member_ahead_of_older_job :
+  cover property (@(posedge clk) disable iff (!rst_n) take && serve_member && cover_older_job);
+
+  c_sets_busy_job_waits :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      set_free == {`PLS_SOFT_SETS{1'b0}} && job_level != {(`PLS_TAG_W + 1) {1'b0}});
+
 endmodule
 
 bind pls_seq_wait pls_seq_wait_checker u_checker (

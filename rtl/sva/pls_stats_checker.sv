@@ -143,6 +143,10 @@ module pls_stats_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) interval_empty && !interval_last &&
       p2_valid_reg);
 
+  // COVER POINTS
+  c_interval_meets_control_write :
+  cover property (@(posedge clk) disable iff (!rst_n) interval_last && pls_stats.ctl_wr_en);
+
 endmodule
 
 bind pls_stats pls_stats_checker #(
