@@ -1,14 +1,14 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of rtl/ from the test lists, built and run in Verilator."""
+"""Line and branch coverage of rtl/ and the cover points, from every test list run in Verilator."""
 
 import argparse
 import collections
-import concurrent.futures
 import os
 import pathlib
 import re
 import subprocess
 import sys
+import threading
 import time
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
@@ -16,30 +16,56 @@ import run_tests  # noqa: E402
 
 ROOT = run_tests.ROOT
 TARGET = 90.0
+EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
 
 # Verilator takes the testbenches with these warnings off. Lint of the RTL is the lint target's job.
+# The X options let a run ask for a random start state (+verilator+rand+reset+2) and leave every
+# other run starting from zero.
 VERILATOR_OPTIONS = [
     "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
+    "--x-initial", "unique", "--x-assign", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     # Split the large always blocks, or the C++ compiler spends minutes on one function
     "--output-split", "5000", "--output-split-cfuncs", "500",
 ]
 OPTIMIZE = "OPT_FAST=-O1 OPT_SLOW=-O0"
-# The top-level test program becomes one coroutine of about 28 MB of C++. At -O1 it had not
-# compiled after 20 minutes, and at -O0 it takes under two.
-OPTIMIZE_TOP = "OPT_FAST=-O0 OPT_SLOW=-O0"
+# The top-level testbench is far larger than a unit's, so it gets more threads and more files.
+TOP_FILES = "dv/top/"
+
+
+class Budget:
+    """Cores shared by the builds and the runs: a build takes several, a run one."""
+
+    def __init__(self, cores):
+        self.free = cores
+        self.cores = cores
+        self.lock = threading.Condition()
+
+    def take(self, count):
+        count = min(count, self.cores)
+        with self.lock:
+            while self.free < count:
+                self.lock.wait()
+            self.free -= count
+        return count
+
+    def give(self, count):
+        with self.lock:
+            self.free += count
+            self.lock.notify_all()
 
 
 def build_name(top, files):
     return f"{top}__{pathlib.Path(files).stem}"
 
 
-def build_one(top, files, build, model_lib, threads, timeout):
+def build_one(top, files, build, model_lib, control, threads, timeout):
     name = build_name(top, files)
     folder = build / "obj" / name
     log = build / "logs" / f"build_{name}.log"
-    optimize = OPTIMIZE_TOP if files.startswith("dv/top/") else OPTIMIZE
-    command = ["verilator", *VERILATOR_OPTIONS, "-MAKEFLAGS", optimize, "-j", str(threads), "-f", files,
+    groups = 4 * threads
+    command = ["verilator", *control, *VERILATOR_OPTIONS, "--output-groups", str(groups),
+               "-MAKEFLAGS", OPTIMIZE, "-j", str(threads), "-f", files,
                "--top-module", top, "-Mdir", str(folder), str(model_lib),
                "-LDFLAGS", f"-Wl,-rpath,{model_lib.parent}"]
     start = time.time()
@@ -54,7 +80,7 @@ def build_one(top, files, build, model_lib, threads, timeout):
     first_error = next((l for l in output.splitlines() if l.startswith("%Error") or "error:" in l
                         or l.startswith("FAIL")), "")
     ok = code == 0 and binary.exists()
-    return name, ok, time.time() - start, first_error
+    return ok, time.time() - start, first_error
 
 
 def run_one(words, build, timeout):
@@ -64,9 +90,12 @@ def run_one(words, build, timeout):
     log = build / "logs" / f"{name}.log"
     if data.exists():
         data.unlink()
-    # random=MODULE asks the simulator for a random start of that module. Verilator starts
-    # every variable at zero here instead, so those tests run from a known state.
+    # random=MODULE asks for a random start. Verilator draws it from the seed for every variable
+    # of the model, the named module's included.
+    randoms = [w for w in words[5:] if w.startswith("random=")]
     args = [w for w in words[5:] if not w.startswith("random=")]
+    if randoms:
+        args = ["+verilator+rand+reset+2", *args]
     command = [str(binary), f"+verilator+seed+{seed}", f"+verilator+coverage+file+{data}", *args]
     start = time.time()
     try:
@@ -83,7 +112,11 @@ def run_one(words, build, timeout):
     lines = output.splitlines()
     passed = code == 0 and any(l.startswith("PASS") for l in lines) \
         and not any(l.startswith("FAIL") for l in lines)
-    return name, passed, time.time() - start, data.exists()
+    first_error = next((l for l in lines if l.startswith(("FAIL", "%Error", "[")) and
+                        ("FAIL" in l or "Error" in l or "error" in l)), "")
+    if not passed and not first_error:
+        first_error = next((l for l in reversed(lines) if l.strip()), f"exit code {code}")
+    return passed, time.time() - start, data.exists(), first_error
 
 
 def log_passed(path):
@@ -91,6 +124,61 @@ def log_passed(path):
         return False
     lines = path.read_text(errors="replace").splitlines()
     return any(l.startswith("PASS") for l in lines) and not any(l.startswith("FAIL") for l in lines)
+
+
+def read_exclusions(failures):
+    """Excluded lines per file, whole files left uninstrumented, and every entry with its reason."""
+    excluded = collections.defaultdict(set)
+    whole = []
+    entries = []
+    if not EXCLUSIONS.exists():
+        failures.append(f"exclusions: {EXCLUSIONS.relative_to(ROOT)} is missing")
+        return excluded, whole, entries
+    for number, text in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        lines = re.fullmatch(r"(rtl/[^\s:*]+):(\d+)(?:-(\d+))?\s+(\S.*)", text)
+        files = re.fullmatch(r"(rtl/[^\s:]+)\s+(\S.*)", text)
+        if lines:
+            source, first, last, reason = lines.group(1), int(lines.group(2)), lines.group(3), lines.group(4)
+            last = int(last) if last else first
+            if not (ROOT / source).exists():
+                failures.append(f"exclusions: line {number} names a missing file {source}")
+                continue
+            excluded[source] |= set(range(first, last + 1))
+            entries.append((source, first, last, reason))
+        elif files:
+            pattern, reason = files.group(1), files.group(2)
+            if not list(ROOT.glob(pattern)):
+                failures.append(f"exclusions: line {number} matches no file: {pattern}")
+                continue
+            whole.append(pattern)
+            entries.append((pattern, 0, 0, reason))
+        else:
+            failures.append(f"exclusions: line {number} cannot be parsed: {text}")
+    return excluded, whole, entries
+
+
+def write_control(build, whole):
+    """Verilator options that leave the testbenches and the excluded files uninstrumented.
+
+    coverage_off -file misses the second and later inclusions of a header, so an excluded
+    header is reached through a wrapper of the same name, found first on the include path, that
+    turns coverage off around it."""
+    control = build / "coverage.vlt"
+    overlay = build / "include"
+    overlay.mkdir(parents=True, exist_ok=True)
+    text = ["`verilator_config", 'coverage_off -file "dv/*"']
+    for pattern in whole:
+        for path in sorted(ROOT.glob(pattern)):
+            if path.suffix == ".vh":
+                (overlay / path.name).write_text(
+                    f'/*verilator coverage_off*/\n`include "{path}"\n/*verilator coverage_on*/\n')
+            else:
+                text.append(f'coverage_off -file "{path.relative_to(ROOT)}"')
+    control.write_text("\n".join(text) + "\n")
+    return [str(control), f"+incdir+{overlay}"]
 
 
 def read_info(path):
@@ -113,7 +201,10 @@ def read_info(path):
 
 
 def read_covers(path):
-    """Hit count of every SVA cover point and covergroup bin, summed over instances."""
+    """Hit count of every SVA cover point and covergroup bin, summed over instances and builds.
+
+    A point is named by its file, its name and the instance that holds it, so that one checker
+    bound to two units reports each binding."""
     covers = collections.Counter()
     for text in path.read_bytes().decode(errors="replace").splitlines():
         match = re.fullmatch(r"C '(.*)' (\d+)", text)
@@ -122,7 +213,9 @@ def read_covers(path):
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
         if fields.get("t") != "user":
             continue
-        key = (fields.get("f", ""), int(fields.get("l", 0)), fields.get("o", ""))
+        parts = fields.get("h", "").split(".")
+        holder = re.sub(r"\[\d+\]", "", parts[-2]) if len(parts) > 1 else ""
+        key = (fields.get("f", ""), fields.get("o", ""), holder)
         covers[key] += int(match.group(2))
     return covers
 
@@ -133,16 +226,18 @@ def percent(hit, total):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--jobs", type=int, default=8)
-    parser.add_argument("--build-threads", type=int, default=2)
-    parser.add_argument("--build-timeout", type=int, default=900)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=8, help="cores for builds and runs together")
+    parser.add_argument("--build-threads", type=int, default=2, help="threads of a unit build")
+    parser.add_argument("--top-build-threads", type=int, default=4, help="threads of a top-level build")
+    parser.add_argument("--build-timeout", type=int, default=1800)
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--match", default="")
     parser.add_argument("--build", default=str(ROOT / "build" / "coverage"))
     parser.add_argument("--report-only", action="store_true",
                         help="merge and report the data of an earlier run")
     parser.add_argument("--model-lib", default=str(ROOT / "build" / "model" / "libpls_model.so"))
     options = parser.parse_args()
+    wall_start = time.time()
 
     build = pathlib.Path(options.build)
     for folder in ("obj", "logs", "data"):
@@ -161,58 +256,97 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    # BUILD
-    builds = sorted({(t[2], t[3]) for t in tests})
-    built = set()
-    if options.report_only:
-        built = {build_name(top, files) for top, files in builds}
-        builds = []
-    workers = max(1, options.jobs // options.build_threads)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = [pool.submit(build_one, top, files, build, model_lib, options.build_threads,
-                               options.build_timeout) for top, files in builds]
-        for future in concurrent.futures.as_completed(futures):
-            name, ok, seconds, first_error = future.result()
-            print(f"{'built' if ok else 'BUILD FAILED':28s} {name:40s} {seconds:7.1f} s", flush=True)
-            if ok:
-                built.add(name)
-            else:
-                failures.append(f"build {name}: {first_error}")
+    excluded, whole, entries = read_exclusions(failures)
+    control = write_control(build, whole)
 
-    # RUN
-    runnable = [t for t in tests if build_name(t[2], t[3]) in built]
+    # BUILD AND RUN
+    # Top-level builds go first because they take longest. The runs of a testbench start as soon
+    # as it is built.
+    builds = sorted({(t[2], t[3]) for t in tests}, key=lambda b: (not b[1].startswith(TOP_FILES), b))
+    budget = Budget(max(1, options.jobs))
+    print_lock = threading.Lock()
+    results = {}
+    build_seconds = {}
+    run_seconds = {}
+
+    def say(text):
+        with print_lock:
+            print(text, flush=True)
+
+    def run_test(words):
+        cores = budget.take(1)
+        try:
+            passed, seconds, has_data, first_error = run_one(words, build, options.timeout)
+        finally:
+            budget.give(cores)
+        name = words[0]
+        results[name] = (passed, has_data, first_error)
+        run_seconds[name] = seconds
+        if passed:
+            state = "pass" if name not in known else "pass (listed as known issue)"
+        else:
+            state = "KNOWN ISSUE" if name in known else "FAIL"
+        say(f"{state:28s} {name:40s} {seconds:7.1f} s")
+
+    def build_and_run(top, files):
+        name = build_name(top, files)
+        threads = options.top_build_threads if files.startswith(TOP_FILES) else options.build_threads
+        if options.report_only:
+            ok, seconds, first_error = (build / "obj" / name / f"V{top}").exists(), 0.0, "not built"
+        else:
+            cores = budget.take(threads)
+            try:
+                ok, seconds, first_error = build_one(top, files, build, model_lib, control,
+                                                     threads, options.build_timeout)
+            finally:
+                budget.give(cores)
+            build_seconds[name] = seconds
+            say(f"{'built' if ok else 'BUILD FAILED':28s} {name:40s} {seconds:7.1f} s")
+        mine = [t for t in tests if (t[2], t[3]) == (top, files)]
+        if not ok:
+            failures.append(f"build {name}: {first_error}")
+            for words in mine:
+                results[words[0]] = (False, False, f"its testbench {name} did not build")
+            return
+        if options.report_only:
+            for words in mine:
+                log = build / "logs" / f"{words[0]}.log"
+                results[words[0]] = (log_passed(log), (build / "data" / f"{words[0]}.dat").exists(),
+                                     "no passing run")
+            return
+        runners = [threading.Thread(target=run_test, args=(words,)) for words in mine]
+        for runner in runners:
+            runner.start()
+        for runner in runners:
+            runner.join()
+
+    workers = [threading.Thread(target=build_and_run, args=b) for b in builds]
+    for worker in workers:
+        worker.start()
+    for worker in workers:
+        worker.join()
+    run_end = time.time()
+
+    passed = sorted(n for n, (ok, _, _) in results.items() if ok)
     for words in tests:
-        if build_name(words[2], words[3]) not in built:
-            failures.append(f"test {words[0]}: its testbench did not build")
-    passed = []
-    if options.report_only:
-        passed = [t[0] for t in runnable if log_passed(build / "logs" / f"{t[0]}.log")
-                  and (build / "data" / f"{t[0]}.dat").exists()]
-        runnable = [t for t in runnable if t[0] in passed]
-        failures += [f"test {t[0]}: no passing run" for t in tests if t[0] not in passed]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        futures = [pool.submit(run_one, t, build, options.timeout) for t in runnable
-                   if not options.report_only]
-        for future in concurrent.futures.as_completed(futures):
-            name, ok, seconds, has_data = future.result()
-            if ok:
-                state = "pass"
-                passed.append(name)
-            else:
-                state = "KNOWN ISSUE" if name in known else "FAIL"
-                if name not in known:
-                    failures.append(f"test {name}: failed in Verilator (log logs/{name}.log)")
-            if not has_data:
-                failures.append(f"test {name}: wrote no coverage data")
-            print(f"{state:28s} {name:40s} {seconds:7.1f} s", flush=True)
+        name = words[0]
+        ok, has_data, first_error = results.get(name, (False, False, "never ran"))
+        if not ok and name not in known:
+            failures.append(f"test {name}: {first_error} (log logs/{name}.log)")
+        if ok and not has_data:
+            failures.append(f"test {name}: wrote no coverage data")
 
     # MERGE
     # Only passing tests count. A failed test's data is kept in data/ for debugging.
-    data = [build / "data" / f"{name}.dat" for name in sorted(passed)]
+    data = [build / "data" / f"{name}.dat" for name in passed]
     data = [d for d in data if d.exists()]
     info = build / "coverage.info"
+    merged = build / "merged.dat"
+    for stale in (info, merged):
+        if stale.exists():
+            stale.unlink()
     if data:
-        merge = subprocess.run(["verilator_coverage", "--write", str(build / "merged.dat"),
+        merge = subprocess.run(["verilator_coverage", "--write", str(merged),
                                 "--write-info", str(info), *map(str, data)],
                                cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
         (build / "logs" / "merge.log").write_text(merge.stdout)
@@ -221,23 +355,35 @@ def main():
     else:
         failures.append("merge: no coverage data")
 
-    # REPORT
+    # LINES AND BRANCHES
     report = []
     total_line = total_line_hit = total_branch = total_branch_hit = 0
+    missed = []
     if info.exists():
         lines, branches = read_info(info)
-        design = sorted(f for f in set(lines) | set(branches)
-                        if re.fullmatch(r"rtl/[^/]+\.v", f))
-        report.append(f"{'file':36s} {'lines':>15s} {'line %':>7s} {'branches':>15s} {'branch %':>8s}")
+        design = sorted(f for f in set(lines) | set(branches) if re.fullmatch(r"rtl/[^/]+\.v", f)
+                        and not any(pathlib.PurePath(f).match(p) for p in whole))
+        used = set()
+        rows = []
         for source in design:
-            line_total = len(lines[source])
-            line_hit = sum(1 for c in lines[source].values() if c > 0)
-            branch_total = len(branches[source])
-            branch_hit = sum(1 for c in branches[source].values() if c > 0)
+            drop = excluded.get(source, set())
+            counted = {n: c for n, c in lines[source].items() if n not in drop}
+            counted_branches = {k: c for k, c in branches[source].items() if k[0] not in drop}
+            used |= {(source, n) for n in set(lines[source]) & drop}
+            used |= {(source, k[0]) for k in branches[source] if k[0] in drop}
+            line_total, line_hit = len(counted), sum(1 for c in counted.values() if c > 0)
+            branch_total = len(counted_branches)
+            branch_hit = sum(1 for c in counted_branches.values() if c > 0)
             total_line += line_total
             total_line_hit += line_hit
             total_branch += branch_total
             total_branch_hit += branch_hit
+            rows.append((source, line_hit, line_total, branch_hit, branch_total))
+            missed += [f"{source}:{n}" for n, c in sorted(counted.items()) if c == 0]
+            missed += [f"{source}:{k[0]} branch {k[1]}.{k[2]}" for k, c in sorted(counted_branches.items())
+                       if c == 0]
+        report.append(f"{'file':36s} {'lines':>15s} {'line %':>7s} {'branches':>15s} {'branch %':>8s}")
+        for source, line_hit, line_total, branch_hit, branch_total in rows:
             report.append(f"{source:36s} {line_hit:7d}/{line_total:<7d} {percent(line_hit, line_total):6.1f}%"
                           f" {branch_hit:7d}/{branch_total:<7d} {percent(branch_hit, branch_total):7.1f}%")
         compiled = set()
@@ -245,39 +391,73 @@ def main():
             compiled |= {os.path.relpath(ROOT / w, ROOT) for w in depend.read_text().split()
                          if re.fullmatch(r"rtl/[^/]+\.v", w)}
         unmeasured = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "rtl").glob("*.v")
-                            if str(p.relative_to(ROOT)) not in design)
-        missing = [source for source in unmeasured if source not in compiled]
+                            if str(p.relative_to(ROOT)) not in design
+                            and not any(p.relative_to(ROOT).match(w) for w in whole))
+        # A file of continuous assignments and instances only has nothing to count.
         for source in unmeasured:
-            if source in missing:
-                report.append(f"{source:36s} not measured, in no built testbench")
+            if source in compiled and passed:
+                report.append(f"{source:36s} no line or branch to count")
             else:
-                report.append(f"{source:36s} built, but no data from a passing run")
+                report.append(f"{source:36s} not measured, in no built testbench")
+                failures.append(f"report: {source} not measured")
         report.append(f"{'total':36s} {total_line_hit:7d}/{total_line:<7d}"
                       f" {percent(total_line_hit, total_line):6.1f}%"
                       f" {total_branch_hit:7d}/{total_branch:<7d}"
                       f" {percent(total_branch_hit, total_branch):7.1f}%")
-        if missing:
-            failures.append(f"report: {len(missing)} rtl files in no built testbench")
+        weakest = sorted(rows, key=lambda r: percent(r[1] + r[3], r[2] + r[4]))[:10]
+        report.append("")
+        report.append("weakest files (lines and branches together): "
+                      + ", ".join(f"{r[0][4:]} {percent(r[1] + r[3], r[2] + r[4]):.1f}%" for r in weakest))
+        report.append(f"excluded: {len(entries)} entries, {len(used)} measured lines")
+        for source, first, last, reason in entries:
+            span = f"{first}" if first == last else f"{first}-{last}"
+            if first and not any(s == source and first <= n <= last for s, n in used):
+                failures.append(f"exclusion {source}:{span} matches no measured line")
+        (build / "missed.txt").write_text("\n".join(missed) + "\n")
         (build / "coverage.txt").write_text("\n".join(report) + "\n")
         print("\n".join(report))
-    merged = build / "merged.dat"
+        print(f"missed lines and branches listed in {(build / 'missed.txt').relative_to(ROOT)}")
+
+    # COVER POINTS
+    cover_report = [f"{'cover point':44s} {'instance':22s} {'hits':>10s}  file"]
+    hit_points = 0
     if merged.exists():
         covers = read_covers(merged)
-        report = [f"{'cover point':60s} {'hits':>9s}"]
-        for (source, line, name), hits in sorted(covers.items()):
-            report.append(f"{source + ':' + str(line) + ' ' + name:60s} {hits:9d}")
+        for (source, name, holder), hits in sorted(covers.items(), key=lambda c: (c[0][0], c[0][1])):
+            cover_report.append(f"{name:44s} {holder:22s} {hits:10d}  {source}")
             if hits == 0:
-                failures.append(f"cover point {name} ({source}:{line}) never hit")
-        (build / "covers.txt").write_text("\n".join(report) + "\n")
-        print("\n".join(report))
+                failures.append(f"cover point {name} in {holder} ({source}) never hit")
+            else:
+                hit_points += 1
+        if not covers:
+            failures.append("cover points: none found in the coverage data")
+        cover_report.append(f"{hit_points} of {len(covers)} cover points hit")
+        (build / "covers.txt").write_text("\n".join(cover_report) + "\n")
+        print("\n".join(cover_report))
 
     line_percent = percent(total_line_hit, total_line)
     branch_percent = percent(total_branch_hit, total_branch)
+    if not total_line or not total_branch:
+        failures.append("report: no line or branch of rtl/ was measured")
     if total_line and line_percent < TARGET:
         failures.append(f"line coverage {line_percent:.1f}% is below {TARGET:.0f}%")
     if total_branch and branch_percent < TARGET:
         failures.append(f"branch coverage {branch_percent:.1f}% is below {TARGET:.0f}%")
 
+    # TIMES
+    if build_seconds:
+        top = [s for n, s in build_seconds.items() if "__tb_top" in n]
+        print(f"builds: {len(build_seconds)}, {sum(build_seconds.values()):.0f} s in total, "
+              f"longest {max(build_seconds.values()):.0f} s"
+              + (f", top level {min(top):.0f} to {max(top):.0f} s" if top else ""))
+    if run_seconds:
+        print(f"runs: {len(run_seconds)}, {sum(run_seconds.values()):.0f} s in total, "
+              f"longest {max(run_seconds, key=run_seconds.get)} {max(run_seconds.values()):.0f} s")
+    print(f"wall time {run_end - wall_start:.0f} s for builds and runs, "
+          f"{time.time() - wall_start:.0f} s in all")
+
+    for name in sorted(n for n in known if n in results and not results[n][0]):
+        print(f"known issue: {name}: {known[name]}")
     for failure in failures:
         print(f"FAIL {failure}")
     print(f"{len(passed)} passed, {len(failures)} failed")
