@@ -34,18 +34,24 @@ TOP_FILES = "dv/top/"
 
 
 class Budget:
-    """Cores shared by the builds and the runs: a build takes several, a run one."""
+    """Cores shared by the builds and the runs: a build takes several, a run one. A waiting build
+    goes ahead of the runs, so that every testbench is built early and its runs fill the gaps."""
 
     def __init__(self, cores):
         self.free = cores
         self.cores = cores
+        self.builds_waiting = 0
         self.lock = threading.Condition()
 
-    def take(self, count):
+    def take(self, count, build=False):
         count = min(count, self.cores)
         with self.lock:
-            while self.free < count:
+            if build:
+                self.builds_waiting += 1
+            while self.free < count or (not build and self.builds_waiting):
                 self.lock.wait()
+            if build:
+                self.builds_waiting -= 1
             self.free -= count
         return count
 
@@ -294,7 +300,7 @@ def main():
         if options.report_only:
             ok, seconds, first_error = (build / "obj" / name / f"V{top}").exists(), 0.0, "not built"
         else:
-            cores = budget.take(threads)
+            cores = budget.take(threads, build=True)
             try:
                 ok, seconds, first_error = build_one(top, files, build, model_lib, control,
                                                      threads, options.build_timeout)
