@@ -206,23 +206,21 @@ def read_info(path):
     return lines, branches
 
 
-def read_covers(path):
-    """Hit count of every SVA cover point and covergroup bin, summed over instances and builds.
-
-    A point is named by its file, its name and the instance that holds it, so that one checker
-    bound to two units reports each binding."""
+def read_covers(paths):
+    """Hit count of every SVA cover point by file and name, summed over instances and runs.
+    Verilator folds the instances of one point together, so a checker bound twice counts once."""
     covers = collections.Counter()
-    for text in path.read_bytes().decode(errors="replace").splitlines():
-        match = re.fullmatch(r"C '(.*)' (\d+)", text)
-        if not match:
-            continue
-        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
-        if fields.get("t") != "user":
-            continue
-        parts = fields.get("h", "").split(".")
-        holder = re.sub(r"\[\d+\]", "", parts[-2]) if len(parts) > 1 else ""
-        key = (fields.get("f", ""), fields.get("o", ""), holder)
-        covers[key] += int(match.group(2))
+    for path in paths:
+        for text in path.read_bytes().decode(errors="replace").splitlines():
+            match = re.fullmatch(r"C '(.*)' (\d+)", text)
+            if not match:
+                continue
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")
+                          if "\x02" in item)
+            if fields.get("t") != "user":
+                continue
+            key = (fields.get("f", ""), fields.get("o", ""))
+            covers[key] += int(match.group(2))
     return covers
 
 
@@ -425,14 +423,14 @@ def main():
         print(f"missed lines and branches listed in {(build / 'missed.txt').relative_to(ROOT)}")
 
     # COVER POINTS
-    cover_report = [f"{'cover point':44s} {'instance':22s} {'hits':>10s}  file"]
+    cover_report = [f"{'cover point':44s} {'hits':>10s}  file"]
     hit_points = 0
     if merged.exists():
-        covers = read_covers(merged)
-        for (source, name, holder), hits in sorted(covers.items(), key=lambda c: (c[0][0], c[0][1])):
-            cover_report.append(f"{name:44s} {holder:22s} {hits:10d}  {source}")
+        covers = read_covers(data)
+        for (source, name), hits in sorted(covers.items()):
+            cover_report.append(f"{name:44s} {hits:10d}  {source}")
             if hits == 0:
-                failures.append(f"cover point {name} in {holder} ({source}) never hit")
+                failures.append(f"cover point {name} ({source}) never hit")
             else:
                 hit_points += 1
         if not covers:
