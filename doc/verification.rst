@@ -439,83 +439,202 @@ Some checks are weaker than the rule they stand for:
 Coverage
 --------
 
-``make coverage`` builds every simulation testbench in Verilator with line coverage and the SVA
-cover points, runs the lines of the test lists with their seeds and plusargs, and merges the
-data of the passing runs with ``verilator_coverage``. It reports line and branch coverage of
-each ``rtl/*.v`` file and in total, and the hit count of every cover property. The target fails
-below 90% of lines or of branches, on a cover point that is never hit, and on any testbench that
-does not build or test that does not pass. No line or branch is excluded. The report is written
-to ``build/coverage/coverage.txt`` and ``build/coverage/covers.txt``.
+``make coverage`` runs every ``sim`` line of every test list (``dv/top``, ``dv/core`` and each
+unit under ``dv/unit``) in Verilator, with the line's seed and plusargs, and measures line and
+branch coverage of ``rtl/*.v`` and the cover points below. ``dv/coverage.py`` does the work:
 
-A test that asks for a random start of a module (``random=``) starts from zero in Verilator,
-so those runs do not repeat the random initial state. A test that stops on a failed assertion
-writes no data. The bound checkers in ``rtl/sva`` are built and checked, but their lines are not
-counted.
+* It builds each pair of testbench top and file list once, at ``-O1``: the ten top-level builds
+  (``pls_tb_z64_c1``, ``pls_tb_z64_c4``, ``pls_tb_z256_c1`` and ``pls_tb_z256_c4`` on the file
+  lists that the top-level list uses) and 28 unit and core builds. Builds go ahead of runs, and
+  the runs of a testbench start as soon as it is built. ``JOBS`` is the number of cores for both.
+* The top-level test program runs each test in a fork of its own, so that Verilator makes one
+  coroutine of each test. With every test inlined into one coroutine the C++ compiler had not
+  finished at ``-O1`` after 20 minutes.
+* Only the design is instrumented. The testbenches, the bound checkers and the generated code
+  table carry no line coverage, and the checkers and the port checker carry the cover points.
+* The testbenches are built with ``--x-initial unique --x-assign unique``. A line with
+  ``random=MODULE`` runs with ``+verilator+rand+reset+2`` and its seed, so it starts from a
+  random state drawn from the seed, and every other run starts from zero. Verilator draws the
+  random start for every variable of the model, the testbench's own included, and not for the
+  named module alone.
+* It merges the data of the passing runs with ``verilator_coverage``, leaves out the lines of
+  ``dv/coverage_exclusions.txt``, and writes ``build/coverage/coverage.txt`` (per file and in
+  total, and the ten weakest files), ``build/coverage/missed.txt`` (every line and branch not
+  reached) and ``build/coverage/covers.txt`` (the hit count of every cover point).
 
-We ran the unit and core testbenches with ``python3 dv/coverage.py --match '^(?!top_)'``. Their
-126 test lines use 28 builds, which all built, and 110 runs passed. The figures below are
-from the passing runs. Every file not listed reached 100% of lines and branches.
+The target fails on a testbench that does not build, a test that does not pass (a test listed
+in ``dv/known_issues.txt`` is reported and does not fail it, as in ``make test``), a file of
+``rtl/`` that no testbench builds, an exclusion that matches no measured line, a cover point
+that is never hit, and below 90% of lines or of branches in total.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage_exclusions.txt`` holds every exclusion with its reason. The bound checkers and the
+generated code table are not instrumented, and the bodies of the constant functions that build
+the CRC matrices in ``pls_crc32c.v`` and ``pls_encoder_crc.v`` are left out, because they run
+once at elaboration and Verilator counts them without ever running them. Verilator's
+``coverage_off -file`` misses the second and later inclusions of a header, so the target reaches
+the code table through a wrapper of the same name in its build folder that turns coverage off
+around it.
+
+Results
+~~~~~~~
+
+We ran the target in two parts at the same time, on a machine that other jobs loaded to a load
+average of about 35 on its 8 cores: the unit and core testbenches with the top-level builds at
+Z = 64 and one core (``--jobs 6``), and the six top-level builds at Z = 256 or four cores
+(``--jobs 8``), then merged both with ``python3 dv/coverage.py --report-only``. All 38 builds
+built. The parts took 2,784 s and 1,589 s of wall time. A top-level build took 234 to 488 s with
+four threads and a unit build 19 to 219 s with two, and the 218 runs took 6,526 s together,
+the longest being top_retry_walk_hard_only (501 s), top_throughput (389 s) and
+top_soft_ladder_no_rebuild (370 s). The whole target was not timed on an idle machine, so
+whether it stays within 15 minutes at ``JOBS=8`` is not known. The sum of the run times alone
+suggests it does not.
+
+Of the 218 runs, 200 passed and top_duplicate_wrap failed as its known issue. These 17 failed:
+
+* the eight codeword buffer tests, the six rebuild unit tests, seq_reset_ladders_no_soft and
+  release_rebuild, which pass in the simulator and fail in Verilator only,
+* top_write_random_z256, whose codeword 8 (framed, CRC_INSERT 0) differed from the model in 18
+  bits of column 129. The testbench draws the model seed from the simulator's own random
+  generator when no ``+seed`` is given, so the Verilator run (seed 632603) does not repeat the
+  simulator's stimulus. The cause has not been found.
+
+The figures below are from the 200 passing runs. Every file not listed reached 100% of lines and
+branches, and ``pls_ldpc_top.v`` has no line or branch to count.
 
 ================= ================= =================
 File              Lines             Branches
 ================= ================= =================
-pls_core.v        172/174 (98.9%)   191/193 (99.0%)
-pls_crc32c.v      28/55 (50.9%)     33/63 (52.4%)
-pls_encoder_crc.v 22/68 (32.4%)     26/73 (35.6%)
-pls_ingest.v      137/138 (99.3%)   170/171 (99.4%)
-pls_rebuild_acc.v 42/42 (100%)      54/55 (98.2%)
-pls_seq_decide.v  200/202 (99.0%)   37/38 (97.4%)
-pls_seq_rid.v     93/95 (97.9%)     34/36 (94.4%)
+pls_rebuild.v     72/74 (97.3%)     87/93 (93.5%)
 pls_stats.v       112/113 (99.1%)   128/130 (98.5%)
-Total of 38 files 2332/2413 (96.6%) 2316/2402 (96.4%)
+pls_seq_decide.v  200/202 (99.0%)   219/222 (98.6%)
+pls_core.v        172/174 (98.9%)   191/193 (99.0%)
+pls_rebuild_acc.v 42/42 (100%)      54/55 (98.2%)
+pls_seq_rid.v     104/104 (100%)    125/126 (99.2%)
+Total             2416/2423 (99.7%) 2893/2908 (99.5%)
 ================= ================= =================
 
-The lines missed in ``pls_crc32c.v`` and ``pls_encoder_crc.v`` are the bodies of the constant
-functions that build the CRC matrices. They run once at elaboration, so Verilator never counts
-them. They are reported as missed, not excluded.
+The target still fails, on the 17 tests above and on three cover points (see below).
 
-All four cover properties of the checkers were hit (c_hazard_stall 267, c_read_while_other_loads
-584, c_snapshot 6,823, c_clear_meets_codeword 109). The port checker's stall covers are in the
-top-level testbench and were not measured.
+Lines not reached
+~~~~~~~~~~~~~~~~~
 
-The target does not pass yet:
+These need a test:
 
-* The top-level testbench was not part of the measured run. Its test program becomes one
-  coroutine of about 28 MB of C++, which had not compiled at -O1 after 20 minutes, so the target
-  builds the top-level testbenches at -O0. The build of pls_tb_z64_c1 then took 3.7 minutes,
-  and top_erased, top_crc_fail and top_ceiling passed in it by hand. The whole target with the
-  top-level lists has not been run, so ``pls_ldpc_top.v`` and ``pls_rebuild.v`` are not measured
-  and its run time is not known.
-* In Verilator, every codeword buffer test but cw_buffer_random_z64, every rebuild unit test,
-  seq_reset_ladders and release_rebuild fail, although they pass in the simulator. Their cause
-  has not been found. Until it is, they count as failures of the target and their data is left
-  out.
-* The cover points listed below are not written as cover properties yet, so they are not
-  measured.
+* ``pls_rebuild.v`` lines 184, 200 and 210, the else branches of the member start, the final
+  release and the end push waiting for their handshakes, and lines 245 and 246, a rebuilt
+  codeword that fails its release check. The rebuild unit tests drive these with back-pressure
+  and a failing check, but they fail in Verilator, so their data is not counted.
+* ``pls_rebuild_acc.v`` line 148, the accumulator reading a column that no member wrote (the
+  cover point c_read_unwritten_column).
+* ``pls_seq_decide.v`` line 290, a timer event for a failed packet of a read that has already
+  ended.
+* ``pls_seq_rid.v`` line 281, ID_RETIRE of a tag in the cycle of a lookup that hits its entry.
+* ``pls_stats.v`` lines 260 and 261, the carry of the snapshot sequence number from its low to
+  its high half, which needs 2^16 intervals.
+
+These are dead in simulation, because they are the default items of case statements whose
+selector takes only the listed values after reset: ``pls_core.v`` lines 119 and 120 (the state
+register), ``pls_rebuild.v`` line 214 (the state) and ``pls_seq_decide.v`` lines 306 and 307 (the
+event kind). They are reported as missed, not excluded.
 
 Cover points
 ------------
 
-Each cover point is meant to be a named SVA cover or a covergroup bin, read from the coverage
-data. Four are written as SVA covers so far (the hazard stall, a core reading one soft-plane
-set while the other loads, a statistics snapshot, and a STATS_CONTROL write meeting a counted
-codeword), and the coverage run of the unit testbenches hit all four. The others below are
-reached by the tests named in the test lists but not yet counted. The hazard stall of a core is
-never reached with the generated schedule (the issue sequencer's tests reach it).
+Every cover point is a named SVA cover property, read from the coverage data by the target.
+Cover points on internal signals stand in the section ``COVER POINTS`` at the end of each bound
+checker in ``rtl/sva``, and those that need several units at once in the port checker of the
+top-level testbench, which reads the sequencer, the cores and the rebuild unit through the
+hierarchy. Verilator folds the instances of one point together, so c_rail_high and c_rail_low
+count the APP values and the variable-to-check values as one point. core_corner_z256 and
+core_corner_z64 compare both against the model at the rails.
 
-* Every completion status with every step, and reads counts of 1, 2, 33.
-* Every decision row of the interface note, weight at and one above SYN_CEILING, zero count at
-  and one above ERASED_THRESHOLD.
-* Every header answer (ACCEPT, DROP, FAIL, RETRY), a late packet of an abandoned read, the count
-  of packets due reaching zero, ID_RETIRE with abandoned IDs, NO_READ_ID.
-* All eight slots busy, a hard packet waiting for a slot, a grant taking a freed slot ahead of a
-  first beat, both soft-plane sets busy with a job waiting.
-* A timeout while a packet of the read is mid-stream, a timeout while the sense port is back
-  pressured.
-* Bypass preempting a decoded packet, the fairness rule taking effect, two packets open.
-* Events of one tag one to four cycles apart in the sequencer, each forwarding source used.
-* Hazard stall in a core, each stop reason, MAX_ITER 0, each core busy at once.
-* A register write and read in one cycle, a W1C race, a sticky collision.
+================================ ================== ============================================
+Cover point                      Checker            Case
+================================ ================== ============================================
+c_ok_sticky, c_ok_retry          sequencer          a completion of each status at each step
+                                                    that the interface note allows. ERASED never
+                                                    comes at the rebuild step, because a member
+                                                    that ends ERASED fails the rebuild
+c_ok_soft, c_ok_rebuild          sequencer          the same
+c_erased_sticky, c_erased_retry  sequencer          the same
+c_erased_soft                    sequencer          the same
+c_uncorrectable_sticky, _retry   sequencer          the same
+c_uncorrectable_soft, _rebuild   sequencer          the same
+c_read_error_sticky, _retry      sequencer          the same
+c_read_error_soft, _rebuild      sequencer          the same
+c_weight_at_ceiling              sequencer          a hard read of weight SYN_CEILING is decoded
+c_weight_above_ceiling           sequencer          weight SYN_CEILING + 1 fails the step
+                                                    without a decode
+c_erased_page                    sequencer          a read ends the job ERASED
+c_table_end_soft_fail_rebuild    sequencer          a job that walked RETRY_LIMIT 31, the whole
+                                                    table, fails its soft read and asks for
+                                                    rebuild
+c_parity_only_decode             release            a decoded codeword passes its check with
+                                                    every flipped bit in a parity column
+c_reset_cores_and_members        port checker       reset while all four cores decode and a
+                                                    member ladder of a rebuild runs
+c_stop_converged                 core control       the monitor stops on a clean pass
+c_stop_max_iter                  core control       the monitor stops at MAX_ITER
+c_stop_stall                     core control       the monitor stops on a stalled syndrome
+                                                    weight
+c_hazard_stall                   issue sequencer    a layer-overlap hazard stall
+c_sets_busy_job_waits            soft wait queues   both plane sets held and a job waiting
+c_member_ahead_of_older_job      soft wait queues   a member granted a set while an older job
+                                                    waits
+c_member_ahead_of_older_decode   dispatch           the reserved core takes a member queued
+                                                    behind an older job
+c_timeout_mid_hard_packet        port checker       a read timeout abandons a hard read whose
+                                                    packet is open
+c_timeout_mid_soft_packet        port checker       the same for a soft read
+c_rail_high, c_rail_low          saturation         an APP or variable-to-check value reaches
+                                                    +63, and -63
+c_check_message_at_limit         core control       a check whose smallest magnitude is 31, so
+                                                    that every message is at its limit
+c_bypass_between_decoded_beats   release            a bypass packet starts while a decoded
+                                                    packet is open
+c_read_unwritten_column          accumulator        the check engine reads a column that no
+                                                    member wrote
+c_interval_meets_control_write   statistics         an interval closes in the cycle of a
+                                                    STATS_CONTROL write
+c_snapshot                       statistics         a snapshot is taken
+c_clear_meets_codeword           statistics         a clear meets a counted codeword
+c_framing_early_last             encoder            TLAST before column 129
+c_framing_missing_last           encoder            no TLAST on column 129
+c_framing_drop_ends              encoder            a dropped packet ends
+c_read_while_other_loads         codeword buffer    a core reads one plane set while the other
+                                                    loads
+c_sense_stalled, c_data_stalled  port checker       a stream port stalled
+c_cpl_stalled, c_wr_in_stalled   port checker       the same
+c_wr_out_stalled                 port checker       the same
+================================ ================== ============================================
+
+The hazard stall is never reached with the generated column order, so it is hit only by the
+issue sequencer's own tests (core_issue_stall_short, core_issue_stall_long).
+
+In the run above 44 of the 47 cover points were hit. These were not:
+
+* c_reset_cores_and_members. top_rebuild_reset resets with four decodes pending and a rebuild
+  between members, but not in a cycle in which all four cores run and a member ladder runs.
+* c_timeout_mid_hard_packet. The timer of a hard read stops when the lookup of its only packet
+  is accepted, so a hard read can time out with its packet open only in the 16 counted cycles
+  after it expires, where the interface note leaves the outcome free. top_hard_stall shows the
+  other side, a hard packet stalled for three times READ_TIMEOUT that still completes.
+* c_read_unwritten_column, which no test reaches yet.
+
+These cases are reached by tests of the lists but are not written as cover points yet:
+
+* reads counts of 1, 2 and 33, zero count at and one above ERASED_THRESHOLD,
+* every header answer (ACCEPT, DROP, FAIL, RETRY), a late packet of an abandoned read, the count
+  of packets due reaching zero, ID_RETIRE with abandoned IDs, NO_READ_ID,
+* all eight slots busy, a hard packet waiting for a slot, a grant taking a freed slot ahead of a
+  first beat, a timeout while the sense port is back pressured,
+* the fairness rule of the output taking effect, two packets open,
+* events of one tag one to four cycles apart in the sequencer, each forwarding source used,
+  MAX_ITER 0, each core busy at once,
+* a register write and read in one cycle, a W1C race, a sticky collision.
 
 Murphi models
 -------------
