@@ -224,6 +224,16 @@ def read_covers(paths):
     return covers
 
 
+def declared_covers():
+    """Every named cover property of the checkers and the port checker, by file and name."""
+    declared = set()
+    for path in sorted(ROOT.glob("rtl/sva/*.sv")) + [ROOT / "dv" / "top" / "pls_tb_port_checker.sv"]:
+        text = path.read_text()
+        for match in re.finditer(r"(\w+)\s*:\s*cover\s+property", text):
+            declared.add((str(path.relative_to(ROOT)), match.group(1)))
+    return declared
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -427,6 +437,10 @@ def main():
     hit_points = 0
     if merged.exists():
         covers = read_covers(data)
+        # A point of a checker that no passing run built would otherwise not show at all.
+        for source, name in declared_covers():
+            if not any(f.endswith(source) and n == name for f, n in covers):
+                covers[(source, name)] = 0
         for (source, name), hits in sorted(covers.items()):
             cover_report.append(f"{name:44s} {hits:10d}  {source}")
             if hits == 0:
