@@ -3,31 +3,45 @@
 module pls_ram_1r1w_checker #(
     parameter integer WIDTH  = 32,
     parameter integer DEPTH  = 64,
-    parameter integer ADDR_W = 6
+    parameter integer ADDR_W = 6,
+    parameter integer GROUPS = 1
 ) (
-    input wire              clk,
-    input wire              wr_en,
-    input wire [ADDR_W-1:0] wr_addr,
-    input wire              rd_en,
-    input wire [ADDR_W-1:0] rd_addr
+    input wire                     clk,
+    input wire [       GROUPS-1:0] wr_en,
+    input wire [GROUPS*ADDR_W-1:0] wr_addr,
+    input wire [       GROUPS-1:0] rd_en,
+    input wire [GROUPS*ADDR_W-1:0] rd_addr
 );
+
+  if (WIDTH % GROUPS != 0) begin : g_width_error
+    $error("WIDTH %0d does not split into %0d groups", WIDTH, GROUPS);
+  end
 
   // Macros give no defined data for a read of the address being written.
   a_no_collision :
-  assert property (@(posedge clk) !(wr_en && rd_en && wr_addr == rd_addr));
+  assert property (@(posedge clk) !(wr_en[0] && rd_en[0] && wr_addr[ADDR_W-1:0] == rd_addr[ADDR_W-1:0]));
 
   a_wr_in_range :
-  assert property (@(posedge clk) wr_en |-> wr_addr < DEPTH);
+  assert property (@(posedge clk) wr_en[0] |-> wr_addr[ADDR_W-1:0] < DEPTH);
 
   a_rd_in_range :
-  assert property (@(posedge clk) rd_en |-> rd_addr < DEPTH);
+  assert property (@(posedge clk) rd_en[0] |-> rd_addr[ADDR_W-1:0] < DEPTH);
+
+  // Every group copy of an enable or address equals the first one.
+  if (GROUPS > 1) begin : g_copies
+    a_copies_equal :
+    assert property (@(posedge clk) wr_en === {GROUPS{wr_en[0]}} && rd_en === {GROUPS{rd_en[0]}}
+        && (wr_en[0] !== 1'b1 || wr_addr === {GROUPS{wr_addr[ADDR_W-1:0]}})
+        && (rd_en[0] !== 1'b1 || rd_addr === {GROUPS{rd_addr[ADDR_W-1:0]}}));
+  end
 
 endmodule
 
 bind pls_ram_1r1w pls_ram_1r1w_checker #(
     .WIDTH (WIDTH),
     .DEPTH (DEPTH),
-    .ADDR_W(ADDR_W)
+    .ADDR_W(ADDR_W),
+    .GROUPS(GROUPS)
 ) u_checker (
     .clk(clk),
     .wr_en(wr_en),
@@ -35,4 +49,3 @@ bind pls_ram_1r1w pls_ram_1r1w_checker #(
     .rd_en(rd_en),
     .rd_addr(rd_addr)
 );
-
