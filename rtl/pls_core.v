@@ -57,6 +57,8 @@ module pls_core #(
   localparam integer FIFO_DEPTH = 32;
   localparam integer FIFO_ADDR_W = 5;
   localparam integer FIFO_W = (2 * AW + 2) * Z;  // q and phase-1 hard decision of both sides
+  localparam integer GROUPS = 8;  // control copies of the FIFO and check-state arrays
+  localparam integer CHAN_COPIES = Z / 16;  // channel select copies, one per 16 lanes
   localparam integer MW = `PLS_MAG_W;
   localparam integer IW = 6;  // edge position in a layer
   localparam integer STATE_W = (IW + 2 * MW) * Z;  // index, min2 and min1 per lane
@@ -215,52 +217,60 @@ module pls_core #(
   assign ch_rd_set  = set_reg;
 
   // PHASE 1 CONTROL PIPELINE
-  reg       s2_chan_a_reg;
-  reg       s2_chan_b_reg;
-  reg [7:0] s2_shift_a_reg;
-  reg [7:0] s2_shift_b_reg;
-  reg       s2_valid_reg;
-  reg       s2_iter1_reg;
-  reg       s2_first_reg;
-  reg       s2_last_reg;
-  reg [3:0] s2_layer_reg;
-  reg [4:0] s2_pair_reg;
-  reg [8:0] s2_index_reg;
-  reg       s2_valid_a_reg;
-  reg       s2_valid_b_reg;
+  reg [            7:0] s2_shift_a_reg;
+  reg [            7:0] s2_shift_b_reg;
+  reg                   s2_valid_reg;
+  reg                   s2_iter1_reg;
+  reg                   s2_first_reg;
+  reg                   s2_last_reg;
+  reg [            3:0] s2_layer_reg;
+  reg [            4:0] s2_pair_reg;
+  reg [            8:0] s2_index_reg;
+  reg                   s2_valid_a_reg;
+  reg                   s2_valid_b_reg;
 
-  reg       s3_valid_reg;
-  reg       s3_iter1_reg;
-  reg       s3_first_reg;
-  reg       s3_last_reg;
-  reg [3:0] s3_layer_reg;
-  reg [4:0] s3_pair_reg;
-  reg [8:0] s3_index_reg;
-  reg       s3_valid_a_reg;
-  reg       s3_valid_b_reg;
+  reg                   s3_valid_reg;
+  reg                   s3_iter1_reg;
+  reg                   s3_first_reg;
+  reg                   s3_last_reg;
+  reg [            3:0] s3_layer_reg;
+  reg [            4:0] s3_pair_reg;
+  reg [            8:0] s3_index_reg;
+  reg                   s3_valid_a_reg;
+  reg                   s3_valid_b_reg;
 
-  reg       s4_valid_reg;
-  reg       s4_iter1_reg;
-  reg       s4_first_reg;
-  reg       s4_last_reg;
-  reg [3:0] s4_layer_reg;
-  reg [4:0] s4_pair_reg;
-  reg       s4_valid_a_reg;
-  reg       s4_valid_b_reg;
+  reg                   s4_valid_reg;
+  reg                   s4_first_reg;
+  reg                   s4_last_reg;
+  reg [            3:0] s4_layer_reg;
+  reg [            4:0] s4_pair_reg;
+  reg                   s4_valid_a_reg;
+  reg                   s4_valid_b_reg;
 
-  reg       s5_valid_reg;
-  reg       s5_first_reg;
-  reg       s5_last_reg;
-  reg [3:0] s5_layer_reg;
-  reg [4:0] s5_pair_reg;
-  reg       s5_valid_a_reg;
-  reg       s5_valid_b_reg;
+  reg                   s5_valid_reg;
+  reg                   s5_first_reg;
+  reg                   s5_last_reg;
+  reg [            3:0] s5_layer_reg;
+  reg [            4:0] s5_pair_reg;
+  reg                   s5_valid_a_reg;
+  reg                   s5_valid_b_reg;
 
-  reg       s6_valid_reg;
-  reg       s6_first_reg;
-  reg       s6_last_reg;
-  reg [3:0] s6_layer_reg;
-  reg [4:0] s6_pair_reg;
+  reg                   s6_valid_reg;
+  reg                   s6_first_reg;
+  reg                   s6_last_reg;
+  reg [            3:0] s6_layer_reg;
+  reg [            4:0] s6_pair_reg;
+
+  // The channel select of each side has one register per 16 lanes, kept apart in synthesis, so
+  // that no single register drives the select of a whole column.
+  reg [CHAN_COPIES-1:0] s2_chan_a_reg;
+  reg [CHAN_COPIES-1:0] s2_chan_b_reg;
+
+  (* keep *)
+  always @(posedge clk) begin
+    s2_chan_a_reg <= {CHAN_COPIES{s1_iter1 && s1_init_a}};
+    s2_chan_b_reg <= {CHAN_COPIES{s1_iter1 && s1_init_b}};
+  end
 
   always @(posedge clk) begin
     if (!rst_n || kill) begin
@@ -279,8 +289,6 @@ module pls_core #(
   end
 
   always @(posedge clk) begin
-    s2_chan_a_reg  <= s1_iter1 && s1_init_a;
-    s2_chan_b_reg  <= s1_iter1 && s1_init_b;
     s2_shift_a_reg <= s1_shift_a;
     s2_shift_b_reg <= s1_shift_b;
     s2_iter1_reg   <= s1_iter1;
@@ -301,7 +309,6 @@ module pls_core #(
     s3_valid_a_reg <= s2_valid_a_reg;
     s3_valid_b_reg <= s2_valid_b_reg;
 
-    s4_iter1_reg   <= s3_iter1_reg;
     s4_first_reg   <= s3_first_reg;
     s4_last_reg    <= s3_last_reg;
     s4_layer_reg   <= s3_layer_reg;
@@ -396,16 +403,20 @@ module pls_core #(
   );
 
   // CHECK STATE PER LAYER
-  // The old state is read with the first pair of a layer and held by the array for the whole layer.
+  // The old state is read with the first pair of a layer at stage 2 and held by the array for
+  // the whole layer, so phase 1 picks each old magnitude at stage 3.
   wire    [     STATE_W-1:0] state_rd;
   wire    [`PLS_MAG_W*Z-1:0] d_min1;
   wire    [`PLS_MAG_W*Z-1:0] d_min2;
   wire    [         6*Z-1:0] d_index;
   wire    [           Z-1:0] d_sign;
   wire    [           Z-1:0] d_parity;
+  wire                       d_load;
   reg                        d_valid_reg;
-  reg                        d_write_reg;
-  reg     [             3:0] d_layer_reg;
+  reg     [      GROUPS-1:0] d_write_reg;
+  reg     [    GROUPS*4-1:0] d_layer_reg;
+  reg     [      GROUPS-1:0] state_rd_en_reg;
+  reg     [    GROUPS*4-1:0] state_rd_layer_reg;
   reg     [     STATE_W-1:0] state_wr;
 
   integer                    lane;
@@ -418,17 +429,36 @@ module pls_core #(
     end
   end
 
+  // Every group of check-state tiles has its own enable and address registers. The block is
+  // kept so that synthesis does not join the equal copies back into one wide fan-out.
+  (* keep *)
+  always @(posedge clk) begin
+    if (!rst_n || kill) begin
+      d_write_reg     <= {GROUPS{1'b0}};
+      state_rd_en_reg <= {GROUPS{1'b0}};
+    end else begin
+      d_write_reg     <= {GROUPS{d_load}};
+      state_rd_en_reg <= {GROUPS{s1_valid && s1_first && !s1_iter1}};
+    end
+
+    if (d_load) begin
+      d_layer_reg <= {GROUPS{s6_layer_reg}};
+    end
+    state_rd_layer_reg <= {GROUPS{s1_layer}};
+  end
+
   pls_ram_1r1w #(
       .WIDTH (STATE_W),
       .DEPTH (`PLS_LAYERS),
-      .ADDR_W(4)
+      .ADDR_W(4),
+      .GROUPS(GROUPS)
   ) u_state (
       .clk(clk),
-      .wr_en(rst_n && d_write_reg),
+      .wr_en({GROUPS{rst_n}} & d_write_reg),
       .wr_addr(d_layer_reg),
       .wr_data(state_wr),
-      .rd_en(rst_n && s3_valid_reg && s3_first_reg && !s3_iter1_reg),
-      .rd_addr(s3_layer_reg),
+      .rd_en({GROUPS{rst_n}} & state_rd_en_reg),
+      .rd_addr(state_rd_layer_reg),
       .rd_data(state_rd)
   );
 
@@ -455,8 +485,8 @@ module pls_core #(
       .sign_a(sign_rd_a),
       .sign_b(sign_rd_b),
       .state(state_rd),
-      .s4_use_old(!s4_iter1_reg),
-      .s4_pair(s4_pair_reg),
+      .s3_pair(s3_pair_reg),
+      .s3_use_old(!s3_iter1_reg),
       .s5_valid_a(s5_valid_a_reg),
       .s5_valid_b(s5_valid_b_reg),
       .q_a(q_a),
@@ -475,58 +505,72 @@ module pls_core #(
   );
 
   // VARIABLE-TO-CHECK FIFO
-  reg  [FIFO_ADDR_W-1:0] fifo_wr_ptr_reg;
-  reg  [FIFO_ADDR_W-1:0] fifo_rd_ptr_reg;
-  wire [     FIFO_W-1:0] fifo_rd_data;
-  wire                   p2_issue;
+  reg  [            GROUPS-1:0] fifo_wr_en_reg;
+  reg  [            GROUPS-1:0] fifo_rd_en_reg;
+  reg  [GROUPS*FIFO_ADDR_W-1:0] fifo_wr_ptr_reg;
+  reg  [GROUPS*FIFO_ADDR_W-1:0] fifo_rd_ptr_reg;
+  wire [            FIFO_W-1:0] fifo_rd_data;
+  wire                          p2_issue;
+  wire                          p2_issue_next;
 
   pls_ram_1r1w #(
       .WIDTH (FIFO_W),
       .DEPTH (FIFO_DEPTH),
-      .ADDR_W(FIFO_ADDR_W)
+      .ADDR_W(FIFO_ADDR_W),
+      .GROUPS(GROUPS)
   ) u_fifo (
       .clk(clk),
-      .wr_en(rst_n && s5_valid_reg),
+      .wr_en({GROUPS{rst_n}} & fifo_wr_en_reg),
       .wr_addr(fifo_wr_ptr_reg),
       .wr_data({hd_read_b, hd_read_a, q_b, q_a}),
-      .rd_en(rst_n && p2_issue),
+      .rd_en({GROUPS{rst_n}} & fifo_rd_en_reg),
       .rd_addr(fifo_rd_ptr_reg),
       .rd_data(fifo_rd_data)
   );
 
+  // Every group of FIFO tiles has its own enable and pointer registers, kept apart as those of
+  // the check state. The read enables load the phase-2 issue of the next cycle.
+  integer group;
+
+  (* keep *)
   always @(posedge clk) begin
-    if (!rst_n || accept) begin
-      fifo_wr_ptr_reg <= {FIFO_ADDR_W{1'b0}};
-      fifo_rd_ptr_reg <= {FIFO_ADDR_W{1'b0}};
+    if (!rst_n) begin
+      fifo_wr_en_reg <= {GROUPS{1'b0}};
+      fifo_rd_en_reg <= {GROUPS{1'b0}};
     end else begin
-      if (s5_valid_reg && !kill) begin
-        fifo_wr_ptr_reg <= fifo_wr_ptr_reg + 1'b1;
-      end
-      if (p2_issue && !kill) begin
-        fifo_rd_ptr_reg <= fifo_rd_ptr_reg + 1'b1;
+      fifo_wr_en_reg <= {GROUPS{s4_valid_reg && !kill}};
+      fifo_rd_en_reg <= {GROUPS{p2_issue_next}};
+    end
+
+    if (!rst_n || accept) begin
+      fifo_wr_ptr_reg <= {GROUPS * FIFO_ADDR_W{1'b0}};
+      fifo_rd_ptr_reg <= {GROUPS * FIFO_ADDR_W{1'b0}};
+    end else begin
+      for (group = 0; group < GROUPS; group = group + 1) begin
+        if (s5_valid_reg && !kill) begin
+          fifo_wr_ptr_reg[group*FIFO_ADDR_W+:FIFO_ADDR_W] <=
+              fifo_wr_ptr_reg[group*FIFO_ADDR_W+:FIFO_ADDR_W] + 1'b1;
+        end
+        if (p2_issue && !kill) begin
+          fifo_rd_ptr_reg[group*FIFO_ADDR_W+:FIFO_ADDR_W] <=
+              fifo_rd_ptr_reg[group*FIFO_ADDR_W+:FIFO_ADDR_W] + 1'b1;
+        end
       end
     end
   end
 
   // FINISHED LAYERS WAITING FOR PHASE 2
-  wire d_load;
   wire p2_load;
+  wire d_valid_next;
 
-  assign d_load = s6_valid_reg && s6_last_reg;
+  assign d_load       = s6_valid_reg && s6_last_reg;
+  assign d_valid_next = !kill && (d_load || (d_valid_reg && !p2_load));
 
   always @(posedge clk) begin
-    if (!rst_n || kill) begin
+    if (!rst_n) begin
       d_valid_reg <= 1'b0;
-      d_write_reg <= 1'b0;
     end else begin
-      d_valid_reg <= d_load || (d_valid_reg && !p2_load);
-      d_write_reg <= d_load;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (d_load) begin
-      d_layer_reg <= s6_layer_reg;
+      d_valid_reg <= d_valid_next;
     end
   end
 
@@ -561,20 +605,30 @@ module pls_core #(
   reg  [           4:0] p2_pair_reg;
   reg                   p2_in_layer_reg;
   wire [P2_ENTRY_W-1:0] p2_now;
+  wire                  p2_in_layer_next;
 
-  assign p2_now   = p2_entry(p2_index_reg);
+  assign p2_now = p2_entry(p2_index_reg);
   assign p2_issue = state_reg == ST_RUN && (p2_in_layer_reg || d_valid_reg);
-  assign p2_load  = p2_issue && !p2_in_layer_reg;
+  assign p2_load = p2_issue && !p2_in_layer_reg;
+  assign p2_in_layer_next = !accept && !kill && (p2_issue ? !p2_now[P2_LAST] : p2_in_layer_reg);
+  assign p2_issue_next = (accept || (state_reg == ST_RUN && !kill))
+      && (p2_in_layer_next || d_valid_next);
 
   always @(posedge clk) begin
     if (!rst_n || accept || kill) begin
-      p2_index_reg    <= 9'd0;
-      p2_pair_reg     <= 5'd0;
-      p2_in_layer_reg <= 1'b0;
+      p2_index_reg <= 9'd0;
+      p2_pair_reg  <= 5'd0;
     end else if (p2_issue) begin
-      p2_index_reg    <= (p2_index_reg == LAST_INDEX) ? 9'd0 : p2_index_reg + 9'd1;
-      p2_pair_reg     <= p2_now[P2_LAST] ? 5'd0 : p2_pair_reg + 5'd1;
-      p2_in_layer_reg <= !p2_now[P2_LAST];
+      p2_index_reg <= (p2_index_reg == LAST_INDEX) ? 9'd0 : p2_index_reg + 9'd1;
+      p2_pair_reg  <= p2_now[P2_LAST] ? 5'd0 : p2_pair_reg + 5'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      p2_in_layer_reg <= 1'b0;
+    end else begin
+      p2_in_layer_reg <= p2_in_layer_next;
     end
   end
 

@@ -13,16 +13,17 @@ module pls_core_phase1 #(
     input  wire [     `PLS_APP_W*Z-1:0] app_b,
     input  wire [     `PLS_BIN_W*Z-1:0] bins_a,
     input  wire [     `PLS_BIN_W*Z-1:0] bins_b,
-    input  wire                         s2_chan_a,
-    input  wire                         s2_chan_b,
+    input  wire [             Z/16-1:0] s2_chan_a,   // one copy per 16 lanes
+    input  wire [             Z/16-1:0] s2_chan_b,
     input  wire [                  7:0] s2_shift_a,
     input  wire [                  7:0] s2_shift_b,
-    // old check messages at stage 4
+    // old check state at stage 3
+    input  wire [             16*Z-1:0] state,       // index, min2 and min1 per lane
+    input  wire [                  4:0] s3_pair,
+    input  wire                         s3_use_old,
+    // old check message signs at stage 4
     input  wire [                Z-1:0] sign_a,
     input  wire [                Z-1:0] sign_b,
-    input  wire [             16*Z-1:0] state,       // index, min2 and min1 per lane
-    input  wire                         s4_use_old,
-    input  wire [                  4:0] s4_pair,
     // variable-to-check messages at stage 5
     input  wire                         s5_valid_a,
     input  wire                         s5_valid_b,
@@ -88,14 +89,25 @@ module pls_core_phase1 #(
     input [AW-1:0] app;
     input sign;
     input [MW-1:0] mag;
-    input use_old;
     reg [AW:0] message;
     begin
       message = sign ? ({(AW + 1) {1'b0}} - {{(AW + 1 - MW) {1'b0}}, mag}) : {{(AW + 1 - MW) {1'b0}}, mag};
-      if (!use_old) begin
-        message = {(AW + 1) {1'b0}};
-      end
       remove_old = sat7({app[AW-1], app} - message);
+    end
+  endfunction
+
+  function automatic [MW-1:0] old_magnitude;
+    input [SW-1:0] lane_state;
+    input [IW-1:0] position;
+    input use_old;
+    begin
+      if (!use_old) begin
+        old_magnitude = {MW{1'b0}};
+      end else if (lane_state[F_INDEX+:IW] == position) begin
+        old_magnitude = lane_state[F_MIN2+:MW];
+      end else begin
+        old_magnitude = lane_state[F_MIN1+:MW];
+      end
     end
   endfunction
 
@@ -111,8 +123,8 @@ module pls_core_phase1 #(
     for (lane = 0; lane < Z; lane = lane + 1) begin
       llr_a = llr_table[bins_a[lane*`PLS_BIN_W+:`PLS_BIN_W]*`PLS_LLR_W+:`PLS_LLR_W];
       llr_b = llr_table[bins_b[lane*`PLS_BIN_W+:`PLS_BIN_W]*`PLS_LLR_W+:`PLS_LLR_W];
-      select_a[lane*AW+:AW] = s2_chan_a ? {{(AW - `PLS_LLR_W) {llr_a[`PLS_LLR_W-1]}}, llr_a} : app_a[lane*AW+:AW];
-      select_b[lane*AW+:AW] = s2_chan_b ? {{(AW - `PLS_LLR_W) {llr_b[`PLS_LLR_W-1]}}, llr_b} : app_b[lane*AW+:AW];
+      select_a[lane*AW+:AW] = s2_chan_a[lane/16] ? {{(AW - `PLS_LLR_W) {llr_a[`PLS_LLR_W-1]}}, llr_a} : app_a[lane*AW+:AW];
+      select_b[lane*AW+:AW] = s2_chan_b[lane/16] ? {{(AW - `PLS_LLR_W) {llr_b[`PLS_LLR_W-1]}}, llr_b} : app_b[lane*AW+:AW];
     end
   end
 
@@ -142,6 +154,19 @@ module pls_core_phase1 #(
       .out_data(aligned_b)
   );
 
+  // STAGE 3 OLD MAGNITUDE
+  // The first iteration removes a magnitude of zero, which gives the same q as removing no
+  // message whatever the stored sign.
+  reg [MW*Z-1:0] old_mag_a_reg;
+  reg [MW*Z-1:0] old_mag_b_reg;
+
+  always @(posedge clk) begin
+    for (lane = 0; lane < Z; lane = lane + 1) begin
+      old_mag_a_reg[lane*MW+:MW] <= old_magnitude(state[lane*SW+:SW], {s3_pair, 1'b0}, s3_use_old);
+      old_mag_b_reg[lane*MW+:MW] <= old_magnitude(state[lane*SW+:SW], {s3_pair, 1'b1}, s3_use_old);
+    end
+  end
+
   // STAGE 4 OLD MESSAGE REMOVAL
   reg [AW*Z-1:0] q_a_reg;
   reg [AW*Z-1:0] q_b_reg;
@@ -150,17 +175,13 @@ module pls_core_phase1 #(
 
   reg [AW*Z-1:0] q_a_next;
   reg [AW*Z-1:0] q_b_next;
-  reg [MW-1:0] old_mag_a;
-  reg [MW-1:0] old_mag_b;
 
   always @* begin
     for (lane = 0; lane < Z; lane = lane + 1) begin
-      old_mag_a = (state[lane*SW+F_INDEX+:IW] == {s4_pair, 1'b0}) ? state[lane*SW+F_MIN2+:MW] : state[lane*SW+F_MIN1+:MW];
-      old_mag_b = (state[lane*SW+F_INDEX+:IW] == {s4_pair, 1'b1}) ? state[lane*SW+F_MIN2+:MW] : state[lane*SW+F_MIN1+:MW];
       q_a_next[lane*AW+:AW] =
-          remove_old(aligned_a[lane*AW+:AW], sign_a[lane], old_mag_a, s4_use_old);
+          remove_old(aligned_a[lane*AW+:AW], sign_a[lane], old_mag_a_reg[lane*MW+:MW]);
       q_b_next[lane*AW+:AW] =
-          remove_old(aligned_b[lane*AW+:AW], sign_b[lane], old_mag_b, s4_use_old);
+          remove_old(aligned_b[lane*AW+:AW], sign_b[lane], old_mag_b_reg[lane*MW+:MW]);
     end
   end
 

@@ -34,7 +34,11 @@ module pls_core_ctrl_checker (
     input wire       p2c_valid_reg,
     input wire       p2c_last_reg,
     input wire       p2c_iter_end_reg,
-    input wire       weight_valid
+    input wire       weight_valid,
+    input wire       fifo_wr_en_copy,
+    input wire       fifo_rd_en_copy,
+    input wire       state_rd_en,
+    input wire       state_rd_en_copy
 );
 
   localparam [1:0] ST_RUN = 2'd1;
@@ -52,6 +56,17 @@ module pls_core_ctrl_checker (
   // RESET
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_req_ready && !m_done_valid);
+
+  // ARRAY CONTROL COPIES
+  // The first copy stands for every group, whose equality the RAM wrapper checker asserts.
+  a_fifo_wr_en_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_wr_en_copy == s5_valid_reg);
+
+  a_fifo_rd_en_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_rd_en_copy == p2_issue);
+
+  a_state_rd_en_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) state_rd_en_copy == state_rd_en);
 
   // RESULT HANDSHAKE
   a_done_held :
@@ -215,5 +230,9 @@ bind pls_core pls_core_ctrl_checker u_ctrl_checker (
     .p2c_valid_reg(p2c_valid_reg),
     .p2c_last_reg(p2c_last_reg),
     .p2c_iter_end_reg(p2c_iter_end_reg),
-    .weight_valid(weight_valid)
+    .weight_valid(weight_valid),
+    .fifo_wr_en_copy(fifo_wr_en_reg[0]),
+    .fifo_rd_en_copy(fifo_rd_en_reg[0]),
+    .state_rd_en(s2_valid_reg && s2_first_reg && !s2_iter1_reg),
+    .state_rd_en_copy(state_rd_en_reg[0])
 );
