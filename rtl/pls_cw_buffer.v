@@ -241,13 +241,17 @@ module pls_cw_buffer #(
   wire                                         asm_wr_en;
   wire                                         asm_wr_set;
   wire                                         asm_wr_bank;
-  wire [                 `PLS_BANK_ADDR_W-1:0] asm_wr_addr;
   wire [                     `PLS_BIN_W*Z-1:0] asm_wr_bins;
   wire [`PLS_BIN_W*Z*BANKS*`PLS_SOFT_SETS-1:0] plane_words;
   wire [                        NUM_CORES-1:0] core_plane_en = core_en_reg & core_soft_reg;
 
+  // Write address copies, one per group of plane tiles
+  localparam integer PLANE_ADDR_COPIES = 8;
+  wire [`PLS_BANK_ADDR_W*PLANE_ADDR_COPIES-1:0] asm_wr_addr;
+
   pls_soft_assembler #(
-      .Z(Z)
+      .Z(Z),
+      .ADDR_COPIES(PLANE_ADDR_COPIES)
   ) u_soft_assembler (
       .clk(clk),
       .rst_n(rst_n),
@@ -270,7 +274,8 @@ module pls_cw_buffer #(
 
   pls_soft_planes #(
       .Z(Z),
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES(NUM_CORES),
+      .ADDR_COPIES(PLANE_ADDR_COPIES)
   ) u_soft_planes (
       .clk(clk),
       .rst_n(rst_n),

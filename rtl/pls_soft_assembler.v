@@ -3,7 +3,8 @@
 `include "pls_defs.vh"
 
 module pls_soft_assembler #(
-    parameter integer Z = 256
+    parameter integer Z = 256,
+    parameter integer ADDR_COPIES = 8  // write address copies, one per group of plane tiles
 ) (
     input wire clk,
     input wire rst_n,
@@ -23,11 +24,11 @@ module pls_soft_assembler #(
     input  wire [    `PLS_BIN_W*Z-1:0] plane_rd_bins,
 
     // PLANE WRITE
-    output wire                        plane_wr_en,
-    output wire                        plane_wr_set,
-    output wire                        plane_wr_bank,
-    output wire [`PLS_BANK_ADDR_W-1:0] plane_wr_addr,
-    output wire [    `PLS_BIN_W*Z-1:0] plane_wr_bins
+    output wire                                    plane_wr_en,
+    output wire                                    plane_wr_set,
+    output wire                                    plane_wr_bank,
+    output wire [`PLS_BANK_ADDR_W*ADDR_COPIES-1:0] plane_wr_addr,
+    output wire [                `PLS_BIN_W*Z-1:0] plane_wr_bins
 );
 
   // Only the column map of the table is used here.
@@ -74,12 +75,22 @@ module pls_soft_assembler #(
   localparam integer GROUP_LANES = (Z < 32) ? Z : 32;
   localparam integer GROUPS = Z / GROUP_LANES;
 
-  reg                        add_valid_reg;
-  reg                        add_set_reg;
-  reg [          GROUPS-1:0] add_first_reg;  // one copy per group of lanes, to limit fan-out
-  reg                        add_bank_reg;
-  reg [`PLS_BANK_ADDR_W-1:0] add_addr_reg;
-  reg [               Z-1:0] add_data_reg;
+  reg add_valid_reg;
+  reg add_set_reg;
+  reg [GROUPS-1:0] add_first_reg;  // one copy per group of lanes, to limit fan-out
+  reg add_bank_reg;
+  reg [Z-1:0] add_data_reg;
+
+  // The write address has one register per group of plane tiles. The block is kept so that
+  // synthesis does not join the equal copies back into one register that drives every tile.
+  reg [`PLS_BANK_ADDR_W*ADDR_COPIES-1:0] add_addr_reg;
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (lookup_valid_reg) begin
+      add_addr_reg <= {ADDR_COPIES{lookup_addr}};
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -94,7 +105,6 @@ module pls_soft_assembler #(
       add_set_reg   <= lookup_set_reg;
       add_first_reg <= {GROUPS{lookup_first_reg}};
       add_bank_reg  <= lookup_bank;
-      add_addr_reg  <= lookup_addr;
       add_data_reg  <= lookup_data_reg;
     end
   end

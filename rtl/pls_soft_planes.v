@@ -4,7 +4,8 @@
 
 module pls_soft_planes #(
     parameter integer Z = 256,
-    parameter integer NUM_CORES = 4
+    parameter integer NUM_CORES = 4,
+    parameter integer ADDR_COPIES = 8  // write address copies, split evenly over the banks
 ) (
     input wire clk,
     input wire rst_n,
@@ -17,11 +18,11 @@ module pls_soft_planes #(
     output wire [    `PLS_BIN_W*Z-1:0] asm_rd_bins,
 
     // ASSEMBLER WRITE
-    input wire                        asm_wr_en,
-    input wire                        asm_wr_set,
-    input wire                        asm_wr_bank,
-    input wire [`PLS_BANK_ADDR_W-1:0] asm_wr_addr,
-    input wire [    `PLS_BIN_W*Z-1:0] asm_wr_bins,
+    input wire                                    asm_wr_en,
+    input wire                                    asm_wr_set,
+    input wire                                    asm_wr_bank,
+    input wire [`PLS_BANK_ADDR_W*ADDR_COPIES-1:0] asm_wr_addr,
+    input wire [                `PLS_BIN_W*Z-1:0] asm_wr_bins,
 
     // CORE READS
     input  wire [                    NUM_CORES-1:0] core_rd_en,
@@ -34,6 +35,8 @@ module pls_soft_planes #(
   localparam integer BANKS = 2;
   localparam integer RAMS = `PLS_SOFT_SETS * BANKS;
   localparam integer WORD_W = `PLS_BIN_W * Z;
+  localparam integer RAM_COPIES = ADDR_COPIES / RAMS;
+  localparam integer RAM_ADDR_W = `PLS_BANK_ADDR_W * RAM_COPIES;
 
   // PLANE BANKS
   // The read address is an AND-OR of the assembler and the cores. A set is loaded by the
@@ -87,14 +90,15 @@ module pls_soft_planes #(
       pls_ram_1r1w #(
           .WIDTH (WORD_W),
           .DEPTH (`PLS_BANK_COLS),
-          .ADDR_W(`PLS_BANK_ADDR_W)
+          .ADDR_W(`PLS_BANK_ADDR_W),
+          .GROUPS(RAM_COPIES)
       ) u_ram (
           .clk(clk),
-          .wr_en(rst_n && wr_hit),
-          .wr_addr(asm_wr_addr),
+          .wr_en({RAM_COPIES{rst_n && wr_hit}}),
+          .wr_addr(asm_wr_addr[ram_index*RAM_ADDR_W+:RAM_ADDR_W]),
           .wr_data(asm_wr_bins),
-          .rd_en(rd_en),
-          .rd_addr(rd_addr),
+          .rd_en({RAM_COPIES{rd_en}}),
+          .rd_addr({RAM_COPIES{rd_addr}}),
           .rd_data(bank_rd_data[ram_index])
       );
     end
