@@ -26,7 +26,6 @@ module pls_fifo #(
   reg  [  ADDR_W:0] ram_count_reg;  // entries still in the RAM
   reg  [  ADDR_W:0] count_reg;  // entries in the RAM and the output stage
   reg               out_valid_reg;
-  reg               fetched_reg;  // the RAM read data is fresh this cycle
   reg  [ WIDTH-1:0] hold_data_reg;
   wire [ WIDTH-1:0] ram_rd_data;
 
@@ -56,9 +55,7 @@ module pls_fifo #(
       ram_count_reg <= {(ADDR_W + 1) {1'b0}};
       count_reg <= {(ADDR_W + 1) {1'b0}};
       out_valid_reg <= 1'b0;
-      fetched_reg <= 1'b0;
     end else begin
-      fetched_reg <= fetch;
       if (push) begin
         wr_ptr_reg <= wr_ptr_next;
       end
@@ -92,13 +89,39 @@ module pls_fifo #(
 
   // OUTPUT HOLD
   // Keep the output word in a register from the cycle after its read, because a RAM macro need
-  // not hold its read data while it is not enabled.
+  // not hold its read data while it is not enabled. The flag that the read data is fresh has one
+  // register per 32 bits, kept apart in synthesis, so that wide FIFOs have no single select net.
+  localparam integer SELECT_W = 32;
+  localparam integer SELECTS = (WIDTH + SELECT_W - 1) / SELECT_W;
+
+  reg [SELECTS-1:0] fetched_reg;
+
+  (* keep *)
   always @(posedge clk) begin
-    if (fetched_reg) begin
-      hold_data_reg <= ram_rd_data;
+    if (!rst_n) begin
+      fetched_reg <= {SELECTS{1'b0}};
+    end else begin
+      fetched_reg <= {SELECTS{fetch}};
     end
   end
 
-  assign m_data = fetched_reg ? ram_rd_data : hold_data_reg;
+  reg     [WIDTH-1:0] out_data;
+  integer             bit_index;
+
+  always @(posedge clk) begin
+    for (bit_index = 0; bit_index < WIDTH; bit_index = bit_index + 1) begin
+      if (fetched_reg[bit_index/SELECT_W]) begin
+        hold_data_reg[bit_index] <= ram_rd_data[bit_index];
+      end
+    end
+  end
+
+  always @* begin
+    for (bit_index = 0; bit_index < WIDTH; bit_index = bit_index + 1) begin
+      out_data[bit_index] = fetched_reg[bit_index/SELECT_W] ? ram_rd_data[bit_index] : hold_data_reg[bit_index];
+    end
+  end
+
+  assign m_data = out_data;
 
 endmodule
