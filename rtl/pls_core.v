@@ -58,7 +58,7 @@ module pls_core #(
   localparam integer FIFO_ADDR_W = 5;
   localparam integer FIFO_W = (2 * AW + 2) * Z;  // q and phase-1 hard decision of both sides
   localparam integer GROUPS = 8;  // control copies of the FIFO and check-state arrays
-  localparam integer CHAN_COPIES = Z / 16;  // channel select copies, one per 16 lanes
+  localparam integer LANE_COPIES = Z / 16;  // lane select copies, one per 16 lanes
   localparam integer MW = `PLS_MAG_W;
   localparam integer IW = 6;  // edge position in a layer
   localparam integer STATE_W = (IW + 2 * MW) * Z;  // index, min2 and min1 per lane
@@ -256,20 +256,21 @@ module pls_core #(
   reg                   s5_valid_b_reg;
 
   reg                   s6_valid_reg;
-  reg                   s6_first_reg;
   reg                   s6_last_reg;
   reg [            3:0] s6_layer_reg;
   reg [            4:0] s6_pair_reg;
 
-  // The channel select of each side has one register per 16 lanes, kept apart in synthesis, so
-  // that no single register drives the select of a whole column.
-  reg [CHAN_COPIES-1:0] s2_chan_a_reg;
-  reg [CHAN_COPIES-1:0] s2_chan_b_reg;
+  // The channel selects and the first-pair flag of the running minimum have one register per 16
+  // lanes, kept apart in synthesis, so that no single register drives a whole column.
+  reg [LANE_COPIES-1:0] s2_chan_a_reg;
+  reg [LANE_COPIES-1:0] s2_chan_b_reg;
+  reg [LANE_COPIES-1:0] s6_first_reg;
 
   (* keep *)
   always @(posedge clk) begin
-    s2_chan_a_reg <= {CHAN_COPIES{s1_iter1 && s1_init_a}};
-    s2_chan_b_reg <= {CHAN_COPIES{s1_iter1 && s1_init_b}};
+    s2_chan_a_reg <= {LANE_COPIES{s1_iter1 && s1_init_a}};
+    s2_chan_b_reg <= {LANE_COPIES{s1_iter1 && s1_init_b}};
+    s6_first_reg  <= {LANE_COPIES{s5_first_reg}};
   end
 
   always @(posedge clk) begin
@@ -323,7 +324,6 @@ module pls_core #(
     s5_valid_a_reg <= s4_valid_a_reg;
     s5_valid_b_reg <= s4_valid_b_reg;
 
-    s6_first_reg   <= s5_first_reg;
     s6_last_reg    <= s5_last_reg;
     s6_layer_reg   <= s5_layer_reg;
     s6_pair_reg    <= s5_pair_reg;

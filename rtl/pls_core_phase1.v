@@ -33,7 +33,7 @@ module pls_core_phase1 #(
     output wire [                Z-1:0] hd_b,
     // running minimum at stage 6
     input  wire                         s6_valid,
-    input  wire                         s6_first,
+    input  wire [             Z/16-1:0] s6_first,    // one copy per 16 lanes
     input  wire                         s6_last,
     input  wire [                  4:0] s6_pair,
     // finished layer with the offset applied
@@ -256,9 +256,9 @@ module pls_core_phase1 #(
 
   always @* begin
     for (lane = 0; lane < Z; lane = lane + 1) begin
-      base_min1  = s6_first ? MAG_MAX : run_min1_reg[lane*MW+:MW];
-      base_min2  = s6_first ? MAG_MAX : run_min2_reg[lane*MW+:MW];
-      base_index = s6_first ? {IW{1'b0}} : run_index_reg[lane*IW+:IW];
+      base_min1  = s6_first[lane/16] ? MAG_MAX : run_min1_reg[lane*MW+:MW];
+      base_min2  = s6_first[lane/16] ? MAG_MAX : run_min2_reg[lane*MW+:MW];
+      base_index = s6_first[lane/16] ? {IW{1'b0}} : run_index_reg[lane*IW+:IW];
       pair_small = small_reg[lane*MW+:MW];
       pair_large = large_reg[lane*MW+:MW];
 
@@ -271,8 +271,8 @@ module pls_core_phase1 #(
         merge_min2[lane*MW+:MW]  = (pair_small < base_min2) ? pair_small : base_min2;
         merge_index[lane*IW+:IW] = base_index;
       end
-      merge_sign[lane] = (!s6_first && run_sign_reg[lane]) ^ pair_sign_reg[lane];
-      merge_parity[lane] = (!s6_first && run_parity_reg[lane]) ^ pair_parity_reg[lane];
+      merge_sign[lane] = (!s6_first[lane/16] && run_sign_reg[lane]) ^ pair_sign_reg[lane];
+      merge_parity[lane] = (!s6_first[lane/16] && run_parity_reg[lane]) ^ pair_parity_reg[lane];
       offset_min1[lane*MW+:MW] = less_offset(merge_min1[lane*MW+:MW], offset);
       offset_min2[lane*MW+:MW] = less_offset(merge_min2[lane*MW+:MW], offset);
     end
