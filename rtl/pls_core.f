@@ -1,6 +1,5 @@
 +incdir+rtl
 rtl/pls_core_rotator.v
-rtl/pls_core_popcount.v
 rtl/pls_core_issue.v
 rtl/pls_core_phase1.v
 rtl/pls_core_phase2.v

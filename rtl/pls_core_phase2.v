@@ -95,14 +95,27 @@ module pls_core_phase2 #(
 
   assign parity_zero = parity_reg == {Z{1'b0}};
 
-  pls_core_popcount #(
-      .Z(Z)
+  // LAYER WEIGHT
+  // The count takes three cycles, which the monitor's timing of the iteration end relies on.
+  reg [2:0] weight_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      weight_valid_reg <= 3'd0;
+    end else begin
+      weight_valid_reg <= {weight_valid_reg[1:0], load_reg};
+    end
+  end
+
+  assign weight_valid = weight_valid_reg[2];
+
+  pls_popcount #(
+      .WIDTH  (Z),
+      .COUNT_W(9),
+      .LATENCY(3)
   ) u_weight (
       .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(load_reg),
       .in_bits(parity_reg),
-      .out_valid(weight_valid),
       .out_count(weight_count)
   );
 

@@ -1,5 +1,4 @@
 +incdir+rtl
-rtl/pls_popcount.v
 rtl/pls_crc32c.v
 rtl/pls_synd_acc.v
 rtl/pls_ingest.v

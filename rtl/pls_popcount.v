@@ -1,12 +1,13 @@
 // Two-stage population count of a wide vector.
 
 module pls_popcount #(
-    parameter integer WIDTH   = 256,
-    parameter integer COUNT_W = $clog2(WIDTH + 1)
+    parameter integer WIDTH = 256,
+    parameter integer COUNT_W = $clog2(WIDTH + 1),
+    parameter integer LATENCY = 2  // 2, or 3 with a second output register
 ) (
     input  wire               clk,
     input  wire [  WIDTH-1:0] in_bits,
-    output reg  [COUNT_W-1:0] out_count
+    output wire [COUNT_W-1:0] out_count
 );
 
   localparam integer GROUP_W = 32;
@@ -69,8 +70,25 @@ module pls_popcount #(
     end
   endgenerate
 
+  reg [COUNT_W-1:0] sum_reg;
+
   always @(posedge clk) begin
-    out_count <= node_sum[COUNT_W-1:0];
+    sum_reg <= node_sum[COUNT_W-1:0];
   end
+
+  // OUTPUT
+  generate
+    if (LATENCY > 2) begin : g_late
+      reg [COUNT_W-1:0] late_reg;
+
+      always @(posedge clk) begin
+        late_reg <= sum_reg;
+      end
+
+      assign out_count = late_reg;
+    end else begin : g_early
+      assign out_count = sum_reg;
+    end
+  endgenerate
 
 endmodule
