@@ -884,6 +884,16 @@ AND of flops, although it enables the schedule prefetch and the pending mask. We
 decoded mask rather than a copy of the write-back address, because synthesis merges such a copy
 with the APP write-address register and its fan-out to the RAM macros.
 
+The check state of a layer is read with its first pair at stage 2, one stage ahead of the edge
+signs, so phase 1 picks each side's old magnitude (min1 or min2, or zero in the first iteration)
+at stage 3 while the rotator finishes. Stage 4 then only subtracts and saturates.
+
+Control registers that would drive a whole array or column are kept once per group: the FIFO
+and check-state enables and addresses per eight register-file tiles, the channel select and the
+running minimum's first-pair flag per 16 lanes. Each copy is written in an always block with
+the ``keep`` attribute, because synthesis otherwise joins equal registers and restores the
+single net. The RAM wrapper takes one enable and address per group of tile columns.
+
 None of the stages added for timing (the third prefetch entry, the registered magnitude and the
 clear mask) lies between the issue of a pair and its write-back, or between phase 1 and phase 2.
 The 280-cycle iteration, the 28 cycles of start and drain, the write-back timing above and the
