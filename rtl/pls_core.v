@@ -59,6 +59,7 @@ module pls_core #(
   localparam integer FIFO_W = (2 * AW + 2) * Z;  // q and phase-1 hard decision of both sides
   localparam integer GROUPS = 8;  // control copies of the FIFO and check-state arrays
   localparam integer LANE_COPIES = Z / 16;  // lane select copies, one per 16 lanes
+  localparam integer APP_COPIES = 4;  // write-back copies per APP array
   localparam integer MW = `PLS_MAG_W;
   localparam integer IW = 6;  // edge position in a layer
   localparam integer STATE_W = (IW + 2 * MW) * Z;  // index, min2 and min1 per lane
@@ -336,31 +337,40 @@ module pls_core #(
   wire [AW*Z-1:0] app_wr_a;
   wire [AW*Z-1:0] app_wr_b;
 
+  // The write-back enable and address have a kept register per group of APP tiles, loaded in
+  // the write-back section below, apart from the pair that the hard-decision store reads.
+  reg  [   APP_COPIES-1:0] app_wr_en_a_reg;
+  reg  [   APP_COPIES-1:0] app_wr_en_b_reg;
+  reg  [BA*APP_COPIES-1:0] app_wr_addr_a_reg;
+  reg  [BA*APP_COPIES-1:0] app_wr_addr_b_reg;
+
   pls_ram_1r1w #(
       .WIDTH (AW * Z),
       .DEPTH (`PLS_BANK_COLS),
-      .ADDR_W(BA)
+      .ADDR_W(BA),
+      .GROUPS(APP_COPIES)
   ) u_app_a (
       .clk(clk),
-      .wr_en(p2_wr_en_a),
-      .wr_addr(p2d_addr_a_reg),
+      .wr_en({APP_COPIES{rst_n}} & app_wr_en_a_reg),
+      .wr_addr(app_wr_addr_a_reg),
       .wr_data(app_wr_a),
-      .rd_en(rst_n && s1_valid && s1_valid_a && !(s1_iter1 && s1_init_a)),
-      .rd_addr(s1_addr_a),
+      .rd_en({APP_COPIES{rst_n && s1_valid && s1_valid_a && !(s1_iter1 && s1_init_a)}}),
+      .rd_addr({APP_COPIES{s1_addr_a}}),
       .rd_data(app_rd_a)
   );
 
   pls_ram_1r1w #(
       .WIDTH (AW * Z),
       .DEPTH (`PLS_BANK_COLS),
-      .ADDR_W(BA)
+      .ADDR_W(BA),
+      .GROUPS(APP_COPIES)
   ) u_app_b (
       .clk(clk),
-      .wr_en(p2_wr_en_b),
-      .wr_addr(p2d_addr_b_reg),
+      .wr_en({APP_COPIES{rst_n}} & app_wr_en_b_reg),
+      .wr_addr(app_wr_addr_b_reg),
       .wr_data(app_wr_b),
-      .rd_en(rst_n && s1_valid && s1_valid_b && !(s1_iter1 && s1_init_b)),
-      .rd_addr(s1_addr_b),
+      .rd_en({APP_COPIES{rst_n && s1_valid && s1_valid_b && !(s1_iter1 && s1_init_b)}}),
+      .rd_addr({APP_COPIES{s1_addr_b}}),
       .rd_data(app_rd_b)
   );
 
@@ -777,6 +787,19 @@ module pls_core #(
 
   assign p2_wr_en_a = rst_n && p2d_valid_reg && p2d_valid_a_reg;
   assign p2_wr_en_b = rst_n && p2d_valid_reg && p2d_valid_b_reg;
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      app_wr_en_a_reg <= {APP_COPIES{1'b0}};
+      app_wr_en_b_reg <= {APP_COPIES{1'b0}};
+    end else begin
+      app_wr_en_a_reg <= {APP_COPIES{p2c_valid_reg && p2c_valid_a_reg}};
+      app_wr_en_b_reg <= {APP_COPIES{p2c_valid_reg && p2c_valid_b_reg}};
+    end
+    app_wr_addr_a_reg <= {APP_COPIES{p2c_addr_a_reg}};
+    app_wr_addr_b_reg <= {APP_COPIES{p2c_addr_b_reg}};
+  end
 
   // The issue sequencer gets each write-back one cycle early and times it itself.
   assign p2_clear_next_a = p2c_valid_reg && p2c_valid_a_reg;

@@ -38,7 +38,8 @@ module pls_core_ctrl_checker (
     input wire       fifo_wr_en_copy,
     input wire       fifo_rd_en_copy,
     input wire       state_rd_en,
-    input wire       state_rd_en_copy
+    input wire       state_rd_en_copy,
+    input wire [1:0] app_wr_en_copy
 );
 
   localparam [1:0] ST_RUN = 2'd1;
@@ -64,6 +65,9 @@ module pls_core_ctrl_checker (
 
   a_fifo_rd_en_copy :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_rd_en_copy == p2_issue);
+
+  a_app_wr_en_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) app_wr_en_copy == {p2_wr_en_b, p2_wr_en_a});
 
   a_state_rd_en_copy :
   assert property (@(posedge clk) disable iff (!rst_n) state_rd_en_copy == state_rd_en);
@@ -234,5 +238,6 @@ bind pls_core pls_core_ctrl_checker u_ctrl_checker (
     .fifo_wr_en_copy(fifo_wr_en_reg[0]),
     .fifo_rd_en_copy(fifo_rd_en_reg[0]),
     .state_rd_en(s2_valid_reg && s2_first_reg && !s2_iter1_reg),
-    .state_rd_en_copy(state_rd_en_reg[0])
+    .state_rd_en_copy(state_rd_en_reg[0]),
+    .app_wr_en_copy({app_wr_en_b_reg[0], app_wr_en_a_reg[0]})
 );
