@@ -78,7 +78,6 @@ module pls_core #(
   reg  [      `PLS_SLOT_W-1:0] slot_reg;
   reg                          soft_reg;
   reg                          set_reg;
-  reg  [ `PLS_LLR_TABLE_W-1:0] llr_reg;
   reg  [      `PLS_ITER_W-1:0] max_iter_reg;
   reg  [     `PLS_STALL_W-1:0] stall_iters_reg;
   reg  [`PLS_DEC_OFFSET_W-1:0] offset_reg;
@@ -134,7 +133,6 @@ module pls_core #(
       slot_reg        <= s_req_slot;
       soft_reg        <= s_req_soft;
       set_reg         <= s_req_set;
-      llr_reg         <= s_req_llr;
       max_iter_reg    <= s_req_max_iter;
       stall_iters_reg <= s_req_stall_iters;
       offset_reg      <= s_req_offset;
@@ -143,6 +141,17 @@ module pls_core #(
     if (kill) begin
       reason_reg <= stop_reason;
       layers_reg <= stop_layers;
+    end
+  end
+
+  // The LLR table has one register copy per 16 lanes, kept apart in synthesis, because every
+  // bit of a single copy would select in every lane of both sides.
+  reg [`PLS_LLR_TABLE_W*LANE_COPIES-1:0] llr_reg;
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (accept) begin
+      llr_reg <= {LANE_COPIES{s_req_llr}};
     end
   end
 
@@ -611,13 +620,18 @@ module pls_core #(
     end
   endfunction
 
+  // The entry of the issuing pair and the next one are held in registers, and the table is read
+  // two entries ahead, so that no table lookup lies on the issue path.
   reg  [           8:0] p2_index_reg;
+  reg  [           8:0] p2_fetch_index_reg;  // two entries after p2_index_reg
   reg  [           4:0] p2_pair_reg;
   reg                   p2_in_layer_reg;
+  reg  [P2_ENTRY_W-1:0] p2_now_reg;
+  reg  [P2_ENTRY_W-1:0] p2_ahead_reg;
   wire [P2_ENTRY_W-1:0] p2_now;
   wire                  p2_in_layer_next;
 
-  assign p2_now = p2_entry(p2_index_reg);
+  assign p2_now = p2_now_reg;
   assign p2_issue = state_reg == ST_RUN && (p2_in_layer_reg || d_valid_reg);
   assign p2_load = p2_issue && !p2_in_layer_reg;
   assign p2_in_layer_next = !accept && !kill && (p2_issue ? !p2_now[P2_LAST] : p2_in_layer_reg);
@@ -626,11 +640,17 @@ module pls_core #(
 
   always @(posedge clk) begin
     if (!rst_n || accept || kill) begin
-      p2_index_reg <= 9'd0;
-      p2_pair_reg  <= 5'd0;
+      p2_index_reg       <= 9'd0;
+      p2_fetch_index_reg <= 9'd2;
+      p2_pair_reg        <= 5'd0;
+      p2_now_reg         <= p2_entry(9'd0);
+      p2_ahead_reg       <= p2_entry(9'd1);
     end else if (p2_issue) begin
-      p2_index_reg <= (p2_index_reg == LAST_INDEX) ? 9'd0 : p2_index_reg + 9'd1;
-      p2_pair_reg  <= p2_now[P2_LAST] ? 5'd0 : p2_pair_reg + 5'd1;
+      p2_index_reg       <= (p2_index_reg == LAST_INDEX) ? 9'd0 : p2_index_reg + 9'd1;
+      p2_fetch_index_reg <= (p2_fetch_index_reg == LAST_INDEX) ? 9'd0 : p2_fetch_index_reg + 9'd1;
+      p2_pair_reg        <= p2_now[P2_LAST] ? 5'd0 : p2_pair_reg + 5'd1;
+      p2_now_reg         <= p2_ahead_reg;
+      p2_ahead_reg       <= p2_entry(p2_fetch_index_reg);
     end
   end
 

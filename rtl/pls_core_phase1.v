@@ -5,43 +5,43 @@
 module pls_core_phase1 #(
     parameter integer Z = 256
 ) (
-    input  wire                         clk,
-    input  wire [ `PLS_LLR_TABLE_W-1:0] llr_table,
-    input  wire [`PLS_DEC_OFFSET_W-1:0] offset,
+    input  wire                             clk,
+    input  wire [`PLS_LLR_TABLE_W*Z/16-1:0] llr_table,   // one copy per 16 lanes
+    input  wire [    `PLS_DEC_OFFSET_W-1:0] offset,
     // column values at stage 2
-    input  wire [     `PLS_APP_W*Z-1:0] app_a,
-    input  wire [     `PLS_APP_W*Z-1:0] app_b,
-    input  wire [     `PLS_BIN_W*Z-1:0] bins_a,
-    input  wire [     `PLS_BIN_W*Z-1:0] bins_b,
-    input  wire [             Z/16-1:0] s2_chan_a,   // one copy per 16 lanes
-    input  wire [             Z/16-1:0] s2_chan_b,
-    input  wire [                  7:0] s2_shift_a,
-    input  wire [                  7:0] s2_shift_b,
+    input  wire [         `PLS_APP_W*Z-1:0] app_a,
+    input  wire [         `PLS_APP_W*Z-1:0] app_b,
+    input  wire [         `PLS_BIN_W*Z-1:0] bins_a,
+    input  wire [         `PLS_BIN_W*Z-1:0] bins_b,
+    input  wire [                 Z/16-1:0] s2_chan_a,   // one copy per 16 lanes
+    input  wire [                 Z/16-1:0] s2_chan_b,
+    input  wire [                      7:0] s2_shift_a,
+    input  wire [                      7:0] s2_shift_b,
     // old check state at stage 3
-    input  wire [             16*Z-1:0] state,       // index, min2 and min1 per lane
-    input  wire [                  4:0] s3_pair,
-    input  wire                         s3_use_old,
+    input  wire [                 16*Z-1:0] state,       // index, min2 and min1 per lane
+    input  wire [                      4:0] s3_pair,
+    input  wire                             s3_use_old,
     // old check message signs at stage 4
-    input  wire [                Z-1:0] sign_a,
-    input  wire [                Z-1:0] sign_b,
+    input  wire [                    Z-1:0] sign_a,
+    input  wire [                    Z-1:0] sign_b,
     // variable-to-check messages at stage 5
-    input  wire                         s5_valid_a,
-    input  wire                         s5_valid_b,
-    output wire [     `PLS_APP_W*Z-1:0] q_a,
-    output wire [     `PLS_APP_W*Z-1:0] q_b,
-    output wire [                Z-1:0] hd_a,
-    output wire [                Z-1:0] hd_b,
+    input  wire                             s5_valid_a,
+    input  wire                             s5_valid_b,
+    output wire [         `PLS_APP_W*Z-1:0] q_a,
+    output wire [         `PLS_APP_W*Z-1:0] q_b,
+    output wire [                    Z-1:0] hd_a,
+    output wire [                    Z-1:0] hd_b,
     // running minimum at stage 6
-    input  wire                         s6_valid,
-    input  wire [             Z/16-1:0] s6_first,    // one copy per 16 lanes
-    input  wire                         s6_last,
-    input  wire [                  4:0] s6_pair,
+    input  wire                             s6_valid,
+    input  wire [                 Z/16-1:0] s6_first,    // one copy per 16 lanes
+    input  wire                             s6_last,
+    input  wire [                      4:0] s6_pair,
     // finished layer with the offset applied
-    output reg  [     `PLS_MAG_W*Z-1:0] d_min1,
-    output reg  [     `PLS_MAG_W*Z-1:0] d_min2,
-    output reg  [              6*Z-1:0] d_index,
-    output reg  [                Z-1:0] d_sign,
-    output reg  [                Z-1:0] d_parity
+    output reg  [         `PLS_MAG_W*Z-1:0] d_min1,
+    output reg  [         `PLS_MAG_W*Z-1:0] d_min2,
+    output reg  [                  6*Z-1:0] d_index,
+    output reg  [                    Z-1:0] d_sign,
+    output reg  [                    Z-1:0] d_parity
 );
 
   localparam integer AW = `PLS_APP_W;
@@ -121,8 +121,8 @@ module pls_core_phase1 #(
 
   always @* begin
     for (lane = 0; lane < Z; lane = lane + 1) begin
-      llr_a = llr_table[bins_a[lane*`PLS_BIN_W+:`PLS_BIN_W]*`PLS_LLR_W+:`PLS_LLR_W];
-      llr_b = llr_table[bins_b[lane*`PLS_BIN_W+:`PLS_BIN_W]*`PLS_LLR_W+:`PLS_LLR_W];
+      llr_a = llr_table[(lane/16)*`PLS_LLR_TABLE_W+bins_a[lane*`PLS_BIN_W+:`PLS_BIN_W]*`PLS_LLR_W+:`PLS_LLR_W];
+      llr_b = llr_table[(lane/16)*`PLS_LLR_TABLE_W+bins_b[lane*`PLS_BIN_W+:`PLS_BIN_W]*`PLS_LLR_W+:`PLS_LLR_W];
       select_a[lane*AW+:AW] = s2_chan_a[lane/16] ? {{(AW - `PLS_LLR_W) {llr_a[`PLS_LLR_W-1]}}, llr_a} : app_a[lane*AW+:AW];
       select_b[lane*AW+:AW] = s2_chan_b[lane/16] ? {{(AW - `PLS_LLR_W) {llr_b[`PLS_LLR_W-1]}}, llr_b} : app_b[lane*AW+:AW];
     end

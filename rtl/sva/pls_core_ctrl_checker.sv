@@ -39,7 +39,8 @@ module pls_core_ctrl_checker (
     input wire       fifo_rd_en_copy,
     input wire       state_rd_en,
     input wire       state_rd_en_copy,
-    input wire [1:0] app_wr_en_copy
+    input wire [1:0] app_wr_en_copy,
+    input wire       p2_entry_current
 );
 
   localparam [1:0] ST_RUN = 2'd1;
@@ -65,6 +66,10 @@ module pls_core_ctrl_checker (
 
   a_fifo_rd_en_copy :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_rd_en_copy == p2_issue);
+
+  // The prefetched phase-2 entry is that of the phase-2 index.
+  a_p2_entry_current :
+  assert property (@(posedge clk) disable iff (!rst_n) p2_entry_current);
 
   a_app_wr_en_copy :
   assert property (@(posedge clk) disable iff (!rst_n) app_wr_en_copy == {p2_wr_en_b, p2_wr_en_a});
@@ -239,5 +244,6 @@ bind pls_core pls_core_ctrl_checker u_ctrl_checker (
     .fifo_rd_en_copy(fifo_rd_en_reg[0]),
     .state_rd_en(s2_valid_reg && s2_first_reg && !s2_iter1_reg),
     .state_rd_en_copy(state_rd_en_reg[0]),
-    .app_wr_en_copy({app_wr_en_b_reg[0], app_wr_en_a_reg[0]})
+    .app_wr_en_copy({app_wr_en_b_reg[0], app_wr_en_a_reg[0]}),
+    .p2_entry_current(p2_now_reg == p2_entry(p2_index_reg))
 );
