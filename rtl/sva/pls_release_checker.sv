@@ -301,7 +301,8 @@ module pls_release_checker #(
   c_bypass_between_decoded_beats :
   cover property (@(posedge clk) disable iff (!rst_n)
       pls_release.u_out.issue_bypass && pls_release.u_out.bypass_col_reg == {`PLS_COL_W{1'b0}}
-      && pls_release.u_out.decoded_open && !pls_release.u_out.bypass_head_member);
+      && pls_release.u_out.decoded_col_reg != {`PLS_COL_W{1'b0}}
+      && !pls_release.u_out.bypass_head_member);
 
   // Flipped bits of the information columns, counted beside the check engine's own sum
   reg [`PLS_COL_W-1:0] cover_col_reg;
