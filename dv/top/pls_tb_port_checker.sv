@@ -399,14 +399,17 @@ module pls_tb_port_checker #(
   end
 
   wire [`PLS_TAG_W-1:0] timer_tag = pls_tb.u_dut.u_seq.e1_tag_reg;
-  wire timer_abandon = pls_tb.u_dut.u_seq.e1_active
-      && pls_tb.u_dut.u_seq.e1_kind_reg == `PLS_EV_TIMER
+  wire timer_event = pls_tb.u_dut.u_seq.e1_active
+      && pls_tb.u_dut.u_seq.e1_kind_reg == `PLS_EV_TIMER;
+  wire timer_abandon = timer_event
       && pls_tb.u_dut.u_seq.u_decide.rid_cmd_valid
       && pls_tb.u_dut.u_seq.u_decide.rid_cmd_op == `PLS_CMD_ABANDON;
 
+  // A hard read's timer stops at its packet's lookup, so its expiry meets an open packet only
+  // inside the window in which the read may still end normally.
   c_timeout_mid_hard_packet :
   cover property (@(posedge clk) disable iff (!rst_n)
-      timer_abandon && packet_open_reg[timer_tag] && !soft_read_reg[timer_tag]);
+      timer_event && packet_open_reg[timer_tag] && !soft_read_reg[timer_tag]);
   c_timeout_mid_soft_packet :
   cover property (@(posedge clk) disable iff (!rst_n)
       timer_abandon && packet_open_reg[timer_tag] && soft_read_reg[timer_tag]);
