@@ -430,7 +430,7 @@ def main():
         (build / "missed.txt").write_text("\n".join(missed) + "\n")
         (build / "coverage.txt").write_text("\n".join(report) + "\n")
         print("\n".join(report))
-        print(f"missed lines and branches listed in {(build / 'missed.txt').relative_to(ROOT)}")
+        print(f"missed lines and branches listed in {build / 'missed.txt'}")
 
     # COVER POINTS
     cover_report = [f"{'cover point':44s} {'hits':>10s}  file"]
