@@ -1,6 +1,6 @@
 `verilator_config
 
-// Hazard stall pulses feed the statistics unit, which is not built yet.
+// The cores' hazard stall pulses reach the top for probing, and no register counts them.
 lint_off -rule UNUSEDSIGNAL -file "*/pls_ldpc_top.v" -match "*core_hazard_stall*"
 
 // The code table's functions are included in several modules. After inlining, Verilator
