@@ -1,0 +1,31 @@
+SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+export DESIGN_NAME = pls_ldpc_top
+export DESIGN_NICKNAME = pls_ldpc
+export PLATFORM = asap7
+
+export SDC_FILE = $(SYN_DIR)pls_ldpc_pnr.sdc
+
+# RAM MACROS
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+  $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# The reset is timed from the clock tree step on.
+export PRE_CTS_TCL = $(SYN_DIR)pls_ldpc_reset.tcl
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)pls_ldpc_signoff.tcl
