@@ -6,6 +6,12 @@ set report [open $::env(REPORTS_DIR)/pls_signoff.rpt w]
 foreach corner $::env(CORNERS) {
   puts $report [format "setup %s %.1f" $corner [worst_slack -max -corner $corner]]
   puts $report [format "hold %s %.1f" $corner [worst_slack -min -corner $corner]]
+  foreach check {max min} {
+    set paths [find_timing_paths -from [get_ports rst_n] -path_delay $check -corner $corner]
+    if {[llength $paths] > 0} {
+      puts $report [format "reset %s %s %s" $check $corner [sta::format_time [[lindex $paths 0] slack] 1]]
+    }
+  }
   report_checks -path_delay max -corner $corner -format full_clock_expanded \
     > $::env(REPORTS_DIR)/pls_setup_$corner.rpt
   report_checks -path_delay min -corner $corner -format full_clock_expanded \
