@@ -69,3 +69,5 @@ synth-unit:
 .PHONY: sim-lint
 sim-lint:
 	$(SIMULATOR) sim --lint-only -f $(SIM_FILES) --top $(SIM_TOP)
+
+include tools/pnr.mk

@@ -1,0 +1,110 @@
+# Layout of the reduced build (Z = 64, one core) with the stock flow, outside CI.
+# Synthesis by gatesyn, place and route by laypnr under OpenROAD-flow-scripts, equivalence by
+# eqcheck and the gate-level test by Poppy.
+
+ROUTER ?= laypnr
+EQUIVALENCE ?= eqcheck
+PNR_DIR ?= $(BUILD)/pnr
+PNR_TOP := pls_ldpc_top
+PNR_PARAMETERS := Z=64 NUM_CORES=1
+PNR_NETLIST := $(PNR_DIR)/synth/$(PNR_TOP).v
+PNR_FLOW_DIR := $(PNR_DIR)/flow
+PNR_RESULTS := $(PNR_FLOW_DIR)/results/asap7/pls_ldpc/base
+PNR_REPORTS := $(PNR_FLOW_DIR)/reports/asap7/pls_ldpc/base
+PNR_LOGS := $(PNR_FLOW_DIR)/logs/asap7/pls_ldpc/base
+PNR_THREADS ?= 2
+PNR_TIMES := $(PNR_DIR)/times.txt
+ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
+PNR_MACROS := fakeram7_256x256 fakeregfile_128x64
+PNR_CELL_LIBS = $(addprefix $(ASAP7_DIR)/lib/NLDM/, \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+
+# Each step appends its wall time to PNR_TIMES
+define pnr_timed
+	@start=$$(date +%s); $(2); status=$$?; \
+	echo "$(1) $$(( $$(date +%s) - start )) s exit $$status" | tee -a $(PNR_TIMES); exit $$status
+endef
+
+.PHONY: pnr pnr-synth pnr-layout pnr-check pnr-eq gate pnr-flow-home
+pnr: pnr-synth pnr-layout pnr-check pnr-eq gate
+
+pnr-flow-home:
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "FAIL FLOW_HOME does not hold OpenROAD-flow-scripts"; exit 1; }
+	@for tool in $(SYNTHESIS) $(ROUTER) $(EQUIVALENCE) $(SIMULATOR); do \
+	  command -v $$tool > /dev/null || { echo "FAIL missing tool: $$tool"; exit 1; }; \
+	done
+
+pnr-synth: pnr-flow-home
+	rm -rf $(PNR_DIR)/synth && mkdir -p $(PNR_DIR)/synth
+	$(call pnr_timed,synthesis,$(SYNTHESIS) tools/pnr_synth.tcl rtl/pls_ldpc_full.f $(PNR_TOP) \
+	  $(PNR_DIR)/synth syn/pls_ldpc_pnr.sdc $(PNR_PARAMETERS) > $(PNR_DIR)/synth/synth.log 2>&1)
+	@grep -q "worst slack" $(PNR_DIR)/synth/synth.log || { echo "FAIL no timing report"; exit 1; }
+	@! grep -E "^(FAIL|ERROR|Error)" $(PNR_DIR)/synth/synth.log || { echo "FAIL synthesis"; exit 1; }
+	@grep -E "^macros|worst slack" $(PNR_DIR)/synth/synth.log
+
+# The flow's synthesis step only copies the netlist and the SDC
+pnr-layout: pnr-flow-home
+	rm -rf $(PNR_FLOW_DIR) && mkdir -p $(PNR_FLOW_DIR)
+	$(call pnr_timed,layout,cd $(PNR_FLOW_DIR) && $(MAKE) --no-print-directory \
+	  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(PNR_FLOW_DIR) \
+	  FLOW_HOME=$(FLOW_HOME) OPENROAD_EXE=$$(command -v $(ROUTER)) NUM_CORES=$(PNR_THREADS) \
+	  SYNTH_NETLIST_FILES=$(PNR_NETLIST) > $(PNR_DIR)/layout.log 2>&1)
+
+pnr-check:
+	python3 tools/pnr_check.py $(PNR_REPORTS) $(PNR_LOGS)
+
+# Routed netlist against the RTL of the same build, the macros compared at their pins.
+# The checker refuses inputs in its working folder, so they lie one folder below it.
+# With one core the release checker's hard-decision select can index past the end of its bus,
+# which the reference writes as x. The core index is always 0 there, so golden_x is dont_care.
+PNR_EQ_DIR := $(PNR_DIR)/eq
+pnr-eq: pnr-flow-home
+	rm -rf $(PNR_EQ_DIR) && mkdir -p $(PNR_EQ_DIR)/in
+	$(SYNTHESIS) ref --top $(PNR_TOP) $(addprefix --lib ,$(PNR_CELL_LIBS)) \
+	  $(addprefix --blackbox ,$(PNR_MACROS)) -D PLS_RAM_MACROS $(addprefix -G ,$(PNR_PARAMETERS)) \
+	  --findings $(PNR_EQ_DIR)/in/ref.found -o $(PNR_EQ_DIR)/in/ref.v -f rtl/pls_ldpc_full.f \
+	  $(addprefix dv/gate/,$(addsuffix .v,$(PNR_MACROS)))
+	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ_DIR)/in/net.v
+	cp -r $(PNR_DIR)/synth/stages $(PNR_EQ_DIR)/in/stages
+	printf '%s\n' \
+	  "input_paths:" \
+	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+	  "  - ['in/net.v', 'in/ref.v.boxes']" \
+	  "verilog_design1_top: '$(PNR_TOP)'" \
+	  "verilog_design2_top: '$(PNR_TOP)'" \
+	  "liberty_files:" $(foreach lib,$(PNR_CELL_LIBS),"  - '$(lib)'") \
+	  "mode: replace" \
+	  "golden_x: dont_care" \
+	  "coarse_cells: true" \
+	  "clock: ['clk']" \
+	  "hints: ['in/stages']" \
+	  "budget_wall_s: 3000" \
+	  "report_json: 'eq_report.json'" > $(PNR_EQ_DIR)/job.yaml
+	$(call pnr_timed,equivalence,cd $(PNR_EQ_DIR) && $(EQUIVALENCE) --config job.yaml \
+	  > $(PNR_EQ_DIR)/eq.log 2>&1)
+	@tail -5 $(PNR_EQ_DIR)/eq.log
+
+# Synthesized netlist in one top-level test, from unknown state, with the kit's cell models
+# and the project's macro models
+GATE_DIR := $(PNR_DIR)/gate
+GATE_TEST_ARGS ?= +test=backpressure +jobs=32 +ber=3e-3
+GATE_SEED ?= 16
+GATE_CELL_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+  $(ASAP7_DIR)/verilog/stdcell/empty.v
+gate: model-lib pnr-flow-home
+	rm -rf $(GATE_DIR) && mkdir -p $(GATE_DIR)
+	sed 's/^module $(PNR_TOP) *(/module $(PNR_TOP)_netlist (/' $(PNR_NETLIST) > $(GATE_DIR)/netlist.v
+	@grep -q "^module $(PNR_TOP)_netlist" $(GATE_DIR)/netlist.v || { echo "FAIL no top in netlist"; exit 1; }
+	$(call pnr_timed,gate-level test,$(SIMULATOR) sim -f dv/gate/tb_gate.f $(GATE_DIR)/netlist.v \
+	  $(GATE_CELL_MODELS) -nospecify -sv_lib $(MODEL_LIB_BASE) --top pls_tb_z64_c1 \
+	  --seed $(GATE_SEED) $(GATE_TEST_ARGS) > $(GATE_DIR)/gate.log 2>&1)
+	@grep -q "^PASS" $(GATE_DIR)/gate.log || { echo "FAIL no PASS line"; exit 1; }
+	@! grep -q "^FAIL" $(GATE_DIR)/gate.log || { echo "FAIL test"; exit 1; }
+	@grep -qE "^GATE control outputs checked in [1-9][0-9]* cycles after reset, 0 with" \
+	  $(GATE_DIR)/gate.log || { echo "FAIL control outputs after reset"; exit 1; }
+	@grep -qE "^GATE control outputs unknown in [1-9][0-9]* cycles of reset" $(GATE_DIR)/gate.log || \
+	  { echo "FAIL the netlist did not start from unknown values"; exit 1; }
+	@grep -E "^(PASS|GATE)" $(GATE_DIR)/gate.log
