@@ -24,7 +24,9 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
-export MACRO_PLACE_HALO = 2 2
+# The register files have every pin on one edge, and routes to them in channels of 2 um ran
+# into the next macro, so the channels are widened.
+export MACRO_PLACE_HALO = 6 6
 
 # The reset is timed from the clock tree step on.
 export PRE_CTS_TCL = $(SYN_DIR)pls_ldpc_reset.tcl
