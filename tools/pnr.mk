@@ -61,13 +61,14 @@ pnr-check:
 # With one core the release checker's hard-decision select can index past the end of its bus,
 # which the reference writes as x. The core index is always 0 there, so golden_x is dont_care.
 PNR_EQ_DIR := $(PNR_DIR)/eq
+PNR_EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
 pnr-eq: pnr-flow-home
 	rm -rf $(PNR_EQ_DIR) && mkdir -p $(PNR_EQ_DIR)/in
 	$(SYNTHESIS) ref --top $(PNR_TOP) $(addprefix --lib ,$(PNR_CELL_LIBS)) \
 	  $(addprefix --blackbox ,$(PNR_MACROS)) -D PLS_RAM_MACROS $(addprefix -G ,$(PNR_PARAMETERS)) \
 	  --findings $(PNR_EQ_DIR)/in/ref.found -o $(PNR_EQ_DIR)/in/ref.v -f rtl/pls_ldpc_full.f \
 	  $(addprefix dv/gate/,$(addsuffix .v,$(PNR_MACROS)))
-	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ_DIR)/in/net.v
+	cp $(PNR_EQ_NETLIST) $(PNR_EQ_DIR)/in/net.v
 	cp -r $(PNR_DIR)/synth/stages $(PNR_EQ_DIR)/in/stages
 	printf '%s\n' \
 	  "input_paths:" \
