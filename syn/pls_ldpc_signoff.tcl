@@ -9,7 +9,8 @@ foreach corner $::env(CORNERS) {
   foreach check {max min} {
     set paths [find_timing_paths -from [get_ports rst_n] -path_delay $check -corner $corner]
     if {[llength $paths] > 0} {
-      puts $report [format "reset %s %s %s" $check $corner [sta::format_time [[lindex $paths 0] slack] 1]]
+      set slack [sta::format_time [[lindex $paths 0] slack] 1]
+      puts $report [format "reset %s %s %s" $check $corner $slack]
     }
   }
   report_checks -path_delay max -corner $corner -format full_clock_expanded \
@@ -58,5 +59,7 @@ foreach inst [$block getInsts] {
 set die [$block getDieArea]
 puts $report [format "cells %d area %.1f" $cells $cell_area]
 puts $report [format "macros %d area %.1f" $macros $macro_area]
-puts $report [format "die %.1f %.1f" [expr {double([$die dx]) / $dbu}] [expr {double([$die dy]) / $dbu}]]
+set width [expr {double([$die dx]) / $dbu}]
+set height [expr {double([$die dy]) / $dbu}]
+puts $report [format "die %.1f %.1f" $width $height]
 close $report
