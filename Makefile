@@ -7,7 +7,7 @@ SVDPI_INCLUDE ?= $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 BUILDS := full no_soft no_rebuild hard_only
 JOBS ?= 8
 
-.PHONY: all lint lint-verilator lint-slang lint-format test mutants coverage
+.PHONY: all lint lint-verilator lint-slang lint-format test mutants mutants-ci coverage
 all: lint test elab
 
 include dv/model/model.mk
@@ -44,9 +44,8 @@ test: model-lib
 coverage: model-lib
 	python3 dv/coverage.py --jobs $(JOBS)
 
-# Mutants: every row, or in CI the rows of the units listed in dv/mutants/ci_units.txt
+# Mutants: every row of the table (mutants-ci is the same set)
 mutants: model-lib
 	python3 dv/mutants/run.py --jobs $(JOBS)
 
-mutants-ci: model-lib
-	python3 dv/mutants/run.py --jobs $(JOBS) --units-file dv/mutants/ci_units.txt
+mutants-ci: mutants

@@ -706,9 +706,11 @@ over the rebuild unit, the statistics unit, the soft planes and the encoder. Eac
 committed before it was first run. A row follows its text when edits above it move the line.
 Rows M28, M30 and M34 have left the table because their lines are gone: the codeword buffer's
 bin select was rewritten for the soft planes and the statistics maximum for the split counters.
-``make mutants`` runs every row against the tests it names, and CI runs the rows of the units
-listed in ``dv/mutants/ci_units.txt``, which now lists every unit. A survivor gets a new test or
-a waiver with its reason in ``dv/mutants/waivers.txt``, at most two in all.
+``make mutants`` runs every row against the tests it names, and CI runs the same set. A row whose
+line is gone fails the target until it leaves the table, and a survivor gets a new test or a
+waiver with its reason in ``dv/mutants/waivers.txt``, at most two in all. With 35 live rows, no
+new draw is needed. A test that only reaches the runner's wall-clock limit does not kill a row,
+because only the testbench's own cycle watchdog counts as a kill.
 
 Formal proofs
 -------------
