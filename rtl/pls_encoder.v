@@ -41,12 +41,14 @@ module pls_encoder #(
 
   // ISSUE
   // Every output beat is issued here, an input beat or a parity slot, and only when the output
-  // FIFO is sure to have room for it. The stages behind never stall.
+  // FIFO is sure to have room for it. The stages behind never stall. CRC_INSERT is taken in the
+  // cycle after column 0.
   reg  [         1:0] state_reg;
   reg  [         1:0] state_next;
   reg  [   COL_W-1:0] col_reg;
   reg  [   COL_W-1:0] col_next;
-  reg                 crc_insert_reg;  // sampled at column 0
+  reg                 crc_insert_reg;
+  reg                 crc_sample_reg;  // column 0 issued in the cycle before
   reg  [CREDIT_W-1:0] outstanding_reg;  // issued and not yet taken at the output
   wire                credit;
   wire                take;
@@ -55,7 +57,6 @@ module pls_encoder #(
   wire                issue;
   wire                pop;
   wire                at_last_info;
-  wire                insert_now;
   wire                framing_error;
 
   assign credit = outstanding_reg != OUT_FULL;
@@ -66,7 +67,6 @@ module pls_encoder #(
   assign issue = info_issue || parity_issue;
   assign pop = m_wr_tvalid && m_wr_tready;
   assign at_last_info = col_reg == LAST_INFO_COL;
-  assign insert_now = (col_reg == {COL_W{1'b0}}) ? cfg_crc_insert : crc_insert_reg;
   assign framing_error = info_issue && (s_wr_tlast != at_last_info);
 
   always @(*) begin
@@ -111,12 +111,16 @@ module pls_encoder #(
       state_reg <= ST_INFO;
       col_reg <= {COL_W{1'b0}};
       crc_insert_reg <= 1'b0;
+      crc_sample_reg <= 1'b0;
       outstanding_reg <= {CREDIT_W{1'b0}};
     end else begin
       state_reg <= state_next;
-      col_reg   <= col_next;
-      if (info_issue) begin
-        crc_insert_reg <= insert_now;
+      col_reg <= col_next;
+      // CONTROL is written one cycle after its later handshake, so a write handshaken in the
+      // cycle before column 0 is seen here and one handshaken with column 0 is not.
+      crc_sample_reg <= info_issue && col_reg == {COL_W{1'b0}};
+      if (crc_sample_reg) begin
+        crc_insert_reg <= cfg_crc_insert;
       end
       outstanding_reg <= outstanding_reg + {{(CREDIT_W - 1) {1'b0}}, issue}
           - {{(CREDIT_W - 1) {1'b0}}, pop};
@@ -134,7 +138,7 @@ module pls_encoder #(
   always @(posedge clk) begin
     beat_col_reg    <= col_reg;
     beat_last_reg   <= parity_issue ? (col_reg == LAST_COL) : (s_wr_tlast != at_last_info);
-    beat_insert_reg <= at_last_info && insert_now;
+    beat_insert_reg <= at_last_info && crc_insert_reg;
     beat_data_reg   <= s_wr_tdata;
   end
 

@@ -66,6 +66,7 @@ module tb_encoder #(
   int in_valid_percent;
   int out_ready_percent;
   int crc_mode;  // 0 off, 1 on, 2 random every cycle
+  bit crc_hold = 0;  // keep CRC_INSERT for the cycle after beat 0
   int errors = 0;
 
   beat_t expected[$];
@@ -138,7 +139,8 @@ module tb_encoder #(
     s_wr_tvalid = 1'b0;
     s_wr_tdata  = random_column();
     s_wr_tlast  = $urandom_range(1);
-    if (crc_mode == 2) cfg_crc_insert = $urandom_range(1);
+    if (crc_mode == 2 && !crc_hold) cfg_crc_insert = $urandom_range(1);
+    crc_hold = 0;
     probe_ready();
     @(negedge clk);
   endtask
@@ -167,7 +169,8 @@ module tb_encoder #(
       s_wr_tvalid = 1'b1;
       s_wr_tdata  = data;
       s_wr_tlast  = last;
-      if (crc_mode == 2) cfg_crc_insert = $urandom_range(1);
+      if (crc_mode == 2 && !crc_hold) cfg_crc_insert = $urandom_range(1);
+      crc_hold = 0;
       probe_ready();
       accepted = s_wr_tready;
       crc_used = cfg_crc_insert;
@@ -193,7 +196,12 @@ module tb_encoder #(
                 kind == KindEarly ? beat == early_beat : kind == KindGood && beat == InfoCols - 1,
                 crc_used);
       if (beat == 0) begin
-        // The expected packet is queued once beat 0 is taken, so CRC_INSERT is the sampled one.
+        // The encoder takes CRC_INSERT in the cycle after beat 0, which the register file
+        // needs to show a CONTROL write handshaken just before beat 0. The value for that cycle
+        // is drawn here and held.
+        if (crc_mode == 2) cfg_crc_insert = $urandom_range(1);
+        crc_hold = 1;
+        crc_used = cfg_crc_insert;
         model_encode(info, crc_used, codeword);
         if (crc_used) crc_on_count++;
         if (kind == KindGood) begin
@@ -421,6 +429,7 @@ module tb_encoder #(
     #1;
     if (!s_wr_tready) fail("beat 0 not taken in the first cycle after reset");
     crc_used = cfg_crc_insert;
+    crc_hold = 1;
     model_encode(info, crc_used, codeword);
     for (int col = 0; col < Cols; col++) begin
       entry.data = codeword[col];
