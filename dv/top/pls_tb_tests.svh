@@ -1571,6 +1571,7 @@ initial begin
     "write_round_trip": fork test_write_round_trip(); join
     "write_framing": fork test_write_framing(); join
     "write_reset": fork test_write_reset(); join
+    "write_crc_phase": fork test_write_crc_phase(); join
     "stats_mixed": fork test_stats_mixed(); join
     "stats_races": fork test_stats_races(); join
     "stats_derived": fork test_stats_derived(); join

@@ -420,6 +420,87 @@ task automatic test_write_full_rate();
                     window_ready, window_cycles));
 endtask
 
+// CRC_INSERT writes walked across the first beats of back-to-back codewords, one cycle later
+// against the codeword each time. A write handshaken in the cycle before beat 0 reaches that
+// codeword, and one handshaken in the cycle of beat 0 does not.
+task automatic test_write_crc_phase();
+  int count;
+  int writes;
+  int hits[int];
+  longint starts[$];
+  longint handshakes[$];
+  longint first_start;
+  longint target;
+  bit address_done;
+  bit data_done;
+  count = 16;
+  writes = count - 2;
+  wr_valid_pct = 100;
+  wr_ready_pct = 100;
+  write_set_crc_insert(1'b1);
+  wait_cycles(4);
+  for (int index = 0; index < count; index++) write_queue_codeword(WRITE_RANDOM);
+
+  // Handshakes are counted at the falling edge before the rising edge that takes them. Write k
+  // aims its handshakes at 6 - k cycles before beat 0 of codeword k + 1, and sets CRC_INSERT to
+  // bit 0 of k, so every write changes the value.
+  first_start = -1;
+  target = -1;
+  address_done = 1;
+  data_done = 1;
+  for (longint now = 0; now < count * `PLS_COLS * 2 && starts.size() < count; now++) begin
+    @(negedge clk);
+    if (wr_in_tvalid && wr_in_tready && write_in_beat == 0 && !write_in_dropping) begin
+      if (first_start < 0) first_start = now;
+      starts.push_back(now);
+    end
+    if (!address_done && axil_awvalid && axil_awready) address_done = 1;
+    if (!data_done && axil_wvalid && axil_wready) data_done = 1;
+    if (address_done && data_done && target >= 0) begin
+      handshakes.push_back(now);
+      target = -1;
+    end
+    @(posedge clk);
+    if (address_done) axil_awvalid <= 1'b0;
+    if (data_done) axil_wvalid <= 1'b0;
+    if (first_start >= 0 && target < 0 && handshakes.size() < writes &&
+        now + 1 == first_start + `PLS_COLS * (handshakes.size() + 1) - 6 + handshakes.size()) begin
+      target = now + 1;
+      axil_awvalid <= 1'b1;
+      axil_awaddr <= `PLS_REG_CONTROL;
+      axil_wvalid <= 1'b1;
+      axil_wdata <= (32'd1 << `PLS_CTRL_ENABLE) |
+                    (32'(handshakes.size() % 2) << `PLS_CTRL_CRC_INSERT);
+      axil_wstrb <= 4'hF;
+      axil_bready <= 1'b1;
+      address_done = 0;
+      data_done = 0;
+    end
+  end
+  axil_awvalid <= 1'b0;
+  axil_wvalid <= 1'b0;
+  write_wait_done(20000, "CRC_INSERT phase");
+  axil_bready <= 1'b0;
+
+  foreach (handshakes[index]) begin
+    foreach (starts[other]) begin
+      if (starts[other] - handshakes[index] >= -3 && starts[other] - handshakes[index] <= 3)
+        hits[int'(starts[other] - handshakes[index])]++;
+    end
+  end
+  foreach (hits[offset])
+    $display("INFO CRC_INSERT phase: beat 0 %0d cycles after the write handshake %0d times",
+             offset, hits[offset]);
+  if (handshakes.size() != writes)
+    error($sformatf("CRC_INSERT phase: %0d of %0d writes handshaken", handshakes.size(), writes));
+  for (int offset = 0; offset <= 2; offset++)
+    if (!hits.exists(offset))
+      error($sformatf("CRC_INSERT phase: no beat 0 %0d cycles after a write handshake", offset));
+  if (write_packets_checked != count)
+    error($sformatf("CRC_INSERT phase: %0d codewords out of %0d in", write_packets_checked, count));
+  write_check_framing_bit(1'b0, "CRC_INSERT phase");
+endtask
+
 // Encoder output written to pages, read back at raw BER 1e-3 through jobs and released.
 task automatic test_write_round_trip();
   int count;
