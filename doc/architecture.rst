@@ -521,8 +521,8 @@ between issue and output at full rate, which leaves one credit spare.
 ===== ====================================================================================
 Cycle Work
 ===== ====================================================================================
-0     input handshake or parity slot, column count, CRC_INSERT sampled at column 0
-1     input register, CRC data terms
+0     input handshake or parity slot, column count
+1     input register, CRC data terms, CRC_INSERT taken after column 0
 2     CRC state and closing value, row and shift lookup in the constant table
 3     CRC inserted into column 129, coarse rotation (shift bits 7:4) of four edges, row decode
 4     fine rotation (shift bits 3:0)

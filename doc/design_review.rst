@@ -7,7 +7,8 @@ looked at rebuild, reset, read IDs and the output stream (rows R2). The Murphi m
 ladder and of the sequencer pipeline added rows M1 to M6, and row KI1 comes from a top-level
 test that fails and stands in the known-issues list. The unit plan for the soft path, rebuild,
 statistics and the encoder got the same review before its RTL was written (rows R3), and two
-rows come from its top-level tests. Row F1 was found later by reasoning about the release proof.
+rows come from its top-level tests. Row F1 was found later by reasoning about the release proof,
+and row T1 by a random write-path test in the coverage run.
 Every accepted finding has a fix in the interface or architecture notes. The last column names
 the tests of ``make test``, the runs of ``make model`` and the proofs of ``make formal`` that
 cover it.
@@ -290,3 +291,13 @@ Findings
        bypass packet starts.
      - release_fairness_start (fails on the earlier rule), release_fairness, make formal
        (pls_release, the fairness bound from a decoded packet that is open or ready to start)
+   * - T1
+     - A CONTROL write that changes CRC_INSERT is handshaken in the cycle before the first beat
+       of a codeword. The value must come from the state after that write, but the encoder
+       read the CONTROL register, which is written one cycle after the handshake. The codeword
+       took the old value, so its column 129 carried the CRC where the data belonged, or the
+       other way round.
+     - major
+     - The encoder takes CRC_INSERT in the cycle after column 0 is issued, the first cycle in
+       which a write handshaken before column 0 shows in the register.
+     - top_write_crc_phase (fails on the earlier encoder), encoder_random
