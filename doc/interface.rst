@@ -658,6 +658,8 @@ SYN_CEILING, ERASED_THRESHOLD      sampled when the read's result is decided
 MAX_ITER, STALL_ITERS, OFFSET,     sampled when the decode is dispatched to a core
 LLR table
 SOFT_EN, REBUILD_EN, STRIPE_MASK   sampled when the ladder reaches that step
+CRC_INSERT                         sampled at the first beat of each codeword on the write path,
+                                   so a write that takes effect by that cycle reaches the codeword
 ID_RETIRE and a read issue for the the issue sees the generations before the retire
 tag in one cycle
 ID_RETIRE and a new abandonment of the abandoned read keeps its count of packets due
