@@ -210,14 +210,14 @@ module pls_job_tracker_formal (
   integer other;
 
   always @* begin
-    new_entry[0] = dut.u_new_fifo.fetched_reg ? dut.u_new_fifo.u_ram.g_flops.rd_data_reg[NEW_TAG_LSB+:`PLS_TAG_W]
+    new_entry[0] = dut.u_new_fifo.fetched_reg ? dut.u_new_fifo.u_ram.g_flops.g_group[0].rd_data_reg[NEW_TAG_LSB+:`PLS_TAG_W]
         : dut.u_new_fifo.hold_data_reg[NEW_TAG_LSB+:`PLS_TAG_W];
-    cpl_entry[0] = dut.u_cpl_fifo.fetched_reg ? dut.u_cpl_fifo.u_ram.g_flops.rd_data_reg[CPL_TAG_LSB+:`PLS_TAG_W]
+    cpl_entry[0] = dut.u_cpl_fifo.fetched_reg ? dut.u_cpl_fifo.u_ram.g_flops.g_group[0].rd_data_reg[CPL_TAG_LSB+:`PLS_TAG_W]
         : dut.u_cpl_fifo.hold_data_reg[CPL_TAG_LSB+:`PLS_TAG_W];
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      new_entry[entry+1] = dut.u_new_fifo.u_ram.g_flops.mem[
+      new_entry[entry+1] = dut.u_new_fifo.u_ram.g_flops.g_group[0].mem[
           (dut.u_new_fifo.rd_ptr_reg + entry) % DEPTH][NEW_TAG_LSB+:`PLS_TAG_W];
-      cpl_entry[entry+1] = dut.u_cpl_fifo.u_ram.g_flops.mem[
+      cpl_entry[entry+1] = dut.u_cpl_fifo.u_ram.g_flops.g_group[0].mem[
           (dut.u_cpl_fifo.rd_ptr_reg + entry) % DEPTH][CPL_TAG_LSB+:`PLS_TAG_W];
     end
 
@@ -261,12 +261,12 @@ module pls_job_tracker_formal (
   always @* begin
     store_ok = !dut.bypass_reg || dut.bypass_data_reg == desc_reg[lookup_tag_reg];
     for (tag = 0; tag < `PLS_TAGS; tag = tag + 1) begin
-      if (state_reg[tag] != TAG_IDLE && dut.u_store.g_flops.mem[tag] != desc_reg[tag]) begin
+      if (state_reg[tag] != TAG_IDLE && dut.u_store.g_flops.g_group[0].mem[tag] != desc_reg[tag]) begin
         store_ok = 1'b0;
       end
     end
     if (lookup_due_reg && !dut.bypass_reg
-        && dut.u_store.g_flops.rd_data_reg != desc_reg[lookup_tag_reg]) begin
+        && dut.u_store.g_flops.g_group[0].rd_data_reg != desc_reg[lookup_tag_reg]) begin
       store_ok = 1'b0;
     end
   end

@@ -243,10 +243,10 @@ module pls_rebuild_formal (
     end
 
     request_entry[0] = dut.u_request_fifo.fetched_reg
-        ? dut.u_request_fifo.u_ram.g_flops.rd_data_reg[REQ_TAG_LSB+:`PLS_TAG_W]
+        ? dut.u_request_fifo.u_ram.g_flops.g_group[0].rd_data_reg[REQ_TAG_LSB+:`PLS_TAG_W]
         : dut.u_request_fifo.hold_data_reg[REQ_TAG_LSB+:`PLS_TAG_W];
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      request_entry[entry+1] = dut.u_request_fifo.u_ram.g_flops.mem[
+      request_entry[entry+1] = dut.u_request_fifo.u_ram.g_flops.g_group[0].mem[
           (dut.u_request_fifo.rd_ptr_reg + entry) % DEPTH][REQ_TAG_LSB+:`PLS_TAG_W];
     end
     for (entry = 0; entry < DONE_DEPTH; entry = entry + 1) begin
