@@ -213,6 +213,9 @@ Test                               Case
 top_write_random                   random, all-zero and all-one payloads, random back-pressure on both
                                    streams, CRC_INSERT changed while codewords stream, Z = 64
 top_write_random_z256              the same at Z = 256
+top_write_crc_phase                CONTROL writes walked from three cycles before to three after the
+                                   first beat of back-to-back codewords, each codeword checked for the
+                                   CRC_INSERT value that the sampling rule gives
 top_write_full_rate                12 codewords with the input always valid and the output always
                                    ready: no idle output cycle, 146 of 146 output beats, input ready in
                                    exactly 130 of every 146 cycles in steady state
@@ -299,24 +302,41 @@ Units
 Unit          Tests
 ============= ===================================================================================
 regs          regs_defaults, regs_random_rw, regs_errors, regs_retire, regs_retry_table,
-              regs_races, regs_reset, regs_all, regs_all_hard_only, and regs_header,
-              regs_header_hard_only (the software register header against the register file)
+              regs_races, regs_reset, regs_all, regs_all_hard_only, regs_header,
+              regs_header_hard_only, regs_pipelined_writes
 job_tracker   job_tracker_random, job_tracker_random_2, job_tracker_full, job_tracker_enable,
               job_tracker_reset
 seq           seq_decisions, seq_timeout_late_packet, seq_count_enable, seq_timeout_zero,
               seq_timeout_burst, seq_malformed, seq_read_ids, seq_slots, seq_back_to_back,
               seq_random_1, seq_random_2, seq_reset, seq_reset_2, seq_same_tag_burst,
-              seq_same_tag_burst_2
-ingest        ingest_hard, ingest_malformed, ingest_reset, ingest_z64, ingest_back_to_back
+              seq_same_tag_burst_2, seq_soft_decisions, seq_soft_faults, seq_soft_stream_timeout,
+              seq_soft_queue, seq_soft_full_table, seq_rebuild_events, seq_read_bound,
+              seq_random_ladders, seq_reset_ladders, seq_decisions_hard_only,
+              seq_random_ladders_no_soft, seq_reset_ladders_no_soft,
+              seq_random_ladders_no_rebuild, seq_reset_ladders_no_rebuild,
+              seq_random_ladders_hard_only, seq_soft_claim, seq_stale_result
+ingest        ingest_hard, ingest_malformed, ingest_reset, ingest_z64, ingest_back_to_back,
+              ingest_soft, ingest_soft_back_to_back, ingest_soft_reset, ingest_soft_z64,
+              ingest_soft_reset_z64, ingest_malformed_hard_only, ingest_soft_reset_random_init
 cw_buffer     cw_buffer_random, cw_buffer_random_2, cw_buffer_reset, cw_buffer_random_z64,
-              cw_buffer_reset_z64
-dispatch      dispatch_random, dispatch_members, dispatch_collect, dispatch_reset, with one,
-              three and four cores (dispatch_random_3_cores, dispatch_members_3_cores,
-              dispatch_collect_3_cores, dispatch_random_1_core, dispatch_reset_1_core)
-release       release_mixed, release_latency, release_fairness, release_fairness_start,
-              release_reset, release_small
-core_issue    core_issue_stall_short, core_issue_stall_long (hazard stalls under random
-              write-back delays)
+              cw_buffer_reset_z64, cw_buffer_soft, cw_buffer_soft_z64,
+              cw_buffer_random_hard_only, cw_buffer_reset_random_init
+dispatch      dispatch_random, dispatch_members, dispatch_collect, dispatch_reset,
+              dispatch_random_3_cores, dispatch_members_3_cores, dispatch_collect_3_cores,
+              dispatch_random_1_core, dispatch_reset_1_core
+release       release_mixed, release_latency, release_fairness, release_reset, release_small,
+              release_rebuild, release_rebuild_small, release_rebuild_reset,
+              release_fairness_start
+rebuild       rebuild_directed, rebuild_directed_backpressure, rebuild_random,
+              rebuild_random_small, rebuild_reset, rebuild_random_init, rebuild_unwritten,
+              rebuild_unwritten_small
+stats         stats_intervals, stats_bins, stats_update_read, stats_control_race,
+              stats_saturation, stats_reset, stats_all_random_init, stats_figures,
+              stats_control_close
+encoder       encoder_random, encoder_random_crc_off, encoder_random_crc_on, encoder_patterns,
+              encoder_rate, encoder_framing, encoder_reset, encoder_random_z64,
+              encoder_patterns_z64, encoder_rate_z64, encoder_framing_z64, encoder_reset_z64
+core_issue    core_issue_stall_long, core_issue_stall_short
 ============= ===================================================================================
 
 seq_timeout_zero reaches the READ_TIMEOUT = 0 bound by moving the timer's count forward in the
@@ -481,28 +501,32 @@ around it.
 Results
 ~~~~~~~
 
-We ran the target in two parts at the same time, on a machine that other jobs loaded to a load
-average of about 35 on its 8 cores: the unit and core testbenches with the top-level builds at
-Z = 64 and one core (``--jobs 6``), and the six top-level builds at Z = 256 or four cores
-(``--jobs 8``), then merged both with ``python3 dv/coverage.py --report-only``. All 38 builds
-built. The parts took 2,784 s and 1,589 s of wall time. A top-level build took 234 to 488 s with
-four threads and a unit build 19 to 219 s with two, and the 218 runs took 6,526 s together,
-the longest being top_retry_walk_hard_only (501 s), top_throughput (389 s) and
-top_soft_ladder_no_rebuild (370 s). The whole target was not timed on an idle machine, so
-whether it stays within 15 minutes at ``JOBS=8`` is not known. The sum of the run times alone
-suggests it does not.
+The last complete run of the target was on an earlier revision, in two parts at the same time
+on a machine that other jobs loaded to a load average of about 35 on its 8 cores: the unit and
+core testbenches with the top-level builds at Z = 64 and one core (``--jobs 6``), and the six
+top-level builds at Z = 256 or four cores (``--jobs 8``), merged with
+``python3 dv/coverage.py --report-only``. All 38 builds built. The parts took 2,784 s and
+1,589 s of wall time. A top-level build took 234 to 488 s with four threads and a unit build 19
+to 219 s with two, and the 218 runs took 6,526 s together, the longest being
+top_retry_walk_hard_only (501 s), top_throughput (389 s) and top_soft_ladder_no_rebuild (370 s).
+Of the 218 runs, 200 passed, top_duplicate_wrap failed as its known issue, and 17 failed. Their
+causes have since been found and fixed:
 
-Of the 218 runs, 200 passed and top_duplicate_wrap failed as its known issue. These 17 failed:
+* The eight codeword buffer tests, the six rebuild unit tests, seq_reset_ladders_no_soft and
+  release_rebuild failed in Verilator only, because of how their testbenches drove the design.
+  Bits of one port were set in a loop (Verilator keeps one pending bit of such an assignment), a
+  valid or enable was cleared and set again in one time step from a waiting process (Verilator
+  applies those nonblocking assignments in source order), and a ``wait`` on a function call was
+  never woken. The testbenches now drive each port once per cycle, drop a valid only at its
+  handshake edge and poll instead of waiting on a function. The RTL was not at fault.
+* top_write_random_z256 found an RTL fault. The encoder took CRC_INSERT in the cycle of a
+  codeword's first beat, so a CONTROL write handshaken in the cycle before did not reach that
+  codeword, against the sampling rule of the interface note (row T1 of the design review).
+  top_write_crc_phase walks CONTROL writes across the first beat and fails on the old RTL in both
+  simulators.
 
-* the eight codeword buffer tests, the six rebuild unit tests, seq_reset_ladders_no_soft and
-  release_rebuild, which pass in the simulator and fail in Verilator only,
-* top_write_random_z256, whose codeword 8 (framed, CRC_INSERT 0) differed from the model in 18
-  bits of column 129. The testbench draws the model seed from the simulator's own random
-  generator when no ``+seed`` is given, so the Verilator run (seed 632603) does not repeat the
-  simulator's stimulus. The cause has not been found.
-
-The figures below are from the 200 passing runs. Every file not listed reached 100% of lines and
-branches, and ``pls_ldpc_top.v`` has no line or branch to count.
+The figures below are from the 200 passing runs of that revision. Every file not listed reached
+100% of lines and branches, and ``pls_ldpc_top.v`` has no line or branch to count.
 
 ================= ================= =================
 File              Lines             Branches
@@ -516,19 +540,27 @@ pls_seq_rid.v     104/104 (100%)    125/126 (99.2%)
 Total             2416/2423 (99.7%) 2893/2908 (99.5%)
 ================= ================= =================
 
-The target still fails, on the 17 tests above and on three cover points (see below).
+The whole target has not been run on the current revision. A run was started and stopped
+before it finished, because it would not have ended within the time available. Its first three
+top-level builds had failed to link, because the testbench's function that returns the header's
+ID value lacked C linkage under Verilator's C++ compiler, which is now fixed. Whether the target
+passes on the current revision is therefore not known. A run of the two rebuild testbenches
+alone passed rebuild_unwritten and rebuild_unwritten_small. The target is not in CI, because its
+top-level builds at Z = 256 took about 28 minutes each on the loaded machine, and with the tests,
+proofs and mutants the CI run would then pass its time limit.
 
 Lines not reached
 ~~~~~~~~~~~~~~~~~
 
-These need a test:
+These needed a test in that run:
 
 * ``pls_rebuild.v`` lines 184, 200 and 210, the else branches of the member start, the final
   release and the end push waiting for their handshakes, and lines 245 and 246, a rebuilt
   codeword that fails its release check. The rebuild unit tests drive these with back-pressure
-  and a failing check, but they fail in Verilator, so their data is not counted.
+  and a failing check, but they failed in Verilator in that run, so their data was not counted.
 * ``pls_rebuild_acc.v`` line 148, the accumulator reading a column that no member wrote (the
-  cover point c_read_unwritten_column).
+  cover point c_read_unwritten_column). rebuild_unwritten and rebuild_unwritten_small now reach
+  it, and a run of the rebuild testbenches alone hit the cover point 473 and 495 times.
 * ``pls_seq_decide.v`` line 290, a timer event for a failed packet of a read that has already
   ended.
 * ``pls_seq_rid.v`` line 281, ID_RETIRE of a tag in the cycle of a lookup that hits its entry.
@@ -614,15 +646,21 @@ c_wr_out_stalled                 port checker       the same
 The hazard stall is never reached with the generated column order, so it is hit only by the
 issue sequencer's own tests (core_issue_stall_short, core_issue_stall_long).
 
-In the run above 44 of the 47 cover points were hit. These were not:
+In that run 44 of the 47 cover points were hit. These were not, and have since changed:
 
 * c_reset_cores_and_members. top_rebuild_reset resets with four decodes pending and a rebuild
   between members, but not in a cycle in which all four cores run and a member ladder runs.
-* c_timeout_mid_hard_packet. The timer of a hard read stops when the lookup of its only packet
-  is accepted, so a hard read can time out with its packet open only in the 16 counted cycles
-  after it expires, where the interface note leaves the outcome free. top_hard_stall shows the
-  other side, a hard packet stalled for three times READ_TIMEOUT that still completes.
-* c_read_unwritten_column, which no test reaches yet.
+  top_reset_cores_members was added for this case: four decodes of 63 iterations run together,
+  and reset comes one cycle after a rebuild's second member read is requested.
+* c_timeout_mid_hard_packet asked for an abandon of a hard read whose packet is open. The timer
+  of a hard read stops when the lookup of its only packet is accepted, so the interface note
+  rules that case out. The cover point now asks for the timer's expiry while the packet is open,
+  which the note allows in the 16 counted cycles after expiry, where the outcome is free.
+  top_hard_stall shows the other side, a hard packet stalled for three times READ_TIMEOUT that
+  still completes.
+* c_read_unwritten_column, which rebuild_unwritten now reaches.
+
+The cover points have not been read from a whole run since these changes.
 
 These cases are reached by tests of the lists but are not written as cover points yet:
 
