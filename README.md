@@ -6,7 +6,8 @@ data, 64 bytes of metadata and a CRC-32C), decides whether the data can be relea
 decoded or must be read again, and ends every job with exactly one completion. Four layered
 offset min-sum cores decode a quasi-cyclic code with 256-bit circulants and a 16 x 146 base
 matrix. Everything runs in one clock domain at 450 MHz. The RTL is Verilog-2005, the testbenches
-are SystemVerilog, and the reference model is C, reached over DPI.
+are SystemVerilog, and the reference model is C, reached over DPI. This is release 1.0 (see
+below for what was run for it).
 
 ## Block diagram
 
@@ -52,10 +53,13 @@ are SystemVerilog, and the reference model is C, reached over DPI.
   values, compressed check state, a pending-column hazard mask and a convergence monitor that
   stops on sixteen clean layers, at MAX_ITER or on a stalled syndrome weight.
 - Release checker that recomputes the syndrome and the CRC on the exact bits released and counts
-  the corrected bits. Bypass packets preempt decoded packets between beats, at most two packets
-  are open, and the job tag is carried in TID and TUSER.
+  the corrected bits. Bypass packets preempt decoded packets between beats, a decoded packet is
+  finished before a second bypass packet in a row, at most two packets are open, and the job tag
+  is carried in TID and TUSER.
 - Statistics: a 16-bin error-weight histogram with minimum, maximum, sum and count over
-  intervals of a power-of-two number of codewords, copied whole to snapshot registers.
+  intervals of a power-of-two number of codewords, copied whole to snapshot registers with the
+  interval's mean error weight and its raw BER estimate (corrected bits over bits read), both
+  exact quotients computed without a divider.
 - Write-path encoder at one 256-bit column per cycle with CRC insertion and framing checks.
 - AXI4-Lite registers with the retry, LLR and sticky tables, and the C register header
   `include/pls_ldpc_regs.h`.
@@ -70,21 +74,25 @@ of the plan is `doc/design_review.rst`. The test plan is `doc/verification.rst`.
 
 | command | what it does |
 |---|---|
-| `make test` | model tests, unit tests and top-level tests on the four builds; prints `N passed, N failed` |
+| `make test` | model tests, unit tests and top-level tests on the four builds in the simulator; prints `N passed, N failed` |
 | `make lint` | Verilator `-Wall` and slang on the four builds, Verible format check |
 | `make elab` | synthesis reads every build and refuses latches, loops, undriven and multiply driven nets |
-| `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` against their tests |
-| `make formal` | the formal proofs of `formal/` at small sizes (`make formal-ci` is the same set) |
-| `make coverage` | line and branch coverage of the RTL from the testbenches built in Verilator (does not pass yet, see known issues) |
+| `make coverage` | every test of every list built and run again in Verilator: line and branch coverage of `rtl/` (at least 90% each) and every cover point of the test plan hit |
+| `make formal` | the SymbiYosys proofs of `formal/` at small sizes, every one unbounded (`make formal-ci` is the same set) |
+| `make mutants` | every row of `dv/mutants/mutants.tsv` applied to a copy of the tree and run against its tests |
+| `make model` | the Murphi models of the escalation ladder and the sequencer pipeline (Debian package rumur) |
+| `make fer` | decoder figures on the bit-exact model, about ten minutes |
 | `make synth` | full size (Z = 256, four cores) at 450 MHz on ASAP7 with RAM macros |
-| `make model` | the Murphi models of the escalation ladder and the sequencer pipeline (needs the Debian package rumur) |
-| `make fer` | decoder figures on the bit-exact model, about seven minutes |
+| `make synth-unit` | one unit alone with the same script and constraints |
+| `make pnr` | the reduced build (Z = 64, one core, every feature) through synthesis, layout under the stock OpenROAD flow, the sign-off check, equivalence and the gate-level test (`make pnr-synth`, `pnr-layout`, `pnr-check`, `pnr-eq`, `gate` run the steps alone) |
 
 CI runs `.ci/run`, which installs what it needs and calls `make lint`, `make elab`, `make test`,
-`make formal-ci` and the mutants of every unit. The builds are selected with `PLS_NO_SOFT` and
-`PLS_NO_REBUILD` (file lists `rtl/pls_ldpc_{full,no_soft,no_rebuild,hard_only}.f`). The
-simulator, synthesis and the other tools that the flow calls, with their versions, are listed in
-`tools/README.rst`.
+`make formal` and `make mutants`. `make coverage` is not in CI yet, because its run is longer
+than CI allows (see known issues). The builds are selected with `PLS_NO_SOFT` and
+`PLS_NO_REBUILD` (file lists `rtl/pls_ldpc_{full,no_soft,no_rebuild,hard_only}.f`). The layout
+settings and constraints are in `syn/`. The simulator, synthesis, the router, the equivalence
+checker and the open tools that the flow calls, with their versions and the step each one runs,
+are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -104,38 +112,70 @@ the requirements' figures, or the architecture's budgets where the requirements 
 | RTL against the bit-exact model, hard reads | every bit on 64 codewords | every bit on 64 codewords at raw BER 1e-3 and at 4e-3 (Z = 256) | `make test` (top_decode_ber1e3, top_decode_ber4e3) |
 | RTL against the bit-exact model, soft reads | every bit on 64 codewords | every bit on 64 codewords at raw BER 8e-3 of the centre sense (Z = 256) | `make test` (top_soft_decode_z256) |
 | write-path encoder rate, both streams always ready | 146 output beats in 146 cycles, input 130 of 146 (specification) | 146 of 146 and 130 of 146 | `make test` (encoder_rate, top_write_full_rate) |
-| full-size synthesis, ASAP7 slow corner | 450 MHz (2,220 ps) | met by the synthesis layout estimate with 2 ps to spare, 1.75 M cells, 971 RAM macros | `make coverage` | line and branch coverage of the RTL from the testbenches built in Verilator (does not pass yet, see known issues) |
-| `make synth` |
-| one-line RTL faults | at least 30, at most two waived | 34 of 35 caught, 1 waived | `make mutants` |
-| Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.27 M and 3.30 M states | `make model` |
+| tests in the simulator, four builds | every test passes | 236 passed, 1 known issue | `make test` |
+| line and branch coverage of `rtl/`, every test in Verilator | at least 90% each | 99.7% of lines and 99.5% of branches, from the 200 passing runs of 218 on an earlier revision; the whole target was not run again on this one | `make coverage` |
+| cover points of the test plan | every one hit | 44 of 47 hit on that revision; the other three have a new test, a definition that the specification allows, or were hit in a run of their testbench alone, but no whole run has read them since | `make coverage` |
+| formal proofs at small sizes | every proof decided | 17 of 17 proved unbounded, 117 s for the whole set | `make formal` |
+| one-line RTL faults | at least 30, at most two waived | 34 of 35 rows caught, 1 waived (M05) | `make mutants` |
+| Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.27 M states in 255 s and 3.30 M states in 191 s | `make model` |
+| full-size synthesis, ASAP7 slow corner, layout estimate | 450 MHz (2,220 ps), slack at least 110 ps | met with 0 ps to spare, 1.76 M cells, 971 RAM macros; best earlier revision +51 ps | `make synth` |
+| reduced build (Z = 64, one core) synthesized | 450 MHz | met by the layout estimate with 28 ps, 224,631 cells, 89 RAM macros, 95,541 um² | `make pnr-synth` |
+| reduced build laid out and routed | every net routed, no router DRC violation, no negative slack at WC and BC | not met: 3,084 router DRC violations left (best pass 1,115) and unrouted nets at the RAM macros' pins, so no sign-off timing | `make pnr-layout`, `make pnr-check` |
+| reduced build after global route, placement wire estimates | no negative slack | WC setup -42.7 ps (reset to a register-file write register), WC hold +44.6 ps, BC setup +481.1 ps, BC hold +17.5 ps | `make pnr-layout` |
+| equivalence of the laid-out netlist with the RTL | proved | proved for the netlist after global route (759 s), macros compared at their pins; there is no routed netlist | `make pnr-eq` |
+| synthesized netlist in the simulator from X | one top-level test bit-exact, every control output known after reset | top_backpressure with 32 codewords bit-exact, every valid, ready and interrupt output known in all 22,221 cycles after reset | `make gate` |
 
 Because the fixed-point and floating-point decoders both have no failure at the two required
 points, `make fer` also runs harder points: hard reads at raw BER 8e-3 give a ratio of 1.45
 (170 against 117) and soft reads at 1.9e-2 give 5.67 (17 against 3), which is listed below.
 
 Worst path of each unit in full-size synthesis, with ideal wires and before any buffering,
-from `make synth`. The whole design meets the clock only after synthesis buffers the large
-fan-outs, by its layout estimate.
+from `make synth`, before and after the copies of the high fan-out control registers. Synthesis
+trades spare time for area, so these figures move by some tens of picoseconds from run to run.
 
-| unit | worst slack before repair | path |
-|---|---|---|
-| decoder core | -4,969 ps | phase-2 layer flag to the read enables of the 64 variable-to-check FIFO tiles |
-| codeword buffer | -2,924 ps | soft assembler write address to the 48 soft-plane tiles |
-| sequencer | -681 ps | header lookup answer through the event hold to the soft-set free flags |
-| registers | -658 ps | read-request ready port to the retry table's read register |
-| statistics | -271 ps | weight register to the saturating sum |
-| ingest | -113 ps | header lookup answer to the slot register |
-| rebuild unit | -109 ps | header lookup answer through the sequencer's event hold to the member mask |
-| accumulator | -41 ps | check engine column to the accumulator tile read address |
-| job tracker | -39 ps | header lookup answer through the sequencer's event hold to the new-job queue read |
-| encoder | +158 ps | CRC step |
-| release checker | +248 ps | check engine column to the syndrome table select |
-| dispatch | +351 ps | core grant to the queue shift |
+| unit | before | after | path after |
+|---|---|---|---|
+| decoder core | -4,777 ps | -2,101 ps | issue's first-iteration flag to the 28 APP tile read enables |
+| codeword buffer | -2,924 ps | -867 ps | assembler column through the address table to the soft-plane read address |
+| registers | -572 ps | -724 ps | write word to the LLR table |
+| statistics | -362 ps | -645 ps | AXI read valid to the read data |
+| sequencer | -471 ps | -626 ps | stage-1 tag to the read-ID entry |
+| rebuild unit | -464 ps | -270 ps | rebuild queue read to the done queue |
+| job tracker | -214 ps | -182 ps | job tag port to the descriptor read |
+| accumulator | +36 ps | -86 ps | check engine column to the tile read address |
+| ingest | +171 ps | -42 ps | read-ID header to the slot register |
+| dispatch | -76 ps | +122 ps | queue count to the queue entries |
+| encoder | +126 ps | +130 ps | CRC column to the fold lookup |
+| release checker | +248 ps | +248 ps | check engine column to the syndrome table select |
+
+## Release 1.0
+
+The ID register reads 0x504C5310, version 1.0. Every feature of the requirements is built and
+every target above has a figure. These were run for it on the design as it stands:
+
+| check | result |
+|---|---|
+| `make lint` | clean on the four builds |
+| `make elab` | no latch, loop, undriven or multiply driven net on the four builds |
+| `make test` | 236 passed, 1 known issue (top_duplicate_wrap, outside the contract) |
+| `make coverage` | failed on the earlier revision (17 tests whose causes are now fixed, and 3 cover points); not run whole on this revision, not in CI |
+| `make formal` | 17 of 17 proofs pass |
+| `make mutants` | 34 of 35 rows caught, M05 waived |
+| `make model` | both Murphi models without error |
+| `make fer` | both required points met |
+| `make synth` | 450 MHz met by the layout estimate with 0 ps, short of the 110 ps aim |
+| `make pnr` | fails at the router (DRC violations at the RAM macros' pins); synthesis, equivalence after global route and the gate-level test pass |
+
+The sign-off of the requirements also asks for a routed layout with every net routed, no router
+DRC violation and no negative slack at either corner. This release does not have one, so it is
+not signed off for layout. Equivalence of a routed netlist was not run, because no routed
+netlist exists.
 
 ## Known issues
 
 The same list holds failing tests, missed figures and work not done. The failing tests are also
-in `dv/known_issues.txt`, so that `make test` runs and reports them without failing.
+in `dv/known_issues.txt`, so that `make test` and `make coverage` run and report them without
+failing.
 
 - `top_duplicate_wrap` fails: a repeated sense packet of a read that ended normally is taken for
   a later read with the same read ID once the tag's 2-bit generation wraps, and another page's
@@ -145,37 +185,54 @@ in `dv/known_issues.txt`, so that `make test` runs and reports them without fail
   is stale or misplaced rebuilds to wrong data that passes the check and is released OK
   (`top_rebuild_member_fail` shows it). The specification leaves the check of the metadata to
   firmware.
+- The reduced layout does not route. After two attempts (macro halo 2 um, then 6 um) the router
+  left 3,084 DRC violations (best pass 1,115) and unrouted nets, most at the register-file macros'
+  pin edges, so `make pnr` fails at its sign-off check and there are no routed timing or
+  net figures. A unit-by-unit layout was not tried, because the unit that holds the core meets
+  the same 73 register files. The next step is the floorplan: macros turned so that their pins
+  face wide channels, and the upper power straps kept out of the pin channels.
+- The reset input reaches the register-file write enables through logic after its 600 ps input
+  delay, and is the worst setup path after global route (-42.7 ps at WC). A reset register at
+  the top would give it a whole cycle. The 56,755 hold buffers of the reduced layout come from
+  the 50 ps minimum input delays against the clock tree's delay.
+- With one core, the release checker reads past the end of the cores' hard-decision bus
+  (`pls_release_check.v` and `pls_release_out.v` index it by core), which gives X in the RTL of
+  that build. The value is never used, and equivalence was run with X in the RTL as don't care.
+- Full-size synthesis meets 450 MHz by 0 ps in the synthesis layout estimate, short of the aim of
+  110 ps. After two rounds of register copies and an earlier check-state read, an earlier
+  revision reached +51 ps. Synthesis gives spare time back as area, so the estimate is not a
+  measure of the RTL's margin. The core's worst unit path (one issue flag to 28 APP tile read
+  enables), the soft-plane read address and the sequencer's timer adder are the next steps.
 - At soft reads of raw BER 1.9e-2, beyond the required point, the fixed-point decoder fails 5.67
   times as often as floating point. Hard reads share the LLR table entries 0 and 7 and the offset
   with soft reads, and two tuning rounds found no setting that serves both.
-- Full-size synthesis meets 450 MHz by 2 ps in the synthesis layout estimate, so the margin is
-  within the run-to-run spread of that estimate (about 10 ps). The latest path runs in the core
-  from the schedule pair register through phase 1's old-message removal. Two rounds of changes
-  to the core's issue sequencer and phase 2 moved the latest path there, and the next step
-  would be to read the check state one stage earlier. No layout has been run (`make pnr` is not
-  written), so there is no routed figure.
 - The core's hazard stall is never reached with the generated column order, so the core testbench
-  cannot see it. The stall logic is exercised by the issue sequencer's own test (core_issue_*).
+  cannot see it. The stall logic is exercised by the issue sequencer's own tests (core_issue_*).
 - A completion after 2^32 - 1 counted cycles with READ_TIMEOUT = 0 is checked only in the
   sequencer's unit test, which advances the count. The top-level test checks that the timer does
   not expire within 60,000 cycles.
+- The statistics snapshot of a closing codeword loads in the first cycle in which that job's
+  completion can be presented, with no cycle to spare. A faster completion path would break the
+  specification's rule that the snapshot is readable from that cycle. top_stats_derived checks
+  the rule on its traffic. A saturated sum and a held raw BER are checked in the unit and model
+  tests only, because the top level would need over 459,000 codewords.
 - The formal proofs run at small sizes: the queues at depths 2 to 4, the job tracker, wait
-  queues and rebuild control with four tags, and the release checker with 2- and 4-beat packets
-  and an abstract check engine, so the syndrome and CRC arithmetic is checked by simulation only.
-  The fairness bound proved for the output engine (528 counted cycles at 130 columns) is loose.
-- Two progress limits were found by reasoning and are not proved away. A decoded packet that has
-  not started waits while bypass packets follow one another without a gap. With data out held
-  back, clean codewords can arrive as fast as bypass packets leave, so a decoded packet can
-  then wait for as long as clean traffic lasts, which the fairness rule of the specification
-  does not allow. A finished rebuild's report waits while refused requests keep taking the full
-  done queue, which the number of tags bounds, because each refusal needs a job that walked its
-  whole ladder. No test shows either case.
-- `make coverage` fails and is not in CI. On the unit and core testbenches it measures 96.6% of
-  the lines and 96.4% of the branches of the files they reach, but sixteen unit tests
-  (codeword buffer, rebuild, one sequencer and one release test) fail when built in Verilator
-  although they pass in the simulator, and the cause has not been found. The top-level
-  testbench was not part of that run.
-- Layout (`make pnr`), equivalence of a netlist and the gate-level test have not been run.
+  queues and rebuild control with four tags, dispatch with two cores, the read-ID table with two
+  tags, and the release checker with 2- and 4-beat packets and an abstract check engine, so the
+  syndrome and CRC arithmetic is checked by simulation only. The sequencer's decision engine has
+  no proof: one read outstanding per job is an input rule of the read-ID proof, checked by an
+  assertion in simulation and by the ladder model. The output fairness bound (532 counted
+  cycles at 130 columns) is loose.
+- A finished rebuild's report can wait while refused rebuild requests keep taking the full done
+  queue. The number of tags bounds this, because each refusal needs a job that walked its whole
+  ladder, but no proof or test shows it.
+- `make coverage` is not in CI. It builds every testbench again in Verilator, and each Z = 256
+  top-level build took about 28 minutes on a loaded machine, so with the tests, proofs and
+  mutants the CI run would pass its time limit. The last complete run, on an earlier revision, measured
+  99.7% of lines and 99.5% of branches and failed on 17 tests and 3 cover points. The sixteen
+  Verilator-only failures were testbench drive races, now fixed, and the seventeenth found the
+  encoder's CRC_INSERT sampling fault, also fixed (design review row T1). A run on this revision
+  was stopped unfinished, so whether the target passes now is not known.
 - One mutant (M05, the job tracker's bypass reset value) survives and is waived in
   `dv/mutants/waivers.txt`. Rows M28, M30 and M34 left the mutant table because their lines
   were rewritten.
