@@ -150,6 +150,23 @@ module pls_regs_checker (
     end
   endgenerate
 
+  // COVER POINTS
+  // A write takes effect in the cycle in which a read of the same register takes its value.
+  c_write_meets_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pls_regs.write_go && pls_regs.wr_mapped && pls_regs.ar_full_reg && !pls_regs.rd_retry
+      && pls_regs.ar_word_reg == aw_word_reg);
+
+  // An ERROR bit is set by its event and cleared by a W1C write in one cycle.
+  c_error_set_meets_clear :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (pls_regs.error_set & pls_regs.error_clear) != '0);
+
+  // Firmware and the sequencer write the same sticky entry in one cycle.
+  c_sticky_collision :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pls_regs.sticky_write && sticky_wr_en && pls_regs.wr_die == sticky_wr_die);
+
 endmodule
 
 bind pls_regs pls_regs_checker u_checker (

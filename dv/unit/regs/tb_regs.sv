@@ -510,6 +510,21 @@ module tb_regs;
     end
   endtask
 
+  // An event driven from the write handshakes meets the write when BVALID is low in the
+  // event's cycle and high in the next, because BVALID rises in the cycle after the write takes
+  // effect. The first task is called in the event's cycle and returns at the edge that ends it,
+  // and the second is called after that edge.
+  task automatic check_before_response(input string what);
+    @(negedge clk);
+    check(!bvalid, {what, ": write response before the write took effect"});
+    @(posedge clk);
+  endtask
+
+  task automatic check_response_follows(input string what);
+    @(negedge clk);
+    check(bvalid, {what, ": not in the cycle in which the write took effect"});
+  endtask
+
   task automatic test_errors();
     bit [1:0] resp;
     write_check(12'h014, 32'h0);
@@ -567,8 +582,9 @@ module tb_regs;
         wait (awvalid && wvalid);
         do @(posedge clk); while (!(awvalid && awready && wvalid && wready));
         err_stray <= 1'b1;
-        @(posedge clk);
+        check_before_response("stray event");
         err_stray <= 1'b0;
+        check_response_follows("stray event");
       end
     join
     order_mode = -1;
@@ -583,8 +599,9 @@ module tb_regs;
         wait (awvalid && wvalid);
         do @(posedge clk); while (!(awvalid && awready && wvalid && wready));
         err_stray <= 1'b1;
-        @(posedge clk);
+        check_before_response("stray event");
         err_stray <= 1'b0;
+        check_response_follows("stray event");
       end
     join
     order_mode = -1;
@@ -750,14 +767,109 @@ module tb_regs;
           sticky_wr_en <= 1'b1;
           sticky_wr_die <= 5'(same ? die : other);
           sticky_wr_entry <= hw_value;
-          @(posedge clk);
+          check_before_response("sticky write");
           sticky_wr_en <= 1'b0;
+          check_response_follows("sticky write");
         end
       join
       exp_sticky[same ? die : other] = hw_value;
       idle(1);
       check_outputs("sticky race");
       read_check(12'(12'h100 + 4 * die));
+    end
+  endtask
+
+  // A write and a read of the same register, with the AR handshake one cycle before, in the
+  // cycle of, or one cycle after the later of the AW and W handshakes. The read takes the
+  // register's value in the cycle after its handshake and the write takes effect in the cycle
+  // after its later handshake, so the first two return the value before the write and the third
+  // the new one. Each handshake is checked at its edge, so every seed reaches the case.
+  task automatic test_same_cycle();
+    bit [11:0] addresses[$];
+    addresses = '{12'h008, 12'h010, 12'h014, 12'h020, 12'h024, 12'h028, 12'h02C, 12'h030, 12'h034,
+                  12'h800};
+    for (int n = 0; n < 4; n++) begin
+      addresses.push_back(12'(12'h100 + 4 * $urandom_range(0, 31)));
+      addresses.push_back(12'(12'h200 + 4 * $urandom_range(0, 31)));
+    end
+    foreach (addresses[a]) begin
+      for (int offset = -1; offset <= 1; offset++) begin
+        for (int order = 0; order < 3; order++) begin
+          bit [11:0] addr = addresses[a];
+          bit [31:0] data = $urandom;
+          bit [ 3:0] strb = ($urandom_range(0, 2) == 0) ? 4'($urandom) : 4'hf;
+          bit [31:0] old_value;
+          bit [31:0] new_value;
+          bit [ 1:0] old_resp;
+          bit [ 1:0] new_resp;
+          bit [ 1:0] want_b;
+          bit [31:0] value;
+          bit [ 1:0] resp;
+          bit        b_seen;
+          bit        r_seen;
+          // The write edge is 4, the AR edge 4 + offset, and the earlier half of the write
+          // comes at edge 2 (order 0 AW first, 1 W first, 2 both at edge 4).
+          int        aw_edge = (order == 0) ? 2 : 4;
+          int        w_edge = (order == 1) ? 2 : 4;
+          int        ar_edge = 4 + offset;
+
+          if (addr == 12'h010) begin
+            err_write_framing <= 1'b1;
+            err_no_read_id <= 1'b1;
+            @(posedge clk);
+            err_write_framing <= 1'b0;
+            err_no_read_id <= 1'b0;
+            exp_error |= 4'b1100;
+          end
+          idle(2);
+          @(negedge clk);
+          check(awready && wready && arready && !bvalid && !rvalid, "port idle before the race");
+          expected_read(addr, old_value, old_resp);
+          want_b = model_write(addr, data, strb);
+          expected_read(addr, new_value, new_resp);
+          b_seen = 0;
+          r_seen = 0;
+          bready = 1'b1;
+          rready = 1'b1;
+          // Step k sets what edge k + 1 samples, and reads what edge k left.
+          for (int step = 0; step < 10; step++) begin
+            awvalid = (step + 1 == aw_edge);
+            awaddr  = addr;
+            wvalid  = (step + 1 == w_edge);
+            wdata   = data;
+            wstrb   = strb;
+            arvalid = (step + 1 == ar_edge);
+            araddr  = addr;
+            if (step + 1 == aw_edge) check(awready, "AW taken at its edge");
+            if (step + 1 == w_edge) check(wready, "W taken at its edge");
+            if (step + 1 == ar_edge) check(arready, "AR taken at its edge");
+            if (bvalid) begin
+              b_seen = 1;
+              check(bresp == want_b, $sformatf("race write %03h resp %0d want %0d", addr, bresp,
+                                               want_b));
+            end
+            if (rvalid) begin
+              r_seen = 1;
+              value  = rdata;
+              resp   = rresp;
+            end
+            @(negedge clk);
+          end
+          bready = 1'b0;
+          rready = 1'b0;
+          check(b_seen && r_seen, $sformatf("race at %03h answered", addr));
+          if (offset <= 0) begin
+            check(value == old_value && resp == old_resp, $sformatf(
+                  "read %03h at offset %0d = %08h want the old value %08h", addr, offset, value,
+                  old_value));
+          end else begin
+            check(value == new_value && resp == new_resp, $sformatf(
+                  "read %03h at offset %0d = %08h want the new value %08h", addr, offset, value,
+                  new_value));
+          end
+          check_outputs($sformatf("after the race at %03h", addr));
+        end
+      end
     end
   endtask
 
@@ -909,6 +1021,7 @@ module tb_regs;
       test_sticky_race();
     end
     if (test_name == "pipelined" || test_name == "all") test_pipelined_writes(40);
+    if (test_name == "same_cycle" || test_name == "all") test_same_cycle();
     if (test_name == "reset" || test_name == "all") test_reset();
     idle(5);
     if (errors == 0 && checks > 0) $display("PASS tb_regs %s: %0d checks", test_name, checks);
