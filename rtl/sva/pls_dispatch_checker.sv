@@ -280,6 +280,10 @@ module pls_dispatch_checker #(
   cover property (@(posedge clk) disable iff (!rst_n)
       pls_dispatch.issue && pls_dispatch.take_member && pls_dispatch.member_index != '0);
 
+  // Every core holds a request that it has taken and not yet reported.
+  c_all_cores_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) busy_reg == {NUM_CORES{1'b1}});
+
 endmodule
 
 bind pls_dispatch pls_dispatch_checker #(

@@ -124,6 +124,8 @@ module tb_dispatch #(
   int offered = 0;  // request tags are numbered so that each waiting request is unique
   int issued = 0;
   int member_to_reserved = 0;
+  int member_ahead = 0;  // members given to the reserved core past an older job
+  int all_busy_cycles = 0;  // cycles in which every core holds a request
   int collected = 0;
 
   // Core models
@@ -202,12 +204,20 @@ module tb_dispatch #(
             check(found == 0 || (core == RESERVED && found == oldest_member),
                   $sformatf("core %0d given request %0d out of order", core, waiting[found].id));
             if (core == RESERVED && waiting[found].member) member_to_reserved++;
+            if (core == RESERVED && waiting[found].member && found > 0) member_ahead++;
             waiting.delete(found);
             issued++;
           end
           check(core_busy[core] < 0 && !core_done[core], "request to a core that is not idle");
           core_busy[core] = $urandom_range(1, busy_max);
         end
+      end
+
+      begin
+        bit all_busy;
+        all_busy = 1;
+        foreach (core_busy[core]) if (core_busy[core] < 0) all_busy = 0;
+        if (all_busy) all_busy_cycles++;
       end
 
       // CORE RESULTS
@@ -332,6 +342,11 @@ module tb_dispatch #(
     return 0;
   endfunction
 
+  function automatic bit core_busy_any();
+    foreach (core_busy[core]) if (core_busy[core] >= 0) return 1;
+    return 0;
+  endfunction
+
   task automatic idle(int cycles);
     repeat (cycles) @(posedge clk);
   endtask
@@ -352,6 +367,8 @@ module tb_dispatch #(
       member_rate = 20;
       busy_max = 300;
       idle(30000);
+      check(member_ahead > 0, "no member overtook an older job on the reserved core");
+      check(all_busy_cycles > 0, "the cores were never all busy at once");
     end else if (test_name == "collect") begin
       // Results from every core at once; none may be passed over NUM_CORES times.
       dec_rate = 0;
@@ -360,7 +377,16 @@ module tb_dispatch #(
       done_stream = 0;
     end else if (test_name == "reset") begin
       repeat (12) begin
+        int waited;
         idle($urandom_range(200, 2000));
+        // Reset comes with a request queued and a core decoding.
+        waited = 0;
+        while (!(waiting.size() > 0 && core_busy_any()) && waited < 5000) begin
+          @(posedge clk);
+          waited++;
+        end
+        check(waiting.size() > 0 && core_busy_any(),
+              "reset with no request queued and no core decoding");
         rst_n <= 1'b0;
         idle(3);
         model_reset();
@@ -378,8 +404,9 @@ module tb_dispatch #(
     check(waiting.size() == 0, $sformatf("%0d requests never given to a core", waiting.size()));
     check(results.size() == 0, $sformatf("%0d results never collected", results.size()));
     if (errors == 0 && checks > 0 && (issued > 0 || test_name == "collect") && collected > 0)
-      $display("PASS tb_dispatch %s cores=%0d: %0d requests, %0d members on the reserved core, %0d results, %0d checks",
-               test_name, NUM_CORES, issued, member_to_reserved, collected, checks);
+      $display("PASS tb_dispatch %s cores=%0d: %0d requests, %0d members on the reserved core (%0d past an older job), %0d cycles with every core busy, %0d results, %0d checks",
+               test_name, NUM_CORES, issued, member_to_reserved, member_ahead, all_busy_cycles,
+               collected, checks);
     else
       $display("FAIL tb_dispatch %s: %0d of %0d checks failed", test_name, errors, checks);
     $finish;
