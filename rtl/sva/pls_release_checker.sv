@@ -304,6 +304,23 @@ module pls_release_checker #(
       && pls_release.u_out.decoded_col_reg != {`PLS_COL_W{1'b0}}
       && !pls_release.u_out.bypass_head_member);
 
+  // The fairness rule holds a waiting bypass packet back while the decoded packet runs on, and
+  // in the second point the decoded packet starts under it.
+  c_fairness_holds_bypass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pls_release.u_out.finish_decoded_reg && pls_release.u_out.bypass_waiting
+      && pls_release.u_out.issue_decoded);
+
+  c_fairness_starts_decoded :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pls_release.u_out.finish_decoded_reg && pls_release.u_out.bypass_waiting
+      && pls_release.u_out.issue_decoded
+      && pls_release.u_out.decoded_col_reg == {`PLS_COL_W{1'b0}});
+
+  // A bypass and a decoded packet are both open on data out.
+  c_two_packets_open :
+  cover property (@(posedge clk) disable iff (!rst_n) open_count == MAX_OPEN);
+
   // Flipped bits of the information columns, counted beside the check engine's own sum
   reg [`PLS_COL_W-1:0] cover_col_reg;
   reg [15:0] cover_info_flips_reg;

@@ -187,6 +187,8 @@ module tb_release #(
   int rdone_ready_percent;
   int bypass_percent;
   int fail_percent;
+  bit parity_only;  // the raw read differs from a decoded codeword in parity columns only
+  int parity_only_passes = 0;  // passed decoded releases whose every flipped bit is a parity bit
   int errors = 0;
   int done_count = 0;
   int pass_count = 0;
@@ -434,6 +436,8 @@ module tb_release #(
           member_added++;
         end
         if (is_member(jobs[tag].kind)) pls_cw_free(jobs[tag].word);
+        if (m_rdone_pass && parity_only && jobs[tag].kind == KindDecoded && m_rdone_flips != 0)
+          parity_only_passes++;
         if (m_rdone_pass) pass_count++;
         else fail_count++;
         jobs[tag].active = 0;
@@ -526,7 +530,8 @@ module tb_release #(
         else void'(pls_cw_random(decoded, 0));
       end
       void'(pls_cw_copy(raw, decoded));
-      void'(pls_cw_flip_n(raw, $urandom_range(400), 0, Cols - 1));
+      if (parity_only) void'(pls_cw_flip_n(raw, $urandom_range(1, 40), InfoCols, Cols - 1));
+      else void'(pls_cw_flip_n(raw, $urandom_range(400), 0, Cols - 1));
       load_word(decoded, 0, half);
       load_word(raw, 1, slot);
       jobs[tag].pass   = pls_cw_syndrome_weight(decoded) == 0 && pls_cw_crc_pass(decoded) == 1;
@@ -701,6 +706,15 @@ module tb_release #(
     if (preemptions == 0) fail("no bypass packet preempted a decoded one");
   endtask
 
+  // Decoded releases whose corrections all lie in the 16 parity columns, beside bypass packets.
+  task automatic run_parity_only();
+    fail_percent = 0;
+    parity_only = 1'b1;
+    run_mixed();
+    wait_drained();
+    if (parity_only_passes == 0) fail("no decoded release passed with parity corrections only");
+  endtask
+
   // Bursts of bypass packets while decoded packets stream out.
   task automatic run_fairness();
     fail_percent = 0;
@@ -746,6 +760,7 @@ module tb_release #(
           for (int index = 0; index < requests / 3; index++) begin
             send_request($urandom_range(99) < bypass_percent ? KindBypass : KindDecoded, 1'b0);
           end
+          if (rebuild) wait (0);
         end
         begin
           if (rebuild) forever run_rebuild_round();
@@ -753,11 +768,14 @@ module tb_release #(
         end
         begin
           repeat (100 + $urandom_range(300)) @(negedge clk);
+          // With rebuild rounds, reset waits for a member or final release to be open.
+          while (rebuild && !jobs[stripe_tag].active) @(negedge clk);
         end
       join_any
       disable fork;
-      @(negedge clk);
+      if (!rebuild) @(negedge clk);
       if (rebuild && jobs[stripe_tag].active) resets_in_rebuild++;
+      if (all_done()) fail("reset with no release in flight");
       rst_n <= 1'b0;
       s_rel_valid <= 1'b0;
       s_frel_valid <= 1'b0;
@@ -775,7 +793,8 @@ module tb_release #(
       if (rebuild) run_rebuild_round();
       wait_drained();
     end
-    if (rebuild && resets_in_rebuild == 0) fail("no reset hit a rebuild round");
+    if (rebuild && resets_in_rebuild != 3)
+      fail($sformatf("%0d of 3 resets hit a rebuild round", resets_in_rebuild));
   endtask
 
   initial begin
@@ -814,6 +833,7 @@ module tb_release #(
           "rebuild_reset": run_reset(1'b1);
           "fairness": run_fairness();
           "fairness_start": run_fairness_start();
+          "parity_only": run_parity_only();
           "rebuild": run_rebuild();
           default: run_mixed();
         endcase
@@ -831,8 +851,9 @@ module tb_release #(
       $display("METRIC release_bypass_latency_streaming_max %0d", preempt_max);
     if (errors == 0) begin
       $display(
-          "PASS release %s Z %0d cores %0d: %0d done (%0d pass, %0d fail), %0d beats, bypass first beat worst %0d cycles idle (%0d timed), %0d with decoded streaming (%0d timed), %0d preemptions, %0d decoded finished first, %0d decoded due (%0d not started), %0d members (%0d added), %0d final releases (%0d pass)",
-          test_name, Z, NUM_CORES, done_count, pass_count, fail_count, beat_count, latency_max,
+          "PASS release %s Z %0d cores %0d: %0d done (%0d pass, %0d fail, %0d parity only), %0d beats, bypass first beat worst %0d cycles idle (%0d timed), %0d with decoded streaming (%0d timed), %0d preemptions, %0d decoded finished first, %0d decoded due (%0d not started), %0d members (%0d added), %0d final releases (%0d pass)",
+          test_name, Z, NUM_CORES, done_count, pass_count, fail_count, parity_only_passes,
+          beat_count, latency_max,
           latency_checked, preempt_max, preempt_checked, preemptions, fairness_events, due_events,
           due_started,
           member_count, member_added, final_count, final_pass_count);
