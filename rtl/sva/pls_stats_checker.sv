@@ -133,17 +133,19 @@ module pls_stats_checker #(
       snap_sum_reg, snap_count_reg
   ));
 
+  // COVER POINTS
   c_snapshot :
   cover property (@(posedge clk) disable iff (!rst_n) late_last);
 
+  // The snapshot taken holds a saturated sum.
   c_snapshot_saturated :
-  cover property (@(posedge clk) disable iff (!rst_n) late_last && snap_sum_reg == 32'hFFFF_FFFF);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      late_last && pls_stats.f4_sum_reg == 32'hFFFF_FFFF);
 
   c_clear_meets_codeword :
   cover property (@(posedge clk) disable iff (!rst_n) interval_empty && !interval_last &&
       p2_valid_reg);
 
-  // COVER POINTS
   c_interval_meets_control_write :
   cover property (@(posedge clk) disable iff (!rst_n) interval_last && pls_stats.ctl_wr_en);
 

@@ -794,6 +794,25 @@ module tb_stats;
     end
   endtask
 
+  // One-codeword intervals with a codeword in every cycle, so that STATS_SEQUENCE carries from
+  // its low half to its high half after 65,536 snapshots. STATS_SEQUENCE is read back to back
+  // around the carry.
+  task automatic test_sequence_carry();
+    bit [31:0] value;
+    set_control($urandom_range(0, 15), 0);
+    fork
+      codewords(65536 + 400, $urandom_range(0, 3), 0);
+      begin
+        reader(65536 - 300);
+        while (model_sequence < 65536 + 100) axi_read(A_SEQUENCE, 0);
+      end
+    join
+    read_all();
+    axi_read_value(A_SEQUENCE, value);
+    check(value == model_sequence && value > 32'h0001_0000, $sformatf(
+          "STATS_SEQUENCE %08h after %0d snapshots", value, model_sequence));
+  endtask
+
   // MAIN
   string test_name;
 
@@ -812,6 +831,7 @@ module tb_stats;
     if (test_name == "reset" || test_name == "all") test_reset();
     if (test_name == "figures" || test_name == "all") test_figures();
     if (test_name == "control_close" || test_name == "all") test_control_close();
+    if (test_name == "sequence_carry" || test_name == "all") test_sequence_carry();
     idle(10);
     check(expected_reads.size() == 0, "every read answered");
     $display("METRIC stats_snapshots %0d", snapshots_taken);
