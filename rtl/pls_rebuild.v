@@ -172,11 +172,6 @@ module pls_rebuild (
   always @(*) begin
     state_next = state_reg;
     case (state_reg)
-      STATE_IDLE: begin
-        if (queue_pop) begin
-          state_next = STATE_START;
-        end
-      end
       STATE_START: begin
         state_next = STATE_MEMBER;
       end
@@ -211,7 +206,10 @@ module pls_rebuild (
           state_next = STATE_IDLE;
         end
       end
-      default: state_next = STATE_IDLE;
+      // idle and the spare encoding
+      default: begin
+        state_next = queue_pop ? STATE_START : STATE_IDLE;
+      end
     endcase
   end
 

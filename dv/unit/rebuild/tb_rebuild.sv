@@ -153,6 +153,13 @@ module tb_rebuild #(
   bit acc_even = 0;  // start value of the running rebuild
   bit [Cols-1:0] acc_touched;  // columns that a member of the running rebuild added
   int unwritten_reads[2] = '{0, 0};  // final reads of columns no member wrote, odd and even
+  bit hold_mstart = 0;  // ready held low by a directed step
+  bit hold_frel = 0;
+  bit hold_rbdone = 0;
+  longint held_until = 0;  // last cycle of a held report port
+  int mstart_waits = 0;  // cycles a valid waited for its ready
+  int frel_waits = 0;
+  int fdone_queue_full = 0;  // final answers taken with the done queue full
 
   task automatic fail(input string message);
     errors++;
@@ -421,7 +428,8 @@ module tb_rebuild #(
                          requests[tag].expect_flips));
         if (!requests[tag].allowed) begin
           refused_count++;
-          if (ready_percent == 100 && cycle - requests[tag].requested > RefuseLatency)
+          if (ready_percent == 100 && requests[tag].requested > held_until
+              && cycle - requests[tag].requested > RefuseLatency)
             fail($sformatf("refusal of tag %0d took %0d cycles", tag,
                            cycle - requests[tag].requested));
         end else if (started_order.size() == 0 || started_order[0] != tag) begin
@@ -438,9 +446,15 @@ module tb_rebuild #(
   end
 
   always @(negedge clk) begin
-    m_rbdone_ready <= $urandom_range(99) < ready_percent;
-    m_mstart_ready <= $urandom_range(99) < ready_percent;
-    m_frel_ready   <= $urandom_range(99) < ready_percent;
+    m_rbdone_ready <= $urandom_range(99) < ready_percent && !hold_rbdone;
+    m_mstart_ready <= $urandom_range(99) < ready_percent && !hold_mstart;
+    m_frel_ready   <= $urandom_range(99) < ready_percent && !hold_frel;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && m_mstart_valid && !m_mstart_ready) mstart_waits++;
+    if (rst_n && m_frel_valid && !m_frel_ready) frel_waits++;
+    if (rst_n && s_fdone_valid && s_fdone_ready && !s_rbreq_ready) fdone_queue_full++;
   end
 
   function automatic int free_tag();
@@ -524,9 +538,43 @@ module tb_rebuild #(
     request(10, 32'h0000_0F00, -1, StOk, 9);
     wait_drained();
 
+    run_held();
+
     if (refused_count < 4) fail("fewer refusals than planned");
     if (saturated_count == 0) fail("no flips sum saturated");
     if (final_pass_count == final_count) fail("no final check failed");
+  endtask
+
+  // The member start and the final release wait for their ready, and the finished rebuild waits
+  // for room in the done queue, which four refusals fill while the report port is held.
+  task automatic run_held();
+    int waited;
+    mstart_waits = 0;
+    frel_waits = 0;
+    fdone_queue_full = 0;
+    hold_mstart = 1;
+    hold_frel   = 1;
+    hold_rbdone = 1;
+    request(13, 32'h0000_6000);
+    for (int refusal = 0; refusal < 4; refusal++) request(2, 32'h0000_0004);
+    while (!m_mstart_valid) @(negedge clk);
+    repeat (8) @(negedge clk);
+    hold_mstart = 0;
+    while (!m_frel_valid) @(negedge clk);
+    repeat (8) @(negedge clk);
+    hold_frel = 0;
+    waited = 0;
+    while (fdone_queue_full == 0 && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (8) @(negedge clk);
+    held_until  = cycle;
+    hold_rbdone = 0;
+    wait_drained();
+    if (mstart_waits == 0 || frel_waits == 0 || fdone_queue_full == 0)
+      fail($sformatf("held handshakes: %0d member start waits, %0d final release waits, %0d final answers with the done queue full",
+                     mstart_waits, frel_waits, fdone_queue_full));
   endtask
 
   // Final reads of columns that no member wrote, with either start value. Each partial rebuild
