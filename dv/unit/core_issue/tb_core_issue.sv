@@ -114,6 +114,10 @@ module tb_core_issue;
     $display("issued %0d pairs, %0d stall cycles, %0d errors, active %0d", issued, stalls, errors,
              dut.active_reg);
     if (issued != 3 * 280) errors++;
+    if (stalls == 0) begin
+      $display("FAIL no hazard stall under write-back delays of up to %0d cycles", delay_max);
+      errors++;
+    end
     if (errors == 0) $display("PASS core_issue");
     else $display("FAIL core_issue");
     $finish;
