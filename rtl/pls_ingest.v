@@ -114,6 +114,7 @@ module pls_ingest #(
   wire crc_last = s_sense_tlast || beat_reg == CRC_LAST_COL;
   wire packet_end = take_handshake && s_sense_tlast;
   wire resp_here = state_reg == ST_LOOKUP && hdr_resp_valid;
+  wire lookup_start = state_reg == ST_IDLE && s_sense_tvalid;
 
   assign s_sense_tready = tready;
 
@@ -121,11 +122,6 @@ module pls_ingest #(
   always @(*) begin
     state_next = state_reg;
     case (state_reg)
-      ST_IDLE: begin
-        if (s_sense_tvalid) begin
-          state_next = ST_LOOKUP;
-        end
-      end
       ST_LOOKUP: begin
         if (hdr_resp_valid) begin
           case (hdr_resp_action)
@@ -145,7 +141,10 @@ module pls_ingest #(
           state_next = ST_IDLE;
         end
       end
-      default: state_next = ST_IDLE;
+      // idle and the spare encodings
+      default: begin
+        state_next = lookup_start ? ST_LOOKUP : ST_IDLE;
+      end
     endcase
   end
 
@@ -160,7 +159,7 @@ module pls_ingest #(
       err_stray_reg <= 1'b0;
     end else begin
       state_reg <= state_next;
-      hdr_valid_reg <= state_reg == ST_IDLE && s_sense_tvalid;
+      hdr_valid_reg <= lookup_start;
       err_stray_reg <= resp_here && hdr_resp_action == `PLS_HDR_DROP;
 
       if (resp_here) begin
@@ -214,7 +213,7 @@ module pls_ingest #(
   wire plane_beat = take_handshake && soft_read && in_codeword;
 
   always @(posedge clk) begin
-    if (state_reg == ST_IDLE && s_sense_tvalid) begin
+    if (lookup_start) begin
       rid_reg   <= user_rid;
       sense_reg <= user_sense;
     end
