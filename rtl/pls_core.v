@@ -102,12 +102,6 @@ module pls_core #(
       half_reg    <= 1'b0;
     end else begin
       case (state_reg)
-        ST_IDLE: begin
-          if (accept) begin
-            state_reg <= ST_RUN;
-            half_reg  <= hd_busy_reg[0];
-          end
-        end
         ST_RUN: begin
           if (stop) begin
             state_reg <= ST_DONE;
@@ -118,8 +112,14 @@ module pls_core #(
             state_reg <= ST_IDLE;
           end
         end
+        // idle and the spare encoding
         default: begin
-          state_reg <= ST_IDLE;
+          if (accept) begin
+            state_reg <= ST_RUN;
+            half_reg  <= hd_busy_reg[0];
+          end else begin
+            state_reg <= ST_IDLE;
+          end
         end
       endcase
 
