@@ -660,6 +660,18 @@ module tb_core #(
     for (int max_iter = 0; max_iter <= 4; max_iter++) begin
       submit(bin_set, 1'b0, llr, max_iter, 0, 1, $sformatf("MAX_ITER %0d", max_iter));
     end
+    begin
+      int word;
+      int layers;
+      int reason;
+      word = pls_cw_alloc();
+      void'(model_decode(bin_set, word, llr, 0, 0, 1, layers, reason));
+      pls_cw_free(word);
+      if (reason != PLS_STOP_MAX_ITER || layers != Layers)
+        report_error($sformatf(
+                     "test %s seed %0d: MAX_ITER 0 ends with reason %0d after %0d layers, not at the limit after one iteration",
+                     test_name, sim_seed, reason, layers));
+    end
     pls_bins_free(bin_set);
 
     // Messages held at zero, so the syndrome weight never moves

@@ -18,6 +18,7 @@ module pls_core_ctrl_checker (
     input wire       out_rd_half,
     input wire [1:0] hd_free,
     input wire [1:0] state_reg,
+    input wire [5:0] max_iter_reg,
     input wire [1:0] hd_busy_reg,
     input wire       half_reg,
     input wire       accept,
@@ -46,6 +47,7 @@ module pls_core_ctrl_checker (
   localparam [1:0] ST_RUN = 2'd1;
   localparam [1:0] ST_DONE = 2'd2;
   localparam integer FIFO_DEPTH = 32;
+  localparam [9:0] ONE_ITERATION = `PLS_LAYERS;
 
   // FIXED LATENCIES
   // The pipeline issues the APP read one cycle after the channel read, and the hard-decision
@@ -92,6 +94,11 @@ module pls_core_ctrl_checker (
 
   a_done_layers_min :
   assert property (@(posedge clk) disable iff (!rst_n) m_done_valid |-> m_done_layers >= 10'd16);
+
+  // MAX_ITER of zero runs one iteration.
+  a_max_iter_zero_one_iteration :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_done_valid && max_iter_reg == 6'd0 |-> m_done_layers <= ONE_ITERATION);
 
   a_done_reason_known :
   assert property (@(posedge clk) disable iff (!rst_n) m_done_valid |-> m_done_reason != 2'd3);
@@ -191,6 +198,13 @@ module pls_core_ctrl_checker (
   c_stop_stall :
   cover property (@(posedge clk) disable iff (!rst_n) done_take && m_done_reason == `PLS_STOP_STALL);
 
+  // A limit of zero stops at the end of the first iteration.
+  wire one_iteration = m_done_layers == ONE_ITERATION;
+  wire limit_zero_stop = max_iter_reg == 6'd0 && m_done_reason == `PLS_STOP_MAX_ITER;
+
+  c_max_iter_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) done_take && limit_zero_stop && one_iteration);
+
   // A check whose smallest magnitude is at the limit sends every message at the limit. Lanes
   // above Z read as zero, so 256 lanes serve every size.
   function automatic bit any_min_at_limit(input logic [`PLS_MAG_W*256-1:0] min1);
@@ -223,6 +237,7 @@ bind pls_core pls_core_ctrl_checker u_ctrl_checker (
     .out_rd_half(out_rd_half),
     .hd_free(hd_free),
     .state_reg(state_reg),
+    .max_iter_reg(max_iter_reg),
     .hd_busy_reg(hd_busy_reg),
     .half_reg(half_reg),
     .accept(accept),
