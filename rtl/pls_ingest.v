@@ -141,7 +141,8 @@ module pls_ingest #(
           state_next = ST_IDLE;
         end
       end
-      // idle and the spare encodings
+      // Idle and the spare encodings. A spare encoding returns to idle, because lookup_start
+      // is set only in ST_IDLE.
       default: begin
         state_next = lookup_start ? ST_LOOKUP : ST_IDLE;
       end
