@@ -139,6 +139,8 @@ module pls_seq_decide (
     start_read        = 1'b0;
     step_failed       = 1'b0;
 
+    // The eight event kinds fill the selector and every output is set above, so the case needs
+    // no default item.
     case (kind)
       `PLS_EV_NEW: begin
         nx_we = 1'b1;
@@ -287,6 +289,8 @@ module pls_seq_decide (
         if (view_fail && view_gen == gen) begin
           rid_cmd_valid = 1'b1;
           rid_cmd_op = `PLS_CMD_CLEAR_FAIL;
+          // A bad-length result taken just ahead of this event may have ended the read, and
+          // then only the failure is cleared.
           if (read_live) begin
             nx_we = 1'b1;
             ladder_end = 1'b1;
@@ -301,10 +305,6 @@ module pls_seq_decide (
           end_status = `PLS_ST_READ_ERROR;
           slot_release = cur_soft;
         end
-      end
-
-      default: begin
-        nx_job = job_cur;
       end
     endcase
 
