@@ -490,6 +490,103 @@ module pls_seq_checker (
       e1_active && pls_seq.u_decide.rbreq_push
       && pls_seq.u_decide.cur_step == `PLS_STEP_SOFT && pls_seq.u_decide.cur_walk == 5'd31);
 
+  // reads of a job at its completion: the fewest, and sticky, 31 retries and soft
+  c_one_read :
+  cover property (@(posedge clk) disable iff (!rst_n) fin_take && m_fin_reads == 11'd1);
+  c_two_reads :
+  cover property (@(posedge clk) disable iff (!rst_n) fin_take && m_fin_reads == 11'd2);
+  c_thirty_three_reads :
+  cover property (@(posedge clk) disable iff (!rst_n) fin_take && m_fin_reads == 11'd33);
+
+  // zero count of a first sense against ERASED_THRESHOLD
+  wire first_sense_taken = pls_seq.take_result && pls_seq.s_res_good
+      && pls_seq.s_res_sense == {`PLS_SENSE_W{1'b0}};
+
+  c_zeros_at_erased_threshold :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      first_sense_taken && pls_seq.s_res_zeros == pls_seq.cfg_erased_threshold);
+  c_zeros_above_erased_threshold :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      first_sense_taken && pls_seq.s_res_zeros == pls_seq.cfg_erased_threshold + 1'b1);
+
+  // read IDs run out
+  c_no_read_id :
+  cover property (@(posedge clk) disable iff (!rst_n) pls_seq.err_no_read_id);
+
+  // job slots of the header lookup
+  wire retry_answer = hdr_resp_valid && hdr_resp_action == `PLS_HDR_RETRY;
+  wire [`PLS_MEMBER_SLOT-1:0] job_slot_free = slot_free[`PLS_MEMBER_SLOT-1:0];
+  wire [`PLS_MEMBER_SLOT-1:0] job_slot_claim = pls_seq.slot_claim[`PLS_MEMBER_SLOT-1:0];
+
+  c_hard_packet_waits_for_slot :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      retry_answer && job_slot_free == {`PLS_MEMBER_SLOT{1'b0}});
+  c_grant_takes_slot_ahead_of_first_beat :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      retry_answer && job_slot_claim != {`PLS_MEMBER_SLOT{1'b0}}
+      && (job_slot_free & ~job_slot_claim) == {`PLS_MEMBER_SLOT{1'b0}});
+
+  // The sequencer counts no cycle in which the sense port holds a beat that is not taken.
+  c_timeout_while_sense_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      e1_active && e1_kind == `PLS_EV_TIMER && rid_abandon && !pls_seq.sense_count_en);
+
+  // the failure event of a read that a bad-length result already ended
+  c_fail_event_after_read_end :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      e1_active && e1_kind == `PLS_EV_TIMER && pls_seq.u_decide.view_fail
+      && pls_seq.u_decide.view_gen == e1_gen && !pls_seq.u_decide.read_live);
+
+  // events of one tag one to four cycles apart in E1
+  localparam integer APART = 4;
+  reg [APART-1:0] past_active_reg;
+  reg [`PLS_TAG_W-1:0] past_tag_reg[0:APART-1];
+  reg [APART-1:0] same_tag;
+  integer past_index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      past_active_reg <= {APART{1'b0}};
+    end else begin
+      past_active_reg <= {past_active_reg[APART-2:0], e1_active};
+    end
+    past_tag_reg[0] <= e1_tag;
+    for (past_index = 1; past_index < APART; past_index = past_index + 1) begin
+      past_tag_reg[past_index] <= past_tag_reg[past_index-1];
+    end
+  end
+
+  always @* begin
+    for (past_index = 0; past_index < APART; past_index = past_index + 1) begin
+      same_tag[past_index] = e1_active && past_active_reg[past_index]
+          && past_tag_reg[past_index] == e1_tag;
+    end
+  end
+
+  c_tag_events_one_cycle_apart :
+  cover property (@(posedge clk) disable iff (!rst_n) same_tag[0]);
+  c_tag_events_two_cycles_apart :
+  cover property (@(posedge clk) disable iff (!rst_n) same_tag[1] && same_tag[0:0] == 1'b0);
+  c_tag_events_three_cycles_apart :
+  cover property (@(posedge clk) disable iff (!rst_n) same_tag[2] && same_tag[1:0] == 2'b00);
+  c_tag_events_four_cycles_apart :
+  cover property (@(posedge clk) disable iff (!rst_n) same_tag[3] && same_tag[2:0] == 3'b000);
+
+  // sources of the row that E1 decides on
+  wire forward_write_back = pls_seq.e2_we_reg && pls_seq.e2_tag_reg == e1_tag;
+  wire forward_last_write = pls_seq.w_valid_reg && pls_seq.w_tag_reg == e1_tag;
+
+  c_forward_from_write_back :
+  cover property (@(posedge clk) disable iff (!rst_n) e1_active && forward_write_back);
+  c_forward_from_held_copy :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      e1_active && !forward_write_back && pls_seq.cap_valid_reg);
+  c_forward_from_last_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      e1_active && !forward_write_back && !pls_seq.cap_valid_reg && forward_last_write);
+  c_table_read_left_out :
+  cover property (@(posedge clk) disable iff (!rst_n) pls_seq.e0_load && !pls_seq.job_rd_en);
+
 endmodule
 
 bind pls_seq pls_seq_checker u_checker (

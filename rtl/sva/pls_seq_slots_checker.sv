@@ -134,6 +134,10 @@ module pls_seq_slots_checker (
       set_slot1
   )]);
 
+  // COVER POINTS
+  c_all_slots_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) free == {`PLS_SLOTS{1'b0}});
+
 endmodule
 
 bind pls_seq_slots pls_seq_slots_checker u_checker (

@@ -1,0 +1,74 @@
+// Header answers and abandoned generations of the read-ID table.
+
+`include "pls_defs.vh"
+
+module pls_seq_rid_checker #(
+    parameter integer COUNT_W = 3,
+    parameter integer GENS = 4
+) (
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    hdr_resp_valid,
+    input wire [             1:0] hdr_resp_action,
+    input wire                    lookup_live,
+    input wire [     COUNT_W-1:0] lookup_due,
+    input wire                    lookup_hit_retire,
+    input wire                    command_hit_retire,
+    input wire                    retire_valid,
+    input wire [GENS*COUNT_W-1:0] retire_abandoned
+);
+
+  // A packet of a generation that is not outstanding is never taken, and only its count of
+  // packets due moves.
+  a_dead_read_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hdr_resp_valid && !lookup_live |-> hdr_resp_action == `PLS_HDR_DROP);
+
+  // COVER POINTS
+  wire late_lookup = hdr_resp_valid && !lookup_live && lookup_due != {COUNT_W{1'b0}};
+
+  // every header answer
+  c_header_accept :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      hdr_resp_valid && hdr_resp_action == `PLS_HDR_ACCEPT);
+  c_header_drop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      hdr_resp_valid && hdr_resp_action == `PLS_HDR_DROP);
+  c_header_fail :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      hdr_resp_valid && hdr_resp_action == `PLS_HDR_FAIL);
+  c_header_retry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      hdr_resp_valid && hdr_resp_action == `PLS_HDR_RETRY);
+
+  // packets of abandoned reads and ID_RETIRE
+  c_late_packet_abandoned_read :
+  cover property (@(posedge clk) disable iff (!rst_n) late_lookup);
+  c_packets_due_reach_zero :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      late_lookup && lookup_due == {{(COUNT_W - 1) {1'b0}}, 1'b1});
+  c_retire_abandoned_ids :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      retire_valid && retire_abandoned != {(GENS * COUNT_W) {1'b0}});
+  c_retire_meets_lookup :
+  cover property (@(posedge clk) disable iff (!rst_n) retire_valid && lookup_hit_retire);
+  c_retire_meets_command :
+  cover property (@(posedge clk) disable iff (!rst_n) retire_valid && command_hit_retire);
+
+endmodule
+
+bind pls_seq_rid pls_seq_rid_checker #(
+    .COUNT_W(COUNT_W),
+    .GENS   (GENS)
+) u_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .hdr_resp_valid    (hdr_resp_valid),
+    .hdr_resp_action   (hdr_resp_action),
+    .lookup_live       (lk_live),
+    .lookup_due        (lk_due),
+    .lookup_hit_retire (hdr_q_valid_reg && lk_tag == retire_tag),
+    .command_hit_retire((cmd_valid || cmd_result) && cmd_tag == retire_tag),
+    .retire_valid      (retire_valid),
+    .retire_abandoned  (entry_reg[retire_tag*ENTRY_W+F_ABANDONED+:ABANDONED_W])
+);
