@@ -21,6 +21,7 @@ module tb_seq;
   localparam int OUTCOMES = 12;
   localparam int O_LATE = 12;  // packet looked up close to the timeout, never drawn at random
   localparam int O_STREAM_LOST = 13;  // soft packet streams past the timeout, later ones lost
+  localparam int O_ZEROS_ABOVE = 14;  // zero count one above the threshold, decoded and released
 
   localparam int MAX_READS = 1100;
 `ifdef PLS_NO_SOFT
@@ -321,6 +322,7 @@ module tb_seq;
   int soft_fault_sense = -1;  // sense of a faulty soft packet, -1 draws one
   int stream_stall = 0;
   bit send_after_fault = 0;  // the channel sends the senses after a bad-length one
+  bit wrong_after_fault = 0;  // the sense after a bad-length one carries the next index, and ends
   int result_hold = 0;  // cycles a result waits while the next first beat is looked up
 
   // ---------------------------------------------------------------------------------------
@@ -682,6 +684,7 @@ module tb_seq;
           job_fault_sense[tag] = fault;
           if (outcome == O_LOST) last = fault - 1;
           else if (outcome == O_BAD_LENGTH && send_after_fault) last = 6;
+          else if (outcome == O_BAD_LENGTH && wrong_after_fault) last = fault + 1;
           else if (outcome inside {O_BAD_LENGTH, O_WRONG_SENSE, O_STREAM_LOST}) last = fault;
           for (int sense = 0; sense <= last; sense++) begin
             packet_t packet;
@@ -696,6 +699,9 @@ module tb_seq;
             packet.busy = ((sense == fault) && (outcome == O_STREAM_LOST)) ? stream_stall : 0;
             packet.serial = read_serial;
             if ((sense == fault) && (outcome == O_WRONG_SENSE)) packet.sense = (sense + 1) % 7;
+            if ((sense == fault + 1) && (outcome == O_BAD_LENGTH) && wrong_after_fault) begin
+              packet.sense = sense + 1;
+            end
             packet.ready_cycle = ready;
             packets.push_back(packet);
           end
@@ -800,6 +806,7 @@ module tb_seq;
         crc_ok = 1'b1;
       end
       O_ERASED: zeros = cfg_erased_threshold;
+      O_ZEROS_ABOVE: zeros = cfg_erased_threshold + 1;
       O_ERASED_LOW: zeros = $urandom_range(0, cfg_erased_threshold);
       O_CRC_BAD: begin
         weight = 0;
@@ -848,7 +855,8 @@ module tb_seq;
           rid_out[tag] = 0;
           rid_due[tag][packet.gen] = 7 - job_accepted[tag];
         end
-        expect_fin(tag, `PLS_ST_READ_ERROR, 0);
+        // A wrong index looked up ahead of this result has already failed the read.
+        if (!job_expect_fin[tag]) expect_fin(tag, `PLS_ST_READ_ERROR, 0);
         return;
       end
       if (packet.sense != 6) return;
@@ -1460,6 +1468,21 @@ module tb_seq;
     if (rst_n && dut.e0_load && !dut.job_rd_en) seen_collision++;
   end
 
+  // Events of one tag decided one to four cycles apart in E1.
+  longint decided_cycle[`PLS_TAGS];
+  int decided_apart[5];
+
+  initial foreach (decided_cycle[tag]) decided_cycle[tag] = -100;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.e1_active) begin
+      if (cycle - decided_cycle[dut.e1_tag_reg] <= 4) begin
+        decided_apart[cycle-decided_cycle[dut.e1_tag_reg]]++;
+      end
+      decided_cycle[dut.e1_tag_reg] = cycle;
+    end
+  end
+
   // Events of one tag taken one and two cycles apart, timer events included, and events taken
   // in the cycle their tag's lookup is answered.
   longint port_event_cycle[`PLS_TAGS];
@@ -1601,6 +1624,8 @@ module tb_seq;
     submit(10, 9, 1, '{O_ABOVE, O_ABOVE, O_ABOVE, O_ABOVE});
     submit(11, 10, 2, '{O_CRC_BAD, O_NO_CONVERGE, O_RELEASE_FAIL, O_ERASED});
     submit(12, 11, 3, '{O_WRONG_SENSE});
+    submit(16, 15, 0, '{O_ZEROS_ABOVE});
+    submit(17, 16, 1, '{O_ABOVE, O_ZEROS_ABOVE});
     wait_idle(20000);
     // Sticky entries near the end of the table wrap the walk to entry 0.
     sticky[12] = 5'd30;
@@ -1642,6 +1667,15 @@ module tb_seq;
     wait_idle(20000);
   endtask
 
+  int stalled_timeouts = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.e1_active && dut.e1_kind_reg == `PLS_EV_TIMER && dut.rid_cmd_valid
+        && dut.rid_cmd_op == `PLS_CMD_ABANDON && !sense_count_en) begin
+      stalled_timeouts++;
+    end
+  end
+
   // The timer counts only cycles with sense_count_en (DR5).
   task automatic test_count_enable();
     cfg_read_timeout = 200;
@@ -1649,8 +1683,15 @@ module tb_seq;
     submit(30, 1, 0, '{O_LOST});
     repeat (1500) @(posedge clk);
     if (!job_active[30]) fail("read timed out while the sense port was back-pressured");
+    // The port stalls again as the read has counted its cycles, and the timeout still comes.
+    count_en_forced = 1;
+    wait (job_reach_cycle[30] >= 0);
+    count_en_forced = 0;
+    wait_tag_done(30, 100);
+    if (stalled_timeouts != 1) fail("no timeout was taken while the sense port stalled");
     count_en_forced = -1;
     count_en_pct = 30;
+    submit(30, 1, 0, '{O_LOST});
     wait_idle(5000);
   endtask
 
@@ -1690,6 +1731,12 @@ module tb_seq;
     m_fin_ready <= 1'b1;
     wait_idle(5000);
     if (seen_forward_e2 == 0) fail("no timer event met its own tag in E2");
+    if (seen_forward_w == 0 || seen_collision == 0) begin
+      fail("no timer event met its own tag's last write or its table write");
+    end
+    if (decided_apart[1] == 0 || decided_apart[2] == 0) begin
+      fail("no two events of one tag decided one and two cycles apart");
+    end
   endtask
 
   // Malformed packet: wrong sense fails the read and abandons its generation.
@@ -1737,13 +1784,26 @@ module tb_seq;
     if (no_id_seen != 1) fail("no-read-ID error raised again");
   endtask
 
-  // More hard packets than slots, with decodes held long.
+  int all_slots_busy = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_slots.free_reg == '0) all_slots_busy++;
+  end
+
+  // More hard packets than slots, with decodes held long. A rebuild member decodes in slot 7
+  // while the job reads hold the other seven.
   task automatic test_slots();
     dd_min = 300;
     dd_max = 400;
+    cfg_rebuild_en = 1;
+    cfg_retry_limit = 0;
+    cfg_stripe_mask = 32'h0000_3000;
+    submit(12, 12, 0, '{O_ABOVE, O_DECODE_OK});
+    wait (job_member_started[12] && job_slot[12] == `PLS_MEMBER_SLOT);
     for (int tag = 0; tag < 12; tag++) submit(tag, tag, tag % 4, '{O_DECODE_OK});
     wait_idle(20000);
     if (retries == 0) fail("no RETRY answer with every slot taken");
+    if (all_slots_busy == 0) fail("the eight slots were never all held");
     dd_min = 2;
     dd_max = 30;
   endtask
@@ -1776,6 +1836,7 @@ module tb_seq;
 
   // Neighbours that answer at once, so events on one tag follow each other closely.
   task automatic test_back_to_back();
+    int holds;
     packet_min = 0;
     packet_max = 1;
     dd_min = 0;
@@ -1796,7 +1857,21 @@ module tb_seq;
       wait_idle(5000);
     end
     strays_on = 0;
-    if (seen_hold == 0) fail("no event was held behind a lookup of its tag");
+    // Strays meet an event of their tag only on some seeds. The results of a soft read offered
+    // as its next sense is looked up wait behind that lookup on every seed, six in all.
+    holds = seen_hold;
+    cfg_soft_en = 1;
+    cfg_retry_limit = 0;
+    packet_min = 10;
+    packet_max = 14;
+    result_hold = 2;
+    submit(3, 3, 0, '{O_ABOVE, O_DECODE_OK});
+    wait_idle(5000);
+    wait (!held_valid);
+    result_hold = 0;
+    if (seen_hold - holds < 6) begin
+      fail($sformatf("%0d soft results held behind a lookup, expected 6", seen_hold - holds));
+    end
   endtask
 
   // Events of a few hot tags close together: zero-latency neighbours, the next job of a hot tag
@@ -1853,6 +1928,9 @@ module tb_seq;
     strays_on = 0;
     if (seen_hold == 0) fail("no event was held behind a lookup of its tag");
     if (late_accepted == 0 || late_dropped == 0) fail("late packets did not both win and lose");
+    if (decided_apart[2] == 0 || decided_apart[3] == 0 || decided_apart[4] == 0) begin
+      fail("events of one tag were not decided two, three and four cycles apart");
+    end
   endtask
 
   task automatic test_random(input int jobs, input bit with_reset);
@@ -1929,12 +2007,22 @@ module tb_seq;
     submit(20, 20, 1, '{O_CRC_BAD, O_DECODE_OK});
     submit(21, 21, 2, '{O_ABOVE, O_BYPASS});
     wait_idle(20000);
+    // The whole table walked, then the soft read: 33 reads.
+    cfg_retry_limit = 31;
+    begin
+      int outcomes[$];
+      fill_walk(outcomes, 32, O_ABOVE);
+      outcomes.push_back(O_DECODE_OK);
+      submit(23, 23, 0, outcomes);
+    end
+    wait_idle(40000);
     // SOFT_EN off: the walk ends the job.
     cfg_soft_en = 0;
     cfg_retry_limit = 2;
     submit(22, 22, 3, '{O_ABOVE, O_ABOVE, O_ABOVE});
     wait_idle(20000);
-    if (soft_reads_done != 15) fail($sformatf("%0d soft reads decided", soft_reads_done));
+    if (soft_reads_done != 16) fail($sformatf("%0d soft reads decided", soft_reads_done));
+    if (max_reads != 33) fail($sformatf("most reads of a job %0d, expected 33", max_reads));
   endtask
 
   // Malformed and wrong-index packets at sense 0, a middle sense and sense 6.
@@ -2039,6 +2127,110 @@ module tb_seq;
     wait_idle(20000);
   endtask
 
+  // A bad-length soft sense whose result is held until the next sense, with a wrong index, has
+  // failed the read. The result ends the job first, and the failure's timer event then finds the
+  // read over and only clears the failure.
+  int fail_after_end = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.e1_active && dut.e1_kind_reg == `PLS_EV_TIMER && dut.u_decide.view_fail
+        && dut.u_decide.view_gen == dut.e1_gen_reg && !dut.u_decide.read_live) begin
+      fail_after_end++;
+    end
+  end
+
+  task automatic test_fail_after_end();
+    cfg_soft_en = 1;
+    cfg_retry_limit = 0;
+    cfg_read_timeout = 20000;
+    count_en_forced = 1;
+    packet_min = 10;
+    packet_max = 14;
+    wrong_after_fault = 1;
+    // The result is offered in the cycle of the next lookup, so the engine takes it in the
+    // cycle the lookup's failure reaches the timer.
+    result_hold = 3;
+    for (int fault = 0; fault <= 4; fault++) begin
+      soft_fault_sense = fault;
+      submit(12, 12, fault % 4, '{O_ABOVE, O_BAD_LENGTH});
+      wait_idle(5000);
+      wait (!held_valid);
+      pulse_retire(12);
+      if (fail_after_end != fault + 1 || decided_apart[1] != fault + 1) begin
+        fail($sformatf("bad sense %0d: no failure event in the cycle after the read ended", fault));
+      end
+    end
+    result_hold = 0;
+    wrong_after_fault = 0;
+    soft_fault_sense = -1;
+    packet_min = 4;
+    packet_max = 20;
+    submit(12, 12, 0, '{O_ABOVE, O_BYPASS});
+    wait_idle(20000);
+  endtask
+
+  // ID_RETIRE in the cycle that a lookup fails a read of its tag, and in the cycle that the
+  // engine abandons a read of its tag on a timeout: the generations abandoned before are freed
+  // and the one abandoned in that cycle is kept.
+  int retire_lookups = 0;
+  int retire_commands = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && retire_valid && dut.u_rid.hdr_q_valid_reg && dut.u_rid.lk_tag == retire_tag) begin
+      retire_lookups++;
+    end
+    if (rst_n && retire_valid && (dut.u_rid.cmd_valid || dut.u_rid.cmd_result)
+        && dut.u_rid.cmd_tag == retire_tag) begin
+      retire_commands++;
+    end
+  end
+
+  task automatic retire_now(input int tag, input int kept_gen);
+    retire_valid <= 1'b1;
+    retire_tag   <= `PLS_TAG_W'(tag);
+    @(posedge clk);
+    retire_valid <= 1'b0;
+    for (int gen = 0; gen < 4; gen++) if (gen != kept_gen) rid_due[tag][gen] = 0;
+  endtask
+
+  task automatic test_retire_same_cycle();
+    cfg_read_timeout = 200;
+    count_en_forced = 1;
+    for (int round = 0; round < 4; round++) begin
+      automatic int tag = 20 + round % 2;
+      int kept_gen;
+      // Three lost reads hold three generations. The fourth read fails on its index, or is lost.
+      for (int job = 0; job < 3; job++) begin
+        submit(tag, 5, 2, '{O_LOST});
+        wait_tag_done(tag, 2000);
+      end
+      if (tag == 20) begin
+        submit(tag, 5, 2, '{O_WRONG_SENSE});
+        do @(posedge clk); while (!(hdr_valid && hdr_rid[`PLS_TAG_W-1:0] == tag));
+        kept_gen = hdr_rid[`PLS_RID_W-1:`PLS_TAG_W];
+      end else begin
+        submit(tag, 5, 2, '{O_LOST});
+        do @(posedge clk); while (!(dut.take_timer && dut.timer_ev_tag == tag));
+        kept_gen = dut.timer_ev_gen;
+      end
+      retire_now(tag, kept_gen);
+      wait_tag_done(tag, 2000);
+      if (rid_due[tag][kept_gen] != 1) fail("the generation abandoned with the retire was freed");
+      // Four reads walk the three freed generations and pass the held one.
+      for (int job = 0; job < 4; job++) begin
+        submit(tag, 5, 2, '{O_BYPASS});
+        wait_tag_done(tag, 2000);
+      end
+      pulse_retire(tag);
+    end
+    wait_idle(5000);
+    if (retire_lookups != 2 || retire_commands != 2) begin
+      fail($sformatf("retires met %0d lookups and %0d commands, expected 2 and 2", retire_lookups,
+                     retire_commands));
+    end
+    if (no_id_seen != 0) fail("a read ID ran out");
+  endtask
+
   // Both sets busy: jobs park in arrival order and wake as sets free, a full job table too.
   int soft_order[$];  // tags in the order they reached the soft step
   int soft_request_order[$];
@@ -2106,6 +2298,38 @@ module tb_seq;
     packet_any_order = 0;
     fin_ready_pct = 100;
     m_fin_ready <= 1'b1;
+  endtask
+
+  // A member reaches its soft step while both sets are held and an older job waits, and takes
+  // the first set that frees.
+  int members_ahead = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_wait.ev_valid && dut.u_wait.ev_ready && dut.u_wait.serve_member
+        && dut.u_wait.job_level != 0) begin
+      members_ahead++;
+    end
+  end
+
+  task automatic test_member_ahead();
+    localparam int PARENT = 40;
+    cfg_soft_en = 1;
+    cfg_rebuild_en = 1;
+    cfg_retry_limit = 0;
+    cfg_stripe_mask = 32'h0000_0300;
+    dd_min = 600;
+    dd_max = 700;
+    // The parent's soft read fails without a decode, and its member decodes at the soft step.
+    submit(PARENT, 8, 1, '{O_ABOVE, O_CRC_BAD, O_ABOVE, O_DECODE_OK});
+    wait (job_soft[PARENT] && rid_out[PARENT]);
+    // Two jobs take the sets for long decodes, and a third waits before the member arrives.
+    for (int tag = 41; tag < 44; tag++) submit(tag, tag % 32, tag % 4, '{O_ABOVE, O_DECODE_OK});
+    wait_idle(20000);
+    if (members_ahead == 0) fail("no member was granted a set ahead of a waiting job");
+    if (soft_order.size() != 4 || soft_request_order.size() != 4) begin
+      fail($sformatf("%0d jobs reached the soft step, %0d soft reads", soft_order.size(),
+                     soft_request_order.size()));
+    end
   endtask
 
   // Rebuild: refused masks, members that pass, members that fail with each status.
@@ -2317,7 +2541,10 @@ module tb_seq;
       "soft_full_table": test_soft_queue(64);
       "soft_claim": test_soft_claim();
       "stale_result": test_stale_result();
+      "fail_after_end": test_fail_after_end();
+      "retire_same_cycle": test_retire_same_cycle();
       "rebuild_events": test_rebuild_events();
+      "member_ahead": test_member_ahead();
       "read_bound": test_read_bound();
       "random_ladders": test_random_ladders(500, 0);
       "reset_ladders": test_random_ladders(500, 1);
@@ -2337,6 +2564,8 @@ module tb_seq;
     $display("%s: same tag taken 1 apart %0d, 2 apart %0d, lookup next to an event %0d, duplicate lookups %0d, late packets accepted %0d dropped %0d",
              test_name, close_events[1], close_events[2], lookup_meets_event, echoes,
              late_accepted, late_dropped);
+    $display("%s: same tag decided 1 apart %0d, 2 apart %0d, 3 apart %0d, 4 apart %0d", test_name,
+             decided_apart[1], decided_apart[2], decided_apart[3], decided_apart[4]);
     $display("%s: soft reads %0d issued %0d decided, wait queue max %0d, rebuild requests %0d refused %0d, members %0d reported %0d, most reads %0d, resets in flight %0d",
              test_name, soft_reads_issued, soft_reads_done, max_wait_level, rebuild_requests,
              rebuild_refused, members_started, mdones_seen, max_reads, reset_in_flight);
