@@ -48,6 +48,7 @@ module pls_seq_timer (
   reg  [      TIME_W-1:0] limit_next_reg;
   wire [      TIME_W-1:0] limit_value;
   reg  [      TIME_W-1:0] deadline_reg;
+  wire [      TIME_W-1:0] stamp_value;
   wire                    start_ok;
   wire [   `PLS_TAGS-1:0] start_mask;
   wire [   `PLS_TAGS-1:0] issue_mask;
@@ -94,6 +95,11 @@ module pls_seq_timer (
   always @(posedge clk) begin
     deadline_reg <= count_reg + (count_en_reg ? limit_next_reg : limit_reg);
   end
+
+  // The deadline is a cycle old at the handshake, so the stamp adds the move of the count at
+  // the handshake's edge. Without it a read times out one counted cycle early whenever the sense
+  // port counted in the cycle before its handshake.
+  assign stamp_value = deadline_reg + {{(TIME_W - 1) {1'b0}}, count_en_reg};
 
   // START AT THE REQUEST HANDSHAKE
   // A request of a read already abandoned starts nothing.
@@ -149,7 +155,7 @@ module pls_seq_timer (
           .clk    (clk),
           .wr_en  (bank_wr),
           .wr_addr(start_tag[`PLS_TAG_W-1:BANK_W]),
-          .wr_data(deadline_reg),
+          .wr_data(stamp_value),
           .rd_en  (rst_n && !stamp_rd_skip[bank_index]),
           .rd_addr(scan_reg),
           .rd_data(stamp[bank_index*TIME_W+:TIME_W])
