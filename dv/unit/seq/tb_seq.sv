@@ -1689,6 +1689,17 @@ module tb_seq;
     count_en_forced = 0;
     wait_tag_done(30, 100);
     if (stalled_timeouts != 1) fail("no timeout was taken while the sense port stalled");
+    // The count starts at the request handshake. The port was ready before it and stalls with
+    // one counted cycle left, so the read must wait.
+    count_en_forced = 1;
+    submit(30, 1, 0, '{O_LOST});
+    wait (job_active[30] && job_wait_timeout[30]
+          && timer_count - job_start_count[30] >= cfg_read_timeout - 2);
+    count_en_forced = 0;
+    repeat (100) @(posedge clk);
+    if (!job_active[30]) fail("read timed out before READ_TIMEOUT counted cycles");
+    count_en_forced = 1;
+    wait_tag_done(30, 100);
     count_en_forced = -1;
     count_en_pct = 30;
     submit(30, 1, 0, '{O_LOST});
