@@ -8,7 +8,8 @@ ladder and of the sequencer pipeline added rows M1 to M6, and row KI1 comes from
 test that fails and stands in the known-issues list. The unit plan for the soft path, rebuild,
 statistics and the encoder got the same review before its RTL was written (rows R3), and two
 rows come from its top-level tests. Row F1 was found later by reasoning about the release proof,
-and row T1 by a random write-path test in the coverage run.
+row T1 by a random write-path test in the coverage run, and row T2 by a sequencer unit test
+written to reach a cover point.
 Every accepted finding has a fix in the interface or architecture notes. The last column names
 the tests of ``make test``, the runs of ``make model`` and the proofs of ``make formal`` that
 cover it.
@@ -301,3 +302,11 @@ Findings
      - The encoder takes CRC_INSERT in the cycle after column 0 is issued, the first cycle in
        which a write handshaken before column 0 shows in the register.
      - top_write_crc_phase (fails on the earlier encoder), encoder_random
+   * - T2
+     - The sense port counts in the cycle before a read request's handshake. The read's
+       deadline was stamped from a register computed a cycle earlier, so it missed that count
+       and the read timed out after READ_TIMEOUT - 1 counted cycles instead of READ_TIMEOUT.
+     - major
+     - The stamp adds the count's move at the handshake's edge to the registered deadline, so
+       the timer starts at the handshake as the interface note states.
+     - seq_count_enable (fails on the earlier timer on every seed)
