@@ -580,99 +580,148 @@ Cover points on internal signals stand in the section ``COVER POINTS`` at the en
 checker in ``rtl/sva``, and those that need several units at once in the port checker of the
 top-level testbench, which reads the sequencer, the cores and the rebuild unit through the
 hierarchy. Verilator folds the instances of one point together, so c_rail_high and c_rail_low
-count the APP values and the variable-to-check values as one point. core_corner_z256 and
-core_corner_z64 compare both against the model at the rails.
+count the APP values and the variable-to-check values as one point, and c_all_cores_busy counts
+the one-core builds with the others. core_corner_z256 and core_corner_z64 compare both against
+the model at the rails.
 
-================================ ================== ============================================
-Cover point                      Checker            Case
-================================ ================== ============================================
-c_ok_sticky, c_ok_retry          sequencer          a completion of each status at each step
-                                                    that the interface note allows. ERASED never
-                                                    comes at the rebuild step, because a member
-                                                    that ends ERASED fails the rebuild
-c_ok_soft, c_ok_rebuild          sequencer          the same
-c_erased_sticky, c_erased_retry  sequencer          the same
-c_erased_soft                    sequencer          the same
-c_uncorrectable_sticky, _retry   sequencer          the same
-c_uncorrectable_soft, _rebuild   sequencer          the same
-c_read_error_sticky, _retry      sequencer          the same
-c_read_error_soft, _rebuild      sequencer          the same
-c_weight_at_ceiling              sequencer          a hard read of weight SYN_CEILING is decoded
-c_weight_above_ceiling           sequencer          weight SYN_CEILING + 1 fails the step
-                                                    without a decode
-c_erased_page                    sequencer          a read ends the job ERASED
-c_table_end_soft_fail_rebuild    sequencer          a job that walked RETRY_LIMIT 31, the whole
-                                                    table, fails its soft read and asks for
-                                                    rebuild
-c_parity_only_decode             release            a decoded codeword passes its check with
-                                                    every flipped bit in a parity column
-c_reset_cores_and_members        port checker       reset while all four cores decode and a
-                                                    member ladder of a rebuild runs
-c_stop_converged                 core control       the monitor stops on a clean pass
-c_stop_max_iter                  core control       the monitor stops at MAX_ITER
-c_stop_stall                     core control       the monitor stops on a stalled syndrome
-                                                    weight
-c_hazard_stall                   issue sequencer    a layer-overlap hazard stall
-c_sets_busy_job_waits            soft wait queues   both plane sets held and a job waiting
-c_member_ahead_of_older_job      soft wait queues   a member granted a set while an older job
-                                                    waits
-c_member_ahead_of_older_decode   dispatch           the reserved core takes a member queued
-                                                    behind an older job
-c_timeout_mid_hard_packet        port checker       a read timeout abandons a hard read whose
-                                                    packet is open
-c_timeout_mid_soft_packet        port checker       the same for a soft read
-c_rail_high, c_rail_low          saturation         an APP or variable-to-check value reaches
-                                                    +63, and -63
-c_check_message_at_limit         core control       a check whose smallest magnitude is 31, so
-                                                    that every message is at its limit
-c_bypass_between_decoded_beats   release            a bypass packet starts while a decoded
-                                                    packet is open
-c_read_unwritten_column          accumulator        the check engine reads a column that no
-                                                    member wrote
-c_interval_meets_control_write   statistics         an interval closes in the cycle of a
-                                                    STATS_CONTROL write
-c_snapshot                       statistics         a snapshot is taken
-c_clear_meets_codeword           statistics         a clear meets a counted codeword
-c_framing_early_last             encoder            TLAST before column 129
-c_framing_missing_last           encoder            no TLAST on column 129
-c_framing_drop_ends              encoder            a dropped packet ends
-c_read_while_other_loads         codeword buffer    a core reads one plane set while the other
-                                                    loads
-c_sense_stalled, c_data_stalled  port checker       a stream port stalled
-c_cpl_stalled, c_wr_in_stalled   port checker       the same
-c_wr_out_stalled                 port checker       the same
-================================ ================== ============================================
+A testbench cannot read a cover count in Verilator, so a directed test aimed at a point keeps
+its own count of the same condition and fails when its case was not reached. This holds on
+every seed of the lists.
+
+========================================== ================== ==================================
+Cover point                                Checker            Case
+========================================== ================== ==================================
+c_ok_sticky, c_ok_retry                    sequencer          a completion of each status at
+                                                              each step that the interface
+                                                              note allows. ERASED never comes
+                                                              at the rebuild step, because a
+                                                              member that ends ERASED fails the
+                                                              rebuild
+c_ok_soft, c_ok_rebuild                    sequencer          the same
+c_erased_sticky, c_erased_retry            sequencer          the same
+c_erased_soft                              sequencer          the same
+c_uncorrectable_sticky, _retry             sequencer          the same
+c_uncorrectable_soft, _rebuild             sequencer          the same
+c_read_error_sticky, _retry                sequencer          the same
+c_read_error_soft, _rebuild                sequencer          the same
+c_one_read, c_two_reads                    sequencer          a completion after one and after
+                                                              two reads
+c_thirty_three_reads                       sequencer          a completion after the sticky
+                                                              read, 31 retries and a soft read
+c_weight_at_ceiling                        sequencer          a hard read of weight SYN_CEILING
+                                                              is decoded
+c_weight_above_ceiling                     sequencer          weight SYN_CEILING + 1 fails the
+                                                              step without a decode
+c_zeros_at_erased_threshold                sequencer          a first sense whose zero count is
+                                                              ERASED_THRESHOLD
+c_zeros_above_erased_threshold             sequencer          the same, one above
+c_erased_page                              sequencer          a read ends the job ERASED
+c_table_end_soft_fail_rebuild              sequencer          a job that walked RETRY_LIMIT 31,
+                                                              the whole table, fails its soft
+                                                              read and asks for rebuild
+c_no_read_id                               sequencer          NO_READ_ID is raised
+c_hard_packet_waits_for_slot               sequencer          RETRY for a hard packet while
+                                                              slots 0 to 6 are held
+c_grant_takes_slot_ahead_of_first_beat     sequencer          RETRY because the head of the
+                                                              wait queue claims the only free
+                                                              slot
+c_timeout_while_sense_stalled              sequencer          a timeout abandons a read while
+                                                              the sense port is back-pressured
+c_fail_event_after_read_end                sequencer          the failure event of a read that a
+                                                              bad-length result already ended
+c_tag_events_one_cycle_apart               sequencer          events of one tag decided one
+                                                              cycle apart
+c_tag_events_two_cycles_apart, _three_,    sequencer          the same, two, three and four
+_four_                                                        cycles apart
+c_forward_from_write_back                  sequencer          the decision takes its row from
+                                                              each forwarding source
+c_forward_from_held_copy                   sequencer          the same
+c_forward_from_last_write                  sequencer          the same
+c_table_read_left_out                      sequencer          the table read is left out while
+                                                              the write stage writes the tag
+c_header_accept, c_header_drop             read-ID table      each header answer
+c_header_fail, c_header_retry              read-ID table      the same
+c_late_packet_abandoned_read               read-ID table      a packet of an abandoned read is
+                                                              looked up
+c_packets_due_reach_zero                   read-ID table      the last packet due of an
+                                                              abandoned generation
+c_retire_abandoned_ids                     read-ID table      ID_RETIRE of a tag with packets
+                                                              due
+c_retire_meets_lookup                      read-ID table      ID_RETIRE in the cycle of a lookup
+                                                              of its tag
+c_retire_meets_command                     read-ID table      ID_RETIRE in the cycle of a
+                                                              command for its tag
+c_all_slots_busy                           soft slots         all eight slots held
+c_sets_busy_job_waits                      soft wait queues   both plane sets held and a job
+                                                              waiting
+c_member_ahead_of_older_job                soft wait queues   a member granted a set while an
+                                                              older job waits
+c_member_ahead_of_older_decode             dispatch           the reserved core takes a member
+                                                              queued behind an older job
+c_all_cores_busy                           dispatch           every core holds a request it has
+                                                              taken and not reported
+c_parity_only_decode                       release            a decoded codeword passes its
+                                                              check with every flipped bit in a
+                                                              parity column
+c_bypass_between_decoded_beats             release            a bypass packet starts while a
+                                                              decoded packet is open
+c_fairness_holds_bypass                    release            the fairness rule holds a waiting
+                                                              bypass packet back
+c_fairness_starts_decoded                  release            the same rule starts a decoded
+                                                              packet
+c_two_packets_open                         release            a bypass and a decoded packet are
+                                                              open at once
+c_stop_converged                           core control       the monitor stops on a clean pass
+c_stop_max_iter                            core control       the monitor stops at MAX_ITER
+c_stop_stall                               core control       the monitor stops on a stalled
+                                                              syndrome weight
+c_max_iter_zero                            core control       a decode given MAX_ITER 0 stops at
+                                                              the limit after one iteration
+c_check_message_at_limit                   core control       a check whose smallest magnitude
+                                                              is 31, so that every message is
+                                                              at its limit
+c_rail_high, c_rail_low                    saturation         an APP or variable-to-check value
+                                                              reaches +63, and -63
+c_hazard_stall                             issue sequencer    a layer-overlap hazard stall
+c_read_while_other_loads                   codeword buffer    a core reads one plane set while
+                                                              the other loads
+c_read_unwritten_column                    accumulator        the check engine reads a column
+                                                              that no member wrote
+c_interval_meets_control_write             statistics         an interval closes in the cycle
+                                                              of a STATS_CONTROL write
+c_snapshot                                 statistics         a snapshot is taken
+c_snapshot_saturated                       statistics         a snapshot with a saturated sum
+                                                              is taken
+c_clear_meets_codeword                     statistics         a clear meets a counted codeword
+c_write_meets_read                         registers          a write takes effect in the cycle
+                                                              a read of the same register takes
+                                                              its value
+c_error_set_meets_clear                    registers          an ERROR bit is set by its event
+                                                              and cleared by W1C in one cycle
+c_sticky_collision                         registers          firmware and the sequencer write
+                                                              one sticky entry in one cycle
+c_framing_early_last                       encoder            TLAST before column 129
+c_framing_missing_last                     encoder            no TLAST on column 129
+c_framing_drop_ends                        encoder            a dropped packet ends
+c_timeout_mid_hard_packet                  port checker       a hard read's timer expires while
+                                                              its packet is open
+c_timeout_mid_soft_packet                  port checker       a timeout abandons a soft read
+                                                              whose packet is open
+c_reset_cores_and_members                  port checker       reset while all four cores decode
+                                                              and a member ladder of a rebuild
+                                                              runs
+c_sense_stalled, c_data_stalled            port checker       a stream port stalled
+c_cpl_stalled, c_wr_in_stalled             port checker       the same
+c_wr_out_stalled                           port checker       the same
+========================================== ================== ==================================
 
 The hazard stall is never reached with the generated column order, so it is hit only by the
-issue sequencer's own tests (core_issue_stall_short, core_issue_stall_long).
-
-In that run 44 of the 47 cover points were hit. These were not, and have since changed:
-
-* c_reset_cores_and_members. top_rebuild_reset resets with four decodes pending and a rebuild
-  between members, but not in a cycle in which all four cores run and a member ladder runs.
-  top_reset_cores_members was added for this case: four decodes of 63 iterations run together,
-  and reset comes one cycle after a rebuild's second member read is requested.
-* c_timeout_mid_hard_packet asked for an abandon of a hard read whose packet is open. The timer
-  of a hard read stops when the lookup of its only packet is accepted, so the interface note
-  rules that case out. The cover point now asks for the timer's expiry while the packet is open,
-  which the note allows in the 16 counted cycles after expiry, where the outcome is free.
-  top_hard_stall shows the other side, a hard packet stalled for three times READ_TIMEOUT that
-  still completes.
-* c_read_unwritten_column, which rebuild_unwritten now reaches.
-
-The cover points have not been read from a whole run since these changes.
-
-These cases are reached by tests of the lists but are not written as cover points yet:
-
-* reads counts of 1, 2 and 33, zero count at and one above ERASED_THRESHOLD,
-* every header answer (ACCEPT, DROP, FAIL, RETRY), a late packet of an abandoned read, the count
-  of packets due reaching zero, ID_RETIRE with abandoned IDs, NO_READ_ID,
-* all eight slots busy, a hard packet waiting for a slot, a grant taking a freed slot ahead of a
-  first beat, a timeout while the sense port is back pressured,
-* the fairness rule of the output taking effect, two packets open,
-* events of one tag one to four cycles apart in the sequencer, each forwarding source used,
-  MAX_ITER 0, each core busy at once,
-* a register write and read in one cycle, a W1C race, a sticky collision.
+issue sequencer's own tests (core_issue_stall_short, core_issue_stall_long). A hard read's timer
+stops when the lookup of its only packet is accepted, so the interface note rules out an abandon
+of a hard read whose packet is open. c_timeout_mid_hard_packet therefore asks for the timer's
+expiry while the packet is open, which the note allows in the 16 counted cycles after expiry,
+where the outcome is free. top_hard_stall shows the other side, a hard packet stalled for three
+times READ_TIMEOUT that still completes.
 
 Murphi models
 -------------
