@@ -376,6 +376,39 @@ module pls_tb_port_checker #(
   c_wr_out_stalled :
   cover property (@(posedge clk) disable iff (!rst_n) m_wr_tvalid && !m_wr_tready);
 
+  // CASE COUNTS
+  // Verilator gives the testbench no cover count, so a test that aims at a cover point reads
+  // these counts of the same expressions and fails when its case was not reached.
+  int sense_stalls;
+  int data_stalls;
+  int cpl_stalls;
+  int wr_in_stalls;
+  int wr_out_stalls;
+  int timeout_mid_hard_hits;
+  int timeout_mid_soft_hits;
+  int reset_cores_members_hits;
+
+  initial begin
+    sense_stalls = 0;
+    data_stalls = 0;
+    cpl_stalls = 0;
+    wr_in_stalls = 0;
+    wr_out_stalls = 0;
+    timeout_mid_hard_hits = 0;
+    timeout_mid_soft_hits = 0;
+    reset_cores_members_hits = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (s_sense_tvalid && !s_sense_tready) sense_stalls++;
+      if (m_data_tvalid && !m_data_tready) data_stalls++;
+      if (m_cpl_valid && !m_cpl_ready) cpl_stalls++;
+      if (s_wr_tvalid && !s_wr_tready) wr_in_stalls++;
+      if (m_wr_tvalid && !m_wr_tready) wr_out_stalls++;
+    end
+  end
+
   // COVER POINTS OF THE WHOLE BLOCK
   // These read the sequencer, the cores and the rebuild unit through the hierarchy, because no
   // single unit sees them together.
@@ -414,6 +447,16 @@ module pls_tb_port_checker #(
   cover property (@(posedge clk) disable iff (!rst_n)
       timer_abandon && packet_open_reg[timer_tag] && soft_read_reg[timer_tag]);
 
+  always @(posedge clk) begin
+    if (rst_n && timer_event && packet_open_reg[timer_tag]) begin
+      if (soft_read_reg[timer_tag]) begin
+        if (timer_abandon) timeout_mid_soft_hits++;
+      end else begin
+        timeout_mid_hard_hits++;
+      end
+    end
+  end
+
   // Reset comes while every core decodes and a member ladder of a rebuild is running.
 `ifndef PLS_NO_REBUILD
   generate
@@ -426,6 +469,12 @@ module pls_tb_port_checker #(
 
       c_reset_cores_and_members :
       cover property (@(posedge clk) rst_n && cores_busy && member_running ##1 !rst_n);
+
+      reg reset_case_reg;
+      always @(posedge clk) begin
+        if (reset_case_reg && !rst_n) reset_cores_members_hits++;
+        reset_case_reg <= rst_n && cores_busy && member_running;
+      end
     end
   endgenerate
 `endif

@@ -154,9 +154,14 @@ endtask
 task automatic test_parity_errors();
   int tag;
   bit idle;
+  int decoded;
+  decoded = status_count[PLS_STATUS_OK];
   for (int count = 1; count <= 12; count++)
     submit_new(PAGE_FLIPS, 0.0, count * 3, `PLS_INFO_COLS, `PLS_COLS - 1, FAULT_NONE, tag);
   wait_idle(200000, idle);
+  decoded = status_count[PLS_STATUS_OK] - decoded;
+  $display("INFO %0d of 12 codewords with parity errors only decoded OK", decoded);
+  if (decoded == 0) error("no codeword with errors in parity columns only was decoded");
 endtask
 
 // Syndrome weight exactly at the ceiling is decoded, one above is not.
@@ -477,6 +482,11 @@ task automatic test_backpressure();
   rd_ready_pct = 40;
   random_traffic(job_count, ber);
   wait_idle(job_count * 20000, idle);
+  $display("INFO cycles stalled: sense in %0d, data out %0d, completions %0d",
+           u_port_checker.sense_stalls, u_port_checker.data_stalls, u_port_checker.cpl_stalls);
+  if (u_port_checker.sense_stalls == 0 || u_port_checker.data_stalls == 0 ||
+      u_port_checker.cpl_stalls == 0)
+    error("a stream port was never stalled");
 endtask
 
 // Bypass packets preempt decoded ones, which still finish under back-pressure.
@@ -921,12 +931,30 @@ task automatic test_same_tag_events();
       end
     end
   end
+
+  // timer expiry with the packet open: the scan meets the expiry a few cycles after the
+  // count, at a phase that the ports cannot set, so lookups just past the timeout are
+  // repeated until one is accepted before its timer event is taken
+  for (int attempt = 0; attempt < 200 && u_port_checker.timeout_mid_hard_hits == 0; attempt++) begin
+    run_on_tag(tag, die, (attempt % 2 == 0) ? PAGE_CLEAN : PAGE_FLIPS, FAULT_SLOW,
+               timeout - 100 + 1 + attempt % 8, -1, "lookup just past the timeout");
+    if (last_status[tag] == PLS_STATUS_READ_ERROR) begin
+      timed_out++;
+      run_on_tag(tag, die, PAGE_CLEAN, FAULT_NONE, 0, -1, "next job beside the late packet");
+      if (last_status[tag] != PLS_STATUS_OK) error("job after a timed-out read did not end OK");
+    end else if (last_status[tag] == PLS_STATUS_OK) begin
+      taken++;
+    end
+  end
   timer_watch = 0;
   while (!channel_idle) @(posedge clk);
   wait_cycles(100);
   strays = status_count[PLS_STATUS_READ_ERROR];
-  $display("INFO lookup against timeout: %0d taken, %0d timed out", taken, timed_out);
+  $display("INFO lookup against timeout: %0d taken, %0d timed out, %0d timer events with the packet open",
+           taken, timed_out, u_port_checker.timeout_mid_hard_hits);
   if (taken == 0 || timed_out == 0) error("the sweep did not reach both sides of the timeout");
+  if (u_port_checker.timeout_mid_hard_hits == 0)
+    error("no read's timer expired while its packet was open");
   check_stray_count(strays, "packets of timed-out reads");
 
   // next job of the tag queued at the completion of the last one

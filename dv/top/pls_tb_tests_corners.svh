@@ -276,6 +276,9 @@ task automatic test_reset_cores_members();
   end
   member_watch_tag = -1;
   hold_reset(6);
+  // the cores' and the rebuild unit's own states, read where the ports cannot show them
+  if (NUM_CORES == 4 && u_port_checker.reset_cores_members_hits == 0)
+    error("reset did not meet four decoding cores and a running member ladder");
 
   // first cycle after reset: a register read and a stray packet
   stray_queue.push_back({3'd0, 2'd1, 6'(stripe_tag)});

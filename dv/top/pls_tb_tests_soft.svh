@@ -524,6 +524,8 @@ task automatic test_soft_faults();
   tr_max = 80;
   strays = 0;
   run_soft_fault(FAULT_STALL, 3, 0, percent, 3, strays, "timeout in sense 3");
+  if (u_port_checker.timeout_mid_soft_hits == 0)
+    error("timeout in sense 3: the read was not abandoned with its packet open");
   run_soft_fault(FAULT_SHORT, 3, 0, percent, 3, strays, "short sense 3");
   run_soft_fault(FAULT_LONG, 3, 0, percent, 3, strays, "long sense 3");
   run_soft_fault(FAULT_SHORT, 0, 0, percent, 6, strays, "short sense 0");

@@ -352,6 +352,10 @@ task automatic test_write_random();
     error($sformatf("write path: %0d codewords out of %0d in", write_packets_checked, count));
   if (write_crc_sampled[0] == 0 || write_crc_sampled[1] == 0)
     error("write path: codewords did not run with both CRC_INSERT values");
+  $display("INFO write path stalled: %0d cycles in, %0d cycles out", u_port_checker.wr_in_stalls,
+           u_port_checker.wr_out_stalls);
+  if (u_port_checker.wr_in_stalls == 0 || u_port_checker.wr_out_stalls == 0)
+    error("write path: a write port was never stalled");
   write_check_framing_bit(1'b0, "random payloads");
 endtask
 
