@@ -393,6 +393,18 @@ task automatic check_member_order(input int tags[$], input int first_read);
   arrived = tags;
   arrived.sort() with (own_done_cycle[item]);
   $display("INFO rebuilds served in tag order %p, own reads ended in order %p", served, arrived);
+  // the case needs the next job at the rebuild step before the first rebuild's last member read
+  if (served.size() > 0 && arrived.size() > 1) begin
+    longint last_member;
+    last_member = -1;
+    for (int index = first_read; index < read_log.size(); index++)
+      if (int'(read_log[index].rid[`PLS_TAG_W-1:0]) == served[0] &&
+          read_log[index].die != die_of[served[0]])
+        last_member = read_log[index].issued;
+    if (own_done_cycle[arrived[1]] >= last_member)
+      error($sformatf("tag %0d ended its own reads at %0d, after the last member read of tag %0d at %0d, so no rebuild waited",
+                      arrived[1], own_done_cycle[arrived[1]], served[0], last_member));
+  end
   if (served.size() != tags.size())
     error($sformatf("%0d of %0d jobs had member reads", served.size(), tags.size()));
   else
