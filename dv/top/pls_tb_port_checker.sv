@@ -377,8 +377,8 @@ module pls_tb_port_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) m_wr_tvalid && !m_wr_tready);
 
   // CASE COUNTS
-  // Verilator gives the testbench no cover count, so a test that aims at a cover point reads
-  // these counts of the same expressions and fails when its case was not reached.
+  // A test that aims at a cover point reads these counts of the same expressions and fails
+  // when its case was not reached, because the testbench cannot read a cover count.
   int sense_stalls;
   int data_stalls;
   int cpl_stalls;
