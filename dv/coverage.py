@@ -25,6 +25,9 @@ VERILATOR_OPTIONS = [
     "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "--x-initial", "unique", "--x-assign", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    # Logic deduplication merges nothing in these testbenches, and its search took about 250 s
+    # of the top level's conversion, so it is turned off. The C++ comes out the same.
+    "-fno-dedup",
     # Split the large always blocks, or the C++ compiler spends minutes on one function
     "--output-split", "5000", "--output-split-cfuncs", "500",
 ]
