@@ -6,6 +6,7 @@ import collections
 import os
 import pathlib
 import re
+import shutil
 import subprocess
 import sys
 import threading
@@ -22,7 +23,7 @@ EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
 # The X options let a run ask for a random start state (+verilator+rand+reset+2) and leave every
 # other run starting from zero.
 VERILATOR_OPTIONS = [
-    "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
+    "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "--x-initial", "unique", "--x-assign", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     # Logic deduplication merges nothing in these testbenches, and its search took about 250 s
@@ -31,31 +32,35 @@ VERILATOR_OPTIONS = [
     # Split the large always blocks, or the C++ compiler spends minutes on one function
     "--output-split", "5000", "--output-split-cfuncs", "500",
 ]
-OPTIMIZE = "OPT_FAST=-O1 OPT_SLOW=-O0"
+OPTIMIZE = ["OPT_FAST=-O1", "OPT_SLOW=-O0"]
 # The top-level testbench is far larger than a unit's, so it gets more threads and more files.
 TOP_FILES = "dv/top/"
+TOP_TESTS = ROOT / "dv" / "top" / "pls_tb_tests.svh"
+TEST_ITEM = re.compile(r'\s*"(\w+)"\s*:\s*fork\s+\w+\s*\(\s*\)\s*;\s*join\s*')
+TIMES = "times.txt"
 
 
 class Budget:
-    """Cores shared by the builds and the runs: a build takes several, a run one. A waiting build
-    goes ahead of the runs, so that every testbench is built early and its runs fill the gaps."""
+    """Cores shared by the builds and the runs: a conversion takes one, a C++ compile several and
+    a run one. Waiting requests are served in order of priority (lowest first), so that the build
+    steps go ahead of the runs and the longest runs go first."""
 
     def __init__(self, cores):
         self.free = cores
         self.cores = cores
-        self.builds_waiting = 0
+        self.waiting = []
         self.lock = threading.Condition()
 
-    def take(self, count, build=False):
+    def take(self, count, priority):
         count = min(count, self.cores)
         with self.lock:
-            if build:
-                self.builds_waiting += 1
-            while self.free < count or (not build and self.builds_waiting):
+            entry = (priority, id(threading.current_thread()))
+            self.waiting.append(entry)
+            while self.free < count or min(self.waiting) != entry:
                 self.lock.wait()
-            if build:
-                self.builds_waiting -= 1
+            self.waiting.remove(entry)
             self.free -= count
+            self.lock.notify_all()
         return count
 
     def give(self, count):
@@ -68,28 +73,74 @@ def build_name(top, files):
     return f"{top}__{pathlib.Path(files).stem}"
 
 
-def build_one(top, files, build, model_lib, control, threads, timeout):
-    name = build_name(top, files)
-    folder = build / "obj" / name
-    log = build / "logs" / f"build_{name}.log"
-    groups = 4 * threads
-    command = ["verilator", *control, *VERILATOR_OPTIONS, "--output-groups", str(groups),
-               "-MAKEFLAGS", OPTIMIZE, "-j", str(threads), "-f", files,
-               "--top-module", top, "-Mdir", str(folder), str(model_lib),
-               "-LDFLAGS", f"-Wl,-rpath,{model_lib.parent}"]
-    start = time.time()
+def select_tests(build, name, tests):
+    """Include options that give a top-level build only the tests that its own lines run.
+
+    Every test of the top-level program is a task inlined into a coroutine of its own, and the
+    build compiles all of them unless the dispatch names fewer. A copy of the test file, whose
+    dispatch keeps only the one-line items of this build's tests, is found first on the include
+    path. Any other item stays, and an unknown name still ends in the dispatch's default."""
+    names = set()
+    for words in tests:
+        chosen = [w.split("=", 1)[1] for w in words[5:] if w.startswith("+test=")]
+        if not chosen:
+            return []
+        names.add(chosen[0])
+    kept = []
+    inside = False
+    for line in TOP_TESTS.read_text().splitlines(keepends=True):
+        if re.match(r"\s*case\s*\(\s*test_name\s*\)", line):
+            inside = True
+        elif inside and re.match(r"\s*endcase\b", line):
+            inside = False
+        elif inside:
+            item = TEST_ITEM.fullmatch(line.rstrip("\n"))
+            if item and item.group(1) not in names:
+                continue
+        kept.append(line)
+    folder = build / "include" / name
+    folder.mkdir(parents=True, exist_ok=True)
+    (folder / TOP_TESTS.name).write_text("".join(kept))
+    return [f"+incdir+{folder}"]
+
+
+def build_step(command, log, timeout):
     try:
         result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                 text=True, errors="replace", timeout=timeout)
         output, code = result.stdout, result.returncode
     except subprocess.TimeoutExpired:
         output, code = f"FAIL build time-out after {timeout} s\n", -1
-    log.write_text(output)
-    binary = folder / f"V{top}"
+    with log.open("a") as handle:
+        handle.write(output)
     first_error = next((l for l in output.splitlines() if l.startswith("%Error") or "error:" in l
                         or l.startswith("FAIL")), "")
-    ok = code == 0 and binary.exists()
-    return ok, time.time() - start, first_error
+    return code == 0, first_error or (f"exit code {code}" if code else "")
+
+
+def convert_one(top, files, build, model_lib, control, select, threads, timeout):
+    """Verilator's conversion to C++, which runs on one thread."""
+    name = build_name(top, files)
+    folder = build / "obj" / name
+    log = build / "logs" / f"build_{name}.log"
+    log.write_text("")
+    if folder.exists():
+        shutil.rmtree(folder)
+    command = ["verilator", *select, *control, *VERILATOR_OPTIONS,
+               "--output-groups", str(4 * threads), "-f", files,
+               "--top-module", top, "-Mdir", str(folder), str(model_lib),
+               "-LDFLAGS", f"-Wl,-rpath,{model_lib.parent}"]
+    return build_step(command, log, timeout)
+
+
+def compile_one(top, files, build, threads, timeout):
+    name = build_name(top, files)
+    folder = build / "obj" / name
+    log = build / "logs" / f"build_{name}.log"
+    command = ["make", "-s", "-j", str(threads), "-C", str(folder), "-f", f"V{top}.mk", *OPTIMIZE]
+    ok, first_error = build_step(command, log, timeout)
+    ok = ok and (folder / f"V{top}").exists()
+    return ok, first_error
 
 
 def run_one(words, build, timeout):
@@ -277,21 +328,39 @@ def main():
     control = write_control(build, whole)
 
     # BUILD AND RUN
-    # Top-level builds go first because they take longest. The runs of a testbench start as soon
-    # as it is built.
-    builds = sorted({(t[2], t[3]) for t in tests}, key=lambda b: (not b[1].startswith(TOP_FILES), b))
+    # The times of the last run, where there is one, put the longest runs first, and the builds
+    # of their testbenches. Without them the top-level builds and runs go first.
+    expected = {}
+    times = build / TIMES
+    if times.exists():
+        for text in times.read_text().splitlines():
+            words = text.split()
+            if len(words) == 2:
+                expected[words[0]] = float(words[1])
+
+    def expect(words):
+        return expected.get(words[0], 100.0 if words[3].startswith(TOP_FILES) else 10.0)
+
+    def longest(pair):
+        return max(expect(t) for t in tests if (t[2], t[3]) == pair)
+
+    builds = sorted({(t[2], t[3]) for t in tests},
+                    key=lambda b: (not b[1].startswith(TOP_FILES), -longest(b), b))
     budget = Budget(max(1, options.jobs))
     print_lock = threading.Lock()
     results = {}
     build_seconds = {}
+    convert_seconds = {}
+    compile_seconds = {}
     run_seconds = {}
+    built_at = {}
 
     def say(text):
         with print_lock:
             print(text, flush=True)
 
     def run_test(words):
-        cores = budget.take(1)
+        cores = budget.take(1, (1, -expect(words), words[0]))
         try:
             passed, seconds, has_data, first_error = run_one(words, build, options.timeout)
         finally:
@@ -311,13 +380,28 @@ def main():
         if options.report_only:
             ok, seconds, first_error = (build / "obj" / name / f"V{top}").exists(), 0.0, "not built"
         else:
-            cores = budget.take(threads, build=True)
+            mine = [t for t in tests if (t[2], t[3]) == (top, files)]
+            select = select_tests(build, name, mine) if files.startswith(TOP_FILES) else []
+            order = (0, builds.index((top, files)))
+            start = time.time()
+            cores = budget.take(1, order)
             try:
-                ok, seconds, first_error = build_one(top, files, build, model_lib, control,
-                                                     threads, options.build_timeout)
+                ok, first_error = convert_one(top, files, build, model_lib, control, select,
+                                              threads, options.build_timeout)
             finally:
                 budget.give(cores)
+            convert_seconds[name] = time.time() - start
+            if ok:
+                cores = budget.take(threads, order)
+                begin = time.time()
+                try:
+                    ok, first_error = compile_one(top, files, build, threads, options.build_timeout)
+                finally:
+                    budget.give(cores)
+                compile_seconds[name] = time.time() - begin
+            seconds = time.time() - start
             build_seconds[name] = seconds
+            built_at[name] = time.time() - wall_start
             say(f"{'built' if ok else 'BUILD FAILED':28s} {name:40s} {seconds:7.1f} s")
         mine = [t for t in tests if (t[2], t[3]) == (top, files)]
         if not ok:
@@ -343,6 +427,10 @@ def main():
     for worker in workers:
         worker.join()
     run_end = time.time()
+    if run_seconds and not options.report_only:
+        known_times = dict(expected)
+        known_times.update(run_seconds)
+        times.write_text("".join(f"{n} {s:.1f}\n" for n, s in sorted(known_times.items())))
 
     passed = sorted(n for n, (ok, _, _) in results.items() if ok)
     for words in tests:
@@ -471,6 +559,11 @@ def main():
         print(f"builds: {len(build_seconds)}, {sum(build_seconds.values()):.0f} s in total, "
               f"longest {max(build_seconds.values()):.0f} s"
               + (f", top level {min(top):.0f} to {max(top):.0f} s" if top else ""))
+        print(f"conversion {sum(convert_seconds.values()):.0f} s and C++ {sum(compile_seconds.values()):.0f} s"
+              f" in total, the last build done {max(built_at.values()):.0f} s after the start")
+        slowest = sorted(build_seconds, key=build_seconds.get, reverse=True)[:3]
+        print("longest builds: " + ", ".join(
+            f"{n} {convert_seconds.get(n, 0):.0f} + {compile_seconds.get(n, 0):.0f} s" for n in slowest))
     if run_seconds:
         print(f"runs: {len(run_seconds)}, {sum(run_seconds.values()):.0f} s in total, "
               f"longest {max(run_seconds, key=run_seconds.get)} {max(run_seconds.values()):.0f} s")
