@@ -385,12 +385,13 @@ def main():
             order = (0, builds.index((top, files)))
             start = time.time()
             cores = budget.take(1, order)
+            begin = time.time()
             try:
                 ok, first_error = convert_one(top, files, build, model_lib, control, select,
                                               threads, options.build_timeout)
             finally:
                 budget.give(cores)
-            convert_seconds[name] = time.time() - start
+            convert_seconds[name] = time.time() - begin
             if ok:
                 cores = budget.take(threads, order)
                 begin = time.time()
@@ -560,7 +561,8 @@ def main():
               f"longest {max(build_seconds.values()):.0f} s"
               + (f", top level {min(top):.0f} to {max(top):.0f} s" if top else ""))
         print(f"conversion {sum(convert_seconds.values()):.0f} s and C++ {sum(compile_seconds.values()):.0f} s"
-              f" in total, the last build done {max(built_at.values()):.0f} s after the start")
+              f" in total without the waits for cores, the last build done"
+              f" {max(built_at.values()):.0f} s after the start")
         slowest = sorted(build_seconds, key=build_seconds.get, reverse=True)[:3]
         print("longest builds: " + ", ".join(
             f"{n} {convert_seconds.get(n, 0):.0f} + {compile_seconds.get(n, 0):.0f} s" for n in slowest))
