@@ -182,6 +182,8 @@ module tb_core #(
   bit           channel_read_late;
   longint       first_read_cycle;
   int           channel_reads;
+  int           limit_layers;  // phase-1 results holding a check at the message limit
+  int           case_limit_layers;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -201,6 +203,7 @@ module tb_core #(
         foreach (column_read[col]) column_read[col] = 1'b0;
         channel_read_seen = 1'b0;
         channel_reads = 0;
+        case_limit_layers = 0;
         if (held_mask != 2'b00) overlap_starts++;
         if (!first_accept_seen) begin
           first_accept_seen  = 1'b1;
@@ -231,6 +234,14 @@ module tb_core #(
   // DONE MONITOR
   bit done_seen;
 
+  // The control checker's cover condition, counted here so that a test can fail without it
+  function automatic bit any_min_at_limit(logic [`PLS_MAG_W*Z-1:0] min1);
+    for (int lane = 0; lane < Z; lane++) begin
+      if (min1[lane*`PLS_MAG_W+:`PLS_MAG_W] === {`PLS_MAG_W{1'b1}}) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       m_done_ready <= 1'b0;
@@ -240,6 +251,10 @@ module tb_core #(
       if (hazard_stall) begin
         hazard_total++;
         stall_cycles[active_tag]++;
+      end
+      if (dut.d_load === 1'b1 && any_min_at_limit(dut.d_min1)) begin
+        limit_layers++;
+        case_limit_layers++;
       end
 
       // Channel values are read in the first iteration only
@@ -305,9 +320,9 @@ module tb_core #(
       case_mismatch[tag] = 1'b1;
     end
     $display(
-        "INFO case %0d (%s): reason %0d, %0d layers, %0d cycles, %0d stall cycles, %0d channel reads",
+        "INFO case %0d (%s): reason %0d, %0d layers, %0d cycles, %0d stall cycles, %0d channel reads, %0d layers at the message limit",
         case_index[tag], case_label[tag], reason, layers, done_cycle[tag] - accept_cycle[tag],
-        stall_cycles[tag], channel_reads);
+        stall_cycles[tag], channel_reads, case_limit_layers);
     timing_layers.push_back(layers);
     timing_cycles.push_back(done_cycle[tag] - accept_cycle[tag]);
     timing_stalls.push_back(stall_cycles[tag]);
@@ -378,6 +393,18 @@ module tb_core #(
     end else begin
       void'(check_model(pls_cw_flip_ber(word, raw_ber), "pls_cw_flip_ber"));
     end
+    void'(check_model(pls_bins_from_hard(bin_set, word), "pls_bins_from_hard"));
+    pls_cw_free(word);
+    return bin_set;
+  endfunction
+
+  function automatic int cluster_bins(int wrong_bits, int col_first, int col_last);
+    int word;
+    int bin_set;
+    word = check_model(pls_cw_alloc(), "pls_cw_alloc");
+    bin_set = check_model(pls_bins_alloc(), "pls_bins_alloc");
+    void'(check_model(pls_cw_random(word, 1), "pls_cw_random"));
+    void'(check_model(pls_cw_flip_n(word, wrong_bits, col_first, col_last), "pls_cw_flip_n"));
     void'(check_model(pls_bins_from_hard(bin_set, word), "pls_bins_from_hard"));
     pls_cw_free(word);
     return bin_set;
@@ -808,6 +835,19 @@ module tb_core #(
     pls_bins_free(bin_set);
     pls_cw_free(word);
 
+    // Check messages at the limit
+    // With magnitude 15 and no offset, the last layer of a clean page's first iteration reads
+    // every message at 31 on every lane, whatever the codeword. Wrong bits packed into four
+    // columns keep a decode iterating while the checks away from them saturate.
+    symmetric_llr(15, llr);
+    bin_set = hard_bins(0.0, 0);
+    submit(bin_set, 1'b0, llr, 20, 0, 0, "no errors, LLR 15, offset 0");
+    pls_bins_free(bin_set);
+    bin_set = cluster_bins(32, 0, 3);
+    submit(bin_set, 1'b0, llr, 20, 0, 0, "32 wrong bits in columns 0 to 3, LLR 15, offset 0");
+    pls_bins_free(bin_set);
+    default_llr(llr);
+
     // Largest iteration and stall limits
     bin_set = hard_bins(3.0e-2, 0);
     submit(bin_set, 1'b0, llr, 63, 0, 1, "MAX_ITER 63");
@@ -911,6 +951,14 @@ module tb_core #(
                  layer, seen_by_layer[layer], residual_by_layer[layer]);
       end
     end
+    $display("INFO %0d layers left a check with every message at the limit", limit_layers);
+    if (test_name == "corner" && limit_layers == 0) begin
+      report_error($sformatf(
+                   "test %s seed %0d: no layer left a check with every message at the limit",
+                   test_name,
+                   sim_seed
+                   ));
+    end
     $display("INFO hazard stall cycles %0d in %0d of %0d decodes", hazard_total, stalled_decodes,
              timing_layers.size());
     if (timing_layers.size() != 0) begin
@@ -962,6 +1010,8 @@ module tb_core #(
     cycle = 0;
     last_progress_cycle = 0;
     first_accept_seen = 1'b0;
+    limit_layers = 0;
+    case_limit_layers = 0;
     clear_state();
     case_counter = 0;
     next_tag = 0;
