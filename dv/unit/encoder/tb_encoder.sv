@@ -9,6 +9,8 @@ module tb_encoder #(
   localparam int Cols = `PLS_COLS;
   localparam int InfoCols = `PLS_INFO_COLS;
   localparam int TimeoutCycles = 2000000;
+  localparam int ErrorLimit = 20;
+  localparam int StallCycles = 2000;  // beats pending with no handshake on either port
 
   localparam int KindGood = 0;
   localparam int KindEarly = 1;  // TLAST before beat 129
@@ -89,8 +91,28 @@ module tb_encoder #(
 
   function automatic void fail(string message);
     errors++;
-    if (errors <= 10) $display("FAIL %s: %s (cycle %0d)", test_name, message, cycle);
+    $display("FAIL %s: %s (cycle %0d)", test_name, message, cycle);
+    if (errors == ErrorLimit) begin
+      $display("FAIL encoder %s Z %0d: stopped at %0d errors", test_name, Z, errors);
+      $finish;
+    end
   endfunction
+
+  // PROGRESS WATCHDOG
+  // A hung encoder can fail its bound assertions in every cycle, so the test ends as soon as
+  // nothing moves rather than at the time-out.
+  longint last_move_cycle = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || (s_wr_tvalid && s_wr_tready) || (m_wr_tvalid && m_wr_tready) ||
+        (!s_wr_tvalid && expected.size() == 0)) begin
+      last_move_cycle = cycle;
+    end else if (cycle - last_move_cycle == StallCycles) begin
+      fail($sformatf("no beat taken at either port for %0d cycles", StallCycles));
+      $display("FAIL encoder %s Z %0d: stopped on a stall with %0d errors", test_name, Z, errors);
+      $finish;
+    end
+  end
 
   // PAYLOADS
   function automatic bit [Z-1:0] random_column();
