@@ -13,6 +13,20 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
 COPIED = ["rtl", "dv", "include", "tools", "lint", "formal", "Makefile"]
+LOG_KEEP = 256 * 1024  # bytes kept from each end of a test log
+
+
+def cap_log(path):
+    """Keep the head and the tail of a long test log and say how much was cut."""
+    size = path.stat().st_size
+    if size <= 2 * LOG_KEEP:
+        return
+    with path.open("rb") as log:
+        head = log.read(LOG_KEEP)
+        log.seek(size - LOG_KEEP)
+        tail = log.read()
+    note = f"\n[{size - 2 * LOG_KEEP} bytes of {size} cut from the middle of this log]\n"
+    path.write_bytes(head + note.encode() + tail)
 
 
 def run_row(row, work, model_lib, timeout):
@@ -58,10 +72,13 @@ def run_row(row, work, model_lib, timeout):
                              "--match", pattern or ".",
                              "--timeout", str(timeout), "--build", str(tree / "build" / "test")],
                             cwd=tree, env=environment, capture_output=True, text=True)
+    for log in (tree / "build" / "test").glob("*.log"):
+        cap_log(log)
     caught = [l.split()[1] for l in result.stdout.splitlines() if l.startswith("FAIL ")]
     # A wall-clock time-out is no kill; the testbench's own cycle watchdog is one.
     caught = [name for name in caught
-              if "FAIL wall-clock time-out" not in (tree / "build" / "test" / f"{name}.log").read_text()]
+              if "FAIL wall-clock time-out" not in
+              (tree / "build" / "test" / f"{name}.log").read_text(errors="replace")]
     if result.returncode != 0 and caught:
         return row["id"], "killed", " ".join(caught)
     return row["id"], "survived", ""
