@@ -353,7 +353,10 @@ core_hard_z256, core_hard_z64      hard decodes bit-exact with the model (HD, la
 core_soft_z256, core_soft_z64      soft bins through the LLR table
 core_stop_z256, core_stop_z64      converged, MAX_ITER (0 acts as 1), stall with STALL_ITERS 0
                                    and 1
-core_corner_z256, core_corner_z64  LLR +-15 inputs, APP and q clamp at +-63 and never wrap
+core_corner_z256, core_corner_z64  LLR +-15 inputs, APP and q clamp at +-63 and never wrap. A
+                                   clean page and a cluster of 32 wrong bits at LLR 15 and
+                                   offset 0 bring a check's every message to its limit, and
+                                   the test fails if no layer did
 core_budget_z256                   256 codewords on one core within 1,229 cycles each
 core_reset_z256, core_reset_z64    reset in mid-decode
 core_reset_random_z256             reset from a random initial state
@@ -797,7 +800,10 @@ bin select was rewritten for the soft planes and the statistics maximum for the 
 line is gone fails the target until it leaves the table, and a survivor gets a new test or a
 waiver with its reason in ``dv/mutants/waivers.txt``, at most two in all. With 35 live rows, no
 new draw is needed. A test that only reaches the runner's wall-clock limit does not kill a row,
-because only the testbench's own cycle watchdog counts as a kill.
+because only the testbench's own cycle watchdog counts as a kill. The runner keeps the first and
+last 256 KiB of a longer test log and notes the cut, and the encoder testbench stops at 20
+errors or after 2,000 cycles in which no beat moves, so that a hung encoder whose assertions fail
+in every cycle does not fill the disk.
 
 Formal proofs
 -------------
