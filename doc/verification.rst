@@ -303,7 +303,7 @@ Unit          Tests
 ============= ===================================================================================
 regs          regs_defaults, regs_random_rw, regs_errors, regs_retire, regs_retry_table,
               regs_races, regs_reset, regs_all, regs_all_hard_only, regs_header,
-              regs_header_hard_only, regs_pipelined_writes
+              regs_header_hard_only, regs_pipelined_writes, regs_same_cycle
 job_tracker   job_tracker_random, job_tracker_random_2, job_tracker_full, job_tracker_enable,
               job_tracker_reset
 seq           seq_decisions, seq_timeout_late_packet, seq_count_enable, seq_timeout_zero,
@@ -314,7 +314,8 @@ seq           seq_decisions, seq_timeout_late_packet, seq_count_enable, seq_time
               seq_random_ladders, seq_reset_ladders, seq_decisions_hard_only,
               seq_random_ladders_no_soft, seq_reset_ladders_no_soft,
               seq_random_ladders_no_rebuild, seq_reset_ladders_no_rebuild,
-              seq_random_ladders_hard_only, seq_soft_claim, seq_stale_result
+              seq_random_ladders_hard_only, seq_soft_claim, seq_stale_result,
+              seq_fail_after_end, seq_retire_same_cycle, seq_member_ahead
 ingest        ingest_hard, ingest_malformed, ingest_reset, ingest_z64, ingest_back_to_back,
               ingest_soft, ingest_soft_back_to_back, ingest_soft_reset, ingest_soft_z64,
               ingest_soft_reset_z64, ingest_malformed_hard_only, ingest_soft_reset_random_init
@@ -326,13 +327,13 @@ dispatch      dispatch_random, dispatch_members, dispatch_collect, dispatch_rese
               dispatch_random_1_core, dispatch_reset_1_core
 release       release_mixed, release_latency, release_fairness, release_reset, release_small,
               release_rebuild, release_rebuild_small, release_rebuild_reset,
-              release_fairness_start
+              release_fairness_start, release_parity_only, release_parity_only_small
 rebuild       rebuild_directed, rebuild_directed_backpressure, rebuild_random,
               rebuild_random_small, rebuild_reset, rebuild_random_init, rebuild_unwritten,
               rebuild_unwritten_small
 stats         stats_intervals, stats_bins, stats_update_read, stats_control_race,
               stats_saturation, stats_reset, stats_all_random_init, stats_figures,
-              stats_control_close
+              stats_control_close, stats_sequence_carry
 encoder       encoder_random, encoder_random_crc_off, encoder_random_crc_on, encoder_patterns,
               encoder_rate, encoder_framing, encoder_reset, encoder_random_z64,
               encoder_patterns_z64, encoder_rate_z64, encoder_framing_z64, encoder_reset_z64
