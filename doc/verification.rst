@@ -465,22 +465,33 @@ Coverage
 
 ``make coverage`` runs every ``sim`` line of every test list (``dv/top``, ``dv/core`` and each
 unit under ``dv/unit``) in Verilator, with the line's seed and plusargs, and measures line and
-branch coverage of ``rtl/*.v`` and the cover points below. ``dv/coverage.py`` does the work:
+branch coverage of ``rtl/*.v`` and the cover points below. It runs in CI after ``make test``.
+``dv/coverage.py`` does the work:
 
 * It builds each pair of testbench top and file list once, at ``-O1``: the ten top-level builds
   (``pls_tb_z64_c1``, ``pls_tb_z64_c4``, ``pls_tb_z256_c1`` and ``pls_tb_z256_c4`` on the file
-  lists that the top-level list uses) and 28 unit and core builds. Builds go ahead of runs, and
-  the runs of a testbench start as soon as it is built. ``JOBS`` is the number of cores for both.
+  lists that the top-level list uses) and 28 unit and core builds. Verilator converts each build
+  to C++ on one core, and ``make`` then compiles it on several, so that conversions overlap with
+  compiles. ``JOBS`` is the number of cores for the builds and the runs together. Build steps go
+  ahead of runs, and the runs of a testbench start as soon as it is built, longest first where
+  an earlier run in the same build folder left its times.
+* Verilator's logic deduplication is turned off (``-fno-dedup``). It merged nothing in these
+  testbenches and took about 250 s of each top-level conversion. The C++ it writes is the same
+  with and without it.
 * The top-level test program runs each test in a fork of its own, so that Verilator makes one
-  coroutine of each test. With every test inlined into one coroutine the C++ compiler had not
-  finished at ``-O1`` after 20 minutes.
+  coroutine of each test. Most of a top-level build's C++ is these coroutines, so each build
+  compiles only the tests that its own lines run. It is given a copy of ``pls_tb_tests.svh``
+  whose dispatch leaves out the one-line items of the other tests, found first on the include
+  path. Every line of the lists still runs, and a name that the copy lacks ends in the
+  dispatch's default and fails.
 * Only the design is instrumented. The testbenches, the bound checkers and the generated code
   table carry no line coverage, and the checkers and the port checker carry the cover points.
 * The testbenches are built with ``--x-initial unique --x-assign unique``. A line with
   ``random=MODULE`` runs with ``+verilator+rand+reset+2`` and its seed, so it starts from a
   random state drawn from the seed, and every other run starts from zero. Verilator draws the
   random start for every variable of the model, the testbench's own included, and not for the
-  named module alone.
+  named module alone, so the same seed gives another start state than in the simulator of
+  ``make test``.
 * It merges the data of the passing runs with ``verilator_coverage``, leaves out the lines of
   ``dv/coverage_exclusions.txt``, and writes ``build/coverage/coverage.txt`` (per file and in
   total, and the ten weakest files), ``build/coverage/missed.txt`` (every line and branch not
@@ -505,76 +516,45 @@ around it.
 Results
 ~~~~~~~
 
-The last complete run of the target was on an earlier revision, in two parts at the same time
-on a machine that other jobs loaded to a load average of about 35 on its 8 cores: the unit and
-core testbenches with the top-level builds at Z = 64 and one core (``--jobs 6``), and the six
-top-level builds at Z = 256 or four cores (``--jobs 8``), merged with
-``python3 dv/coverage.py --report-only``. All 38 builds built. The parts took 2,784 s and
-1,589 s of wall time. A top-level build took 234 to 488 s with four threads and a unit build 19
-to 219 s with two, and the 218 runs took 6,526 s together, the longest being
-top_retry_walk_hard_only (501 s), top_throughput (389 s) and top_soft_ladder_no_rebuild (370 s).
-Of the 218 runs, 200 passed, top_duplicate_wrap failed as its known issue, and 17 failed. Their
-causes have since been found and fixed:
+The whole target ran on this revision with ``make coverage JOBS=8`` on the 8-core machine, which
+other jobs loaded lightly at the start, and passed in 1,318 s. All 38 builds built, the last of
+them 781 s after the start, and a top-level build took 93 to 539 s with its waits for cores.
+Conversion took 609 s and the C++ compiles 1,950 s of build time in all. The 242 runs took
+3,724 s together, the longest being top_retry_walk_hard_only (266 s). 241 passed and
+top_duplicate_wrap failed as its known issue. ``.ci/run`` runs the same target.
 
-* The eight codeword buffer tests, the six rebuild unit tests, seq_reset_ladders_no_soft and
-  release_rebuild failed in Verilator only, because of how their testbenches drove the design.
-  Bits of one port were set in a loop (Verilator keeps one pending bit of such an assignment), a
-  valid or enable was cleared and set again in one time step from a waiting process (Verilator
-  applies those nonblocking assignments in source order), and a ``wait`` on a function call was
-  never woken. The testbenches now drive each port once per cycle, drop a valid only at its
-  handshake edge and poll instead of waiting on a function. The RTL was not at fault.
-* top_write_random_z256 found an RTL fault. The encoder took CRC_INSERT in the cycle of a
-  codeword's first beat, so a CONTROL write handshaken in the cycle before did not reach that
-  codeword, against the sampling rule of the interface note (row T1 of the design review).
-  top_write_crc_phase walks CONTROL writes across the first beat and fails on the old RTL in both
-  simulators.
-
-The figures below are from the 200 passing runs of that revision. Every file not listed reached
-100% of lines and branches, and ``pls_ldpc_top.v`` has no line or branch to count.
-
-================= ================= =================
-File              Lines             Branches
-================= ================= =================
-pls_rebuild.v     72/74 (97.3%)     87/93 (93.5%)
-pls_stats.v       112/113 (99.1%)   128/130 (98.5%)
-pls_seq_decide.v  200/202 (99.0%)   219/222 (98.6%)
-pls_core.v        172/174 (98.9%)   191/193 (99.0%)
-pls_rebuild_acc.v 42/42 (100%)      54/55 (98.2%)
-pls_seq_rid.v     104/104 (100%)    125/126 (99.2%)
-Total             2416/2423 (99.7%) 2893/2908 (99.5%)
-================= ================= =================
-
-The whole target has not been run on the current revision. A run was started and stopped
-before it finished, because it would not have ended within the time available. Its first three
-top-level builds had failed to link, because the testbench's function that returns the header's
-ID value lacked C linkage under Verilator's C++ compiler, which is now fixed. Whether the target
-passes on the current revision is therefore not known. A run of the two rebuild testbenches
-alone passed rebuild_unwritten and rebuild_unwritten_small. The target is not in CI, because its
-top-level builds at Z = 256 took about 28 minutes each on the loaded machine, and with the tests,
-proofs and mutants the CI run would then pass its time limit.
+Every file of ``rtl/`` reached all of its lines and branches: 2,525 of 2,525 lines and 3,025 of
+3,025 branches after the exclusions, which left out 73 measured lines. ``pls_ldpc_top.v`` has
+no line or branch to count. All 84 cover points were hit. The fewest hits went to
+c_forward_from_last_write, c_table_read_left_out and c_thirty_three_reads (one each) and to
+c_reset_cores_and_members, c_timeout_mid_soft_packet, c_max_iter_zero and
+c_retire_meets_command (two each). The hit count of every point is in
+``build/coverage/covers.txt``.
 
 Lines not reached
 ~~~~~~~~~~~~~~~~~
 
-These needed a test in that run:
+The last run before this revision missed a few lines and branches. Each now has a test or was
+removed as dead:
 
-* ``pls_rebuild.v`` lines 184, 200 and 210, the else branches of the member start, the final
-  release and the end push waiting for their handshakes, and lines 245 and 246, a rebuilt
-  codeword that fails its release check. The rebuild unit tests drive these with back-pressure
-  and a failing check, but they failed in Verilator in that run, so their data was not counted.
-* ``pls_rebuild_acc.v`` line 148, the accumulator reading a column that no member wrote (the
-  cover point c_read_unwritten_column). rebuild_unwritten and rebuild_unwritten_small now reach
-  it, and a run of the rebuild testbenches alone hit the cover point 473 and 495 times.
-* ``pls_seq_decide.v`` line 290, a timer event for a failed packet of a read that has already
-  ended.
-* ``pls_seq_rid.v`` line 281, ID_RETIRE of a tag in the cycle of a lookup that hits its entry.
-* ``pls_stats.v`` lines 260 and 261, the carry of the snapshot sequence number from its low to
-  its high half, which needs 2^16 intervals.
+* Given a test: the rebuild unit's waits for the member start, the final release and the done
+  queue (rebuild_directed now holds each handshake), and a rebuilt codeword that fails its
+  check (rebuild_directed), the accumulator reading a column that no member wrote
+  (rebuild_unwritten, rebuild_unwritten_small), a failure event that finds its read already
+  ended (seq_fail_after_end), ID_RETIRE in the cycle of a command for its tag
+  (seq_retire_same_cycle), and the carry of STATS_SEQUENCE into its high half
+  (stats_sequence_carry, 65,536 intervals of one codeword).
+* Removed as dead: the default items of the state case statements of the core, the rebuild unit
+  and ingest, which only a random start state reached. The idle item now also takes the spare
+  encodings and goes to idle, as the default item did. The default item of the sequencer
+  decision's event case is gone too, because the eight event kinds fill its selector and the
+  item only set a value that is assigned ahead of the case.
 
-These are dead in simulation, because they are the default items of case statements whose
-selector takes only the listed values after reset: ``pls_core.v`` lines 119 and 120 (the state
-register), ``pls_rebuild.v`` line 214 (the state) and ``pls_seq_decide.v`` lines 306 and 307 (the
-event kind). They are reported as missed, not excluded.
+The rewritten case statements were compared with the old ones by Yosys's equivalence check. The
+rebuild unit was proved equal, and ingest at Z = 64 with and without ``PLS_NO_SOFT`` with its
+RAMs as black boxes. For the core at Z = 64, 25,722 of 25,817 signals were proved equal, the
+state register among them, and 95 registers that load from the code table's lookups were left
+undecided. The sequencer's case was not given a proof.
 
 Cover points
 ------------
@@ -1109,18 +1089,21 @@ specification leaves to the channel sequencer (row KI1 of the design review).
 Not covered yet
 ---------------
 
-* ``make coverage`` does not pass. Sixteen unit tests fail when built in Verilator, although
-  they pass in the simulator, and the cause has not been found. The top-level testbench was not
-  part of the measured run, so ``pls_ldpc_top.v`` and ``pls_rebuild.v`` have no figure, and the
-  target is not in CI.
+* Verilator folds the instances of a cover point together, so the hits of a point bound in
+  several builds are summed. c_all_cores_busy also counts the one-core builds, in which a single
+  busy core meets it. The three- and four-core dispatch tests show the real case.
+* A ``random=`` line draws a random start for the whole model in Verilator, and for the named
+  module only in the simulator of ``make test``, so the two runs of a line start from different
+  states.
 * The formal proofs run at small sizes only, and the release proof abstracts the check
   engine, as the Formal proofs section says.
 * Completion at READ_TIMEOUT = 0 after 2^32 - 1 simulated cycles is not checked.
 * A rebuilt codeword whose final release check fails cannot be built from a stripe whose members
   pass their own checks (row R3-8 of the design review). The failing final check is exercised
-  in the sequencer's and the release checker's unit tests only.
+  in the unit tests of the sequencer, the release checker and the rebuild unit only.
 * Statistics counts and bins never reach 0xFFFFFFFF in simulation. The sum saturates in the
-  statistics unit test, and the STATS_SEQUENCE wrap is checked in the C reference only.
+  statistics unit test. The carry of STATS_SEQUENCE into its high half is checked in the
+  statistics unit test, and its wrap in the C reference only.
 * The builds without the soft path, without rebuild and with neither run the register tests,
   the sequencer's ladder tests and the ``*_no_soft``, ``*_no_rebuild`` and ``*_hard_only``
   lines of the top-level list. The other tests run the default build.
