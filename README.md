@@ -87,9 +87,7 @@ of the plan is `doc/design_review.rst`. The test plan is `doc/verification.rst`.
 | `make pnr` | the reduced build (Z = 64, one core, every feature) through synthesis, layout under the stock OpenROAD flow, the sign-off check, equivalence and the gate-level test (`make pnr-synth`, `pnr-layout`, `pnr-check`, `pnr-eq`, `gate` run the steps alone) |
 
 CI runs `.ci/run`, which installs what it needs and calls `make lint`, `make elab`, `make test`,
-`make formal` and `make mutants`, and took 19 minutes on a clean clone with eight cores (237
-tests and 1 known issue, 17 proofs, 35 mutant rows). `make coverage` is not in CI yet, because
-its run is longer than CI allows (see known issues). The builds are selected with `PLS_NO_SOFT` and
+`make coverage`, `make formal` and `make mutants`, and prints the wall time of each step. The builds are selected with `PLS_NO_SOFT` and
 `PLS_NO_REBUILD` (file lists `rtl/pls_ldpc_{full,no_soft,no_rebuild,hard_only}.f`). The layout
 settings and constraints are in `syn/`. The simulator, synthesis, the router, the equivalence
 checker and the open tools that the flow calls, with their versions and the step each one runs,
@@ -117,12 +115,12 @@ engine and the encoder, and were not run again.
 | RTL against the bit-exact model, soft reads | every bit on 64 codewords | every bit on 64 codewords at raw BER 8e-3 of the centre sense (Z = 256) | `make test` (top_soft_decode_z256) |
 | write-path encoder rate, both streams always ready | 146 output beats in 146 cycles, input 130 of 146 (specification) | 146 of 146 and 130 of 146 | `make test` (encoder_rate, top_write_full_rate) |
 | tests in the simulator, four builds | every test passes | 237 passed, 1 known issue | `make test` |
-| line and branch coverage of `rtl/`, every test in Verilator | at least 90% each | 99.7% of lines and 99.5% of branches, from the 200 passing runs of 218 on an earlier revision; the whole target was not run again on this one | `make coverage` |
-| cover points of the test plan | every one hit | 44 of 47 hit on that revision; the other three have a new test, a definition that the specification allows, or were hit in a run of their testbench alone, but no whole run has read them since | `make coverage` |
+| line and branch coverage of `rtl/`, every test in Verilator | at least 90% each | 100% of lines (2,525) and of branches (3,025), 241 passed and 1 known issue, 1,318 s at `JOBS=8` | `make coverage` |
+| cover points of the test plan | every one hit | 84 of 84 hit | `make coverage` |
 | formal proofs at small sizes | every proof decided | 17 of 17 proved unbounded, 117 s for the whole set | `make formal` |
 | one-line RTL faults | at least 30, at most two waived | 34 of 35 rows caught, 1 waived (M05) | `make mutants` |
 | Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.27 M states in 255 s and 3.30 M states in 191 s | `make model` |
-| full-size synthesis, ASAP7 slow corner, layout estimate | 450 MHz (2,220 ps), slack at least 110 ps | missed by 8 ps on this revision (latest path: the statistics figures' high add), 1.76 M cells, 971 RAM macros, 257 s; +51 ps and 0 ps on two earlier revisions after the register copies | `make synth` |
+| full-size synthesis, ASAP7 slow corner, layout estimate | 450 MHz (2,220 ps), slack at least 110 ps | missed by 48 ps on this revision (latest path: the statistics figures' high add), 1.76 M cells, 971 RAM macros, 190 s; -8 ps on the previous revision with the same latest path, +51 ps and 0 ps on two before it | `make synth` |
 | reduced build (Z = 64, one core) synthesized | 450 MHz | met by the layout estimate with 28 ps, 224,631 cells, 89 RAM macros, 95,541 um² | `make pnr-synth` |
 | reduced build laid out and routed | every net routed, no router DRC violation, no negative slack at WC and BC | not met: 3,084 router DRC violations left (best pass 1,115) and unrouted nets at the RAM macros' pins, so no sign-off timing | `make pnr-layout`, `make pnr-check` |
 | reduced build after global route, placement wire estimates | no negative slack | WC setup -42.7 ps (reset to a register-file write register), WC hold +44.6 ps, BC setup +481.1 ps, BC hold +17.5 ps | `make pnr-layout` |
@@ -135,23 +133,24 @@ points, `make fer` also runs harder points: hard reads at raw BER 8e-3 give a ra
 
 Worst path of each unit in full-size synthesis, with ideal wires and before any buffering,
 from `make synth`: before the copies of the high fan-out control registers (an earlier revision)
-and on this revision. Synthesis trades spare time for area, so these figures move by some tens
-of picoseconds from run to run.
+and on this revision. Synthesis trades spare time for area, so these figures move from run to
+run. Between the previous revision and this one they moved by up to 300 ps, also in units
+whose RTL did not change (dispatch went from +28 ps to -198 ps).
 
 | unit | before | this revision | path on this revision |
 |---|---|---|---|
 | decoder core | -4,777 ps | -2,101 ps | issue's first-iteration flag to the 28 APP tile read enables |
-| codeword buffer | -2,924 ps | -720 ps | to the soft-plane tile read address |
-| sequencer | -471 ps | -657 ps | to the read timer's limit register |
-| job tracker | -214 ps | -564 ps | to the completion queue's read register |
-| registers | -572 ps | -528 ps | to the retry table's read flag |
-| statistics | -362 ps | -312 ps | to the running sum |
-| rebuild unit | -464 ps | -254 ps | to the done queue |
-| encoder | +126 ps | +11 ps | to the fold lookup |
-| dispatch | -76 ps | +28 ps | to the queue's slot entries |
-| accumulator | +36 ps | +59 ps | to the tile row register |
-| ingest | +171 ps | +63 ps | to the slot register |
-| release checker | +248 ps | +248 ps | to the syndrome accumulator |
+| sequencer | -471 ps | -745 ps | read-ID table's header queue to its entries |
+| codeword buffer | -2,924 ps | -643 ps | soft assembler's column to the soft-plane tile read address |
+| rebuild unit | -464 ps | -533 ps | sequencer's rebuild request queue to the done queue |
+| statistics | -362 ps | -305 ps | to the running sum |
+| job tracker | -214 ps | -288 ps | tag input to the descriptor store's read register |
+| registers | -572 ps | -232 ps | read address to the read data register |
+| dispatch | -76 ps | -198 ps | queue count to the queue's class entries |
+| ingest | +171 ps | -99 ps | read-ID table's header queue to the slot register |
+| accumulator | +36 ps | +67 ps | release checker's column to the tile row register |
+| encoder | +126 ps | +82 ps | CRC column to the fold lookup |
+| release checker | +248 ps | +219 ps | decoded column to the decoded queue |
 
 ## Release 1.0
 
@@ -164,12 +163,12 @@ says otherwise:
 | `make lint` | clean on the four builds |
 | `make elab` | no latch, loop, undriven or multiply driven net on the four builds |
 | `make test` | 237 passed, 1 known issue (top_duplicate_wrap, outside the contract) |
-| `make coverage` | failed on the earlier revision (17 tests whose causes are now fixed, and 3 cover points); not run whole on this revision, not in CI |
+| `make coverage` | passes: every line and branch of `rtl/`, 84 of 84 cover points, 241 passed and 1 known issue |
 | `make formal` | 17 of 17 proofs pass |
 | `make mutants` | 34 of 35 rows caught, M05 waived |
 | `make model` | both Murphi models without error |
 | `make fer` | both required points met |
-| `make synth` | 450 MHz missed by 8 ps by the layout estimate, short of the 110 ps aim |
+| `make synth` | 450 MHz missed by 48 ps by the layout estimate, short of the 110 ps aim |
 | `make pnr` | on an earlier revision: fails at the router (DRC violations at the RAM macros' pins); synthesis, equivalence after global route and the gate-level test pass |
 
 The sign-off of the requirements also asks for a routed layout with every net routed, no router
@@ -204,13 +203,14 @@ failing.
 - With one core, the release checker reads past the end of the cores' hard-decision bus
   (`pls_release_check.v` and `pls_release_out.v` index it by core), which gives X in the RTL of
   that build. The value is never used, and equivalence was run with X in the RTL as don't care.
-- Full-size synthesis misses 450 MHz by 8 ps in the synthesis layout estimate on this revision,
-  short of the aim of 110 ps. The latest path is the high add of the statistics unit's figure
-  pipeline, added in this release. After two rounds of register copies and an earlier
-  check-state read, two earlier revisions reached +51 ps and 0 ps. Synthesis gives spare time
-  back as area, so the estimate is not a measure of the RTL's margin. The core's worst unit path
-  (one issue flag to 28 APP tile read enables), the soft-plane read address and the sequencer's
-  timer are the next steps.
+- Full-size synthesis misses 450 MHz by 48 ps in the synthesis layout estimate on this
+  revision, short of the aim of 110 ps. The latest path is the high add of the statistics unit's
+  figure pipeline, as on the previous revision (-8 ps), whose statistics RTL is the same. After
+  two rounds of register copies and an earlier check-state read, two earlier revisions reached
+  +51 ps and 0 ps. Synthesis gives spare time back as area, so the estimate is not a measure of
+  the RTL's margin. Splitting the statistics high add over one more stage, the core's worst unit
+  path (one issue flag to 28 APP tile read enables), the soft-plane read address and the
+  read-ID table's header queue are the next steps.
 - At soft reads of raw BER 1.9e-2, beyond the required point, the fixed-point decoder fails 5.67
   times as often as floating point. Hard reads share the LLR table entries 0 and 7 and the offset
   with soft reads, and two tuning rounds found no setting that serves both.
@@ -234,13 +234,6 @@ failing.
 - A finished rebuild's report can wait while refused rebuild requests keep taking the full done
   queue. The number of tags bounds this, because each refusal needs a job that walked its whole
   ladder, but no proof or test shows it.
-- `make coverage` is not in CI. It builds every testbench again in Verilator, and each Z = 256
-  top-level build took about 28 minutes on a loaded machine, so with the tests, proofs and
-  mutants the CI run would pass its time limit. The last complete run, on an earlier revision,
-  measured 99.7% of lines and 99.5% of branches and failed on 17 tests and 3 cover points. The
-  sixteen Verilator-only failures were testbench drive races, now fixed, and the seventeenth
-  found the encoder's CRC_INSERT sampling fault, also fixed (design review row T1). A run on
-  this revision was stopped unfinished, so whether the target passes now is not known.
 - One mutant (M05, the job tracker's bypass reset value) survives and is waived in
   `dv/mutants/waivers.txt`. Rows M28, M30 and M34 left the mutant table because their lines
   were rewritten.
