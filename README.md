@@ -87,7 +87,10 @@ of the plan is `doc/design_review.rst`. The test plan is `doc/verification.rst`.
 | `make pnr` | the reduced build (Z = 64, one core, every feature) through synthesis, layout under the stock OpenROAD flow, the sign-off check, equivalence and the gate-level test (`make pnr-synth`, `pnr-layout`, `pnr-check`, `pnr-eq`, `gate` run the steps alone) |
 
 CI runs `.ci/run`, which installs what it needs and calls `make lint`, `make elab`, `make test`,
-`make coverage`, `make formal` and `make mutants`, and prints the wall time of each step. The builds are selected with `PLS_NO_SOFT` and
+`make coverage`, `make formal` and `make mutants`, and prints the wall time of each step. On a
+clean clone with eight cores it took 2,491 s, about 42 minutes: lint 118 s, elab 15 s, test
+506 s (244 passed, 1 known issue), coverage 1,305 s (241 passed, 1 known issue), formal 102 s (17
+proofs) and mutants 440 s (35 rows). The builds are selected with `PLS_NO_SOFT` and
 `PLS_NO_REBUILD` (file lists `rtl/pls_ldpc_{full,no_soft,no_rebuild,hard_only}.f`). The layout
 settings and constraints are in `syn/`. The simulator, synthesis, the router, the equivalence
 checker and the open tools that the flow calls, with their versions and the step each one runs,
@@ -114,7 +117,7 @@ engine and the encoder, and were not run again.
 | RTL against the bit-exact model, hard reads | every bit on 64 codewords | every bit on 64 codewords at raw BER 1e-3 and at 4e-3 (Z = 256) | `make test` (top_decode_ber1e3, top_decode_ber4e3) |
 | RTL against the bit-exact model, soft reads | every bit on 64 codewords | every bit on 64 codewords at raw BER 8e-3 of the centre sense (Z = 256) | `make test` (top_soft_decode_z256) |
 | write-path encoder rate, both streams always ready | 146 output beats in 146 cycles, input 130 of 146 (specification) | 146 of 146 and 130 of 146 | `make test` (encoder_rate, top_write_full_rate) |
-| tests in the simulator, four builds | every test passes | 237 passed, 1 known issue | `make test` |
+| tests in the simulator, four builds | every test passes | 244 passed, 1 known issue | `make test` |
 | line and branch coverage of `rtl/`, every test in Verilator | at least 90% each | 100% of lines (2,525) and of branches (3,025), 241 passed and 1 known issue, 1,318 s at `JOBS=8` | `make coverage` |
 | cover points of the test plan | every one hit | 84 of 84 hit | `make coverage` |
 | formal proofs at small sizes | every proof decided | 17 of 17 proved unbounded, 117 s for the whole set | `make formal` |
@@ -162,7 +165,7 @@ says otherwise:
 |---|---|
 | `make lint` | clean on the four builds |
 | `make elab` | no latch, loop, undriven or multiply driven net on the four builds |
-| `make test` | 237 passed, 1 known issue (top_duplicate_wrap, outside the contract) |
+| `make test` | 244 passed, 1 known issue (top_duplicate_wrap, outside the contract) |
 | `make coverage` | passes: every line and branch of `rtl/`, 84 of 84 cover points, 241 passed and 1 known issue |
 | `make formal` | 17 of 17 proofs pass |
 | `make mutants` | 34 of 35 rows caught, M05 waived |
@@ -234,6 +237,11 @@ failing.
 - A finished rebuild's report can wait while refused rebuild requests keep taking the full done
   queue. The number of tags bounds this, because each refusal needs a job that walked its whole
   ladder, but no proof or test shows it.
+- CI aims at half an hour on a clean clone and took 42 minutes (2,491 s), within its two-hour
+  limit. Coverage is half of it: 38 Verilator builds and 242 runs, close to the 8 cores' work
+  for them. Verilator's logic deduplication, which merged nothing, and compiling every test
+  into every top-level build had made it far longer. Building Verilator's runtime library once
+  for all builds (about 950 CPU-s of the run) is the next step.
 - One mutant (M05, the job tracker's bypass reset value) survives and is waived in
   `dv/mutants/waivers.txt`. Rows M28, M30 and M34 left the mutant table because their lines
   were rewritten.
