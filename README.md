@@ -98,13 +98,13 @@ are listed in `tools/README.rst`.
 
 ## Measured results
 
-Every figure below was measured by the make target named with it, on this revision unless its
-row says otherwise. Targets are the requirements' figures, or the architecture's budgets where
-the requirements give none. The layout rows (`make pnr` and its steps) were measured on an
-earlier revision, before this release's changes to the core, the statistics unit, the output
-engine and the encoder, and were not run again. The `make model` and `make fer` rows were also measured on an
-earlier revision and not run again. Neither reads the RTL: the Murphi models are written from
-the specification, and `make fer` runs the C model's decoder, which has not changed since.
+Every figure below was measured by the make target named with it, on this revision unless its row
+says otherwise. Targets are the requirements' figures, or the architecture's budgets where the
+requirements give none. The layout rows (`make pnr` and its steps) were measured on an earlier
+revision, before this release's changes to the core, the statistics unit, the output engine and the
+encoder, and were not run again. The `make model` and `make fer` rows were also measured on an
+earlier revision and not run again. Neither reads the RTL: the Murphi models are written from the
+specification, and `make fer` runs the C model's decoder, which has not changed since.
 
 | figure | target | measured | measured by |
 |---|---|---|---|
