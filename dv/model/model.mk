@@ -9,10 +9,10 @@ MODEL_CC ?= gcc
 MODEL_CFLAGS ?= -O2 -Wall -Wextra -std=gnu99
 MODEL_LIBS := -lm -lpthread
 
-MODEL_CORE := $(addprefix $(MODEL_DIR)/,pls_code.c pls_decoder.c pls_channel.c pls_model.c pls_nand.c pls_policy.c pls_stats.c)
+MODEL_CORE := $(addprefix $(MODEL_DIR)/,pls_code.c pls_decoder.c pls_bf.c pls_channel.c pls_model.c pls_nand.c pls_policy.c pls_stats.c)
 MODEL_HEADERS := $(addprefix $(MODEL_DIR)/,pls_model.h pls_model_internal.h pls_code_table.h pls_stats.h)
 
-.PHONY: model-lib model-test stats-test fer code-table code-table-check
+.PHONY: model-lib model-test bf-test stats-test fer code-table code-table-check
 
 model-lib: $(MODEL_BUILD)/libpls_model.so
 
@@ -25,6 +25,10 @@ $(MODEL_BUILD)/libpls_model.so: $(MODEL_CORE) $(MODEL_DIR)/pls_model_dpi.c $(MOD
 $(MODEL_BUILD)/pls_model_test: $(MODEL_CORE) $(MODEL_DIR)/pls_model_test.c $(MODEL_HEADERS)
 	@mkdir -p $(MODEL_BUILD)
 	$(MODEL_CC) $(MODEL_CFLAGS) -I$(MODEL_DIR) -o $@ $(MODEL_CORE) $(MODEL_DIR)/pls_model_test.c $(MODEL_LIBS)
+
+$(MODEL_BUILD)/pls_bf_test: $(MODEL_CORE) $(MODEL_DIR)/pls_bf_test.c $(MODEL_HEADERS)
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CC) $(MODEL_CFLAGS) -I$(MODEL_DIR) -o $@ $(MODEL_CORE) $(MODEL_DIR)/pls_bf_test.c $(MODEL_LIBS)
 
 $(MODEL_BUILD)/pls_stats_test: $(MODEL_DIR)/pls_stats.c $(MODEL_DIR)/pls_stats_test.c $(MODEL_DIR)/pls_stats.h
 	@mkdir -p $(MODEL_BUILD)
@@ -40,6 +44,9 @@ $(MODEL_BUILD)/pls_code_gen: $(MODEL_DIR)/pls_code_gen.c
 
 model-test: $(MODEL_BUILD)/pls_model_test
 	$(MODEL_BUILD)/pls_model_test
+
+bf-test: $(MODEL_BUILD)/pls_bf_test
+	$(MODEL_BUILD)/pls_bf_test
 
 stats-test: $(MODEL_BUILD)/pls_stats_test
 	$(MODEL_BUILD)/pls_stats_test

@@ -74,6 +74,12 @@ int pls_code_setup(pls_code *code, int z)
         for (w = 0; w < code->words; w++)
             code->rebuild_init[c][w] = rebuild[c * code->words + w];
     }
+
+    /* BF group g holds addresses 2g and 2g + 1 of both banks */
+    for (c = 0; c < PLS_COLS; c++) {
+        int group = pls_tab_col_addr[c] >> 1;
+        code->bf_group[group][code->bf_group_cols[group]++] = c;
+    }
     for (n = 0; n < PLS_SCHED_LEN; n++) {
         int pair_in_layer;
         layer = pls_tab_sched_layer[n];

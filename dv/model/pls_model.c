@@ -38,6 +38,7 @@ static int model_ready;
 
 void pls_nand_clear(void);
 void pls_policy_clear(void);
+void pls_request_clear(void);
 
 static pls_word *word_of(int h)
 {
@@ -56,6 +57,11 @@ static pls_binset *bins_of(int b)
 pls_word *pls_model_word(int h)
 {
     return word_of(h);
+}
+
+pls_binset *pls_model_bins(int b)
+{
+    return bins_of(b);
 }
 
 pls_rng *pls_model_rng(void)
@@ -77,6 +83,7 @@ int pls_model_init(int z, int seed)
     model_ready = 1;
     pls_nand_clear();
     pls_policy_clear();
+    pls_request_clear();
     return 0;
 }
 

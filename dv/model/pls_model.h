@@ -60,6 +60,25 @@ extern "C" {
 #define PLS_CFG_REBUILD_EN 9
 #define PLS_CFG_FIELDS 10
 
+/* BIT-FLIPPING FIELDS */
+#define PLS_BF_CFG_ENABLE 0
+#define PLS_BF_CFG_WEIGHT_LIMIT 1
+#define PLS_BF_CFG_MAX_ITER 2
+#define PLS_BF_CFG_THRESHOLD_W4 3 /* 3 bits per iteration, iteration 1 in bits 2:0 */
+#define PLS_BF_CFG_THRESHOLD_W3 4
+#define PLS_BF_CFG_THRESHOLD_W2 5
+#define PLS_BF_CFG_FIELDS 6
+
+/* ENGINE THAT ENDED A DECODE */
+#define PLS_ENGINE_NONE 0
+#define PLS_ENGINE_BF 1
+#define PLS_ENGINE_CORE 2
+
+/* WHY A BF DECODE FELL BACK TO A CORE */
+#define PLS_FALLBACK_NONE 0
+#define PLS_FALLBACK_NOT_CONVERGED 1
+#define PLS_FALLBACK_CHECK_FAIL 2
+
 /* SETUP
  * Every function takes plain C types, so the testbench imports it directly
  * over DPI-C. A packed vector is an array of 32-bit words with word 0 holding
@@ -121,6 +140,25 @@ int pls_decode_float(int b, int out_h, double llr0, double llr1, double llr2, do
                      double llr5, double llr6, double llr7, int max_iter, int stall_iters, double offset,
                      int *layers, int *stop_reason, int *flipped);
 
+/* BIT-FLIPPING ENGINE AND DECODE REQUESTS
+ * pls_bf_decode runs one engine decode of the hard word h and keeps its commits for
+ * pls_bf_trace_get (iteration, column, commit cycle and the column's flip vector). A request
+ * samples every decode setting from the mirror, LLR table table_index included, and
+ * pls_request_decode runs it through eligibility, BF, the release check and the fallback. */
+int pls_bf_default(int field);
+int pls_bf_cfg_set(int field, int value);
+int pls_bf_cfg_get(int field);
+int pls_bf_decode(int h, int out_h, int max_iter, int threshold_w4, int threshold_w3, int threshold_w2, int *iterations,
+                  int *converged, int *cycles);
+int pls_bf_trace_count(void);
+int pls_bf_trace_get(int index, int *iteration, int *col, int *cycle, uint32_t *bits);
+int pls_request_sample(int table_index);    /* -1 when every request handle is taken */
+int pls_request_get(int r, int field);      /* PLS_CFG_MAX_ITER, STALL_ITERS or OFFSET as sampled */
+int pls_request_get_bf(int r, int field);
+void pls_request_free(int r);
+int pls_request_decode(int r, int b, int out_h, int kind, int member, int ingest_weight, int *engine, int *fallback,
+                       int *bf_iterations, int *bf_cycles, int *layers, int *stop_reason, int *outcome, int *corrected);
+
 /* TLC CHANNEL */
 void pls_nand_reset(void);
 int pls_nand_program(int die, int block, int page, int cw_index, int h);
@@ -145,6 +183,7 @@ int pls_policy_run(int tag, int die, int block, int page, int cw_index, int bloc
                    int *final_step, int *reads, int *corrected);
 int pls_policy_read_count(void);
 int pls_policy_get_read(int index, int *die, int *entry, int *kind, int *syndrome_weight, int *outcome);
+int pls_policy_get_read_engine(int index, int *engine, int *fallback, int *bf_iterations);
 
 #ifdef __cplusplus
 }

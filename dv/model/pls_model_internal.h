@@ -9,6 +9,8 @@
 #define PLS_WORDS_MAX (PLS_ZMAX / 64)
 #define PLS_EDGES_MAX 600
 #define PLS_LAYER_EDGES_MAX 40
+#define PLS_BF_GROUPS 37
+#define PLS_BF_GROUP_COLS 4
 
 /* RANDOM NUMBERS */
 typedef struct {
@@ -41,6 +43,8 @@ typedef struct {
     int layer_edges[PLS_MODEL_ROWS];
     pls_edge layer_edge[PLS_MODEL_ROWS][PLS_LAYER_EDGES_MAX];
     uint64_t rebuild_init[PLS_MODEL_COLS][PLS_WORDS_MAX];
+    int bf_group_cols[PLS_BF_GROUPS]; /* BF iteration groups, columns in ascending order */
+    int bf_group[PLS_BF_GROUPS][PLS_BF_GROUP_COLS];
 } pls_code;
 
 extern pls_code pls_code_active;
@@ -106,8 +110,59 @@ void pls_decode_fixed(const pls_code *code, const pls_binset *b, const pls_decod
 void pls_decode_real(const pls_code *code, const pls_binset *b, const double llr[8], int max_iter, int stall_iters,
                      double offset, pls_word *hd, pls_decoder_result *result);
 
+/* BIT-FLIPPING ENGINE */
+#define PLS_BF_LOAD_CYCLES 73
+#define PLS_BF_DEPTH 5 /* syndrome read to commit */
+#define PLS_BF_ITER_START (PLS_BF_LOAD_CYCLES + PLS_BF_DEPTH - 1)
+#define PLS_BF_TRACE_MAX 8192
+
+typedef struct {
+    int iterations;
+    int converged;
+    int cycles;
+    int flips; /* committed flips, a bit flipped twice counts twice */
+} pls_bf_result;
+
+typedef struct {
+    int iteration;
+    int col;
+    int cycle; /* commit cycle, cycle 0 being the first load read */
+    uint64_t flips[PLS_WORDS_MAX];
+} pls_bf_event;
+
+typedef struct {
+    int count;
+    pls_bf_event event[PLS_BF_TRACE_MAX];
+} pls_bf_trace;
+
+int pls_bf_threshold(const int bf[PLS_BF_CFG_FIELDS], int weight, int iteration);
+int pls_bf_iteration_limit(const int bf[PLS_BF_CFG_FIELDS]);
+void pls_bf_run(const pls_code *code, const pls_word *hard, const int bf[PLS_BF_CFG_FIELDS], pls_word *decision,
+                pls_bf_result *result, pls_bf_trace *trace);
+
+/* DECODE REQUESTS, every setting sampled once at the request */
+typedef struct {
+    pls_decoder_config minsum;
+    int bf[PLS_BF_CFG_FIELDS];
+} pls_decode_settings;
+
+typedef struct {
+    int engine;
+    int fallback;
+    int outcome;
+    int corrected;
+    pls_bf_result bf;
+    pls_decoder_result minsum;
+} pls_request_result;
+
+void pls_settings_sample(pls_decode_settings *settings, int table_index);
+int pls_bf_eligible(const pls_decode_settings *settings, int kind, int member, int ingest_weight);
+void pls_request_run(const pls_code *code, const pls_binset *b, int kind, int member, int ingest_weight,
+                     const pls_decode_settings *settings, pls_word *out, pls_request_result *result);
+
 /* DEFAULTS */
 extern const int pls_default_llr_table[4][8];
 extern const int pls_default_config[PLS_CFG_FIELDS];
+extern const int pls_bf_default_config[PLS_BF_CFG_FIELDS];
 
 #endif

@@ -16,6 +16,7 @@ static uint32_t retry_offsets[BLOCK_CLASSES][PLS_MODEL_RETRY_ENTRIES][2];
 static int retry_class[BLOCK_CLASSES][PLS_MODEL_RETRY_ENTRIES];
 static int llr_table[LLR_TABLES][8];
 static int sticky[PLS_MODEL_DIES];
+static int bf_config[PLS_BF_CFG_FIELDS];
 
 /* READ LOG OF THE LAST JOB */
 typedef struct {
@@ -29,6 +30,9 @@ typedef struct {
 static read_record read_log[READS_MAX];
 static int read_count;
 static int read_flips[READS_MAX]; /* corrected bits of a used codeword, -1 for none */
+static int read_engine[READS_MAX];
+static int read_fallback[READS_MAX];
+static int read_bf_iterations[READS_MAX];
 
 void pls_cfg_reset(void)
 {
@@ -37,6 +41,7 @@ void pls_cfg_reset(void)
     memset(retry_class, 0, sizeof retry_class);
     memcpy(llr_table, pls_default_llr_table, sizeof llr_table);
     memset(sticky, 0, sizeof sticky);
+    memcpy(bf_config, pls_bf_default_config, sizeof bf_config);
 }
 
 void pls_policy_clear(void)
@@ -58,6 +63,38 @@ int pls_cfg_get(int field)
     if (field < 0 || field >= PLS_CFG_FIELDS)
         return -1;
     return config[field];
+}
+
+int pls_bf_cfg_set(int field, int value)
+{
+    if (field < 0 || field >= PLS_BF_CFG_FIELDS)
+        return -1;
+    bf_config[field] = value;
+    return 0;
+}
+
+int pls_bf_cfg_get(int field)
+{
+    if (field < 0 || field >= PLS_BF_CFG_FIELDS)
+        return -1;
+    return bf_config[field];
+}
+
+/* Every decode setting at the request, as the register fields hold them. */
+void pls_settings_sample(pls_decode_settings *settings, int table_index)
+{
+    int field;
+    memcpy(settings->minsum.llr, llr_table[table_index & 3], sizeof settings->minsum.llr);
+    settings->minsum.max_iter = config[PLS_CFG_MAX_ITER] & 63;
+    settings->minsum.stall_iters = config[PLS_CFG_STALL_ITERS] & 15;
+    settings->minsum.offset = config[PLS_CFG_OFFSET] & 3;
+    for (field = 0; field < PLS_BF_CFG_FIELDS; field++)
+        settings->bf[field] = bf_config[field];
+    settings->bf[PLS_BF_CFG_ENABLE] &= 1;
+    settings->bf[PLS_BF_CFG_WEIGHT_LIMIT] &= 0xFFFF;
+    settings->bf[PLS_BF_CFG_MAX_ITER] &= 31;
+    for (field = PLS_BF_CFG_THRESHOLD_W4; field <= PLS_BF_CFG_THRESHOLD_W2; field++)
+        settings->bf[field] &= 0xFFFFFF;
 }
 
 int pls_cfg_set_retry(int block_class, int entry, const uint32_t *offsets, int retry_class_value)
@@ -106,6 +143,16 @@ int pls_policy_read_count(void)
     return read_count;
 }
 
+int pls_policy_get_read_engine(int index, int *engine, int *fallback, int *bf_iterations)
+{
+    if (index < 0 || index >= read_count || index >= READS_MAX)
+        return -1;
+    *engine = read_engine[index];
+    *fallback = read_fallback[index];
+    *bf_iterations = read_bf_iterations[index];
+    return 0;
+}
+
 int pls_policy_get_read(int index, int *die, int *entry, int *kind, int *syndrome_weight, int *outcome)
 {
     if (index < 0 || index >= read_count)
@@ -125,6 +172,7 @@ typedef struct {
     int cw_index;
     int block_class;
     int scratch; /* handle for one sense plane */
+    int member;
 } job_location;
 
 typedef struct {
@@ -156,11 +204,11 @@ static int read_step(const job_location *where, int die, int entry, int kind, in
     const pls_code *code = &pls_code_active;
     pls_binset *bins = kind == PLS_READ_SOFT ? &soft_bins : &hard_bins;
     const uint32_t *offsets = retry_offsets[where->block_class][entry];
-    const int *table = llr_table[retry_class[where->block_class][entry]];
+    const int table = retry_class[where->block_class][entry];
     pls_word *sense_word = pls_model_word(where->scratch);
-    pls_decoder_config decoder;
-    pls_decoder_result decoded;
-    int weight, zeros, outcome, s;
+    pls_decode_settings settings;
+    pls_request_result decoded;
+    int weight, zeros, outcome, s, engine = PLS_ENGINE_NONE, fallback = PLS_FALLBACK_NONE, bf_iterations = 0;
 
     if (kind == PLS_READ_SOFT) {
         for (s = 0; s < PLS_MODEL_SENSES; s++) {
@@ -187,23 +235,21 @@ static int read_step(const job_location *where, int die, int entry, int kind, in
     } else if (kind == PLS_READ_HARD && weight > config[PLS_CFG_SYN_CEILING]) {
         outcome = PLS_OUTCOME_CEILING;
     } else {
-        memcpy(decoder.llr, table, sizeof decoder.llr);
-        decoder.max_iter = config[PLS_CFG_MAX_ITER] & 63;
-        decoder.stall_iters = config[PLS_CFG_STALL_ITERS] & 15;
-        decoder.offset = config[PLS_CFG_OFFSET] & 3;
-        pls_decode_fixed(code, bins, &decoder, &result->data, &decoded);
-        if (decoded.stop_reason != PLS_STOP_CONVERGED) {
-            outcome = PLS_OUTCOME_NOT_CONVERGED;
-        } else if (pls_word_syndrome(code, &result->data, NULL) != 0 || !pls_word_crc_pass(code, &result->data)) {
-            outcome = PLS_OUTCOME_RELEASE_FAIL;
-        } else {
-            outcome = PLS_OUTCOME_DECODED;
-            result->corrected = decoded.flipped;
-        }
+        pls_settings_sample(&settings, table);
+        pls_request_run(code, bins, kind, where->member, weight, &settings, &result->data, &decoded);
+        outcome = decoded.outcome;
+        result->corrected = decoded.corrected;
+        engine = decoded.engine;
+        fallback = decoded.fallback;
+        bf_iterations = decoded.bf.iterations;
     }
-    if (read_count < READS_MAX)
+    if (read_count < READS_MAX) {
         read_flips[read_count] =
             outcome == PLS_OUTCOME_DECODED ? result->corrected : outcome == PLS_OUTCOME_BYPASS ? 0 : -1;
+        read_engine[read_count] = engine;
+        read_fallback[read_count] = fallback;
+        read_bf_iterations[read_count] = bf_iterations;
+    }
     log_read(die, entry, kind, weight, outcome);
     return outcome;
 }
@@ -273,6 +319,7 @@ int pls_policy_run(int tag, int die, int block, int page, int cw_index, int bloc
     where.scratch = pls_cw_alloc();
     if (where.scratch < 0)
         return -1;
+    where.member = 0;
     read_count = 0;
 
     walk_die(&where, die, &job_result);
@@ -288,6 +335,7 @@ int pls_policy_run(int tag, int die, int block, int page, int cw_index, int bloc
             memset(&accumulator, 0, sizeof accumulator);
             if (!(members & 1))
                 memcpy(accumulator.col, code->rebuild_init, sizeof code->rebuild_init);
+            where.member = 1;
             for (member = 0; member < PLS_MODEL_DIES && !failed; member++) {
                 if (!((others >> member) & 1))
                     continue;
