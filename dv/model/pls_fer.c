@@ -254,9 +254,258 @@ static void derive_tables(void)
     }
 }
 
+/* BIT-FLIPPING TIER
+ * BF alone runs the engine on every codeword. The tier runs the decode request of the ladder,
+ * so eligibility, the release check and the fallback to min-sum are those of the model. */
+#define WEIGHT_BANDS 64
+#define WEIGHT_BAND 16
+
+static int bf_settings[PLS_BF_CFG_FIELDS];
+
+typedef struct {
+    int tier;
+    int bf_off;
+    int soft;
+    double raw_ber;
+    int count;
+    uint64_t seed;
+} bf_setup;
+
+typedef struct {
+    int success;       /* the sent codeword */
+    int wrong;         /* converged to another codeword */
+    long iterations;   /* over every decode, a failure counting its last iteration */
+    int max_iterations; /* of a successful decode */
+    long cycles;
+    int band_total[WEIGHT_BANDS];
+    int band_success[WEIGHT_BANDS];
+    int eligible;
+    int fallback_converge;
+    int fallback_check;
+    int core_decodes;
+    long core_layers;
+    int fail;          /* tier: not released, or released data that is not the sent codeword */
+} bf_point;
+
+typedef struct {
+    const bf_setup *setup;
+    bf_point result;
+    int first;
+    int step;
+} bf_job;
+
+static void *bf_worker(void *argument)
+{
+    bf_job *job = (bf_job *)argument;
+    const bf_setup *setup = job->setup;
+    const pls_code *code = &pls_code_active;
+    pls_binset *bins = (pls_binset *)malloc(sizeof *bins);
+    pls_word *data = (pls_word *)malloc(sizeof *data), *out = (pls_word *)malloc(sizeof *out);
+    pls_word *read = (pls_word *)malloc(sizeof *read);
+    pls_decode_settings settings;
+    int i;
+    memset(&job->result, 0, sizeof job->result);
+    memset(&settings, 0, sizeof settings);
+    settings.minsum.max_iter = pls_default_config[PLS_CFG_MAX_ITER];
+    settings.minsum.stall_iters = pls_default_config[PLS_CFG_STALL_ITERS];
+    settings.minsum.offset = pls_default_config[PLS_CFG_OFFSET];
+    memcpy(settings.minsum.llr, pls_default_llr_table[0], sizeof settings.minsum.llr);
+    memcpy(settings.bf, bf_settings, sizeof settings.bf);
+    settings.bf[PLS_BF_CFG_ENABLE] = !setup->bf_off;
+    for (i = job->first; i < setup->count; i += job->step) {
+        pls_rng rng;
+        int weight, band;
+        pls_rng_seed(&rng, setup->seed * 1000003ull + (uint64_t)i);
+        pls_word_random_info(code, data, &rng);
+        pls_word_encode(code, data, 1);
+        if (setup->soft) {
+            pls_bins_soft(code, bins, data, setup->raw_ber, pls_default_config[PLS_CFG_SOFT_DELTA], &rng);
+        } else {
+            *read = *data;
+            pls_word_flip_ber(code, read, setup->raw_ber, &rng);
+            pls_bins_hard(code, bins, read);
+        }
+        weight = pls_word_syndrome(code, &bins->sense[0], NULL);
+        band = weight / WEIGHT_BAND < WEIGHT_BANDS ? weight / WEIGHT_BAND : WEIGHT_BANDS - 1;
+        if (!setup->tier) {
+            pls_bf_result result;
+            int good;
+            pls_bf_run(code, &bins->sense[0], settings.bf, out, &result, NULL);
+            good = result.converged && pls_word_diff(code, out, data) == 0;
+            job->result.success += good;
+            job->result.wrong += result.converged && !good;
+            job->result.iterations += result.iterations;
+            job->result.cycles += result.cycles;
+            if (good && result.iterations > job->result.max_iterations)
+                job->result.max_iterations = result.iterations;
+            job->result.band_total[band]++;
+            job->result.band_success[band] += good;
+        } else if (weight == 0) {
+            /* bypass at the ingest */
+            job->result.fail += pls_word_crc_pass(code, &bins->sense[0]) ? pls_word_diff(code, &bins->sense[0], data) != 0 : 1;
+        } else {
+            pls_request_result result;
+            int kind = setup->soft ? PLS_READ_SOFT : PLS_READ_HARD;
+            pls_request_run(code, bins, kind, 0, weight, &settings, out, &result);
+            if (pls_bf_eligible(&settings, kind, 0, weight)) {
+                job->result.eligible++;
+                job->result.iterations += result.bf.iterations;
+                job->result.cycles += result.bf.cycles;
+                job->result.fallback_converge += result.fallback == PLS_FALLBACK_NOT_CONVERGED;
+                job->result.fallback_check += result.fallback == PLS_FALLBACK_CHECK_FAIL;
+            }
+            if (result.engine == PLS_ENGINE_BF)
+                job->result.success++;
+            if (result.engine == PLS_ENGINE_CORE) {
+                job->result.core_decodes++;
+                job->result.core_layers += result.minsum.layers;
+            }
+            if (result.outcome != PLS_OUTCOME_DECODED || pls_word_diff(code, out, data) != 0)
+                job->result.fail++;
+        }
+    }
+    free(bins);
+    free(data);
+    free(out);
+    free(read);
+    return NULL;
+}
+
+static bf_point bf_run_point(const bf_setup *setup)
+{
+    pthread_t threads[64];
+    bf_job jobs[64];
+    bf_point total;
+    int t, b;
+    memset(&total, 0, sizeof total);
+    for (t = 0; t < thread_count; t++) {
+        jobs[t].setup = setup;
+        jobs[t].first = t;
+        jobs[t].step = thread_count;
+        pthread_create(&threads[t], NULL, bf_worker, &jobs[t]);
+    }
+    for (t = 0; t < thread_count; t++) {
+        const bf_point *r = &jobs[t].result;
+        pthread_join(threads[t], NULL);
+        total.success += r->success;
+        total.wrong += r->wrong;
+        total.iterations += r->iterations;
+        total.cycles += r->cycles;
+        if (r->max_iterations > total.max_iterations)
+            total.max_iterations = r->max_iterations;
+        for (b = 0; b < WEIGHT_BANDS; b++) {
+            total.band_total[b] += r->band_total[b];
+            total.band_success[b] += r->band_success[b];
+        }
+        total.eligible += r->eligible;
+        total.fallback_converge += r->fallback_converge;
+        total.fallback_check += r->fallback_check;
+        total.core_decodes += r->core_decodes;
+        total.core_layers += r->core_layers;
+        total.fail += r->fail;
+    }
+    return total;
+}
+
+static void threshold_text(int packed, char text[9])
+{
+    int k;
+    for (k = 0; k < 8; k++)
+        text[k] = (char)('0' + ((packed >> (3 * k)) & 7));
+    text[8] = 0;
+}
+
+static void bf_print_settings(void)
+{
+    char w4[9], w3[9], w2[9];
+    threshold_text(bf_settings[PLS_BF_CFG_THRESHOLD_W4], w4);
+    threshold_text(bf_settings[PLS_BF_CFG_THRESHOLD_W3], w3);
+    threshold_text(bf_settings[PLS_BF_CFG_THRESHOLD_W2], w2);
+    printf("BF settings: BF_MAX_ITER %d, BF_WEIGHT_LIMIT %d, thresholds of iterations 1 to 8 for column weight 4 %s, "
+           "weight 3 %s, weight 2 %s\n",
+           bf_settings[PLS_BF_CFG_MAX_ITER], bf_settings[PLS_BF_CFG_WEIGHT_LIMIT], w4, w3, w2);
+}
+
+static void bf_figures(int count, int bands)
+{
+    static const double points[] = {5e-4, 1e-3, 2e-3, 3e-3, 4e-3};
+    bf_point pooled;
+    int k, b;
+    memset(&pooled, 0, sizeof pooled);
+    bf_print_settings();
+    for (k = 0; k < (int)(sizeof points / sizeof points[0]); k++) {
+        bf_setup setup = {0, 0, 0, points[k], count, 20 + (uint64_t)k};
+        bf_point r = bf_run_point(&setup);
+        double mean_cycles = (double)r.cycles / count;
+        printf("BF alone, hard %.1e, %d codewords: decoded %.2f%% (%d), converged wrong %d, iterations mean %.3f "
+               "max %d, engine cycles mean %.1f\n",
+               points[k], count, 100.0 * r.success / count, r.success, r.wrong, (double)r.iterations / count,
+               r.max_iterations, mean_cycles);
+        if (points[k] == 1e-3)
+            printf("  BF alone at 1e-3, target 99%%: %s; mean engine cycles, target at most 300: %s\n",
+                   r.success >= 0.99 * count ? "met" : "MISSED", mean_cycles <= 300.0 ? "met" : "MISSED");
+        for (b = 0; b < WEIGHT_BANDS; b++) {
+            pooled.band_total[b] += r.band_total[b];
+            pooled.band_success[b] += r.band_success[b];
+        }
+    }
+    if (bands) {
+        printf("BF alone by ingest syndrome weight, pooled over the points above:\n");
+        for (b = 0; b < WEIGHT_BANDS; b++)
+            if (pooled.band_total[b])
+                printf("  weight %4d to %4d: %5d codewords, decoded %.2f%%\n", b * WEIGHT_BAND,
+                       b == WEIGHT_BANDS - 1 ? 4096 : b * WEIGHT_BAND + WEIGHT_BAND - 1, pooled.band_total[b],
+                       100.0 * pooled.band_success[b] / pooled.band_total[b]);
+    }
+}
+
+static void tier_figure(int soft, double raw_ber, int count, uint64_t seed)
+{
+    bf_setup setup = {1, 0, soft, raw_ber, count, seed}, off = {1, 1, soft, raw_ber, count, seed};
+    bf_point r = bf_run_point(&setup), without = bf_run_point(&off);
+    printf("tier, %s %.1e, %d codewords: BF eligible %d, decoded by BF %d, fallbacks %d not converged and %d check "
+           "failed, core decodes %d, failures %d, decoded within %d iterations %.2f%%",
+           soft ? "soft" : "hard", raw_ber, count, r.eligible, r.success, r.fallback_converge, r.fallback_check,
+           r.core_decodes, r.fail, pls_default_config[PLS_CFG_MAX_ITER], 100.0 * (count - r.fail) / count);
+    if (r.eligible)
+        printf(", BF engine cycles mean %.1f per eligible codeword", (double)r.cycles / r.eligible);
+    printf("\n  target 99%%: %s; core iterations per codeword %.3f with BF, %.3f without (%d failures)\n",
+           count - r.fail >= 0.99 * count ? "met" : "MISSED", r.core_layers / 16.0 / count,
+           without.core_layers / 16.0 / count, without.fail);
+}
+
+static void tier_figures(int count)
+{
+    tier_figure(0, 1e-3, count, 31);
+    tier_figure(0, 4e-3, count, 32);
+    tier_figure(1, 8e-3, count, 33);
+}
+
+/* Three rows of eight digits, iteration 1 first, for column weights 4, 3 and 2. */
+static int bf_option(const char *text)
+{
+    int row = 0, k = 0, packed[3] = {0, 0, 0};
+    for (; *text; text++) {
+        if (*text == ',' && k == 8 && row < 2) {
+            row++;
+            k = 0;
+        } else if (*text >= '0' && *text <= '7' && k < 8) {
+            packed[row] |= (*text - '0') << (3 * k++);
+        } else {
+            return -1;
+        }
+    }
+    if (row != 2 || k != 8)
+        return -1;
+    bf_settings[PLS_BF_CFG_THRESHOLD_W4] = packed[0];
+    bf_settings[PLS_BF_CFG_THRESHOLD_W3] = packed[1];
+    bf_settings[PLS_BF_CFG_THRESHOLD_W2] = packed[2];
+    return 0;
+}
+
 static void usage(const char *name)
 {
-    fprintf(stderr, "usage: %s [-n CODEWORDS] [-t THREADS] [-m MAGNITUDE] [-c CAP] [-o OFFSET] [-s STALL_ITERS] [-d SOFT_DELTA] [-f FLOAT_OFFSET] [-x] [tables] [probe hard|soft BER]...\n", name);
+    fprintf(stderr, "usage: %s [-n CODEWORDS] [-t THREADS] [-m MAGNITUDE] [-c CAP] [-o OFFSET] [-s STALL_ITERS] [-d SOFT_DELTA] [-f FLOAT_OFFSET] [-x] [-T W4,W3,W2 (eight threshold digits each)] [-i BF_MAX_ITER] [-w BF_WEIGHT_LIMIT] [tables] [probe hard|soft BER] [bf] [tier]...\n", name);
 }
 
 int main(int argc, char **argv)
@@ -267,6 +516,7 @@ int main(int argc, char **argv)
     point_result r;
     double hard_offset, soft_offset;
     pls_code_setup(&pls_code_active, 256);
+    memcpy(bf_settings, pls_bf_default_config, sizeof bf_settings);
     for (i = 1; i < argc; i++) {
         if (!strcmp(argv[i], "-n") && i + 1 < argc) {
             count = atoi(argv[++i]);
@@ -279,6 +529,24 @@ int main(int argc, char **argv)
         } else if (!strcmp(argv[i], "tables")) {
             derive_tables();
             return 0;
+        } else if (!strcmp(argv[i], "-T") && i + 1 < argc) {
+            if (bf_option(argv[++i]) != 0) {
+                usage(argv[0]);
+                return 2;
+            }
+        } else if (!strcmp(argv[i], "-i") && i + 1 < argc) {
+            bf_settings[PLS_BF_CFG_MAX_ITER] = atoi(argv[++i]);
+        } else if (!strcmp(argv[i], "-w") && i + 1 < argc) {
+            bf_settings[PLS_BF_CFG_WEIGHT_LIMIT] = atoi(argv[++i]);
+        } else if (!strcmp(argv[i], "bf")) {
+            bf_figures(count, 1);
+            if (i == argc - 1)
+                return 0;
+        } else if (!strcmp(argv[i], "tier")) {
+            bf_print_settings();
+            tier_figures(count);
+            if (i == argc - 1)
+                return 0;
         } else if (!strcmp(argv[i], "-x")) {
             skip_real = 1;
         } else if (!strcmp(argv[i], "-c") && i + 1 < argc) {
@@ -363,5 +631,9 @@ int main(int argc, char **argv)
     print_point("soft (harder point)", &setup, &r);
     printf("  fixed %d <= 1.5 x float %d: %s\n", r.fixed_fail, r.real_fail,
            r.fixed_fail <= 1.5 * r.real_fail ? "met" : "MISSED");
+
+    /* bit-flipping tier */
+    bf_figures(count, 1);
+    tier_figures(count);
     return 0;
 }
