@@ -42,6 +42,19 @@ localparam int PLS_CFG_STRIPE_MASK = 7;
 localparam int PLS_CFG_SOFT_EN = 8;
 localparam int PLS_CFG_REBUILD_EN = 9;
 localparam int PLS_CFG_FIELDS = 10;
+localparam int PLS_BF_CFG_ENABLE = 0;
+localparam int PLS_BF_CFG_WEIGHT_LIMIT = 1;
+localparam int PLS_BF_CFG_MAX_ITER = 2;
+localparam int PLS_BF_CFG_THRESHOLD_W4 = 3;
+localparam int PLS_BF_CFG_THRESHOLD_W3 = 4;
+localparam int PLS_BF_CFG_THRESHOLD_W2 = 5;
+localparam int PLS_BF_CFG_FIELDS = 6;
+localparam int PLS_ENGINE_NONE = 0;
+localparam int PLS_ENGINE_BF = 1;
+localparam int PLS_ENGINE_CORE = 2;
+localparam int PLS_FALLBACK_NONE = 0;
+localparam int PLS_FALLBACK_NOT_CONVERGED = 1;
+localparam int PLS_FALLBACK_CHECK_FAIL = 2;
 /* verilator lint_on UNUSEDPARAM */
 
 // SETUP
@@ -155,6 +168,50 @@ import "DPI-C" function int pls_decode_float(
     output int flipped
 );
 
+// BIT-FLIPPING ENGINE AND DECODE REQUESTS
+import "DPI-C" function int pls_bf_default(input int field);
+import "DPI-C" function int pls_bf_cfg_set(input int field, input int value);
+import "DPI-C" function int pls_bf_cfg_get(input int field);
+import "DPI-C" function int pls_bf_decode(
+    input int h,
+    input int out_h,
+    input int max_iter,
+    input int threshold_w4,
+    input int threshold_w3,
+    input int threshold_w2,
+    output int iterations,
+    output int converged,
+    output int cycles
+);
+import "DPI-C" function int pls_bf_trace_count();
+import "DPI-C" function int pls_bf_trace_get(
+    input int index,
+    output int iteration,
+    output int col,
+    output int cycle,
+    output bit [255:0] bits
+);
+import "DPI-C" function int pls_request_sample(input int table_index);
+import "DPI-C" function int pls_request_get(input int r, input int field);
+import "DPI-C" function int pls_request_get_bf(input int r, input int field);
+import "DPI-C" function void pls_request_free(input int r);
+import "DPI-C" function int pls_request_decode(
+    input int r,
+    input int b,
+    input int out_h,
+    input int kind,
+    input int member,
+    input int ingest_weight,
+    output int engine,
+    output int fallback,
+    output int bf_iterations,
+    output int bf_cycles,
+    output int layers,
+    output int stop_reason,
+    output int outcome,
+    output int corrected
+);
+
 // TLC CHANNEL
 import "DPI-C" function void pls_nand_reset();
 import "DPI-C" function int pls_nand_program(
@@ -212,6 +269,12 @@ import "DPI-C" function int pls_policy_run(
     output int corrected
 );
 import "DPI-C" function int pls_policy_read_count();
+import "DPI-C" function int pls_policy_get_read_engine(
+    input int index,
+    output int engine,
+    output int fallback,
+    output int bf_iterations
+);
 import "DPI-C" function int pls_policy_get_read(
     input int index,
     output int die,
