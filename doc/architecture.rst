@@ -899,6 +899,203 @@ clear mask) lies between the issue of a pair and its write-back, or between phas
 The 280-cycle iteration, the 28 cycles of start and drain, the write-back timing above and the
 FIFO depth rule under Memories are therefore unchanged.
 
+Bit-flipping decoder
+--------------------
+
+A hard decode can go first to a bit-flipping (BF) engine, which needs about 160 cycles for a
+codeword at raw BER 1e-3 where a min-sum core needs about 770. The engine either converges
+on a codeword that passes the release check, or the request falls back to a min-sum core that
+reads the slot again. The ladder does not change, because the sequencer still gets exactly one
+result per decode request. The reference model holds the engine and the dispatch rules below
+(``dv/model/pls_bf.c``). The RTL engines and the dispatch changes are not built yet, and
+BF_ENABLE resets to 0, so the block behaves as it did without the tier until firmware sets it.
+
+Dispatch
+~~~~~~~~
+
+A decode request is BF-eligible when all of these hold:
+
+* the read is hard,
+* the job is not a rebuild member,
+* BF_ENABLE is 1,
+* the ingest syndrome weight is at most BF_WEIGHT_LIMIT (equal is eligible).
+
+An eligible request waits for a free engine and never takes a core directly. When the engine
+converges, the check engine recomputes the syndrome and the CRC on its decisions. If both pass,
+the decisions are released and the corrected-bit count is the number of bits that differ from
+the raw hard read. If the engine stops at BF_MAX_ITER, or the check fails, the request goes to
+a core, ahead of every request that arrived after it, and the core's result goes through the
+check as any other. The slot is held throughout, so a BF miscorrection costs no read and never
+moves the sticky entry.
+
+Every decode setting is sampled once, when the sequencer issues the decode request: MAX_ITER,
+STALL_ITERS, OFFSET and the LLR table of the read's retry class for the core, and BF_ENABLE,
+BF_WEIGHT_LIMIT, BF_MAX_ITER and the three threshold rows for the engine. A fallback uses the
+values sampled with its request, whatever was written since.
+
+================ ======= ========== ========================================================
+Field            Bits    Reset      Meaning
+================ ======= ========== ========================================================
+BF_ENABLE        1       0          eligible hard decodes go to a BF engine first
+BF_WEIGHT_LIMIT  16      431        largest ingest syndrome weight sent to BF
+BF_MAX_ITER      5       8          iteration limit of an engine decode, 0 acts as 1
+BF_THRESHOLD_W4  24      0x6DB6DC   thresholds of the weight-4 columns, 4 3 3 3 3 3 3 3
+BF_THRESHOLD_W3  24      0x6DB6DB   threshold of column 130, 3 3 3 3 3 3 3 3
+BF_THRESHOLD_W2  24      0x499493   thresholds of columns 131 to 145, 3 2 2 2 1 3 2 2
+================ ======= ========== ========================================================
+
+Each threshold row holds eight 3-bit values. Iteration i uses bits 3m + 2 to 3m with
+m = (i - 1) mod 8, so iteration 1 is in bits 2:0 and the row repeats after iteration 8.
+
+Engine schedule
+~~~~~~~~~~~~~~~
+
+The engine keeps a channel copy and a decision store in four banks and the 16 x Z syndrome in
+flops. The banks follow the slot: bank A0 holds the slot's bank A columns at even addresses, A1
+those at odd addresses, and B0 and B1 likewise for bank B, each at the slot address divided by
+two. Group g is address g of all four banks, that is slot addresses 2g and 2g + 1 of both
+banks. There are 37 groups, and group 36 holds only the two columns at slot address 72. The
+groups are close to column order (group 0 holds columns 0, 1, 2 and 4, group 10 holds
+column 37, and groups 32 to 36 hold columns 128 to 145).
+
+Cycle 0 is the engine's first load cycle. In load cycle k (0 to 72) the engine reads slot
+address k of banks A and B, writes both columns to the channel copy and the decision store at
+address k / 2 of banks A(k mod 2) and B(k mod 2), and passes them through the same stages as a
+flip vector, so pair k is in the syndrome at the end of cycle k + 4. The syndrome is complete
+at the start of cycle 77.
+
+From cycle 77 the engine issues one group per cycle without gaps. Group n of the decode
+(iteration i = n / 37 + 1, group g = n mod 37) issues in cycle t = 77 + n:
+
+===== ======= ==========================================================================
+Stage Cycle   Work
+===== ======= ==========================================================================
+S1    t       syndrome rows of the group's edges read, first half of the rotation to the
+              column alignment, decision and channel read
+S2    t + 1   second half of the rotation
+S3    t + 2   energy and compare, flip vector
+S4    t + 3   first half of the rotation of the flip vector back to the row alignment
+S5    t + 4   second half, then the commit: decision write and syndrome XOR at the end of
+              the cycle
+===== ======= ==========================================================================
+
+A group reads the syndrome as it stands at the start of its S1 cycle. Group n therefore sees
+every commit of groups up to n - 5 and none of groups n - 4 to n - 1. This holds across the
+iteration boundary as well, so group g < 4 of iteration i + 1 does not see the commits of groups
+33 + g to 36 of iteration i. The decision and channel bits that a group reads are never in
+flight, because a column comes back only 37 cycles later.
+
+For every column c of the group, with weight w and edges k in row r_k with shift s_k, and every
+lane t::
+
+  u_k    = S[r_k][(t - s_k) mod Z]                 k = 0 .. w - 1
+  energy = u_0 + ... + u_(w-1) + (d[c][t] != ch[c][t])
+  flip   = energy >= T_w(i)
+
+and the commit is::
+
+  d[c][t] ^= flip
+  S[r_k][(t - s_k) mod Z] ^= flip                  for every edge k
+
+Weight 4 covers columns 0 to 129, weight 3 column 130 and weight 2 columns 131 to 145. The
+syndrome always equals H times the stored decisions at a cycle boundary.
+
+The stop test is made in the cycle after the last commit of the load or of an iteration, that
+is in cycle 77 after the load and in cycle 81 + 37i after iteration i:
+
+1. Converged, when the syndrome is zero. The decisions handed on are those after that last
+   commit, with i iterations (0 after the load).
+2. BF_MAX_ITER, when i equals it (0 acts as 1), not converged.
+
+Otherwise the engine goes on. At the test, groups 0 to 4 of the next iteration are in S5 to
+S1 (after the load, group 0 in S1), and on a stop none of them commits. This matters, because those groups read a syndrome
+from before the last commits of the iteration, and can flip bits of a codeword that has already
+converged.
+
+An engine decode occupies the engine for 78 cycles when the load is clean and 82 + 37i cycles
+after i iterations, counted from cycle 0 to the test inclusive, and the next load can start in
+the following cycle. A decode that stops at BF_MAX_ITER = 8 takes 378 cycles.
+
+The pipeline depth is chosen for 450 MHz. The 16 rotations in each direction take two stages
+each, as in the core's barrel rotator, and a stage of energy and compare (a five-input count
+and a 3-bit compare per lane) lies between them. The commit is a 16-row XOR of at most four
+rotated vectors into the syndrome flops, and the stop test an OR over the 4,096 flops that gates
+the S5 commit in the same cycle.
+
+Thresholds and limits
+~~~~~~~~~~~~~~~~~~~~~
+
+We chose the reset values with ``make fer`` on 2,000 hard codewords per raw BER and fixed seeds.
+With a single error in a weight-4 column, the bit has energy 4 and every other bit at most 1,
+because of girth 6. The first iteration therefore uses 4 on the weight-4 columns, so that only
+bits with every check unsatisfied flip, and 3 from then on. Staying at 4 left most codewords
+undecoded (13% at 1e-3). Starting at 5 cost 29 cycles per codeword at 1e-3 and decoded 62% at
+3e-3, and starting at 3 decoded 80% at 3e-3 and 12% at 4e-3.
+
+The weight-2 columns start at 3, so the parity bits wait one iteration while the information
+errors clear. Starting at 2 gave the same figures at 1e-3 but 89% instead of 92% at 3e-3 and
+49% instead of 70% at 4e-3. Two adjacent parity columns wrong on the same lane leave each of
+the two bits one unsatisfied check, energy 1, which no threshold of 2 or more can move. With 2
+throughout, this pair caused most failures at low raw BER (0.9% at 1e-3). Iteration 5 therefore
+uses 1, so that every weight-2 bit next to an unsatisfied check flips, and iteration 6 uses 3,
+so that the two outer bits (energy 2 + 1) flip back while the two inner ones (energy 1 + 1)
+stay. This raised BF alone at 1e-3 from 99.10% to 99.60%. Column 130 uses 3 throughout.
+
+BF_MAX_ITER is 8, so the threshold rows run exactly once. A limit of 12 decodes no more at
+1e-3 and 0.1% more at 2e-3. A limit of 10 adds 2% at 3e-3 and 8% at 4e-3, where most pages
+are above BF_WEIGHT_LIMIT, and costs 74 more cycles on every failed decode.
+
+BF_WEIGHT_LIMIT is 431. Pooled over the five raw BER points, BF alone decoded at least 89% of
+the codewords in every band of 16 syndrome weights up to 431, 85% at 432 to 447, and less
+above, falling to 59% at 528 to 543.
+
+Figures
+~~~~~~~
+
+``make fer`` reports these after the min-sum figures, with the reset values above. BF alone
+runs the engine on every codeword, and the tier runs the model's decode request, with the
+failures counted at MAX_ITER = 20.
+
+BF alone counts a decode as successful when it converges on the codeword that was sent. Its
+mean iterations include the failures at 8, and the most iterations are those of a successful
+decode. No decode converged on another codeword.
+
+============== ================ ========== ========== ============= ==================
+BF alone, hard Decoded          Mean       Most       Mean engine   Target
+raw BER                         iterations iterations cycles
+============== ================ ========== ========== ============= ==================
+5e-4           99.95% (1,999)   1.939      7          153.7
+1e-3           99.60% (1,992)   2.172      7          162.4         99%, 300 cycles,
+                                                                    both met
+2e-3           97.70% (1,954)   3.080      8          196.0
+3e-3           92.45% (1,849)   4.583      8          251.6
+4e-3           69.70% (1,394)   6.696      8          329.8
+============== ================ ========== ========== ============= ==================
+
+=========== ========= ====== ========== ========== ========================= =============
+Tier        Eligible  By BF  Fallbacks  Failures   Core iterations per       Target
+                                                   codeword, BF on / off
+=========== ========= ====== ========== ========== ========================= =============
+hard 1e-3   2,000     1,990  10         0          0.015 / 2.645
+hard 4e-3   74        62     12         0          5.452 / 5.604             99%, met
+soft 8e-3   0         0      0          0          2.936 / 2.936             99%, met
+=========== ========= ====== ========== ========== ========================= =============
+
+Every fallback came from a decode that stopped at BF_MAX_ITER, and none from a failed check.
+At hard 4e-3 most pages are above BF_WEIGHT_LIMIT, and the tier takes 2.7% of the core
+iterations away. The core figures of the min-sum section are unchanged, because a fallback
+decodes the same slot with the same settings. The BF part of ``make fer`` takes about 80
+seconds, most of it in the min-sum decodes of the tier.
+
+Engine memories
+~~~~~~~~~~~~~~~
+
+The channel copy is one set of banks A0, A1, B0 and B1 (37, 36, 37 and 36 words of Z bits). The
+decision store has three result buffers, each with its own four banks, so a converged codeword
+stays in its buffer for the check engine and the output engine while the engine loads and
+decodes the next ones. A load or an iteration group writes exactly one word of each bank it
+touches per cycle, so every bank is a 1R1W array.
+
 Memories
 --------
 
