@@ -627,7 +627,9 @@ TUSER. The two engines work on different codewords at once. A codeword released 
 the check engine, because the ingest checked those same bits, and may preempt a decoded packet
 between beats. Its first beat leaves 4 cycles after the release request. The release-done
 report to the sequencer and the free of the core's hard-decision half follow one cycle after the
-TLAST handshake.
+TLAST handshake. Both engines take the hard decisions of a core through an AND-OR select over
+the cores that are built, so a build with fewer cores than the core field can name never
+indexes past the end of the hard-decision bus.
 
 The output engine keeps two queues of two entries, one for bypass releases and one for passed
 decoded releases, and issues one column per cycle into a 4-entry beat FIFO. The two read cycles

@@ -168,18 +168,18 @@ module pls_release_check #(
   assign acc_rd_col = col_reg;
 
   // READ DATA ALIGNMENT
-  reg  [                  1:0] read_valid_reg;
-  reg  [     2*`PLS_COL_W-1:0] read_col_reg;
-  reg  [    2*`PLS_CORE_W-1:0] read_core_reg;
-  reg  [                  1:0] read_final_reg;
-  reg                          data_valid_reg;
-  reg  [       `PLS_COL_W-1:0] data_col_reg;
-  reg  [`PLS_NIBBLE_HOT_W-1:0] data_col_low_reg;
-  reg  [`PLS_NIBBLE_HOT_W-1:0] data_col_high_reg;
-  reg  [                Z-1:0] hd_data_reg;
-  reg  [                Z-1:0] raw_data_reg;
+  reg [                  1:0] read_valid_reg;
+  reg [     2*`PLS_COL_W-1:0] read_col_reg;
+  reg [    2*`PLS_CORE_W-1:0] read_core_reg;
+  reg [                  1:0] read_final_reg;
+  reg                         data_valid_reg;
+  reg [       `PLS_COL_W-1:0] data_col_reg;
+  reg [`PLS_NIBBLE_HOT_W-1:0] data_col_low_reg;
+  reg [`PLS_NIBBLE_HOT_W-1:0] data_col_high_reg;
+  reg [                Z-1:0] hd_data_reg;
+  reg [                Z-1:0] raw_data_reg;
+  reg [                Z-1:0] arrive_hd_data;
 
-  wire [      `PLS_CORE_W-1:0] arrive_core = read_core_reg[`PLS_CORE_W+:`PLS_CORE_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -198,7 +198,7 @@ module pls_release_check #(
     data_col_reg <= read_col_reg[`PLS_COL_W+:`PLS_COL_W];
     data_col_low_reg <= NIBBLE_ONE << read_col_reg[`PLS_COL_W+:4];
     data_col_high_reg <= NIBBLE_ONE << read_col_reg[`PLS_COL_W+4+:4];
-    hd_data_reg <= read_final_reg[1] ? acc_rd_data : hd_rd_data[arrive_core*Z+:Z];
+    hd_data_reg <= read_final_reg[1] ? acc_rd_data : arrive_hd_data;
     raw_data_reg <= raw_rd_data;
   end
 
@@ -318,5 +318,19 @@ module pls_release_check #(
   assign verdict_member = held_ctx_reg[1];
   assign verdict_final = held_ctx_reg[0];
   assign verdict_flips = verdict_flips_reg;
+
+  // HARD-DECISION SELECT
+  // An AND-OR select over the cores that exist, so that a core index past NUM_CORES reads zero
+  // instead of indexing past the end of the bus.
+  wire [`PLS_CORE_W-1:0] arrive_core = read_core_reg[`PLS_CORE_W+:`PLS_CORE_W];
+  integer source;
+
+  always @(*) begin
+    arrive_hd_data = {Z{1'b0}};
+    for (source = 0; source < NUM_CORES; source = source + 1) begin
+      arrive_hd_data = arrive_hd_data |
+          ({Z{arrive_core == source[`PLS_CORE_W-1:0]}} & hd_rd_data[source*Z+:Z]);
+    end
+  end
 
 endmodule

@@ -244,11 +244,11 @@ module pls_release_out #(
          decoded_head_final, decoded_head_flips};
   wire [CTX_W-1:0] arrive_ctx = read_ctx_reg[CTX_W+:CTX_W];
   wire arrive_bypass = arrive_ctx[`PLS_CORE_W+3+`PLS_FLIPS_W];
-  wire [`PLS_CORE_W-1:0] arrive_core = arrive_ctx[3+`PLS_FLIPS_W+:`PLS_CORE_W];
+  reg [Z-1:0] arrive_hd_data;
   wire arrive_member = arrive_ctx[1+`PLS_FLIPS_W];
   wire arrive_final = arrive_ctx[`PLS_FLIPS_W];
   wire [Z-1:0] arrive_data = arrive_final ? acc_rd_data
-      : arrive_bypass ? raw_rd_data : hd_rd_data[arrive_core*Z+:Z];
+      : arrive_bypass ? raw_rd_data : arrive_hd_data;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -262,6 +262,20 @@ module pls_release_out #(
     read_ctx_reg  <= {read_ctx_reg[0+:CTX_W], issue_ctx};
     read_last_reg <= {read_last_reg[0], bypass_end || decoded_end};
     read_col_reg  <= {read_col_reg[0+:`PLS_COL_W], issue_bypass ? bypass_col_reg : decoded_col_reg};
+  end
+
+  // HARD-DECISION SELECT
+  // An AND-OR select over the cores that exist, so that a core index past NUM_CORES reads zero
+  // instead of indexing past the end of the bus.
+  wire [`PLS_CORE_W-1:0] arrive_core = arrive_ctx[3+`PLS_FLIPS_W+:`PLS_CORE_W];
+  integer source;
+
+  always @(*) begin
+    arrive_hd_data = {Z{1'b0}};
+    for (source = 0; source < NUM_CORES; source = source + 1) begin
+      arrive_hd_data = arrive_hd_data |
+          ({Z{arrive_core == source[`PLS_CORE_W-1:0]}} & hd_rd_data[source*Z+:Z]);
+    end
   end
 
   // ACCUMULATION
