@@ -659,6 +659,23 @@ output engine sends columns 0 to 129 from the accumulator like a decoded packet,
 preemption and fairness rules. Its done goes only to the rebuild unit, after the TLAST handshake
 or at a failed check, and it frees no core half.
 
+Reset
+~~~~~
+
+The top level samples ``rst_n`` into one register (``rst_n_reg``), and that register drives the
+``rst_n`` input of every unit in place of the port. The port's 600 ps input delay therefore ends
+at one flop, and the reset gating of the units and the RAM enables gets a whole cycle from the
+register. Every unit resets its control registers synchronously and gates its valid and ready
+outputs and its RAM enables with its own ``rst_n``, and the register file gates ``irq`` the same
+way, so no port output depends combinationally on the ``rst_n`` port. The whole block sees reset
+exactly one cycle after the port. The cycle in which the port first goes low is still a normal cycle, and the block stays in
+reset in the first cycle after the port returns high.
+
+The reset register has no reset of its own and holds a sampled value from the first clock edge
+on. Its fan-out has no buffer tree before placement, so the constraints leave it untimed in
+synthesis and placement and time it from the clock tree step to sign-off. The path from the port
+to the register is timed throughout.
+
 Internal buses
 ~~~~~~~~~~~~~~
 

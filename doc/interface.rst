@@ -23,7 +23,8 @@ Clock, reset and register port
 Port                 Dir    Width Meaning
 ==================== ====== ===== ==========================================================
 ``clk``              in     1     the only clock
-``rst_n``            in     1     synchronous reset, active low
+``rst_n``            in     1     synchronous reset, active low, seen by the block one
+                                  cycle after the port (see Reset)
 ``s_axil_aw*``       in/out 12    write address channel (awvalid, awready, awaddr)
 ``s_axil_w*``        in/out 32    write data channel (wvalid, wready, wdata, wstrb)
 ``s_axil_b*``        in/out 2     write response (bvalid, bready, bresp)
@@ -50,8 +51,9 @@ Job descriptors
 Port             Dir  Width Meaning
 ================ ==== ===== =================================================
 ``s_job_valid``  in   1
-``s_job_ready``  out  1     low in reset, while CONTROL.ENABLE is 0 and while the
-                            4-entry new-job queue is full
+``s_job_ready``  out  1     low while the block is in reset (see Reset), while
+                            CONTROL.ENABLE is 0 and while the 4-entry new-job
+                            queue is full
 ``s_job_tag``    in   6     job tag, 64 tags
 ``s_job_die``    in   5     die, 0 to 31
 ``s_job_block``  in   16    block
@@ -714,17 +716,24 @@ duplicate descriptor                            DUP_TAG, no completion
 Reset
 -----
 
-Reset is synchronous and covers the whole block, which is one clock domain. While ``rst_n`` is
-low every valid and ready output is low, so no port accepts or offers a transfer, and ``irq`` is
-low. Reset clears every job without a completion, every read ID and generation, the slots, the
+Reset is synchronous and covers the whole block, which is one clock domain. The block samples
+``rst_n`` into one register, so it is in reset in each cycle that follows a cycle in which
+``rst_n`` is low (sampled at the rising edge). From the second cycle of ``rst_n`` low, up to and
+including the first cycle with ``rst_n`` high again, every valid and ready output is low, so no
+port accepts or offers a transfer, and ``irq`` is low. The first cycle of ``rst_n`` low is still
+a normal cycle, and a transfer in it completes. A reset of one cycle of ``rst_n`` low is a whole
+reset.
+
+Reset clears every job without a completion, every read ID and generation, the slots, the
 soft-plane sets, the wait queues, the cores, the release checker, the rebuild unit (its job,
 its request queue and the accumulator), the statistics and the encoder. An open data-out packet is
 cut without its TLAST. The registers return to the reset values above, the sticky table to 0,
 the LLR tables to their defaults, and the retry table reads as zero.
 
-The first cycle with ``rst_n`` high is a normal cycle. A register access in that cycle is served
-and sees the reset values. The descriptor port stays not ready because ENABLE resets to 0. A
-sense packet in that cycle is looked up as usual and, with no read outstanding, dropped as stray.
+The second cycle with ``rst_n`` high is the first normal cycle. A register access in that cycle
+is served and sees the reset values. The descriptor port stays not ready because ENABLE resets
+to 0. A sense packet in that cycle is looked up as usual and, with no read outstanding, dropped
+as stray.
 
 Integration rules:
 

@@ -291,6 +291,16 @@ module pls_ldpc_top #(
   wire [                    `PLS_FLIPS_W-1:0] mdone_flips;
   wire                                        rbdone_ready;
 
+  // RESET REGISTER
+  // Only this register fans out, so the reset input delay ends at one flop instead of running
+  // through the reset gating of every unit. The block sees reset one cycle after the port. The
+  // flop has no reset of its own and holds a sampled value from the first clock edge on.
+  reg                                         rst_n_reg;
+
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
   // SENSE PORT ACTIVITY
   // The read timer counts only cycles in which the sense port is ready or idle, so that
   // back-pressure from the block itself never times a read out.
@@ -303,7 +313,7 @@ module pls_ldpc_top #(
       .Z(Z)
   ) u_encoder (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n_reg),
       .cfg_crc_insert(cfg_crc_insert),
       .s_wr_tvalid(s_wr_tvalid),
       .s_wr_tready(s_wr_tready),
@@ -336,7 +346,7 @@ module pls_ldpc_top #(
       .Z(Z)
   ) u_stats (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n_reg),
       .s_st_valid(st_valid),
       .s_st_weight(st_weight),
       .ctl_wr_en(stats_ctl_wr_en),
@@ -354,7 +364,7 @@ module pls_ldpc_top #(
       .NUM_CORES(NUM_CORES)
   ) u_regs (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n_reg),
       .s_axil_awvalid(s_axil_awvalid),
       .s_axil_awready(s_axil_awready),
       .s_axil_awaddr(s_axil_awaddr),
@@ -416,7 +426,7 @@ module pls_ldpc_top #(
   // JOB TRACKER
   pls_job_tracker u_job_tracker (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n_reg),
       .cfg_enable(cfg_enable),
       .s_job_valid(s_job_valid),
       .s_job_ready(s_job_ready),
@@ -462,7 +472,7 @@ module pls_ldpc_top #(
       .NUM_CORES(NUM_CORES)
   ) u_seq (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n_reg),
       .cfg_enable(cfg_enable),
       .cfg_soft_en(cfg_soft_en),
       .cfg_rebuild_en(cfg_rebuild_en),
@@ -587,7 +597,7 @@ module pls_ldpc_top #(
       .Z(Z)
   ) u_ingest (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n_reg),
       .s_sense_tvalid(s_sense_tvalid),
       .s_sense_tready(s_sense_tready),
       .s_sense_tdata(s_sense_tdata),
@@ -628,7 +638,7 @@ module pls_ldpc_top #(
       .NUM_CORES(NUM_CORES)
   ) u_cw_buffer (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n_reg),
       .wr_en(buf_wr_en),
       .wr_slot(buf_wr_slot),
       .wr_col(buf_wr_col),
@@ -661,7 +671,7 @@ module pls_ldpc_top #(
       .NUM_CORES(NUM_CORES)
   ) u_dispatch (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n_reg),
       .cfg_max_iter(cfg_max_iter),
       .cfg_stall_iters(cfg_stall_iters),
       .cfg_offset(cfg_offset),
@@ -715,7 +725,7 @@ module pls_ldpc_top #(
           .Z(Z)
       ) u_core (
           .clk(clk),
-          .rst_n(rst_n),
+          .rst_n(rst_n_reg),
           .s_req_valid(creq_valid[core_index]),
           .s_req_ready(creq_ready[core_index]),
           .s_req_tag(creq_tag),
@@ -760,7 +770,7 @@ module pls_ldpc_top #(
       .NUM_CORES(NUM_CORES)
   ) u_release (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n_reg),
       .s_rel_valid(rel_valid),
       .s_rel_ready(rel_ready),
       .s_rel_tag(rel_tag),
@@ -820,7 +830,7 @@ module pls_ldpc_top #(
 
   pls_rebuild u_rebuild (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n_reg),
       .s_rbreq_valid(rbreq_valid),
       .s_rbreq_ready(rbreq_ready),
       .s_rbreq_tag(rbreq_tag),
@@ -855,7 +865,7 @@ module pls_ldpc_top #(
       .Z(Z)
   ) u_rebuild_acc (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n_reg),
       .start(acc_start),
       .start_even(acc_start_even),
       .xor_en(acc_xor_en),

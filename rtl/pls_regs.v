@@ -297,7 +297,7 @@ module pls_regs #(
     end
   end
 
-  assign irq = |(error_reg & irq_enable_reg);
+  assign irq = rst_n && |(error_reg & irq_enable_reg);
 
   // DECODER AND LADDER SETTINGS
   wire [31:0] decode_value;

@@ -29,6 +29,11 @@ module pls_encoder_checker #(
   default clocking cb @(posedge clk);
   endclocking
 
+  // The reset comes from the block's reset register, which holds no value before the first
+  // clock edge.
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   // RESET
   a_quiet_in_reset :
   assert property (!rst_n |-> !s_wr_tready && !m_wr_tvalid && !err_write_framing);
@@ -47,8 +52,8 @@ module pls_encoder_checker #(
   // Ready is decoded from the issue state and the credit count, both registers, so it cannot
   // follow the valid of the same cycle.
   a_ready_from_registers :
-  assert property (s_wr_tready == (rst_n && ((state == ST_INFO && outstanding != OUT_DEPTH)
-                                   || state == ST_DROP)));
+  assert property (started |-> s_wr_tready == (rst_n && ((state == ST_INFO
+                                   && outstanding != OUT_DEPTH) || state == ST_DROP)));
 
   // OUTPUT STREAM
   a_out_valid_hold :

@@ -10,8 +10,15 @@ module pls_ram_1p_checker #(
     input wire [ADDR_W-1:0] addr
 );
 
+  // Checks start at the third clock edge. The block's reset register holds its power-up value
+  // until the first edge, so a unit can run one cycle from its power-up state before reset
+  // reaches it at the second.
+  logic [1:0] edges = 2'd0;
+  always @(posedge clk) if (edges != 2'd2) edges <= edges + 2'd1;
+  wire started = edges == 2'd2;
+
   a_in_range :
-  assert property (@(posedge clk) en |-> addr < DEPTH);
+  assert property (@(posedge clk) started && en |-> addr < DEPTH);
 
 endmodule
 

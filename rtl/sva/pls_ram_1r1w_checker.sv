@@ -17,20 +17,29 @@ module pls_ram_1r1w_checker #(
     $error("WIDTH %0d does not split into %0d groups", WIDTH, GROUPS);
   end
 
+  // Checks start at the third clock edge. The block's reset register holds its power-up value
+  // until the first edge, so a unit can run one cycle from its power-up state before reset
+  // reaches it at the second.
+  logic [1:0] edges = 2'd0;
+  always @(posedge clk) if (edges != 2'd2) edges <= edges + 2'd1;
+  wire started = edges == 2'd2;
+
   // Macros give no defined data for a read of the address being written.
   a_no_collision :
-  assert property (@(posedge clk) !(wr_en[0] && rd_en[0] && wr_addr[ADDR_W-1:0] == rd_addr[ADDR_W-1:0]));
+  assert property (@(posedge clk) started |->
+      !(wr_en[0] && rd_en[0] && wr_addr[ADDR_W-1:0] == rd_addr[ADDR_W-1:0]));
 
   a_wr_in_range :
-  assert property (@(posedge clk) wr_en[0] |-> wr_addr[ADDR_W-1:0] < DEPTH);
+  assert property (@(posedge clk) started && wr_en[0] |-> wr_addr[ADDR_W-1:0] < DEPTH);
 
   a_rd_in_range :
-  assert property (@(posedge clk) rd_en[0] |-> rd_addr[ADDR_W-1:0] < DEPTH);
+  assert property (@(posedge clk) started && rd_en[0] |-> rd_addr[ADDR_W-1:0] < DEPTH);
 
   // Every group copy of an enable or address equals the first one.
   if (GROUPS > 1) begin : g_copies
     a_copies_equal :
-    assert property (@(posedge clk) wr_en === {GROUPS{wr_en[0]}} && rd_en === {GROUPS{rd_en[0]}}
+    assert property (@(posedge clk) started |->
+        wr_en === {GROUPS{wr_en[0]}} && rd_en === {GROUPS{rd_en[0]}}
         && (wr_en[0] !== 1'b1 || wr_addr === {GROUPS{wr_addr[ADDR_W-1:0]}})
         && (rd_en[0] !== 1'b1 || rd_addr === {GROUPS{rd_addr[ADDR_W-1:0]}}));
   end
