@@ -28,6 +28,6 @@ export PLACE_DENSITY = 0.60
 # into the next macro, so the channels are widened.
 export MACRO_PLACE_HALO = 6 6
 
-# The reset is timed from the clock tree step on.
+# The reset register's fan-out is timed from the clock tree step on.
 export PRE_CTS_TCL = $(SYN_DIR)pls_ldpc_reset.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)pls_ldpc_signoff.tcl

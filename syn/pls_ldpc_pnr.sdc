@@ -14,7 +14,8 @@ set_input_delay -min $input_min -clock clk $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
-# The synchronous reset reaches every control register and RAM enable and has no buffer tree
-# until placement repairs its fan-out. It is left out of timing until then, and the clock tree
-# step's hook (pls_ldpc_reset.tcl) times it from there to sign-off.
-set_false_path -from [get_ports rst_n]
+# The reset register drives every control register and RAM enable and has no buffer tree
+# until placement repairs its fan-out. Its fan-out is left out of timing until then, and the
+# clock tree step's hook (pls_ldpc_reset.tcl) times it from there to sign-off. The path from
+# the rst_n port to the reset register is timed throughout.
+set_false_path -from [get_cells rst_n_reg*]

@@ -6,8 +6,10 @@ set report [open $::env(REPORTS_DIR)/pls_signoff.rpt w]
 foreach corner $::env(CORNERS) {
   puts $report [format "setup %s %.1f" $corner [worst_slack -max -corner $corner]]
   puts $report [format "hold %s %.1f" $corner [worst_slack -min -corner $corner]]
+  # The reset is the port's path to the reset register and that register's fan-out.
+  set reset_starts [concat [get_ports rst_n] [get_cells rst_n_reg*]]
   foreach check {max min} {
-    set paths [find_timing_paths -from [get_ports rst_n] -path_delay $check -corner $corner]
+    set paths [find_timing_paths -from $reset_starts -path_delay $check -corner $corner]
     if {[llength $paths] > 0} {
       set slack [sta::format_time [[lindex $paths 0] slack] 1]
       puts $report [format "reset %s %s %s" $check $corner $slack]
