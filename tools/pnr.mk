@@ -58,8 +58,6 @@ pnr-check:
 
 # Routed netlist against the RTL of the same build, the macros compared at their pins.
 # The checker refuses inputs in its working folder, so they lie one folder below it.
-# With one core the release checker's hard-decision select can index past the end of its bus,
-# which the reference writes as x. The core index is always 0 there, so golden_x is dont_care.
 PNR_EQ_DIR := $(PNR_DIR)/eq
 PNR_EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
 pnr-eq: pnr-flow-home
@@ -78,7 +76,6 @@ pnr-eq: pnr-flow-home
 	  "verilog_design2_top: '$(PNR_TOP)'" \
 	  "liberty_files:" $(foreach lib,$(PNR_CELL_LIBS),"  - '$(lib)'") \
 	  "mode: replace" \
-	  "golden_x: dont_care" \
 	  "coarse_cells: true" \
 	  "clock: ['clk']" \
 	  "hints: ['in/stages']" \
