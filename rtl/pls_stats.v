@@ -65,6 +65,10 @@ module pls_stats #(
   localparam integer PRODUCT_W = 80;  // sum x reciprocal, of which 74 bits at most are used
   localparam integer SPLIT_W = 40;  // low part of the final add
   localparam integer QUOTIENT_W = PRODUCT_W - RECIP_FRACTION_W;
+  localparam integer HIGH_W = BER_SCALE + 8;  // the product is below 2^(BER_SCALE + 48)
+  localparam integer SEGMENTS = 2;  // carry-select segments of the high add
+  localparam integer SEGMENT_W = (HIGH_W + 1) / SEGMENTS;
+  localparam integer HIGH_ADD_W = SEGMENTS * SEGMENT_W;
   localparam integer LATE_STAGES = 4;  // the four figure stages below
   localparam [63:0] CODEWORD_COLS_WIDE = `PLS_COLS;
   localparam [63:0] RECIP_WIDE = ((64'd1 << (BER_SCALE + RECIP_FRACTION_W)) + CODEWORD_COLS_WIDE -
@@ -162,7 +166,18 @@ module pls_stats #(
   // before it.
   assign interval_empty = interval_last || p1_clear_reg;
   assign count_next = {count_high_reg + count_low_full_reg, count_low_reg + 1'b1};
-  assign sum_wide = {1'b0, sum_reg} + {{(COUNT_W + 1 - WEIGHT_W) {1'b0}}, p2_weight_reg};
+
+  // The sum is a carry-select add: the weight enters the low half, and the high half is
+  // incremented beside it and picked by the low carry.
+  wire [HALF_W:0] sum_low_wide;
+  wire [HALF_W:0] sum_high_plus;
+
+  assign sum_low_wide = {1'b0, sum_reg[HALF_W-1:0]} +
+      {{(HALF_W + 1 - WEIGHT_W) {1'b0}}, p2_weight_reg};
+  assign sum_high_plus = {1'b0, sum_reg[COUNT_W-1:HALF_W]} + 1'b1;
+  assign sum_wide = sum_low_wide[HALF_W] ?
+      {sum_high_plus, sum_low_wide[HALF_W-1:0]} :
+      {1'b0, sum_reg[COUNT_W-1:HALF_W], sum_low_wide[HALF_W-1:0]};
   assign sum_next = sum_wide[COUNT_W] ? SUM_MAX : sum_wide[COUNT_W-1:0];
 
   // The interval end is decided one codeword ahead, because a 32-bit compare in front of the
@@ -369,8 +384,8 @@ module pls_stats #(
   reg  [              INTERVAL_W-1:0] f3_shift_reg;
   reg                                 f3_mean_held_reg;
   reg                                 f3_ber_held_reg;
-  reg  [       PRODUCT_W-SPLIT_W-1:0] f3_high_sum_reg;
-  reg  [       PRODUCT_W-SPLIT_W-1:0] f3_high_carry_reg;
+  reg  [              HIGH_ADD_W-1:0] f3_high_sum_reg;
+  reg  [              HIGH_ADD_W-1:0] f3_high_carry_reg;
   reg                                 f3_low_carry_reg;
   reg  [SPLIT_W-RECIP_FRACTION_W-1:0] f3_low_reg;
 
@@ -407,31 +422,71 @@ module pls_stats #(
     f3_shift_reg <= f2_shift_reg;
     f3_mean_held_reg <= f2_mean_held_reg;
     f3_ber_held_reg <= f2_ber_held_reg;
-    f3_high_sum_reg <= save_sum[3][PRODUCT_W-1:SPLIT_W];
-    f3_high_carry_reg <= save_carry[3][PRODUCT_W-1:SPLIT_W];
+    f3_high_sum_reg <= save_sum[3][SPLIT_W+:HIGH_ADD_W];
+    f3_high_carry_reg <= save_carry[3][SPLIT_W+:HIGH_ADD_W];
     f3_low_carry_reg <= low_total[SPLIT_W];
     f3_low_reg <= low_total[SPLIT_W-1:RECIP_FRACTION_W];
   end
 
   // FIGURE STAGE 3, HIGH ADD
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PRODUCT_W-SPLIT_W:0] high_total;  // bit 0 is the carry doubled
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg  [        COUNT_W-1:0] f4_sum_reg;
-  reg  [     INTERVAL_W-1:0] f4_shift_reg;
-  reg                        f4_mean_held_reg;
-  reg                        f4_ber_held_reg;
-  reg  [     QUOTIENT_W-1:0] f4_quotient_reg;  // about sum x 2^BER_SCALE / 146
+  // The high add is split into two carry-select segments, because synthesis builds each add as
+  // a ripple chain and the whole 40-bit chain missed the clock. Both segments are added for
+  // both carries in, and the carries pick them in turn. The reciprocal is below
+  // 2^(BER_SCALE + 16), so both high vectors and their total are below 2^HIGH_W.
+  function automatic [SEGMENT_W:0] segment_add;
+    input [SEGMENT_W-1:0] first;
+    input [SEGMENT_W-1:0] second;
+    input carry;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [SEGMENT_W+1:0] total;  // bit 0 is the carry doubled
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      // The carry enters below bit 0 of both operands, so that the add has two operands.
+      total = {1'b0, first, carry} + {1'b0, second, carry};
+      segment_add = total[SEGMENT_W+1:1];
+    end
+  endfunction
 
-  // The low carry enters below bit 0 of both operands, so that the add has two operands.
-  assign high_total = {f3_high_sum_reg, f3_low_carry_reg} + {f3_high_carry_reg, f3_low_carry_reg};
+  wire [HIGH_ADD_W-1:0] high_total;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [    SEGMENTS:0] segment_carry;  // no carry leaves the top segment
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [   COUNT_W-1:0] f4_sum_reg;
+  reg  [INTERVAL_W-1:0] f4_shift_reg;
+  reg                   f4_mean_held_reg;
+  reg                   f4_ber_held_reg;
+  reg  [QUOTIENT_W-1:0] f4_quotient_reg;  // about sum x 2^BER_SCALE / 146
+
+  assign segment_carry[0] = f3_low_carry_reg;
+
+  genvar segment;
+  generate
+    for (segment = 0; segment < SEGMENTS; segment = segment + 1) begin : g_segment
+      // Kept apart, or synthesis folds the two adds back into one chain behind the carry.
+      (* keep *)wire [SEGMENT_W:0] total_without;
+      (* keep *)wire [SEGMENT_W:0] total_with;
+
+      assign total_without = segment_add(
+          f3_high_sum_reg[segment*SEGMENT_W+:SEGMENT_W],
+          f3_high_carry_reg[segment*SEGMENT_W+:SEGMENT_W],
+          1'b0
+      );
+      assign total_with = segment_add(
+          f3_high_sum_reg[segment*SEGMENT_W+:SEGMENT_W],
+          f3_high_carry_reg[segment*SEGMENT_W+:SEGMENT_W],
+          1'b1
+      );
+      assign {segment_carry[segment+1], high_total[segment*SEGMENT_W+:SEGMENT_W]} =
+          segment_carry[segment] ? total_with : total_without;
+    end
+  endgenerate
 
   always @(posedge clk) begin
     f4_sum_reg <= f3_sum_reg;
     f4_shift_reg <= f3_shift_reg;
     f4_mean_held_reg <= f3_mean_held_reg;
     f4_ber_held_reg <= f3_ber_held_reg;
-    f4_quotient_reg <= {high_total[PRODUCT_W-SPLIT_W:1], f3_low_reg};
+    f4_quotient_reg <= {{(PRODUCT_W - SPLIT_W - HIGH_ADD_W) {1'b0}}, high_total, f3_low_reg};
   end
 
   // FIGURE STAGE 4, INTERVAL SHIFT
