@@ -162,35 +162,42 @@ module pls_core #(
   assign m_done_layers = layers_reg;
 
   // PHASE 1 ISSUE
-  wire          p2_wr_en_a;
-  wire          p2_wr_en_b;
-  wire          p2_clear_next_a;
-  wire          p2_clear_next_b;
-  reg  [BA-1:0] p2c_addr_a_reg;
-  reg  [BA-1:0] p2c_addr_b_reg;
-  reg  [BA-1:0] p2d_addr_a_reg;
-  reg  [BA-1:0] p2d_addr_b_reg;
+  wire                     p2_wr_en_a;
+  wire                     p2_wr_en_b;
+  wire                     p2_clear_next_a;
+  wire                     p2_clear_next_b;
+  reg  [           BA-1:0] p2c_addr_a_reg;
+  reg  [           BA-1:0] p2c_addr_b_reg;
+  reg  [           BA-1:0] p2d_addr_a_reg;
+  reg  [           BA-1:0] p2d_addr_b_reg;
 
-  wire          s1_valid;
-  wire          s1_iter1;
-  wire          s1_first;
-  wire          s1_last;
-  wire [   3:0] s1_layer;
-  wire [   4:0] s1_pair;
-  wire [   8:0] s1_index;
-  wire          s1_valid_a;
-  wire          s1_valid_b;
-  wire          s1_init_a;
-  wire          s1_init_b;
-  wire [   7:0] s1_shift_a;
-  wire [   7:0] s1_shift_b;
-  wire [BA-1:0] s1_addr_a;
-  wire [BA-1:0] s1_addr_b;
+  wire                     s1_valid;
+  wire                     s1_iter1;
+  wire                     s1_first;
+  wire                     s1_last;
+  wire [              3:0] s1_layer;
+  wire [              4:0] s1_pair;
+  wire [              8:0] s1_index;
+  wire                     s1_valid_a;
+  wire                     s1_valid_b;
+  wire                     s1_init_a;
+  wire                     s1_init_b;
+  wire [              7:0] s1_shift_a;
+  wire [              7:0] s1_shift_b;
+  /* verilator lint_off UNUSEDSIGNAL */  // the APP reads take the copies, the checker this one
+  wire [           BA-1:0] s1_addr_a;
+  wire [           BA-1:0] s1_addr_b;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [   APP_COPIES-1:0] s1_app_rd_en_a;
+  wire [   APP_COPIES-1:0] s1_app_rd_en_b;
+  wire [BA*APP_COPIES-1:0] s1_app_rd_addr_a;
+  wire [BA*APP_COPIES-1:0] s1_app_rd_addr_b;
 
   assign kill = state_reg == ST_RUN && stop;
 
   pls_core_issue #(
-      .Z(Z)
+      .Z(Z),
+      .APP_COPIES(APP_COPIES)
   ) u_issue (
       .clk(clk),
       .rst_n(rst_n),
@@ -219,7 +226,11 @@ module pls_core #(
       .s1_shift_a(s1_shift_a),
       .s1_shift_b(s1_shift_b),
       .s1_addr_a(s1_addr_a),
-      .s1_addr_b(s1_addr_b)
+      .s1_addr_b(s1_addr_b),
+      .s1_app_rd_en_a(s1_app_rd_en_a),
+      .s1_app_rd_en_b(s1_app_rd_en_b),
+      .s1_app_rd_addr_a(s1_app_rd_addr_a),
+      .s1_app_rd_addr_b(s1_app_rd_addr_b)
   );
 
   assign ch_rd_slot = slot_reg;
@@ -363,8 +374,8 @@ module pls_core #(
       .wr_en({APP_COPIES{rst_n}} & app_wr_en_a_reg),
       .wr_addr(app_wr_addr_a_reg),
       .wr_data(app_wr_a),
-      .rd_en({APP_COPIES{rst_n && s1_valid && s1_valid_a && !(s1_iter1 && s1_init_a)}}),
-      .rd_addr({APP_COPIES{s1_addr_a}}),
+      .rd_en({APP_COPIES{rst_n}} & s1_app_rd_en_a),
+      .rd_addr(s1_app_rd_addr_a),
       .rd_data(app_rd_a)
   );
 
@@ -378,8 +389,8 @@ module pls_core #(
       .wr_en({APP_COPIES{rst_n}} & app_wr_en_b_reg),
       .wr_addr(app_wr_addr_b_reg),
       .wr_data(app_wr_b),
-      .rd_en({APP_COPIES{rst_n && s1_valid && s1_valid_b && !(s1_iter1 && s1_init_b)}}),
-      .rd_addr({APP_COPIES{s1_addr_b}}),
+      .rd_en({APP_COPIES{rst_n}} & s1_app_rd_en_b),
+      .rd_addr(s1_app_rd_addr_b),
       .rd_data(app_rd_b)
   );
 

@@ -3,39 +3,45 @@
 `include "pls_defs.vh"
 
 module pls_core_issue #(
-    parameter integer Z = 256
+    parameter integer Z          = 256,
+    parameter integer APP_COPIES = 4     // read enable and address copies per APP array
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        start,
-    input  wire                        kill,
-    input  wire [     `PLS_ITER_W-1:0] max_iter,
+    input  wire                                   clk,
+    input  wire                                   rst_n,
+    input  wire                                   start,
+    input  wire                                   kill,
+    input  wire [                `PLS_ITER_W-1:0] max_iter,
     // phase-2 write-back due in the next cycle
-    input  wire                        clear_next_en_a,
-    input  wire [`PLS_BANK_ADDR_W-1:0] clear_next_addr_a,
-    input  wire                        clear_next_en_b,
-    input  wire [`PLS_BANK_ADDR_W-1:0] clear_next_addr_b,
+    input  wire                                   clear_next_en_a,
+    input  wire [           `PLS_BANK_ADDR_W-1:0] clear_next_addr_a,
+    input  wire                                   clear_next_en_b,
+    input  wire [           `PLS_BANK_ADDR_W-1:0] clear_next_addr_b,
     // channel read, answered two cycles later
-    output wire                        ch_rd_en,
-    output wire [`PLS_BANK_ADDR_W-1:0] ch_rd_addr_a,
-    output wire [`PLS_BANK_ADDR_W-1:0] ch_rd_addr_b,
-    output wire                        hazard_stall,
+    output wire                                   ch_rd_en,
+    output wire [           `PLS_BANK_ADDR_W-1:0] ch_rd_addr_a,
+    output wire [           `PLS_BANK_ADDR_W-1:0] ch_rd_addr_b,
+    output wire                                   hazard_stall,
     // issued pair, one cycle after issue
-    output reg                         s1_valid,
-    output reg                         s1_iter1,
-    output reg                         s1_first,
-    output reg                         s1_last,
-    output reg  [                 3:0] s1_layer,
-    output reg  [                 4:0] s1_pair,
-    output reg  [                 8:0] s1_index,
-    output reg                         s1_valid_a,
-    output reg                         s1_valid_b,
-    output reg                         s1_init_a,
-    output reg                         s1_init_b,
-    output reg  [                 7:0] s1_shift_a,
-    output reg  [                 7:0] s1_shift_b,
-    output reg  [`PLS_BANK_ADDR_W-1:0] s1_addr_a,
-    output reg  [`PLS_BANK_ADDR_W-1:0] s1_addr_b
+    output reg                                    s1_valid,
+    output reg                                    s1_iter1,
+    output reg                                    s1_first,
+    output reg                                    s1_last,
+    output reg  [                            3:0] s1_layer,
+    output reg  [                            4:0] s1_pair,
+    output reg  [                            8:0] s1_index,
+    output reg                                    s1_valid_a,
+    output reg                                    s1_valid_b,
+    output reg                                    s1_init_a,
+    output reg                                    s1_init_b,
+    output reg  [                            7:0] s1_shift_a,
+    output reg  [                            7:0] s1_shift_b,
+    output reg  [           `PLS_BANK_ADDR_W-1:0] s1_addr_a,
+    output reg  [           `PLS_BANK_ADDR_W-1:0] s1_addr_b,
+    // APP array reads of the issued pair, one copy per tile group
+    output reg  [                 APP_COPIES-1:0] s1_app_rd_en_a,
+    output reg  [                 APP_COPIES-1:0] s1_app_rd_en_b,
+    output reg  [APP_COPIES*`PLS_BANK_ADDR_W-1:0] s1_app_rd_addr_a,
+    output reg  [APP_COPIES*`PLS_BANK_ADDR_W-1:0] s1_app_rd_addr_b
 );
 
   /* verilator lint_off UNUSEDPARAM */  // the table serves every unit, not every entry is used here
@@ -344,7 +350,7 @@ module pls_core_issue #(
   end
 
   always @(posedge clk) begin
-    s1_iter1   <= iter_reg == {{(`PLS_ITER_W - 1) {1'b0}}, 1'b1};
+    s1_iter1   <= iter1;
     s1_first   <= entry_first;
     s1_last    <= entry_reg[F_LAST];
     s1_layer   <= entry_reg[F_LAYER+:4];
@@ -358,6 +364,35 @@ module pls_core_issue #(
     s1_shift_b <= entry_reg[F_SHIFT_B+:8];
     s1_addr_a  <= entry_addr_a;
     s1_addr_b  <= entry_addr_b;
+  end
+
+  // APP READ COPIES
+  // The APP reads are decided here at issue, in a kept register per tile group, because the
+  // first-iteration flag and the address registers above drove every APP tile. A pair whose
+  // column starts from the channel in the first iteration reads nothing.
+  wire iter1;
+  wire app_rd_a;
+  wire app_rd_b;
+
+  assign iter1 = iter_reg == {{(`PLS_ITER_W - 1) {1'b0}}, 1'b1};
+  assign app_rd_a = issue && entry_valid_a && !(iter1 && entry_reg[F_INIT_A]);
+  assign app_rd_b = issue && entry_valid_b && !(iter1 && entry_reg[F_INIT_B]);
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (!rst_n || kill) begin
+      s1_app_rd_en_a <= {APP_COPIES{1'b0}};
+      s1_app_rd_en_b <= {APP_COPIES{1'b0}};
+    end else begin
+      s1_app_rd_en_a <= {APP_COPIES{app_rd_a}};
+      s1_app_rd_en_b <= {APP_COPIES{app_rd_b}};
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    s1_app_rd_addr_a <= {APP_COPIES{entry_addr_a}};
+    s1_app_rd_addr_b <= {APP_COPIES{entry_addr_b}};
   end
 
 endmodule

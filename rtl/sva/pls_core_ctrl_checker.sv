@@ -41,6 +41,9 @@ module pls_core_ctrl_checker (
     input wire       state_rd_en,
     input wire       state_rd_en_copy,
     input wire [1:0] app_wr_en_copy,
+    input wire [1:0] app_rd_en,
+    input wire [1:0] app_rd_en_copy,
+    input wire       app_rd_addr_copy_equal,
     input wire       p2_entry_current
 );
 
@@ -78,6 +81,12 @@ module pls_core_ctrl_checker (
 
   a_state_rd_en_copy :
   assert property (@(posedge clk) disable iff (!rst_n) state_rd_en_copy == state_rd_en);
+
+  a_app_rd_en_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) app_rd_en_copy == app_rd_en);
+
+  a_app_rd_addr_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) app_rd_addr_copy_equal);
 
   // RESULT HANDSHAKE
   a_done_held :
@@ -260,5 +269,12 @@ bind pls_core pls_core_ctrl_checker u_ctrl_checker (
     .state_rd_en(s2_valid_reg && s2_first_reg && !s2_iter1_reg),
     .state_rd_en_copy(state_rd_en_reg[0]),
     .app_wr_en_copy({app_wr_en_b_reg[0], app_wr_en_a_reg[0]}),
+    .app_rd_en({
+      s1_valid && s1_valid_b && !(s1_iter1 && s1_init_b),
+      s1_valid && s1_valid_a && !(s1_iter1 && s1_init_a)
+    }),
+    .app_rd_en_copy({s1_app_rd_en_b[0], s1_app_rd_en_a[0]}),
+    .app_rd_addr_copy_equal(!s1_valid || (s1_app_rd_addr_a[BA-1:0] == s1_addr_a
+                            && s1_app_rd_addr_b[BA-1:0] == s1_addr_b)),
     .p2_entry_current(p2_now_reg == p2_entry(p2_index_reg))
 );
