@@ -16,7 +16,7 @@ module pls_soft_assembler #(
     input wire [  `PLS_COL_W-1:0] s_beat_col,
     input wire [           Z-1:0] s_beat_data,
 
-    // PLANE READ
+    // PLANE READ, requested in the beat's cycle, answered two cycles later
     output wire                        plane_rd_en,
     output wire                        plane_rd_set,
     output wire                        plane_rd_bank,
@@ -37,11 +37,19 @@ module pls_soft_assembler #(
   /* verilator lint_on UNUSEDPARAM */
 
   // LOOKUP STAGE
-  reg                  lookup_valid_reg;
-  reg                  lookup_set_reg;
-  reg                  lookup_first_reg;  // sense 0 sets the bins, later senses add
-  reg [`PLS_COL_W-1:0] lookup_col_reg;
-  reg [         Z-1:0] lookup_data_reg;
+  reg                         lookup_valid_reg;
+  reg                         lookup_set_reg;
+  reg                         lookup_first_reg;  // sense 0 sets the bins, later senses add
+  reg                         lookup_bank_reg;
+  reg  [`PLS_BANK_ADDR_W-1:0] lookup_addr_reg;
+  reg  [               Z-1:0] lookup_data_reg;
+  wire                        beat_bank;
+  wire [`PLS_BANK_ADDR_W-1:0] beat_addr;
+
+  // The column lookup runs in the beat's cycle, so that the plane banks can register their
+  // read enables and addresses before the access.
+  assign beat_bank = pls_col_bank(s_beat_col);
+  assign beat_addr = pls_col_addr(s_beat_col);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -55,18 +63,16 @@ module pls_soft_assembler #(
     if (s_beat_valid) begin
       lookup_set_reg   <= s_beat_set;
       lookup_first_reg <= s_beat_sense == {`PLS_SENSE_W{1'b0}};
-      lookup_col_reg   <= s_beat_col;
+      lookup_bank_reg  <= beat_bank;
+      lookup_addr_reg  <= beat_addr;
       lookup_data_reg  <= s_beat_data;
     end
   end
 
-  wire                        lookup_bank = pls_col_bank(lookup_col_reg);
-  wire [`PLS_BANK_ADDR_W-1:0] lookup_addr = pls_col_addr(lookup_col_reg);
-
-  assign plane_rd_en   = lookup_valid_reg && !lookup_first_reg && rst_n;
-  assign plane_rd_set  = lookup_set_reg;
-  assign plane_rd_bank = lookup_bank;
-  assign plane_rd_addr = lookup_addr;
+  assign plane_rd_en   = s_beat_valid && s_beat_sense != {`PLS_SENSE_W{1'b0}};
+  assign plane_rd_set  = s_beat_set;
+  assign plane_rd_bank = beat_bank;
+  assign plane_rd_addr = beat_addr;
 
   // ADD STAGE
   // The write lands one cycle after the read of the same beat, so a beat may read a column
@@ -88,7 +94,7 @@ module pls_soft_assembler #(
   (* keep *)
   always @(posedge clk) begin
     if (lookup_valid_reg) begin
-      add_addr_reg <= {ADDR_COPIES{lookup_addr}};
+      add_addr_reg <= {ADDR_COPIES{lookup_addr_reg}};
     end
   end
 
@@ -104,7 +110,7 @@ module pls_soft_assembler #(
     if (lookup_valid_reg) begin
       add_set_reg   <= lookup_set_reg;
       add_first_reg <= {GROUPS{lookup_first_reg}};
-      add_bank_reg  <= lookup_bank;
+      add_bank_reg  <= lookup_bank_reg;
       add_data_reg  <= lookup_data_reg;
     end
   end

@@ -10,7 +10,7 @@ module pls_soft_planes #(
     input wire clk,
     input wire rst_n,
 
-    // ASSEMBLER READ
+    // ASSEMBLER READ, requested one cycle ahead of the access
     input  wire                        asm_rd_en,
     input  wire                        asm_rd_set,
     input  wire                        asm_rd_bank,
@@ -38,6 +38,17 @@ module pls_soft_planes #(
   localparam integer RAM_COPIES = ADDR_COPIES / RAMS;
   localparam integer RAM_ADDR_W = `PLS_BANK_ADDR_W * RAM_COPIES;
 
+  // ASSEMBLER READ REQUEST
+  // The assembler's hit and address are decoded a cycle ahead and registered once per bank,
+  // because the column lookup in front of every plane tile's read address missed the clock.
+  reg asm_set_reg;
+  reg asm_bank_reg;
+
+  always @(posedge clk) begin
+    asm_set_reg  <= asm_rd_set;
+    asm_bank_reg <= asm_rd_bank;
+  end
+
   // PLANE BANKS
   // The read address is an AND-OR of the assembler and the cores. A set is loaded by the
   // assembler or read by one core, never both, and the bound checker flags a cycle with two.
@@ -55,13 +66,27 @@ module pls_soft_planes #(
       wire [NUM_CORES-1:0] core_hit;
       wire [`PLS_BANK_ADDR_W*NUM_CORES-1:0] core_addr_term;
       reg [`PLS_BANK_ADDR_W-1:0] core_addr;
-      wire asm_rd_hit;
+      reg asm_hit_reg;
+      reg [`PLS_BANK_ADDR_W-1:0] asm_addr_reg;
       wire wr_hit;
       wire rd_en;
       wire [`PLS_BANK_ADDR_W-1:0] rd_addr;
       integer core;
 
-      assign asm_rd_hit = asm_rd_en && (asm_rd_set == SET) && (asm_rd_bank == BANK);
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          asm_hit_reg <= 1'b0;
+        end else begin
+          asm_hit_reg <= asm_rd_en && (asm_rd_set == SET) && (asm_rd_bank == BANK);
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        asm_addr_reg <= asm_rd_addr;
+      end
+
       assign wr_hit = asm_wr_en && (asm_wr_set == SET) && (asm_wr_bank == BANK);
 
       for (core_index = 0; core_index < NUM_CORES; core_index = core_index + 1) begin : g_core
@@ -84,8 +109,8 @@ module pls_soft_planes #(
         end
       end
 
-      assign rd_en   = rst_n && (asm_rd_hit || (|core_hit));
-      assign rd_addr = ({`PLS_BANK_ADDR_W{asm_rd_hit}} & asm_rd_addr) | core_addr;
+      assign rd_en   = rst_n && (asm_hit_reg || (|core_hit));
+      assign rd_addr = ({`PLS_BANK_ADDR_W{asm_hit_reg}} & asm_addr_reg) | core_addr;
 
       pls_ram_1r1w #(
           .WIDTH (WORD_W),
@@ -117,7 +142,7 @@ module pls_soft_planes #(
       reg [1:0] asm_sel_reg;
 
       always @(posedge clk) begin
-        asm_sel_reg <= {asm_rd_set, asm_rd_bank};
+        asm_sel_reg <= {asm_set_reg, asm_bank_reg};
       end
 
       assign asm_rd_bins[group_index*GROUP_W+:GROUP_W] =
