@@ -128,6 +128,7 @@ module pls_core_issue #(
   wire                        advance_look;
   wire [     `PLS_ITER_W-1:0] iter_limit;
   wire [                 4:0] pair_now;
+  wire                        iter1;
 
   assign entry_addr_a = entry_reg[F_ADDR_A+:`PLS_BANK_ADDR_W];
   assign entry_addr_b = entry_reg[F_ADDR_B+:`PLS_BANK_ADDR_W];
@@ -146,6 +147,7 @@ module pls_core_issue #(
 
   assign iter_limit = (max_iter == {`PLS_ITER_W{1'b0}}) ? {{(`PLS_ITER_W - 1) {1'b0}}, 1'b1} : max_iter;
   assign pair_now = entry_first ? 5'd0 : pair_reg;
+  assign iter1 = iter_reg == {{(`PLS_ITER_W - 1) {1'b0}}, 1'b1};
 
   // CHANNEL READ
   // The read repeats while the pair is stalled, so the answer always matches the issue cycle.
@@ -370,11 +372,9 @@ module pls_core_issue #(
   // The APP reads are decided here at issue, in a kept register per tile group, because the
   // first-iteration flag and the address registers above drove every APP tile. A pair whose
   // column starts from the channel in the first iteration reads nothing.
-  wire iter1;
   wire app_rd_a;
   wire app_rd_b;
 
-  assign iter1 = iter_reg == {{(`PLS_ITER_W - 1) {1'b0}}, 1'b1};
   assign app_rd_a = issue && entry_valid_a && !(iter1 && entry_reg[F_INIT_A]);
   assign app_rd_b = issue && entry_valid_b && !(iter1 && entry_reg[F_INIT_B]);
 

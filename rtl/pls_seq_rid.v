@@ -101,10 +101,26 @@ module pls_seq_rid (
     end
   end
 
+  // The write select is decoded to one bit per entry a cycle ahead, because the header queue's
+  // tag drove every entry's compare.
+  reg [`PLS_TAGS-1:0] hdr_q_hit_reg;
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hdr_q_hit_reg <= {`PLS_TAGS{1'b0}};
+    end else if (hdr_valid) begin
+      hdr_q_hit_reg <= {{(`PLS_TAGS - 1) {1'b0}}, 1'b1} << hdr_rid[`PLS_TAG_W-1:0];
+    end else begin
+      hdr_q_hit_reg <= {`PLS_TAGS{1'b0}};
+    end
+  end
+
   // LOOKUP DECISION
   wire [`PLS_TAG_W-1:0] lk_tag = hdr_q_rid_reg[`PLS_TAG_W-1:0];
   wire [`PLS_GEN_W-1:0] lk_gen = hdr_q_rid_reg[`PLS_RID_W-1:`PLS_TAG_W];
-  wire [ENTRY_W-1:0] lk_entry = entry_reg[lk_tag*ENTRY_W+:ENTRY_W];
+  reg [ENTRY_W-1:0] lk_entry_reg;  // the entry of lk_tag, read a cycle ahead
+  wire [ENTRY_W-1:0] lk_entry = lk_entry_reg;
   wire lk_live = lk_entry[F_OUTSTANDING] && (lk_entry[F_GEN+:`PLS_GEN_W] == lk_gen);
   wire lk_soft = lk_entry[F_SOFT];
   wire lk_member = lk_entry[F_MEMBER];
@@ -257,13 +273,45 @@ module pls_seq_rid (
     end
   end
 
+  // LOOKUP READ AHEAD
+  // The entry of the next cycle's lookup tag is registered here, so that the decision starts
+  // from a register and not from the 64-way entry multiplexer. An entry that changes on this
+  // edge is taken as it will be written, from the lookup, the command or the retire.
+  wire [`PLS_TAG_W-1:0] ahead_tag = hdr_valid ? hdr_rid[`PLS_TAG_W-1:0] : lk_tag;
+  wire ahead_lookup = hdr_q_valid_reg && lk_tag == ahead_tag;
+  wire ahead_command = (cmd_valid || cmd_result) && cmd_tag == ahead_tag;
+  wire ahead_retire = retire_valid && retire_tag == ahead_tag;
+  reg [ENTRY_W-1:0] ahead_entry;
+
+  always @* begin
+    if (ahead_lookup) begin
+      ahead_entry = lk_new;
+    end else if (ahead_command) begin
+      ahead_entry = cmd_new;
+    end else begin
+      ahead_entry = entry_reg[ahead_tag*ENTRY_W+:ENTRY_W];
+    end
+    if (ahead_retire) begin
+      ahead_entry[F_ABANDONED+:ABANDONED_W] = ahead_lookup ? lk_fresh :
+          ahead_command ? cmd_fresh : {ABANDONED_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lk_entry_reg <= {ENTRY_W{1'b0}};
+    end else begin
+      lk_entry_reg <= ahead_entry;
+    end
+  end
+
   // ENTRY UPDATE
   // The engine holds any event whose tag is being looked up, so a lookup never meets a command
   // or a result on one entry. A retire clears the counts left before this cycle and keeps one set now.
   genvar tag_index;
   generate
     for (tag_index = 0; tag_index < `PLS_TAGS; tag_index = tag_index + 1) begin : g_entry
-      wire lookup_hit = hdr_q_valid_reg && (lk_tag == tag_index);
+      wire lookup_hit = hdr_q_hit_reg[tag_index];
       wire command_hit = (cmd_valid || cmd_result) && (cmd_tag == tag_index);
       wire retire_hit = retire_valid && (retire_tag == tag_index);
       reg [ENTRY_W-1:0] entry_next;

@@ -15,8 +15,13 @@ module pls_seq_rid_checker #(
     input wire                    lookup_hit_retire,
     input wire                    command_hit_retire,
     input wire                    retire_valid,
-    input wire [GENS*COUNT_W-1:0] retire_abandoned
+    input wire [GENS*COUNT_W-1:0] retire_abandoned,
+    input wire                    lookup_copies_equal
 );
+
+  // The lookup's write select is its tag, and the entry read ahead is the entry of that tag.
+  a_lookup_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_copies_equal);
 
   // A packet of a generation that is not outstanding is never taken, and only its count of
   // packets due moves.
@@ -61,14 +66,17 @@ bind pls_seq_rid pls_seq_rid_checker #(
     .COUNT_W(COUNT_W),
     .GENS   (GENS)
 ) u_checker (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .hdr_resp_valid    (hdr_resp_valid),
-    .hdr_resp_action   (hdr_resp_action),
-    .lookup_live       (lk_live),
-    .lookup_due        (lk_due),
-    .lookup_hit_retire (hdr_q_valid_reg && lk_tag == retire_tag),
+    .clk(clk),
+    .rst_n(rst_n),
+    .hdr_resp_valid(hdr_resp_valid),
+    .hdr_resp_action(hdr_resp_action),
+    .lookup_live(lk_live),
+    .lookup_due(lk_due),
+    .lookup_hit_retire(hdr_q_valid_reg && lk_tag == retire_tag),
     .command_hit_retire((cmd_valid || cmd_result) && cmd_tag == retire_tag),
-    .retire_valid      (retire_valid),
-    .retire_abandoned  (entry_reg[retire_tag*ENTRY_W+F_ABANDONED+:ABANDONED_W])
+    .retire_valid(retire_valid),
+    .retire_abandoned(entry_reg[retire_tag*ENTRY_W+F_ABANDONED+:ABANDONED_W]),
+    .lookup_copies_equal(hdr_q_valid_reg ? hdr_q_hit_reg == {{(`PLS_TAGS - 1) {1'b0}}, 1'b1} << lk_tag
+                         && lk_entry_reg == entry_reg[lk_tag*ENTRY_W+:ENTRY_W]
+                         : hdr_q_hit_reg == {`PLS_TAGS{1'b0}})
 );
