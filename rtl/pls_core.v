@@ -615,30 +615,49 @@ module pls_core #(
   localparam integer P2_LAST = 32;
   localparam integer P2_LAYER15 = 33;
 
-  function automatic [P2_ENTRY_W-1:0] p2_entry;
+  localparam integer P2_LOOK_W = P2_ENTRY_W - 2 * BA + 16;  // addresses still as columns
+
+  // The column-to-address table is applied one stage after the schedule table.
+  function automatic [P2_LOOK_W-1:0] p2_look;
     input [8:0] index;
     begin
-      p2_entry = {
+      p2_look = {
         pls_sched_layer(index) == 4'd15,
         pls_sched_last_pair(index),
         pls_sched_valid_a(index),
         pls_sched_valid_b(index),
         pls_sched_shift_a(index, Z64),
         pls_sched_shift_b(index, Z64),
-        pls_col_addr(pls_sched_col_a(index)),
-        pls_col_addr(pls_sched_col_b(index))
+        pls_sched_col_a(index),
+        pls_sched_col_b(index)
       };
     end
   endfunction
 
-  // The entry of the issuing pair and the next one are held in registers, and the table is read
-  // two entries ahead, so that no table lookup lies on the issue path.
+  function automatic [P2_ENTRY_W-1:0] p2_look_entry;
+    input [P2_LOOK_W-1:0] look;
+    begin
+      p2_look_entry = {look[P2_LOOK_W-1:16], pls_col_addr(look[15:8]), pls_col_addr(look[7:0])};
+    end
+  endfunction
+
+  function automatic [P2_ENTRY_W-1:0] p2_entry;
+    input [8:0] index;
+    begin
+      p2_entry = p2_look_entry(p2_look(index));
+    end
+  endfunction
+
+  // The entry of the issuing pair and the next one are held in registers, the columns of the
+  // one after them too, and the table is read three entries ahead, so that no table lookup lies
+  // on the issue path and the two tables sit in separate stages.
   reg  [           8:0] p2_index_reg;
-  reg  [           8:0] p2_fetch_index_reg;  // two entries after p2_index_reg
+  reg  [           8:0] p2_fetch_index_reg;  // three entries after p2_index_reg
   reg  [           4:0] p2_pair_reg;
   reg                   p2_in_layer_reg;
   reg  [P2_ENTRY_W-1:0] p2_now_reg;
   reg  [P2_ENTRY_W-1:0] p2_ahead_reg;
+  reg  [ P2_LOOK_W-1:0] p2_look_reg;
   wire [P2_ENTRY_W-1:0] p2_now;
   wire                  p2_in_layer_next;
 
@@ -652,16 +671,18 @@ module pls_core #(
   always @(posedge clk) begin
     if (!rst_n || accept || kill) begin
       p2_index_reg       <= 9'd0;
-      p2_fetch_index_reg <= 9'd2;
+      p2_fetch_index_reg <= 9'd3;
       p2_pair_reg        <= 5'd0;
       p2_now_reg         <= p2_entry(9'd0);
       p2_ahead_reg       <= p2_entry(9'd1);
+      p2_look_reg        <= p2_look(9'd2);
     end else if (p2_issue) begin
       p2_index_reg       <= (p2_index_reg == LAST_INDEX) ? 9'd0 : p2_index_reg + 9'd1;
       p2_fetch_index_reg <= (p2_fetch_index_reg == LAST_INDEX) ? 9'd0 : p2_fetch_index_reg + 9'd1;
       p2_pair_reg        <= p2_now[P2_LAST] ? 5'd0 : p2_pair_reg + 5'd1;
       p2_now_reg         <= p2_ahead_reg;
-      p2_ahead_reg       <= p2_entry(p2_fetch_index_reg);
+      p2_ahead_reg       <= p2_look_entry(p2_look_reg);
+      p2_look_reg        <= p2_look(p2_fetch_index_reg);
     end
   end
 
