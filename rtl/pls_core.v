@@ -658,6 +658,12 @@ module pls_core #(
   reg  [P2_ENTRY_W-1:0] p2_now_reg;
   reg  [P2_ENTRY_W-1:0] p2_ahead_reg;
   reg  [ P2_LOOK_W-1:0] p2_look_reg;
+  reg  [          26:0] p2_fetch_copy_reg;  // for the fields, column A and column B
+  /* verilator lint_off UNUSEDSIGNAL */  // each copy reads its own part of the entry
+  wire [ P2_LOOK_W-1:0] p2_look_fields;
+  wire [ P2_LOOK_W-1:0] p2_look_col_a;
+  wire [ P2_LOOK_W-1:0] p2_look_col_b;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [P2_ENTRY_W-1:0] p2_now;
   wire                  p2_in_layer_next;
 
@@ -677,12 +683,27 @@ module pls_core #(
       p2_ahead_reg       <= p2_entry(9'd1);
       p2_look_reg        <= p2_look(9'd2);
     end else if (p2_issue) begin
-      p2_index_reg       <= (p2_index_reg == LAST_INDEX) ? 9'd0 : p2_index_reg + 9'd1;
+      p2_index_reg <= (p2_index_reg == LAST_INDEX) ? 9'd0 : p2_index_reg + 9'd1;
       p2_fetch_index_reg <= (p2_fetch_index_reg == LAST_INDEX) ? 9'd0 : p2_fetch_index_reg + 9'd1;
-      p2_pair_reg        <= p2_now[P2_LAST] ? 5'd0 : p2_pair_reg + 5'd1;
-      p2_now_reg         <= p2_ahead_reg;
-      p2_ahead_reg       <= p2_look_entry(p2_look_reg);
-      p2_look_reg        <= p2_look(p2_fetch_index_reg);
+      p2_pair_reg <= p2_now[P2_LAST] ? 5'd0 : p2_pair_reg + 5'd1;
+      p2_now_reg <= p2_ahead_reg;
+      p2_ahead_reg <= p2_look_entry(p2_look_reg);
+      p2_look_reg <= {p2_look_fields[P2_LOOK_W-1:16], p2_look_col_a[15:8], p2_look_col_b[7:0]};
+    end
+  end
+
+  // The table is read through three kept copies of the fetch index, one per group of fields,
+  // because the single index register drove the whole table.
+  assign p2_look_fields = p2_look(p2_fetch_copy_reg[18+:9]);
+  assign p2_look_col_a  = p2_look(p2_fetch_copy_reg[9+:9]);
+  assign p2_look_col_b  = p2_look(p2_fetch_copy_reg[0+:9]);
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (!rst_n || accept || kill) begin
+      p2_fetch_copy_reg <= {3{9'd3}};
+    end else if (p2_issue) begin
+      p2_fetch_copy_reg <= {3{(p2_fetch_index_reg == LAST_INDEX) ? 9'd0 : p2_fetch_index_reg + 9'd1}};
     end
   end
 

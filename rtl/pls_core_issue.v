@@ -100,6 +100,13 @@ module pls_core_issue #(
 
   // SCHEDULE PREFETCH
   reg  [                 8:0] fetch_index_reg;
+  reg  [                26:0] fetch_copy_reg;  // for the fields, column A and column B
+  wire [                 8:0] fetch_index_next;
+  /* verilator lint_off UNUSEDSIGNAL */  // each copy reads its own part of the entry
+  wire [          LOOK_W-1:0] look_fields;
+  wire [          LOOK_W-1:0] look_col_a;
+  wire [          LOOK_W-1:0] look_col_b;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg                         look_valid_reg;
   reg  [                 8:0] look_index_reg;
   reg  [          LOOK_W-1:0] look_reg;
@@ -174,7 +181,7 @@ module pls_core_issue #(
       entry_valid_reg <= 1'b1;
     end else begin
       if (advance_look) begin
-        fetch_index_reg <= (fetch_index_reg == LAST_INDEX) ? 9'd0 : fetch_index_reg + 9'd1;
+        fetch_index_reg <= fetch_index_next;
       end
 
       if (advance_next) begin
@@ -198,6 +205,25 @@ module pls_core_issue #(
     end
   end
 
+  // SCHEDULE TABLE INDEX COPIES
+  // The table is read through three kept copies of the fetch index, one per group of fields,
+  // because the single index register drove the whole table.
+  assign fetch_index_next = (fetch_index_reg == LAST_INDEX) ? 9'd0 : fetch_index_reg + 9'd1;
+  assign look_fields = sched_look(fetch_copy_reg[18+:9]);
+  assign look_col_a = sched_look(fetch_copy_reg[9+:9]);
+  assign look_col_b = sched_look(fetch_copy_reg[0+:9]);
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (!rst_n || kill) begin
+      fetch_copy_reg <= {3{9'd0}};
+    end else if (start) begin
+      fetch_copy_reg <= {3{9'd3}};
+    end else if (advance_look) begin
+      fetch_copy_reg <= {3{fetch_index_next}};
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n || kill) begin
       look_valid_reg <= 1'b0;
@@ -218,7 +244,7 @@ module pls_core_issue #(
     end else begin
       if (advance_look) begin
         look_index_reg <= fetch_index_reg;
-        look_reg       <= sched_look(fetch_index_reg);
+        look_reg       <= {look_fields[LOOK_W-1:16], look_col_a[15:8], look_col_b[7:0]};
       end
 
       if (advance_next) begin
