@@ -775,11 +775,15 @@ fixed seed, half in control units and half in datapath units, and picks each fau
 list of operators. Rows M01 to M30 were drawn over the first eight units and rows M31 to M38
 over the rebuild unit, the statistics unit, the soft planes and the encoder. Each row was
 committed before it was first run. A row follows its text when edits above it move the line.
-Rows M28, M30 and M34 have left the table because their lines are gone: the codeword buffer's
-bin select was rewritten for the soft planes and the statistics maximum for the split counters.
+Rows M28, M30, M34 and M36 have left the table because their lines are gone: the codeword
+buffer's bin select was rewritten for the soft planes, the statistics maximum for the split
+counters, and the soft planes' read address when its hit and address were registered. Where a
+row's text stands more than once in its file, its line number picks the place, so the line
+numbers of moved rows are kept up to date (M19 and M35 each have a twin in the other branch or
+bank).
 ``make mutants`` runs every row against the tests it names, and CI runs the same set. A row whose
 line is gone fails the target until it leaves the table, and a survivor gets a new test or a
-waiver with its reason in ``dv/mutants/waivers.txt``, at most two in all. With 35 live rows, no
+waiver with its reason in ``dv/mutants/waivers.txt``, at most two in all. With 34 live rows, no
 new draw is needed. A test that only reaches the runner's wall-clock limit does not kill a row,
 because only the testbench's own cycle watchdog counts as a kill. The runner keeps the first and
 last 256 KiB of a longer test log and notes the cut, and the encoder testbench stops at 20
