@@ -21,6 +21,15 @@ module pls_tb #(
 
   always @(posedge clk) rst_n <= !reset_request;
 
+  // The block samples rst_n, so it is in reset in each cycle after a cycle with rst_n low.
+  bit block_reset = 1'b1;
+  always @(posedge clk) block_reset <= !rst_n;
+
+  // The neighbors go quiet with rst_n. With neighbors_wait set they stay quiet through the first
+  // cycle with rst_n high and start in the first normal cycle.
+  bit  neighbors_wait = 1'b0;
+  wire neighbors_quiet = reset_request || (neighbors_wait && !rst_n);
+
   // Counted at the falling edge so that every process at the rising edge reads one value.
   always @(negedge clk) cycle++;
 
@@ -176,7 +185,7 @@ module pls_tb #(
       .Z(Z)
   ) u_channel (
       .clk(clk),
-      .quiet(reset_request),
+      .quiet(neighbors_quiet),
       .s_rd_valid(rd_valid),
       .s_rd_ready(rd_ready),
       .s_rd_id(rd_id),
@@ -196,7 +205,7 @@ module pls_tb #(
 
   pls_tb_bufmgr u_bufmgr (
       .clk(clk),
-      .quiet(reset_request),
+      .quiet(neighbors_quiet),
       .s_data_tvalid(data_tvalid),
       .s_data_tready(data_tready),
       .s_cpl_valid(cpl_valid),
@@ -207,7 +216,7 @@ module pls_tb #(
       .Z(Z)
   ) u_scoreboard (
       .clk(clk),
-      .rst_n(rst_n),
+      .block_reset(block_reset),
       .data_tvalid(data_tvalid),
       .data_tready(data_tready),
       .data_tdata(data_tdata),
@@ -245,6 +254,7 @@ module pls_tb #(
       .s_axil_rready(axil_rready),
       .s_axil_rdata(axil_rdata),
       .s_axil_rresp(axil_rresp),
+      .irq(irq),
       .s_job_valid(job_valid),
       .s_job_ready(job_ready),
       .s_job_tag(job_tag),
@@ -289,7 +299,7 @@ module pls_tb #(
   int   job_valid_pct;
 
   always @(posedge clk) begin
-    if (reset_request) begin
+    if (neighbors_quiet) begin
       job_valid <= 1'b0;
     end else begin
       bit free;

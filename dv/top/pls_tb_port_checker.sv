@@ -27,6 +27,7 @@ module pls_tb_port_checker #(
     input wire                        s_axil_rready,
     input wire [                31:0] s_axil_rdata,
     input wire [                 1:0] s_axil_rresp,
+    input wire                        irq,
 
     // JOB DESCRIPTORS
     input wire                  s_job_valid,
@@ -78,180 +79,201 @@ module pls_tb_port_checker #(
     input wire         m_wr_tlast
 );
 
+  // BLOCK RESET
+  // The block registers rst_n, so it is in reset in every cycle that follows a cycle with rst_n
+  // low. That runs from the second cycle of rst_n low to the first cycle with rst_n high, and a
+  // single cycle of rst_n low gives one cycle of reset. No check looks at the cycle before the
+  // first clock edge.
+  bit started_reg = 1'b0;
+  bit in_reset_reg = 1'b1;
+
+  always @(posedge clk) begin
+    started_reg  <= 1'b1;
+    in_reset_reg <= !rst_n;
+  end
+
   // OUTPUTS IN RESET
   a_reset_s_axil_awready :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !s_axil_awready)
+  assert property (@(posedge clk) started_reg && in_reset_reg |-> !s_axil_awready)
   else begin
     $error("s_axil_awready high in reset");
     pls_tb_pkg::errors++;
   end
 
   a_reset_s_axil_wready :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !s_axil_wready)
+  assert property (@(posedge clk) started_reg && in_reset_reg |-> !s_axil_wready)
   else begin
     $error("s_axil_wready high in reset");
     pls_tb_pkg::errors++;
   end
 
   a_reset_s_axil_bvalid :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !s_axil_bvalid)
+  assert property (@(posedge clk) started_reg && in_reset_reg |-> !s_axil_bvalid)
   else begin
     $error("s_axil_bvalid high in reset");
     pls_tb_pkg::errors++;
   end
 
   a_reset_s_axil_arready :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !s_axil_arready)
+  assert property (@(posedge clk) started_reg && in_reset_reg |-> !s_axil_arready)
   else begin
     $error("s_axil_arready high in reset");
     pls_tb_pkg::errors++;
   end
 
   a_reset_s_axil_rvalid :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !s_axil_rvalid)
+  assert property (@(posedge clk) started_reg && in_reset_reg |-> !s_axil_rvalid)
   else begin
     $error("s_axil_rvalid high in reset");
     pls_tb_pkg::errors++;
   end
 
   a_reset_s_job_ready :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !s_job_ready)
+  assert property (@(posedge clk) started_reg && in_reset_reg |-> !s_job_ready)
   else begin
     $error("s_job_ready high in reset");
     pls_tb_pkg::errors++;
   end
 
   a_reset_m_cpl_valid :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !m_cpl_valid)
+  assert property (@(posedge clk) started_reg && in_reset_reg |-> !m_cpl_valid)
   else begin
     $error("m_cpl_valid high in reset");
     pls_tb_pkg::errors++;
   end
 
   a_reset_m_rd_valid :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !m_rd_valid)
+  assert property (@(posedge clk) started_reg && in_reset_reg |-> !m_rd_valid)
   else begin
     $error("m_rd_valid high in reset");
     pls_tb_pkg::errors++;
   end
 
   a_reset_s_sense_tready :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !s_sense_tready)
+  assert property (@(posedge clk) started_reg && in_reset_reg |-> !s_sense_tready)
   else begin
     $error("s_sense_tready high in reset");
     pls_tb_pkg::errors++;
   end
 
   a_reset_m_data_tvalid :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !m_data_tvalid)
+  assert property (@(posedge clk) started_reg && in_reset_reg |-> !m_data_tvalid)
   else begin
     $error("m_data_tvalid high in reset");
     pls_tb_pkg::errors++;
   end
 
   a_reset_s_wr_tready :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !s_wr_tready)
+  assert property (@(posedge clk) started_reg && in_reset_reg |-> !s_wr_tready)
   else begin
     $error("s_wr_tready high in reset");
     pls_tb_pkg::errors++;
   end
 
   a_reset_m_wr_tvalid :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !m_wr_tvalid)
+  assert property (@(posedge clk) started_reg && in_reset_reg |-> !m_wr_tvalid)
   else begin
     $error("m_wr_tvalid high in reset");
     pls_tb_pkg::errors++;
   end
 
+  a_reset_irq :
+  assert property (@(posedge clk) started_reg && in_reset_reg |-> !irq)
+  else begin
+    $error("irq high in reset");
+    pls_tb_pkg::errors++;
+  end
+
   // KNOWN CONTROL OUTPUTS
   a_known_s_axil_awready :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(s_axil_awready))
+  assert property (@(posedge clk) started_reg && !in_reset_reg |-> !$isunknown(s_axil_awready))
   else begin
     $error("s_axil_awready unknown");
     pls_tb_pkg::errors++;
   end
 
   a_known_s_axil_wready :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(s_axil_wready))
+  assert property (@(posedge clk) started_reg && !in_reset_reg |-> !$isunknown(s_axil_wready))
   else begin
     $error("s_axil_wready unknown");
     pls_tb_pkg::errors++;
   end
 
   a_known_s_axil_bvalid :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(s_axil_bvalid))
+  assert property (@(posedge clk) started_reg && !in_reset_reg |-> !$isunknown(s_axil_bvalid))
   else begin
     $error("s_axil_bvalid unknown");
     pls_tb_pkg::errors++;
   end
 
   a_known_s_axil_arready :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(s_axil_arready))
+  assert property (@(posedge clk) started_reg && !in_reset_reg |-> !$isunknown(s_axil_arready))
   else begin
     $error("s_axil_arready unknown");
     pls_tb_pkg::errors++;
   end
 
   a_known_s_axil_rvalid :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(s_axil_rvalid))
+  assert property (@(posedge clk) started_reg && !in_reset_reg |-> !$isunknown(s_axil_rvalid))
   else begin
     $error("s_axil_rvalid unknown");
     pls_tb_pkg::errors++;
   end
 
   a_known_s_job_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(s_job_ready))
+  assert property (@(posedge clk) started_reg && !in_reset_reg |-> !$isunknown(s_job_ready))
   else begin
     $error("s_job_ready unknown");
     pls_tb_pkg::errors++;
   end
 
   a_known_m_cpl_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(m_cpl_valid))
+  assert property (@(posedge clk) started_reg && !in_reset_reg |-> !$isunknown(m_cpl_valid))
   else begin
     $error("m_cpl_valid unknown");
     pls_tb_pkg::errors++;
   end
 
   a_known_m_rd_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(m_rd_valid))
+  assert property (@(posedge clk) started_reg && !in_reset_reg |-> !$isunknown(m_rd_valid))
   else begin
     $error("m_rd_valid unknown");
     pls_tb_pkg::errors++;
   end
 
   a_known_s_sense_tready :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(s_sense_tready))
+  assert property (@(posedge clk) started_reg && !in_reset_reg |-> !$isunknown(s_sense_tready))
   else begin
     $error("s_sense_tready unknown");
     pls_tb_pkg::errors++;
   end
 
   a_known_m_data_tvalid :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(m_data_tvalid))
+  assert property (@(posedge clk) started_reg && !in_reset_reg |-> !$isunknown(m_data_tvalid))
   else begin
     $error("m_data_tvalid unknown");
     pls_tb_pkg::errors++;
   end
 
   a_known_s_wr_tready :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(s_wr_tready))
+  assert property (@(posedge clk) started_reg && !in_reset_reg |-> !$isunknown(s_wr_tready))
   else begin
     $error("s_wr_tready unknown");
     pls_tb_pkg::errors++;
   end
 
   a_known_m_wr_tvalid :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(m_wr_tvalid))
+  assert property (@(posedge clk) started_reg && !in_reset_reg |-> !$isunknown(m_wr_tvalid))
   else begin
     $error("m_wr_tvalid unknown");
     pls_tb_pkg::errors++;
   end
 
   // HELD UNTIL ACCEPTED, BLOCK OUTPUTS
+  // An offer may be withdrawn only as the block enters reset, in the cycle after rst_n is low.
   a_cpl_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_cpl_valid && !m_cpl_ready |=> m_cpl_valid &&
+  assert property (@(posedge clk)
+      rst_n && m_cpl_valid && !m_cpl_ready |=> m_cpl_valid &&
       $stable({m_cpl_tag, m_cpl_status, m_cpl_step, m_cpl_reads, m_cpl_flips}))
   else begin
     $error("completion dropped or changed before it was accepted");
@@ -259,8 +281,8 @@ module pls_tb_port_checker #(
   end
 
   a_rd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_rd_valid && !m_rd_ready |=> m_rd_valid &&
+  assert property (@(posedge clk)
+      rst_n && m_rd_valid && !m_rd_ready |=> m_rd_valid &&
       $stable({m_rd_id, m_rd_die, m_rd_block, m_rd_page, m_rd_cw, m_rd_soft, m_rd_offsets}))
   else begin
     $error("read request dropped or changed before it was accepted");
@@ -268,8 +290,8 @@ module pls_tb_port_checker #(
   end
 
   a_data_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_data_tvalid && !m_data_tready |=> m_data_tvalid &&
+  assert property (@(posedge clk)
+      rst_n && m_data_tvalid && !m_data_tready |=> m_data_tvalid &&
       $stable({m_data_tdata, m_data_tlast, m_data_tid, m_data_tuser}))
   else begin
     $error("data-out beat dropped or changed before it was accepted");
@@ -277,63 +299,66 @@ module pls_tb_port_checker #(
   end
 
   a_b_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
+  assert property (@(posedge clk)
+      rst_n && s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
   else begin
     $error("write response dropped before it was accepted");
     pls_tb_pkg::errors++;
   end
 
   a_r_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable({s_axil_rdata, s_axil_rresp}))
+  assert property (@(posedge clk)
+      rst_n && s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable({s_axil_rdata, s_axil_rresp}))
   else begin
     $error("read data dropped or changed before it was accepted");
     pls_tb_pkg::errors++;
   end
 
   a_tag_on_every_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) m_data_tvalid |-> m_data_tid == m_data_tuser)
+  assert property (@(posedge clk)
+      started_reg && !in_reset_reg && m_data_tvalid |-> m_data_tid == m_data_tuser)
   else begin
     $error("TID and TUSER differ");
     pls_tb_pkg::errors++;
   end
 
   a_wr_out_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_wr_tvalid && !m_wr_tready |=> m_wr_tvalid && $stable({m_wr_tdata, m_wr_tlast}))
+  assert property (@(posedge clk)
+      rst_n && m_wr_tvalid && !m_wr_tready |=> m_wr_tvalid && $stable({m_wr_tdata, m_wr_tlast}))
   else begin
     $error("write-path output beat dropped or changed before it was accepted");
     pls_tb_pkg::errors++;
   end
 
   a_known_m_wr_tlast :
-  assert property (@(posedge clk) disable iff (!rst_n) m_wr_tvalid |-> !$isunknown(m_wr_tlast))
+  assert property (@(posedge clk)
+      started_reg && !in_reset_reg && m_wr_tvalid |-> !$isunknown(m_wr_tlast))
   else begin
     $error("m_wr_tlast unknown while m_wr_tvalid is high");
     pls_tb_pkg::errors++;
   end
 
   // HELD UNTIL ACCEPTED, TESTBENCH OUTPUTS
+  // The neighbors are reset with the block and drop their offers while rst_n is low.
   a_wr_in_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_wr_tvalid && !s_wr_tready |=> s_wr_tvalid && $stable({s_wr_tdata, s_wr_tlast}))
+  assert property (@(posedge clk)
+      s_wr_tvalid && !s_wr_tready |=> !rst_n || s_wr_tvalid && $stable({s_wr_tdata, s_wr_tlast}))
   else begin
     $error("testbench dropped a write-path input beat");
     pls_tb_pkg::errors++;
   end
 
   a_job_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_job_valid && !s_job_ready |=> s_job_valid && $stable(s_job_tag))
+  assert property (@(posedge clk)
+      s_job_valid && !s_job_ready |=> !rst_n || s_job_valid && $stable(s_job_tag))
   else begin
     $error("testbench dropped a job descriptor");
     pls_tb_pkg::errors++;
   end
 
   a_sense_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_sense_tvalid && !s_sense_tready |=> s_sense_tvalid &&
+  assert property (@(posedge clk)
+      s_sense_tvalid && !s_sense_tready |=> !rst_n || s_sense_tvalid &&
       $stable({s_sense_tlast, s_sense_tuser}))
   else begin
     $error("testbench dropped a sense beat");
@@ -341,24 +366,24 @@ module pls_tb_port_checker #(
   end
 
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(s_axil_awaddr))
+  assert property (@(posedge clk)
+      s_axil_awvalid && !s_axil_awready |=> !rst_n || s_axil_awvalid && $stable(s_axil_awaddr))
   else begin
     $error("testbench dropped a write address");
     pls_tb_pkg::errors++;
   end
 
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(s_axil_wdata))
+  assert property (@(posedge clk)
+      s_axil_wvalid && !s_axil_wready |=> !rst_n || s_axil_wvalid && $stable(s_axil_wdata))
   else begin
     $error("testbench dropped write data");
     pls_tb_pkg::errors++;
   end
 
   a_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(s_axil_araddr))
+  assert property (@(posedge clk)
+      s_axil_arvalid && !s_axil_arready |=> !rst_n || s_axil_arvalid && $stable(s_axil_araddr))
   else begin
     $error("testbench dropped a read address");
     pls_tb_pkg::errors++;
@@ -366,15 +391,23 @@ module pls_tb_port_checker #(
 
   // COVERAGE
   c_sense_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n) s_sense_tvalid && !s_sense_tready);
+  cover property (@(posedge clk) !in_reset_reg && s_sense_tvalid && !s_sense_tready);
   c_data_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n) m_data_tvalid && !m_data_tready);
+  cover property (@(posedge clk) !in_reset_reg && m_data_tvalid && !m_data_tready);
   c_cpl_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n) m_cpl_valid && !m_cpl_ready);
+  cover property (@(posedge clk) !in_reset_reg && m_cpl_valid && !m_cpl_ready);
   c_wr_in_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n) s_wr_tvalid && !s_wr_tready);
+  cover property (@(posedge clk) !in_reset_reg && s_wr_tvalid && !s_wr_tready);
   c_wr_out_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n) m_wr_tvalid && !m_wr_tready);
+  cover property (@(posedge clk) !in_reset_reg && m_wr_tvalid && !m_wr_tready);
+
+  wire offer_in = s_axil_awvalid || s_axil_wvalid || s_axil_arvalid || s_job_valid
+      || s_sense_tvalid || s_wr_tvalid;
+
+  c_offer_at_reset_release :
+  cover property (@(posedge clk) started_reg && rst_n && in_reset_reg && offer_in);
+  c_reset_one_cycle :
+  cover property (@(posedge clk) rst_n ##1 !rst_n ##1 rst_n);
 
   // CASE COUNTS
   // A test that aims at a cover point reads these counts of the same expressions and fails
@@ -387,6 +420,10 @@ module pls_tb_port_checker #(
   int timeout_mid_hard_hits;
   int timeout_mid_soft_hits;
   int reset_cores_members_hits;
+  int release_cycles;  // first cycles with rst_n high, still in reset
+  int release_offers;  // of them, with an input offered
+  int reset_pulses;  // resets of one cycle of rst_n low
+  int low_run;
 
   initial begin
     sense_stalls = 0;
@@ -397,15 +434,29 @@ module pls_tb_port_checker #(
     timeout_mid_hard_hits = 0;
     timeout_mid_soft_hits = 0;
     reset_cores_members_hits = 0;
+    release_cycles = 0;
+    release_offers = 0;
+    reset_pulses = 0;
+    low_run = 0;
   end
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!in_reset_reg) begin
       if (s_sense_tvalid && !s_sense_tready) sense_stalls++;
       if (m_data_tvalid && !m_data_tready) data_stalls++;
       if (m_cpl_valid && !m_cpl_ready) cpl_stalls++;
       if (s_wr_tvalid && !s_wr_tready) wr_in_stalls++;
       if (m_wr_tvalid && !m_wr_tready) wr_out_stalls++;
+    end
+    if (started_reg && rst_n && in_reset_reg) begin
+      release_cycles++;
+      if (offer_in) release_offers++;
+    end
+    if (!rst_n) begin
+      low_run++;
+    end else begin
+      if (low_run == 1) reset_pulses++;
+      low_run = 0;
     end
   end
 
@@ -418,7 +469,7 @@ module pls_tb_port_checker #(
   wire [`PLS_TAG_W-1:0] request_tag = m_rd_id[`PLS_TAG_W-1:0];
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (in_reset_reg) begin
       packet_open_reg <= '0;
       soft_read_reg   <= '0;
     end else begin
@@ -441,14 +492,14 @@ module pls_tb_port_checker #(
   // A hard read's timer stops at its packet's lookup, so its expiry meets an open packet only
   // inside the window in which the read may still end normally.
   c_timeout_mid_hard_packet :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      timer_event && packet_open_reg[timer_tag] && !soft_read_reg[timer_tag]);
+  cover property (@(posedge clk)
+      !in_reset_reg && timer_event && packet_open_reg[timer_tag] && !soft_read_reg[timer_tag]);
   c_timeout_mid_soft_packet :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      timer_abandon && packet_open_reg[timer_tag] && soft_read_reg[timer_tag]);
+  cover property (@(posedge clk)
+      !in_reset_reg && timer_abandon && packet_open_reg[timer_tag] && soft_read_reg[timer_tag]);
 
   always @(posedge clk) begin
-    if (rst_n && timer_event && packet_open_reg[timer_tag]) begin
+    if (!in_reset_reg && timer_event && packet_open_reg[timer_tag]) begin
       if (soft_read_reg[timer_tag]) begin
         if (timer_abandon) timeout_mid_soft_hits++;
       end else begin
@@ -457,7 +508,8 @@ module pls_tb_port_checker #(
     end
   end
 
-  // Reset comes while every core decodes and a member ladder of a rebuild is running.
+  // Reset comes while every core decodes and a member ladder of a rebuild is running, seen in the
+  // last cycle before the block enters reset.
 `ifndef PLS_NO_REBUILD
   generate
     if (NUM_CORES == 4) begin : g_reset_cover
@@ -468,12 +520,11 @@ module pls_tb_port_checker #(
       wire member_running = pls_tb.u_dut.u_rebuild.state_reg == 3'd3;
 
       c_reset_cores_and_members :
-      cover property (@(posedge clk) rst_n && cores_busy && member_running ##1 !rst_n);
+      cover property (@(posedge clk)
+          !in_reset_reg && cores_busy && member_running ##1 in_reset_reg);
 
-      reg reset_case_reg;
       always @(posedge clk) begin
-        if (reset_case_reg && !rst_n) reset_cores_members_hits++;
-        reset_case_reg <= rst_n && cores_busy && member_running;
+        if (!in_reset_reg && !rst_n && cores_busy && member_running) reset_cores_members_hits++;
       end
     end
   endgenerate

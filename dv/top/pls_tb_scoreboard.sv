@@ -6,7 +6,7 @@ module pls_tb_scoreboard #(
     parameter integer Z = 256
 ) (
     input wire clk,
-    input wire rst_n,
+    input wire block_reset,  // rst_n as the block registers it
 
     // DECODED DATA OUT
     input wire                  data_tvalid,
@@ -54,7 +54,7 @@ module pls_tb_scoreboard #(
 
   // DATA BEATS
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (block_reset) begin
       clear();
     end else if (data_tvalid && data_tready) begin
       int tag;
@@ -119,7 +119,7 @@ module pls_tb_scoreboard #(
 
   // COMPLETIONS
   always @(posedge clk) begin
-    if (rst_n && cpl_valid && cpl_ready) begin
+    if (!block_reset && cpl_valid && cpl_ready) begin
       int tag;
       expect_t want;
       tag = int'(cpl_tag);

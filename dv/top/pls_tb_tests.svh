@@ -19,11 +19,12 @@ task automatic default_settings();
 endtask
 
 // RESET
-// The channel sequencer and buffer manager are reset with the block.
+// The channel sequencer and buffer manager are reset with the block. rst_n is low for `cycles`
+// cycles, and the task returns in the last of them.
 task automatic hold_reset(input int cycles);
   @(negedge clk);
   reset_request = 1;
-  repeat (cycles) @(posedge clk);
+  repeat (cycles) @(negedge clk);
   foreach (expected[tag]) begin
     if (expected[tag].owned && expected[tag].data_handle >= 0)
       pls_cw_free(expected[tag].data_handle);
@@ -42,8 +43,163 @@ task automatic hold_reset(input int cycles);
   fault_soft.delete();
   for (int tag = 0; tag < `PLS_TAGS; tag++) tag_in_use[tag] = 0;
   for (int die = 0; die < `PLS_DIES; die++) die_active[die] = 0;
-  @(negedge clk);
   reset_request = 0;
+endtask
+
+// RESET RELEASE
+// The block is still in reset in the first cycle with rst_n high, so no port may take or offer
+// a transfer there, whatever the neighbors present. The cycle after it is the first normal one.
+int release_checks;  // first cycles with rst_n high checked from the tests
+int release_offers;  // of them, with an input offered
+int first_normal_accesses;  // register accesses presented in the first normal cycle
+int normal_before;  // normal cycles before the current one, 0 in the first normal cycle
+
+always @(posedge clk) normal_before <= block_reset ? 0 : normal_before + 1;
+
+// Inputs offered in the latest first cycle with rst_n high and first normal cycle, sampled at
+// the end of each.
+bit release_register;
+bit release_sense;
+bit release_job;
+bit release_write;
+bit first_normal_sense;
+bit first_normal_job;
+bit first_normal_write;
+
+always @(posedge clk) begin
+  if (rst_n && block_reset) begin
+    release_register = axil_arvalid && axil_awvalid && axil_wvalid;
+    release_sense = sense_tvalid;
+    release_job = job_valid;
+    release_write = wr_in_tvalid;
+  end
+  if (!block_reset && normal_before == 0) begin
+    first_normal_sense = sense_tvalid;
+    first_normal_job = job_valid;
+    first_normal_write = wr_in_tvalid;
+  end
+end
+
+// Called at a falling edge of the first cycle with rst_n high.
+task automatic check_release_cycle(input string what);
+  string high;
+  if (!(rst_n && block_reset)) begin
+    error($sformatf("%s: not the first cycle with rst_n high (rst_n %0b, in reset %0b)", what,
+                    rst_n, block_reset));
+    return;
+  end
+  high = "";
+  if (axil_awready) high = {high, " awready"};
+  if (axil_wready) high = {high, " wready"};
+  if (axil_arready) high = {high, " arready"};
+  if (job_ready) high = {high, " job_ready"};
+  if (sense_tready) high = {high, " sense_tready"};
+  if (wr_in_tready) high = {high, " wr_tready"};
+  if (axil_bvalid) high = {high, " bvalid"};
+  if (axil_rvalid) high = {high, " rvalid"};
+  if (cpl_valid) high = {high, " cpl_valid"};
+  if (rd_valid) high = {high, " rd_valid"};
+  if (data_tvalid) high = {high, " data_tvalid"};
+  if (wr_out_tvalid) high = {high, " wr_out_tvalid"};
+  if (irq) high = {high, " irq"};
+  if (high != "") error($sformatf("%s: high in the first cycle with rst_n high:%s", what, high));
+  release_checks++;
+  if (axil_awvalid || axil_wvalid || axil_arvalid || job_valid || sense_tvalid || wr_in_tvalid)
+    release_offers++;
+endtask
+
+// Called right after hold_reset. Returns at the start of the first normal cycle, so that what
+// the caller drives next is presented there.
+task automatic enter_first_normal_cycle(input string what);
+  @(posedge clk);
+  @(negedge clk);
+  check_release_cycle(what);
+  @(posedge clk);
+endtask
+
+// A register read, and a write when `write` is set, presented from the current cycle.
+task automatic register_offer(input bit [`PLS_AXIL_ADDR_W-1:0] read_address, input bit write,
+                              input bit [`PLS_AXIL_ADDR_W-1:0] write_address,
+                              input bit [31:0] write_value);
+  axil_arvalid <= 1'b1;
+  axil_araddr <= read_address;
+  axil_rready <= 1'b1;
+  if (write) begin
+    axil_awvalid <= 1'b1;
+    axil_awaddr <= write_address;
+    axil_wvalid <= 1'b1;
+    axil_wdata <= write_value;
+    axil_wstrb <= 4'hF;
+    axil_bready <= 1'b1;
+  end
+endtask
+
+// Runs the offered accesses to their OKAY responses, from the current cycle, which is the first
+// normal cycle after a reset or, with `from_release`, the first cycle with rst_n high before it.
+// That cycle is checked, and the access must still be presented in the first normal cycle,
+// where it is counted.
+task automatic register_finish(input string what, input bit write, input bit from_release,
+                               output bit [31:0] read_value);
+  bit read_done;
+  bit write_done;
+  int normal_at;
+  read_done = 0;
+  write_done = !write;
+  read_value = '0;
+  normal_at = from_release ? 1 : 0;
+  for (int count = 0; count < 200 && !(read_done && write_done); count++) begin
+    bit read_address_now;
+    bit address_now;
+    bit data_now;
+    bit read_data_now;
+    bit response_now;
+    bit [31:0] value;
+    bit [1:0] read_response;
+    bit [1:0] write_response;
+    @(negedge clk);
+    if (count == 0 && from_release) check_release_cycle(what);
+    if (count == normal_at) begin
+      if (!(rst_n && !block_reset && normal_before == 0 && axil_arvalid &&
+            (!write || (axil_awvalid && axil_wvalid))))
+        error($sformatf({"%s: register access not presented in the first normal cycle ",
+                         "(in reset %0b, normal cycles before %0d, arvalid %0b awvalid %0b ",
+                         "wvalid %0b)"}, what, block_reset, normal_before, axil_arvalid,
+                        axil_awvalid, axil_wvalid));
+      else first_normal_accesses++;
+    end
+    read_address_now = axil_arvalid && axil_arready;
+    address_now = axil_awvalid && axil_awready;
+    data_now = axil_wvalid && axil_wready;
+    read_data_now = axil_rvalid && axil_rready;
+    response_now = axil_bvalid && axil_bready;
+    value = axil_rdata;
+    read_response = axil_rresp;
+    write_response = axil_bresp;
+    @(posedge clk);
+    if (read_address_now) axil_arvalid <= 1'b0;
+    if (address_now) axil_awvalid <= 1'b0;
+    if (data_now) axil_wvalid <= 1'b0;
+    if (read_data_now) begin
+      read_done = 1;
+      read_value = value;
+      axil_rready <= 1'b0;
+      if (read_response != 2'b00) error($sformatf("%s: read answered %0d", what, read_response));
+    end
+    if (response_now) begin
+      write_done = 1;
+      axil_bready <= 1'b0;
+      if (write_response != 2'b00) error($sformatf("%s: write answered %0d", what, write_response));
+    end
+  end
+  if (!(read_done && write_done)) error($sformatf("%s: register access lost", what));
+endtask
+
+// One register read presented in the first normal cycle after the reset that hold_reset ends.
+task automatic read_after_reset(input string what, input bit [`PLS_AXIL_ADDR_W-1:0] address,
+                                output bit [31:0] value);
+  enter_first_normal_cycle(what);
+  register_offer(address, 1'b0, '0, '0);
+  register_finish(what, 1'b0, 1'b0, value);
 endtask
 
 // COMMON CHECKS
@@ -392,6 +548,9 @@ task automatic test_timeout_zero();
   $display("INFO READ_TIMEOUT 0: lost read still waiting after 60000 cycles, completion at the bound not checked");
   // The job is ended by reset so that the test can close.
   hold_reset(4);
+  read_after_reset("reset of the waiting job", `PLS_REG_STATUS, value);
+  if ((value & PLS_STATUS_ACTIVE_JOBS_MASK) != 0)
+    error($sformatf("STATUS reads %0d active jobs after reset", value & PLS_STATUS_ACTIVE_JOBS_MASK));
   configure();
 endtask
 
@@ -511,14 +670,16 @@ task automatic test_output_packets();
     error($sformatf("a decoded packet stayed open for %0d cycles", decoded_packet_longest));
 endtask
 
-// Reset with cores busy, then an access on every port in the first cycle after it. The
-// descriptor waits for the enable that firmware writes later.
+// Reset with cores busy, then an access on every port in the first normal cycle after it. The
+// stray packet and the descriptor are offered from the first cycle with rst_n high, where the
+// block is still in reset, and the descriptor waits for the enable that firmware writes later.
 task automatic test_reset();
   int tag;
   bit idle;
   bit [31:0] value;
   int completed;
   int accepted_before_reset;
+  int offers_before;
   job_valid_pct = 100;
   tr_min = 10;
   tr_max = 40;
@@ -529,7 +690,7 @@ task automatic test_reset();
 
   hold_reset(8);
   accepted_before_reset = jobs_accepted;
-  // stray packet and descriptor wait in the models and start with the reset release
+  offers_before = release_offers;
   stray_queue.push_back({3'd0, 2'd0, 6'd33});
   stray_length.push_back(`PLS_COLS);
   void'(make_page(9, 1200, 0, 0, PAGE_CLEAN, 0.0, 0, 0, 0));
@@ -538,57 +699,17 @@ task automatic test_reset();
   rd_ready_pct = 100;
   data_ready_pct = 100;
   cpl_ready_pct = 100;
-  @(posedge clk);
-  axil_arvalid <= 1'b1;
-  axil_araddr <= `PLS_REG_ID;
-  axil_rready <= 1'b1;
-  axil_awvalid <= 1'b1;
-  axil_awaddr <= `PLS_REG_IRQ_ENABLE;
-  axil_wvalid <= 1'b1;
-  axil_wdata <= 32'h5;
-  axil_bready <= 1'b1;
-  begin
-    bit read_done;
-    bit write_done;
-    read_done = 0;
-    write_done = 0;
-    for (int waited = 0; waited < 200 && !(read_done && write_done); waited++) begin
-      bit read_address_now;
-      bit write_address_now;
-      bit write_data_now;
-      bit read_data_now;
-      bit response_now;
-      bit [31:0] read_value;
-      @(negedge clk);
-      read_address_now = axil_arvalid && axil_arready;
-      write_address_now = axil_awvalid && axil_awready;
-      write_data_now = axil_wvalid && axil_wready;
-      read_data_now = axil_rvalid && axil_rready;
-      response_now = axil_bvalid && axil_bready;
-      read_value = axil_rdata;
-      @(posedge clk);
-      if (read_address_now) axil_arvalid <= 1'b0;
-      if (write_address_now) axil_awvalid <= 1'b0;
-      if (write_data_now) axil_wvalid <= 1'b0;
-      if (read_data_now) begin
-        read_done = 1;
-        axil_rready <= 1'b0;
-        if (read_value != `PLS_ID_VALUE)
-          error($sformatf("first read after reset gave 0x%08h", read_value));
-      end
-      if (response_now) begin
-        write_done = 1;
-        axil_bready <= 1'b0;
-      end
-    end
-    if (!(read_done && write_done)) error("register access in the first cycle after reset lost");
-  end
-  @(posedge clk);
+  enter_first_normal_cycle("reset");
+  if (release_offers != offers_before + 1)
+    error("no descriptor or sense packet offered in the first cycle with rst_n high");
+  register_offer(`PLS_REG_ID, 1'b1, `PLS_REG_IRQ_ENABLE, 32'h5);
+  register_finish("access after reset", 1'b1, 1'b0, value);
+  if (value != `PLS_ID_VALUE) error($sformatf("first read after reset gave 0x%08h", value));
   axil_read(`PLS_REG_IRQ_ENABLE, value);
-  if (value != 32'h5) error($sformatf("IRQ_ENABLE written in the first cycle reads 0x%0h", value));
+  if (value != 32'h5) error($sformatf("IRQ_ENABLE written in the first normal cycle reads 0x%0h", value));
   axil_write(`PLS_REG_IRQ_ENABLE, 32'h0);
   wait_cycles(400);
-  check_stray_count(1, "packet in the first cycle after reset");
+  check_stray_count(1, "packet offered at the reset release");
   if (jobs_accepted != accepted_before_reset)
     error("a descriptor was accepted before firmware set CONTROL.ENABLE");
   configure();
@@ -676,8 +797,8 @@ task automatic run_on_tag(input int tag, input int die, input int kind, input in
 endtask
 
 // HANDSHAKES IN RESET
-// No port may take or offer a transfer once reset has been seen for a cycle.
-bit reset_seen;
+// No port may take or offer a transfer while the block is in reset. The first cycle of rst_n
+// low is still a normal cycle, and its handshakes are counted.
 int reset_first_cycle_handshakes;
 
 always @(posedge clk) begin
@@ -687,10 +808,9 @@ always @(posedge clk) begin
                   (axil_rvalid && axil_rready) || (job_valid && job_ready) ||
                   (cpl_valid && cpl_ready) || (rd_valid && rd_ready) ||
                   (sense_tvalid && sense_tready) || (data_tvalid && data_tready);
-  if (!rst_n && reset_seen && any_handshake)
+  if (block_reset && any_handshake)
     error("a port completed a handshake while the block was in reset");
-  if (!rst_n && !reset_seen && any_handshake) reset_first_cycle_handshakes++;
-  reset_seen = !rst_n;
+  if (!rst_n && !block_reset && any_handshake) reset_first_cycle_handshakes++;
 end
 
 // READ TIMER WATCH
@@ -709,7 +829,7 @@ bit [`PLS_RID_W-1:0] timer_rid;
 bit     sense_in_packet;
 
 always @(posedge clk) begin
-  if (!rst_n) begin
+  if (block_reset) begin
     timer_running = 0;
     sense_in_packet = 0;
   end else begin
@@ -985,134 +1105,6 @@ task automatic test_same_tag_events();
   wait_idle(100000, idle);
 endtask
 
-// RESET
-// One access on every input port in the first cycle after a reset in mid-traffic.
-task automatic test_first_cycle_after_reset();
-  int tag;
-  bit idle;
-  bit [31:0] value;
-  bit [31:0] capability;
-  int accepted_before;
-  int strays_before;
-  longint waited;
-  job_valid_pct = 100;
-  tr_min = 10;
-  tr_max = 40;
-  gap_max = 0;
-  data_ready_pct = 60;
-  axil_read(`PLS_REG_CAPABILITY, capability);
-  set_syn_ceiling(500);
-  axil_write(`PLS_REG_IRQ_ENABLE, 32'hF);
-  random_traffic(30, ber);
-
-  // reset with a sense packet and a data-out packet both open
-  waited = 0;
-  while (!(jobs_completed >= 3 && sense_tvalid && data_tvalid) && waited < 40000) begin
-    @(posedge clk);
-    waited++;
-  end
-  $display("INFO reset at cycle %0d with %0d jobs active, sense valid %0b, data valid %0b", cycle,
-           expected.size(), sense_tvalid, data_tvalid);
-  if (!(sense_tvalid && data_tvalid)) error("no open sense and data packets to reset");
-  hold_reset(6);
-  accepted_before = jobs_accepted;
-
-  // every neighbor starts an access in the first cycle with rst_n high
-  config_defaults();
-  mirror_config();
-  stray_queue.push_back({3'd0, 2'd2, 6'd37});
-  stray_length.push_back(`PLS_COLS);
-  void'(make_page(14, 1600, 0, 0, PAGE_CLEAN, 0.0, 0, 0, 0));
-  tag_in_use[40] = 1;
-  submit_on(40, 14, 1600, 0, 0, FAULT_NONE, 0, 0);
-  data_ready_pct = 100;
-  cpl_ready_pct = 100;
-  @(posedge clk);
-  axil_arvalid <= 1'b1;
-  axil_araddr <= `PLS_REG_SYN_CEILING;
-  axil_rready <= 1'b1;
-  axil_awvalid <= 1'b1;
-  axil_awaddr <= `PLS_REG_ERASED_THRESHOLD;
-  axil_wvalid <= 1'b1;
-  axil_wdata <= 32'd77;
-  axil_wstrb <= 4'hF;
-  axil_bready <= 1'b1;
-  @(negedge clk);
-  if (!(rst_n && axil_arvalid && axil_awvalid && axil_wvalid && job_valid && sense_tvalid &&
-        data_tready))
-    error($sformatf({"first cycle after reset: rst_n %0b arvalid %0b awvalid %0b wvalid %0b ",
-                     "job %0b sense %0b data ready %0b"}, rst_n, axil_arvalid, axil_awvalid,
-                    axil_wvalid, job_valid, sense_tvalid, data_tready));
-  if (job_ready) error("descriptor port ready in the first cycle after reset, ENABLE is 0");
-  if (data_tvalid) error("data out valid in the first cycle after reset");
-  if (irq) error("irq raised in the first cycle after reset");
-  begin
-    bit read_done;
-    bit write_done;
-    bit address_now;
-    bit data_now;
-    bit read_address_now;
-    bit read_data_now;
-    bit response_now;
-    bit [31:0] read_value;
-    bit [1:0] read_response;
-    bit [1:0] write_response;
-    read_done = 0;
-    write_done = 0;
-    for (int count = 0; count < 200 && !(read_done && write_done); count++) begin
-      if (count > 0) @(negedge clk);
-      read_address_now = axil_arvalid && axil_arready;
-      address_now = axil_awvalid && axil_awready;
-      data_now = axil_wvalid && axil_wready;
-      read_data_now = axil_rvalid && axil_rready;
-      response_now = axil_bvalid && axil_bready;
-      read_value = axil_rdata;
-      read_response = axil_rresp;
-      write_response = axil_bresp;
-      if (job_ready) error("descriptor port ready before ENABLE");
-      @(posedge clk);
-      if (read_address_now) axil_arvalid <= 1'b0;
-      if (address_now) axil_awvalid <= 1'b0;
-      if (data_now) axil_wvalid <= 1'b0;
-      if (read_data_now) begin
-        read_done = 1;
-        axil_rready <= 1'b0;
-        if (read_value != PLS_SYN_CEILING_RESET || read_response != 2'b00)
-          error($sformatf("SYN_CEILING read in the first cycle gave 0x%0h response %0d",
-                          read_value, read_response));
-      end
-      if (response_now) begin
-        write_done = 1;
-        axil_bready <= 1'b0;
-        if (write_response != 2'b00)
-          error($sformatf("write in the first cycle answered %0d", write_response));
-      end
-    end
-    if (!(read_done && write_done)) error("register access in the first cycle after reset lost");
-  end
-  axil_read(`PLS_REG_ERASED_THRESHOLD, value);
-  if (value != 32'd77)
-    error($sformatf("ERASED_THRESHOLD written in the first cycle reads %0d", value));
-  axil_read(`PLS_REG_IRQ_ENABLE, value);
-  if (value != 0) error($sformatf("IRQ_ENABLE reads 0x%0h after reset", value));
-  axil_read(`PLS_REG_CONTROL, value);
-  if (value != (PLS_CONTROL_CRC_INSERT_MASK | ((capability & PLS_CAPABILITY_SOFT_MASK) << 1) |
-                ((capability & PLS_CAPABILITY_REBUILD_MASK) << 1)))
-    error($sformatf("CONTROL reads 0x%0h after reset", value));
-  wait_cycles(400);
-  if (data_tvalid) error("data out after reset with no job");
-  check_stray_count(1, "stray packet in the first cycle after reset");
-  check_error_bits(32'd1 << `PLS_ERR_STRAY, "stray packet in the first cycle after reset");
-  if (jobs_accepted != accepted_before) error("descriptor accepted before CONTROL.ENABLE");
-  $display("INFO handshakes in the first cycle of reset: %0d", reset_first_cycle_handshakes);
-
-  configure();
-  wait_idle(50000, idle);
-  if (last_status[40] != PLS_STATUS_OK) error("descriptor held over reset did not complete OK");
-  random_traffic(30, ber);
-  wait_idle(400000, idle);
-endtask
-
 // Reset while four cores decode. The ports show a decode in progress as a codeword
 // whose packet was taken and whose model decode needs more layers than the time since.
 task automatic test_reset_4core_busy();
@@ -1120,6 +1112,7 @@ task automatic test_reset_4core_busy();
   bit idle;
   int decoding;
   longint waited;
+  bit [31:0] value;
   job_valid_pct = 100;
   tr_min = 10;
   tr_max = 30;
@@ -1144,6 +1137,9 @@ task automatic test_reset_4core_busy();
            expected.size());
   if (decoding < NUM_CORES + 1) error("four cores were never seen busy at once");
   hold_reset(10);
+  read_after_reset("reset with the cores busy", `PLS_REG_STATUS, value);
+  if ((value & PLS_STATUS_ACTIVE_JOBS_MASK) != 0)
+    error($sformatf("STATUS reads %0d active jobs after reset", value & PLS_STATUS_ACTIVE_JOBS_MASK));
   configure();
   wait_cycles(200);
   if (data_tvalid || cpl_valid) error("output after reset with no job");
@@ -1606,6 +1602,7 @@ initial begin
     "stats_control_close": fork test_stats_control_close(); join
     "bypass_between_beats": fork test_bypass_between_beats(); join
     "reset_cores_members": fork test_reset_cores_members(); join
+    "reset_pulse": fork test_reset_pulse(); join
     "soft_decode": fork test_soft_decode(); join
     "soft_mix": fork test_soft_mix(); join
     "soft_ladder": fork test_soft_ladder(); join

@@ -4,7 +4,7 @@ int     order_tags[$];  // tag of every data beat taken, in order
 bit     order_lasts[$];
 
 always @(posedge clk) begin
-  if (order_watch && rst_n && data_tvalid && data_tready) begin
+  if (order_watch && !block_reset && data_tvalid && data_tready) begin
     order_tags.push_back(int'(data_tid));
     order_lasts.push_back(data_tlast);
   end
@@ -168,7 +168,7 @@ int     member_requests;
 longint member_request_cycle;
 
 always @(posedge clk) begin
-  if (rst_n && member_watch_tag >= 0 && rd_valid && rd_ready &&
+  if (!block_reset && member_watch_tag >= 0 && rd_valid && rd_ready &&
       int'(rd_id[`PLS_TAG_W-1:0]) == member_watch_tag && int'(rd_die) != member_watch_die) begin
     member_requests++;
     member_request_cycle = cycle;
@@ -280,39 +280,16 @@ task automatic test_reset_cores_members();
   if (NUM_CORES == 4 && u_port_checker.reset_cores_members_hits == 0)
     error("reset did not meet four decoding cores and a running member ladder");
 
-  // first cycle after reset: a register read and a stray packet
+  // a stray packet offered from the reset release and a register read in the first normal cycle
   stray_queue.push_back({3'd0, 2'd1, 6'(stripe_tag)});
   stray_length.push_back(`PLS_COLS);
-  @(posedge clk);
-  axil_arvalid <= 1'b1;
-  axil_araddr <= `PLS_REG_STRIPE_MASK;
-  axil_rready <= 1'b1;
-  @(negedge clk);
-  if (!(rst_n && axil_arvalid)) error("register read not presented in the first cycle after reset");
-  begin
-    bit done;
-    done = 0;
-    for (int count = 0; count < 200 && !done; count++) begin
-      bit address_now;
-      bit data_now;
-      if (count > 0) @(negedge clk);
-      address_now = axil_arvalid && axil_arready;
-      data_now = axil_rvalid && axil_rready;
-      value = axil_rdata;
-      @(posedge clk);
-      if (address_now) axil_arvalid <= 1'b0;
-      if (data_now) begin
-        done = 1;
-        axil_rready <= 1'b0;
-      end
-    end
-    if (!done) error("register read in the first cycle after reset lost");
-    else if (value != 32'hFFFF_FFFF)
-      error($sformatf("STRIPE_MASK read in the first cycle after reset gave 0x%08h", value));
-  end
+  read_after_reset("reset of four cores and a member read", `PLS_REG_STRIPE_MASK, value);
+  if (value != 32'hFFFF_FFFF)
+    error($sformatf("STRIPE_MASK read in the first normal cycle after reset gave 0x%08h", value));
+  if (!first_normal_sense) error("stray packet not offered in the first normal cycle");
   wait_cycles(400);
   if (data_tvalid || cpl_valid) error("output after reset with no job");
-  check_stray_count(1, "packet in the first cycle after reset");
+  check_stray_count(1, "packet offered at the reset release");
   axil_read(`PLS_REG_STATUS, value);
   if ((value & PLS_STATUS_ACTIVE_JOBS_MASK) != 0)
     error($sformatf("STATUS reads %0d active jobs after reset", value & PLS_STATUS_ACTIVE_JOBS_MASK));
@@ -328,4 +305,230 @@ task automatic test_reset_cores_members();
   need_model(want, PLS_STATUS_OK, PLS_STEP_REBUILD, "rebuild after reset");
   wait_idle(400000, idle);
   use_nand = 0;
+endtask
+
+// FIRST CYCLES AFTER RESET
+// Reset in mid-traffic with a sense packet and a data-out packet open, then an access on every
+// input port. In the first round every access is offered already in the first cycle with rst_n
+// high, where nothing may be taken, and waits into the first normal cycle. In the second round
+// the neighbors stay quiet through that cycle, and every access starts in the first normal cycle.
+task automatic first_cycle_round(input bit offer_early, input int job_tag, input int stray_tag,
+                                 input bit [31:0] capability);
+  bit idle;
+  bit [31:0] value;
+  int accepted_before;
+  int offers_before;
+  int checked_before;
+  longint waited;
+  string what;
+  what = offer_early ? "offered at the reset release" : "offered in the first normal cycle";
+  job_valid_pct = 100;
+  tr_min = 10;
+  tr_max = 40;
+  gap_max = 0;
+  data_ready_pct = 60;
+  set_syn_ceiling(500);
+  axil_write(`PLS_REG_IRQ_ENABLE, 32'hF);
+  random_traffic(30, ber);
+
+  // reset with a sense packet and a data-out packet both open
+  waited = 0;
+  while (!(jobs_completed >= 3 && sense_tvalid && data_tvalid) && waited < 40000) begin
+    @(posedge clk);
+    waited++;
+  end
+  $display("INFO %s: reset at cycle %0d with %0d jobs active, sense valid %0b, data valid %0b",
+           what, cycle, expected.size(), sense_tvalid, data_tvalid);
+  if (!(sense_tvalid && data_tvalid)) error("no open sense and data packets to reset");
+  neighbors_wait = !offer_early;
+  hold_reset(6);
+  accepted_before = jobs_accepted;
+  offers_before = release_offers;
+  checked_before = write_packets_checked;
+  config_defaults();
+  mirror_config();
+  void'(make_page(14, 1600 + job_tag, 0, 0, PAGE_CLEAN, 0.0, 0, 0, 0));
+  tag_in_use[job_tag] = 1;
+  submit_on(job_tag, 14, 1600 + job_tag, 0, 0, FAULT_NONE, 0, 0);
+  wr_valid_pct = 100;
+  data_ready_pct = 100;
+  cpl_ready_pct = 100;
+  if (offer_early) begin
+    stray_queue.push_back({3'd0, 2'd2, 6'(stray_tag)});
+    stray_length.push_back(`PLS_COLS);
+    write_queue_codeword(WRITE_RANDOM);
+  end
+
+  // first cycle with rst_n high, still reset inside the block, then the first normal cycle
+  @(posedge clk);
+  if (offer_early) begin
+    register_offer(`PLS_REG_SYN_CEILING, 1'b1, `PLS_REG_ERASED_THRESHOLD, 32'd77);
+    register_finish(what, 1'b1, 1'b1, value);
+    if (!(release_register && release_job && release_sense && release_write))
+      error($sformatf("%s: first cycle with rst_n high has register %0b job %0b sense %0b write %0b",
+                      what, release_register, release_job, release_sense, release_write));
+    if (release_offers != offers_before + 1) error($sformatf("%s: offers not counted", what));
+  end else begin
+    @(negedge clk);
+    check_release_cycle(what);
+    if (job_valid || sense_tvalid || wr_in_tvalid)
+      error($sformatf("%s: a neighbor offered in the first cycle with rst_n high", what));
+    // the models dropped what they held while quiet, so these start in the next cycle
+    stray_queue.push_back({3'd0, 2'd2, 6'(stray_tag)});
+    stray_length.push_back(`PLS_COLS);
+    write_queue_codeword(WRITE_RANDOM);
+    @(posedge clk);
+    neighbors_wait = 0;
+    register_offer(`PLS_REG_SYN_CEILING, 1'b1, `PLS_REG_ERASED_THRESHOLD, 32'd77);
+    register_finish(what, 1'b1, 1'b0, value);
+  end
+  if (!(first_normal_job && first_normal_sense && first_normal_write))
+    error($sformatf("%s: first normal cycle has job %0b sense %0b write %0b", what,
+                    first_normal_job, first_normal_sense, first_normal_write));
+  if (value != PLS_SYN_CEILING_RESET)
+    error($sformatf("%s: SYN_CEILING read in the first normal cycle gave 0x%0h", what, value));
+  axil_read(`PLS_REG_ERASED_THRESHOLD, value);
+  if (value != 32'd77)
+    error($sformatf("%s: ERASED_THRESHOLD written in the first normal cycle reads %0d", what,
+                    value));
+  axil_read(`PLS_REG_IRQ_ENABLE, value);
+  if (value != 0) error($sformatf("%s: IRQ_ENABLE reads 0x%0h after reset", what, value));
+  axil_read(`PLS_REG_CONTROL, value);
+  if (value != (PLS_CONTROL_CRC_INSERT_MASK | ((capability & PLS_CAPABILITY_SOFT_MASK) << 1) |
+                ((capability & PLS_CAPABILITY_REBUILD_MASK) << 1)))
+    error($sformatf("%s: CONTROL reads 0x%0h after reset", what, value));
+  wait_cycles(400);
+  if (data_tvalid) error($sformatf("%s: data out after reset with no job", what));
+  if (irq) error($sformatf("%s: irq high with IRQ_ENABLE at its reset value", what));
+  check_stray_count(1, what);
+  check_error_bits(32'd1 << `PLS_ERR_STRAY, what);
+  if (jobs_accepted != accepted_before)
+    error($sformatf("%s: descriptor accepted before CONTROL.ENABLE", what));
+  // the write monitor expects the codeword with CRC_INSERT at its reset value
+  write_wait_done(5000, what);
+  if (write_packets_checked != checked_before + 1)
+    error($sformatf("%s: %0d codewords out of the write path, expected 1", what,
+                    write_packets_checked - checked_before));
+
+  configure();
+  wait_idle(50000, idle);
+  if (last_status[job_tag] != PLS_STATUS_OK)
+    error($sformatf("%s: descriptor held over reset did not complete OK", what));
+  random_traffic(30, ber);
+  wait_idle(400000, idle);
+endtask
+
+task automatic test_first_cycle_after_reset();
+  bit [31:0] capability;
+  axil_read(`PLS_REG_CAPABILITY, capability);
+  first_cycle_round(1'b1, 40, 37, capability);
+  first_cycle_round(1'b0, 41, 38, capability);
+  $display("INFO %0d first cycles with rst_n high checked, %0d with an offer; %0d register accesses in the first normal cycle; %0d handshakes in the first cycle of rst_n low",
+           release_checks, release_offers, first_normal_accesses, reset_first_cycle_handshakes);
+  if (release_checks != 2 || release_offers != 1 || first_normal_accesses != 2)
+    error("the two reset releases were not both reached");
+  if (u_port_checker.release_offers == 0)
+    error("the port checker saw no offer in the first cycle with rst_n high");
+endtask
+
+// ONE-CYCLE RESET
+// A single cycle of rst_n low in mid-traffic is a whole reset. Every job active at the pulse
+// ends without a completion, the registers, the sticky table and the read generations start
+// again, and the block then runs new traffic to its end.
+task automatic test_reset_pulse();
+  int tag;
+  bit idle;
+  bit [31:0] value;
+  bit [31:0] capability;
+  int active;
+  int dropped;
+  int pulses_before;
+  int completed_before;
+  int reads_before;
+  int packets_before;
+  int log_start;
+  int tags_checked;
+  bit first_read_seen[`PLS_TAGS];
+  longint waited;
+  axil_read(`PLS_REG_CAPABILITY, capability);
+  job_valid_pct = 100;
+  tr_min = 10;
+  tr_max = 40;
+  gap_max = 0;
+  data_ready_pct = 60;
+  axil_write(`PLS_REG_IRQ_ENABLE, 32'hF);
+  set_syn_ceiling(600);
+  set_sticky(3, 5);
+  random_traffic(40, ber);
+
+  // the pulse meets open sense and data-out packets and jobs at every stage
+  waited = 0;
+  while (!(jobs_completed >= 4 && expected.size() >= 8 && sense_tvalid && data_tvalid) &&
+         waited < 40000) begin
+    @(posedge clk);
+    waited++;
+  end
+  active = expected.size();
+  $display("INFO one-cycle reset at cycle %0d with %0d jobs active, sense valid %0b, data valid %0b",
+           cycle, active, sense_tvalid, data_tvalid);
+  if (!(active >= 8 && sense_tvalid && data_tvalid))
+    error("one-cycle reset: eight active jobs with open sense and data packets not reached");
+  pulses_before = u_port_checker.reset_pulses;
+  dropped = active;
+  hold_reset(1);
+  completed_before = jobs_completed;
+  reads_before = reads_issued;
+  packets_before = packets_out;
+  stray_queue.push_back({3'd0, 2'd1, 6'd21});
+  stray_length.push_back(`PLS_COLS);
+  read_after_reset("one-cycle reset", `PLS_REG_IRQ_ENABLE, value);
+  if (value != 0) error($sformatf("one-cycle reset: IRQ_ENABLE reads 0x%0h", value));
+  if (u_port_checker.reset_pulses != pulses_before + 1)
+    error("one-cycle reset: the port checker saw no single cycle of rst_n low");
+
+  // a whole reset: registers and tables at their reset values, no job left
+  axil_read(`PLS_REG_SYN_CEILING, value);
+  if (value != PLS_SYN_CEILING_RESET)
+    error($sformatf("one-cycle reset: SYN_CEILING reads %0d", value));
+  axil_read(12'(`PLS_REG_STICKY_BASE + 4 * 3), value);
+  if (value != 0) error($sformatf("one-cycle reset: STICKY[3] reads %0d", value));
+  axil_read(`PLS_REG_CONTROL, value);
+  if (value != (PLS_CONTROL_CRC_INSERT_MASK | ((capability & PLS_CAPABILITY_SOFT_MASK) << 1) |
+                ((capability & PLS_CAPABILITY_REBUILD_MASK) << 1)))
+    error($sformatf("one-cycle reset: CONTROL reads 0x%0h", value));
+  read_active_jobs(active);
+  if (active != 0) error($sformatf("one-cycle reset: STATUS shows %0d active jobs", active));
+  wait_cycles(400);
+  if (jobs_completed != completed_before || reads_issued != reads_before ||
+      packets_out != packets_before)
+    error($sformatf("one-cycle reset: %0d completions, %0d reads and %0d data packets after it",
+                    jobs_completed - completed_before, reads_issued - reads_before,
+                    packets_out - packets_before));
+  if (data_tvalid || cpl_valid || rd_valid) error("one-cycle reset: output with no job");
+  check_stray_count(1, "one-cycle reset");
+  check_error_bits(32'd1 << `PLS_ERR_STRAY, "one-cycle reset");
+  if (irq) error("one-cycle reset: irq high with IRQ_ENABLE at its reset value");
+
+  // new traffic, whose first read of every tag uses generation 0
+  config_defaults();
+  configure();
+  log_start = read_log.size();
+  data_ready_pct = 100;
+  random_traffic(40, ber);
+  wait_idle(400000, idle);
+  tags_checked = 0;
+  for (int index = log_start; index < read_log.size(); index++) begin
+    int read_tag;
+    read_tag = int'(read_log[index].rid[`PLS_TAG_W-1:0]);
+    if (!first_read_seen[read_tag]) begin
+      first_read_seen[read_tag] = 1;
+      tags_checked++;
+      if (read_log[index].rid[`PLS_RID_W-1:`PLS_TAG_W] != 0)
+        error($sformatf("one-cycle reset: first read of tag %0d uses generation %0d", read_tag,
+                        read_log[index].rid[`PLS_RID_W-1:`PLS_TAG_W]));
+    end
+  end
+  $display("INFO one-cycle reset: %0d jobs dropped, first read after it checked on %0d tags",
+           dropped, tags_checked);
+  if (tags_checked < 10) error("one-cycle reset: too few tags read after the reset");
 endtask

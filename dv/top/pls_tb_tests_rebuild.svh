@@ -415,7 +415,7 @@ task automatic check_member_order(input int tags[$], input int first_read);
 endtask
 
 // Reset while four cores decode and member reads are in flight, then a register read and a
-// stray packet in the first cycle after it, then new traffic with rebuild.
+// stray packet in the first normal cycle after it, then new traffic with rebuild.
 task automatic test_rebuild_reset();
   int tag;
   bit idle;
@@ -470,38 +470,13 @@ task automatic test_rebuild_reset();
 
   stray_queue.push_back({3'd0, 2'd2, 6'd50});
   stray_length.push_back(`PLS_COLS);
-  @(posedge clk);
-  axil_arvalid <= 1'b1;
-  axil_araddr <= `PLS_REG_STRIPE_MASK;
-  axil_rready <= 1'b1;
-  @(negedge clk);
-  if (!(rst_n && axil_arvalid && sense_tvalid))
-    error($sformatf("first cycle after reset: rst_n %0b arvalid %0b sense %0b", rst_n,
-                    axil_arvalid, sense_tvalid));
-  begin
-    bit done;
-    done = 0;
-    for (int count = 0; count < 200 && !done; count++) begin
-      bit address_now;
-      bit data_now;
-      if (count > 0) @(negedge clk);
-      address_now = axil_arvalid && axil_arready;
-      data_now = axil_rvalid && axil_rready;
-      value = axil_rdata;
-      @(posedge clk);
-      if (address_now) axil_arvalid <= 1'b0;
-      if (data_now) begin
-        done = 1;
-        axil_rready <= 1'b0;
-      end
-    end
-    if (!done) error("register read in the first cycle after reset lost");
-    if (value != 32'hFFFF_FFFF)
-      error($sformatf("STRIPE_MASK read in the first cycle after reset gave 0x%08h", value));
-  end
+  read_after_reset("reset with member reads out", `PLS_REG_STRIPE_MASK, value);
+  if (!first_normal_sense) error("stray packet not offered in the first normal cycle");
+  if (value != 32'hFFFF_FFFF)
+    error($sformatf("STRIPE_MASK read in the first normal cycle after reset gave 0x%08h", value));
   wait_cycles(400);
   if (data_tvalid || cpl_valid) error("output after reset with no job");
-  check_stray_count(1, "packet in the first cycle after reset");
+  check_stray_count(1, "packet offered at the reset release");
 
   for (int die = 0; die < `PLS_DIES; die++) cfg_sticky[die] = 0;
   configure();

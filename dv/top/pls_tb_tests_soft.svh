@@ -197,7 +197,7 @@ int     packet_sense;
 bit     packet_open;
 
 always @(posedge clk) begin
-  if (!rst_n) begin
+  if (block_reset) begin
     packet_open = 0;
     soft_holding = 0;
     for (int tag = 0; tag < `PLS_TAGS; tag++) soft_held[tag] = 0;
@@ -544,7 +544,7 @@ task automatic test_soft_faults();
 endtask
 
 // Reset while soft reads are in flight, then a register read and a stray soft sense packet
-// in the first cycle after it, then soft traffic again.
+// in the first normal cycle after it, then soft traffic again.
 task automatic test_soft_reset();
   int tag;
   int percent;
@@ -576,38 +576,13 @@ task automatic test_soft_reset();
 
   stray_queue.push_back({3'd4, 2'd1, 6'd45});
   stray_length.push_back(`PLS_COLS);
-  @(posedge clk);
-  axil_arvalid <= 1'b1;
-  axil_araddr <= `PLS_REG_CONTROL;
-  axil_rready <= 1'b1;
-  @(negedge clk);
-  if (!(rst_n && axil_arvalid && sense_tvalid))
-    error($sformatf("first cycle after reset: rst_n %0b arvalid %0b sense %0b", rst_n,
-                    axil_arvalid, sense_tvalid));
-  begin
-    bit done;
-    done = 0;
-    for (int count = 0; count < 200 && !done; count++) begin
-      bit address_now;
-      bit data_now;
-      if (count > 0) @(negedge clk);
-      address_now = axil_arvalid && axil_arready;
-      data_now = axil_rvalid && axil_rready;
-      value = axil_rdata;
-      @(posedge clk);
-      if (address_now) axil_arvalid <= 1'b0;
-      if (data_now) begin
-        done = 1;
-        axil_rready <= 1'b0;
-      end
-    end
-    if (!done) error("register read in the first cycle after reset lost");
-    if (value != (PLS_CONTROL_CRC_INSERT_MASK | ((capability & PLS_CAPABILITY_SOFT_MASK) << 1) |
-                  ((capability & PLS_CAPABILITY_REBUILD_MASK) << 1)))
-      error($sformatf("CONTROL read in the first cycle after reset gave 0x%0h", value));
-  end
+  read_after_reset("reset in a soft read", `PLS_REG_CONTROL, value);
+  if (!first_normal_sense) error("stray soft sense packet not offered in the first normal cycle");
+  if (value != (PLS_CONTROL_CRC_INSERT_MASK | ((capability & PLS_CAPABILITY_SOFT_MASK) << 1) |
+                ((capability & PLS_CAPABILITY_REBUILD_MASK) << 1)))
+    error($sformatf("CONTROL read in the first normal cycle after reset gave 0x%0h", value));
   wait_cycles(400);
-  check_stray_count(1, "soft sense packet in the first cycle after reset");
+  check_stray_count(1, "soft sense packet offered at the reset release");
 
   // the sticky table and the limits are back at reset values
   for (int die = 0; die < `PLS_DIES; die++) cfg_sticky[die] = 0;

@@ -71,7 +71,7 @@ function automatic void stats_history_reset();
 endfunction
 
 always @(posedge clk) begin
-  if (stats_feed_on && rst_n && data_tvalid && data_tready && data_tlast) begin
+  if (stats_feed_on && !block_reset && data_tvalid && data_tready && data_tlast) begin
     int tag;
     tag = int'(data_tid);
     stats_tlasts++;
@@ -413,6 +413,8 @@ task automatic test_stats_races();
   hold_reset(4);
   pls_stats_reset();
   stats_history_reset();
+  read_after_reset("statistics reset", `PLS_REG_STATS_SEQUENCE, value);
+  if (value != 0) error($sformatf("STATS_SEQUENCE reads %0d in the first normal cycle after reset", value));
   configure();
   stats_check_registers("after reset");
   stats_control_write(32'h0000_0100);
@@ -651,7 +653,7 @@ task automatic stats_read_at_completion(input int tag, input int address,
   late = -1;
   forever begin
     @(cpl_valid or cpl_tag);
-    if (rst_n && cpl_valid && int'(cpl_tag) == tag) break;
+    if (!block_reset && cpl_valid && int'(cpl_tag) == tag) break;
   end
   if (trace)
     $display("TRACE %0d completion of tag %0d presented at %0t, AR of 0x%03h raised", cycle, tag,

@@ -12,7 +12,7 @@ typedef struct {
 write_beat_t write_source[$];
 
 always @(posedge clk) begin
-  if (reset_request) begin
+  if (neighbors_quiet) begin
     // reset with the block, so the stream restarts at a packet boundary
     wr_in_tvalid <= 1'b0;
     wr_in_tlast <= 1'b0;
@@ -35,7 +35,7 @@ end
 
 // WRITE-PATH SINK
 always @(posedge clk) begin
-  if (reset_request) wr_out_tready <= 1'b0;
+  if (neighbors_quiet) wr_out_tready <= 1'b0;
   else wr_out_tready <= ($urandom_range(99, 0) < wr_ready_pct);
 end
 
@@ -104,7 +104,7 @@ function automatic void write_close_packet(int length, int kind);
 endfunction
 
 always @(posedge clk) begin
-  if (!rst_n) begin
+  if (block_reset) begin
     write_monitor_clear();
     control_crc_insert = 1'b1;
     control_aw_seen = 0;
@@ -233,7 +233,7 @@ function automatic void write_check_packet();
 endfunction
 
 always @(posedge clk) begin
-  if (!rst_n) begin
+  if (block_reset) begin
     if (write_out_handle >= 0) pls_cw_free(write_out_handle);
     write_out_handle = -1;
     write_out_beat = 0;
@@ -260,13 +260,10 @@ always @(posedge clk) begin
   end
 end
 
-// No write-path transfer once reset has been seen for a cycle.
-bit write_reset_seen;
+// No write-path transfer while the block is in reset.
 always @(posedge clk) begin
-  if (!rst_n && write_reset_seen &&
-      ((wr_in_tvalid && wr_in_tready) || (wr_out_tvalid && wr_out_tready)))
+  if (block_reset && ((wr_in_tvalid && wr_in_tready) || (wr_out_tvalid && wr_out_tready)))
     error("a write-path port completed a handshake while the block was in reset");
-  write_reset_seen = !rst_n;
 end
 
 // TEST HELPERS
@@ -603,13 +600,13 @@ task automatic test_write_framing();
   if (write_framing_errors != 7) error("write framing: the cases did not all run");
 endtask
 
-// Reset in the middle of a codeword on both streams, then a codeword and a register access
-// in the first cycle after reset.
+// Reset in the middle of a codeword on both streams, then a codeword offered from the reset
+// release and a register read in the first normal cycle.
 task automatic test_write_reset();
   bit [31:0] capability;
   bit [31:0] want_control;
   int waited;
-  bit read_done;
+  int offers_before;
   bit [31:0] read_value;
   axil_read(`PLS_REG_CAPABILITY, capability);
   want_control = PLS_CONTROL_CRC_INSERT_MASK | ((capability & PLS_CAPABILITY_SOFT_MASK) << 1) |
@@ -629,40 +626,18 @@ task automatic test_write_reset();
     if (waited >= 100000) error("write reset: no codeword in the middle of both streams");
     hold_reset(4 + round);
 
-    // the codeword waits at the source and starts with the reset release
+    // the codeword waits at the source from the reset release, where the input is not ready
     wr_valid_pct = 100;
     write_queue_codeword((round == 1) ? WRITE_ONES : WRITE_RANDOM);
-    @(posedge clk);
-    axil_arvalid <= 1'b1;
-    axil_araddr <= `PLS_REG_CONTROL;
-    axil_rready <= 1'b1;
-    @(negedge clk);
-    if (!(rst_n && wr_in_tvalid && axil_arvalid))
-      error($sformatf("write reset: first cycle after reset has rst_n %0b wr valid %0b arvalid %0b",
-                      rst_n, wr_in_tvalid, axil_arvalid));
-    $display("INFO write reset %0d: input ready %0b in the first cycle after reset", round,
-             wr_in_tready);
-    read_done = 0;
-    for (int count = 0; count < 200 && !read_done; count++) begin
-      bit address_now;
-      bit data_now;
-      if (count > 0) @(negedge clk);
-      address_now = axil_arvalid && axil_arready;
-      data_now = axil_rvalid && axil_rready;
-      read_value = axil_rdata;
-      @(posedge clk);
-      if (address_now) axil_arvalid <= 1'b0;
-      if (data_now) begin
-        read_done = 1;
-        axil_rready <= 1'b0;
-      end
-    end
-    if (!read_done) error("write reset: register read in the first cycle after reset lost");
-    else if (read_value != want_control)
-      error($sformatf("write reset: CONTROL read in the first cycle gave 0x%08h, reset value 0x%08h",
+    offers_before = release_offers;
+    read_after_reset("write reset", `PLS_REG_CONTROL, read_value);
+    if (release_offers != offers_before + 1 || !first_normal_write)
+      error("write reset: codeword not offered from the first cycle with rst_n high");
+    if (read_value != want_control)
+      error($sformatf("write reset: CONTROL read in the first normal cycle gave 0x%08h, reset value 0x%08h",
                       read_value, want_control));
     // CONTROL is back at its reset value, so this codeword carries the CRC
-    write_wait_done(5000, "codeword in the first cycle after reset");
+    write_wait_done(5000, "codeword offered at the reset release");
     if (write_crc_sampled[1] != round + 1)
       error("write reset: the first codeword after reset did not run with CRC_INSERT 1");
     configure();
