@@ -67,7 +67,30 @@ Scoreboard checks
   top_bypass_between_beats check it.
 * Registers, in the register unit tests: reset values of each build, access types, strobes,
   SLVERR cases and the outcomes of the interface note's table of requests that meet.
-* Protocol assertions on every valid/ready port, and no valid or ready output high in reset.
+* Protocol assertions on every valid/ready port, and the reset rule of the port checker, given
+  below.
+
+Reset at the ports
+~~~~~~~~~~~~~~~~~~
+
+The block samples ``rst_n`` into one register, so it is in reset in each cycle that follows a
+cycle with ``rst_n`` low. The port checker keeps its own copy of that register and checks:
+
+* every valid and ready output and ``irq`` low in each cycle of reset, which runs from the
+  second cycle of ``rst_n`` low up to and including the first cycle with ``rst_n`` high,
+* every control output known in every other cycle, the first cycle of ``rst_n`` low included,
+* an offer of the block held until it is taken, unless ``rst_n`` is low, so that the block is in
+  reset in the next cycle,
+* an offer of the testbench held likewise, unless ``rst_n`` is low in the next cycle, because the
+  neighbour models are reset with the block and go quiet with ``rst_n``.
+
+The scoreboard and the testbench monitors use the same register. A handshake in a cycle of reset
+is an error, and one in the first cycle of ``rst_n`` low is a normal handshake. The neighbour
+models start again in the first cycle with ``rst_n`` high, so a descriptor, a sense packet or a
+write-path beat is already offered there. Every reset test checks that cycle from the test
+program as well: no ready, valid or ``irq`` high, with the offers counted. The test's register
+access then starts in the second cycle with ``rst_n`` high, the first normal cycle, and the test
+fails unless the access is presented there.
 
 Test lists
 ----------
@@ -126,7 +149,8 @@ top_late_wrap               a late packet of an abandoned read after the tag's g
 top_duplicate_wrap          a repeated packet of a completed read after the generation wrapped
                             (known issue)
 top_timeout_backpressure    data out held not ready longer than READ_TIMEOUT, no READ_ERROR
-top_timeout_zero            READ_TIMEOUT 0, a lost read does not time out within 60,000 cycles
+top_timeout_zero            READ_TIMEOUT 0, a lost read does not time out within 60,000 cycles,
+                            then reset ends it, with STATUS read in the first normal cycle
 top_id_exhaustion           four abandoned reads on one tag, NO_READ_ID, ID_RETIRE frees them
 top_id_retire_presented     ID_RETIRE only after the late packet's TLAST handshake, and no later
                             read takes the late data
@@ -144,7 +168,8 @@ Output, latency and throughput
 Test                        Case
 =========================== ========================================================================
 top_bypass_latency          first beat within 24 cycles of the last input beat, idle and with
-                            decoded packets streaming out
+                            decoded packets streaming out; the streaming mix runs up to four
+                            times until a bypass packet starts inside a decoded one
 top_output_packets          bypass packets preempt decoded ones under back-pressure, decoded packets
                             finish, TID equal to TUSER
 top_throughput              256 codewords at raw BER 1e-3 on four cores, data out ready, at least
@@ -165,17 +190,31 @@ Reset and random start
 =============================== ====================================================================
 Test                            Case
 =============================== ====================================================================
-top_reset                       reset with cores busy, every port quiet in reset, then an access on
-                                every port in the first cycle after it
-top_first_cycle_after_reset     reset in mid-traffic, then one access on every input port in the
-                                first cycle after it
-top_reset_4core_busy            reset while all four cores decode
+top_reset                       reset with cores busy, a stray packet and a descriptor offered
+                                from the first cycle with ``rst_n`` high, a register read and write
+                                in the first normal cycle, the descriptor held until ENABLE
+top_first_cycle_after_reset     reset in mid-traffic with sense and data-out packets open, twice;
+                                first every input port (registers, descriptor, sense, write path)
+                                offered in the first cycle with ``rst_n`` high, where nothing may
+                                be taken, and held into the first normal cycle, then with the
+                                neighbours quiet through that cycle, every access starting in the
+                                first normal cycle; reset values read, the write taken, the packet
+                                stray, the codeword encoded with the reset CRC_INSERT
+top_reset_4core_busy            reset while all four cores decode, STATUS read in the first normal
+                                cycle
 top_reset_cores_members         four decodes of 63 iterations with the stall rule off, first shown
                                 to run at once (each completes one decode time after its packet),
                                 then reset while they run and a rebuild's second member read is on
-                                its way; a register read and a stray packet in the first cycle
-                                after it, then the same case to its end (also without the soft
-                                path)
+                                its way; a register read in the first normal cycle and a stray
+                                packet offered from the release, then the same case to its end
+                                (also without the soft path)
+top_reset_pulse                 a reset of one cycle of ``rst_n`` low with at least eight jobs
+                                active and sense and data-out packets open: no completion, read or
+                                data packet after it, IRQ_ENABLE read in the first normal cycle,
+                                SYN_CEILING, STICKY, CONTROL and STATUS at reset values, a stray
+                                packet counted, then new traffic whose first read of each tag uses
+                                generation 0 (also at Z = 256 on four cores and on the hard-only
+                                build)
 top_random_init                 mixed traffic on four cores from a random initial state
 =============================== ====================================================================
 
@@ -225,8 +264,9 @@ top_write_framing                  TLAST on beats 0, 64 and 128, no TLAST on bea
                                    dropped after it, two short packets back to back, each followed by
                                    a framed codeword, ERROR.WRITE_FRAMING and ``irq`` set and cleared
 top_write_reset                    reset with both streams in the middle of a codeword, then a
-                                   codeword and a CONTROL read in the first cycle after reset (the
-                                   codeword runs with the reset value of CRC_INSERT), three times
+                                   codeword offered from the first cycle with ``rst_n`` high and a
+                                   CONTROL read in the first normal cycle (the codeword runs with
+                                   the reset value of CRC_INSERT), three times
 top_stats_mixed                    six traffic phases (released as read, decoded, erased, CRC failing,
                                    uncorrectable, failing the release check) and three rebuild jobs of
                                    2, 3 and 4 members, INTERVAL_SHIFT 3 and then 2, every snapshot read
@@ -234,7 +274,8 @@ top_stats_mixed                    six traffic phases (released as read, decoded
 top_stats_races                    register space (read-only and unlisted addresses, field widths),
                                    INTERVAL_SHIFT 0 with BIN_SHIFT 0 across every bin, BIN_SHIFT 15,
                                    reads swept across a snapshot update, a STATS_CONTROL write swept
-                                   across a counted codeword, reset in a running interval
+                                   across a counted codeword, reset in a running interval with
+                                   STATS_SEQUENCE read in the first normal cycle
 top_stats_derived                  STATS_MEAN and STATS_RAW_BER of every snapshot against the
                                    reference, INTERVAL_SHIFT 3, 0 and 4, mixed traffic and a rebuild
                                    of two members; the codeword that closes each of eight intervals
@@ -410,8 +451,9 @@ top_soft_faults                     on the soft read: a timeout while sense 3 st
                                     short and long packets at senses 0, 3 and 6, a wrong sense
                                     index at senses 0, 3 and 6; READ_ERROR at the soft step, the
                                     later senses counted in STRAY_COUNT, then soft jobs again
-top_soft_reset                      reset during sense 3 of a soft read, CONTROL read and a stray
-                                    sense-4 packet in the first cycle after it, then soft traffic
+top_soft_reset                      reset during sense 3 of a soft read, a stray sense-4 packet
+                                    offered from the release and a CONTROL read in the first normal
+                                    cycle, then soft traffic
 top_sense_index_sweep               a hard read answered with sense index 1 to 6 ends READ_ERROR
                                     and is not stray, with the soft step on
 top_hard_stall                      a hard packet whose TVALID stops halfway for three times
@@ -435,8 +477,9 @@ top_rebuild_order                   two, then three jobs reaching rebuild close 
 top_soft_member_first               a rebuild member whose hard read fails while jobs wait for a
                                     plane set gets the next soft read ahead of them
 top_rebuild_reset                   reset with four decodes pending and a rebuild between member
-                                    reads, STRIPE_MASK read and a stray packet in the first cycle
-                                    after it, then traffic with rebuilds
+                                    reads, a stray packet offered from the release and a
+                                    STRIPE_MASK read in the first normal cycle, then traffic with
+                                    rebuilds
 =================================== ===============================================================
 
 The ``*_no_rebuild`` tests run the soft tests on the build without rebuild
@@ -530,6 +573,10 @@ c_forward_from_last_write, c_table_read_left_out and c_thirty_three_reads (one e
 c_reset_cores_and_members, c_timeout_mid_soft_packet, c_max_iter_zero and
 c_retire_meets_command (two each). The hit count of every point is in
 ``build/coverage/covers.txt``.
+
+These figures predate the registered reset at the top level. The coverage target has not run
+since then, so the new reset tests and the cover points c_offer_at_reset_release and
+c_reset_one_cycle have no coverage figures yet.
 
 Lines not reached
 ~~~~~~~~~~~~~~~~~
@@ -694,6 +741,9 @@ c_timeout_mid_soft_packet                  port checker       a timeout abandons
 c_reset_cores_and_members                  port checker       reset while all four cores decode
                                                               and a member ladder of a rebuild
                                                               runs
+c_offer_at_reset_release                   port checker       an input offered in the first
+                                                              cycle with ``rst_n`` high
+c_reset_one_cycle                          port checker       one cycle of ``rst_n`` low
 c_sense_stalled, c_data_stalled            port checker       a stream port stalled
 c_cpl_stalled, c_wr_in_stalled             port checker       the same
 c_wr_out_stalled                           port checker       the same

@@ -261,13 +261,17 @@ task automatic test_bypass_latency();
   idle_max = latency_max;
   $display("INFO bypass latency idle: %0d codewords, max %0d cycles", latency_count, idle_max);
 
+  // Whether a bypass packet meets an open decoded packet depends on the random timing, so the
+  // mix runs again, up to four times, until it does.
   latency_count = 0;
   bypass_preemptions = 0;
-  for (int index = 0; index < job_count; index++) begin
-    if (index % 3 == 0) submit_new(PAGE_BER, ber, 0, 0, 0, FAULT_NONE, tag);
-    else submit_new(PAGE_CLEAN, 0.0, 0, 0, 0, FAULT_NONE, tag);
+  for (int round = 0; round < 4 && bypass_preemptions == 0; round++) begin
+    for (int index = 0; index < job_count; index++) begin
+      if (index % 3 == 0) submit_new(PAGE_BER, ber, 0, 0, 0, FAULT_NONE, tag);
+      else submit_new(PAGE_CLEAN, 0.0, 0, 0, 0, FAULT_NONE, tag);
+    end
+    wait_idle(400000, idle);
   end
-  wait_idle(400000, idle);
   $display("INFO bypass latency streaming: %0d codewords, %0d started while a decoded packet was open",
            latency_count, bypass_preemptions);
   $display("METRIC bypass_latency_cycles %0d", latency_max);
