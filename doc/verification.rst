@@ -86,7 +86,8 @@ cycle with ``rst_n`` low. The port checker keeps its own copy of that register a
 
 The scoreboard and the testbench monitors use the same register. A handshake in a cycle of reset
 is an error, and one in the first cycle of ``rst_n`` low is a normal handshake. The neighbour
-models start again in the first cycle with ``rst_n`` high, so a descriptor, a sense packet or a
+models go quiet in that cycle, so only top_reset_pulse makes a transfer there, a register read.
+They start again in the first cycle with ``rst_n`` high, so a descriptor, a sense packet or a
 write-path beat is already offered there. Every reset test checks that cycle from the test
 program as well: no ready, valid or ``irq`` high, with the offers counted. The test's register
 access then starts in the second cycle with ``rst_n`` high, the first normal cycle, and the test
@@ -209,8 +210,10 @@ top_reset_cores_members         four decodes of 63 iterations with the stall rul
                                 packet offered from the release, then the same case to its end
                                 (also without the soft path)
 top_reset_pulse                 a reset of one cycle of ``rst_n`` low with at least eight jobs
-                                active and sense and data-out packets open: no completion, read or
-                                data packet after it, IRQ_ENABLE read in the first normal cycle,
+                                active and sense and data-out packets open: read data offered
+                                before it and taken in the cycle of ``rst_n`` low, no completion,
+                                read or data packet after it, IRQ_ENABLE read in the first normal
+                                cycle,
                                 SYN_CEILING, STICKY, CONTROL and STATUS at reset values, a stray
                                 packet counted, then new traffic whose first read of each tag uses
                                 generation 0 (also at Z = 256 on four cores and on the hard-only

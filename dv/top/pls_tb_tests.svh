@@ -23,6 +23,11 @@ endtask
 // cycles, and the task returns in the last of them.
 task automatic hold_reset(input int cycles);
   @(negedge clk);
+  hold_reset_now(cycles);
+endtask
+
+// The same from a falling edge, so that rst_n falls at the next rising edge.
+task automatic hold_reset_now(input int cycles);
   reset_request = 1;
   repeat (cycles) @(negedge clk);
   foreach (expected[tag]) begin

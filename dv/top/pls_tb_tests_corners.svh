@@ -442,6 +442,7 @@ task automatic test_reset_pulse();
   bit [31:0] capability;
   int active;
   int dropped;
+  bit last_cycle_read;
   int pulses_before;
   int completed_before;
   int reads_before;
@@ -468,14 +469,46 @@ task automatic test_reset_pulse();
     @(posedge clk);
     waited++;
   end
+  if (!(expected.size() >= 8 && sense_tvalid && data_tvalid))
+    error("one-cycle reset: eight active jobs with open sense and data packets not reached");
+
+  // Read data offered with RREADY low when rst_n falls must still be offered in the first cycle
+  // of rst_n low, a normal cycle, where RREADY rises and the read completes.
+  @(posedge clk);
+  axil_arvalid <= 1'b1;
+  axil_araddr <= `PLS_REG_SYN_CEILING;
+  axil_rready <= 1'b0;
+  waited = 0;
+  forever begin
+    bit address_taken;
+    @(negedge clk);
+    if (axil_rvalid || waited >= 100) break;
+    address_taken = axil_arvalid && axil_arready;
+    @(posedge clk);
+    if (address_taken) axil_arvalid <= 1'b0;
+    waited++;
+  end
   active = expected.size();
+  dropped = active;
+  pulses_before = u_port_checker.reset_pulses;
   $display("INFO one-cycle reset at cycle %0d with %0d jobs active, sense valid %0b, data valid %0b",
            cycle, active, sense_tvalid, data_tvalid);
-  if (!(active >= 8 && sense_tvalid && data_tvalid))
-    error("one-cycle reset: eight active jobs with open sense and data packets not reached");
-  pulses_before = u_port_checker.reset_pulses;
-  dropped = active;
-  hold_reset(1);
+  if (active < 8) error("one-cycle reset: fewer than eight jobs active at the pulse");
+  if (!axil_rvalid) error("one-cycle reset: no read data offered before the pulse");
+  fork
+    hold_reset_now(1);
+    begin
+      @(posedge clk);
+      axil_rready <= 1'b1;
+      @(negedge clk);
+      last_cycle_read = axil_rvalid && axil_rready;
+      value = axil_rdata;
+    end
+  join
+  if (!last_cycle_read)
+    error("one-cycle reset: register read data not taken in the first cycle of rst_n low");
+  else if (value != 600)
+    error($sformatf("one-cycle reset: SYN_CEILING read across the pulse gave %0d", value));
   completed_before = jobs_completed;
   reads_before = reads_issued;
   packets_before = packets_out;
