@@ -578,10 +578,8 @@ c_retire_meets_command (two each). The hit count of every point is in
 ``build/coverage/covers.txt``.
 
 These figures predate the registered reset at the top level. The coverage target has not run
-since then, so the new reset tests and the cover point c_offer_at_reset_release have no coverage
-figures yet. The single cycle of ``rst_n`` low has no cover point, because only the
-top_reset_pulse tests reach it and they are known issues, whose runs the target does not count.
-They count the case themselves from the port checker.
+since then, so the new reset tests and the cover points c_offer_at_reset_release and
+c_reset_one_cycle have no coverage figures yet.
 
 Lines not reached
 ~~~~~~~~~~~~~~~~~
@@ -748,6 +746,7 @@ c_reset_cores_and_members                  port checker       reset while all fo
                                                               runs
 c_offer_at_reset_release                   port checker       an input offered in the first
                                                               cycle with ``rst_n`` high
+c_reset_one_cycle                          port checker       one cycle of ``rst_n`` low
 c_sense_stalled, c_data_stalled            port checker       a stream port stalled
 c_cpl_stalled, c_wr_in_stalled             port checker       the same
 c_wr_out_stalled                           port checker       the same

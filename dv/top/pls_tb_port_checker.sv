@@ -406,6 +406,8 @@ module pls_tb_port_checker #(
 
   c_offer_at_reset_release :
   cover property (@(posedge clk) started_reg && rst_n && in_reset_reg && offer_in);
+  c_reset_one_cycle :
+  cover property (@(posedge clk) rst_n ##1 !rst_n ##1 rst_n);
 
   // CASE COUNTS
   // A test that aims at a cover point reads these counts of the same expressions and fails
