@@ -1,4 +1,5 @@
 +incdir+rtl
++define+PLS_GATE_LEVEL
 +incdir+dv/model
 +incdir+dv/top
 +incdir+include

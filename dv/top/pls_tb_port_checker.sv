@@ -482,6 +482,9 @@ module pls_tb_port_checker #(
     end
   end
 
+  // The timer and reset cover points look inside the block, which a synthesized netlist does
+  // not have, so the gate-level build leaves them out.
+`ifndef PLS_GATE_LEVEL
   wire [`PLS_TAG_W-1:0] timer_tag = pls_tb.u_dut.u_seq.e1_tag_reg;
   wire timer_event = pls_tb.u_dut.u_seq.e1_active
       && pls_tb.u_dut.u_seq.e1_kind_reg == `PLS_EV_TIMER;
@@ -528,6 +531,7 @@ module pls_tb_port_checker #(
       end
     end
   endgenerate
+`endif
 `endif
 
 endmodule
