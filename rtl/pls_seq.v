@@ -341,12 +341,22 @@ module pls_seq #(
       .rd_data(job_rd_data)
   );
 
+  // The tag compares of the copy select are made a cycle ahead, against E1's next tag.
+  wire [`PLS_TAG_W-1:0] e1_next_tag = e0_load ? e0_tag : e1_tag_reg;
+  reg                   e2_same_tag_reg;
+  reg                   w_same_tag_reg;
+
+  always @(posedge clk) begin
+    e2_same_tag_reg <= e1_tag_reg == e1_next_tag;
+    w_same_tag_reg  <= e2_tag_reg == e1_next_tag;
+  end
+
   always @* begin
-    if (e2_we_reg && e2_tag_reg == e1_tag_reg) begin
+    if (e2_we_reg && e2_same_tag_reg) begin
       job_cur = e2_job_reg;
     end else if (cap_valid_reg) begin
       job_cur = cap_job_reg;
-    end else if (w_valid_reg && w_tag_reg == e1_tag_reg) begin
+    end else if (w_valid_reg && w_same_tag_reg) begin
       job_cur = w_job_reg;
     end else begin
       job_cur = job_rd_data;
@@ -593,8 +603,10 @@ module pls_seq #(
       .slot_alloc_slot  (slot_alloc_slot),
       .retire_valid     (retire_valid),
       .retire_tag       (retire_tag),
+      .cmd_load         (e0_load),
+      .cmd_load_tag     (e0_tag),
+      .cmd_next_valid   (e1_advance ? e0_load : e1_valid_reg),
       .cmd_valid        (e1_active && rid_cmd_valid),
-      .cmd_tag          (e1_tag_reg),
       .cmd_op           (rid_cmd_op),
       .cmd_soft         (nx_job[`PLS_ROW_SOFT]),
       .cmd_member       (nx_job[`PLS_ROW_MEMBER]),

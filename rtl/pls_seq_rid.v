@@ -28,8 +28,10 @@ module pls_seq_rid (
     input wire [`PLS_TAG_W-1:0] retire_tag,
 
     // SEQUENCER COMMANDS AND VIEW
+    input  wire                   cmd_load,
+    input  wire [ `PLS_TAG_W-1:0] cmd_load_tag,
+    input  wire                   cmd_next_valid,
     input  wire                   cmd_valid,
-    input  wire [ `PLS_TAG_W-1:0] cmd_tag,
     input  wire [            1:0] cmd_op,
     input  wire                   cmd_soft,
     input  wire                   cmd_member,
@@ -199,7 +201,11 @@ module pls_seq_rid (
   assign fail_tag          = lk_tag;
 
   // SEQUENCER VIEW
-  wire    [    ENTRY_W-1:0] cmd_entry = entry_reg[cmd_tag*ENTRY_W+:ENTRY_W];
+  reg     [ `PLS_TAG_W-1:0] cmd_tag_reg;
+  reg     [  `PLS_TAGS-1:0] cmd_hit_reg;
+  reg     [    ENTRY_W-1:0] cmd_entry_reg;  // the entry of cmd_tag, read a cycle ahead
+  wire    [ `PLS_TAG_W-1:0] cmd_tag = cmd_tag_reg;
+  wire    [    ENTRY_W-1:0] cmd_entry = cmd_entry_reg;
   wire    [ `PLS_GEN_W-1:0] cmd_next_gen = cmd_entry[F_NEXT_GEN+:`PLS_GEN_W];
   wire    [ `PLS_GEN_W-1:0] cmd_gen = cmd_entry[F_GEN+:`PLS_GEN_W];
   wire    [    COUNT_W-1:0] cmd_accepted = cmd_entry[F_ACCEPTED+:COUNT_W];
@@ -305,6 +311,54 @@ module pls_seq_rid (
     end
   end
 
+  // COMMAND READ AHEAD
+  // The engine's next entry is read the same way, so the view and the command start from a
+  // register. The loaded tag arrives late, so both candidates are read and the load selects.
+  // The write select is decoded from the next tag too, and an entry selected without a command
+  // is written back unchanged.
+  wire [`PLS_TAG_W-1:0] cmd_next_tag = cmd_load ? cmd_load_tag : cmd_tag_reg;
+  wire load_lookup = hdr_q_valid_reg && lk_tag == cmd_load_tag;
+  wire load_command = (cmd_valid || cmd_result) && cmd_tag == cmd_load_tag;
+  wire load_retire = retire_valid && retire_tag == cmd_load_tag;
+  wire stay_lookup = hdr_q_valid_reg && lk_tag == cmd_tag;
+  wire stay_retire = retire_valid && retire_tag == cmd_tag;
+  reg [ENTRY_W-1:0] load_entry;
+  reg [ENTRY_W-1:0] stay_entry;
+
+  always @* begin
+    if (load_lookup) begin
+      load_entry = lk_new;
+    end else if (load_command) begin
+      load_entry = cmd_new;
+    end else begin
+      load_entry = entry_reg[cmd_load_tag*ENTRY_W+:ENTRY_W];
+    end
+    if (load_retire) begin
+      load_entry[F_ABANDONED+:ABANDONED_W] = load_lookup ? lk_fresh :
+          load_command ? cmd_fresh : {ABANDONED_W{1'b0}};
+    end
+  end
+
+  always @* begin
+    stay_entry = stay_lookup ? lk_new : cmd_new;
+    if (stay_retire) begin
+      stay_entry[F_ABANDONED+:ABANDONED_W] = stay_lookup ? lk_fresh : cmd_fresh;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_tag_reg   <= {`PLS_TAG_W{1'b0}};
+      cmd_hit_reg   <= {`PLS_TAGS{1'b0}};
+      cmd_entry_reg <= {ENTRY_W{1'b0}};
+    end else begin
+      cmd_tag_reg <= cmd_next_tag;
+      cmd_hit_reg   <= cmd_next_valid ? {{(`PLS_TAGS - 1) {1'b0}}, 1'b1} << cmd_next_tag :
+          {`PLS_TAGS{1'b0}};
+      cmd_entry_reg <= cmd_load ? load_entry : stay_entry;
+    end
+  end
+
   // ENTRY UPDATE
   // The engine holds any event whose tag is being looked up, so a lookup never meets a command
   // or a result on one entry. A retire clears the counts left before this cycle and keeps one set now.
@@ -312,7 +366,7 @@ module pls_seq_rid (
   generate
     for (tag_index = 0; tag_index < `PLS_TAGS; tag_index = tag_index + 1) begin : g_entry
       wire lookup_hit = hdr_q_hit_reg[tag_index];
-      wire command_hit = (cmd_valid || cmd_result) && (cmd_tag == tag_index);
+      wire command_hit = cmd_hit_reg[tag_index];
       wire retire_hit = retire_valid && (retire_tag == tag_index);
       reg [ENTRY_W-1:0] entry_next;
 

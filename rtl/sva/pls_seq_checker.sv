@@ -86,8 +86,13 @@ module pls_seq_checker (
     input wire                            rel_push,
     input wire                            rel_push_ready,
     input wire                            read_push,
-    input wire                            read_push_ready
+    input wire                            read_push_ready,
+    input wire                            copy_select_equal
 );
+
+  // The copy select of the job state, compared a cycle ahead, matches the tags of this cycle.
+  a_copy_select :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_select_equal);
 
   // JOBS OPEN AT THE SEQUENCER
   reg [`PLS_TAGS-1:0] job_open_reg;
@@ -669,5 +674,7 @@ bind pls_seq pls_seq_checker u_checker (
     .rel_push(e2_rel_reg),
     .rel_push_ready(rel_s_ready),
     .read_push(e2_read_reg),
-    .read_push_ready(u_read_out.queue_s_ready)
+    .read_push_ready(u_read_out.queue_s_ready),
+    .copy_select_equal((!e2_we_reg || e2_same_tag_reg == (e2_tag_reg == e1_tag_reg))
+                       && (!w_valid_reg || w_same_tag_reg == (w_tag_reg == e1_tag_reg)))
 );

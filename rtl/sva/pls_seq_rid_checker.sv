@@ -16,12 +16,20 @@ module pls_seq_rid_checker #(
     input wire                    command_hit_retire,
     input wire                    retire_valid,
     input wire [GENS*COUNT_W-1:0] retire_abandoned,
-    input wire                    lookup_copies_equal
+    input wire                    lookup_copies_equal,
+    input wire                    command_copies_equal,
+    input wire                    command_selected
 );
 
   // The lookup's write select is its tag, and the entry read ahead is the entry of that tag.
   a_lookup_copies :
   assert property (@(posedge clk) disable iff (!rst_n) lookup_copies_equal);
+
+  // The command's entry read ahead is the entry of its tag, whose write select is set.
+  a_command_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) command_copies_equal);
+  a_command_selected :
+  assert property (@(posedge clk) disable iff (!rst_n) command_selected);
 
   // A packet of a generation that is not outstanding is never taken, and only its count of
   // packets due moves.
@@ -78,5 +86,9 @@ bind pls_seq_rid pls_seq_rid_checker #(
     .retire_abandoned(entry_reg[retire_tag*ENTRY_W+F_ABANDONED+:ABANDONED_W]),
     .lookup_copies_equal(hdr_q_valid_reg ? hdr_q_hit_reg == {{(`PLS_TAGS - 1) {1'b0}}, 1'b1} << lk_tag
                          && lk_entry_reg == entry_reg[lk_tag*ENTRY_W+:ENTRY_W]
-                         : hdr_q_hit_reg == {`PLS_TAGS{1'b0}})
+                         : hdr_q_hit_reg == {`PLS_TAGS{1'b0}}),
+    .command_copies_equal(cmd_entry_reg == entry_reg[cmd_tag*ENTRY_W+:ENTRY_W]
+                          && (cmd_hit_reg & ~({{(`PLS_TAGS - 1) {1'b0}}, 1'b1} << cmd_tag))
+                          == {`PLS_TAGS{1'b0}}),
+    .command_selected(!(cmd_valid || cmd_result) || cmd_hit_reg[cmd_tag])
 );
