@@ -24,7 +24,7 @@ module pls_seq_timer (
     // EVENTS
     output wire                  ev_valid,
     input  wire                  ev_ready,
-    output reg  [`PLS_TAG_W-1:0] ev_tag,
+    output wire [`PLS_TAG_W-1:0] ev_tag,
     output wire [`PLS_GEN_W-1:0] ev_gen
 );
 
@@ -45,7 +45,6 @@ module pls_seq_timer (
 
   reg                     count_en_reg;
   reg  [      TIME_W-1:0] limit_reg;
-  reg  [      TIME_W-1:0] limit_next_reg;
   wire [      TIME_W-1:0] limit_value;
   reg  [      TIME_W-1:0] deadline_reg;
   wire [      TIME_W-1:0] stamp_value;
@@ -82,18 +81,16 @@ module pls_seq_timer (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      limit_reg      <= {TIME_W{1'b1}};
-      limit_next_reg <= {TIME_W{1'b1}};
+      limit_reg <= {TIME_W{1'b1}};
     end else begin
-      limit_reg      <= limit_value;
-      limit_next_reg <= limit_value + 1'b1;
+      limit_reg <= limit_value;
     end
   end
 
   // The deadline of a read starting now is kept ready, one count ahead when the count moves.
-  // The limit plus one is registered so that only one adder sits in this path.
+  // The move enters as the carry into the sum, so no select sits ahead of the adder.
   always @(posedge clk) begin
-    deadline_reg <= count_reg + (count_en_reg ? limit_next_reg : limit_reg);
+    deadline_reg <= count_reg + limit_reg + {{(TIME_W - 1) {1'b0}}, count_en_reg};
   end
 
   // The deadline is a cycle old at the handshake, so the stamp adds the move of the count at
@@ -166,25 +163,36 @@ module pls_seq_timer (
   assign hit_mask = {{(`PLS_TAGS - BANKS) {1'b0}}, hit} << {s1_group_reg, {BANK_W{1'b0}}};
 
   // PENDING TIMER EVENTS
-  // Malformed-packet failures take the same path, so one event kind serves both.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pending_reg <= {`PLS_TAGS{1'b0}};
-    end else begin
-      pending_reg <= (pending_reg & ~taken_mask & ~issue_mask) | hit_mask | fail_mask;
-    end
-  end
+  // Malformed-packet failures take the same path, so one event kind serves both. The lowest
+  // pending tag is found from the next pending set and registered with it, because the event
+  // tag selects the engine's read of the read-ID table in the same cycle.
+  wire [`PLS_TAGS-1:0] pending_next;
+
+  assign pending_next = (pending_reg & ~taken_mask & ~issue_mask) | hit_mask | fail_mask;
+  reg [`PLS_TAG_W-1:0] first_next;
+  reg [`PLS_TAG_W-1:0] ev_tag_reg;
 
   integer tag_index;
   always @* begin
-    ev_tag = {`PLS_TAG_W{1'b0}};
+    first_next = {`PLS_TAG_W{1'b0}};
     for (tag_index = `PLS_TAGS - 1; tag_index >= 0; tag_index = tag_index - 1) begin
-      if (pending_reg[tag_index]) begin
-        ev_tag = tag_index[`PLS_TAG_W-1:0];
+      if (pending_next[tag_index]) begin
+        first_next = tag_index[`PLS_TAG_W-1:0];
       end
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_reg <= {`PLS_TAGS{1'b0}};
+      ev_tag_reg  <= {`PLS_TAG_W{1'b0}};
+    end else begin
+      pending_reg <= pending_next;
+      ev_tag_reg  <= first_next;
+    end
+  end
+
+  assign ev_tag   = ev_tag_reg;
   assign ev_valid = pending_reg != {`PLS_TAGS{1'b0}};
   assign ev_gen   = gens[ev_tag*`PLS_GEN_W+:`PLS_GEN_W];
 

@@ -87,8 +87,13 @@ module pls_seq_checker (
     input wire                            rel_push_ready,
     input wire                            read_push,
     input wire                            read_push_ready,
-    input wire                            copy_select_equal
+    input wire                            copy_select_equal,
+    input wire                            timer_first_equal
 );
+
+  // The registered timer event tag is the lowest pending tag.
+  a_timer_first :
+  assert property (@(posedge clk) disable iff (!rst_n) timer_first_equal);
 
   // The copy select of the job state, compared a cycle ahead, matches the tags of this cycle.
   a_copy_select :
@@ -676,5 +681,8 @@ bind pls_seq pls_seq_checker u_checker (
     .read_push(e2_read_reg),
     .read_push_ready(u_read_out.queue_s_ready),
     .copy_select_equal((!e2_we_reg || e2_same_tag_reg == (e2_tag_reg == e1_tag_reg))
-                       && (!w_valid_reg || w_same_tag_reg == (w_tag_reg == e1_tag_reg)))
+                       && (!w_valid_reg || w_same_tag_reg == (w_tag_reg == e1_tag_reg))),
+    .timer_first_equal(!timer_ev_valid || (u_timer.pending_reg[timer_ev_tag]
+                       && (u_timer.pending_reg & ((`PLS_TAGS'd1 << timer_ev_tag) - `PLS_TAGS'd1))
+                       == {`PLS_TAGS{1'b0}}))
 );
