@@ -86,7 +86,7 @@ module pls_job_tracker (
       err_dup_tag <= 1'b0;
       err_dup_tag_value <= {`PLS_TAG_W{1'b0}};
     end else begin
-      if (job_new) begin
+      if (job_take) begin
         active_reg[s_job_tag] <= 1'b1;
       end
       if (cpl_take) begin
@@ -117,8 +117,8 @@ module pls_job_tracker (
   );
 
   // DESCRIPTOR STORE
-  // A lookup of the tag being written in the same cycle skips the RAM read and takes the new
-  // descriptor from a bypass register, because the RAM gives no data for that collision.
+  // A lookup of the tag being written skips the RAM read, which gives no data then, and takes a
+  // bypass register. It tests the flag at the lookup tag, keeping the port's tag off the enable.
   wire              store_collide;
   wire [DESC_W-1:0] store_wr_data;
   wire [DESC_W-1:0] store_rd_data;
@@ -126,7 +126,7 @@ module pls_job_tracker (
   reg  [DESC_W-1:0] bypass_data_reg;
 
   assign store_wr_data = {s_job_die, s_job_block, s_job_page, s_job_cw, s_job_class};
-  assign store_collide = job_new && (s_job_tag == lookup_tag);
+  assign store_collide = job_take && !active_reg[lookup_tag] && (s_job_tag == lookup_tag);
 
   always @(posedge clk) begin
     if (!rst_n) begin
