@@ -376,18 +376,20 @@ module pls_stats #(
     end
   endfunction
 
-  wire [               PRODUCT_W-1:0] row               [0:5];
-  wire [               PRODUCT_W-1:0] save_sum          [0:3];
-  wire [               PRODUCT_W-1:0] save_carry        [0:3];
+  wire [               PRODUCT_W-1:0] row              [0:5];
+  wire [               PRODUCT_W-1:0] save_sum         [0:3];
+  wire [               PRODUCT_W-1:0] save_carry       [0:3];
   wire [                   SPLIT_W:0] low_total;
   reg  [                 COUNT_W-1:0] f3_sum_reg;
   reg  [              INTERVAL_W-1:0] f3_shift_reg;
   reg                                 f3_mean_held_reg;
   reg                                 f3_ber_held_reg;
-  reg  [              HIGH_ADD_W-1:0] f3_high_sum_reg;
-  reg  [              HIGH_ADD_W-1:0] f3_high_carry_reg;
   reg                                 f3_low_carry_reg;
   reg  [SPLIT_W-RECIP_FRACTION_W-1:0] f3_low_reg;
+
+  // Segment totals for a carry in of 0 and of 1
+  reg  [  SEGMENTS*(SEGMENT_W+1)-1:0] f3_without_reg;
+  reg  [  SEGMENTS*(SEGMENT_W+1)-1:0] f3_with_reg;
 
   // Byte b and chunk c weigh 2^(8 x b + 16 x c), and the products of a row do not overlap.
   assign row[0] = {
@@ -422,17 +424,14 @@ module pls_stats #(
     f3_shift_reg <= f2_shift_reg;
     f3_mean_held_reg <= f2_mean_held_reg;
     f3_ber_held_reg <= f2_ber_held_reg;
-    f3_high_sum_reg <= save_sum[3][SPLIT_W+:HIGH_ADD_W];
-    f3_high_carry_reg <= save_carry[3][SPLIT_W+:HIGH_ADD_W];
     f3_low_carry_reg <= low_total[SPLIT_W];
     f3_low_reg <= low_total[SPLIT_W-1:RECIP_FRACTION_W];
   end
 
-  // FIGURE STAGE 3, HIGH ADD
-  // The high add is split into two carry-select segments, because synthesis builds each add as
-  // a ripple chain and the whole 40-bit chain missed the clock. Both segments are added for
-  // both carries in, and the carries pick them in turn. The reciprocal is below
-  // 2^(BER_SCALE + 16), so both high vectors and their total are below 2^HIGH_W.
+  // The high add is split into two carry-select segments. Both segments are added here for
+  // both carries in, beside the low add, and the carries pick them in turn in the next stage.
+  // The reciprocal is below 2^(BER_SCALE + 16), so both high vectors and their total are below
+  // 2^HIGH_W.
   function automatic [SEGMENT_W:0] segment_add;
     input [SEGMENT_W-1:0] first;
     input [SEGMENT_W-1:0] second;
@@ -462,22 +461,20 @@ module pls_stats #(
   genvar segment;
   generate
     for (segment = 0; segment < SEGMENTS; segment = segment + 1) begin : g_segment
-      // Kept apart, or synthesis folds the two adds back into one chain behind the carry.
-      (* keep *)wire [SEGMENT_W:0] total_without;
-      (* keep *)wire [SEGMENT_W:0] total_with;
+      wire [SEGMENT_W-1:0] high_sum = save_sum[3][SPLIT_W+segment*SEGMENT_W+:SEGMENT_W];
+      wire [SEGMENT_W-1:0] high_carry = save_carry[3][SPLIT_W+segment*SEGMENT_W+:SEGMENT_W];
 
-      assign total_without = segment_add(
-          f3_high_sum_reg[segment*SEGMENT_W+:SEGMENT_W],
-          f3_high_carry_reg[segment*SEGMENT_W+:SEGMENT_W],
-          1'b0
-      );
-      assign total_with = segment_add(
-          f3_high_sum_reg[segment*SEGMENT_W+:SEGMENT_W],
-          f3_high_carry_reg[segment*SEGMENT_W+:SEGMENT_W],
-          1'b1
-      );
+      always @(posedge clk) begin
+        f3_without_reg[segment*(SEGMENT_W+1)+:SEGMENT_W+1] <= segment_add(
+            high_sum, high_carry, 1'b0
+        );
+        f3_with_reg[segment*(SEGMENT_W+1)+:SEGMENT_W+1] <= segment_add(high_sum, high_carry, 1'b1);
+      end
+
+      // carry select in stage 3
       assign {segment_carry[segment+1], high_total[segment*SEGMENT_W+:SEGMENT_W]} =
-          segment_carry[segment] ? total_with : total_without;
+          segment_carry[segment] ? f3_with_reg[segment*(SEGMENT_W+1)+:SEGMENT_W+1]
+          : f3_without_reg[segment*(SEGMENT_W+1)+:SEGMENT_W+1];
     end
   endgenerate
 
