@@ -316,7 +316,9 @@ module pls_seq #(
   reg  [`PLS_TAG_W-1:0] e2_tag_reg;
   reg  [`PLS_ROW_W-1:0] e2_job_reg;
   reg                   w_valid_reg;
-  reg  [`PLS_TAG_W-1:0] w_tag_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [`PLS_TAG_W-1:0] w_tag_reg;  // watched by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
   reg  [`PLS_ROW_W-1:0] w_job_reg;
   reg                   cap_valid_reg;
   reg  [`PLS_ROW_W-1:0] cap_job_reg;
