@@ -33,8 +33,11 @@ module pls_seq_timer (
   localparam integer BANKS = 8;
   localparam integer BANK_W = 3;
   localparam integer GROUP_W = `PLS_TAG_W - BANK_W;
+  localparam integer GROUPS = 1 << GROUP_W;  // groups of BANKS tags
   localparam integer TIME_W = 33;  // one bit above READ_TIMEOUT so a deadline never aliases
   localparam integer LOW_W = 16;  // the count carries between two short incrementers
+  localparam integer SUM_LOW_W = 17;  // lower half of the deadline sum
+  localparam integer SUM_HIGH_W = TIME_W - SUM_LOW_W;
 
   reg  [      TIME_W-1:0] count_reg;
   reg  [   `PLS_TAGS-1:0] run_reg;
@@ -88,9 +91,19 @@ module pls_seq_timer (
   end
 
   // The deadline of a read starting now is kept ready, one count ahead when the count moves.
-  // The move enters as the carry into the sum, so no select sits ahead of the adder.
+  // The move enters as the carry of the lower half, and the upper half is added for both of
+  // its carries in beside it. The sums are kept apart, or synthesis folds them back into one
+  // chain.
+  (* keep *) wire [SUM_LOW_W:0] sum_low;
+  (* keep *) wire [SUM_HIGH_W-1:0] sum_high;
+  (* keep *) wire [SUM_HIGH_W-1:0] sum_high_carry;
+
+  assign sum_low = count_reg[SUM_LOW_W-1:0] + limit_reg[SUM_LOW_W-1:0] + count_en_reg;
+  assign sum_high = count_reg[TIME_W-1:SUM_LOW_W] + limit_reg[TIME_W-1:SUM_LOW_W];
+  assign sum_high_carry = count_reg[TIME_W-1:SUM_LOW_W] + limit_reg[TIME_W-1:SUM_LOW_W] + 1'b1;
+
   always @(posedge clk) begin
-    deadline_reg <= count_reg + limit_reg + {{(TIME_W - 1) {1'b0}}, count_en_reg};
+    deadline_reg <= {sum_low[SUM_LOW_W] ? sum_high_carry : sum_high, sum_low[SUM_LOW_W-1:0]};
   end
 
   // The deadline is a cycle old at the handshake, so the stamp adds the move of the count at
@@ -165,19 +178,66 @@ module pls_seq_timer (
   // PENDING TIMER EVENTS
   // Malformed-packet failures take the same path, so one event kind serves both. The lowest
   // pending tag is found from the next pending set and registered with it, because the event
-  // tag selects the engine's read of the read-ID table in the same cycle.
-  wire [`PLS_TAGS-1:0] pending_next;
+  // tag selects the engine's read of the read-ID table in the same cycle. The issue is decided
+  // late, so the lowest tag is found both with and without its clear, and the issue selects.
+  wire [ `PLS_TAGS-1:0] pending_kept;
+  wire [ `PLS_TAGS-1:0] pending_issued;
+  wire [ `PLS_TAGS-1:0] pending_next;
+  reg  [`PLS_TAG_W-1:0] first_kept;
+  reg  [`PLS_TAG_W-1:0] first_issued;
+  reg  [`PLS_TAG_W-1:0] ev_tag_reg;
 
-  assign pending_next = (pending_reg & ~taken_mask & ~issue_mask) | hit_mask | fail_mask;
-  reg [`PLS_TAG_W-1:0] first_next;
-  reg [`PLS_TAG_W-1:0] ev_tag_reg;
+  assign pending_kept = (pending_reg & ~taken_mask) | hit_mask | fail_mask;
+  assign pending_issued = (pending_reg & ~taken_mask & ~(`PLS_TAGS'd1 << issue_tag)) | hit_mask
+      | fail_mask;
+  assign pending_next = issue_valid ? pending_issued : pending_kept;
 
-  integer tag_index;
+  // Lowest tag, found per group of eight and then across the groups. The group results are
+  // kept, or synthesis chains all tags into one late ripple.
+  (* keep *) wire [GROUPS-1:0] kept_any;
+  (* keep *) wire [GROUPS-1:0] issued_any;
+  (* keep *) wire [GROUPS*BANK_W-1:0] kept_low;
+  (* keep *) wire [GROUPS*BANK_W-1:0] issued_low;
+
+  genvar group_index;
+  generate
+    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin : g_group
+      wire [BANKS-1:0] kept_bits = pending_kept[group_index*BANKS+:BANKS];
+      wire [BANKS-1:0] issued_bits = pending_issued[group_index*BANKS+:BANKS];
+      reg [BANK_W-1:0] kept_first;
+      reg [BANK_W-1:0] issued_first;
+      integer bit_index;
+
+      always @* begin
+        kept_first   = {BANK_W{1'b0}};
+        issued_first = {BANK_W{1'b0}};
+        for (bit_index = BANKS - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+          if (kept_bits[bit_index]) begin
+            kept_first = bit_index[BANK_W-1:0];
+          end
+          if (issued_bits[bit_index]) begin
+            issued_first = bit_index[BANK_W-1:0];
+          end
+        end
+      end
+
+      assign kept_any[group_index] = kept_bits != {BANKS{1'b0}};
+      assign issued_any[group_index] = issued_bits != {BANKS{1'b0}};
+      assign kept_low[group_index*BANK_W+:BANK_W] = kept_first;
+      assign issued_low[group_index*BANK_W+:BANK_W] = issued_first;
+    end
+  endgenerate
+
+  integer group_number;
   always @* begin
-    first_next = {`PLS_TAG_W{1'b0}};
-    for (tag_index = `PLS_TAGS - 1; tag_index >= 0; tag_index = tag_index - 1) begin
-      if (pending_next[tag_index]) begin
-        first_next = tag_index[`PLS_TAG_W-1:0];
+    first_kept   = {`PLS_TAG_W{1'b0}};
+    first_issued = {`PLS_TAG_W{1'b0}};
+    for (group_number = GROUPS - 1; group_number >= 0; group_number = group_number - 1) begin
+      if (kept_any[group_number]) begin
+        first_kept = {group_number[GROUP_W-1:0], kept_low[group_number*BANK_W+:BANK_W]};
+      end
+      if (issued_any[group_number]) begin
+        first_issued = {group_number[GROUP_W-1:0], issued_low[group_number*BANK_W+:BANK_W]};
       end
     end
   end
@@ -188,7 +248,7 @@ module pls_seq_timer (
       ev_tag_reg  <= {`PLS_TAG_W{1'b0}};
     end else begin
       pending_reg <= pending_next;
-      ev_tag_reg  <= first_next;
+      ev_tag_reg  <= issue_valid ? first_issued : first_kept;
     end
   end
 
