@@ -79,14 +79,15 @@ module pls_seq_rid (
   localparam [COUNT_W-1:0] SOFT_SENSES = 3'd7;
   localparam integer LAST_JOB_SLOT = `PLS_MEMBER_SLOT - 1;
 
-  reg [`PLS_TAGS*ENTRY_W-1:0] entry_reg;
+  reg  [`PLS_TAGS*ENTRY_W-1:0] entry_reg;
+  wire [`PLS_TAGS*ENTRY_W-1:0] entry_now;  // the table with the pending command write applied
 
   // LOOKUP REQUEST
   // The lookup is answered from the registered request, so the engine can hold an event
   // on the same tag for one cycle instead of merging the two updates.
-  reg                         hdr_q_valid_reg;
-  reg [       `PLS_RID_W-1:0] hdr_q_rid_reg;
-  reg [     `PLS_SENSE_W-1:0] hdr_q_sense_reg;
+  reg                          hdr_q_valid_reg;
+  reg  [       `PLS_RID_W-1:0] hdr_q_rid_reg;
+  reg  [     `PLS_SENSE_W-1:0] hdr_q_sense_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -295,7 +296,7 @@ module pls_seq_rid (
     end else if (ahead_command) begin
       ahead_entry = cmd_new;
     end else begin
-      ahead_entry = entry_reg[ahead_tag*ENTRY_W+:ENTRY_W];
+      ahead_entry = entry_now[ahead_tag*ENTRY_W+:ENTRY_W];
     end
     if (ahead_retire) begin
       ahead_entry[F_ABANDONED+:ABANDONED_W] = ahead_lookup ? lk_fresh :
@@ -331,7 +332,7 @@ module pls_seq_rid (
     end else if (load_command) begin
       load_entry = cmd_new;
     end else begin
-      load_entry = entry_reg[cmd_load_tag*ENTRY_W+:ENTRY_W];
+      load_entry = entry_now[cmd_load_tag*ENTRY_W+:ENTRY_W];
     end
     if (load_retire) begin
       load_entry[F_ABANDONED+:ABANDONED_W] = load_lookup ? lk_fresh :
@@ -359,6 +360,23 @@ module pls_seq_rid (
     end
   end
 
+  // COMMAND WRITE-BACK
+  // The command's entry is written to the table a cycle later from a register, so that the late
+  // command decision drives one register and not a write into every entry. Every read takes
+  // the pending write through entry_now. A lookup of the same tag supersedes it.
+  reg [`PLS_TAGS-1:0] wb_hit_reg;
+  reg [  ENTRY_W-1:0] wb_entry_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wb_hit_reg   <= {`PLS_TAGS{1'b0}};
+      wb_entry_reg <= {ENTRY_W{1'b0}};
+    end else begin
+      wb_hit_reg   <= cmd_hit_reg & ~hdr_q_hit_reg;
+      wb_entry_reg <= stay_entry;
+    end
+  end
+
   // ENTRY UPDATE
   // The engine holds any event whose tag is being looked up, so a lookup never meets a command
   // or a result on one entry. A retire clears the counts left before this cycle and keeps one set now.
@@ -366,21 +384,20 @@ module pls_seq_rid (
   generate
     for (tag_index = 0; tag_index < `PLS_TAGS; tag_index = tag_index + 1) begin : g_entry
       wire lookup_hit = hdr_q_hit_reg[tag_index];
-      wire command_hit = cmd_hit_reg[tag_index];
       wire retire_hit = retire_valid && (retire_tag == tag_index);
       reg [ENTRY_W-1:0] entry_next;
+
+      assign entry_now[tag_index*ENTRY_W+:ENTRY_W] = wb_hit_reg[tag_index] ? wb_entry_reg :
+          entry_reg[tag_index*ENTRY_W+:ENTRY_W];
 
       always @* begin
         if (lookup_hit) begin
           entry_next = lk_new;
-        end else if (command_hit) begin
-          entry_next = cmd_new;
         end else begin
-          entry_next = entry_reg[tag_index*ENTRY_W+:ENTRY_W];
+          entry_next = entry_now[tag_index*ENTRY_W+:ENTRY_W];
         end
         if (retire_hit) begin
-          entry_next[F_ABANDONED+:ABANDONED_W] = lookup_hit ? lk_fresh :
-              command_hit ? cmd_fresh : {ABANDONED_W{1'b0}};
+          entry_next[F_ABANDONED+:ABANDONED_W] = lookup_hit ? lk_fresh : {ABANDONED_W{1'b0}};
         end
       end
 
@@ -392,8 +409,8 @@ module pls_seq_rid (
         end
       end
 
-      assign outstanding[tag_index] = entry_reg[tag_index*ENTRY_W+F_OUTSTANDING];
-      assign gens[tag_index*`PLS_GEN_W+:`PLS_GEN_W] = entry_reg[tag_index*ENTRY_W+F_GEN+:`PLS_GEN_W];
+      assign outstanding[tag_index] = entry_now[tag_index*ENTRY_W+F_OUTSTANDING];
+      assign gens[tag_index*`PLS_GEN_W+:`PLS_GEN_W] = entry_now[tag_index*ENTRY_W+F_GEN+:`PLS_GEN_W];
     end
   endgenerate
 

@@ -83,11 +83,11 @@ bind pls_seq_rid pls_seq_rid_checker #(
     .lookup_hit_retire(hdr_q_valid_reg && lk_tag == retire_tag),
     .command_hit_retire((cmd_valid || cmd_result) && cmd_tag == retire_tag),
     .retire_valid(retire_valid),
-    .retire_abandoned(entry_reg[retire_tag*ENTRY_W+F_ABANDONED+:ABANDONED_W]),
+    .retire_abandoned(entry_now[retire_tag*ENTRY_W+F_ABANDONED+:ABANDONED_W]),
     .lookup_copies_equal(hdr_q_valid_reg ? hdr_q_hit_reg == {{(`PLS_TAGS - 1) {1'b0}}, 1'b1} << lk_tag
-                         && lk_entry_reg == entry_reg[lk_tag*ENTRY_W+:ENTRY_W]
+                         && lk_entry_reg == entry_now[lk_tag*ENTRY_W+:ENTRY_W]
                          : hdr_q_hit_reg == {`PLS_TAGS{1'b0}}),
-    .command_copies_equal(cmd_entry_reg == entry_reg[cmd_tag*ENTRY_W+:ENTRY_W]
+    .command_copies_equal(cmd_entry_reg == entry_now[cmd_tag*ENTRY_W+:ENTRY_W]
                           && (cmd_hit_reg & ~({{(`PLS_TAGS - 1) {1'b0}}, 1'b1} << cmd_tag))
                           == {`PLS_TAGS{1'b0}}),
     .command_selected(!(cmd_valid || cmd_result) || cmd_hit_reg[cmd_tag])
