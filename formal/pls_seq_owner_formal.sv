@@ -16,8 +16,10 @@ module pls_seq_owner_formal (
     input wire [`PLS_SENSE_W-1:0] hdr_sense,
     input wire                    retire_valid,
     input wire [  `PLS_TAG_W-1:0] retire_tag,
+    input wire                    cmd_load,
+    input wire [  `PLS_TAG_W-1:0] cmd_load_tag,
+    input wire                    cmd_next_valid,
     input wire                    cmd_valid,
-    input wire [  `PLS_TAG_W-1:0] cmd_tag,
     input wire [             1:0] cmd_op,
     input wire                    cmd_soft,
     input wire                    cmd_member,
@@ -76,8 +78,10 @@ module pls_seq_owner_formal (
       .slot_alloc_slot  (slot_alloc_slot),
       .retire_valid     (retire_valid),
       .retire_tag       (retire_tag),
+      .cmd_load         (cmd_load),
+      .cmd_load_tag     (cmd_load_tag),
+      .cmd_next_valid   (cmd_next_valid),
       .cmd_valid        (cmd_valid),
-      .cmd_tag          (cmd_tag),
       .cmd_op           (cmd_op),
       .cmd_soft         (cmd_soft),
       .cmd_member       (cmd_member),
@@ -122,6 +126,22 @@ module pls_seq_owner_formal (
 
   always @* begin
     if (!started_reg) assume (!rst_n);
+  end
+
+  // ENGINE STAGE
+  // The engine names its tag a cycle before it sends a command or a result on it.
+  reg  [`PLS_TAG_W-1:0] cmd_tag_reg;
+  reg                   cmd_selected_reg;
+  wire [`PLS_TAG_W-1:0] cmd_tag = cmd_tag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_tag_reg      <= {`PLS_TAG_W{1'b0}};
+      cmd_selected_reg <= 1'b0;
+    end else begin
+      cmd_tag_reg      <= cmd_load ? cmd_load_tag : cmd_tag_reg;
+      cmd_selected_reg <= cmd_next_valid;
+    end
   end
 
   // SHADOW OWNERS
@@ -177,6 +197,7 @@ module pls_seq_owner_formal (
   always @* begin
     if (rst_n) begin
       assume (cmd_op != 2'd3);
+      if (cmd_valid || cmd_result) assume (cmd_selected_reg);
       assume ((claim & (claim - 1'b1)) == {`PLS_SLOTS{1'b0}});
       assume ((claim & ~free) == {`PLS_SLOTS{1'b0}});
       if (lookup_active && (cmd_valid || cmd_result)) assume (cmd_tag != lookup_active_tag);
