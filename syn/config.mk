@@ -24,9 +24,15 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
-# The register files have every pin on one edge, and routes to them in channels of 2 um ran
-# into the next macro, so the channels are widened.
+# Channels of 6 um between macros leave room for the 210 edge pins of each register file.
 export MACRO_PLACE_HALO = 6 6
+# The macros are then moved onto the M4 and M5 tracks of their pins, or the router's vias into
+# the pins reach the macros' own supply straps.
+export POST_MACRO_PLACE_TCL = $(SYN_DIR)pls_ldpc_macro_grid.tcl
+
+# Hold is repaired with 10 ps to spare, because nothing repairs it after detailed routing and
+# the input paths' hold buffer chains met it by 3 ps after global routing.
+export HOLD_SLACK_MARGIN = 10
 
 # The reset register's fan-out is timed from the clock tree step on.
 export PRE_CTS_TCL = $(SYN_DIR)pls_ldpc_reset.tcl
