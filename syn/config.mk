@@ -30,8 +30,8 @@ export MACRO_PLACE_HALO = 6 6
 # the pins reach the macros' own supply straps.
 export POST_MACRO_PLACE_TCL = $(SYN_DIR)pls_ldpc_macro_grid.tcl
 
-# Hold is repaired with 10 ps to spare, because nothing repairs it after detailed routing and
-# the input paths' hold buffer chains met it by 3 ps after global routing.
+# Hold is repaired with 10 ps to spare, because nothing repairs it after detailed routing, which
+# takes a few picoseconds from the register files' 50 ps hold on their write addresses.
 export HOLD_SLACK_MARGIN = 10
 
 # The reset register's fan-out is timed from the clock tree step on.

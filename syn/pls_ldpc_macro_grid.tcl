@@ -1,14 +1,12 @@
-# The RAM macros have every signal pin on one edge, 24 nm wide on M4, with their M4 supply
-# straps 24 nm inside it. Where an M5 track crosses a pin, the router drops its via into the
-# pin and the via's M4 pad reaches the straps, which left thousands of spacing violations that
-# no routing pass could mend. Each macro is therefore moved by under one M5 pitch so that the
-# nearest M5 track runs 20 nm outside its pin edge, and every pin is entered along its own M4
-# track or by a via beside the macro.
+# The RAM macros' edge pins are 24 nm wide on M4 and lie 24 nm from the macros' own M4 supply
+# straps. Where an M5 track crosses a pin, the router drops its via there and the via's pad
+# reaches a strap, so each macro is moved by under one M5 pitch until the nearest M5 track runs
+# 20 nm outside its pin edge.
 set pin_track_gap 0.020
 
-# A route that reaches a pin from over the macro still takes the next M5 track, inside the
-# edge, for its via. Vias are kept out of the strip between the pins and the macro's M4
-# obstruction, starting one cut spacing (34 nm) beyond the via next to the edge.
+# A route that comes to a pin over the macro still takes the next M5 track inside the edge, so
+# vias are kept out of the strip between the pins and the macro's M4 obstruction. The keepout
+# starts one cut spacing (34 nm) from the via beside the edge.
 set via_keepout_start 0.026
 set via_keepout_end 0.100
 
@@ -69,11 +67,11 @@ foreach inst [$block getInsts] {
       set x [expr {$track - $gap - $width}]
     }
     default {
-      error "macro [$inst getName] is turned $orient, which puts its pins on an M4 edge"
+      error "macro [$inst getName] is turned $orient, which puts its M4 pins on a horizontal edge"
     }
   }
 
-  # First pin centre on an M4 track, counted from the bottom (R0, MY) or the top (MX, R180)
+  # Pin centers on M4 tracks, counted from the bottom (R0, MY) or the top (MX, R180)
   set pin_center [signal_pin_center $master]
   if {$orient eq "R0" || $orient eq "MY"} {
     set y [expr {[snap [expr {[$box yMin] + $pin_center}] $m4_origin $m4_pitch] - $pin_center}]
