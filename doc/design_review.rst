@@ -8,8 +8,9 @@ ladder and of the sequencer pipeline added rows M1 to M6, and row KI1 comes from
 test that fails and stands in the known-issues list. The unit plan for the soft path, rebuild,
 statistics and the encoder got the same review before its RTL was written (rows R3), and two
 rows come from its top-level tests. Row F1 was found later by reasoning about the release proof,
-row T1 by a random write-path test in the coverage run, and row T2 by a sequencer unit test
-written to reach a cover point.
+row T1 by a random write-path test in the coverage run, row T2 by a sequencer unit test
+written to reach a cover point, and rows T3 and L1 when the reset input was registered and the
+layout's equivalence check was run without don't-care values.
 Every accepted finding has a fix in the interface or architecture notes. The last column names
 the tests of ``make test``, the runs of ``make model`` and the proofs of ``make formal`` that
 cover it.
@@ -310,3 +311,20 @@ Findings
      - The stamp adds the count's move at the handshake's edge to the registered deadline, so
        the timer starts at the handshake as the interface note states.
      - seq_count_enable (fails on the earlier timer on every seed)
+   * - T3
+     - A reset starts while an error bit and its enable are set. The interface said irq is low
+       while rst_n is low, but irq came from the error and enable registers alone and stayed
+       high in the first cycle of reset. The port checker had checked the outputs only from
+       the second cycle of reset and never checked irq.
+     - minor
+     - irq is gated by the block's reset like the readies, and the interface now states the
+       registered reset's timing for every valid, ready and irq output.
+     - top_reset, top_first_cycle_after_reset, top_reset_pulse (the port checker checks irq in
+       every cycle in reset)
+   * - L1
+     - In the one-core build the release checker selected a core's hard decisions by indexing
+       the bus with a 2-bit core number, which gives X past the bus in the RTL. The value was
+       never used, but the layout's equivalence check had to treat X in the RTL as don't care.
+     - minor
+     - The select is an AND-OR over the cores that exist.
+     - make pnr (equivalence with X in the RTL not treated as don't care), release unit tests

@@ -1134,6 +1134,57 @@ What the proofs do not cover:
   simulation, but no assertion checks that at most two members wait or that a finish comes
   after the job's new-job event was taken.
 
+Synthesis and layout
+--------------------
+
+These runs are outside CI. Their figures are in the README with the target that measured them.
+
+``make synth`` synthesizes the full size (Z = 256, four cores) at the slow corner with the RAM
+macros and times it by the synthesis layout estimate, which adds wires, the clock tree and port
+buffers. It also reports the worst path into each unit with ideal wires and fan-out loads,
+before any repair. Those unit figures show where the next fix belongs, not the margin, because
+synthesis gives spare time back as area. Between two runs they moved by up to 300 ps, also in
+units whose RTL did not change. On this revision:
+
+=============== ========= ============================================================
+Unit            Slack     Worst path
+=============== ========= ============================================================
+decoder core    -669 ps   issue sequencer's schedule fetch copy to the table look-ahead
+sequencer       -604 ps   read-ID lookup entry to the read timer's event tag
+rebuild unit    -520 ps   sequencer's rebuild request queue to the done queue
+registers       -442 ps   read-request ready port to the retry table's read flag
+job tracker     -391 ps   tag input to the new-job queue
+dispatch        -295 ps   queue count to the queue's member flags
+accumulator     -253 ps   release checker's column to the tile read address
+statistics      -105 ps   figure shift to the mean snapshot
+encoder         -72 ps    column count to the CRC term
+codeword buffer -56 ps    write column to a slot tile's enable
+ingest          +247 ps   sense data input to the CRC term
+release checker +462 ps   CRC stage to its verdict
+=============== ========= ============================================================
+
+``make pnr`` takes the reduced build (Z = 64, one core, every feature, 89 RAM macros) through
+synthesis, the stock OpenROAD flow with the settings of ``syn/config.mk``, the sign-off check,
+equivalence of the routed netlist with the RTL, and the gate-level test. The sign-off check
+reads the final stage's report and the router's log and fails on a missing or unparsed line, an
+unrouted net, a router DRC violation, or negative setup or hold slack at WC or BC, the reset's
+paths included.
+
+The register files have their pins on one M4 edge, 24 nm wide and 24 nm from the macro's own M4
+supply straps. Where an M5 track crossed a pin, the router dropped its via onto the pin and the
+via's pad reached a strap, and a route coming in over the macro did the same on the next track
+inside the edge. This left thousands of spacing violations whatever the width of the channel in
+front of the pins. ``syn/pls_ldpc_macro_grid.tcl`` therefore moves every macro, after the flow
+has placed it, by less than one track, so that the nearest M5 track runs 20 nm outside the pin
+edge and the pin centres sit on M4 tracks, and it keeps vias out of the strip between the pins
+and the macro's obstruction. It stops the run if a macro is turned or two macros overlap.
+
+Hold is repaired with 10 ps to spare (HOLD_SLACK_MARGIN), because nothing repairs hold after
+detailed routing, and routing takes a few picoseconds from the register files' 50 ps hold on
+their write addresses. The fast-corner library of the simple cells lacks some XOR2 and XNOR2
+arcs, which the timer skips with a warning, so hold through those cells at BC is checked less
+closely than the rest.
+
 Known issues
 ------------
 
@@ -1165,4 +1216,3 @@ Not covered yet
   the sequencer's ladder tests and the ``*_no_soft``, ``*_no_rebuild`` and ``*_hard_only``
   lines of the top-level list. The other tests run the default build.
 * The Murphi models leave out what is listed above. Reset is covered only by simulation.
-* The gate-level run from unknown values and the layout runs are outside this plan.
