@@ -2,14 +2,87 @@
 """Run every test list under dv/ and print one closing count line."""
 
 import argparse
+import collections
 import concurrent.futures
+import os
 import pathlib
 import re
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+OUTPUT_KEEP = 256 * 1024  # bytes kept from each end of a long output
+RESULT_LINES = 2000  # lines that the runners read, kept from the middle of a long output
+RESULT_LINE = re.compile(r"(PASS|FAIL|METRIC |%Error)|\[[^\]]*\] %Error")
+
+
+def capture(command, timeout, environment=None):
+    """Run a command and return its output and exit code, holding only the head and the tail
+    of a long output.
+
+    A runaway test can print for as long as its time-out allows, so the middle of its output
+    is dropped as it comes, except for the lines that give the verdict and the metrics. The
+    output says how much was dropped. A time-out ends the whole process group and adds a FAIL
+    line."""
+    process = subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               env=environment, start_new_session=True)
+    head, tail, middle = [], collections.deque(), []
+    sizes = {"head": 0, "tail": 0, "cut": 0, "cut_lines": 0, "results_cut": 0}
+
+    def read():
+        # A line without an end comes in pieces of a bounded size
+        for raw in iter(lambda: process.stdout.readline(OUTPUT_KEEP), b""):
+            line = raw.decode(errors="replace")
+            if sizes["head"] < OUTPUT_KEEP:
+                head.append(line)
+                sizes["head"] += len(line)
+                continue
+            tail.append(line)
+            sizes["tail"] += len(line)
+            while sizes["tail"] > OUTPUT_KEEP and len(tail) > 1:
+                dropped = tail.popleft()
+                sizes["tail"] -= len(dropped)
+                sizes["cut"] += len(dropped)
+                sizes["cut_lines"] += 1
+                if RESULT_LINE.match(dropped):
+                    if len(middle) < RESULT_LINES:
+                        middle.append(dropped)
+                    else:
+                        sizes["results_cut"] += 1
+
+    reader = threading.Thread(target=read, daemon=True)
+    reader.start()
+    timed_out = False
+    try:
+        code = process.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        timed_out = True
+        os.killpg(process.pid, signal.SIGKILL)
+        code = process.wait()
+    # A child left running would keep the pipe open, so it is ended after a while
+    reader.join(timeout=10)
+    if reader.is_alive():
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+        reader.join()
+    parts = head
+    if sizes["cut"]:
+        parts = head + [f"\n[{sizes['cut_lines']} lines ({sizes['cut']} bytes) cut from the middle"
+                        f" of this output; the {len(middle)} PASS, FAIL, METRIC and error lines"
+                        f" among them follow]\n"] + middle
+        if sizes["results_cut"]:
+            parts.append(f"[{sizes['results_cut']} more such lines cut]\n")
+        parts.append("[end of the cut]\n")
+    output = "".join(parts + list(tail))
+    if timed_out:
+        output += f"\nFAIL wall-clock time-out after {timeout} s\n"
+        code = -1
+    return output, code
 
 
 def read_lists(pattern, only=None):
@@ -61,15 +134,7 @@ def run_one(words, build, timeout):
     else:
         command = ["bash", "-c", " ".join(words[2:])]
     start = time.time()
-    try:
-        result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                timeout=timeout, text=True, errors="replace")
-        output, code = result.stdout, result.returncode
-    except subprocess.TimeoutExpired as expired:
-        output = (expired.stdout or b"").decode(errors="replace") if isinstance(expired.stdout, bytes) \
-            else (expired.stdout or "")
-        output += f"\nFAIL wall-clock time-out after {timeout} s\n"
-        code = -1
+    output, code = capture(command, timeout)
     log.write_text(output)
     lines = output.splitlines()
     passed = code == 0
