@@ -3,6 +3,8 @@
 
 import argparse
 import collections
+import concurrent.futures
+import hashlib
 import os
 import pathlib
 import re
@@ -38,6 +40,7 @@ TOP_FILES = "dv/top/"
 TOP_TESTS = ROOT / "dv" / "top" / "pls_tb_tests.svh"
 TEST_ITEM = re.compile(r'\s*"(\w+)"\s*:\s*fork\s+\w+\s*\(\s*\)\s*;\s*join\s*')
 TIMES = "times.txt"
+RUNTIME_LIST = re.compile(r"^(VM_GLOBAL_FAST|VM_GLOBAL_SLOW)\s*\+?=((?:.*\\\n)*.*)$", re.M)
 
 
 class Budget:
@@ -133,14 +136,140 @@ def convert_one(top, files, build, model_lib, control, select, threads, timeout)
     return build_step(command, log, timeout)
 
 
-def compile_one(top, files, build, threads, timeout):
+class Runtime:
+    """Verilator's runtime library, compiled once for each distinct set of compile commands.
+
+    Every build names the same runtime files, and its own makefile would compile them again
+    into its folder. The commands are asked of that makefile by a dry run, so the shared
+    objects are made with exactly its flags, and a build whose commands differ in any way gets
+    a set of its own. The objects are copied into the build folder after the conversion, which
+    leaves them newer than the makefile, so make links them as they are."""
+
+    def __init__(self, folder, budget):
+        self.folder = folder
+        self.budget = budget
+        self.lock = threading.Lock()
+        self.sets = {}
+        self.seconds = 0.0
+        self.reused = 0
+        self.unshared = []
+        self.rebuilt = []
+        if folder.exists():
+            shutil.rmtree(folder)
+
+    def commands(self, top, folder):
+        text = (folder / f"V{top}_classes.mk").read_text()
+        names = []
+        for match in RUNTIME_LIST.finditer(text):
+            names += match.group(2).replace("\\", " ").split()
+        objects = [f"{n}.o" for n in names]
+        if not objects:
+            return objects, [], "no runtime file in the makefile"
+        result = subprocess.run(["make", "-n", "-B", "-f", f"V{top}.mk", *OPTIMIZE, *objects],
+                                cwd=folder, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True)
+        lines = [l.strip() for l in result.stdout.splitlines() if l.strip()]
+        made = [next((o for o in objects if re.search(rf"\s-o\s+{re.escape(o)}\s", l)), None)
+                for l in lines]
+        if result.returncode != 0 or sorted(filter(None, made)) != sorted(objects) \
+                or None in made:
+            return objects, [], "dry run of the runtime gave other commands than one per file"
+        return objects, lines, ""
+
+    def compile_set(self, path, lines, threads, order, log, timeout):
+        path.mkdir(parents=True)
+        (path / "commands.sh").write_text("\n".join(lines) + "\n")
+
+        def one(line):
+            try:
+                return subprocess.run(line, shell=True, cwd=path, stdout=subprocess.PIPE,
+                                      stderr=subprocess.STDOUT, text=True, errors="replace",
+                                      timeout=timeout)
+            except subprocess.TimeoutExpired:
+                return subprocess.CompletedProcess(line, -1, f"FAIL build time-out after {timeout} s\n")
+
+        cores = self.budget.take(threads, order)
+        begin = time.time()
+        try:
+            with concurrent.futures.ThreadPoolExecutor(max_workers=cores) as pool:
+                results = list(pool.map(one, lines))
+        finally:
+            self.budget.give(cores)
+        with self.lock:
+            self.seconds += time.time() - begin
+        with log.open("a") as handle:
+            handle.write(f"runtime compiled in {path}\n")
+            for result in results:
+                handle.write(result.stdout)
+        failed = next((r for r in results if r.returncode != 0), None)
+        if failed:
+            first = next((l for l in failed.stdout.splitlines() if "error" in l or "FAIL" in l), "")
+            return False, first or f"runtime compile exit code {failed.returncode}"
+        return True, ""
+
+    def place(self, top, folder, threads, order, log, timeout):
+        """Copy the shared runtime objects into a build folder, compiling them first if this
+        set of commands is new. Return the objects and their times, or an error."""
+        objects, lines, problem = self.commands(top, folder)
+        if problem:
+            with log.open("a") as handle:
+                handle.write(f"runtime not shared: {problem}\n")
+            with self.lock:
+                self.unshared.append(f"{folder.name}: {problem}")
+            return {}, ""
+        key = hashlib.sha256("\n".join(lines).encode()).hexdigest()[:16]
+        with self.lock:
+            entry = self.sets.get(key)
+            mine = entry is None
+            if mine:
+                entry = self.sets[key] = {"done": threading.Event(), "ok": False, "error": ""}
+            else:
+                self.reused += 1
+        path = self.folder / key
+        if mine:
+            try:
+                entry["ok"], entry["error"] = self.compile_set(path, lines, threads, order, log,
+                                                                  timeout)
+            finally:
+                entry["done"].set()
+        else:
+            entry["done"].wait()
+        if not entry["ok"]:
+            return {}, f"runtime: {entry['error']}"
+        placed = {}
+        for name in objects:
+            for suffix in (".o", ".d"):
+                source = path / (name[:-2] + suffix)
+                if source.exists():
+                    shutil.copyfile(source, folder / source.name)
+            placed[name] = (folder / name).stat().st_mtime_ns
+        with log.open("a") as handle:
+            handle.write(f"runtime {key} placed: {' '.join(objects)}\n")
+        return placed, ""
+
+
+def compile_one(top, files, build, threads, timeout, runtime, order):
     name = build_name(top, files)
     folder = build / "obj" / name
     log = build / "logs" / f"build_{name}.log"
-    command = ["make", "-s", "-j", str(threads), "-C", str(folder), "-f", f"V{top}.mk", *OPTIMIZE]
-    ok, first_error = build_step(command, log, timeout)
+    placed, problem = runtime.place(top, folder, threads, order, log, timeout)
+    if problem:
+        return False, problem, 0.0
+    cores = runtime.budget.take(threads, order)
+    begin = time.time()
+    try:
+        command = ["make", "-s", "-j", str(threads), "-C", str(folder), "-f", f"V{top}.mk", *OPTIMIZE]
+        ok, first_error = build_step(command, log, timeout)
+    finally:
+        runtime.budget.give(cores)
     ok = ok and (folder / f"V{top}").exists()
-    return ok, first_error
+    # Make compiles a runtime file again only if it found the copy out of date, which costs
+    # time but does not change the build
+    again = [o for o, t in placed.items() if (folder / o).stat().st_mtime_ns != t]
+    if again:
+        with runtime.lock:
+            runtime.rebuilt.append(f"{name}: {' '.join(again)}")
+    return ok, first_error, time.time() - begin
 
 
 def run_one(words, build, timeout):
@@ -158,16 +287,7 @@ def run_one(words, build, timeout):
         args = ["+verilator+rand+reset+2", *args]
     command = [str(binary), f"+verilator+seed+{seed}", f"+verilator+coverage+file+{data}", *args]
     start = time.time()
-    try:
-        result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                text=True, errors="replace", timeout=timeout)
-        output, code = result.stdout, result.returncode
-    except subprocess.TimeoutExpired as expired:
-        output = expired.stdout or ""
-        if isinstance(output, bytes):
-            output = output.decode(errors="replace")
-        output += f"\nFAIL wall-clock time-out after {timeout} s\n"
-        code = -1
+    output, code = run_tests.capture(command, timeout)
     log.write_text(output)
     lines = output.splitlines()
     passed = code == 0 and any(l.startswith("PASS") for l in lines) \
@@ -347,6 +467,7 @@ def main():
     builds = sorted({(t[2], t[3]) for t in tests},
                     key=lambda b: (not b[1].startswith(TOP_FILES), -longest(b), b))
     budget = Budget(max(1, options.jobs))
+    runtime = Runtime(build / "runtime", budget)
     print_lock = threading.Lock()
     results = {}
     build_seconds = {}
@@ -393,13 +514,8 @@ def main():
                 budget.give(cores)
             convert_seconds[name] = time.time() - begin
             if ok:
-                cores = budget.take(threads, order)
-                begin = time.time()
-                try:
-                    ok, first_error = compile_one(top, files, build, threads, options.build_timeout)
-                finally:
-                    budget.give(cores)
-                compile_seconds[name] = time.time() - begin
+                ok, first_error, compile_seconds[name] = compile_one(
+                    top, files, build, threads, options.build_timeout, runtime, order)
             seconds = time.time() - start
             build_seconds[name] = seconds
             built_at[name] = time.time() - wall_start
@@ -566,6 +682,12 @@ def main():
         slowest = sorted(build_seconds, key=build_seconds.get, reverse=True)[:3]
         print("longest builds: " + ", ".join(
             f"{n} {convert_seconds.get(n, 0):.0f} + {compile_seconds.get(n, 0):.0f} s" for n in slowest))
+        print(f"runtime library: {len(runtime.sets)} sets compiled in {runtime.seconds:.0f} s,"
+              f" reused by {runtime.reused} builds")
+        for text in runtime.unshared:
+            print(f"runtime library not shared: {text}")
+        for text in runtime.rebuilt:
+            print(f"runtime library compiled again by make: {text}")
     if run_seconds:
         print(f"runs: {len(run_seconds)}, {sum(run_seconds.values()):.0f} s in total, "
               f"longest {max(run_seconds, key=run_seconds.get)} {max(run_seconds.values()):.0f} s")
