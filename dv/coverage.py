@@ -40,13 +40,13 @@ TOP_FILES = "dv/top/"
 TOP_TESTS = ROOT / "dv" / "top" / "pls_tb_tests.svh"
 TEST_ITEM = re.compile(r'\s*"(\w+)"\s*:\s*fork\s+\w+\s*\(\s*\)\s*;\s*join\s*')
 TIMES = "times.txt"
+TIMES_HINT = ROOT / "dv" / "coverage_times.txt"
 RUNTIME_LIST = re.compile(r"^(VM_GLOBAL_FAST|VM_GLOBAL_SLOW)\s*\+?=((?:.*\\\n)*.*)$", re.M)
 
 
 class Budget:
     """Cores shared by the builds and the runs: a conversion takes one, a C++ compile several and
-    a run one. Waiting requests are served in order of priority (lowest first), so that the build
-    steps go ahead of the runs and the longest runs go first."""
+    a run one. Waiting requests are served in order of priority (lowest first)."""
 
     def __init__(self, cores):
         self.free = cores
@@ -107,13 +107,18 @@ def select_tests(build, name, tests):
     return [f"+incdir+{folder}"]
 
 
-def build_step(command, log, timeout):
-    try:
-        result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                text=True, errors="replace", timeout=timeout)
-        output, code = result.stdout, result.returncode
-    except subprocess.TimeoutExpired:
-        output, code = f"FAIL build time-out after {timeout} s\n", -1
+CPU = collections.Counter()  # CPU seconds of the child processes by step
+CPU_LOCK = threading.Lock()
+
+
+def count_cpu(step, seconds):
+    with CPU_LOCK:
+        CPU[step] += seconds
+
+
+def build_step(command, log, timeout, step, cwd=ROOT):
+    output, code, seconds = run_tests.capture(command, timeout, cwd)
+    count_cpu(step, seconds)
     with log.open("a") as handle:
         handle.write(output)
     first_error = next((l for l in output.splitlines() if l.startswith("%Error") or "error:" in l
@@ -133,7 +138,7 @@ def convert_one(top, files, build, model_lib, control, select, threads, timeout)
                "--output-groups", str(4 * threads), "-f", files,
                "--top-module", top, "-Mdir", str(folder), str(model_lib),
                "-LDFLAGS", f"-Wl,-rpath,{model_lib.parent}"]
-    return build_step(command, log, timeout)
+    return build_step(command, log, timeout, "conversion")
 
 
 class Runtime:
@@ -165,13 +170,12 @@ class Runtime:
         objects = [f"{n}.o" for n in names]
         if not objects:
             return objects, [], "no runtime file in the makefile"
-        result = subprocess.run(["make", "-n", "-B", "-f", f"V{top}.mk", *OPTIMIZE, *objects],
-                                cwd=folder, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                text=True)
-        lines = [l.strip() for l in result.stdout.splitlines() if l.strip()]
+        output, code, _ = run_tests.capture(["make", "-n", "-B", "-f", f"V{top}.mk", *OPTIMIZE,
+                                             *objects], 600, folder)
+        lines = [l.strip() for l in output.splitlines() if l.strip()]
         made = [next((o for o in objects if re.search(rf"\s-o\s+{re.escape(o)}\s", l)), None)
                 for l in lines]
-        if result.returncode != 0 or sorted(filter(None, made)) != sorted(objects) \
+        if code != 0 or sorted(filter(None, made)) != sorted(objects) \
                 or None in made:
             return objects, [], "dry run of the runtime gave other commands than one per file"
         return objects, lines, ""
@@ -181,12 +185,9 @@ class Runtime:
         (path / "commands.sh").write_text("\n".join(lines) + "\n")
 
         def one(line):
-            try:
-                return subprocess.run(line, shell=True, cwd=path, stdout=subprocess.PIPE,
-                                      stderr=subprocess.STDOUT, text=True, errors="replace",
-                                      timeout=timeout)
-            except subprocess.TimeoutExpired:
-                return subprocess.CompletedProcess(line, -1, f"FAIL build time-out after {timeout} s\n")
+            output, code, seconds = run_tests.capture(["sh", "-c", line], timeout, path)
+            count_cpu("runtime library", seconds)
+            return output, code
 
         cores = self.budget.take(threads, order)
         begin = time.time()
@@ -199,12 +200,12 @@ class Runtime:
             self.seconds += time.time() - begin
         with log.open("a") as handle:
             handle.write(f"runtime compiled in {path}\n")
-            for result in results:
-                handle.write(result.stdout)
-        failed = next((r for r in results if r.returncode != 0), None)
+            for output, _ in results:
+                handle.write(output)
+        failed = next((r for r in results if r[1] != 0), None)
         if failed:
-            first = next((l for l in failed.stdout.splitlines() if "error" in l or "FAIL" in l), "")
-            return False, first or f"runtime compile exit code {failed.returncode}"
+            first = next((l for l in failed[0].splitlines() if "error" in l or "FAIL" in l), "")
+            return False, first or f"runtime compile exit code {failed[1]}"
         return True, ""
 
     def place(self, top, folder, threads, order, log, timeout):
@@ -259,7 +260,7 @@ def compile_one(top, files, build, threads, timeout, runtime, order):
     begin = time.time()
     try:
         command = ["make", "-s", "-j", str(threads), "-C", str(folder), "-f", f"V{top}.mk", *OPTIMIZE]
-        ok, first_error = build_step(command, log, timeout)
+        ok, first_error = build_step(command, log, timeout, "C++")
     finally:
         runtime.budget.give(cores)
     ok = ok and (folder / f"V{top}").exists()
@@ -287,7 +288,8 @@ def run_one(words, build, timeout):
         args = ["+verilator+rand+reset+2", *args]
     command = [str(binary), f"+verilator+seed+{seed}", f"+verilator+coverage+file+{data}", *args]
     start = time.time()
-    output, code = run_tests.capture(command, timeout)
+    output, code, seconds = run_tests.capture(command, timeout)
+    count_cpu("runs", seconds)
     log.write_text(output)
     lines = output.splitlines()
     passed = code == 0 and any(l.startswith("PASS") for l in lines) \
@@ -448,15 +450,17 @@ def main():
     control = write_control(build, whole)
 
     # BUILD AND RUN
-    # The times of the last run, where there is one, put the longest runs first, and the builds
-    # of their testbenches. Without them the top-level builds and runs go first.
+    # Cores go first to the step with the longest expected path to its end: a build step's path
+    # is its build and the longest run of its testbench, and a run's is the run. So the long
+    # runs start early and do not end the target alone. The times come from the last run in
+    # this build folder, else from the committed times of an earlier run, else from a guess.
     expected = {}
-    times = build / TIMES
-    if times.exists():
-        for text in times.read_text().splitlines():
-            words = text.split()
-            if len(words) == 2:
-                expected[words[0]] = float(words[1])
+    for path in (TIMES_HINT, build / TIMES):
+        if path.exists():
+            for text in path.read_text().splitlines():
+                words = text.split()
+                if len(words) == 2 and not words[0].startswith("#"):
+                    expected[words[0]] = float(words[1])
 
     def expect(words):
         return expected.get(words[0], 100.0 if words[3].startswith(TOP_FILES) else 10.0)
@@ -464,8 +468,11 @@ def main():
     def longest(pair):
         return max(expect(t) for t in tests if (t[2], t[3]) == pair)
 
-    builds = sorted({(t[2], t[3]) for t in tests},
-                    key=lambda b: (not b[1].startswith(TOP_FILES), -longest(b), b))
+    def path_length(pair):
+        guess = 150.0 if pair[1].startswith(TOP_FILES) else 30.0
+        return expected.get(build_name(*pair), guess) + longest(pair)
+
+    builds = sorted({(t[2], t[3]) for t in tests}, key=lambda b: (-path_length(b), b))
     budget = Budget(max(1, options.jobs))
     runtime = Runtime(build / "runtime", budget)
     print_lock = threading.Lock()
@@ -481,7 +488,7 @@ def main():
             print(text, flush=True)
 
     def run_test(words):
-        cores = budget.take(1, (1, -expect(words), words[0]))
+        cores = budget.take(1, (-expect(words), 1, words[0]))
         try:
             passed, seconds, has_data, first_error = run_one(words, build, options.timeout)
         finally:
@@ -503,7 +510,7 @@ def main():
         else:
             mine = [t for t in tests if (t[2], t[3]) == (top, files)]
             select = select_tests(build, name, mine) if files.startswith(TOP_FILES) else []
-            order = (0, builds.index((top, files)))
+            order = (-path_length((top, files)), 0, name)
             start = time.time()
             cores = budget.take(1, order)
             begin = time.time()
@@ -547,6 +554,8 @@ def main():
     if run_seconds and not options.report_only:
         known_times = dict(expected)
         known_times.update(run_seconds)
+        known_times.update({n: convert_seconds.get(n, 0.0) + compile_seconds.get(n, 0.0)
+                            for n in build_seconds})
         times.write_text("".join(f"{n} {s:.1f}\n" for n, s in sorted(known_times.items())))
 
     passed = sorted(n for n, (ok, _, _) in results.items() if ok)
@@ -691,6 +700,10 @@ def main():
     if run_seconds:
         print(f"runs: {len(run_seconds)}, {sum(run_seconds.values()):.0f} s in total, "
               f"longest {max(run_seconds, key=run_seconds.get)} {max(run_seconds.values()):.0f} s")
+    if CPU:
+        print("CPU time of the tools: " + ", ".join(f"{step} {seconds:.0f} s" for step, seconds in
+                                                    CPU.items())
+              + f", {sum(CPU.values()):.0f} s in all")
     print(f"wall time {run_end - wall_start:.0f} s for builds and runs, "
           f"{time.time() - wall_start:.0f} s in all")
 

@@ -16,19 +16,19 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 OUTPUT_KEEP = 256 * 1024  # bytes kept from each end of a long output
 RESULT_LINES = 2000  # lines that the runners read, kept from the middle of a long output
-RESULT_LINE = re.compile(r"(PASS|FAIL|METRIC |%Error)|\[[^\]]*\] %Error")
+RESULT_LINE = re.compile(r"(PASS|FAIL|METRIC |%Error)|\[[^\]]*\] %Error|.*\berror:")
 
 
-def capture(command, timeout, environment=None):
-    """Run a command and return its output and exit code, holding only the head and the tail
-    of a long output.
+def capture(command, timeout, cwd=ROOT):
+    """Run a command and return its output, its exit code and the CPU seconds of it and its
+    children, holding only the head and the tail of a long output.
 
     A runaway test can print for as long as its time-out allows, so the middle of its output
-    is dropped as it comes, except for the lines that give the verdict and the metrics. The
-    output says how much was dropped. A time-out ends the whole process group and adds a FAIL
-    line."""
-    process = subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                               env=environment, start_new_session=True)
+    is dropped as it comes, except for the lines that give the verdict, the metrics and the
+    errors. The output says how much was dropped. A time-out ends the whole process group and
+    adds a FAIL line."""
+    process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               start_new_session=True)
     head, tail, middle = [], collections.deque(), []
     sizes = {"head": 0, "tail": 0, "cut": 0, "cut_lines": 0, "results_cut": 0}
 
@@ -53,15 +53,25 @@ def capture(command, timeout, environment=None):
                     else:
                         sizes["results_cut"] += 1
 
+    def end():
+        expired.set()
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
     reader = threading.Thread(target=read, daemon=True)
     reader.start()
-    timed_out = False
+    expired = threading.Event()
+    timer = threading.Timer(timeout, end)
+    timer.daemon = True
+    timer.start()
     try:
-        code = process.wait(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        timed_out = True
-        os.killpg(process.pid, signal.SIGKILL)
-        code = process.wait()
+        _, status, usage = os.wait4(process.pid, 0)
+    finally:
+        timer.cancel()
+    code = process.returncode = os.waitstatus_to_exitcode(status)
+    timed_out = expired.is_set()
     # A child left running would keep the pipe open, so it is ended after a while
     reader.join(timeout=10)
     if reader.is_alive():
@@ -82,7 +92,7 @@ def capture(command, timeout, environment=None):
     if timed_out:
         output += f"\nFAIL wall-clock time-out after {timeout} s\n"
         code = -1
-    return output, code
+    return output, code, usage.ru_utime + usage.ru_stime
 
 
 def read_lists(pattern, only=None):
@@ -134,7 +144,7 @@ def run_one(words, build, timeout):
     else:
         command = ["bash", "-c", " ".join(words[2:])]
     start = time.time()
-    output, code = capture(command, timeout)
+    output, code, _ = capture(command, timeout)
     log.write_text(output)
     lines = output.splitlines()
     passed = code == 0
