@@ -14,6 +14,8 @@ import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+TIMES = "times.txt"
+TIMES_HINT = ROOT / "dv" / "coverage_times.txt"
 OUTPUT_KEEP = 256 * 1024  # bytes kept from each end of a long output
 RESULT_LINES = 2000  # lines that the runners read, kept from the middle of a long output
 RESULT_LINE = re.compile(r"(PASS|FAIL|METRIC |%Error)|\[[^\]]*\] %Error|.*\berror:")
@@ -118,6 +120,18 @@ def read_lists(pattern, only=None):
     return tests
 
 
+def read_times(paths):
+    """Seconds by test name from times files, the later files winning."""
+    times = {}
+    for path in paths:
+        if path.exists():
+            for text in path.read_text().splitlines():
+                words = text.split()
+                if len(words) == 2 and not words[0].startswith("#"):
+                    times[words[0]] = float(words[1])
+    return times
+
+
 def read_known():
     known = {}
     path = ROOT / "dv" / "known_issues.txt"
@@ -173,17 +187,29 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
+    # Longest first, so that no long test starts last. The times come from the last run in this
+    # build folder, else from the committed times of the coverage runs, whose order is close.
+    expected = read_times([TIMES_HINT, build / TIMES])
+    tests.sort(key=lambda t: -expected.get(t[0], 60.0 if t[1] == "sim" and t[3].startswith("dv/top/")
+                                            else 10.0))
+
     results = []
+    seconds_by_test = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         futures = [pool.submit(run_one, t, build, options.timeout) for t in tests]
         for future in concurrent.futures.as_completed(futures):
             name, passed, seconds, metrics = future.result()
+            seconds_by_test[name] = seconds
             if passed:
                 state = "pass" if name not in known else "pass (listed as known issue)"
             else:
                 state = "KNOWN ISSUE" if name in known else "FAIL"
             print(f"{state:28s} {name:40s} {seconds:7.1f} s", flush=True)
             results.append((name, passed, metrics))
+
+    known_times = read_times([build / TIMES])
+    known_times.update(seconds_by_test)
+    (build / TIMES).write_text("".join(f"{n} {s:.1f}\n" for n, s in sorted(known_times.items())))
 
     metrics_file = build / "metrics.txt"
     with metrics_file.open("w") as out:
