@@ -46,28 +46,45 @@ RUNTIME_LIST = re.compile(r"^(VM_GLOBAL_FAST|VM_GLOBAL_SLOW)\s*\+?=((?:.*\\\n)*.
 
 class Budget:
     """Cores shared by the builds and the runs: a conversion takes one, a C++ compile several and
-    a run one. Waiting requests are served in order of priority (lowest first)."""
+    a run one. Waiting requests are served in order of priority (lowest first).
+
+    A compile starts with half the cores it asks for when no more are free, and takes what is
+    free up to its count. Waiting for the whole count left cores idle behind it until the runs
+    in front of it had ended."""
 
     def __init__(self, cores):
         self.free = cores
         self.cores = cores
         self.waiting = []
         self.lock = threading.Condition()
+        self.idle = 0.0  # core-seconds left free while a request waited
+        self.since = time.time()
 
-    def take(self, count, priority):
+    def account(self):
+        now = time.time()
+        if self.waiting:
+            self.idle += self.free * (now - self.since)
+        self.since = now
+
+    def take(self, count, priority, least=None):
         count = min(count, self.cores)
+        least = count if least is None else max(1, min(least, count))
         with self.lock:
+            self.account()
             entry = (priority, id(threading.current_thread()))
             self.waiting.append(entry)
-            while self.free < count or min(self.waiting) != entry:
+            while self.free < least or min(self.waiting) != entry:
                 self.lock.wait()
+            self.account()
             self.waiting.remove(entry)
+            count = min(count, self.free)
             self.free -= count
             self.lock.notify_all()
         return count
 
     def give(self, count):
         with self.lock:
+            self.account()
             self.free += count
             self.lock.notify_all()
 
@@ -189,7 +206,7 @@ class Runtime:
             count_cpu("runtime library", seconds)
             return output, code
 
-        cores = self.budget.take(threads, order)
+        cores = self.budget.take(threads, order, (threads + 1) // 2)
         begin = time.time()
         try:
             with concurrent.futures.ThreadPoolExecutor(max_workers=cores) as pool:
@@ -256,10 +273,10 @@ def compile_one(top, files, build, threads, timeout, runtime, order):
     placed, problem = runtime.place(top, folder, threads, order, log, timeout)
     if problem:
         return False, problem, 0.0
-    cores = runtime.budget.take(threads, order)
+    cores = runtime.budget.take(threads, order, (threads + 1) // 2)
     begin = time.time()
     try:
-        command = ["make", "-s", "-j", str(threads), "-C", str(folder), "-f", f"V{top}.mk", *OPTIMIZE]
+        command = ["make", "-s", "-j", str(cores), "-C", str(folder), "-f", f"V{top}.mk", *OPTIMIZE]
         ok, first_error = build_step(command, log, timeout, "C++")
     finally:
         runtime.budget.give(cores)
@@ -556,7 +573,7 @@ def main():
         known_times.update(run_seconds)
         known_times.update({n: convert_seconds.get(n, 0.0) + compile_seconds.get(n, 0.0)
                             for n in build_seconds})
-        times.write_text("".join(f"{n} {s:.1f}\n" for n, s in sorted(known_times.items())))
+        (build / TIMES).write_text("".join(f"{n} {s:.1f}\n" for n, s in sorted(known_times.items())))
 
     passed = sorted(n for n, (ok, _, _) in results.items() if ok)
     for words in tests:
@@ -700,6 +717,7 @@ def main():
     if run_seconds:
         print(f"runs: {len(run_seconds)}, {sum(run_seconds.values()):.0f} s in total, "
               f"longest {max(run_seconds, key=run_seconds.get)} {max(run_seconds.values()):.0f} s")
+    print(f"cores left free while a step waited: {budget.idle:.0f} core-s")
     if CPU:
         print("CPU time of the tools: " + ", ".join(f"{step} {seconds:.0f} s" for step, seconds in
                                                     CPU.items())
