@@ -99,7 +99,9 @@ Test lists
 ``make test`` runs every ``tests.list`` under ``dv`` (``dv/top``, ``dv/core``, ``dv/model`` and
 each unit under ``dv/unit``) and fails if any test fails that is not a known issue. A line gives
 the test name, ``sim`` with the testbench top, its file list, the seed and the plusargs, or
-``exec`` with a command.
+``exec`` with a command. The runner keeps the first and the last 256 KiB of a longer output and
+every PASS, FAIL, METRIC and error line between them, and notes in the log how much it cut, so
+that a runaway test cannot fill the memory before its time-out.
 
 A ``sim`` line may also carry ``random=MODULE``. The test then starts every register and memory
 of that module from random values, so it shows that reset sets every control flop and that
@@ -518,9 +520,18 @@ branch coverage of ``rtl/*.v`` and the cover points below. It runs in CI after `
   (``pls_tb_z64_c1``, ``pls_tb_z64_c4``, ``pls_tb_z256_c1`` and ``pls_tb_z256_c4`` on the file
   lists that the top-level list uses) and 28 unit and core builds. Verilator converts each build
   to C++ on one core, and ``make`` then compiles it on several, so that conversions overlap with
-  compiles. ``JOBS`` is the number of cores for the builds and the runs together. Build steps go
-  ahead of runs, and the runs of a testbench start as soon as it is built, longest first where
-  an earlier run in the same build folder left its times.
+  compiles. ``JOBS`` is the number of cores for the builds and the runs together. A compile
+  starts on half its cores when no more are free.
+* Cores go first to the step with the longest expected path to its end: a build step's path is
+  the build and the longest run of its testbench, and a run's is the run. The long runs thus
+  start early and do not end the target alone. The expected times come from the last run in
+  the same build folder, else from ``dv/coverage_times.txt`` (the times of an earlier whole
+  run), else from a guess. ``make test`` starts its longest tests first, by the times of its
+  own last run or else by these.
+* Verilator's runtime library (``verilated.cpp`` and the coverage, DPI, thread and timing files)
+  is compiled once for each distinct set of compile commands and copied into every build
+  folder, where ``make`` links it as it is. The commands come from a dry run of the build's own
+  makefile, so the objects are exactly those that the build would compile itself.
 * Verilator's logic deduplication is turned off (``-fno-dedup``). It merged nothing in these
   testbenches and took about 250 s of each top-level conversion. The C++ it writes is the same
   with and without it.
