@@ -9,6 +9,11 @@ module pls_core_bound_checker #(
     input wire [7*Z-1:0] values_b
 );
 
+  // The block's reset register holds no value before the first clock edge, so nothing is
+  // checked at that edge.
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   function automatic bit any_wrapped(input logic [7*Z-1:0] values);
     any_wrapped = 1'b0;
     for (int lane = 0; lane < Z; lane++) begin
@@ -21,7 +26,7 @@ module pls_core_bound_checker #(
   // -64 is outside the symmetric range and is never produced. The first sample is skipped
   // because these registers start from random state.
   a_values_symmetric :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> !any_wrapped(
+  assert property (@(posedge clk) disable iff (!rst_n || !started) 1'b1 |=> !any_wrapped(
       values_a
   ) && !any_wrapped(
       values_b
@@ -40,13 +45,13 @@ module pls_core_bound_checker #(
 
   // A value counts when it reaches the rail, so a random start state does not hit these.
   c_rail_high :
-  cover property (@(posedge clk) disable iff (!rst_n) any_arrived(
+  cover property (@(posedge clk) disable iff (!rst_n || !started) any_arrived(
       values_a, $past(values_a), 7'd63
   ) || any_arrived(
       values_b, $past(values_b), 7'd63
   ));
   c_rail_low :
-  cover property (@(posedge clk) disable iff (!rst_n) any_arrived(
+  cover property (@(posedge clk) disable iff (!rst_n || !started) any_arrived(
       values_a, $past(values_a), -7'sd63
   ) || any_arrived(
       values_b, $past(values_b), -7'sd63

@@ -27,61 +27,68 @@ module pls_core_issue_checker #(
     input wire [72:0] clear_b_reg
 );
 
+  // The block's reset register holds no value before the first clock edge, so nothing is
+  // checked at that edge.
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   // HAZARD
   a_no_pending_read_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       issue && entry_valid_a |-> !pending_a_reg[entry_addr_a] || clear_a_reg[entry_addr_a]);
 
   a_no_pending_read_b :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       issue && entry_valid_b |-> !pending_b_reg[entry_addr_b] || clear_b_reg[entry_addr_b]);
 
   // The registered decision must equal the rule applied to this cycle's mask and write-back.
   a_hazard_rule_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       active_reg && entry_valid_reg |-> hazard_a_reg == (entry_valid_a && pending_a_reg[entry_addr_a]
       && !clear_a_reg[entry_addr_a]));
 
   a_hazard_rule_b :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       active_reg && entry_valid_reg |-> hazard_b_reg == (entry_valid_b && pending_b_reg[entry_addr_b]
       && !clear_b_reg[entry_addr_b]));
 
   a_hazard_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({hazard_a_reg, hazard_b_reg}));
+  assert property (@(posedge clk) disable iff (!rst_n || !started) !$isunknown(
+      {hazard_a_reg, hazard_b_reg}
+  ));
 
   a_stall_has_cause :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       hazard_stall |-> (entry_valid_a && pending_a_reg[entry_addr_a])
       || (entry_valid_b && pending_b_reg[entry_addr_b]));
 
   a_stall_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) hazard_stall == stall);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) hazard_stall == stall);
 
   a_clear_one_column :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n || !started) $onehot0(
       clear_a_reg
   ) && $onehot0(
       clear_b_reg
   ));
 
   a_write_back_pending_a :
-  assert property (@(posedge clk) disable iff (!rst_n) clear_a_reg != 73'd0 && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !started) clear_a_reg != 73'd0 && !$past(
       kill
   ) |-> (clear_a_reg & ~pending_a_reg) == 73'd0);
 
   a_write_back_pending_b :
-  assert property (@(posedge clk) disable iff (!rst_n) clear_b_reg != 73'd0 && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !started) clear_b_reg != 73'd0 && !$past(
       kill
   ) |-> (clear_b_reg & ~pending_b_reg) == 73'd0);
 
   // With the table's order the write-back always lands before the next layer reads a shared
   // column, so this cover is expected to stay unhit.
   c_hazard_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) hazard_stall);
+  cover property (@(posedge clk) disable iff (!rst_n || !started) hazard_stall);
 
   a_channel_first_iteration :
-  assert property (@(posedge clk) disable iff (!rst_n) ch_rd_en |-> iter_reg == 6'd1);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) ch_rd_en |-> iter_reg == 6'd1);
 
   // An iteration without stalls takes exactly the schedule length.
   integer iter_cycles;
@@ -104,7 +111,7 @@ module pls_core_issue_checker #(
   end
 
   a_iteration_cadence :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       issue && entry_index_reg == 9'd0 && iter_seen |-> iter_cycles == SCHED_LEN + iter_stalls);
 
 endmodule

@@ -33,6 +33,11 @@ module pls_dispatch_checker #(
     input wire [        8*`PLS_TAG_W-1:0] queue_tags
 );
 
+  // The block's reset register holds no value before the first clock edge, so nothing is
+  // checked at that edge.
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   localparam integer QUEUE_DEPTH = 8;
   localparam integer RESERVED_CORE = NUM_CORES - 1;
 
@@ -192,55 +197,55 @@ module pls_dispatch_checker #(
   // Nothing lost or duplicated: the queue and the output stage hold each waiting request once,
   // and a request given to a core was waiting and carries the fields it was queued with.
   a_held_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       tags_apart_reg |-> held_once && queued_count == count + out_valid);
 
   a_give_queued :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       tags_apart_reg && (|give) |-> queued_reg[m_creq_tag] && m_creq_slot == slot_reg[m_creq_tag]
       && m_creq_soft == soft_reg[m_creq_tag] && m_creq_set == set_reg[m_creq_tag]);
 
   // Arrival order within each kind, members ahead of jobs, and members first on the reserved
   // core
   a_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       tags_apart_reg && load |-> queued_last_reg[m_creq_tag] && !older_waited);
 
   a_reserved_members_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       tags_apart_reg && load && m_creq_valid[RESERVED_CORE] && member_waited
       |-> member_reg[m_creq_tag]);
 
   // A free core takes a waiting request in the next cycle.
   a_issue_progress :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       tags_apart_reg && waiting_free_reg |-> |m_creq_valid);
 
   // One core per slot
   a_slot_one_core :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       slots_apart_reg && (|give) |-> !slot_decoding);
 
   // Every result collected is passed on exactly once.
   a_result_passed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       collect_last_reg |-> m_dd_valid && m_dd_tag == collect_tag_reg
       && m_dd_core == collect_core_reg);
 
   a_result_once :
-  assert property (@(posedge clk) disable iff (!rst_n) result_due_reg == {1'b0, m_dd_valid});
+  assert property (@(posedge clk) disable iff (!rst_n || !started) result_due_reg == {1'b0, m_dd_valid});
 
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= 4'd8);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) count <= 4'd8);
 
   a_full_refuses :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && count == 4'd8 |-> !s_dec_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && count == 4'd8 |-> !s_dec_ready);
 
   a_creq_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(m_creq_valid));
+  assert property (@(posedge clk) disable iff (!rst_n || !started) $onehot0(m_creq_valid));
 
   a_creq_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       rst_n && |(m_creq_valid & ~m_creq_ready) |=>
       m_creq_valid == $past(
       m_creq_valid
@@ -249,23 +254,23 @@ module pls_dispatch_checker #(
   ));
 
   a_cdone_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(s_cdone_ready));
+  assert property (@(posedge clk) disable iff (!rst_n || !started) $onehot0(s_cdone_ready));
 
   a_dd_from_waiting_core :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       rst_n && m_dd_valid |-> m_dd_core < NUM_CORES);
 
   genvar core;
   generate
     for (core = 0; core < NUM_CORES; core = core + 1) begin : g_core
       a_cdone_hold :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !started)
       rst_n &&     s_cdone_valid[core] && !s_cdone_ready[core] |=> s_cdone_valid[core]);
     end
   endgenerate
 
   a_dd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       rst_n && m_dd_valid && !m_dd_ready |=> m_dd_valid && $stable(
       {m_dd_tag, m_dd_core}
   ));
@@ -277,12 +282,12 @@ module pls_dispatch_checker #(
   // COVER POINTS
   // The reserved core takes a member that queued behind an older job.
   c_member_ahead_of_older_decode :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
       pls_dispatch.issue && pls_dispatch.take_member && pls_dispatch.member_index != '0);
 
   // Every core holds a request that it has taken and not yet reported.
   c_all_cores_busy :
-  cover property (@(posedge clk) disable iff (!rst_n) busy_reg == {NUM_CORES{1'b1}});
+  cover property (@(posedge clk) disable iff (!rst_n || !started) busy_reg == {NUM_CORES{1'b1}});
 
 endmodule
 

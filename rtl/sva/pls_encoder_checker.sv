@@ -39,11 +39,13 @@ module pls_encoder_checker #(
   assert property (!rst_n |-> !s_wr_tready && !m_wr_tvalid && !err_write_framing);
 
   // INPUT STREAM
+  // The buffer manager is reset by the port's rst_n, a cycle before the block's reset register
+  // reaches this unit, so a valid may drop without a handshake only just before reset.
   a_in_valid_hold :
-  assert property (disable iff (!rst_n) s_wr_tvalid && !s_wr_tready |=> s_wr_tvalid);
+  assert property (disable iff (!rst_n || !started) s_wr_tvalid && !s_wr_tready ##1 !s_wr_tvalid |=> !rst_n);
 
   a_in_payload_stable :
-  assert property (disable iff (!rst_n) s_wr_tvalid && !s_wr_tready |=> $stable(
+  assert property (disable iff (!rst_n || !started) s_wr_tvalid && !s_wr_tready ##1 s_wr_tvalid |-> $stable(
       s_wr_tdata
   ) && $stable(
       s_wr_tlast
@@ -57,10 +59,10 @@ module pls_encoder_checker #(
 
   // OUTPUT STREAM
   a_out_valid_hold :
-  assert property (disable iff (!rst_n) m_wr_tvalid && !m_wr_tready |=> m_wr_tvalid);
+  assert property (disable iff (!rst_n || !started) m_wr_tvalid && !m_wr_tready |=> m_wr_tvalid);
 
   a_out_payload_stable :
-  assert property (disable iff (!rst_n) m_wr_tvalid && !m_wr_tready |=> $stable(
+  assert property (disable iff (!rst_n || !started) m_wr_tvalid && !m_wr_tready |=> $stable(
       m_wr_tdata
   ) && $stable(
       m_wr_tlast
@@ -68,10 +70,10 @@ module pls_encoder_checker #(
 
   // CREDITS
   a_credit_bound :
-  assert property (disable iff (!rst_n) outstanding <= OUT_DEPTH);
+  assert property (disable iff (!rst_n || !started) outstanding <= OUT_DEPTH);
 
   a_fifo_takes_every_beat :
-  assert property (disable iff (!rst_n) fold_valid |-> out_fifo_ready);
+  assert property (disable iff (!rst_n || !started) fold_valid |-> out_fifo_ready);
 
   // PACKET LENGTHS
   // Each input packet gives one output packet in order: 146 beats when its TLAST is on beat
@@ -82,7 +84,7 @@ module pls_encoder_checker #(
   bit dropping;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !started) begin
       in_beats  <= 0;
       out_beats <= 0;
       dropping  <= 1'b0;
@@ -131,15 +133,15 @@ module pls_encoder_checker #(
       && (s_wr_tlast != (in_beats == `PLS_INFO_COLS - 1));
 
   a_framing_pulse :
-  assert property (disable iff (!rst_n) err_write_framing == $past(framing_seen));
+  assert property (disable iff (!rst_n || !started) err_write_framing == $past(framing_seen));
 
   // COVER POINTS
   c_framing_early_last :
-  cover property (@(posedge clk) disable iff (!rst_n) pls_encoder.framing_error && s_wr_tlast);
+  cover property (@(posedge clk) disable iff (!rst_n || !started) pls_encoder.framing_error && s_wr_tlast);
   c_framing_missing_last :
-  cover property (@(posedge clk) disable iff (!rst_n) pls_encoder.framing_error && !s_wr_tlast);
+  cover property (@(posedge clk) disable iff (!rst_n || !started) pls_encoder.framing_error && !s_wr_tlast);
   c_framing_drop_ends :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
       state == 2'd2 && s_wr_tvalid && s_wr_tready && s_wr_tlast);
 
 endmodule

@@ -37,6 +37,11 @@ module pls_ingest_checker #(
     input wire [`PLS_NIBBLE_HOT_W-1:0] beat_high_reg
 );
 
+  // The block's reset register holds no value before the first clock edge, so nothing is
+  // checked at that edge.
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   localparam integer RESULT_LATENCY = 8;  // last beat to result, from the architecture budget
 
   default clocking cb @(posedge clk);
@@ -48,11 +53,14 @@ module pls_ingest_checker #(
                    && !plane_wr_en && !err_stray);
 
   // SENSE STREAM
+  // The channel sequencer is reset by the port's rst_n, a cycle before the block's reset
+  // register reaches this unit, so a valid may drop without a handshake only just before reset.
   a_sense_valid_hold :
-  assert property (disable iff (!rst_n) s_sense_tvalid && !s_sense_tready |=> s_sense_tvalid);
+  assert property (disable iff (!rst_n || !started)
+      s_sense_tvalid && !s_sense_tready ##1 !s_sense_tvalid |=> !rst_n);
 
   a_sense_payload_stable :
-  assert property (disable iff (!rst_n) s_sense_tvalid && !s_sense_tready |=> $stable(
+  assert property (disable iff (!rst_n || !started) s_sense_tvalid && !s_sense_tready ##1 s_sense_tvalid |-> $stable(
       s_sense_tdata
   ) && $stable(
       s_sense_tlast
@@ -63,28 +71,28 @@ module pls_ingest_checker #(
   // BEAT COUNT
   // The syndrome lookup reads the beat count as one-hot nibbles kept beside it.
   a_beat_nibbles :
-  assert property (disable iff (!rst_n) beat_low_reg == 16'd1 << beat_reg[3:0] &&
+  assert property (disable iff (!rst_n || !started) beat_low_reg == 16'd1 << beat_reg[3:0] &&
                    beat_high_reg == 16'd1 << beat_reg[7:4]);
 
   // HEADER LOOKUP
   a_one_lookup :
-  assert property (disable iff (!rst_n) hdr_valid |=> !hdr_valid);
+  assert property (disable iff (!rst_n || !started) hdr_valid |=> !hdr_valid);
 
   a_lookup_answered :
-  assert property (disable iff (!rst_n) hdr_valid |=> hdr_resp_valid);
+  assert property (disable iff (!rst_n || !started) hdr_valid |=> hdr_resp_valid);
 
   a_answer_asked :
-  assert property (disable iff (!rst_n) hdr_resp_valid |-> $past(hdr_valid));
+  assert property (disable iff (!rst_n || !started) hdr_resp_valid |-> $past(hdr_valid));
 
   a_no_beat_in_lookup :
-  assert property (disable iff (!rst_n) hdr_valid |-> !s_sense_tready);
+  assert property (disable iff (!rst_n || !started) hdr_valid |-> !s_sense_tready);
 
   // RESULTS
   a_res_valid_hold :
-  assert property (disable iff (!rst_n) m_res_valid && !m_res_ready |=> m_res_valid);
+  assert property (disable iff (!rst_n || !started) m_res_valid && !m_res_ready |=> m_res_valid);
 
   a_res_payload_stable :
-  assert property (disable iff (!rst_n) m_res_valid && !m_res_ready |=> $stable(
+  assert property (disable iff (!rst_n || !started) m_res_valid && !m_res_ready |=> $stable(
       m_res_rid
   ) && $stable(
       m_res_sense
@@ -101,43 +109,43 @@ module pls_ingest_checker #(
   ));
 
   a_crc_only_when_good :
-  assert property (disable iff (!rst_n) m_res_valid && m_res_crc_ok |-> m_res_good);
+  assert property (disable iff (!rst_n || !started) m_res_valid && m_res_crc_ok |-> m_res_good);
 
   a_result_in_time :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !started)
                    packet_end && !close_busy_reg && !m_res_valid |->
                    ##[1:RESULT_LATENCY] m_res_valid);
 
   // CODEWORD BUFFER WRITE
   a_write_in_codeword :
-  assert property (disable iff (!rst_n) buf_wr_en |-> buf_wr_col < `PLS_COLS);
+  assert property (disable iff (!rst_n || !started) buf_wr_en |-> buf_wr_col < `PLS_COLS);
 
   a_write_after_beat :
-  assert property (disable iff (!rst_n) buf_wr_en || plane_wr_en |-> $past(
+  assert property (disable iff (!rst_n || !started) buf_wr_en || plane_wr_en |-> $past(
       s_sense_tvalid && s_sense_tready
   ));
 
   // SOFT PLANE WRITE
   a_plane_in_codeword :
-  assert property (disable iff (!rst_n) plane_wr_en |-> plane_wr_col < `PLS_COLS);
+  assert property (disable iff (!rst_n || !started) plane_wr_en |-> plane_wr_col < `PLS_COLS);
 
   a_slot_write_is_sense_zero :
-  assert property (disable iff (!rst_n) buf_wr_en && plane_wr_en |-> plane_wr_sense == 0);
+  assert property (disable iff (!rst_n || !started) buf_wr_en && plane_wr_en |-> plane_wr_sense == 0);
 
   a_plane_only_for_soft :
-  assert property (disable iff (!rst_n) plane_wr_en && plane_wr_sense != 0 |-> !buf_wr_en);
+  assert property (disable iff (!rst_n || !started) plane_wr_en && plane_wr_sense != 0 |-> !buf_wr_en);
 
   // The assembler writes a column one cycle after reading it, so back-to-back beats of one set
   // must name different columns.
   a_plane_column_distance :
-  assert property (disable iff (!rst_n) plane_wr_en ##1 plane_wr_en |-> plane_wr_set != $past(
+  assert property (disable iff (!rst_n || !started) plane_wr_en ##1 plane_wr_en |-> plane_wr_set != $past(
       plane_wr_set
   ) || plane_wr_col != $past(
       plane_wr_col
   ));
 
   a_soft_sense_result_empty :
-  assert property (disable iff (!rst_n) m_res_valid && m_res_sense != 0 |->
+  assert property (disable iff (!rst_n || !started) m_res_valid && m_res_sense != 0 |->
                    m_res_weight == 0 && m_res_zeros == 0 && !m_res_crc_ok);
 
 endmodule

@@ -35,6 +35,11 @@ module pls_job_tracker_checker #(
     input wire [     `PLS_TAG_W:0] cpl_queue_level
 );
 
+  // The block's reset register holds no value before the first clock edge, so nothing is
+  // checked at that edge.
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   localparam [1:0] TAG_IDLE = 2'd0;
   localparam [1:0] TAG_ACTIVE = 2'd1;  // accepted, not finished
   localparam [1:0] TAG_FINISHED = 2'd2;  // finished, completion queued
@@ -116,48 +121,48 @@ module pls_job_tracker_checker #(
   end
 
   a_new_once :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && new_take |-> new_due_reg[m_new_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && new_take |-> new_due_reg[m_new_tag]);
 
   a_new_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && new_waits |-> m_new_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && new_waits |-> m_new_valid);
 
   a_cpl_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && finished_waits |-> m_cpl_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && finished_waits |-> m_cpl_valid);
 
   a_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       rst_n && lookup_due_reg |-> lookup_desc == desc_reg[lookup_tag_reg]);
 
   // ONE COMPLETION PER ACCEPTED JOB
   a_fin_for_active :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       rst_n && fin_take |-> tag_state[s_fin_tag] == TAG_ACTIVE);
 
   a_cpl_for_finished :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       rst_n && cpl_take |-> tag_state[m_cpl_tag] == TAG_FINISHED);
 
   a_dup_flagged :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       rst_n && job_take && tag_state[s_job_tag] != TAG_IDLE |=>
       err_dup_tag && err_dup_tag_value == $past(
       s_job_tag
   ));
 
   a_no_false_dup :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       rst_n && !(job_take && tag_state[s_job_tag] != TAG_IDLE) |=> !err_dup_tag);
 
   a_active_count :
-  assert property (@(posedge clk) disable iff (!rst_n) active_jobs == busy_count);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) active_jobs == busy_count);
 
   // QUEUES
   // The completion queue holds one entry per active tag at most, so it never refuses a finish.
   a_fin_never_refused :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && s_fin_valid |-> s_fin_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && s_fin_valid |-> s_fin_ready);
 
   a_job_needs_enable :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && s_job_ready |-> cfg_enable);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && s_job_ready |-> cfg_enable);
 
   // QUEUE LEVELS
   // The formal proof needs these to close its induction. Each queue holds one entry per tag of
@@ -178,13 +183,13 @@ module pls_job_tracker_checker #(
   end
 
   a_active_flags :
-  assert property (@(posedge clk) disable iff (!rst_n) active_flags == busy_flags);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) active_flags == busy_flags);
 
   a_new_queue_level :
-  assert property (@(posedge clk) disable iff (!rst_n) new_queue_level == new_count);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) new_queue_level == new_count);
 
   a_cpl_queue_level :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_queue_level == finished_count);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) cpl_queue_level == finished_count);
 
   // HANDSHAKES
   a_reset_quiet :
@@ -192,13 +197,13 @@ module pls_job_tracker_checker #(
       !s_job_ready && !m_cpl_valid && !m_new_valid && !s_fin_ready);
 
   a_cpl_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       rst_n && m_cpl_valid && !m_cpl_ready |=> m_cpl_valid && $stable(
       {m_cpl_tag, m_cpl_status, m_cpl_step, m_cpl_reads, m_cpl_flips}
   ));
 
   a_new_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       rst_n && m_new_valid && !m_new_ready |=> m_new_valid && $stable(
       m_new_tag
   ));

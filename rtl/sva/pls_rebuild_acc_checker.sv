@@ -12,25 +12,34 @@ module pls_rebuild_acc_checker (
     input wire [`PLS_COL_W-1:0] rd_col
 );
 
+  // The block's reset register holds no value before the first clock edge, so nothing is
+  // checked at that edge.
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   default clocking cb @(posedge clk);
   endclocking
 
   a_one_access :
-  assert property (disable iff (!rst_n) !(xor_en && rd_en));
+  assert property (disable iff (!rst_n || !started) !(xor_en && rd_en));
 
   a_xor_col_in_range :
-  assert property (disable iff (!rst_n) xor_en |-> xor_col < `PLS_COLS);
+  assert property (disable iff (!rst_n || !started) xor_en |-> xor_col < `PLS_COLS);
 
   a_rd_col_in_range :
-  assert property (disable iff (!rst_n) rd_en |-> rd_col < `PLS_COLS);
+  assert property (disable iff (!rst_n || !started) rd_en |-> rd_col < `PLS_COLS);
 
   // The old column is read in the cycle after a request and the sum written one cycle later,
   // so requests less than three cycles apart must name different columns.
   a_xor_new_col :
-  assert property (disable iff (!rst_n) xor_en && $past(xor_en) |-> xor_col != $past(xor_col));
+  assert property (disable iff (!rst_n || !started) xor_en && $past(
+      xor_en
+  ) |-> xor_col != $past(
+      xor_col
+  ));
 
   a_xor_new_col_2 :
-  assert property (disable iff (!rst_n) xor_en && $past(
+  assert property (disable iff (!rst_n || !started) xor_en && $past(
       xor_en, 2
   ) |-> xor_col != $past(
       xor_col, 2
@@ -39,10 +48,10 @@ module pls_rebuild_acc_checker (
   // A read samples the unwritten mask one cycle late, which is exact only while no sum is
   // written in the cycle of its request.
   a_read_apart_from_write :
-  assert property (disable iff (!rst_n) rd_en |-> !$past(xor_en, 2));
+  assert property (disable iff (!rst_n || !started) rd_en |-> !$past(xor_en, 2));
 
   a_start_alone :
-  assert property (disable iff (!rst_n) start |-> !xor_en && !$past(
+  assert property (disable iff (!rst_n || !started) start |-> !xor_en && !$past(
       xor_en
   ) && !$past(
       xor_en, 2
@@ -60,7 +69,7 @@ module pls_rebuild_acc_checker (
   end
 
   c_read_unwritten_column :
-  cover property (@(posedge clk) disable iff (!rst_n) rd_en && !start && !cover_written_reg[rd_col]);
+  cover property (@(posedge clk) disable iff (!rst_n || !started) rd_en && !start && !cover_written_reg[rd_col]);
 
 endmodule
 

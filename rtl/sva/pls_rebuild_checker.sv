@@ -38,6 +38,11 @@ module pls_rebuild_checker (
     input wire [`PLS_STATUS_W-1:0] end_status
 );
 
+  // The block's reset register holds no value before the first clock edge, so nothing is
+  // checked at that edge.
+  logic clocked = 1'b0;
+  always @(posedge clk) clocked <= 1'b1;
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -106,54 +111,54 @@ module pls_rebuild_checker (
   end
 
   a_tag_once :
-  assert property (disable iff (!rst_n) rbreq_take |-> !pending[s_rbreq_tag]);
+  assert property (disable iff (!rst_n || !clocked) rbreq_take |-> !pending[s_rbreq_tag]);
 
   a_done_was_requested :
-  assert property (disable iff (!rst_n) m_rbdone_valid |-> pending[m_rbdone_tag]);
+  assert property (disable iff (!rst_n || !clocked) m_rbdone_valid |-> pending[m_rbdone_tag]);
 
   a_pop_in_arrival_order :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !clocked)
                    queue_pop |-> accepted.size() > 0 && accepted[0] == queue_tag);
 
   // ONE REBUILD AT A TIME
   a_one_rebuild :
-  assert property (disable iff (!rst_n) queue_pop |-> !running);
+  assert property (disable iff (!rst_n || !clocked) queue_pop |-> !running);
 
   a_start_only_at_pop :
-  assert property (disable iff (!rst_n) acc_start |-> $past(queue_pop));
+  assert property (disable iff (!rst_n || !clocked) acc_start |-> $past(queue_pop));
 
   a_member_of_running_job :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !clocked)
                    m_mstart_valid |-> running && m_mstart_tag == running_tag && !member_open
                    && !final_sent);
 
   a_member_in_mask :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !clocked)
                    m_mstart_valid |-> running_mask[m_mstart_die] && m_mstart_die != running_die);
 
   a_members_increasing :
-  assert property (disable iff (!rst_n) m_mstart_valid |-> int'(m_mstart_die) > last_member);
+  assert property (disable iff (!rst_n || !clocked) m_mstart_valid |-> int'(m_mstart_die) > last_member);
 
   a_mdone_of_open_member :
-  assert property (disable iff (!rst_n) mdone_take |-> member_open && s_mdone_tag == running_tag);
+  assert property (disable iff (!rst_n || !clocked) mdone_take |-> member_open && s_mdone_tag == running_tag);
 
   a_final_after_every_member :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !clocked)
                    m_frel_valid |-> running && m_frel_tag == running_tag && !member_open
                    && started == (running_mask & ~(`PLS_DIES'(1) << running_die)));
 
   a_fdone_after_final :
-  assert property (disable iff (!rst_n) fdone_take |-> final_sent);
+  assert property (disable iff (!rst_n || !clocked) fdone_take |-> final_sent);
 
   a_flips_only_when_ok :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !clocked)
                    m_rbdone_valid && m_rbdone_status != `PLS_ST_OK |-> m_rbdone_flips == '0);
 
   a_end_of_running_job :
-  assert property (disable iff (!rst_n) end_push |-> running && !member_open);
+  assert property (disable iff (!rst_n || !clocked) end_push |-> running && !member_open);
 
   a_ok_only_after_final :
-  assert property (disable iff (!rst_n) end_push && end_status == `PLS_ST_OK |-> final_sent);
+  assert property (disable iff (!rst_n || !clocked) end_push && end_status == `PLS_ST_OK |-> final_sent);
 
   // PROGRESS
   // A rebuild's report leaves within REPORT_BOUND cycles of its failed member or final-release
@@ -211,19 +216,19 @@ module pls_rebuild_checker (
   end
 
   a_report_queued :
-  assert property (disable iff (!rst_n) m_rbdone_valid |-> reported[m_rbdone_tag]);
+  assert property (disable iff (!rst_n || !clocked) m_rbdone_valid |-> reported[m_rbdone_tag]);
 
   a_end_not_reported :
-  assert property (disable iff (!rst_n) end_push |-> !reported[running_tag]);
+  assert property (disable iff (!rst_n || !clocked) end_push |-> !reported[running_tag]);
 
   a_next_member :
-  assert property (disable iff (!rst_n) next_member_due |-> m_mstart_valid);
+  assert property (disable iff (!rst_n || !clocked) next_member_due |-> m_mstart_valid);
 
   a_final_release :
-  assert property (disable iff (!rst_n) final_due |-> m_frel_valid);
+  assert property (disable iff (!rst_n || !clocked) final_due |-> m_frel_valid);
 
   a_report_bound :
-  assert property (disable iff (!rst_n) ending |-> wait_count <= REPORT_BOUND);
+  assert property (disable iff (!rst_n || !clocked) ending |-> wait_count <= REPORT_BOUND);
 
   // HANDSHAKES
   a_quiet_in_reset :
@@ -231,7 +236,7 @@ module pls_rebuild_checker (
                    && !m_rbdone_valid && !m_frel_valid && !s_fdone_ready);
 
   a_mstart_hold :
-  assert property (disable iff (!rst_n) m_mstart_valid && !m_mstart_ready |=> m_mstart_valid
+  assert property (disable iff (!rst_n || !clocked) m_mstart_valid && !m_mstart_ready |=> m_mstart_valid
                    && $stable(
       m_mstart_tag
   ) && $stable(
@@ -239,7 +244,7 @@ module pls_rebuild_checker (
   ));
 
   a_rbdone_hold :
-  assert property (disable iff (!rst_n) m_rbdone_valid && !m_rbdone_ready |=> m_rbdone_valid
+  assert property (disable iff (!rst_n || !clocked) m_rbdone_valid && !m_rbdone_ready |=> m_rbdone_valid
                    && $stable(
       m_rbdone_tag
   ) && $stable(
@@ -249,7 +254,7 @@ module pls_rebuild_checker (
   ));
 
   a_frel_hold :
-  assert property (disable iff (!rst_n) m_frel_valid && !m_frel_ready |=> m_frel_valid && $stable(
+  assert property (disable iff (!rst_n || !clocked) m_frel_valid && !m_frel_ready |=> m_frel_valid && $stable(
       m_frel_tag
   ));
 

@@ -39,6 +39,11 @@ module pls_regs_checker (
     input wire [`PLS_LLR_TABLES*`PLS_LLR_TABLE_W-1:0] cfg_llr_tables
 );
 
+  // The reset comes from the block's reset register, which holds no value before the first
+  // clock edge, so nothing is checked at that edge.
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   // OUTSTANDING ACCESSES
   reg [1:0] writes_open;
   reg [1:0] reads_open;
@@ -56,10 +61,10 @@ module pls_regs_checker (
   end
 
   a_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n) writes_open <= 2'd1);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) writes_open <= 2'd1);
 
   a_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n) reads_open <= 2'd1);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) reads_open <= 2'd1);
 
   // NOTHING ACCEPTED IN RESET
   a_reset_quiet :
@@ -68,13 +73,13 @@ module pls_regs_checker (
 
   // SLAVE HANDSHAKES
   a_b_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       rst_n && s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
       s_axil_bresp
   ));
 
   a_r_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       rst_n && s_axil_rvalid && !s_axil_rready |=>
       s_axil_rvalid && $stable(
       s_axil_rdata
@@ -83,24 +88,24 @@ module pls_regs_checker (
   ));
 
   a_b_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && s_axil_bvalid |-> writes_open == 2'd1);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && s_axil_bvalid |-> writes_open == 2'd1);
 
   a_r_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && s_axil_rvalid |-> reads_open == 2'd1);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && s_axil_rvalid |-> reads_open == 2'd1);
 
   a_resp_code :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       (s_axil_bvalid |-> !s_axil_bresp[0]) and (s_axil_rvalid |-> !s_axil_rresp[0]));
 
   // MASTER HANDSHAKES
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       rst_n && s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
       s_axil_awaddr
   ));
 
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       rst_n && s_axil_wvalid && !s_axil_wready |=>
       s_axil_wvalid && $stable(
       s_axil_wdata
@@ -109,43 +114,43 @@ module pls_regs_checker (
   ));
 
   a_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       rst_n && s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
       s_axil_araddr
   ));
 
   // TABLE PORTS
   a_rt_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !rt_rd_en |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && !rt_rd_en |=> $stable(
       rt_rd_offsets
   ) && $stable(
       rt_rd_rclass
   ));
 
   a_sticky_hw_wins :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && sticky_wr_en |=> sticky_table[$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && sticky_wr_en |=> sticky_table[$past(
       sticky_wr_die
   )*`PLS_ENTRY_W+:`PLS_ENTRY_W] == $past(
       sticky_wr_entry
   ));
 
   a_irq :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(error_reg & irq_enable_reg));
+  assert property (@(posedge clk) disable iff (!rst_n || !started) irq == |(error_reg & irq_enable_reg));
 
   // The table flags taken with the address agree with the decode of the held address.
   a_sticky_flag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       aw_full_reg |-> aw_sticky_reg == (aw_word_reg[9:5] == 5'b00010));
 
   a_llr_flag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       aw_full_reg |-> aw_llr_reg == (aw_word_reg[9:5] == 5'b00100));
 
   // No LLR entry holds -16.
   generate
     for (genvar entry = 0; entry < `PLS_LLR_TABLES * 8; entry++) begin : g_llr_range
       a_llr_range :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !started)
           cfg_llr_tables[entry*`PLS_LLR_W+:`PLS_LLR_W] != 5'b10000);
     end
   endgenerate
@@ -153,18 +158,18 @@ module pls_regs_checker (
   // COVER POINTS
   // A write takes effect in the cycle in which a read of the same register takes its value.
   c_write_meets_read :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
       pls_regs.write_go && pls_regs.wr_mapped && pls_regs.ar_full_reg && !pls_regs.rd_retry
       && pls_regs.ar_word_reg == aw_word_reg);
 
   // An ERROR bit is set by its event and cleared by a W1C write in one cycle.
   c_error_set_meets_clear :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
       (pls_regs.error_set & pls_regs.error_clear) != '0);
 
   // Firmware and the sequencer write the same sticky entry in one cycle.
   c_sticky_collision :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
       pls_regs.sticky_write && sticky_wr_en && pls_regs.wr_die == sticky_wr_die);
 
 endmodule

@@ -50,6 +50,11 @@ module pls_release_checker #(
     input wire [  `PLS_TAG_W-1:0] out_decoded_head_tag
 );
 
+  // The block's reset register holds no value before the first clock edge, so nothing is
+  // checked at that edge.
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   localparam integer MAX_OPEN = 2;
   localparam integer BEAT_W = 8;
 
@@ -119,10 +124,10 @@ module pls_release_checker #(
 
   // DATA OUT
   a_data_valid_hold :
-  assert property (disable iff (!rst_n) m_data_tvalid && !m_data_tready |=> m_data_tvalid);
+  assert property (disable iff (!rst_n || !started) m_data_tvalid && !m_data_tready |=> m_data_tvalid);
 
   a_data_payload_stable :
-  assert property (disable iff (!rst_n) m_data_tvalid && !m_data_tready |=> $stable(
+  assert property (disable iff (!rst_n || !started) m_data_tvalid && !m_data_tready |=> $stable(
       m_data_tdata
   ) && $stable(
       m_data_tlast
@@ -133,21 +138,21 @@ module pls_release_checker #(
   ));
 
   a_id_is_user :
-  assert property (disable iff (!rst_n) m_data_tvalid |-> m_data_tid == m_data_tuser);
+  assert property (disable iff (!rst_n || !started) m_data_tvalid |-> m_data_tid == m_data_tuser);
 
   a_last_on_beat_129 :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !started)
                    data_beat |-> m_data_tlast == (tag_beats == `PLS_INFO_COLS - 1));
 
   a_two_open_at_most :
-  assert property (disable iff (!rst_n) open_count <= MAX_OPEN);
+  assert property (disable iff (!rst_n || !started) open_count <= MAX_OPEN);
 
   // RELEASE REQUESTS AND REPORTS
   a_rel_valid_hold :
-  assert property (disable iff (!rst_n) s_rel_valid && !s_rel_ready |=> s_rel_valid);
+  assert property (disable iff (!rst_n || !started) s_rel_valid && !s_rel_ready |=> s_rel_valid);
 
   a_rel_payload_stable :
-  assert property (disable iff (!rst_n) s_rel_valid && !s_rel_ready |=> $stable(
+  assert property (disable iff (!rst_n || !started) s_rel_valid && !s_rel_ready |=> $stable(
       s_rel_tag
   ) && $stable(
       s_rel_bypass
@@ -160,10 +165,10 @@ module pls_release_checker #(
   ));
 
   a_rdone_valid_hold :
-  assert property (disable iff (!rst_n) m_rdone_valid && !m_rdone_ready |=> m_rdone_valid);
+  assert property (disable iff (!rst_n || !started) m_rdone_valid && !m_rdone_ready |=> m_rdone_valid);
 
   a_rdone_payload_stable :
-  assert property (disable iff (!rst_n) m_rdone_valid && !m_rdone_ready |=> $stable(
+  assert property (disable iff (!rst_n || !started) m_rdone_valid && !m_rdone_ready |=> $stable(
       m_rdone_tag
   ) && $stable(
       m_rdone_pass
@@ -173,39 +178,39 @@ module pls_release_checker #(
 
   // CORE HALVES
   a_engines_on_different_halves :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !started)
                    (chk_hd_rd_en & out_hd_rd_en) != '0 |-> chk_hd_rd_half != out_hd_rd_half);
 
   a_pass_after_last_beat :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !started)
                    m_rdone_valid && m_rdone_pass && !member_open[m_rdone_tag] |-> sent[m_rdone_tag]);
 
   // XOR REBUILD
   a_no_member_data :
-  assert property (disable iff (!rst_n) data_beat |-> !member_open[m_data_tid]);
+  assert property (disable iff (!rst_n || !started) data_beat |-> !member_open[m_data_tid]);
 
   // The member report register holds one report, so members must come one at a time.
   a_one_member_at_a_time :
-  assert property (disable iff (!rst_n) rel_take && s_rel_member |-> member_open == '0);
+  assert property (disable iff (!rst_n || !started) rel_take && s_rel_member |-> member_open == '0);
 
   a_member_done_without_data :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!rst_n || !started)
                    m_rdone_valid && member_open[m_rdone_tag] |-> !sent[m_rdone_tag]);
 
   a_one_final_at_a_time :
-  assert property (disable iff (!rst_n) frel_take |-> !final_open);
+  assert property (disable iff (!rst_n || !started) frel_take |-> !final_open);
 
   a_final_done_when_open :
-  assert property (disable iff (!rst_n) m_fdone_valid |-> final_open);
+  assert property (disable iff (!rst_n || !started) m_fdone_valid |-> final_open);
 
   a_final_pass_after_last_beat :
-  assert property (disable iff (!rst_n) m_fdone_valid && m_fdone_pass |-> sent[final_tag]);
+  assert property (disable iff (!rst_n || !started) m_fdone_valid && m_fdone_pass |-> sent[final_tag]);
 
   a_final_never_reports_to_sequencer :
-  assert property (disable iff (!rst_n) m_rdone_valid && final_open |-> m_rdone_tag != final_tag);
+  assert property (disable iff (!rst_n || !started) m_rdone_valid && final_open |-> m_rdone_tag != final_tag);
 
   a_accumulator_one_user :
-  assert property (disable iff (!rst_n) !(acc_rd_en && acc_xor_en));
+  assert property (disable iff (!rst_n || !started) !(acc_rd_en && acc_xor_en));
 
   // RELEASE GATING
   // A beat leaves only for a bypass release or a passed check whose report is not yet taken,
@@ -239,16 +244,16 @@ module pls_release_checker #(
   end
 
   a_beat_released :
-  assert property (disable iff (!rst_n) data_beat |-> released[m_data_tid]);
+  assert property (disable iff (!rst_n || !started) data_beat |-> released[m_data_tid]);
 
   a_beat_not_after_last :
-  assert property (disable iff (!rst_n) data_beat |-> !sent[m_data_tid]);
+  assert property (disable iff (!rst_n || !started) data_beat |-> !sent[m_data_tid]);
 
   a_fail_silent :
-  assert property (disable iff (!rst_n) m_rdone_valid && !m_rdone_pass |-> !beat_seen[m_rdone_tag]);
+  assert property (disable iff (!rst_n || !started) m_rdone_valid && !m_rdone_pass |-> !beat_seen[m_rdone_tag]);
 
   a_final_fail_silent :
-  assert property (disable iff (!rst_n) m_fdone_valid && !m_fdone_pass |-> !beat_seen[final_tag]);
+  assert property (disable iff (!rst_n || !started) m_fdone_valid && !m_fdone_pass |-> !beat_seen[final_tag]);
 
   // FAIRNESS
   // From a bypass TLAST issued while another bypass waits and a decoded packet is open or
@@ -283,23 +288,23 @@ module pls_release_checker #(
   end
 
   a_fair_bound :
-  assert property (disable iff (!rst_n) fair |-> fair_wait <= FAIR_BOUND);
+  assert property (disable iff (!rst_n || !started) fair |-> fair_wait <= FAIR_BOUND);
 
   a_fdone_valid_hold :
-  assert property (disable iff (!rst_n) m_fdone_valid && !m_fdone_ready |=> m_fdone_valid
+  assert property (disable iff (!rst_n || !started) m_fdone_valid && !m_fdone_ready |=> m_fdone_valid
                    && $stable(
       m_fdone_pass
   ));
 
   a_frel_valid_hold :
-  assert property (disable iff (!rst_n) s_frel_valid && !s_frel_ready |=> s_frel_valid && $stable(
+  assert property (disable iff (!rst_n || !started) s_frel_valid && !s_frel_ready |=> s_frel_valid && $stable(
       s_frel_tag
   ));
 
   // COVER POINTS
   // A bypass packet starts while a decoded packet is open.
   c_bypass_between_decoded_beats :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
       pls_release.u_out.issue_bypass && pls_release.u_out.bypass_col_reg == {`PLS_COL_W{1'b0}}
       && pls_release.u_out.decoded_col_reg != {`PLS_COL_W{1'b0}}
       && !pls_release.u_out.bypass_head_member);
@@ -307,19 +312,19 @@ module pls_release_checker #(
   // The fairness rule holds a waiting bypass packet back while the decoded packet runs on, and
   // in the second point the decoded packet starts under it.
   c_fairness_holds_bypass :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
       pls_release.u_out.finish_decoded_reg && pls_release.u_out.bypass_waiting
       && pls_release.u_out.issue_decoded);
 
   c_fairness_starts_decoded :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
       pls_release.u_out.finish_decoded_reg && pls_release.u_out.bypass_waiting
       && pls_release.u_out.issue_decoded
       && pls_release.u_out.decoded_col_reg == {`PLS_COL_W{1'b0}});
 
   // A bypass and a decoded packet are both open on data out.
   c_two_packets_open :
-  cover property (@(posedge clk) disable iff (!rst_n) open_count == MAX_OPEN);
+  cover property (@(posedge clk) disable iff (!rst_n || !started) open_count == MAX_OPEN);
 
   // Flipped bits of the information columns, counted beside the check engine's own sum
   reg [`PLS_COL_W-1:0] cover_col_reg;
@@ -343,7 +348,7 @@ module pls_release_checker #(
 
   // Every corrected bit of a codeword that passes lies in a parity column.
   c_parity_only_decode :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
       pls_release.u_check.synd_valid && pls_release.u_check.synd_weight == {`PLS_WEIGHT_W{1'b0}}
       && pls_release.u_check.crc_ok_reg && cover_parity_only_reg
       && !pls_release.u_check.held_ctx_reg[0]);

@@ -16,6 +16,11 @@ module pls_seq_fifo_checker #(
     input wire [ ADDR_W:0] level
 );
 
+  // The block's reset register holds no value before the first clock edge, so nothing is
+  // checked at that edge.
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   // SHADOW QUEUE
   // The checker keeps its own copy of the queue with the cycle of each push.
   reg  [WIDTH-1:0] shadow_data_reg           [0:DEPTH-1];
@@ -49,25 +54,25 @@ module pls_seq_fifo_checker #(
 
   // ORDER, NO LOSS, NO DUPLICATE
   a_level :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> level == shadow_count_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n |-> level == shadow_count_reg);
 
   a_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       rst_n && pop |-> shadow_count_reg != 0 && m_data == shadow_data_reg[shadow_head_reg]);
 
   a_no_phantom :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && m_valid |-> shadow_count_reg != 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && m_valid |-> shadow_count_reg != 0);
 
   a_ready_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> s_ready == (shadow_count_reg < DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n |-> s_ready == (shadow_count_reg < DEPTH));
 
   a_head_by_two :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       rst_n && shadow_count_reg != 0 && cycle_reg - shadow_cycle_reg[shadow_head_reg] >= 32'd2 |-> m_valid);
 
   // HANDSHAKES
   a_head_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && m_valid && !m_ready |=> m_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && m_valid && !m_ready |=> m_valid && $stable(
       m_data
   ));
 

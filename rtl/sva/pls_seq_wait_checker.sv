@@ -24,6 +24,11 @@ module pls_seq_wait_checker (
     input wire [1:0] member_level
 );
 
+  // The block's reset register holds no value before the first clock edge, so nothing is
+  // checked at that edge.
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   // SHADOW OF THE QUEUES
   // Each waiting tag keeps the number of its push, so order is checked by comparison.
   reg [`PLS_TAGS-1:0] waiting_reg;
@@ -90,50 +95,52 @@ module pls_seq_wait_checker (
 
   // NO LOSS, NO DUPLICATE, FIFO ORDER, MEMBERS FIRST
   a_push_not_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> !waiting_reg[push_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) push_valid |-> !waiting_reg[push_tag]);
 
   a_levels_match :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       job_level == waiting_jobs && member_level == waiting_members);
 
   a_grant_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       take |-> waiting_reg[ev_tag] && member_reg[ev_tag] == serve_member);
 
   a_grant_oldest :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> !older_waits);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) take |-> !older_waits);
 
   a_members_first :
-  assert property (@(posedge clk) disable iff (!rst_n) take && !serve_member |-> !member_waits);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) take && !serve_member |-> !member_waits);
 
   a_one_grant_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> !busy);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) take |-> !busy);
 
   // A waiting head is offered within two cycles of its push once the grant before it is done.
   a_grant_progress :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       rst_n && !busy && (|waiting_reg) && all_fetched && (|set_free) && slot_free[`PLS_MEMBER_SLOT]
       && (|slot_free[`PLS_MEMBER_SLOT-1:0]) |-> ev_valid);
 
   // RESOURCES
   a_grant_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
       rst_n && take |-> member_reg[ev_tag] == (grant_slot == `PLS_MEMBER_SLOT));
 
   a_grant_set_free :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && ev_valid |-> set_free[grant_set]);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && ev_valid |-> set_free[grant_set]);
 
   a_claim_one_hot :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && ev_valid |-> $onehot(claim));
+  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && ev_valid |-> $onehot(
+      claim
+  ));
 
   a_grant_has_resources :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_valid |-> grant_ready && (|set_free));
+  assert property (@(posedge clk) disable iff (!rst_n || !started) ev_valid |-> grant_ready && (|set_free));
 
   a_done_has_resources :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> busy && grant_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) done |-> busy && grant_ready);
 
   a_claim_free :
-  assert property (@(posedge clk) disable iff (!rst_n) (claim & ~slot_free) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) (claim & ~slot_free) == '0);
 
   // COVER POINTS
   reg cover_older_job;
@@ -148,10 +155,10 @@ module pls_seq_wait_checker (
   end
 
   c_member_ahead_of_older_job :
-  cover property (@(posedge clk) disable iff (!rst_n) take && serve_member && cover_older_job);
+  cover property (@(posedge clk) disable iff (!rst_n || !started) take && serve_member && cover_older_job);
 
   c_sets_busy_job_waits :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
       set_free == {`PLS_SOFT_SETS{1'b0}} && job_level != {(`PLS_TAG_W + 1) {1'b0}});
 
 endmodule

@@ -10,6 +10,11 @@ module pls_synd_acc_checker (
     input wire [`PLS_NIBBLE_HOT_W-1:0] in_col_high
 );
 
+  // The block's reset register holds no value before the first clock edge, so nothing is
+  // checked at that edge.
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -33,13 +38,13 @@ module pls_synd_acc_checker (
   end
 
   a_low_one_hot :
-  assert property (disable iff (!rst_n) in_valid |-> $onehot(in_col_low));
+  assert property (disable iff (!rst_n || !started) in_valid |-> $onehot(in_col_low));
 
   a_high_one_hot :
-  assert property (disable iff (!rst_n) in_valid |-> $onehot(in_col_high));
+  assert property (disable iff (!rst_n || !started) in_valid |-> $onehot(in_col_high));
 
   a_col_in_code :
-  assert property (disable iff (!rst_n) in_valid |-> {high_index, low_index} < `PLS_COLS);
+  assert property (disable iff (!rst_n || !started) in_valid |-> {high_index, low_index} < `PLS_COLS);
 
 endmodule
 
