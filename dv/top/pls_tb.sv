@@ -25,6 +25,11 @@ module pls_tb #(
   bit block_reset = 1'b1;
   always @(posedge clk) block_reset <= !rst_n;
 
+  // The block's reset register holds no value before the first clock edge, so the ports are
+  // checked from the second edge on.
+  bit clocked = 1'b0;
+  always @(posedge clk) clocked <= 1'b1;
+
   // The neighbors go quiet with rst_n. With neighbors_wait set they stay quiet through the first
   // cycle with rst_n high and start in the first normal cycle.
   bit  neighbors_wait = 1'b0;

@@ -817,7 +817,7 @@ always @(posedge clk) begin
                   (axil_rvalid && axil_rready) || (job_valid && job_ready) ||
                   (cpl_valid && cpl_ready) || (rd_valid && rd_ready) ||
                   (sense_tvalid && sense_tready) || (data_tvalid && data_tready);
-  if (block_reset && any_handshake)
+  if (clocked && block_reset && any_handshake)
     error("a port completed a handshake while the block was in reset");
   if (!rst_n && !block_reset && any_handshake) reset_first_cycle_handshakes++;
 end

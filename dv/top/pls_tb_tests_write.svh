@@ -262,7 +262,7 @@ end
 
 // No write-path transfer while the block is in reset.
 always @(posedge clk) begin
-  if (block_reset && ((wr_in_tvalid && wr_in_tready) || (wr_out_tvalid && wr_out_tready)))
+  if (clocked && block_reset && ((wr_in_tvalid && wr_in_tready) || (wr_out_tvalid && wr_out_tready)))
     error("a write-path port completed a handshake while the block was in reset");
 end
 
