@@ -722,8 +722,11 @@ Reset is synchronous and covers the whole block, which is one clock domain. The 
 ``rst_n`` is low (sampled at the rising edge). From the second cycle of ``rst_n`` low, up to and
 including the first cycle with ``rst_n`` high again, every valid and ready output is low, so no
 port accepts or offers a transfer, and ``irq`` is low. The first cycle of ``rst_n`` low is still
-a normal cycle, and a transfer in it completes. A reset of one cycle of ``rst_n`` low is a whole
-reset.
+a normal cycle, and a transfer in it completes. A neighbor that is reset by the same ``rst_n``
+may drop its valid in that cycle without a handshake, and the block takes this as the end of
+the transfer. A reset of one cycle of ``rst_n`` low is a whole reset. Before the first clock
+edge after power-up the reset register holds no value, so the outputs are unknown in that first
+cycle.
 
 Reset clears every job without a completion, every read ID and generation, the slots, the
 soft-plane sets, the wait queues, the cores, the release checker, the rebuild unit (its job,
