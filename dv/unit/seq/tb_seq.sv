@@ -324,6 +324,7 @@ module tb_seq;
   bit send_after_fault = 0;  // the channel sends the senses after a bad-length one
   bit wrong_after_fault = 0;  // the sense after a bad-length one carries the next index, and ends
   int result_hold = 0;  // cycles a result waits while the next first beat is looked up
+  bit strike_late = 0;  // a late packet is looked up in the cycle its read is abandoned
 
   // ---------------------------------------------------------------------------------------
   // REGISTER FILE MODEL
@@ -611,6 +612,7 @@ module tb_seq;
     bit is_soft;
     int busy;  // streaming cycles beyond the drawn ones
     int serial;  // read the packet answers, -1 for none
+    bit strike;  // first beat waits for the timer to take its tag
     longint ready_cycle;
   } packet_t;
   int read_serial = 0;
@@ -698,6 +700,7 @@ module tb_seq;
             packet.is_soft = 1;
             packet.busy = ((sense == fault) && (outcome == O_STREAM_LOST)) ? stream_stall : 0;
             packet.serial = read_serial;
+            packet.strike = 0;
             if ((sense == fault) && (outcome == O_WRONG_SENSE)) packet.sense = (sense + 1) % 7;
             if ((sense == fault + 1) && (outcome == O_BAD_LENGTH) && wrong_after_fault) begin
               packet.sense = sense + 1;
@@ -718,6 +721,7 @@ module tb_seq;
           packet.is_soft = 0;
           packet.busy = 0;
           packet.serial = read_serial;
+          packet.strike = strike_late;
           packet.ready_cycle = cycle + limit + $urandom_range(0, late_early + late_after)
               - late_early;
           packets.push_back(packet);
@@ -732,6 +736,7 @@ module tb_seq;
           packet.is_soft = 0;
           packet.busy = 0;
           packet.serial = read_serial;
+          packet.strike = 0;
           packet.ready_cycle = cycle + $urandom_range(1, 12);
           packets.push_back(packet);
         end
@@ -751,6 +756,7 @@ module tb_seq;
     packet.is_soft = 0;
     packet.busy = 0;
     packet.serial = -1;
+    packet.strike = 0;
     packet.ready_cycle = cycle;
     packets.push_back(packet);
   endtask
@@ -774,6 +780,7 @@ module tb_seq;
   int fails = 0;
   int late_accepted = 0;
   int late_dropped = 0;
+  int struck_answers = 0;
   int echoes = 0;
   int echo_delay;
   int echo_tag;
@@ -912,17 +919,33 @@ module tb_seq;
           // A late packet goes ahead of the others, so that it meets its timeout.
           automatic int pick = -1;
           foreach (packets[index]) begin
-            if (pick < 0 && packets[index].ready_cycle <= cycle && packets[index].late) begin
+            if (pick < 0 && packets[index].strike && dut.take_timer
+                && dut.timer_ev_tag == packets[index].tag) begin
               pick = index;
             end
           end
           foreach (packets[index]) begin
-            if (pick < 0 && packets[index].ready_cycle <= cycle
+            if (pick < 0 && packets[index].ready_cycle <= cycle && packets[index].late
+                && !packets[index].strike) begin
+              pick = index;
+            end
+          end
+          foreach (packets[index]) begin
+            if (pick < 0 && packets[index].ready_cycle <= cycle && !packets[index].strike
                 && (index == 0 || packet_any_order)) begin
               pick = index;
             end
           end
-          if (pick >= 0) begin
+          // The struck first beat goes out at once, so that its lookup is read ahead in the
+          // cycle that the engine abandons its read.
+          if (pick >= 0 && packets[pick].strike) begin
+            current = packets[pick];
+            packets.delete(pick);
+            hdr_valid <= 1'b1;
+            hdr_rid <= {`PLS_GEN_W'(current.gen), `PLS_TAG_W'(current.tag)};
+            hdr_sense <= `PLS_SENSE_W'(current.sense);
+            ingest_state <= IN_ANSWER;
+          end else if (pick >= 0) begin
             current = packets[pick];
             packets.delete(pick);
             ingest_state <= IN_LOOKUP;
@@ -950,6 +973,19 @@ module tb_seq;
         automatic int held = 0;
         // A late packet is accepted unless the timeout was processed first, which is legal
         // only once the read has counted READ_TIMEOUT cycles.
+        if (current.strike) begin
+          struck_answers++;
+          if (hdr_resp_action != `PLS_HDR_DROP) begin
+            fail($sformatf("tag %0d: late first beat met its timeout and was answered %0d",
+                           tag, hdr_resp_action));
+          end
+          // A retire in the abandon's cycle must keep the one packet due, which only the table
+          // shows, because this packet counts it down at once.
+          if (dut.u_rid.lk_due != 1) begin
+            fail($sformatf("tag %0d: lookup saw %0d packets due, expected 1", tag,
+                           dut.u_rid.lk_due));
+          end
+        end
         if (current.late && live) begin
           if (hdr_resp_action == `PLS_HDR_DROP && job_reach_cycle[tag] >= 0) begin
             late_dropped++;
@@ -1838,6 +1874,7 @@ module tb_seq;
         packet.is_soft = 0;
         packet.busy = 0;
         packet.serial = -1;
+        packet.strike = 0;
         packet.ready_cycle = cycle;
         packets.push_front(packet);
         strays++;
@@ -2242,6 +2279,76 @@ module tb_seq;
     if (no_id_seen != 0) fail("a read ID ran out");
   endtask
 
+  // A late first beat is looked up in the cycle that the timer abandons its read, alone and with
+  // ID_RETIRE of the tag in that cycle. The lookup must see the read abandoned, so the packet is
+  // dropped and counts its generation down, and the retire frees only the generations abandoned
+  // before.
+  int lookup_commands = 0;
+  int lookup_command_retires = 0;
+
+  always @(posedge clk) begin
+    automatic int tag = hdr_rid[`PLS_TAG_W-1:0];
+    if (rst_n && hdr_valid && (dut.u_rid.cmd_valid || dut.u_rid.cmd_result)
+        && dut.u_rid.cmd_tag == tag
+        && !(dut.u_rid.hdr_q_valid_reg && dut.u_rid.lk_tag == tag)) begin
+      lookup_commands++;
+      if (retire_valid && retire_tag == tag) lookup_command_retires++;
+    end
+  end
+
+  task automatic test_lookup_meets_command();
+    cfg_read_timeout = 200;
+    count_en_forced = 1;
+    for (int round = 0; round < 4; round++) begin
+      automatic int tag = 40 + round;
+      automatic bit with_retire = round[0];
+      automatic int commands = lookup_commands;
+      automatic int retires = lookup_command_retires;
+      automatic int dropped = late_dropped;
+      automatic int answers = struck_answers;
+      int kept_gen;
+      // Three lost reads hold three generations, and the late read takes the fourth.
+      if (with_retire) begin
+        for (int job = 0; job < 3; job++) begin
+          submit(tag, 6, round, '{O_LOST});
+          wait_tag_done(tag, 2000);
+        end
+      end
+      strike_late = 1;
+      submit(tag, 6, round, '{O_LATE});
+      if (with_retire) begin
+        do @(posedge clk); while (!(dut.take_timer && dut.timer_ev_tag == tag));
+        kept_gen = dut.timer_ev_gen;
+        retire_now(tag, kept_gen);
+      end
+      wait_tag_done(tag, 2000);
+      strike_late = 0;
+      if (struck_answers != answers + 1 || late_dropped != dropped + 1) begin
+        fail($sformatf("tag %0d: late first beat not dropped at its timeout", tag));
+      end
+      if (lookup_commands == commands) fail($sformatf("tag %0d: lookup met no command", tag));
+      if (with_retire && lookup_command_retires == retires) begin
+        fail($sformatf("tag %0d: lookup and command met no retire", tag));
+      end
+      for (int gen = 0; gen < 4; gen++) begin
+        if (rid_due[tag][gen] != 0) fail($sformatf("tag %0d: generation %0d still held", tag, gen));
+      end
+      // Every generation is usable again, which the reads check one by one.
+      for (int job = 0; job < 4; job++) begin
+        submit(tag, 6, round, '{O_BYPASS});
+        wait_tag_done(tag, 2000);
+      end
+    end
+    wait_idle(5000);
+    $display("lookup_meets_command: lookups met %0d commands, %0d of them with a retire",
+             lookup_commands, lookup_command_retires);
+    if (lookup_commands == 0 || lookup_command_retires == 0) begin
+      fail($sformatf("lookups met %0d commands, %0d of them with a retire", lookup_commands,
+                     lookup_command_retires));
+    end
+    if (no_id_seen != 0) fail("a read ID ran out");
+  endtask
+
   // Both sets busy: jobs park in arrival order and wake as sets free, a full job table too.
   int soft_order[$];  // tags in the order they reached the soft step
   int soft_request_order[$];
@@ -2556,6 +2663,7 @@ module tb_seq;
       "retire_same_cycle": test_retire_same_cycle();
       "rebuild_events": test_rebuild_events();
       "member_ahead": test_member_ahead();
+      "lookup_meets_command": test_lookup_meets_command();
       "read_bound": test_read_bound();
       "random_ladders": test_random_ladders(500, 0);
       "reset_ladders": test_random_ladders(500, 1);
