@@ -361,7 +361,8 @@ seq           seq_decisions, seq_timeout_late_packet, seq_count_enable, seq_time
               seq_random_ladders_no_soft, seq_reset_ladders_no_soft,
               seq_random_ladders_no_rebuild, seq_reset_ladders_no_rebuild,
               seq_random_ladders_hard_only, seq_soft_claim, seq_stale_result,
-              seq_fail_after_end, seq_retire_same_cycle, seq_member_ahead
+              seq_fail_after_end, seq_retire_same_cycle, seq_member_ahead,
+              seq_lookup_meets_command
 ingest        ingest_hard, ingest_malformed, ingest_reset, ingest_z64, ingest_back_to_back,
               ingest_soft, ingest_soft_back_to_back, ingest_soft_reset, ingest_soft_z64,
               ingest_soft_reset_z64, ingest_malformed_hard_only, ingest_soft_reset_random_init
@@ -603,8 +604,9 @@ removed as dead:
   check (rebuild_directed), the accumulator reading a column that no member wrote
   (rebuild_unwritten, rebuild_unwritten_small), a failure event that finds its read already
   ended (seq_fail_after_end), ID_RETIRE in the cycle of a command for its tag
-  (seq_retire_same_cycle), and the carry of STATS_SEQUENCE into its high half
-  (stats_sequence_carry, 65,536 intervals of one codeword).
+  (seq_retire_same_cycle), the read-ahead of a first beat's lookup in the cycle that the timer
+  abandons its read and ID_RETIRE names its tag (seq_lookup_meets_command), and the carry of
+  STATS_SEQUENCE into its high half (stats_sequence_carry, 65,536 intervals of one codeword).
 * Removed as dead: the default items of the state case statements of the core, the rebuild unit
   and ingest, which only a random start state reached. The idle item now also takes the spare
   encodings and goes to idle, as the default item did. The default item of the sequencer
@@ -696,6 +698,11 @@ c_retire_meets_lookup                      read-ID table      ID_RETIRE in the c
                                                               of its tag
 c_retire_meets_command                     read-ID table      ID_RETIRE in the cycle of a
                                                               command for its tag
+c_lookup_meets_command                     read-ID table      a first beat is read ahead for
+                                                              its lookup in the cycle of a
+                                                              command for its tag
+c_lookup_meets_command_retire              read-ID table      the same, with ID_RETIRE of the
+                                                              tag in that cycle
 c_all_slots_busy                           soft slots         all eight slots held
 c_sets_busy_job_waits                      soft wait queues   both plane sets held and a job
                                                               waiting

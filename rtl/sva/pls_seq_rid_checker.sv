@@ -14,6 +14,7 @@ module pls_seq_rid_checker #(
     input wire [     COUNT_W-1:0] lookup_due,
     input wire                    lookup_hit_retire,
     input wire                    command_hit_retire,
+    input wire                    lookup_meets_command,
     input wire                    retire_valid,
     input wire [GENS*COUNT_W-1:0] retire_abandoned,
     input wire                    lookup_copies_equal,
@@ -73,6 +74,13 @@ module pls_seq_rid_checker #(
   c_retire_meets_command :
   cover property (@(posedge clk) disable iff (!rst_n || !started) retire_valid && command_hit_retire);
 
+  // a first beat read ahead in the cycle of a command for its tag
+  c_lookup_meets_command :
+  cover property (@(posedge clk) disable iff (!rst_n) lookup_meets_command);
+  c_lookup_meets_command_retire :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lookup_meets_command && retire_valid && command_hit_retire);
+
 endmodule
 
 bind pls_seq_rid pls_seq_rid_checker #(
@@ -87,6 +95,7 @@ bind pls_seq_rid pls_seq_rid_checker #(
     .lookup_due(lk_due),
     .lookup_hit_retire(hdr_q_valid_reg && lk_tag == retire_tag),
     .command_hit_retire((cmd_valid || cmd_result) && cmd_tag == retire_tag),
+    .lookup_meets_command(hdr_valid && ahead_command && !ahead_lookup),
     .retire_valid(retire_valid),
     .retire_abandoned(entry_now[retire_tag*ENTRY_W+F_ABANDONED+:ABANDONED_W]),
     .lookup_copies_equal(hdr_q_valid_reg ? hdr_q_hit_reg == {{(`PLS_TAGS - 1) {1'b0}}, 1'b1} << lk_tag
