@@ -76,9 +76,9 @@ module pls_seq_rid_checker #(
 
   // a first beat read ahead in the cycle of a command for its tag
   c_lookup_meets_command :
-  cover property (@(posedge clk) disable iff (!rst_n) lookup_meets_command);
+  cover property (@(posedge clk) disable iff (!rst_n || !started) lookup_meets_command);
   c_lookup_meets_command_retire :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
       lookup_meets_command && retire_valid && command_hit_retire);
 
 endmodule
