@@ -187,9 +187,11 @@ class Runtime:
         objects = [f"{n}.o" for n in names]
         if not objects:
             return objects, [], "no runtime file in the makefile"
-        output, code, _ = run_tests.capture(["make", "-n", "-B", "-f", f"V{top}.mk", *OPTIMIZE,
-                                             *objects], 600, folder)
-        lines = [l.strip() for l in output.splitlines() if l.strip()]
+        # Under a make target this is a sub-make, which would print its directory lines
+        output, code, _ = run_tests.capture(["make", "-n", "-B", "--no-print-directory", "-f",
+                                             f"V{top}.mk", *OPTIMIZE, *objects], 600, folder)
+        lines = [l.strip() for l in output.splitlines()
+                 if l.strip() and not re.match(r"make(\[\d+\])?: ", l.strip())]
         made = [next((o for o in objects if re.search(rf"\s-o\s+{re.escape(o)}\s", l)), None)
                 for l in lines]
         if code != 0 or sorted(filter(None, made)) != sorted(objects) \
