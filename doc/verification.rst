@@ -574,24 +574,18 @@ around it.
 Results
 ~~~~~~~
 
-The whole target ran on this revision with ``make coverage JOBS=8`` on the 8-core machine, which
-other jobs loaded lightly at the start, and passed in 1,318 s. All 38 builds built, the last of
-them 781 s after the start, and a top-level build took 93 to 539 s with its waits for cores.
-Conversion took 609 s and the C++ compiles 1,950 s of build time in all. The 242 runs took
-3,724 s together, the longest being top_retry_walk_hard_only (266 s). 241 passed and
-top_duplicate_wrap failed as its known issue. ``.ci/run`` runs the same target.
+The whole target ran on this revision in ``.ci/run`` on a clean clone with eight cores and
+passed in 508 s, while formal ran beside it. All 38 builds built, the last of them 469 s after
+the start, and a top-level build took 87 to 207 s. The runtime library was compiled in three
+sets (23 s) and reused by the other 35 builds. The tools took 3,945 CPU-s: conversion 333 s,
+the runtime library 33 s, the C++ compiles 1,737 s and the 246 runs 1,842 s, the longest being
+top_retry_walk (132 s). 245 passed and top_duplicate_wrap failed as its known issue. The run
+before the runtime was shared took 2,148 CPU-s of C++ compiles and 554 s.
 
-Every file of ``rtl/`` reached all of its lines and branches: 2,525 of 2,525 lines and 3,025 of
-3,025 branches after the exclusions, which left out 73 measured lines. ``pls_ldpc_top.v`` has
-no line or branch to count. All 84 cover points were hit. The fewest hits went to
-c_forward_from_last_write, c_table_read_left_out and c_thirty_three_reads (one each) and to
-c_reset_cores_and_members, c_timeout_mid_soft_packet, c_max_iter_zero and
-c_retire_meets_command (two each). The hit count of every point is in
+Every file of ``rtl/`` reached all of its lines and branches: 2,659 of 2,659 lines and 3,196 of
+3,196 branches after the exclusions, which left out 73 measured lines. ``pls_ldpc_top.v`` counts
+only its reset register. All 88 cover points were hit. The hit count of every point is in
 ``build/coverage/covers.txt``.
-
-These figures predate the registered reset at the top level. The coverage target has not run
-since then, so the new reset tests and the cover points c_offer_at_reset_release and
-c_reset_one_cycle have no coverage figures yet.
 
 Lines not reached
 ~~~~~~~~~~~~~~~~~
