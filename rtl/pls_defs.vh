@@ -38,6 +38,14 @@
 `define PLS_SOFT_SETS 2
 `define PLS_CORE_W 2
 `define PLS_MAX_CORES 4
+`define PLS_BF_ENGINE_W 1  // bit-flipping engine index
+`define PLS_MAX_BF_ENGINES 2
+`define PLS_BF_BUFFERS 3  // result buffers per engine
+`define PLS_BF_BUF_W 2
+`define PLS_BF_ITER_W 5
+`define PLS_BF_THRESHOLD_W 24  // eight 3-bit thresholds, iteration 1 in bits 2:0
+`define PLS_BF_GROUPS 37  // four columns per group
+`define PLS_BF_GROUP_W 6
 
 // COMPLETION REPORT
 `define PLS_STATUS_W 2
@@ -102,6 +110,12 @@
 `define PLS_REG_READ_TIMEOUT 12'h030
 `define PLS_REG_STRIPE_MASK 12'h034
 `define PLS_REG_ID_RETIRE 12'h038
+`define PLS_REG_BF_CONFIG 12'h03C
+`define PLS_REG_BF_THRESHOLD_W4 12'h040
+`define PLS_REG_BF_THRESHOLD_W3 12'h044
+`define PLS_REG_BF_THRESHOLD_W2 12'h048
+`define PLS_REG_BF_DECODES 12'h04C
+`define PLS_REG_BF_FALLBACKS 12'h050
 `define PLS_REG_STICKY_BASE 12'h100  // + 4 * die
 `define PLS_REG_LLR_BASE 12'h200  // + 4 * (8 * table + bin)
 `define PLS_REG_RETRY_BASE 12'h400  // + 8 * (32 * class + entry), two words
@@ -150,6 +164,12 @@
 `define PLS_DEF_SOFT_DELTA 8'd6
 `define PLS_DEF_READ_TIMEOUT 32'h0010_0000
 `define PLS_DEF_STRIPE_MASK 32'hFFFF_FFFF
+`define PLS_DEF_BF_ENABLE 1'b1
+`define PLS_DEF_BF_WEIGHT_LIMIT 16'd431
+`define PLS_DEF_BF_MAX_ITER 5'd8
+`define PLS_DEF_BF_THRESHOLD_W4 24'h6DB6DC  // 4 3 3 3 3 3 3 3
+`define PLS_DEF_BF_THRESHOLD_W3 24'h6DB6DB  // 3 throughout
+`define PLS_DEF_BF_THRESHOLD_W2 24'h499493  // 3 2 2 2 1 3 2 2
 `define PLS_DEF_STATS_BIN_SHIFT 4'd2
 `define PLS_DEF_STATS_INTERVAL_SHIFT 5'd10
 // LLR per bin, bin 0 in the low five bits, two's complement
