@@ -4,7 +4,8 @@
 
 module pls_cw_buffer #(
     parameter integer Z = 256,
-    parameter integer NUM_CORES = 4
+    parameter integer NUM_CORES = 4,
+    parameter integer BF_ENGINES = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -32,6 +33,13 @@ module pls_cw_buffer #(
     output wire [    `PLS_BIN_W*Z*NUM_CORES-1:0] core_rd_bins_a,
     output wire [    `PLS_BIN_W*Z*NUM_CORES-1:0] core_rd_bins_b,
 
+    // BF ENGINE READS, hard bits of both banks at one address
+    input  wire [                 BF_ENGINES-1:0] bf_rd_en,
+    input  wire [     `PLS_SLOT_W*BF_ENGINES-1:0] bf_rd_slot,
+    input  wire [`PLS_BANK_ADDR_W*BF_ENGINES-1:0] bf_rd_addr,
+    output wire [               Z*BF_ENGINES-1:0] bf_rd_bits_a,
+    output wire [               Z*BF_ENGINES-1:0] bf_rd_bits_b,
+
     // CHECK ENGINE READ
     input  wire                   chk_rd_en,
     input  wire [`PLS_SLOT_W-1:0] chk_rd_slot,
@@ -56,30 +64,35 @@ module pls_cw_buffer #(
   // REQUEST STAGE
   // Requests are registered and the RAM is accessed one cycle later. The column lookup runs in
   // the access cycle to keep it off the request inputs.
-  reg                                  wr_en_reg;
-  reg [               `PLS_SLOT_W-1:0] wr_slot_reg;
-  reg [                `PLS_COL_W-1:0] wr_col_reg;
-  reg [                         Z-1:0] wr_data_reg;
-  reg [                 NUM_CORES-1:0] core_en_reg;
-  reg [     `PLS_SLOT_W*NUM_CORES-1:0] core_slot_reg;
-  reg [`PLS_BANK_ADDR_W*NUM_CORES-1:0] core_addr_a_reg;
-  reg [`PLS_BANK_ADDR_W*NUM_CORES-1:0] core_addr_b_reg;
-  reg                                  chk_en_reg;
-  reg [               `PLS_SLOT_W-1:0] chk_slot_reg;
-  reg [                `PLS_COL_W-1:0] chk_col_reg;
-  reg                                  out_en_reg;
-  reg [               `PLS_SLOT_W-1:0] out_slot_reg;
-  reg [                `PLS_COL_W-1:0] out_col_reg;
+  reg                                   wr_en_reg;
+  reg [                `PLS_SLOT_W-1:0] wr_slot_reg;
+  reg [                 `PLS_COL_W-1:0] wr_col_reg;
+  reg [                          Z-1:0] wr_data_reg;
+  reg [                  NUM_CORES-1:0] core_en_reg;
+  reg [      `PLS_SLOT_W*NUM_CORES-1:0] core_slot_reg;
+  reg [ `PLS_BANK_ADDR_W*NUM_CORES-1:0] core_addr_a_reg;
+  reg [ `PLS_BANK_ADDR_W*NUM_CORES-1:0] core_addr_b_reg;
+  reg [                 BF_ENGINES-1:0] bf_en_reg;
+  reg [     `PLS_SLOT_W*BF_ENGINES-1:0] bf_slot_reg;
+  reg [`PLS_BANK_ADDR_W*BF_ENGINES-1:0] bf_addr_reg;
+  reg                                   chk_en_reg;
+  reg [                `PLS_SLOT_W-1:0] chk_slot_reg;
+  reg [                 `PLS_COL_W-1:0] chk_col_reg;
+  reg                                   out_en_reg;
+  reg [                `PLS_SLOT_W-1:0] out_slot_reg;
+  reg [                 `PLS_COL_W-1:0] out_col_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       wr_en_reg   <= 1'b0;
       core_en_reg <= {NUM_CORES{1'b0}};
+      bf_en_reg   <= {BF_ENGINES{1'b0}};
       chk_en_reg  <= 1'b0;
       out_en_reg  <= 1'b0;
     end else begin
       wr_en_reg   <= wr_en;
       core_en_reg <= core_rd_en;
+      bf_en_reg   <= bf_rd_en;
       chk_en_reg  <= chk_rd_en;
       out_en_reg  <= out_rd_en;
     end
@@ -92,6 +105,8 @@ module pls_cw_buffer #(
     core_slot_reg <= core_rd_slot;
     core_addr_a_reg <= core_rd_addr_a;
     core_addr_b_reg <= core_rd_addr_b;
+    bf_slot_reg <= bf_rd_slot;
+    bf_addr_reg <= bf_rd_addr;
     chk_slot_reg <= chk_rd_slot;
     chk_col_reg <= chk_rd_col;
     out_slot_reg <= out_rd_slot;
@@ -137,6 +152,7 @@ module pls_cw_buffer #(
 
   genvar ram_index;
   genvar core_index;
+  genvar engine_index;
   generate
     for (ram_index = 0; ram_index < RAMS; ram_index = ram_index + 1) begin : g_ram
       localparam [31:0] SLOT_INDEX = ram_index / BANKS;
@@ -147,12 +163,16 @@ module pls_cw_buffer #(
       wire [NUM_CORES-1:0] core_hit;
       wire [`PLS_BANK_ADDR_W*NUM_CORES-1:0] core_addr_term;
       reg [`PLS_BANK_ADDR_W-1:0] core_addr;
+      wire [BF_ENGINES-1:0] bf_hit;
+      wire [`PLS_BANK_ADDR_W*BF_ENGINES-1:0] bf_addr_term;
+      reg [`PLS_BANK_ADDR_W-1:0] bf_addr;
       wire wr_hit;
       wire chk_hit;
       wire out_hit;
       wire ram_en;
       wire [`PLS_BANK_ADDR_W-1:0] ram_addr;
       integer core;
+      integer engine;
 
       assign wr_hit  = wr_en_reg && (wr_slot_reg == SLOT) && (wr_bank == BANK);
       assign chk_hit = chk_en_reg && (chk_slot_reg == SLOT) && (chk_bank == BANK);
@@ -179,12 +199,30 @@ module pls_cw_buffer #(
         end
       end
 
+      // A BF engine reads the same address of both banks.
+      for (
+          engine_index = 0; engine_index < BF_ENGINES; engine_index = engine_index + 1
+      ) begin : g_engine
+        assign bf_hit[engine_index] = bf_en_reg[engine_index] &&
+            (bf_slot_reg[engine_index*`PLS_SLOT_W+:`PLS_SLOT_W] == SLOT);
+        assign bf_addr_term[engine_index*`PLS_BANK_ADDR_W+:`PLS_BANK_ADDR_W] =
+            {`PLS_BANK_ADDR_W{bf_hit[engine_index]}} &
+            bf_addr_reg[engine_index*`PLS_BANK_ADDR_W+:`PLS_BANK_ADDR_W];
+      end
+
+      always @(*) begin
+        bf_addr = {`PLS_BANK_ADDR_W{1'b0}};
+        for (engine = 0; engine < BF_ENGINES; engine = engine + 1) begin
+          bf_addr = bf_addr | bf_addr_term[engine*`PLS_BANK_ADDR_W+:`PLS_BANK_ADDR_W];
+        end
+      end
+
       // Banks stay idle in reset, because the request registers hold their power-up values
       // until the first reset edge.
-      assign ram_en = rst_n && (wr_hit || chk_hit || out_hit || (|core_hit));
+      assign ram_en = rst_n && (wr_hit || chk_hit || out_hit || (|core_hit) || (|bf_hit));
       assign ram_addr = ({`PLS_BANK_ADDR_W{wr_hit}} & wr_addr) |
           ({`PLS_BANK_ADDR_W{chk_hit}} & chk_addr) |
-          ({`PLS_BANK_ADDR_W{out_hit}} & out_addr) | core_addr;
+          ({`PLS_BANK_ADDR_W{out_hit}} & out_addr) | core_addr | bf_addr;
 
       pls_ram_1p #(
           .WIDTH (Z),
@@ -374,6 +412,51 @@ module pls_cw_buffer #(
               ({`PLS_BIN_W{source_reg[`PLS_SLOTS]}} & plane_words[SET0_B+:`PLS_BIN_W]) |
               ({`PLS_BIN_W{source_reg[`PLS_SLOTS+1]}} & plane_words[SET1_B+:`PLS_BIN_W]);
 `endif
+        end
+      end
+    end
+  endgenerate
+
+  // BF BIT SELECT
+  // The slot of each engine read is decoded one-hot in the access cycle and registered once per
+  // group of lanes, as for the cores.
+  generate
+    for (
+        engine_index = 0; engine_index < BF_ENGINES; engine_index = engine_index + 1
+    ) begin : g_engine_out
+      wire [`PLS_SLOTS-1:0] slot_hit;
+
+      for (
+          source_index = 0; source_index < `PLS_SLOTS; source_index = source_index + 1
+      ) begin : g_slot_source
+        localparam [31:0] SLOT_INDEX = source_index;
+
+        assign slot_hit[source_index] = bf_en_reg[engine_index] &&
+            bf_slot_reg[engine_index*`PLS_SLOT_W+:`PLS_SLOT_W] == SLOT_INDEX[`PLS_SLOT_W-1:0];
+      end
+
+      for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin : g_group
+        reg [`PLS_SLOTS-1:0] slot_hit_reg;
+
+        always @(posedge clk) begin
+          slot_hit_reg <= slot_hit;
+        end
+
+        for (lane_index = 0; lane_index < GROUP_LANES; lane_index = lane_index + 1) begin : g_lane
+          localparam integer LANE = group_index * GROUP_LANES + lane_index;
+
+          wire [`PLS_SLOTS-1:0] slot_bits_a;
+          wire [`PLS_SLOTS-1:0] slot_bits_b;
+
+          for (
+              source_index = 0; source_index < `PLS_SLOTS; source_index = source_index + 1
+          ) begin : g_slot_bit
+            assign slot_bits_a[source_index] = bank_rd_data[source_index*BANKS][LANE];
+            assign slot_bits_b[source_index] = bank_rd_data[source_index*BANKS+1][LANE];
+          end
+
+          assign bf_rd_bits_a[engine_index*Z+LANE] = |(slot_bits_a & slot_hit_reg);
+          assign bf_rd_bits_b[engine_index*Z+LANE] = |(slot_bits_b & slot_hit_reg);
         end
       end
     end

@@ -3,29 +3,33 @@
 `include "pls_defs.vh"
 
 module pls_cw_buffer_checker #(
-    parameter integer NUM_CORES = 4
+    parameter integer NUM_CORES  = 4,
+    parameter integer BF_ENGINES = 2
 ) (
-    input wire                                  clk,
-    input wire                                  rst_n,
-    input wire                                  wr_en,
-    input wire [               `PLS_SLOT_W-1:0] wr_slot,
-    input wire [                `PLS_COL_W-1:0] wr_col,
-    input wire                                  plane_wr_en,
-    input wire                                  plane_wr_set,
-    input wire [              `PLS_SENSE_W-1:0] plane_wr_sense,
-    input wire [                `PLS_COL_W-1:0] plane_wr_col,
-    input wire [                 NUM_CORES-1:0] core_rd_en,
-    input wire [     `PLS_SLOT_W*NUM_CORES-1:0] core_rd_slot,
-    input wire [                 NUM_CORES-1:0] core_rd_soft,
-    input wire [                 NUM_CORES-1:0] core_rd_set,
-    input wire [`PLS_BANK_ADDR_W*NUM_CORES-1:0] core_rd_addr_a,
-    input wire [`PLS_BANK_ADDR_W*NUM_CORES-1:0] core_rd_addr_b,
-    input wire                                  chk_rd_en,
-    input wire [               `PLS_SLOT_W-1:0] chk_rd_slot,
-    input wire [                `PLS_COL_W-1:0] chk_rd_col,
-    input wire                                  out_rd_en,
-    input wire [               `PLS_SLOT_W-1:0] out_rd_slot,
-    input wire [                `PLS_COL_W-1:0] out_rd_col
+    input wire                                   clk,
+    input wire                                   rst_n,
+    input wire                                   wr_en,
+    input wire [                `PLS_SLOT_W-1:0] wr_slot,
+    input wire [                 `PLS_COL_W-1:0] wr_col,
+    input wire                                   plane_wr_en,
+    input wire                                   plane_wr_set,
+    input wire [               `PLS_SENSE_W-1:0] plane_wr_sense,
+    input wire [                 `PLS_COL_W-1:0] plane_wr_col,
+    input wire [                  NUM_CORES-1:0] core_rd_en,
+    input wire [      `PLS_SLOT_W*NUM_CORES-1:0] core_rd_slot,
+    input wire [                  NUM_CORES-1:0] core_rd_soft,
+    input wire [                  NUM_CORES-1:0] core_rd_set,
+    input wire [ `PLS_BANK_ADDR_W*NUM_CORES-1:0] core_rd_addr_a,
+    input wire [ `PLS_BANK_ADDR_W*NUM_CORES-1:0] core_rd_addr_b,
+    input wire [                 BF_ENGINES-1:0] bf_rd_en,
+    input wire [     `PLS_SLOT_W*BF_ENGINES-1:0] bf_rd_slot,
+    input wire [`PLS_BANK_ADDR_W*BF_ENGINES-1:0] bf_rd_addr,
+    input wire                                   chk_rd_en,
+    input wire [                `PLS_SLOT_W-1:0] chk_rd_slot,
+    input wire [                 `PLS_COL_W-1:0] chk_rd_col,
+    input wire                                   out_rd_en,
+    input wire [                `PLS_SLOT_W-1:0] out_rd_slot,
+    input wire [                 `PLS_COL_W-1:0] out_rd_col
 );
 
   // The block's reset register holds no value before the first clock edge, so nothing is
@@ -42,41 +46,56 @@ module pls_cw_buffer_checker #(
 `else
   wire [NUM_CORES-1:0] soft_built = core_rd_soft;
 `endif
-  reg     [2:0] agents  [0:2*`PLS_SLOTS-1];
+  reg     [3:0] agents  [0:2*`PLS_SLOTS-1];
   reg           addr_ok;
   integer       ram;
   integer       core;
+  integer       engine;
 
   always @(*) begin
     for (ram = 0; ram < 2 * `PLS_SLOTS; ram = ram + 1) begin
-      agents[ram] = 3'd0;
+      agents[ram] = 4'd0;
     end
     addr_ok = 1'b1;
     if (wr_en) begin
-      agents[{wr_slot, pls_col_bank(wr_col)}] = agents[{wr_slot, pls_col_bank(wr_col)}] + 3'd1;
+      agents[{wr_slot, pls_col_bank(wr_col)}] = agents[{wr_slot, pls_col_bank(wr_col)}] + 4'd1;
       addr_ok = addr_ok && (wr_col < `PLS_COLS);
     end
     if (chk_rd_en) begin
       agents[{chk_rd_slot, pls_col_bank(chk_rd_col)}] =
-          agents[{chk_rd_slot, pls_col_bank(chk_rd_col)}] + 3'd1;
+          agents[{chk_rd_slot, pls_col_bank(chk_rd_col)}] + 4'd1;
       addr_ok = addr_ok && (chk_rd_col < `PLS_COLS);
     end
     if (out_rd_en) begin
       agents[{out_rd_slot, pls_col_bank(out_rd_col)}] =
-          agents[{out_rd_slot, pls_col_bank(out_rd_col)}] + 3'd1;
+          agents[{out_rd_slot, pls_col_bank(out_rd_col)}] + 4'd1;
       addr_ok = addr_ok && (out_rd_col < `PLS_COLS);
     end
     for (core = 0; core < NUM_CORES; core = core + 1) begin
       if (core_rd_en[core] && !soft_built[core]) begin
         agents[{
           core_rd_slot[core*`PLS_SLOT_W+:`PLS_SLOT_W], 1'b0
-        }] = agents[{core_rd_slot[core*`PLS_SLOT_W+:`PLS_SLOT_W], 1'b0}] + 3'd1;
+        }] = agents[{core_rd_slot[core*`PLS_SLOT_W+:`PLS_SLOT_W], 1'b0}] + 4'd1;
         agents[{
           core_rd_slot[core*`PLS_SLOT_W+:`PLS_SLOT_W], 1'b1
-        }] = agents[{core_rd_slot[core*`PLS_SLOT_W+:`PLS_SLOT_W], 1'b1}] + 3'd1;
+        }] = agents[{core_rd_slot[core*`PLS_SLOT_W+:`PLS_SLOT_W], 1'b1}] + 4'd1;
         addr_ok = addr_ok &&
             (core_rd_addr_a[core*`PLS_BANK_ADDR_W+:`PLS_BANK_ADDR_W] < `PLS_BANK_COLS) &&
             (core_rd_addr_b[core*`PLS_BANK_ADDR_W+:`PLS_BANK_ADDR_W] < `PLS_BANK_COLS);
+      end
+    end
+
+    // A BF engine read takes both banks of its slot.
+    for (engine = 0; engine < BF_ENGINES; engine = engine + 1) begin
+      if (bf_rd_en[engine]) begin
+        agents[{
+          bf_rd_slot[engine*`PLS_SLOT_W+:`PLS_SLOT_W], 1'b0
+        }] = agents[{bf_rd_slot[engine*`PLS_SLOT_W+:`PLS_SLOT_W], 1'b0}] + 4'd1;
+        agents[{
+          bf_rd_slot[engine*`PLS_SLOT_W+:`PLS_SLOT_W], 1'b1
+        }] = agents[{bf_rd_slot[engine*`PLS_SLOT_W+:`PLS_SLOT_W], 1'b1}] + 4'd1;
+        addr_ok = addr_ok &&
+            (bf_rd_addr[engine*`PLS_BANK_ADDR_W+:`PLS_BANK_ADDR_W] < `PLS_BANK_COLS);
       end
     end
   end
@@ -85,7 +104,7 @@ module pls_cw_buffer_checker #(
   generate
     for (bank = 0; bank < 2 * `PLS_SLOTS; bank = bank + 1) begin : g_bank
       a_one_agent :
-      assert property (@(posedge clk) disable iff (!rst_n || !started) agents[bank] <= 3'd1);
+      assert property (@(posedge clk) disable iff (!rst_n || !started) agents[bank] <= 4'd1);
     end
   endgenerate
 
@@ -185,7 +204,8 @@ module pls_cw_buffer_checker #(
 endmodule
 
 bind pls_cw_buffer pls_cw_buffer_checker #(
-    .NUM_CORES(NUM_CORES)
+    .NUM_CORES (NUM_CORES),
+    .BF_ENGINES(BF_ENGINES)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -202,6 +222,9 @@ bind pls_cw_buffer pls_cw_buffer_checker #(
     .core_rd_set(core_rd_set),
     .core_rd_addr_a(core_rd_addr_a),
     .core_rd_addr_b(core_rd_addr_b),
+    .bf_rd_en(bf_rd_en),
+    .bf_rd_slot(bf_rd_slot),
+    .bf_rd_addr(bf_rd_addr),
     .chk_rd_en(chk_rd_en),
     .chk_rd_slot(chk_rd_slot),
     .chk_rd_col(chk_rd_col),

@@ -5,7 +5,8 @@
 
 module tb_cw_buffer #(
     parameter integer Z = 256,
-    parameter integer NUM_CORES = 4
+    parameter integer NUM_CORES = 4,
+    parameter integer BF_ENGINES = 2
 );
 
   localparam integer LATENCY = 2;
@@ -45,6 +46,11 @@ module tb_cw_buffer #(
   logic [7*NUM_CORES-1:0] core_rd_addr_b = '0;
   logic [3*Z*NUM_CORES-1:0] core_rd_bins_a;
   logic [3*Z*NUM_CORES-1:0] core_rd_bins_b;
+  logic [BF_ENGINES-1:0] bf_rd_en = '0;
+  logic [3*BF_ENGINES-1:0] bf_rd_slot = '0;
+  logic [7*BF_ENGINES-1:0] bf_rd_addr = '0;
+  logic [Z*BF_ENGINES-1:0] bf_rd_bits_a;
+  logic [Z*BF_ENGINES-1:0] bf_rd_bits_b;
   logic chk_rd_en = 1'b0;
   logic [2:0] chk_rd_slot = '0;
   logic [7:0] chk_rd_col = '0;
@@ -56,7 +62,8 @@ module tb_cw_buffer #(
 
   pls_cw_buffer #(
       .Z(Z),
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES(NUM_CORES),
+      .BF_ENGINES(BF_ENGINES)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -77,6 +84,11 @@ module tb_cw_buffer #(
       .core_rd_addr_b(core_rd_addr_b),
       .core_rd_bins_a(core_rd_bins_a),
       .core_rd_bins_b(core_rd_bins_b),
+      .bf_rd_en(bf_rd_en),
+      .bf_rd_slot(bf_rd_slot),
+      .bf_rd_addr(bf_rd_addr),
+      .bf_rd_bits_a(bf_rd_bits_a),
+      .bf_rd_bits_b(bf_rd_bits_b),
       .chk_rd_en(chk_rd_en),
       .chk_rd_slot(chk_rd_slot),
       .chk_rd_col(chk_rd_col),
@@ -90,6 +102,8 @@ module tb_cw_buffer #(
   int errors = 0;
   int checks = 0;
   int reads_checked = 0;
+  int bf_reads_checked = 0;
+  int bf_beside_cores = 0;  // BF reads checked in a cycle with a core read of another slot
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -128,6 +142,9 @@ module tb_cw_buffer #(
 
   expect_t core_a_pipe[DEPTH][NUM_CORES];
   expect_t core_b_pipe[DEPTH][NUM_CORES];
+  expect_t bf_a_pipe[DEPTH][BF_ENGINES];
+  expect_t bf_b_pipe[DEPTH][BF_ENGINES];
+  bit bf_with_core_pipe[DEPTH];
   expect_t chk_pipe[DEPTH];
   expect_t out_pipe[DEPTH];
 
@@ -172,6 +189,11 @@ module tb_cw_buffer #(
         core_a_pipe[stage][core].valid = 0;
         core_b_pipe[stage][core].valid = 0;
       end
+      for (int engine = 0; engine < BF_ENGINES; engine++) begin
+        bf_a_pipe[stage][engine].valid = 0;
+        bf_b_pipe[stage][engine].valid = 0;
+      end
+      bf_with_core_pipe[stage] = 0;
     end
   endfunction
 
@@ -184,6 +206,7 @@ module tb_cw_buffer #(
   int core_rate = 50;
   int check_rate = 50;
   int out_rate = 50;
+  int bf_rate = 50;
   int soft_rate = 0;
   int plane_gap = 20;  // percent of cycles without a plane beat inside a packet
   bit running = 0;
@@ -192,7 +215,14 @@ module tb_cw_buffer #(
     if (rst_n && running) begin
       bit busy[SLOTS][2];
       bit set_busy[SETS];
-      int order[4];
+      int order[5];
+      expect_t new_bf_a[BF_ENGINES];
+      expect_t new_bf_b[BF_ENGINES];
+      logic [BF_ENGINES-1:0] bf_en;
+      logic [3*BF_ENGINES-1:0] bf_slot;
+      logic [7*BF_ENGINES-1:0] bf_addr;
+      bit core_read;
+      bit bf_read;
       expect_t new_core_a[NUM_CORES];
       expect_t new_core_b[NUM_CORES];
       expect_t new_chk;
@@ -232,11 +262,26 @@ module tb_cw_buffer #(
           reads_checked++;
         end
       end
+      for (int engine = 0; engine < BF_ENGINES; engine++) begin
+        if (bf_a_pipe[DEPTH-1][engine].valid && bf_a_pipe[DEPTH-1][engine].known) begin
+          check(bf_rd_bits_a[engine*Z+:Z] == bf_a_pipe[DEPTH-1][engine].data,
+                $sformatf("BF engine %0d bank A bits", engine));
+          reads_checked++;
+          bf_reads_checked++;
+          if (bf_with_core_pipe[DEPTH-1]) bf_beside_cores++;
+        end
+        if (bf_b_pipe[DEPTH-1][engine].valid && bf_b_pipe[DEPTH-1][engine].known) begin
+          check(bf_rd_bits_b[engine*Z+:Z] == bf_b_pipe[DEPTH-1][engine].data,
+                $sformatf("BF engine %0d bank B bits", engine));
+          reads_checked++;
+          bf_reads_checked++;
+        end
+      end
 
       // New requests, one agent per slot bank
       foreach (busy[s, b]) busy[s][b] = 0;
       foreach (set_busy[s]) set_busy[s] = 0;
-      for (int i = 0; i < 4; i++) order[i] = i;
+      for (int i = 0; i < 5; i++) order[i] = i;
       order.shuffle();
       new_chk.valid = 0;
       new_out.valid = 0;
@@ -245,6 +290,15 @@ module tb_cw_buffer #(
         new_core_a[core].valid = 0;
         new_core_b[core].valid = 0;
       end
+      for (int engine = 0; engine < BF_ENGINES; engine++) begin
+        new_bf_a[engine].valid = 0;
+        new_bf_b[engine].valid = 0;
+      end
+      bf_en = '0;
+      bf_slot = bf_rd_slot;
+      bf_addr = bf_rd_addr;
+      core_read = 0;
+      bf_read = 0;
       // Core requests are gathered here and driven once. Verilator keeps one pending bit per
       // nonblocking assignment to a bit of core_rd_en, so in a loop only the last core's
       // request reached the buffer.
@@ -306,6 +360,24 @@ module tb_cw_buffer #(
                 core_set[core] = 1'($urandom);
                 new_core_a[core] = expect_of(slot, col_of[0][addr_a]);
                 new_core_b[core] = expect_of(slot, col_of[1][addr_b]);
+                core_read = 1;
+              end
+            end
+          end
+          3: begin
+            // A BF engine reads one address of both banks of a slot, hard bits only.
+            for (int engine = 0; engine < BF_ENGINES; engine++) begin
+              automatic int slot = $urandom_range(0, SLOTS - 1);
+              automatic int addr = $urandom_range(0, BANK_COLS - 1);
+              if ($urandom_range(0, 99) < bf_rate && !busy[slot][0] && !busy[slot][1]) begin
+                busy[slot][0] = 1;
+                busy[slot][1] = 1;
+                bf_en[engine] = 1'b1;
+                bf_slot[engine*3+:3] = 3'(slot);
+                bf_addr[engine*7+:7] = 7'(addr);
+                new_bf_a[engine] = expect_of(slot, col_of[0][addr]);
+                new_bf_b[engine] = expect_of(slot, col_of[1][addr]);
+                bf_read = 1;
               end
             end
           end
@@ -340,6 +412,9 @@ module tb_cw_buffer #(
       core_rd_set <= core_set;
       core_rd_addr_a <= core_addr_a;
       core_rd_addr_b <= core_addr_b;
+      bf_rd_en <= bf_en;
+      bf_rd_slot <= bf_slot;
+      bf_rd_addr <= bf_addr;
 
       // Requests made now are seen by the DUT in the next cycle
       for (int stage = DEPTH - 1; stage > 0; stage--) begin
@@ -349,7 +424,17 @@ module tb_cw_buffer #(
           core_a_pipe[stage][core] = core_a_pipe[stage-1][core];
           core_b_pipe[stage][core] = core_b_pipe[stage-1][core];
         end
+        for (int engine = 0; engine < BF_ENGINES; engine++) begin
+          bf_a_pipe[stage][engine] = bf_a_pipe[stage-1][engine];
+          bf_b_pipe[stage][engine] = bf_b_pipe[stage-1][engine];
+        end
+        bf_with_core_pipe[stage] = bf_with_core_pipe[stage-1];
       end
+      for (int engine = 0; engine < BF_ENGINES; engine++) begin
+        bf_a_pipe[0][engine] = new_bf_a[engine];
+        bf_b_pipe[0][engine] = new_bf_b[engine];
+      end
+      bf_with_core_pipe[0] = bf_read && core_read;
       chk_pipe[0] = new_chk;
       out_pipe[0] = new_out;
       for (int core = 0; core < NUM_CORES; core++) begin
@@ -467,6 +552,7 @@ module tb_cw_buffer #(
   task automatic fill_all();
     write_rate = 100;
     core_rate  = 0;
+    bf_rate    = 0;
     check_rate = 0;
     out_rate   = 0;
     idle(SLOTS * COLS * 6);
@@ -494,6 +580,7 @@ module tb_cw_buffer #(
     fill_all();
     write_rate = 40;
     core_rate  = 60;
+    bf_rate    = 50;
     check_rate = 60;
     out_rate   = 60;
     soft_rate  = test_name == "soft" || test_name == "reset" ? 50 : 0;
@@ -521,6 +608,7 @@ module tb_cw_buffer #(
         plane_wr_en <= 1'b0;
         wr_en <= 1'b0;
         core_rd_en <= '0;
+        bf_rd_en <= '0;
         chk_rd_en <= 1'b0;
         out_rd_en <= 1'b0;
         idle(3);
@@ -541,13 +629,21 @@ module tb_cw_buffer #(
       $display("FAIL-DETAIL %0d soft reads checked, %0d while the other set loaded",
                soft_reads_checked, reads_during_load);
     end
+    if (bf_reads_checked < 1000 || bf_beside_cores < 100) begin
+      errors++;
+      $display("FAIL-DETAIL %0d BF reads checked, %0d beside a core read", bf_reads_checked,
+               bf_beside_cores);
+    end
     if (errors == 0 && checks > 0 && reads_checked > 1000)
       $display(
-          "PASS tb_cw_buffer %s Z=%0d cores=%0d: %0d reads checked (%0d soft, %0d while the other set loaded), %0d loads, %0d cut by reset, %0d checks",
+          "PASS tb_cw_buffer %s Z=%0d cores=%0d BF engines=%0d: %0d reads checked (%0d BF, %0d of them beside a core read, %0d soft, %0d while the other set loaded), %0d loads, %0d cut by reset, %0d checks",
           test_name,
           Z,
           NUM_CORES,
+          BF_ENGINES,
           reads_checked,
+          bf_reads_checked,
+          bf_beside_cores,
           soft_reads_checked,
           reads_during_load,
           loads_done,

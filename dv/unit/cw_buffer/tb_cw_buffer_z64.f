@@ -1,5 +1,6 @@
 -GZ=64
 -GNUM_CORES=1
+-GBF_ENGINES=1
 +incdir+rtl
 +incdir+dv/model
 -f rtl/pls_common.f
