@@ -4,7 +4,8 @@
 
 module pls_release #(
     parameter integer Z = 256,
-    parameter integer NUM_CORES = 4
+    parameter integer NUM_CORES = 4,
+    parameter integer BF_ENGINES = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -18,6 +19,19 @@ module pls_release #(
     input  wire [`PLS_CORE_W-1:0] s_rel_core,
     input  wire                   s_rel_half,
     input  wire                   s_rel_member,
+
+    // BF RELEASE REQUESTS
+    input  wire                        s_brel_valid,
+    output wire                        s_brel_ready,
+    input  wire [      `PLS_TAG_W-1:0] s_brel_tag,
+    input  wire [     `PLS_SLOT_W-1:0] s_brel_slot,
+    input  wire [`PLS_BF_ENGINE_W-1:0] s_brel_engine,
+    input  wire [   `PLS_BF_BUF_W-1:0] s_brel_buffer,
+
+    // BF CHECK VERDICTS
+    output wire                  m_bver_valid,
+    output wire [`PLS_TAG_W-1:0] m_bver_tag,
+    output wire                  m_bver_pass,
 
     // FINAL RELEASE OF A REBUILT CODEWORD
     input  wire                  s_frel_valid,
@@ -39,6 +53,11 @@ module pls_release #(
     output wire [`PLS_CORE_W-1:0] hd_free_core,
     output wire                   hd_free_half,
 
+    // BF RESULT BUFFER RELEASE
+    output wire                        bf_free_valid,
+    output wire [`PLS_BF_ENGINE_W-1:0] bf_free_engine,
+    output wire [   `PLS_BF_BUF_W-1:0] bf_free_buffer,
+
     // CODEWORD BUFFER READS
     output wire                   chk_raw_rd_en,
     output wire [`PLS_SLOT_W-1:0] chk_raw_rd_slot,
@@ -59,6 +78,16 @@ module pls_release #(
     output wire [ `PLS_COL_W-1:0] out_hd_rd_col,
     input  wire [Z*NUM_CORES-1:0] out_hd_rd_data,
 
+    // BF RESULT READS
+    output wire [   BF_ENGINES-1:0] chk_bf_rd_en,
+    output wire [`PLS_BF_BUF_W-1:0] chk_bf_rd_buffer,
+    output wire [   `PLS_COL_W-1:0] chk_bf_rd_col,
+    input  wire [Z*BF_ENGINES-1:0] chk_bf_rd_data,
+    output wire [   BF_ENGINES-1:0] out_bf_rd_en,
+    output wire [`PLS_BF_BUF_W-1:0] out_bf_rd_buffer,
+    output wire [   `PLS_COL_W-1:0] out_bf_rd_col,
+    input  wire [Z*BF_ENGINES-1:0] out_bf_rd_data,
+
     // REBUILD ACCUMULATOR
     output wire                  acc_rd_en,
     output wire [`PLS_COL_W-1:0] acc_rd_col,
@@ -76,49 +105,61 @@ module pls_release #(
     output wire [`PLS_TAG_W-1:0] m_data_tuser
 );
 
+  localparam integer STORE_W = `PLS_BF_BUF_W;
+  localparam integer DECODER_W = 1 + `PLS_CORE_W + STORE_W;
+  localparam integer BF_BIT = DECODER_W - 1;
+
   // REQUEST SPLIT
   // Ready follows the kind of the request at the port, so a bypass release never waits
   // behind decoded codewords queued for the check engine.
   wire check_can_take;
   wire bypass_can_take;
   wire rel_take = s_rel_valid && s_rel_ready;
-
-  // A final release goes to the check queue ahead of a decoded one in the same cycle.
+  wire brel_take = s_brel_valid && s_brel_ready;
   wire frel_take = s_frel_valid && s_frel_ready;
-  wire check_push = frel_take || (rel_take && !s_rel_bypass);
 
-  assign s_rel_ready  = s_rel_bypass ? bypass_can_take : check_can_take && !s_frel_valid;
+  // The check queue takes one request a cycle: a final release first, then a BF result, then a
+  // decoded codeword of the sequencer.
+  wire check_push = frel_take || brel_take || (rel_take && !s_rel_bypass);
+
   assign s_frel_ready = check_can_take;
+  assign s_brel_ready = check_can_take && !s_frel_valid;
+  assign s_rel_ready  = s_rel_bypass ? bypass_can_take
+      : check_can_take && !s_frel_valid && !s_brel_valid;
+
+  wire [DECODER_W-1:0] rel_decoder = {1'b0, s_rel_core, {(STORE_W - 1) {1'b0}}, s_rel_half};
+  wire [DECODER_W-1:0] brel_decoder = {
+    1'b1, {(`PLS_CORE_W - `PLS_BF_ENGINE_W) {1'b0}}, s_brel_engine, s_brel_buffer
+  };
 
   // CHECK ENGINE
-  wire                    verdict_valid;
-  wire                    verdict_ready;
-  wire                    verdict_pass;
-  wire [  `PLS_TAG_W-1:0] verdict_tag;
-  wire [ `PLS_CORE_W-1:0] verdict_core;
-  wire                    verdict_half;
-  wire                    verdict_member;
-  wire                    verdict_final;
+  wire verdict_valid;
+  wire verdict_ready;
+  wire verdict_pass;
+  wire [`PLS_TAG_W-1:0] verdict_tag;
+  wire [DECODER_W-1:0] verdict_decoder;
+  wire verdict_member;
+  wire verdict_final;
   wire [`PLS_FLIPS_W-1:0] verdict_flips;
-  wire                    chk_acc_rd_en;
-  wire [  `PLS_COL_W-1:0] chk_acc_rd_col;
-  wire                    out_acc_rd_en;
-  wire                    out_acc_xor_en;
-  wire [  `PLS_COL_W-1:0] out_acc_rd_col;
+  wire chk_acc_rd_en;
+  wire [`PLS_COL_W-1:0] chk_acc_rd_col;
+  wire out_acc_rd_en;
+  wire out_acc_xor_en;
+  wire [`PLS_COL_W-1:0] out_acc_rd_col;
 
   pls_release_check #(
       .Z(Z),
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES(NUM_CORES),
+      .BF_ENGINES(BF_ENGINES)
   ) u_check (
       .clk(clk),
       .rst_n(rst_n),
       .req_push(check_push),
       .req_can_take(check_can_take),
-      .req_tag(frel_take ? s_frel_tag : s_rel_tag),
-      .req_slot(s_rel_slot),
-      .req_core(s_rel_core),
-      .req_half(s_rel_half),
-      .req_member(!frel_take && s_rel_member),
+      .req_tag(frel_take ? s_frel_tag : brel_take ? s_brel_tag : s_rel_tag),
+      .req_slot(brel_take ? s_brel_slot : s_rel_slot),
+      .req_decoder(brel_take ? brel_decoder : rel_decoder),
+      .req_member(!frel_take && !brel_take && s_rel_member),
       .req_final(frel_take),
       .raw_rd_en(chk_raw_rd_en),
       .raw_rd_slot(chk_raw_rd_slot),
@@ -128,6 +169,10 @@ module pls_release #(
       .hd_rd_half(chk_hd_rd_half),
       .hd_rd_col(chk_hd_rd_col),
       .hd_rd_data(chk_hd_rd_data),
+      .bf_rd_en(chk_bf_rd_en),
+      .bf_rd_buffer(chk_bf_rd_buffer),
+      .bf_rd_col(chk_bf_rd_col),
+      .bf_rd_data(chk_bf_rd_data),
       .acc_rd_en(chk_acc_rd_en),
       .acc_rd_col(chk_acc_rd_col),
       .acc_rd_data(acc_rd_data),
@@ -135,8 +180,7 @@ module pls_release #(
       .verdict_ready(verdict_ready),
       .verdict_pass(verdict_pass),
       .verdict_tag(verdict_tag),
-      .verdict_core(verdict_core),
-      .verdict_half(verdict_half),
+      .verdict_decoder(verdict_decoder),
       .verdict_member(verdict_member),
       .verdict_final(verdict_final),
       .verdict_flips(verdict_flips)
@@ -154,8 +198,7 @@ module pls_release #(
   wire                    retire_final;
   wire [  `PLS_TAG_W-1:0] retire_tag;
   wire                    retire_bypass;
-  wire [ `PLS_CORE_W-1:0] retire_core;
-  wire                    retire_half;
+  wire [   DECODER_W-1:0] retire_decoder;
   wire [`PLS_FLIPS_W-1:0] retire_flips;
   reg                     rdone_valid_reg;
   reg                     fdone_valid_reg;
@@ -169,11 +212,13 @@ module pls_release #(
 
   wire                    fail_take;
   wire                    final_fail_take;
+  wire                    bf_fail_take;
   wire                    pass_take = verdict_valid && verdict_pass && decoded_can_take;
 
   pls_release_out #(
       .Z(Z),
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES(NUM_CORES),
+      .BF_ENGINES(BF_ENGINES)
   ) u_out (
       .clk(clk),
       .rst_n(rst_n),
@@ -185,8 +230,7 @@ module pls_release #(
       .decoded_push(pass_take),
       .decoded_can_take(decoded_can_take),
       .decoded_tag(verdict_tag),
-      .decoded_core(verdict_core),
-      .decoded_half(verdict_half),
+      .decoded_decoder(verdict_decoder),
       .decoded_member(verdict_member),
       .decoded_final(verdict_final),
       .decoded_flips(verdict_flips),
@@ -198,6 +242,10 @@ module pls_release #(
       .hd_rd_half(out_hd_rd_half),
       .hd_rd_col(out_hd_rd_col),
       .hd_rd_data(out_hd_rd_data),
+      .bf_rd_en(out_bf_rd_en),
+      .bf_rd_buffer(out_bf_rd_buffer),
+      .bf_rd_col(out_bf_rd_col),
+      .bf_rd_data(out_bf_rd_data),
       .acc_rd_en(out_acc_rd_en),
       .acc_rd_col(out_acc_rd_col),
       .acc_rd_data(acc_rd_data),
@@ -217,8 +265,7 @@ module pls_release #(
       .retire_final(retire_final),
       .retire_tag(retire_tag),
       .retire_bypass(retire_bypass),
-      .retire_core(retire_core),
-      .retire_half(retire_half),
+      .retire_decoder(retire_decoder),
       .retire_flips(retire_flips),
       .member_done_valid(member_done_valid),
       .member_done_ready(member_done_ready),
@@ -240,13 +287,19 @@ module pls_release #(
   wire                    data_retire = retire_valid && !retire_final;
   wire                    report_free = !rdone_valid_reg && !last_presented;
   wire                    member_take = member_done_valid && report_free;
+  wire                    verdict_bf = verdict_decoder[BF_BIT];
+  wire                    retire_bf = retire_decoder[BF_BIT];
 
+  // A failed BF check reports to the dispatcher only, and waits while a BF last beat is shown
+  // so that its buffer free never meets the one of a BF packet's retirement.
   assign member_done_ready = report_free;
-  assign fail_take = verdict_valid && !verdict_pass && !verdict_final && report_free
-      && !member_done_valid;
+  assign fail_take = verdict_valid && !verdict_pass && !verdict_final && !verdict_bf
+      && report_free && !member_done_valid;
+  assign bf_fail_take = verdict_valid && !verdict_pass && verdict_bf
+      && !(last_presented && retire_bf);
   assign final_fail_take = verdict_valid && !verdict_pass && verdict_final && !fdone_valid_reg;
   assign verdict_ready = verdict_pass ? decoded_can_take
-      : verdict_final ? final_fail_take : fail_take;
+      : verdict_final ? final_fail_take : verdict_bf ? bf_fail_take : fail_take;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -313,26 +366,79 @@ module pls_release #(
     if (!rst_n) begin
       hd_free_valid_reg <= 1'b0;
     end else begin
-      hd_free_valid_reg <= (data_retire && !retire_bypass) || (member_take && !member_done_bypass)
-          || fail_take;
+      hd_free_valid_reg <= (data_retire && !retire_bypass && !retire_bf)
+          || (member_take && !member_done_bypass) || fail_take;
     end
   end
 
   always @(posedge clk) begin
     if (data_retire) begin
-      hd_free_core_reg <= retire_core;
-      hd_free_half_reg <= retire_half;
+      hd_free_core_reg <= retire_decoder[STORE_W+:`PLS_CORE_W];
+      hd_free_half_reg <= retire_decoder[0];
     end else if (member_take) begin
       hd_free_core_reg <= member_done_core;
       hd_free_half_reg <= member_done_half;
     end else if (fail_take) begin
-      hd_free_core_reg <= verdict_core;
-      hd_free_half_reg <= verdict_half;
+      hd_free_core_reg <= verdict_decoder[STORE_W+:`PLS_CORE_W];
+      hd_free_half_reg <= verdict_decoder[0];
     end
   end
 
   assign hd_free_valid = hd_free_valid_reg && rst_n;
   assign hd_free_core  = hd_free_core_reg;
   assign hd_free_half  = hd_free_half_reg;
+
+  // BF VERDICT
+  // A pass is reported when the output engine takes it, a failure when it is dropped.
+  wire                  bver_take = (pass_take && verdict_bf) || bf_fail_take;
+  reg                   bver_valid_reg;
+  reg  [`PLS_TAG_W-1:0] bver_tag_reg;
+  reg                   bver_pass_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bver_valid_reg <= 1'b0;
+    end else begin
+      bver_valid_reg <= bver_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bver_take) begin
+      bver_tag_reg  <= verdict_tag;
+      bver_pass_reg <= verdict_pass;
+    end
+  end
+
+  assign m_bver_valid = bver_valid_reg && rst_n;
+  assign m_bver_tag   = bver_tag_reg;
+  assign m_bver_pass  = bver_pass_reg;
+
+  // BF BUFFER RELEASE
+  reg                        bf_free_valid_reg;
+  reg [`PLS_BF_ENGINE_W-1:0] bf_free_engine_reg;
+  reg [   `PLS_BF_BUF_W-1:0] bf_free_buffer_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bf_free_valid_reg <= 1'b0;
+    end else begin
+      bf_free_valid_reg <= (data_retire && retire_bf) || bf_fail_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (data_retire && retire_bf) begin
+      bf_free_engine_reg <= retire_decoder[STORE_W+:`PLS_BF_ENGINE_W];
+      bf_free_buffer_reg <= retire_decoder[0+:STORE_W];
+    end else if (bf_fail_take) begin
+      bf_free_engine_reg <= verdict_decoder[STORE_W+:`PLS_BF_ENGINE_W];
+      bf_free_buffer_reg <= verdict_decoder[0+:STORE_W];
+    end
+  end
+
+  assign bf_free_valid  = bf_free_valid_reg && rst_n;
+  assign bf_free_engine = bf_free_engine_reg;
+  assign bf_free_buffer = bf_free_buffer_reg;
 
 endmodule

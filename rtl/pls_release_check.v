@@ -4,20 +4,20 @@
 
 module pls_release_check #(
     parameter integer Z = 256,
-    parameter integer NUM_CORES = 4
+    parameter integer NUM_CORES = 4,
+    parameter integer BF_ENGINES = 2
 ) (
     input wire clk,
     input wire rst_n,
 
     // REQUESTS
-    input  wire                   req_push,
-    output wire                   req_can_take,
-    input  wire [ `PLS_TAG_W-1:0] req_tag,
-    input  wire [`PLS_SLOT_W-1:0] req_slot,
-    input  wire [`PLS_CORE_W-1:0] req_core,
-    input  wire                   req_half,
-    input  wire                   req_member,
-    input  wire                   req_final,     // rebuilt codeword in the accumulator
+    input  wire                               req_push,
+    output wire                               req_can_take,
+    input  wire [             `PLS_TAG_W-1:0] req_tag,
+    input  wire [            `PLS_SLOT_W-1:0] req_slot,
+    input  wire [`PLS_CORE_W+`PLS_BF_BUF_W:0] req_decoder,   // bf, core or engine, half or buffer
+    input  wire                               req_member,
+    input  wire                               req_final,     // rebuilt codeword in the accumulator
 
     // RAW SLOT READ
     output wire                   raw_rd_en,
@@ -31,26 +31,33 @@ module pls_release_check #(
     output wire [ `PLS_COL_W-1:0] hd_rd_col,
     input  wire [Z*NUM_CORES-1:0] hd_rd_data,
 
+    // BF RESULT READ
+    output wire [BF_ENGINES-1:0] bf_rd_en,
+    output wire [`PLS_BF_BUF_W-1:0] bf_rd_buffer,
+    output wire [`PLS_COL_W-1:0] bf_rd_col,
+    input wire [Z*BF_ENGINES-1:0] bf_rd_data,
+
     // ACCUMULATOR READ
     output wire                  acc_rd_en,
     output wire [`PLS_COL_W-1:0] acc_rd_col,
     input  wire [         Z-1:0] acc_rd_data,
 
     // VERDICT
-    output wire                    verdict_valid,
-    input  wire                    verdict_ready,
-    output wire                    verdict_pass,
-    output wire [  `PLS_TAG_W-1:0] verdict_tag,
-    output wire [ `PLS_CORE_W-1:0] verdict_core,
-    output wire                    verdict_half,
-    output wire                    verdict_member,
-    output wire                    verdict_final,
-    output wire [`PLS_FLIPS_W-1:0] verdict_flips
+    output wire                               verdict_valid,
+    input  wire                               verdict_ready,
+    output wire                               verdict_pass,
+    output wire [             `PLS_TAG_W-1:0] verdict_tag,
+    output wire [`PLS_CORE_W+`PLS_BF_BUF_W:0] verdict_decoder,
+    output wire                               verdict_member,
+    output wire                               verdict_final,
+    output wire [           `PLS_FLIPS_W-1:0] verdict_flips
 );
 
   localparam integer QUEUE_DEPTH = 2;
-  localparam integer REQ_W = `PLS_TAG_W + `PLS_SLOT_W + `PLS_CORE_W + 3;
-  localparam integer CTX_W = `PLS_TAG_W + `PLS_CORE_W + 3;
+  localparam integer STORE_W = `PLS_BF_BUF_W;  // core half or BF result buffer
+  localparam integer DECODER_W = 1 + `PLS_CORE_W + STORE_W;
+  localparam integer REQ_W = `PLS_TAG_W + `PLS_SLOT_W + DECODER_W + 2;
+  localparam integer CTX_W = `PLS_TAG_W + DECODER_W + 2;
   localparam [`PLS_COL_W-1:0] LAST_COL = `PLS_COLS - 1;
   localparam [`PLS_COL_W-1:0] CRC_LAST_COL = `PLS_INFO_COLS - 1;
   localparam integer COL_FLIPS_W = $clog2(Z + 1);
@@ -62,13 +69,12 @@ module pls_release_check #(
   wire queue_pop;
 
   wire [REQ_W-1:0] queue_head = queue_reg[REQ_W-1:0];
-  wire [`PLS_TAG_W-1:0] head_tag = queue_head[`PLS_SLOT_W+`PLS_CORE_W+3+:`PLS_TAG_W];
-  wire [`PLS_SLOT_W-1:0] head_slot = queue_head[`PLS_CORE_W+3+:`PLS_SLOT_W];
-  wire [`PLS_CORE_W-1:0] head_core = queue_head[3+:`PLS_CORE_W];
-  wire head_half = queue_head[2];
+  wire [`PLS_TAG_W-1:0] head_tag = queue_head[`PLS_SLOT_W+DECODER_W+2+:`PLS_TAG_W];
+  wire [`PLS_SLOT_W-1:0] head_slot = queue_head[DECODER_W+2+:`PLS_SLOT_W];
+  wire [DECODER_W-1:0] head_decoder = queue_head[2+:DECODER_W];
   wire head_member = queue_head[1];
   wire head_final = queue_head[0];
-  wire [REQ_W-1:0] req_entry = {req_tag, req_slot, req_core, req_half, req_member, req_final};
+  wire [REQ_W-1:0] req_entry = {req_tag, req_slot, req_decoder, req_member, req_final};
 
   assign req_can_take = rst_n && queue_count_reg != QUEUE_DEPTH[1:0];
 
@@ -100,8 +106,7 @@ module pls_release_check #(
   reg  [ `PLS_COL_W-1:0] col_reg;
   reg  [ `PLS_TAG_W-1:0] tag_reg;
   reg  [`PLS_SLOT_W-1:0] slot_reg;
-  reg  [`PLS_CORE_W-1:0] core_reg;
-  reg                    half_reg;
+  reg  [  DECODER_W-1:0] decoder_reg;
   reg                    member_reg;
   reg                    final_reg;
   reg                    held_reg;  // verdict context occupied
@@ -140,18 +145,20 @@ module pls_release_check #(
     if (queue_pop) begin
       tag_reg <= head_tag;
       slot_reg <= head_slot;
-      core_reg <= head_core;
-      half_reg <= head_half;
+      decoder_reg <= head_decoder;
       member_reg <= head_member;
       final_reg <= head_final;
     end
     if (issue_last) begin
-      held_ctx_reg <= {tag_reg, core_reg, half_reg, member_reg, final_reg};
+      held_ctx_reg <= {tag_reg, decoder_reg, member_reg, final_reg};
     end
   end
 
   // A rebuilt codeword is read from the accumulator. No slot is read for it, and its flip count
   // is discarded.
+  wire                   from_bf = decoder_reg[DECODER_W-1];
+  wire [`PLS_CORE_W-1:0] unit = decoder_reg[STORE_W+:`PLS_CORE_W];
+
   assign raw_rd_en   = issue && !final_reg;
   assign raw_rd_slot = slot_reg;
   assign raw_rd_col  = col_reg;
@@ -159,18 +166,28 @@ module pls_release_check #(
   genvar core;
   generate
     for (core = 0; core < NUM_CORES; core = core + 1) begin : g_core_en
-      assign hd_rd_en[core] = issue && !final_reg && core_reg == core;
+      assign hd_rd_en[core] = issue && !final_reg && !from_bf && unit == core;
     end
   endgenerate
-  assign hd_rd_half = half_reg;
+  assign hd_rd_half = decoder_reg[0];
   assign hd_rd_col  = col_reg;
-  assign acc_rd_en  = issue && final_reg;
-  assign acc_rd_col = col_reg;
+
+  genvar engine;
+  generate
+    for (engine = 0; engine < BF_ENGINES; engine = engine + 1) begin : g_engine_en
+      assign bf_rd_en[engine] = issue && !final_reg && from_bf && unit == engine;
+    end
+  endgenerate
+  assign bf_rd_buffer = decoder_reg[0+:STORE_W];
+  assign bf_rd_col    = col_reg;
+
+  assign acc_rd_en    = issue && final_reg;
+  assign acc_rd_col   = col_reg;
 
   // READ DATA ALIGNMENT
   reg [                  1:0] read_valid_reg;
   reg [     2*`PLS_COL_W-1:0] read_col_reg;
-  reg [    2*`PLS_CORE_W-1:0] read_core_reg;
+  reg [      2*DECODER_W-1:0] read_decoder_reg;
   reg [                  1:0] read_final_reg;
   reg                         data_valid_reg;
   reg [       `PLS_COL_W-1:0] data_col_reg;
@@ -193,7 +210,7 @@ module pls_release_check #(
 
   always @(posedge clk) begin
     read_col_reg <= {read_col_reg[0+:`PLS_COL_W], col_reg};
-    read_core_reg <= {read_core_reg[0+:`PLS_CORE_W], core_reg};
+    read_decoder_reg <= {read_decoder_reg[0+:DECODER_W], decoder_reg};
     read_final_reg <= {read_final_reg[0], final_reg};
     data_col_reg <= read_col_reg[`PLS_COL_W+:`PLS_COL_W];
     data_col_low_reg <= NIBBLE_ONE << read_col_reg[`PLS_COL_W+:4];
@@ -312,24 +329,29 @@ module pls_release_check #(
 
   assign verdict_valid = verdict_valid_reg && rst_n;
   assign verdict_pass = verdict_pass_reg;
-  assign verdict_tag = held_ctx_reg[`PLS_CORE_W+3+:`PLS_TAG_W];
-  assign verdict_core = held_ctx_reg[3+:`PLS_CORE_W];
-  assign verdict_half = held_ctx_reg[2];
+  assign verdict_tag = held_ctx_reg[DECODER_W+2+:`PLS_TAG_W];
+  assign verdict_decoder = held_ctx_reg[2+:DECODER_W];
   assign verdict_member = held_ctx_reg[1];
   assign verdict_final = held_ctx_reg[0];
   assign verdict_flips = verdict_flips_reg;
 
   // HARD-DECISION SELECT
-  // An AND-OR select over the cores that exist, so that a core index past NUM_CORES reads zero
-  // instead of indexing past the end of the bus.
-  wire [`PLS_CORE_W-1:0] arrive_core = read_core_reg[`PLS_CORE_W+:`PLS_CORE_W];
+  // An AND-OR select over the cores and engines that exist, so that an index past NUM_CORES or
+  // BF_ENGINES reads zero instead of indexing past the end of the bus.
+  wire [DECODER_W-1:0] arrive_decoder = read_decoder_reg[DECODER_W+:DECODER_W];
+  wire arrive_bf = arrive_decoder[DECODER_W-1];
+  wire [`PLS_CORE_W-1:0] arrive_unit = arrive_decoder[STORE_W+:`PLS_CORE_W];
   integer source;
 
   always @(*) begin
     arrive_hd_data = {Z{1'b0}};
     for (source = 0; source < NUM_CORES; source = source + 1) begin
       arrive_hd_data = arrive_hd_data |
-          ({Z{arrive_core == source[`PLS_CORE_W-1:0]}} & hd_rd_data[source*Z+:Z]);
+          ({Z{!arrive_bf && arrive_unit == source[`PLS_CORE_W-1:0]}} & hd_rd_data[source*Z+:Z]);
+    end
+    for (source = 0; source < BF_ENGINES; source = source + 1) begin
+      arrive_hd_data = arrive_hd_data |
+          ({Z{arrive_bf && arrive_unit == source[`PLS_CORE_W-1:0]}} & bf_rd_data[source*Z+:Z]);
     end
   end
 

@@ -4,7 +4,8 @@
 
 module pls_release_out #(
     parameter integer Z = 256,
-    parameter integer NUM_CORES = 4
+    parameter integer NUM_CORES = 4,
+    parameter integer BF_ENGINES = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -17,14 +18,13 @@ module pls_release_out #(
     input  wire                   bypass_member,
 
     // CHECKED CODEWORDS
-    input  wire                    decoded_push,
-    output wire                    decoded_can_take,
-    input  wire [  `PLS_TAG_W-1:0] decoded_tag,
-    input  wire [ `PLS_CORE_W-1:0] decoded_core,
-    input  wire                    decoded_half,
-    input  wire                    decoded_member,
-    input  wire                    decoded_final,
-    input  wire [`PLS_FLIPS_W-1:0] decoded_flips,
+    input wire decoded_push,
+    output wire decoded_can_take,
+    input wire [`PLS_TAG_W-1:0] decoded_tag,
+    input wire [`PLS_CORE_W+`PLS_BF_BUF_W:0] decoded_decoder,  // bf, core or engine, half or buffer
+    input wire decoded_member,
+    input wire decoded_final,
+    input wire [`PLS_FLIPS_W-1:0] decoded_flips,
 
     // RAW SLOT READ
     output wire                   raw_rd_en,
@@ -37,6 +37,12 @@ module pls_release_out #(
     output wire                   hd_rd_half,
     output wire [ `PLS_COL_W-1:0] hd_rd_col,
     input  wire [Z*NUM_CORES-1:0] hd_rd_data,
+
+    // BF RESULT READ
+    output wire [BF_ENGINES-1:0] bf_rd_en,
+    output wire [`PLS_BF_BUF_W-1:0] bf_rd_buffer,
+    output wire [`PLS_COL_W-1:0] bf_rd_col,
+    input wire [Z*BF_ENGINES-1:0] bf_rd_data,
 
     // ACCUMULATOR
     output wire                  acc_rd_en,
@@ -55,32 +61,47 @@ module pls_release_out #(
     output wire [`PLS_TAG_W-1:0] m_data_tuser,
 
     // PACKET RETIREMENT
-    input  wire                    allow_last,        // a last beat may be presented
-    input  wire                    allow_final_last,  // the same for a rebuilt codeword
-    output wire                    last_presented,
-    output wire                    retire_valid,
-    output wire                    retire_final,
-    output wire [  `PLS_TAG_W-1:0] retire_tag,
-    output wire                    retire_bypass,
-    output wire [ `PLS_CORE_W-1:0] retire_core,
-    output wire                    retire_half,
-    output wire [`PLS_FLIPS_W-1:0] retire_flips,
+    input  wire                               allow_last,        // a last beat may be presented
+    input  wire                               allow_final_last,  // the same for a rebuilt codeword
+    output wire                               last_presented,
+    output wire                               retire_valid,
+    output wire                               retire_final,
+    output wire [             `PLS_TAG_W-1:0] retire_tag,
+    output wire                               retire_bypass,
+    output wire [`PLS_CORE_W+`PLS_BF_BUF_W:0] retire_decoder,
+    output wire [           `PLS_FLIPS_W-1:0] retire_flips,
 
     // MEMBER RETIREMENT
     output wire                    member_done_valid,
     input  wire                    member_done_ready,
     output wire [  `PLS_TAG_W-1:0] member_done_tag,
     output wire                    member_done_bypass,
-    output wire [ `PLS_CORE_W-1:0] member_done_core,
+    output wire [ `PLS_CORE_W-1:0] member_done_core,    // members are decoded by cores only
     output wire                    member_done_half,
     output wire [`PLS_FLIPS_W-1:0] member_done_flips
 );
 
+  localparam integer STORE_W = `PLS_BF_BUF_W;  // core half or BF result buffer
+  localparam integer DECODER_W = 1 + `PLS_CORE_W + STORE_W;
   localparam integer BYPASS_W = `PLS_TAG_W + `PLS_SLOT_W + 1;
-  localparam integer DECODED_W = `PLS_TAG_W + `PLS_CORE_W + 3 + `PLS_FLIPS_W;
-  // tag, bypass, core, half, member, final, flips
-  localparam integer CTX_W = `PLS_TAG_W + 1 + `PLS_CORE_W + 3 + `PLS_FLIPS_W;
-  localparam integer BEAT_CTX_W = CTX_W - 1;  // without the member flag
+
+  // Decoded entry: tag, decoder, member, final, flips
+  localparam integer FINAL_BIT = `PLS_FLIPS_W;
+  localparam integer MEMBER_BIT = `PLS_FLIPS_W + 1;
+  localparam integer DECODER_LSB = `PLS_FLIPS_W + 2;
+  localparam integer DECODED_TAG_LSB = DECODER_LSB + DECODER_W;
+  localparam integer DECODED_W = DECODED_TAG_LSB + `PLS_TAG_W;
+
+  // Read context: tag, bypass, then the decoded entry's fields below the tag
+  localparam integer CTX_BYPASS_BIT = DECODER_LSB + DECODER_W;
+  localparam integer CTX_TAG_LSB = CTX_BYPASS_BIT + 1;
+  localparam integer CTX_W = CTX_TAG_LSB + `PLS_TAG_W;
+
+  // Beat context: the read context without the member flag
+  localparam integer BEAT_DECODER_LSB = `PLS_FLIPS_W + 1;
+  localparam integer BEAT_BYPASS_BIT = BEAT_DECODER_LSB + DECODER_W;
+  localparam integer BEAT_TAG_LSB = BEAT_BYPASS_BIT + 1;
+  localparam integer BEAT_CTX_W = CTX_W - 1;
   localparam integer BEAT_W = Z + 1 + BEAT_CTX_W;  // data, last, context
   localparam integer FIFO_DEPTH = 4;
   localparam integer PTR_W = 2;
@@ -124,15 +145,13 @@ module pls_release_out #(
   reg [1:0] decoded_count_reg;
   wire decoded_pop;
 
-  wire [  `PLS_TAG_W-1:0] decoded_head_tag =
-      decoded_queue_reg[`PLS_CORE_W+3+`PLS_FLIPS_W+:`PLS_TAG_W];
-  wire [`PLS_CORE_W-1:0] decoded_head_core = decoded_queue_reg[3+`PLS_FLIPS_W+:`PLS_CORE_W];
-  wire decoded_head_half = decoded_queue_reg[2+`PLS_FLIPS_W];
-  wire decoded_head_member = decoded_queue_reg[1+`PLS_FLIPS_W];
-  wire decoded_head_final = decoded_queue_reg[`PLS_FLIPS_W];
+  wire [`PLS_TAG_W-1:0] decoded_head_tag = decoded_queue_reg[DECODED_TAG_LSB+:`PLS_TAG_W];
+  wire [DECODER_W-1:0] decoded_head_decoder = decoded_queue_reg[DECODER_LSB+:DECODER_W];
+  wire decoded_head_member = decoded_queue_reg[MEMBER_BIT];
+  wire decoded_head_final = decoded_queue_reg[FINAL_BIT];
   wire [`PLS_FLIPS_W-1:0] decoded_head_flips = decoded_queue_reg[0+:`PLS_FLIPS_W];
   wire [DECODED_W-1:0] decoded_entry = {
-    decoded_tag, decoded_core, decoded_half, decoded_member, decoded_final, decoded_flips
+    decoded_tag, decoded_decoder, decoded_member, decoded_final, decoded_flips
   };
 
   assign decoded_can_take = rst_n && decoded_count_reg != 2'd2;
@@ -220,14 +239,27 @@ module pls_release_out #(
   assign raw_rd_slot = bypass_head_slot;
   assign raw_rd_col  = bypass_col_reg;
 
+  wire                   head_bf = decoded_head_decoder[DECODER_W-1];
+  wire [`PLS_CORE_W-1:0] head_unit = decoded_head_decoder[STORE_W+:`PLS_CORE_W];
+
   genvar core;
   generate
     for (core = 0; core < NUM_CORES; core = core + 1) begin : g_core_en
-      assign hd_rd_en[core] = issue_decoded && !decoded_head_final && decoded_head_core == core;
+      assign hd_rd_en[core] = issue_decoded && !decoded_head_final && !head_bf && head_unit == core;
     end
   endgenerate
-  assign hd_rd_half = decoded_head_half;
+  assign hd_rd_half = decoded_head_decoder[0];
   assign hd_rd_col  = decoded_col_reg;
+
+  genvar engine;
+  generate
+    for (engine = 0; engine < BF_ENGINES; engine = engine + 1) begin : g_engine_en
+      assign bf_rd_en[engine] = issue_decoded && !decoded_head_final && head_bf
+          && head_unit == engine;
+    end
+  endgenerate
+  assign bf_rd_buffer = decoded_head_decoder[0+:STORE_W];
+  assign bf_rd_col    = decoded_col_reg;
   assign acc_rd_en  = issue_decoded && decoded_head_final;
   assign acc_rd_col = decoded_col_reg;
 
@@ -238,15 +270,14 @@ module pls_release_out #(
   reg [2*`PLS_COL_W-1:0] read_col_reg;
 
   wire [CTX_W-1:0] issue_ctx = issue_bypass
-      ? {bypass_head_tag, 1'b1, {`PLS_CORE_W{1'b0}}, 1'b0, bypass_head_member, 1'b0,
-         {`PLS_FLIPS_W{1'b0}}}
-      : {decoded_head_tag, 1'b0, decoded_head_core, decoded_head_half, decoded_head_member,
-         decoded_head_final, decoded_head_flips};
+      ? {bypass_head_tag, 1'b1, {DECODER_W{1'b0}}, bypass_head_member, 1'b0, {`PLS_FLIPS_W{1'b0}}}
+      : {decoded_head_tag, 1'b0, decoded_head_decoder, decoded_head_member, decoded_head_final,
+         decoded_head_flips};
   wire [CTX_W-1:0] arrive_ctx = read_ctx_reg[CTX_W+:CTX_W];
-  wire arrive_bypass = arrive_ctx[`PLS_CORE_W+3+`PLS_FLIPS_W];
+  wire arrive_bypass = arrive_ctx[CTX_BYPASS_BIT];
   reg [Z-1:0] arrive_hd_data;
-  wire arrive_member = arrive_ctx[1+`PLS_FLIPS_W];
-  wire arrive_final = arrive_ctx[`PLS_FLIPS_W];
+  wire arrive_member = arrive_ctx[MEMBER_BIT];
+  wire arrive_final = arrive_ctx[FINAL_BIT];
   wire [Z-1:0] arrive_data = arrive_final ? acc_rd_data
       : arrive_bypass ? raw_rd_data : arrive_hd_data;
 
@@ -265,16 +296,22 @@ module pls_release_out #(
   end
 
   // HARD-DECISION SELECT
-  // An AND-OR select over the cores that exist, so that a core index past NUM_CORES reads zero
-  // instead of indexing past the end of the bus.
-  wire [`PLS_CORE_W-1:0] arrive_core = arrive_ctx[3+`PLS_FLIPS_W+:`PLS_CORE_W];
+  // An AND-OR select over the cores and engines that exist, so that an index past NUM_CORES or
+  // BF_ENGINES reads zero instead of indexing past the end of the bus.
+  wire [DECODER_W-1:0] arrive_decoder = arrive_ctx[DECODER_LSB+:DECODER_W];
+  wire arrive_bf = arrive_decoder[DECODER_W-1];
+  wire [`PLS_CORE_W-1:0] arrive_unit = arrive_decoder[STORE_W+:`PLS_CORE_W];
   integer source;
 
   always @(*) begin
     arrive_hd_data = {Z{1'b0}};
     for (source = 0; source < NUM_CORES; source = source + 1) begin
       arrive_hd_data = arrive_hd_data |
-          ({Z{arrive_core == source[`PLS_CORE_W-1:0]}} & hd_rd_data[source*Z+:Z]);
+          ({Z{!arrive_bf && arrive_unit == source[`PLS_CORE_W-1:0]}} & hd_rd_data[source*Z+:Z]);
+    end
+    for (source = 0; source < BF_ENGINES; source = source + 1) begin
+      arrive_hd_data = arrive_hd_data |
+          ({Z{arrive_bf && arrive_unit == source[`PLS_CORE_W-1:0]}} & bf_rd_data[source*Z+:Z]);
     end
   end
 
@@ -305,10 +342,10 @@ module pls_release_out #(
 
   always @(posedge clk) begin
     if (member_arrive && read_last_reg[1]) begin
-      member_done_tag_reg <= arrive_ctx[`PLS_CORE_W+4+`PLS_FLIPS_W+:`PLS_TAG_W];
+      member_done_tag_reg <= arrive_ctx[CTX_TAG_LSB+:`PLS_TAG_W];
       member_done_bypass_reg <= arrive_bypass;
-      member_done_core_reg <= arrive_core;
-      member_done_half_reg <= arrive_ctx[2+`PLS_FLIPS_W];
+      member_done_core_reg <= arrive_unit;
+      member_done_half_reg <= arrive_decoder[0];
       member_done_flips_reg <= arrive_ctx[0+:`PLS_FLIPS_W];
     end
   end
@@ -330,7 +367,7 @@ module pls_release_out #(
   wire head_valid = fifo_count_reg != {(PTR_W + 1) {1'b0}};
   wire head_last = head_beat[BEAT_CTX_W];
   wire [BEAT_CTX_W-1:0] head_ctx = head_beat[BEAT_CTX_W-1:0];
-  wire head_final = head_ctx[`PLS_FLIPS_W];
+  wire head_final = head_ctx[FINAL_BIT];
   wire out_valid = head_valid && (!head_last || (head_final ? allow_final_last : allow_last));
   wire fifo_pop = out_valid && m_data_tready;
 
@@ -353,10 +390,7 @@ module pls_release_out #(
   always @(posedge clk) begin
     if (fifo_push) begin
       fifo_reg[fifo_tail_reg*BEAT_W+:BEAT_W] <= {
-        arrive_data,
-        read_last_reg[1],
-        arrive_ctx[CTX_W-1:`PLS_FLIPS_W+2],
-        arrive_ctx[`PLS_FLIPS_W:0]
+        arrive_data, read_last_reg[1], arrive_ctx[CTX_W-1:MEMBER_BIT+1], arrive_ctx[FINAL_BIT:0]
       };
     end
   end
@@ -364,7 +398,7 @@ module pls_release_out #(
   assign m_data_tvalid = out_valid && rst_n;
   assign m_data_tdata = head_beat[BEAT_CTX_W+1+:Z];
   assign m_data_tlast = head_last;
-  assign m_data_tid = head_ctx[`PLS_CORE_W+3+`PLS_FLIPS_W+:`PLS_TAG_W];
+  assign m_data_tid = head_ctx[BEAT_TAG_LSB+:`PLS_TAG_W];
   assign m_data_tuser = m_data_tid;
 
   // RETIREMENT
@@ -372,9 +406,8 @@ module pls_release_out #(
   assign retire_valid = fifo_pop && head_last && rst_n;
   assign retire_final = head_final;
   assign retire_tag = m_data_tid;
-  assign retire_bypass = head_ctx[`PLS_CORE_W+2+`PLS_FLIPS_W];
-  assign retire_core = head_ctx[2+`PLS_FLIPS_W+:`PLS_CORE_W];
-  assign retire_half = head_ctx[1+`PLS_FLIPS_W];
+  assign retire_bypass = head_ctx[BEAT_BYPASS_BIT];
+  assign retire_decoder = head_ctx[BEAT_DECODER_LSB+:DECODER_W];
   assign retire_flips = head_ctx[0+:`PLS_FLIPS_W];
 
 endmodule

@@ -4,50 +4,67 @@
 
 module pls_release_checker #(
     parameter integer Z = 256,
-    parameter integer NUM_CORES = 4
+    parameter integer NUM_CORES = 4,
+    parameter integer BF_ENGINES = 2
 ) (
-    input wire                    clk,
-    input wire                    rst_n,
-    input wire                    s_rel_valid,
-    input wire                    s_rel_ready,
-    input wire [  `PLS_TAG_W-1:0] s_rel_tag,
-    input wire                    s_rel_bypass,
-    input wire [ `PLS_SLOT_W-1:0] s_rel_slot,
-    input wire [ `PLS_CORE_W-1:0] s_rel_core,
-    input wire                    s_rel_half,
-    input wire                    s_rel_member,
-    input wire                    s_frel_valid,
-    input wire                    s_frel_ready,
-    input wire [  `PLS_TAG_W-1:0] s_frel_tag,
-    input wire                    m_fdone_valid,
-    input wire                    m_fdone_ready,
-    input wire                    m_fdone_pass,
-    input wire                    acc_rd_en,
-    input wire                    acc_xor_en,
-    input wire                    m_rdone_valid,
-    input wire                    m_rdone_ready,
-    input wire [  `PLS_TAG_W-1:0] m_rdone_tag,
-    input wire                    m_rdone_pass,
-    input wire [`PLS_FLIPS_W-1:0] m_rdone_flips,
-    input wire                    hd_free_valid,
-    input wire [   NUM_CORES-1:0] chk_hd_rd_en,
-    input wire                    chk_hd_rd_half,
-    input wire [   NUM_CORES-1:0] out_hd_rd_en,
-    input wire                    out_hd_rd_half,
-    input wire                    m_data_tvalid,
-    input wire                    m_data_tready,
-    input wire [           Z-1:0] m_data_tdata,
-    input wire                    m_data_tlast,
-    input wire [  `PLS_TAG_W-1:0] m_data_tid,
-    input wire [  `PLS_TAG_W-1:0] m_data_tuser,
-    input wire                    pass_take,
-    input wire [  `PLS_TAG_W-1:0] verdict_tag,
-    input wire                    verdict_member,
-    input wire                    out_bypass_end,
-    input wire                    out_another_bypass,
-    input wire                    out_decoded_waiting,
-    input wire                    out_decoded_head_member,
-    input wire [  `PLS_TAG_W-1:0] out_decoded_head_tag
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire                        s_rel_valid,
+    input wire                        s_rel_ready,
+    input wire [      `PLS_TAG_W-1:0] s_rel_tag,
+    input wire                        s_rel_bypass,
+    input wire [     `PLS_SLOT_W-1:0] s_rel_slot,
+    input wire [     `PLS_CORE_W-1:0] s_rel_core,
+    input wire                        s_rel_half,
+    input wire                        s_rel_member,
+    input wire                        s_brel_valid,
+    input wire                        s_brel_ready,
+    input wire [      `PLS_TAG_W-1:0] s_brel_tag,
+    input wire [     `PLS_SLOT_W-1:0] s_brel_slot,
+    input wire [`PLS_BF_ENGINE_W-1:0] s_brel_engine,
+    input wire [   `PLS_BF_BUF_W-1:0] s_brel_buffer,
+    input wire                        m_bver_valid,
+    input wire [      `PLS_TAG_W-1:0] m_bver_tag,
+    input wire                        m_bver_pass,
+    input wire                        bf_free_valid,
+    input wire [`PLS_BF_ENGINE_W-1:0] bf_free_engine,
+    input wire [   `PLS_BF_BUF_W-1:0] bf_free_buffer,
+    input wire [      BF_ENGINES-1:0] chk_bf_rd_en,
+    input wire [   `PLS_BF_BUF_W-1:0] chk_bf_rd_buffer,
+    input wire [      BF_ENGINES-1:0] out_bf_rd_en,
+    input wire [   `PLS_BF_BUF_W-1:0] out_bf_rd_buffer,
+    input wire                        s_frel_valid,
+    input wire                        s_frel_ready,
+    input wire [      `PLS_TAG_W-1:0] s_frel_tag,
+    input wire                        m_fdone_valid,
+    input wire                        m_fdone_ready,
+    input wire                        m_fdone_pass,
+    input wire                        acc_rd_en,
+    input wire                        acc_xor_en,
+    input wire                        m_rdone_valid,
+    input wire                        m_rdone_ready,
+    input wire [      `PLS_TAG_W-1:0] m_rdone_tag,
+    input wire                        m_rdone_pass,
+    input wire [    `PLS_FLIPS_W-1:0] m_rdone_flips,
+    input wire                        hd_free_valid,
+    input wire [       NUM_CORES-1:0] chk_hd_rd_en,
+    input wire                        chk_hd_rd_half,
+    input wire [       NUM_CORES-1:0] out_hd_rd_en,
+    input wire                        out_hd_rd_half,
+    input wire                        m_data_tvalid,
+    input wire                        m_data_tready,
+    input wire [               Z-1:0] m_data_tdata,
+    input wire                        m_data_tlast,
+    input wire [      `PLS_TAG_W-1:0] m_data_tid,
+    input wire [      `PLS_TAG_W-1:0] m_data_tuser,
+    input wire                        pass_take,
+    input wire [      `PLS_TAG_W-1:0] verdict_tag,
+    input wire                        verdict_member,
+    input wire                        out_bypass_end,
+    input wire                        out_another_bypass,
+    input wire                        out_decoded_waiting,
+    input wire                        out_decoded_head_member,
+    input wire [      `PLS_TAG_W-1:0] out_decoded_head_tag
 );
 
   // The block's reset register holds no value before the first clock edge, so nothing is
@@ -120,7 +137,8 @@ module pls_release_checker #(
   // RESET
   a_quiet_in_reset :
   assert property (!rst_n |-> !s_rel_ready && !m_rdone_valid && !hd_free_valid && !m_data_tvalid
-                   && !s_frel_ready && !m_fdone_valid && !acc_rd_en && !acc_xor_en);
+                   && !s_frel_ready && !m_fdone_valid && !acc_rd_en && !acc_xor_en
+                   && !s_brel_ready && !m_bver_valid && !bf_free_valid);
 
   // DATA OUT
   a_data_valid_hold :
@@ -255,6 +273,128 @@ module pls_release_checker #(
   a_final_fail_silent :
   assert property (disable iff (!rst_n || !started) m_fdone_valid && !m_fdone_pass |-> !beat_seen[final_tag]);
 
+  // BF RESULTS
+  // A BF result leaves only after a passing check. A failed one gives a verdict and a buffer
+  // free, and neither data nor a release done, so the request can go on to a core.
+  localparam integer BF_BUFFERS = `PLS_MAX_BF_ENGINES * (1 << `PLS_BF_BUF_W);
+
+  wire brel_take = s_brel_valid && s_brel_ready;
+  wire [`PLS_BF_ENGINE_W+`PLS_BF_BUF_W-1:0] brel_index = {s_brel_engine, s_brel_buffer};
+  wire [`PLS_BF_ENGINE_W+`PLS_BF_BUF_W-1:0] free_index = {bf_free_engine, bf_free_buffer};
+  logic [`PLS_TAGS-1:0] bf_open;  // BF release taken, no verdict yet or passed and not done
+  logic [`PLS_TAGS-1:0] bf_passed;
+  logic [`PLS_TAGS-1:0] bf_failed;  // failed, no new request for the tag yet
+  logic [BF_BUFFERS-1:0] buffer_held;
+  logic [`PLS_TAG_W-1:0] buffer_tag[BF_BUFFERS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bf_open <= '0;
+      bf_passed <= '0;
+      bf_failed <= '0;
+      buffer_held <= '0;
+    end else begin
+      if (rdone_take && m_rdone_pass) begin
+        bf_open[m_rdone_tag]   <= 1'b0;
+        bf_passed[m_rdone_tag] <= 1'b0;
+      end
+      if (m_bver_valid) begin
+        if (m_bver_pass) begin
+          bf_passed[m_bver_tag] <= 1'b1;
+        end else begin
+          bf_open[m_bver_tag]   <= 1'b0;
+          bf_failed[m_bver_tag] <= 1'b1;
+        end
+      end
+      if (bf_free_valid) begin
+        buffer_held[free_index] <= 1'b0;
+      end
+      if (rel_take) begin
+        bf_failed[s_rel_tag] <= 1'b0;
+      end
+      if (brel_take) begin
+        bf_open[s_brel_tag] <= 1'b1;
+        bf_failed[s_brel_tag] <= 1'b0;
+        buffer_held[brel_index] <= 1'b1;
+        buffer_tag[brel_index] <= s_brel_tag;
+      end
+    end
+  end
+
+  a_brel_valid_hold :
+  assert property (disable iff (!rst_n || !started) s_brel_valid && !s_brel_ready |=> s_brel_valid
+                   && $stable(
+      s_brel_tag
+  ) && $stable(
+      s_brel_slot
+  ) && $stable(
+      s_brel_engine
+  ) && $stable(
+      s_brel_buffer
+  ));
+
+  a_brel_engine_built :
+  assert property (disable iff (!rst_n || !started) s_brel_valid |-> s_brel_engine < BF_ENGINES);
+
+  a_brel_buffer_free :
+  assert property (disable iff (!rst_n || !started) brel_take |-> !buffer_held[brel_index]);
+
+  a_bver_for_open :
+  assert property (disable iff (!rst_n || !started)
+                   m_bver_valid |-> bf_open[m_bver_tag] && !bf_passed[m_bver_tag]);
+
+  a_bf_fail_silent :
+  assert property (disable iff (!rst_n || !started)
+                   m_bver_valid && !m_bver_pass |-> !beat_seen[m_bver_tag]);
+
+  a_bf_fail_no_rdone :
+  assert property (disable iff (!rst_n || !started) m_rdone_valid |-> !bf_failed[m_rdone_tag]);
+
+  a_bf_pass_done_after_verdict :
+  assert property (disable iff (!rst_n || !started)
+                   m_rdone_valid && bf_open[m_rdone_tag] |-> m_rdone_pass && bf_passed[m_rdone_tag]);
+
+  a_bf_free_held :
+  assert property (disable iff (!rst_n || !started) bf_free_valid |-> buffer_held[free_index]);
+
+  // A passed result's buffer is freed only after its last beat has left.
+  a_bf_free_after_last_beat :
+  assert property (disable iff (!rst_n || !started)
+                   bf_free_valid && bf_passed[buffer_tag[free_index]]
+                   |-> sent[buffer_tag[free_index]]);
+
+  a_bf_engines_on_different_buffers :
+  assert property (disable iff (!rst_n || !started)
+                   (chk_bf_rd_en & out_bf_rd_en) != '0 |-> chk_bf_rd_buffer != out_bf_rd_buffer);
+
+  // Request priority: a final release, then a BF result, then the sequencer's decoded codeword
+  a_final_before_bf :
+  assert property (disable iff (!rst_n || !started) s_frel_valid |-> !s_brel_ready);
+
+  a_bf_before_decoded :
+  assert property (disable iff (!rst_n || !started)
+                   (s_frel_valid || s_brel_valid) && !s_rel_bypass |-> !s_rel_ready);
+
+  c_bf_pass_done :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      rdone_take && bf_open[m_rdone_tag]);
+
+  c_bf_fail :
+  cover property (@(posedge clk) disable iff (!rst_n || !started) m_bver_valid && !m_bver_pass);
+
+  c_bf_fail_waits_for_bf_last_beat :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      pls_release.verdict_valid && pls_release.verdict_bf && !pls_release.verdict_pass
+      && !pls_release.bf_fail_take);
+
+  c_decoded_waits_for_bf :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      s_rel_valid && !s_rel_bypass && s_brel_valid && !s_frel_valid && s_brel_ready);
+
+  c_bf_waits_for_final :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      s_brel_valid && s_frel_valid && s_frel_ready);
+
   // FAIRNESS
   // From a bypass TLAST issued while another bypass waits and a decoded packet is open or
   // queued to start, the decoded TLAST leaves within FAIR_BOUND cycles in which data out and
@@ -357,7 +497,8 @@ endmodule
 
 bind pls_release pls_release_checker #(
     .Z(Z),
-    .NUM_CORES(NUM_CORES)
+    .NUM_CORES(NUM_CORES),
+    .BF_ENGINES(BF_ENGINES)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -369,6 +510,22 @@ bind pls_release pls_release_checker #(
     .s_rel_core(s_rel_core),
     .s_rel_half(s_rel_half),
     .s_rel_member(s_rel_member),
+    .s_brel_valid(s_brel_valid),
+    .s_brel_ready(s_brel_ready),
+    .s_brel_tag(s_brel_tag),
+    .s_brel_slot(s_brel_slot),
+    .s_brel_engine(s_brel_engine),
+    .s_brel_buffer(s_brel_buffer),
+    .m_bver_valid(m_bver_valid),
+    .m_bver_tag(m_bver_tag),
+    .m_bver_pass(m_bver_pass),
+    .bf_free_valid(bf_free_valid),
+    .bf_free_engine(bf_free_engine),
+    .bf_free_buffer(bf_free_buffer),
+    .chk_bf_rd_en(chk_bf_rd_en),
+    .chk_bf_rd_buffer(chk_bf_rd_buffer),
+    .out_bf_rd_en(out_bf_rd_en),
+    .out_bf_rd_buffer(out_bf_rd_buffer),
     .s_frel_valid(s_frel_valid),
     .s_frel_ready(s_frel_ready),
     .s_frel_tag(s_frel_tag),

@@ -2,7 +2,8 @@
 
 module tb_release #(
     parameter int Z = 256,
-    parameter int NUM_CORES = 4
+    parameter int NUM_CORES = 4,
+    parameter int BF_ENGINES = 2
 );
 
   `include "pls_model_dpi.svh"
@@ -12,6 +13,8 @@ module tb_release #(
   localparam int Tags = `PLS_TAGS;
   localparam int Slots = `PLS_SLOTS;
   localparam int Halves = 2 * NUM_CORES;
+  localparam int BfBuffers = `PLS_BF_BUFFERS;
+  localparam int Buffers = BF_ENGINES * BfBuffers;  // index engine * BfBuffers + buffer
   localparam int BypassLatency = 6;  // release request to first beat, the architecture's Budgets
   localparam int ReadLatency = 2;
   localparam int OutputAhead = 4;  // issued beats not yet out, the architecture's Release checker
@@ -23,6 +26,7 @@ module tb_release #(
   localparam int KindMemberBypass = 2;  // stripe member released as read
   localparam int KindMemberDecoded = 3;
   localparam int KindFinal = 4;  // rebuilt codeword from the accumulator
+  localparam int KindBf = 5;  // converged result in a BF engine's buffer
 
   // CLOCK AND RESET
   logic   clk = 1'b0;
@@ -41,6 +45,26 @@ module tb_release #(
   logic [ `PLS_CORE_W-1:0] s_rel_core;
   logic                    s_rel_half;
   logic                    s_rel_member;
+  logic                          s_brel_valid;
+  logic                          s_brel_ready;
+  logic [        `PLS_TAG_W-1:0] s_brel_tag;
+  logic [       `PLS_SLOT_W-1:0] s_brel_slot;
+  logic [  `PLS_BF_ENGINE_W-1:0] s_brel_engine;
+  logic [     `PLS_BF_BUF_W-1:0] s_brel_buffer;
+  logic                          m_bver_valid;
+  logic [        `PLS_TAG_W-1:0] m_bver_tag;
+  logic                          m_bver_pass;
+  logic                          bf_free_valid;
+  logic [  `PLS_BF_ENGINE_W-1:0] bf_free_engine;
+  logic [     `PLS_BF_BUF_W-1:0] bf_free_buffer;
+  logic [        BF_ENGINES-1:0] chk_bf_rd_en;
+  logic [     `PLS_BF_BUF_W-1:0] chk_bf_rd_buffer;
+  logic [        `PLS_COL_W-1:0] chk_bf_rd_col;
+  logic [      Z*BF_ENGINES-1:0] chk_bf_rd_data;
+  logic [        BF_ENGINES-1:0] out_bf_rd_en;
+  logic [     `PLS_BF_BUF_W-1:0] out_bf_rd_buffer;
+  logic [        `PLS_COL_W-1:0] out_bf_rd_col;
+  logic [      Z*BF_ENGINES-1:0] out_bf_rd_data;
   logic                    s_frel_valid;
   logic                    s_frel_ready;
   logic [  `PLS_TAG_W-1:0] s_frel_tag;
@@ -88,7 +112,8 @@ module tb_release #(
 
   pls_release #(
       .Z(Z),
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES(NUM_CORES),
+      .BF_ENGINES(BF_ENGINES)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -100,6 +125,15 @@ module tb_release #(
       .s_rel_core(s_rel_core),
       .s_rel_half(s_rel_half),
       .s_rel_member(s_rel_member),
+      .s_brel_valid(s_brel_valid),
+      .s_brel_ready(s_brel_ready),
+      .s_brel_tag(s_brel_tag),
+      .s_brel_slot(s_brel_slot),
+      .s_brel_engine(s_brel_engine),
+      .s_brel_buffer(s_brel_buffer),
+      .m_bver_valid(m_bver_valid),
+      .m_bver_tag(m_bver_tag),
+      .m_bver_pass(m_bver_pass),
       .s_frel_valid(s_frel_valid),
       .s_frel_ready(s_frel_ready),
       .s_frel_tag(s_frel_tag),
@@ -114,6 +148,9 @@ module tb_release #(
       .hd_free_valid(hd_free_valid),
       .hd_free_core(hd_free_core),
       .hd_free_half(hd_free_half),
+      .bf_free_valid(bf_free_valid),
+      .bf_free_engine(bf_free_engine),
+      .bf_free_buffer(bf_free_buffer),
       .chk_raw_rd_en(chk_raw_rd_en),
       .chk_raw_rd_slot(chk_raw_rd_slot),
       .chk_raw_rd_col(chk_raw_rd_col),
@@ -130,6 +167,14 @@ module tb_release #(
       .out_hd_rd_half(out_hd_rd_half),
       .out_hd_rd_col(out_hd_rd_col),
       .out_hd_rd_data(out_hd_rd_data),
+      .chk_bf_rd_en(chk_bf_rd_en),
+      .chk_bf_rd_buffer(chk_bf_rd_buffer),
+      .chk_bf_rd_col(chk_bf_rd_col),
+      .chk_bf_rd_data(chk_bf_rd_data),
+      .out_bf_rd_en(out_bf_rd_en),
+      .out_bf_rd_buffer(out_bf_rd_buffer),
+      .out_bf_rd_col(out_bf_rd_col),
+      .out_bf_rd_data(out_bf_rd_data),
       .acc_rd_en(acc_rd_en),
       .acc_rd_col(acc_rd_col),
       .acc_rd_data(acc_rd_data),
@@ -169,7 +214,10 @@ module tb_release #(
     bit pass;  // from the model
     int flips;  // from the model
     int beats;  // data beats seen
-    bit freed;  // hard-decision half released
+    bit freed;  // hard-decision half or BF buffer released
+    bit verdict;  // BF verdict seen
+    bit fallback;  // failed BF result waiting to go to a core, slot still held
+    bit was_bf;  // a core decode after a failed BF check
     longint requested;  // cycle of the request handshake
     bit timed;  // first-beat latency is checked
     int word;  // model handle of a member's codeword as it is added
@@ -180,6 +228,8 @@ module tb_release #(
   bit [Z-1:0] hd_mem[Halves][Cols];  // index 2 * core + half
   int slot_owner[Slots];  // tag, or -1
   int half_owner[Halves];  // tag, or -1
+  bit [Z-1:0] bf_mem[Buffers][Cols];
+  int bf_owner[Buffers];  // tag, or -1
 
   string test_name;
   int requests;
@@ -216,6 +266,21 @@ module tb_release #(
   int final_count = 0;
   int final_pass_count = 0;
   int resets_in_rebuild = 0;  // resets with a member or final release open
+  int bf_percent;  // BF requests per sequencer request, in percent
+  int fallback_percent;  // failed BF results that go on to a core
+  bit bf_port_busy = 1'b0;
+  int bf_requests = 0;
+  int bf_pass_count = 0;  // BF verdicts
+  int bf_fail_count = 0;
+  int bf_done_count = 0;  // release done of a BF result
+  int fallback_count = 0;  // core releases of a tag whose BF result failed
+  int fallback_pass_count = 0;
+  int bf_reads_shared = 0;  // cycles in which both engines read one BF engine
+  int final_over_bf = 0;  // final release taken while a BF request waits
+  int bf_over_decoded = 0;  // BF request taken while a decoded request waits
+  int final_over_decoded = 0;
+  int resets_in_bf = 0;  // resets with a BF result held
+  bit crowd_final = 1'b0;  // BF and decoded releases arrive with each final release
 
   function automatic bit is_member(input int kind);
     return kind == KindMemberBypass || kind == KindMemberDecoded;
@@ -227,7 +292,8 @@ module tb_release #(
 
   function automatic int open_decoded();
     for (int tag = 0; tag < Tags; tag++) begin
-      if (jobs[tag].active && jobs[tag].kind == KindDecoded && jobs[tag].beats > 0
+      if (jobs[tag].active && (jobs[tag].kind == KindDecoded || jobs[tag].kind == KindBf)
+          && jobs[tag].beats > 0
           && jobs[tag].beats < InfoCols)
         return tag;
     end
@@ -288,6 +354,52 @@ module tb_release #(
   assign chk_hd_rd_data  = chk_hd_out;
   assign out_hd_rd_data  = out_hd_out;
 
+  // BF engine result buffers, read with the cores' latency
+  logic [Z*BF_ENGINES-1:0] chk_bf_stage;
+  logic [Z*BF_ENGINES-1:0] out_bf_stage;
+  logic [Z*BF_ENGINES-1:0] chk_bf_out;
+  logic [Z*BF_ENGINES-1:0] out_bf_out;
+
+  assign chk_bf_rd_data = chk_bf_out;
+  assign out_bf_rd_data = out_bf_out;
+
+  always @(posedge clk) begin
+    int index;
+    chk_bf_out <= chk_bf_stage;
+    out_bf_out <= out_bf_stage;
+    for (int engine = 0; engine < BF_ENGINES; engine++) begin
+      if (rst_n && chk_bf_rd_en[engine]) begin
+        index = engine * BfBuffers + chk_bf_rd_buffer;
+        if (chk_bf_rd_buffer >= BfBuffers || chk_bf_rd_col >= Cols || bf_owner[index] < 0
+            || jobs[bf_owner[index]].verdict) begin
+          fail($sformatf("check read of BF buffer %0d/%0d not held for a check", engine,
+                         chk_bf_rd_buffer));
+        end else begin
+          chk_bf_stage[engine*Z+:Z] <= bf_mem[index][chk_bf_rd_col];
+        end
+      end
+      if (rst_n && out_bf_rd_en[engine]) begin
+        index = engine * BfBuffers + out_bf_rd_buffer;
+        if (out_bf_rd_buffer >= BfBuffers || out_bf_rd_col >= InfoCols || bf_owner[index] < 0
+            || !jobs[bf_owner[index]].pass) begin
+          fail($sformatf("output read of BF buffer %0d/%0d not passed", engine,
+                         out_bf_rd_buffer));
+        end else begin
+          out_bf_stage[engine*Z+:Z] <= bf_mem[index][out_bf_rd_col];
+        end
+      end
+      if (rst_n && chk_bf_rd_en[engine] && out_bf_rd_en[engine]) begin
+        bf_reads_shared++;
+        if (chk_bf_rd_buffer == out_bf_rd_buffer)
+          fail($sformatf("both engines read BF buffer %0d/%0d", engine, chk_bf_rd_buffer));
+      end
+    end
+    if (rst_n && (chk_bf_rd_en & (chk_bf_rd_en - 1'b1)) != 0) fail("check reads two BF engines");
+    if (rst_n && (out_bf_rd_en & (out_bf_rd_en - 1'b1)) != 0) fail("output reads two BF engines");
+    if (rst_n && chk_bf_rd_en != 0 && chk_hd_rd_en != 0) fail("check reads a core and an engine");
+    if (rst_n && out_bf_rd_en != 0 && out_hd_rd_en != 0) fail("output reads a core and an engine");
+  end
+
   function automatic bit owns_slot(input int slot, input int kind);
     int tag = slot_owner[slot];
     return tag >= 0 && jobs[tag].active && jobs[tag].kind == kind;
@@ -300,7 +412,8 @@ module tb_release #(
     out_hd_out  <= out_hd_stage;
     if (rst_n && chk_raw_rd_en) begin
       if (chk_raw_rd_col >= Cols || !(owns_slot(chk_raw_rd_slot, KindDecoded)
-          || owns_slot(chk_raw_rd_slot, KindMemberDecoded))) begin
+          || owns_slot(chk_raw_rd_slot, KindMemberDecoded) || owns_slot(chk_raw_rd_slot, KindBf)))
+      begin
         fail($sformatf(
              "check read of slot %0d column %0d not held for a check",
              chk_raw_rd_slot,
@@ -341,16 +454,53 @@ module tb_release #(
     end
   end
 
+  // A failed BF result either goes on to a core with its slot, or its job ends here.
+  function automatic void end_failed_bf(input int tag);
+    if ($urandom_range(99) < fallback_percent) begin
+      jobs[tag].fallback = 1;
+    end else begin
+      jobs[tag].active = 0;
+      slot_owner[jobs[tag].slot] = -1;
+    end
+  endfunction
+
   // SCOREBOARD
   always @(posedge clk) begin
     int tag;
     int half;
+    int index;
     int latency;
+
+    // Request priority, seen at the ports: a final release, then a BF result, then a decoded
+    // codeword of the sequencer
+    if (rst_n && s_frel_valid && s_brel_valid && s_brel_ready)
+      fail("BF release taken while a final release waits");
+    if (rst_n && (s_frel_valid || s_brel_valid) && s_rel_valid && !s_rel_bypass && s_rel_ready)
+      fail("decoded release taken while a final or BF release waits");
+    if (rst_n && s_frel_valid && s_frel_ready && s_brel_valid) final_over_bf++;
+    if (rst_n && s_frel_valid && s_frel_ready && s_rel_valid && !s_rel_bypass) final_over_decoded++;
+    if (rst_n && s_brel_valid && s_brel_ready && s_rel_valid && !s_rel_bypass) bf_over_decoded++;
+
+    if (rst_n && m_bver_valid) begin
+      tag = m_bver_tag;
+      if (!jobs[tag].active || jobs[tag].kind != KindBf || jobs[tag].verdict) begin
+        fail($sformatf("BF verdict for tag %0d, which has no BF check open", tag));
+      end else begin
+        jobs[tag].verdict = 1;
+        if (m_bver_pass != jobs[tag].pass)
+          fail($sformatf("tag %0d BF verdict %0d, model %0d", tag, m_bver_pass, jobs[tag].pass));
+        if (jobs[tag].beats != 0) fail($sformatf("tag %0d BF verdict after its data", tag));
+        if (m_bver_pass) bf_pass_count++;
+        else bf_fail_count++;
+      end
+    end
+
     if (rst_n && m_data_tvalid && m_data_tready) begin
       tag = m_data_tid;
       beat_count++;
       if (!jobs[tag].active || jobs[tag].beats >= InfoCols || is_member(jobs[tag].kind)
-          || (jobs[tag].kind != KindBypass && !jobs[tag].pass)) begin
+          || (jobs[tag].kind != KindBypass && !jobs[tag].pass) || jobs[tag].fallback
+          || (jobs[tag].kind == KindBf && !jobs[tag].verdict)) begin
         fail($sformatf("data beat for tag %0d not due", tag));
       end else begin
         if (finish_tag >= 0 && tag != finish_tag) begin
@@ -395,6 +545,8 @@ module tb_release #(
         end
         if (m_data_tdata != (jobs[tag].kind == KindBypass ? slot_mem[jobs[tag].slot][jobs[tag].beats]
                              : jobs[tag].kind == KindFinal ? final_mem[jobs[tag].beats]
+                             : jobs[tag].kind == KindBf
+                             ? bf_mem[jobs[tag].core*BfBuffers+jobs[tag].half][jobs[tag].beats]
                              : hd_mem[2*jobs[tag].core+jobs[tag].half][jobs[tag].beats])) begin
           fail($sformatf("tag %0d beat %0d data differs", tag, jobs[tag].beats));
         end
@@ -419,11 +571,32 @@ module tb_release #(
       end
     end
 
+    if (rst_n && bf_free_valid) begin
+      index = bf_free_engine * BfBuffers + bf_free_buffer;
+      if (bf_free_engine >= BF_ENGINES || bf_free_buffer >= BfBuffers || bf_owner[index] < 0) begin
+        fail($sformatf("free of BF buffer %0d/%0d not held", bf_free_engine, bf_free_buffer));
+      end else begin
+        tag = bf_owner[index];
+        if (!jobs[tag].verdict) begin
+          fail($sformatf("BF buffer of tag %0d freed before its verdict", tag));
+        end else if (jobs[tag].pass && jobs[tag].beats != InfoCols) begin
+          fail($sformatf("BF buffer of tag %0d freed before its last beat", tag));
+        end
+        jobs[tag].freed = 1;
+        bf_owner[index] = -1;
+        if (!jobs[tag].pass) end_failed_bf(tag);
+      end
+    end
+
     if (rst_n && m_rdone_valid && m_rdone_ready) begin
       tag = m_rdone_tag;
       done_count++;
-      if (!jobs[tag].active || jobs[tag].kind == KindFinal) begin
+      if (!jobs[tag].active || jobs[tag].kind == KindFinal || jobs[tag].fallback
+          || (jobs[tag].kind == KindBf && !jobs[tag].pass)) begin
         fail($sformatf("release done for tag %0d, which has no release open", tag));
+      end else if (jobs[tag].kind == KindBf && !(jobs[tag].verdict && jobs[tag].freed)) begin
+        fail($sformatf("BF release done for tag %0d before its verdict and buffer free", tag));
+        jobs[tag].active = 0;
       end else begin
         if (m_rdone_pass != jobs[tag].pass)
           fail($sformatf("tag %0d pass %0d, model %0d", tag, m_rdone_pass, jobs[tag].pass));
@@ -440,6 +613,8 @@ module tb_release #(
           parity_only_passes++;
         if (m_rdone_pass) pass_count++;
         else fail_count++;
+        if (jobs[tag].kind == KindBf) bf_done_count++;
+        if (jobs[tag].was_bf && m_rdone_pass) fallback_pass_count++;
         jobs[tag].active = 0;
         slot_owner[jobs[tag].slot] = -1;
       end
@@ -468,12 +643,29 @@ module tb_release #(
   end
 
   // REQUEST BUILDING
-  function automatic void load_word(input int handle, input bit to_slot, input int index);
+  localparam int ToHalf = 0;
+  localparam int ToSlot = 1;
+  localparam int ToBuffer = 2;
+
+  function automatic void load_word(input int handle, input int target, input int index);
     bit [255:0] column;
     for (int col = 0; col < Cols; col++) begin
       void'(pls_cw_get_col(handle, col, column));
-      if (to_slot) slot_mem[index][col] = column[Z-1:0];
-      else hd_mem[index][col] = column[Z-1:0];
+      case (target)
+        ToSlot: slot_mem[index][col] = column[Z-1:0];
+        ToBuffer: bf_mem[index][col] = column[Z-1:0];
+        default: hd_mem[index][col] = column[Z-1:0];
+      endcase
+    end
+  endfunction
+
+  // The raw read as it stands in a slot, for a core decode after a failed BF check
+  function automatic void read_slot(input int handle, input int slot);
+    bit [255:0] column;
+    for (int col = 0; col < Cols; col++) begin
+      column = '0;
+      column[Z-1:0] = slot_mem[slot][col];
+      void'(pls_cw_set_col(handle, col, column));
     end
   endfunction
 
@@ -484,6 +676,19 @@ module tb_release #(
       if (!jobs[tag].active && tag != stripe_tag && (from_slot(jobs[tag].kind) || jobs[tag].freed))
         return tag;
     end
+    return -1;
+  endfunction
+
+  function automatic int free_buffer();
+    int start = $urandom_range(Buffers - 1);
+    for (int step = 0; step < Buffers; step++) begin
+      if (bf_owner[(start+step)%Buffers] < 0) return (start + step) % Buffers;
+    end
+    return -1;
+  endfunction
+
+  function automatic int fallback_tag();
+    for (int tag = 0; tag < Tags; tag++) if (jobs[tag].active && jobs[tag].fallback) return tag;
     return -1;
   endfunction
 
@@ -505,21 +710,27 @@ module tb_release #(
 
   // A decoded codeword is the raw read with errors removed (passes), one with residual
   // errors, or a wrong codeword whose CRC fails. Pass and flips come from the model.
-  task automatic build_request(input int kind, input int tag, input int slot, input int half);
+  // A BF result takes the place of the half, with its buffer index. A fallback keeps the raw
+  // read in its slot and gets a new decoded codeword from the core.
+  task automatic build_request(input int kind, input int tag, input int slot, input int half,
+                               input bit fallback = 1'b0);
     int decoded = pls_cw_alloc();
     int raw = pls_cw_alloc();
     void'(pls_cw_random(decoded, 1));
+    jobs[tag].was_bf = fallback;
     jobs[tag].active = 1;
-    jobs[tag].kind   = kind;
-    jobs[tag].slot   = slot;
-    jobs[tag].beats  = 0;
-    jobs[tag].timed  = 0;
+    jobs[tag].kind = kind;
+    jobs[tag].slot = slot;
+    jobs[tag].beats = 0;
+    jobs[tag].timed = 0;
+    jobs[tag].verdict = 0;
+    jobs[tag].fallback = 0;
     slot_owner[slot] = tag;
     if (from_slot(kind)) begin
       // A member read as read can still be wrong, because nothing checks it on the way in.
       if (kind == KindMemberBypass && $urandom_range(99) < fail_percent / 3)
         void'(pls_cw_flip_n(decoded, 1, 0, Cols - 1));
-      load_word(decoded, 1, slot);
+      load_word(decoded, ToSlot, slot);
       jobs[tag].pass  = 1;
       jobs[tag].flips = 0;
       jobs[tag].freed = 0;
@@ -529,17 +740,28 @@ module tb_release #(
           void'(pls_cw_flip_n(decoded, $urandom_range(8, 1), 0, Cols - 1));
         else void'(pls_cw_random(decoded, 0));
       end
-      void'(pls_cw_copy(raw, decoded));
-      if (parity_only) void'(pls_cw_flip_n(raw, $urandom_range(1, 40), InfoCols, Cols - 1));
-      else void'(pls_cw_flip_n(raw, $urandom_range(400), 0, Cols - 1));
-      load_word(decoded, 0, half);
-      load_word(raw, 1, slot);
-      jobs[tag].pass   = pls_cw_syndrome_weight(decoded) == 0 && pls_cw_crc_pass(decoded) == 1;
-      jobs[tag].flips  = pls_cw_diff(decoded, raw);
-      jobs[tag].core   = half / 2;
-      jobs[tag].half   = half % 2;
-      jobs[tag].freed  = 0;
-      half_owner[half] = tag;
+      if (fallback) begin
+        read_slot(raw, slot);
+      end else begin
+        void'(pls_cw_copy(raw, decoded));
+        if (parity_only) void'(pls_cw_flip_n(raw, $urandom_range(1, 40), InfoCols, Cols - 1));
+        else void'(pls_cw_flip_n(raw, $urandom_range(400), 0, Cols - 1));
+        load_word(raw, ToSlot, slot);
+      end
+      jobs[tag].pass  = pls_cw_syndrome_weight(decoded) == 0 && pls_cw_crc_pass(decoded) == 1;
+      jobs[tag].flips = pls_cw_diff(decoded, raw);
+      jobs[tag].freed = 0;
+      if (kind == KindBf) begin
+        load_word(decoded, ToBuffer, half);
+        jobs[tag].core = half / BfBuffers;
+        jobs[tag].half = half % BfBuffers;
+        bf_owner[half] = tag;
+      end else begin
+        load_word(decoded, ToHalf, half);
+        jobs[tag].core   = half / 2;
+        jobs[tag].half   = half % 2;
+        half_owner[half] = tag;
+      end
     end
     if (is_member(kind)) begin
       jobs[tag].word = pls_cw_alloc();
@@ -550,8 +772,10 @@ module tb_release #(
   endtask
 
   // REQUEST DRIVER
-  // With now set, the caller is at a falling edge and the request goes out at once.
-  task automatic send_request(input int kind, input bit timed, input bit now = 1'b0);
+  // With now set, the caller is at a falling edge and the request goes out at once. A fallback
+  // names the tag whose BF result failed, and keeps its slot.
+  task automatic send_request(input int kind, input bit timed, input bit now = 1'b0,
+                              input int fallback = -1);
     int tag;
     int slot;
     int half;
@@ -561,10 +785,15 @@ module tb_release #(
       first = 1'b0;
       tag   = is_member(kind) ? (jobs[stripe_tag].active ? -1 : stripe_tag) : free_tag();
       slot  = free_slot();
-      half  = from_slot(kind) ? 0 : free_half();
+      if (fallback >= 0) begin
+        tag  = fallback;
+        slot = jobs[fallback].slot;
+      end
+      half = from_slot(kind) ? 0 : free_half();
     end while (tag < 0 || slot < 0 || half < 0 || port_busy);
     port_busy = 1'b1;
-    build_request(kind, tag, slot, half);
+    build_request(kind, tag, slot, half, fallback >= 0);
+    if (fallback >= 0) fallback_count++;
     s_rel_valid <= 1'b1;
     s_rel_tag <= tag[`PLS_TAG_W-1:0];
     s_rel_bypass <= from_slot(kind);
@@ -582,6 +811,51 @@ module tb_release #(
     jobs[tag].timed = timed && kind == KindBypass && bypass_open == 0 && data_ready_percent == 100;
     if (kind == KindBypass) bypass_open++;
     @(negedge clk);
+  endtask
+
+  // BF REQUEST DRIVER
+  task automatic send_bf_request(input bit now = 1'b0);
+    int tag;
+    int slot;
+    int index;
+    bit first = 1'b1;
+    do begin
+      if (!(now && first)) @(negedge clk);
+      first = 1'b0;
+      tag   = free_tag();
+      slot  = free_slot();
+      index = free_buffer();
+    end while (tag < 0 || slot < 0 || index < 0 || bf_port_busy);
+    bf_port_busy = 1'b1;
+    build_request(KindBf, tag, slot, index);
+    bf_requests++;
+    s_brel_valid <= 1'b1;
+    s_brel_tag <= tag[`PLS_TAG_W-1:0];
+    s_brel_slot <= slot[`PLS_SLOT_W-1:0];
+    s_brel_engine <= jobs[tag].core[`PLS_BF_ENGINE_W-1:0];
+    s_brel_buffer <= jobs[tag].half[`PLS_BF_BUF_W-1:0];
+    do @(posedge clk); while (!(s_brel_valid && s_brel_ready));
+    s_brel_valid <= 1'b0;
+    bf_port_busy = 1'b0;
+    jobs[tag].requested = cycle;
+    @(negedge clk);
+  endtask
+
+  task automatic run_bf_requests(input int count);
+    for (int index = 0; index < count; index++) begin
+      send_bf_request();
+      repeat ($urandom_range(40)) @(negedge clk);
+    end
+  endtask
+
+  // Failed BF results go on to a core under their own tag and slot.
+  task automatic run_fallbacks();
+    forever begin
+      int tag;
+      @(negedge clk);
+      tag = fallback_tag();
+      if (tag >= 0) send_request(KindDecoded, 1'b0, 1'b1, tag);
+    end
   endtask
 
   // REBUILD ROUNDS
@@ -620,6 +894,15 @@ module tb_release #(
     jobs[tag].pass = pls_cw_syndrome_weight(acc_expect) == 0 && pls_cw_crc_pass(acc_expect) == 1;
     jobs[tag].flips = 0;
     jobs[tag].freed = 1;
+    jobs[tag].verdict = 0;
+    jobs[tag].fallback = 0;
+    // A BF and a decoded release arrive in the cycle of the final release.
+    if (crowd_final) begin
+      fork
+        send_bf_request(1'b1);
+        send_request(KindDecoded, 1'b0, 1'b1);
+      join_none
+    end
     s_frel_valid <= 1'b1;
     s_frel_tag <= tag[`PLS_TAG_W-1:0];
     do @(posedge clk); while (!(s_frel_valid && s_frel_ready));
@@ -641,6 +924,7 @@ module tb_release #(
           repeat ($urandom_range(60)) @(negedge clk);
         end
       end
+      run_bf_requests(requests * bf_percent / 100);
     join
     if (final_pass_count == 0 || final_pass_count == final_count)
       fail("the final checks did not both pass and fail");
@@ -649,6 +933,7 @@ module tb_release #(
   function automatic bit all_done();
     for (int tag = 0; tag < Tags; tag++) if (jobs[tag].active) return 0;
     for (int half = 0; half < Halves; half++) if (half_owner[half] >= 0) return 0;
+    for (int index = 0; index < Buffers; index++) if (bf_owner[index] >= 0) return 0;
     return 1;
   endfunction
 
@@ -668,9 +953,14 @@ module tb_release #(
       jobs[tag].freed  = 1;
       jobs[tag].core   = 0;
       jobs[tag].half   = 0;
+      jobs[tag].verdict = 0;
+      jobs[tag].fallback = 0;
+      jobs[tag].was_bf = 0;
     end
     for (int slot = 0; slot < Slots; slot++) slot_owner[slot] = -1;
     for (int half = 0; half < Halves; half++) half_owner[half] = -1;
+    for (int index = 0; index < Buffers; index++) bf_owner[index] = -1;
+    bf_port_busy = 1'b0;
     bypass_open = 0;
     finish_tag  = -1;
     due_tag     = -1;
@@ -680,10 +970,38 @@ module tb_release #(
 
   // TEST SEQUENCES
   task automatic run_mixed();
-    for (int index = 0; index < requests; index++) begin
-      send_request($urandom_range(99) < bypass_percent ? KindBypass : KindDecoded, 1'b0);
-      repeat ($urandom_range(40)) @(negedge clk);
+    fork
+      begin
+        for (int index = 0; index < requests; index++) begin
+          send_request($urandom_range(99) < bypass_percent ? KindBypass : KindDecoded, 1'b0);
+          repeat ($urandom_range(40)) @(negedge clk);
+        end
+      end
+      run_bf_requests(requests * bf_percent / 100);
+    join
+  endtask
+
+  // Final, BF and decoded releases presented in one cycle, and BF beside decoded ones.
+  task automatic run_bf_priority();
+    stripe_tag  = Tags - 1;
+    crowd_final = 1'b1;
+    for (int round = 0; round < requests; round++) begin
+      run_rebuild_round();
+      wait_drained();
+      @(negedge clk);
+      fork
+        send_bf_request(1'b1);
+        send_request(KindDecoded, 1'b0, 1'b1);
+      join
+      wait_drained();
     end
+    if (final_over_bf == 0 || final_over_decoded == 0 || bf_over_decoded == 0)
+      fail($sformatf(
+           "priority cases not reached: final over BF %0d, final over decoded %0d, BF over decoded %0d",
+           final_over_bf,
+           final_over_decoded,
+           bf_over_decoded
+           ));
   endtask
 
   // Bypass latency with the output idle, then with decoded packets streaming out.
@@ -753,6 +1071,7 @@ module tb_release #(
   // held, and a request waits at the port in the first cycle after reset.
   // With rebuild set, rebuild rounds run beside the requests, and a round follows each reset.
   task automatic run_reset(input bit rebuild);
+    bit bf_held = 1'b0;
     if (rebuild) stripe_tag = Tags - 1;
     for (int round = 0; round < 3; round++) begin
       fork
@@ -767,6 +1086,11 @@ module tb_release #(
           else wait (0);
         end
         begin
+          if (bf_percent > 0) run_bf_requests(requests);
+          wait (0);
+        end
+        run_fallbacks();
+        begin
           repeat (100 + $urandom_range(300)) @(negedge clk);
           // With rebuild rounds, reset waits for a member or final release to be open.
           while (rebuild && !jobs[stripe_tag].active) @(negedge clk);
@@ -776,23 +1100,34 @@ module tb_release #(
       if (!rebuild) @(negedge clk);
       if (rebuild && jobs[stripe_tag].active) resets_in_rebuild++;
       if (all_done()) fail("reset with no release in flight");
+      for (int index = 0; index < Buffers; index++) if (bf_owner[index] >= 0) bf_held = 1'b1;
+      if (bf_held) resets_in_bf++;
+      bf_held = 1'b0;
       rst_n <= 1'b0;
       s_rel_valid <= 1'b0;
+      s_brel_valid <= 1'b0;
       s_frel_valid <= 1'b0;
       acc_start <= 1'b0;
       for (int hold = 0; hold < 4; hold++) begin
         @(posedge clk);
         if (s_rel_ready || m_rdone_valid || hd_free_valid || m_data_tvalid || s_frel_ready
-            || m_fdone_valid || acc_rd_en || acc_xor_en)
+            || m_fdone_valid || acc_rd_en || acc_xor_en || s_brel_ready || m_bver_valid
+            || bf_free_valid)
           fail("an output is active in reset");
       end
       clear_state();
       @(negedge clk);
       rst_n <= 1'b1;
       send_request(KindBypass, 1'b0, 1'b1);
+      fork
+        run_fallbacks();
+      join_none
       if (rebuild) run_rebuild_round();
+      if (bf_percent > 0) send_bf_request();
       wait_drained();
+      disable fork;
     end
+    if (bf_percent > 0 && resets_in_bf == 0) fail("no reset hit a held BF result");
     if (rebuild && resets_in_rebuild != 3)
       fail($sformatf("%0d of 3 resets hit a rebuild round", resets_in_rebuild));
   endtask
@@ -806,6 +1141,8 @@ module tb_release #(
     if (!$value$plusargs("rdone_ready=%d", rdone_ready_percent)) rdone_ready_percent = 100;
     if (!$value$plusargs("bypass=%d", bypass_percent)) bypass_percent = 40;
     if (!$value$plusargs("fail=%d", fail_percent)) fail_percent = 30;
+    if (!$value$plusargs("bf=%d", bf_percent)) bf_percent = 0;
+    if (!$value$plusargs("fallback=%d", fallback_percent)) fallback_percent = 60;
     void'(pls_model_init(Z, seed));
     clear_state();
     s_rel_valid = 1'b0;
@@ -817,6 +1154,11 @@ module tb_release #(
     s_rel_member = 1'b0;
     s_frel_valid = 1'b0;
     s_frel_tag = '0;
+    s_brel_valid = 1'b0;
+    s_brel_tag = '0;
+    s_brel_slot = '0;
+    s_brel_engine = '0;
+    s_brel_buffer = '0;
     m_fdone_ready = 1'b1;
     acc_start = 1'b0;
     acc_start_even = 1'b0;
@@ -835,9 +1177,14 @@ module tb_release #(
           "fairness_start": run_fairness_start();
           "parity_only": run_parity_only();
           "rebuild": run_rebuild();
+          "bf_priority": run_bf_priority();
           default: run_mixed();
         endcase
         wait_drained();
+      end
+      begin
+        if (test_name != "reset" && test_name != "rebuild_reset") run_fallbacks();
+        else wait (0);
       end
       begin
         repeat (TimeoutCycles) @(posedge clk);
@@ -846,19 +1193,32 @@ module tb_release #(
     join_any
     disable fork;
 
+    // Every BF outcome must have been reached, except where reset cuts the traffic.
+    if (bf_requests > 0 && test_name != "reset" && test_name != "rebuild_reset") begin
+      if (bf_pass_count == 0 || bf_fail_count == 0 || bf_done_count != bf_pass_count)
+        fail($sformatf("BF verdicts %0d pass, %0d fail, %0d release done", bf_pass_count,
+                       bf_fail_count, bf_done_count));
+      if (fallback_percent > 0 && fallback_pass_count == 0)
+        fail("no core release passed after a failed BF check");
+    end
+
     if (latency_checked > 0) $display("METRIC release_bypass_latency_idle_max %0d", latency_max);
     if (preempt_checked > 0)
       $display("METRIC release_bypass_latency_streaming_max %0d", preempt_max);
     if (errors == 0) begin
       $display(
-          "PASS release %s Z %0d cores %0d: %0d done (%0d pass, %0d fail, %0d parity only), %0d beats, bypass first beat worst %0d cycles idle (%0d timed), %0d with decoded streaming (%0d timed), %0d preemptions, %0d decoded finished first, %0d decoded due (%0d not started), %0d members (%0d added), %0d final releases (%0d pass)",
-          test_name, Z, NUM_CORES, done_count, pass_count, fail_count, parity_only_passes,
+          "PASS release %s Z %0d cores %0d BF engines %0d: %0d done (%0d pass, %0d fail, %0d parity only), %0d beats, bypass first beat worst %0d cycles idle (%0d timed), %0d with decoded streaming (%0d timed), %0d preemptions, %0d decoded finished first, %0d decoded due (%0d not started), %0d members (%0d added), %0d final releases (%0d pass), %0d BF requests (%0d pass, %0d fail, %0d released, %0d both engines on one BF engine), %0d fallbacks (%0d pass), priority final over BF %0d, final over decoded %0d, BF over decoded %0d, %0d resets with a BF result held",
+          test_name, Z, NUM_CORES, BF_ENGINES, done_count, pass_count, fail_count,
+          parity_only_passes,
           beat_count, latency_max,
           latency_checked, preempt_max, preempt_checked, preemptions, fairness_events, due_events,
           due_started,
-          member_count, member_added, final_count, final_pass_count);
+          member_count, member_added, final_count, final_pass_count, bf_requests, bf_pass_count,
+          bf_fail_count, bf_done_count, bf_reads_shared, fallback_count, fallback_pass_count,
+          final_over_bf, final_over_decoded, bf_over_decoded, resets_in_bf);
     end else begin
-      $display("FAIL release %s Z %0d cores %0d: %0d errors", test_name, Z, NUM_CORES, errors);
+      $display("FAIL release %s Z %0d cores %0d BF engines %0d: %0d errors", test_name, Z,
+               NUM_CORES, BF_ENGINES, errors);
     end
     $finish;
   end
@@ -868,6 +1228,7 @@ endmodule
 module tb_release_small;
   tb_release #(
       .Z(64),
-      .NUM_CORES(1)
+      .NUM_CORES(1),
+      .BF_ENGINES(1)
   ) tb ();
 endmodule
