@@ -7,7 +7,8 @@
 // its ports is one of these, so a property proved with it holds for the real engine too.
 module pls_release_check #(
     parameter integer Z = 256,
-    parameter integer NUM_CORES = 4
+    parameter integer NUM_CORES = 4,
+    parameter integer BF_ENGINES = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -19,8 +20,7 @@ module pls_release_check #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`PLS_SLOT_W-1:0] req_slot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [`PLS_CORE_W-1:0] req_core,
-    input  wire                   req_half,
+    input  wire [`PLS_CORE_W+`PLS_BF_BUF_W:0] req_decoder,
     input  wire                   req_member,
     input  wire                   req_final,
 
@@ -40,6 +40,14 @@ module pls_release_check #(
     input  wire [Z*NUM_CORES-1:0] hd_rd_data,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // BF RESULT READ
+    output wire [ BF_ENGINES-1:0] bf_rd_en,
+    output wire [`PLS_BF_BUF_W-1:0] bf_rd_buffer,
+    output wire [ `PLS_COL_W-1:0] bf_rd_col,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [Z*BF_ENGINES-1:0] bf_rd_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // ACCUMULATOR READ
     output wire                  acc_rd_en,
     output wire [`PLS_COL_W-1:0] acc_rd_col,
@@ -52,14 +60,14 @@ module pls_release_check #(
     input  wire                    verdict_ready,
     output wire                    verdict_pass,
     output wire [  `PLS_TAG_W-1:0] verdict_tag,
-    output wire [ `PLS_CORE_W-1:0] verdict_core,
-    output wire                    verdict_half,
+    output wire [`PLS_CORE_W+`PLS_BF_BUF_W:0] verdict_decoder,
     output wire                    verdict_member,
     output wire                    verdict_final,
     output wire [`PLS_FLIPS_W-1:0] verdict_flips
 );
 
-  localparam integer CTX_W = `PLS_TAG_W + `PLS_CORE_W + 3;
+  localparam integer DECODER_W = 1 + `PLS_CORE_W + `PLS_BF_BUF_W;
+  localparam integer CTX_W = `PLS_TAG_W + DECODER_W + 2;
 
   // FREE CHOICES
   // Left undriven, so the proof takes them as free in every cycle.
@@ -76,7 +84,7 @@ module pls_release_check #(
   reg                     pass_reg;
   reg  [`PLS_FLIPS_W-1:0] flips_reg;
 
-  wire [       CTX_W-1:0] entry = {req_tag, req_core, req_half, req_member, req_final};
+  wire [       CTX_W-1:0] entry = {req_tag, req_decoder, req_member, req_final};
   wire                    verdict_take = held_reg && verdict_ready;
   wire                    load = count_reg != 2'd0 && (!held_reg || verdict_take) && verdict_now;
 
@@ -119,14 +127,16 @@ module pls_release_check #(
   assign hd_rd_en = {NUM_CORES{1'b0}};
   assign hd_rd_half = 1'b0;
   assign hd_rd_col = {`PLS_COL_W{1'b0}};
+  assign bf_rd_en = {BF_ENGINES{1'b0}};
+  assign bf_rd_buffer = {`PLS_BF_BUF_W{1'b0}};
+  assign bf_rd_col = {`PLS_COL_W{1'b0}};
   assign acc_rd_en = 1'b0;
   assign acc_rd_col = {`PLS_COL_W{1'b0}};
 
   assign verdict_valid = held_reg && rst_n;
   assign verdict_pass = pass_reg;
-  assign verdict_tag = held_ctx_reg[`PLS_CORE_W+3+:`PLS_TAG_W];
-  assign verdict_core = held_ctx_reg[3+:`PLS_CORE_W];
-  assign verdict_half = held_ctx_reg[2];
+  assign verdict_tag = held_ctx_reg[DECODER_W+2+:`PLS_TAG_W];
+  assign verdict_decoder = held_ctx_reg[2+:DECODER_W];
   assign verdict_member = held_ctx_reg[1];
   assign verdict_final = held_ctx_reg[0];
   assign verdict_flips = flips_reg;

@@ -17,7 +17,8 @@
 
 module pls_release_formal #(
     parameter integer Z = 1,
-    parameter integer NUM_CORES = 1
+    parameter integer NUM_CORES = 1,
+    parameter integer BF_ENGINES = 2
 ) (
     input wire                   clk,
     input wire                   rst_n,
@@ -28,6 +29,12 @@ module pls_release_formal #(
     input wire [`PLS_CORE_W-1:0] s_rel_core,
     input wire                   s_rel_half,
     input wire                   s_rel_member,
+    input wire                        s_brel_valid,
+    input wire [      `PLS_TAG_W-1:0] s_brel_tag,
+    input wire [     `PLS_SLOT_W-1:0] s_brel_slot,
+    input wire [`PLS_BF_ENGINE_W-1:0] s_brel_engine,
+    input wire [   `PLS_BF_BUF_W-1:0] s_brel_buffer,
+    input wire [    Z*BF_ENGINES-1:0] chk_bf_rd_data,
     input wire                   s_frel_valid,
     input wire [ `PLS_TAG_W-1:0] s_frel_tag,
     input wire                   m_fdone_ready,
@@ -46,6 +53,20 @@ module pls_release_formal #(
   localparam integer FAIR_BOUND = 4 * `PLS_FORMAL_INFO_COLS + FAIR_SLACK;
 
   wire                    s_rel_ready;
+  wire                        s_brel_ready;
+  wire                        m_bver_valid;
+  wire [      `PLS_TAG_W-1:0] m_bver_tag;
+  wire                        m_bver_pass;
+  wire                        bf_free_valid;
+  wire [`PLS_BF_ENGINE_W-1:0] bf_free_engine;
+  wire [   `PLS_BF_BUF_W-1:0] bf_free_buffer;
+  wire [      BF_ENGINES-1:0] chk_bf_rd_en;
+  wire [   `PLS_BF_BUF_W-1:0] chk_bf_rd_buffer;
+  wire [      `PLS_COL_W-1:0] chk_bf_rd_col;
+  wire [      BF_ENGINES-1:0] out_bf_rd_en;
+  wire [   `PLS_BF_BUF_W-1:0] out_bf_rd_buffer;
+  wire [      `PLS_COL_W-1:0] out_bf_rd_col;
+  wire [    Z*BF_ENGINES-1:0] out_bf_rd_data;
   wire                    s_frel_ready;
   wire                    m_fdone_valid;
   wire                    m_fdone_pass;
@@ -82,7 +103,8 @@ module pls_release_formal #(
 
   pls_release #(
       .Z(Z),
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES(NUM_CORES),
+      .BF_ENGINES(BF_ENGINES)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -94,6 +116,15 @@ module pls_release_formal #(
       .s_rel_core(s_rel_core),
       .s_rel_half(s_rel_half),
       .s_rel_member(s_rel_member),
+      .s_brel_valid(s_brel_valid),
+      .s_brel_ready(s_brel_ready),
+      .s_brel_tag(s_brel_tag),
+      .s_brel_slot(s_brel_slot),
+      .s_brel_engine(s_brel_engine),
+      .s_brel_buffer(s_brel_buffer),
+      .m_bver_valid(m_bver_valid),
+      .m_bver_tag(m_bver_tag),
+      .m_bver_pass(m_bver_pass),
       .s_frel_valid(s_frel_valid),
       .s_frel_ready(s_frel_ready),
       .s_frel_tag(s_frel_tag),
@@ -108,6 +139,9 @@ module pls_release_formal #(
       .hd_free_valid(hd_free_valid),
       .hd_free_core(hd_free_core),
       .hd_free_half(hd_free_half),
+      .bf_free_valid(bf_free_valid),
+      .bf_free_engine(bf_free_engine),
+      .bf_free_buffer(bf_free_buffer),
       .chk_raw_rd_en(chk_raw_rd_en),
       .chk_raw_rd_slot(chk_raw_rd_slot),
       .chk_raw_rd_col(chk_raw_rd_col),
@@ -124,6 +158,14 @@ module pls_release_formal #(
       .out_hd_rd_half(out_hd_rd_half),
       .out_hd_rd_col(out_hd_rd_col),
       .out_hd_rd_data(out_hd_rd_data),
+      .chk_bf_rd_en(chk_bf_rd_en),
+      .chk_bf_rd_buffer(chk_bf_rd_buffer),
+      .chk_bf_rd_col(chk_bf_rd_col),
+      .chk_bf_rd_data(chk_bf_rd_data),
+      .out_bf_rd_en(out_bf_rd_en),
+      .out_bf_rd_buffer(out_bf_rd_buffer),
+      .out_bf_rd_col(out_bf_rd_col),
+      .out_bf_rd_data(out_bf_rd_data),
       .acc_rd_en(acc_rd_en),
       .acc_rd_col(acc_rd_col),
       .acc_rd_data(acc_rd_data),
@@ -150,6 +192,8 @@ module pls_release_formal #(
 
   // SHADOW RELEASES
   wire                  rel_take = s_rel_valid && s_rel_ready;
+  wire                  brel_take = s_brel_valid && s_brel_ready;
+  wire                  bver_fail = m_bver_valid && !m_bver_pass;
   wire                  frel_take = s_frel_valid && s_frel_ready;
   wire                  rdone_take = m_rdone_valid && m_rdone_ready;
   wire                  fdone_take = m_fdone_valid && m_fdone_ready;
@@ -163,6 +207,8 @@ module pls_release_formal #(
   reg  [ `PLS_TAGS-1:0] last_sent_reg;
   reg                   final_open_reg;
   reg  [`PLS_TAG_W-1:0] final_tag_reg;
+  reg  [ `PLS_TAGS-1:0] bf_reg;  // the release is a BF result
+  reg  [ `PLS_TAGS-1:0] failed_reg;  // BF check failed, no new request for the tag yet
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -172,8 +218,16 @@ module pls_release_formal #(
       beat_sent_reg <= {`PLS_TAGS{1'b0}};
       last_sent_reg <= {`PLS_TAGS{1'b0}};
       final_open_reg <= 1'b0;
+      bf_reg <= {`PLS_TAGS{1'b0}};
+      failed_reg <= {`PLS_TAGS{1'b0}};
     end else begin
+      if (bver_fail) begin
+        busy_reg[m_bver_tag] <= 1'b0;
+        bf_reg[m_bver_tag] <= 1'b0;
+        failed_reg[m_bver_tag] <= 1'b1;
+      end
       if (rdone_take) begin
+        bf_reg[m_rdone_tag] <= 1'b0;
         busy_reg[m_rdone_tag] <= 1'b0;
         released_reg[m_rdone_tag] <= 1'b0;
         member_reg[m_rdone_tag] <= 1'b0;
@@ -195,9 +249,16 @@ module pls_release_formal #(
       if (rel_take) begin
         busy_reg[s_rel_tag]   <= 1'b1;
         member_reg[s_rel_tag] <= s_rel_member;
+        failed_reg[s_rel_tag] <= 1'b0;
         if (s_rel_bypass && !s_rel_member) released_reg[s_rel_tag] <= 1'b1;
       end
+      if (brel_take) begin
+        busy_reg[s_brel_tag] <= 1'b1;
+        bf_reg[s_brel_tag] <= 1'b1;
+        failed_reg[s_brel_tag] <= 1'b0;
+      end
       if (frel_take) begin
+        failed_reg[s_frel_tag] <= 1'b0;
         busy_reg[s_frel_tag] <= 1'b1;
         final_open_reg <= 1'b1;
         final_tag_reg <= s_frel_tag;
@@ -215,6 +276,12 @@ module pls_release_formal #(
     end
     if (rst_n && s_frel_valid) assume (!busy_reg[s_frel_tag] && !final_open_reg);
     if (rst_n && s_rel_valid && s_frel_valid) assume (s_rel_tag != s_frel_tag);
+    if (rst_n && s_brel_valid) begin
+      assume (!busy_reg[s_brel_tag] && s_brel_engine < BF_ENGINES
+              && s_brel_buffer < `PLS_BF_BUFFERS);
+      assume (!(s_rel_valid && s_rel_tag == s_brel_tag));
+      assume (!(s_frel_valid && s_frel_tag == s_brel_tag));
+    end
   end
 
   // FAIRNESS
@@ -276,6 +343,22 @@ module pls_release_formal #(
   assert property (@(posedge clk)
       !(rst_n && m_fdone_valid && m_fdone_pass) || last_sent_reg[final_tag_reg]);
 
+  // A BF result leaves only after a passing check. A failed one sends nothing and gives no
+  // release done, also after its verdict, until the tag is requested again.
+  a_bf_verdict_open :
+  assert property (@(posedge clk) !(rst_n && m_bver_valid) || (busy_reg[m_bver_tag]
+      && bf_reg[m_bver_tag] && !released_reg[m_bver_tag] == !m_bver_pass));
+
+  a_bf_fail_silent :
+  assert property (@(posedge clk) !(rst_n && bver_fail) || !beat_sent_reg[m_bver_tag]);
+
+  a_bf_fail_no_rdone :
+  assert property (@(posedge clk) !(rst_n && m_rdone_valid) || (!failed_reg[m_rdone_tag]
+      && !(bf_reg[m_rdone_tag] && !m_rdone_pass)));
+
+  a_bf_fail_no_beat :
+  assert property (@(posedge clk) !(rst_n && data_beat) || !failed_reg[m_data_tid]);
+
   // The decoded packet ends within the bound once the fairness rule applies.
   a_fair_bound :
   assert property (@(posedge clk) !(rst_n && fair_reg) || fair_wait_reg <= FAIR_BOUND);
@@ -284,13 +367,27 @@ module pls_release_formal #(
   // STRENGTHENING INVARIANTS
   // Every request, verdict, queue entry, read in flight and beat in the FIFO belongs to a busy
   // tag and agrees with the shadow. A tag has one holder outside the open packet's beats.
-  localparam integer CHECK_W = `PLS_TAG_W + `PLS_CORE_W + 3;
+  // Fields as the design packs them. The decoder is {bf, core or engine, half or buffer}.
+  localparam integer STORE_W = `PLS_BF_BUF_W;
+  localparam integer DECODER_W = 1 + `PLS_CORE_W + STORE_W;
+  localparam integer CHECK_W = `PLS_TAG_W + DECODER_W + 2;  // tag, decoder, member, final
+  localparam integer CHECK_TAG_LSB = DECODER_W + 2;
   localparam integer BYPASS_W = `PLS_TAG_W + `PLS_SLOT_W + 1;
-  localparam integer DECODED_W = `PLS_TAG_W + `PLS_CORE_W + 3 + `PLS_FLIPS_W;
-  localparam integer CTX_W = `PLS_TAG_W + 1 + `PLS_CORE_W + 3 + `PLS_FLIPS_W;
+  localparam integer FINAL_BIT = `PLS_FLIPS_W;
+  localparam integer MEMBER_BIT = `PLS_FLIPS_W + 1;
+  localparam integer DECODER_LSB = `PLS_FLIPS_W + 2;
+  localparam integer DECODED_TAG_LSB = DECODER_LSB + DECODER_W;
+  localparam integer DECODED_W = DECODED_TAG_LSB + `PLS_TAG_W;
+  localparam integer CTX_BYPASS_BIT = DECODER_LSB + DECODER_W;
+  localparam integer CTX_TAG_LSB = CTX_BYPASS_BIT + 1;
+  localparam integer CTX_W = CTX_TAG_LSB + `PLS_TAG_W;
+  localparam integer BEAT_DECODER_LSB = `PLS_FLIPS_W + 1;
+  localparam integer BEAT_BYPASS_BIT = BEAT_DECODER_LSB + DECODER_W;
+  localparam integer BEAT_TAG_LSB = BEAT_BYPASS_BIT + 1;
   localparam integer BEAT_CTX_W = CTX_W - 1;
   localparam integer BEAT_W = Z + 1 + BEAT_CTX_W;
-  localparam integer HOLDERS = 9;  // check queue 2, verdict, bypass 2, decoded 2, reports 2
+  // check queue 2, verdict, bypass 2, decoded 2, reports 2, failed BF verdict
+  localparam integer HOLDERS = 10;
 
   reg                      holder_live   [HOLDERS];
   reg     [`PLS_TAG_W-1:0] holder_tag    [HOLDERS];
@@ -326,6 +423,14 @@ module pls_release_formal #(
     final_of = final_open_reg && final_tag_reg == value;
   endfunction
 
+  // A decoder that is built: a core, or an engine and one of its result buffers
+  function automatic decoder_ok(input [DECODER_W-1:0] decoder, input final_entry);
+    if (final_entry) decoder_ok = 1'b1;
+    else if (decoder[DECODER_W-1])
+      decoder_ok = decoder[STORE_W+:`PLS_CORE_W] < BF_ENGINES && decoder[0+:STORE_W] < `PLS_BF_BUFFERS;
+    else decoder_ok = decoder[STORE_W+:`PLS_CORE_W] < NUM_CORES;
+  endfunction
+
   always @* begin
     ok_check = 1'b1;
     ok_bypass = 1'b1;
@@ -345,7 +450,9 @@ module pls_release_formal #(
         || (last_sent_reg & ~beat_sent_reg) != 0 || (member_reg & released_reg) != 0
         || (beat_sent_reg & ~released_reg) != 0
         || (member_reg & (member_reg - 1'b1)) != 0
-        || (final_open_reg && (!busy_reg[final_tag_reg] || member_reg[final_tag_reg]))) begin
+        || (final_open_reg && (!busy_reg[final_tag_reg] || member_reg[final_tag_reg]))
+        || (bf_reg & ~busy_reg) != 0 || (bf_reg & member_reg) != 0 || (failed_reg & busy_reg) != 0
+        || (final_open_reg && bf_reg[final_tag_reg])) begin
       release_ok = 1'b0;
     end
 
@@ -353,13 +460,14 @@ module pls_release_formal #(
     for (item = 0; item < 3; item = item + 1) begin
       check_entry = item == 2 ? dut.u_check.held_ctx_reg : dut.u_check.queue_reg[item*CHECK_W+:CHECK_W];
       holder_live[item] = item == 2 ? dut.u_check.held_reg : item < dut.u_check.count_reg;
-      holder_tag[item] = check_entry[`PLS_CORE_W+3+:`PLS_TAG_W];
+      holder_tag[item] = check_entry[CHECK_TAG_LSB+:`PLS_TAG_W];
       if (holder_live[item]) begin
         if (!busy_reg[holder_tag[item]] || released_reg[holder_tag[item]]
             || beat_sent_reg[holder_tag[item]] || member_reg[holder_tag[item]] != check_entry[1]
             || check_entry[0] != final_of(
                 holder_tag[item]
-            )) begin
+            ) || check_entry[2+DECODER_W-1] != bf_reg[holder_tag[item]]
+            || !decoder_ok(check_entry[2+:DECODER_W], check_entry[0])) begin
           ok_check = 1'b0;
         end
       end
@@ -389,15 +497,17 @@ module pls_release_formal #(
     for (item = 0; item < 2; item = item + 1) begin
       decoded_entry = dut.u_out.decoded_queue_reg[item*DECODED_W+:DECODED_W];
       holder_live[5+item] = item < dut.u_out.decoded_count_reg;
-      holder_tag[5+item] = decoded_entry[`PLS_CORE_W+3+`PLS_FLIPS_W+:`PLS_TAG_W];
+      holder_tag[5+item] = decoded_entry[DECODED_TAG_LSB+:`PLS_TAG_W];
       if (holder_live[5+item]) begin
         if (!busy_reg[holder_tag[5+item]]
-            || member_reg[holder_tag[5+item]] != decoded_entry[1+`PLS_FLIPS_W]
-            || (!decoded_entry[1+`PLS_FLIPS_W] && !released_reg[holder_tag[5+item]])
+            || member_reg[holder_tag[5+item]] != decoded_entry[MEMBER_BIT]
+            || (!decoded_entry[MEMBER_BIT] && !released_reg[holder_tag[5+item]])
             || last_sent_reg[holder_tag[5+item]]
-            || decoded_entry[`PLS_FLIPS_W] != final_of(
+            || decoded_entry[FINAL_BIT] != final_of(
                 holder_tag[5+item]
-            ) || (item == 1 && beat_sent_reg[holder_tag[5+item]])) begin
+            ) || (item == 1 && beat_sent_reg[holder_tag[5+item]])
+            || decoded_entry[DECODER_LSB+DECODER_W-1] != bf_reg[holder_tag[5+item]]
+            || !decoder_ok(decoded_entry[DECODER_LSB+:DECODER_W], decoded_entry[FINAL_BIT])) begin
           ok_decoded = 1'b0;
         end
       end
@@ -425,11 +535,20 @@ module pls_release_formal #(
         ok_reports = 1'b0;
       end
       if (!dut.rdone_pass_reg && beat_sent_reg[holder_tag[8]]) ok_reports = 1'b0;
+      if (!dut.rdone_pass_reg && bf_reg[holder_tag[8]]) ok_reports = 1'b0;
     end
     if (dut.fdone_valid_reg) begin
       if (!final_open_reg || !busy_reg[final_tag_reg]) ok_reports = 1'b0;
       if (dut.fdone_pass_reg && !last_sent_reg[final_tag_reg]) ok_reports = 1'b0;
       if (!dut.fdone_pass_reg && beat_sent_reg[final_tag_reg]) ok_reports = 1'b0;
+    end
+    // A failed BF verdict holds its tag until the pulse, a passed one rides beside its packet.
+    holder_live[9] = dut.bver_valid_reg && !dut.bver_pass_reg;
+    holder_tag[9]  = dut.bver_tag_reg;
+    if (dut.bver_valid_reg && (!busy_reg[dut.bver_tag_reg] || !bf_reg[dut.bver_tag_reg]
+        || released_reg[dut.bver_tag_reg] != dut.bver_pass_reg
+        || (!dut.bver_pass_reg && beat_sent_reg[dut.bver_tag_reg]))) begin
+      ok_reports = 1'b0;
     end
 
     // one holder per tag
@@ -448,9 +567,9 @@ module pls_release_formal #(
     for (item = 0; item < 2; item = item + 1) begin
       read_ctx = dut.u_out.read_ctx_reg[(1-item)*CTX_W+:CTX_W];
       read_live[item] = dut.u_out.read_valid_reg[1-item];
-      read_tag[item] = read_ctx[`PLS_CORE_W+4+`PLS_FLIPS_W+:`PLS_TAG_W];
-      read_member[item] = read_ctx[1+`PLS_FLIPS_W];
-      read_final[item] = read_ctx[`PLS_FLIPS_W];
+      read_tag[item] = read_ctx[CTX_TAG_LSB+:`PLS_TAG_W];
+      read_member[item] = read_ctx[MEMBER_BIT];
+      read_final[item] = read_ctx[FINAL_BIT];
       read_last[item] = dut.u_out.read_last_reg[1-item];
       if (read_live[item]) begin
         if (!busy_reg[read_tag[item]] || member_reg[read_tag[item]] != read_member[item]
@@ -467,8 +586,8 @@ module pls_release_formal #(
     for (item = 0; item < 4; item = item + 1) begin
       beat_entry = dut.u_out.fifo_reg[((dut.u_out.fifo_head_reg+item)%4)*BEAT_W+:BEAT_W];
       beat_live[item] = item < dut.u_out.fifo_count_reg;
-      beat_tag[item] = beat_entry[`PLS_CORE_W+3+`PLS_FLIPS_W+:`PLS_TAG_W];
-      beat_final[item] = beat_entry[`PLS_FLIPS_W];
+      beat_tag[item] = beat_entry[BEAT_TAG_LSB+:`PLS_TAG_W];
+      beat_final[item] = beat_entry[FINAL_BIT];
       beat_last[item] = beat_entry[BEAT_CTX_W];
       if (beat_live[item]) begin
         if (!busy_reg[beat_tag[item]] || !released_reg[beat_tag[item]]
@@ -515,26 +634,56 @@ module pls_release_formal #(
 
 
   // HARD DECISIONS
-  // The core's two halves hold constant hard decisions, read with the core's latency of two
-  // cycles. A decoded beat must carry the bit of its column from the half of its verdict.
+  // The core's two halves and the engines' result buffers hold constant hard decisions, read
+  // with the cores' latency of two cycles. A decoded beat must carry the bit of its column from
+  // the half or buffer of its verdict.
+  localparam integer BUFFER_SLOTS = 1 << STORE_W;  // buffers per engine, as the index can name
+
   reg [2*`PLS_COLS-1:0] hd_mem_reg;
+  reg [BF_ENGINES*BUFFER_SLOTS*`PLS_COLS-1:0] bf_mem_reg;
   reg                   hd_half_1_reg;
   reg                   hd_half_2_reg;
   reg [ `PLS_COL_W-1:0] hd_col_1_reg;
   reg [ `PLS_COL_W-1:0] hd_col_2_reg;
+  reg [    STORE_W-1:0] bf_buffer_1_reg;
+  reg [    STORE_W-1:0] bf_buffer_2_reg;
+  reg [ `PLS_COL_W-1:0] bf_col_1_reg;
+  reg [ `PLS_COL_W-1:0] bf_col_2_reg;
 
   always @(posedge clk) begin
     hd_mem_reg    <= hd_mem_reg;
+    bf_mem_reg    <= bf_mem_reg;
     hd_half_1_reg <= out_hd_rd_half;
     hd_col_1_reg  <= out_hd_rd_col;
     hd_half_2_reg <= hd_half_1_reg;
     hd_col_2_reg  <= hd_col_1_reg;
+    bf_buffer_1_reg <= out_bf_rd_buffer;
+    bf_col_1_reg  <= out_bf_rd_col;
+    bf_buffer_2_reg <= bf_buffer_1_reg;
+    bf_col_2_reg  <= bf_col_1_reg;
   end
 
   assign out_hd_rd_data = hd_mem_reg[hd_half_2_reg*`PLS_COLS+hd_col_2_reg];
 
+  genvar engine;
+  generate
+    for (engine = 0; engine < BF_ENGINES; engine = engine + 1) begin : g_engine
+      assign out_bf_rd_data[engine] =
+          bf_mem_reg[(engine*BUFFER_SLOTS+bf_buffer_2_reg)*`PLS_COLS+bf_col_2_reg];
+    end
+  endgenerate
+
+  function automatic expected_bit(input [DECODER_W-1:0] decoder, input [`PLS_COL_W-1:0] col);
+    if (decoder[DECODER_W-1]) begin
+      expected_bit = bf_mem_reg[(decoder[STORE_W+:`PLS_CORE_W]*BUFFER_SLOTS+decoder[0+:STORE_W])
+          *`PLS_COLS+col];
+    end else begin
+      expected_bit = hd_mem_reg[decoder[0]*`PLS_COLS+col];
+    end
+  endfunction
+
   reg [`PLS_TAGS-1:0]                 bypass_tag_reg;
-  reg [`PLS_TAGS-1:0]                 half_tag_reg;
+  reg [`PLS_TAGS-1:0][DECODER_W-1:0]  decoder_tag_reg;
   reg [`PLS_TAGS-1:0][`PLS_COL_W-1:0] beat_count_reg;
 
   always @(posedge clk) begin
@@ -550,7 +699,7 @@ module pls_release_formal #(
       end
       if (rel_take && s_rel_bypass) bypass_tag_reg[s_rel_tag] <= 1'b1;
     end
-    if (pass_take) half_tag_reg[dut.verdict_tag] <= dut.verdict_half;
+    if (pass_take) decoder_tag_reg[dut.verdict_tag] <= dut.verdict_decoder;
   end
 
   wire decoded_beat = data_beat && !bypass_tag_reg[m_data_tid] && !final_of(m_data_tid);
@@ -558,7 +707,7 @@ module pls_release_formal #(
   a_beat_data :
   assert property (@(posedge clk)
       !(rst_n && decoded_beat)
-      || m_data_tdata == hd_mem_reg[half_tag_reg[m_data_tid]*`PLS_COLS+beat_count_reg[m_data_tid]]);
+      || m_data_tdata == expected_bit(decoder_tag_reg[m_data_tid], beat_count_reg[m_data_tid]));
 
   // Each decoded beat in the FIFO or in flight, and the open packet's next column, sit at the
   // column that follows the beats of their tag already sent or ahead of them.
@@ -583,9 +732,9 @@ module pls_release_formal #(
         for (other = 0; other < item; other = other + 1) begin
           if (beat_live[other] && beat_tag[other] == beat_tag[item]) column = column + 1'b1;
         end
-        if (data_entry[1+`PLS_FLIPS_W] != half_tag_reg[beat_tag[item]]
+        if (data_entry[BEAT_DECODER_LSB+:DECODER_W] != decoder_tag_reg[beat_tag[item]]
             || beat_last[item] != (column == `PLS_INFO_COLS - 1)
-            || data_entry[BEAT_CTX_W+1+:Z] != hd_mem_reg[half_tag_reg[beat_tag[item]]*`PLS_COLS+column]) begin
+            || data_entry[BEAT_CTX_W+1+:Z] != expected_bit(decoder_tag_reg[beat_tag[item]], column)) begin
           ok_fifo_data = 1'b0;
         end
       end
@@ -599,18 +748,21 @@ module pls_release_formal #(
           if (beat_live[other] && beat_tag[other] == read_tag[item]) column = column + 1'b1;
         end
         if (item == 1 && read_live[0] && read_tag[0] == read_tag[item]) column = column + 1'b1;
-        if (data_ctx[2+`PLS_FLIPS_W] != half_tag_reg[read_tag[item]]
+        if (data_ctx[DECODER_LSB+:DECODER_W] != decoder_tag_reg[read_tag[item]]
             || read_last[item] != (column == `PLS_INFO_COLS - 1)
             || dut.u_out.read_col_reg[(1-item)*`PLS_COL_W+:`PLS_COL_W] != column
-            || (item == 0 ? hd_half_2_reg != data_ctx[2+`PLS_FLIPS_W] || hd_col_2_reg != column
-            : hd_half_1_reg != data_ctx[2+`PLS_FLIPS_W] || hd_col_1_reg != column)) begin
+            || (data_ctx[DECODER_LSB+DECODER_W-1]
+            ? (item == 0 ? bf_buffer_2_reg != data_ctx[DECODER_LSB+:STORE_W] || bf_col_2_reg != column
+            : bf_buffer_1_reg != data_ctx[DECODER_LSB+:STORE_W] || bf_col_1_reg != column)
+            : (item == 0 ? hd_half_2_reg != data_ctx[DECODER_LSB] || hd_col_2_reg != column
+            : hd_half_1_reg != data_ctx[DECODER_LSB] || hd_col_1_reg != column))) begin
           ok_read_data = 1'b0;
         end
       end
     end
     for (item = 0; item < 2; item = item + 1) begin
       head_entry = dut.u_out.decoded_queue_reg[item*DECODED_W+:DECODED_W];
-      if (holder_live[5+item] && !head_entry[1+`PLS_FLIPS_W] && !head_entry[`PLS_FLIPS_W]) begin
+      if (holder_live[5+item] && !head_entry[MEMBER_BIT] && !head_entry[FINAL_BIT]) begin
         column = beat_count_reg[holder_tag[5+item]];
         for (other = 0; other < 4; other = other + 1) begin
           if (beat_live[other] && beat_tag[other] == holder_tag[5+item]) column = column + 1'b1;
@@ -618,7 +770,7 @@ module pls_release_formal #(
         for (other = 0; other < 2; other = other + 1) begin
           if (read_live[other] && read_tag[other] == holder_tag[5+item]) column = column + 1'b1;
         end
-        if (head_entry[2+`PLS_FLIPS_W] != half_tag_reg[holder_tag[5+item]]
+        if (head_entry[DECODER_LSB+:DECODER_W] != decoder_tag_reg[holder_tag[5+item]]
             || bypass_tag_reg[holder_tag[5+item]]
             || (item == 0 ? dut.u_out.decoded_col_reg : {`PLS_COL_W{1'b0}}) != column) begin
           ok_queue_data = 1'b0;
@@ -643,32 +795,34 @@ module pls_release_formal #(
     end
     for (item = 0; item < 4; item = item + 1) begin
       data_entry = dut.u_out.fifo_reg[((dut.u_out.fifo_head_reg+item)%4)*BEAT_W+:BEAT_W];
-      if (beat_live[item] && data_entry[`PLS_CORE_W+2+`PLS_FLIPS_W] != bypass_tag_reg[beat_tag[item]]) begin
+      if (beat_live[item] && data_entry[BEAT_BYPASS_BIT] != bypass_tag_reg[beat_tag[item]]) begin
         ok_data = 1'b0;
       end
     end
     for (item = 0; item < 2; item = item + 1) begin
       data_ctx = dut.u_out.read_ctx_reg[(1-item)*CTX_W+:CTX_W];
-      if (read_live[item] && data_ctx[`PLS_CORE_W+3+`PLS_FLIPS_W] != bypass_tag_reg[read_tag[item]]) begin
+      if (read_live[item] && data_ctx[CTX_BYPASS_BIT] != bypass_tag_reg[read_tag[item]]) begin
         ok_data = 1'b0;
       end
     end
-    // one core
+    // built decoders only
+    for (item = 0; item < 4; item = item + 1) begin
+      data_entry = dut.u_out.fifo_reg[((dut.u_out.fifo_head_reg+item)%4)*BEAT_W+:BEAT_W];
+      if (beat_live[item] && !data_entry[BEAT_BYPASS_BIT]
+          && !decoder_ok(data_entry[BEAT_DECODER_LSB+:DECODER_W], beat_final[item])) begin
+        ok_data = 1'b0;
+      end
+    end
     for (item = 0; item < 2; item = item + 1) begin
-      data_ctx   = dut.u_out.read_ctx_reg[(1-item)*CTX_W+:CTX_W];
-      head_entry = dut.u_out.decoded_queue_reg[item*DECODED_W+:DECODED_W];
-      if ((read_live[item] && !read_final[item] && !data_ctx[`PLS_CORE_W+3+`PLS_FLIPS_W]
-          && data_ctx[3+`PLS_FLIPS_W+:`PLS_CORE_W] >= NUM_CORES)
-          || (holder_live[5+item] && !head_entry[`PLS_FLIPS_W]
-          && head_entry[3+`PLS_FLIPS_W+:`PLS_CORE_W] >= NUM_CORES)
-          || (holder_live[item] && !dut.u_check.queue_reg[item*CHECK_W]
-          && dut.u_check.queue_reg[item*CHECK_W+3+:`PLS_CORE_W] >= NUM_CORES)) begin
+      data_ctx = dut.u_out.read_ctx_reg[(1-item)*CTX_W+:CTX_W];
+      if (read_live[item] && !data_ctx[CTX_BYPASS_BIT]
+          && !decoder_ok(data_ctx[DECODER_LSB+:DECODER_W], read_final[item])) begin
         ok_data = 1'b0;
       end
-    end
-    if (dut.u_check.held_reg && !dut.u_check.held_ctx_reg[0]
-        && dut.u_check.held_ctx_reg[3+:`PLS_CORE_W] >= NUM_CORES) begin
-      ok_data = 1'b0;
+      if (read_live[item] && !data_ctx[CTX_BYPASS_BIT] && !read_final[item]
+          && data_ctx[DECODER_LSB+DECODER_W-1] != bf_reg[read_tag[item]]) begin
+        ok_data = 1'b0;
+      end
     end
     if (dut.u_check.held_reg && !bypass_tag_reg[holder_tag[2]]
         && beat_count_reg[holder_tag[2]] != 0) begin
