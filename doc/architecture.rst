@@ -317,7 +317,14 @@ soft-plane set when it is issued, because its later senses can queue behind othe
 A hard packet that waits at the ingest for a slot then waits only for decodes and releases,
 never for packets queued behind itself. The ladder model deadlocks when the sets are as many as
 the job slots. A slot belongs to one agent at a time: the ingest while loading, one core during its
-first iteration, then the release checker.
+first iteration or a BF engine during its load, then the release checker.
+
+Each BF engine has a read port of its own on the buffer. It names a slot and one bank address,
+and gets the hard bits of that address in bank A and in bank B two cycles later, as a core does
+for a hard read. The port takes no soft-plane path and exists in every build. Its bits are
+selected by a one-hot slot code registered per group of 32 lanes, as for the cores' bins. At
+most one agent uses a slot bank in a cycle, and the buffer's bound checker counts the engines
+with the other agents.
 
 Soft planes
 ^^^^^^^^^^^
@@ -627,9 +634,9 @@ TUSER. The two engines work on different codewords at once. A codeword released 
 the check engine, because the ingest checked those same bits, and may preempt a decoded packet
 between beats. Its first beat leaves 4 cycles after the release request. The release-done
 report to the sequencer and the free of the core's hard-decision half follow one cycle after the
-TLAST handshake. Both engines take the hard decisions of a core through an AND-OR select over
-the cores that are built, so a build with fewer cores than the core field can name never
-indexes past the end of the hard-decision bus.
+TLAST handshake. Both engines take the hard decisions of a core or a BF engine through an AND-OR
+select over the cores and engines that are built, so a build with fewer of them than the
+request's index can name never indexes past the end of a hard-decision bus.
 
 The output engine keeps two queues of two entries, one for bypass releases and one for passed
 decoded releases, and issues one column per cycle into a 4-entry beat FIFO. The two read cycles
@@ -658,6 +665,46 @@ from the accumulator and reads no slot, and its flip count is discarded. On a pa
 output engine sends columns 0 to 129 from the accumulator like a decoded packet, under the same
 preemption and fairness rules. Its done goes only to the rebuild unit, after the TLAST handshake
 or at a failed check, and it frees no core half.
+
+BF results
+^^^^^^^^^^
+
+A converged BF decode comes from the dispatcher as a BF release request with its tag, slot,
+engine and result buffer. The checker treats the engine as one more decoder. A request names
+its decoder as {bf, core or engine, half or buffer}, and the check and output engines read a BF
+result buffer on the engine's own read ports (``chk_bf``, ``out_bf``) with the same 2-cycle
+latency and column order as a core half. The check is the same as for a core result, so a BF
+result is still checked in 146 cycles and sent in 130, and its flip count is taken against the
+raw read in the slot.
+
+The check queue takes one request per cycle, in this order:
+
+1. the final release of a rebuilt codeword,
+2. a BF release request,
+3. a decoded release request of the sequencer.
+
+A release as read does not use the check queue and is never held by the other two. A steady
+stream of BF requests holds the sequencer's decoded releases back. Each BF request needs a hard
+read of its own, and the sense port takes at least 146 cycles per read, about as long as the
+check engine takes per codeword, so the stream cannot run ahead of the check engine for long.
+No test or proof bounds that wait.
+
+The outcome of a BF check is reported to the dispatcher as a verdict pulse (``bver``) one cycle
+after the verdict leaves the check engine:
+
+* A pass is reported when the output engine takes the verdict. The packet is then sent as a
+  decoded one, under the same preemption and fairness rules, and its release done (pass and
+  flips) goes to the sequencer after the TLAST handshake exactly as for a core result. The
+  engine's buffer is freed by ``bf_free`` in the cycle the release done is first offered, and
+  no core half is freed.
+* A failure sends no data and no release done, and does not use the report register of failed
+  core checks. The verdict pulse and ``bf_free`` come in the same cycle. The failure waits while
+  the last beat of a BF packet is at the head of the beat FIFO, so that the two frees of
+  ``bf_free`` never meet. The wait ends when data-out takes that beat, which needs only
+  data-out and the release done port to be ready.
+
+The check and output engines work on different codewords, so when both read the same engine
+they read different buffers, which the bound checker asserts.
 
 Reset
 ~~~~~
@@ -704,6 +751,12 @@ hd_free (pulse)  release, cores          core, half
 ch_rd            cores, buffer           slot, soft, set, bank A and B address, bins back after 2 cycles
 chk_raw, out_raw release, buffer         slot, column, data back after 2 cycles
 chk_hd, out_hd   release, cores          one-hot core, half, column, data back after 2 cycles
+brel             dispatch, release       tag, slot, engine, buffer of a converged BF decode
+bver (pulse)     release, dispatch       tag, pass, when a BF verdict is taken or dropped
+bf_free (pulse)  release, BF engines     engine, buffer, after a BF packet or a failed BF check
+chk_bf, out_bf   release, BF engines     one-hot engine, buffer, column, data back after 2 cycles
+bf_rd            BF engines, buffer      slot, bank address, hard bits of banks A and B back after
+                                         2 cycles
 rt_rd            sequencer, regs         class, entry in t, offsets and retry class in t+1
 sticky_wr        sequencer, regs         die, entry (pulse)
 retire (pulse)   regs, sequencer         tag written to ID_RETIRE

@@ -374,7 +374,9 @@ dispatch      dispatch_random, dispatch_members, dispatch_collect, dispatch_rese
               dispatch_random_1_core, dispatch_reset_1_core
 release       release_mixed, release_latency, release_fairness, release_reset, release_small,
               release_rebuild, release_rebuild_small, release_rebuild_reset,
-              release_fairness_start, release_parity_only, release_parity_only_small
+              release_fairness_start, release_parity_only, release_parity_only_small,
+              release_bf, release_bf_small, release_bf_rebuild, release_bf_reset,
+              release_bf_rebuild_reset, release_bf_priority
 rebuild       rebuild_directed, rebuild_directed_backpressure, rebuild_random,
               rebuild_random_small, rebuild_reset, rebuild_random_init, rebuild_unwritten,
               rebuild_unwritten_small
@@ -389,6 +391,22 @@ core_issue    core_issue_stall_long, core_issue_stall_short
 
 seq_timeout_zero reaches the READ_TIMEOUT = 0 bound by moving the timer's count forward in the
 design and in its reference, in place of 2^32 - 41 simulated cycles.
+
+The release tests whose names contain ``bf`` add BF release requests beside the sequencer's
+releases and the final releases. The testbench holds behavioral result buffers, three per
+engine, and fails a read of a buffer that is not held, an output read of a result that did not
+pass, and both engines reading one buffer. Pass and flips come from the C model. A pass must
+give its verdict before any beat, the model's data, the release done and one buffer free after
+the last beat. A failure must give its verdict and the buffer free, and no beat and no release
+done. Most failed results (60%) then go to a core under the same tag and slot, as a fallback
+does, and every BF test except the reset ones fails unless BF passes, BF failures and a passing
+fallback were all seen. Every release test checks at the ports that a BF release is never
+taken while a final one waits, and a decoded one never while either waits. release_bf_priority
+offers a final, a BF and a decoded release in the same cycle in each of 12 rounds, then a BF
+and a decoded one, and fails unless each of the three orders was reached. The BF reset tests
+fail unless a reset hit a held BF result. The cw_buffer tests read through two BF engine ports (one at
+Z = 64) beside the cores under the one-agent rule and fail with fewer than 1,000 BF reads
+checked or 100 beside a core read.
 
 Core and model
 ~~~~~~~~~~~~~~
@@ -717,6 +735,14 @@ c_fairness_starts_decoded                  release            the same rule star
                                                               packet
 c_two_packets_open                         release            a bypass and a decoded packet are
                                                               open at once
+c_bf_pass_done                             release            a BF result is released and done
+c_bf_fail                                  release            a BF check fails
+c_bf_fail_waits_for_bf_last_beat           release            a failed BF verdict waits for a
+                                                              BF last beat
+c_decoded_waits_for_bf                     release            a decoded release waits for a BF
+                                                              release
+c_bf_waits_for_final                       release            a BF release waits for a final
+                                                              release
 c_stop_converged                           core control       the monitor stops on a clean pass
 c_stop_max_iter                            core control       the monitor stops at MAX_ITER
 c_stop_stall                               core control       the monitor stops on a stalled
@@ -895,7 +921,8 @@ The harnesses redefine sizes from ``pls_defs.vh``:
   after a free delay with a free pass bit. The syndrome and CRC arithmetic is therefore not
   part of the proof, which proves the gating on the control: whatever the check decides, only
   a passed verdict or a bypass release lets a beat out. The harness gives the core's two
-  hard-decision halves constant contents, read with the core's latency of two cycles.
+  hard-decision halves and two BF engines of four buffer indices each constant contents, read
+  with the core's latency of two cycles.
 * The slot allocator is proved at its full size of eight slots and two soft-plane sets. The
   queues are proved with 2-bit data at the depths listed.
 
@@ -969,7 +996,10 @@ The properties in detail:
   a stripe member. A failed verdict, of a decoded codeword or of a rebuilt one, is reported with
   no beat of its tag sent. A passed report comes after the TLAST. A member report comes with no
   beat sent. Every beat of a decoded codeword carries, in column order, the hard decisions of
-  the core half named by its passed verdict. Fairness: from a bypass TLAST issued while
+  the core half or BF result buffer named by its passed verdict. A BF verdict comes only for
+  an open BF release. A failed BF verdict comes with no beat of its tag sent, and from then
+  until the tag is released again no beat and no release done carry the tag. A BF release is
+  never reported failed on the release done port. Fairness: from a bypass TLAST issued while
   another bypass packet waits and a decoded packet is open or at the head of the decoded queue
   (ready to start), that decoded packet's TLAST leaves data-out within
   4 x ``PLS_INFO_COLS`` + 12 cycles, counting only cycles in which ``m_data_tready``,
@@ -1016,7 +1046,9 @@ The input rules that the harnesses assume:
 * ``pls_release``. A tag is released only while it has no release or report outstanding, a
   member is released only while no other member is open, a final release only while none is
   open and never for the tag of a release offered in the same cycle, decodes name built cores
-  only, and the core's hard decisions do not change.
+  only, and the core's hard decisions do not change. A BF release names a tag with no release
+  outstanding and not offered on another port in the same cycle, a built engine and one of its
+  three buffers, and the buffers do not change.
 
 The run times below were measured by the ``make formal`` targets of each proof on this machine
 while other jobs shared it, so they vary with the load. k is the induction length.
@@ -1045,19 +1077,21 @@ pls_job_tracker       ``pls_job_tracker`` 4 tags             unbounded,   smtbmc
                                                              k = 6
 pls_rebuild           ``pls_rebuild``     4 tags, 4 dies     unbounded,   smtbmc    10 to 21 s
                                                              k = 14
-pls_release_cols2     ``pls_release``     4 tags, 2 beats    unbounded,   smtbmc    11 to 44 s
+pls_release_cols2     ``pls_release``     4 tags, 2 beats    unbounded,   smtbmc    13 to 69 s
                                                              k = 6
-pls_release_cols4     ``pls_release``     4 tags, 4 beats    unbounded,   smtbmc    13 to 17 s
+pls_release_cols4     ``pls_release``     4 tags, 4 beats    unbounded,   smtbmc    16 to 85 s
                                                              k = 6
 ===================== =================== ================== ============ ========= ===========
 
 The smtbmc proofs use Yices, except the release proofs, which use Bitwuzla. The dispatch and
 read-ID times are the range of seven runs each, three alone and four beside other proofs, and
 the ownership time the range of six runs. The job tracker's range covers eight runs and the
-rebuild's six. Each release proof's range covers three runs of the proof with the fairness rule
-for a decoded packet that is open or ready to start, one of them beside five top-level tests.
+rebuild's six. Each release proof's range covers three runs with the BF release requests:
+alone, beside the other release proof, and in the whole target.
 The other rows are from earlier runs of the whole target. The whole target, four proofs at a
-time, passed all seventeen proofs in 117 s on a machine shared with other jobs.
+time, passed all seventeen proofs in 117 s on a machine shared with other jobs. With the BF
+release requests in the release proof, the whole target at three proofs at a time passed all
+seventeen in 315 s on a more heavily loaded machine.
 
 abc pdr was tried first for these three. On the job tracker it found an invariant in 100 to
 368 s in three of four runs and gave no result within ten minutes in the fourth, and two more
@@ -1090,7 +1124,9 @@ shows which invariant no longer holds. The faults were:
   fails), with stripe members written into the beat FIFO, with the fairness rule removed, with
   the fairness rule applied only to an open decoded packet (the earlier rule), with the output
   engine reading the other core half, and with decoded beats taken from the slot read data
-  (induction fails for the last five).
+  (induction fails for the last five). Two more faults hit the BF path: a failed BF check
+  reported on the release done port like a failed core check, and a failed BF verdict pushed to
+  the output engine (base case fails for both, at 2-beat packets).
 * ``pls_dispatch`` with the core request's tag taken from the queue head for a member, the
   member's entry left in place at its issue, or the count not lowered at an issue (queue), the
   member search starting from the youngest entry, or the member choice tied to core 0 in
