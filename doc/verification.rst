@@ -999,7 +999,8 @@ The properties in detail:
   the core half or BF result buffer named by its passed verdict. A BF verdict comes only for
   an open BF release. A failed BF verdict comes with no beat of its tag sent, and from then
   until the tag is released again no beat and no release done carry the tag. A BF release is
-  never reported failed on the release done port. Fairness: from a bypass TLAST issued while
+  never reported failed on the release done port. A BF buffer free names the buffer of an open
+  BF release, and comes after the TLAST of a passed result or with the verdict of a failed one. Fairness: from a bypass TLAST issued while
   another bypass packet waits and a decoded packet is open or at the head of the decoded queue
   (ready to start), that decoded packet's TLAST leaves data-out within
   4 x ``PLS_INFO_COLS`` + 12 cycles, counting only cycles in which ``m_data_tready``,
@@ -1048,7 +1049,7 @@ The input rules that the harnesses assume:
   open and never for the tag of a release offered in the same cycle, decodes name built cores
   only, and the core's hard decisions do not change. A BF release names a tag with no release
   outstanding and not offered on another port in the same cycle, a built engine and one of its
-  three buffers, and the buffers do not change.
+  three buffers that no open BF release holds, and the buffers do not change.
 
 The run times below were measured by the ``make formal`` targets of each proof on this machine
 while other jobs shared it, so they vary with the load. k is the induction length.
@@ -1077,9 +1078,9 @@ pls_job_tracker       ``pls_job_tracker`` 4 tags             unbounded,   smtbmc
                                                              k = 6
 pls_rebuild           ``pls_rebuild``     4 tags, 4 dies     unbounded,   smtbmc    10 to 21 s
                                                              k = 14
-pls_release_cols2     ``pls_release``     4 tags, 2 beats    unbounded,   smtbmc    13 to 69 s
+pls_release_cols2     ``pls_release``     4 tags, 2 beats    unbounded,   smtbmc    22 to 62 s
                                                              k = 6
-pls_release_cols4     ``pls_release``     4 tags, 4 beats    unbounded,   smtbmc    16 to 85 s
+pls_release_cols4     ``pls_release``     4 tags, 4 beats    unbounded,   smtbmc    27 to 57 s
                                                              k = 6
 ===================== =================== ================== ============ ========= ===========
 
@@ -1091,7 +1092,7 @@ alone, beside the other release proof, and in the whole target.
 The other rows are from earlier runs of the whole target. The whole target, four proofs at a
 time, passed all seventeen proofs in 117 s on a machine shared with other jobs. With the BF
 release requests in the release proof, the whole target at three proofs at a time passed all
-seventeen in 315 s on a more heavily loaded machine.
+seventeen in 317 s on a more heavily loaded machine.
 
 abc pdr was tried first for these three. On the job tracker it found an invariant in 100 to
 368 s in three of four runs and gave no result within ten minutes in the fourth, and two more
@@ -1126,7 +1127,8 @@ shows which invariant no longer holds. The faults were:
   engine reading the other core half, and with decoded beats taken from the slot read data
   (induction fails for the last five). Two more faults hit the BF path: a failed BF check
   reported on the release done port like a failed core check, and a failed BF verdict pushed to
-  the output engine (base case fails for both, at 2-beat packets).
+  the output engine (base case fails for both, at 2-beat packets), and the buffer free of a sent
+  BF packet naming the buffer of the verdict in the check engine (induction fails).
 * ``pls_dispatch`` with the core request's tag taken from the queue head for a member, the
   member's entry left in place at its issue, or the count not lowered at an issue (queue), the
   member search starting from the youngest entry, or the member choice tied to core 0 in

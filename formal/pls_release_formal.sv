@@ -812,6 +812,14 @@ module pls_release_formal #(
           && !decoder_ok(data_entry[BEAT_DECODER_LSB+:DECODER_W], beat_final[item])) begin
         ok_data = 1'b0;
       end
+      if (beat_live[item] && !data_entry[BEAT_BYPASS_BIT] && !beat_final[item]
+          && data_entry[BEAT_DECODER_LSB+DECODER_W-1] != bf_reg[beat_tag[item]]) begin
+        ok_data = 1'b0;
+      end
+      if (beat_live[item] && data_entry[BEAT_BYPASS_BIT]
+          && data_entry[BEAT_DECODER_LSB+:DECODER_W] != {DECODER_W{1'b0}}) begin
+        ok_data = 1'b0;
+      end
     end
     for (item = 0; item < 2; item = item + 1) begin
       data_ctx = dut.u_out.read_ctx_reg[(1-item)*CTX_W+:CTX_W];
@@ -821,6 +829,10 @@ module pls_release_formal #(
       end
       if (read_live[item] && !data_ctx[CTX_BYPASS_BIT] && !read_final[item]
           && data_ctx[DECODER_LSB+DECODER_W-1] != bf_reg[read_tag[item]]) begin
+        ok_data = 1'b0;
+      end
+      if (read_live[item] && data_ctx[CTX_BYPASS_BIT]
+          && data_ctx[DECODER_LSB+:DECODER_W] != {DECODER_W{1'b0}}) begin
         ok_data = 1'b0;
       end
     end
@@ -875,6 +887,111 @@ module pls_release_formal #(
   a_release_state :
   assert property (@(posedge clk) !rst_n || (release_ok && ok_check && ok_bypass && ok_decoded
       && ok_reports && ok_holders && ok_reads && ok_beats && ok_flight));
+
+  // BF RESULT BUFFERS
+  // A BF release holds its engine buffer until the buffer free, which comes only for a held
+  // buffer, after the last beat of a passed result or with the verdict of a failed one.
+  localparam integer BUFFER_INDEX_W = `PLS_BF_ENGINE_W + STORE_W;
+  localparam integer BUFFER_INDICES = 1 << BUFFER_INDEX_W;
+
+  wire [BUFFER_INDEX_W-1:0] brel_index = {s_brel_engine, s_brel_buffer};
+  wire [BUFFER_INDEX_W-1:0] free_index = {bf_free_engine, bf_free_buffer};
+  reg  [BUFFER_INDICES-1:0] held_reg;
+  reg  [BUFFER_INDICES-1:0][`PLS_TAG_W-1:0] held_tag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_reg <= {BUFFER_INDICES{1'b0}};
+    end else begin
+      if (bf_free_valid) held_reg[free_index] <= 1'b0;
+      if (brel_take) begin
+        held_reg[brel_index] <= 1'b1;
+        held_tag_reg[brel_index] <= s_brel_tag;
+      end
+    end
+  end
+
+  always @* begin
+    if (rst_n && s_brel_valid) assume (!held_reg[brel_index]);
+  end
+
+  a_bf_free_held :
+  assert property (@(posedge clk) !(rst_n && bf_free_valid) || (held_reg[free_index]
+      && busy_reg[held_tag_reg[free_index]] && bf_reg[held_tag_reg[free_index]]
+      && (last_sent_reg[held_tag_reg[free_index]]
+      || (bver_fail && m_bver_tag == held_tag_reg[free_index]))));
+
+  // Every BF decoder in the queues, the reads and the FIFO names the buffer its tag holds, and a
+  // tag holds one buffer.
+  reg ok_buffers;
+  reg [BUFFER_INDEX_W-1:0] free_reg_index;
+
+  function automatic names_held(input [DECODER_W-1:0] decoder, input [`PLS_TAG_W-1:0] tag);
+    names_held = !decoder[DECODER_W-1]
+        || (held_reg[{decoder[STORE_W+:`PLS_BF_ENGINE_W], decoder[0+:STORE_W]}]
+        && held_tag_reg[{decoder[STORE_W+:`PLS_BF_ENGINE_W], decoder[0+:STORE_W]}] == tag);
+  endfunction
+
+  always @* begin
+    ok_buffers = (bf_reg & bypass_tag_reg) == 0;
+    for (item = 0; item < BUFFER_INDICES; item = item + 1) begin
+      if (held_reg[item] && (!busy_reg[held_tag_reg[item]] || !bf_reg[held_tag_reg[item]])) begin
+        ok_buffers = 1'b0;
+      end
+      if (held_reg[item] && item[STORE_W+:`PLS_BF_ENGINE_W] >= BF_ENGINES) ok_buffers = 1'b0;
+      for (other = item + 1; other < BUFFER_INDICES; other = other + 1) begin
+        if (held_reg[item] && held_reg[other] && held_tag_reg[item] == held_tag_reg[other]) begin
+          ok_buffers = 1'b0;
+        end
+      end
+    end
+    for (item = 0; item < 3; item = item + 1) begin
+      check_entry = item == 2 ? dut.u_check.held_ctx_reg : dut.u_check.queue_reg[item*CHECK_W+:CHECK_W];
+      if (holder_live[item] && !check_entry[0]
+          && !names_held(check_entry[2+:DECODER_W], holder_tag[item])) begin
+        ok_buffers = 1'b0;
+      end
+    end
+    for (item = 0; item < 2; item = item + 1) begin
+      decoded_entry = dut.u_out.decoded_queue_reg[item*DECODED_W+:DECODED_W];
+      if (holder_live[5+item] && !decoded_entry[FINAL_BIT]
+          && !names_held(decoded_entry[DECODER_LSB+:DECODER_W], holder_tag[5+item])) begin
+        ok_buffers = 1'b0;
+      end
+      read_ctx = dut.u_out.read_ctx_reg[(1-item)*CTX_W+:CTX_W];
+      if (read_live[item] && !read_ctx[CTX_BYPASS_BIT] && !read_final[item]
+          && !names_held(read_ctx[DECODER_LSB+:DECODER_W], read_tag[item])) begin
+        ok_buffers = 1'b0;
+      end
+    end
+    for (item = 0; item < 4; item = item + 1) begin
+      beat_entry = dut.u_out.fifo_reg[((dut.u_out.fifo_head_reg+item)%4)*BEAT_W+:BEAT_W];
+      if (beat_live[item] && !beat_entry[BEAT_BYPASS_BIT] && !beat_final[item]
+          && !names_held(beat_entry[BEAT_DECODER_LSB+:DECODER_W], beat_tag[item])) begin
+        ok_buffers = 1'b0;
+      end
+    end
+    // A free in flight belongs to a failed verdict in flight or to a packet already sent, and a
+    // sent packet's buffer is held only until its free.
+    free_reg_index = {dut.bf_free_engine_reg, dut.bf_free_buffer_reg};
+    if (dut.bver_valid_reg && !dut.bver_pass_reg && !(dut.bf_free_valid_reg
+        && held_reg[free_reg_index] && held_tag_reg[free_reg_index] == dut.bver_tag_reg)) begin
+      ok_buffers = 1'b0;
+    end
+    if (dut.bf_free_valid_reg && !(dut.bver_valid_reg && !dut.bver_pass_reg)
+        && !last_sent_reg[held_tag_reg[free_reg_index]]) begin
+      ok_buffers = 1'b0;
+    end
+    for (item = 0; item < BUFFER_INDICES; item = item + 1) begin
+      if (held_reg[item] && last_sent_reg[held_tag_reg[item]]
+          && !(dut.bf_free_valid_reg && free_reg_index == item)) begin
+        ok_buffers = 1'b0;
+      end
+    end
+  end
+
+  a_buffer_state :
+  assert property (@(posedge clk) !rst_n || ok_buffers);
 
   a_fair_state :
   assert property (@(posedge clk) !rst_n || ok_fair);
