@@ -4,7 +4,8 @@
 
 module pls_regs #(
     parameter integer Z = 256,
-    parameter integer NUM_CORES = 4
+    parameter integer NUM_CORES = 4,
+    parameter integer BF_ENGINES = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -50,6 +51,16 @@ module pls_regs #(
     output reg  [                       `PLS_DIES-1:0] cfg_stripe_mask,
     output reg  [`PLS_LLR_TABLES*`PLS_LLR_TABLE_W-1:0] cfg_llr_tables,
 
+    // BIT-FLIPPING TIER
+    output reg                            cfg_bf_enable,
+    output reg  [      `PLS_WEIGHT_W-1:0] cfg_bf_weight_limit,
+    output reg  [     `PLS_BF_ITER_W-1:0] cfg_bf_max_iter,
+    output reg  [`PLS_BF_THRESHOLD_W-1:0] cfg_bf_threshold_w4,
+    output reg  [`PLS_BF_THRESHOLD_W-1:0] cfg_bf_threshold_w3,
+    output reg  [`PLS_BF_THRESHOLD_W-1:0] cfg_bf_threshold_w2,
+    input  wire                           bf_decode_inc,
+    input  wire [                    1:0] bf_fallback_inc,
+
     // RETRY TABLE
     input  wire                      rt_rd_en,
     input  wire [  `PLS_CLASS_W-1:0] rt_rd_class,
@@ -90,6 +101,8 @@ module pls_regs #(
   localparam integer STRAY_W = 16;
   localparam [31:0] Z_VALUE = Z;
   localparam [31:0] CORES_VALUE = NUM_CORES;
+  localparam [31:0] BF_ENGINES_VALUE = BF_ENGINES;
+  localparam [9:0] CTRL_WORDS = 10'h015;  // 0x000 to 0x050
 
 `ifdef PLS_NO_SOFT
   localparam SOFT_BUILT = 1'b0;
@@ -129,7 +142,6 @@ module pls_regs #(
   wire        wr_llr;
   wire        wr_retry;
   wire        wr_stats;
-  wire [ 3:0] wr_ctrl_index;
   wire        wr_mapped;
   reg  [31:0] wr_current;  // value of the addressed register before the write
   wire [31:0] wr_merged;
@@ -138,8 +150,7 @@ module pls_regs #(
   assign wr_byte_addr = {wr_word, 2'b00};
   assign wr_mask = {{8{w_strb_reg[3]}}, {8{w_strb_reg[2]}}, {8{w_strb_reg[1]}}, {8{w_strb_reg[0]}}};
   assign wr_full_strobe = &w_strb_reg;
-  assign wr_ctrl_index = wr_word[3:0];
-  assign wr_ctrl_space = (wr_word[9:4] == 6'd0) && (wr_ctrl_index != 4'd15);
+  assign wr_ctrl_space = wr_word < CTRL_WORDS;
   assign wr_sticky = (wr_word[9:5] == 5'b00010);
   assign wr_llr = (wr_word[9:5] == 5'b00100);
   assign wr_retry = (wr_word[9:8] == 2'b01);
@@ -179,6 +190,12 @@ module pls_regs #(
   wire wr_read_timeout;
   wire wr_stripe_mask;
   wire wr_id_retire;
+  wire wr_bf_config;
+  wire wr_bf_threshold_w4;
+  wire wr_bf_threshold_w3;
+  wire wr_bf_threshold_w2;
+  wire wr_bf_decodes;
+  wire wr_bf_fallbacks;
 
   assign wr_control = write_go && is_ctrl(`PLS_REG_CONTROL, wr_word);
   assign wr_error = write_go && is_ctrl(`PLS_REG_ERROR, wr_word);
@@ -191,6 +208,12 @@ module pls_regs #(
   assign wr_read_timeout = write_go && is_ctrl(`PLS_REG_READ_TIMEOUT, wr_word);
   assign wr_stripe_mask = write_go && is_ctrl(`PLS_REG_STRIPE_MASK, wr_word);
   assign wr_id_retire = write_go && is_ctrl(`PLS_REG_ID_RETIRE, wr_word);
+  assign wr_bf_config = write_go && is_ctrl(`PLS_REG_BF_CONFIG, wr_word);
+  assign wr_bf_threshold_w4 = write_go && is_ctrl(`PLS_REG_BF_THRESHOLD_W4, wr_word);
+  assign wr_bf_threshold_w3 = write_go && is_ctrl(`PLS_REG_BF_THRESHOLD_W3, wr_word);
+  assign wr_bf_threshold_w2 = write_go && is_ctrl(`PLS_REG_BF_THRESHOLD_W2, wr_word);
+  assign wr_bf_decodes = write_go && is_ctrl(`PLS_REG_BF_DECODES, wr_word);
+  assign wr_bf_fallbacks = write_go && is_ctrl(`PLS_REG_BF_FALLBACKS, wr_word);
   assign stats_ctl_wr_en = write_go && is_ctrl(`PLS_REG_STATS_CONTROL, wr_word);
 
   // WRITE CHANNEL STATE
@@ -342,6 +365,61 @@ module pls_regs #(
     end
   end
 
+  // BIT-FLIPPING SETTINGS
+  wire [31:0] bf_config_value;
+
+  assign bf_config_value = {cfg_bf_weight_limit, 3'd0, cfg_bf_max_iter, 7'd0, cfg_bf_enable};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_bf_enable <= `PLS_DEF_BF_ENABLE;
+      cfg_bf_weight_limit <= `PLS_DEF_BF_WEIGHT_LIMIT;
+      cfg_bf_max_iter <= `PLS_DEF_BF_MAX_ITER;
+      cfg_bf_threshold_w4 <= `PLS_DEF_BF_THRESHOLD_W4;
+      cfg_bf_threshold_w3 <= `PLS_DEF_BF_THRESHOLD_W3;
+      cfg_bf_threshold_w2 <= `PLS_DEF_BF_THRESHOLD_W2;
+    end else begin
+      if (wr_bf_config) begin
+        cfg_bf_enable <= wr_merged[0];
+        cfg_bf_max_iter <= wr_merged[12:8];
+        cfg_bf_weight_limit <= wr_merged[31:16];
+      end
+      if (wr_bf_threshold_w4) begin
+        cfg_bf_threshold_w4 <= wr_merged[`PLS_BF_THRESHOLD_W-1:0];
+      end
+      if (wr_bf_threshold_w3) begin
+        cfg_bf_threshold_w3 <= wr_merged[`PLS_BF_THRESHOLD_W-1:0];
+      end
+      if (wr_bf_threshold_w2) begin
+        cfg_bf_threshold_w2 <= wr_merged[`PLS_BF_THRESHOLD_W-1:0];
+      end
+    end
+  end
+
+  // BIT-FLIPPING COUNTERS
+  // A clearing write keeps the events of its own cycle, as STRAY_COUNT does.
+  reg  [31:0] bf_decodes_reg;
+  reg  [31:0] bf_fallbacks_reg;
+  wire [31:0] bf_decodes_base;
+  wire [31:0] bf_fallbacks_base;
+  wire [32:0] bf_decodes_sum;
+  wire [32:0] bf_fallbacks_sum;
+
+  assign bf_decodes_base = wr_bf_decodes ? 32'd0 : bf_decodes_reg;
+  assign bf_fallbacks_base = wr_bf_fallbacks ? 32'd0 : bf_fallbacks_reg;
+  assign bf_decodes_sum = {1'b0, bf_decodes_base} + {32'd0, bf_decode_inc};
+  assign bf_fallbacks_sum = {1'b0, bf_fallbacks_base} + {31'd0, bf_fallback_inc};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bf_decodes_reg   <= 32'd0;
+      bf_fallbacks_reg <= 32'd0;
+    end else begin
+      bf_decodes_reg   <= bf_decodes_sum[32] ? 32'hFFFF_FFFF : bf_decodes_sum[31:0];
+      bf_fallbacks_reg <= bf_fallbacks_sum[32] ? 32'hFFFF_FFFF : bf_fallbacks_sum[31:0];
+    end
+  end
+
   // READ ID RETIREMENT
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -427,6 +505,10 @@ module pls_regs #(
         `PLS_REG_RETRY: wr_current = retry_value;
         `PLS_REG_READ_TIMEOUT: wr_current = cfg_read_timeout;
         `PLS_REG_STRIPE_MASK: wr_current = cfg_stripe_mask;
+        `PLS_REG_BF_CONFIG: wr_current = bf_config_value;
+        `PLS_REG_BF_THRESHOLD_W4: wr_current = {8'd0, cfg_bf_threshold_w4};
+        `PLS_REG_BF_THRESHOLD_W3: wr_current = {8'd0, cfg_bf_threshold_w3};
+        `PLS_REG_BF_THRESHOLD_W2: wr_current = {8'd0, cfg_bf_threshold_w2};
         `PLS_REG_STATS_CONTROL: wr_current = stats_ctl_value;
         default: wr_current = 32'd0;
       endcase
@@ -504,7 +586,7 @@ module pls_regs #(
   wire [11:0] rd_byte_addr;
 
   assign capability_value = {
-    14'd0, Z_VALUE[9:0], CORES_VALUE[3:0], 2'd0, REBUILD_BUILT, SOFT_BUILT
+    10'd0, BF_ENGINES_VALUE[3:0], Z_VALUE[9:0], CORES_VALUE[3:0], 2'd0, REBUILD_BUILT, SOFT_BUILT
   };
   assign rd_index = rd_word[4:0];
   assign rd_byte_addr = {rd_word, 2'b00};
@@ -518,7 +600,7 @@ module pls_regs #(
       rd_value = {27'd0, sticky_table[rd_index*`PLS_ENTRY_W+:`PLS_ENTRY_W]};
     end else if (rd_word[9:5] == 5'b00100) begin
       rd_value = {27'd0, cfg_llr_tables[rd_index*`PLS_LLR_W+:`PLS_LLR_W]};
-    end else if (rd_word[9:4] == 6'd0) begin
+    end else if (rd_word < CTRL_WORDS) begin
       case (rd_byte_addr)
         `PLS_REG_ID: rd_value = `PLS_ID_VALUE;
         `PLS_REG_CAPABILITY: rd_value = capability_value;
@@ -535,6 +617,12 @@ module pls_regs #(
         `PLS_REG_READ_TIMEOUT: rd_value = cfg_read_timeout;
         `PLS_REG_STRIPE_MASK: rd_value = cfg_stripe_mask;
         `PLS_REG_ID_RETIRE: rd_value = 32'd0;
+        `PLS_REG_BF_CONFIG: rd_value = bf_config_value;
+        `PLS_REG_BF_THRESHOLD_W4: rd_value = {8'd0, cfg_bf_threshold_w4};
+        `PLS_REG_BF_THRESHOLD_W3: rd_value = {8'd0, cfg_bf_threshold_w3};
+        `PLS_REG_BF_THRESHOLD_W2: rd_value = {8'd0, cfg_bf_threshold_w2};
+        `PLS_REG_BF_DECODES: rd_value = bf_decodes_reg;
+        `PLS_REG_BF_FALLBACKS: rd_value = bf_fallbacks_reg;
         default: rd_mapped = 1'b0;
       endcase
     end else begin

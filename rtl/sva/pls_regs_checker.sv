@@ -155,6 +155,30 @@ module pls_regs_checker (
     end
   endgenerate
 
+  // BIT-FLIPPING COUNTERS
+  // Without a clearing write a counter adds its events and stops at all ones, never wrapping.
+  a_bf_decodes_count :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      rst_n && !pls_regs.wr_bf_decodes |=> pls_regs.bf_decodes_reg == (($past(
+      pls_regs.bf_decodes_reg
+  ) == 32'hFFFF_FFFF) ? 32'hFFFF_FFFF : $past(
+      pls_regs.bf_decodes_reg
+  ) + $past(
+      pls_regs.bf_decode_inc
+  )));
+
+  a_bf_fallbacks_count :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      rst_n && !pls_regs.wr_bf_fallbacks |=> pls_regs.bf_fallbacks_reg == (({1'b0, $past(
+      pls_regs.bf_fallbacks_reg
+  )} + $past(
+      pls_regs.bf_fallback_inc
+  ) > 33'hFFFF_FFFF) ? 32'hFFFF_FFFF : $past(
+      pls_regs.bf_fallbacks_reg
+  ) + $past(
+      pls_regs.bf_fallback_inc
+  )));
+
   // COVER POINTS
   // A write takes effect in the cycle in which a read of the same register takes its value.
   c_write_meets_read :

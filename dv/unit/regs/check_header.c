@@ -29,6 +29,12 @@ static const struct header_value header_values[] = {
     VALUE(PLS_REG_READ_TIMEOUT),
     VALUE(PLS_REG_STRIPE_MASK),
     VALUE(PLS_REG_ID_RETIRE),
+    VALUE(PLS_REG_BF_CONFIG),
+    VALUE(PLS_REG_BF_THRESHOLD_W4),
+    VALUE(PLS_REG_BF_THRESHOLD_W3),
+    VALUE(PLS_REG_BF_THRESHOLD_W2),
+    VALUE(PLS_REG_BF_DECODES),
+    VALUE(PLS_REG_BF_FALLBACKS),
     VALUE(PLS_REG_STICKY_BASE),
     VALUE(PLS_REG_LLR_BASE),
     VALUE(PLS_REG_RETRY_BASE),
@@ -48,6 +54,8 @@ static const struct header_value header_values[] = {
     VALUE(PLS_CAPABILITY_NUM_CORES_MASK),
     VALUE(PLS_CAPABILITY_Z_SHIFT),
     VALUE(PLS_CAPABILITY_Z_MASK),
+    VALUE(PLS_CAPABILITY_BF_ENGINES_SHIFT),
+    VALUE(PLS_CAPABILITY_BF_ENGINES_MASK),
     VALUE(PLS_CONTROL_ENABLE_SHIFT),
     VALUE(PLS_CONTROL_ENABLE_MASK),
     VALUE(PLS_CONTROL_SOFT_EN_SHIFT),
@@ -102,6 +110,22 @@ static const struct header_value header_values[] = {
     VALUE(PLS_STRIPE_MASK_RESET),
     VALUE(PLS_ID_RETIRE_TAG_SHIFT),
     VALUE(PLS_ID_RETIRE_TAG_MASK),
+    VALUE(PLS_BF_CONFIG_ENABLE_SHIFT),
+    VALUE(PLS_BF_CONFIG_ENABLE_MASK),
+    VALUE(PLS_BF_CONFIG_MAX_ITER_SHIFT),
+    VALUE(PLS_BF_CONFIG_MAX_ITER_MASK),
+    VALUE(PLS_BF_CONFIG_WEIGHT_LIMIT_SHIFT),
+    VALUE(PLS_BF_CONFIG_WEIGHT_LIMIT_MASK),
+    VALUE(PLS_BF_CONFIG_RESET),
+    VALUE(PLS_BF_THRESHOLD_MASK),
+    VALUE(PLS_BF_THRESHOLD_BITS),
+    VALUE(PLS_BF_THRESHOLD_COUNT),
+    VALUE(PLS_BF_THRESHOLD_W4_RESET),
+    VALUE(PLS_BF_THRESHOLD_W3_RESET),
+    VALUE(PLS_BF_THRESHOLD_W2_RESET),
+    VALUE(PLS_BF_DECODES_MASK),
+    VALUE(PLS_BF_FALLBACKS_MASK),
+    VALUE(PLS_BF_COUNT_RESET),
     VALUE(PLS_STICKY_ENTRY_SHIFT),
     VALUE(PLS_STICKY_ENTRY_MASK),
     VALUE(PLS_STICKY_RESET),
@@ -173,6 +197,8 @@ unsigned pls_header_sticky(int die) { return PLS_REG_STICKY(die); }
 unsigned pls_header_llr(int table, int bin) { return PLS_REG_LLR(table, bin); }
 
 unsigned pls_header_stats_hist(int bin) { return PLS_REG_STATS_HIST(bin); }
+
+unsigned pls_header_bf_threshold_shift(int index) { return PLS_BF_THRESHOLD_SHIFT(index); }
 
 unsigned pls_header_retry(int block_class, int entry, int word) {
   return word ? PLS_REG_RETRY_WORD1(block_class, entry) : PLS_REG_RETRY_WORD0(block_class, entry);

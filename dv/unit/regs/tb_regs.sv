@@ -6,6 +6,7 @@ module tb_regs;
 
   localparam integer Z = 256;
   localparam integer NUM_CORES = 4;
+  localparam integer BF_ENGINES = 2;
   localparam [1:0] OKAY = 2'b00;
   localparam [1:0] SLVERR = 2'b10;
 
@@ -49,6 +50,12 @@ module tb_regs;
   logic [7:0] cfg_soft_delta;
   logic [31:0] cfg_read_timeout, cfg_stripe_mask;
   logic [159:0] cfg_llr_tables;
+  logic cfg_bf_enable;
+  logic [15:0] cfg_bf_weight_limit;
+  logic [4:0] cfg_bf_max_iter;
+  logic [23:0] cfg_bf_threshold_w4, cfg_bf_threshold_w3, cfg_bf_threshold_w2;
+  logic bf_decode_inc = 1'b0;
+  logic [1:0] bf_fallback_inc = '0;
 
   logic rt_rd_en = 1'b0;
   logic [1:0] rt_rd_class = '0;
@@ -93,7 +100,8 @@ module tb_regs;
 
   pls_regs #(
       .Z(Z),
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES(NUM_CORES),
+      .BF_ENGINES(BF_ENGINES)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -129,6 +137,14 @@ module tb_regs;
       .cfg_read_timeout(cfg_read_timeout),
       .cfg_stripe_mask(cfg_stripe_mask),
       .cfg_llr_tables(cfg_llr_tables),
+      .cfg_bf_enable(cfg_bf_enable),
+      .cfg_bf_weight_limit(cfg_bf_weight_limit),
+      .cfg_bf_max_iter(cfg_bf_max_iter),
+      .cfg_bf_threshold_w4(cfg_bf_threshold_w4),
+      .cfg_bf_threshold_w3(cfg_bf_threshold_w3),
+      .cfg_bf_threshold_w2(cfg_bf_threshold_w2),
+      .bf_decode_inc(bf_decode_inc),
+      .bf_fallback_inc(bf_fallback_inc),
       .rt_rd_en(rt_rd_en),
       .rt_rd_class(rt_rd_class),
       .rt_rd_entry(rt_rd_entry),
@@ -189,6 +205,10 @@ module tb_regs;
   bit [31:0] exp_rt_word1[128];
   bit [31:0] exp_stage;
   bit [31:0] exp_stats_control;
+  bit [31:0] exp_bf_config;
+  bit [31:0] exp_bf_threshold[3];  // weight 4, 3 and 2
+  bit [31:0] exp_bf_decodes;
+  bit [31:0] exp_bf_fallbacks;
 
   function automatic bit [4:0] default_llr(int bin);
     case (bin)
@@ -229,6 +249,12 @@ module tb_regs;
     end
     exp_stage = '0;
     exp_stats_control = 32'h0000_0A02;
+    exp_bf_config = 32'h01AF_0801;
+    exp_bf_threshold[0] = 32'h006D_B6DC;
+    exp_bf_threshold[1] = 32'h006D_B6DB;
+    exp_bf_threshold[2] = 32'h0049_9493;
+    exp_bf_decodes = 0;
+    exp_bf_fallbacks = 0;
   endtask
 
   function automatic bit [31:0] strobe_mask(bit [3:0] strb);
@@ -258,7 +284,8 @@ module tb_regs;
     end else begin
       case ({word, 2'b00})
         12'h000: value = 32'h504C_5310;
-        12'h004: value = {14'd0, 10'(Z), 4'(NUM_CORES), 2'd0, REBUILD_BUILT, SOFT_BUILT};
+        12'h004:
+        value = {10'd0, 4'(BF_ENGINES), 10'(Z), 4'(NUM_CORES), 2'd0, REBUILD_BUILT, SOFT_BUILT};
         12'h008: value = exp_control;
         12'h00C: value = {25'd0, active_jobs};
         12'h010: value = {28'd0, exp_error};
@@ -272,6 +299,12 @@ module tb_regs;
         12'h030: value = exp_timeout;
         12'h034: value = exp_stripe;
         12'h038: value = '0;
+        12'h03C: value = exp_bf_config;
+        12'h040: value = exp_bf_threshold[0];
+        12'h044: value = exp_bf_threshold[1];
+        12'h048: value = exp_bf_threshold[2];
+        12'h04C: value = exp_bf_decodes;
+        12'h050: value = exp_bf_fallbacks;
         default: resp = SLVERR;
       endcase
     end
@@ -315,6 +348,12 @@ module tb_regs;
       12'h030: exp_timeout = merge(exp_timeout, data, mask);
       12'h034: exp_stripe = merge(exp_stripe, data, mask);
       12'h038: ;
+      12'h03C: exp_bf_config = merge(exp_bf_config, data, mask & 32'hffff_1f01);
+      12'h040: exp_bf_threshold[0] = merge(exp_bf_threshold[0], data, mask & 32'h00ff_ffff);
+      12'h044: exp_bf_threshold[1] = merge(exp_bf_threshold[1], data, mask & 32'h00ff_ffff);
+      12'h048: exp_bf_threshold[2] = merge(exp_bf_threshold[2], data, mask & 32'h00ff_ffff);
+      12'h04C: exp_bf_decodes = 0;
+      12'h050: exp_bf_fallbacks = 0;
       default: return SLVERR;
     endcase
     return OKAY;
@@ -336,6 +375,12 @@ module tb_regs;
     check(cfg_read_timeout == exp_timeout, {where, ": cfg_read_timeout"});
     check(cfg_stripe_mask == exp_stripe, {where, ": cfg_stripe_mask"});
     check(irq == |(exp_error & exp_irq_enable), {where, ": irq"});
+    check(cfg_bf_enable == exp_bf_config[0], {where, ": cfg_bf_enable"});
+    check(cfg_bf_max_iter == exp_bf_config[12:8], {where, ": cfg_bf_max_iter"});
+    check(cfg_bf_weight_limit == exp_bf_config[31:16], {where, ": cfg_bf_weight_limit"});
+    check(cfg_bf_threshold_w4 == exp_bf_threshold[0][23:0], {where, ": cfg_bf_threshold_w4"});
+    check(cfg_bf_threshold_w3 == exp_bf_threshold[1][23:0], {where, ": cfg_bf_threshold_w3"});
+    check(cfg_bf_threshold_w2 == exp_bf_threshold[2][23:0], {where, ": cfg_bf_threshold_w2"});
     for (int i = 0; i < 32; i++) begin
       check(cfg_llr_tables[i*5+:5] == exp_llr[i], $sformatf("%s: llr %0d", where, i));
       check(sticky_table[i*5+:5] == exp_sticky[i], $sformatf("%s: sticky %0d", where, i));
@@ -435,7 +480,7 @@ module tb_regs;
   // Every address of the map, mapped or not.
   task automatic read_all();
     for (int addr = 0; addr < 12'h800; addr += 4) begin
-      if (addr < 12'h040 || (addr >= 12'h100 && addr < 12'h180) ||
+      if (addr < 12'h054 || (addr >= 12'h100 && addr < 12'h180) ||
           (addr >= 12'h200 && addr < 12'h280) || addr >= 12'h400 ||
           $urandom_range(0, 7) == 0) begin
         read_check(12'(addr));
@@ -482,13 +527,14 @@ module tb_regs;
 
   task automatic test_random_rw(int count);
     bit [11:0] addresses[$];
-    for (int a = 0; a < 12'h040; a += 4) addresses.push_back(12'(a));
+    for (int a = 0; a < 12'h054; a += 4) addresses.push_back(12'(a));
     for (int i = 0; i < 8; i++) begin
       addresses.push_back(12'(12'h100 + 4 * $urandom_range(0, 31)));
       addresses.push_back(12'(12'h200 + 4 * $urandom_range(0, 31)));
       addresses.push_back(12'(12'h400 + 4 * $urandom_range(0, 255)));
     end
-    addresses.push_back(12'h044);
+    addresses.push_back(12'h054);
+    addresses.push_back(12'h0fc);
     addresses.push_back(12'h180);
     addresses.push_back(12'h3fc);
     addresses.push_back(12'h900);
@@ -627,6 +673,84 @@ module tb_regs;
     active_jobs <= 7'd17;
     @(posedge clk);
     read_check(12'h00C);
+  endtask
+
+  // BF_DECODES and BF_FALLBACKS count the dispatcher's events, up to three fallbacks a cycle.
+  // A clearing write keeps the events of its own cycle, and the counts stop at all ones.
+  task automatic bf_events(int cycles);
+    repeat (cycles) begin
+      bit decode = ($urandom_range(0, 1) == 1);
+      bit [1:0] fallbacks = 2'($urandom_range(0, 3));
+      bf_decode_inc   <= decode;
+      bf_fallback_inc <= fallbacks;
+      @(posedge clk);
+      exp_bf_decodes = (exp_bf_decodes == 32'hffff_ffff) ? exp_bf_decodes : exp_bf_decodes + decode;
+      exp_bf_fallbacks = (64'(exp_bf_fallbacks) + fallbacks > 64'hffff_ffff) ? 32'hffff_ffff :
+          exp_bf_fallbacks + fallbacks;
+    end
+    bf_decode_inc   <= 1'b0;
+    bf_fallback_inc <= '0;
+    @(posedge clk);
+  endtask
+
+  task automatic test_bf_counts();
+    int three_seen = 0;
+    bf_events(200);
+    read_check(12'h04C);
+    read_check(12'h050);
+    // Clear while counting: the event of the write's cycle is counted after the clear.
+    for (int n = 0; n < 8; n++) begin
+      bit [11:0] addr = (n % 2 == 0) ? 12'h04C : 12'h050;
+      bit decode = (n % 4 < 2);
+      bit [1:0] fallbacks = 2'(n % 4);
+      order_mode = 2;
+      fork
+        write_check(addr, $urandom, 4'($urandom));
+        begin
+          wait (awvalid && wvalid);
+          do @(posedge clk); while (!(awvalid && awready && wvalid && wready));
+          bf_decode_inc   <= decode;
+          bf_fallback_inc <= fallbacks;
+          check_before_response("counter event");
+          bf_decode_inc   <= 1'b0;
+          bf_fallback_inc <= '0;
+          check_response_follows("counter event");
+        end
+      join
+      order_mode = -1;
+      if (addr == 12'h04C) begin
+        exp_bf_decodes = decode;
+        exp_bf_fallbacks = exp_bf_fallbacks + fallbacks;
+      end else begin
+        exp_bf_decodes = exp_bf_decodes + decode;
+        exp_bf_fallbacks = fallbacks;
+        if (fallbacks == 2'd3) three_seen++;
+      end
+      read_check(12'h04C);
+      read_check(12'h050);
+    end
+    check(three_seen > 0, "three fallbacks in the cycle of a clear");
+    // Saturation, from a count placed just below the top. The checker's counting properties
+    // are held off across the forced edge, which no event explains.
+    $assertkill(0, dut.u_checker.a_bf_decodes_count, dut.u_checker.a_bf_fallbacks_count);
+    force dut.bf_decodes_reg = 32'hffff_fff0;
+    force dut.bf_fallbacks_reg = 32'hffff_ffd0;
+    @(posedge clk);
+    release dut.bf_decodes_reg;
+    release dut.bf_fallbacks_reg;
+    @(posedge clk);
+    $asserton(0, dut.u_checker.a_bf_decodes_count, dut.u_checker.a_bf_fallbacks_count);
+    exp_bf_decodes   = 32'hffff_fff0;
+    exp_bf_fallbacks = 32'hffff_ffd0;
+    bf_events(60);
+    check(exp_bf_decodes == 32'hffff_ffff && exp_bf_fallbacks == 32'hffff_ffff,
+          "both counts reached the top");
+    read_check(12'h04C);
+    read_check(12'h050);
+    write_check(12'h04C, 32'h0);
+    write_check(12'h050, 32'h0);
+    read_check(12'h04C);
+    read_check(12'h050);
   endtask
 
   task automatic test_retire();
@@ -787,7 +911,7 @@ module tb_regs;
   task automatic test_same_cycle();
     bit [11:0] addresses[$];
     addresses = '{12'h008, 12'h010, 12'h014, 12'h020, 12'h024, 12'h028, 12'h02C, 12'h030, 12'h034,
-                  12'h800};
+                  12'h03C, 12'h040, 12'h044, 12'h048, 12'h800};
     for (int n = 0; n < 4; n++) begin
       addresses.push_back(12'(12'h100 + 4 * $urandom_range(0, 31)));
       addresses.push_back(12'(12'h200 + 4 * $urandom_range(0, 31)));
@@ -879,6 +1003,9 @@ module tb_regs;
     bit [1:0] resp;
     write_check(12'h008, 32'h1);
     write_check(12'h020, 32'h0002_0305);
+    write_check(12'h03C, 32'h0123_0400);
+    write_check(12'h048, 32'h0012_3456);
+    bf_events(20);
     write_check(12'h400, 32'h1111_2222);
     write_check(12'h404, 32'h0133_4455);
     write_check(12'h13C, 32'h1f);
@@ -1015,6 +1142,7 @@ module tb_regs;
     if (test_name == "rw" || test_name == "all") test_random_rw(400);
     if (test_name == "errors" || test_name == "all") test_errors();
     if (test_name == "retire" || test_name == "all") test_retire();
+    if (test_name == "bf_counts" || test_name == "all") test_bf_counts();
     if (test_name == "retry" || test_name == "all") test_retry_table();
     if (test_name == "race" || test_name == "all") begin
       test_retry_race();

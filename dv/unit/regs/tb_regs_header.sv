@@ -6,6 +6,7 @@ module tb_regs_header;
 
   localparam integer Z = 256;
   localparam integer NUM_CORES = 4;
+  localparam integer BF_ENGINES = 2;
 
 `ifdef PLS_NO_SOFT
   localparam bit SOFT_BUILT = 1'b0;
@@ -28,6 +29,7 @@ module tb_regs_header;
     input int bin
   );
   import "DPI-C" function int unsigned pls_header_stats_hist(input int bin);
+  import "DPI-C" function int unsigned pls_header_bf_threshold_shift(input int index);
   import "DPI-C" function int unsigned pls_header_retry(
     input int class_index,
     input int entry,
@@ -60,6 +62,12 @@ module tb_regs_header;
   logic [7:0] cfg_soft_delta;
   logic [31:0] cfg_read_timeout, cfg_stripe_mask;
   logic [159:0] cfg_llr_tables;
+  logic cfg_bf_enable;
+  logic [15:0] cfg_bf_weight_limit;
+  logic [4:0] cfg_bf_max_iter;
+  logic [23:0] cfg_bf_threshold_w4, cfg_bf_threshold_w3, cfg_bf_threshold_w2;
+  logic bf_decode_inc = 1'b0;
+  logic [1:0] bf_fallback_inc = '0;
   logic rt_rd_en = 1'b0;
   logic [1:0] rt_rd_class = '0;
   logic [4:0] rt_rd_entry = '0;
@@ -97,7 +105,8 @@ module tb_regs_header;
 
   pls_regs #(
       .Z(Z),
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES(NUM_CORES),
+      .BF_ENGINES(BF_ENGINES)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -133,6 +142,14 @@ module tb_regs_header;
       .cfg_read_timeout(cfg_read_timeout),
       .cfg_stripe_mask(cfg_stripe_mask),
       .cfg_llr_tables(cfg_llr_tables),
+      .cfg_bf_enable(cfg_bf_enable),
+      .cfg_bf_weight_limit(cfg_bf_weight_limit),
+      .cfg_bf_max_iter(cfg_bf_max_iter),
+      .cfg_bf_threshold_w4(cfg_bf_threshold_w4),
+      .cfg_bf_threshold_w3(cfg_bf_threshold_w3),
+      .cfg_bf_threshold_w2(cfg_bf_threshold_w2),
+      .bf_decode_inc(bf_decode_inc),
+      .bf_fallback_inc(bf_fallback_inc),
       .rt_rd_en(rt_rd_en),
       .rt_rd_class(rt_rd_class),
       .rt_rd_entry(rt_rd_entry),
@@ -243,6 +260,7 @@ module tb_regs_header;
     check(get("PLS_CAPABILITY_REBUILD", value) == REBUILD_BUILT, "CAPABILITY rebuild");
     check(get("PLS_CAPABILITY_NUM_CORES", value) == NUM_CORES, "CAPABILITY cores");
     check(get("PLS_CAPABILITY_Z", value) == Z, "CAPABILITY Z");
+    check(get("PLS_CAPABILITY_BF_ENGINES", value) == BF_ENGINES, "CAPABILITY BF engines");
     read(h("PLS_REG_CONTROL"), value);
     check(value == h((SOFT_BUILT && REBUILD_BUILT) ? "PLS_CONTROL_RESET" :
                                                      "PLS_CONTROL_RESET_HARD_ONLY"),
@@ -258,6 +276,32 @@ module tb_regs_header;
     expect_reset("PLS_REG_RETRY", "PLS_RETRY_RESET");
     expect_reset("PLS_REG_READ_TIMEOUT", "PLS_READ_TIMEOUT_RESET");
     expect_reset("PLS_REG_STRIPE_MASK", "PLS_STRIPE_MASK_RESET");
+    expect_reset("PLS_REG_BF_CONFIG", "PLS_BF_CONFIG_RESET");
+    expect_reset("PLS_REG_BF_THRESHOLD_W4", "PLS_BF_THRESHOLD_W4_RESET");
+    expect_reset("PLS_REG_BF_THRESHOLD_W3", "PLS_BF_THRESHOLD_W3_RESET");
+    expect_reset("PLS_REG_BF_THRESHOLD_W2", "PLS_BF_THRESHOLD_W2_RESET");
+    expect_reset("PLS_REG_BF_DECODES", "PLS_BF_COUNT_RESET");
+    expect_reset("PLS_REG_BF_FALLBACKS", "PLS_BF_COUNT_RESET");
+    // Defaults of the tier (interface note, Bit-flipping tier): on, limit 8, weight 431, and
+    // the threshold rows 4 3 3 3 3 3 3 3, 3 throughout, and 3 2 2 2 1 3 2 2.
+    read(h("PLS_REG_BF_CONFIG"), value);
+    check(get("PLS_BF_CONFIG_ENABLE", value) == 1 && get("PLS_BF_CONFIG_MAX_ITER", value) == 8 &&
+              get("PLS_BF_CONFIG_WEIGHT_LIMIT", value) == 431, "BF_CONFIG reset fields");
+    begin
+      int unsigned rows[3] = '{h("PLS_BF_THRESHOLD_W4_RESET"), h("PLS_BF_THRESHOLD_W3_RESET"),
+                               h("PLS_BF_THRESHOLD_W2_RESET")};
+      int unsigned want[3][8] = '{
+          '{4, 3, 3, 3, 3, 3, 3, 3}, '{3, 3, 3, 3, 3, 3, 3, 3}, '{3, 2, 2, 2, 1, 3, 2, 2}
+      };
+      check(h("PLS_BF_THRESHOLD_COUNT") == 8 && h("PLS_BF_THRESHOLD_BITS") == 3,
+            "threshold row layout");
+      for (int r = 0; r < 3; r++) begin
+        for (int m = 0; m < 8; m++) begin
+          check(((rows[r] >> pls_header_bf_threshold_shift(m)) & 7) == want[r][m], $sformatf(
+                "threshold row %0d iteration %0d", r, m + 1));
+        end
+      end
+    end
     check(h("PLS_REG_STATS_BASE") == h("PLS_REG_STATS_CONTROL"), "statistics space base");
     expect_reset("PLS_REG_STATS_CONTROL", "PLS_STATS_CONTROL_RESET");
     expect_reset("PLS_REG_STATS_SEQUENCE", "PLS_STATS_SNAPSHOT_RESET");
@@ -317,6 +361,34 @@ module tb_regs_header;
     check(cfg_retry_limit == 19 && cfg_soft_delta == 8'ha5, "RETRY fields");
     check(cfg_read_timeout == 32'h89ab_cdef, "READ_TIMEOUT");
     check(cfg_stripe_mask == 32'h1357_9bdf, "STRIPE_MASK");
+    write(h("PLS_REG_BF_CONFIG"), field("PLS_BF_CONFIG_MAX_ITER", 5'd19) |
+          field("PLS_BF_CONFIG_WEIGHT_LIMIT", 16'hc0de));
+    @(posedge clk);
+    check(!cfg_bf_enable && cfg_bf_max_iter == 19 && cfg_bf_weight_limit == 16'hc0de,
+          "BF_CONFIG fields");
+    write(h("PLS_REG_BF_CONFIG"), field("PLS_BF_CONFIG_ENABLE", 1));
+    @(posedge clk);
+    check(cfg_bf_enable && cfg_bf_max_iter == 0 && cfg_bf_weight_limit == 0, "BF_CONFIG enable");
+    write(h("PLS_REG_BF_THRESHOLD_W4"), 32'h0012_3456 & h("PLS_BF_THRESHOLD_MASK"));
+    write(h("PLS_REG_BF_THRESHOLD_W3"), 32'h0065_4321 & h("PLS_BF_THRESHOLD_MASK"));
+    write(h("PLS_REG_BF_THRESHOLD_W2"), 32'hffab_cdef & h("PLS_BF_THRESHOLD_MASK"));
+    @(posedge clk);
+    check(cfg_bf_threshold_w4 == 24'h12_3456 && cfg_bf_threshold_w3 == 24'h65_4321 &&
+              cfg_bf_threshold_w2 == 24'hab_cdef, "BF_THRESHOLD rows");
+    repeat (5) begin
+      bf_decode_inc   <= 1'b1;
+      bf_fallback_inc <= 2'd3;
+      @(posedge clk);
+    end
+    bf_decode_inc   <= 1'b0;
+    bf_fallback_inc <= 2'd0;
+    read(h("PLS_REG_BF_DECODES"), value);
+    check((value & h("PLS_BF_DECODES_MASK")) == 5, "BF_DECODES count");
+    read(h("PLS_REG_BF_FALLBACKS"), value);
+    check((value & h("PLS_BF_FALLBACKS_MASK")) == 15, "BF_FALLBACKS count");
+    write(h("PLS_REG_BF_FALLBACKS"), 0);
+    read(h("PLS_REG_BF_FALLBACKS"), value);
+    check(value == h("PLS_BF_COUNT_RESET"), "BF_FALLBACKS cleared");
 
     // ERRORS, STATUS AND RETIREMENT
     foreach (err_in[bit_index]) begin
