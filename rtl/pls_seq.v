@@ -101,6 +101,7 @@ module pls_seq #(
     output wire                         m_dec_set,
     output wire [     `PLS_CLASS_W-1:0] m_dec_rclass,
     output wire                         m_dec_member,
+    output wire [    `PLS_WEIGHT_W-1:0] m_dec_weight,
     input  wire                         s_dd_valid,
     output wire                         s_dd_ready,
     input  wire [       `PLS_TAG_W-1:0] s_dd_tag,
@@ -168,7 +169,7 @@ module pls_seq #(
   localparam integer RBREQ_W = `PLS_TAG_W + `PLS_DIE_W + `PLS_DIES;
   localparam integer SLOT_QUEUE_DEPTH = `PLS_SLOTS;  // one request per slot at most
   localparam integer SLOT_QUEUE_ADDR_W = `PLS_SLOT_W;
-  localparam integer DEC_W = `PLS_TAG_W + `PLS_SLOT_W + 1 + 1 + `PLS_CLASS_W + 1;
+  localparam integer DEC_W = `PLS_TAG_W + `PLS_SLOT_W + 1 + 1 + `PLS_CLASS_W + 1 + `PLS_WEIGHT_W;
   localparam integer REL_W = `PLS_TAG_W + 1 + `PLS_SLOT_W + `PLS_CORE_W + 1 + 1;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -495,6 +496,7 @@ module pls_seq #(
   reg [ `PLS_CLASS_W-1:0] e2_read_class_reg;
   reg                     e2_dec_reg;
   reg [ `PLS_CLASS_W-1:0] e2_dec_rclass_reg;
+  reg [`PLS_WEIGHT_W-1:0] e2_dec_weight_reg;
   reg                     e2_rel_reg;
   reg                     e2_rel_bypass_reg;
   reg                     e2_discard_reg;
@@ -546,6 +548,7 @@ module pls_seq #(
     e2_read_entry_reg   <= nx_job[`PLS_ROW_ENTRY+:`PLS_ENTRY_W];
     e2_read_class_reg   <= nx_job[`PLS_ROW_CLASS+:`PLS_CLASS_W];
     e2_dec_rclass_reg   <= rclass_reg[e1_tag_reg*`PLS_CLASS_W+:`PLS_CLASS_W];
+    e2_dec_weight_reg   <= e1_res_weight_reg;  // 0 for a soft read, decided on sense 6
     e2_rel_bypass_reg   <= rel_bypass;
     e2_rbreq_mask_reg   <= cfg_stripe_mask;
   end
@@ -815,15 +818,19 @@ module pls_seq #(
       .DEPTH (SLOT_QUEUE_DEPTH),
       .ADDR_W(SLOT_QUEUE_ADDR_W)
   ) u_dec_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .s_valid(e2_dec_reg),
       .s_ready(dec_s_ready),
-      .s_data ({e2_tag_reg, e2_slot, e2_soft, e2_set, e2_dec_rclass_reg, e2_member}),
+      .s_data({
+        e2_tag_reg, e2_slot, e2_soft, e2_set, e2_dec_rclass_reg, e2_member, e2_dec_weight_reg
+      }),
       .m_valid(m_dec_valid),
       .m_ready(m_dec_ready),
-      .m_data ({m_dec_tag, m_dec_slot, m_dec_soft, m_dec_set, m_dec_rclass, m_dec_member}),
-      .level  (dec_level)
+      .m_data({
+        m_dec_tag, m_dec_slot, m_dec_soft, m_dec_set, m_dec_rclass, m_dec_member, m_dec_weight
+      }),
+      .level(dec_level)
   );
 
   pls_seq_fifo #(

@@ -270,7 +270,8 @@ module pls_seq_decide (
         end
       end
 
-      // A member that passes was added to the accumulator by the release checker.
+      // A member that passes was added to the accumulator by the release checker. A passing
+      // bit-flipping result comes here straight from the decode phase, with no decode result.
       `PLS_EV_RELEASE: begin
         nx_we = 1'b1;
         slot_release = 1'b1;

@@ -388,7 +388,7 @@ module pls_seq_checker (
   a_dec_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
       m_dec_valid && !m_dec_ready |=> m_dec_valid && $stable(
-      {m_dec_tag, m_dec_slot}
+      {m_dec_tag, m_dec_slot, pls_seq.m_dec_weight}
   ));
 
   a_rel_hold :
@@ -429,6 +429,17 @@ module pls_seq_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !started)
       e1_active && e1_kind == `PLS_EV_GRANT |-> e1_phase == `PLS_PH_WAIT);
 
+  // A decode result comes only in the decode phase. A release result comes in the release
+  // phase, or passing in the decode phase for a result of a bit-flipping engine.
+  a_decode_event_phase :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      e1_active && e1_kind == `PLS_EV_DECODE |-> e1_phase == `PLS_PH_DECODE);
+
+  a_release_event_phase :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      e1_active && e1_kind == `PLS_EV_RELEASE |->
+      (e1_phase == `PLS_PH_RELEASE) || (e1_phase == `PLS_PH_DECODE) && pls_seq.e1_rdone_pass_reg);
+
   // QUIET IN RESET
   a_reset_quiet :
   assert property (@(posedge clk)
@@ -438,6 +449,11 @@ module pls_seq_checker (
   // COVER POINTS
   wire fin_take = m_fin_valid && m_fin_ready;
   wire e1_result = e1_active && e1_kind == `PLS_EV_RESULT;
+
+  // a passing bit-flipping result ends the decode phase
+  c_bf_pass :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      e1_active && e1_kind == `PLS_EV_RELEASE && e1_phase == `PLS_PH_DECODE);
 
   // completions the ladder allows, by status and step
   c_ok_sticky :

@@ -22,6 +22,7 @@ module tb_seq;
   localparam int O_LATE = 12;  // packet looked up close to the timeout, never drawn at random
   localparam int O_STREAM_LOST = 13;  // soft packet streams past the timeout, later ones lost
   localparam int O_ZEROS_ABOVE = 14;  // zero count one above the threshold, decoded and released
+  localparam int O_BF_PASS = 15;  // a bit-flipping result passes its check, no decode result
 
   localparam int MAX_READS = 1100;
 `ifdef PLS_NO_SOFT
@@ -117,6 +118,7 @@ module tb_seq;
   logic                          m_dec_set;
   logic [      `PLS_CLASS_W-1:0] m_dec_rclass;
   logic                          m_dec_member;
+  logic [      `PLS_WEIGHT_W-1:0] m_dec_weight;
   logic                          s_dd_valid = 1'b0;
   logic                          s_dd_ready;
   logic [        `PLS_TAG_W-1:0] s_dd_tag = '0;
@@ -241,6 +243,7 @@ module tb_seq;
       .m_dec_set(m_dec_set),
       .m_dec_rclass(m_dec_rclass),
       .m_dec_member(m_dec_member),
+      .m_dec_weight(m_dec_weight),
       .s_dd_valid(s_dd_valid),
       .s_dd_ready(s_dd_ready),
       .s_dd_tag(s_dd_tag),
@@ -312,6 +315,7 @@ module tb_seq;
   int dd_max = 30;
   int rdone_min = 2;
   int rdone_max = 20;
+  int bf_pass_pct = 0;  // hard decodes that would converge end with a bit-flipping pass instead
   bit packet_any_order = 0;  // the ingest takes the first packet that is ready
   int echo_pct = 0;  // duplicate lookup of a read next to its own result
   int fin_ready_pct = 100;
@@ -404,6 +408,8 @@ module tb_seq;
   int job_slot[`PLS_TAGS];
   int job_core[`PLS_TAGS];
   int job_half[`PLS_TAGS];
+  int job_dec_weight[`PLS_TAGS];  // sense-0 weight that the decode request must carry
+  bit job_bf[`PLS_TAGS];  // the decode ends with a passing bit-flipping result
   longint job_start_count[`PLS_TAGS];
   longint job_reach_cycle[`PLS_TAGS];
   int jobs_done = 0;
@@ -878,7 +884,10 @@ module tb_seq;
           free_slot(tag);
           step_failed(tag);
         end
-        default: job_expect_dec[tag] = 1;
+        default: begin
+          job_expect_dec[tag] = 1;
+          job_dec_weight[tag] = weight;
+        end
       endcase
       return;
     end
@@ -902,7 +911,10 @@ module tb_seq;
         free_slot(tag);
         step_failed(tag);
       end
-      default: job_expect_dec[tag] = 1;
+      default: begin
+        job_expect_dec[tag] = 1;
+        job_dec_weight[tag] = weight;
+      end
     endcase
   endfunction
 
@@ -1129,6 +1141,9 @@ module tb_seq;
   done_t dones[$];
   done_t current_done;
   int decodes = 0;
+  int bf_requests = 0;
+  int bf_passes = 0;
+  done_t releases[$];
 
   always @(posedge clk) begin
     m_dec_ready <= ($urandom_range(99) < dec_ready_pct);
@@ -1149,6 +1164,10 @@ module tb_seq;
               || (job_soft[tag] && m_dec_set != job_set[tag])) begin
             fail($sformatf("tag %0d: decode kind bits", tag));
           end
+          if (m_dec_weight != job_dec_weight[tag]) begin
+            fail($sformatf("tag %0d: decode weight %0d, expected %0d", tag, m_dec_weight,
+                           job_dec_weight[tag]));
+          end
         end
         job_expect_dec[tag] = 0;
         decodes++;
@@ -1156,7 +1175,19 @@ module tb_seq;
         done.core = $urandom_range(3);
         done.half = $urandom_range(1);
         done.ready_cycle = cycle + $urandom_range(dd_min, dd_max);
-        dones.push_back(done);
+        // A hard decode of a job's own die may end in a bit-flipping engine whose result
+        // passes the release check. The release checker then reports the release without a
+        // decode result or a release request.
+        job_bf[tag] = !job_soft[tag] && !job_member[tag] && (job_outcome[tag] == O_BF_PASS
+            || job_outcome[tag] inside {O_DECODE_OK, O_AT_CEILING, O_ZEROS_ABOVE}
+            && $urandom_range(99) < bf_pass_pct);
+        if (job_bf[tag]) begin
+          bf_requests++;
+          done.ready_cycle = cycle + $urandom_range(dd_min, dd_max + rdone_max);
+          releases.push_back(done);
+        end else begin
+          dones.push_back(done);
+        end
       end
       if (s_dd_valid && s_dd_ready) begin
         automatic int tag = current_done.tag;
@@ -1200,7 +1231,6 @@ module tb_seq;
 
   // ---------------------------------------------------------------------------------------
   // RELEASE CHECKER
-  done_t releases[$];
   done_t current_release;
   int releases_seen = 0;
 
@@ -1233,6 +1263,10 @@ module tb_seq;
         automatic int tag = current_release.tag;
         s_rdone_valid <= 1'b0;
         free_slot(tag);
+        if (job_bf[tag]) begin
+          bf_passes++;
+          job_bf[tag] = 0;
+        end
         if (job_outcome[tag] == O_RELEASE_FAIL) begin
           step_failed(tag);
         end else begin
@@ -1571,6 +1605,7 @@ module tb_seq;
       job_active[tag] = 0;
       rid_out[tag] = 0;
       rid_last[tag] = 3;  // generations restart, the first read takes generation 0
+      job_bf[tag] = 0;
       for (int gen = 0; gen < 4; gen++) rid_due[tag][gen] = 0;
     end
     for (int slot = 0; slot < `PLS_SLOTS; slot++) slot_held[slot] = 0;
@@ -1701,6 +1736,25 @@ module tb_seq;
     submit(20, 3, 1, '{O_BYPASS});
     submit(20, 3, 1, '{O_BYPASS});
     wait_idle(20000);
+  endtask
+
+  // A passing bit-flipping result ends the step as a passing release of a decoded codeword
+  // does: OK, its flips, and the sticky entry of the read. It can end any walk read, also
+  // after a decode that did not converge, and it meets the other events in random traffic.
+  task automatic test_bf_pass();
+    cfg_retry_limit = 3;
+    submit(1, 0, 0, '{O_BF_PASS});
+    submit(2, 1, 1, '{O_ABOVE, O_BF_PASS});
+    submit(3, 2, 2, '{O_NO_CONVERGE, O_RELEASE_FAIL, O_BF_PASS});
+    submit(4, 3, 3, '{O_CRC_BAD, O_BF_PASS});
+    wait_idle(20000);
+    // The next job of die 1 starts at the entry that the pass wrote.
+    submit(5, 1, 1, '{O_BF_PASS});
+    wait_idle(20000);
+    if (bf_passes != 5) fail($sformatf("%0d bit-flipping passes of 5", bf_passes));
+    bf_pass_pct = 50;
+    test_random(400, 1);
+    if (bf_passes < 20) fail($sformatf("only %0d bit-flipping passes", bf_passes));
   endtask
 
   int stalled_timeouts = 0;
@@ -2668,6 +2722,7 @@ module tb_seq;
       "random_ladders": test_random_ladders(500, 0);
       "reset_ladders": test_random_ladders(500, 1);
       "reset": test_random(600, 1);
+      "bf_pass": test_bf_pass();
       default: fail({"unknown test ", test_name});
     endcase
     repeat (50) @(posedge clk);
@@ -2677,6 +2732,7 @@ module tb_seq;
              status_count[2], status_count[3]);
     $display("%s: %0d decodes, %0d releases, %0d drops, %0d fails, %0d retries", test_name,
              decodes, releases_seen, drops, fails, retries);
+    $display("%s: %0d bit-flipping passes of %0d requests", test_name, bf_passes, bf_requests);
     $display("%s: pipeline hold %0d, forward from E2 %0d, from the held copy %0d, from the last write %0d, table collision %0d, strays %0d",
              test_name, seen_hold, seen_forward_e2, seen_forward_cap, seen_forward_w,
              seen_collision, strays);
