@@ -4,7 +4,8 @@
 
 module pls_ldpc_top #(
     parameter integer Z = 256,
-    parameter integer NUM_CORES = 4
+    parameter integer NUM_CORES = 4,
+    parameter integer BF_ENGINES = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -101,6 +102,12 @@ module pls_ldpc_top #(
   wire [                                31:0] cfg_read_timeout;
   wire [                       `PLS_DIES-1:0] cfg_stripe_mask;
   wire [`PLS_LLR_TABLES*`PLS_LLR_TABLE_W-1:0] cfg_llr_tables;
+  wire                                        cfg_bf_enable;
+  wire [                   `PLS_WEIGHT_W-1:0] cfg_bf_weight_limit;
+  wire [                  `PLS_BF_ITER_W-1:0] cfg_bf_max_iter;
+  wire [             `PLS_BF_THRESHOLD_W-1:0] cfg_bf_threshold_w4;
+  wire [             `PLS_BF_THRESHOLD_W-1:0] cfg_bf_threshold_w3;
+  wire [             `PLS_BF_THRESHOLD_W-1:0] cfg_bf_threshold_w2;
 
   // TABLES
   wire                                        rt_rd_en;
@@ -184,6 +191,7 @@ module pls_ldpc_top #(
   wire                                        dec_set;
   wire [                    `PLS_CLASS_W-1:0] dec_rclass;
   wire                                        dec_member;
+  wire [                   `PLS_WEIGHT_W-1:0] dec_weight;
   wire                                        dd_valid;
   wire                                        dd_ready;
   wire [                      `PLS_TAG_W-1:0] dd_tag;
@@ -247,6 +255,53 @@ module pls_ldpc_top #(
   wire [         `PLS_REASON_W*NUM_CORES-1:0] cdone_reason;
   wire [     `PLS_LAYERS_RUN_W*NUM_CORES-1:0] cdone_layers;
   wire [                       NUM_CORES-1:0] core_hazard_stall;
+
+  // BIT-FLIPPING ENGINES
+  wire [                      BF_ENGINES-1:0] breq_valid;
+  wire [                      BF_ENGINES-1:0] breq_ready;
+  wire [                      `PLS_TAG_W-1:0] breq_tag;
+  wire [                     `PLS_SLOT_W-1:0] breq_slot;
+  wire [                  `PLS_BF_ITER_W-1:0] breq_max_iter;
+  wire [             `PLS_BF_THRESHOLD_W-1:0] breq_threshold_w4;
+  wire [             `PLS_BF_THRESHOLD_W-1:0] breq_threshold_w3;
+  wire [             `PLS_BF_THRESHOLD_W-1:0] breq_threshold_w2;
+  wire [                      BF_ENGINES-1:0] bres_valid;
+  wire [           `PLS_TAG_W*BF_ENGINES-1:0] bres_tag;
+  wire [                      BF_ENGINES-1:0] bres_converged;
+  wire [        `PLS_BF_BUF_W*BF_ENGINES-1:0] bres_buffer;
+  wire                                        brel_valid;
+  wire                                        brel_ready;
+  wire [                      `PLS_TAG_W-1:0] brel_tag;
+  wire [                     `PLS_SLOT_W-1:0] brel_slot;
+  wire [                `PLS_BF_ENGINE_W-1:0] brel_engine;
+  wire [                   `PLS_BF_BUF_W-1:0] brel_buffer;
+  wire                                        bver_valid;
+  wire [                      `PLS_TAG_W-1:0] bver_tag;
+  wire                                        bver_pass;
+  wire                                        bf_free_valid;
+  wire [                `PLS_BF_ENGINE_W-1:0] bf_free_engine;
+  wire [                   `PLS_BF_BUF_W-1:0] bf_free_buffer;
+  wire                                        bf_decode_inc;
+  wire [                                 1:0] bf_fallback_inc;
+  wire [                      BF_ENGINES-1:0] bf_ch_rd_en;
+  wire [          `PLS_SLOT_W*BF_ENGINES-1:0] bf_ch_rd_slot;
+  wire [     `PLS_BANK_ADDR_W*BF_ENGINES-1:0] bf_ch_rd_addr;
+  wire [                    Z*BF_ENGINES-1:0] bf_ch_rd_bits_a;
+  wire [                    Z*BF_ENGINES-1:0] bf_ch_rd_bits_b;
+  wire [                      BF_ENGINES-1:0] chk_bf_rd_en;
+  wire [                   `PLS_BF_BUF_W-1:0] chk_bf_rd_buffer;
+  wire [                      `PLS_COL_W-1:0] chk_bf_rd_col;
+  wire [                    Z*BF_ENGINES-1:0] chk_bf_rd_data;
+  wire [                      BF_ENGINES-1:0] out_bf_rd_en;
+  wire [                   `PLS_BF_BUF_W-1:0] out_bf_rd_buffer;
+  wire [                      `PLS_COL_W-1:0] out_bf_rd_col;
+  wire [                    Z*BF_ENGINES-1:0] out_bf_rd_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [       `PLS_BF_ITER_W*BF_ENGINES-1:0] bres_iterations;  // watched by the testbench
+  wire [                      BF_ENGINES-1:0] bf_busy;  // watched by the testbench
+  wire [                      BF_ENGINES-1:0] bf_idle_no_buffer;  // watched by the testbench
+  wire                                        bf_waiting;  // watched by the testbench
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // CORES TO CODEWORD BUFFER
   wire [                       NUM_CORES-1:0] ch_rd_en;
@@ -361,7 +416,8 @@ module pls_ldpc_top #(
   // REGISTER FILE AND TABLES
   pls_regs #(
       .Z(Z),
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES(NUM_CORES),
+      .BF_ENGINES(BF_ENGINES)
   ) u_regs (
       .clk(clk),
       .rst_n(rst_n_reg),
@@ -397,6 +453,14 @@ module pls_ldpc_top #(
       .cfg_read_timeout(cfg_read_timeout),
       .cfg_stripe_mask(cfg_stripe_mask),
       .cfg_llr_tables(cfg_llr_tables),
+      .cfg_bf_enable(cfg_bf_enable),
+      .cfg_bf_weight_limit(cfg_bf_weight_limit),
+      .cfg_bf_max_iter(cfg_bf_max_iter),
+      .cfg_bf_threshold_w4(cfg_bf_threshold_w4),
+      .cfg_bf_threshold_w3(cfg_bf_threshold_w3),
+      .cfg_bf_threshold_w2(cfg_bf_threshold_w2),
+      .bf_decode_inc(bf_decode_inc),
+      .bf_fallback_inc(bf_fallback_inc),
       .rt_rd_en(rt_rd_en),
       .rt_rd_class(rt_rd_class),
       .rt_rd_entry(rt_rd_entry),
@@ -548,6 +612,7 @@ module pls_ldpc_top #(
       .m_dec_set(dec_set),
       .m_dec_rclass(dec_rclass),
       .m_dec_member(dec_member),
+      .m_dec_weight(dec_weight),
       .s_dd_valid(dd_valid),
       .s_dd_ready(dd_ready),
       .s_dd_tag(dd_tag),
@@ -635,7 +700,8 @@ module pls_ldpc_top #(
   // CODEWORD BUFFER
   pls_cw_buffer #(
       .Z(Z),
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES(NUM_CORES),
+      .BF_ENGINES(BF_ENGINES)
   ) u_cw_buffer (
       .clk(clk),
       .rst_n(rst_n_reg),
@@ -656,6 +722,11 @@ module pls_ldpc_top #(
       .core_rd_addr_b(ch_rd_addr_b),
       .core_rd_bins_a(ch_rd_bins_a),
       .core_rd_bins_b(ch_rd_bins_b),
+      .bf_rd_en(bf_ch_rd_en),
+      .bf_rd_slot(bf_ch_rd_slot),
+      .bf_rd_addr(bf_ch_rd_addr),
+      .bf_rd_bits_a(bf_ch_rd_bits_a),
+      .bf_rd_bits_b(bf_ch_rd_bits_b),
       .chk_rd_en(chk_raw_rd_en),
       .chk_rd_slot(chk_raw_rd_slot),
       .chk_rd_col(chk_raw_rd_col),
@@ -668,7 +739,8 @@ module pls_ldpc_top #(
 
   // DISPATCH
   pls_dispatch #(
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES (NUM_CORES),
+      .BF_ENGINES(BF_ENGINES)
   ) u_dispatch (
       .clk(clk),
       .rst_n(rst_n_reg),
@@ -676,6 +748,12 @@ module pls_ldpc_top #(
       .cfg_stall_iters(cfg_stall_iters),
       .cfg_offset(cfg_offset),
       .cfg_llr_tables(cfg_llr_tables),
+      .cfg_bf_enable(cfg_bf_enable),
+      .cfg_bf_weight_limit(cfg_bf_weight_limit),
+      .cfg_bf_max_iter(cfg_bf_max_iter),
+      .cfg_bf_threshold_w4(cfg_bf_threshold_w4),
+      .cfg_bf_threshold_w3(cfg_bf_threshold_w3),
+      .cfg_bf_threshold_w2(cfg_bf_threshold_w2),
       .s_dec_valid(dec_valid),
       .s_dec_ready(dec_ready),
       .s_dec_tag(dec_tag),
@@ -684,6 +762,7 @@ module pls_ldpc_top #(
       .s_dec_set(dec_set),
       .s_dec_rclass(dec_rclass),
       .s_dec_member(dec_member),
+      .s_dec_weight(dec_weight),
       .m_creq_valid(creq_valid),
       .m_creq_ready(creq_ready),
       .m_creq_tag(creq_tag),
@@ -706,8 +785,79 @@ module pls_ldpc_top #(
       .m_dd_core(dd_core),
       .m_dd_half(dd_half),
       .m_dd_reason(dd_reason),
-      .m_dd_layers(dd_layers)
+      .m_dd_layers(dd_layers),
+      .m_breq_valid(breq_valid),
+      .m_breq_ready(breq_ready),
+      .m_breq_tag(breq_tag),
+      .m_breq_slot(breq_slot),
+      .m_breq_max_iter(breq_max_iter),
+      .m_breq_threshold_w4(breq_threshold_w4),
+      .m_breq_threshold_w3(breq_threshold_w3),
+      .m_breq_threshold_w2(breq_threshold_w2),
+      .s_bres_valid(bres_valid),
+      .s_bres_tag(bres_tag),
+      .s_bres_converged(bres_converged),
+      .s_bres_buffer(bres_buffer),
+      .m_brel_valid(brel_valid),
+      .m_brel_ready(brel_ready),
+      .m_brel_tag(brel_tag),
+      .m_brel_slot(brel_slot),
+      .m_brel_engine(brel_engine),
+      .m_brel_buffer(brel_buffer),
+      .s_bver_valid(bver_valid),
+      .s_bver_tag(bver_tag),
+      .s_bver_pass(bver_pass),
+      .bf_decode_inc(bf_decode_inc),
+      .bf_fallback_inc(bf_fallback_inc),
+      .bf_waiting(bf_waiting)
   );
+
+  // BIT-FLIPPING ENGINES
+  genvar bf_index;
+  generate
+    for (bf_index = 0; bf_index < BF_ENGINES; bf_index = bf_index + 1) begin : g_bf
+      wire buf_free;
+
+      assign buf_free = bf_free_valid && bf_free_engine == bf_index;
+
+      pls_bf_engine #(
+          .Z(Z)
+      ) u_bf (
+          .clk(clk),
+          .rst_n(rst_n_reg),
+          .s_req_valid(breq_valid[bf_index]),
+          .s_req_ready(breq_ready[bf_index]),
+          .s_req_tag(breq_tag),
+          .s_req_slot(breq_slot),
+          .s_req_max_iter(breq_max_iter),
+          .s_req_threshold_w4(breq_threshold_w4),
+          .s_req_threshold_w3(breq_threshold_w3),
+          .s_req_threshold_w2(breq_threshold_w2),
+          .m_res_valid(bres_valid[bf_index]),
+          .m_res_tag(bres_tag[bf_index*`PLS_TAG_W+:`PLS_TAG_W]),
+          .m_res_converged(bres_converged[bf_index]),
+          .m_res_buffer(bres_buffer[bf_index*`PLS_BF_BUF_W+:`PLS_BF_BUF_W]),
+          .m_res_iterations(bres_iterations[bf_index*`PLS_BF_ITER_W+:`PLS_BF_ITER_W]),
+          .ch_rd_en(bf_ch_rd_en[bf_index]),
+          .ch_rd_slot(bf_ch_rd_slot[bf_index*`PLS_SLOT_W+:`PLS_SLOT_W]),
+          .ch_rd_addr(bf_ch_rd_addr[bf_index*`PLS_BANK_ADDR_W+:`PLS_BANK_ADDR_W]),
+          .ch_rd_bits_a(bf_ch_rd_bits_a[bf_index*Z+:Z]),
+          .ch_rd_bits_b(bf_ch_rd_bits_b[bf_index*Z+:Z]),
+          .chk_rd_en(chk_bf_rd_en[bf_index]),
+          .chk_rd_buffer(chk_bf_rd_buffer),
+          .chk_rd_col(chk_bf_rd_col),
+          .chk_rd_data(chk_bf_rd_data[bf_index*Z+:Z]),
+          .out_rd_en(out_bf_rd_en[bf_index]),
+          .out_rd_buffer(out_bf_rd_buffer),
+          .out_rd_col(out_bf_rd_col),
+          .out_rd_data(out_bf_rd_data[bf_index*Z+:Z]),
+          .buf_free_valid(buf_free),
+          .buf_free_buffer(bf_free_buffer),
+          .busy(bf_busy[bf_index]),
+          .idle_no_buffer(bf_idle_no_buffer[bf_index])
+      );
+    end
+  endgenerate
 
   // MIN-SUM CORES
   genvar core_index;
@@ -767,7 +917,8 @@ module pls_ldpc_top #(
   // RELEASE CHECKER
   pls_release #(
       .Z(Z),
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES(NUM_CORES),
+      .BF_ENGINES(BF_ENGINES)
   ) u_release (
       .clk(clk),
       .rst_n(rst_n_reg),
@@ -785,6 +936,26 @@ module pls_ldpc_top #(
       .m_fdone_valid(fdone_valid),
       .m_fdone_ready(fdone_ready),
       .m_fdone_pass(fdone_pass),
+      .s_brel_valid(brel_valid),
+      .s_brel_ready(brel_ready),
+      .s_brel_tag(brel_tag),
+      .s_brel_slot(brel_slot),
+      .s_brel_engine(brel_engine),
+      .s_brel_buffer(brel_buffer),
+      .m_bver_valid(bver_valid),
+      .m_bver_tag(bver_tag),
+      .m_bver_pass(bver_pass),
+      .bf_free_valid(bf_free_valid),
+      .bf_free_engine(bf_free_engine),
+      .bf_free_buffer(bf_free_buffer),
+      .chk_bf_rd_en(chk_bf_rd_en),
+      .chk_bf_rd_buffer(chk_bf_rd_buffer),
+      .chk_bf_rd_col(chk_bf_rd_col),
+      .chk_bf_rd_data(chk_bf_rd_data),
+      .out_bf_rd_en(out_bf_rd_en),
+      .out_bf_rd_buffer(out_bf_rd_buffer),
+      .out_bf_rd_col(out_bf_rd_col),
+      .out_bf_rd_data(out_bf_rd_data),
       .m_rdone_valid(rdone_valid),
       .m_rdone_ready(rdone_ready),
       .m_rdone_tag(rdone_tag),

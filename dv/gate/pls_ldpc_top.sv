@@ -4,7 +4,8 @@
 
 module pls_ldpc_top #(
     parameter integer Z = 64,
-    parameter integer NUM_CORES = 1
+    parameter integer NUM_CORES = 1,
+    parameter integer BF_ENGINES = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -88,12 +89,13 @@ module pls_ldpc_top #(
 
   localparam integer NETLIST_Z = 64;
   localparam integer NETLIST_CORES = 1;
+  localparam integer NETLIST_BF_ENGINES = 1;
 
   // The netlist is built at one size only, so any other size is refused.
   initial begin
-    if (Z != NETLIST_Z || NUM_CORES != NETLIST_CORES) begin
-      $fatal(1, "netlist is built for Z = %0d and %0d core, not Z = %0d and %0d cores", NETLIST_Z,
-             NETLIST_CORES, Z, NUM_CORES);
+    if (Z != NETLIST_Z || NUM_CORES != NETLIST_CORES || BF_ENGINES != NETLIST_BF_ENGINES) begin
+      $fatal(1, "netlist is built for Z = %0d, %0d core and %0d BF engine, not %0d, %0d and %0d",
+             NETLIST_Z, NETLIST_CORES, NETLIST_BF_ENGINES, Z, NUM_CORES, BF_ENGINES);
     end
   end
 

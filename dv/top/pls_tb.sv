@@ -4,7 +4,8 @@
 
 module pls_tb #(
     parameter integer Z = 256,
-    parameter integer NUM_CORES = 1
+    parameter integer NUM_CORES = 1,
+    parameter integer BF_ENGINES = 2
 );
 
   import pls_tb_pkg::*;
@@ -117,7 +118,8 @@ module pls_tb #(
   // DESIGN UNDER TEST
   pls_ldpc_top #(
       .Z(Z),
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES(NUM_CORES),
+      .BF_ENGINES(BF_ENGINES)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),

@@ -4,7 +4,8 @@ module pls_tb_z256_c1;
 
   pls_tb #(
       .Z(256),
-      .NUM_CORES(1)
+      .NUM_CORES(1),
+      .BF_ENGINES(2)
   ) u_tb ();
 
 endmodule

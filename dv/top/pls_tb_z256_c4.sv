@@ -4,7 +4,8 @@ module pls_tb_z256_c4;
 
   pls_tb #(
       .Z(256),
-      .NUM_CORES(4)
+      .NUM_CORES(4),
+      .BF_ENGINES(2)
   ) u_tb ();
 
 endmodule
