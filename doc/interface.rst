@@ -10,8 +10,8 @@ notes of this folder.
 
 The block has one clock (``clk``) and one synchronous, active-low reset (``rst_n``). Every
 valid/ready port follows the AXI rules: valid never waits for ready, and payload and valid hold
-until the handshake. Widths below are for the full-size build (Z = 256). ``Z`` and ``NUM_CORES``
-are top-level parameters.
+until the handshake. Widths below are for the full-size build (Z = 256). ``Z``, ``NUM_CORES``
+and ``BF_ENGINES`` (1 or 2) are top-level parameters.
 
 Ports
 -----
@@ -145,7 +145,7 @@ Registers
 ---------
 
 Every register is 32 bits. Bits not listed read as zero and ignore writes. The addresses outside
-the map are 0x03C, 0x040 to 0x0FC, 0x180 to 0x1FC and 0x280 to 0x3FC. A read there returns zero
+the map are 0x054 to 0x0FC, 0x180 to 0x1FC and 0x280 to 0x3FC. A read there returns zero
 with SLVERR, and a write changes nothing and returns SLVERR. Every mapped address answers OKAY,
 except a retry-table write with a partial strobe. A write to a read-only register is ignored.
 The statistics space runs from 0x800 to 0xFFC. Its unlisted addresses read zero, ignore writes
@@ -173,6 +173,14 @@ RETRY                0x02C             RW     0x0000061F  RETRY_LIMIT [4:0], SOF
 READ_TIMEOUT         0x030             RW     0x00100000  counted cycles [31:0], 0 means 2^32 - 1
 STRIPE_MASK          0x034             RW     0xFFFFFFFF  one bit per die [31:0]
 ID_RETIRE            0x038             WO     none        tag [5:0], reads zero
+BF_CONFIG            0x03C             RW     0x01AF0801  BF_ENABLE [0], BF_MAX_ITER [12:8],
+                                                          BF_WEIGHT_LIMIT [31:16]
+BF_THRESHOLD_W4      0x040             RW     0x006DB6DC  thresholds of columns 0 to 129 [23:0]
+BF_THRESHOLD_W3      0x044             RW     0x006DB6DB  threshold of column 130 [23:0]
+BF_THRESHOLD_W2      0x048             RW     0x00499493  thresholds of columns 131 to 145 [23:0]
+BF_DECODES           0x04C             RC     0           BF decodes started [31:0], saturating
+BF_FALLBACKS         0x050             RC     0           BF decodes sent on to a core [31:0],
+                                                          saturating
 STICKY[d]            0x100 + 4d        RW     0           retry entry [4:0], die d = 0 to 31
 LLR[t][b]            0x200 + 32t + 4b  RW     default     LLR [4:0], table t = 0 to 3, bin b = 0 to 7
 RETRY_ENTRY[c][e]    0x400 + 256c + 8e RW     0           two words, class c = 0 to 3, entry 0 to 31
@@ -193,14 +201,15 @@ RC means that a write of any value clears the register.
 CAPABILITY
 ~~~~~~~~~~
 
-========= ===== ===========================================================
-Field     Bits  Value
-========= ===== ===========================================================
-SOFT      0     1 unless the build defines ``PLS_NO_SOFT``
-REBUILD   1     1 unless the build defines ``PLS_NO_REBUILD``
-NUM_CORES 7:4   number of decoder cores, 1 to 4
-Z         17:8  circulant size, 256 or 64
-========= ===== ===========================================================
+========== ===== ==========================================================
+Field      Bits  Value
+========== ===== ==========================================================
+SOFT       0     1 unless the build defines ``PLS_NO_SOFT``
+REBUILD    1     1 unless the build defines ``PLS_NO_REBUILD``
+NUM_CORES  7:4   number of decoder cores, 1 to 4
+Z          17:8  circulant size, 256 or 64
+BF_ENGINES 21:18 number of bit-flipping engines, 1 or 2
+========== ===== ==========================================================
 
 CONTROL
 ~~~~~~~
@@ -256,6 +265,31 @@ table hold the same values.
 
 The syndrome weight of a read is the number of unsatisfied checks of its sense-0 bits, 0 to
 4,096 (16 x Z). The zero count is the number of bits read as 0 over all 146 columns of sense 0.
+
+Bit-flipping registers
+~~~~~~~~~~~~~~~~~~~~~~
+
+================ ======= ========== =========================================================
+Field            Bits    Reset      Meaning
+================ ======= ========== =========================================================
+BF_ENABLE        0       1          eligible hard decodes go to a BF engine first
+BF_MAX_ITER      12:8    8          iteration limit of an engine decode, 0 acts as 1
+BF_WEIGHT_LIMIT  31:16   431        largest syndrome weight of a read sent to an engine
+BF_THRESHOLD_W4  23:0    0x6DB6DC   4 3 3 3 3 3 3 3, columns of weight 4 (0 to 129)
+BF_THRESHOLD_W3  23:0    0x6DB6DB   3 3 3 3 3 3 3 3, column 130
+BF_THRESHOLD_W2  23:0    0x499493   3 2 2 2 1 3 2 2, columns 131 to 145
+================ ======= ========== =========================================================
+
+Each threshold register holds eight 3-bit thresholds. Iteration i of an engine decode uses bits
+3m + 2 to 3m with m = (i - 1) mod 8, so iteration 1 uses bits 2:0. The engine's flip rule, its
+schedule and the reasons for these reset values are in the architecture notes, section
+Bit-flipping decoder, and the reference model follows them bit for bit.
+
+BF_DECODES counts the decodes given to an engine and BF_FALLBACKS the engine decodes that went
+on to a core, of both kinds (see Bit-flipping decodes below). Both stop at 0xFFFFFFFF and are
+cleared by a write of any value with any strobes. Up to three fallbacks can happen in one
+cycle. Events in the cycle of a clearing write are counted after the clear, so the register
+then reads the number of events of that cycle.
 
 LLR tables
 ~~~~~~~~~~
@@ -390,7 +424,9 @@ Order Result                                           Action
 
 A decode that converges goes to the release check, which recomputes the syndrome and the CRC on
 the exact bits to be released. If both pass, the data is sent and the job completes OK. If
-either fails, or the decode stopped at MAX_ITER or on a stall, the step failed.
+either fails, or the decode stopped at MAX_ITER or on a stall, the step failed. A decode that
+goes to a bit-flipping engine first fails its step only on the result of the core that it falls
+back to (see Bit-flipping decodes).
 
 A failed step moves on as follows.
 
@@ -407,6 +443,46 @@ rebuild not allowed            UNCORRECTABLE
 An OK completion at the sticky or retry step writes the entry of the released read to
 STICKY[die]. An OK completion at the soft step writes the centre entry. A rebuild leaves the
 job's own die's entry alone.
+
+Bit-flipping decodes
+~~~~~~~~~~~~~~~~~~~~
+
+The block has ``BF_ENGINES`` bit-flipping (BF) engines ahead of the min-sum cores. A decode goes
+to an engine first when all of these hold:
+
+* the read is hard,
+* the job is not a rebuild member,
+* BF_ENABLE is 1,
+* the read's syndrome weight is at most BF_WEIGHT_LIMIT (equal goes to an engine).
+
+Soft decodes, member decodes and heavier pages go to a core as before. An eligible decode never
+takes a core directly. It waits for a free engine, and waiting eligible decodes are given to
+the engines in the order in which they arrived. The ladder does not change, because every
+decode still ends its step exactly once:
+
+================================== ===========================================================
+Engine result                      Outcome
+================================== ===========================================================
+converged, release check passes    data sent and the step ends as a passing decode does (OK,
+                                   corrected bits against the raw read, sticky entry written)
+converged, release check fails     nothing sent, the decode falls back to a core
+stopped at BF_MAX_ITER             the decode falls back to a core
+================================== ===========================================================
+
+A fallback decodes the same slot, so it issues no read and counts no read in ``m_cpl_reads``.
+It goes to a core ahead of every decode request that arrived after it, and its result is
+treated as any core result. A BF result that fails the release check therefore never moves the
+sticky entry, and it sets no error bit.
+
+Every decode setting is sampled once, in the cycle in which the dispatcher takes the decode
+request from the sequencer: MAX_ITER, STALL_ITERS, OFFSET, the LLR table of the read's retry
+class, BF_ENABLE, BF_WEIGHT_LIMIT, BF_MAX_ITER and the three threshold rows. The request keeps
+these values through its engine decode and its fallback, whatever is written later. In
+particular, clearing BF_ENABLE stops no decode that was already taken as eligible, and a
+fallback uses the MAX_ITER of its request, not the value at the time of the fallback. The
+request is taken a few cycles after its read is decided, so a write that takes effect before the
+read request's handshake reaches that read's decode and one after the job's completion does not.
+In between, which values a decode gets is free, but it gets them all from the same cycle.
 
 Rebuild
 ~~~~~~~
@@ -658,8 +734,11 @@ RETRY_LIMIT, READ_TIMEOUT          sampled when each read is issued, so a read i
                                    its values and the next read sees the new ones
 STICKY[die]                        sampled once, when the sequencer starts the job
 SYN_CEILING, ERASED_THRESHOLD      sampled when the read's result is decided
-MAX_ITER, STALL_ITERS, OFFSET,     sampled when the decode is dispatched to a core
-LLR table
+MAX_ITER, STALL_ITERS, OFFSET,     sampled together when the dispatcher takes the decode
+LLR table, BF_CONFIG, BF_THRESHOLD request, and kept through a fallback
+rows
+BF_DECODES or BF_FALLBACKS cleared reads the events of that cycle, at most 1 decode or 3
+and counted in one cycle           fallbacks
 SOFT_EN, REBUILD_EN, STRIPE_MASK   sampled when the ladder reaches that step
 CRC_INSERT                         sampled at the first beat of each codeword on the write path,
                                    so a write that takes effect by that cycle reaches the codeword
@@ -683,7 +762,9 @@ bypass and decoded packet ready    bypass first, except at a bypass TLAST at whi
                                    then runs to its TLAST before the next bypass starts
 completions of different jobs      order free
 decodes to cores                   arrival order, core choice free, except that core
-                                   NUM_CORES - 1 takes a rebuild member first
+                                   NUM_CORES - 1 takes a rebuild member first, and a fallback
+                                   goes ahead of every request that arrived after it
+eligible decodes to BF engines     arrival order, engine choice free
 ================================== ==============================================================
 
 A write takes effect in the cycle after the later of its AW and W handshakes, so a value is
@@ -707,6 +788,8 @@ hard weight above SYN_CEILING                   step failed without decode
 hard weight exactly SYN_CEILING                 decoded
 decode not converged                            step failed
 converged, release check fails                  step failed, nothing sent
+BF decode stopped at BF_MAX_ITER                decoded by a core, no read
+BF result, release check fails                  decoded by a core, nothing sent, no read
 rebuild with die outside STRIPE_MASK or no      UNCORRECTABLE
 other die in it
 rebuild member ERASED or UNCORRECTABLE          UNCORRECTABLE
@@ -729,10 +812,12 @@ edge after power-up the reset register holds no value, so the outputs are unknow
 cycle.
 
 Reset clears every job without a completion, every read ID and generation, the slots, the
-soft-plane sets, the wait queues, the cores, the release checker, the rebuild unit (its job,
-its request queue and the accumulator), the statistics and the encoder. An open data-out packet is
-cut without its TLAST. The registers return to the reset values above, the sticky table to 0,
-the LLR tables to their defaults, and the retry table reads as zero.
+soft-plane sets, the wait queues, the decode queue, the cores, the BF engines with their result
+buffers, the release checker, the rebuild unit (its job, its request queue and the accumulator),
+the statistics and the encoder. A reset while BF engines decode or hold results therefore ends
+those decodes with no fallback and no release. An open data-out packet is cut without its
+TLAST. The registers return to the reset values above, BF_DECODES and BF_FALLBACKS to 0, the
+sticky table to 0, the LLR tables to their defaults, and the retry table reads as zero.
 
 The second cycle with ``rst_n`` high is the first normal cycle. A register access in that cycle
 is served and sees the reset values. The descriptor port stays not ready because ENABLE resets
