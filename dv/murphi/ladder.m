@@ -11,6 +11,8 @@ const
   JOB_SLOTS: 2;           -- slots for jobs (seven in the design), the next one is the member slot
   SOFT_SETS: 1;            -- two in the design
   CORES: 2;               -- the last core takes members first
+                          -- one bit-flipping engine (two in the design), whose result buffers
+                          -- are never all held with two tags
   CHAN: 3;                -- packets in flight
   DUPS: 1;                -- duplicated packets in one run
   LADDER_READS: 1 + RETRY_LIMIT + 1;
@@ -29,7 +31,7 @@ type
   qidx_t: 0..TAGS-1;
 
   phase_t: enum {FREE, NEED_READ, WAIT_SOFT, TO_REBUILD, WAIT_REBUILD, READING,
-                 WAIT_DECODE, DECODING, RELEASING, FINISHED};
+                 WAIT_DECODE, DECODING, RELEASING, BF_DECODING, BF_CHECKING, FINISHED};
   step_t: enum {STICKY, RETRY, SOFT};
   status_t: enum {OK, ERASED, UNCORRECTABLE, READ_ERROR};
   outcome_t: enum {OUT_ERASED, OUT_BYPASS, OUT_FAILED, OUT_DECODE};
@@ -51,6 +53,7 @@ type
     step: step_t;
     walk: 0..RETRY_LIMIT;
     member: boolean;
+    bf: boolean;          -- its decode request waits for or holds the engine
     rebuild: boolean;     -- holds the rebuild unit
     reads: 0..READ_BOUND;
     runs: 0..RUNS;
@@ -104,8 +107,9 @@ var
   rebuild_q: array [qidx_t] of tag_t;
   rebuild_len: qlen_t;
   rebuild_busy: boolean;
-  dec_q: array [qidx_t] of tag_t;
+  dec_q: array [qidx_t] of tag_t;   -- a request on the engine keeps its place
   dec_len: qlen_t;
+  bf_busy: boolean;                  -- the engine decodes
 
 -- COMMON PROCEDURES
 function senses_of(soft: boolean): count_t;
@@ -213,6 +217,7 @@ begin
   endif;
   job[t].phase := FINISHED;
   job[t].member := false;
+  assert !job[t].bf "job ended with its request on the engine";
   undefine job[t].step;
   undefine job[t].walk;
   undefine job[t].core;
@@ -290,8 +295,24 @@ begin
   job[t].phase := NEED_READ;
 end;
 
+-- The first request of the core class, whose requests leave the queue in arrival order.
+function first_core(i: qidx_t): boolean;
+begin
+  return i < dec_len & !job[dec_q[i]].bf &
+    forall j: qidx_t do j < i -> job[dec_q[j]].bf endforall;
+end;
+
+procedure dec_remove(t: tag_t);
+begin
+  for i: qidx_t do
+    if i < dec_len then
+      if dec_q[i] = t then queue_pop(dec_q, dec_len, i); endif;
+    endif;
+  end;
+end;
+
 -- Decision on the results of sense 0, first match wins.
-procedure decide(t: tag_t; outcome: outcome_t);
+procedure decide(t: tag_t; outcome: outcome_t; eligible: boolean);
 begin
   switch outcome
   case OUT_ERASED:
@@ -303,6 +324,7 @@ begin
     step_failed(t);
   case OUT_DECODE:
     job[t].phase := WAIT_DECODE;
+    job[t].bf := eligible;
     queue_push(dec_q, dec_len, t, false);
   endswitch;
 end;
@@ -315,6 +337,7 @@ begin
     undefine job[t].step;
     undefine job[t].walk;
     job[t].member := false;
+    job[t].bf := false;
     job[t].rebuild := false;
     job[t].reads := 0;
     job[t].runs := 0;
@@ -365,6 +388,7 @@ begin
   rebuild_len := 0;
   rebuild_busy := false;
   dec_len := 0;
+  bf_busy := false;
 end;
 
 -- FIRMWARE
@@ -634,14 +658,17 @@ ruleset good: boolean do
 end;
 
 -- SEQUENCER DECISIONS
-ruleset t: tag_t; outcome: outcome_t do
+-- A hard decode of the job's own die is eligible for the engine when BF_ENABLE is set and the
+-- weight is at most BF_WEIGHT_LIMIT, so either way can happen.
+ruleset t: tag_t; outcome: outcome_t; eligible: boolean do
   rule "read decided"
-    job[t].phase = READING & !rd[t].out & job[t].has_slot & !slot[job[t].slot].loading
+    job[t].phase = READING & !rd[t].out & job[t].has_slot & !slot[job[t].slot].loading &
+    (eligible -> outcome = OUT_DECODE & !job[t].member & job[t].step != SOFT)
   ==>
   begin
     assert slot[job[t].slot].tag = t & !slot[job[t].slot].old & slot[job[t].slot].good
       "decision on data of another read";
-    decide(t, outcome);
+    decide(t, outcome, eligible);
   end;
 end;
 
@@ -713,7 +740,7 @@ end;
 ruleset k: core_t; i: qidx_t do
   rule "dispatch"
     !core[k].busy & i < dec_len &
-    (i = 0 & !(k = CORES-1 & exists j: qidx_t do j < dec_len & job[dec_q[j]].member endexists)
+    (first_core(i) & !(k = CORES-1 & exists j: qidx_t do j < dec_len & job[dec_q[j]].member endexists)
      | k = CORES-1 & job[dec_q[i]].member &
        !(exists j: qidx_t do j < i & job[dec_q[j]].member endexists))
   ==>
@@ -744,6 +771,54 @@ ruleset k: core_t; converged: boolean do
       undefine core[k].tag;
       undefine job[t].core;
       step_failed(t);
+    endif;
+  end;
+end;
+
+-- BIT-FLIPPING ENGINE
+-- The oldest eligible request takes the engine and keeps its place in the queue. A result that
+-- does not converge, or fails the release check, moves it to the core class in that place.
+ruleset i: qidx_t do
+  rule "engine start"
+    !bf_busy & i < dec_len & job[dec_q[i]].bf & job[dec_q[i]].phase = WAIT_DECODE &
+    forall j: qidx_t do j < i -> !(job[dec_q[j]].bf & job[dec_q[j]].phase = WAIT_DECODE) endforall
+  ==>
+  begin
+    bf_busy := true;
+    job[dec_q[i]].phase := BF_DECODING;
+  end;
+end;
+
+ruleset t: tag_t; converged: boolean do
+  rule "engine result"
+    job[t].phase = BF_DECODING
+  ==>
+  begin
+    assert bf_busy & job[t].bf "engine result without an engine decode";
+    bf_busy := false;
+    if converged then
+      job[t].phase := BF_CHECKING;
+    else
+      job[t].bf := false;
+      job[t].phase := WAIT_DECODE;
+    endif;
+  end;
+end;
+
+-- A passing result ends the step as a passing release of a core result does.
+ruleset t: tag_t; pass: boolean do
+  rule "engine result checked"
+    job[t].phase = BF_CHECKING
+  ==>
+  begin
+    assert job[t].has_slot & slot[job[t].slot].tag = t & !slot[job[t].slot].old &
+      slot[job[t].slot].good "engine result checked against data of another read";
+    job[t].bf := false;
+    if pass then
+      dec_remove(t);
+      finish(t, OK);
+    else
+      job[t].phase := WAIT_DECODE;
     endif;
   end;
 end;
@@ -799,6 +874,15 @@ invariant "slot owned by one job"
 
 invariant "members use the member slot"
   forall t: tag_t do (job[t].has_slot & job[t].member) -> job[t].slot = JOB_SLOTS endforall;
+
+invariant "engine requests are hard reads of the job's own die"
+  forall t: tag_t do job[t].bf -> !job[t].member & job[t].step != SOFT endforall;
+
+invariant "a decode request keeps its place until it ends"
+  forall t: tag_t do
+    (job[t].phase = WAIT_DECODE | job[t].phase = BF_DECODING | job[t].phase = BF_CHECKING) ->
+    exists i: qidx_t do i < dec_len & dec_q[i] = t endexists
+  endforall;
 
 invariant "one rebuild at a time"
   forall a: tag_t do forall b: tag_t do (a != b & job[a].rebuild) -> !job[b].rebuild endforall endforall;

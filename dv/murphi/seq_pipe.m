@@ -27,6 +27,7 @@ const
   ERASED: false;          -- an erased page ends the ladder as a release pass does
   RELEASE_FAIL: false;    -- a failed release fails the step as a failed decode does
   REFUSAL: false;         -- a refused rebuild ends at once as a member failure does
+  BF_PASS: true;          -- a passing bit-flipping result ends a hard decode of a job's own die
 
 type
   tag_t: scalarset(TAGS);
@@ -728,7 +729,8 @@ begin
       endif;
 
     case EV_RELEASE:
-      assert cur.phase = PH_RELEASE "release done outside the release phase";
+      assert cur.phase = PH_RELEASE | cur.phase = PH_DECODE & e1.pass
+        "release done outside the release phase";
       nx_we := true;
       slot_release := true;
       release_slot := cur.slot;
@@ -1096,6 +1098,21 @@ ruleset t: tag_t; pass: boolean do
     rdone_valid := true;
     rdone_tag := t;
     rdone_pass := pass;
+  end;
+end;
+
+-- The release checker reports a passing bit-flipping result in place of the decode result.
+ruleset t: tag_t do
+  rule "engine pass offered"
+    BF_PASS & env_step < 7 & dec_pending[t] & !rdone_valid & !reference[t].soft &
+    !reference[t].member
+  ==>
+  begin
+    env_step := 7;
+    dec_pending[t] := false;
+    rdone_valid := true;
+    rdone_tag := t;
+    rdone_pass := true;
   end;
 end;
 
