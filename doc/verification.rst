@@ -349,7 +349,7 @@ Unit          Tests
 ============= ===================================================================================
 regs          regs_defaults, regs_random_rw, regs_errors, regs_retire, regs_retry_table,
               regs_races, regs_reset, regs_all, regs_all_hard_only, regs_header,
-              regs_header_hard_only, regs_pipelined_writes, regs_same_cycle
+              regs_header_hard_only, regs_pipelined_writes, regs_same_cycle, regs_bf_counts
 job_tracker   job_tracker_random, job_tracker_random_2, job_tracker_full, job_tracker_enable,
               job_tracker_reset
 seq           seq_decisions, seq_timeout_late_packet, seq_count_enable, seq_timeout_zero,
@@ -362,7 +362,7 @@ seq           seq_decisions, seq_timeout_late_packet, seq_count_enable, seq_time
               seq_random_ladders_no_rebuild, seq_reset_ladders_no_rebuild,
               seq_random_ladders_hard_only, seq_soft_claim, seq_stale_result,
               seq_fail_after_end, seq_retire_same_cycle, seq_member_ahead,
-              seq_lookup_meets_command
+              seq_lookup_meets_command, seq_bf_pass, seq_bf_pass_hard_only
 ingest        ingest_hard, ingest_malformed, ingest_reset, ingest_z64, ingest_back_to_back,
               ingest_soft, ingest_soft_back_to_back, ingest_soft_reset, ingest_soft_z64,
               ingest_soft_reset_z64, ingest_malformed_hard_only, ingest_soft_reset_random_init
@@ -772,6 +772,8 @@ c_error_set_meets_clear                    registers          an ERROR bit is se
                                                               and cleared by W1C in one cycle
 c_sticky_collision                         registers          firmware and the sequencer write
                                                               one sticky entry in one cycle
+c_bf_pass                                  sequencer          a passing bit-flipping result
+                                                              ends a job's decode phase
 c_framing_early_last                       encoder            TLAST before column 129
 c_framing_missing_last                     encoder            no TLAST on column 129
 c_framing_drop_ends                        encoder            a dropped packet ends
@@ -808,25 +810,29 @@ not use are undefined, so equal states are stored once.
 The ladder model (``dv/murphi/ladder.m``) holds two tags, one of which runs two jobs, the
 sequencer, the ingest with its header lookup, two job slots and the member slot, one soft-plane
 set with its wait queue, the rebuild unit with its queue and one member, two cores of which the
-last takes members first, and the release checker. The channel holds up to three packets and
-loses, delays and reorders them between reads, and it duplicates one packet per run. Outcomes of
-reads, decodes and checks are chosen freely. It checks that no job has two reads outstanding,
-every job completes exactly once within the read bound, no decision or release uses data of
-another read, no late packet is taken for a later read, members use the member slot, one rebuild
-runs at a time, no state is stuck, and from every state every job can still complete. It leaves
-out the retry walk (its transitions repeat the sticky read's), uses two generations instead of
-four and two senses per soft read instead of seven, and does not model reset, timing, data or
-the duplicate-descriptor path. Duplicates are delivered only while their read is outstanding,
-and a duplicate still in flight when its ID is issued again is removed, because the interface
-excludes both (row M2 of the design review).
+last takes members first, one bit-flipping engine, and the release checker. The channel holds up
+to three packets and loses, delays and reorders them between reads, and it duplicates one packet
+per run. Outcomes of reads, decodes and checks are chosen freely. It checks that no job has two
+reads outstanding, every job completes exactly once within the read bound, no decision or
+release uses data of another read, no late packet is taken for a later read, members use the
+member slot, one rebuild runs at a time, only hard reads of a job's own die reach the engine, a
+decode request keeps its place in the queue until a core or a passing engine result ends it, no
+state is stuck, and from every state every job can still complete. The engine's result buffers
+are not modelled, because two tags never hold all three. It leaves out the retry walk (its
+transitions repeat the sticky read's), uses two generations instead of four and two senses per
+soft read instead of seven, and does not model reset, timing, data or the duplicate-descriptor
+path. Duplicates are delivered only while their read is outstanding, and a duplicate still in
+flight when its ID is issued again is removed, because the interface excludes both (row M2 of
+the design review).
 
-The pipeline model (``dv/murphi/seq_pipe.m``) follows the sequencer as built, cycle by cycle:
-E0 arbitration in the event order, the state-table RAM that returns the old row, the read left
-out when E2 writes the same tag, E1 with its three forwarding sources, the hold while the
-event's tag is looked up, E2, the read-ID table with its lookup, the slot and set allocator
-with its packets in flight, and the two wait queues with the claim and the grant event. The
-channel, ingest, timer, cores, release checker, rebuild unit and firmware answer after any
-delay. It holds two tags, two generations, two senses per soft read, two job slots and the
+The pipeline model (``dv/murphi/seq_pipe.m``) follows the sequencer as built, cycle by cycle: E0
+arbitration in the event order, the state-table RAM that returns the old row, the read left out
+when E2 writes the same tag, E1 with its three forwarding sources, the hold while the event's
+tag is looked up, E2, the read-ID table with its lookup, the slot and set allocator with its
+packets in flight, and the two wait queues with the claim and the grant event. The channel,
+ingest, timer, cores, release checker, rebuild unit and firmware answer after any delay. A
+passing bit-flipping result may take the place of a decode result for a hard read of the job's
+own die. It holds two tags, two generations, two senses per soft read, two job slots and the
 member slot, one soft-plane set, two pending ingest results and at most three jobs per run. It
 checks that every E1 decision sees the row that the events before it left, field by field, that
 a slot or set is taken only when free and released only by its holder, that each wait queue
@@ -839,8 +845,8 @@ design notes (Recovery sequencer).
 ============ =============================== ==========================
 Model        States                          Run time (``make model``)
 ============ =============================== ==========================
-ladder       5,267,900                       80 s
-seq_pipe     3,303,005                       114 s
+ladder       5,767,410                       113 s
+seq_pipe     3,553,653                       154 s
 ============ =============================== ==========================
 
 Counterexamples and their tests:
