@@ -772,6 +772,10 @@ c_error_set_meets_clear                    registers          an ERROR bit is se
                                                               and cleared by W1C in one cycle
 c_sticky_collision                         registers          firmware and the sequencer write
                                                               one sticky entry in one cycle
+c_bf_three_fallbacks                       registers          three fallbacks counted in one
+                                                              cycle
+c_bf_clear_meets_count                     registers          BF_FALLBACKS cleared in a cycle
+                                                              with fallbacks
 c_bf_pass                                  sequencer          a passing bit-flipping result
                                                               ends a job's decode phase
 c_framing_early_last                       encoder            TLAST before column 129

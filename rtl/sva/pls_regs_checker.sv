@@ -191,6 +191,14 @@ module pls_regs_checker (
   cover property (@(posedge clk) disable iff (!rst_n || !started)
       (pls_regs.error_set & pls_regs.error_clear) != '0);
 
+  // Three fallbacks are counted in one cycle, and a count meets its clearing write.
+  c_bf_three_fallbacks :
+  cover property (@(posedge clk) disable iff (!rst_n || !started) pls_regs.bf_fallback_inc == 2'd3);
+
+  c_bf_clear_meets_count :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      pls_regs.wr_bf_fallbacks && pls_regs.bf_fallback_inc != 2'd0);
+
   // Firmware and the sequencer write the same sticky entry in one cycle.
   c_sticky_collision :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
