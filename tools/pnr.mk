@@ -1,4 +1,4 @@
-# Layout of the reduced build (Z = 64, one core) with the stock flow, outside CI.
+# Layout of the reduced build (Z = 64, one core, one BF engine) with the stock flow, outside CI.
 # Synthesis by gatesyn, place and route by laypnr under OpenROAD-flow-scripts, equivalence by
 # eqcheck and the gate-level test by Poppy.
 
@@ -6,7 +6,7 @@ ROUTER ?= laypnr
 EQUIVALENCE ?= eqcheck
 PNR_DIR ?= $(BUILD)/pnr
 PNR_TOP := pls_ldpc_top
-PNR_PARAMETERS := Z=64 NUM_CORES=1
+PNR_PARAMETERS := Z=64 NUM_CORES=1 BF_ENGINES=1
 PNR_NETLIST := $(PNR_DIR)/synth/$(PNR_TOP).v
 PNR_FLOW_DIR := $(PNR_DIR)/flow
 PNR_RESULTS := $(PNR_FLOW_DIR)/results/asap7/pls_ldpc/base

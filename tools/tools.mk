@@ -39,11 +39,11 @@ tools-check:
 SYNTH_DIR ?= $(BUILD)/synth
 # Instances whose worst path is reported one by one
 SYNTH_UNITS ?= u_regs u_job_tracker u_seq u_ingest u_cw_buffer u_dispatch g_core*.u_core \
-  u_release u_rebuild u_rebuild_acc u_stats u_encoder
+  g_bf*.u_bf u_release u_rebuild u_rebuild_acc u_stats u_encoder
 synth:
 	mkdir -p $(SYNTH_DIR)
 	SYNTH_UNITS="$(SYNTH_UNITS)" $(SYNTHESIS) tools/synth.tcl rtl/pls_ldpc_full.f pls_ldpc_top \
-	  $(SYNTH_DIR) Z=256 NUM_CORES=4 2>&1 | tee $(SYNTH_DIR)/synth.log
+	  $(SYNTH_DIR) Z=256 NUM_CORES=4 BF_ENGINES=2 2>&1 | tee $(SYNTH_DIR)/synth.log
 	@grep -q "worst slack" $(SYNTH_DIR)/synth.log || { echo "FAIL no timing report"; exit 1; }
 	@grep -q "^Path from" $(SYNTH_DIR)/synth.log || { echo "FAIL no layout estimate"; exit 1; }
 	@! grep -E "^(FAIL|ERROR)" $(SYNTH_DIR)/synth.log || { echo "FAIL synthesis script"; exit 1; }
