@@ -1,0 +1,1 @@
+rtl/sva/pls_bf_engine_checker.sv
