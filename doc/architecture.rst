@@ -979,8 +979,7 @@ codeword at raw BER 1e-3 where a min-sum core needs about 770. The engine either
 on a codeword that passes the release check, or the request falls back to a min-sum core that
 reads the slot again. The ladder does not change, because the sequencer still gets exactly one
 result per decode request. The reference model holds the engine and the dispatch rules below
-(``dv/model/pls_bf.c``). The RTL engines and the dispatch changes are not built yet, and
-BF_ENABLE resets to 0, so the block behaves as it did without the tier until firmware sets it.
+(``dv/model/pls_bf.c``).
 
 Dispatch
 ~~~~~~~~
@@ -1043,8 +1042,8 @@ From cycle 77 the engine issues one group per cycle without gaps. Group n of the
 Stage Cycle   Work
 ===== ======= ==========================================================================
 S1    t       syndrome rows of the group's edges read, first half of the rotation to the
-              column alignment, decision and channel read
-S2    t + 1   second half of the rotation
+              column alignment
+S2    t + 1   second half of the rotation, decision and channel read
 S3    t + 2   energy and compare, flip vector
 S4    t + 3   first half of the rotation of the flip vector back to the row alignment
 S5    t + 4   second half, then the commit: decision write and syndrome XOR at the end of
@@ -1088,11 +1087,23 @@ An engine decode occupies the engine for 78 cycles when the load is clean and 82
 after i iterations, counted from cycle 0 to the test inclusive, and the next load can start in
 the following cycle. A decode that stops at BF_MAX_ITER = 8 takes 378 cycles.
 
+At the ports, cycle 0 is the cycle after the request handshake, and the load's buffer read of
+slot address k is ``ch_rd_en`` in cycle k. Its data arrives ``PLS_BUF_RD_LAT`` (2) cycles
+later, in the cycle of the pair's S3, so the RTL keeps the schedule above without a shift. The
+result pulse follows the test by one cycle. With ``cycles`` the model's figure above (the
+``cycles`` output of ``pls_bf_decode``), ``m_res_valid`` is therefore asserted exactly
+``cycles + 1`` cycles after the handshake cycle. ``s_req_ready`` can be high in the test cycle,
+when a result buffer is free for the next request, so back-to-back handshakes are ``cycles``
+apart and the engine does not idle between decodes while a buffer is free.
+
 The pipeline depth is chosen for 450 MHz. The 16 rotations in each direction take two stages
 each, as in the core's barrel rotator, and a stage of energy and compare (a five-input count
-and a 3-bit compare per lane) lies between them. The commit is a 16-row XOR of at most four
-rotated vectors into the syndrome flops, and the stop test an OR over the 4,096 flops that gates
-the S5 commit in the same cycle.
+and a 3-bit compare per lane) lies between them. The commit in S5 is the fine rotation, a
+16-row XOR of at most four rotated vectors into the syndrome flops, and the zero test of every
+row on the XOR's result, registered. The stop test in the next cycle is then a 16-input AND of
+these row flags. A stop gates the four decision writes of the group in S5 and ends the groups
+in S1 to S4, but it does not gate the syndrome XOR, because the syndrome is cleared in the
+following cycle, before the next load's first commit.
 
 Thresholds and limits
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1167,6 +1178,17 @@ decision store has three result buffers, each with its own four banks, so a conv
 stays in its buffer for the check engine and the output engine while the engine loads and
 decodes the next ones. A load or an iteration group writes exactly one word of each bank it
 touches per cycle, so every bank is a 1R1W array.
+
+* The engine reads the decisions and the channel bits of a group in S2 and writes in S5, both
+  at the group's address, so a read and a write in one bank are always three groups apart.
+* The release ports read only held buffers, and the engine only the buffer it decodes. The
+  check and output ports must not name the same buffer in one cycle, which holds because they
+  work on different codewords, so every bank serves one read per cycle.
+* A release read registers the column's bank and address in the request cycle, reads the
+  bank in the next one, and selects among the twelve banks' registered outputs in the cycle
+  after, which gives data ``PLS_HD_RD_LAT`` (2) cycles after the request, as from a core.
+* The lowest-numbered free buffer is taken at the request. A non-converged decode frees its
+  buffer in its test cycle, so a request in that cycle can take it again.
 
 Memories
 --------
