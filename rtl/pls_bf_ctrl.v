@@ -5,57 +5,57 @@
 module pls_bf_ctrl #(
     parameter integer Z = 256
 ) (
-    input  wire                           clk,
-    input  wire                           rst_n,
+    input wire clk,
+    input wire rst_n,
     // DECODE REQUESTS
-    input  wire                           s_req_valid,
-    output wire                           s_req_ready,
-    input  wire [         `PLS_TAG_W-1:0] s_req_tag,
-    input  wire [        `PLS_SLOT_W-1:0] s_req_slot,
-    input  wire [     `PLS_BF_ITER_W-1:0] s_req_max_iter,
-    input  wire [`PLS_BF_THRESHOLD_W-1:0] s_req_threshold_w4,
-    input  wire [`PLS_BF_THRESHOLD_W-1:0] s_req_threshold_w3,
-    input  wire [`PLS_BF_THRESHOLD_W-1:0] s_req_threshold_w2,
+    input wire s_req_valid,
+    output wire s_req_ready,
+    input wire [`PLS_TAG_W-1:0] s_req_tag,
+    input wire [`PLS_SLOT_W-1:0] s_req_slot,
+    input wire [`PLS_BF_ITER_W-1:0] s_req_max_iter,
+    input wire [`PLS_BF_THRESHOLD_W-1:0] s_req_threshold_w4,
+    input wire [`PLS_BF_THRESHOLD_W-1:0] s_req_threshold_w3,
+    input wire [`PLS_BF_THRESHOLD_W-1:0] s_req_threshold_w2,
     // DECODE RESULTS
-    output wire                           m_res_valid,
-    output wire [         `PLS_TAG_W-1:0] m_res_tag,
-    output wire                           m_res_converged,
-    output wire [      `PLS_BF_BUF_W-1:0] m_res_buffer,
-    output wire [     `PLS_BF_ITER_W-1:0] m_res_iterations,
+    output wire m_res_valid,
+    output wire [`PLS_TAG_W-1:0] m_res_tag,
+    output wire m_res_converged,
+    output wire [`PLS_BF_BUF_W-1:0] m_res_buffer,
+    output wire [`PLS_BF_ITER_W-1:0] m_res_iterations,
     // CODEWORD BUFFER READS
-    output wire                           ch_rd_en,
-    output wire [        `PLS_SLOT_W-1:0] ch_rd_slot,
-    output wire [   `PLS_BANK_ADDR_W-1:0] ch_rd_addr,
+    output wire ch_rd_en,
+    output wire [`PLS_SLOT_W-1:0] ch_rd_slot,
+    output wire [`PLS_BANK_ADDR_W-1:0] ch_rd_addr,
     // BUFFER RELEASE
-    input  wire                           buf_free_valid,
-    input  wire [      `PLS_BF_BUF_W-1:0] buf_free_buffer,
+    input wire buf_free_valid,
+    input wire [`PLS_BF_BUF_W-1:0] buf_free_buffer,
     // ACTIVE BUFFER
-    output wire [      `PLS_BF_BUF_W-1:0] active_buffer,
+    output wire [`PLS_BF_BUF_W-1:0] active_buffer,
     // S1 SYNDROME READ AND COARSE ALIGNMENT
-    output wire [                  255:0] s1_row_select,       // one-hot row per edge
-    output wire [                   63:0] s1_coarse,
+    output wire [Z/64*256-1:0] s1_row_select,  // one-hot row per edge, a copy per 64 lanes
+    output wire [Z/64*64-1:0] s1_coarse,
     // S2 FINE ALIGNMENT, DECISION AND CHANNEL READ
-    output wire [                   63:0] s2_fine,
-    output wire [                    3:0] s2_rd_en,
-    output wire [                    5:0] s2_rd_addr,
+    output wire [Z/64*64-1:0] s2_fine,
+    output wire [3:0] s2_rd_en,
+    output wire [5:0] s2_rd_addr,
     // S3 ENERGY AND COMPARE
-    output wire                           s3_load,
-    output wire [                    3:0] s3_mask,
-    output wire [                   11:0] s3_threshold,
+    output wire s3_load,
+    output wire [3:0] s3_mask,
+    output wire [11:0] s3_threshold,
     // S4 COARSE RESTORE
-    output wire [                   63:0] s4_coarse,
+    output wire [Z/64*64-1:0] s4_coarse,
     // S5 FINE RESTORE AND COMMIT
-    output wire [                   63:0] s5_fine,
-    output wire [                  255:0] s5_row_hit,
-    output wire                           s5_commit,
-    output wire [                    3:0] s5_decision_wr_en,
-    output wire [                    3:0] s5_channel_wr_en,
-    output wire [                    5:0] s5_wr_addr,
-    output wire                           synd_clear,
-    input  wire [                   15:0] row_zero,
+    output wire [Z/64*64-1:0] s5_fine,
+    output wire [Z/64*256-1:0] s5_row_hit,
+    output wire s5_commit,
+    output wire [3:0] s5_decision_wr_en,
+    output wire [3:0] s5_channel_wr_en,
+    output wire [5:0] s5_wr_addr,
+    output wire synd_clear,
+    input wire [15:0] row_zero,
     // OBSERVATION
-    output wire                           busy,
-    output wire                           idle_no_buffer
+    output wire busy,
+    output wire idle_no_buffer
 );
 
   /* verilator lint_off UNUSEDPARAM */  // the table serves every unit, not every entry is used here
@@ -67,6 +67,8 @@ module pls_bf_ctrl #(
   localparam integer EDGES = 16;  // four edges per slot
   localparam integer ROWS = `PLS_LAYERS;
   localparam integer GROUPS = `PLS_BF_GROUPS;
+  localparam integer TABLE_GROUPS = 1 << `PLS_BF_GROUP_W;  // entries past the last group are empty
+  localparam integer COPIES = Z / 64;
   localparam integer GW = `PLS_BF_GROUP_W;
   localparam integer IW = `PLS_BF_ITER_W;
   localparam integer BUFFERS = `PLS_BF_BUFFERS;
@@ -110,17 +112,17 @@ module pls_bf_ctrl #(
     end
   endfunction
 
-  wire [GROUPS*EDGES*ROWS-1:0] table_row_hit;
-  wire [   GROUPS*EDGES*8-1:0] table_shift;
-  wire [     GROUPS*SLOTS-1:0] table_present;
-  wire [   GROUPS*SLOTS*2-1:0] table_class;
+  wire [TABLE_GROUPS*EDGES*ROWS-1:0] table_row_hit;
+  wire [   TABLE_GROUPS*EDGES*8-1:0] table_shift;
+  wire [     TABLE_GROUPS*SLOTS-1:0] table_present;
+  wire [   TABLE_GROUPS*SLOTS*2-1:0] table_class;
 
   genvar group;
   genvar slot;
   genvar edge_k;
 
   generate
-    for (group = 0; group < GROUPS; group = group + 1) begin : g_table
+    for (group = 0; group < TABLE_GROUPS; group = group + 1) begin : g_table
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
         localparam [7:0] COL = group_col(group, slot);
         localparam [0:0] PRESENT = COL != NO_COL;
@@ -164,18 +166,21 @@ module pls_bf_ctrl #(
   reg  [            STAGE_W-1:0] s1_next;
 
   // STAGE TABLE REGISTERS
-  reg  [         EDGES*ROWS-1:0] s1_row_select_reg;
-  reg  [            EDGES*4-1:0] s1_coarse_reg;
+  reg  [  COPIES*EDGES*ROWS-1:0] s1_row_select_reg;
+  reg  [     COPIES*EDGES*4-1:0] s1_coarse_reg;
   reg  [            EDGES*4-1:0] s1_fine_reg;
   reg  [            SLOTS*2-1:0] s1_class_reg;
-  reg  [            EDGES*4-1:0] s2_fine_reg;
+  reg  [     COPIES*EDGES*4-1:0] s2_fine_reg;
   reg  [            SLOTS*2-1:0] s2_class_reg;
   reg  [            SLOTS*3-1:0] s3_threshold_reg;
-  reg  [            EDGES*4-1:0] s4_coarse_reg;
+  reg  [     COPIES*EDGES*4-1:0] s4_coarse_reg;
+  reg  [            EDGES*4-1:0] s4_coarse_next;
   reg  [            EDGES*4-1:0] s4_fine_reg;
   reg  [         EDGES*ROWS-1:0] s4_row_hit_reg;
-  reg  [            EDGES*4-1:0] s5_fine_reg;
-  reg  [         EDGES*ROWS-1:0] s5_row_hit_reg;
+  reg  [     COPIES*EDGES*4-1:0] s5_fine_reg;
+  reg  [  COPIES*EDGES*ROWS-1:0] s5_row_hit_reg;
+  reg  [            EDGES*4-1:0] s1_coarse_next;
+  reg  [            EDGES*4-1:0] s1_fine_next;
 
   // STOP TEST AND RESULTS
   reg                            test_reg;
@@ -209,7 +214,7 @@ module pls_bf_ctrl #(
   assign engine_use = (busy_reg && !(stop_now && !zero_all)) ? active_onehot : {BUFFERS{1'b0}};
   assign available = ~held_reg & ~engine_use;
   assign chosen = available[0] ? 2'd0 : available[1] ? 2'd1 : 2'd2;
-  assign s_req_ready = (!busy_reg || stop_now) && (|available);
+  assign s_req_ready = rst_n && (!busy_reg || stop_now) && (|available);
   assign handshake = s_req_valid && s_req_ready;
 
   always @(posedge clk) begin
@@ -299,19 +304,37 @@ module pls_bf_ctrl #(
 
   // STAGE TABLES
   // The table is read for a group one cycle ahead of S1 and again when it is in S3, so that
-  // every select of the datapath comes from a register.
+  // every select of the datapath comes from a register. The selects of the rotations and the
+  // row selects have one register copy per 64 lanes, kept apart in synthesis, because a single
+  // copy would drive every lane of 16 edges.
   integer e;
   integer j;
 
-  always @(posedge clk) begin
-    s1_row_select_reg <= s1_next[F_LOAD] ? {EDGES * ROWS{1'b0}}
-        : table_row_hit[s1_next[F_GROUP+:GW]*EDGES*ROWS+:EDGES*ROWS];
+  wire [GW-1:0] s3_group = s3_reg[F_GROUP+:GW];
+  wire [EDGES*ROWS-1:0] s3_row_hit = table_row_hit[s3_group*EDGES*ROWS+:EDGES*ROWS];
+
+  always @* begin
     for (e = 0; e < EDGES; e = e + 1) begin
-      s1_coarse_reg[e*4+:4] <= table_shift[(s1_next[F_GROUP+:GW]*EDGES+e)*8+4+:4];
-      s1_fine_reg[e*4+:4]   <= table_shift[(s1_next[F_GROUP+:GW]*EDGES+e)*8+:4];
+      s1_coarse_next[e*4+:4] = table_shift[(s1_next[F_GROUP+:GW]*EDGES+e)*8+4+:4];
+      s1_fine_next[e*4+:4]   = table_shift[(s1_next[F_GROUP+:GW]*EDGES+e)*8+:4];
+      s4_coarse_next[e*4+:4] = table_shift[(s3_group*EDGES+e)*8+4+:4];
     end
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    s1_row_select_reg <= {COPIES{s1_next[F_LOAD] ? {EDGES * ROWS{1'b0}}
+        : table_row_hit[s1_next[F_GROUP+:GW]*EDGES*ROWS+:EDGES*ROWS]}};
+    s1_coarse_reg <= {COPIES{s1_coarse_next}};
+    s2_fine_reg <= {COPIES{s1_fine_reg}};
+    s4_coarse_reg <= {COPIES{s4_coarse_next}};
+    s5_fine_reg <= {COPIES{s4_fine_reg}};
+    s5_row_hit_reg <= {COPIES{s4_row_hit_reg}};
+  end
+
+  always @(posedge clk) begin
+    s1_fine_reg  <= s1_fine_next;
     s1_class_reg <= class_next;
-    s2_fine_reg  <= s1_fine_reg;
     s2_class_reg <= s1_class_reg;
   end
 
@@ -331,17 +354,12 @@ module pls_bf_ctrl #(
     end
   end
 
-  wire [GW-1:0] s3_group = s3_reg[F_GROUP+:GW];
-  wire [EDGES*ROWS-1:0] s3_row_hit = table_row_hit[s3_group*EDGES*ROWS+:EDGES*ROWS];
 
   always @(posedge clk) begin
     for (e = 0; e < EDGES; e = e + 1) begin
-      s4_coarse_reg[e*4+:4] <= table_shift[(s3_group*EDGES+e)*8+4+:4];
       s4_fine_reg[e*4+:4] <= table_shift[(s3_group*EDGES+e)*8+:4];
       s4_row_hit_reg[e*ROWS+:ROWS] <= s3_reg[F_MASK+e/4] ? s3_row_hit[e*ROWS+:ROWS] : {ROWS{1'b0}};
     end
-    s5_fine_reg    <= s4_fine_reg;
-    s5_row_hit_reg <= s4_row_hit_reg;
   end
 
   // TEST SCHEDULE
@@ -379,13 +397,15 @@ module pls_bf_ctrl #(
   end
 
   // OUTPUTS
-  assign m_res_valid = res_valid_reg;
+  // Ready and valid outputs are gated by the reset, because the registers hold their power-up
+  // values until its first edge.
+  assign m_res_valid = rst_n && res_valid_reg;
   assign m_res_tag = res_tag_reg;
   assign m_res_converged = res_converged_reg;
   assign m_res_buffer = res_buffer_reg;
   assign m_res_iterations = res_iterations_reg;
 
-  assign ch_rd_en = s1_reg[F_VALID] && s1_reg[F_LOAD];
+  assign ch_rd_en = rst_n && s1_reg[F_VALID] && s1_reg[F_LOAD];
   assign ch_rd_slot = slot_reg;
   assign ch_rd_addr = {s1_group, s1_odd};
 

@@ -46,17 +46,17 @@ module pls_bf_engine #(
 );
 
   wire [`PLS_BF_BUF_W-1:0] active_buffer;
-  wire [            255:0] s1_row_select;
-  wire [             63:0] s1_coarse;
-  wire [             63:0] s2_fine;
+  wire [     Z/64*256-1:0] s1_row_select;
+  wire [      Z/64*64-1:0] s1_coarse;
+  wire [      Z/64*64-1:0] s2_fine;
   wire [              3:0] s2_rd_en;
   wire [              5:0] s2_rd_addr;
   wire                     s3_load;
   wire [              3:0] s3_mask;
   wire [             11:0] s3_threshold;
-  wire [             63:0] s4_coarse;
-  wire [             63:0] s5_fine;
-  wire [            255:0] s5_row_hit;
+  wire [      Z/64*64-1:0] s4_coarse;
+  wire [      Z/64*64-1:0] s5_fine;
+  wire [     Z/64*256-1:0] s5_row_hit;
   wire                     s5_commit;
   wire [              3:0] s5_decision_wr_en;
   wire [              3:0] s5_channel_wr_en;

@@ -5,32 +5,34 @@
 module pls_bf_flip #(
     parameter integer Z = 256
 ) (
-    input  wire            clk,
+    input  wire                clk,
     // S1 COARSE ALIGNMENT of the edge rows
-    input  wire [16*Z-1:0] edge_rows,
-    input  wire [    63:0] s1_coarse,
+    input  wire [    16*Z-1:0] edge_rows,
+    input  wire [ Z/64*64-1:0] s1_coarse,     // selects have a copy per 64 lanes
     // S2 FINE ALIGNMENT
-    input  wire [    63:0] s2_fine,
+    input  wire [ Z/64*64-1:0] s2_fine,
     // S3 ENERGY AND COMPARE, or load data
-    input  wire            s3_load,
-    input  wire [     3:0] s3_mask,
-    input  wire [    11:0] s3_threshold,
-    input  wire [ 4*Z-1:0] s3_decision,
-    input  wire [ 4*Z-1:0] s3_channel,
-    input  wire [   Z-1:0] load_bits_a,
-    input  wire [   Z-1:0] load_bits_b,
+    input  wire                s3_load,
+    input  wire [         3:0] s3_mask,
+    input  wire [        11:0] s3_threshold,
+    input  wire [     4*Z-1:0] s3_decision,
+    input  wire [     4*Z-1:0] s3_channel,
+    input  wire [       Z-1:0] load_bits_a,
+    input  wire [       Z-1:0] load_bits_b,
     // S4 COARSE RESTORE
-    input  wire [    63:0] s4_coarse,
+    input  wire [ Z/64*64-1:0] s4_coarse,
     // S5 FINE RESTORE, ROW SUMS AND DECISION WRITE DATA
-    input  wire [    63:0] s5_fine,
-    input  wire [   255:0] s5_row_hit,
-    output reg  [16*Z-1:0] commit_rows,
-    output wire [ 4*Z-1:0] write_data
+    input  wire [ Z/64*64-1:0] s5_fine,
+    input  wire [Z/64*256-1:0] s5_row_hit,
+    output reg  [    16*Z-1:0] commit_rows,
+    output wire [     4*Z-1:0] write_data
 );
 
   localparam integer SLOTS = 4;
   localparam integer EDGES = 16;
   localparam integer ROWS = `PLS_LAYERS;
+  localparam integer COPIES = Z / 64;
+  localparam integer PART = 64;
   localparam integer LANES_INT = Z;
   localparam [8:0] LANES = LANES_INT[8:0];
 
@@ -48,6 +50,14 @@ module pls_bf_flip #(
     input [7:0] amount;
     begin
       rotate_restore = (data >> amount) | (data << (LANES - {1'b0, amount}));
+    end
+  endfunction
+
+  function automatic [PART-1:0] part;
+    input [Z-1:0] data;
+    input integer index;
+    begin
+      part = data[index*PART+:PART];
     end
   endfunction
 
@@ -77,12 +87,20 @@ module pls_bf_flip #(
   integer               k;
   integer               b;
   integer               r;
+  integer               q;
 
   // S1 AND S2 ALIGNMENT
+  // Lanes q * 64 to q * 64 + 63 take their selects from copy q.
   always @(posedge clk) begin
     for (e = 0; e < EDGES; e = e + 1) begin
-      coarse_reg[e*Z+:Z]  <= rotate_align(edge_rows[e*Z+:Z], {s1_coarse[e*4+:4], 4'd0});
-      aligned_reg[e*Z+:Z] <= rotate_align(coarse_reg[e*Z+:Z], {4'd0, s2_fine[e*4+:4]});
+      for (q = 0; q < COPIES; q = q + 1) begin
+        coarse_reg[e*Z+q*PART+:PART] <= part(
+            rotate_align(edge_rows[e*Z+:Z], {s1_coarse[(q*EDGES+e)*4+:4], 4'd0}), q
+        );
+        aligned_reg[e*Z+q*PART+:PART] <= part(
+            rotate_align(coarse_reg[e*Z+:Z], {4'd0, s2_fine[(q*EDGES+e)*4+:4]}), q
+        );
+      end
     end
   end
 
@@ -136,7 +154,10 @@ module pls_bf_flip #(
   // S4 COARSE RESTORE
   always @(posedge clk) begin
     for (e = 0; e < EDGES; e = e + 1) begin
-      restore_reg[e*Z+:Z] <= rotate_restore(flip_reg[(e/4)*Z+:Z], {s4_coarse[e*4+:4], 4'd0});
+      for (q = 0; q < COPIES; q = q + 1) begin
+        restore_reg[e*Z+q*PART+:PART] <=
+            part(rotate_restore(flip_reg[(e/4)*Z+:Z], {s4_coarse[(q*EDGES+e)*4+:4], 4'd0}), q);
+      end
     end
     write_reg <= word_reg;
   end
@@ -146,7 +167,10 @@ module pls_bf_flip #(
   // slot and the four slots are summed.
   always @* begin
     for (e = 0; e < EDGES; e = e + 1) begin
-      restored[e*Z+:Z] = rotate_restore(restore_reg[e*Z+:Z], {4'd0, s5_fine[e*4+:4]});
+      for (q = 0; q < COPIES; q = q + 1) begin
+        restored[e*Z+q*PART+:PART] =
+            part(rotate_restore(restore_reg[e*Z+:Z], {4'd0, s5_fine[(q*EDGES+e)*4+:4]}), q);
+      end
     end
   end
 
@@ -156,7 +180,10 @@ module pls_bf_flip #(
       for (j = 0; j < SLOTS; j = j + 1) begin
         slot_sum = {Z{1'b0}};
         for (k = 0; k < 4; k = k + 1) begin
-          slot_sum = slot_sum | (restored[(j*4+k)*Z+:Z] & {Z{s5_row_hit[(j*4+k)*ROWS+r]}});
+          for (q = 0; q < COPIES; q = q + 1) begin
+            slot_sum[q*PART+:PART] = slot_sum[q*PART+:PART] | (restored[(j*4+k)*Z+q*PART+:PART]
+                & {PART{s5_row_hit[(q*EDGES+j*4+k)*ROWS+r]}});
+          end
         end
         commit_rows[r*Z+:Z] = commit_rows[r*Z+:Z] ^ slot_sum;
       end
