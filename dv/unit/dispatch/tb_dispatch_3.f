@@ -1,4 +1,5 @@
 -GNUM_CORES=3
+-GBF_ENGINES=2
 -f rtl/pls_common.f
 -f rtl/pls_control.f
 -f rtl/sva/pls_common_sva.f
