@@ -402,7 +402,8 @@ module pls_dispatch #(
     end else begin
       count_reg <= count_after_issue + {{(COUNT_W - 1) {1'b0}}, dec_take};
       entry_valid_reg <= (entry_valid_reg & ~leave) | insert;
-      entry_bf_reg <= (entry_bf_reg & ~fallback & ~leave) | (insert & {QUEUE_DEPTH{eligible}});
+      entry_bf_reg <= (entry_bf_reg & ~fallback & ~leave & ~insert) |
+          (insert & {QUEUE_DEPTH{eligible}});
       entry_parked_reg <= (entry_parked_reg & ~fallback & ~leave) |
           ({QUEUE_DEPTH{bf_issue}} & bf_pick);
       entry_converged_reg <= (entry_converged_reg & ~fail_hit & ~leave) | converged_hit;
