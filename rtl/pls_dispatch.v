@@ -3,8 +3,9 @@
 `include "pls_defs.vh"
 
 module pls_dispatch #(
-    parameter integer NUM_CORES  = 4,
-    parameter integer BF_ENGINES = 2
+    parameter integer NUM_CORES   = 4,
+    parameter integer BF_ENGINES  = 2,
+    parameter integer QUEUE_DEPTH = 8   // the proof runs a smaller queue
 ) (
     input wire clk,
     input wire rst_n,
@@ -98,8 +99,8 @@ module pls_dispatch #(
     output wire bf_waiting
 );
 
-  localparam integer QUEUE_DEPTH = 8;
-  localparam integer COUNT_W = 4;
+  localparam integer COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam integer INDEX_W = $clog2(QUEUE_DEPTH);
   localparam integer RESERVED_CORE = NUM_CORES - 1;
 
   // REQUEST QUEUE
@@ -337,7 +338,7 @@ module pls_dispatch #(
   // QUEUE UPDATE
   // A new request takes the lowest free entry. Up to two entries leave in one cycle: one to a
   // core and one whose BF result passed its check.
-  reg     [            2:0] free_index;
+  reg     [    INDEX_W-1:0] free_index;
   reg     [QUEUE_DEPTH-1:0] insert;
   wire    [QUEUE_DEPTH-1:0] leave;
   wire    [QUEUE_DEPTH-1:0] fallback;
@@ -345,9 +346,9 @@ module pls_dispatch #(
   integer                   slot;
 
   always @(*) begin
-    free_index = 3'd0;
+    free_index = {INDEX_W{1'b0}};
     for (slot = QUEUE_DEPTH - 1; slot >= 0; slot = slot - 1) begin
-      if (!entry_valid_reg[slot]) free_index = slot[2:0];
+      if (!entry_valid_reg[slot]) free_index = slot[INDEX_W-1:0];
     end
     insert = {QUEUE_DEPTH{1'b0}};
     insert[free_index] = dec_take;
