@@ -10,7 +10,7 @@ mode prove
 ~result: depth 6
 
 [engines]
-~result: smtbmc yices
+~result: smtbmc bitwuzla
 result: abc pdr
 
 [script]
