@@ -296,14 +296,14 @@ module tb_dispatch #(
     return find_id(live_id[tag]);
   endfunction
 
-  function automatic void end_request(int id, string how);
+  task automatic end_request(int id, string how);
     if (ended.exists(id)) begin
       ended[id]++;
       check(0, $sformatf("request %0d ended twice, the second time by %s", id, how));
     end else begin
       ended[id] = 1;
     end
-  endfunction
+  endtask
 
   // Settings of the request as the DUT sampled them at the handshake
   function automatic bit core_settings_kept(int i);
@@ -798,7 +798,8 @@ module tb_dispatch #(
       align = 1;
       idle(40000);
       check(fallback_ahead > 0, "no fallback went to a core ahead of a later arrival");
-      check(full_fallback_cycles > 0, "never a fallback from every engine and a failed verdict in one cycle");
+      check(full_fallback_cycles > 0,
+            "never a fallback from every engine and a failed verdict in one cycle");
       check(not_converged > 0 && verdict_fails > 0 && verdict_passes > 0,
             "not every kind of engine outcome was seen");
     end else if (test_name == "settings") begin
