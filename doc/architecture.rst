@@ -48,7 +48,7 @@ pls_seq         ladder state per tag, read IDs, slot and soft-set ownership, wai
 pls_ingest      header lookup, slot write, syndrome, zero count and CRC at line rate
 pls_cw_buffer   eight codeword slots in banks A and B, two soft-plane sets with the soft-read
                 assembler (pls_soft_planes, pls_soft_assembler)
-pls_dispatch    decode queue of eight, core assignment, decode results back to the sequencer
+pls_dispatch    decode queue of eight, core and BF engine assignment, fallbacks, decode results
 pls_core        layered offset min-sum on 512 lanes with its convergence monitor
 pls_release     check engine and output engine, data-out packets, member and rebuilt releases
 pls_rebuild     rebuild request queue, entry rule, member order, flip sum, accumulator start
@@ -360,12 +360,50 @@ every core read returns hard bins.
 Dispatch and cores
 ~~~~~~~~~~~~~~~~~~
 
-Dispatch queues up to eight decode requests and hands each to a free core in arrival order.
-It chooses from the cores' ready signals of the previous cycle, makes at most one assignment
-every two cycles and takes the lowest free core first. Core NUM_CORES - 1 serves a waiting
-rebuild member first. Dispatch attaches MAX_ITER, STALL_ITERS, OFFSET and the LLR table of the
-read's retry class, sampled in the cycle before the core request's valid rises. Results are
-collected from the cores by a rotating token. Each core has
+Dispatch holds up to eight decode requests in a table whose entries never move. An 8 x 8 age
+matrix keeps their arrival order. A new request takes the lowest free entry, its row records
+every entry already held, and its column is cleared in the other rows. The oldest entry of any
+subset is then the one with no older entry in that subset, an AND over eight bits per entry,
+so no search runs along the queue.
+
+In the handshake cycle of a request, dispatch copies every decode setting into its entry:
+MAX_ITER, STALL_ITERS, OFFSET, the LLR table of the read's retry class, BF_MAX_ITER and the
+three threshold rows. It also fixes the entry's class there. The request is BF-eligible when it
+is a hard read, not a rebuild member, BF_ENABLE is set and ``s_dec_weight`` is at most
+BF_WEIGHT_LIMIT. Every other request is core class. A register write after the handshake never
+changes the request, also not after a fallback.
+
+Core-class requests are served as they were before the engines. Dispatch chooses from the
+cores' ready signals of the previous cycle, makes at most one core assignment every two cycles
+and takes the lowest free core first. It gives the oldest core-class entry, except that core
+NUM_CORES - 1 serves the oldest waiting rebuild member first. An entry leaves the table when it
+is chosen for a core.
+
+Eligible requests go to the BF engines, oldest first, by the same rule on the engines' readies
+and at most one engine assignment every two cycles. This choice runs beside the core choice, so
+a core and an engine can each get a request in the same cycle. An eligible request never takes
+a core directly. Its entry stays in place, parked, until the engine decode ends:
+
+=========================== ==================================================================
+Event                       Action on the parked entry
+=========================== ==================================================================
+result, converged           records engine and buffer, waits for a BF release request
+result, not converged       becomes core class (a fallback)
+verdict, pass               leaves the table, the step ends with the release
+verdict, fail               becomes core class (a fallback)
+=========================== ==================================================================
+
+A parked entry keeps its age, so a fallback is served ahead of every request that arrived after
+it, and it never needs a free entry to come back. BF release requests go to the release checker
+one at a time, the oldest converged entry first, and the tag, slot, engine and buffer hold until
+the handshake. Engine results and verdicts are pulses without a ready. They are registered on
+arrival and matched to their entry by tag, which is unique in the queue, so a fallback joins the
+core class two cycles after its pulse. Two engine results and a verdict can arrive in one cycle.
+``bf_fallback_inc`` gives the number of fallbacks of the cycle (0 to 3) and ``bf_decode_inc``
+marks an engine handshake, for the BF_FALLBACKS and BF_DECODES counters. ``bf_waiting`` is high
+while an eligible entry waits for an engine.
+
+Results are collected from the cores by a rotating token. Each core has
 two hard-decision halves, so a finished codeword waits for the release checker while the core
 decodes the next.
 

@@ -371,7 +371,9 @@ cw_buffer     cw_buffer_random, cw_buffer_random_2, cw_buffer_reset, cw_buffer_r
               cw_buffer_random_hard_only, cw_buffer_reset_random_init
 dispatch      dispatch_random, dispatch_members, dispatch_collect, dispatch_reset,
               dispatch_random_3_cores, dispatch_members_3_cores, dispatch_collect_3_cores,
-              dispatch_random_1_core, dispatch_reset_1_core
+              dispatch_random_1_core, dispatch_reset_1_core, dispatch_fallback,
+              dispatch_settings, dispatch_limit, dispatch_fallback_1_core,
+              dispatch_settings_3_cores
 release       release_mixed, release_latency, release_fairness, release_reset, release_small,
               release_rebuild, release_rebuild_small, release_rebuild_reset,
               release_fairness_start, release_parity_only, release_parity_only_small,
@@ -724,6 +726,12 @@ c_member_ahead_of_older_decode             dispatch           the reserved core 
                                                               queued behind an older job
 c_all_cores_busy                           dispatch           every core holds a request it has
                                                               taken and not reported
+c_fallback_ahead                           dispatch           a fallback goes to a core while a
+                                                              later arrival waits for one
+c_three_fallbacks                          dispatch           two engine fallbacks and a failed
+                                                              verdict in one cycle
+c_core_and_engine_issue                    dispatch           a core and an engine are chosen in
+                                                              the same cycle
 c_parity_only_decode                       release            a decoded codeword passes its
                                                               check with every flipped bit in a
                                                               parity column
@@ -907,8 +915,9 @@ are in the sequencer's checker.
 Every proof is unbounded. The queues, the slot allocator and the wait queues are proved by
 property-directed reachability (abc pdr), and so are the read-ID table, the ownership proof and
 the dispatch result proof. The job tracker, the rebuild control, the release checker and four
-of the five dispatch proofs are proved by k-induction with smtbmc, on Yices except the release checker, which runs on
-Bitwuzla because Yices gave no result for it within ten minutes. Their harnesses add
+of the five dispatch proofs are proved by k-induction with smtbmc, on Yices except the release
+checker and dispatch, which run on Bitwuzla because Yices gave no result for them within ten
+minutes. Their harnesses add
 strengthening
 invariants that read the unit's queues and registers through hierarchical names and tie them to
 the shadow model, for example that a queue holds exactly the tags of one shadow state, each
@@ -970,18 +979,27 @@ The properties in detail:
   Each accepted job gives one new-job event, and a pending new-job event or completion is valid
   on its port from the second cycle after it was queued. A descriptor lookup of an active tag,
   or of the tag written in the same cycle, returns that job's descriptor in the next cycle.
-* ``pls_dispatch`` (five proofs). Queue: a tracked request waiting for a core is held exactly
-  once, in the queue below its count or in the output stage, with the slot, soft and set
-  fields it was queued with, and a request given to a core was waiting, so no decode is lost,
-  duplicated or invented. Order: a request enters the output stage only if no older request
-  of its kind waits, and a job request only if no older request waits at all, so jobs keep
-  arrival order and members overtake only jobs. When the reserved core is given a request
-  while a member waits, the request is a member. Progress: with the output stage empty, a
-  request waiting and a core that showed ready in the previous cycle and took nothing in the
-  two cycles before, a request is in the output stage in the next cycle. Slot: a request is
-  given to a core only while no other core decodes its slot. Result: a result taken from a
-  core is on the decode result port in the next cycle with its tag and core, and the port
-  holds exactly the results taken and not yet passed on.
+* ``pls_dispatch`` (five proofs, two cores and two BF engines). Queue: a tracked request is
+  held exactly once from its handshake until a core takes it or its BF result passes the
+  check, in an entry whose class matches the request's state (waiting for a core, waiting for
+  an engine, with an engine, converged, in the check) or in the core output stage, with the
+  fields and every decode setting of its handshake. A core takes it only while it waits for a
+  core, an engine only while it is eligible and waits for one, and the release checker only
+  after its engine converged, with that engine and buffer. So every request ends in exactly
+  one result, a core result (which the result proof passes on) or a passing verdict, and it
+  is never with a core and an engine at once. ``bf_fallback_inc`` equals the number of
+  engine results that did not converge plus failed verdicts. Order: a request enters the core
+  output stage only if no older request of its kind waits for a core, and a job request only
+  if no older request waits for one at all, so jobs keep arrival order, a fallback goes ahead
+  of every later arrival and members overtake only jobs. When the reserved core is given a
+  request while a member waits, the request is a member. A request enters the engine output
+  stage only if no older eligible request waits for an engine. Progress: with an output stage
+  empty, a request waiting for its kind of decoder and a core or engine that showed ready in
+  the previous cycle and took nothing in the two cycles before, a request is in that output
+  stage in the next cycle. Slot: a request is given to a core only while no other core
+  decodes its slot. Result: a result taken from a core is on the decode result port in the
+  next cycle with its tag and core, and the port holds exactly the results taken and not yet
+  passed on.
 * ``pls_seq_rid``. A tag's outstanding flag is set exactly while its newest read expects
   packets: from the issue until its last sense is accepted, a wrong sense fails it or it is
   abandoned. The generation of a live read is the one issued. A packet is accepted only for
@@ -1038,10 +1056,12 @@ The input rules that the harnesses assume:
   ``done`` comes only for a grant in flight while its slot and set are still free.
 * ``pls_job_tracker``. A finish comes once per job, only for an active tag whose new-job event
   was taken.
-* ``pls_dispatch``. A tracked tag is pushed only while it has no decode queued or in a core,
-  and the tracked slot only while no decode of it is queued or in a core. A core shows ready
+* ``pls_dispatch``. A tag is pushed only while no decode of it is in flight (from its push to
+  its core result or its passing verdict), and the tracked slot likewise. A core shows ready
   only while it decodes nothing, offers a result only for the request it took, answers with
-  that request's tag, and holds the result until it is taken.
+  that request's tag, and holds the result until it is taken. An engine shows ready only while
+  it decodes nothing and gives one result pulse, with the tag, for the request it took. A
+  verdict comes only for a BF release request that was taken and not yet answered.
 * ``pls_seq_rid``. An event is never applied to the tag being looked up. A read is issued only
   while its tag has none outstanding and a generation is usable, and abandoned only while
   outstanding. A result is taken only for an accepted packet, and fewer than seven results of
@@ -1075,15 +1095,16 @@ pls_seq_slots         ``pls_seq_slots``   8 slots, 2 sets    unbounded    abc pd
 pls_seq_wait          ``pls_seq_wait``    4 tags             unbounded    abc pdr   59 to 160 s
 pls_seq_rid           ``pls_seq_rid``     2 tags             unbounded    abc pdr   15 to 74 s
 pls_seq_owner         read IDs and slots  2 tags, 8 slots    unbounded    abc pdr   16 to 81 s
-pls_dispatch_queue    ``pls_dispatch``    2 cores, 4 tags    unbounded,   smtbmc    4 to 28 s
+pls_dispatch_queue    ``pls_dispatch``    2 cores, 2 BF      unbounded,   smtbmc    13 to 20 s
+                                          engines, 4         k = 6
+                                          entries, 8 tags
+pls_dispatch_order    ``pls_dispatch``    as above           unbounded,   smtbmc    11 to 15 s
                                                              k = 6
-pls_dispatch_order    ``pls_dispatch``    2 cores, 4 tags    unbounded,   smtbmc    12 to 47 s
+pls_dispatch_progress ``pls_dispatch``    as above           unbounded,   smtbmc    13 to 17 s
                                                              k = 6
-pls_dispatch_progress ``pls_dispatch``    2 cores, 4 tags    unbounded,   smtbmc    2 to 12 s
+pls_dispatch_slot     ``pls_dispatch``    as above           unbounded,   smtbmc    10 s
                                                              k = 6
-pls_dispatch_slot     ``pls_dispatch``    2 cores, 4 tags    unbounded,   smtbmc    2 to 18 s
-                                                             k = 6
-pls_dispatch_result   ``pls_dispatch``    2 cores, 4 tags    unbounded    abc pdr   2 to 10 s
+pls_dispatch_result   ``pls_dispatch``    as above           unbounded    abc pdr   1 s
 pls_job_tracker       ``pls_job_tracker`` 4 tags             unbounded,   smtbmc    4 to 33 s
                                                              k = 6
 pls_rebuild           ``pls_rebuild``     4 tags, 4 dies     unbounded,   smtbmc    10 to 21 s
@@ -1094,7 +1115,9 @@ pls_release_cols4     ``pls_release``     4 tags, 4 beats    unbounded,   smtbmc
                                                              k = 6
 ===================== =================== ================== ============ ========= ===========
 
-The smtbmc proofs use Yices, except the release proofs, which use Bitwuzla. The dispatch and
+The smtbmc proofs use Yices, except the release and dispatch proofs, which use Bitwuzla. The
+dispatch times are from two runs beside other proofs. With Yices the dispatch queue proof took
+9.5 minutes at a queue of four and gave no result within ten minutes at eight entries. The
 read-ID times are the range of seven runs each, three alone and four beside other proofs, and
 the ownership time the range of six runs. The job tracker's range covers eight runs and the
 rebuild's six. Each release proof's range covers three runs with the BF release requests:
@@ -1139,11 +1162,17 @@ shows which invariant no longer holds. The faults were:
   reported on the release done port like a failed core check, and a failed BF verdict pushed to
   the output engine (base case fails for both, at 2-beat packets), and the buffer free of a sent
   BF packet naming the buffer of the verdict in the check engine (induction fails).
-* ``pls_dispatch`` with the core request's tag taken from the queue head for a member, the
-  member's entry left in place at its issue, or the count not lowered at an issue (queue), the
-  member search starting from the youngest entry, or the member choice tied to core 0 in
-  place of the reserved core (order), an entry waiting while it is alone in the queue
-  (progress), and a result taken while the output register is full (result).
+* ``pls_dispatch`` on its earlier queue, before the BF engines, with the core request's tag
+  taken from the queue head for a member, the member's entry left in place at its issue, or
+  the count not lowered at an issue (queue), the member search starting from the youngest
+  entry, or the member choice tied to core 0 in place of the reserved core (order), an entry
+  waiting while it is alone in the queue (progress), and a result taken while the output
+  register is full (result). On the queue with the BF engines: a failed verdict that drops
+  the entry, a threshold row taken from the register at the engine request, and a fallback
+  count without the failed verdict (queue), an engine given any eligible entry in place of
+  the oldest, and a failed verdict that leaves the entry with the engines (order). A choice of
+  engine that ignores the grant of two cycles before still passes the queue proof, because
+  the harness's engines drop their ready in the cycle after a handshake.
 * ``pls_seq_rid`` with the outstanding flag cleared one sense late, member reads given job
   slots, or an issue that does not move the results owed to the current read to the earlier
   ones.
@@ -1182,14 +1211,16 @@ What the proofs do not cover:
   the engine's releases are input rules, so no proof runs the whole sequencer.
 * The codeword buffer has no proof. Its agents (ingest, cores, release checker) are checked
   against one another only by ``a_one_agent`` in simulation.
-* Dispatch is proved with two of its four cores and without the LLR tables and decoder
-  settings. The rule that the sequencer pushes a tag or a slot only while none of it is in
-  flight is assumed, not proved. The dispatch checker applies its request properties only
-  while that rule has held since reset. The unit tests number their tags, so every request
-  property runs in them. They draw slots at random, and in seven of the nine a slot repeats
-  after at most three handovers, so the slot property is checked there only until then. In
-  top_mixed_4core, top_soft_mix_4core, top_rebuild_order and top_reset_4core_busy, where it
-  was counted, the rule held throughout.
+* Dispatch is proved with two of its four cores, two engines, a queue of four entries in
+  place of eight, 8 tags and narrowed settings (1-bit LLR entries, threshold rows and
+  iteration fields, 4-bit weights), which only travel with their request.
+  The rule that the sequencer pushes a tag or a slot only while none of it is in flight, and
+  the engines' and the release checker's answer rules, are assumed, not proved. The dispatch
+  checker applies its request properties only while those rules have held since reset. The
+  unit tests number their tags, so every request property runs in them. They draw slots at
+  random, and a slot soon repeats while in flight, so the slot property is checked there only
+  until then. In top_mixed_4core, top_soft_mix_4core, top_rebuild_order and
+  top_reset_4core_busy, where it was counted before the BF engines, the rule held throughout.
 * The input rules above are assumed, not proved. The unit checkers assert most of them in
   simulation, but no assertion checks that at most two members wait or that a finish comes
   after the job's new-job event was taken.
