@@ -339,6 +339,7 @@ module pls_dispatch #(
   // A new request takes the lowest free entry. Up to two entries leave in one cycle: one to a
   // core and one whose BF result passed its check.
   reg     [    INDEX_W-1:0] free_index;
+  reg     [QUEUE_DEPTH-1:0] free_entry;
   reg     [QUEUE_DEPTH-1:0] insert;
   wire    [QUEUE_DEPTH-1:0] leave;
   wire    [QUEUE_DEPTH-1:0] fallback;
@@ -350,8 +351,9 @@ module pls_dispatch #(
     for (slot = QUEUE_DEPTH - 1; slot >= 0; slot = slot - 1) begin
       if (!entry_valid_reg[slot]) free_index = slot[INDEX_W-1:0];
     end
-    insert = {QUEUE_DEPTH{1'b0}};
-    insert[free_index] = dec_take;
+    free_entry = {QUEUE_DEPTH{1'b0}};
+    free_entry[free_index] = !entry_valid_reg[free_index];
+    insert = free_entry & {QUEUE_DEPTH{dec_take}};
     count_after_issue = count_reg - {{(COUNT_W - 1) {1'b0}}, issue} -
         {{(COUNT_W - 1) {1'b0}}, pass_found};
   end
@@ -369,7 +371,7 @@ module pls_dispatch #(
 
   always @(posedge clk) begin
     for (slot = 0; slot < QUEUE_DEPTH; slot = slot + 1) begin
-      if (insert[slot]) begin
+      if (free_entry[slot]) begin
         queue_tag_reg[slot] <= s_dec_tag;
         queue_slot_reg[slot] <= s_dec_slot;
         queue_soft_reg[slot] <= s_dec_soft;
@@ -403,18 +405,22 @@ module pls_dispatch #(
     end else begin
       count_reg <= count_after_issue + {{(COUNT_W - 1) {1'b0}}, dec_take};
       entry_valid_reg <= (entry_valid_reg & ~leave) | insert;
-      entry_bf_reg <= (entry_bf_reg & ~fallback & ~leave & ~insert) |
+      // An entry chosen for a core is core class with none of the engine bits set, so only a
+      // passing verdict has to clear them.
+      entry_bf_reg <= (entry_bf_reg & ~fallback & ~pass_hit & ~insert) |
           (insert & {QUEUE_DEPTH{eligible}});
-      entry_parked_reg <= (entry_parked_reg & ~fallback & ~leave) |
+      entry_parked_reg <= (entry_parked_reg & ~fallback & ~pass_hit) |
           ({QUEUE_DEPTH{bf_issue}} & bf_pick);
-      entry_converged_reg <= (entry_converged_reg & ~fail_hit & ~leave) | converged_hit;
-      entry_released_reg <= (entry_released_reg & ~fail_hit & ~leave) |
+      entry_converged_reg <= (entry_converged_reg & ~fail_hit & ~pass_hit) | converged_hit;
+      entry_released_reg <= (entry_released_reg & ~fail_hit & ~pass_hit) |
           ({QUEUE_DEPTH{release_issue}} & release_pick);
+      // The free entry's row and column are written whether a request arrives or not, which
+      // keeps s_dec_valid off the 64 age bits. A free entry's age is never read.
       for (slot = 0; slot < QUEUE_DEPTH; slot = slot + 1) begin
-        if (insert[slot]) begin
+        if (free_entry[slot]) begin
           older_reg[slot] <= entry_valid_reg;
         end else begin
-          older_reg[slot] <= older_reg[slot] & ~insert;
+          older_reg[slot] <= older_reg[slot] & ~free_entry;
         end
       end
     end
