@@ -1095,16 +1095,16 @@ pls_seq_slots         ``pls_seq_slots``   8 slots, 2 sets    unbounded    abc pd
 pls_seq_wait          ``pls_seq_wait``    4 tags             unbounded    abc pdr   59 to 160 s
 pls_seq_rid           ``pls_seq_rid``     2 tags             unbounded    abc pdr   15 to 74 s
 pls_seq_owner         read IDs and slots  2 tags, 8 slots    unbounded    abc pdr   16 to 81 s
-pls_dispatch_queue    ``pls_dispatch``    2 cores, 2 BF      unbounded,   smtbmc    13 to 20 s
+pls_dispatch_queue    ``pls_dispatch``    2 cores, 2 BF      unbounded,   smtbmc    19 to 21 s
                                           engines, 4         k = 6
                                           entries, 8 tags
-pls_dispatch_order    ``pls_dispatch``    as above           unbounded,   smtbmc    11 to 15 s
+pls_dispatch_order    ``pls_dispatch``    as above           unbounded,   smtbmc    15 to 22 s
                                                              k = 6
-pls_dispatch_progress ``pls_dispatch``    as above           unbounded,   smtbmc    13 to 17 s
+pls_dispatch_progress ``pls_dispatch``    as above           unbounded,   smtbmc    17 to 24 s
                                                              k = 6
-pls_dispatch_slot     ``pls_dispatch``    as above           unbounded,   smtbmc    10 s
+pls_dispatch_slot     ``pls_dispatch``    as above           unbounded,   smtbmc    9 to 13 s
                                                              k = 6
-pls_dispatch_result   ``pls_dispatch``    as above           unbounded    abc pdr   1 s
+pls_dispatch_result   ``pls_dispatch``    as above           unbounded    abc pdr   1 to 2 s
 pls_job_tracker       ``pls_job_tracker`` 4 tags             unbounded,   smtbmc    4 to 33 s
                                                              k = 6
 pls_rebuild           ``pls_rebuild``     4 tags, 4 dies     unbounded,   smtbmc    10 to 21 s
@@ -1116,7 +1116,7 @@ pls_release_cols4     ``pls_release``     4 tags, 4 beats    unbounded,   smtbmc
 ===================== =================== ================== ============ ========= ===========
 
 The smtbmc proofs use Yices, except the release and dispatch proofs, which use Bitwuzla. The
-dispatch times are from two runs beside other proofs. With Yices the dispatch queue proof took
+dispatch times are the range of three runs of their make targets beside other jobs. With Yices the dispatch queue proof took
 9.5 minutes at a queue of four and gave no result within ten minutes at eight entries. The
 read-ID times are the range of seven runs each, three alone and four beside other proofs, and
 the ownership time the range of six runs. The job tracker's range covers eight runs and the
