@@ -1016,8 +1016,9 @@ A hard decode can go first to a bit-flipping (BF) engine, which needs about 160 
 codeword at raw BER 1e-3 where a min-sum core needs about 770. The engine either converges
 on a codeword that passes the release check, or the request falls back to a min-sum core that
 reads the slot again. The ladder does not change, because the sequencer still gets exactly one
-result per decode request. The reference model holds the engine and the dispatch rules below
-(``dv/model/pls_bf.c``).
+result per decode request. BF_ENGINES engines are built, two at full size and one in the
+layout build, and the tier is on from reset. The reference model holds the engine and the
+dispatch rules below (``dv/model/pls_bf.c``), and the RTL follows it bit for bit.
 
 Dispatch
 ~~~~~~~~
@@ -1037,7 +1038,7 @@ a core, ahead of every request that arrived after it, and the core's result goes
 check as any other. The slot is held throughout, so a BF miscorrection costs no read and never
 moves the sticky entry.
 
-Every decode setting is sampled once, when the sequencer issues the decode request: MAX_ITER,
+Every decode setting is sampled once, when the dispatcher takes the decode request: MAX_ITER,
 STALL_ITERS, OFFSET and the LLR table of the read's retry class for the core, and BF_ENABLE,
 BF_WEIGHT_LIMIT, BF_MAX_ITER and the three threshold rows for the engine. A fallback uses the
 values sampled with its request, whatever was written since.
@@ -1045,7 +1046,7 @@ values sampled with its request, whatever was written since.
 ================ ======= ========== ========================================================
 Field            Bits    Reset      Meaning
 ================ ======= ========== ========================================================
-BF_ENABLE        1       0          eligible hard decodes go to a BF engine first
+BF_ENABLE        1       1          eligible hard decodes go to a BF engine first
 BF_WEIGHT_LIMIT  16      431        largest ingest syndrome weight sent to BF
 BF_MAX_ITER      5       8          iteration limit of an engine decode, 0 acts as 1
 BF_THRESHOLD_W4  24      0x6DB6DC   thresholds of the weight-4 columns, 4 3 3 3 3 3 3 3
