@@ -7,7 +7,7 @@ pls_binset *pls_model_bins(int b);
 
 /* DEFAULTS */
 const int pls_bf_default_config[PLS_BF_CFG_FIELDS] = {
-    0,        /* BF_ENABLE */
+    1,        /* BF_ENABLE */
     431,      /* BF_WEIGHT_LIMIT */
     8,        /* BF_MAX_ITER */
     0x6DB6DC, /* weight 4: 4 3 3 3 3 3 3 3 */

@@ -568,9 +568,8 @@ static void test_dispatch(void)
     weight = pls_cw_syndrome_weight(read);
     pls_bins_from_hard(bins, read);
 
-    report("dispatch: BF_ENABLE resets to 0", pls_bf_cfg_get(PLS_BF_CFG_ENABLE) == 0 &&
-           pls_bf_default(PLS_BF_CFG_ENABLE) == 0, "");
-    pls_bf_cfg_set(PLS_BF_CFG_ENABLE, 1);
+    report("dispatch: BF_ENABLE resets to 1", pls_bf_cfg_get(PLS_BF_CFG_ENABLE) == 1 &&
+           pls_bf_default(PLS_BF_CFG_ENABLE) == 1, "");
     pls_bf_cfg_set(PLS_BF_CFG_WEIGHT_LIMIT, weight);
     r = pls_request_sample(0);
     q = request(r, bins, out, PLS_READ_HARD, 0, weight);
