@@ -341,6 +341,88 @@ What these tests do not reach:
 * The order in which codewords are counted is taken to be the order of their last data beats.
   The interface note does not state it.
 
+Bit-flipping tier
+~~~~~~~~~~~~~~~~~
+
+BF_ENABLE resets to 1, so every top-level test runs with the tier on, except the rows of
+``dv/top/tests.list`` marked ``+bf_off``. Those measure or need the min-sum cores alone:
+top_decode_ber1e3 and top_decode_ber4e3 (bit-exact min-sum), top_throughput (the four-core
+figure), top_parity_only_z256, the retry walks (one LLR table per retry class), and the reset
+tests that need every core decoding.
+
+The testbench reads a few names inside the block to count the cases these tests aim at and to
+compare each decode with the model: each engine's request handshake, ``busy``,
+``idle_no_buffer`` and result (tag, converged, iterations), and the dispatcher's decode request
+handshake, ``bf_waiting`` and check verdicts. For every job, the scoreboard compares the
+sequence of engine results and verdicts with the model's decode requests (engine,
+iterations, and a fallback after a decode that did not converge or a failed check), along
+with the data, status and flips. For a job of one read, the expected result is taken from the
+model's decode request (``pls_request_decode``). For a ladder, it comes from the model's policy.
+BF_DECODES and BF_FALLBACKS are compared with the engine request handshakes and fallbacks
+counted by the testbench.
+
+=========================== ========================================================================
+Test                        Case
+=========================== ========================================================================
+top_bf_decode_ber1e3        64 hard codewords at raw BER 1e-3, Z = 256: data, flips, every engine
+                            result's iterations and every fallback against the model. The engine
+                            time from request to result must be the model's cycles plus one
+                            fixed figure
+top_bf_decode_ber3e3        the same at 3e-3, which must reach at least one fallback
+top_bf_throughput           256 codewords at raw BER 1e-3 on four cores and two engines, data out
+                            always ready: at least 11 GB/s, measured as in top_throughput, and a
+                            mean engine time of at most 300 cycles, both as busy cycles per
+                            result and from request to result. The cycles in which a request
+                            waits while an engine has no free result buffer are reported
+top_bf_throughput_4e3       256 codewords at raw BER 4e-3, first with BF_ENABLE 0 and then, on
+                            the same codewords, with it set. The second must reach 95% of the
+                            first
+top_bf_buffers_full         data out held not ready while decodable pages arrive, until every
+                            engine holds its three result buffers while a request waits, with
+                            every engine seen busy at once. The hold is then released and every
+                            job completes as the model says
+top_bf_check_fail           a stored codeword with a wrong CRC read with 2 to 12 bit errors, so
+                            that BF converges on it and the release check fails. The job must
+                            show one converged result and one failed verdict per read, a core
+                            starting after the verdict and before the next read or the
+                            completion, no data, the model's status and read count, and STICKY
+                            at the value written before. It runs on one read three times and on
+                            a retry walk of three reads twice
+top_bf_settings_race        MAX_ITER, BF_ENABLE, BF_WEIGHT_LIMIT and BF_MAX_ITER written at
+                            random times in traffic at raw BER 4e-3 and 1.3e-3, Z = 64. The model
+                            mirror follows the writes in the cycle they take effect, and each
+                            request's expected result is sampled in the cycle the dispatcher
+                            takes it. At least five writes must meet an engine decoding and five
+                            a fallback in flight, and requests must reach BF, fallback and the
+                            cores alone
+top_bf_reset                reset, twice, while an engine decodes, a converged result waits for
+                            data out and a fallback is pending (seen in the engine results
+                            without a completion), then BF_CONFIG read in the first normal cycle,
+                            both counters read as zero and new traffic (also on the hard-only
+                            build)
+top_bf_weight_limit         pages one syndrome weight apart with BF_WEIGHT_LIMIT at the lower
+                            one: that page goes to an engine and the other to a core alone
+top_bf_max_iter             pages that the engine decodes in exactly 2, 3, 5 and 8 iterations
+                            converge with BF_MAX_ITER at that count and fall back one below it,
+                            and BF_MAX_ITER 0 acts as 1
+top_bf_counters             BF_DECODES and BF_FALLBACKS after three phases of traffic with
+                            BF_MAX_ITER 2, one engine, each cleared by a write of a random value
+                            and read back as zero
+top_bf_fallback_busy        BF decodes limited to one iteration fall back while every core runs a
+                            63-iteration decode and a rebuild's member reads wait for the
+                            reserved core, on the model's ladder. At least one fallback must
+                            meet every core decoding
+top_bf_parity_only_z256     top_parity_only with the tier on
+=========================== ========================================================================
+
+What these tests do not reach:
+
+* The saturation of BF_DECODES and BF_FALLBACKS at 2^32 - 1.
+* A counted event in the cycle of the clearing write. The interface note does not give the
+  outcome, so the counters are cleared only while no job is active.
+* Whether an engine ever waits for a read port of its result buffers. The ports do not show
+  it, and the throughput figure stands for it.
+
 Units
 ~~~~~
 

@@ -241,7 +241,8 @@ module pls_tb #(
 
   pls_tb_port_checker #(
       .Z(Z),
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES(NUM_CORES),
+      .BF_ENGINES(BF_ENGINES)
   ) u_port_checker (
       .clk(clk),
       .rst_n(rst_n),
@@ -319,6 +320,7 @@ module pls_tb #(
             error($sformatf("testbench sent tag %0d while it was active", job_current.tag));
           expected[int'(job_current.tag)] = job_current.expected;
           reads_by_tag[int'(job_current.tag)] = 0;
+          bf_trail_seen.delete(int'(job_current.tag));
         end
         jobs_accepted++;
         free = 1;
@@ -338,6 +340,161 @@ module pls_tb #(
     end
   end
 
+  // BIT-FLIPPING ENGINES
+  // Engine states and results are read inside the block, to count the cases the tests aim at
+  // and to compare each decode's engine, iterations and fallback with the model. A synthesized
+  // netlist has no such names, so the gate-level build leaves them out.
+  wire [BF_ENGINES-1:0] bf_busy;
+  wire [BF_ENGINES-1:0] bf_no_buffer;
+  wire [ NUM_CORES-1:0] core_busy;
+  wire                  bf_waiting;
+  wire                  dec_taken;
+  wire [`PLS_TAG_W-1:0] dec_tag;
+  wire                  verdict_valid;
+  wire [`PLS_TAG_W-1:0] verdict_tag;
+  wire                  verdict_pass;
+  longint               fallback_cores_busy;  // fallbacks while every core decodes
+
+`ifndef PLS_GATE_LEVEL
+  initial bf_observed = 1;
+
+  assign bf_waiting = u_dut.u_dispatch.bf_waiting;
+  assign dec_taken = u_dut.u_dispatch.s_dec_valid && u_dut.u_dispatch.s_dec_ready;
+  assign dec_tag = u_dut.u_dispatch.s_dec_tag;
+  assign verdict_valid = u_dut.u_dispatch.s_bver_valid;
+  assign verdict_tag = u_dut.u_dispatch.s_bver_tag;
+  assign verdict_pass = u_dut.u_dispatch.s_bver_pass;
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_watch
+    assign core_busy[core] = u_dut.g_core[core].u_core.state_reg == 2'd1;
+  end
+
+  for (genvar engine = 0; engine < BF_ENGINES; engine++) begin : g_bf_watch
+    wire                  request = u_dut.g_bf[engine].u_bf.s_req_valid
+        && u_dut.g_bf[engine].u_bf.s_req_ready;
+    wire                  result = u_dut.g_bf[engine].u_bf.m_res_valid;
+    wire [`PLS_TAG_W-1:0] result_tag = u_dut.g_bf[engine].u_bf.m_res_tag;
+    wire                  converged = u_dut.g_bf[engine].u_bf.m_res_converged;
+    wire [`PLS_BF_ITER_W-1:0] iterations = u_dut.g_bf[engine].u_bf.m_res_iterations;
+    longint               started[$];
+
+    assign bf_busy[engine] = u_dut.g_bf[engine].u_bf.busy;
+    assign bf_no_buffer[engine] = u_dut.g_bf[engine].u_bf.idle_no_buffer;
+
+    always @(posedge clk) begin
+      if (block_reset) begin
+        started.delete();
+      end else begin
+        if (request) begin
+          bf_requests_seen++;
+          started.push_back(cycle);
+        end
+        if (bf_busy[engine]) bf_busy_cycles++;
+        if (result) begin
+          int tag;
+          tag = int'(result_tag);
+          bf_results_seen++;
+          if (!bf_trail_seen.exists(tag)) bf_trail_seen[tag] = "";
+          if (converged) begin
+            bf_converged_seen++;
+            bf_trail_seen[tag] = {bf_trail_seen[tag], $sformatf("c%0d", iterations)};
+          end else begin
+            bf_fallbacks_seen++;
+            if (&core_busy) fallback_cores_busy++;
+            bf_trail_seen[tag] = {bf_trail_seen[tag], $sformatf("n%0d ", iterations)};
+          end
+          if (trace)
+            $display("TRACE %0d engine %0d result tag %0d converged %0b iterations %0d", cycle,
+                     engine, tag, converged, iterations);
+          if (started.size() == 0) begin
+            error($sformatf("engine %0d gave a result for tag %0d without a request", engine, tag));
+          end else begin
+            longint took;
+            took = cycle - started.pop_front();
+            bf_request_to_result += took;
+            // the model counts the engine's cycles, and the block may add a fixed latency
+            if (expected.exists(tag) && expected[tag].bf_cycles > 0 && expected[tag].check_bf) begin
+              int offset;
+              offset = int'(took) - expected[tag].bf_cycles;
+              if (bf_offset_count == 0 || offset < bf_offset_least) bf_offset_least = offset;
+              if (bf_offset_count == 0 || offset > bf_offset_most) bf_offset_most = offset;
+              bf_offset_count++;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!block_reset) begin
+      if (&bf_busy) bf_all_busy_cycles++;
+      if (bf_waiting) bf_waiting_cycles++;
+      if (bf_waiting && |bf_no_buffer) bf_no_buffer_waiting_cycles++;
+      if (bf_waiting && &bf_no_buffer) bf_all_full_waiting_cycles++;
+      if (verdict_valid) begin
+        int tag;
+        tag = int'(verdict_tag);
+        if (!bf_trail_seen.exists(tag)) bf_trail_seen[tag] = "";
+        bf_trail_seen[tag] = {bf_trail_seen[tag], verdict_pass ? "p " : "f "};
+        if (!verdict_pass) begin
+          bf_fallbacks_seen++;
+          bf_check_fails_seen++;
+          if (&core_busy) fallback_cores_busy++;
+        end
+        if (trace) $display("TRACE %0d verdict tag %0d pass %0b", cycle, tag, verdict_pass);
+      end
+    end
+  end
+
+`endif
+
+  // REGISTER WRITES AND DECODE REQUESTS INTO THE MODEL
+  // A request is sampled before a write that takes effect in its cycle, so one process
+  // handles both, in that order.
+  bit                        port_address_done;
+  bit [`PLS_AXIL_ADDR_W-1:0] port_address;
+  bit                        port_data_done;
+  bit [                31:0] port_data;
+
+  always @(posedge clk) begin
+    if (block_reset) begin
+      port_address_done = 0;
+      port_data_done = 0;
+      if (mirror_at_port) pls_cfg_reset();
+    end else begin
+`ifndef PLS_GATE_LEVEL
+      if (dec_taken && sample_at_dispatch && expected.exists(int'(dec_tag)) &&
+          expected[int'(dec_tag)].raw_handle >= 0) begin
+        expect_t want;
+        want = expected[int'(dec_tag)];
+        expect_decode(want.raw_handle, want.weight, want);
+        expected[int'(dec_tag)] = want;
+        bf_dispatch_samples++;
+        if (want.bf_trail == "") bf_sampled[2]++;
+        else if (want.bf_trail[want.bf_trail.len()-2] == "p") bf_sampled[0]++;
+        else bf_sampled[1]++;
+        if (trace)
+          $display("TRACE %0d dispatch tag %0d: model %s, BF %s", cycle, dec_tag,
+                   status_name(want.status), want.bf_trail);
+      end
+`endif
+      if (axil_awvalid && axil_awready) begin
+        port_address_done = 1;
+        port_address = axil_awaddr;
+      end
+      if (axil_wvalid && axil_wready) begin
+        port_data_done = 1;
+        port_data = axil_wdata;
+      end
+      if (port_address_done && port_data_done) begin
+        if (mirror_at_port) mirror_register_write(port_address, port_data);
+        port_address_done = 0;
+        port_data_done = 0;
+      end
+    end
+  end
+
   // FIRMWARE
   `include "pls_tb_firmware.svh"
 
@@ -348,5 +505,6 @@ module pls_tb #(
   `include "pls_tb_tests_soft.svh"
   `include "pls_tb_tests_rebuild.svh"
   `include "pls_tb_tests_corners.svh"
+  `include "pls_tb_tests_bf.svh"
 
 endmodule

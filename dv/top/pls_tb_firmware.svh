@@ -145,6 +145,7 @@ task automatic configure();
     if (value != (PLS_CONTROL_CRC_INSERT_MASK | ((capability & PLS_CAPABILITY_SOFT_MASK) << 1) |
                   ((capability & PLS_CAPABILITY_REBUILD_MASK) << 1)))
       error($sformatf("CONTROL resets to 0x%08h, CAPABILITY 0x%08h", value, capability));
+    check_bf_reset_values(capability);
     configured_once = 1;
   end
   cfg_retry_limit = 0;
@@ -162,10 +163,81 @@ task automatic configure();
                  cfg_llr[table_index][bin] & 32'h1F);
     end
   end
+  write_bf_config();
   axil_write(`PLS_REG_CONTROL, 32'd1 << `PLS_CTRL_ENABLE);
   cfg_soft_en = 0;
   cfg_rebuild_en = 0;
   mirror_config();
+endtask
+
+// BIT-FLIPPING REGISTERS
+task automatic check_bf_reset_values(input bit [31:0] capability);
+  bit [31:0] value;
+  if ((capability & PLS_CAPABILITY_BF_ENGINES_MASK) >> PLS_CAPABILITY_BF_ENGINES_SHIFT != BF_ENGINES)
+    error($sformatf("CAPABILITY reads 0x%08h, BF_ENGINES is %0d", capability, BF_ENGINES));
+  axil_read(`PLS_REG_BF_CONFIG, value);
+  if (value != PLS_BF_CONFIG_RESET) error($sformatf("BF_CONFIG resets to 0x%08h", value));
+  if (value != ((pls_bf_default(PLS_BF_CFG_ENABLE) & 1) |
+                (pls_bf_default(PLS_BF_CFG_MAX_ITER) << PLS_BF_CONFIG_MAX_ITER_SHIFT) |
+                (pls_bf_default(PLS_BF_CFG_WEIGHT_LIMIT) << PLS_BF_CONFIG_WEIGHT_LIMIT_SHIFT)))
+    error($sformatf("BF_CONFIG resets to 0x%08h, not the model's defaults", value));
+  for (int w = 0; w < 3; w++) begin
+    axil_read(12'(`PLS_REG_BF_THRESHOLD_W4 + 4 * w), value);
+    if (value != PLS_BF_THRESHOLD_RESET[w] || value != pls_bf_default(PLS_BF_CFG_THRESHOLD_W4 + w))
+      error($sformatf("BF threshold row %0d resets to 0x%08h", w, value));
+  end
+  axil_read(`PLS_REG_BF_DECODES, value);
+  if (value != 0) error($sformatf("BF_DECODES resets to %0d", value));
+  axil_read(`PLS_REG_BF_FALLBACKS, value);
+  if (value != 0) error($sformatf("BF_FALLBACKS resets to %0d", value));
+endtask
+
+task automatic write_bf_config();
+  axil_write(`PLS_REG_BF_CONFIG, (int'(cfg_bf_enable) & PLS_BF_CONFIG_ENABLE_MASK) |
+                                     ((cfg_bf_max_iter << PLS_BF_CONFIG_MAX_ITER_SHIFT) &
+                                      PLS_BF_CONFIG_MAX_ITER_MASK) |
+                                     (cfg_bf_weight_limit << PLS_BF_CONFIG_WEIGHT_LIMIT_SHIFT));
+  for (int w = 0; w < 3; w++)
+    axil_write(12'(`PLS_REG_BF_THRESHOLD_W4 + 4 * w), cfg_bf_threshold[w] & PLS_BF_THRESHOLD_MASK);
+endtask
+
+task automatic set_bf_config(input bit enable, input int weight_limit, input int max_iter);
+  cfg_bf_enable = enable;
+  cfg_bf_weight_limit = weight_limit;
+  cfg_bf_max_iter = max_iter;
+  write_bf_config();
+  mirror_config();
+endtask
+
+task automatic set_bf_thresholds(input int w4, input int w3, input int w2);
+  cfg_bf_threshold[0] = w4;
+  cfg_bf_threshold[1] = w3;
+  cfg_bf_threshold[2] = w2;
+  write_bf_config();
+  mirror_config();
+endtask
+
+// BF_DECODES and BF_FALLBACKS against the engine handshakes and fallbacks seen since the last
+// clear, then cleared by a write
+task automatic check_bf_counters(input string what, input bit clear);
+  bit [31:0] decodes;
+  bit [31:0] fallbacks;
+  axil_read(`PLS_REG_BF_DECODES, decodes);
+  axil_read(`PLS_REG_BF_FALLBACKS, fallbacks);
+  $display("INFO %s: BF_DECODES %0d, BF_FALLBACKS %0d; seen %0d engine requests, %0d fallbacks",
+           what, decodes, fallbacks, bf_requests_seen, bf_fallbacks_seen);
+  if (decodes != bf_requests_seen)
+    error($sformatf("%s: BF_DECODES reads %0d, %0d engine requests seen", what, decodes,
+                    bf_requests_seen));
+  if (fallbacks != bf_fallbacks_seen)
+    error($sformatf("%s: BF_FALLBACKS reads %0d, %0d fallbacks seen", what, fallbacks,
+                    bf_fallbacks_seen));
+  if (clear) begin
+    axil_write(`PLS_REG_BF_DECODES, $urandom());
+    axil_write(`PLS_REG_BF_FALLBACKS, $urandom());
+    bf_requests_seen = 0;
+    bf_fallbacks_seen = 0;
+  end
 endtask
 
 task automatic set_syn_ceiling(input int value);
@@ -271,6 +343,7 @@ task automatic submit_on(input int tag, input int die, input int block, input in
       fault == FAULT_LONG || fault == FAULT_SENSE || fault == FAULT_SENSE_LATE) begin
     if (job.expected.owned && job.expected.data_handle >= 0) pls_cw_free(job.expected.data_handle);
     job.expected.status = PLS_STATUS_READ_ERROR;
+    job.expected.check_bf = 0;
     job.expected.data_handle = -1;
     job.expected.bypass = 0;
     job.expected.check_details = 0;

@@ -34,6 +34,16 @@ package pls_tb_pkg;
   localparam int PLS_CAPABILITY_NUM_CORES_MASK = 32'h0000_00F0;
   localparam int PLS_CAPABILITY_Z_SHIFT = 8;
   localparam int PLS_CAPABILITY_Z_MASK = 32'h0003_FF00;
+  localparam int PLS_CAPABILITY_BF_ENGINES_SHIFT = 18;
+  localparam int PLS_CAPABILITY_BF_ENGINES_MASK = 32'h003C_0000;
+  localparam int PLS_BF_CONFIG_ENABLE_MASK = 32'h0000_0001;
+  localparam int PLS_BF_CONFIG_MAX_ITER_SHIFT = 8;
+  localparam int PLS_BF_CONFIG_MAX_ITER_MASK = 32'h0000_1F00;
+  localparam int PLS_BF_CONFIG_WEIGHT_LIMIT_SHIFT = 16;
+  localparam int PLS_BF_CONFIG_WEIGHT_LIMIT_MASK = 32'hFFFF_0000;
+  localparam int PLS_BF_CONFIG_RESET = 32'h01AF_0801;
+  localparam int PLS_BF_THRESHOLD_MASK = 32'h00FF_FFFF;
+  localparam int PLS_BF_THRESHOLD_RESET[3] = '{32'h006D_B6DC, 32'h006D_B6DB, 32'h0049_9493};
 
   // FAULTS ON ONE READ
   localparam int FAULT_NONE = 0;
@@ -64,6 +74,10 @@ package pls_tb_pkg;
     int  weight;  // syndrome weight of the hard read
     int  layers;  // layers run by the model's decoder, 0 when not decoded
     int  stop_reason;
+    int  raw_handle;  // hard read of a one-read job, -1 when the ladder gives the result
+    bit  check_bf;  // the job's BF results and verdicts must match bf_trail
+    string bf_trail;  // per decode: c<iterations> p or f, or n<iterations> for a fallback
+    int  bf_cycles;  // engine cycles of the model's last BF decode, 0 for none
     longint page_key;  // location of the job's page, -1 when kept after completion
     longint location;
   } expect_t;
@@ -122,6 +136,15 @@ package pls_tb_pkg;
   bit cfg_soft_en;
   bit cfg_rebuild_en;
   int cfg_stripe_mask;
+  bit cfg_bf_enable;
+  int cfg_bf_weight_limit;
+  int cfg_bf_max_iter;
+  int cfg_bf_threshold[3];  // weight 4, 3 and 2
+
+  // Register writes reach the model's mirror in the cycle they take effect in the block, and
+  // each one-read job's expected result is sampled when the dispatcher takes its request.
+  bit mirror_at_port;
+  bit sample_at_dispatch;
 
   // Stored pages, keyed by location
   int page_handle[longint];
@@ -185,6 +208,28 @@ package pls_tb_pkg;
   int     packets_out;
   int     slot_full_cycles;
 
+  // Bit-flipping engines, seen through the block's hierarchy
+  bit     bf_observed;  // the engines can be seen, so every BF trail is checked
+  string  bf_trail_seen[int];  // tag -> results and verdicts since the job was accepted
+  string  bf_trail_done[int];  // tag -> those of its last completed job
+  int     bf_sampled[3];  // requests sampled at the dispatcher: by BF, fallback, core alone
+  int     bf_requests_seen;  // engine request handshakes
+  int     bf_fallbacks_seen;  // results not converged and failed verdicts
+  int     bf_results_seen;
+  int     bf_converged_seen;
+  int     bf_check_fails_seen;
+  longint bf_busy_cycles;  // summed over the engines
+  longint bf_request_to_result;  // summed over the results
+  int     bf_offset_least;  // request to result less the model's cycles
+  int     bf_offset_most;
+  int     bf_offset_count;
+  longint bf_all_busy_cycles;
+  longint bf_waiting_cycles;
+  longint bf_no_buffer_waiting_cycles;  // an engine idle for want of a buffer while a request waits
+  longint bf_all_full_waiting_cycles;  // every engine so
+  int     bf_trail_checked;  // jobs whose BF trail was compared
+  int     bf_dispatch_samples;  // expected results sampled at the dispatcher
+
   function automatic longint location_key(int die, int block, int page, int cw);
     return (longint'(die) << 40) | (longint'(block) << 20) | (longint'(page) << 4) | longint'(cw);
   endfunction
@@ -213,12 +258,28 @@ package pls_tb_pkg;
     cfg_soft_en = 0;
     cfg_rebuild_en = 0;
     cfg_stripe_mask = -1;
+    cfg_bf_enable = pls_bf_default(PLS_BF_CFG_ENABLE) != 0;
+    cfg_bf_weight_limit = pls_bf_default(PLS_BF_CFG_WEIGHT_LIMIT);
+    cfg_bf_max_iter = pls_bf_default(PLS_BF_CFG_MAX_ITER);
+    for (int w = 0; w < 3; w++) cfg_bf_threshold[w] = pls_bf_default(PLS_BF_CFG_THRESHOLD_W4 + w);
     for (int c = 0; c < 4; c++) begin
       for (int e = 0; e < 32; e++) begin
         cfg_retry_offsets[c][e] = '0;
         cfg_retry_class[c][e] = 0;
       end
     end
+  endfunction
+
+  // The decode settings alone, for a request sampled from the testbench's configuration
+  function automatic void mirror_decode_config();
+    void'(pls_cfg_set(PLS_CFG_MAX_ITER, cfg_max_iter));
+    void'(pls_cfg_set(PLS_CFG_STALL_ITERS, cfg_stall_iters));
+    void'(pls_cfg_set(PLS_CFG_OFFSET, cfg_offset));
+    for (int b = 0; b < 8; b++) void'(pls_cfg_set_llr(0, b, cfg_llr[0][b]));
+    void'(pls_bf_cfg_set(PLS_BF_CFG_ENABLE, int'(cfg_bf_enable)));
+    void'(pls_bf_cfg_set(PLS_BF_CFG_WEIGHT_LIMIT, cfg_bf_weight_limit));
+    void'(pls_bf_cfg_set(PLS_BF_CFG_MAX_ITER, cfg_bf_max_iter));
+    for (int w = 0; w < 3; w++) void'(pls_bf_cfg_set(PLS_BF_CFG_THRESHOLD_W4 + w, cfg_bf_threshold[w]));
   endfunction
 
   // The model keeps its own copy of the configuration for its ladder.
@@ -233,6 +294,7 @@ package pls_tb_pkg;
     void'(pls_cfg_set(PLS_CFG_SOFT_EN, int'(cfg_soft_en)));
     void'(pls_cfg_set(PLS_CFG_REBUILD_EN, int'(cfg_rebuild_en)));
     void'(pls_cfg_set(PLS_CFG_STRIPE_MASK, cfg_stripe_mask));
+    mirror_decode_config();
     for (int t = 0; t < 4; t++) begin
       for (int b = 0; b < 8; b++) void'(pls_cfg_set_llr(t, b, cfg_llr[t][b]));
     end
@@ -243,17 +305,38 @@ package pls_tb_pkg;
     end
   endfunction
 
+  // A register write as the block takes it, for the decode settings that a request samples
+  function automatic void mirror_register_write(bit [`PLS_AXIL_ADDR_W-1:0] address, bit [31:0] value);
+    if (address == `PLS_REG_DECODE) begin
+      void'(pls_cfg_set(PLS_CFG_MAX_ITER, int'(value[5:0])));
+      void'(pls_cfg_set(PLS_CFG_STALL_ITERS, int'(value[11:8])));
+      void'(pls_cfg_set(PLS_CFG_OFFSET, int'(value[17:16])));
+    end else if (address == `PLS_REG_BF_CONFIG) begin
+      void'(pls_bf_cfg_set(PLS_BF_CFG_ENABLE, int'(value[0])));
+      void'(pls_bf_cfg_set(PLS_BF_CFG_MAX_ITER, int'(value[12:8])));
+      void'(pls_bf_cfg_set(PLS_BF_CFG_WEIGHT_LIMIT, int'(value[31:16])));
+    end else if (address == `PLS_REG_BF_THRESHOLD_W4) begin
+      void'(pls_bf_cfg_set(PLS_BF_CFG_THRESHOLD_W4, int'(value[23:0])));
+    end else if (address == `PLS_REG_BF_THRESHOLD_W3) begin
+      void'(pls_bf_cfg_set(PLS_BF_CFG_THRESHOLD_W3, int'(value[23:0])));
+    end else if (address == `PLS_REG_BF_THRESHOLD_W2) begin
+      void'(pls_bf_cfg_set(PLS_BF_CFG_THRESHOLD_W2, int'(value[23:0])));
+    end else if (address >= `PLS_REG_LLR_BASE && address < `PLS_REG_LLR_BASE + 12'h080) begin
+      int llr;
+      llr = int'($signed(value[4:0]));
+      // -16 is stored as -15
+      if (llr < -15) llr = -15;
+      void'(pls_cfg_set_llr(int'(address - `PLS_REG_LLR_BASE) / 32,
+                            (int'(address - `PLS_REG_LLR_BASE) % 32) / 4, llr));
+    end
+  endfunction
+
   // EXPECTED RESULT OF ONE JOB
   // With the retry walk, soft read and rebuild switched off the ladder is one hard read
   // at the sticky entry. The retry table reads as zero offsets and retry class 0 after
   // reset, so the LLR table is table 0.
   function automatic expect_t expect_hard_step(int raw, int die);
     expect_t result;
-    int bin_handle;
-    int decoded;
-    int layers;
-    int stop_reason;
-    int flipped;
     int weight;
     result.status = PLS_STATUS_UNCORRECTABLE;
     result.step = PLS_STEP_STICKY;
@@ -269,6 +352,10 @@ package pls_tb_pkg;
     result.weight = -1;
     result.layers = 0;
     result.stop_reason = -1;
+    result.raw_handle = -1;
+    result.check_bf = 1;
+    result.bf_trail = "";
+    result.bf_cycles = 0;
 
     if (pls_cw_zero_count(raw) <= cfg_erased_threshold) begin
       result.status = PLS_STATUS_ERASED;
@@ -288,21 +375,54 @@ package pls_tb_pkg;
     end
     if (weight > cfg_syn_ceiling) return result;
 
+    result.raw_handle = raw;
+    expect_decode(raw, weight, result);
+    return result;
+  endfunction
+
+  // The decode request of a hard read through the model: eligibility, the BF engine, its
+  // release check and the fallback to min-sum, with the settings in the model's mirror now.
+  // Unless the mirror follows the register port, it is first set from the configuration that
+  // the testbench wrote. The read is in retry class 0, so the LLR table is table 0.
+  function automatic void expect_decode(int raw, int weight, inout expect_t result);
+    int bin_handle;
+    int decoded;
+    int request;
+    int engine;
+    int fallback;
+    int bf_iterations;
+    int bf_cycles;
+    int layers;
+    int stop_reason;
+    int outcome;
+    int corrected;
+    if (result.owned && result.data_handle >= 0) pls_cw_free(result.data_handle);
+    result.status = PLS_STATUS_UNCORRECTABLE;
+    result.flips = 0;
+    result.data_handle = -1;
+    result.check_details = 0;
+    result.owned = 0;
+    result.bf_trail = "";
+    result.bf_cycles = 0;
+    if (!mirror_at_port) mirror_decode_config();
     bin_handle = pls_bins_alloc();
     decoded = pls_cw_alloc();
-    if (bin_handle < 0 || decoded < 0) begin
+    request = pls_request_sample(0);
+    if (bin_handle < 0 || decoded < 0 || request < 0) begin
       error("model handle pool empty");
-      return result;
+      return;
     end
     void'(pls_bins_from_hard(bin_handle, raw));
-    void'(pls_decode(bin_handle, decoded, cfg_llr[0][0], cfg_llr[0][1], cfg_llr[0][2], cfg_llr[0][3],
-                     cfg_llr[0][4], cfg_llr[0][5], cfg_llr[0][6], cfg_llr[0][7], cfg_max_iter,
-                     cfg_stall_iters, cfg_offset, layers, stop_reason, flipped));
+    void'(pls_request_decode(request, bin_handle, decoded, PLS_READ_HARD, 0, weight, engine,
+                             fallback, bf_iterations, bf_cycles, layers, stop_reason, outcome,
+                             corrected));
+    pls_request_free(request);
     pls_bins_free(bin_handle);
     result.layers = layers;
     result.stop_reason = stop_reason;
-    if (stop_reason == PLS_STOP_CONVERGED && pls_cw_syndrome_weight(decoded) == 0 &&
-        pls_cw_crc_pass(decoded) != 0) begin
+    result.bf_trail = bf_step(engine, fallback, bf_iterations);
+    result.bf_cycles = (engine == PLS_ENGINE_BF || fallback != PLS_FALLBACK_NONE) ? bf_cycles : 0;
+    if (outcome == PLS_OUTCOME_DECODED) begin
       result.status = PLS_STATUS_OK;
       result.flips = pls_cw_diff(decoded, raw);
       result.data_handle = decoded;
@@ -311,7 +431,14 @@ package pls_tb_pkg;
     end else begin
       pls_cw_free(decoded);
     end
-    return result;
+  endfunction
+
+  // What the engines show for one decode request, in the form the monitor writes it
+  function automatic string bf_step(int engine, int fallback, int bf_iterations);
+    if (engine == PLS_ENGINE_BF) return $sformatf("c%0dp ", bf_iterations);
+    if (fallback == PLS_FALLBACK_CHECK_FAIL) return $sformatf("c%0df ", bf_iterations);
+    if (fallback == PLS_FALLBACK_NOT_CONVERGED) return $sformatf("n%0d ", bf_iterations);
+    return "";
   endfunction
 
   // Same job through the model's own escalation ladder and TLC channel.
@@ -339,6 +466,15 @@ package pls_tb_pkg;
     result.weight = -1;
     result.layers = 0;
     result.stop_reason = -1;
+    result.raw_handle = -1;
+    result.check_bf = 1;
+    result.bf_trail = "";
+    result.bf_cycles = 0;
+    for (int index = 0; index < pls_policy_read_count(); index++) begin
+      int engine, fallback, bf_iterations;
+      void'(pls_policy_get_read_engine(index, engine, fallback, bf_iterations));
+      result.bf_trail = {result.bf_trail, bf_step(engine, fallback, bf_iterations)};
+    end
     if (status == PLS_STATUS_OK) begin
       result.data_handle = out;
       // only the released read decides whether the data bypasses the decoder

@@ -5,7 +5,8 @@
 
 module pls_tb_port_checker #(
     parameter integer Z = 256,
-    parameter integer NUM_CORES = 1
+    parameter integer NUM_CORES = 1,
+    parameter integer BF_ENGINES = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -532,6 +533,28 @@ module pls_tb_port_checker #(
     end
   endgenerate
 `endif
+
+  // Bit-flipping engines: every engine holds all three result buffers while a request waits,
+  // a BF result fails its release check, and a fallback meets every core decoding.
+  wire [BF_ENGINES-1:0] bf_no_buffer;
+  wire [ NUM_CORES-1:0] cores_decoding;
+  wire bf_waiting = pls_tb.u_dut.u_dispatch.bf_waiting;
+  wire bf_check_fail = pls_tb.u_dut.u_dispatch.s_bver_valid && !pls_tb.u_dut.u_dispatch.s_bver_pass;
+
+  for (genvar engine = 0; engine < BF_ENGINES; engine++) begin : g_bf_state
+    assign bf_no_buffer[engine] = pls_tb.u_dut.g_bf[engine].u_bf.idle_no_buffer;
+  end
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_state
+    assign cores_decoding[core] = pls_tb.u_dut.g_core[core].u_core.state_reg == 2'd1;
+  end
+
+  c_bf_buffers_full_waiting :
+  cover property (@(posedge clk) !in_reset_reg && bf_waiting && &bf_no_buffer);
+  c_bf_check_fail :
+  cover property (@(posedge clk) !in_reset_reg && bf_check_fail);
+  c_bf_check_fail_cores_busy :
+  cover property (@(posedge clk) !in_reset_reg && bf_check_fail && &cores_decoding);
 `endif
 
 endmodule

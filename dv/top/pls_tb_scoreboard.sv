@@ -142,6 +142,7 @@ module pls_tb_scoreboard #(
           want.status = PLS_STATUS_READ_ERROR;
           want.data_handle = -1;
           want.check_details = 0;
+          want.check_bf = 0;
         end
         if (int'(cpl_status) != want.status)
           error($sformatf({"tag %0d die %0d status %s, model %s (block reads %0d flips %0d; ",
@@ -160,6 +161,16 @@ module pls_tb_scoreboard #(
           if (int'(cpl_flips) != want.flips)
             error($sformatf("tag %0d corrected bits %0d, model %0d", tag, cpl_flips, want.flips));
         end
+        // every BF result and verdict of the job, in order, against the model's decodes
+        if (bf_observed && want.check_bf && int'(cpl_status) == want.status) begin
+          string seen;
+          seen = bf_trail_seen.exists(tag) ? bf_trail_seen[tag] : "";
+          if (seen != want.bf_trail)
+            error($sformatf("tag %0d BF results \"%s\", model \"%s\"", tag, seen, want.bf_trail));
+          else if (want.bf_trail != "") bf_trail_checked++;
+        end
+        bf_trail_done[tag] = bf_trail_seen.exists(tag) ? bf_trail_seen[tag] : "";
+        bf_trail_seen.delete(tag);
         if (reads_by_tag.exists(tag) && int'(cpl_reads) != reads_by_tag[tag])
           error($sformatf("tag %0d reports %0d reads, %0d seen at the port", tag, cpl_reads,
                           reads_by_tag[tag]));

@@ -42,6 +42,7 @@ task automatic hold_reset_now(input int cycles);
   reads_by_tag.delete();
   walk_entries.delete();
   ladder_reads.delete();
+  bf_trail_seen.delete();
   fault_sense.delete();
   fault_sense_value.delete();
   fault_die.delete();
@@ -230,6 +231,8 @@ task automatic finish_test();
            status_count[0], status_count[1], status_count[2], status_count[3]);
   $display("INFO test %s seed %0d: %0d jobs accepted, %0d completed, %0d reads, %0d packets",
            test_name, seed, jobs_accepted, jobs_completed, reads_issued, packets_sent);
+  $display("INFO BF: %0d engine requests, %0d fallbacks, %0d job results checked against the model",
+           bf_requests_seen, bf_fallbacks_seen, bf_trail_checked);
   if (errors == 0) $display("PASS %s", test_name);
   else $display("FAIL %s: %0d errors", test_name, errors);
   $finish;
@@ -863,6 +866,7 @@ always @(posedge clk) begin
           expected[timer_tag].alt_read_error = 1;
         if (expected.exists(timer_tag) && timer_count == cfg_read_timeout + TIMER_WINDOW) begin
           expected[timer_tag].status = PLS_STATUS_READ_ERROR;
+          expected[timer_tag].check_bf = 0;
           expected[timer_tag].data_handle = -1;
           expected[timer_tag].bypass = 0;
           expected[timer_tag].check_details = 0;
@@ -1557,6 +1561,8 @@ initial begin
   latency_max = 0;
   if (pls_model_init(Z, seed) != 0) error("model init failed");
   default_settings();
+  // tests of the min-sum cores alone run with the tier off
+  if ($test$plusargs("bf_off")) cfg_bf_enable = 0;
   $display("INFO test %s Z %0d cores %0d seed %0d jobs %0d ber %g", test_name, Z, NUM_CORES, seed,
            job_count, ber);
 
@@ -1628,6 +1634,17 @@ initial begin
     "rebuild_order": fork test_rebuild_order(); join
     "rebuild_reset": fork test_rebuild_reset(); join
     "soft_member_first": fork test_soft_member_first(); join
+    "bf_decode": fork test_bf_decode(); join
+    "bf_throughput": fork test_bf_throughput(); join
+    "bf_throughput_ratio": fork test_bf_throughput_ratio(); join
+    "bf_buffers_full": fork test_bf_buffers_full(); join
+    "bf_check_fail": fork test_bf_check_fail(); join
+    "bf_settings_race": fork test_bf_settings_race(); join
+    "bf_reset": fork test_bf_reset(); join
+    "bf_weight_limit": fork test_bf_weight_limit(); join
+    "bf_max_iter": fork test_bf_max_iter(); join
+    "bf_counters": fork test_bf_counters(); join
+    "bf_fallback_busy": fork test_bf_fallback_busy(); join
     "mixed": begin
       data_ready_pct = 70;
       cpl_ready_pct = 60;

@@ -135,6 +135,7 @@ task automatic submit_ladder(input int tag, input int die, input int block, inpu
                       pls_policy_read_count()));
     if (job.expected.owned && job.expected.data_handle >= 0) pls_cw_free(job.expected.data_handle);
     job.expected.status = PLS_STATUS_READ_ERROR;
+    job.expected.check_bf = 0;
     job.expected.reads = fault_read + 1;
     job.expected.flips = 0;
     job.expected.data_handle = -1;
