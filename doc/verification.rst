@@ -407,7 +407,11 @@ top_bf_max_iter             pages that the engine decodes in exactly 2, 3, 5 and
                             and BF_MAX_ITER 0 acts as 1
 top_bf_counters             BF_DECODES and BF_FALLBACKS after three phases of traffic with
                             BF_MAX_ITER 2, one engine, each cleared by a write of a random value
-                            and read back as zero
+                            and read back as zero. A clearing write is then swept from four
+                            cycles before to four after an engine request, and likewise a
+                            fallback, one job at a time. It must take effect in the event's cycle
+                            (the event counts) and in the cycle after (it does not) at least once
+                            each, and every count must equal the events from the write's cycle on
 top_bf_fallback_busy        BF decodes limited to one iteration fall back while every core runs a
                             63-iteration decode and a rebuild's member reads wait for the
                             reserved core, on the model's ladder. At least one fallback must
@@ -418,8 +422,7 @@ top_bf_parity_only_z256     top_parity_only with the tier on
 What these tests do not reach:
 
 * The saturation of BF_DECODES and BF_FALLBACKS at 2^32 - 1.
-* A counted event in the cycle of the clearing write. The interface note does not give the
-  outcome, so the counters are cleared only while no job is active.
+* Three fallbacks in one cycle. The counts are compared, but no test aims at that cycle.
 * Whether an engine ever waits for a read port of its result buffers. The ports do not show
   it, and the throughput figure stands for it.
 

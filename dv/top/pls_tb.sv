@@ -387,6 +387,7 @@ module pls_tb #(
       end else begin
         if (request) begin
           bf_requests_seen++;
+          bf_request_cycles.push_back(cycle);
           started.push_back(cycle);
         end
         if (bf_busy[engine]) bf_busy_cycles++;
@@ -400,6 +401,7 @@ module pls_tb #(
             bf_trail_seen[tag] = {bf_trail_seen[tag], $sformatf("c%0d", iterations)};
           end else begin
             bf_fallbacks_seen++;
+            bf_fallback_cycles.push_back(cycle);
             if (&core_busy) fallback_cores_busy++;
             bf_trail_seen[tag] = {bf_trail_seen[tag], $sformatf("n%0d ", iterations)};
           end
@@ -439,6 +441,7 @@ module pls_tb #(
         bf_trail_seen[tag] = {bf_trail_seen[tag], verdict_pass ? "p " : "f "};
         if (!verdict_pass) begin
           bf_fallbacks_seen++;
+          bf_fallback_cycles.push_back(cycle);
           bf_check_fails_seen++;
           if (&core_busy) fallback_cores_busy++;
         end
@@ -461,6 +464,10 @@ module pls_tb #(
     if (block_reset) begin
       port_address_done = 0;
       port_data_done = 0;
+      bf_request_cycles.delete();
+      bf_fallback_cycles.delete();
+      bf_decodes_cleared_at = 0;
+      bf_fallbacks_cleared_at = 0;
       if (mirror_at_port) pls_cfg_reset();
     end else begin
 `ifndef PLS_GATE_LEVEL
@@ -489,6 +496,9 @@ module pls_tb #(
       end
       if (port_address_done && port_data_done) begin
         if (mirror_at_port) mirror_register_write(port_address, port_data);
+        // the write takes effect in the next cycle
+        if (port_address == `PLS_REG_BF_DECODES) bf_decodes_cleared_at = cycle + 1;
+        if (port_address == `PLS_REG_BF_FALLBACKS) bf_fallbacks_cleared_at = cycle + 1;
         port_address_done = 0;
         port_data_done = 0;
       end

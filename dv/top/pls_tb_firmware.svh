@@ -218,25 +218,27 @@ task automatic set_bf_thresholds(input int w4, input int w3, input int w2);
 endtask
 
 // BF_DECODES and BF_FALLBACKS against the engine handshakes and fallbacks seen since the last
-// clear, then cleared by a write
+// clearing write, with no job active. With `clear` both are then cleared by a write of any value.
 task automatic check_bf_counters(input string what, input bit clear);
   bit [31:0] decodes;
   bit [31:0] fallbacks;
+  int want_decodes;
+  int want_fallbacks;
   axil_read(`PLS_REG_BF_DECODES, decodes);
   axil_read(`PLS_REG_BF_FALLBACKS, fallbacks);
+  want_decodes = bf_events_since(bf_request_cycles, bf_decodes_cleared_at);
+  want_fallbacks = bf_events_since(bf_fallback_cycles, bf_fallbacks_cleared_at);
   $display("INFO %s: BF_DECODES %0d, BF_FALLBACKS %0d; seen %0d engine requests, %0d fallbacks",
-           what, decodes, fallbacks, bf_requests_seen, bf_fallbacks_seen);
-  if (decodes != bf_requests_seen)
+           what, decodes, fallbacks, want_decodes, want_fallbacks);
+  if (decodes != want_decodes)
     error($sformatf("%s: BF_DECODES reads %0d, %0d engine requests seen", what, decodes,
-                    bf_requests_seen));
-  if (fallbacks != bf_fallbacks_seen)
+                    want_decodes));
+  if (fallbacks != want_fallbacks)
     error($sformatf("%s: BF_FALLBACKS reads %0d, %0d fallbacks seen", what, fallbacks,
-                    bf_fallbacks_seen));
+                    want_fallbacks));
   if (clear) begin
     axil_write(`PLS_REG_BF_DECODES, $urandom());
     axil_write(`PLS_REG_BF_FALLBACKS, $urandom());
-    bf_requests_seen = 0;
-    bf_fallbacks_seen = 0;
   end
 endtask
 

@@ -215,6 +215,10 @@ package pls_tb_pkg;
   int     bf_sampled[3];  // requests sampled at the dispatcher: by BF, fallback, core alone
   int     bf_requests_seen;  // engine request handshakes
   int     bf_fallbacks_seen;  // results not converged and failed verdicts
+  longint bf_request_cycles[$];  // cycle of every engine request since reset
+  longint bf_fallback_cycles[$];  // cycle of every fallback since reset, once per fallback
+  longint bf_decodes_cleared_at;  // cycle in which the last clearing write took effect
+  longint bf_fallbacks_cleared_at;
   int     bf_results_seen;
   int     bf_converged_seen;
   int     bf_check_fails_seen;
@@ -329,6 +333,14 @@ package pls_tb_pkg;
       void'(pls_cfg_set_llr(int'(address - `PLS_REG_LLR_BASE) / 32,
                             (int'(address - `PLS_REG_LLR_BASE) % 32) / 4, llr));
     end
+  endfunction
+
+  // Events from a clearing write's cycle on are counted after the clear.
+  function automatic int bf_events_since(ref longint events[$], input longint from);
+    int count;
+    count = 0;
+    foreach (events[index]) if (events[index] >= from) count++;
+    return count;
   endfunction
 
   // EXPECTED RESULT OF ONE JOB

@@ -464,8 +464,6 @@ task automatic test_bf_reset();
     read_after_reset("reset with BF engines busy", `PLS_REG_BF_CONFIG, value);
     if (value != PLS_BF_CONFIG_RESET)
       error($sformatf("BF_CONFIG read in the first normal cycle after reset gave 0x%08h", value));
-    bf_requests_seen = 0;
-    bf_fallbacks_seen = 0;
     check_bf_counters("after reset", 0);
     wait_cycles(200);
     if (data_tvalid || cpl_valid) error("output after reset with no job");
@@ -590,25 +588,105 @@ endtask
 
 // COUNTERS
 // BF_DECODES and BF_FALLBACKS against the handshakes and fallbacks seen, cleared by writes of
-// any value, and counting again after the clear.
+// any value, and counting again after the clear. A clearing write is then swept across an
+// engine request and across a fallback, one job at a time, so that the write takes effect in
+// the event's cycle (counted after the clear) and in the cycle after it (cleared).
+function automatic bit bf_event_at(ref longint events[$], input longint at);
+  foreach (events[index]) if (events[index] == at) return 1;
+  return 0;
+endfunction
+
+// One job on a fresh page that the engine stops on after one iteration, with BF_MAX_ITER 1,
+// and a clearing write of `address` started `offset` cycles from the expected event. A
+// negative `offset` calibrates: the write waits for the job to end.
+task automatic bf_clear_sweep_job(input bit fallback, input int offset, inout int lag,
+                                  inout int lead, output int hit);
+  int tag;
+  int handle;
+  bit idle;
+  longint started;
+  longint event_cycle;
+  handle = -1;
+  for (int flips = 12; flips < 80 && handle < 0; flips += 6)
+    handle = find_bf_page(19, next_block, flips, 1, 0, 1);
+  if (handle < 0) begin
+    error("no page found that the engine stops on after one iteration");
+    hit = 0;
+    return;
+  end
+  wait_free_tag(tag);
+  tag_in_use[tag] = 1;
+  submit_on(tag, 19, next_block, 0, 0, FAULT_NONE, 0, 0);
+  next_block++;
+  if (lag >= 0) begin
+    // the event follows the packet's last beat by `lag` cycles on an idle block
+    while (!last_in_cycle.exists(tag)) @(posedge clk);
+    while (cycle < last_in_cycle[tag] + lag + offset - lead) @(posedge clk);
+    started = cycle;
+    axil_write(fallback ? `PLS_REG_BF_FALLBACKS : `PLS_REG_BF_DECODES, $urandom());
+  end
+  wait_idle(40000, idle);
+  event_cycle = fallback ? bf_fallback_cycles[$] : bf_request_cycles[$];
+  if (lag < 0) begin
+    lag = int'(event_cycle - last_in_cycle[tag]);
+    started = cycle;
+    axil_write(fallback ? `PLS_REG_BF_FALLBACKS : `PLS_REG_BF_DECODES, $urandom());
+    lead = int'((fallback ? bf_fallbacks_cleared_at : bf_decodes_cleared_at) - started);
+    hit = 0;
+  end else begin
+    longint cleared_at;
+    cleared_at = fallback ? bf_fallbacks_cleared_at : bf_decodes_cleared_at;
+    hit = (cleared_at == event_cycle) ? 1 : (cleared_at == event_cycle + 1) ? 2 : 0;
+  end
+  check_bf_counters($sformatf("%s clear %0d cycles from the event", fallback ? "fallback" : "decode",
+                              offset), 0);
+endtask
+
 task automatic test_bf_counters();
   int tag;
   bit idle;
   bit [31:0] value;
   set_bf_config(1, cfg_bf_weight_limit, 2);
   for (int phase = 0; phase < 3; phase++) begin
+    int requests_before;
+    int fallbacks_before;
+    requests_before = bf_requests_seen;
+    fallbacks_before = bf_fallbacks_seen;
     for (int index = 0; index < job_count; index++)
       submit_new(PAGE_BER, (index % 3 == 0) ? 3.0 * ber : ber, 0, 0, 0, FAULT_NONE, tag);
     random_traffic(job_count / 4, ber);
     wait_idle(job_count * 20000, idle);
-    if (bf_requests_seen == 0 || bf_fallbacks_seen == 0)
+    if (bf_requests_seen == requests_before || bf_fallbacks_seen == fallbacks_before)
       error($sformatf("phase %0d: %0d engine requests and %0d fallbacks, both must count", phase,
-                      bf_requests_seen, bf_fallbacks_seen));
+                      bf_requests_seen - requests_before, bf_fallbacks_seen - fallbacks_before));
     check_bf_counters($sformatf("phase %0d", phase), 1);
     axil_read(`PLS_REG_BF_DECODES, value);
     if (value != 0) error($sformatf("BF_DECODES reads %0d after the clearing write", value));
     axil_read(`PLS_REG_BF_FALLBACKS, value);
     if (value != 0) error($sformatf("BF_FALLBACKS reads %0d after the clearing write", value));
+  end
+
+  set_bf_config(1, cfg_bf_weight_limit, 1);
+  for (int kind = 0; kind < 2; kind++) begin
+    int lag;
+    int lead;
+    int hits[3];
+    lag = -1;
+    lead = 0;
+    hits = '{0, 0, 0};
+    bf_clear_sweep_job(kind == 1, 0, lag, lead, hits[0]);
+    $display("INFO %s: the event comes %0d cycles after the last sense beat, a write takes effect %0d cycles after it starts",
+             kind ? "fallback" : "engine request", lag, lead);
+    for (int offset = -4; offset <= 4; offset++) begin
+      int hit;
+      bf_clear_sweep_job(kind == 1, offset, lag, lead, hit);
+      hits[hit]++;
+    end
+    $display("INFO %s: clear in the event's cycle %0d times, in the cycle after %0d times",
+             kind ? "fallback" : "engine request", hits[1], hits[2]);
+    if (hits[1] == 0 || hits[2] == 0)
+      error($sformatf("the clearing write of %s did not meet its event's cycle and the one after",
+                      kind ? "BF_FALLBACKS" : "BF_DECODES"));
   end
   report_bf("counters");
 endtask
