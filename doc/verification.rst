@@ -402,9 +402,10 @@ top_bf_reset                reset, twice, while an engine decodes, a converged r
                             build)
 top_bf_weight_limit         pages one syndrome weight apart with BF_WEIGHT_LIMIT at the lower
                             one: that page goes to an engine and the other to a core alone
-top_bf_max_iter             pages that the engine decodes in exactly 2, 3, 5 and 8 iterations
+top_bf_max_iter             pages that the engine decodes in exactly 2, 3, 4, 7 and 8 iterations
                             converge with BF_MAX_ITER at that count and fall back one below it,
-                            and BF_MAX_ITER 0 acts as 1
+                            and BF_MAX_ITER 0 acts as 1. At least four of the five counts must
+                            be found
 top_bf_counters             BF_DECODES and BF_FALLBACKS after three phases of traffic with
                             BF_MAX_ITER 2, one engine, each cleared by a write of a random value
                             and read back as zero. A clearing write is then swept from four

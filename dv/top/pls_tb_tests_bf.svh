@@ -555,14 +555,15 @@ endtask
 
 task automatic test_bf_max_iter();
   int found;
-  int limits[4] = '{2, 3, 5, 8};
+  // iterations 5 and 6 rarely end a decode, because of the weight-2 thresholds of those rows
+  int limits[5] = '{2, 3, 4, 7, 8};
   found = 0;
   foreach (limits[index]) begin
     int handle;
     int block;
     block = 2800 + index;
     handle = -1;
-    for (int flips = 6; flips < 80 && handle < 0; flips += 4)
+    for (int flips = 6; flips <= 150 && handle < 0; flips += 6)
       handle = find_bf_page(18, block, flips, limits[index], 1, 8);
     if (handle < 0) begin
       $display("INFO no page found that converges in exactly %0d iterations", limits[index]);
@@ -581,7 +582,7 @@ task automatic test_bf_max_iter();
     if (handle < 0) error("no page found that converges in one iteration");
     else bf_iteration_job(handle, 2810, 0, "c1p ", "BF_MAX_ITER 0 acts as 1");
   end
-  if (found < 3) error($sformatf("only %0d iteration counts reached exactly at BF_MAX_ITER", found));
+  if (found < 4) error($sformatf("only %0d iteration counts reached exactly at BF_MAX_ITER", found));
   set_bf_config(1, cfg_bf_weight_limit, pls_bf_default(PLS_BF_CFG_MAX_ITER));
   check_bf_counters("iteration limit", 0);
 endtask
