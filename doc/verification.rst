@@ -353,13 +353,15 @@ tests that need every core decoding.
 The testbench reads a few names inside the block to count the cases these tests aim at and to
 compare each decode with the model: each engine's request handshake, ``busy``,
 ``idle_no_buffer`` and result (tag, converged, iterations), and the dispatcher's decode request
-handshake, ``bf_waiting`` and check verdicts. For every job, the scoreboard compares the
+handshake, ``bf_waiting``, check verdicts and count outputs. For every job, the scoreboard compares the
 sequence of engine results and verdicts with the model's decode requests (engine,
 iterations, and a fallback after a decode that did not converge or a failed check), along
 with the data, status and flips. For a job of one read, the expected result is taken from the
 model's decode request (``pls_request_decode``). For a ladder, it comes from the model's policy.
-BF_DECODES and BF_FALLBACKS are compared with the engine request handshakes and fallbacks
-counted by the testbench.
+The dispatcher's counts must equal the engine request handshakes and fallbacks that the
+testbench sees, and BF_DECODES and BF_FALLBACKS must equal the counts from the cycle in which
+the last clearing write took effect. A fallback may be counted a cycle or two after the engine
+result that causes it, so the cycle of a count is taken from the dispatcher.
 
 =========================== ========================================================================
 Test                        Case
@@ -396,8 +398,9 @@ top_bf_settings_race        MAX_ITER, BF_ENABLE, BF_WEIGHT_LIMIT and BF_MAX_ITER
                             a fallback in flight, and requests must reach BF, fallback and the
                             cores alone
 top_bf_reset                reset, twice, while an engine decodes, a converged result waits for
-                            data out and a fallback is pending (seen in the engine results
-                            without a completion), then BF_CONFIG read in the first normal cycle,
+                            its release (data out 40% ready) and a fallback is pending (seen in
+                            the engine results without a completion), with BF_MAX_ITER 2, then
+                            BF_CONFIG read in the first normal cycle,
                             both counters read as zero and new traffic (also on the hard-only
                             build)
 top_bf_weight_limit         pages one syndrome weight apart with BF_WEIGHT_LIMIT at the lower

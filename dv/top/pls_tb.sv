@@ -428,8 +428,14 @@ module pls_tb #(
     end
   end
 
+  // The registers count the dispatcher's increments, which may lag the engine results.
+  wire                  decode_counted = u_dut.u_dispatch.bf_decode_inc;
+  wire [           1:0] fallbacks_counted = u_dut.u_dispatch.bf_fallback_inc;
+
   always @(posedge clk) begin
     if (!block_reset) begin
+      if (decode_counted) bf_decode_counted.push_back(cycle);
+      for (int index = 0; index < int'(fallbacks_counted); index++) bf_fallback_counted.push_back(cycle);
       if (&bf_busy) bf_all_busy_cycles++;
       if (bf_waiting) bf_waiting_cycles++;
       if (bf_waiting && |bf_no_buffer) bf_no_buffer_waiting_cycles++;
@@ -466,6 +472,8 @@ module pls_tb #(
       port_data_done = 0;
       bf_request_cycles.delete();
       bf_fallback_cycles.delete();
+      bf_decode_counted.delete();
+      bf_fallback_counted.delete();
       bf_decodes_cleared_at = 0;
       bf_fallbacks_cleared_at = 0;
       if (mirror_at_port) pls_cfg_reset();

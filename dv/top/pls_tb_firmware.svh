@@ -226,8 +226,15 @@ task automatic check_bf_counters(input string what, input bit clear);
   int want_fallbacks;
   axil_read(`PLS_REG_BF_DECODES, decodes);
   axil_read(`PLS_REG_BF_FALLBACKS, fallbacks);
-  want_decodes = bf_events_since(bf_request_cycles, bf_decodes_cleared_at);
-  want_fallbacks = bf_events_since(bf_fallback_cycles, bf_fallbacks_cleared_at);
+  // the dispatcher's counts against the engines, then the registers against the counts from
+  // the clearing write's cycle on
+  if (bf_decode_counted.size() != bf_request_cycles.size() ||
+      bf_fallback_counted.size() != bf_fallback_cycles.size())
+    error($sformatf("%s: the dispatcher counted %0d decodes and %0d fallbacks, %0d and %0d seen",
+                    what, bf_decode_counted.size(), bf_fallback_counted.size(),
+                    bf_request_cycles.size(), bf_fallback_cycles.size()));
+  want_decodes = bf_events_since(bf_decode_counted, bf_decodes_cleared_at);
+  want_fallbacks = bf_events_since(bf_fallback_counted, bf_fallbacks_cleared_at);
   $display("INFO %s: BF_DECODES %0d, BF_FALLBACKS %0d; seen %0d engine requests, %0d fallbacks",
            what, decodes, fallbacks, want_decodes, want_fallbacks);
   if (decodes != want_decodes)

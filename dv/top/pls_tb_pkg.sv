@@ -217,6 +217,8 @@ package pls_tb_pkg;
   int     bf_fallbacks_seen;  // results not converged and failed verdicts
   longint bf_request_cycles[$];  // cycle of every engine request since reset
   longint bf_fallback_cycles[$];  // cycle of every fallback since reset, once per fallback
+  longint bf_decode_counted[$];  // cycles of the dispatcher's counts, once per event
+  longint bf_fallback_counted[$];
   longint bf_decodes_cleared_at;  // cycle in which the last clearing write took effect
   longint bf_fallbacks_cleared_at;
   int     bf_results_seen;

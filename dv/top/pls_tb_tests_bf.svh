@@ -24,10 +24,10 @@ function automatic void count_queued_trails();
 endfunction
 
 function automatic void report_bf(input string what);
-  $display({"INFO %s: %0d engine requests, %0d results (%0d converged), %0d fallbacks ",
-            "(%0d failed checks), %0d job trails checked"}, what, bf_requests_seen,
-           bf_results_seen, bf_converged_seen, bf_fallbacks_seen, bf_check_fails_seen,
-           bf_trail_checked);
+  $display("INFO %s: %0d engine requests, %0d results (%0d converged), %0d fallbacks", what,
+           bf_requests_seen, bf_results_seen, bf_converged_seen, bf_fallbacks_seen);
+  $display("INFO %s: %0d failed release checks, %0d jobs' engine results checked", what,
+           bf_check_fails_seen, bf_trail_checked);
   if (bf_offset_count > 0)
     $display("INFO %s: engine request to result is the model's cycles plus %0d to %0d, %0d decodes",
              what, bf_offset_least, bf_offset_most, bf_offset_count);
@@ -442,9 +442,9 @@ task automatic test_bf_reset();
   job_valid_pct = 100;
   set_bf_config(1, cfg_bf_weight_limit, 2);
   for (int round = 0; round < 2; round++) begin
-    data_hold = 1;
+    data_ready_pct = 40;
     for (int index = 0; index < 40; index++)
-      submit_new(PAGE_BER, (index % 2 == 0) ? ber : 3.0 * ber, 0, 0, 0, FAULT_NONE, tag);
+      submit_new(PAGE_BER, (index % 2 == 0) ? ber / 3.0 : 3.0 * ber, 0, 0, 0, FAULT_NONE, tag);
     waited = 0;
     reached = 0;
     while (waited < 300000 && !reached) begin
@@ -453,13 +453,11 @@ task automatic test_bf_reset();
 `ifndef PLS_GATE_LEVEL
       reached = |bf_busy && results_waiting() > 0 && fallbacks_pending() > 0;
 `endif
-      // data out opens now and then so that fallbacks reach the cores
-      data_hold = (waited % 4000) < 3000;
     end
     $display("INFO round %0d: reset after %0d cycles with %0d results waiting and %0d fallbacks pending",
              round, waited, results_waiting(), fallbacks_pending());
     if (!reached) error("reset did not meet a decoding engine, a waiting result and a pending fallback");
-    data_hold = 0;
+    data_ready_pct = 100;
     hold_reset_now(6);
     read_after_reset("reset with BF engines busy", `PLS_REG_BF_CONFIG, value);
     if (value != PLS_BF_CONFIG_RESET)
@@ -617,6 +615,7 @@ task automatic bf_clear_sweep_job(input bit fallback, input int offset, inout in
   end
   wait_free_tag(tag);
   tag_in_use[tag] = 1;
+  last_in_cycle.delete(tag);
   submit_on(tag, 19, next_block, 0, 0, FAULT_NONE, 0, 0);
   next_block++;
   if (lag >= 0) begin
@@ -627,7 +626,7 @@ task automatic bf_clear_sweep_job(input bit fallback, input int offset, inout in
     axil_write(fallback ? `PLS_REG_BF_FALLBACKS : `PLS_REG_BF_DECODES, $urandom());
   end
   wait_idle(40000, idle);
-  event_cycle = fallback ? bf_fallback_cycles[$] : bf_request_cycles[$];
+  event_cycle = fallback ? bf_fallback_counted[$] : bf_decode_counted[$];
   if (lag < 0) begin
     lag = int'(event_cycle - last_in_cycle[tag]);
     started = cycle;
