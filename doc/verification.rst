@@ -347,8 +347,14 @@ Bit-flipping tier
 BF_ENABLE resets to 1, so every top-level test runs with the tier on, except the rows of
 ``dv/top/tests.list`` marked ``+bf_off``. Those measure or need the min-sum cores alone:
 top_decode_ber1e3 and top_decode_ber4e3 (bit-exact min-sum), top_throughput (the four-core
-figure), top_parity_only_z256, the retry walks (one LLR table per retry class), and the reset
-tests that need every core decoding.
+figure), top_parity_only_z256, the retry walks (one LLR table per retry class), the reset
+tests that need every core decoding, and top_output_packets. With the tier on, the traffic of
+that test almost never puts a bypass packet inside a decoded one (none in four rounds of 80 jobs
+on two seeds). Data out is half ready and backed up with bypass packets, so a decoded packet
+mostly starts at a bypass TLAST with another bypass waiting and, by the fairness rule, runs
+whole. top_bypass_latency reaches that case with BF results instead. top_output_packets runs
+its mix up to four times until the case is reached, because even on the cores a single round
+reached it once only on some seeds.
 
 The testbench reads a few names inside the block to count the cases these tests aim at and to
 compare each decode with the model: each engine's request handshake, ``busy``,

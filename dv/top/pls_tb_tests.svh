@@ -669,11 +669,15 @@ task automatic test_output_packets();
   tr_max = 30;
   gap_max = 0;
   job_valid_pct = 100;
-  for (int index = 0; index < job_count; index++) begin
-    if (index % 4 == 0) submit_new(PAGE_BER, ber, 0, 0, 0, FAULT_NONE, tag);
-    else submit_new(PAGE_CLEAN, 0.0, 0, 0, 0, FAULT_NONE, tag);
+  // Whether a bypass packet meets an open decoded packet depends on the random timing, so the
+  // mix runs again, up to four times, until it does.
+  for (int round = 0; round < 4 && bypass_preemptions == 0; round++) begin
+    for (int index = 0; index < job_count; index++) begin
+      if (index % 4 == 0) submit_new(PAGE_BER, ber, 0, 0, 0, FAULT_NONE, tag);
+      else submit_new(PAGE_CLEAN, 0.0, 0, 0, 0, FAULT_NONE, tag);
+    end
+    wait_idle(job_count * 20000, idle);
   end
-  wait_idle(job_count * 20000, idle);
   $display("INFO %0d bypass packets started inside a decoded packet, at most %0d packets open",
            bypass_preemptions, most_open_packets);
   $display("INFO longest decoded packet took %0d cycles", decoded_packet_longest);

@@ -709,6 +709,19 @@ task automatic submit_flipped(input int die, input int flips, output int tag);
   submit_ladder(tag, die, block, page, 0, 0, -1, want);
 endtask
 
+// Fallbacks counted while every core decodes and a rebuild's member ladder runs, read in the
+// rebuild unit as the reset tests do
+int fallback_member_cycles;
+
+`ifndef PLS_GATE_LEVEL
+`ifndef PLS_NO_REBUILD
+always @(posedge clk) begin
+  if (!block_reset && fallbacks_counted != 0 && &core_busy && u_dut.u_rebuild.state_reg == 3'd3)
+    fallback_member_cycles++;
+end
+`endif
+`endif
+
 task automatic test_bf_fallback_busy();
   int tags[$];
   int stripe_tag;
@@ -742,5 +755,8 @@ task automatic test_bf_fallback_busy();
   report_bf("fallbacks with every core busy");
   $display("METRIC bf_fallbacks_all_cores_busy %0d", fallback_cores_busy);
   if (fallback_cores_busy == 0) error("no BF fallback happened while every core decoded");
+  $display("METRIC bf_fallbacks_member_running %0d", fallback_member_cycles);
+  if (fallback_member_cycles == 0)
+    error("no BF fallback was counted while every core decoded and a member ladder ran");
   check_bf_counters("fallbacks with every core busy", 0);
 endtask
