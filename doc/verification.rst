@@ -425,7 +425,10 @@ top_bf_counters             BF_DECODES and BF_FALLBACKS after three phases of tr
 top_bf_fallback_busy        BF decodes limited to one iteration fall back while every core runs a
                             63-iteration decode and a rebuild's member reads wait for the
                             reserved core, on the model's ladder. At least one fallback must
-                            meet every core decoding
+                            meet every core decoding, and one must be counted while also a member
+                            ladder runs (the rebuild unit's state, read as in the reset tests).
+                            Whether the member's decode is then waiting for the reserved core
+                            is not seen
 top_bf_parity_only_z256     top_parity_only with the tier on
 =========================== ========================================================================
 
