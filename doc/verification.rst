@@ -397,12 +397,20 @@ top_bf_check_fail           a stored codeword with a wrong CRC read with 2 to 12
                             at the value written before. It runs on one read three times and on
                             a retry walk of three reads twice
 top_bf_settings_race        MAX_ITER, BF_ENABLE, BF_WEIGHT_LIMIT and BF_MAX_ITER written at
-                            random times in traffic at raw BER 4e-3 and 1.3e-3, Z = 64. The model
+                            random times in traffic at raw BER 4e-3 and 1.3e-3, Z = 64, and also
+                            STALL_ITERS, OFFSET, the threshold rows and the hard bins of LLR
+                            table 0. The model
                             mirror follows the writes in the cycle they take effect, and each
                             request's expected result is sampled in the cycle the dispatcher
                             takes it. At least five writes must meet an engine decoding and five
                             a fallback in flight, and requests must reach BF, fallback and the
                             cores alone
+top_bf_settings_edge        one job at a time, a write swept from three cycles before to three
+                            after the cycle in which the dispatcher takes the request: BF_ENABLE
+                            cleared, MAX_ITER from 20 to 1 with the tier off, and hard bin 0 of
+                            LLR table 0 set to +1. The request must see a write that takes effect
+                            in its cycle and not one a cycle later, and both cases must be
+                            reached for each write (known issue)
 top_bf_reset                reset, twice, while an engine decodes, a converged result waits for
                             its release (data out 40% ready) and a fallback is pending (seen in
                             the engine results without a completion), with BF_MAX_ITER 2, then

@@ -479,6 +479,7 @@ module pls_tb #(
       if (mirror_at_port) pls_cfg_reset();
     end else begin
 `ifndef PLS_GATE_LEVEL
+      if (dec_taken) dispatch_cycle[int'(dec_tag)] = cycle;
       if (dec_taken && sample_at_dispatch && expected.exists(int'(dec_tag)) &&
           expected[int'(dec_tag)].raw_handle >= 0) begin
         expect_t want;
@@ -504,7 +505,9 @@ module pls_tb #(
       end
       if (port_address_done && port_data_done) begin
         if (mirror_at_port) mirror_register_write(port_address, port_data);
+        if (trace) $display("TRACE %0d register write 0x%03h = 0x%08h", cycle, port_address, port_data);
         // the write takes effect in the next cycle
+        write_effect_cycle = cycle + 1;
         if (port_address == `PLS_REG_BF_DECODES) bf_decodes_cleared_at = cycle + 1;
         if (port_address == `PLS_REG_BF_FALLBACKS) bf_fallbacks_cleared_at = cycle + 1;
         port_address_done = 0;

@@ -213,6 +213,8 @@ package pls_tb_pkg;
   string  bf_trail_seen[int];  // tag -> results and verdicts since the job was accepted
   string  bf_trail_done[int];  // tag -> those of its last completed job
   int     bf_sampled[3];  // requests sampled at the dispatcher: by BF, fallback, core alone
+  longint dispatch_cycle[int];  // tag -> cycle in which the dispatcher took its last request
+  longint write_effect_cycle;  // cycle in which the last register write took effect
   int     bf_requests_seen;  // engine request handshakes
   int     bf_fallbacks_seen;  // results not converged and failed verdicts
   longint bf_request_cycles[$];  // cycle of every engine request since reset

@@ -1644,6 +1644,7 @@ initial begin
     "bf_buffers_full": fork test_bf_buffers_full(); join
     "bf_check_fail": fork test_bf_check_fail(); join
     "bf_settings_race": fork test_bf_settings_race(); join
+    "bf_settings_edge": fork test_bf_settings_edge(); join
     "bf_reset": fork test_bf_reset(); join
     "bf_weight_limit": fork test_bf_weight_limit(); join
     "bf_max_iter": fork test_bf_max_iter(); join

@@ -346,22 +346,38 @@ endfunction
 task automatic race_writer();
   int max_iter_choices[4] = '{1, 3, 8, 20};
   int bf_iter_choices[5] = '{0, 1, 2, 4, 8};
+  // the reset rows, all 3 and all 4
+  int threshold_choices[3] = '{0, 32'h6DB6DB, 32'h924924};
   while (race_running) begin
     int pick;
     wait_cycles($urandom_range(300, 20));
     if (!race_running) break;
-    pick = $urandom_range(2, 0);
-    if (pick == 0) begin
+    pick = $urandom_range(9, 0);
+    if (pick < 3) begin
       axil_write(`PLS_REG_DECODE, (max_iter_choices[$urandom_range(3, 0)] << PLS_DECODE_MAX_ITER_SHIFT) |
-                                      (cfg_stall_iters << PLS_DECODE_STALL_ITERS_SHIFT) |
-                                      (cfg_offset << PLS_DECODE_OFFSET_SHIFT));
-    end else begin
+                                      ($urandom_range(4, 0) << PLS_DECODE_STALL_ITERS_SHIFT) |
+                                      ($urandom_range(2, 1) << PLS_DECODE_OFFSET_SHIFT));
+    end else if (pick < 8) begin
       int enable;
       int limit;
       enable = ($urandom_range(9, 0) < 8) ? 1 : 0;
       limit = $urandom_range(2 * z + z / 2, z / 2);
       axil_write(`PLS_REG_BF_CONFIG, enable | (bf_iter_choices[$urandom_range(4, 0)] << PLS_BF_CONFIG_MAX_ITER_SHIFT) |
                                          (limit << PLS_BF_CONFIG_WEIGHT_LIMIT_SHIFT));
+    end else if (pick == 8) begin
+      int row;
+      int value;
+      row = $urandom_range(2, 0);
+      value = threshold_choices[$urandom_range(2, 0)];
+      if (value == 0) value = pls_bf_default(PLS_BF_CFG_THRESHOLD_W4 + row);
+      axil_write(12'(`PLS_REG_BF_THRESHOLD_W4 + 4 * row), value);
+    end else begin
+      // a hard bin of LLR table 0 one step from its reset value
+      int bin;
+      int value;
+      bin = $urandom_range(1, 0) ? 0 : 7;
+      value = pls_model_default_llr(0, bin) + $urandom_range(2, 0) - 1;
+      axil_write(12'(`PLS_REG_LLR_BASE + 4 * bin), value & 32'h1F);
     end
     race_writes++;
 `ifndef PLS_GATE_LEVEL
@@ -404,6 +420,122 @@ task automatic test_bf_settings_race();
   sample_at_dispatch = 0;
   // the settings are left as the last writes made them
   check_bf_counters("settings race", 0);
+endtask
+
+// SETTINGS WRITTEN AT THE DISPATCH CYCLE
+// One job at a time, a write that changes the job's outcome is swept from three cycles before
+// to three after the cycle in which the dispatcher takes the job's request. A write that takes
+// effect in that cycle must reach the request, and one a cycle later must not. The three
+// writes are BF_ENABLE cleared (the page goes to a core alone instead of an engine), MAX_ITER
+// from 20 to 1 with the tier off, and the hard bin 0 of LLR table 0 from its reset value to
+// +1, which OFFSET 1 cancels.
+function automatic int edge_page(input int block, input int kind);
+  for (int attempt = 0; attempt < 200; attempt++) begin
+    int handle;
+    expect_t old_result;
+    expect_t new_result;
+    handle = make_page(21, block, 0, 0, PAGE_FLIPS, 0.0, $urandom_range(3 * z / 8, z / 8), 0,
+                       `PLS_COLS - 1);
+    edge_settings(kind, 0);
+    old_result = expect_hard_step(handle, 21);
+    edge_settings(kind, 1);
+    new_result = expect_hard_step(handle, 21);
+    edge_settings(kind, 0);
+    if (old_result.owned && old_result.data_handle >= 0) pls_cw_free(old_result.data_handle);
+    if (new_result.owned && new_result.data_handle >= 0) pls_cw_free(new_result.data_handle);
+    if (old_result.status != new_result.status || old_result.bf_trail != new_result.bf_trail) return handle;
+  end
+  return -1;
+endfunction
+
+// The model's mirror for the old (0) or new (1) value of a sweep
+function automatic void edge_settings(input int kind, input bit new_value);
+  void'(pls_bf_cfg_set(PLS_BF_CFG_ENABLE, (kind == 0) ? !new_value : 0));
+  void'(pls_cfg_set(PLS_CFG_MAX_ITER, (kind == 1 && new_value) ? 1 : 20));
+  void'(pls_cfg_set_llr(0, 0, (kind == 2 && new_value) ? 1 : pls_model_default_llr(0, 0)));
+endfunction
+
+task automatic edge_write(input int kind, input bit new_value);
+  case (kind)
+    0: axil_write(`PLS_REG_BF_CONFIG, (new_value ? 0 : 1) | (cfg_bf_max_iter << PLS_BF_CONFIG_MAX_ITER_SHIFT) |
+                                         (cfg_bf_weight_limit << PLS_BF_CONFIG_WEIGHT_LIMIT_SHIFT));
+    1: axil_write(`PLS_REG_DECODE, ((new_value ? 1 : 20) << PLS_DECODE_MAX_ITER_SHIFT) |
+                                       (cfg_stall_iters << PLS_DECODE_STALL_ITERS_SHIFT) |
+                                       (cfg_offset << PLS_DECODE_OFFSET_SHIFT));
+    default: axil_write(`PLS_REG_LLR_BASE, new_value ? 32'h1 : 32'(pls_model_default_llr(0, 0)) & 32'h1F);
+  endcase
+endtask
+
+task automatic test_bf_settings_edge();
+  string names[3] = '{"BF_ENABLE", "MAX_ITER", "LLR"};
+  mirror_at_port = 1;
+  sample_at_dispatch = 1;
+  job_valid_pct = 100;
+  rd_ready_pct = 100;
+  gap_max = 0;
+  for (int kind = 0; kind < 3; kind++) begin
+    int lag;
+    int lead;
+    int hits[3];
+    lag = -1;
+    lead = 0;
+    hits = '{0, 0, 0};
+    // the tier is off for the other two sweeps, so that the page goes to a core
+    if (kind != 0) axil_write(`PLS_REG_BF_CONFIG, (cfg_bf_max_iter << PLS_BF_CONFIG_MAX_ITER_SHIFT) |
+                                                      (cfg_bf_weight_limit << PLS_BF_CONFIG_WEIGHT_LIMIT_SHIFT));
+    for (int offset = -4; offset <= 3; offset++) begin
+      int handle;
+      int tag;
+      bit idle;
+      longint started;
+      edge_write(kind, 0);
+      handle = edge_page(next_block, kind);
+      if (handle < 0) begin
+        error($sformatf("%s: no page whose outcome the write changes", names[kind]));
+        break;
+      end
+      wait_free_tag(tag);
+      tag_in_use[tag] = 1;
+      last_in_cycle.delete(tag);
+      dispatch_cycle.delete(tag);
+      submit_on(tag, 21, next_block, 0, 0, FAULT_NONE, 0, 0);
+      next_block++;
+      if (offset > -4) begin
+        while (!last_in_cycle.exists(tag)) @(posedge clk);
+        while (cycle < last_in_cycle[tag] + lag + offset - lead) @(posedge clk);
+      end else begin
+        while (!dispatch_cycle.exists(tag)) @(posedge clk);
+      end
+      started = cycle;
+      edge_write(kind, 1);
+      wait_idle(60000, idle);
+      if (!dispatch_cycle.exists(tag)) begin
+        error($sformatf("%s: the job's request was not seen at the dispatcher", names[kind]));
+        continue;
+      end
+      if (offset == -4) begin
+        // calibration: the request follows the last sense beat by `lag` cycles on an idle block
+        lag = int'(dispatch_cycle[tag] - last_in_cycle[tag]);
+        lead = int'(write_effect_cycle - started);
+        $display("INFO %s: the request is taken %0d cycles after the last sense beat, a write takes effect %0d cycles after it starts",
+                 names[kind], lag, lead);
+      end else begin
+        int delta;
+        delta = int'(write_effect_cycle - dispatch_cycle[tag]);
+        if (delta == 0) hits[1]++;
+        else if (delta == 1) hits[2]++;
+        $display("INFO %s: write takes effect %0d cycles after the request is taken, job %s with \"%s\"",
+                 names[kind], delta, status_name(last_status[tag]),
+                 bf_trail_done.exists(tag) ? bf_trail_done[tag] : "");
+      end
+    end
+    edge_write(kind, 0);
+    if (hits[1] == 0 || hits[2] == 0)
+      error($sformatf("%s: no write took effect in the request's cycle and in the cycle after",
+                      names[kind]));
+  end
+  mirror_at_port = 0;
+  sample_at_dispatch = 0;
 endtask
 
 // RESET
