@@ -42,8 +42,8 @@ core         one ``pls_core`` with a behavioural codeword buffer, checked bit fo
              model's decoder, with the cycle count of every decode
 unit         the register file, statistics unit, job tracker, sequencer, ingest with the soft
              planes, codeword buffer, dispatch, release checker, rebuild unit with its
-             accumulator, write-path encoder and the core's phase-1 issue sequencer, each with
-             behavioural neighbours and its own reference
+             accumulator, write-path encoder, the core's phase-1 issue sequencer and the
+             bit-flipping engine, each with behavioural neighbours and its own reference
 model        the C model alone: code properties, CRC values, the policy on fixed cases, and the
              committed code tables against a fresh run of the generator
 Murphi       the ladder message model and the sequencer pipeline model, run by ``make model``
@@ -495,6 +495,11 @@ encoder       encoder_random, encoder_random_crc_off, encoder_random_crc_on, enc
               encoder_rate, encoder_framing, encoder_reset, encoder_random_z64,
               encoder_patterns_z64, encoder_rate_z64, encoder_framing_z64, encoder_reset_z64
 core_issue    core_issue_stall_long, core_issue_stall_short
+bf            bf_random_z256_1e3, bf_random_z256_3e3, bf_random_z256_5e3, bf_mixed_z256,
+              bf_stop_z256, bf_thresholds_z256, bf_full_z256, bf_release_reads_z256,
+              bf_reset_z256, bf_reset_random_init, bf_random_z64_1e3, bf_random_z64_3e3,
+              bf_mixed_z64, bf_stop_z64, bf_thresholds_z64, bf_full_z64,
+              bf_release_reads_z64, bf_reset_z64
 ============= ===================================================================================
 
 seq_timeout_zero reaches the READ_TIMEOUT = 0 bound by moving the timer's count forward in the
@@ -515,6 +520,48 @@ and a decoded one, and fails unless each of the three orders was reached. The BF
 fail unless a reset hit a held BF result. The cw_buffer tests read through two BF engine ports (one at
 Z = 64) beside the cores under the one-agent rule and fail with fewer than 1,000 BF reads
 checked or 100 beside a core read.
+
+The bit-flipping engine's testbench holds a behavioural codeword buffer, which answers the
+engine's slot reads only in the cycle that the read latency names, and a release reader, which
+reads every converged buffer through the check port and then the output port and frees it
+after the last data is back. Every read is drawn from the model's channel or set by hand, and
+the model's engine decodes it with the same limit and threshold rows. The testbench compares
+the converged flag, the iterations and every bit of a converged buffer, and checks that the
+result names the lowest buffer free at the handshake. It also checks these rules:
+
+* the load reads slot addresses 0 to 72 of the request's slot in consecutive cycles, and
+  nothing else is read,
+* every decode occupies the engine (request handshake to result) for the model's cycles plus
+  one fixed figure,
+* ready is low while a decode runs and while every buffer is held, and it comes within 8
+  cycles when a request waits, a buffer is free and the engine is idle,
+* ready does not change between clock edges, so it follows registered state only,
+* a stopped decode frees its own buffer, and a held buffer is never written,
+* busy, idle_no_buffer, ready, the result and the slot reads are low in reset.
+
+======================= ======================================================================
+Test                    Case
+======================= ======================================================================
+bf_random_*             noisy reads at one raw BER, back to back, with the check port reading
+                        146 columns and the output port 130 as in a release. At 1e-3 it
+                        prints the engine time per codeword and fails above 300 cycles
+bf_mixed_*              clean reads, single errors, the adjacent parity pair and raw BER 1e-3
+                        to 5e-3, at random gaps and with bubbles on the release ports
+bf_stop_*               0 iterations, single errors in an information column, column 130
+                        and a parity column, the parity pair converging in iteration 6, at
+                        the limit and stopped at limits 0, 1, 2, 3 and 31, and a stopped
+                        decode's buffer taken again while the other two are held
+bf_thresholds_*         threshold rows near the reset values with entries of 0 and 7, and
+                        limits from 0 to 12
+bf_full_*               requests back to back with every buffer held. Ready stays low until
+                        one or two buffers are freed, and the waiting requests take the lowest
+bf_release_reads_*      both release ports read held buffers in every cycle of a decode, and
+                        the decode keeps its result and its occupancy (row DR13 of the design
+                        review)
+bf_reset_*              reset in mid-decode with two buffers held and read, and a request
+                        offered in the first cycle after reset, which must take buffer 0
+bf_reset_random_init    the same from a random initial state of the engine
+======================= ======================================================================
 
 Core and model
 ~~~~~~~~~~~~~~
