@@ -27,6 +27,9 @@ module tb_bf #(
   localparam int KindClean = 1;
   localparam int KindSingle = 2;
   localparam int KindPair = 3;  // columns 135 and 136 wrong on one lane
+  localparam int KindStale = 4;  // a bit of column 44 sees a commit that has not landed
+  localparam int StaleLane = 100 % Z;
+  localparam int KindBoundary = 5;  // an iteration-2 flip in flight when the decode converges
 
   localparam int DefaultW4 = 24'h6DB6DC;
   localparam int DefaultW3 = 24'h6DB6DB;
@@ -138,6 +141,7 @@ module tb_bf #(
     bit     accepted;
     bit     finished;
     bit     freed;
+    bit     mismatch;
   } decode_t;
 
   decode_t decodes[MaxDecodes];
@@ -184,6 +188,8 @@ module tb_bf #(
   int pair_cases = 0;
   int single_cases = 0;
   int threshold_cases = 0;
+  int stale_cases = 0;
+  int boundary_cases = 0;
   int hammered_decodes = 0;
   int resets_mid_decode = 0;
   int first_cycle_requests = 0;
@@ -203,6 +209,10 @@ module tb_bf #(
   function automatic string name_of(input int index);
     return $sformatf("decode %0d (%s, tag %0d, slot %0d)", index, decodes[index].label,
                      decodes[index].tag, decodes[index].slot);
+  endfunction
+
+  function automatic string ber_text(input int value);
+    return value % 10 == 0 ? $sformatf("%0de-3", value / 10) : $sformatf("%0de-4", value);
   endfunction
 
   function automatic int held_count();
@@ -294,6 +304,31 @@ module tb_bf #(
     fail($sformatf("%s: %s read of buffer %0d column %0d differs in %0d bits, first bit %0d model %0d engine %0d",
                    name_of(read.index), port, read.buffer, read.col, $countones(diff), first,
                    read.expected[first], data[first]));
+    if (!decodes[read.index].mismatch) begin
+      decodes[read.index].mismatch = 1'b1;
+      show_commits(read.index, read.col, first);
+    end
+  endfunction
+
+  // The model's commits of one column, to reduce a failing decode
+  function automatic void show_commits(input int index, input int col, input int lane);
+    int iterations, converged, cycles;
+    int scratch = pls_cw_alloc();
+    void'(pls_bf_decode(decodes[index].hard, scratch, decodes[index].max_iter, decodes[index].w4,
+                        decodes[index].w3, decodes[index].w2, iterations, converged, cycles));
+    pls_cw_free(scratch);
+    $display("  %s: read bit %0d, model %0d iterations, %0d cycles, %0d commits in all, limit %0d, rows %06h %06h %06h",
+             name_of(index), pls_cw_get_bit(decodes[index].hard, col, lane), iterations, cycles,
+             pls_bf_trace_count(), decodes[index].max_iter, decodes[index].w4, decodes[index].w3,
+             decodes[index].w2);
+    for (int event_index = 0; event_index < pls_bf_trace_count(); event_index++) begin
+      int iteration, event_col, commit_cycle;
+      bit [255:0] bits;
+      void'(pls_bf_trace_get(event_index, iteration, event_col, commit_cycle, bits));
+      if (event_col == col)
+        $display("  model commit of column %0d in iteration %0d, cycle %0d, %0d bits, bit %0d %0s",
+                 col, iteration, commit_cycle, $countones(bits), lane, bits[lane] ? "flipped" : "kept");
+    end
   endfunction
 
   function automatic bit bubble();
@@ -661,6 +696,69 @@ module tb_bf #(
       fail("request ready changed between clock edges");
   end
 
+  // EDGES FROM THE MODEL
+  // Check of row `row` that bit `lane` of a column meets, or -1 where the column has no edge in
+  // that row, read from the model's syndrome of a single bit.
+  function automatic int check_of(input int col, input int row, input int lane);
+    int word = pls_cw_alloc();
+    bit [255:0] bits;
+    int check = -1;
+    void'(pls_cw_zero(word));
+    void'(pls_cw_flip_bit(word, col, lane));
+    void'(pls_cw_get_syndrome_row(word, row, bits));
+    for (int index = 0; index < Z; index++) if (bits[index]) check = index;
+    pls_cw_free(word);
+    return check;
+  endfunction
+
+  // Lane of a column whose edge in `row` meets the given check
+  function automatic int lane_of(input int col, input int row, input int check);
+    int base = check_of(col, row, 0);
+    return base < 0 ? -1 : (check - base + Z) % Z;
+  endfunction
+
+  function automatic int group_of(input int col);
+    return int'(pls_col_addr(8'(col))) / 2;
+  endfunction
+
+  // A bit of column 44 (lane 100 at Z = 256) shares its first row with an error of a column one group earlier, and
+  // its other rows with errors of later columns. The earlier error's commit lands after the
+  // bit issues, so in iteration 1 the bit sees four unsatisfied checks and flips.
+  function automatic void make_stale(input int word);
+    int rows[$];
+    int partner;
+    for (int row = 0; row < 16; row++) if (check_of(44, row, 0) >= 0) rows.push_back(row);
+    for (int index = 0; index < rows.size(); index++) begin
+      partner = -1;
+      for (int col = index == 0 ? 0 : 60 + 12 * index; col < InfoCols && partner < 0; col++)
+        if (col != 44 && check_of(col, rows[index], 0) >= 0
+            && (index > 0 || group_of(col) == group_of(44) - 1))
+          partner = col;
+      if (partner < 0 && index == 0) begin
+        // another row of the bit, so that the earlier group holds it
+        int other = rows[0];
+        rows.delete(0);
+        rows.push_back(other);
+        index--;
+        continue;
+      end
+      if (partner >= 0)
+        void'(pls_cw_flip_bit(word, partner, lane_of(partner, rows[index],
+                                                   check_of(44, rows[index], StaleLane))));
+    end
+  endfunction
+
+  // Parity errors in columns 138, 141 and 145 on the checks of bit 0 of column 0 in rows 7, 10
+  // and 14 flip in iteration 1 at weight-2 threshold 2, in groups 34 to 36. Group 0 of
+  // iteration 2 issues before they land and flips bit 0 of column 0, and the stop discards it.
+  function automatic void make_boundary(input int word);
+    int cols[3] = '{138, 141, 145};
+    int rows[3] = '{7, 10, 14};
+    for (int index = 0; index < 3; index++)
+      void'(pls_cw_flip_bit(word, cols[index], lane_of(cols[index], rows[index],
+                                                       check_of(0, rows[index], 0))));
+  endfunction
+
   // CODEWORDS
   function automatic int new_decode(input string label, input int kind, input int ber_e4_value,
                                     input int column, input int max_iter, input int w4,
@@ -686,9 +784,21 @@ module tb_bf #(
         void'(pls_cw_flip_bit(hard, 135, 5));
         void'(pls_cw_flip_bit(hard, 136, 5));
       end
+      KindStale: make_stale(hard);
+      KindBoundary: make_boundary(hard);
       default: ;
     endcase
     void'(pls_bf_decode(hard, decided, max_iter, w4, w3, w2, iterations, converged, cycles));
+    if (kind == KindStale) begin
+      for (int event_index = 0; event_index < pls_bf_trace_count(); event_index++) begin
+        int iteration, col, commit_cycle;
+        bit [255:0] bits;
+        void'(pls_bf_trace_get(event_index, iteration, col, commit_cycle, bits));
+        if (iteration == 1 && col == 44 && bits[StaleLane]) stale_cases++;
+      end
+    end
+    if (kind == KindBoundary && converged != 0 && iterations == 1 && pls_bf_trace_count() == 3)
+      boundary_cases++;
     decodes[index] = '{
         label: label,
         tag: $urandom_range(Tags - 1),
@@ -715,7 +825,8 @@ module tb_bf #(
         release_reads: 0,
         accepted: 0,
         finished: 0,
-        freed: 0
+        freed: 0,
+        mismatch: 0
     };
     if (iterations == 0) zero_iteration_cases++;
     if (converged != 0 && iterations == (max_iter == 0 ? 1 : max_iter)) exact_max_iter_cases++;
@@ -828,7 +939,7 @@ module tb_bf #(
   task automatic run_random();
     measure_stream = gap_max == 0;
     for (int count = 0; count < codewords; count++)
-      send_new($sformatf("raw BER %0de-4", ber_e4), KindNoisy, ber_e4, -1, 8);
+      send_new({"raw BER ", ber_text(ber_e4)}, KindNoisy, ber_e4, -1, 8);
     wait_drained();
     if (converged_count == 0) fail("no decode converged");
   endtask
@@ -868,6 +979,8 @@ module tb_bf #(
     send_new("pair, limit 3", KindPair, 0, -1, 3, DefaultW4, DefaultW3, FlatW2);
     send_new("pair, limit 0", KindPair, 0, -1, 0, DefaultW4, DefaultW3, FlatW2);
     send_new("pair, limit 31", KindPair, 0, -1, 31, DefaultW4, DefaultW3, FlatW2);
+    send_new("stale syndrome", KindStale, 0, -1, 8);
+    send_new("flip in flight at the stop", KindBoundary, 0, -1, 8, DefaultW4, DefaultW3, FlatW2);
     wait_drained();
 
     // A stopped decode frees its own buffer, so with the other two held it takes the same one
@@ -895,11 +1008,12 @@ module tb_bf #(
     end
 
     if (zero_iteration_cases == 0 || exact_max_iter_cases < 2 || stopped_cases < 3
-        || max_iter_zero_cases < 2 || max_iter_31_cases == 0 || pair_cases < 3 || self_free_reuse != 2)
+        || max_iter_zero_cases < 2 || max_iter_31_cases == 0 || pair_cases < 3 || self_free_reuse != 2
+        || stale_cases == 0 || boundary_cases == 0)
       fail($sformatf(
-           "cases not reached: %0d clean, %0d at the limit, %0d stopped, %0d limit 0, %0d limit 31, %0d pairs, %0d reuses",
+           "cases not reached: %0d clean, %0d at the limit, %0d stopped, %0d limit 0, %0d limit 31, %0d pairs, %0d reuses, %0d stale, %0d discarded in flight",
            zero_iteration_cases, exact_max_iter_cases, stopped_cases, max_iter_zero_cases,
-           max_iter_31_cases, pair_cases, self_free_reuse));
+           max_iter_31_cases, pair_cases, self_free_reuse, stale_cases, boundary_cases));
   endtask
 
   // Threshold rows near the reset values, with entries moved by at most one and now and then
@@ -1092,9 +1206,7 @@ module tb_bf #(
              offset_seen, load_offset_seen);
     if (measure_stream && stream_count > 0) begin
       automatic real per_codeword = real'(stream_last - stream_first + 1) / real'(stream_count);
-      $display("METRIC bf_engine_cycles_per_codeword_z%0d_%s %0.1f", Z,
-               ber_e4 % 10 == 0 ? $sformatf("%0de-3", ber_e4 / 10) : $sformatf("%0de-4", ber_e4),
-               per_codeword);
+      $display("METRIC bf_engine_cycles_per_codeword_z%0d_%s %0.1f", Z, ber_text(ber_e4), per_codeword);
       $display("engine time %0.1f cycles per codeword over %0d codewords, mean occupancy %0.1f, model %0.1f, %0d cycles waiting for a buffer",
                per_codeword, stream_count, real'(occupancy_sum) / real'(results),
                real'(model_cycles_sum) / real'(results), wait_buffer_cycles);
@@ -1103,10 +1215,11 @@ module tb_bf #(
     end
     if (errors == 0) begin
       $display(
-          "PASS bf %s Z %0d seed %0d: %0d decodes (%0d converged, %0d stopped), %0d read back exact, mean %0.2f iterations, restart wait worst %0d cycles, %0d full-buffer rounds, %0d stopped-buffer reuses, %0d decodes under release reads, %0d resets in a decode, %0d requests in the first cycle after reset",
+          "PASS bf %s Z %0d seed %0d: %0d decodes (%0d converged, %0d stopped), %0d read back exact, mean %0.2f iterations, restart wait worst %0d cycles, %0d full-buffer rounds, %0d stopped-buffer reuses, %0d decodes under release reads, %0d resets in a decode, %0d requests in the first cycle after reset, %0d stale-syndrome and %0d in-flight cases",
           test_name, Z, seed, results, converged_count, nonconverged_count, exact_count,
           results > 0 ? real'(iteration_sum) / real'(results) : 0.0, ready_wait_max, full_rounds,
-          self_free_reuse, hammered_decodes, resets_mid_decode, first_cycle_requests);
+          self_free_reuse, hammered_decodes, resets_mid_decode, first_cycle_requests, stale_cases,
+          boundary_cases);
     end else begin
       $display("FAIL bf %s Z %0d seed %0d: %0d errors", test_name, Z, seed, errors);
     end
