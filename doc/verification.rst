@@ -534,10 +534,13 @@ result names the lowest buffer free at the handshake. It also checks these rules
 * every decode occupies the engine (request handshake to result) for the model's cycles plus
   one fixed figure,
 * ready is low while a decode runs and while every buffer is held, and it comes within 8
-  cycles when a request waits, a buffer is free and the engine is idle,
+  cycles when a request waits, a buffer is free and the engine is idle. It may rise one cycle
+  before a result, because the next load may start in the cycle after the stop test, and the
+  lowest free buffer is then judged with that result's buffer,
 * ready does not change between clock edges, so it follows registered state only,
 * a stopped decode frees its own buffer, and a held buffer is never written,
-* busy, idle_no_buffer, ready, the result and the slot reads are low in reset.
+* ready is low in every cycle with ``rst_n`` low, and busy, idle_no_buffer, the result and
+  the slot reads from the cycle after.
 
 ======================= ======================================================================
 Test                    Case

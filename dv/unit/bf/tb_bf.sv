@@ -18,6 +18,9 @@ module tb_bf #(
   localparam int MaxDecodes = 1024;
   localparam int TimeoutCycles = 1000000;
   localparam int ReadyBound = 8;  // testbench bound on a waiting request with a free buffer
+  // Cycles before its result in which a decode may already take the next request, because the
+  // next load may start in the cycle after the stop test.
+  localparam int ReadyLead = 1;
   localparam int BudgetCycles = 300;  // mean engine time at raw BER 1e-3, the design review
   // Occupancy (request handshake to result pulse) less the model's cycles, the architecture's
   // Engine schedule. Below zero it is not stated, and the testbench only checks that it holds.
@@ -135,6 +138,9 @@ module tb_bf #(
     int     buffer;
     int     buffer_low;  // lowest free buffer at the handshake, frees of that cycle not counted
     int     buffer_high;  // the same with the frees and the result of that cycle counted
+    int     held_mask;  // buffers held at the handshake
+    int     free_mask;  // buffers freed in the handshake cycle
+    int     previous;  // decode whose result was still due at the handshake, or -1
     int     check_cols;
     int     output_cols;
     int     release_reads;  // cycles of the decode with both release ports reading
@@ -153,7 +159,7 @@ module tb_bf #(
   int bank_column[2][BankCols];
   logic [Z-1:0] buffer_mem[Buffers][Cols];  // model decisions of each held buffer
   int held[Buffers];  // decode held in the buffer, -1 when free
-  int active = -1;  // decode between handshake and result
+  int outstanding[$];  // decodes between handshake and result, oldest first
   int last_slot = 0;
 
   string test_name;
@@ -472,28 +478,47 @@ module tb_bf #(
   longint last_result = -1;
   longint last_free = -1;
 
-  // Lowest buffer free at a handshake. A result of the same cycle names the decoding buffer,
-  // which stays taken unless the frees and the result of that cycle are counted.
-  function automatic int lowest_free(input bit count_this_cycle);
-    for (int buffer = 0; buffer < Buffers; buffer++) begin
-      bit taken = held[buffer] >= 0;
-      if (count_this_cycle && buf_free_valid && int'(buf_free_buffer) == buffer) taken = 1'b0;
-      if (active >= 0 && m_res_valid && int'(m_res_buffer) == buffer
-          && (!count_this_cycle || m_res_converged))
-        taken = 1'b1;
-      if (!taken) return buffer;
+  function automatic int newest();
+    return outstanding.size() != 0 ? outstanding[outstanding.size()-1] : -1;
+  endfunction
+
+  function automatic longint due_cycle(input int index);
+    return decodes[index].handshake + decodes[index].cycles + offset_seen;
+  endfunction
+
+  // Lowest buffer free at a handshake. A decode whose result comes in that cycle or later still
+  // holds its buffer, unless the frees and the results of that cycle are counted and it stopped
+  // unconverged. Both readings are accepted.
+  function automatic void expect_buffer(input int index);
+    int taken_low = decodes[index].held_mask;
+    int taken_high = decodes[index].held_mask & ~decodes[index].free_mask;
+    int previous = decodes[index].previous;
+    if (previous >= 0) begin
+      taken_low |= 1 << decodes[previous].buffer;
+      if (decodes[previous].converged) taken_high |= 1 << decodes[previous].buffer;
     end
-    return -1;
+    decodes[index].buffer_low  = -1;
+    decodes[index].buffer_high = -1;
+    for (int buffer = Buffers - 1; buffer >= 0; buffer--) begin
+      if (!taken_low[buffer]) decodes[index].buffer_low = buffer;
+      if (!taken_high[buffer]) decodes[index].buffer_high = buffer;
+    end
+    if (decodes[index].buffer_high < 0)
+      fail($sformatf("%s taken with every buffer held", name_of(index)));
   endfunction
 
   always @(posedge clk) begin
     if (rst_n) begin
       // REQUEST PORT
-      if (s_req_ready && active >= 0 && !m_res_valid)
-        fail($sformatf("request ready while %s is decoding", name_of(active)));
+      if (s_req_ready && outstanding.size() > 1)
+        fail($sformatf("request ready while %s is decoding", name_of(newest())));
+      if (s_req_ready && outstanding.size() == 1 && offset_seen != -1000
+          && cycle < due_cycle(outstanding[0]) - ReadyLead)
+        fail($sformatf("request ready %0d cycles before the result of %s",
+                       due_cycle(outstanding[0]) - cycle, name_of(outstanding[0])));
       if (s_req_ready && held_count() == Buffers)
         fail("request ready with every result buffer held");
-      if (s_req_valid && !s_req_ready && active < 0 && held_count() < Buffers) begin
+      if (s_req_valid && !s_req_ready && outstanding.size() == 0 && held_count() < Buffers) begin
         ready_wait++;
         if (ready_wait > ready_wait_max) ready_wait_max = ready_wait;
         if (ready_wait == ReadyBound)
@@ -508,35 +533,18 @@ module tb_bf #(
       if (idle_no_buffer && held_count() < Buffers && !(last_free >= 0 && last_free + 1 >= cycle)
           && !(m_res_valid && m_res_converged))
         fail($sformatf("idle_no_buffer with %0d buffers held", held_count()));
-      if (!idle_no_buffer && held_count() == Buffers && active < 0 && last_result + 2 < cycle)
+      if (!idle_no_buffer && held_count() == Buffers && outstanding.size() == 0
+          && last_result + 2 < cycle)
         fail("idle_no_buffer low with every buffer held and the engine idle");
-      if (busy && active < 0 && last_result + 2 < cycle) fail("busy with no decode");
-      if (!busy && active >= 0 && decodes[active].first_read >= 0
-          && cycle < decodes[active].first_read + decodes[active].cycles)
-        fail($sformatf("busy low while %s is decoding", name_of(active)));
-
-      // HANDSHAKE
-      if (s_req_valid && s_req_ready) begin
-        automatic int index = offer_index;
-        if (active >= 0 && !m_res_valid)
-          fail($sformatf("%s taken while %s is decoding", name_of(index), name_of(active)));
-        decodes[index].accepted = 1'b1;
-        decodes[index].handshake = cycle;
-        decodes[index].buffer_low = lowest_free(1'b0);
-        decodes[index].buffer_high = lowest_free(1'b1);
-        if (decodes[index].buffer_high < 0)
-          fail($sformatf("%s taken with every buffer held", name_of(index)));
-        if (measure_stream) begin
-          if (stream_first < 0) stream_first = cycle;
-          stream_count++;
-        end
-      end
+      if (busy && outstanding.size() == 0 && last_result + 2 < cycle) fail("busy with no decode");
+      if (!busy && newest() >= 0 && decodes[newest()].first_read >= 0
+          && cycle < decodes[newest()].first_read + decodes[newest()].cycles)
+        fail($sformatf("busy low while %s is decoding", name_of(newest())));
 
       // SLOT READS
       if (ch_rd_en) begin
-        automatic int reader = active;
-        if (m_res_valid) reader = -1;
-        if (reader < 0 || decodes[reader].handshake == cycle) begin
+        automatic int reader = newest();
+        if (reader < 0 || (outstanding.size() == 1 && m_res_valid)) begin
           fail($sformatf("slot read of slot %0d address %0d with no decode loading", ch_rd_slot,
                          ch_rd_addr));
         end else begin
@@ -568,14 +576,35 @@ module tb_bf #(
         fail($sformatf("output read of buffer %0d column %0d not held", out_rd_buffer, out_rd_col));
       if (chk_rd_en && out_rd_en && chk_rd_buffer == out_rd_buffer)
         fail("testbench read one buffer on both ports");
-      if (active >= 0 && chk_rd_en && out_rd_en) decodes[active].release_reads++;
+      if (newest() >= 0 && chk_rd_en && out_rd_en) decodes[newest()].release_reads++;
+
+      // HANDSHAKE
+      if (s_req_valid && s_req_ready) begin
+        automatic int index = offer_index;
+        decodes[index].accepted = 1'b1;
+        decodes[index].handshake = cycle;
+        decodes[index].held_mask = 0;
+        decodes[index].free_mask = 0;
+        for (int buffer = 0; buffer < Buffers; buffer++)
+          if (held[buffer] >= 0) decodes[index].held_mask |= 1 << buffer;
+        if (buf_free_valid) decodes[index].free_mask = 1 << buf_free_buffer;
+        decodes[index].previous = outstanding.size() != 0 ? outstanding[0] : -1;
+        if (decodes[index].previous >= 0 && m_res_valid) begin
+          // the result of this cycle is applied below, with its buffer known
+          decodes[index].previous = -2;
+        end
+        if (measure_stream) begin
+          if (stream_first < 0) stream_first = cycle;
+          stream_count++;
+        end
+      end
 
       // RESULT
       if (m_res_valid) begin
-        automatic int index = active;
-        if (index < 0) begin
+        if (outstanding.size() == 0) begin
           fail("result with no decode");
         end else begin
+          automatic int index = outstanding.pop_front();
           automatic int occupancy = int'(cycle - decodes[index].handshake);
           automatic int expected_iterations = decodes[index].iterations > 31 ? 31 : decodes[index].iterations;
           decodes[index].result = cycle;
@@ -589,6 +618,7 @@ module tb_bf #(
             fail($sformatf("%s converged %0d after %0d iterations, model %0d after %0d",
                            name_of(index), m_res_converged, m_res_iterations,
                            decodes[index].converged, decodes[index].iterations));
+          if (decodes[index].previous == -1) expect_buffer(index);
           if (int'(m_res_buffer) != decodes[index].buffer_low
               && int'(m_res_buffer) != decodes[index].buffer_high)
             fail($sformatf("%s in buffer %0d, lowest free %0d", name_of(index), m_res_buffer,
@@ -620,11 +650,21 @@ module tb_bf #(
             nonconverged_count++;
           end
           last_result = cycle;
-          active = -1;
+
+          // a request taken before or in this cycle now knows this decode's buffer
+          for (int later = 0; later < outstanding.size(); later++)
+            if (decodes[outstanding[later]].previous == index) expect_buffer(outstanding[later]);
+          if (s_req_valid && s_req_ready && decodes[offer_index].previous == -2) begin
+            decodes[offer_index].previous = index;
+            expect_buffer(offer_index);
+          end
         end
       end
 
-      if (s_req_valid && s_req_ready) active = offer_index;
+      if (s_req_valid && s_req_ready) begin
+        outstanding.push_back(offer_index);
+        if (decodes[offer_index].previous == -1) expect_buffer(offer_index);
+      end
 
       // FREE
       if (buf_free_valid) begin
@@ -652,10 +692,22 @@ module tb_bf #(
   assert property (@(posedge clk) rst_n && m_res_valid |=> !m_res_valid)
   else fail("result longer than one cycle");
 
+  // The engine's reset is synchronous, so ready must be low in every cycle with rst_n low, and
+  // the registered outputs from the cycle after.
+  // Values before the first edge are not yet reset, so that edge is skipped.
+  bit first_edge_done = 1'b0;
+  always @(posedge clk) first_edge_done <= 1'b1;
+
+  a_reset_ready :
+  assert property (@(posedge clk) first_edge_done && !rst_n |-> !s_req_ready)
+  else fail("request ready in reset");
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |=> !s_req_ready && !m_res_valid && !ch_rd_en && !busy
-                                              && !idle_no_buffer)
-  else fail("an output is active in reset");
+  assert property (@(posedge clk) !rst_n |=> !m_res_valid && !ch_rd_en && !busy && !idle_no_buffer)
+  else
+    fail($sformatf(
+         "an output is active after a cycle of reset: result %b, slot read %b, busy %b, idle_no_buffer %b",
+         $sampled(m_res_valid), $sampled(ch_rd_en), $sampled(busy), $sampled(idle_no_buffer)));
 
   a_known :
   assert property (@(posedge clk) rst_n |-> !$isunknown(
@@ -820,6 +872,9 @@ module tb_bf #(
         buffer: -1,
         buffer_low: -1,
         buffer_high: -1,
+        held_mask: 0,
+        free_mask: 0,
+        previous: -1,
         check_cols: 0,
         output_cols: 0,
         release_reads: 0,
@@ -896,7 +951,7 @@ module tb_bf #(
   function automatic bit all_done();
     for (int index = 0; index < decode_count; index++)
       if (!decodes[index].finished) return 0;
-    return request_queue.size() == 0 && active < 0 && held_count() == 0;
+    return request_queue.size() == 0 && outstanding.size() == 0 && held_count() == 0;
   endfunction
 
   task automatic wait_drained(input int limit = 200000);
@@ -914,7 +969,8 @@ module tb_bf #(
   endtask
 
   task automatic wait_held(input int count);
-    while (held_count() != count || active >= 0 || request_queue.size() != 0) @(posedge clk);
+    while (held_count() != count || outstanding.size() != 0 || request_queue.size() != 0)
+      @(posedge clk);
     @(negedge clk);
   endtask
 
@@ -927,7 +983,7 @@ module tb_bf #(
       held[buffer] = -1;
       release_allowed[buffer] = 1'b0;
     end
-    active = -1;
+    outstanding.delete();
     request_queue.delete();
     reader_hold = 1'b0;
     offer_current = -1;
@@ -1054,9 +1110,10 @@ module tb_bf #(
       int released = round % 2 == 0 ? 1 : 2;
       for (int count = 0; count < (round == 0 ? Buffers : 0) + released; count++)
         send_new("single", KindSingle, 0, -1, 8);
-      while (!(held_count() == Buffers && s_req_valid && active < 0)) @(posedge clk);
+      while (!(held_count() == Buffers && s_req_valid && outstanding.size() == 0)) @(posedge clk);
       repeat ($urandom_range(200, 20)) @(posedge clk);
-      if (held_count() == Buffers && s_req_valid && !s_req_ready && active < 0) full_rounds++;
+      if (held_count() == Buffers && s_req_valid && !s_req_ready && outstanding.size() == 0)
+        full_rounds++;
       @(negedge clk);
       for (int count = 0; count < released; count++) begin
         picked = $urandom_range(Buffers - 1);
@@ -1127,11 +1184,11 @@ module tb_bf #(
       index = new_decode("raw BER 3e-3", KindNoisy, 30, -1, 8, DefaultW4, DefaultW3, DefaultW2);
       send(index);
       while (!decodes[index].accepted) @(posedge clk);
-      repeat ($urandom_range(70, 5)) @(negedge clk);
-      if (active == index && held_count() == 2) resets_mid_decode++;
+      repeat ($urandom_range(70, 5)) @(posedge clk);
+      if (newest() == index && held_count() == 2) resets_mid_decode++;
       rst_n <= 1'b0;
       drive_enable = 1'b0;
-      repeat (4) @(negedge clk);
+      repeat (4) @(posedge clk);
       for (int stale = 0; stale < decode_count; stale++) decodes[stale].finished = 1'b1;
       clear_state();
       reader_clear();
@@ -1178,7 +1235,7 @@ module tb_bf #(
     out_rd_col = '0;
     buf_free_valid = 1'b0;
     buf_free_buffer = '0;
-    repeat (5) @(negedge clk);
+    repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
     fork
