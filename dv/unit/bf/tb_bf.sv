@@ -21,7 +21,7 @@ module tb_bf #(
   // Cycles before its result in which a decode may already take the next request, because the
   // next load may start in the cycle after the stop test.
   localparam int ReadyLead = 1;
-  localparam int BudgetCycles = 300;  // mean engine time at raw BER 1e-3, the design review
+  localparam int BudgetCycles = 300;  // mean engine time at raw BER 1e-3, row DR14 of the design review
   // Occupancy (request handshake to result pulse) less the model's cycles, the architecture's
   // Engine schedule. Below zero it is not stated, and the testbench only checks that it holds.
   localparam int StatedOffset = -1;
@@ -673,11 +673,10 @@ module tb_bf #(
           fail($sformatf("free of buffer %0d not held", buffer));
         end else begin
           automatic int index = held[buffer];
-          if (decodes[index].check_cols >= Cols && decodes[index].output_cols >= output_cols)
-            exact_count++;
-          else
+          if (decodes[index].check_cols < Cols || decodes[index].output_cols < output_cols)
             fail($sformatf("%s freed after %0d check and %0d output columns", name_of(index),
                            decodes[index].check_cols, decodes[index].output_cols));
+          else if (!decodes[index].mismatch) exact_count++;
           decodes[index].freed = 1'b1;
           decodes[index].finished = 1'b1;
           held[buffer] = -1;
@@ -1259,6 +1258,8 @@ module tb_bf #(
     disable fork;
 
     if (results == 0) fail("no result");
+    if (test_name != "reset" && exact_count != converged_count)
+      fail($sformatf("%0d of %0d converged decodes read back exact", exact_count, converged_count));
     $display("engine occupancy is the model's cycles plus %0d, first slot read %0d cycles after the handshake",
              offset_seen, load_offset_seen);
     if (measure_stream && stream_count > 0) begin
