@@ -561,8 +561,9 @@ bf_full_*               requests back to back with every buffer held. Ready stay
 bf_release_reads_*      both release ports read held buffers in every cycle of a decode, and
                         the decode keeps its result and its occupancy (row DR13 of the design
                         review)
-bf_reset_*              reset in mid-decode with two buffers held and read, and a request
-                        offered in the first cycle after reset, which must take buffer 0
+bf_reset_*              reset in the load, in the iterations and in the cycle of a result,
+                        with two buffers held and read, and a request offered in the first
+                        cycle after reset, which must take buffer 0
 bf_reset_random_init    the same from a random initial state of the engine
 ======================= ======================================================================
 

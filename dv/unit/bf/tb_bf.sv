@@ -198,6 +198,7 @@ module tb_bf #(
   int boundary_cases = 0;
   int hammered_decodes = 0;
   int resets_mid_decode = 0;
+  int resets_at_result = 0;
   int first_cycle_requests = 0;
   longint stream_first = -1;
   longint stream_last = -1;
@@ -1165,14 +1166,15 @@ module tb_bf #(
       fail($sformatf("%0d of %0d decodes ran under release reads", hammered_decodes, codewords));
   endtask
 
-  // Reset in mid-decode with two buffers held and read by both release ports, then a request
-  // offered in the first cycle after reset.
+  // Reset with two buffers held and read by both release ports, in the load, in the iterations
+  // and in the cycle of the result, then a request offered in the first cycle after reset.
   task automatic run_reset();
     for (int round = 0; round < 3; round++) begin
       int index;
       int after;
       int taken = 0;
       int buffers[2];
+      int delay;
       reader_hold = 1'b1;
       send_new("single", KindSingle, 0, -1, 8);
       send_new("single", KindSingle, 0, -1, 8);
@@ -1180,14 +1182,23 @@ module tb_bf #(
       for (int buffer = 0; buffer < Buffers; buffer++) if (held[buffer] >= 0) buffers[taken++] = buffer;
       hammer_check  = buffers[0];
       hammer_output = buffers[1];
-      index = new_decode("raw BER 3e-3", KindNoisy, 30, -1, 8, DefaultW4, DefaultW3, DefaultW2);
+      if (round == 0)
+        index = new_decode("raw BER 3e-3", KindNoisy, 30, -1, 8, DefaultW4, DefaultW3, DefaultW2);
+      else index = new_decode("pair", KindPair, 0, -1, 8, DefaultW4, DefaultW3, DefaultW2);
       send(index);
       while (!decodes[index].accepted) @(posedge clk);
-      repeat ($urandom_range(70, 5)) @(posedge clk);
+      case (round)
+        0: delay = $urandom_range(70, 5);
+        1: delay = $urandom_range(decodes[index].cycles + offset_seen - 3, 80);
+        default: delay = decodes[index].cycles + offset_seen - 1;
+      endcase
+      while (cycle < decodes[index].handshake + delay) @(posedge clk);
       if (newest() == index && held_count() == 2) resets_mid_decode++;
       rst_n <= 1'b0;
       drive_enable = 1'b0;
-      repeat (4) @(posedge clk);
+      @(posedge clk);
+      if (m_res_valid) resets_at_result++;
+      repeat (3) @(posedge clk);
       for (int stale = 0; stale < decode_count; stale++) decodes[stale].finished = 1'b1;
       clear_state();
       reader_clear();
@@ -1202,7 +1213,9 @@ module tb_bf #(
       if (decodes[after].buffer != 0)
         fail($sformatf("first decode after reset in buffer %0d", decodes[after].buffer));
     end
-    if (resets_mid_decode != 3) fail($sformatf("%0d of 3 resets hit a decode", resets_mid_decode));
+    if (resets_mid_decode != 3 || resets_at_result != 1)
+      fail($sformatf("%0d of 3 resets hit a decode, %0d its result cycle", resets_mid_decode,
+                     resets_at_result));
   endtask
 
   initial begin
