@@ -137,7 +137,7 @@ module tb_bf #(
     int     reads;  // slot reads seen
     int     buffer;
     int     buffer_low;  // lowest free buffer at the handshake, frees of that cycle not counted
-    int     buffer_high;  // the same with the frees and the result of that cycle counted
+    int     buffer_allowed;  // mask of the buffers that some reading of that cycle allows
     int     held_mask;  // buffers held at the handshake
     int     free_mask;  // buffers freed in the handshake cycle
     int     previous;  // decode whose result was still due at the handshake, or -1
@@ -171,6 +171,7 @@ module tb_bf #(
   int bubble_percent;  // release-port bubbles
   int hold_max;  // cycles a result waits before the check port starts on it
   int errors = 0;
+  bit trace_events;  // print every handshake, result and free
 
   // MEASUREMENTS
   int results = 0;
@@ -487,24 +488,27 @@ module tb_bf #(
     return decodes[index].handshake + decodes[index].cycles + offset_seen;
   endfunction
 
-  // Lowest buffer free at a handshake. A decode whose result comes in that cycle or later still
-  // holds its buffer, unless the frees and the results of that cycle are counted and it stopped
-  // unconverged. Both readings are accepted.
+  // Lowest buffer free at a handshake. A free in the cycle of the handshake may or may not
+  // count, and so may the buffer of a decode whose result is still due and that stopped
+  // unconverged, because the engine frees it at the stop. Every such reading is accepted.
   function automatic void expect_buffer(input int index);
-    int taken_low = decodes[index].held_mask;
-    int taken_high = decodes[index].held_mask & ~decodes[index].free_mask;
     int previous = decodes[index].previous;
-    if (previous >= 0) begin
-      taken_low |= 1 << decodes[previous].buffer;
-      if (decodes[previous].converged) taken_high |= 1 << decodes[previous].buffer;
-    end
     decodes[index].buffer_low  = -1;
-    decodes[index].buffer_high = -1;
-    for (int buffer = Buffers - 1; buffer >= 0; buffer--) begin
-      if (!taken_low[buffer]) decodes[index].buffer_low = buffer;
-      if (!taken_high[buffer]) decodes[index].buffer_high = buffer;
+    decodes[index].buffer_allowed = 0;  // mask of the accepted buffers
+    for (int reading = 0; reading < 4; reading++) begin
+      int taken = decodes[index].held_mask;
+      if (reading[0]) taken &= ~decodes[index].free_mask;
+      if (previous >= 0 && (decodes[previous].converged || !reading[1]))
+        taken |= 1 << decodes[previous].buffer;
+      for (int buffer = 0; buffer < Buffers; buffer++) begin
+        if (!taken[buffer]) begin
+          if (reading == 0) decodes[index].buffer_low = buffer;
+          decodes[index].buffer_allowed |= 1 << buffer;
+          break;
+        end
+      end
     end
-    if (decodes[index].buffer_high < 0)
+    if (decodes[index].buffer_allowed == 0)
       fail($sformatf("%s taken with every buffer held", name_of(index)));
   endfunction
 
@@ -590,6 +594,10 @@ module tb_bf #(
           if (held[buffer] >= 0) decodes[index].held_mask |= 1 << buffer;
         if (buf_free_valid) decodes[index].free_mask = 1 << buf_free_buffer;
         decodes[index].previous = outstanding.size() != 0 ? outstanding[0] : -1;
+        if (trace_events)
+          $display("cycle %0d: %s taken, held %b, freed now %b, %0d outstanding, result now %b",
+                   cycle, name_of(index), 3'(decodes[index].held_mask), 3'(decodes[index].free_mask),
+                   outstanding.size(), m_res_valid);
         if (decodes[index].previous >= 0 && m_res_valid) begin
           // the result of this cycle is applied below, with its buffer known
           decodes[index].previous = -2;
@@ -610,6 +618,9 @@ module tb_bf #(
           automatic int expected_iterations = decodes[index].iterations > 31 ? 31 : decodes[index].iterations;
           decodes[index].result = cycle;
           decodes[index].buffer = int'(m_res_buffer);
+          if (trace_events)
+            $display("cycle %0d: %s result, converged %b, buffer %0d, %0d iterations", cycle,
+                     name_of(index), m_res_converged, m_res_buffer, m_res_iterations);
           results++;
           if (int'(m_res_buffer) >= Buffers)
             fail($sformatf("%s result names buffer %0d", name_of(index), m_res_buffer));
@@ -620,8 +631,7 @@ module tb_bf #(
                            name_of(index), m_res_converged, m_res_iterations,
                            decodes[index].converged, decodes[index].iterations));
           if (decodes[index].previous == -1) expect_buffer(index);
-          if (int'(m_res_buffer) != decodes[index].buffer_low
-              && int'(m_res_buffer) != decodes[index].buffer_high)
+          if (int'(m_res_buffer) >= Buffers || !decodes[index].buffer_allowed[m_res_buffer])
             fail($sformatf("%s in buffer %0d, lowest free %0d", name_of(index), m_res_buffer,
                            decodes[index].buffer_low));
           if (decodes[index].reads != BankCols)
@@ -674,6 +684,7 @@ module tb_bf #(
           fail($sformatf("free of buffer %0d not held", buffer));
         end else begin
           automatic int index = held[buffer];
+          if (trace_events) $display("cycle %0d: buffer %0d of %s freed", cycle, buffer, name_of(index));
           if (decodes[index].check_cols < Cols || decodes[index].output_cols < output_cols)
             fail($sformatf("%s freed after %0d check and %0d output columns", name_of(index),
                            decodes[index].check_cols, decodes[index].output_cols));
@@ -871,7 +882,7 @@ module tb_bf #(
         reads: 0,
         buffer: -1,
         buffer_low: -1,
-        buffer_high: -1,
+        buffer_allowed: 0,
         held_mask: 0,
         free_mask: 0,
         previous: -1,
@@ -1002,7 +1013,8 @@ module tb_bf #(
 
   // Every kind of read at random gaps, with bubbles on the release ports.
   task automatic run_mixed();
-    for (int count = 0; count < codewords; count++) begin
+    send_new("pair, limit 2", KindPair, 0, -1, 2, DefaultW4, DefaultW3, FlatW2);
+    for (int count = 1; count < codewords; count++) begin
       case ($urandom_range(6))
         0: send_new("clean", KindClean, 0, -1, 8);
         1: send_new("single", KindSingle, 0, -1, 8);
@@ -1227,6 +1239,7 @@ module tb_bf #(
     if (!$value$plusargs("output_cols=%d", output_cols)) output_cols = Cols;
     if (!$value$plusargs("bubble=%d", bubble_percent)) bubble_percent = 0;
     if (!$value$plusargs("hold=%d", hold_max)) hold_max = 0;
+    trace_events = $test$plusargs("trace");
     void'(pls_model_init(Z, seed));
     for (int col = 0; col < Cols; col++) bank_column[pls_col_bank(8'(col))][pls_col_addr(8'(col))] = col;
     clear_state();
