@@ -704,8 +704,8 @@ module tb_bf #(
   else fail("result longer than one cycle");
 
   // The engine's reset is synchronous, so ready must be low in every cycle with rst_n low, and
-  // the registered outputs from the cycle after.
-  // Values before the first edge are not yet reset, so that edge is skipped.
+  // the registered outputs from the cycle after. Nothing is reset before the first edge, so
+  // that edge is skipped.
   bit first_edge_done = 1'b0;
   always @(posedge clk) first_edge_done <= 1'b1;
 
