@@ -529,14 +529,14 @@ the model's engine decodes it with the same limit and threshold rows. The testbe
 the converged flag, the iterations and every bit of a converged buffer, and checks that the
 result names the lowest buffer free at the handshake. It also checks these rules:
 
-* the load reads slot addresses 0 to 72 of the request's slot in consecutive cycles, and
-  nothing else is read,
-* every decode occupies the engine (request handshake to result) for the model's cycles plus
-  one fixed figure,
+* the load reads slot addresses 0 to 72 of the request's slot in consecutive cycles from the
+  cycle after the handshake, and nothing else is read,
+* the result comes exactly the model's cycles plus one after the handshake cycle, as the
+  architecture's Engine schedule states,
 * ready is low while a decode runs and while every buffer is held, and it comes within 8
-  cycles when a request waits, a buffer is free and the engine is idle. It may rise one cycle
-  before a result, because the next load may start in the cycle after the stop test, and the
-  lowest free buffer is then judged with that result's buffer,
+  cycles when a request waits, a buffer is free and the engine is idle. It may rise in the
+  stop test, one cycle before the result, and the lowest free buffer is then judged with that
+  result's buffer,
 * ready does not change between clock edges, so it follows registered state only,
 * a stopped decode frees its own buffer, and a held buffer is never written,
 * ready is low in every cycle with ``rst_n`` low, and busy, idle_no_buffer, the result and

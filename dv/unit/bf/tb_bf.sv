@@ -19,12 +19,13 @@ module tb_bf #(
   localparam int TimeoutCycles = 1000000;
   localparam int ReadyBound = 8;  // testbench bound on a waiting request with a free buffer
   // Cycles before its result in which a decode may already take the next request, because the
-  // next load may start in the cycle after the stop test.
+  // next load may start in the cycle after the stop test, and the result follows the test
   localparam int ReadyLead = 1;
   localparam int BudgetCycles = 300;  // mean engine time at raw BER 1e-3, row DR14 of the design review
-  // Occupancy (request handshake to result pulse) less the model's cycles, the architecture's
-  // Engine schedule. Below zero it is not stated, and the testbench only checks that it holds.
-  localparam int StatedOffset = -1;
+  // Occupancy (request handshake to result pulse) less the model's cycles, and the cycle of the
+  // first slot read after the handshake, both from the architecture's Engine schedule
+  localparam int StatedOffset = 1;
+  localparam int StatedLoadOffset = 1;
 
   localparam int KindNoisy = 0;
   localparam int KindClean = 1;
@@ -485,7 +486,7 @@ module tb_bf #(
   endfunction
 
   function automatic longint due_cycle(input int index);
-    return decodes[index].handshake + decodes[index].cycles + offset_seen;
+    return decodes[index].handshake + decodes[index].cycles + StatedOffset;
   endfunction
 
   // Lowest buffer free at a handshake. A free in the cycle of the handshake may or may not
@@ -517,8 +518,7 @@ module tb_bf #(
       // REQUEST PORT
       if (s_req_ready && outstanding.size() > 1)
         fail($sformatf("request ready while %s is decoding", name_of(newest())));
-      if (s_req_ready && outstanding.size() == 1 && offset_seen != -1000
-          && cycle < due_cycle(outstanding[0]) - ReadyLead)
+      if (s_req_ready && outstanding.size() == 1 && cycle < due_cycle(outstanding[0]) - ReadyLead)
         fail($sformatf("request ready %0d cycles before the result of %s",
                        due_cycle(outstanding[0]) - cycle, name_of(outstanding[0])));
       if (s_req_ready && held_count() == Buffers)
@@ -560,10 +560,10 @@ module tb_bf #(
                            ch_rd_addr));
           if (decodes[reader].reads == 0) begin
             decodes[reader].first_read = cycle;
-            if (load_offset_seen == -1000) load_offset_seen = int'(cycle - decodes[reader].handshake);
-            else if (load_offset_seen != int'(cycle - decodes[reader].handshake))
-              fail($sformatf("%s first slot read %0d cycles after its handshake, earlier %0d",
-                             name_of(reader), cycle - decodes[reader].handshake, load_offset_seen));
+            load_offset_seen = int'(cycle - decodes[reader].handshake);
+            if (load_offset_seen != StatedLoadOffset)
+              fail($sformatf("%s first slot read %0d cycles after its handshake", name_of(reader),
+                             load_offset_seen));
           end else if (decodes[reader].first_read + decodes[reader].reads != cycle) begin
             fail($sformatf("%s load read %0d not in consecutive cycles", name_of(reader),
                            decodes[reader].reads));
@@ -636,11 +636,10 @@ module tb_bf #(
                            decodes[index].buffer_low));
           if (decodes[index].reads != BankCols)
             fail($sformatf("%s read %0d slot addresses", name_of(index), decodes[index].reads));
-          if (offset_seen == -1000) offset_seen = occupancy - decodes[index].cycles;
-          if (occupancy - decodes[index].cycles != offset_seen
-              || (StatedOffset >= 0 && occupancy - decodes[index].cycles != StatedOffset))
+          offset_seen = occupancy - decodes[index].cycles;
+          if (offset_seen != StatedOffset)
             fail($sformatf("%s occupancy %0d cycles, model %0d plus %0d", name_of(index), occupancy,
-                           decodes[index].cycles, StatedOffset >= 0 ? StatedOffset : offset_seen));
+                           decodes[index].cycles, StatedOffset));
           occupancy_sum += occupancy;
           model_cycles_sum += decodes[index].cycles;
           iteration_sum += decodes[index].iterations;
@@ -1201,8 +1200,8 @@ module tb_bf #(
       while (!decodes[index].accepted) @(posedge clk);
       case (round)
         0: delay = $urandom_range(70, 5);
-        1: delay = $urandom_range(decodes[index].cycles + offset_seen - 3, 80);
-        default: delay = decodes[index].cycles + offset_seen - 1;
+        1: delay = $urandom_range(decodes[index].cycles + StatedOffset - 3, 80);
+        default: delay = decodes[index].cycles + StatedOffset - 1;
       endcase
       while (cycle < decodes[index].handshake + delay) @(posedge clk);
       if (newest() == index && held_count() == 2) resets_mid_decode++;
@@ -1286,7 +1285,7 @@ module tb_bf #(
     if (results == 0) fail("no result");
     if (test_name != "reset" && exact_count != converged_count)
       fail($sformatf("%0d of %0d converged decodes read back exact", exact_count, converged_count));
-    $display("engine occupancy is the model's cycles plus %0d, first slot read %0d cycles after the handshake",
+    $display("last decode: occupancy the model's cycles plus %0d, first slot read %0d cycles after the handshake",
              offset_seen, load_offset_seen);
     if (measure_stream && stream_count > 0) begin
       automatic real per_codeword = real'(stream_last - stream_first + 1) / real'(stream_count);
