@@ -1007,7 +1007,8 @@ module tb_bf #(
     for (int count = 0; count < codewords; count++)
       send_new({"raw BER ", ber_text(ber_e4)}, KindNoisy, ber_e4, -1, 8);
     wait_drained();
-    if (converged_count == 0) fail("no decode converged");
+    if (ber_e4 <= 30 && converged_count == 0) fail("no decode converged");
+    if (ber_e4 >= 50 && nonconverged_count == 0) fail("no decode stopped unconverged");
   endtask
 
   // Every kind of read at random gaps, with bubbles on the release ports.
