@@ -1206,11 +1206,11 @@ module tb_bf #(
       endcase
       while (cycle < decodes[index].handshake + delay) @(posedge clk);
       if (newest() == index && held_count() == 2) resets_mid_decode++;
+      // rst_n is low from the next cycle, which is the result's when the decode is still open
+      if (newest() == index && cycle + 1 == due_cycle(index)) resets_at_result++;
       rst_n <= 1'b0;
       drive_enable = 1'b0;
-      @(posedge clk);
-      if (m_res_valid) resets_at_result++;
-      repeat (3) @(posedge clk);
+      repeat (4) @(posedge clk);
       for (int stale = 0; stale < decode_count; stale++) decodes[stale].finished = 1'b1;
       clear_state();
       reader_clear();
