@@ -552,8 +552,10 @@ bf_mixed_*              clean reads, single errors, the adjacent parity pair and
                         to 5e-3, at random gaps and with bubbles on the release ports
 bf_stop_*               0 iterations, single errors in an information column, column 130
                         and a parity column, the parity pair converging in iteration 6, at
-                        the limit and stopped at limits 0, 1, 2, 3 and 31, and a stopped
-                        decode's buffer taken again while the other two are held
+                        the limit and stopped at limits 0, 1, 2, 3 and 31, a bit flipped on
+                        a syndrome whose commit has not landed, an iteration-2 flip in flight
+                        at a stop, and a stopped decode's buffer taken again while the other
+                        two are held
 bf_thresholds_*         threshold rows near the reset values with entries of 0 and 7, and
                         limits from 0 to 12
 bf_full_*               requests back to back with every buffer held. Ready stays low until
