@@ -410,7 +410,7 @@ top_bf_settings_edge        one job at a time, a write swept from three cycles b
                             cleared, MAX_ITER from 20 to 1 with the tier off, and hard bin 0 of
                             LLR table 0 set to +1. The request must see a write that takes effect
                             in its cycle and not one a cycle later, and both cases must be
-                            reached for each write (known issue)
+                            reached for each write
 top_bf_reset                reset, twice, while an engine decodes, a converged result waits for
                             its release (data out 40% ready) and a fallback is pending (seen in
                             the engine results without a completion), with BF_MAX_ITER 2, then

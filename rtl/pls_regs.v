@@ -40,24 +40,24 @@ module pls_regs #(
     output wire                                        cfg_soft_en,
     output wire                                        cfg_rebuild_en,
     output wire                                        cfg_crc_insert,
-    output reg  [                     `PLS_ITER_W-1:0] cfg_max_iter,
-    output reg  [                    `PLS_STALL_W-1:0] cfg_stall_iters,
-    output reg  [               `PLS_DEC_OFFSET_W-1:0] cfg_offset,
+    output wire [                     `PLS_ITER_W-1:0] cfg_max_iter,
+    output wire [                    `PLS_STALL_W-1:0] cfg_stall_iters,
+    output wire [               `PLS_DEC_OFFSET_W-1:0] cfg_offset,
     output reg  [                   `PLS_WEIGHT_W-1:0] cfg_syn_ceiling,
     output reg  [                    `PLS_COUNT_W-1:0] cfg_erased_threshold,
     output reg  [                    `PLS_ENTRY_W-1:0] cfg_retry_limit,
     output reg  [                   `PLS_OFFSET_W-1:0] cfg_soft_delta,
     output reg  [                                31:0] cfg_read_timeout,
     output reg  [                       `PLS_DIES-1:0] cfg_stripe_mask,
-    output reg  [`PLS_LLR_TABLES*`PLS_LLR_TABLE_W-1:0] cfg_llr_tables,
+    output wire [`PLS_LLR_TABLES*`PLS_LLR_TABLE_W-1:0] cfg_llr_tables,
 
     // BIT-FLIPPING TIER
-    output reg                            cfg_bf_enable,
-    output reg  [      `PLS_WEIGHT_W-1:0] cfg_bf_weight_limit,
-    output reg  [     `PLS_BF_ITER_W-1:0] cfg_bf_max_iter,
-    output reg  [`PLS_BF_THRESHOLD_W-1:0] cfg_bf_threshold_w4,
-    output reg  [`PLS_BF_THRESHOLD_W-1:0] cfg_bf_threshold_w3,
-    output reg  [`PLS_BF_THRESHOLD_W-1:0] cfg_bf_threshold_w2,
+    output wire                           cfg_bf_enable,
+    output wire [      `PLS_WEIGHT_W-1:0] cfg_bf_weight_limit,
+    output wire [     `PLS_BF_ITER_W-1:0] cfg_bf_max_iter,
+    output wire [`PLS_BF_THRESHOLD_W-1:0] cfg_bf_threshold_w4,
+    output wire [`PLS_BF_THRESHOLD_W-1:0] cfg_bf_threshold_w3,
+    output wire [`PLS_BF_THRESHOLD_W-1:0] cfg_bf_threshold_w2,
     input  wire                           bf_decode_inc,
     input  wire [                    1:0] bf_fallback_inc,
 
@@ -95,6 +95,18 @@ module pls_regs #(
     output wire [          `PLS_STATS_WORD_W-1:0] stats_rd_word,
     input  wire [                           31:0] stats_rd_data
 );
+
+  // DECODE SETTINGS
+  reg [                     `PLS_ITER_W-1:0] max_iter_reg;
+  reg [                    `PLS_STALL_W-1:0] stall_iters_reg;
+  reg [               `PLS_DEC_OFFSET_W-1:0] offset_reg;
+  reg [`PLS_LLR_TABLES*`PLS_LLR_TABLE_W-1:0] llr_tables_reg;
+  reg                                        bf_enable_reg;
+  reg [                   `PLS_WEIGHT_W-1:0] bf_weight_limit_reg;
+  reg [                  `PLS_BF_ITER_W-1:0] bf_max_iter_reg;
+  reg [             `PLS_BF_THRESHOLD_W-1:0] bf_threshold_w4_reg;
+  reg [             `PLS_BF_THRESHOLD_W-1:0] bf_threshold_w3_reg;
+  reg [             `PLS_BF_THRESHOLD_W-1:0] bf_threshold_w2_reg;
 
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
@@ -326,14 +338,14 @@ module pls_regs #(
   wire [31:0] decode_value;
   wire [31:0] retry_value;
 
-  assign decode_value = {14'd0, cfg_offset, 4'd0, cfg_stall_iters, 2'd0, cfg_max_iter};
+  assign decode_value = {14'd0, offset_reg, 4'd0, stall_iters_reg, 2'd0, max_iter_reg};
   assign retry_value  = {16'd0, cfg_soft_delta, 3'd0, cfg_retry_limit};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cfg_max_iter <= `PLS_DEF_MAX_ITER;
-      cfg_stall_iters <= `PLS_DEF_STALL_ITERS;
-      cfg_offset <= `PLS_DEF_OFFSET;
+      max_iter_reg <= `PLS_DEF_MAX_ITER;
+      stall_iters_reg <= `PLS_DEF_STALL_ITERS;
+      offset_reg <= `PLS_DEF_OFFSET;
       cfg_syn_ceiling <= `PLS_DEF_SYN_CEILING;
       cfg_erased_threshold <= `PLS_DEF_ERASED_THRESHOLD;
       cfg_retry_limit <= `PLS_DEF_RETRY_LIMIT;
@@ -342,9 +354,9 @@ module pls_regs #(
       cfg_stripe_mask <= `PLS_DEF_STRIPE_MASK;
     end else begin
       if (wr_decode) begin
-        cfg_max_iter <= wr_merged[5:0];
-        cfg_stall_iters <= wr_merged[11:8];
-        cfg_offset <= wr_merged[17:16];
+        max_iter_reg <= wr_merged[5:0];
+        stall_iters_reg <= wr_merged[11:8];
+        offset_reg <= wr_merged[17:16];
       end
       if (wr_syn_ceiling) begin
         cfg_syn_ceiling <= wr_merged[15:0];
@@ -368,30 +380,30 @@ module pls_regs #(
   // BIT-FLIPPING SETTINGS
   wire [31:0] bf_config_value;
 
-  assign bf_config_value = {cfg_bf_weight_limit, 3'd0, cfg_bf_max_iter, 7'd0, cfg_bf_enable};
+  assign bf_config_value = {bf_weight_limit_reg, 3'd0, bf_max_iter_reg, 7'd0, bf_enable_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cfg_bf_enable <= `PLS_DEF_BF_ENABLE;
-      cfg_bf_weight_limit <= `PLS_DEF_BF_WEIGHT_LIMIT;
-      cfg_bf_max_iter <= `PLS_DEF_BF_MAX_ITER;
-      cfg_bf_threshold_w4 <= `PLS_DEF_BF_THRESHOLD_W4;
-      cfg_bf_threshold_w3 <= `PLS_DEF_BF_THRESHOLD_W3;
-      cfg_bf_threshold_w2 <= `PLS_DEF_BF_THRESHOLD_W2;
+      bf_enable_reg <= `PLS_DEF_BF_ENABLE;
+      bf_weight_limit_reg <= `PLS_DEF_BF_WEIGHT_LIMIT;
+      bf_max_iter_reg <= `PLS_DEF_BF_MAX_ITER;
+      bf_threshold_w4_reg <= `PLS_DEF_BF_THRESHOLD_W4;
+      bf_threshold_w3_reg <= `PLS_DEF_BF_THRESHOLD_W3;
+      bf_threshold_w2_reg <= `PLS_DEF_BF_THRESHOLD_W2;
     end else begin
       if (wr_bf_config) begin
-        cfg_bf_enable <= wr_merged[0];
-        cfg_bf_max_iter <= wr_merged[12:8];
-        cfg_bf_weight_limit <= wr_merged[31:16];
+        bf_enable_reg <= wr_merged[0];
+        bf_max_iter_reg <= wr_merged[12:8];
+        bf_weight_limit_reg <= wr_merged[31:16];
       end
       if (wr_bf_threshold_w4) begin
-        cfg_bf_threshold_w4 <= wr_merged[`PLS_BF_THRESHOLD_W-1:0];
+        bf_threshold_w4_reg <= wr_merged[`PLS_BF_THRESHOLD_W-1:0];
       end
       if (wr_bf_threshold_w3) begin
-        cfg_bf_threshold_w3 <= wr_merged[`PLS_BF_THRESHOLD_W-1:0];
+        bf_threshold_w3_reg <= wr_merged[`PLS_BF_THRESHOLD_W-1:0];
       end
       if (wr_bf_threshold_w2) begin
-        cfg_bf_threshold_w2 <= wr_merged[`PLS_BF_THRESHOLD_W-1:0];
+        bf_threshold_w2_reg <= wr_merged[`PLS_BF_THRESHOLD_W-1:0];
       end
     end
   end
@@ -482,9 +494,9 @@ module pls_regs #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cfg_llr_tables <= {`PLS_LLR_TABLES{`PLS_DEF_LLR_TABLE}};
+      llr_tables_reg <= {`PLS_LLR_TABLES{`PLS_DEF_LLR_TABLE}};
     end else if (llr_write) begin
-      cfg_llr_tables[wr_llr_index*`PLS_LLR_W+:`PLS_LLR_W] <= llr_value;
+      llr_tables_reg[wr_llr_index*`PLS_LLR_W+:`PLS_LLR_W] <= llr_value;
     end
   end
 
@@ -494,7 +506,7 @@ module pls_regs #(
     if (wr_sticky) begin
       wr_current = {27'd0, sticky_table[wr_die*`PLS_ENTRY_W+:`PLS_ENTRY_W]};
     end else if (wr_llr) begin
-      wr_current = {27'd0, cfg_llr_tables[wr_llr_index*`PLS_LLR_W+:`PLS_LLR_W]};
+      wr_current = {27'd0, llr_tables_reg[wr_llr_index*`PLS_LLR_W+:`PLS_LLR_W]};
     end else begin
       case (wr_byte_addr)
         `PLS_REG_CONTROL: wr_current = control_value;
@@ -506,9 +518,9 @@ module pls_regs #(
         `PLS_REG_READ_TIMEOUT: wr_current = cfg_read_timeout;
         `PLS_REG_STRIPE_MASK: wr_current = cfg_stripe_mask;
         `PLS_REG_BF_CONFIG: wr_current = bf_config_value;
-        `PLS_REG_BF_THRESHOLD_W4: wr_current = {8'd0, cfg_bf_threshold_w4};
-        `PLS_REG_BF_THRESHOLD_W3: wr_current = {8'd0, cfg_bf_threshold_w3};
-        `PLS_REG_BF_THRESHOLD_W2: wr_current = {8'd0, cfg_bf_threshold_w2};
+        `PLS_REG_BF_THRESHOLD_W4: wr_current = {8'd0, bf_threshold_w4_reg};
+        `PLS_REG_BF_THRESHOLD_W3: wr_current = {8'd0, bf_threshold_w3_reg};
+        `PLS_REG_BF_THRESHOLD_W2: wr_current = {8'd0, bf_threshold_w2_reg};
         `PLS_REG_STATS_CONTROL: wr_current = stats_ctl_value;
         default: wr_current = 32'd0;
       endcase
@@ -599,7 +611,7 @@ module pls_regs #(
     end else if (rd_word[9:5] == 5'b00010) begin
       rd_value = {27'd0, sticky_table[rd_index*`PLS_ENTRY_W+:`PLS_ENTRY_W]};
     end else if (rd_word[9:5] == 5'b00100) begin
-      rd_value = {27'd0, cfg_llr_tables[rd_index*`PLS_LLR_W+:`PLS_LLR_W]};
+      rd_value = {27'd0, llr_tables_reg[rd_index*`PLS_LLR_W+:`PLS_LLR_W]};
     end else if (rd_word < CTRL_WORDS) begin
       case (rd_byte_addr)
         `PLS_REG_ID: rd_value = `PLS_ID_VALUE;
@@ -618,9 +630,9 @@ module pls_regs #(
         `PLS_REG_STRIPE_MASK: rd_value = cfg_stripe_mask;
         `PLS_REG_ID_RETIRE: rd_value = 32'd0;
         `PLS_REG_BF_CONFIG: rd_value = bf_config_value;
-        `PLS_REG_BF_THRESHOLD_W4: rd_value = {8'd0, cfg_bf_threshold_w4};
-        `PLS_REG_BF_THRESHOLD_W3: rd_value = {8'd0, cfg_bf_threshold_w3};
-        `PLS_REG_BF_THRESHOLD_W2: rd_value = {8'd0, cfg_bf_threshold_w2};
+        `PLS_REG_BF_THRESHOLD_W4: rd_value = {8'd0, bf_threshold_w4_reg};
+        `PLS_REG_BF_THRESHOLD_W3: rd_value = {8'd0, bf_threshold_w3_reg};
+        `PLS_REG_BF_THRESHOLD_W2: rd_value = {8'd0, bf_threshold_w2_reg};
         `PLS_REG_BF_DECODES: rd_value = bf_decodes_reg;
         `PLS_REG_BF_FALLBACKS: rd_value = bf_fallbacks_reg;
         default: rd_mapped = 1'b0;
@@ -669,5 +681,32 @@ module pls_regs #(
       r_data_reg <= rt_word_value;
     end
   end
+
+  // SETTINGS AS WRITTEN
+  // The dispatcher samples the decode settings in the cycle in which it takes a request, and a
+  // write that takes effect in that cycle must reach the request. These outputs therefore show
+  // the value being written in that cycle, one cycle ahead of the registers.
+  reg [`PLS_LLR_TABLES*`PLS_LLR_TABLE_W-1:0] llr_tables_written;
+
+  always @(*) begin
+    llr_tables_written = llr_tables_reg;
+    if (llr_write) begin
+      llr_tables_written[wr_llr_index*`PLS_LLR_W+:`PLS_LLR_W] = llr_value;
+    end
+  end
+
+  assign cfg_max_iter = wr_decode ? wr_merged[5:0] : max_iter_reg;
+  assign cfg_stall_iters = wr_decode ? wr_merged[11:8] : stall_iters_reg;
+  assign cfg_offset = wr_decode ? wr_merged[17:16] : offset_reg;
+  assign cfg_llr_tables = llr_tables_written;
+  assign cfg_bf_enable = wr_bf_config ? wr_merged[0] : bf_enable_reg;
+  assign cfg_bf_max_iter = wr_bf_config ? wr_merged[12:8] : bf_max_iter_reg;
+  assign cfg_bf_weight_limit = wr_bf_config ? wr_merged[31:16] : bf_weight_limit_reg;
+  assign cfg_bf_threshold_w4 = wr_bf_threshold_w4 ? wr_merged[`PLS_BF_THRESHOLD_W-1:0] :
+      bf_threshold_w4_reg;
+  assign cfg_bf_threshold_w3 = wr_bf_threshold_w3 ? wr_merged[`PLS_BF_THRESHOLD_W-1:0] :
+      bf_threshold_w3_reg;
+  assign cfg_bf_threshold_w2 = wr_bf_threshold_w2 ? wr_merged[`PLS_BF_THRESHOLD_W-1:0] :
+      bf_threshold_w2_reg;
 
 endmodule
