@@ -26,6 +26,9 @@ UNITS = {
     "stats": ("control", ["rtl/pls_stats"], "dv/unit/stats/tests.list"),
     "soft": ("datapath", ["rtl/pls_soft_"], "dv/unit/ingest/tests.list"),
     "encoder": ("datapath", ["rtl/pls_encoder"], "dv/unit/encoder/tests.list"),
+    "bf_control": ("control", ["rtl/pls_bf_ctrl", "rtl/pls_bf_engine"], "dv/unit/bf/tests.list"),
+    "bf_datapath": ("datapath", ["rtl/pls_bf_flip", "rtl/pls_bf_synd", "rtl/pls_bf_store"],
+                    "dv/unit/bf/tests.list"),
 }
 
 # The fixed list of operators, tried in this order on a drawn line
