@@ -116,7 +116,8 @@ module tb_ingest #(
 
   pls_cw_buffer #(
       .Z(Z),
-      .NUM_CORES(1)
+      .NUM_CORES(1),
+      .BF_ENGINES(1)
   ) u_buffer (
       .clk(clk),
       .rst_n(rst_n),
@@ -144,7 +145,12 @@ module tb_ingest #(
       .out_rd_en(1'b0),
       .out_rd_slot(3'd0),
       .out_rd_col(8'd0),
-      .out_rd_data(out_rd_data)
+      .out_rd_data(out_rd_data),
+      .bf_rd_en(1'b0),
+      .bf_rd_slot(3'd0),
+      .bf_rd_addr(7'd0),
+      .bf_rd_bits_a(),
+      .bf_rd_bits_b()
   );
 
   // TEST STATE

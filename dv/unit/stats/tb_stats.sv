@@ -160,6 +160,8 @@ module tb_stats;
       .err_write_framing(1'b0),
       .err_no_read_id(1'b0),
       .active_jobs(7'd0),
+      .bf_decode_inc(1'b0),
+      .bf_fallback_inc(2'd0),
       .stats_ctl_wr_en(stats_ctl_wr_en),
       .stats_ctl_wr_bin_shift(stats_ctl_wr_bin_shift),
       .stats_ctl_wr_interval_shift(stats_ctl_wr_interval_shift),
