@@ -10,7 +10,8 @@ statistics and the encoder got the same review before its RTL was written (rows 
 rows come from its top-level tests. Row F1 was found later by reasoning about the release proof,
 row T1 by a random write-path test in the coverage run, row T2 by a sequencer unit test
 written to reach a cover point, and rows T3 and L1 when the reset input was registered and the
-layout's equivalence check was run without don't-care values.
+layout's equivalence check was run without don't-care values. The plan of the bit-flipping tier got the
+same review before its RTL was written (rows DR13 to DR16).
 Every accepted finding has a fix in the interface or architecture notes. The last column names
 the tests of ``make test``, the runs of ``make model`` and the proofs of ``make formal`` that
 cover it.
@@ -116,6 +117,48 @@ Findings
      - The requirements set the reduced size. If it is too large, it is laid out unit by unit
        from one configuration.
      - none, not accepted
+   * - DR13
+     - The plan put both decision halves of a BF engine behind the same four 1R1W column banks.
+       Engine 0 converges X, loads Y and iterates on it, reading one column of every bank each
+       cycle, so the check and output engines find no read port for X. Either X waits about
+       160 cycles or the engine yields and misses its budget.
+     - major
+     - Every result buffer has four banks of its own. The engine reads and writes only the
+       buffer it decodes into, and the release checker reads only buffers that hold a result.
+     - bf_release_reads_z256 and bf_release_reads_z64 (both release ports read held buffers in
+       every cycle of a decode, result and occupancy unchanged), top_bf_throughput, the
+       engine's bound checker (a release read never names the decoding buffer)
+   * - DR14
+     - A decision half is held from its load until its last beat is sent. With two halves and
+       decode times of 434 and 234 cycles in turn, the engine idles 42 cycles per pair, and two
+       engines give 177.5 cycles per codeword, 10.4 GB/s against 11.
+     - major
+     - Three result buffers per engine, and thresholds chosen for a mean engine time of at most
+       300 cycles at raw BER 1e-3.
+     - top_bf_throughput (counts the cycles in which an engine has no free buffer while a
+       request waits), top_bf_buffers_full (every buffer held while data out is slowed),
+       bf_full_z256, bf_full_z64
+   * - DR15
+     - BF converges on a wrong codeword at sticky entry S and the CRC fails. The ladder reads
+       at S + 1 and may move STICKY[die], where min-sum on the same slot would often have
+       decoded.
+     - minor
+     - A failed check of a BF result sends the request to a core like a BF decode that did not
+       converge. Nothing has been released and the slot is still held.
+     - top_bf_check_fail (a page near a codeword with a wrong CRC, a core decode with no read
+       in between and STICKY unchanged), release_bf, dispatch_fallback, the release and
+       dispatch proofs
+   * - DR16
+     - Configuration was sampled when a step starts and decode settings at core assignment. A
+       MAX_ITER write between the start of a hard step and a BF fallback gives two answers,
+       and RTL and model can differ.
+     - minor
+     - Every decode setting is sampled in the cycle in which the dispatcher takes the request
+       and travels with it through a fallback. The sweep test then found that the register
+       file showed a write to the dispatcher one cycle after it took effect, so the register
+       file now passes on the value being written.
+     - top_bf_settings_edge (fails on the earlier register file), top_bf_settings_race,
+       dispatch_settings, dispatch_settings_3_cores, the dispatch proofs
    * - R2-1
      - A job whose die is outside STRIPE_MASK, or a mask with no other die, is rebuilt from
        nothing and all-zero data is released as OK.
