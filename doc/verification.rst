@@ -1389,32 +1389,36 @@ Synthesis and layout
 
 These runs are outside CI. Their figures are in the README with the target that measured them.
 
-``make synth`` synthesizes the full size (Z = 256, four cores) at the slow corner with the RAM
-macros and times it by the synthesis layout estimate, which adds wires, the clock tree and port
-buffers. It also reports the worst path into each unit with ideal wires and fan-out loads,
-before any repair. Those unit figures show where the next fix belongs, not the margin, because
-synthesis gives spare time back as area. Between two runs they moved by up to 300 ps, also in
-units whose RTL did not change. On this revision:
+``make synth`` synthesizes the full size (Z = 256, four cores, two BF engines) at the slow
+corner with the RAM macros and times it by the synthesis layout estimate, which adds wires, the
+clock tree and port buffers. It also reports the worst path into each unit with ideal wires and
+fan-out loads, before any repair. Those unit figures show where the next fix belongs, not the
+margin, because synthesis gives spare time back as area and leaves the buffering of large
+fan-outs to layout. Between two runs they moved by up to 300 ps, also in units whose RTL did
+not change. On this revision:
 
 =============== ========= ============================================================
 Unit            Slack     Worst path
 =============== ========= ============================================================
-decoder core    -669 ps   issue sequencer's schedule fetch copy to the table look-ahead
-sequencer       -604 ps   read-ID lookup entry to the read timer's event tag
-rebuild unit    -520 ps   sequencer's rebuild request queue to the done queue
-registers       -442 ps   read-request ready port to the retry table's read flag
-job tracker     -391 ps   tag input to the new-job queue
-dispatch        -295 ps   queue count to the queue's member flags
-accumulator     -253 ps   release checker's column to the tile read address
-statistics      -105 ps   figure shift to the mean snapshot
-encoder         -72 ps    column count to the CRC term
-codeword buffer -56 ps    write column to a slot tile's enable
-ingest          +247 ps   sense data input to the CRC term
-release checker +462 ps   CRC stage to its verdict
+BF engine       -4,576 ps one register of the commit stage driving the write address of
+                          the 64 register-file tiles of a result buffer, left unbuffered
+decoder core    -780 ps   phase 2's schedule fetch copy to the table look-ahead
+rebuild unit    -740 ps   sequencer's rebuild request queue to the done queue
+job tracker     -558 ps   tag input to the new-job queue
+sequencer       -472 ps   read-ID lookup entry to the read-ID table
+registers       -392 ps   an engine's row zero flag, through its ready and the dispatcher's
+                          take, to the BF_DECODES count
+accumulator     -180 ps   release checker's column to the tile read address
+statistics      -102 ps   figure shift to the mean snapshot
+codeword buffer -75 ps    write column to a slot tile's enable
+encoder         -68 ps    column count to the CRC term
+release checker -21 ps    rebuild state to the check queue
+ingest          +127 ps   sequencer's member queue to the result weight
+dispatch        +325 ps   entry valid flags to the core request's LLR table
 =============== ========= ============================================================
 
-``make pnr`` takes the reduced build (Z = 64, one core, every feature, 89 RAM macros) through
-synthesis, the stock OpenROAD flow with the settings of ``syn/config.mk``, the sign-off check,
+``make pnr`` takes the reduced build (Z = 64, one core, one BF engine, every feature, 89 RAM
+macros) through synthesis, the stock OpenROAD flow with the settings of ``syn/config.mk``, the sign-off check,
 equivalence of the routed netlist with the RTL, and the gate-level test. The sign-off check
 reads the final stage's report and the router's log and fails on a missing or unparsed line, an
 unrouted net, a router DRC violation, or negative setup or hold slack at WC or BC, the reset's

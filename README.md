@@ -3,10 +3,11 @@
 Pulsatilla-LDPC is the read-recovery and LDPC decode subsystem of an enterprise NVMe SSD
 controller. It takes raw NAND sense data for one 37,376-bit codeword at a time (4 KiB of user
 data, 64 bytes of metadata and a CRC-32C), decides whether the data can be released as read,
-decoded or must be read again, and ends every job with exactly one completion. Four layered
-offset min-sum cores decode a quasi-cyclic code with 256-bit circulants and a 16 x 146 base
-matrix. Everything runs in one clock domain at 450 MHz. The RTL is Verilog-2005, the testbenches
-are SystemVerilog, and the reference model is C, reached over DPI. This is release 1.0 (see
+decoded or must be read again, and ends every job with exactly one completion. Two
+bit-flipping engines decode most hard reads, and four layered offset min-sum cores decode the
+rest of a quasi-cyclic code with 256-bit circulants and a 16 x 146 base matrix. Everything runs
+in one clock domain at 450 MHz. The RTL is Verilog-2005, the testbenches
+are SystemVerilog, and the reference model is C, reached over DPI. This is release 1.1 (see
 below for what was run for it).
 
 ## Block diagram
@@ -19,8 +20,11 @@ below for what was run for it).
      ▲                       ▲   │        │  read requests    │ accumulator
  statistics                  │   │        ▼                   ▼
      ▲      sense stream ──► ingest     dispatch ──► min-sum core x4
-     │                  │ syndrome,│                    │ hard decisions
-     │                  ▼ zeros,CRC▼                    ▼
+     │                  │ syndrome,│     │   ▲              │ hard decisions
+     │                  │ zeros,CRC│     ▼   │ fallback     │
+     │                  │          │  bit-flipping engine x2│
+     │                  │          │  3 result buffers each │
+     │                  ▼          ▼     │                  ▼
      │         codeword buffer ──────────► release checker ──► decoded data out
      │         8 slots, 2 soft-plane sets    check engine, output engine
      └──────────────────────────────────────── corrected-bit counts
@@ -49,6 +53,13 @@ below for what was run for it).
 - Ingest with the syndrome weight, zero count and CRC-32C computed at line rate while the
   codeword is buffered. A zero syndrome with a good CRC bypasses the decoder, a weight above
   SYN_CEILING skips to the next retry entry, and a near-all-ones page completes ERASED.
+- Bit-flipping tier ahead of the cores: a hard decode whose ingest syndrome weight is at most
+  BF_WEIGHT_LIMIT goes first to one of two BF engines (four columns per cycle, a five-stage
+  pipeline, thresholds per column weight and iteration, BF_MAX_ITER), each with three result
+  buffers that wait for the release checker while it decodes the next codeword. A decode that
+  does not converge, or whose result fails the release check, falls back to a core with no new
+  read, ahead of later requests. Every decode setting is sampled when the dispatcher takes the
+  request, and BF_DECODES and BF_FALLBACKS count the tier's work.
 - Four layered min-sum cores, two circulant columns per cycle on 512 lanes, 7-bit saturating APP
   values, compressed check state, a pending-column hazard mask and a convergence monitor that
   stops on sixteen clean layers, at MAX_ITER or on a stalled syndrome weight.
@@ -82,9 +93,9 @@ of the plan is `doc/design_review.rst`. The test plan is `doc/verification.rst`.
 | `make mutants` | every row of `dv/mutants/mutants.tsv` applied to a copy of the tree and run against its tests |
 | `make model` | the Murphi models of the escalation ladder and the sequencer pipeline (Debian package rumur) |
 | `make fer` | decoder figures on the bit-exact model, about ten minutes |
-| `make synth` | full size (Z = 256, four cores) at 450 MHz on ASAP7 with RAM macros |
+| `make synth` | full size (Z = 256, four cores, two BF engines) at 450 MHz on ASAP7 with RAM macros |
 | `make synth-unit` | one unit alone with the same script and constraints |
-| `make pnr` | the reduced build (Z = 64, one core, every feature) through synthesis, layout under the stock OpenROAD flow, the sign-off check, equivalence and the gate-level test (`make pnr-synth`, `pnr-layout`, `pnr-check`, `pnr-eq`, `gate` run the steps alone) |
+| `make pnr` | the reduced build (Z = 64, one core, one BF engine, every feature) through synthesis, layout under the stock OpenROAD flow, the sign-off check, equivalence and the gate-level test (`make pnr-synth`, `pnr-layout`, `pnr-check`, `pnr-eq`, `gate` run the steps alone) |
 
 CI runs `.ci/run`, which installs what it needs and calls `make lint`, `make elab`, `make test`,
 `make coverage`, `make formal` and `make mutants`. Lint, elab and formal run beside the tests,
