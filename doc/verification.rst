@@ -1402,19 +1402,20 @@ Unit            Slack     Worst path
 =============== ========= ============================================================
 BF engine       -4,576 ps one register of the commit stage driving the write address of
                           the 64 register-file tiles of a result buffer, left unbuffered
-decoder core    -780 ps   phase 2's schedule fetch copy to the table look-ahead
-rebuild unit    -740 ps   sequencer's rebuild request queue to the done queue
-job tracker     -558 ps   tag input to the new-job queue
-sequencer       -472 ps   read-ID lookup entry to the read-ID table
-registers       -392 ps   an engine's row zero flag, through its ready and the dispatcher's
+decoder core    -757 ps   phase 2's schedule fetch copy to the table look-ahead
+job tracker     -697 ps   tag input to the job store
+sequencer       -540 ps   read-ID write-back entry to the read timer's stamp
+rebuild unit    -433 ps   sequencer's rebuild request queue to the done queue
+registers       -372 ps   an engine's row zero flag, through its ready and the dispatcher's
                           take, to the BF_DECODES count
-accumulator     -180 ps   release checker's column to the tile read address
-statistics      -102 ps   figure shift to the mean snapshot
-codeword buffer -75 ps    write column to a slot tile's enable
-encoder         -68 ps    column count to the CRC term
-release checker -21 ps    rebuild state to the check queue
-ingest          +127 ps   sequencer's member queue to the result weight
-dispatch        +325 ps   entry valid flags to the core request's LLR table
+accumulator     -355 ps   release checker's column to the tile row select
+codeword buffer -241 ps   write column to a slot tile's address
+statistics      -141 ps   figure shift to the mean snapshot
+dispatch        -121 ps   register port's write flag, through the BF_CONFIG value being
+                          written, to an entry's class
+encoder         -35 ps    column count to the CRC term
+release checker -16 ps    check queue count to the check queue
+ingest          +193 ps   sense valid input to the beat count
 =============== ========= ============================================================
 
 ``make pnr`` takes the reduced build (Z = 64, one core, one BF engine, every feature, 89 RAM

@@ -7,8 +7,8 @@ decoded or must be read again, and ends every job with exactly one completion. T
 bit-flipping engines decode most hard reads, and four layered offset min-sum cores decode the
 rest of a quasi-cyclic code with 256-bit circulants and a 16 x 146 base matrix. Everything runs
 in one clock domain at 450 MHz. The RTL is Verilog-2005, the testbenches
-are SystemVerilog, and the reference model is C, reached over DPI. This is release 1.1 (see
-below for what was run for it).
+are SystemVerilog, and the reference model is C, reached over DPI. This is release 1.0 with the
+bit-flipping tier of the later work added (see below for what was run for it).
 
 ## Block diagram
 
@@ -117,30 +117,35 @@ the requirements' figures, or the architecture's budgets where the requirements 
 | figure | target | measured | measured by |
 |---|---|---|---|
 | error-free codeword, last input beat to first output beat | at most 24 cycles | 15 cycles, idle and with decoded packets streaming | `make test` (top_bypass_latency) |
-| user data throughput, four cores, hard reads at raw BER 1e-3, 256 codewords | at least 6 GB/s | 9.35 GB/s | `make test` (top_throughput) |
+| user data throughput, four cores alone (BF_ENABLE 0), hard reads at raw BER 1e-3, 256 codewords | at least 6 GB/s | 9.28 GB/s | `make test` (top_throughput) |
+| user data throughput with the BF tier on, hard reads at raw BER 1e-3, 256 codewords | at least 11 GB/s | 11.99 GB/s (256 BF decodes, 2 fallbacks) | `make test` (top_bf_throughput) |
+| mean BF engine time at raw BER 1e-3, request to result | at most 300 cycles | 163.6 cycles, and no cycle in which a request waited for a result buffer | `make test` (top_bf_throughput) |
+| throughput with BF on against BF off, hard reads at raw BER 4e-3, 256 codewords | at least 95% | 103.4% (4.68 against 4.53 GB/s) | `make test` (top_bf_throughput_4e3) |
+| RTL against the bit-exact model with BF on, hard reads | every bit, BF iteration count and fallback on 64 codewords | every one on 64 codewords at raw BER 1e-3 (64 BF decodes) and 3e-3 (58 BF decodes, 4 fallbacks) (Z = 256) | `make test` (top_bf_decode_ber1e3, top_bf_decode_ber3e3) |
 | hard reads at raw BER 4e-3, decoded within 20 iterations, 2,000 codewords | at least 99% | 100% (mean 5.59 iterations) | `make fer` |
 | soft reads at raw BER 8e-3 of the centre sense, within 20 iterations, 2,000 codewords | at least 99% | 100% (mean 2.93 iterations) | `make fer` |
 | fixed-point failures against floating-point min-sum at those two points | at most 1.5 times | 0 against 0 at both | `make fer` |
 | mean iterations, hard reads at raw BER 1e-3 | below 4.3 (throughput budget) | 2.64 | `make fer` |
 | core cycles per codeword at raw BER 1e-3, 256 codewords | at most 1,229 (budget per core) | 771 | `make test` (core_budget_z256) |
 | cycles per iteration without stalls | 280 (the schedule) | 280 | `make test` (core tests) |
-| RTL against the bit-exact model, hard reads | every bit on 64 codewords | every bit on 64 codewords at raw BER 1e-3 and at 4e-3 (Z = 256) | `make test` (top_decode_ber1e3, top_decode_ber4e3) |
+| RTL against the bit-exact model, hard reads on the cores alone | every bit on 64 codewords | every bit on 64 codewords at raw BER 1e-3 and at 4e-3 (Z = 256) | `make test` (top_decode_ber1e3, top_decode_ber4e3) |
 | RTL against the bit-exact model, soft reads | every bit on 64 codewords | every bit on 64 codewords at raw BER 8e-3 of the centre sense (Z = 256) | `make test` (top_soft_decode_z256) |
 | write-path encoder rate, both streams always ready | 146 output beats in 146 cycles, input 130 of 146 (specification) | 146 of 146 and 130 of 146 | `make test` (encoder_rate, top_write_full_rate) |
-| tests in the simulator, four builds | every test passes | 249 passed, 1 known issue (top_duplicate_wrap, outside the contract) | `make test` |
-| line and branch coverage of `rtl/`, every test in Verilator | at least 90% each | 100% of lines (2,659) and of branches (3,196), 245 passed and 1 known issue | `make coverage` |
-| cover points of the test plan | every one hit | 88 of 88 hit | `make coverage` |
+| tests in the simulator, four builds | every test passes | 296 passed, 1 known issue (top_duplicate_wrap, outside the contract) | `make test` |
+| line and branch coverage of `rtl/`, every test in Verilator | at least 90% each | 100% of lines (3,098) and of branches (3,707), 292 passed and 1 known issue | `make coverage` |
+| cover points of the test plan | every one hit | 106 of 106 hit | `make coverage` |
 | formal proofs at small sizes | every proof decided | 17 of 17 proved unbounded | `make formal` |
-| one-line RTL faults | at least 30, at most two waived | 33 of 34 rows caught, 1 waived (M05) | `make mutants` |
-| Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.27 M states in 105 s and 3.30 M states in 105 s | `make model` |
-| full-size synthesis, ASAP7 slow corner, layout estimate | 450 MHz (2,220 ps) with no negative slack, aiming at 110 ps of margin | met with 39 ps (latest path: the sequencer's captured event to the read-ID table's command entry), 1.75 M cells, 971 RAM macros, 388 s | `make synth` |
-| reduced build (Z = 64, one core, every feature) laid out and routed | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met: 288,017 of 288,017 nets routed, no DRC violation; WC setup +210.5 ps, WC hold +38.9 ps, BC setup +1,001.6 ps, BC hold +7.4 ps; 277,922 cells (36,131 um²), 89 RAM macros (65,193 um²), die 497.9 x 497.9 um; layout 464 s | `make pnr` (`pnr-layout`, `pnr-check`) |
-| equivalence of the routed netlist with the RTL | proved | proved, X in the RTL not treated as don't care, macros compared at their pins, 196 s | `make pnr` (`pnr-eq`) |
-| synthesized netlist in the simulator from X | one top-level test bit-exact, every control output known after reset | top_backpressure with 32 codewords bit-exact, every valid, ready and interrupt output known in all 25,450 cycles after reset | `make pnr` (`gate`) |
+| one-line RTL faults | at least 30, at most two waived | 40 of 42 rows caught, 2 waived (M05, M45) | `make mutants` |
+| Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.77 M states in 113 s and 3.55 M states in 154 s | `make model` |
+| full-size synthesis with two BF engines, ASAP7 slow corner, layout estimate | 450 MHz (2,220 ps) with no negative slack, aiming at 110 ps of margin | met with 5 ps (latest path: a BF engine's row zero flags, through its stop test, to the first stage's row select), 2.21 M cells, 414 s | `make synth` |
+| reduced build (Z = 64, one core, one BF engine, every feature) laid out and routed | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met: 489,832 of 489,832 nets routed, no DRC violation; WC setup +186.0 ps, WC hold +42.9 ps, BC setup +987.3 ps, BC hold +10.3 ps; 479,181 cells (65,109 um²), 89 RAM macros (65,193 um²), die 563.4 x 563.4 um; layout 1,147 s | `make pnr` (`pnr-layout`, `pnr-check`) |
+| equivalence of the routed netlist with the RTL | proved | missed: no answer in two runs and no difference found (822 s, no relation found between the 90,308 registers of the RTL and the 89,193 of the netlist; 3,000 s with the reset named, the wall budget ran out) | `make pnr` (`pnr-eq`) |
+| synthesized netlist in the simulator from X | one top-level test bit-exact, every control output known after reset | top_backpressure with 32 codewords bit-exact, every valid, ready and interrupt output known in all 11,247 cycles after reset | `make pnr` (`gate`) |
 | bit-flipping engine alone in the C model, hard reads at raw BER 1e-3, 2,000 codewords | at least 99% decoded, mean engine time at most 300 cycles | 99.60%, 162.4 cycles (mean 2.17 iterations) | `make fer` |
 
-`make pnr PNR_THREADS=5` ran whole in 777 s on the eight-core machine: synthesis 94 s (231,829 cells, 122 ps to spare by
-the layout estimate), layout 464 s, equivalence 196 s and the gate-level test 21 s.
+`make pnr PNR_THREADS=4` ran on the eight-core machine beside other work: synthesis 109 s
+(419,705 cells, 38 ps to spare by the layout estimate), layout 1,147 s, equivalence 822 s
+without an answer, and the gate-level test 159 s, run alone with `make gate` after it.
 
 Because the fixed-point and floating-point decoders both have no failure at the two required
 points, `make fer` also runs harder points: hard reads at raw BER 8e-3 give a ratio of 1.45
@@ -149,23 +154,24 @@ points, `make fer` also runs harder points: hard reads at raw BER 8e-3 give a ra
 and the engine with min-sum behind it at the required points (100% at both). The design notes
 give these figures and the thresholds chosen from them.
 
-## Release 1.0
+## Sign-off runs
 
-The ID register reads 0x504C5310, version 1.0. Every feature of the requirements is built and
-every target above has a figure. These were run for it on this revision:
+The ID register reads 0x504C5310, version 1.0. Every feature of the requirements is built, with
+the bit-flipping tier of the later work, and every target above has a figure. These were run on
+this revision:
 
 | check | result |
 |---|---|
 | `make lint` | clean on the four builds |
 | `make elab` | no latch, loop, undriven or multiply driven net on the four builds |
-| `make test` | 249 passed, 1 known issue (top_duplicate_wrap, outside the contract) |
-| `make coverage` | passes: every line and branch of `rtl/`, 88 of 88 cover points, 245 passed and 1 known issue |
+| `make test` | 296 passed, 1 known issue (top_duplicate_wrap, outside the contract) |
+| `make coverage` | passes: every line and branch of `rtl/`, 106 of 106 cover points, 292 passed and 1 known issue |
 | `make formal` | 17 of 17 proved unbounded |
-| `make mutants` | 33 of 34 rows caught, 1 waived (M05) |
+| `make mutants` | 40 of 42 rows caught, 2 waived (M05, M45) |
 | `make model` | both Murphi models without error |
 | `make fer` | both required points met |
-| `make synth` | 450 MHz met by the layout estimate with 39 ps, short of the 110 ps aim |
-| `make pnr` | passes whole: routed with no DRC violation, no negative slack at WC and BC, routed netlist equal to the RTL, gate-level test from X |
+| `make synth` | 450 MHz met by the layout estimate with 5 ps, short of the 110 ps aim |
+| `make pnr` | fails at the equivalence step: routed with no DRC violation and no negative slack at WC and BC, gate-level test from X passes, equivalence undecided |
 
 ## Known issues
 
@@ -181,18 +187,45 @@ failing.
   is stale or misplaced rebuilds to wrong data that passes the check and is released OK
   (`top_rebuild_member_fail` shows it). The specification leaves the check of the metadata to
   firmware.
-- Full-size synthesis meets 450 MHz with 39 ps, short of the aim of 110 ps, after two rounds of
-  path fixes (+9 ps, then +39 ps). Synthesis reports that it gives spare time back as area, and
-  each fix moved the latest path to another unit, so the estimate is not a measure of the RTL's
-  margin. The per-unit paths are in the test plan.
-- The reduced layout's BC hold slack is +7.4 ps, on a register into a register file's write
+- The equivalence check of the routed reduced build gave no answer, so `make pnr` does not pass
+  whole. With the BF engine the netlist holds 1,115 registers fewer than the RTL, which
+  synthesis merged or found constant, and the checker found no relation between the two sets
+  in 822 s. A second run with the reset named ran out of its 3,000 s budget. Neither found a
+  difference, and the synthesized netlist passes the gate-level test. Checking the block unit by
+  unit was not tried.
+- Full-size synthesis meets 450 MHz with 5 ps, short of the aim of 110 ps. Two earlier rounds
+  of path fixes reached +39 ps before the BF engines were added, which take 0.46 M cells. This
+  revision's latest path runs from an engine's row zero flags through its stop test to the
+  first stage's row select, a path of the engine's one-cycle stop rule. Synthesis reports that it
+  gives spare time back as area, so the estimate is not a measure of the RTL's margin. The
+  per-unit paths are in the test plan.
+- The reduced layout's BC hold slack is +10.3 ps, on a register into a register file's write
   address. The fast-corner library of the simple cells lacks some XOR2 and XNOR2 timing arcs,
   which the timer skips with a warning, so hold through those cells at BC is checked less
   closely.
-- The bit-flipping tier of the requirements' later work exists in the C model only (the engine,
-  its schedule and the dispatch rules, measured by `make fer`). The RTL engines, dispatch classes
-  and registers are not built, so the block has no BF_ENABLE register and decodes every codeword
-  in a min-sum core.
+- Only the decode settings are swept across the cycle in which they are sampled
+  (top_bf_settings_edge). That sweep found the register file passing a write on one cycle late,
+  which is fixed for the decode settings. The other settings (SYN_CEILING, RETRY_LIMIT,
+  READ_TIMEOUT and the rest) reach their units from the registers in the same way, one cycle
+  after the write takes effect, and no test checks their sampling cycle.
+- At raw BER 4e-3 only about 4% of hard pages are at or below BF_WEIGHT_LIMIT, so the 95%
+  throughput test there (10 BF decodes of 256) says little about the tier.
+- The release checker takes BF release requests ahead of the sequencer's decoded releases. The
+  sense port bounds how many BF results can arrive, but no test or proof bounds how long a core
+  result waits behind them.
+- A BF engine holds about 22,000 flops at full size, mostly the 16 x Z pipeline registers of
+  three stages, beyond the 4,096 syndrome flops of the architecture's budget. Its commit stage
+  drives the write address of a result buffer's 64 register-file tiles from one register, which
+  synthesis leaves to layout to buffer. The full size is synthesized but not laid out.
+- The count of BF decodes is taken combinationally from an engine's ready, through the
+  dispatcher's take, into the register file's counter, the register file's worst path before
+  repair in full-size synthesis.
+- The dispatch proof runs four queue entries with narrowed settings, not eight. A member decode
+  that waits for the reserved core while fallbacks take the other cores is counted at the top
+  level only as a member ladder running beside a fallback. BF_DECODES and BF_FALLBACKS saturate
+  in the register unit test only.
+- BF alone decodes 99.60% at raw BER 1e-3 with the seeds of `make fer`, and 99.35% to 99.70% with
+  other seeds, so the margin over the 99% target is small.
 - At soft reads of raw BER 1.9e-2, beyond the required point, the fixed-point decoder fails 5.67
   times as often as floating point. Hard reads share the LLR table entries 0 and 7 and the offset
   with soft reads, and two tuning rounds found no setting that serves both.
@@ -214,6 +247,7 @@ failing.
   ladder, but no proof or test shows it.
 - The latency of a register read (RVALID two cycles after the AR handshake) is specified but not
   checked by any test.
-- One mutant (M05, the job tracker's bypass reset value) survives and is waived in
-  `dv/mutants/waivers.txt`. Rows M28, M30, M34 and M36 left the mutant table because their lines
+- Two mutants survive and are waived in `dv/mutants/waivers.txt`, which is the limit: M05, the
+  job tracker's bypass reset value, and M45, the reset value of a BF engine's row zero flags,
+  which are rewritten in the first cycle after reset and read no earlier than the end of a load. Rows M28, M30, M34 and M36 left the mutant table because their lines
   were rewritten.
