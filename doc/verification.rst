@@ -754,17 +754,17 @@ Results
 ~~~~~~~
 
 The whole target ran on this revision in ``.ci/run`` on a clean clone with eight cores and
-passed in 508 s, while formal ran beside it. All 38 builds built, the last of them 469 s after
-the start, and a top-level build took 87 to 207 s. The runtime library was compiled in three
-sets (23 s) and reused by the other 35 builds. The tools took 3,945 CPU-s: conversion 333 s,
-the runtime library 33 s, the C++ compiles 1,737 s and the 246 runs 1,842 s, the longest being
-top_retry_walk (132 s). 245 passed and top_duplicate_wrap failed as its known issue. The run
-before the runtime was shared took 2,148 CPU-s of C++ compiles and 554 s.
+passed in 1,038 s, while formal ran beside it. All 40 builds built, the last of them 980 s after
+the start, and a top-level build took 194 to 481 s, about twice as long as before the BF
+engines. The runtime library was compiled in three sets (31 s) and reused by the other 37
+builds. The tools took 7,610 CPU-s: conversion 668 s, the runtime library 44 s, the C++
+compiles 3,493 s and the 293 runs 3,405 s, the longest being top_bf_throughput_4e3 (488 s). 292
+passed and top_duplicate_wrap failed as its known issue.
 
-Every file of ``rtl/`` reached all of its lines and branches: 2,659 of 2,659 lines and 3,196 of
-3,196 branches after the exclusions, which left out 73 measured lines. ``pls_ldpc_top.v`` counts
-only its reset register. All 88 cover points were hit. The hit count of every point is in
-``build/coverage/covers.txt``.
+Every file of ``rtl/`` reached all of its lines and branches: 3,098 of 3,098 lines and 3,707 of
+3,707 branches after the exclusions, which left out 85 measured lines. ``pls_ldpc_top.v`` counts
+only its reset register, and ``pls_bf_engine.v`` has no line or branch of its own. All 106
+cover points were hit. The hit count of every point is in ``build/coverage/covers.txt``.
 
 Lines not reached
 ~~~~~~~~~~~~~~~~~
@@ -780,6 +780,9 @@ removed as dead:
   (seq_retire_same_cycle), the read-ahead of a first beat's lookup in the cycle that the timer
   abandons its read and ID_RETIRE names its tag (seq_lookup_meets_command), and the carry of
   STATS_SEQUENCE into its high half (stats_sequence_carry, 65,536 intervals of one codeword).
+* Excluded with their reasons in ``dv/coverage_exclusions.txt``: the BF engine's constant
+  function of its group table, which runs at elaboration, and the default arm of the register
+  file's control-space read decode, which no address reaches since BF_CONFIG filled 0x03C.
 * Removed as dead: the default items of the state case statements of the core, the rebuild unit
   and ingest, which only a random start state reached. The idle item now also takes the spare
   encodings and goes to idle, as the default item did. The default item of the sequencer
