@@ -8,7 +8,7 @@ bit-flipping engines decode most hard reads, and four layered offset min-sum cor
 rest of a quasi-cyclic code with 256-bit circulants and a 16 x 146 base matrix. Everything runs
 in one clock domain at 450 MHz. The RTL is Verilog-2005, the testbenches
 are SystemVerilog, and the reference model is C, reached over DPI. This is release 1.0 with the
-bit-flipping tier of the later work added (see below for what was run for it).
+bit-flipping tier added (see below for what was run for it).
 
 ## Block diagram
 
@@ -99,9 +99,11 @@ of the plan is `doc/design_review.rst`. The test plan is `doc/verification.rst`.
 
 CI runs `.ci/run`, which installs what it needs and calls `make lint`, `make elab`, `make test`,
 `make coverage`, `make formal` and `make mutants`. Lint, elab and formal run beside the tests,
-and the wall time of each step is printed. On a clean clone with eight cores it took 1,119 s,
-about 19 minutes: test 237 s (249 passed, 1 known issue), coverage 508 s, mutants 342 s (34
-rows), and beside the tests lint 267 s, elab 45 s and formal 306 s (17 proofs). The builds are
+and the wall time of each step is printed. On a clean clone with eight cores it took 2,367 s,
+about 39 minutes, over the half-hour aim: test 560 s (296 passed, 1 known issue), coverage
+1,038 s, mutants 657 s (42 rows), and beside the tests lint 668 s, elab 103 s and formal 614 s
+(17 proofs). The BF engines doubled the coverage builds of the top level, and a full-size
+synthesis ran on the same machine during part of that run. The builds are
 selected with `PLS_NO_SOFT` and `PLS_NO_REBUILD` (file lists
 `rtl/pls_ldpc_{full,no_soft,no_rebuild,hard_only}.f`). The layout settings and constraints are
 in `syn/`. The simulator, synthesis, the router, the equivalence checker and the open tools that
