@@ -53,7 +53,22 @@ SKIP = re.compile(r"^\s*(//|input|output|inout|wire|reg|localparam|parameter|mod
                   r"`|genvar|integer|function|endfunction|assert|a_|\.[a-z_]+\()")
 
 
-def candidates(prefixes):
+def added_lines(base):
+    """Lines of rtl/ that git shows as added since the revision base, by file."""
+    diff = subprocess.run(["git", "diff", "--unified=0", base, "--", "rtl"], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    added, path = {}, None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and path:
+            span = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+            first, count = int(span.group(1)), int(span.group(2) or 1)
+            added.setdefault(path, set()).update(range(first, first + count))
+    return added
+
+
+def candidates(prefixes, only=None):
     lines = []
     for path in sorted(ROOT.glob("rtl/*.v")):
         rel = str(path.relative_to(ROOT))
@@ -68,6 +83,8 @@ def candidates(prefixes):
             if "lint_on" in text:
                 waived = False
             if waived or SKIP.match(code) or not code.strip() or code.strip().startswith("for ("):
+                continue
+            if only is not None and number not in only.get(rel, ()):
                 continue
             if any(re.search(pattern, code) for pattern, _ in OPERATORS):
                 lines.append(f"{rel}:{number}")
@@ -87,6 +104,8 @@ def main():
     parser.add_argument("--units", nargs="+", required=True)
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="pulsatilla")
+    parser.add_argument("--since", default=None,
+                        help="draw only from lines added since this revision")
     options = parser.parse_args()
 
     rows = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
@@ -102,10 +121,11 @@ def main():
         for position, unit in enumerate(members):
             share[unit] = total // len(members) + (1 if position < total % len(members) else 0)
 
+    only = added_lines(options.since) if options.since else None
     new_rows = []
     for unit in options.units:
         kind, prefixes, tests = UNITS[unit]
-        pool = [c for c in candidates(prefixes) if tuple(c.split(":")) not in taken]
+        pool = [c for c in candidates(prefixes, only) if tuple(c.split(":")) not in taken]
         source = ROOT / "build" / "mutants" / f"random_{unit}"
         source.parent.mkdir(parents=True, exist_ok=True)
         block, stream = f"{options.seed}-{unit}".encode(), b""
