@@ -711,6 +711,77 @@ latency from an input beat to its output beat, and the input ready pattern after
 error, are not specified beyond the rates above. Reset empties the encoder, and the first input beat after reset is beat 0
 of a codeword.
 
+Bounded waits
+-------------
+
+Wherever two requesters meet at a fixed-priority choice, the one that loses waits, and every
+such wait has a bound. The table gives each bound in the unit in which the requester is served
+(decodes, events, reports, packets or cycles) and the condition under which it holds. A wait in
+cycles counts the cycles in which the request is presented and not taken. Normal operation comes
+first, then the cases of rebuild, soft reads and errors.
+
+====================== ========================== ============================================== ===============================
+Choice                 Who waits                  Bound                                          Condition
+====================== ========================== ============================================== ===============================
+decodes to cores       a core decode request, a   passed by at most one request that arrived     none
+                       fallback included          after it (a rebuild member taking core
+                                                  NUM_CORES - 1), so at most 8 decodes go to
+                                                  cores ahead of it
+decodes to BF engines  an eligible decode         passed by none, so at most 7 decodes go to     none
+                                                  engines ahead of it
+BF release requests    a converged BF result      passed by none, the oldest converged result    none
+                                                  is requested first
+core results           a core with a finished     at most NUM_CORES - 1 other results, taken in  none
+                       decode                     turn
+sequencer events       any event but a timer      512 cycles                                     completion port ready in every
+                       event                                                                     cycle of the wait
+codeword buffer reads  a core, an engine's load,  none waits, because a slot belongs to one      none
+                       the check engine, the      step at a time and each slot bank has one
+                       output engine              user per cycle
+data-out, bypass       a bypass packet            the open bypass packet, or the decoded packet  data-out ready in every cycle
+                                                  that a waiting bypass made run to its TLAST,
+                                                  at most 130 beats
+data-out, decoded      a decoded packet ready to  one bypass TLAST (see Decoded data out)        none
+                       start
+data-out, decoded      an open decoded packet     at most 19 bypass packets come between its     data-out ready in every cycle
+                                                  first beat and its TLAST
+soft wait queues       the job at the head of the passed by at most one member grant made in a   none
+                       job queue                  cycle in which a plane set and one of slots 0
+                                                  to 6 are free for it
+rebuild done queue     a finished rebuild's       enters the queue in the first cycle with room  none
+                       report                     and leaves behind at most 3 earlier reports,
+                                                  none of them a refusal taken after the
+                                                  rebuild ended
+rebuild done queue     a rebuild request          waits for at most one finished report to       none
+                                                  enter the done queue
+slot for a first beat  a hard packet's first beat passed by at most 2 grants, one per soft       the first beat stays presented
+                                                  plane set
+retry table reads      a RETRY_ENTRY register     1 cycle                                        no retry entry stored during
+                       read                                                                      the wait
+timer events           a timeout or a malformed   at most 63 other timer events, lowest tag      none
+                       packet                     first
+====================== ========================== ============================================== ===============================
+
+The sequencer takes one event per cycle, in the order timer, release done, decode done, rebuild
+done, member start, grant, ingest result and new job. Its bound holds because the sources above
+the new-job event present few events: a release done at most once per 130 data-out beats or
+check-engine pass, a decode done at most once per core decode, an ingest result or a member start
+at most once per 146 sense beats, and a timer event or a rebuild report at most once per job,
+while a waiting new job keeps further jobs out. With the completion port held not ready, the
+sequencer takes no event while its completion queue is full, and the block does not bound those
+cycles.
+
+The ingest delivers a codeword released as read at most once per 146 sense beats, so with
+data-out ready an open decoded packet sends at least 7 beats between two bypass packets, a stripe
+member's 146-beat bypass included. A waiting grant for the last free slot goes ahead of a hard
+packet's first beat, but a plane set frees only when its soft read ends, and those senses queue
+behind the waiting packet, so each set lets at most one grant through. The sequencer reads the
+retry table at most every other cycle, so a register read of it waits at most one cycle.
+
+A finished rebuild's report has the done queue ahead of refusals. From the cycle in which the
+last member or the final release ends a rebuild until its report is queued, the rebuild unit
+takes no rebuild request, so no refusal can take the room that the report waits for.
+
 Where requests meet
 -------------------
 
