@@ -749,7 +749,7 @@ soft wait queues       the job at the head of the passed by at most one member g
                        job queue                  cycle in which a plane set and one of slots 0
                                                   to 6 are free for it
 rebuild done queue     a finished rebuild's       enters the queue in the first cycle with room  none
-                       report                     and leaves behind at most 3 earlier reports,
+                       report                     and leaves behind at most 4 earlier reports,
                                                   none of them a refusal taken after the
                                                   rebuild ended
 rebuild done queue     a rebuild request          waits for at most one finished report to       none

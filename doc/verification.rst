@@ -487,7 +487,7 @@ release       release_mixed, release_latency, release_fairness, release_reset, r
               release_bf_rebuild_reset, release_bf_priority
 rebuild       rebuild_directed, rebuild_directed_backpressure, rebuild_random,
               rebuild_random_small, rebuild_reset, rebuild_random_init, rebuild_unwritten,
-              rebuild_unwritten_small
+              rebuild_unwritten_small, rebuild_done_bound
 stats         stats_intervals, stats_bins, stats_update_read, stats_control_race,
               stats_saturation, stats_reset, stats_all_random_init, stats_figures,
               stats_control_close, stats_sequence_carry
@@ -929,6 +929,13 @@ c_read_while_other_loads                   codeword buffer    a core reads one p
                                                               the other loads
 c_read_unwritten_column                    accumulator        the check engine reads a column
                                                               that no member wrote
+c_refusal_waits_for_report                 rebuild            a rebuild request waits while a
+                                                              finished report is not yet queued
+c_report_waits_for_room                    rebuild            a finished report waits for room
+                                                              in a full done queue while a
+                                                              request is presented
+c_report_behind_full_queue                 rebuild            a finished report leaves behind
+                                                              the four reports queued at its end
 c_interval_meets_control_write             statistics         an interval closes in the cycle
                                                               of a STATS_CONTROL write
 c_snapshot                                 statistics         a snapshot is taken

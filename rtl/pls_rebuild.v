@@ -68,24 +68,26 @@ module pls_rebuild (
 
   // DONE QUEUE
   // Refusals and finished rebuilds share one queue, so their reports leave in the order they
-  // arose. A refusal has the queue's write port first.
+  // arose. No request is taken while a finished report waits for room, so a run of refusals
+  // cannot keep it out of the queue.
   reg [DONE_W*DONE_DEPTH-1:0] done_queue_reg;
   reg [2:0] done_count_reg;
   wire done_pop = m_rbdone_valid && m_rbdone_ready;
   wire done_has_room = done_count_reg != DONE_DEPTH[2:0];
   wire request_fifo_ready;
 
-  assign s_rbreq_ready = rst_n && request_fifo_ready && done_has_room;
+  reg [2:0] state_reg;
+  reg [2:0] state_next;
+
+  assign s_rbreq_ready = rst_n && request_fifo_ready && done_has_room && state_reg != STATE_END;
 
   wire request_take = s_rbreq_valid && s_rbreq_ready;
   wire refuse_push = request_take && !request_allowed;
 
-  reg [2:0] state_reg;
-  reg [2:0] state_next;
   reg [`PLS_TAG_W-1:0] tag_reg;
   reg [`PLS_STATUS_W-1:0] status_reg;
   reg [`PLS_FLIPS_W-1:0] flips_reg;
-  wire end_push = state_reg == STATE_END && done_has_room && !refuse_push;
+  wire end_push = state_reg == STATE_END && done_has_room;
   wire done_push = refuse_push || end_push;
   wire [DONE_W-1:0] done_entry = refuse_push
       ? {s_rbreq_tag, `PLS_ST_UNCORRECTABLE, {`PLS_FLIPS_W{1'b0}}}

@@ -162,10 +162,11 @@ module pls_rebuild_checker (
 
   // PROGRESS
   // A rebuild's report leaves within REPORT_BOUND cycles of its failed member or final-release
-  // result, counting cycles in which the report port is ready and no refusal is queued. The
-  // formal proof gives 3 at four tags. With 64 tags the done queue can be full at the end,
-  // which adds one cycle.
+  // result, counting cycles in which the report port is ready. Refusals are counted too,
+  // because none is taken until the report is queued. The done queue can be full at the end,
+  // and the report then leaves behind the DONE_DEPTH reports queued before it.
   localparam integer REPORT_BOUND = 4;
+  localparam integer REPORTS_AHEAD = 4;
 
   wire refused = rbreq_take && !request_allowed;
   wire member_ok = mdone_take && s_mdone_status == `PLS_ST_OK;
@@ -175,6 +176,7 @@ module pls_rebuild_checker (
   logic ending;
   logic [`PLS_TAG_W-1:0] ending_tag;
   int wait_count;
+  int ahead_count;
 
   always_ff @(posedge clk) begin
     next_member_due <= rst_n && member_ok && members_left != '0;
@@ -182,6 +184,7 @@ module pls_rebuild_checker (
     if (!rst_n) begin
       ending <= 1'b0;
       wait_count <= 0;
+      ahead_count <= 0;
     end else begin
       if (rbdone_take && ending && m_rbdone_tag == ending_tag) begin
         ending <= 1'b0;
@@ -190,8 +193,10 @@ module pls_rebuild_checker (
         ending <= 1'b1;
         ending_tag <= running_tag;
         wait_count <= 0;
-      end else if (ending && m_rbdone_ready && !refused) begin
-        wait_count <= wait_count + 1;
+        ahead_count <= 0;
+      end else if (ending) begin
+        if (m_rbdone_ready) wait_count <= wait_count + 1;
+        if (rbdone_take && m_rbdone_tag != ending_tag) ahead_count <= ahead_count + 1;
       end
     end
   end
@@ -230,6 +235,16 @@ module pls_rebuild_checker (
   a_report_bound :
   assert property (disable iff (!rst_n || !clocked) ending |-> wait_count <= REPORT_BOUND);
 
+  // DONE QUEUE ORDER
+  // A finished report has the done queue ahead of refusals.
+  wire report_waits = ending && !reported[ending_tag];
+
+  a_no_request_while_report_waits :
+  assert property (disable iff (!rst_n || !clocked) report_waits |-> !rbreq_take);
+
+  a_reports_ahead :
+  assert property (disable iff (!rst_n || !clocked) ending |-> ahead_count <= REPORTS_AHEAD);
+
   // HANDSHAKES
   a_quiet_in_reset :
   assert property (!rst_n |-> !s_rbreq_ready && !m_mstart_valid && !s_mdone_ready
@@ -257,6 +272,18 @@ module pls_rebuild_checker (
   assert property (disable iff (!rst_n || !clocked) m_frel_valid && !m_frel_ready |=> m_frel_valid && $stable(
       m_frel_tag
   ));
+
+  // COVER POINTS
+  c_refusal_waits_for_report :
+  cover property (disable iff (!rst_n || !clocked) report_waits && s_rbreq_valid && !s_rbreq_ready);
+
+  c_report_waits_for_room :
+  cover property (disable iff (!rst_n || !clocked) report_waits && !end_push && s_rbreq_valid);
+
+  c_report_behind_full_queue :
+  cover property (disable iff (!rst_n || !clocked)
+                  ending && rbdone_take && m_rbdone_tag == ending_tag
+                  && ahead_count == REPORTS_AHEAD);
 
 endmodule
 

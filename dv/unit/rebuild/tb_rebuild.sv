@@ -11,6 +11,7 @@ module tb_rebuild #(
   localparam int Dies = `PLS_DIES;
   localparam int FlipsMax = 16'hFFFF;
   localparam int RefuseLatency = 4;  // request handshake to its refusal on an idle done port
+  localparam int DoneDepth = 4;  // done queue, interface note, Bounded waits
   localparam int TimeoutCycles = 2000000;
 
   localparam int StOk = `PLS_ST_OK;
@@ -160,6 +161,11 @@ module tb_rebuild #(
   int mstart_waits = 0;  // cycles a valid waited for its ready
   int frel_waits = 0;
   int fdone_queue_full = 0;  // final answers taken with the done queue full
+  int end_tag = -1;  // rebuild whose last answer was given, report not yet seen
+  longint end_cycle = 0;  // cycle of that answer's handshake
+  int reports_ahead = 0;  // reports seen after that answer and before its own
+  int bound_rounds = 0;
+  int full_queue_rounds = 0;  // reports that left behind DoneDepth others
 
   task automatic fail(input string message);
     errors++;
@@ -314,6 +320,7 @@ module tb_rebuild #(
     s_mdone_flips  <= requests[tag].member_flips[die][`PLS_FLIPS_W-1:0];
     do @(posedge clk); while (!(s_mdone_valid && s_mdone_ready));
     s_mdone_valid <= 1'b0;
+    if (requests[tag].member_status[die] != StOk) mark_end(tag);
     @(negedge clk);
   endtask
 
@@ -408,8 +415,16 @@ module tb_rebuild #(
     s_fdone_pass  <= pass;
     do @(posedge clk); while (!(s_fdone_valid && s_fdone_ready));
     s_fdone_valid <= 1'b0;
+    mark_end(running_tag);
     @(negedge clk);
   endtask
+
+  // The last answer of a rebuild was handshaken at this edge.
+  function automatic void mark_end(input int tag);
+    end_tag = tag;
+    end_cycle = cycle;
+    reports_ahead = 0;
+  endfunction
 
   // DONE SCOREBOARD
   always @(posedge clk) begin
@@ -436,6 +451,22 @@ module tb_rebuild #(
           fail($sformatf("done of tag %0d out of start order", tag));
         end else begin
           void'(started_order.pop_front());
+        end
+        // A finished report has the done queue ahead of refusals, so it leaves behind at most
+        // the reports queued when its rebuild ended.
+        if (end_tag >= 0 && cycle > end_cycle) begin
+          if (tag == end_tag) begin
+            if (reports_ahead > DoneDepth)
+              fail($sformatf("tag %0d report left behind %0d others", tag, reports_ahead));
+            if (reports_ahead == DoneDepth) full_queue_rounds++;
+            bound_rounds++;
+            end_tag = -1;
+          end else begin
+            reports_ahead++;
+            if (requests[tag].requested > end_cycle)
+              fail($sformatf("tag %0d, requested after tag %0d ended, was reported ahead of it",
+                             tag, end_tag));
+          end
         end
         if (m_rbdone_flips == FlipsMax) saturated_count++;
         status_count[m_rbdone_status]++;
@@ -577,6 +608,45 @@ module tb_rebuild #(
                      mstart_waits, frel_waits, fdone_queue_full));
   endtask
 
+  // Refusals come back to back while rebuilds end, by a final release or a failing member, and
+  // the slow report port keeps the done queue full of them. One process drives the request
+  // port and sends each round's rebuild between two refusals.
+  task automatic run_done_bound();
+    bit flood = 1;
+    bit flood_ended = 0;
+    bit round_due = 0;
+    int round_die;
+    bit [Dies-1:0] round_mask;
+    int round_fail;
+    fork
+      begin
+        while (flood) begin
+          if (round_due) begin
+            round_due = 0;
+            request(round_die, round_mask, round_fail, StUncorrectable);
+          end else begin
+            request(2, 32'h0000_0004);
+          end
+        end
+        flood_ended = 1;
+      end
+    join_none
+    repeat (50) @(negedge clk);
+    for (int round = 0; round < request_count; round++) begin
+      round_die = $urandom_range(Dies - 1);
+      round_mask = ($urandom() & $urandom() & $urandom()) | Dies'(1) << round_die
+          | Dies'(1) << ((round_die + 1) % Dies);
+      round_fail = round % 3 == 2 ? (round_die + 1) % Dies : -1;
+      round_due = 1;
+      while (bound_rounds <= round) @(negedge clk);
+    end
+    flood = 0;
+    while (!flood_ended) @(negedge clk);
+    if (bound_rounds != request_count || full_queue_rounds == 0)
+      fail($sformatf("%0d of %0d reports measured, %0d behind a full done queue", bound_rounds,
+                     request_count, full_queue_rounds));
+  endtask
+
   // Final reads of columns that no member wrote, with either start value. Each partial rebuild
   // follows one that wrote every column with other data, so a stale column would show.
   task automatic run_unwritten();
@@ -714,6 +784,7 @@ module tb_rebuild #(
           "random": run_random();
           "reset": run_reset();
           "unwritten": run_unwritten();
+          "done_bound": run_done_bound();
           default: run_directed();
         endcase
         wait_drained();
@@ -727,11 +798,11 @@ module tb_rebuild #(
 
     if (errors == 0) begin
       $display(
-          "PASS rebuild %s Z %0d: %0d done (%0d OK, %0d ERASED, %0d UNCORRECTABLE, %0d READ_ERROR), %0d refused, %0d members, %0d final releases (%0d pass), %0d even and %0d odd starts, %0d saturated, %0d resets in a rebuild, %0d and %0d unwritten columns read after odd and even starts",
+          "PASS rebuild %s Z %0d: %0d done (%0d OK, %0d ERASED, %0d UNCORRECTABLE, %0d READ_ERROR), %0d refused, %0d members, %0d final releases (%0d pass), %0d even and %0d odd starts, %0d saturated, %0d resets in a rebuild, %0d and %0d unwritten columns read after odd and even starts, %0d reports after a full done queue",
           test_name, Z, done_count, status_count[0], status_count[1], status_count[2],
           status_count[3], refused_count, member_count, final_count, final_pass_count,
           even_count, odd_count, saturated_count, resets_in_flight, unwritten_reads[0],
-          unwritten_reads[1]);
+          unwritten_reads[1], full_queue_rounds);
     end else begin
       $display("FAIL rebuild %s Z %0d: %0d errors", test_name, Z, errors);
     end
