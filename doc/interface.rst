@@ -723,10 +723,10 @@ first, then the cases of rebuild, soft reads and errors.
 ====================== ========================== ============================================== ===============================
 Choice                 Who waits                  Bound                                          Condition
 ====================== ========================== ============================================== ===============================
-decodes to cores       a core decode request, a   passed by at most one request that arrived     none
-                       fallback included          after it (a rebuild member taking core
-                                                  NUM_CORES - 1), so at most 8 decodes go to
-                                                  cores ahead of it
+decodes to cores       a core decode request, a   passed by no later request but rebuild member  none
+                       fallback included          decodes on core NUM_CORES - 1, which come one
+                                                  at a time, so besides those at most 7 decodes
+                                                  go to cores ahead of it
 decodes to BF engines  an eligible decode         passed by none, so at most 7 decodes go to     none
                                                   engines ahead of it
 BF release requests    a converged BF result      passed by none, the oldest converged result    none

@@ -430,6 +430,29 @@ module pls_dispatch_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !started)
       tags_apart_reg && engine_waiting_free_reg |-> |m_breq_valid);
 
+  // BOUNDED WAIT
+  // A core request that waits is passed by no request that arrived after it, except a member
+  // that takes the reserved core. Bit j of later_pick[i] marks entry j, chosen for a core,
+  // arriving while entry i was already waiting.
+  wire [QUEUE_DEPTH-1:0] later_pick[QUEUE_DEPTH];
+  wire [QUEUE_DEPTH-1:0] passed;
+  genvar waiting_index;
+  genvar later_index;
+  generate
+    for (waiting_index = 0; waiting_index < QUEUE_DEPTH; waiting_index++) begin : g_passed
+      for (later_index = 0; later_index < QUEUE_DEPTH; later_index++) begin : g_later
+        assign later_pick[waiting_index][later_index] = pls_dispatch.core_pick[later_index]
+            && pls_dispatch.older_reg[later_index][waiting_index];
+      end
+      assign passed[waiting_index] = pls_dispatch.issue && pls_dispatch.core_wait[waiting_index]
+          && (|later_pick[waiting_index]);
+    end
+  endgenerate
+
+  a_passed_only_by_member :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      (|passed) |-> pls_dispatch.take_member);
+
   // Counts and observation
   a_fallback_count :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
