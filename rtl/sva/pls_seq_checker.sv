@@ -446,6 +446,51 @@ module pls_seq_checker (
       !rst_n |-> !(m_fin_valid || m_rd_valid || m_dec_valid || m_rel_valid || s_new_ready
       || hdr_resp_valid || m_rbreq_valid || m_mdone_valid || s_mstart_ready || s_rbdone_ready));
 
+  // EVENT WAIT BOUND
+  // Every event but a timer event is taken within EVENT_WAIT_BOUND cycles of waiting, counting
+  // the cycles in which the completion queue lets E0 take an event. The timer events are
+  // bounded by their number, one per tag.
+  localparam integer EVENT_WAIT_BOUND = 512;
+  localparam integer EVENT_CLASSES = 7;
+
+  wire [EVENT_CLASSES-1:0] event_valid = {
+    pls_seq.s_new_valid,
+    pls_seq.s_res_valid,
+    pls_seq.grant_ev_valid,
+    pls_seq.s_mstart_valid,
+    pls_seq.s_rbdone_valid,
+    pls_seq.s_dd_valid,
+    pls_seq.s_rdone_valid
+  };
+  wire [EVENT_CLASSES-1:0] event_take = {
+    pls_seq.take_new,
+    pls_seq.take_result,
+    pls_seq.take_grant,
+    pls_seq.take_mstart,
+    pls_seq.take_rbdone,
+    pls_seq.take_decode,
+    pls_seq.take_release
+  };
+  int event_wait[EVENT_CLASSES];
+
+  always_ff @(posedge clk) begin
+    for (int kind = 0; kind < EVENT_CLASSES; kind++) begin
+      if (!rst_n || !event_valid[kind] || event_take[kind]) begin
+        event_wait[kind] <= 0;
+      end else if (!pls_seq.fin_stall) begin
+        event_wait[kind] <= event_wait[kind] + 1;
+      end
+    end
+  end
+
+  generate
+    for (genvar kind = 0; kind < EVENT_CLASSES; kind++) begin : g_event_wait
+      a_event_wait :
+      assert property (@(posedge clk) disable iff (!rst_n || !started)
+          event_wait[kind] <= EVENT_WAIT_BOUND);
+    end
+  endgenerate
+
   // COVER POINTS
   wire fin_take = m_fin_valid && m_fin_ready;
   wire e1_result = e1_active && e1_kind == `PLS_EV_RESULT;
@@ -617,6 +662,15 @@ module pls_seq_checker (
       e1_active && !forward_write_back && !pls_seq.cap_valid_reg && forward_last_write);
   c_table_read_left_out :
   cover property (@(posedge clk) disable iff (!rst_n || !started) pls_seq.e0_load && !pls_seq.job_rd_en);
+
+  // A new job and an ingest result wait while E0 takes a higher event.
+  c_new_job_waits_for_event :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      pls_seq.s_new_valid && pls_seq.e0_load && !pls_seq.take_new);
+
+  c_result_waits_for_event :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      pls_seq.s_res_valid && pls_seq.e0_load && !pls_seq.take_result);
 
 endmodule
 
