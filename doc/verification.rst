@@ -505,6 +505,29 @@ bf            bf_random_z256_1e3, bf_random_z256_3e3, bf_random_z256_5e3, bf_mix
 seq_timeout_zero reaches the READ_TIMEOUT = 0 bound by moving the timer's count forward in the
 design and in its reference, in place of 2^32 - 41 simulated cycles.
 
+rebuild_done_bound sends refusals back to back through a report port that is ready in a quarter
+of the cycles, so the done queue stays full of them, and ends twelve rebuilds among them, every
+third by a failing member. From the handshake of each rebuild's last answer the testbench counts
+the reports that leave before the rebuild's own. It fails on more than four, on any of them
+whose request was taken after that handshake (the bounds of the interface note's Bounded waits
+section), and unless a report left behind a full queue. Against the done queue as it was before
+the finished report went ahead of refusals, the test failed at its first rebuild, with a
+refusal taken after the end reported ahead of the finished report.
+
+Assertions in the units' checkers hold the bounds of that section in every test that binds them:
+
+* the rebuild report's wait, 4 cycles with the report port ready (a_report_bound) and at most
+  four reports ahead of it (a_reports_ahead), and no request taken while it waits for room
+  (a_no_request_while_report_waits),
+* a waiting core request passed only by a member on the reserved core
+  (a_passed_only_by_member),
+* every sequencer event but a timer event taken within 512 cycles in which the completion queue
+  has room (a_event_wait).
+
+The bounds on bypass packets inside an open decoded packet, on member grants ahead of the soft
+wait queue's head job, on grants ahead of a hard first beat and on the retry-table register read
+are argued in the interface note and have no checker.
+
 The release tests whose names contain ``bf`` add BF release requests beside the sequencer's
 releases and the final releases. The testbench holds behavioral result buffers, three per
 engine, and fails a read of a buffer that is not held, an output read of a result that did not
@@ -929,6 +952,10 @@ c_read_while_other_loads                   codeword buffer    a core reads one p
                                                               the other loads
 c_read_unwritten_column                    accumulator        the check engine reads a column
                                                               that no member wrote
+c_new_job_waits_for_event                  sequencer          a new job waits while E0 takes a
+                                                              higher event
+c_result_waits_for_event                   sequencer          an ingest result waits while E0
+                                                              takes a higher event
 c_refusal_waits_for_report                 rebuild            a rebuild request waits while a
                                                               finished report is not yet queued
 c_report_waits_for_room                    rebuild            a finished report waits for room
