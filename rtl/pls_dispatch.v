@@ -112,6 +112,7 @@ module pls_dispatch #(
   reg [QUEUE_DEPTH-1:0] entry_parked_reg;  // given to a BF engine
   reg [QUEUE_DEPTH-1:0] entry_converged_reg;  // engine converged, check to come
   reg [QUEUE_DEPTH-1:0] entry_released_reg;  // BF release request chosen
+  reg [QUEUE_DEPTH-1:0] entry_passed_reg;  // a member took the reserved core past it
   reg [QUEUE_DEPTH-1:0] older_reg[0:QUEUE_DEPTH-1];
   reg [`PLS_BF_ENGINE_W-1:0] entry_engine_reg[0:QUEUE_DEPTH-1];
   reg [`PLS_BF_BUF_W-1:0] entry_buffer_reg[0:QUEUE_DEPTH-1];
@@ -247,7 +248,21 @@ module pls_dispatch #(
     end
   end
 
-  assign take_member = (|member_wait) && free_core[RESERVED_CORE];
+  // A job request that a member has passed is served before the next member, so no job
+  // request is passed twice.
+  wire                      passed_wait;
+  reg     [QUEUE_DEPTH-1:0] member_older;
+  integer                   member_entry;
+
+  always @(*) begin
+    member_older = {QUEUE_DEPTH{1'b0}};
+    for (member_entry = 0; member_entry < QUEUE_DEPTH; member_entry = member_entry + 1) begin
+      if (member_pick[member_entry]) member_older = member_older | older_reg[member_entry];
+    end
+  end
+
+  assign passed_wait = |(core_wait & ~queue_member_reg & entry_passed_reg);
+  assign take_member = (|member_wait) && free_core[RESERVED_CORE] && !passed_wait;
   assign pick_valid  = take_member || ((|core_wait) && low_found);
   assign pick_core   = take_member ? RESERVED_CORE[`PLS_CORE_W-1:0] : low_core;
   assign core_pick   = take_member ? member_pick : head_pick;
@@ -399,6 +414,7 @@ module pls_dispatch #(
       entry_parked_reg <= {QUEUE_DEPTH{1'b0}};
       entry_converged_reg <= {QUEUE_DEPTH{1'b0}};
       entry_released_reg <= {QUEUE_DEPTH{1'b0}};
+      entry_passed_reg <= {QUEUE_DEPTH{1'b0}};
       for (slot = 0; slot < QUEUE_DEPTH; slot = slot + 1) begin
         older_reg[slot] <= {QUEUE_DEPTH{1'b0}};
       end
@@ -414,6 +430,8 @@ module pls_dispatch #(
       entry_converged_reg <= (entry_converged_reg & ~fail_hit & ~pass_hit) | converged_hit;
       entry_released_reg <= (entry_released_reg & ~fail_hit & ~pass_hit) |
           ({QUEUE_DEPTH{release_issue}} & release_pick);
+      entry_passed_reg <= (entry_passed_reg & ~leave & ~insert) |
+          ({QUEUE_DEPTH{issue && take_member}} & core_wait & ~queue_member_reg & member_older);
       // The free entry's row and column are written whether a request arrives or not, which
       // keeps s_dec_valid off the 64 age bits. A free entry's age is never read.
       for (slot = 0; slot < QUEUE_DEPTH; slot = slot + 1) begin

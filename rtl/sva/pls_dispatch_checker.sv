@@ -106,6 +106,7 @@ module pls_dispatch_checker #(
   reg [`PLS_TAGS-1:0] converged_reg;  // engine converged, release request not yet taken
   reg [`PLS_TAGS-1:0] checking_reg;  // release request taken, no verdict yet
   reg [`PLS_TAGS-1:0] member_reg;
+  reg [`PLS_TAGS-1:0] passed_reg;  // a member took the reserved core past it
   reg [`PLS_TAGS-1:0] soft_reg;
   reg [`PLS_TAGS-1:0] set_reg;
   reg [`PLS_SLOT_W-1:0] slot_reg[0:`PLS_TAGS-1];
@@ -296,6 +297,7 @@ module pls_dispatch_checker #(
         queued_reg[s_dec_tag] <= !eligible;
         bf_queued_reg[s_dec_tag] <= eligible;
         member_reg[s_dec_tag] <= s_dec_member;
+        passed_reg[s_dec_tag] <= 1'b0;
         fell_back_reg[s_dec_tag] <= 1'b0;
         soft_reg[s_dec_tag] <= s_dec_soft;
         set_reg[s_dec_tag] <= s_dec_set;
@@ -313,6 +315,13 @@ module pls_dispatch_checker #(
         end
         if (slot_in_flight) slots_apart_reg <= 1'b0;
       end
+      if (load && m_creq_valid[RESERVED_CORE] && member_reg[m_creq_tag]) begin
+        for (tag = 0; tag < `PLS_TAGS; tag = tag + 1) begin
+          if (queued_last_reg[tag] && !member_reg[tag] && order_reg[tag] < order_reg[m_creq_tag]) begin
+            passed_reg[tag] <= 1'b1;
+          end
+        end
+      end
       if (!answers_kept) tags_apart_reg <= 1'b0;
       if (!cores_kept) slots_apart_reg <= 1'b0;
     end
@@ -324,6 +333,7 @@ module pls_dispatch_checker #(
   reg           older_bf_waited;
   reg           younger_waited;
   reg           member_waited;
+  reg           passed_waited;
   reg     [6:0] queued_count;
   reg     [6:0] bf_queued_count;
   reg     [6:0] parked_count;
@@ -339,6 +349,7 @@ module pls_dispatch_checker #(
     older_bf_waited = 1'b0;
     younger_waited = 1'b0;
     member_waited = 1'b0;
+    passed_waited = 1'b0;
     for (tag = 0; tag < `PLS_TAGS; tag = tag + 1) begin
       copies = 4'd0;
       for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
@@ -359,6 +370,7 @@ module pls_dispatch_checker #(
         parked_count = parked_count + 7'd1;
       end
       if (queued_last_reg[tag] && member_reg[tag]) member_waited = 1'b1;
+      if (queued_last_reg[tag] && !member_reg[tag] && passed_reg[tag]) passed_waited = 1'b1;
       if (queued_last_reg[tag] && tag[`PLS_TAG_W-1:0] != m_creq_tag && order_reg[tag] < order_reg[m_creq_tag]
           && (member_reg[tag] || !member_reg[m_creq_tag])) begin
         older_waited = 1'b1;
@@ -407,7 +419,8 @@ module pls_dispatch_checker #(
       && m_brel_buffer == buffer_reg[m_brel_tag]);
 
   // Arrival order within each kind, members ahead of jobs, members first on the reserved
-  // core, and the oldest eligible request first to an engine. A fallback keeps its push number.
+  // core unless a job request that a member passed waits, and the oldest eligible request
+  // first to an engine. A fallback keeps its push number.
   a_order :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
       tags_apart_reg && load |-> queued_last_reg[m_creq_tag] && !older_waited);
@@ -418,8 +431,14 @@ module pls_dispatch_checker #(
 
   a_reserved_members_first :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
-      tags_apart_reg && load && m_creq_valid[RESERVED_CORE] && member_waited
+      tags_apart_reg && load && m_creq_valid[RESERVED_CORE] && member_waited && !passed_waited
       |-> member_reg[m_creq_tag]);
+
+  // A job request that a member passed is not passed again.
+  a_passed_job_first :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      tags_apart_reg && load && m_creq_valid[RESERVED_CORE] && passed_waited
+      |-> !member_reg[m_creq_tag]);
 
   // A free core or engine takes a waiting request in the next cycle.
   a_issue_progress :
@@ -452,6 +471,53 @@ module pls_dispatch_checker #(
   a_passed_only_by_member :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
       (|passed) |-> pls_dispatch.take_member);
+
+  // Counted per entry from the cycle it waits for a core: member passes and decodes given to
+  // cores ahead of a job request, and decodes given to the reserved core ahead of a member.
+  localparam integer JOB_AHEAD_BOUND = QUEUE_DEPTH;
+  localparam integer MEMBER_AHEAD_BOUND = QUEUE_DEPTH - 1;
+
+  wire [QUEUE_DEPTH-1:0] job_wait = pls_dispatch.core_wait & ~pls_dispatch.queue_member_reg;
+  wire issue_reserved = pls_dispatch.issue
+      && pls_dispatch.pick_core == RESERVED_CORE[`PLS_CORE_W-1:0];
+  int member_passes[QUEUE_DEPTH];
+  int job_ahead[QUEUE_DEPTH];
+  int member_ahead[QUEUE_DEPTH];
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      if (!rst_n || !job_wait[entry]) begin
+        member_passes[entry] <= 0;
+        job_ahead[entry] <= 0;
+      end else begin
+        if (passed[entry]) member_passes[entry] <= member_passes[entry] + 1;
+        if (pls_dispatch.issue && !pls_dispatch.core_pick[entry]) begin
+          job_ahead[entry] <= job_ahead[entry] + 1;
+        end
+      end
+      if (!rst_n || !pls_dispatch.member_wait[entry]) begin
+        member_ahead[entry] <= 0;
+      end else if (issue_reserved && !pls_dispatch.core_pick[entry]) begin
+        member_ahead[entry] <= member_ahead[entry] + 1;
+      end
+    end
+  end
+
+  generate
+    for (waiting_index = 0; waiting_index < QUEUE_DEPTH; waiting_index++) begin : g_ahead
+      a_job_passed_once :
+      assert property (@(posedge clk) disable iff (!rst_n || !started)
+          member_passes[waiting_index] <= 1);
+
+      a_job_ahead_bound :
+      assert property (@(posedge clk) disable iff (!rst_n || !started)
+          job_ahead[waiting_index] <= JOB_AHEAD_BOUND);
+
+      a_member_ahead_bound :
+      assert property (@(posedge clk) disable iff (!rst_n || !started)
+          member_ahead[waiting_index] <= MEMBER_AHEAD_BOUND);
+    end
+  endgenerate
 
   // Counts and observation
   a_fallback_count :
@@ -553,6 +619,12 @@ module pls_dispatch_checker #(
       && pls_dispatch.head_pick != pls_dispatch.member_pick);
 
   // Every core holds a request that it has taken and not yet reported.
+  // a member waits on the reserved core for a job request that a member passed
+  c_member_waits_for_passed_job :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      (|pls_dispatch.member_wait) && pls_dispatch.free_core[RESERVED_CORE]
+      && pls_dispatch.passed_wait && pls_dispatch.issue);
+
   c_all_cores_busy :
   cover property (@(posedge clk) disable iff (!rst_n || !started) busy_reg == {NUM_CORES{1'b1}});
 

@@ -8,6 +8,10 @@ module tb_dispatch #(
 );
 
   localparam integer RESERVED = NUM_CORES - 1;
+  // Decodes given ahead of a waiting request (interface note, Bounded waits): to any core
+  // ahead of a job request, to the reserved core ahead of a member.
+  localparam int JOB_AHEAD_BOUND = 8;
+  localparam int MEMBER_AHEAD_BOUND = 7;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -182,6 +186,9 @@ module tb_dispatch #(
     longint since;  // cycle in which the request entered its state
     longint accepted;
     bit fell_back;
+    bit passed_maybe;  // a member took the reserved core past it, perhaps before it was seen
+    bit passed_sure;  // the same, while it was surely visible to the choice
+    int ahead;  // decodes given ahead of it since it waits for a core
     bit engine;
     logic [1:0] buffer;
     // settings at the handshake
@@ -212,6 +219,9 @@ module tb_dispatch #(
   int issued = 0;
   int member_to_reserved = 0;
   int member_ahead = 0;  // members given to the reserved core past an older job
+  int member_held = 0;  // reserved core given a passed job request while a member waited
+  int max_job_ahead = 0;
+  int max_member_ahead = 0;
   int all_busy_cycles = 0;  // cycles in which every core holds a request
   int collected = 0;
   int engine_given = 0;
@@ -263,6 +273,8 @@ module tb_dispatch #(
   bit align = 0;  // answers wait for every 32nd cycle, so they meet
   bit done_stream = 0;  // every core offers a result in every cycle
   bit track_ends = 1;
+  bit [NUM_CORES-1:0] core_open = '1;  // a closed core never shows ready
+  bit feed[$];  // directed requests, 1 for a member, ahead of the random ones
 
   function automatic void model_reset();
     waiting.delete();
@@ -357,13 +369,50 @@ module tb_dispatch #(
                       ));
               end
             end
+            // A job request that a member passed goes ahead of the next member.
             if (core == RESERVED && !waiting[found].member) begin
+              bit passed_waits;
+              bit member_waits;
+              passed_waits = waiting[found].passed_maybe;
+              member_waits = 0;
               foreach (waiting[i]) begin
-                check(
-                    !(waiting[i].state == WAIT_CORE && waiting[i].member &&
-                        waiting[i].since <= cycle - 3),
-                    $sformatf(
-                    "reserved core given a job request while member %0d waited", waiting[i].id));
+                if (waiting[i].state == WAIT_CORE && waiting[i].passed_maybe) passed_waits = 1;
+                if (waiting[i].state == WAIT_CORE && waiting[i].member &&
+                    waiting[i].since <= cycle - 3)
+                  member_waits = 1;
+              end
+              check(!member_waits || passed_waits,
+                    "reserved core given a job request while a member waited");
+              if (member_waits) member_held++;
+            end
+            foreach (waiting[i]) begin
+              if (i != found && waiting[i].state == WAIT_CORE && waiting[i].since <= cycle - 3) begin
+                if (!waiting[i].member) begin
+                  waiting[i].ahead++;
+                  if (waiting[i].ahead > max_job_ahead) max_job_ahead = waiting[i].ahead;
+                  check(waiting[i].ahead <= JOB_AHEAD_BOUND, $sformatf(
+                        "%0d decodes given to cores ahead of request %0d", waiting[i].ahead,
+                        waiting[i].id));
+                end else if (core == RESERVED) begin
+                  waiting[i].ahead++;
+                  if (waiting[i].ahead > max_member_ahead) max_member_ahead = waiting[i].ahead;
+                  check(waiting[i].ahead <= MEMBER_AHEAD_BOUND, $sformatf(
+                        "%0d decodes given to the reserved core ahead of member %0d",
+                        waiting[i].ahead, waiting[i].id));
+                end
+              end
+            end
+            if (member_on_reserved) begin
+              for (int i = 0; i < found; i++) begin
+                if (waiting[i].state == WAIT_CORE && !waiting[i].member &&
+                    waiting[i].since <= cycle - 1) begin
+                  if (waiting[i].since <= cycle - 3) begin
+                    check(!waiting[i].passed_sure, $sformatf(
+                          "request %0d passed by a second member", waiting[i].id));
+                    waiting[i].passed_sure = 1;
+                  end
+                  waiting[i].passed_maybe = 1;
+                end
               end
             end
             if (waiting[found].fell_back) begin
@@ -601,6 +650,9 @@ module tb_dispatch #(
         r.since = cycle;
         r.accepted = cycle;
         r.fell_back = 0;
+        r.passed_maybe = 0;
+        r.passed_sure = 0;
+        r.ahead = 0;
         r.engine = 0;
         r.buffer = 0;
         r.llr = cfg_llr_tables[s_dec_rclass*40+:40];
@@ -622,7 +674,19 @@ module tb_dispatch #(
       brel_valid_last = m_brel_valid;
 
       next_tag = offered[5:0];
-      if (!s_dec_valid || dec_take) begin
+      if ((!s_dec_valid || dec_take) && feed.size() > 0 && live_id[next_tag] < 0) begin
+        // A directed job request is a soft read, so it is core class.
+        s_dec_valid <= 1'b1;
+        s_dec_tag <= next_tag;
+        offered++;
+        s_dec_slot <= $urandom;
+        s_dec_member <= feed[0];
+        s_dec_soft <= !feed[0];
+        s_dec_set <= $urandom;
+        s_dec_rclass <= $urandom;
+        s_dec_weight <= 16'($urandom_range(0, 900));
+        void'(feed.pop_front());
+      end else if (!s_dec_valid || dec_take) begin
         if ($urandom_range(0, 99) < dec_rate && live_id[next_tag] < 0) begin
           s_dec_valid <= 1'b1;
           s_dec_tag   <= next_tag;
@@ -652,7 +716,7 @@ module tb_dispatch #(
         // stays ready until it takes a request.
         if (m_creq_valid[core] && m_creq_ready[core]) m_creq_ready[core] <= 1'b0;
         else if (!m_creq_ready[core])
-          m_creq_ready[core] <= (core_busy[core] < 0) && !core_done[core] && ($urandom_range(
+          m_creq_ready[core] <= core_open[core] && (core_busy[core] < 0) && !core_done[core] && ($urandom_range(
               0, 99
           ) >= core_block_rate);
         if (core_done[core] && (!s_cdone_valid[core] || take_done)) begin
@@ -754,6 +818,38 @@ module tb_dispatch #(
       idle(30000);
       check(member_ahead > 0, "no member overtook an older job on the reserved core");
       check(all_busy_cycles > 0, "the cores were never all busy at once");
+    end else if (test_name == "passes") begin
+      // Seven job requests and a later one fill the queue while the cores are closed. The
+      // reserved core then takes the oldest, a member passes the other seven, and a second
+      // member waits for all seven on the reserved core. Heavy member traffic follows.
+      dec_rate = 0;
+      config_rate = 0;
+      core_block_rate = 0;
+      busy_max = 40;
+      core_open = '0;
+      idle(10);
+      repeat (8) feed.push_back(1'b0);
+      while (waiting.size() < 8) @(posedge clk);
+      idle(5);
+      core_open[RESERVED] = 1'b1;
+      while (issued < 1) @(posedge clk);
+      feed.push_back(1'b1);
+      while (issued < 2) @(posedge clk);
+      feed.push_back(1'b1);
+      while (issued < 10) @(posedge clk);
+      check(max_job_ahead == JOB_AHEAD_BOUND, $sformatf(
+            "at most %0d decodes went ahead of a job request, %0d expected", max_job_ahead,
+            JOB_AHEAD_BOUND));
+      check(max_member_ahead == MEMBER_AHEAD_BOUND, $sformatf(
+            "at most %0d decodes went to the reserved core ahead of a member, %0d expected",
+            max_member_ahead, MEMBER_AHEAD_BOUND));
+      check(member_held > 0, "no member waited for a job request that a member passed");
+      core_open = '1;
+      core_block_rate = 40;
+      dec_rate = 90;
+      member_rate = 50;
+      busy_max = 300;
+      idle(30000);
     end else if (test_name == "collect") begin
       // Results from every core at once; none may be passed over NUM_CORES times.
       dec_rate = 0;
@@ -861,7 +957,7 @@ module tb_dispatch #(
     if (errors == 0 && checks > 0 && (issued > 0 || test_name == "collect") && collected > 0 &&
         (engine_given > 0 || test_name == "collect"))
       $display(
-          "PASS tb_dispatch %s cores=%0d engines=%0d: %0d requests, %0d to cores, %0d members on the reserved core (%0d past an older job), %0d cycles with every core busy, %0d results, %0d engine decodes, %0d not converged, %0d releases, %0d failed and %0d passed verdicts, %0d fallbacks ahead of later arrivals, %0d with rewritten settings, %0d cycles with a fallback from every engine and a verdict, %0d at the limit to an engine, %0d above it to a core, %0d checks",
+          "PASS tb_dispatch %s cores=%0d engines=%0d: %0d requests, %0d to cores, %0d members on the reserved core (%0d past an older job, %0d waits for a passed job), at most %0d decodes ahead of a job and %0d on the reserved core ahead of a member, %0d cycles with every core busy, %0d results, %0d engine decodes, %0d not converged, %0d releases, %0d failed and %0d passed verdicts, %0d fallbacks ahead of later arrivals, %0d with rewritten settings, %0d cycles with a fallback from every engine and a verdict, %0d at the limit to an engine, %0d above it to a core, %0d checks",
           test_name,
           NUM_CORES,
           BF_ENGINES,
@@ -869,6 +965,9 @@ module tb_dispatch #(
           issued,
           member_to_reserved,
           member_ahead,
+          member_held,
+          max_job_ahead,
+          max_member_ahead,
           all_busy_cycles,
           collected,
           engine_given,
