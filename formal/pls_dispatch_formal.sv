@@ -344,6 +344,7 @@ module pls_dispatch_formal #(
   reg [2:0] first_state_reg;
   reg [2:0] second_state_reg;
   reg [2:0] first_state_last_reg;
+  reg passed_wait_last_reg;  // a job request that a member passed waited at the choice
   reg [2:0] first_state_next;
   reg [2:0] second_state_next;
   reg first_member_reg;
@@ -438,6 +439,7 @@ module pls_dispatch_formal #(
     out_last_reg <= rst_n ? m_creq_valid : {NUM_CORES{1'b0}};
     bf_out_last_reg <= rst_n && (|m_breq_valid);
     first_state_last_reg <= first_state_reg;
+    passed_wait_last_reg <= dut.passed_wait;
     first_older_last_reg <= first_older_reg;
     ready_last_reg <= rst_n ? m_creq_ready : {NUM_CORES{1'b0}};
     give_last_reg <= give;
@@ -925,10 +927,11 @@ module pls_dispatch_formal #(
       !(rst_n && load_second && first_state_last_reg == CORE_WAIT && first_older_last_reg)
       || (second_member_reg && !first_member_reg));
 
+  // A job request that a member passed goes ahead of the next member.
   a_reserved_members_first :
   assert property (@(posedge clk)
       !(rst_n && load_second && m_creq_valid[RESERVED_CORE] && first_state_last_reg == CORE_WAIT
-      && first_member_reg) || second_member_reg);
+      && first_member_reg && !passed_wait_last_reg) || second_member_reg);
 
   a_engine_order :
   assert property (@(posedge clk)
