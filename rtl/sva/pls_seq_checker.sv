@@ -491,8 +491,65 @@ module pls_seq_checker (
     end
   endgenerate
 
+  // TIMER EVENT BOUND
+  // A read whose count reached its deadline has its timer event pending within
+  // TIMER_SCAN_BOUND cycles, and a pending timer event is taken within TIMER_EVENTS_AHEAD
+  // cycles in which E0 can take an event. Each other tag pends at most twice meanwhile, because
+  // the scan can find a read again before the abandonment of its first event takes effect. The
+  // deadlines are copied at the request handshake.
+  localparam integer TIMER_SCAN_BOUND = 10;
+  localparam integer TIMER_EVENTS_AHEAD = 2 * (`PLS_TAGS - 1);
+
+  logic [32:0] deadline_copy[`PLS_TAGS];
+  wire [32:0] timer_count = pls_seq.u_timer.count_reg;
+  wire [`PLS_TAGS-1:0] timer_pending = pls_seq.u_timer.pending_reg;
+  wire [`PLS_TAGS-1:0] timer_run = pls_seq.u_timer.run_reg;
+  wire timer_take = pls_seq.take_timer;
+  int timer_scan_wait[`PLS_TAGS];
+  int timer_event_wait[`PLS_TAGS];
+
+  always_ff @(posedge clk) begin
+    if (pls_seq.u_timer.start_ok) begin
+      deadline_copy[pls_seq.u_timer.start_tag] <= pls_seq.u_timer.stamp_value;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int tag = 0; tag < `PLS_TAGS; tag++) begin
+      logic [32:0] remaining;
+      remaining = timer_count - deadline_copy[tag];
+      if (!rst_n || !timer_run[tag] || !outstanding[tag] || remaining[32] || timer_pending[tag]) begin
+        timer_scan_wait[tag] <= 0;
+      end else begin
+        timer_scan_wait[tag] <= timer_scan_wait[tag] + 1;
+      end
+      if (!rst_n || !timer_pending[tag] || (timer_take && pls_seq.timer_ev_tag == tag)) begin
+        timer_event_wait[tag] <= 0;
+      end else if (pls_seq.e0_open) begin
+        timer_event_wait[tag] <= timer_event_wait[tag] + 1;
+      end
+    end
+  end
+
+  generate
+    for (genvar tag = 0; tag < `PLS_TAGS; tag++) begin : g_timer_wait
+      a_timer_scan_bound :
+      assert property (@(posedge clk) disable iff (!rst_n || !started)
+          timer_scan_wait[tag] <= TIMER_SCAN_BOUND);
+
+      a_timer_event_bound :
+      assert property (@(posedge clk) disable iff (!rst_n || !started)
+          timer_event_wait[tag] <= TIMER_EVENTS_AHEAD);
+    end
+  endgenerate
+
   // COVER POINTS
   wire fin_take = m_fin_valid && m_fin_ready;
+
+  // a timer event pends behind 32 others
+  c_timer_event_waits_long :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      timer_event_wait[`PLS_TAGS-1] >= 32);
   wire e1_result = e1_active && e1_kind == `PLS_EV_RESULT;
 
   // a passing bit-flipping result ends the decode phase

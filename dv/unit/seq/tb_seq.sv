@@ -36,6 +36,8 @@ module tb_seq;
   localparam bit REBUILD_BUILT = 1;
 `endif
   localparam int FIN_BOUND = 16;  // cycles from the timer reaching its count to the completion
+  localparam int TIMER_EVENTS_AHEAD = `PLS_TAGS - 1;  // other timer events taken first, at most
+  localparam int CYCLES_PER_EVENT = 2;  // the completion queue lets E0 take every other cycle
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -412,6 +414,10 @@ module tb_seq;
   bit job_bf[`PLS_TAGS];  // the decode ends with a passing bit-flipping result
   longint job_start_count[`PLS_TAGS];
   longint job_reach_cycle[`PLS_TAGS];
+  longint job_limit[`PLS_TAGS];  // READ_TIMEOUT of the read, sampled as it is requested
+  int job_reach_errors[`PLS_TAGS];  // READ_ERROR endings seen when the read reached its count
+  int read_errors_seen = 0;  // jobs and members ended READ_ERROR
+  int timeout_ahead_max = -1;  // most READ_ERROR endings between one read's count and its end
   int jobs_done = 0;
   int jobs_started = 0;
   int status_count[4];
@@ -678,6 +684,7 @@ module tb_seq;
         if (outcome == O_LOST || outcome == O_LATE || outcome == O_STREAM_LOST) begin
           job_wait_timeout[tag] = 1;
           job_start_count[tag] = timer_count;
+          job_limit[tag] = (cfg_read_timeout == 0) ? 64'hFFFF_FFFF : cfg_read_timeout;
           job_reach_cycle[tag] = -1;
           expect_fin(tag, `PLS_ST_READ_ERROR, 0);
         end
@@ -1300,14 +1307,22 @@ module tb_seq;
     if (rst_n) begin
       for (int tag = 0; tag < `PLS_TAGS; tag++) begin
         if (job_active[tag] && job_wait_timeout[tag] && job_reach_cycle[tag] < 0) begin
-          automatic longint limit = (cfg_read_timeout == 0) ? 64'hFFFF_FFFF : cfg_read_timeout;
-          if (timer_count - job_start_count[tag] >= limit) job_reach_cycle[tag] = cycle;
+          if (timer_count - job_start_count[tag] >= job_limit[tag]) begin
+            job_reach_cycle[tag] = cycle;
+            job_reach_errors[tag] = read_errors_seen;
+          end
         end
+        // Each other read that ends READ_ERROR meanwhile may have taken the engine ahead of
+        // this one.
         if (check_fin_bound && job_active[tag] && job_wait_timeout[tag]
-            && job_reach_cycle[tag] >= 0 && cycle - job_reach_cycle[tag] > FIN_BOUND) begin
-          fail($sformatf("tag %0d: no completion %0d cycles after its timeout", tag,
-                         FIN_BOUND));
-          job_wait_timeout[tag] = 0;
+            && job_reach_cycle[tag] >= 0) begin
+          automatic int ahead = read_errors_seen - job_reach_errors[tag];
+          if (ahead > TIMER_EVENTS_AHEAD) ahead = TIMER_EVENTS_AHEAD;
+          if (cycle - job_reach_cycle[tag] > FIN_BOUND + CYCLES_PER_EVENT * ahead) begin
+            fail($sformatf("tag %0d: no completion %0d cycles after its timeout", tag,
+                           FIN_BOUND + CYCLES_PER_EVENT * ahead));
+            job_wait_timeout[tag] = 0;
+          end
         end
       end
     end
@@ -1329,6 +1344,7 @@ module tb_seq;
                fin_step_of(tag), job_reads[tag], job_exp_flips[tag]));
         end
         close_ladder(tag, m_fin_status);
+        if (m_fin_status == `PLS_ST_READ_ERROR) read_errors_seen++;
         if (job_expect_rbreq[tag]) fail($sformatf("tag %0d: completed before rebuild", tag));
         status_count[m_fin_status]++;
       end
@@ -1348,6 +1364,7 @@ module tb_seq;
                          job_exp_flips[tag]));
         end
         close_ladder(tag, m_mdone_status);
+        if (m_mdone_status == `PLS_ST_READ_ERROR) read_errors_seen++;
         rebuild_member_done(tag, m_mdone_status, m_mdone_flips);
       end
       job_expect_fin[tag] = 0;
@@ -1361,6 +1378,10 @@ module tb_seq;
     if (job_wait_timeout[tag] && check_fin_bound && job_reach_cycle[tag] >= 0
         && cycle - job_reach_cycle[tag] > timeout_latency_max) begin
       timeout_latency_max = cycle - job_reach_cycle[tag];
+    end
+    if (job_wait_timeout[tag] && check_fin_bound && job_reach_cycle[tag] >= 0
+        && read_errors_seen - job_reach_errors[tag] > timeout_ahead_max) begin
+      timeout_ahead_max = read_errors_seen - job_reach_errors[tag];
     end
     if (job_wait_timeout[tag] && job_reach_cycle[tag] < 0) begin
       fail($sformatf("tag %0d: timed out before READ_TIMEOUT counted cycles", tag));
@@ -1838,6 +1859,49 @@ module tb_seq;
     if (decided_apart[1] == 0 || decided_apart[2] == 0) begin
       fail("no two events of one tag decided one and two cycles apart");
     end
+  endtask
+
+  // Every read of the table reaches READ_TIMEOUT in one cycle, because the sense port stalls
+  // while they start. Then two groups of reads reach it close together although they started
+  // apart, because READ_TIMEOUT is lowered between the groups.
+  task automatic wait_reads_started(input int reads);
+    automatic int started = 0;
+    while (started < reads) begin
+      @(posedge clk);
+      started = 0;
+      for (int tag = 0; tag < `PLS_TAGS; tag++) started += job_active[tag] && job_wait_timeout[tag];
+    end
+  endtask
+
+  task automatic test_timeout_together();
+    automatic longint group_start;
+    cfg_read_timeout = 100;
+    count_en_forced = 0;
+    for (int tag = 0; tag < `PLS_TAGS; tag++) submit(tag, tag % `PLS_DIES, tag % 4, '{O_LOST});
+    wait_reads_started(`PLS_TAGS);
+    repeat (20) @(posedge clk);
+    count_en_forced = 1;
+    wait_idle(5000);
+    if (timeout_ahead_max != TIMER_EVENTS_AHEAD) begin
+      fail($sformatf("at most %0d reads ended READ_ERROR ahead of a timed-out read, %0d expected",
+                     timeout_ahead_max, TIMER_EVENTS_AHEAD));
+    end
+    cfg_read_timeout = 400;
+    group_start = timer_count;
+    for (int tag = 32; tag < `PLS_TAGS; tag++) submit(tag, tag % `PLS_DIES, tag % 4, '{O_LOST});
+    wait_reads_started(32);
+    cfg_read_timeout = 400 - 32'(timer_count - group_start);
+    for (int tag = 0; tag < 32; tag++) submit(tag, tag % `PLS_DIES, tag % 4, '{O_LOST});
+    wait_idle(5000);
+    // Malformed packets and timeouts together, with completions not back-pressured
+    count_en_forced = 0;
+    cfg_read_timeout = 60;
+    for (int tag = 0; tag < `PLS_TAGS; tag++) begin
+      submit(tag, tag % `PLS_DIES, tag % 4, '{(tag % 3 == 0) ? O_WRONG_SENSE : O_LOST});
+    end
+    repeat (400) @(posedge clk);
+    count_en_forced = 1;
+    wait_idle(5000);
   endtask
 
   // Malformed packet: wrong sense fails the read and abandons its generation.
@@ -2700,6 +2764,7 @@ module tb_seq;
       "count_enable": test_count_enable();
       "timeout_zero": test_timeout_zero();
       "timeout_burst": test_timeout_burst();
+      "timeout_together": test_timeout_together();
       "malformed": test_malformed();
       "read_ids": test_read_ids();
       "slots": test_slots();
@@ -2748,6 +2813,7 @@ module tb_seq;
              claim_retries, claim_rounds);
     if (timeout_latency_max >= 0) begin
       $display("METRIC seq_timeout_completion_cycles %0d", timeout_latency_max);
+      $display("METRIC seq_timeout_read_errors_ahead %0d", timeout_ahead_max);
     end
     if (no_id_seen != no_id_expected) fail("no-read-ID errors differ from the reference");
     if (errors == 0 && jobs_done > 0) $display("PASS %s", test_name);
