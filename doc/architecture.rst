@@ -279,7 +279,9 @@ port is ready or idle. Each read stores its deadline on that count when its requ
 handshaken, and the deadline is dropped when the read's last expected packet is accepted (for a
 hard read, at its first beat). A scanner compares the deadlines of eight tags per cycle, so it
 visits all 64 tags in eight cycles, and a timeout is seen at most 10 cycles after the count
-reaches the limit. It then enters as a timer event. A packet whose lookup is answered after the
+reaches the limit. It then enters as a timer event. Pending timer events are taken lowest tag
+first. The scan can find a read again in the few cycles before the abandonment of its taken
+event clears the read, so a read raises at most two timer events, and the second is inert. A packet whose lookup is answered after the
 count reached READ_TIMEOUT but before the timer event reaches the engine is still accepted, and
 the job completes normally, because the timeout takes effect only when the engine processes it.
 
@@ -376,8 +378,9 @@ changes the request, also not after a fallback.
 Core-class requests are served as they were before the engines. Dispatch chooses from the
 cores' ready signals of the previous cycle, makes at most one core assignment every two cycles
 and takes the lowest free core first. It gives the oldest core-class entry, except that core
-NUM_CORES - 1 serves the oldest waiting rebuild member first. An entry leaves the table when it
-is chosen for a core.
+NUM_CORES - 1 serves the oldest waiting rebuild member first. A job entry that such a member
+passes is flagged, and while a flagged entry waits no member is chosen, so the flagged entries
+go first and no entry is passed twice. An entry leaves the table when it is chosen for a core.
 
 Eligible requests go to the BF engines, oldest first, by the same rule on the engines' readies
 and at most one engine assignment every two cycles. This choice runs beside the core choice, so

@@ -584,11 +584,18 @@ Read timeout
 Each outstanding read has a timer that starts at the read request's handshake and counts the
 cycles in which the sense port is ready or idle (``s_sense_tready`` high or ``s_sense_tvalid``
 low). It stops when the lookup of the read's last expected packet is accepted. When it reaches
-READ_TIMEOUT (2^32 - 1 for a value of 0) the job ends READ_ERROR within 16 cycles, the read is
-abandoned, and its slot is freed unless a packet of the read holds it. A packet of the read whose
-first beat is presented within those 16 counted cycles can still be taken. If it is the read's
-last expected packet (sense 0 of a hard read, sense 6 of a soft read), the read then ends as if
-the timer had not expired. An earlier sense of a soft read does not stop the timer, so the job
+READ_TIMEOUT (2^32 - 1 for a value of 0), the read's timer event is raised within 10 cycles. The
+sequencer takes timer events ahead of every other event, one at a time and lowest tag first, and
+the failure events of malformed packets take the same path. A read can raise a second, inert
+event before its first one takes effect, so a timer event waits for at most 2 × 63 = 126 others,
+two per other tag. Many reads reach READ_TIMEOUT in one
+cycle when the sense port stalls while they start, or when READ_TIMEOUT is lowered between them.
+With the completion port ready, the job therefore ends READ_ERROR within 16 cycles plus 2 cycles
+for each other read that ends READ_ERROR in the meantime, which is at most 16 + 2 × 63 = 142
+cycles. The read is abandoned when its event is taken, and its slot is freed unless a packet of
+the read holds it. A packet of the read whose first beat is presented before then can still be
+taken. If it is the read's last expected packet (sense 0 of a hard read, sense 6 of a soft read),
+the read then ends as if the timer had not expired. An earlier sense of a soft read does not stop the timer, so the job
 still ends READ_ERROR and that packet only holds its slot and set until its TLAST. Which of the
 two happens is free, and either way the job ends exactly once. Back-pressure from the
 block itself never counts, so a data-out port held not ready cannot time a read out. The
@@ -723,10 +730,12 @@ first, then the cases of rebuild, soft reads and errors.
 ====================== ========================== ============================================== ===============================
 Choice                 Who waits                  Bound                                          Condition
 ====================== ========================== ============================================== ===============================
-decodes to cores       a core decode request, a   passed by no later request but rebuild member  none
-                       fallback included          decodes on core NUM_CORES - 1, which come one
-                                                  at a time, so besides those at most 7 decodes
-                                                  go to cores ahead of it
+decodes to cores       a core decode request, a   passed by at most one later request, a rebuild none
+                       fallback included          member taking core NUM_CORES - 1, so at most 8
+                                                  decodes go to cores ahead of it
+reserved core          a rebuild member decode    waits for the requests that a member passed,   none
+                                                  so at most 7 decodes, all of earlier requests,
+                                                  go to core NUM_CORES - 1 ahead of it
 decodes to BF engines  an eligible decode         passed by none, so at most 7 decodes go to     none
                                                   engines ahead of it
 BF release requests    a converged BF result      passed by none, the oldest converged result    none
@@ -758,8 +767,9 @@ slot for a first beat  a hard packet's first beat passed by at most 2 grants, on
                                                   plane set
 retry table reads      a RETRY_ENTRY register     1 cycle                                        no retry entry stored during
                        read                                                                      the wait
-timer events           a timeout or a malformed   at most 63 other timer events, lowest tag      none
-                       packet                     first
+timer events           a timeout or a malformed   at most 126 other timer events, two per other  completion port ready
+                       packet                     tag, lowest tag first, and 142 cycles from the
+                                                  count to the completion (see Read timeout)
 ====================== ========================== ============================================== ===============================
 
 The sequencer takes one event per cycle, in the order timer, release done, decode done, rebuild
@@ -777,6 +787,10 @@ member's 146-beat bypass included. A waiting grant for the last free slot goes a
 packet's first beat, but a plane set frees only when its soft read ends, and those senses queue
 behind the waiting packet, so each set lets at most one grant through. The sequencer reads the
 retry table at most every other cycle, so a register read of it waits at most one cycle.
+
+Core NUM_CORES - 1 takes the oldest waiting rebuild member first, unless a core request that a
+member already passed waits. That request goes first, so no core request is passed twice. A
+member then waits only for requests that arrived before it.
 
 A finished rebuild's report has the done queue ahead of refusals. From the cycle in which the
 last member or the final release ends a rebuild until its report is queued, the rebuild unit
@@ -833,8 +847,9 @@ bypass and decoded packet ready    bypass first, except at a bypass TLAST at whi
                                    then runs to its TLAST before the next bypass starts
 completions of different jobs      order free
 decodes to cores                   arrival order, core choice free, except that core
-                                   NUM_CORES - 1 takes a rebuild member first, and a fallback
-                                   goes ahead of every request that arrived after it
+                                   NUM_CORES - 1 takes a rebuild member first unless a request
+                                   that a member passed waits, and a fallback goes ahead of
+                                   every request that arrived after it
 eligible decodes to BF engines     arrival order, engine choice free
 ================================== ==============================================================
 

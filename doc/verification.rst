@@ -459,7 +459,7 @@ regs          regs_defaults, regs_random_rw, regs_errors, regs_retire, regs_retr
 job_tracker   job_tracker_random, job_tracker_random_2, job_tracker_full, job_tracker_enable,
               job_tracker_reset
 seq           seq_decisions, seq_timeout_late_packet, seq_count_enable, seq_timeout_zero,
-              seq_timeout_burst, seq_malformed, seq_read_ids, seq_slots, seq_back_to_back,
+              seq_timeout_burst, seq_timeout_together, seq_malformed, seq_read_ids, seq_slots, seq_back_to_back,
               seq_random_1, seq_random_2, seq_reset, seq_reset_2, seq_same_tag_burst,
               seq_same_tag_burst_2, seq_soft_decisions, seq_soft_faults, seq_soft_stream_timeout,
               seq_soft_queue, seq_soft_full_table, seq_rebuild_events, seq_read_bound,
@@ -479,7 +479,8 @@ dispatch      dispatch_random, dispatch_members, dispatch_collect, dispatch_rese
               dispatch_random_3_cores, dispatch_members_3_cores, dispatch_collect_3_cores,
               dispatch_random_1_core, dispatch_reset_1_core, dispatch_fallback,
               dispatch_settings, dispatch_limit, dispatch_fallback_1_core,
-              dispatch_settings_3_cores
+              dispatch_settings_3_cores, dispatch_passes, dispatch_passes_3_cores,
+              dispatch_passes_1_core
 release       release_mixed, release_latency, release_fairness, release_reset, release_small,
               release_rebuild, release_rebuild_small, release_rebuild_reset,
               release_fairness_start, release_parity_only, release_parity_only_small,
@@ -514,13 +515,34 @@ section), and unless a report left behind a full queue. Against the done queue a
 the finished report went ahead of refusals, the test failed at its first rebuild, with a
 refusal taken after the end reported ahead of the finished report.
 
+seq_timeout_together stalls the sense port while every tag starts a lost read, so all 64 reads
+reach READ_TIMEOUT in one cycle. It then lowers READ_TIMEOUT between two groups of reads so that
+they reach it close together, and mixes wrong-sense packets with timeouts. From the cycle in
+which its own count reaches READ_TIMEOUT, the testbench allows each read 16 cycles plus 2 for
+every other job that ends READ_ERROR before it, and fails unless one read saw all 63 others end
+first. The longest wait measured was 128 cycles (METRIC seq_timeout_completion_cycles), inside
+the 142 of the interface note. A bound of 16 cycles plus one per other ending failed at tag 9
+(27 cycles).
+
+dispatch_passes closes the cores while seven job requests and a later one fill the queue, opens
+the reserved core for the oldest, and sends a member, which passes the other seven, and then a
+second member. The testbench counts the decodes given ahead of each waiting request and fails
+unless the later job request saw exactly 8 and the second member exactly 7 on the reserved core,
+and on any job request passed by a second member. Heavy member traffic follows. It runs with 1,
+3 and 4 cores.
+
 Assertions in the units' checkers hold the bounds of that section in every test that binds them:
 
 * the rebuild report's wait, 4 cycles with the report port ready (a_report_bound) and at most
   four reports ahead of it (a_reports_ahead), and no request taken while it waits for room
   (a_no_request_while_report_waits),
 * a waiting core request passed only by a member on the reserved core
-  (a_passed_only_by_member),
+  (a_passed_only_by_member), and by one at most (a_job_passed_once, a_passed_job_first), at
+  most 8 decodes to cores ahead of a job request (a_job_ahead_bound) and 7 to the reserved core
+  ahead of a member (a_member_ahead_bound),
+* a timer event pending within 10 cycles of its count reaching READ_TIMEOUT
+  (a_timer_scan_bound) and taken within 126 cycles in which the completion queue has room
+  (a_timer_event_bound),
 * every sequencer event but a timer event taken within 512 cycles in which the completion queue
   has room (a_event_wait).
 
@@ -954,6 +976,10 @@ c_read_unwritten_column                    accumulator        the check engine r
                                                               that no member wrote
 c_new_job_waits_for_event                  sequencer          a new job waits while E0 takes a
                                                               higher event
+c_timer_event_waits_long                   sequencer          the timer event of tag 63 waits
+                                                              32 cycles or more
+c_member_waits_for_passed_job              dispatch           a member waits on the reserved
+                                                              core for a passed job request
 c_result_waits_for_event                   sequencer          an ingest result waits while E0
                                                               takes a higher event
 c_refusal_waits_for_report                 rebuild            a rebuild request waits while a
