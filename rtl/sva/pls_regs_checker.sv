@@ -179,6 +179,34 @@ module pls_regs_checker (
       pls_regs.bf_fallback_inc
   )));
 
+  // RETRY TABLE READ WAIT
+  // A RETRY_ENTRY read waits at most one cycle for the table's read port. The bound holds while
+  // the sequencer reads the table at most every other cycle and no entry is stored, so a wait
+  // that meets either is not checked.
+  localparam integer TABLE_READ_WAIT_BOUND = 1;
+
+  wire table_read_waits = pls_regs.rt_axi_rd_req && !pls_regs.rt_axi_rd_grant;
+  reg  rt_rd_en_last;
+  wire table_wait_excuse = pls_regs.rt_commit_en || (rt_rd_en && rt_rd_en_last);
+  int  table_read_wait;
+  reg  table_wait_excused;
+
+  always_ff @(posedge clk) begin
+    rt_rd_en_last <= rst_n && rt_rd_en;
+    if (!rst_n || !table_read_waits) begin
+      table_read_wait <= 0;
+      table_wait_excused <= 1'b0;
+    end else begin
+      table_read_wait <= table_read_wait + 1;
+      table_wait_excused <= table_wait_excused || table_wait_excuse;
+    end
+  end
+
+  a_table_read_wait :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      table_read_waits && !table_wait_excused && !table_wait_excuse
+      |-> table_read_wait < TABLE_READ_WAIT_BOUND);
+
   // COVER POINTS
   // A write takes effect in the cycle in which a read of the same register takes its value.
   c_write_meets_read :
@@ -203,6 +231,11 @@ module pls_regs_checker (
   c_sticky_collision :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
       pls_regs.sticky_write && sticky_wr_en && pls_regs.wr_die == sticky_wr_die);
+
+  // A RETRY_ENTRY read is granted after waiting one cycle for a sequencer read.
+  c_table_read_waits :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      pls_regs.rt_axi_rd_grant && table_read_wait == TABLE_READ_WAIT_BOUND && !table_wait_excused);
 
 endmodule
 

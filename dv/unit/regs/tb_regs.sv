@@ -865,6 +865,84 @@ module tb_regs;
     end
   endtask
 
+  // RETRY_ENTRY reads while the sequencer reads the table at most every other cycle, as it
+  // does in the block. Each read's latency from its AR handshake to RVALID is measured here and
+  // may exceed the latency without sequencer reads by one cycle, the wait bound of the
+  // interface note. The test fails unless some read waited that cycle.
+  localparam int TableReadWaitBound = 1;
+
+  task automatic table_read_timed(input int word, output bit [31:0] value, output int latency);
+    longint ar_cycle;
+    arvalid <= 1'b1;
+    araddr  <= 12'(12'h400 + 4 * word);
+    rready  <= 1'b1;
+    do @(posedge clk); while (!(arvalid && arready));
+    ar_cycle = cycle;
+    arvalid <= 1'b0;
+    araddr  <= $urandom;
+    do @(posedge clk); while (!rvalid);
+    latency = int'(cycle - ar_cycle);
+    value = rdata;
+    check(rresp == OKAY, "table read response");
+    rready <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic test_table_read_wait();
+    int base_latency = -1;
+    int longest = 0;
+    int waited = 0;
+    bit sequencer_on = 0;
+    bit stop = 0;
+    for (int n = 0; n < 16; n++) begin
+      int index = $urandom_range(0, 127);
+      write_check(12'(12'h400 + 8 * index), $urandom);
+      write_check(12'(12'h404 + 8 * index), $urandom);
+    end
+    fork
+      // Sequencer reads, never in two consecutive cycles, with idle cycles drawn at random
+      begin
+        bit last = 0;
+        while (!stop) begin
+          bit read = sequencer_on && !last && ($urandom_range(0, 3) != 0);
+          rt_rd_en <= read;
+          rt_rd_class <= 2'($urandom);
+          rt_rd_entry <= 5'($urandom);
+          last = read;
+          @(posedge clk);
+        end
+        rt_rd_en <= 1'b0;
+      end
+      begin
+        for (int n = 0; n < 400; n++) begin
+          int word = $urandom_range(0, 255);
+          int latency;
+          bit [31:0] value;
+          sequencer_on = (n >= 8);
+          idle($urandom_range(0, 3));
+          table_read_timed(word, value, latency);
+          check(value == ((word % 2) ? exp_rt_word1[word/2] : exp_rt_word0[word/2]),
+                $sformatf("table word %0d = %08h", word, value));
+          if (n < 8) begin
+            check(base_latency < 0 || latency == base_latency, "latency without sequencer reads");
+            base_latency = latency;
+          end else begin
+            if (latency > longest) longest = latency;
+            if (latency == base_latency + TableReadWaitBound) waited++;
+            check(latency <= base_latency + TableReadWaitBound,
+                  $sformatf("table read took %0d cycles, %0d without sequencer reads", latency,
+                            base_latency));
+          end
+        end
+        stop = 1;
+      end
+    join
+    $display("table reads: %0d cycles without sequencer reads, longest %0d beside them, %0d waited",
+             base_latency, longest, waited);
+    $display("METRIC regs_table_read_wait_cycles %0d", longest - base_latency);
+    check(waited > 0, "no table read waited for a sequencer read");
+  endtask
+
   // Firmware and the sequencer write one sticky entry in the same cycle: the sequencer's value
   // is kept. The write takes effect in the cycle after the later of its AW and W handshakes.
   task automatic test_sticky_race();
@@ -1151,6 +1229,7 @@ module tb_regs;
     if (test_name == "pipelined" || test_name == "all") test_pipelined_writes(40);
     if (test_name == "same_cycle" || test_name == "all") test_same_cycle();
     if (test_name == "reset" || test_name == "all") test_reset();
+    if (test_name == "table_wait" || test_name == "all") test_table_read_wait();
     idle(5);
     if (errors == 0 && checks > 0) $display("PASS tb_regs %s: %0d checks", test_name, checks);
     else $display("FAIL tb_regs %s: %0d of %0d checks failed", test_name, errors, checks);
