@@ -543,6 +543,45 @@ module pls_seq_checker (
     end
   endgenerate
 
+  // FIRST BEAT WAIT BOUND
+  // A hard first beat answered RETRY is passed by at most one grant per soft-plane set while it
+  // is looked up again with no other lookup between, as the sense stream holds it. Any other
+  // answer ends the count.
+  localparam integer FIRST_BEAT_PASS_BOUND = `PLS_SOFT_SETS;
+
+  wire lookup_retry = hdr_resp_valid && hdr_resp_action == `PLS_HDR_RETRY;
+  wire [`PLS_RID_W-1:0] lookup_rid = pls_seq.u_rid.hdr_q_rid_reg;
+  wire grant_taken = pls_seq.e1_active && pls_seq.grant_alloc;
+  reg beat_waits;
+  reg [`PLS_RID_W-1:0] beat_rid;
+  int beat_passes;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_waits  <= 1'b0;
+      beat_passes <= 0;
+    end else if (hdr_resp_valid) begin
+      beat_waits <= lookup_retry;
+      beat_rid   <= lookup_rid;
+      if (lookup_retry && beat_waits && lookup_rid == beat_rid) begin
+        beat_passes <= beat_passes + int'(grant_taken);
+      end else begin
+        beat_passes <= lookup_retry ? int'(grant_taken) : 0;
+      end
+    end else if (beat_waits) begin
+      beat_passes <= beat_passes + int'(grant_taken);
+    end
+  end
+
+  a_first_beat_passes :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      beat_passes <= FIRST_BEAT_PASS_BOUND);
+
+  // RETRY TABLE READ SPACING
+  // The register file lets a RETRY_ENTRY read wait one cycle only because of this spacing.
+  a_table_read_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n || !started) pls_seq.rt_rd_en |=> !pls_seq.rt_rd_en);
+
   // COVER POINTS
   wire fin_take = m_fin_valid && m_fin_ready;
 
@@ -728,6 +767,11 @@ module pls_seq_checker (
   c_result_waits_for_event :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
       pls_seq.s_res_valid && pls_seq.e0_load && !pls_seq.take_result);
+
+  // a hard first beat passed by a grant on each soft-plane set
+  c_first_beat_passed_per_set :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      beat_waits && beat_passes == FIRST_BEAT_PASS_BOUND);
 
 endmodule
 

@@ -142,6 +142,33 @@ module pls_seq_wait_checker (
   a_claim_free :
   assert property (@(posedge clk) disable iff (!rst_n || !started) (claim & ~slot_free) == '0);
 
+  // JOB HEAD PASSES
+  // Member grants made while the head of the job queue has a set and one of slots 0 to 6 free
+  // are counted against that head until it is popped. A member that joins its queue while the
+  // head's grant event is presented ends the check, because its decode or release result went
+  // ahead of that grant at the event arbiter.
+  localparam integer JOB_PASS_BOUND = 1;
+
+  wire job_room = (|set_free) && (|slot_free[`PLS_MEMBER_SLOT-1:0]);
+  wire job_pop = done && !serve_member;
+  wire member_passes = take && serve_member && job_room && job_level != '0;
+  int  job_passes;
+  reg  job_pass_excused;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_level == '0 || job_pop) begin
+      job_passes <= 0;
+      job_pass_excused <= 1'b0;
+    end else begin
+      if (member_passes) job_passes <= job_passes + 1;
+      if (push_valid && push_member && ev_valid && !serve_member) job_pass_excused <= 1'b1;
+    end
+  end
+
+  a_job_head_passed_once :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      !job_pass_excused |-> job_passes <= JOB_PASS_BOUND);
+
   // COVER POINTS
   reg cover_older_job;
 
@@ -160,6 +187,10 @@ module pls_seq_wait_checker (
   c_sets_busy_job_waits :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
       set_free == {`PLS_SOFT_SETS{1'b0}} && job_level != {(`PLS_TAG_W + 1) {1'b0}});
+
+  // a member grant passes a job head that has a set and a job slot
+  c_member_passes_job_with_room :
+  cover property (@(posedge clk) disable iff (!rst_n || !started) member_passes);
 
 endmodule
 

@@ -314,6 +314,7 @@ module tb_seq;
   bit check_fin_bound = 1;
   longint timeout_latency_max = -1;
   int dd_min = 2;
+  int dd_cycles[int];  // decode time of a tag, in place of dd_min to dd_max
   int dd_max = 30;
   int rdone_min = 2;
   int rdone_max = 20;
@@ -516,7 +517,10 @@ module tb_seq;
       job_entry[tag] = (job_entry[tag] + 1) % 32;
       issue_next(tag);
     end else if (walk && cfg_soft_en && SOFT_BUILT) begin
-      if (!job_member[tag]) soft_order.push_back(tag);
+      if (!job_member[tag]) begin
+        soft_order.push_back(tag);
+        soft_waiters.push_back(tag);
+      end
       job_step[tag] = `PLS_STEP_SOFT;
       job_entry[tag] = job_best_entry[tag];
       job_soft[tag] = 1;
@@ -1026,6 +1030,7 @@ module tb_seq;
               && job_accepted[other] == 0 && rid_out[other];
         end
         if (!hdr_resp_valid) fail("no header answer in the cycle after the lookup");
+        note_answer(tag, hdr_resp_action);
         if (expected == `PLS_HDR_ACCEPT && hdr_resp_action == `PLS_HDR_RETRY
             && !current.is_soft && (held == `PLS_MEMBER_SLOT || cycle - slot_freed_cycle < 8
             || soft_waiting > 0 || job_member[tag])) begin
@@ -1182,6 +1187,7 @@ module tb_seq;
         done.core = $urandom_range(3);
         done.half = $urandom_range(1);
         done.ready_cycle = cycle + $urandom_range(dd_min, dd_max);
+        if (dd_cycles.exists(tag)) done.ready_cycle = cycle + dd_cycles[tag];
         // A hard decode of a job's own die may end in a bit-flipping engine whose result
         // passes the release check. The release checker then reports the release without a
         // decode result or a release request.
@@ -2568,6 +2574,210 @@ module tb_seq;
     end
   endtask
 
+  // ---------------------------------------------------------------------------------------
+  // BOUNDED WAITS AT THE SOFT STEP
+  // Jobs wait at the soft step in arrival order, the oldest being the head of the job queue.
+  // Each member soft read issued while a head waits and the reference holds one of slots 0 to 6
+  // free counts against that head. A set was free at the member's grant, because the member
+  // took it, and the head wants only a set.
+  localparam int JobPassBound = 1;
+  localparam int FirstBeatPassBound = `PLS_SOFT_SETS;
+  int soft_waiters[$];
+  int head_passes = 0;
+  int head_passes_max = 0;
+  int member_soft_reads = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      soft_waiters.delete();
+      head_passes = 0;
+    end else if (m_rd_valid && m_rd_ready && m_rd_soft) begin
+      automatic int tag = m_rd_id[`PLS_TAG_W-1:0];
+      automatic int held = 0;
+      for (int slot = 0; slot < `PLS_MEMBER_SLOT; slot++) held += slot_held[slot];
+      if (job_member[tag]) begin
+        member_soft_reads++;
+        if (soft_waiters.size() > 0 && held < `PLS_MEMBER_SLOT) begin
+          head_passes++;
+          if (head_passes > head_passes_max) head_passes_max = head_passes;
+          if (head_passes > JobPassBound) begin
+            fail($sformatf("tag %0d at the head of the soft wait passed by %0d members",
+                           soft_waiters[0], head_passes));
+          end
+        end
+      end else begin
+        foreach (soft_waiters[index]) begin
+          if (soft_waiters[index] == tag) begin
+            if (index == 0) head_passes = 0;
+            soft_waiters.delete(index);
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  // A hard first beat answered RETRY counts the soft reads issued until it is accepted. The
+  // ingest model looks up nothing else meanwhile.
+  int beat_tag = -1;
+  bit beat_waiting = 0;
+  int beat_passes = 0;
+  int beat_passes_max = 0;
+  int beat_retries = 0;
+
+  function automatic void note_answer(input int tag, input logic [1:0] action);
+    if (tag != beat_tag) begin
+      beat_waiting = 0;
+    end else if (action == `PLS_HDR_RETRY) begin
+      if (!beat_waiting) beat_passes = 0;
+      beat_waiting = 1;
+      beat_retries++;
+    end else begin
+      beat_waiting = 0;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && beat_waiting && m_rd_valid && m_rd_ready && m_rd_soft) begin
+      beat_passes++;
+      if (beat_passes > beat_passes_max) beat_passes_max = beat_passes;
+      if (beat_passes > FirstBeatPassBound) begin
+        fail($sformatf("first beat of tag %0d passed by %0d soft reads", beat_tag, beat_passes));
+      end
+    end
+  end
+
+  // A member reaches its soft step while both sets hold long soft decodes and a job waits. The
+  // first set to free goes to the member, and the second to the job, although the stripe's next
+  // member comes to its soft step while the other set is still held.
+  task automatic test_member_pass();
+    localparam int PARENT = 40;
+    localparam int WAITER = 43;
+    int outcomes[$];
+    cfg_soft_en = 1;
+    cfg_rebuild_en = 1;
+    cfg_retry_limit = 0;
+    cfg_read_timeout = 100000;
+    cfg_stripe_mask = 32'h0000_0700;
+    dd_cycles[41] = 1500;
+    dd_cycles[42] = 2500;
+    dd_cycles[WAITER] = 1500;
+    dd_cycles[PARENT] = 20;
+    // The parent's soft read fails without a decode, and each of its two members decodes at
+    // its soft step.
+    outcomes = '{O_ABOVE, O_CRC_BAD, O_ABOVE, O_DECODE_OK, O_ABOVE, O_DECODE_OK};
+    submit(PARENT, 8, 1, outcomes);
+    wait (job_soft[PARENT] && rid_out[PARENT]);
+    for (int tag = 41; tag <= WAITER; tag++) begin
+      submit(tag, tag % 32, tag % 4, '{O_ABOVE, O_DECODE_OK});
+    end
+    wait_idle(40000);
+    dd_cycles.delete();
+    if (head_passes_max != JobPassBound || member_soft_reads != 2) begin
+      fail($sformatf("head of the soft wait passed by at most %0d members with room, %0d aimed, %0d member soft reads",
+                     head_passes_max, JobPassBound, member_soft_reads));
+    end
+    if (soft_request_order.size() != 4 || soft_request_order[3] != WAITER) begin
+      fail("the waiting job did not take the last job soft read");
+    end
+  endtask
+
+  // A hard first beat waits while every job slot is held, two soft decodes hold both sets and
+  // two jobs wait at the soft step. As each soft decode ends, its slot and set go to a waiting
+  // job ahead of the beat, whose senses then queue behind the beat, so no third grant passes.
+  task automatic test_first_beat_passes();
+    localparam int BEAT = 20;
+    automatic int held = 0;
+    cfg_soft_en = 1;
+    cfg_retry_limit = 0;
+    cfg_read_timeout = 100000;
+    retry_delay = 1;
+    dd_cycles[1] = 1200;
+    dd_cycles[2] = 1600;
+    for (int tag = 1; tag <= 4; tag++) submit(tag, tag, 0, '{O_ABOVE, O_DECODE_OK});
+    wait (soft_reads_done == 2);
+    for (int tag = 10; tag < 15; tag++) begin
+      dd_cycles[tag] = 4000;
+      submit(tag, tag, 1, '{O_DECODE_OK});
+    end
+    while (held < `PLS_MEMBER_SLOT) begin
+      @(posedge clk);
+      held = 0;
+      for (int slot = 0; slot < `PLS_MEMBER_SLOT; slot++) held += slot_held[slot];
+      for (int tag = 1; tag <= 2; tag++) held += job_soft[tag] && job_slot[tag] < 0;
+    end
+    beat_tag = BEAT;
+    submit(BEAT, BEAT, 2, '{O_DECODE_OK});
+    wait_idle(40000);
+    dd_cycles.delete();
+    retry_delay = 4;
+    $display("first beat: passed by %0d soft reads, %0d RETRY answers", beat_passes_max,
+             beat_retries);
+    if (beat_passes_max != FirstBeatPassBound) begin
+      fail($sformatf("first beat passed by at most %0d grants, %0d aimed", beat_passes_max,
+                     FirstBeatPassBound));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // NEW JOB BEHIND A BURST OF EVENTS
+  // 56 lost reads reach READ_TIMEOUT together while four decodes end and release, and a new
+  // job is presented as their timer events pend. Its wait is counted here, from the port, with
+  // the completion port always ready, and is held to the 512 cycles of the interface note.
+  localparam int EventWaitBound = 512;
+  localparam int BurstTimeouts = 56;
+  int new_wait = 0;
+  int new_wait_endings = 0;  // completions handshaken while the new job waits
+  int new_wait_max = 0;
+  int new_wait_endings_max = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || !s_new_valid || s_new_ready) begin
+      new_wait = 0;
+      new_wait_endings = 0;
+    end else begin
+      new_wait++;
+      if (m_fin_valid && m_fin_ready) new_wait_endings++;
+      if (new_wait > new_wait_max) begin
+        new_wait_max = new_wait;
+        new_wait_endings_max = new_wait_endings;
+      end
+      if (new_wait > EventWaitBound) fail($sformatf("new job waited %0d cycles", new_wait));
+    end
+  end
+
+  task automatic test_event_wait();
+    cfg_read_timeout = 200;
+    rdone_min = 2;
+    rdone_max = 4;
+    for (int round = 0; round < 8; round++) begin
+      count_en_forced = 0;
+      for (int tag = 0; tag < BurstTimeouts; tag++) begin
+        submit(tag, tag % `PLS_DIES, tag % 4, '{O_LOST});
+      end
+      wait_reads_started(BurstTimeouts);
+      for (int tag = BurstTimeouts; tag < BurstTimeouts + 4; tag++) begin
+        dd_cycles[tag] = 190 + 2 * round;
+        submit(tag, tag % `PLS_DIES, tag % 4, '{O_DECODE_OK});
+      end
+      count_en_forced = 1;
+      repeat (200 + round) @(posedge clk);
+      submit(63, 3, 1, '{O_BYPASS});
+      wait_idle(5000);
+      // The lost reads keep their packets due, so their IDs are retired for the next round.
+      for (int tag = 0; tag < BurstTimeouts; tag++) pulse_retire(tag);
+    end
+    dd_cycles.delete();
+    rdone_min = 2;
+    rdone_max = 20;
+    $display("METRIC seq_new_job_wait_cycles %0d", new_wait_max);
+    $display("new job: longest wait %0d cycles with %0d completions meanwhile, bound %0d",
+             new_wait_max, new_wait_endings_max, EventWaitBound);
+    if (new_wait_endings_max < BurstTimeouts / 2) begin
+      fail($sformatf("the longest new-job wait saw only %0d completions", new_wait_endings_max));
+    end
+  endtask
+
   // Rebuild: refused masks, members that pass, members that fail with each status.
   task automatic test_rebuild_events();
     int outcomes[$];
@@ -2782,6 +2992,9 @@ module tb_seq;
       "retire_same_cycle": test_retire_same_cycle();
       "rebuild_events": test_rebuild_events();
       "member_ahead": test_member_ahead();
+      "member_pass": test_member_pass();
+      "event_wait": test_event_wait();
+      "first_beat_passes": test_first_beat_passes();
       "lookup_meets_command": test_lookup_meets_command();
       "read_bound": test_read_bound();
       "random_ladders": test_random_ladders(500, 0);
