@@ -754,9 +754,9 @@ data-out, decoded      a decoded packet ready to  one bypass TLAST (see Decoded 
                        start
 data-out, decoded      an open decoded packet     at most 19 bypass packets come between its     data-out ready in every cycle
                                                   first beat and its TLAST
-soft wait queues       the job at the head of the passed by at most one member grant made in a   none
-                       job queue                  cycle in which a plane set and one of slots 0
-                                                  to 6 are free for it
+soft wait queues       the job at the head of the passed by at most one member grant made in a   no member joins its queue
+                       job queue                  cycle in which a plane set and one of slots 0   while the head's grant event
+                                                  to 6 are free for it                            is presented
 rebuild done queue     a finished rebuild's       enters the queue in the first cycle with room  none
                        report                     and leaves behind at most 4 earlier reports,
                                                   none of them a refusal taken after the
@@ -780,6 +780,12 @@ at most once per 146 sense beats, and a timer event or a rebuild report at most 
 while a waiting new job keeps further jobs out. With the completion port held not ready, the
 sequencer takes no event while its completion queue is full, and the block does not bound those
 cycles.
+
+Members are served first, and a rebuild reads its members one at a time on slot 7, so a member
+reaches its soft step only after the member before it has freed its set. The job at the head has
+that set first unless it has no job slot. A member joins the queue by a decode or release result,
+which the sequencer takes ahead of a grant, so a member can still join while the head's grant
+event is presented and go first. The bound leaves that case out.
 
 The ingest delivers a codeword released as read at most once per 146 sense beats, so with
 data-out ready an open decoded packet sends at least 7 beats between two bypass packets, a stripe

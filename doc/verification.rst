@@ -455,7 +455,8 @@ Unit          Tests
 ============= ===================================================================================
 regs          regs_defaults, regs_random_rw, regs_errors, regs_retire, regs_retry_table,
               regs_races, regs_reset, regs_all, regs_all_hard_only, regs_header,
-              regs_header_hard_only, regs_pipelined_writes, regs_same_cycle, regs_bf_counts
+              regs_header_hard_only, regs_pipelined_writes, regs_same_cycle, regs_bf_counts,
+              regs_table_read_wait
 job_tracker   job_tracker_random, job_tracker_random_2, job_tracker_full, job_tracker_enable,
               job_tracker_reset
 seq           seq_decisions, seq_timeout_late_packet, seq_count_enable, seq_timeout_zero,
@@ -468,7 +469,8 @@ seq           seq_decisions, seq_timeout_late_packet, seq_count_enable, seq_time
               seq_random_ladders_no_rebuild, seq_reset_ladders_no_rebuild,
               seq_random_ladders_hard_only, seq_soft_claim, seq_stale_result,
               seq_fail_after_end, seq_retire_same_cycle, seq_member_ahead,
-              seq_lookup_meets_command, seq_bf_pass, seq_bf_pass_hard_only
+              seq_lookup_meets_command, seq_bf_pass, seq_bf_pass_hard_only, seq_member_pass,
+              seq_first_beat_passes, seq_event_wait
 ingest        ingest_hard, ingest_malformed, ingest_reset, ingest_z64, ingest_back_to_back,
               ingest_soft, ingest_soft_back_to_back, ingest_soft_reset, ingest_soft_z64,
               ingest_soft_reset_z64, ingest_malformed_hard_only, ingest_soft_reset_random_init
@@ -546,9 +548,45 @@ Assertions in the units' checkers hold the bounds of that section in every test 
 * every sequencer event but a timer event taken within 512 cycles in which the completion queue
   has room (a_event_wait).
 
-The bounds on bypass packets inside an open decoded packet, on member grants ahead of the soft
-wait queue's head job, on grants ahead of a hard first beat and on the retry-table register read
-are argued in the interface note and have no checker.
+* the head of the soft job queue passed by one member grant at most while it has a set and a
+  job slot (a_job_head_passed_once), unless a member joined its queue while the head's grant
+  event was presented,
+* a hard first beat that stays presented passed by one grant per soft-plane set at most
+  (a_first_beat_passes),
+* a RETRY_ENTRY register read waiting one cycle at most for the table's read port
+  (a_table_read_wait), unless an entry is stored or the sequencer reads in two consecutive
+  cycles, and the sequencer never reading the table in two consecutive cycles
+  (a_table_read_spacing).
+
+The bound on bypass packets inside an open decoded packet is argued in the interface note and
+has no checker.
+
+seq_member_pass holds both soft-plane sets with long soft decodes while a job waits at the soft
+step, and lets a rebuild member reach its soft step behind it, then the stripe's second member.
+The testbench counts the member soft reads issued while the oldest waiting job has a job slot
+free in its own slot model, and fails on more than one and unless one was seen. The second
+member reached its soft step while a set was still held and went after the job.
+
+seq_first_beat_passes fills every job slot with long decodes, two of them soft decodes holding
+both sets, with two more jobs waiting at the soft step, and then sends a hard read whose first
+beat waits. The ingest model looks up nothing else while the beat waits, as the sense stream
+would. The testbench counts the soft reads issued between the beat's first RETRY answer and its
+acceptance, and fails on more than two and unless it saw two.
+
+seq_event_wait lets 56 lost reads reach READ_TIMEOUT together while four decodes end and
+release, and presents a new job 200 to 207 cycles after the timer count starts, in eight
+rounds, with the completion port always ready. The testbench counts the cycles in which the new
+job is presented and not taken, fails above 512, and fails unless the longest wait saw at least
+28 completions. The longest wait measured was 112 cycles behind 56 completions (METRIC
+seq_new_job_wait_cycles), inside the 512 of the interface note. The timer events alone take
+every other cycle because the completion queue fills, and the decode and release results of
+the four jobs came among them. The test does not reach the two pending timer events per tag
+that the timer bound allows.
+
+regs_table_read_wait reads RETRY_ENTRY words 400 times while a sequencer model reads the table
+in at most every other cycle, and measures each read from its AR handshake to RVALID. It fails
+on a read more than one cycle slower than the reads without sequencer reads (3 cycles) and
+unless some read took that cycle more. 166 of the 392 reads beside sequencer reads waited.
 
 The release tests whose names contain ``bf`` add BF release requests beside the sequencer's
 releases and the final releases. The testbench holds behavioral result buffers, three per
@@ -978,6 +1016,14 @@ c_new_job_waits_for_event                  sequencer          a new job waits wh
                                                               higher event
 c_timer_event_waits_long                   sequencer          the timer event of tag 63 waits
                                                               32 cycles or more
+c_member_passes_job_with_room              soft wait queues   a member grant passes the head of
+                                                              the job queue while it has a set
+                                                              and a job slot
+c_first_beat_passed_per_set                sequencer          a waiting hard first beat passed
+                                                              by a grant on each soft-plane set
+c_table_read_waits                         registers          a RETRY_ENTRY read granted after
+                                                              waiting one cycle for a sequencer
+                                                              read
 c_member_waits_for_passed_job              dispatch           a member waits on the reserved
                                                               core for a passed job request
 c_result_waits_for_event                   sequencer          an ingest result waits while E0
