@@ -118,14 +118,29 @@ module pls_release #(
   wire brel_take = s_brel_valid && s_brel_ready;
   wire frel_take = s_frel_valid && s_frel_ready;
 
-  // The check queue takes one request a cycle: a final release first, then a BF result, then a
-  // decoded codeword of the sequencer.
-  wire check_push = frel_take || brel_take || (rel_take && !s_rel_bypass);
+  // CHECK QUEUE ORDER
+  // The check queue takes one request a cycle, a final release first. Between a BF result and
+  // a decoded codeword of the sequencer the class not taken last goes first, so neither waits
+  // behind more than one request of the other.
+  wire rel_check_valid = s_rel_valid && !s_rel_bypass;
+  wire rel_check_take = rel_take && !s_rel_bypass;
+  wire check_push = frel_take || brel_take || rel_check_take;
+  reg  bf_turn_reg;  // BF goes first when both wait
 
   assign s_frel_ready = check_can_take;
-  assign s_brel_ready = check_can_take && !s_frel_valid;
+  assign s_brel_ready = check_can_take && !s_frel_valid && (bf_turn_reg || !rel_check_valid);
   assign s_rel_ready  = s_rel_bypass ? bypass_can_take
-      : check_can_take && !s_frel_valid && !s_brel_valid;
+      : check_can_take && !s_frel_valid && (!bf_turn_reg || !s_brel_valid);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bf_turn_reg <= 1'b1;
+    end else if (brel_take) begin
+      bf_turn_reg <= 1'b0;
+    end else if (rel_check_take) begin
+      bf_turn_reg <= 1'b1;
+    end
+  end
 
   wire [DECODER_W-1:0] rel_decoder = {1'b0, s_rel_core, {(STORE_W - 1) {1'b0}}, s_rel_half};
   wire [DECODER_W-1:0] brel_decoder = {

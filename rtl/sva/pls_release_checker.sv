@@ -64,7 +64,8 @@ module pls_release_checker #(
     input wire                        out_another_bypass,
     input wire                        out_decoded_waiting,
     input wire                        out_decoded_head_member,
-    input wire [      `PLS_TAG_W-1:0] out_decoded_head_tag
+    input wire [      `PLS_TAG_W-1:0] out_decoded_head_tag,
+    input wire                        check_held
 );
 
   // The block's reset register holds no value before the first clock edge, so nothing is
@@ -367,13 +368,84 @@ module pls_release_checker #(
   assert property (disable iff (!rst_n || !started)
                    (chk_bf_rd_en & out_bf_rd_en) != '0 |-> chk_bf_rd_buffer != out_bf_rd_buffer);
 
-  // Request priority: a final release, then a BF result, then the sequencer's decoded codeword
+  // CHECK QUEUE ORDER
+  // A final release goes first. Between a BF result and the sequencer's decoded codeword the
+  // class not taken last goes first, which the counts below bound at the ports.
+  localparam integer PASS = `PLS_COLS + 1;  // check-engine cycles per codeword
+  localparam integer BF_PASSES = 3;
+  localparam integer DECODED_PASSES = 3;
+  localparam integer FINAL_PASSES = 1;
+
+  wire decoded_waits = s_rel_valid && !s_rel_bypass && !s_rel_ready;
+  wire decoded_take = rel_take && !s_rel_bypass;
+  wire bf_waits = s_brel_valid && !s_brel_ready;
+  wire final_waits = s_frel_valid && !s_frel_ready;
+  wire check_moves = !check_held;
+  int  decoded_bf_ahead;  // BF requests taken while the decoded request waits
+  int  decoded_final_ahead;
+  int  decoded_wait;  // waiting cycles in which the check engine moves
+  int  bf_decoded_ahead;
+  int  bf_final_ahead;
+  int  bf_wait;
+  int  final_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !decoded_waits) begin
+      decoded_bf_ahead <= 0;
+      decoded_final_ahead <= 0;
+      decoded_wait <= 0;
+    end else begin
+      decoded_bf_ahead <= decoded_bf_ahead + (brel_take ? 1 : 0);
+      decoded_final_ahead <= decoded_final_ahead + (frel_take ? 1 : 0);
+      decoded_wait <= decoded_wait + (check_moves ? 1 : 0);
+    end
+    if (!rst_n || !bf_waits) begin
+      bf_decoded_ahead <= 0;
+      bf_final_ahead <= 0;
+      bf_wait <= 0;
+    end else begin
+      bf_decoded_ahead <= bf_decoded_ahead + (decoded_take ? 1 : 0);
+      bf_final_ahead <= bf_final_ahead + (frel_take ? 1 : 0);
+      bf_wait <= bf_wait + (check_moves ? 1 : 0);
+    end
+    if (!rst_n || !final_waits) begin
+      final_wait <= 0;
+    end else begin
+      final_wait <= final_wait + (check_moves ? 1 : 0);
+    end
+  end
+
   a_final_before_bf :
   assert property (disable iff (!rst_n || !started) s_frel_valid |-> !s_brel_ready);
 
-  a_bf_before_decoded :
-  assert property (disable iff (!rst_n || !started)
-                   (s_frel_valid || s_brel_valid) && !s_rel_bypass |-> !s_rel_ready);
+  a_final_before_decoded :
+  assert property (disable iff (!rst_n || !started) s_frel_valid && !s_rel_bypass |-> !s_rel_ready);
+
+  a_bf_and_decoded_one_taken :
+  assert property (disable iff (!rst_n || !started) !(brel_take && decoded_take));
+
+  a_decoded_waits_one_bf :
+  assert property (disable iff (!rst_n || !started) decoded_bf_ahead <= 1);
+
+  a_bf_waits_one_decoded :
+  assert property (disable iff (!rst_n || !started) bf_decoded_ahead <= 1);
+
+  // One rebuild runs at a time, and its next final release comes only after members of the
+  // next stripe have been released, so a waiting request sees at most one final release.
+  a_decoded_waits_one_final :
+  assert property (disable iff (!rst_n || !started) decoded_final_ahead <= 1);
+
+  a_bf_waits_one_final :
+  assert property (disable iff (!rst_n || !started) bf_final_ahead <= 1);
+
+  a_decoded_wait_bound :
+  assert property (disable iff (!rst_n || !started) decoded_wait < DECODED_PASSES * PASS);
+
+  a_bf_wait_bound :
+  assert property (disable iff (!rst_n || !started) bf_wait < BF_PASSES * PASS);
+
+  a_final_wait_bound :
+  assert property (disable iff (!rst_n || !started) final_wait < FINAL_PASSES * PASS);
 
   c_bf_pass_done :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
@@ -394,6 +466,14 @@ module pls_release_checker #(
   c_bf_waits_for_final :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
       s_brel_valid && s_frel_valid && s_frel_ready);
+
+  c_bf_waits_for_decoded :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      s_brel_valid && !s_frel_valid && decoded_take);
+
+  c_bf_and_decoded_wait_for_final :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      s_brel_valid && s_rel_valid && !s_rel_bypass && frel_take);
 
   // FAIRNESS
   // From a bypass TLAST issued while another bypass waits and a decoded packet is open or
@@ -557,5 +637,6 @@ bind pls_release pls_release_checker #(
     .out_another_bypass(u_out.another_bypass),
     .out_decoded_waiting(u_out.decoded_waiting),
     .out_decoded_head_member(u_out.decoded_head_member),
-    .out_decoded_head_tag(u_out.decoded_head_tag)
+    .out_decoded_head_tag(u_out.decoded_head_tag),
+    .check_held(u_check.active_reg && !u_check.issue)
 );

@@ -19,6 +19,12 @@ module tb_release #(
   localparam int ReadLatency = 2;
   localparam int OutputAhead = 4;  // issued beats not yet out, the architecture's Release checker
   localparam int CheckLatency = 160;  // idle check engine, 157 in the same section, 3 spare
+  // A check-engine pass, its start cycle and one per column, and the waits of the interface's
+  // Release check order in passes
+  localparam int Pass = Cols + 1;
+  localparam int FinalPasses = 1;
+  localparam int BfPasses = 3;
+  localparam int DecodedPasses = 3;
   localparam int TimeoutCycles = 400000;
 
   localparam int KindBypass = 0;
@@ -279,6 +285,22 @@ module tb_release #(
   int final_over_bf = 0;  // final release taken while a BF request waits
   int bf_over_decoded = 0;  // BF request taken while a decoded request waits
   int final_over_decoded = 0;
+  int decoded_over_bf = 0;  // decoded request taken while a BF request waits
+  int final_over_both = 0;
+  bit bf_turn = 1'b1;  // reference of the check queue order: BF goes first when both wait
+  bit wait_checked = 1'b0;  // check each wait in cycles against the bound
+  bit members_decoded = 1'b0;  // rebuild members are all decoded ones
+  int bf_wait = 0;  // cycles the request at the port has waited
+  int bf_decoded_ahead = 0;  // requests taken ahead of it
+  int bf_final_ahead = 0;
+  int decoded_wait = 0;
+  int decoded_bf_ahead = 0;
+  int decoded_final_ahead = 0;
+  int final_wait = 0;
+  int bf_wait_max = 0;
+  int decoded_wait_max = 0;
+  int final_wait_max = 0;
+  int waits_checked = 0;
   int resets_in_bf = 0;  // resets with a BF result held
   bit crowd_final = 1'b0;  // BF and decoded releases arrive with each final release
 
@@ -337,6 +359,82 @@ module tb_release #(
     errors++;
     if (errors <= 10) $display("FAIL %s: %s (cycle %0d)", test_name, message, cycle);
     $error("%s", message);
+  endtask
+
+  // CHECK QUEUE ORDER
+  task automatic clear_waits();
+    bf_turn = 1'b1;
+    bf_wait = 0;
+    bf_decoded_ahead = 0;
+    bf_final_ahead = 0;
+    decoded_wait = 0;
+    decoded_bf_ahead = 0;
+    decoded_final_ahead = 0;
+    final_wait = 0;
+  endtask
+
+  // A finished wait: at most one final release and one request of the other class ahead, and
+  // with wait_checked, the engine never held, so the bound in passes holds in cycles.
+  task automatic end_wait(input string kind, input int waited, input int other_ahead,
+                         input int final_ahead, input int passes, inout int wait_max);
+    if (other_ahead > 1 || final_ahead > 1)
+      fail($sformatf("%s request waited for %0d requests of the other class and %0d finals",
+                     kind, other_ahead, final_ahead));
+    if (waited > wait_max) wait_max = waited;
+    if (wait_checked) begin
+      waits_checked++;
+      if (waited >= passes * Pass)
+        fail($sformatf("%s request waited %0d cycles, bound %0d", kind, waited, passes * Pass - 1));
+    end
+  endtask
+
+  task automatic check_order();
+    bit final_take = s_frel_valid && s_frel_ready;
+    bit bf_take = s_brel_valid && s_brel_ready;
+    bit decoded_valid = s_rel_valid && !s_rel_bypass;
+    bit decoded_take = decoded_valid && s_rel_ready;
+
+    if (s_frel_valid && (bf_take || decoded_take))
+      fail("BF or decoded release taken while a final release waits");
+    if (bf_take && decoded_take) fail("BF and decoded releases taken in one cycle");
+    if (bf_take && decoded_valid && !bf_turn) fail("BF release taken out of turn");
+    if (decoded_take && s_brel_valid && bf_turn) fail("decoded release taken out of turn");
+    if (final_take && s_brel_valid) final_over_bf++;
+    if (final_take && decoded_valid) final_over_decoded++;
+    if (final_take && s_brel_valid && decoded_valid) final_over_both++;
+    if (bf_take && decoded_valid) bf_over_decoded++;
+    if (decoded_take && s_brel_valid) decoded_over_bf++;
+
+    if (s_brel_valid && !bf_take) begin
+      bf_wait++;
+      if (decoded_take) bf_decoded_ahead++;
+      if (final_take) bf_final_ahead++;
+    end else if (bf_take) begin
+      end_wait("BF", bf_wait, bf_decoded_ahead, bf_final_ahead, BfPasses, bf_wait_max);
+      bf_wait = 0;
+      bf_decoded_ahead = 0;
+      bf_final_ahead = 0;
+    end
+    if (decoded_valid && !decoded_take) begin
+      decoded_wait++;
+      if (bf_take) decoded_bf_ahead++;
+      if (final_take) decoded_final_ahead++;
+    end else if (decoded_take) begin
+      end_wait("decoded", decoded_wait, decoded_bf_ahead, decoded_final_ahead, DecodedPasses,
+               decoded_wait_max);
+      decoded_wait = 0;
+      decoded_bf_ahead = 0;
+      decoded_final_ahead = 0;
+    end
+    if (s_frel_valid && !final_take) begin
+      final_wait++;
+    end else if (final_take) begin
+      end_wait("final", final_wait, 0, 0, FinalPasses, final_wait_max);
+      final_wait = 0;
+    end
+
+    if (bf_take) bf_turn = 1'b0;
+    else if (decoded_take) bf_turn = 1'b1;
   endtask
 
   // CODEWORD BUFFER AND CORE MODELS
@@ -471,15 +569,10 @@ module tb_release #(
     int index;
     int latency;
 
-    // Request priority, seen at the ports: a final release, then a BF result, then a decoded
-    // codeword of the sequencer
-    if (rst_n && s_frel_valid && s_brel_valid && s_brel_ready)
-      fail("BF release taken while a final release waits");
-    if (rst_n && (s_frel_valid || s_brel_valid) && s_rel_valid && !s_rel_bypass && s_rel_ready)
-      fail("decoded release taken while a final or BF release waits");
-    if (rst_n && s_frel_valid && s_frel_ready && s_brel_valid) final_over_bf++;
-    if (rst_n && s_frel_valid && s_frel_ready && s_rel_valid && !s_rel_bypass) final_over_decoded++;
-    if (rst_n && s_brel_valid && s_brel_ready && s_rel_valid && !s_rel_bypass) bf_over_decoded++;
+    // Check queue order, seen at the ports: a final release first, then between a BF result
+    // and a decoded codeword of the sequencer the class not taken last
+    if (rst_n) check_order();
+    else clear_waits();
 
     if (rst_n && m_bver_valid) begin
       tag = m_bver_tag;
@@ -878,7 +971,8 @@ module tb_release #(
     acc_start <= 1'b0;
     for (int index = 0; index < members; index++) begin
       member_count++;
-      send_request($urandom_range(1) ? KindMemberBypass : KindMemberDecoded, 1'b0);
+      send_request((members_decoded || $urandom_range(1)) ? KindMemberDecoded : KindMemberBypass,
+                   1'b0);
       wait (!jobs[tag].active);
     end
     @(negedge clk);
@@ -1001,6 +1095,41 @@ module tb_release #(
            final_over_bf,
            final_over_decoded,
            bf_over_decoded
+           ));
+  endtask
+
+  // BF requests back to back, decoded releases among them and rebuild rounds whose final
+  // release comes with a BF and a decoded one. Data out and the reports are always ready and no
+  // packet is released as read, so the check engine never holds a verdict, and every wait is
+  // checked in cycles against its bound.
+  task automatic run_bf_stream();
+    stripe_tag = Tags - 1;
+    crowd_final = 1'b1;
+    members_decoded = 1'b1;
+    wait_checked = 1'b1;
+    fork
+      begin
+        for (int index = 0; index < requests; index++) send_bf_request();
+      end
+      begin
+        for (int index = 0; index < requests / 8; index++) begin
+          repeat (100 + $urandom_range(400)) @(negedge clk);
+          send_request(KindDecoded, 1'b0);
+        end
+      end
+      begin
+        for (int round = 0; round < requests / 40; round++) begin
+          repeat ($urandom_range(300)) @(negedge clk);
+          run_rebuild_round();
+        end
+      end
+    join
+    if (decoded_over_bf == 0 || bf_over_decoded == 0 || final_over_both == 0)
+      fail($sformatf(
+           "order cases not reached: decoded over BF %0d, BF over decoded %0d, final over both %0d",
+           decoded_over_bf,
+           bf_over_decoded,
+           final_over_both
            ));
   endtask
 
@@ -1178,6 +1307,7 @@ module tb_release #(
           "parity_only": run_parity_only();
           "rebuild": run_rebuild();
           "bf_priority": run_bf_priority();
+          "bf_stream": run_bf_stream();
           default: run_mixed();
         endcase
         wait_drained();
@@ -1203,11 +1333,17 @@ module tb_release #(
     end
 
     if (latency_checked > 0) $display("METRIC release_bypass_latency_idle_max %0d", latency_max);
+    if (wait_checked) begin
+      $display("METRIC release_check_wait_bf_max %0d", bf_wait_max);
+      $display("METRIC release_check_wait_decoded_max %0d", decoded_wait_max);
+      $display("METRIC release_check_wait_final_max %0d", final_wait_max);
+      if (waits_checked == 0) fail("no wait checked");
+    end
     if (preempt_checked > 0)
       $display("METRIC release_bypass_latency_streaming_max %0d", preempt_max);
     if (errors == 0) begin
       $display(
-          "PASS release %s Z %0d cores %0d BF engines %0d: %0d done (%0d pass, %0d fail, %0d parity only), %0d beats, bypass first beat worst %0d cycles idle (%0d timed), %0d with decoded streaming (%0d timed), %0d preemptions, %0d decoded finished first, %0d decoded due (%0d not started), %0d members (%0d added), %0d final releases (%0d pass), %0d BF requests (%0d pass, %0d fail, %0d released, %0d both engines on one BF engine), %0d fallbacks (%0d pass), priority final over BF %0d, final over decoded %0d, BF over decoded %0d, %0d resets with a BF result held",
+          "PASS release %s Z %0d cores %0d BF engines %0d: %0d done (%0d pass, %0d fail, %0d parity only), %0d beats, bypass first beat worst %0d cycles idle (%0d timed), %0d with decoded streaming (%0d timed), %0d preemptions, %0d decoded finished first, %0d decoded due (%0d not started), %0d members (%0d added), %0d final releases (%0d pass), %0d BF requests (%0d pass, %0d fail, %0d released, %0d both engines on one BF engine), %0d fallbacks (%0d pass), order final over BF %0d, final over decoded %0d, final over both %0d, BF over decoded %0d, decoded over BF %0d, longest wait BF %0d, decoded %0d, final %0d cycles, %0d resets with a BF result held",
           test_name, Z, NUM_CORES, BF_ENGINES, done_count, pass_count, fail_count,
           parity_only_passes,
           beat_count, latency_max,
@@ -1215,7 +1351,8 @@ module tb_release #(
           due_started,
           member_count, member_added, final_count, final_pass_count, bf_requests, bf_pass_count,
           bf_fail_count, bf_done_count, bf_reads_shared, fallback_count, fallback_pass_count,
-          final_over_bf, final_over_decoded, bf_over_decoded, resets_in_bf);
+          final_over_bf, final_over_decoded, final_over_both, bf_over_decoded, decoded_over_bf,
+          bf_wait_max, decoded_wait_max, final_wait_max, resets_in_bf);
     end else begin
       $display("FAIL release %s Z %0d cores %0d BF engines %0d: %0d errors", test_name, Z,
                NUM_CORES, BF_ENGINES, errors);
