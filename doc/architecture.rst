@@ -704,7 +704,7 @@ the sequencer reads the next member only after the previous one's done, so one r
 serves them.
 
 The final release of a rebuilt codeword is requested by the rebuild unit on its own port and
-enters the check queue ahead of a decoded request in the same cycle. The check engine reads it
+enters the check queue ahead of a BF or decoded request in the same cycle. The check engine reads it
 from the accumulator and reads no slot, and its flip count is discarded. On a pass the
 output engine sends columns 0 to 129 from the accumulator like a decoded packet, under the same
 preemption and fairness rules. Its done goes only to the rebuild unit, after the TLAST handshake
@@ -721,17 +721,15 @@ latency and column order as a core half. The check is the same as for a core res
 result is still checked in 146 cycles and sent in 130, and its flip count is taken against the
 raw read in the slot.
 
-The check queue takes one request per cycle, in this order:
-
-1. the final release of a rebuilt codeword,
-2. a BF release request,
-3. a decoded release request of the sequencer.
-
-A release as read does not use the check queue and is never held by the other two. A steady
-stream of BF requests holds the sequencer's decoded releases back. Each BF request needs a hard
-read of its own, and the sense port takes at least 146 cycles per read, about as long as the
-check engine takes per codeword, so the stream cannot run ahead of the check engine for long.
-No test or proof bounds that wait.
+The check queue takes one request per cycle. The final release of a rebuilt codeword goes
+first. Between a BF release request and a decoded release request of the sequencer, one turn
+bit (``bf_turn_reg``) gives the cycle to the kind that was not taken last, and it is set at reset
+so that a BF request goes first. A release as read does not use the check queue and is never
+held by the other two. At the measured BF throughput the check engine is busy about 95% of the
+time and a BF request waits at almost every free entry, so a fixed order of BF ahead of decoded
+releases would hold a decoded release back for as long as a run of BF-eligible pages lasts.
+With the turn bit a decoded release waits for at most one BF request and one final release,
+three passes of 147 cycles, which the interface note states and the bound checker asserts.
 
 The outcome of a BF check is reported to the dispatcher as a verdict pulse (``bver``) one cycle
 after the verdict leaves the check engine:

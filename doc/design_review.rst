@@ -8,7 +8,7 @@ ladder and of the sequencer pipeline added rows M1 to M6, and row KI1 comes from
 test that fails and stands in the known-issues list. The unit plan for the soft path, rebuild,
 statistics and the encoder got the same review before its RTL was written (rows R3), and two
 rows come from its top-level tests. Row F1 was found later by reasoning about the release proof,
-row T1 by a random write-path test in the coverage run, row T2 by a sequencer unit test
+row F2 by reasoning about the BF throughput, row T1 by a random write-path test in the coverage run, row T2 by a sequencer unit test
 written to reach a cover point, and rows T3 and L1 when the reset input was registered and the
 layout's equivalence check was run without don't-care values. The plan of the bit-flipping tier got the
 same review before its RTL was written (rows DR13 to DR16).
@@ -336,6 +336,18 @@ Findings
        bypass packet starts.
      - release_fairness_start (fails on the earlier rule), release_fairness, make formal
        (pls_release, the fairness bound from a decoded packet that is open or ready to start)
+   * - F2
+     - BF-eligible hard pages arrive in an unbroken run at the full sense rate with data out
+       ready, and one page of the run is decoded by a core. The check queue took every BF
+       release ahead of a decoded one, and at the BF throughput a BF release waits at almost
+       every free entry, so the core's release and its job waited for as long as the run lasted.
+     - critical
+     - A turn bit alternates the check queue between BF and decoded releases when both wait. A
+       final release still goes first, and rebuild allows at most one during a wait, so each
+       waits at most three check-engine passes.
+     - release_bf_stream (fails on the earlier order), release_bf_stream_small, the checker's
+       wait bounds in every release test, make formal (pls_release, one request of the other
+       kind ahead)
    * - T1
      - A CONTROL write that changes CRC_INSERT is handshaken in the cycle before the first beat
        of a codeword. The value must come from the state after that write, but the encoder

@@ -622,6 +622,49 @@ its last input beat, when the data-out port is ready and no other bypass packet 
 waiting. A rebuild member released as read is added to the accumulator through the bypass
 path, so it counts as an open bypass packet for this rule.
 
+Release check order
+~~~~~~~~~~~~~~~~~~~
+
+Three kinds of request go through the release check before their data leaves: a decoded
+codeword of the sequencer (a decoded release), a converged result of a BF engine (a BF release)
+and a rebuilt codeword (a final release). The check engine takes them from a queue of two
+entries and checks one at a time. A pass of the check engine is the cycle in which it starts a
+codeword and one cycle per column, 147 cycles at full size. The queue takes at most one request
+per cycle, in this order:
+
+1. a final release,
+2. a BF or a decoded release. When both wait, the kind that was not taken last goes first, and
+   after reset a BF release goes first.
+
+A codeword released as read does not enter the queue and keeps the bound above. A decoded
+release waiting at the sequencer's release port holds the releases as read queued behind it.
+
+In normal operation every verdict leaves the check engine before the next codeword reaches its
+last column, so each pass lasts 147 cycles. The wait of a request is counted from the first
+cycle in which it is offered to the cycle of its handshake:
+
+================ ==================== =====================================================
+Request          Taken within         Ahead of it at most
+================ ==================== =====================================================
+final release    1 pass (146 cycles   nothing, only the queue's room
+                 of waiting)
+BF release       3 passes (440        one final release and one decoded release
+                 cycles of waiting)
+decoded release  3 passes (440        one final release and one BF release
+                 cycles of waiting)
+================ ==================== =====================================================
+
+The bound on final releases ahead comes from rebuild. One rebuild runs at a time, and its final
+release comes only after the previous final release has been checked, sent and reported and a
+member of the new stripe has been read and released on the sequencer's port. A final release
+therefore comes more than three passes after the previous one started its check, and no request
+waits through two of them.
+
+A verdict that the output engine cannot take yet (data out or a done port not ready, or packets
+released as read ahead of it) holds the check engine at the last column of the next codeword.
+A pass then lasts longer by the cycles of that hold, and the bounds hold in passes and in the
+requests taken ahead.
+
 Statistics
 ----------
 
@@ -857,6 +900,10 @@ decodes to cores                   arrival order, core choice free, except that 
                                    that a member passed waits, and a fallback goes ahead of
                                    every request that arrived after it
 eligible decodes to BF engines     arrival order, engine choice free
+BF and decoded release requests at a final release first, then of BF and decoded releases the
+the check queue                    kind not taken last (BF after reset), so each waits for at
+                                   most one of the other kind and is taken within 3 check-engine
+                                   passes
 ================================== ==============================================================
 
 A write takes effect in the cycle after the later of its AW and W handshakes, so a value is
