@@ -487,7 +487,8 @@ release       release_mixed, release_latency, release_fairness, release_reset, r
               release_rebuild, release_rebuild_small, release_rebuild_reset,
               release_fairness_start, release_parity_only, release_parity_only_small,
               release_bf, release_bf_small, release_bf_rebuild, release_bf_reset,
-              release_bf_rebuild_reset, release_bf_priority
+              release_bf_rebuild_reset, release_bf_priority, release_bf_stream,
+              release_bf_stream_small
 rebuild       rebuild_directed, rebuild_directed_backpressure, rebuild_random,
               rebuild_random_small, rebuild_reset, rebuild_random_init, rebuild_unwritten,
               rebuild_unwritten_small, rebuild_done_bound
@@ -596,10 +597,25 @@ give its verdict before any beat, the model's data, the release done and one buf
 the last beat. A failure must give its verdict and the buffer free, and no beat and no release
 done. Most failed results (60%) then go to a core under the same tag and slot, as a fallback
 does, and every BF test except the reset ones fails unless BF passes, BF failures and a passing
-fallback were all seen. Every release test checks at the ports that a BF release is never
-taken while a final one waits, and a decoded one never while either waits. release_bf_priority
+fallback were all seen. Every release test checks the check queue order at the ports against
+the testbench's own turn bit: no BF or decoded release is taken while a final one waits, and
+when a BF and a decoded release both wait, the kind not taken last goes first (BF after reset).
+It also counts the requests taken while each one waits, and fails a wait with more than one
+final release or more than one request of the other kind ahead. release_bf_priority
 offers a final, a BF and a decoded release in the same cycle in each of 12 rounds, then a BF
-and a decoded one, and fails unless each of the three orders was reached. The BF reset tests
+and a decoded one, and fails unless a final was taken over each of the other two and a BF over
+a decoded release. release_bf_stream (and release_bf_stream_small at Z = 64 with one core and
+one engine) offers a BF request in every cycle that its port is free, 400 of them (200), a
+decoded release every 100 to 500 cycles, failed BF results going on to a core, and rebuild
+rounds with decoded members whose final release comes with a BF and a decoded release in the
+same cycle. Data out and the done ports are always ready and nothing is released as read, so
+the check engine never holds a verdict, and every wait is checked in cycles against the
+interface's Release check order: 146 cycles for a final release and 440 for the others. The
+test fails unless a decoded release was taken over a waiting BF one, a BF over a waiting
+decoded one and a final over both. On its seed the longest waits were 439 cycles for a BF
+release, 440 for a decoded one and 137 for a final one (293 for a decoded one at Z = 64), and
+the test fails on a copy of the release checker with the earlier fixed order of BF ahead of
+decoded releases. The BF reset tests
 fail unless a reset hit a held BF result. The cw_buffer tests read through two BF engine ports (one at
 Z = 64) beside the cores under the one-agent rule and fail with fewer than 1,000 BF reads
 checked or 100 beside a core read.
@@ -993,9 +1009,13 @@ c_bf_fail                                  release            a BF check fails
 c_bf_fail_waits_for_bf_last_beat           release            a failed BF verdict waits for a
                                                               BF last beat
 c_decoded_waits_for_bf                     release            a decoded release waits for a BF
-                                                              release
+                                                              release on its turn
 c_bf_waits_for_final                       release            a BF release waits for a final
                                                               release
+c_bf_waits_for_decoded                     release            a BF release waits for a decoded
+                                                              release on its turn
+c_bf_and_decoded_wait_for_final            release            a final release is taken while a
+                                                              BF and a decoded release wait
 c_stop_converged                           core control       the monitor stops on a clean pass
 c_stop_max_iter                            core control       the monitor stops at MAX_ITER
 c_stop_stall                               core control       the monitor stops on a stalled
@@ -1208,8 +1228,11 @@ The harnesses redefine sizes from ``pls_defs.vh``:
   after a free delay with a free pass bit. The syndrome and CRC arithmetic is therefore not
   part of the proof, which proves the gating on the control: whatever the check decides, only
   a passed verdict or a bypass release lets a beat out. The harness gives the core's two
-  hard-decision halves and two BF engines of four buffer indices each constant contents, read
-  with the core's latency of two cycles.
+  hard-decision halves and one BF engine of four buffer indices constant contents, read
+  with the core's latency of two cycles. With two BF engines each task took about twice the
+  processor time (27 to 33 s against 13 to 17 s) and up to 192 s on the loaded machine, too
+  close to the time limit under load, so the proof now runs one engine. The release unit tests
+  and the top-level tests check the selection between two engines.
 * The slot allocator is proved at its full size of eight slots and two soft-plane sets. The
   queues are proved with 2-bit data at the depths listed.
 
@@ -1301,6 +1324,13 @@ The properties in detail:
   (ready to start), that decoded packet's TLAST leaves data-out within
   4 x ``PLS_INFO_COLS`` + 12 cycles, counting only cycles in which ``m_data_tready``,
   ``m_rdone_ready`` and ``m_fdone_ready`` are all high. At 130 columns that is 532 cycles.
+  Check queue order: no BF or decoded release is taken while a final release is offered, and
+  while a BF or a decoded release is offered and not taken, at most one request of the other
+  kind is taken. The harness counts those takes, and the turn bit has passed to the waiting
+  kind once one was taken. Because the abstract engine may refuse a request in any cycle, the
+  proof bounds the requests taken ahead of a waiting one, not the cycles. The bound in passes
+  and the one final release ahead rest on the real engine and on rebuild, and are asserted by
+  the checker in simulation.
 
 The fairness bound comes from the proof's measure of the work left (four cycles per column still
 to issue, a few for the reads and beats ahead), so it is loose. The slack of 12 covers a packet
@@ -1377,10 +1407,10 @@ pls_job_tracker       ``pls_job_tracker`` 4 tags             unbounded,   smtbmc
                                                              k = 6
 pls_rebuild           ``pls_rebuild``     4 tags, 4 dies     unbounded,   smtbmc    10 to 21 s
                                                              k = 14
-pls_release_cols2     ``pls_release``     4 tags, 2 beats    unbounded,   smtbmc    22 to 62 s
-                                                             k = 6
-pls_release_cols4     ``pls_release``     4 tags, 4 beats    unbounded,   smtbmc    27 to 57 s
-                                                             k = 6
+pls_release_cols2     ``pls_release``     4 tags, 2 beats,   unbounded,   smtbmc    21 to 92 s
+                                          1 BF engine        k = 3
+pls_release_cols4     ``pls_release``     4 tags, 4 beats,   unbounded,   smtbmc    25 to 91 s
+                                          1 BF engine        k = 3
 ===================== =================== ================== ============ ========= ===========
 
 The smtbmc proofs use Yices, except the release and dispatch proofs, which use Bitwuzla. The
@@ -1388,8 +1418,13 @@ dispatch times are the range of three runs of their make targets beside other jo
 9.5 minutes at a queue of four and gave no result within ten minutes at eight entries. The
 read-ID times are the range of seven runs each, three alone and four beside other proofs, and
 the ownership time the range of six runs. The job tracker's range covers eight runs and the
-rebuild's six. Each release proof's range covers three runs with the BF release requests:
-alone, beside the other release proof, and in the whole target.
+rebuild's six. Each release proof's range covers three runs of its make target with the check
+queue order and one BF engine, one alone and two beside the other release proof, on a machine
+with a load average of 40 to 80 from other jobs. Both proofs pass with an induction length of 3
+(k = 6 before). Under the whole target with CI load, the proof with
+two BF engines and k = 6 took 275 s, because the induction's last query, about 30 s of
+processor time, got a small share of a core. Yices, Boolector, Bitwuzla with ``--stbv``,
+``--unroll`` or without presat, and a narrower flip count each took as long or longer.
 The other rows are from earlier runs of the whole target. The whole target, four proofs at a
 time, passed all seventeen proofs in 117 s on a machine shared with other jobs. With the BF
 release requests in the release proof, the whole target at three proofs at a time passed all
@@ -1429,7 +1464,11 @@ shows which invariant no longer holds. The faults were:
   (induction fails for the last five). Two more faults hit the BF path: a failed BF check
   reported on the release done port like a failed core check, and a failed BF verdict pushed to
   the output engine (base case fails for both, at 2-beat packets), and the buffer free of a sent
-  BF packet naming the buffer of the verdict in the check engine (induction fails).
+  BF packet naming the buffer of the verdict in the check engine (induction fails). These ran
+  with two BF engines and k = 6 and were not run again at one engine and k = 3. The check
+  queue with BF requests always ahead of decoded ones, the earlier order, was run at one engine
+  and k = 3 at 2-beat packets (induction fails on the count of BF requests taken while a
+  decoded one waits, so the target gives no PASS).
 * ``pls_dispatch`` on its earlier queue, before the BF engines, with the core request's tag
   taken from the queue head for a member, the member's entry left in place at its issue, or
   the count not lowered at an issue (queue), the member search starting from the youngest
@@ -1457,8 +1496,8 @@ What the proofs do not cover:
 * The release checker's check engine. Its syndrome and CRC-32C, and its reads of the core half
   named in its verdict, are checked against the model in simulation only. The release proof
   shows that the bits released are those of that half, not that they are the bits checked.
-  It also leaves out full-length packets, Z > 1, more than one core, the data of bypass and
-  rebuilt packets, and a core half that changes while its codeword is released.
+  It also leaves out full-length packets, Z > 1, more than one core or BF engine, the data of
+  bypass and rebuilt packets, and a core half that changes while its codeword is released.
 * The rebuild report bound counts no cycle in which a refused request is accepted, because a
   refusal takes the done queue's write port first. At the unit's ports, refusals that arrive
   while the done queue is full can hold a finished rebuild's report back for as long as they

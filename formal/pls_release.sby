@@ -4,7 +4,7 @@ cols4
 
 [options]
 mode prove
-depth 6
+depth 3
 
 [engines]
 smtbmc bitwuzla

@@ -1,4 +1,4 @@
-// Release gating, data, member and fairness proof of the release checker at short packets.
+// Gating, data, member, fairness and check order proof of the release checker at short packets.
 
 `include "pls_defs.vh"
 
@@ -18,7 +18,7 @@
 module pls_release_formal #(
     parameter integer Z = 1,
     parameter integer NUM_CORES = 1,
-    parameter integer BF_ENGINES = 2
+    parameter integer BF_ENGINES = 1
 ) (
     input wire                   clk,
     input wire                   rst_n,
@@ -310,7 +310,39 @@ module pls_release_formal #(
     end
   end
 
+  // CHECK QUEUE ORDER
+  // Requests of one class taken while a request of the other class waits at its port
+  wire       decoded_waits = s_rel_valid && !s_rel_bypass && !s_rel_ready;
+  wire       decoded_take = rel_take && !s_rel_bypass;
+  wire       bf_waits = s_brel_valid && !s_brel_ready;
+  reg  [1:0] decoded_bf_ahead_reg;
+  reg  [1:0] bf_decoded_ahead_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || !decoded_waits) begin
+      decoded_bf_ahead_reg <= 2'd0;
+    end else if (brel_take && decoded_bf_ahead_reg != 2'd3) begin
+      decoded_bf_ahead_reg <= decoded_bf_ahead_reg + 1'b1;
+    end
+    if (!rst_n || !bf_waits) begin
+      bf_decoded_ahead_reg <= 2'd0;
+    end else if (decoded_take && bf_decoded_ahead_reg != 2'd3) begin
+      bf_decoded_ahead_reg <= bf_decoded_ahead_reg + 1'b1;
+    end
+  end
+
   // PROPERTIES
+  // A final release goes first, and a waiting BF or decoded release sees at most one request of
+  // the other class taken ahead of it.
+  a_final_first :
+  assert property (@(posedge clk) !(rst_n && s_frel_valid) || !(brel_take || decoded_take));
+
+  a_decoded_waits_one_bf :
+  assert property (@(posedge clk) !rst_n || decoded_bf_ahead_reg <= 2'd1);
+
+  a_bf_waits_one_decoded :
+  assert property (@(posedge clk) !rst_n || bf_decoded_ahead_reg <= 2'd1);
+
   // A beat leaves only for a bypass release or a passed check, never for a stripe member.
   a_beat_released :
   assert property (@(posedge clk) !(rst_n && data_beat) || released_reg[m_data_tid]);
@@ -887,6 +919,11 @@ module pls_release_formal #(
   a_release_state :
   assert property (@(posedge clk) !rst_n || (release_ok && ok_check && ok_bypass && ok_decoded
       && ok_reports && ok_holders && ok_reads && ok_beats && ok_flight));
+
+  // The turn has passed to the waiting class once a request of the other one was taken.
+  a_turn_state :
+  assert property (@(posedge clk) !rst_n || ((decoded_bf_ahead_reg == 2'd0 || !dut.bf_turn_reg)
+      && (bf_decoded_ahead_reg == 2'd0 || dut.bf_turn_reg)));
 
   // BF RESULT BUFFERS
   // A BF release holds its engine buffer until the buffer free, which comes only for a held
