@@ -636,12 +636,12 @@ per cycle, in this order:
 2. a BF or a decoded release. When both wait, the kind that was not taken last goes first, and
    after reset a BF release goes first.
 
-A codeword released as read does not enter the queue and keeps the bound above. A decoded
+A codeword released as read does not enter the queue and keeps the rules above. A decoded
 release waiting at the sequencer's release port holds the releases as read queued behind it.
 
 In normal operation every verdict leaves the check engine before the next codeword reaches its
-last column, so each pass lasts 147 cycles. The wait of a request is counted from the first
-cycle in which it is offered to the cycle of its handshake:
+last column, so each pass lasts 147 cycles. The wait of a request is the number of cycles in
+which it is offered and not taken:
 
 ================ ==================== =====================================================
 Request          Taken within         Ahead of it at most
