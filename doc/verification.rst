@@ -488,7 +488,7 @@ release       release_mixed, release_latency, release_fairness, release_reset, r
               release_fairness_start, release_parity_only, release_parity_only_small,
               release_bf, release_bf_small, release_bf_rebuild, release_bf_reset,
               release_bf_rebuild_reset, release_bf_priority, release_bf_stream,
-              release_bf_stream_small
+              release_bf_stream_small, release_bf_stream_backpressure
 rebuild       rebuild_directed, rebuild_directed_backpressure, rebuild_random,
               rebuild_random_small, rebuild_reset, rebuild_random_init, rebuild_unwritten,
               rebuild_unwritten_small, rebuild_done_bound
@@ -615,7 +615,12 @@ test fails unless a decoded release was taken over a waiting BF one, a BF over a
 decoded one and a final over both. On its seed the longest waits were 439 cycles for a BF
 release, 440 for a decoded one and 137 for a final one (293 for a decoded one at Z = 64), and
 the test fails on a copy of the release checker with the earlier fixed order of BF ahead of
-decoded releases. The BF reset tests
+decoded releases. release_bf_stream_backpressure runs the same traffic with data out 40%
+ready. The check engine then holds verdicts, so the waits are not checked in cycles there (the
+checker still counts only the cycles in which the engine moves), and the requests taken ahead
+are. It is also the test that makes a failed BF verdict wait for a BF packet's last beat
+(c_bf_fail_waits_for_bf_last_beat), which release_bf_rebuild reached by chance before the
+check queue order changed. The BF reset tests
 fail unless a reset hit a held BF result. The cw_buffer tests read through two BF engine ports (one at
 Z = 64) beside the cores under the one-agent rule and fail with fewer than 1,000 BF reads
 checked or 100 beside a core read.

@@ -1099,14 +1099,14 @@ module tb_release #(
   endtask
 
   // BF requests back to back, decoded releases among them and rebuild rounds whose final
-  // release comes with a BF and a decoded one. Data out and the reports are always ready and no
-  // packet is released as read, so the check engine never holds a verdict, and every wait is
+  // release comes with a BF and a decoded one. No packet is released as read, so with data out
+  // and the reports always ready the check engine never holds a verdict, and every wait is then
   // checked in cycles against its bound.
   task automatic run_bf_stream();
     stripe_tag = Tags - 1;
     crowd_final = 1'b1;
     members_decoded = 1'b1;
-    wait_checked = 1'b1;
+    wait_checked = data_ready_percent == 100 && rdone_ready_percent == 100;
     fork
       begin
         for (int index = 0; index < requests; index++) send_bf_request();
@@ -1333,11 +1333,11 @@ module tb_release #(
     end
 
     if (latency_checked > 0) $display("METRIC release_bypass_latency_idle_max %0d", latency_max);
-    if (wait_checked) begin
+    if (test_name == "bf_stream") begin
       $display("METRIC release_check_wait_bf_max %0d", bf_wait_max);
       $display("METRIC release_check_wait_decoded_max %0d", decoded_wait_max);
       $display("METRIC release_check_wait_final_max %0d", final_wait_max);
-      if (waits_checked == 0) fail("no wait checked");
+      if (wait_checked && waits_checked == 0) fail("no wait checked");
     end
     if (preempt_checked > 0)
       $display("METRIC release_bypass_latency_streaming_max %0d", preempt_max);
