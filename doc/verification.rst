@@ -618,9 +618,9 @@ the test fails on a copy of the release checker with the earlier fixed order of 
 decoded releases. release_bf_stream_backpressure runs the same traffic with data out 40%
 ready. The check engine then holds verdicts, so the waits are not checked in cycles there (the
 checker still counts only the cycles in which the engine moves), and the requests taken ahead
-are. It is also the test that makes a failed BF verdict wait for a BF packet's last beat
-(c_bf_fail_waits_for_bf_last_beat), which release_bf_rebuild reached by chance before the
-check queue order changed. The BF reset tests
+are. In the coverage build it reached c_bf_fail_waits_for_bf_last_beat 5 times, a failed BF
+verdict waiting for a BF packet's last beat, which no other release test reached after the
+order changed. release_bf_rebuild had reached it by chance before. The BF reset tests
 fail unless a reset hit a held BF result. The cw_buffer tests read through two BF engine ports (one at
 Z = 64) beside the cores under the one-agent rule and fail with fewer than 1,000 BF reads
 checked or 100 beside a core read.
@@ -1423,8 +1423,8 @@ dispatch times are the range of three runs of their make targets beside other jo
 9.5 minutes at a queue of four and gave no result within ten minutes at eight entries. The
 read-ID times are the range of seven runs each, three alone and four beside other proofs, and
 the ownership time the range of six runs. The job tracker's range covers eight runs and the
-rebuild's six. Each release proof's range covers three runs of its make target with the check
-queue order and one BF engine, one alone and two beside the other release proof, on a machine
+rebuild's six. Each release proof's range covers four runs of its make target with the check
+queue order and one BF engine, one alone and three beside the other release proof, on a machine
 with a load average of 40 to 80 from other jobs. Both proofs pass with an induction length of 3
 (k = 6 before). Under the whole target with CI load, the proof with
 two BF engines and k = 6 took 275 s, because the induction's last query, about 30 s of
