@@ -783,6 +783,11 @@ decodes to BF engines  an eligible decode         passed by none, so at most 7 d
                                                   engines ahead of it
 BF release requests    a converged BF result      passed by none, the oldest converged result    none
                                                   is requested first
+check queue            a BF or a decoded release  3 check-engine passes (440 cycles), with at    every verdict taken by the
+                       of the release checker     most one final release and one request of the  output engine before the next
+                                                  other kind taken ahead (see Release check      codeword's last column
+                                                  order)
+check queue            a final release            1 check-engine pass (146 cycles)               as above
 core results           a core with a finished     at most NUM_CORES - 1 other results, taken in  none
                        decode                     turn
 sequencer events       any event but a timer      512 cycles                                     completion port ready in every
