@@ -226,7 +226,7 @@ ERROR and the counters
 
 Each ERROR bit is set by hardware and cleared by writing 1 to it. When hardware sets a bit in
 the cycle that firmware clears it, the bit stays set. ``irq`` is decoded from ERROR and
-IRQ_ENABLE without a register, so it changes in the same cycle as they do.
+IRQ_ENABLE as they are held, without a register of its own (see When settings are sampled).
 
 =============== ===================================================================
 Bit             Set when
@@ -327,8 +327,8 @@ A write to word 0 goes to a staging register that is shared by the whole table. 
 word 1 stores the staged word 0 and word 1 together into the entry that word 1 addresses, so a
 read request never sees half an entry. Firmware writes word 0 and then word 1 of the same entry.
 Reads return the stored entry, never the staging register, and bits 31:26 of word 1 read as
-zero. A read request whose entry is taken in the cycle that word 1 is stored gets the new
-entry. After reset every entry reads as zero offsets and retry class 0, and the staging
+zero. When a read request takes an entry is given under When settings are sampled. After
+reset every entry reads as zero offsets and retry class 0, and the staging
 register is zero.
 
 Sticky table and ID_RETIRE
@@ -347,6 +347,90 @@ only after the channel sequencer has confirmed that every packet it sent for tho
 completed its TLAST handshake. A packet whose first beat is presented but not yet taken (TREADY
 low) still counts as remaining, because it is looked up against whatever read holds its ID
 when TREADY rises. A read that is outstanding for the tag is not affected.
+
+When settings are sampled
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write takes effect in the cycle after the later of its AW and W handshakes. A unit that
+samples a setting in cycle S therefore sees every write whose later handshake came before S,
+and no write handshaken in S or later. A register read samples in the cycle of its AR
+handshake by the same rule. A value once sampled stays with the read, decode, job or codeword
+that took it, whatever is written later.
+
+In the table, H is the cycle of a write's later handshake. Where the sampling cycle can be seen
+at a port, the table gives it exactly. Where it lies inside the block, the table gives a window
+instead: a write handshaken at or before the window's start is seen, a write handshaken at or
+after its end is not, and a write in between may give either value. These cycles depend on the
+sequencer's arbitration, the decode time and the queues, which the ports do not show.
+
+============================= ============================== ============================================
+Setting                       Sampled                        Write handshaken in cycle H
+============================= ============================== ============================================
+ENABLE                        every cycle, by                ``s_job_ready`` follows the new value from
+                              ``s_job_ready``                cycle H+1, so a descriptor handshaken in H+1
+                                                             sees it and one in H does not
+CRC_INSERT                    at the handshake of beat 0 of  seen if H < F
+                              a codeword on ``s_wr``, cycle
+                              F
+retry entry, SOFT_DELTA       the entry's offsets and retry  seen if H < R-2, so H = R-3 is the last
+                              class and SOFT_DELTA together, cycle seen. ``m_rd_valid`` is always low in
+                              in cycle R-2, where R is the   R-1. An entry is written by its word-1 write
+                              cycle in which ``m_rd_valid``
+                              rises with the request
+READ_TIMEOUT                  in cycle T-3, where T is the   seen if H < T-3
+                              read request's handshake
+STICKY[die] by firmware       when the sequencer starts the  window from the descriptor handshake to the
+                              job, or a rebuild member       cycle in which the job's first read request
+                                                             is presented on ``m_rd_valid``. For a
+                                                             member, from the TLAST handshake of the
+                                                             parent's last sense packet to the member's
+                                                             first read request
+SYN_CEILING, ERASED_THRESHOLD together, when the sequencer   window from the TLAST handshake of the
+                              takes the result of the read's read's sense-0 packet to the first cycle in
+                              sense 0                        which the read's outcome is presented at a
+                                                             port (the job's next read request, its first
+                                                             data-out beat or its completion)
+decode settings               MAX_ITER, STALL_ITERS, OFFSET, window from the TLAST handshake of the
+                              the LLR table of the read's    read's last sense packet (sense 0 hard,
+                              retry class and every          sense 6 soft) to the first cycle in which
+                              BF_CONFIG and BF_THRESHOLD     the read's outcome is presented at a port
+                              field, together, when the
+                              dispatcher takes the decode
+                              request, and kept through a
+                              fallback
+RETRY_LIMIT                   when the sequencer decides     window from the TLAST handshake of the
+                              that a sticky or retry read    failed read's last sense packet to the first
+                              failed                         cycle in which the job's next read request
+                                                             or its completion is presented
+SOFT_EN                       when the sequencer decides     window as for RETRY_LIMIT
+                              that the walk's last read
+                              failed
+REBUILD_EN, STRIPE_MASK       together, when the sequencer   window as for RETRY_LIMIT
+                              decides that the last step
+                              before rebuild failed
+STATS_CONTROL                 when the codeword is counted,  window from the handshake of the codeword's
+                              after its last data beat (a    last data beat to the first cycle in which
+                              stripe member: when it is      the job's completion is presented. A write
+                              added to the accumulator)      seen empties the interval before the
+                                                             codeword, which is then counted with the new
+                                                             settings. A write not seen empties an
+                                                             interval that holds the codeword. For a
+                                                             member, the window runs from the TLAST
+                                                             handshake of its sense packet to the
+                                                             parent's completion
+IRQ_ENABLE, ERROR clear       ``irq`` is decoded from the    ``irq`` changes in cycle H+2, in which
+                              registers as they are held     BVALID rises for the write
+ID_RETIRE                     acts on the read IDs in cycle  a read of the tag issued by the sequencer in
+                              H+2                            H+2 or earlier uses the generations before
+                                                             the retire. A retire whose B handshake comes
+                                                             before the descriptor handshake of the tag's
+                                                             next job reaches that job's first read
+============================= ============================== ============================================
+
+``irq`` follows ERROR and IRQ_ENABLE one cycle after a read does: ``irq`` in cycle c+1 is
+computed from the values that a read handshaken in cycle c returns, for a bit set by hardware
+as for a write. READ_TIMEOUT is taken three cycles before the request's handshake, because the
+limit passes two registers ahead of the deadline adder to keep the register path off it.
 
 Jobs and completions
 --------------------
@@ -480,9 +564,9 @@ class, BF_ENABLE, BF_WEIGHT_LIMIT, BF_MAX_ITER and the three threshold rows. The
 these values through its engine decode and its fallback, whatever is written later. In
 particular, clearing BF_ENABLE stops no decode that was already taken as eligible, and a
 fallback uses the MAX_ITER of its request, not the value at the time of the fallback. The
-request is taken a few cycles after its read is decided, so a write that takes effect before the
-read request's handshake reaches that read's decode and one after the job's completion does not.
-In between, which values a decode gets is free, but it gets them all from the same cycle.
+request is taken a few cycles after its read is decided, and the window within which a write
+may or may not reach it is given under When settings are sampled. A decode gets all these
+values from the same cycle.
 
 Rebuild
 ~~~~~~~
@@ -867,26 +951,14 @@ ERROR bit set and cleared in one   stays set
 cycle
 STRAY_COUNT cleared and counted    reads 1
 in one cycle
-retry entry (offsets and retry     sampled when the request enters the output stage of the
-class), SOFT_DELTA                 read-request port, after the 64-entry request queue
-RETRY_LIMIT, READ_TIMEOUT          sampled when each read is issued, so a read in flight keeps
-                                   its values and the next read sees the new ones
-STICKY[die]                        sampled once, when the sequencer starts the job
-SYN_CEILING, ERASED_THRESHOLD      sampled when the read's result is decided
-MAX_ITER, STALL_ITERS, OFFSET,     sampled together when the dispatcher takes the decode
-LLR table, BF_CONFIG, BF_THRESHOLD request, and kept through a fallback
-rows
+setting written around the cycle   the sampling point of the setting decides (see When settings
+in which it is sampled             are sampled)
 BF_DECODES or BF_FALLBACKS cleared reads the events of that cycle, at most 1 decode or 3
 and counted in one cycle           fallbacks
-SOFT_EN, REBUILD_EN, STRIPE_MASK   sampled when the ladder reaches that step
-CRC_INSERT                         sampled at the first beat of each codeword on the write path,
-                                   so a write that takes effect by that cycle reaches the codeword
 ID_RETIRE and a read issue for the the issue sees the generations before the retire
 tag in one cycle
 ID_RETIRE and a new abandonment of the abandoned read keeps its count of packets due
 a read of the tag in one cycle
-retry entry stored by a word-1     a read request that takes the entry in that cycle gets the
-write and read by the sequencer    new entry
 retry-table register read while    the register read waits until the sequencer's read ends
 the sequencer reads the table
 statistics read and a snapshot     the read returns the value held in the cycle after its AR
@@ -910,9 +982,6 @@ the check queue                    kind not taken last (BF after reset), so each
                                    most one of the other kind and is taken within 3 check-engine
                                    passes
 ================================== ==============================================================
-
-A write takes effect in the cycle after the later of its AW and W handshakes, so a value is
-sampled from the state before any write handshaken in the sampling cycle.
 
 Error cases
 -----------
