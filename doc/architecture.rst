@@ -556,6 +556,14 @@ decoded from AWADDR when the address is taken. This keeps the register mux and t
 decode off the 160 sticky and 160 LLR enables and off the path to the statistics settings,
 with the same result as the merge.
 
+A unit that samples a setting in the cycle of its event must see a write that takes effect in
+that cycle. The register file therefore passes on the value being written, merged from the
+setting's own register, in the cycle in which the write takes effect: the CONTROL enables,
+SYN_CEILING, ERASED_THRESHOLD, RETRY_LIMIT, STRIPE_MASK, the sticky table and every decode
+setting. CRC_INSERT, SOFT_DELTA and READ_TIMEOUT leave from their registers, because the encoder,
+the read-request output stage and the read timer take them a cycle after the event that samples
+them. Register reads and write merges use the registers, never the values being written.
+
 Write-path encoder
 ~~~~~~~~~~~~~~~~~~
 

@@ -456,7 +456,7 @@ Unit          Tests
 regs          regs_defaults, regs_random_rw, regs_errors, regs_retire, regs_retry_table,
               regs_races, regs_reset, regs_all, regs_all_hard_only, regs_header,
               regs_header_hard_only, regs_pipelined_writes, regs_same_cycle, regs_bf_counts,
-              regs_table_read_wait
+              regs_table_read_wait, regs_settings_cycle
 job_tracker   job_tracker_random, job_tracker_random_2, job_tracker_full, job_tracker_enable,
               job_tracker_reset
 seq           seq_decisions, seq_timeout_late_packet, seq_count_enable, seq_timeout_zero,
@@ -505,6 +505,14 @@ bf            bf_random_z256_1e3, bf_random_z256_3e3, bf_random_z256_5e3, bf_mix
               bf_mixed_z64, bf_stop_z64, bf_thresholds_z64, bf_full_z64,
               bf_release_reads_z64, bf_reset_z64
 ============= ===================================================================================
+
+regs_settings_cycle writes every control register, sticky entries and LLR entries with each
+order of AW and W, and checks every setting output, ``irq``, BVALID and the retire pulse in each
+cycle from three before to five after the write's later handshake H. A setting that its unit
+samples in the cycle of its event must show the new value from H + 1. CRC_INSERT, SOFT_DELTA and
+READ_TIMEOUT, which their units take a cycle after the event, must show it from H + 2, as must
+``irq``. The expected values come from the testbench's register model and the interface's
+table of sampling points.
 
 seq_timeout_zero reaches the READ_TIMEOUT = 0 bound by moving the timer's count forward in the
 design and in its reference, in place of 2^32 - 41 simulated cycles.

@@ -43,12 +43,12 @@ module pls_regs #(
     output wire [                     `PLS_ITER_W-1:0] cfg_max_iter,
     output wire [                    `PLS_STALL_W-1:0] cfg_stall_iters,
     output wire [               `PLS_DEC_OFFSET_W-1:0] cfg_offset,
-    output reg  [                   `PLS_WEIGHT_W-1:0] cfg_syn_ceiling,
-    output reg  [                    `PLS_COUNT_W-1:0] cfg_erased_threshold,
-    output reg  [                    `PLS_ENTRY_W-1:0] cfg_retry_limit,
+    output wire [                   `PLS_WEIGHT_W-1:0] cfg_syn_ceiling,
+    output wire [                    `PLS_COUNT_W-1:0] cfg_erased_threshold,
+    output wire [                    `PLS_ENTRY_W-1:0] cfg_retry_limit,
     output reg  [                   `PLS_OFFSET_W-1:0] cfg_soft_delta,
     output reg  [                                31:0] cfg_read_timeout,
-    output reg  [                       `PLS_DIES-1:0] cfg_stripe_mask,
+    output wire [                       `PLS_DIES-1:0] cfg_stripe_mask,
     output wire [`PLS_LLR_TABLES*`PLS_LLR_TABLE_W-1:0] cfg_llr_tables,
 
     // BIT-FLIPPING TIER
@@ -69,7 +69,7 @@ module pls_regs #(
     output wire [  `PLS_CLASS_W-1:0] rt_rd_rclass,
 
     // STICKY TABLE
-    output reg  [`PLS_DIES*`PLS_ENTRY_W-1:0] sticky_table,
+    output wire [`PLS_DIES*`PLS_ENTRY_W-1:0] sticky_table,
     input  wire                              sticky_wr_en,
     input  wire [            `PLS_DIE_W-1:0] sticky_wr_die,
     input  wire [          `PLS_ENTRY_W-1:0] sticky_wr_entry,
@@ -107,6 +107,13 @@ module pls_regs #(
   reg [             `PLS_BF_THRESHOLD_W-1:0] bf_threshold_w4_reg;
   reg [             `PLS_BF_THRESHOLD_W-1:0] bf_threshold_w3_reg;
   reg [             `PLS_BF_THRESHOLD_W-1:0] bf_threshold_w2_reg;
+
+  // LADDER SETTINGS
+  reg [                   `PLS_WEIGHT_W-1:0] syn_ceiling_reg;
+  reg [                    `PLS_COUNT_W-1:0] erased_threshold_reg;
+  reg [                    `PLS_ENTRY_W-1:0] retry_limit_reg;
+  reg [                       `PLS_DIES-1:0] stripe_mask_reg;
+  reg [          `PLS_DIES*`PLS_ENTRY_W-1:0] sticky_table_reg;
 
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
@@ -289,9 +296,6 @@ module pls_regs #(
     end
   end
 
-  assign cfg_enable = enable_reg;
-  assign cfg_soft_en = soft_en_reg;
-  assign cfg_rebuild_en = rebuild_en_reg;
   assign cfg_crc_insert = crc_insert_reg;
 
   // ERRORS AND INTERRUPT
@@ -339,19 +343,19 @@ module pls_regs #(
   wire [31:0] retry_value;
 
   assign decode_value = {14'd0, offset_reg, 4'd0, stall_iters_reg, 2'd0, max_iter_reg};
-  assign retry_value  = {16'd0, cfg_soft_delta, 3'd0, cfg_retry_limit};
+  assign retry_value  = {16'd0, cfg_soft_delta, 3'd0, retry_limit_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       max_iter_reg <= `PLS_DEF_MAX_ITER;
       stall_iters_reg <= `PLS_DEF_STALL_ITERS;
       offset_reg <= `PLS_DEF_OFFSET;
-      cfg_syn_ceiling <= `PLS_DEF_SYN_CEILING;
-      cfg_erased_threshold <= `PLS_DEF_ERASED_THRESHOLD;
-      cfg_retry_limit <= `PLS_DEF_RETRY_LIMIT;
+      syn_ceiling_reg <= `PLS_DEF_SYN_CEILING;
+      erased_threshold_reg <= `PLS_DEF_ERASED_THRESHOLD;
+      retry_limit_reg <= `PLS_DEF_RETRY_LIMIT;
       cfg_soft_delta <= `PLS_DEF_SOFT_DELTA;
       cfg_read_timeout <= `PLS_DEF_READ_TIMEOUT;
-      cfg_stripe_mask <= `PLS_DEF_STRIPE_MASK;
+      stripe_mask_reg <= `PLS_DEF_STRIPE_MASK;
     end else begin
       if (wr_decode) begin
         max_iter_reg <= wr_merged[5:0];
@@ -359,20 +363,20 @@ module pls_regs #(
         offset_reg <= wr_merged[17:16];
       end
       if (wr_syn_ceiling) begin
-        cfg_syn_ceiling <= wr_merged[15:0];
+        syn_ceiling_reg <= wr_merged[15:0];
       end
       if (wr_erased_threshold) begin
-        cfg_erased_threshold <= wr_merged[15:0];
+        erased_threshold_reg <= wr_merged[15:0];
       end
       if (wr_retry_settings) begin
-        cfg_retry_limit <= wr_merged[4:0];
+        retry_limit_reg <= wr_merged[4:0];
         cfg_soft_delta  <= wr_merged[15:8];
       end
       if (wr_read_timeout) begin
         cfg_read_timeout <= wr_merged;
       end
       if (wr_stripe_mask) begin
-        cfg_stripe_mask <= wr_merged;
+        stripe_mask_reg <= wr_merged;
       end
     end
   end
@@ -470,13 +474,13 @@ module pls_regs #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      sticky_table <= {(`PLS_DIES * `PLS_ENTRY_W) {1'b0}};
+      sticky_table_reg <= {(`PLS_DIES * `PLS_ENTRY_W) {1'b0}};
     end else begin
       if (sticky_write) begin
-        sticky_table[wr_die*`PLS_ENTRY_W+:`PLS_ENTRY_W] <= w_data_reg[`PLS_ENTRY_W-1:0];
+        sticky_table_reg[wr_die*`PLS_ENTRY_W+:`PLS_ENTRY_W] <= w_data_reg[`PLS_ENTRY_W-1:0];
       end
       if (sticky_wr_en) begin
-        sticky_table[sticky_wr_die*`PLS_ENTRY_W+:`PLS_ENTRY_W] <= sticky_wr_entry;
+        sticky_table_reg[sticky_wr_die*`PLS_ENTRY_W+:`PLS_ENTRY_W] <= sticky_wr_entry;
       end
     end
   end
@@ -504,7 +508,7 @@ module pls_regs #(
   always @(*) begin
     wr_current = 32'd0;
     if (wr_sticky) begin
-      wr_current = {27'd0, sticky_table[wr_die*`PLS_ENTRY_W+:`PLS_ENTRY_W]};
+      wr_current = {27'd0, sticky_table_reg[wr_die*`PLS_ENTRY_W+:`PLS_ENTRY_W]};
     end else if (wr_llr) begin
       wr_current = {27'd0, llr_tables_reg[wr_llr_index*`PLS_LLR_W+:`PLS_LLR_W]};
     end else begin
@@ -512,11 +516,11 @@ module pls_regs #(
         `PLS_REG_CONTROL: wr_current = control_value;
         `PLS_REG_IRQ_ENABLE: wr_current = {28'd0, irq_enable_reg};
         `PLS_REG_DECODE: wr_current = decode_value;
-        `PLS_REG_SYN_CEILING: wr_current = {16'd0, cfg_syn_ceiling};
-        `PLS_REG_ERASED_THRESHOLD: wr_current = {16'd0, cfg_erased_threshold};
+        `PLS_REG_SYN_CEILING: wr_current = {16'd0, syn_ceiling_reg};
+        `PLS_REG_ERASED_THRESHOLD: wr_current = {16'd0, erased_threshold_reg};
         `PLS_REG_RETRY: wr_current = retry_value;
         `PLS_REG_READ_TIMEOUT: wr_current = cfg_read_timeout;
-        `PLS_REG_STRIPE_MASK: wr_current = cfg_stripe_mask;
+        `PLS_REG_STRIPE_MASK: wr_current = stripe_mask_reg;
         `PLS_REG_BF_CONFIG: wr_current = bf_config_value;
         `PLS_REG_BF_THRESHOLD_W4: wr_current = {8'd0, bf_threshold_w4_reg};
         `PLS_REG_BF_THRESHOLD_W3: wr_current = {8'd0, bf_threshold_w3_reg};
@@ -609,7 +613,7 @@ module pls_regs #(
     if (rd_word[9]) begin
       rd_value = (rd_byte_addr == `PLS_REG_STATS_CONTROL) ? stats_ctl_value : stats_rd_data;
     end else if (rd_word[9:5] == 5'b00010) begin
-      rd_value = {27'd0, sticky_table[rd_index*`PLS_ENTRY_W+:`PLS_ENTRY_W]};
+      rd_value = {27'd0, sticky_table_reg[rd_index*`PLS_ENTRY_W+:`PLS_ENTRY_W]};
     end else if (rd_word[9:5] == 5'b00100) begin
       rd_value = {27'd0, llr_tables_reg[rd_index*`PLS_LLR_W+:`PLS_LLR_W]};
     end else if (rd_word < CTRL_WORDS) begin
@@ -623,11 +627,11 @@ module pls_regs #(
         `PLS_REG_STRAY_COUNT: rd_value = {16'd0, stray_count_reg};
         `PLS_REG_DUP_TAG: rd_value = {26'd0, dup_tag_reg};
         `PLS_REG_DECODE: rd_value = decode_value;
-        `PLS_REG_SYN_CEILING: rd_value = {16'd0, cfg_syn_ceiling};
-        `PLS_REG_ERASED_THRESHOLD: rd_value = {16'd0, cfg_erased_threshold};
+        `PLS_REG_SYN_CEILING: rd_value = {16'd0, syn_ceiling_reg};
+        `PLS_REG_ERASED_THRESHOLD: rd_value = {16'd0, erased_threshold_reg};
         `PLS_REG_RETRY: rd_value = retry_value;
         `PLS_REG_READ_TIMEOUT: rd_value = cfg_read_timeout;
-        `PLS_REG_STRIPE_MASK: rd_value = cfg_stripe_mask;
+        `PLS_REG_STRIPE_MASK: rd_value = stripe_mask_reg;
         `PLS_REG_ID_RETIRE: rd_value = 32'd0;
         `PLS_REG_BF_CONFIG: rd_value = bf_config_value;
         `PLS_REG_BF_THRESHOLD_W4: rd_value = {8'd0, bf_threshold_w4_reg};
@@ -683,9 +687,45 @@ module pls_regs #(
   end
 
   // SETTINGS AS WRITTEN
-  // The dispatcher samples the decode settings in the cycle in which it takes a request, and a
-  // write that takes effect in that cycle must reach the request. These outputs therefore show
-  // the value being written in that cycle, one cycle ahead of the registers.
+  // A unit that samples a setting must see a write that takes effect in the sampling cycle, so
+  // these outputs show the value being written in that cycle, one cycle ahead of the registers.
+  // Each is merged from its own register by the strobes, which keeps the register mux off the
+  // path. CRC_INSERT, SOFT_DELTA and READ_TIMEOUT stay registered, because their units take
+  // them a cycle after the event that samples them.
+  wire [                       2:0] control_written;
+  wire [         `PLS_WEIGHT_W-1:0] syn_ceiling_written;
+  wire [          `PLS_COUNT_W-1:0] erased_threshold_written;
+  wire [          `PLS_ENTRY_W-1:0] retry_limit_written;
+  wire [             `PLS_DIES-1:0] stripe_mask_written;
+  reg  [`PLS_DIES*`PLS_ENTRY_W-1:0] sticky_table_written;
+
+  assign control_written = (control_value[2:0] & ~wr_mask[2:0]) | (w_data_reg[2:0] & wr_mask[2:0]);
+  assign syn_ceiling_written = (syn_ceiling_reg & ~wr_mask[15:0]) |
+      (w_data_reg[15:0] & wr_mask[15:0]);
+  assign erased_threshold_written = (erased_threshold_reg & ~wr_mask[15:0]) |
+      (w_data_reg[15:0] & wr_mask[15:0]);
+  assign retry_limit_written = (retry_limit_reg & ~wr_mask[4:0]) | (w_data_reg[4:0] & wr_mask[4:0]);
+  assign stripe_mask_written = merge(stripe_mask_reg, w_data_reg, wr_mask);
+
+  always @(*) begin
+    sticky_table_written = sticky_table_reg;
+    if (sticky_write) begin
+      sticky_table_written[wr_die*`PLS_ENTRY_W+:`PLS_ENTRY_W] = w_data_reg[`PLS_ENTRY_W-1:0];
+    end
+  end
+
+  assign cfg_enable = wr_control ? control_written[`PLS_CTRL_ENABLE] : enable_reg;
+  assign cfg_soft_en = wr_control ? control_written[`PLS_CTRL_SOFT_EN] && SOFT_BUILT : soft_en_reg;
+  assign cfg_rebuild_en = wr_control ? control_written[`PLS_CTRL_REBUILD_EN] && REBUILD_BUILT :
+      rebuild_en_reg;
+  assign cfg_syn_ceiling = wr_syn_ceiling ? syn_ceiling_written : syn_ceiling_reg;
+  assign cfg_erased_threshold = wr_erased_threshold ? erased_threshold_written :
+      erased_threshold_reg;
+  assign cfg_retry_limit = wr_retry_settings ? retry_limit_written : retry_limit_reg;
+  assign cfg_stripe_mask = wr_stripe_mask ? stripe_mask_written : stripe_mask_reg;
+  assign sticky_table = sticky_table_written;
+
+  // The decode settings go to the dispatcher, which samples them as it takes a request.
   reg [`PLS_LLR_TABLES*`PLS_LLR_TABLE_W-1:0] llr_tables_written;
 
   always @(*) begin

@@ -265,7 +265,7 @@ bind pls_regs pls_regs_checker u_checker (
     .rt_rd_en(rt_rd_en),
     .rt_rd_offsets(rt_rd_offsets),
     .rt_rd_rclass(rt_rd_rclass),
-    .sticky_table(sticky_table),
+    .sticky_table(sticky_table_reg),
     .sticky_wr_en(sticky_wr_en),
     .sticky_wr_die(sticky_wr_die),
     .sticky_wr_entry(sticky_wr_entry),

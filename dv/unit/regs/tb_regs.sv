@@ -1075,6 +1075,132 @@ module tb_regs;
     end
   endtask
 
+  // SETTINGS ACROSS THE WRITE CYCLE
+  // A write with its later handshake in cycle H takes effect in H + 1. The settings that a unit
+  // samples in the cycle of its event show the new value from H + 1, so that an event in H + 1
+  // sees the write and one in H does not. CRC_INSERT, SOFT_DELTA and READ_TIMEOUT are taken by
+  // their units a cycle after the event, so they show it from H + 2, as do irq and BVALID, and
+  // an ID_RETIRE write pulses the retire in H + 2 alone.
+  localparam integer PASS_W = 3 + 6 + 4 + 2 + 16 + 16 + 5 + 32 + 160 + 1 + 5 + 16 + 72 + 160;
+  localparam integer HELD_W = 1 + 8 + 32;
+
+  function automatic bit [PASS_W-1:0] expected_pass();
+    bit [159:0] llr;
+    bit [159:0] sticky;
+    for (int i = 0; i < 32; i++) begin
+      llr[i*5+:5] = exp_llr[i];
+      sticky[i*5+:5] = exp_sticky[i];
+    end
+    return {exp_control[2:0], exp_decode[5:0], exp_decode[11:8], exp_decode[17:16],
+            exp_syn_ceiling[15:0], exp_erased[15:0], exp_retry[4:0], exp_stripe, llr,
+            exp_bf_config[0], exp_bf_config[12:8], exp_bf_config[31:16],
+            exp_bf_threshold[0][23:0], exp_bf_threshold[1][23:0], exp_bf_threshold[2][23:0],
+            sticky};
+  endfunction
+
+  function automatic bit [PASS_W-1:0] actual_pass();
+    return {cfg_rebuild_en, cfg_soft_en, cfg_enable, cfg_max_iter, cfg_stall_iters, cfg_offset,
+            cfg_syn_ceiling, cfg_erased_threshold, cfg_retry_limit, cfg_stripe_mask,
+            cfg_llr_tables, cfg_bf_enable, cfg_bf_max_iter, cfg_bf_weight_limit,
+            cfg_bf_threshold_w4, cfg_bf_threshold_w3, cfg_bf_threshold_w2, sticky_table};
+  endfunction
+
+  function automatic bit [HELD_W-1:0] expected_held();
+    return {exp_control[3], exp_retry[15:8], exp_timeout};
+  endfunction
+
+  function automatic bit [HELD_W-1:0] actual_held();
+    return {cfg_crc_insert, cfg_soft_delta, cfg_read_timeout};
+  endfunction
+
+  task automatic test_settings_cycle();
+    bit [11:0] addresses[$];
+    int changed_pass = 0;
+    int changed_held = 0;
+    int changed_irq = 0;
+    addresses = '{12'h008, 12'h010, 12'h014, 12'h020, 12'h024, 12'h028, 12'h02C, 12'h030, 12'h034,
+                  12'h038, 12'h03C, 12'h040, 12'h044, 12'h048};
+    for (int n = 0; n < 6; n++) begin
+      addresses.push_back(12'(12'h100 + 4 * $urandom_range(0, 31)));
+      addresses.push_back(12'(12'h200 + 4 * $urandom_range(0, 31)));
+    end
+    foreach (addresses[a]) begin
+      for (int order = 0; order < 3; order++) begin
+        bit [11:0] addr = addresses[a];
+        bit [31:0] old_value;
+        bit [ 1:0] old_resp;
+        bit [31:0] data;
+        bit [ 3:0] strb = ($urandom_range(0, 3) == 0) ? 4'($urandom) : 4'hf;
+        bit [PASS_W-1:0] old_pass;
+        bit [PASS_W-1:0] new_pass;
+        bit [HELD_W-1:0] old_held;
+        bit [HELD_W-1:0] new_held;
+        bit old_irq;
+        bit new_irq;
+        bit retire_want;
+        // The later handshake is at edge 4, so cycle H is the one that edge 4 ends and is
+        // seen at step 3. The earlier half comes at edge 2 unless both come together.
+        int aw_edge = (order == 0) ? 2 : 4;
+        int w_edge = (order == 1) ? 2 : 4;
+
+        // Two ERROR bits are set so that IRQ_ENABLE and ERROR writes move irq.
+        err_write_framing <= 1'b1;
+        err_no_read_id <= 1'b1;
+        @(posedge clk);
+        err_write_framing <= 1'b0;
+        err_no_read_id <= 1'b0;
+        exp_error |= 4'b1100;
+        idle(2);
+        @(negedge clk);
+        check(awready && wready && !bvalid, "port idle before the write");
+        expected_read(addr, old_value, old_resp);
+        old_irq = |(exp_error & exp_irq_enable);
+        data = ~old_value;
+        // ERROR is cleared whole, and IRQ_ENABLE turns irq over.
+        if (addr == 12'h010 || addr == 12'h014) strb = 4'hf;
+        if (addr == 12'h010) data = 32'hf;
+        if (addr == 12'h014) data = old_irq ? 32'h0 : 32'hf;
+        old_pass = expected_pass();
+        old_held = expected_held();
+        void'(model_write(addr, data, strb));
+        new_pass = expected_pass();
+        new_held = expected_held();
+        new_irq = |(exp_error & exp_irq_enable);
+        retire_want = (addr == 12'h038) && strb[0];
+        if (new_pass != old_pass) changed_pass++;
+        if (new_held != old_held) changed_held++;
+        if (new_irq != old_irq) changed_irq++;
+        bready = 1'b1;
+        for (int step = 0; step < 9; step++) begin
+          string where = $sformatf("write %03h strobes %h order %0d, cycle H %s %0d", addr, strb,
+                                   order, (step < 3) ? "-" : "+", (step < 3) ? 3 - step : step - 3);
+          awvalid = (step + 1 == aw_edge);
+          awaddr  = addr;
+          wvalid  = (step + 1 == w_edge);
+          wdata   = data;
+          wstrb   = strb;
+          if (step + 1 == aw_edge) check(awready, "AW taken at its edge");
+          if (step + 1 == w_edge) check(wready, "W taken at its edge");
+          check(actual_pass() == ((step >= 4) ? new_pass : old_pass),
+                {where, ": settings sampled in the event's cycle"});
+          check(actual_held() == ((step >= 5) ? new_held : old_held),
+                {where, ": settings taken a cycle after the event"});
+          check(irq == ((step >= 5) ? new_irq : old_irq), {where, ": irq"});
+          check(bvalid == (step >= 5 && step < 6), {where, ": BVALID"});
+          check(retire_valid == (retire_want && step == 5), {where, ": retire pulse"});
+          if (retire_valid) check(retire_tag == data[5:0], {where, ": retire tag"});
+          @(negedge clk);
+        end
+        bready = 1'b0;
+        check_outputs($sformatf("after the write to %03h", addr));
+      end
+    end
+    $display("INFO %0d writes changed a setting sampled in its cycle, %0d one taken a cycle later, %0d irq",
+             changed_pass, changed_held, changed_irq);
+    check(changed_pass > 0 && changed_held > 0 && changed_irq > 0,
+          "every kind of setting changed across its write cycle");
+  endtask
+
   // Reset with traffic pending, and an access in the first cycle after reset.
   task automatic test_reset();
     bit [31:0] value;
@@ -1228,6 +1354,7 @@ module tb_regs;
     end
     if (test_name == "pipelined" || test_name == "all") test_pipelined_writes(40);
     if (test_name == "same_cycle" || test_name == "all") test_same_cycle();
+    if (test_name == "settings_cycle" || test_name == "all") test_settings_cycle();
     if (test_name == "reset" || test_name == "all") test_reset();
     if (test_name == "table_wait" || test_name == "all") test_table_read_wait();
     idle(5);
