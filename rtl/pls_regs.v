@@ -686,6 +686,27 @@ module pls_regs #(
     end
   end
 
+  // SETTING FLAGS
+  // The registers passed on as written are also decoded when the address is taken, so the
+  // select in front of the units is a gate on registers and not the address compare.
+  reg aw_control_reg;
+  reg aw_syn_ceiling_reg;
+  reg aw_erased_threshold_reg;
+  reg aw_retry_reg;
+  reg aw_stripe_mask_reg;
+
+  always @(posedge clk) begin
+    if (s_axil_awvalid && s_axil_awready) begin
+      aw_control_reg <= is_ctrl(`PLS_REG_CONTROL, s_axil_awaddr[`PLS_AXIL_ADDR_W-1:2]);
+      aw_syn_ceiling_reg <= is_ctrl(`PLS_REG_SYN_CEILING, s_axil_awaddr[`PLS_AXIL_ADDR_W-1:2]);
+      aw_erased_threshold_reg <= is_ctrl(
+          `PLS_REG_ERASED_THRESHOLD, s_axil_awaddr[`PLS_AXIL_ADDR_W-1:2]
+      );
+      aw_retry_reg <= is_ctrl(`PLS_REG_RETRY, s_axil_awaddr[`PLS_AXIL_ADDR_W-1:2]);
+      aw_stripe_mask_reg <= is_ctrl(`PLS_REG_STRIPE_MASK, s_axil_awaddr[`PLS_AXIL_ADDR_W-1:2]);
+    end
+  end
+
   // SETTINGS AS WRITTEN
   // A unit that samples a setting must see a write that takes effect in the sampling cycle, so
   // these outputs show the value being written in that cycle, one cycle ahead of the registers.
@@ -714,15 +735,15 @@ module pls_regs #(
     end
   end
 
-  assign cfg_enable = wr_control ? control_written[`PLS_CTRL_ENABLE] : enable_reg;
-  assign cfg_soft_en = wr_control ? control_written[`PLS_CTRL_SOFT_EN] && SOFT_BUILT : soft_en_reg;
-  assign cfg_rebuild_en = wr_control ? control_written[`PLS_CTRL_REBUILD_EN] && REBUILD_BUILT :
+  assign cfg_enable = write_go && aw_control_reg ? control_written[`PLS_CTRL_ENABLE] : enable_reg;
+  assign cfg_soft_en = write_go && aw_control_reg ? control_written[`PLS_CTRL_SOFT_EN] && SOFT_BUILT : soft_en_reg;
+  assign cfg_rebuild_en = write_go && aw_control_reg ? control_written[`PLS_CTRL_REBUILD_EN] && REBUILD_BUILT :
       rebuild_en_reg;
-  assign cfg_syn_ceiling = wr_syn_ceiling ? syn_ceiling_written : syn_ceiling_reg;
-  assign cfg_erased_threshold = wr_erased_threshold ? erased_threshold_written :
+  assign cfg_syn_ceiling = write_go && aw_syn_ceiling_reg ? syn_ceiling_written : syn_ceiling_reg;
+  assign cfg_erased_threshold = write_go && aw_erased_threshold_reg ? erased_threshold_written :
       erased_threshold_reg;
-  assign cfg_retry_limit = wr_retry_settings ? retry_limit_written : retry_limit_reg;
-  assign cfg_stripe_mask = wr_stripe_mask ? stripe_mask_written : stripe_mask_reg;
+  assign cfg_retry_limit = write_go && aw_retry_reg ? retry_limit_written : retry_limit_reg;
+  assign cfg_stripe_mask = write_go && aw_stripe_mask_reg ? stripe_mask_written : stripe_mask_reg;
   assign sticky_table = sticky_table_written;
 
   // The decode settings go to the dispatcher, which samples them as it takes a request.

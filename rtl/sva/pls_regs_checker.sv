@@ -146,6 +146,14 @@ module pls_regs_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !started)
       aw_full_reg |-> aw_llr_reg == (aw_word_reg[9:5] == 5'b00100));
 
+  a_setting_flags :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      aw_full_reg |-> pls_regs.aw_control_reg == (aw_word_reg == `PLS_REG_CONTROL >> 2)
+      && pls_regs.aw_syn_ceiling_reg == (aw_word_reg == `PLS_REG_SYN_CEILING >> 2)
+      && pls_regs.aw_erased_threshold_reg == (aw_word_reg == `PLS_REG_ERASED_THRESHOLD >> 2)
+      && pls_regs.aw_retry_reg == (aw_word_reg == `PLS_REG_RETRY >> 2)
+      && pls_regs.aw_stripe_mask_reg == (aw_word_reg == `PLS_REG_STRIPE_MASK >> 2));
+
   // No LLR entry holds -16.
   generate
     for (genvar entry = 0; entry < `PLS_LLR_TABLES * 8; entry++) begin : g_llr_range
