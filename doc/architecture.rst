@@ -558,7 +558,8 @@ with the same result as the merge.
 
 A unit that samples a setting in the cycle of its event must see a write that takes effect in
 that cycle. The register file therefore passes on the value being written, merged from the
-setting's own register, in the cycle in which the write takes effect: the CONTROL enables,
+setting's own register under a flag decoded when the address is taken, in the cycle in which
+the write takes effect: the CONTROL enables,
 SYN_CEILING, ERASED_THRESHOLD, RETRY_LIMIT, STRIPE_MASK, the sticky table and every decode
 setting. CRC_INSERT, SOFT_DELTA and READ_TIMEOUT leave from their registers, because the encoder,
 the read-request output stage and the read timer take them a cycle after the event that samples

@@ -694,6 +694,11 @@ module pls_regs #(
   reg aw_erased_threshold_reg;
   reg aw_retry_reg;
   reg aw_stripe_mask_reg;
+  reg aw_decode_reg;
+  reg aw_bf_config_reg;
+  reg aw_bf_threshold_w4_reg;
+  reg aw_bf_threshold_w3_reg;
+  reg aw_bf_threshold_w2_reg;
 
   always @(posedge clk) begin
     if (s_axil_awvalid && s_axil_awready) begin
@@ -704,6 +709,17 @@ module pls_regs #(
       );
       aw_retry_reg <= is_ctrl(`PLS_REG_RETRY, s_axil_awaddr[`PLS_AXIL_ADDR_W-1:2]);
       aw_stripe_mask_reg <= is_ctrl(`PLS_REG_STRIPE_MASK, s_axil_awaddr[`PLS_AXIL_ADDR_W-1:2]);
+      aw_decode_reg <= is_ctrl(`PLS_REG_DECODE, s_axil_awaddr[`PLS_AXIL_ADDR_W-1:2]);
+      aw_bf_config_reg <= is_ctrl(`PLS_REG_BF_CONFIG, s_axil_awaddr[`PLS_AXIL_ADDR_W-1:2]);
+      aw_bf_threshold_w4_reg <= is_ctrl(
+          `PLS_REG_BF_THRESHOLD_W4, s_axil_awaddr[`PLS_AXIL_ADDR_W-1:2]
+      );
+      aw_bf_threshold_w3_reg <= is_ctrl(
+          `PLS_REG_BF_THRESHOLD_W3, s_axil_awaddr[`PLS_AXIL_ADDR_W-1:2]
+      );
+      aw_bf_threshold_w2_reg <= is_ctrl(
+          `PLS_REG_BF_THRESHOLD_W2, s_axil_awaddr[`PLS_AXIL_ADDR_W-1:2]
+      );
     end
   end
 
@@ -756,18 +772,37 @@ module pls_regs #(
     end
   end
 
-  assign cfg_max_iter = wr_decode ? wr_merged[5:0] : max_iter_reg;
-  assign cfg_stall_iters = wr_decode ? wr_merged[11:8] : stall_iters_reg;
-  assign cfg_offset = wr_decode ? wr_merged[17:16] : offset_reg;
+  // Only the fields of each register are passed on.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] decode_written;
+  wire [31:0] bf_config_written;
+  wire [31:0] bf_threshold_w4_written;
+  wire [31:0] bf_threshold_w3_written;
+  wire [31:0] bf_threshold_w2_written;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire        decode_go;
+  wire        bf_config_go;
+
+  assign decode_written = merge(decode_value, w_data_reg, wr_mask);
+  assign bf_config_written = merge(bf_config_value, w_data_reg, wr_mask);
+  assign bf_threshold_w4_written = merge({8'd0, bf_threshold_w4_reg}, w_data_reg, wr_mask);
+  assign bf_threshold_w3_written = merge({8'd0, bf_threshold_w3_reg}, w_data_reg, wr_mask);
+  assign bf_threshold_w2_written = merge({8'd0, bf_threshold_w2_reg}, w_data_reg, wr_mask);
+  assign decode_go = write_go && aw_decode_reg;
+  assign bf_config_go = write_go && aw_bf_config_reg;
+
+  assign cfg_max_iter = decode_go ? decode_written[5:0] : max_iter_reg;
+  assign cfg_stall_iters = decode_go ? decode_written[11:8] : stall_iters_reg;
+  assign cfg_offset = decode_go ? decode_written[17:16] : offset_reg;
   assign cfg_llr_tables = llr_tables_written;
-  assign cfg_bf_enable = wr_bf_config ? wr_merged[0] : bf_enable_reg;
-  assign cfg_bf_max_iter = wr_bf_config ? wr_merged[12:8] : bf_max_iter_reg;
-  assign cfg_bf_weight_limit = wr_bf_config ? wr_merged[31:16] : bf_weight_limit_reg;
-  assign cfg_bf_threshold_w4 = wr_bf_threshold_w4 ? wr_merged[`PLS_BF_THRESHOLD_W-1:0] :
-      bf_threshold_w4_reg;
-  assign cfg_bf_threshold_w3 = wr_bf_threshold_w3 ? wr_merged[`PLS_BF_THRESHOLD_W-1:0] :
-      bf_threshold_w3_reg;
-  assign cfg_bf_threshold_w2 = wr_bf_threshold_w2 ? wr_merged[`PLS_BF_THRESHOLD_W-1:0] :
-      bf_threshold_w2_reg;
+  assign cfg_bf_enable = bf_config_go ? bf_config_written[0] : bf_enable_reg;
+  assign cfg_bf_max_iter = bf_config_go ? bf_config_written[12:8] : bf_max_iter_reg;
+  assign cfg_bf_weight_limit = bf_config_go ? bf_config_written[31:16] : bf_weight_limit_reg;
+  assign cfg_bf_threshold_w4 = write_go && aw_bf_threshold_w4_reg ?
+      bf_threshold_w4_written[`PLS_BF_THRESHOLD_W-1:0] : bf_threshold_w4_reg;
+  assign cfg_bf_threshold_w3 = write_go && aw_bf_threshold_w3_reg ?
+      bf_threshold_w3_written[`PLS_BF_THRESHOLD_W-1:0] : bf_threshold_w3_reg;
+  assign cfg_bf_threshold_w2 = write_go && aw_bf_threshold_w2_reg ?
+      bf_threshold_w2_written[`PLS_BF_THRESHOLD_W-1:0] : bf_threshold_w2_reg;
 
 endmodule

@@ -152,7 +152,12 @@ module pls_regs_checker (
       && pls_regs.aw_syn_ceiling_reg == (aw_word_reg == `PLS_REG_SYN_CEILING >> 2)
       && pls_regs.aw_erased_threshold_reg == (aw_word_reg == `PLS_REG_ERASED_THRESHOLD >> 2)
       && pls_regs.aw_retry_reg == (aw_word_reg == `PLS_REG_RETRY >> 2)
-      && pls_regs.aw_stripe_mask_reg == (aw_word_reg == `PLS_REG_STRIPE_MASK >> 2));
+      && pls_regs.aw_stripe_mask_reg == (aw_word_reg == `PLS_REG_STRIPE_MASK >> 2)
+      && pls_regs.aw_decode_reg == (aw_word_reg == `PLS_REG_DECODE >> 2)
+      && pls_regs.aw_bf_config_reg == (aw_word_reg == `PLS_REG_BF_CONFIG >> 2)
+      && pls_regs.aw_bf_threshold_w4_reg == (aw_word_reg == `PLS_REG_BF_THRESHOLD_W4 >> 2)
+      && pls_regs.aw_bf_threshold_w3_reg == (aw_word_reg == `PLS_REG_BF_THRESHOLD_W3 >> 2)
+      && pls_regs.aw_bf_threshold_w2_reg == (aw_word_reg == `PLS_REG_BF_THRESHOLD_W2 >> 2));
 
   // No LLR entry holds -16.
   generate
