@@ -413,11 +413,12 @@ STATS_CONTROL                 when the codeword is counted,  window from the han
                               stripe member: when it is      the job's completion is presented. A write
                               added to the accumulator)      seen empties the interval before the
                                                              codeword, which is then counted with the new
-                                                             settings. A write not seen empties an
-                                                             interval that holds the codeword. For a
-                                                             member, the window runs from the TLAST
-                                                             handshake of its sense packet to the
-                                                             parent's completion
+                                                             settings. A write not seen comes after the
+                                                             count, so it empties an interval that holds
+                                                             the codeword, unless the codeword closed a
+                                                             snapshot. For a member, the window runs from
+                                                             the TLAST handshake of its sense packet to
+                                                             the parent's completion
 IRQ_ENABLE, ERROR clear       ``irq`` is decoded from the    ``irq`` changes in cycle H+2, in which
                               registers as they are held     BVALID rises for the write
 ID_RETIRE                     acts on the read IDs in cycle  a read of the tag issued by the sequencer in
