@@ -428,6 +428,11 @@ ID_RETIRE                     acts on the read IDs in cycle  a read of the tag i
                                                              next job reaches that job's first read
 ============================= ============================== ============================================
 
+The sticky entry that hardware writes at a job's OK completion reaches every job of the same
+die whose descriptor is handshaken in or after the first cycle in which that completion is
+presented on ``m_cpl_valid``. A job of that die whose descriptor came earlier may start from
+either entry.
+
 ``irq`` follows ERROR and IRQ_ENABLE one cycle after a read does: ``irq`` in cycle c+1 is
 computed from the values that a read handshaken in cycle c returns, for a bit set by hardware
 as for a write. READ_TIMEOUT is taken three cycles before the request's handshake, because the
