@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 3
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang --single-unit pls_seq_wait_formal.sv pls_ram_1r1w.v pls_seq_fifo.v pls_seq_wait.v --top pls_seq_wait_formal

@@ -133,6 +133,96 @@ module pls_seq_wait_formal (
     end
   end
 
+  // QUEUE CONTENTS
+  // Each queue holds exactly the waiting tags of its kind, each once and oldest first, and the
+  // head of the queue in service is the granted tag. These invariants make the properties
+  // inductive.
+  localparam integer JOB_DEPTH = `PLS_TAGS;
+
+  reg     [`PLS_TAG_W-1:0] job_entry     [JOB_DEPTH+1];  // entry 0 is the head register
+  reg     [`PLS_TAG_W-1:0] member_entry  [MEMBER_DEPTH+1];
+  reg     [     JOB_DEPTH:0] job_live;
+  reg     [  MEMBER_DEPTH:0] member_live;
+  reg                      job_queue_ok;
+  reg                      member_queue_ok;
+  reg                      busy_ok;
+  integer                  entry;
+  integer                  later;
+
+  always @* begin
+    job_entry[0]    = dut.u_job_queue.u_ram.g_flops.g_group[0].rd_data_reg;
+    member_entry[0] = dut.u_member_queue.u_ram.g_flops.g_group[0].rd_data_reg;
+    for (entry = 0; entry < JOB_DEPTH; entry = entry + 1) begin
+      job_entry[entry+1] = dut.u_job_queue.u_ram.g_flops.g_group[0].mem[
+          (dut.u_job_queue.rd_ptr_reg + entry) % JOB_DEPTH];
+    end
+    for (entry = 0; entry < MEMBER_DEPTH; entry = entry + 1) begin
+      member_entry[entry+1] = dut.u_member_queue.u_ram.g_flops.g_group[0].mem[
+          (dut.u_member_queue.rd_ptr_reg + entry) % MEMBER_DEPTH];
+    end
+
+    // Pointers, levels and the head still being fetched after a push into an empty queue
+    job_queue_ok = dut.u_job_queue.wr_ptr_reg
+        == (dut.u_job_queue.rd_ptr_reg + dut.u_job_queue.stored_reg) % JOB_DEPTH
+        && (dut.u_job_queue.head_valid_reg || dut.u_job_queue.stored_reg == 0
+        || (dut.u_job_queue.stored_reg == 1 && age_reg[job_entry[1]] == 2'd1));
+    member_queue_ok = dut.u_member_queue.wr_ptr_reg
+        == (dut.u_member_queue.rd_ptr_reg + dut.u_member_queue.stored_reg) % MEMBER_DEPTH
+        && (dut.u_member_queue.head_valid_reg || dut.u_member_queue.stored_reg == 0
+        || (dut.u_member_queue.stored_reg == 1 && age_reg[member_entry[1]] == 2'd1));
+
+    // Entry e is live if it is held, in order from the head
+    job_live[0] = dut.u_job_queue.head_valid_reg;
+    member_live[0] = dut.u_member_queue.head_valid_reg;
+    for (entry = 1; entry <= JOB_DEPTH; entry = entry + 1) begin
+      job_live[entry] = entry <= dut.u_job_queue.stored_reg;
+    end
+    for (entry = 1; entry <= MEMBER_DEPTH; entry = entry + 1) begin
+      member_live[entry] = entry <= dut.u_member_queue.stored_reg;
+    end
+
+    for (entry = 0; entry <= JOB_DEPTH; entry = entry + 1) begin
+      if (job_live[entry]) begin
+        if (!waiting_reg[job_entry[entry]] || member_reg[job_entry[entry]]
+            || older_reg[job_entry[entry]][job_entry[entry]]) begin
+          job_queue_ok = 1'b0;
+        end
+        for (later = entry + 1; later <= JOB_DEPTH; later = later + 1) begin
+          if (job_live[later] && (job_entry[later] == job_entry[entry]
+              || !older_reg[job_entry[entry]][job_entry[later]]
+              || older_reg[job_entry[later]][job_entry[entry]])) begin
+            job_queue_ok = 1'b0;
+          end
+        end
+      end
+    end
+    for (entry = 0; entry <= MEMBER_DEPTH; entry = entry + 1) begin
+      if (member_live[entry]) begin
+        if (!waiting_reg[member_entry[entry]] || !member_reg[member_entry[entry]]
+            || older_reg[member_entry[entry]][member_entry[entry]]) begin
+          member_queue_ok = 1'b0;
+        end
+        for (later = entry + 1; later <= MEMBER_DEPTH; later = later + 1) begin
+          if (member_live[later] && (member_entry[later] == member_entry[entry]
+              || !older_reg[member_entry[entry]][member_entry[later]]
+              || older_reg[member_entry[later]][member_entry[entry]])) begin
+            member_queue_ok = 1'b0;
+          end
+        end
+      end
+    end
+
+    // A grant in flight is the head of its queue
+    busy_ok = dut.busy_reg == busy_reg;
+    if (busy_reg) begin
+      if (dut.busy_member_reg) begin
+        busy_ok = busy_ok && member_live[0] && member_entry[0] == granted_tag_reg;
+      end else begin
+        busy_ok = busy_ok && job_live[0] && job_entry[0] == granted_tag_reg;
+      end
+    end
+  end
+
   // SEQUENCER RULES
   // A tag waits once, the member queue is never pushed full, and a grant ends only while its
   // resources are still free.
@@ -178,5 +268,15 @@ module pls_seq_wait_formal (
   assert property (@(posedge clk)
       !(rst_n && !busy_reg && (|waiting_reg) && all_fetched && (|set_free)
       && slot_free[`PLS_MEMBER_SLOT] && (|slot_free[LAST_JOB_SLOT:0])) || ev_valid);
+
+  // STRENGTHENING INVARIANTS
+  a_job_queue :
+  assert property (@(posedge clk) !rst_n || job_queue_ok);
+
+  a_member_queue :
+  assert property (@(posedge clk) !rst_n || member_queue_ok);
+
+  a_busy :
+  assert property (@(posedge clk) !rst_n || busy_ok);
 
 endmodule
