@@ -2,7 +2,9 @@
 mode prove
 
 [engines]
-abc pdr
+# Signal correspondence first merges the registers that the harness and the table hold twice,
+# and the properties are proved as one output, which took a third of the time of plain pdr.
+abc dc2; scorr; dc2; orpos; pdr
 
 [script]
 read_slang --single-unit pls_seq_rid_formal.sv pls_seq_rid.v --top pls_seq_rid_formal
