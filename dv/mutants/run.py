@@ -4,12 +4,14 @@
 import argparse
 import concurrent.futures
 import pathlib
-import re
 import shutil
-import subprocess
 import sys
+import threading
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
+
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
 COPIED = ["rtl", "dv", "include", "tools", "lint", "formal", "Makefile"]
@@ -29,7 +31,8 @@ def cap_log(path):
     path.write_bytes(head + note.encode() + tail)
 
 
-def run_row(row, work, model_lib, timeout):
+def prepare_row(row, work):
+    """Copy the tree, apply the row's fault and list its tests, or say why it cannot run."""
     tree = work / row["id"]
     if tree.exists():
         shutil.rmtree(tree)
@@ -48,40 +51,56 @@ def run_row(row, work, model_lib, timeout):
         # Edits above the line move it; the fault follows its text while that is unique.
         places = [i for i, l in enumerate(lines) if l.strip() == row["old"]]
         if len(places) != 1:
-            return row["id"], "line gone", ""
+            return tree, [], "line gone", ""
         index = places[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
 
-    environment = {"MODEL_LIB_BASE": model_lib, "PATH": shutil.os.environ["PATH"],
-                   "HOME": shutil.os.environ.get("HOME", "/tmp"), "TMPDIR": "/tmp"}
     test_list, _, pattern = row["tests"].partition(":")
-    tests = [l.split() for l in (tree / test_list).read_text().splitlines()
-             if l.strip() and not l.startswith("#")]
-    tests = [t for t in tests if not pattern or re.search(pattern, t[0])]
-    for words in tests:
-        if words[1] != "sim":
-            continue
-        build = subprocess.run(["make", "-s", "--no-print-directory", "sim-lint", f"SIM_TOP={words[2]}",
-                                f"SIM_FILES={words[3]}"], cwd=tree, env=environment,
-                               capture_output=True, text=True)
-        if build.returncode != 0:
-            return row["id"], "does not build", build.stdout[-400:] + build.stderr[-400:]
-    result = subprocess.run([sys.executable, "dv/run_tests.py", "--jobs", "2", "--list", test_list,
-                             "--match", pattern or ".",
-                             "--timeout", str(timeout), "--build", str(tree / "build" / "test")],
-                            cwd=tree, env=environment, capture_output=True, text=True)
-    for log in (tree / "build" / "test").glob("*.log"):
-        cap_log(log)
-    caught = [l.split()[1] for l in result.stdout.splitlines() if l.startswith("FAIL ")]
+    tests = run_tests.read_lists(pattern, test_list) if (tree / test_list).exists() else []
+    if not tests:
+        return tree, [], "no test", f"{row['tests']} names no test"
+    return tree, tests, "", ""
+
+
+def compile_check(tree, model_lib, tests):
+    """Compile each testbench of the row once, to tell a build error from a kill."""
+    for top, files in sorted({(w[2], w[3]) for w in tests if w[1] == "sim"}):
+        output, code, _ = run_tests.capture(
+            ["make", "-s", "--no-print-directory", "sim-lint", f"SIM_TOP={top}", f"SIM_FILES={files}",
+             f"MODEL_LIB_BASE={model_lib}"], 600, tree)
+        if code != 0:
+            return output[-800:]
+    return ""
+
+
+def run_test(tree, model_lib, words, timeout):
+    """One test line of a row in the row's tree. Return whether it failed, and not by the
+    runner's wall-clock limit."""
+    name, kind = words[0], words[1]
+    folder = tree / "build" / "test"
+    folder.mkdir(parents=True, exist_ok=True)
+    if kind == "sim":
+        top, files, seed = words[2], words[3], words[4]
+        randoms = [w.split("=", 1)[1] for w in words[5:] if w.startswith("random=")]
+        args = " ".join(w for w in words[5:] if not w.startswith("random="))
+        command = ["make", "-s", "--no-print-directory", "sim-run", f"SIM_TOP={top}",
+                   f"SIM_FILES={files}", f"SIM_SEED={seed}", f"SIM_ARGS={args}",
+                   f"SIM_RANDOM_MODULE={' '.join(randoms)}", f"MODEL_LIB_BASE={model_lib}"]
+    else:
+        command = ["bash", "-c", " ".join(words[2:])]
+    output, code, _ = run_tests.capture(command, timeout, tree)
+    log = folder / f"{name}.log"
+    log.write_text(output)
+    cap_log(log)
+    lines = output.splitlines()
+    passed = code == 0
+    if kind == "sim":
+        passed = passed and any(l.startswith("PASS") for l in lines) \
+            and not any(l.startswith("FAIL") for l in lines)
     # A wall-clock time-out is no kill; the testbench's own cycle watchdog is one.
-    caught = [name for name in caught
-              if "FAIL wall-clock time-out" not in
-              (tree / "build" / "test" / f"{name}.log").read_text(errors="replace")]
-    if result.returncode != 0 and caught:
-        return row["id"], "killed", " ".join(caught)
-    return row["id"], "survived", ""
+    return not passed and "FAIL wall-clock time-out" not in output
 
 
 def main():
@@ -123,8 +142,49 @@ def main():
     work = ROOT / "build" / "mutants"
     work.mkdir(parents=True, exist_ok=True)
     model_lib = str(ROOT / "build" / "model" / "libpls_model")
+    known = run_tests.read_known()
+    expected = run_tests.read_times([run_tests.TIMES_HINT, ROOT / "build" / "test" / run_tests.TIMES])
+
+    # Every test of every row goes into one pool of JOBS runs, longest first, so that no core
+    # waits for the last tests of a long row. A row is caught when one of its tests fails, other
+    # than a test listed as a known issue.
+    states = {}
+    caught = {r["id"]: [] for r in rows}
+    lock = threading.Lock()
+
+    def prepare(row):
+        tree, tests, state, detail = prepare_row(row, work)
+        if not state:
+            error = compile_check(tree, model_lib, tests)
+            if error:
+                state, detail = "does not build", error
+        return row, tree, tests, state, detail
+
+    def one(row, tree, words):
+        if run_test(tree, model_lib, words, options.timeout) and words[0] not in known:
+            with lock:
+                caught[row["id"]].append(words[0])
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        results = list(pool.map(lambda r: run_row(r, work, model_lib, options.timeout), rows))
+        prepared = list(pool.map(prepare, rows))
+        runs = []
+        for row, tree, tests, state, detail in prepared:
+            if state:
+                states[row["id"]] = (state, detail)
+                continue
+            runs += [(row, tree, words) for words in tests]
+        runs.sort(key=lambda r: -expected.get(r[2][0], 10.0))
+        for future in [pool.submit(one, *r) for r in runs]:
+            future.result()
+
+    results = []
+    for row in rows:
+        if row["id"] in states:
+            results.append((row["id"], *states[row["id"]]))
+        elif caught[row["id"]]:
+            results.append((row["id"], "killed", " ".join(sorted(caught[row["id"]]))))
+        else:
+            results.append((row["id"], "survived", ""))
 
     bad = 0
     for (key, state, detail), row in zip(results, rows):
