@@ -2,7 +2,9 @@
 mode prove
 
 [engines]
-abc pdr
+# Signal correspondence first merges the registers that the harness and the units hold twice,
+# and the properties are proved as one output.
+abc dc2; scorr; dc2; orpos; pdr
 
 [script]
 read_slang --single-unit pls_seq_owner_formal.sv pls_seq_rid.v pls_seq_slots.v --top pls_seq_owner_formal

@@ -2,11 +2,18 @@
 
 `include "pls_defs.vh"
 
-// Two tags are two jobs that compete for the slots.
+// Two tags are two jobs that compete for the slots. Four slots, three for jobs and the member
+// slot, show every case of eight, because the rules treat the job slots alike.
 `undef PLS_TAG_W
 `define PLS_TAG_W 1
 `undef PLS_TAGS
 `define PLS_TAGS 2
+`undef PLS_SLOT_W
+`define PLS_SLOT_W 2
+`undef PLS_SLOTS
+`define PLS_SLOTS 4
+`undef PLS_MEMBER_SLOT
+`define PLS_MEMBER_SLOT 3
 
 module pls_seq_owner_formal (
     input wire                    clk,
