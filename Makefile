@@ -5,7 +5,7 @@ REPO_ROOT := $(ROOT)
 MODEL_BUILD := $(BUILD)/model
 SVDPI_INCLUDE ?= $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 BUILDS := full no_soft no_rebuild hard_only
-JOBS ?= 8
+JOBS ?= $(shell nproc)
 
 .PHONY: all lint lint-verilator lint-slang lint-format test mutants mutants-ci coverage
 all: lint test elab
