@@ -29,8 +29,12 @@ def capture(command, timeout, cwd=ROOT):
     is dropped as it comes, except for the lines that give the verdict, the metrics and the
     errors. The output says how much was dropped. A time-out ends the whole process group and
     adds a FAIL line."""
+    # A process group of its own lets a time-out end every process of the command. A session of
+    # its own would also give it a scheduling group of its own where the kernel groups tasks by
+    # session, and each test would then take a full share of the cores beside the whole of CI,
+    # whose proofs have a wall-clock limit.
     process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                               start_new_session=True)
+                               process_group=0)
     head, tail, middle = [], collections.deque(), []
     sizes = {"head": 0, "tail": 0, "cut": 0, "cut_lines": 0, "results_cut": 0}
 
