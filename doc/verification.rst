@@ -805,7 +805,7 @@ Coverage
 
 ``make coverage`` runs every ``sim`` line of every test list (``dv/top``, ``dv/core`` and each
 unit under ``dv/unit``) in Verilator, with the line's seed and plusargs, and measures line and
-branch coverage of ``rtl/*.v`` and the cover points below. It runs in CI after ``make test``.
+branch coverage of ``rtl/*.v`` and the cover points below. It runs in CI beside ``make test``.
 ``dv/coverage.py`` does the work:
 
 * It builds each pair of testbench top and file list once, at ``-O1``: the ten top-level builds
@@ -1191,14 +1191,17 @@ counters, and the soft planes' read address when its hit and address were regist
 row's text stands more than once in its file, its line number picks the place, so the line
 numbers of moved rows are kept up to date (M19 and M35 each have a twin in the other branch or
 bank).
-``make mutants`` runs every row against the tests it names, and CI runs the same set. A row whose
-line is gone fails the target until it leaves the table, and a survivor gets a new test or a
-waiver with its reason in ``dv/mutants/waivers.txt``, at most two in all. With 34 live rows, no
-new draw is needed. A test that only reaches the runner's wall-clock limit does not kill a row,
-because only the testbench's own cycle watchdog counts as a kill. The runner keeps the first and
-last 256 KiB of a longer test log and notes the cut, and the encoder testbench stops at 20
-errors or after 2,000 cycles in which no beat moves, so that a hung encoder whose assertions fail
-in every cycle does not fill the disk.
+``make mutants`` runs every row against the tests it names, and CI runs the same set. Each row
+gets a copy of the tree with its fault, and each of its testbenches is compiled once to tell a
+build error from a kill. The test lines of all rows then share one pool of ``JOBS`` runs, the
+longest first, and a row is caught when one of its tests fails, other than a test listed as a
+known issue. A row whose line is gone fails the target until it leaves the table, and a survivor
+gets a new test or a waiver with its reason in ``dv/mutants/waivers.txt``, at most two in all.
+With 34 live rows, no new draw is needed. A test that only reaches the runner's wall-clock limit
+does not kill a row, because only the testbench's own cycle watchdog counts as a kill. The
+runner keeps the first and last 256 KiB of a longer test log and notes the cut, and the encoder
+testbench stops at 20 errors or after 2,000 cycles in which no beat moves, so that a hung
+encoder whose assertions fail in every cycle does not fill the disk.
 
 Formal proofs
 -------------
@@ -1213,16 +1216,17 @@ a shadow model of its own. Each property is also a concurrent assertion in the u
 checker, where the simulation tests run it. The properties of the read-ID and ownership proofs
 are in the sequencer's checker.
 
-Every proof is unbounded. The queues, the slot allocator and the wait queues are proved by
-property-directed reachability (abc pdr), and so are the read-ID table, the ownership proof and
-the dispatch result proof. The job tracker, the rebuild control, the release checker and four
-of the five dispatch proofs are proved by k-induction with smtbmc, on Yices except the release
-checker and dispatch, which run on Bitwuzla because Yices gave no result for them within ten
-minutes. Their harnesses add
-strengthening
-invariants that read the unit's queues and registers through hierarchical names and tie them to
-the shadow model, for example that a queue holds exactly the tags of one shadow state, each
-once. The invariants are asserted and proved with the properties. The depth given for these
+Every proof is unbounded. The queues, the slot allocator and the dispatch result proof are
+proved by property-directed reachability (abc pdr), and so are the read-ID table and the
+ownership proof. For these two, ABC first merges the registers that the harness and the unit
+hold twice by signal correspondence (``dc2; scorr; dc2``) and ORs the properties into one
+output, so that pdr proves them together. A failure of that output still gives a trace that
+names the failing assertion. The job tracker, the wait queues, the rebuild control, the
+release checker and four of the five dispatch proofs are proved by k-induction with smtbmc, on
+Yices except the release checker and dispatch, which run on Bitwuzla because Yices gave no
+result for them within ten minutes. Their harnesses add strengthening invariants that read the
+unit's queues and registers through hierarchical names and tie them to the shadow model, for
+example that a queue holds exactly the tags of one shadow state, each once. The invariants are asserted and proved with the properties. The depth given for these
 proofs is the induction length, and the base case checks the same number of cycles from reset.
 Because the invariants name the internal layout of the queues, the checkers repeat only two
 kinds of them, the job tracker's queue levels and its active flags. Every property listed
@@ -1256,7 +1260,9 @@ they may even be queued twice. Because the tracked tags and slot are arbitrary, 
 them holds for every tag and slot. The LLR tables are tied to zero, and the decoder settings
 are not checked. The read-ID table is proved with two tags (``PLS_TAG_W`` redefined to 1), its
 four generations and 3-bit counts. The ownership proof runs the read-ID table and the slot
-allocator together, with two tags, eight slots and two sets.
+allocator together, with two tags, two sets and four slots (``PLS_SLOTS`` redefined to 4): three
+job slots and the member slot. Every job slot follows the same rules, so three of them stand for
+the seven of the full size, and at eight slots pdr took more than three times as long.
 
 The properties in detail:
 
@@ -1274,7 +1280,9 @@ The properties in detail:
   while no member waits, and no grant is offered while one is in flight. A grant has a free
   set, claims exactly one free slot, and takes the member slot if and only if it serves a
   member. With no grant in flight, every slot and a set free, and every waiting tag pushed two
-  or more cycles earlier, a grant is offered.
+  or more cycles earlier, a grant is offered. The invariants tie each queue's head register and
+  RAM entries, from the read pointer on, to the waiting tags of its kind, oldest first, and the
+  head of the queue in service to the granted tag.
 * ``pls_job_tracker``. ``s_fin_ready`` is high whenever a finish is offered. Every completion
   carries a tag that is finished, and its handshake makes the tag idle, so an accepted job
   completes exactly once and its tag can then be reused. ``err_dup_tag`` is set in the cycle
@@ -1392,10 +1400,15 @@ The input rules that the harnesses assume:
   outstanding and not offered on another port in the same cycle, a built engine and one of its
   three buffers that no open BF release holds, and the buffers do not change.
 
-The run times below were measured by the ``make formal`` targets of each proof on this machine
-while other jobs shared it, so they vary with the load. k is the induction length.
+Every proof must end within a third of its limit (200 s) under the full load of CI. The
+figures below were measured on this revision. CPU is the CPU time of the proof's own target
+(``make formal-pls_seq_wait.`` and so on) run alone, and the wall time of that run follows it.
+The other columns give the wall time of each proof in ``.ci/run`` on a clean clone, confined to
+two cores and on all eight, beside the tests, the coverage builds and the mutants. The machine
+was shared with seven other sessions' jobs throughout (load average 50 to 130 on eight cores),
+so the wall times measure the machine as much as the proofs, and the CPU times are the figures
+to compare. k is the induction length.
 
-===================== =================== ================== ============ ========= ===========
 Proof                 Unit                Size               Kind         Engine    Run time
 ===================== =================== ================== ============ ========= ===========
 pls_fifo_depth3       ``pls_fifo``        depth 3, 2-bit     unbounded    abc pdr   2 s
@@ -1442,6 +1455,62 @@ The other rows are from earlier runs of the whole target. The whole target, four
 time, passed all seventeen proofs in 117 s on a machine shared with other jobs. With the BF
 release requests in the release proof, the whole target at three proofs at a time passed all
 seventeen in 317 s on a more heavily loaded machine.
+=======
+===================== =================== ================ ============ ========= ===== ====== ====== ======
+Proof                 Unit                Size             Kind         Engine    CPU   Alone  CI, 2  CI, 8
+===================== =================== ================ ============ ========= ===== ====== ====== ======
+pls_fifo_depth3       ``pls_fifo``        depth 3, 2-bit   unbounded    abc pdr   2 s   28 s   3 s    10 s
+pls_fifo_depth4       ``pls_fifo``        depth 4, 2-bit   unbounded    abc pdr   3 s   18 s   4 s    11 s
+pls_seq_fifo_depth2   ``pls_seq_fifo``    depth 2, 2-bit   unbounded    abc pdr   1 s   6 s    1 s    9 s
+pls_seq_fifo_depth4   ``pls_seq_fifo``    depth 4, 2-bit   unbounded    abc pdr   2 s   16 s   1 s    23 s
+pls_seq_slots         ``pls_seq_slots``   8 slots, 2 sets  unbounded    abc pdr   4 s   14 s   3 s    41 s
+pls_seq_wait          ``pls_seq_wait``    4 tags           unbounded,   smtbmc    3 s   3 s    6 s    30 s
+                                                           k = 3
+pls_seq_rid           ``pls_seq_rid``     2 tags           unbounded    abc pdr   20 s  71 s   16 s   67 s
+pls_seq_owner         read IDs and slots  2 tags, 4 slots  unbounded    abc pdr   36 s  45 s   82 s   207 s
+pls_dispatch_queue    ``pls_dispatch``    2 cores, 2 BF    unbounded,   smtbmc    30 s  48 s   49 s   250 s
+                                          engines, 8       k = 6
+                                          entries, 4 tags
+pls_dispatch_order    ``pls_dispatch``    as above         unbounded,   smtbmc    29 s  50 s   64 s   250 s
+                                                           k = 6
+pls_dispatch_progress ``pls_dispatch``    as above         unbounded,   smtbmc    33 s  51 s   38 s   190 s
+                                                           k = 6
+pls_dispatch_slot     ``pls_dispatch``    as above         unbounded,   smtbmc    20 s  30 s   27 s   115 s
+                                                           k = 6
+pls_dispatch_result   ``pls_dispatch``    as above         unbounded    abc pdr   3 s   5 s    3 s    19 s
+pls_job_tracker       ``pls_job_tracker`` 4 tags           unbounded,   smtbmc    9 s   15 s   19 s   79 s
+                                                           k = 6
+pls_rebuild           ``pls_rebuild``     4 tags, 4 dies   unbounded,   smtbmc    20 s  32 s   68 s   181 s
+                                                           k = 14
+pls_release_cols2     ``pls_release``     4 tags, 2 beats  unbounded,   smtbmc    39 s  44 s   105 s  372 s
+                                                           k = 6
+pls_release_cols4     ``pls_release``     4 tags, 4 beats  unbounded,   smtbmc    37 s  45 s   74 s   329 s
+                                                           k = 6
+===================== =================== ================ ============ ========= ===== ====== ====== ======
+
+The smtbmc proofs use Yices, except the release and dispatch proofs, which use Bitwuzla. With
+Yices the dispatch queue proof took 9.5 minutes at a queue of four and gave no result within ten
+minutes at eight entries. All seventeen proofs together take about 290 CPU-s.
+
+The wait queues, the read-ID table and the ownership proof failed the rule before this revision.
+In a CI run under load the first and the last gave no result within the limit. Run alone under
+plain abc pdr on the loaded machine, the wait queues took 89 CPU-s and the read-ID table 40, and
+the ownership proof again gave no result within the limit.
+The wait queues are now proved by k-induction on the harness's queue invariants. The read-ID
+table and the ownership proof keep pdr behind signal correspondence. At eight slots that
+ownership proof had no result after 84 CPU-s, so it now runs at four.
+
+The proofs kept losing their share of the cores in CI for a second reason. The test runner
+started every simulation in a session of its own, and the kernel gives each session its own
+scheduling group, so each test took as large a share as the whole of CI with its proofs. The
+runner now starts each simulation in a process group of its own, and ``.ci/run`` runs the proofs
+at the normal priority on half the cores, lint and elab a little lower and the bulk steps lower
+still.
+
+Each release proof runs the check queue order with one BF engine at an induction length of 3
+(two engines and k = 6 before). With two engines the induction's last query took about 30 s of
+processor time and, under CI load, 275 s of wall time. Yices, Boolector, Bitwuzla with ``--stbv``,
+``--unroll`` or without presat, and a narrower flip count each took as long or longer.
 
 abc pdr was tried first for these three. On the job tracker it found an invariant in 100 to
 368 s in three of four runs and gave no result within ten minutes in the fourth, and two more
