@@ -162,7 +162,7 @@ def run_one(words, build, timeout):
     else:
         command = ["bash", "-c", " ".join(words[2:])]
     start = time.time()
-    output, code, _ = capture(command, timeout)
+    output, code, cpu = capture(command, timeout)
     log.write_text(output)
     lines = output.splitlines()
     passed = code == 0
@@ -170,7 +170,7 @@ def run_one(words, build, timeout):
         passed = passed and any(l.startswith("PASS") for l in lines) \
             and not any(l.startswith("FAIL") for l in lines)
     metrics = [l for l in lines if l.startswith("METRIC ")]
-    return name, passed, time.time() - start, metrics
+    return name, passed, time.time() - start, metrics, cpu
 
 
 def main():
@@ -199,11 +199,13 @@ def main():
 
     results = []
     seconds_by_test = {}
+    cpu_seconds = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         futures = [pool.submit(run_one, t, build, options.timeout) for t in tests]
         for future in concurrent.futures.as_completed(futures):
-            name, passed, seconds, metrics = future.result()
+            name, passed, seconds, metrics, cpu = future.result()
             seconds_by_test[name] = seconds
+            cpu_seconds += cpu
             if passed:
                 state = "pass" if name not in known else "pass (listed as known issue)"
             else:
@@ -228,6 +230,7 @@ def main():
         print(f"known issue: {name}: {known[name]}")
     for name in sorted(failed):
         print(f"failed: {name} (log {build.name}/{name}.log)")
+    print(f"CPU time of the tests: {cpu_seconds:.0f} s")
     print(f"{len(known_failed)} known issues failed")
     print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if failed else 0
