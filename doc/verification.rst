@@ -1404,88 +1404,44 @@ Every proof must end within a third of its limit (200 s) under the full load of 
 figures below were measured on this revision. CPU is the CPU time of the proof's own target
 (``make formal-pls_seq_wait.`` and so on) run alone, and the wall time of that run follows it.
 The other columns give the wall time of each proof in ``.ci/run`` on a clean clone, confined to
-two cores and on all eight, beside the tests, the coverage builds and the mutants. The machine
-was shared with seven other sessions' jobs throughout (load average 50 to 130 on eight cores),
-so the wall times measure the machine as much as the proofs, and the CPU times are the figures
-to compare. k is the induction length.
+two cores (one proof at a time, with the bulk steps at nice 10) and on all eight (two at a time,
+the bulk steps at nice 19, as ``.ci/run`` now sets them), beside the tests and the coverage
+builds. The machine was shared with seven other sessions' jobs throughout (load average 50 to
+130 on eight cores), so the wall times measure the machine as much as the proofs, and the CPU
+times are the figures to compare. An earlier eight-core run with four proofs at a time and the
+bulk steps at nice 10 took up to 250 s for a dispatch proof and 372 s for a release proof at the
+same load. k is the induction length.
 
-Proof                 Unit                Size               Kind         Engine    Run time
-===================== =================== ================== ============ ========= ===========
-pls_fifo_depth3       ``pls_fifo``        depth 3, 2-bit     unbounded    abc pdr   2 s
-pls_fifo_depth4       ``pls_fifo``        depth 4, 2-bit     unbounded    abc pdr   3 s
-pls_seq_fifo_depth2   ``pls_seq_fifo``    depth 2, 2-bit     unbounded    abc pdr   1 s
-pls_seq_fifo_depth4   ``pls_seq_fifo``    depth 4, 2-bit     unbounded    abc pdr   2 s
-pls_seq_slots         ``pls_seq_slots``   8 slots, 2 sets    unbounded    abc pdr   3 s
-pls_seq_wait          ``pls_seq_wait``    4 tags             unbounded    abc pdr   59 to 160 s
-pls_seq_rid           ``pls_seq_rid``     2 tags             unbounded    abc pdr   15 to 74 s
-pls_seq_owner         read IDs and slots  2 tags, 8 slots    unbounded    abc pdr   16 to 81 s
-pls_dispatch_queue    ``pls_dispatch``    2 cores, 2 BF      unbounded,   smtbmc    19 to 21 s
-                                          engines, 4         k = 6
-                                          entries, 8 tags
-pls_dispatch_order    ``pls_dispatch``    as above           unbounded,   smtbmc    15 to 22 s
-                                                             k = 6
-pls_dispatch_progress ``pls_dispatch``    as above           unbounded,   smtbmc    17 to 24 s
-                                                             k = 6
-pls_dispatch_slot     ``pls_dispatch``    as above           unbounded,   smtbmc    9 to 13 s
-                                                             k = 6
-pls_dispatch_result   ``pls_dispatch``    as above           unbounded    abc pdr   1 to 2 s
-pls_job_tracker       ``pls_job_tracker`` 4 tags             unbounded,   smtbmc    4 to 33 s
-                                                             k = 6
-pls_rebuild           ``pls_rebuild``     4 tags, 4 dies     unbounded,   smtbmc    10 to 21 s
-                                                             k = 14
-pls_release_cols2     ``pls_release``     4 tags, 2 beats,   unbounded,   smtbmc    21 to 92 s
-                                          1 BF engine        k = 3
-pls_release_cols4     ``pls_release``     4 tags, 4 beats,   unbounded,   smtbmc    25 to 91 s
-                                          1 BF engine        k = 3
-===================== =================== ================== ============ ========= ===========
-
-The smtbmc proofs use Yices, except the release and dispatch proofs, which use Bitwuzla. The
-dispatch times are the range of three runs of their make targets beside other jobs. With Yices the dispatch queue proof took
-9.5 minutes at a queue of four and gave no result within ten minutes at eight entries. The
-read-ID times are the range of seven runs each, three alone and four beside other proofs, and
-the ownership time the range of six runs. The job tracker's range covers eight runs and the
-rebuild's six. Each release proof's range covers four runs of its make target with the check
-queue order and one BF engine, one alone and three beside the other release proof, on a machine
-with a load average of 40 to 80 from other jobs. Both proofs pass with an induction length of 3
-(k = 6 before). Under the whole target with CI load, the proof with
-two BF engines and k = 6 took 275 s, because the induction's last query, about 30 s of
-processor time, got a small share of a core. Yices, Boolector, Bitwuzla with ``--stbv``,
-``--unroll`` or without presat, and a narrower flip count each took as long or longer.
-The other rows are from earlier runs of the whole target. The whole target, four proofs at a
-time, passed all seventeen proofs in 117 s on a machine shared with other jobs. With the BF
-release requests in the release proof, the whole target at three proofs at a time passed all
-seventeen in 317 s on a more heavily loaded machine.
-=======
 ===================== =================== ================ ============ ========= ===== ====== ====== ======
 Proof                 Unit                Size             Kind         Engine    CPU   Alone  CI, 2  CI, 8
 ===================== =================== ================ ============ ========= ===== ====== ====== ======
-pls_fifo_depth3       ``pls_fifo``        depth 3, 2-bit   unbounded    abc pdr   2 s   28 s   3 s    10 s
-pls_fifo_depth4       ``pls_fifo``        depth 4, 2-bit   unbounded    abc pdr   3 s   18 s   4 s    11 s
-pls_seq_fifo_depth2   ``pls_seq_fifo``    depth 2, 2-bit   unbounded    abc pdr   1 s   6 s    1 s    9 s
-pls_seq_fifo_depth4   ``pls_seq_fifo``    depth 4, 2-bit   unbounded    abc pdr   2 s   16 s   1 s    23 s
-pls_seq_slots         ``pls_seq_slots``   8 slots, 2 sets  unbounded    abc pdr   4 s   14 s   3 s    41 s
-pls_seq_wait          ``pls_seq_wait``    4 tags           unbounded,   smtbmc    3 s   3 s    6 s    30 s
+pls_fifo_depth3       ``pls_fifo``        depth 3, 2-bit   unbounded    abc pdr   2 s   28 s   3 s    1 s
+pls_fifo_depth4       ``pls_fifo``        depth 4, 2-bit   unbounded    abc pdr   3 s   18 s   4 s    2 s
+pls_seq_fifo_depth2   ``pls_seq_fifo``    depth 2, 2-bit   unbounded    abc pdr   1 s   6 s    1 s    1 s
+pls_seq_fifo_depth4   ``pls_seq_fifo``    depth 4, 2-bit   unbounded    abc pdr   2 s   16 s   1 s    2 s
+pls_seq_slots         ``pls_seq_slots``   8 slots, 2 sets  unbounded    abc pdr   4 s   14 s   3 s    4 s
+pls_seq_wait          ``pls_seq_wait``    4 tags           unbounded,   smtbmc    3 s   3 s    6 s    5 s
                                                            k = 3
-pls_seq_rid           ``pls_seq_rid``     2 tags           unbounded    abc pdr   20 s  71 s   16 s   67 s
-pls_seq_owner         read IDs and slots  2 tags, 4 slots  unbounded    abc pdr   36 s  45 s   82 s   207 s
-pls_dispatch_queue    ``pls_dispatch``    2 cores, 2 BF    unbounded,   smtbmc    30 s  48 s   49 s   250 s
+pls_seq_rid           ``pls_seq_rid``     2 tags           unbounded    abc pdr   20 s  71 s   16 s   51 s
+pls_seq_owner         read IDs and slots  2 tags, 4 slots  unbounded    abc pdr   36 s  45 s   82 s   100 s
+pls_dispatch_queue    ``pls_dispatch``    2 cores, 2 BF    unbounded,   smtbmc    30 s  48 s   49 s   46 s
                                           engines, 8       k = 6
                                           entries, 4 tags
-pls_dispatch_order    ``pls_dispatch``    as above         unbounded,   smtbmc    29 s  50 s   64 s   250 s
+pls_dispatch_order    ``pls_dispatch``    as above         unbounded,   smtbmc    29 s  50 s   64 s   51 s
                                                            k = 6
-pls_dispatch_progress ``pls_dispatch``    as above         unbounded,   smtbmc    33 s  51 s   38 s   190 s
+pls_dispatch_progress ``pls_dispatch``    as above         unbounded,   smtbmc    33 s  51 s   38 s   76 s
                                                            k = 6
-pls_dispatch_slot     ``pls_dispatch``    as above         unbounded,   smtbmc    20 s  30 s   27 s   115 s
+pls_dispatch_slot     ``pls_dispatch``    as above         unbounded,   smtbmc    20 s  30 s   27 s   58 s
                                                            k = 6
-pls_dispatch_result   ``pls_dispatch``    as above         unbounded    abc pdr   3 s   5 s    3 s    19 s
-pls_job_tracker       ``pls_job_tracker`` 4 tags           unbounded,   smtbmc    9 s   15 s   19 s   79 s
+pls_dispatch_result   ``pls_dispatch``    as above         unbounded    abc pdr   3 s   5 s    3 s    6 s
+pls_job_tracker       ``pls_job_tracker`` 4 tags           unbounded,   smtbmc    9 s   15 s   19 s   10 s
                                                            k = 6
-pls_rebuild           ``pls_rebuild``     4 tags, 4 dies   unbounded,   smtbmc    20 s  32 s   68 s   181 s
+pls_rebuild           ``pls_rebuild``     4 tags, 4 dies   unbounded,   smtbmc    20 s  32 s   68 s   42 s
                                                            k = 14
-pls_release_cols2     ``pls_release``     4 tags, 2 beats  unbounded,   smtbmc    39 s  44 s   105 s  372 s
-                                                           k = 6
-pls_release_cols4     ``pls_release``     4 tags, 4 beats  unbounded,   smtbmc    37 s  45 s   74 s   329 s
-                                                           k = 6
+pls_release_cols2     ``pls_release``     4 tags, 2 beats, unbounded,   smtbmc    15 s  21 s   RELC2  RELC8
+                                          1 BF engine      k = 3
+pls_release_cols4     ``pls_release``     4 tags, 4 beats, unbounded,   smtbmc    15 s  25 s   RELD2  RELD8
+                                          1 BF engine      k = 3
 ===================== =================== ================ ============ ========= ===== ====== ====== ======
 
 The smtbmc proofs use Yices, except the release and dispatch proofs, which use Bitwuzla. With
@@ -1504,15 +1460,15 @@ The proofs kept losing their share of the cores in CI for a second reason. The t
 started every simulation in a session of its own, and the kernel gives each session its own
 scheduling group, so each test took as large a share as the whole of CI with its proofs. The
 runner now starts each simulation in a process group of its own, and ``.ci/run`` runs the proofs
-at the normal priority on half the cores, lint and elab a little lower and the bulk steps lower
-still.
+at the normal priority on a quarter of the cores, lint and elab a little lower and the bulk
+steps at the lowest priority.
 
 Each release proof runs the check queue order with one BF engine at an induction length of 3
 (two engines and k = 6 before). With two engines the induction's last query took about 30 s of
 processor time and, under CI load, 275 s of wall time. Yices, Boolector, Bitwuzla with ``--stbv``,
 ``--unroll`` or without presat, and a narrower flip count each took as long or longer.
 
-abc pdr was tried first for these three. On the job tracker it found an invariant in 100 to
+abc pdr was tried first for the job tracker, the rebuild control and the release checker. On the job tracker it found an invariant in 100 to
 368 s in three of four runs and gave no result within ten minutes in the fourth, and two more
 runs on the loaded machine gave none within fifteen minutes. It gave no result within ten
 minutes for an earlier form of the rebuild proof without invariants, nor within 500 s for the
