@@ -1262,7 +1262,7 @@ are not checked. The read-ID table is proved with two tags (``PLS_TAG_W`` redefi
 four generations and 3-bit counts. The ownership proof runs the read-ID table and the slot
 allocator together, with two tags, two sets and four slots (``PLS_SLOTS`` redefined to 4): three
 job slots and the member slot. Every job slot follows the same rules, so three of them stand for
-the seven of the full size, and at eight slots pdr took more than three times as long.
+the seven of the full size.
 
 The properties in detail:
 
