@@ -1194,8 +1194,9 @@ bank).
 ``make mutants`` runs every row against the tests it names, and CI runs the same set. Each row
 gets a copy of the tree with its fault, and each of its testbenches is compiled once to tell a
 build error from a kill. The test lines of all rows then share one pool of ``JOBS`` runs, the
-longest first, and a row is caught when one of its tests fails, other than a test listed as a
-known issue. A row whose line is gone fails the target until it leaves the table, and a survivor
+shortest first, and a row is caught when one of its tests fails, other than a test listed as a
+known issue. Once a row is caught, its tests that have not started are left out, because the
+row's verdict cannot change. A row that survives has run every test of its list. A row whose line is gone fails the target until it leaves the table, and a survivor
 gets a new test or a waiver with its reason in ``dv/mutants/waivers.txt``, at most two in all.
 With 34 live rows, no new draw is needed. A test that only reaches the runner's wall-clock limit
 does not kill a row, because only the testbench's own cycle watchdog counts as a kill. The

@@ -145,9 +145,10 @@ def main():
     known = run_tests.read_known()
     expected = run_tests.read_times([run_tests.TIMES_HINT, ROOT / "build" / "test" / run_tests.TIMES])
 
-    # Every test of every row goes into one pool of JOBS runs, longest first, so that no core
-    # waits for the last tests of a long row. A row is caught when one of its tests fails, other
-    # than a test listed as a known issue.
+    # Every test of every row goes into one pool of JOBS runs, shortest first. A row is caught
+    # when one of its tests fails, other than a test listed as a known issue, and its tests not
+    # yet started are then left out, so a caught row costs its quickest failing test and a
+    # surviving row runs its whole list.
     states = {}
     caught = {r["id"]: [] for r in rows}
     lock = threading.Lock()
@@ -161,6 +162,9 @@ def main():
         return row, tree, tests, state, detail
 
     def one(row, tree, words):
+        with lock:
+            if caught[row["id"]]:
+                return
         if run_test(tree, model_lib, words, options.timeout) and words[0] not in known:
             with lock:
                 caught[row["id"]].append(words[0])
@@ -173,7 +177,7 @@ def main():
                 states[row["id"]] = (state, detail)
                 continue
             runs += [(row, tree, words) for words in tests]
-        runs.sort(key=lambda r: -expected.get(r[2][0], 10.0))
+        runs.sort(key=lambda r: expected.get(r[2][0], 10.0))
         for future in [pool.submit(one, *r) for r in runs]:
             future.result()
 
