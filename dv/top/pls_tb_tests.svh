@@ -1650,6 +1650,8 @@ initial begin
     "bf_max_iter": fork test_bf_max_iter(); join
     "bf_counters": fork test_bf_counters(); join
     "bf_fallback_busy": fork test_bf_fallback_busy(); join
+    "release_wait": fork test_release_wait(); join
+    "rebuild_report_wait": fork test_rebuild_report_wait(); join
     "mixed": begin
       data_ready_pct = 70;
       cpl_ready_pct = 60;

@@ -1,0 +1,493 @@
+// BOUNDED WAITS
+// The waits that the interface note bounds, measured inside the block at the request ports of
+// the unit that makes the choice, as the BF tests read the dispatcher. A request waits from the
+// first cycle of its valid to the cycle of its handshake, so one taken at once waits 0 cycles.
+
+// Release checker: decoded release requests of the sequencer (members included, releases as
+// read left out because they skip the check queue), BF release requests and final releases
+int     release_wait_decoded_most;
+int     release_wait_bf_most;
+int     release_wait_final_most;
+int     release_wait_decoded_tag;  // tag of the longest decoded wait
+int     release_wait_decoded_count;
+int     release_wait_bf_count;
+int     release_wait_final_count;
+int     release_wait_decoded_met;  // decoded requests that met a BF request at the port
+int     release_wait_decoded_overtaken;  // of them, passed by at least one BF request
+int     release_wait_bf_passed_most;  // BF handshakes during one decoded wait
+int     release_wait_decoded_passed_most;  // decoded handshakes during one BF wait
+longint release_wait_decoded_sum;
+
+// Rebuild unit: the report of a finished rebuild, from the cycle in which its final release
+// ends to the handshake of its report, against the reports that leave the done queue first
+longint rebuild_request_cycle[int];  // tag -> handshake of its latest rebuild request
+int     rebuild_requests_seen;
+int     rebuild_reports_seen;
+int     report_waits_seen;  // finished rebuilds measured
+int     report_wait_most;  // cycles from the final done to the report's handshake
+int     report_ahead_most;  // reports that left the done queue during one wait
+int     report_late_ahead;  // of them, reports of requests taken after the rebuild ended
+int     report_met_requests;  // waits during which a rebuild request was presented
+int     report_met_ahead;  // waits with a report ahead of the finished one
+int     request_wait_most;  // cycles from a rebuild request's valid to its handshake
+longint rebuild_final_done_at;  // cycle of the last final done
+
+function automatic void clear_release_waits();
+  release_wait_decoded_most = 0;
+  release_wait_bf_most = 0;
+  release_wait_final_most = 0;
+  release_wait_decoded_tag = -1;
+  release_wait_decoded_count = 0;
+  release_wait_bf_count = 0;
+  release_wait_final_count = 0;
+  release_wait_decoded_met = 0;
+  release_wait_decoded_overtaken = 0;
+  release_wait_bf_passed_most = 0;
+  release_wait_decoded_passed_most = 0;
+  release_wait_decoded_sum = 0;
+endfunction
+
+initial clear_release_waits();
+
+`ifndef PLS_GATE_LEVEL
+wire                  release_decoded_valid = u_dut.u_release.s_rel_valid
+    && !u_dut.u_release.s_rel_bypass;
+wire                  release_decoded_ready = u_dut.u_release.s_rel_ready;
+wire [`PLS_TAG_W-1:0] release_decoded_tag = u_dut.u_release.s_rel_tag;
+wire                  release_bf_valid = u_dut.u_release.s_brel_valid;
+wire                  release_bf_ready = u_dut.u_release.s_brel_ready;
+wire                  release_final_valid = u_dut.u_release.s_frel_valid;
+wire                  release_final_ready = u_dut.u_release.s_frel_ready;
+
+longint release_decoded_since;
+longint release_bf_since;
+longint release_final_since;
+bit     release_decoded_meets;
+int     release_decoded_passed;
+int     release_bf_passed;
+
+always @(posedge clk) begin
+  if (block_reset) begin
+    release_decoded_since = -1;
+    release_bf_since = -1;
+    release_final_since = -1;
+  end else begin
+    if (release_decoded_valid) begin
+      if (release_decoded_since < 0) begin
+        release_decoded_since = cycle;
+        release_decoded_meets = 0;
+        release_decoded_passed = 0;
+      end
+      if (release_bf_valid) release_decoded_meets = 1;
+      if (release_bf_valid && release_bf_ready) release_decoded_passed++;
+      if (release_decoded_ready) begin
+        int waited;
+        waited = int'(cycle - release_decoded_since);
+        release_wait_decoded_count++;
+        release_wait_decoded_sum += waited;
+        if (waited > release_wait_decoded_most) begin
+          release_wait_decoded_most = waited;
+          release_wait_decoded_tag = int'(release_decoded_tag);
+        end
+        if (release_decoded_meets) release_wait_decoded_met++;
+        if (release_decoded_passed > 0) release_wait_decoded_overtaken++;
+        if (release_decoded_passed > release_wait_bf_passed_most)
+          release_wait_bf_passed_most = release_decoded_passed;
+        if (trace)
+          $display("TRACE %0d decoded release tag %0d waited %0d cycles, %0d BF requests taken meanwhile",
+                   cycle, release_decoded_tag, waited, release_decoded_passed);
+        release_decoded_since = -1;
+      end
+    end
+    if (release_bf_valid) begin
+      if (release_bf_since < 0) begin
+        release_bf_since = cycle;
+        release_bf_passed = 0;
+      end
+      if (release_decoded_valid && release_decoded_ready) release_bf_passed++;
+      if (release_bf_ready) begin
+        if (release_bf_passed > release_wait_decoded_passed_most)
+          release_wait_decoded_passed_most = release_bf_passed;
+        release_wait_bf_count++;
+        if (int'(cycle - release_bf_since) > release_wait_bf_most)
+          release_wait_bf_most = int'(cycle - release_bf_since);
+        release_bf_since = -1;
+      end
+    end
+    if (release_final_valid) begin
+      if (release_final_since < 0) release_final_since = cycle;
+      if (release_final_ready) begin
+        release_wait_final_count++;
+        if (int'(cycle - release_final_since) > release_wait_final_most)
+          release_wait_final_most = int'(cycle - release_final_since);
+        release_final_since = -1;
+      end
+    end
+  end
+end
+
+`ifndef PLS_NO_REBUILD
+wire                  rebuild_request_valid = u_dut.u_rebuild.s_rbreq_valid;
+wire                  rebuild_request_ready = u_dut.u_rebuild.s_rbreq_ready;
+wire [`PLS_TAG_W-1:0] rebuild_request_tag = u_dut.u_rebuild.s_rbreq_tag;
+wire                  rebuild_report_valid = u_dut.u_rebuild.m_rbdone_valid;
+wire                  rebuild_report_ready = u_dut.u_rebuild.m_rbdone_ready;
+wire [`PLS_TAG_W-1:0] rebuild_report_tag = u_dut.u_rebuild.m_rbdone_tag;
+wire                  rebuild_final_taken = u_dut.u_rebuild.m_frel_valid
+    && u_dut.u_rebuild.m_frel_ready;
+wire [`PLS_TAG_W-1:0] rebuild_final_tag = u_dut.u_rebuild.m_frel_tag;
+wire                  rebuild_final_done = u_dut.u_rebuild.s_fdone_valid
+    && u_dut.u_rebuild.s_fdone_ready;
+
+int     report_tag;  // rebuild whose final release was taken, -1 for none
+bit     report_waiting;  // from its final done to its report
+longint report_since;
+int     report_ahead;
+bit     report_met;
+longint request_since;
+
+always @(posedge clk) begin
+  if (block_reset) begin
+    report_tag = -1;
+    report_waiting = 0;
+    request_since = -1;
+  end else begin
+    if (rebuild_final_taken) report_tag = int'(rebuild_final_tag);
+    if (rebuild_final_done) begin
+      rebuild_final_done_at = cycle;
+      if (report_waiting)
+        error($sformatf("a final release ended while the report of tag %0d waited", report_tag));
+      report_waiting = 1;
+      report_since = cycle;
+      report_ahead = 0;
+      report_met = 0;
+    end
+    if (rebuild_request_valid) begin
+      if (request_since < 0) request_since = cycle;
+      if (report_waiting) report_met = 1;
+      if (rebuild_request_ready) begin
+        rebuild_request_cycle[int'(rebuild_request_tag)] = cycle;
+        rebuild_requests_seen++;
+        if (int'(cycle - request_since) > request_wait_most)
+          request_wait_most = int'(cycle - request_since);
+        request_since = -1;
+      end
+    end
+    if (rebuild_report_valid && rebuild_report_ready) begin
+      int tag;
+      tag = int'(rebuild_report_tag);
+      rebuild_reports_seen++;
+      if (report_waiting && tag == report_tag) begin
+        int waited;
+        waited = int'(cycle - report_since);
+        report_waits_seen++;
+        if (waited > report_wait_most) report_wait_most = waited;
+        if (report_ahead > report_ahead_most) report_ahead_most = report_ahead;
+        if (report_met) report_met_requests++;
+        if (report_ahead > 0) report_met_ahead++;
+        if (trace)
+          $display("TRACE %0d rebuild report of tag %0d after %0d cycles, %0d reports ahead, requests presented %0b",
+                   cycle, tag, waited, report_ahead, report_met);
+        report_waiting = 0;
+        report_tag = -1;
+      end else if (report_waiting) begin
+        report_ahead++;
+        if (rebuild_request_cycle.exists(tag) && rebuild_request_cycle[tag] >= report_since) begin
+          report_late_ahead++;
+          error($sformatf({"the report of tag %0d, requested at cycle %0d, left ahead of the ",
+                           "rebuild of tag %0d that ended at cycle %0d"}, tag,
+                          rebuild_request_cycle[tag], report_tag, report_since));
+        end
+      end
+    end
+  end
+end
+`endif
+`endif
+
+// RELEASE WAIT
+// An unbroken run of BF-eligible hard pages at the sense rate, with reads always ready in the
+// channel sequencer, no gap between packets and data out always ready, so that BF release
+// requests keep arriving at the check queue. Among them, groups of pages that the cores decode
+// at the same time: some heavier than BF_WEIGHT_LIMIT, and some on which the engine stops at
+// BF_MAX_ITER and falls back. Every decoded and BF release request must be taken within the
+// bound of the interface note (Release check order), with at most one request of the other kind
+// taken ahead of it, and enough decoded requests must meet a BF request at the port.
+localparam int RELEASE_WAIT_BOUND = 440;  // cycles of waiting, three check-engine passes
+localparam int RELEASE_MEETINGS_NEEDED = 8;
+localparam int RELEASE_GROUP_EVERY = 40;  // jobs from one group of core pages to the next
+localparam int RELEASE_GROUP = 4;  // core pages in a group
+localparam int RELEASE_GROUP_SPACING = 2;  // jobs from one core page of a group to the next
+
+// A page heavier than BF_WEIGHT_LIMIT and not above SYN_CEILING that a core decodes
+function automatic int heavy_core_page(input int die, input int block, input int page,
+                                       input int cw);
+  for (int attempt = 0; attempt < 200; attempt++) begin
+    int handle;
+    int weight;
+    handle = make_page(die, block, page, cw, PAGE_FLIPS, 0.0, $urandom_range(170, 120), 0,
+                       `PLS_COLS - 1);
+    weight = pls_cw_syndrome_weight(handle);
+    if (weight > cfg_bf_weight_limit && weight <= cfg_syn_ceiling && correctable(handle))
+      return handle;
+  end
+  return -1;
+endfunction
+
+// A page under BF_WEIGHT_LIMIT on which the engine stops at BF_MAX_ITER, and that a core then
+// decodes
+function automatic int fallback_core_page(input int die, input int block);
+  for (int flips = 80; flips <= 104; flips += 4) begin
+    int handle;
+    handle = find_bf_page(die, block, flips, (cfg_bf_max_iter == 0) ? 1 : cfg_bf_max_iter, 0,
+                          cfg_bf_max_iter);
+    if (handle >= 0 && correctable(handle)) return handle;
+  end
+  return -1;
+endfunction
+
+task automatic submit_core_page(input bit fallback, output int tag);
+  int die;
+  int block;
+  int handle;
+  string trail;
+  wait_free_tag(tag);
+  die = $urandom_range(`PLS_DIES - 1, 0);
+  block = next_block++;
+  if (fallback) handle = fallback_core_page(die, block);
+  else handle = heavy_core_page(die, block, 0, 0);
+  if (handle < 0) begin
+    error($sformatf("no %s page found", fallback ? "fallback" : "heavy"));
+    tag = -1;
+    return;
+  end
+  submit_on(tag, die, block, 0, 0, FAULT_NONE, 0, 0);
+  trail = job_queue[$].expected.bf_trail;
+  if (job_queue[$].expected.status != PLS_STATUS_OK || job_queue[$].expected.bypass ||
+      (fallback ? (trail.len() < 2 || trail[0] != "n") : (trail != "")))
+    error($sformatf("%s page: the model gives %s with engine results \"%s\"",
+                    fallback ? "fallback" : "heavy", status_name(job_queue[$].expected.status),
+                    trail));
+endtask
+
+task automatic test_release_wait();
+  int tag;
+  bit idle;
+  int heavy;
+  int fallbacks;
+  real mean;
+  tr_min = 10;
+  tr_max = 20;
+  gap_max = 0;
+  rd_ready_pct = 100;
+  job_valid_pct = 100;
+  data_ready_pct = 100;
+  cpl_ready_pct = 100;
+  first_in_cycle = -1;
+  packets_out = 0;
+  clear_release_waits();
+  heavy = 0;
+  fallbacks = 0;
+  for (int index = 0; index < job_count; index++) begin
+    int position;
+    position = index % RELEASE_GROUP_EVERY;
+    if (index >= RELEASE_GROUP_EVERY / 2 && position % RELEASE_GROUP_SPACING == 0 &&
+        position / RELEASE_GROUP_SPACING < RELEASE_GROUP) begin
+      submit_core_page(heavy > fallbacks, tag);
+      if (heavy > fallbacks) fallbacks++;
+      else heavy++;
+    end else begin
+      submit_new(PAGE_BER, ber, 0, 0, 0, FAULT_NONE, tag);
+    end
+  end
+  wait_idle(job_count * 5000, idle);
+  report_bf("release wait");
+
+  mean = (release_wait_decoded_count > 0) ?
+      real'(release_wait_decoded_sum) / real'(release_wait_decoded_count) : 0.0;
+  $display("INFO %0d codewords out in %0d cycles, %0d for a core (%0d heavier than BF_WEIGHT_LIMIT, %0d fallbacks)",
+           packets_out, last_out_cycle - first_in_cycle, heavy + fallbacks, heavy, fallbacks);
+  $display("INFO decoded release requests: %0d, mean wait %0.1f cycles, longest %0d (tag %0d), bound %0d",
+           release_wait_decoded_count, mean, release_wait_decoded_most, release_wait_decoded_tag,
+           RELEASE_WAIT_BOUND);
+  $display("INFO decoded requests that met a BF request: %0d, passed by one: %0d, most BF requests taken during one wait: %0d",
+           release_wait_decoded_met, release_wait_decoded_overtaken, release_wait_bf_passed_most);
+  $display("INFO BF release requests: %0d, longest wait %0d, bound %0d, most decoded requests taken during one wait: %0d",
+           release_wait_bf_count, release_wait_bf_most, RELEASE_WAIT_BOUND,
+           release_wait_decoded_passed_most);
+  $display("METRIC release_wait_decoded_max_cycles %0d", release_wait_decoded_most);
+  $display("METRIC release_wait_bf_max_cycles %0d", release_wait_bf_most);
+  $display("METRIC release_wait_decoded_met_bf %0d", release_wait_decoded_met);
+  if (release_wait_decoded_count < heavy + fallbacks)
+    error($sformatf("%0d decoded release requests seen, %0d pages went to a core",
+                    release_wait_decoded_count, heavy + fallbacks));
+  if (release_wait_decoded_most > RELEASE_WAIT_BOUND)
+    error($sformatf("a decoded release request of tag %0d waited %0d cycles, bound %0d",
+                    release_wait_decoded_tag, release_wait_decoded_most, RELEASE_WAIT_BOUND));
+  if (release_wait_bf_most > RELEASE_WAIT_BOUND)
+    error($sformatf("a BF release request waited %0d cycles, bound %0d", release_wait_bf_most,
+                    RELEASE_WAIT_BOUND));
+  if (release_wait_bf_passed_most > 1)
+    error($sformatf("%0d BF requests were taken while one decoded request waited, bound 1",
+                    release_wait_bf_passed_most));
+  if (release_wait_decoded_passed_most > 1)
+    error($sformatf("%0d decoded requests were taken while one BF request waited, bound 1",
+                    release_wait_decoded_passed_most));
+  if (release_wait_decoded_met < RELEASE_MEETINGS_NEEDED)
+    error($sformatf("only %0d decoded release requests met a BF request, %0d needed",
+                    release_wait_decoded_met, RELEASE_MEETINGS_NEEDED));
+  check_bf_counters("release wait", 0);
+endtask
+
+// REBUILD REPORT WAIT
+// Rebuilds of a four-die stripe among jobs on dies outside STRIPE_MASK whose read fails without
+// a decode, so that their rebuild requests are refused and their reports share the done queue
+// with the finished rebuilds. A finished rebuild's report must leave the queue behind at most
+// three earlier reports and the one whose leaving made room for it (four in all), and never
+// behind a refusal whose request was taken in or after the cycle in which the rebuild ended
+// (interface note, Bounded waits). The final release of each rebuild must be taken within one
+// check-engine pass (Release check order).
+//
+// First the rebuilds run one after another in a stream of refusals, with completions held back
+// at random. A refused request rarely meets the few cycles between a rebuild's end and its
+// report, so a refused job is then timed against a rebuild's end, one rebuild at a time, from
+// SWEEP cycles before to SWEEP cycles after, from the lags of one rebuild and one refusal run
+// alone on an idle block.
+localparam int REPORT_STRIPE_MASK = 32'h0000_000F;
+localparam int REPORT_REBUILDS = 8;
+localparam int REPORT_REFUSALS = 12;  // refused jobs queued after each rebuild of the stream
+localparam int REPORT_SWEEP = 10;
+localparam int REPORT_AHEAD_BOUND = 4;
+localparam int REPORT_MEETINGS_NEEDED = 3;
+localparam int FINAL_WAIT_BOUND = 146;  // cycles of waiting, one check-engine pass
+
+task automatic submit_refused(output int tag);
+  int die;
+  int block;
+  int page;
+  expect_t want;
+  wait_free_tag(tag);
+  die = $urandom_range(`PLS_DIES - 1, 4);
+  block = next_block++;
+  page = middle_page();
+  void'(make_page(die, block, page, 0, PAGE_NO_CRC, 0.0, 0, 0, 0));
+  void'(pls_nand_set_noise(die, block, 0));
+  submit_ladder(tag, die, block, page, 0, 0, -1, want);
+  need_model(want, PLS_STATUS_UNCORRECTABLE, PLS_STEP_STICKY, "refused rebuild");
+endtask
+
+// A rebuild at die 0 of a stripe read without noise, so that every member is released as read
+task automatic submit_quiet_rebuild(output int tag);
+  expect_t want;
+  submit_stripe(0, REPORT_STRIPE_MASK, OWN_BAD_CRC, 0, -1, tag, want);
+  need_model(want, PLS_STATUS_OK, PLS_STEP_REBUILD, "rebuild of a quiet stripe");
+endtask
+
+// Issue cycle of the last member read of a rebuild's tag, -1 if none
+function automatic longint last_member_issue(input int tag, input int from);
+  longint issued;
+  issued = -1;
+  for (int index = from; index < read_log.size(); index++)
+    if (int'(read_log[index].rid[`PLS_TAG_W-1:0]) == tag && read_log[index].die == 3)
+      issued = read_log[index].issued;
+  return issued;
+endfunction
+
+task automatic test_rebuild_report_wait();
+  int tag;
+  int refused_tag;
+  int from;
+  int lag_end;
+  int lag_request;
+  int met_before;
+  string met_offsets;
+  bit idle;
+  longint started;
+  expect_t want;
+  use_nand = 1;
+  enable_ladder(1'b0, 1'b1, REPORT_STRIPE_MASK);
+  set_retry_limit(0);
+  job_valid_pct = 100;
+  rd_ready_pct = 100;
+  tr_min = 10;
+  tr_max = 40;
+  gap_max = 0;
+  data_ready_pct = 100;
+  cpl_ready_pct = 30;
+  clear_release_waits();
+
+  // rebuilds in a stream of refusals
+  for (int round = 0; round < REPORT_REBUILDS; round++) begin
+    submit_stripe(round % 4, REPORT_STRIPE_MASK, OWN_BAD_CRC, MEMBER_CLEAN, -1, tag, want);
+    need_model(want, PLS_STATUS_OK, PLS_STEP_REBUILD, "rebuild among refusals");
+    for (int index = 0; index < REPORT_REFUSALS; index++) submit_refused(tag);
+  end
+  wait_idle(2000000, idle);
+  $display("INFO stream: %0d finished reports, %0d with a rebuild request presented while they waited",
+           report_waits_seen, report_met_requests);
+
+  // lags of a rebuild and of a refusal alone
+  cpl_ready_pct = 100;
+  tr_min = 20;
+  tr_max = 20;
+  from = read_log.size();
+  submit_quiet_rebuild(tag);
+  wait_idle(200000, idle);
+  lag_end = int'(rebuild_final_done_at - last_member_issue(tag, from));
+  started = cycle;
+  submit_refused(refused_tag);
+  wait_idle(200000, idle);
+  lag_request = int'(rebuild_request_cycle[refused_tag] - started);
+  $display("INFO alone: a rebuild ends %0d cycles after its last member read, a refused request is taken %0d cycles after its job is queued",
+           lag_end, lag_request);
+
+  // a refused job timed against each rebuild's end
+  for (int offset = -REPORT_SWEEP; offset <= REPORT_SWEEP; offset++) begin
+    longint member_issued;
+    from = read_log.size();
+    submit_quiet_rebuild(tag);
+    member_issued = -1;
+    while (member_issued < 0) begin
+      @(posedge clk);
+      member_issued = last_member_issue(tag, from);
+    end
+    while (cycle < member_issued + lag_end + offset - lag_request) @(posedge clk);
+    met_before = report_met_requests;
+    submit_refused(refused_tag);
+    wait_idle(200000, idle);
+    if (report_met_requests > met_before) met_offsets = {met_offsets, $sformatf(" %0d", offset)};
+    if (trace)
+      $display("TRACE offset %0d: rebuild of tag %0d ended at %0d, refused request of tag %0d taken at %0d",
+               offset, tag, rebuild_final_done_at, refused_tag, rebuild_request_cycle[refused_tag]);
+  end
+  $display("INFO sweep: a refused request presented while a finished report waited at offsets%s",
+           (met_offsets == "") ? " none" : met_offsets);
+
+  report_ladder();
+  $display("INFO %0d rebuild requests, %0d reports, %0d finished rebuilds measured",
+           rebuild_requests_seen, rebuild_reports_seen, report_waits_seen);
+  $display("INFO finished reports: longest wait %0d cycles after the final done, at most %0d reports left ahead, bound %0d",
+           report_wait_most, report_ahead_most, REPORT_AHEAD_BOUND);
+  $display("INFO finished reports with a rebuild request presented meanwhile: %0d, with a report ahead: %0d",
+           report_met_requests, report_met_ahead);
+  $display("INFO longest rebuild request wait %0d cycles, longest final release wait %0d cycles",
+           request_wait_most, release_wait_final_most);
+  $display("METRIC rebuild_report_wait_max_cycles %0d", report_wait_most);
+  $display("METRIC rebuild_report_ahead_max %0d", report_ahead_most);
+  $display("METRIC rebuild_report_met_requests %0d", report_met_requests);
+  $display("METRIC rebuild_report_late_refusals_ahead %0d", report_late_ahead);
+  $display("METRIC release_wait_final_max_cycles %0d", release_wait_final_most);
+  if (report_waits_seen != REPORT_REBUILDS + 2 * REPORT_SWEEP + 2)
+    error($sformatf("%0d finished rebuilds measured, %0d run", report_waits_seen,
+                    REPORT_REBUILDS + 2 * REPORT_SWEEP + 2));
+  if (report_ahead_most > REPORT_AHEAD_BOUND)
+    error($sformatf("%0d reports left the done queue ahead of a finished rebuild's, bound %0d",
+                    report_ahead_most, REPORT_AHEAD_BOUND));
+  if (report_met_requests < REPORT_MEETINGS_NEEDED)
+    error($sformatf("only %0d finished reports waited while a rebuild request was presented, %0d needed",
+                    report_met_requests, REPORT_MEETINGS_NEEDED));
+  if (report_met_ahead == 0) error("no finished report had another report ahead of it");
+  if (release_wait_final_most > FINAL_WAIT_BOUND)
+    error($sformatf("a final release waited %0d cycles, bound %0d", release_wait_final_most,
+                    FINAL_WAIT_BOUND));
+endtask
