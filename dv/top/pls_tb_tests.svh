@@ -1652,6 +1652,8 @@ initial begin
     "bf_fallback_busy": fork test_bf_fallback_busy(); join
     "release_wait": fork test_release_wait(); join
     "rebuild_report_wait": fork test_rebuild_report_wait(); join
+    "open_packet_wait": fork test_open_packet_wait(); join
+    "retry_read_wait": fork test_retry_read_wait(); join
     "mixed": begin
       data_ready_pct = 70;
       cpl_ready_pct = 60;

@@ -491,3 +491,164 @@ task automatic test_rebuild_report_wait();
     error($sformatf("a final release waited %0d cycles, bound %0d", release_wait_final_most,
                     FINAL_WAIT_BOUND));
 endtask
+
+// BYPASS PACKETS INSIDE AN OPEN DECODED PACKET
+// Codewords released as read back to back at the sense rate, with a decoded codeword among
+// every few of them and data out always ready, so that bypass packets keep taking the port
+// from open decoded packets. At most 19 bypass packets may start between a decoded packet's
+// first beat and its TLAST (interface note, Bounded waits). Seen at the data-out port alone.
+localparam int OPEN_PACKET_BYPASS_BOUND = 19;
+localparam int OPEN_PACKET_DECODED_EVERY = 6;  // one decoded codeword in this many jobs
+localparam int OPEN_PACKET_MEETINGS_NEEDED = 8;  // decoded packets with two bypass packets inside
+
+int open_decoded_tag;  // decoded packet open on data out, -1 for none
+int open_decoded_bypasses;  // bypass packets started inside it
+int open_bypass_most;
+int open_decoded_packets;
+int open_decoded_met;  // decoded packets with at least two bypass packets inside
+int open_beats[`PLS_TAGS];
+
+initial begin
+  open_decoded_tag = -1;
+  foreach (open_beats[tag]) open_beats[tag] = 0;
+end
+
+always @(posedge clk) begin
+  if (block_reset) begin
+    open_decoded_tag = -1;
+    foreach (open_beats[tag]) open_beats[tag] = 0;
+  end else if (data_tvalid && data_tready) begin
+    int tag;
+    tag = int'(data_tid);
+    if (open_beats[tag] == 0) begin
+      if (expected.exists(tag) && !expected[tag].bypass) begin
+        if (open_decoded_tag >= 0)
+          error($sformatf("decoded packet of tag %0d started while that of tag %0d was open", tag,
+                          open_decoded_tag));
+        open_decoded_tag = tag;
+        open_decoded_bypasses = 0;
+      end else if (open_decoded_tag >= 0) begin
+        open_decoded_bypasses++;
+      end
+    end
+    open_beats[tag]++;
+    if (data_tlast) begin
+      open_beats[tag] = 0;
+      if (tag == open_decoded_tag) begin
+        open_decoded_packets++;
+        if (open_decoded_bypasses > open_bypass_most) open_bypass_most = open_decoded_bypasses;
+        if (open_decoded_bypasses >= 2) open_decoded_met++;
+        open_decoded_tag = -1;
+      end
+    end
+  end
+end
+
+task automatic test_open_packet_wait();
+  int tag;
+  bit idle;
+  tr_min = 10;
+  tr_max = 20;
+  gap_max = 0;
+  rd_ready_pct = 100;
+  job_valid_pct = 100;
+  data_ready_pct = 100;
+  cpl_ready_pct = 100;
+  open_bypass_most = 0;
+  open_decoded_packets = 0;
+  open_decoded_met = 0;
+  for (int index = 0; index < job_count; index++) begin
+    if (index % OPEN_PACKET_DECODED_EVERY == OPEN_PACKET_DECODED_EVERY / 2)
+      submit_new(PAGE_BER, ber, 0, 0, 0, FAULT_NONE, tag);
+    else submit_new(PAGE_CLEAN, 0.0, 0, 0, 0, FAULT_NONE, tag);
+  end
+  wait_idle(job_count * 5000, idle);
+  $display("INFO %0d decoded packets, %0d with at least two bypass packets inside, at most %0d inside one, bound %0d",
+           open_decoded_packets, open_decoded_met, open_bypass_most, OPEN_PACKET_BYPASS_BOUND);
+  $display("METRIC open_packet_bypass_max %0d", open_bypass_most);
+  if (open_bypass_most > OPEN_PACKET_BYPASS_BOUND)
+    error($sformatf("%0d bypass packets started inside one decoded packet, bound %0d",
+                    open_bypass_most, OPEN_PACKET_BYPASS_BOUND));
+  if (open_decoded_met < OPEN_PACKET_MEETINGS_NEEDED)
+    error($sformatf("only %0d decoded packets had two bypass packets inside, %0d needed",
+                    open_decoded_met, OPEN_PACKET_MEETINGS_NEEDED));
+endtask
+
+// RETRY-TABLE REGISTER READ
+// RETRY_ENTRY words read back to back while a burst of new jobs makes the sequencer read the
+// table for every read request. RVALID comes three cycles after the AR handshake of a
+// retry-table read, and one cycle later when the read waits for the sequencer's (interface
+// note, Register port and Bounded waits). No retry entry is stored during the test.
+localparam int RETRY_READ_LATENCY = 3;
+localparam int RETRY_READ_WAIT_BOUND = 1;
+localparam int RETRY_READ_ROUNDS = 6;
+localparam int RETRY_READ_MEETINGS_NEEDED = 4;
+
+longint retry_read_ar_cycle;
+bit     retry_read_open;
+bit     retry_read_table;
+int     retry_read_count;
+int     retry_read_waited;  // reads that waited for the sequencer
+int     retry_read_latency_least;
+int     retry_read_latency_most;
+
+always @(posedge clk) begin
+  if (block_reset) begin
+    retry_read_open = 0;
+  end else begin
+    if (axil_rvalid && axil_rready && retry_read_open) begin
+      if (retry_read_table) begin
+        int latency;
+        latency = int'(cycle - retry_read_ar_cycle);
+        if (retry_read_count == 0 || latency < retry_read_latency_least)
+          retry_read_latency_least = latency;
+        if (retry_read_count == 0 || latency > retry_read_latency_most)
+          retry_read_latency_most = latency;
+        if (latency > RETRY_READ_LATENCY) retry_read_waited++;
+        retry_read_count++;
+      end
+      retry_read_open = 0;
+    end
+    if (axil_arvalid && axil_arready) begin
+      retry_read_ar_cycle = cycle;
+      retry_read_open = 1;
+      retry_read_table = axil_araddr >= `PLS_REG_RETRY_BASE &&
+          axil_araddr < `PLS_REG_RETRY_BASE + 12'h400;
+    end
+  end
+end
+
+task automatic test_retry_read_wait();
+  int tag;
+  bit idle;
+  bit [31:0] value;
+  tr_min = 10;
+  tr_max = 20;
+  gap_max = 0;
+  rd_ready_pct = 100;
+  job_valid_pct = 100;
+  retry_read_count = 0;
+  retry_read_waited = 0;
+  for (int round = 0; round < RETRY_READ_ROUNDS; round++) begin
+    for (int index = 0; index < `PLS_TAGS; index++) submit_new(PAGE_CLEAN, 0.0, 0, 0, 0, FAULT_NONE, tag);
+    repeat (100) begin
+      int entry;
+      entry = $urandom_range(4 * 32 * 2 - 1, 0);
+      axil_read(12'(`PLS_REG_RETRY_BASE + 4 * entry), value);
+      if (value != 0) error($sformatf("RETRY_ENTRY word %0d reads 0x%08h, never written", entry, value));
+    end
+    wait_idle(200000, idle);
+  end
+  $display("INFO %0d retry-table reads, RVALID %0d to %0d cycles after the AR handshake, %0d waited for the sequencer",
+           retry_read_count, retry_read_latency_least, retry_read_latency_most, retry_read_waited);
+  $display("METRIC retry_read_latency_max %0d", retry_read_latency_most);
+  if (retry_read_latency_least < RETRY_READ_LATENCY)
+    error($sformatf("a retry-table read answered %0d cycles after its AR handshake, specified %0d",
+                    retry_read_latency_least, RETRY_READ_LATENCY));
+  if (retry_read_latency_most > RETRY_READ_LATENCY + RETRY_READ_WAIT_BOUND)
+    error($sformatf("a retry-table read answered %0d cycles after its AR handshake, bound %0d",
+                    retry_read_latency_most, RETRY_READ_LATENCY + RETRY_READ_WAIT_BOUND));
+  if (retry_read_waited < RETRY_READ_MEETINGS_NEEDED)
+    error($sformatf("only %0d retry-table reads waited for the sequencer, %0d needed",
+                    retry_read_waited, RETRY_READ_MEETINGS_NEEDED));
+endtask
