@@ -447,6 +447,76 @@ What these tests do not reach:
 * Whether an engine ever waits for a read port of its result buffers. The ports do not show
   it, and the throughput figure stands for it.
 
+Bounded waits
+~~~~~~~~~~~~~
+
+The interface note bounds the wait of every request that loses a fixed-priority choice
+(sections Release check order and Bounded waits). These tests drive the case in which the loser
+waits longest and fail when a wait exceeds the note's bound or when the case was not reached
+often enough. A wait runs from the first cycle in which a request is offered to the cycle of
+its handshake. Where the choice is made inside the block, the testbench reads the request ports
+of the unit that makes it, as it reads the dispatcher for the BF tests: the decoded, BF and
+final release ports of the release checker (``s_rel`` without ``s_rel_bypass``, ``s_brel``,
+``s_frel``) and the request, report and final release ports of the rebuild unit (``s_rbreq``,
+``m_rbdone``, ``m_frel``, ``s_fdone``). The scoreboard checks every completion, status and data
+packet against the model as in the other tests.
+
+=========================== ========================================================================
+Test                        Case
+=========================== ========================================================================
+top_release_wait            320 hard reads at raw BER 1e-3, Z = 256, four cores and two engines,
+                            reads always ready at the channel sequencer (tR of 10 to 20 cycles), no
+                            gap between sense packets and data out always ready. From job 20 on,
+                            every 40 jobs bring four pages for the cores, two jobs apart, one
+                            heavier than BF_WEIGHT_LIMIT and one on which the engine stops at
+                            BF_MAX_ITER in turn, so that the cores release them close together
+                            while BF release requests keep arriving. Every decoded and BF release
+                            request must be taken within 440 cycles of waiting (three passes), with
+                            at most one request of the other kind taken ahead of it, and at least
+                            8 decoded requests must meet a BF request at the port. The longest
+                            waits are printed as METRIC lines
+top_rebuild_report_wait     Z = 64, one core. Eight rebuilds of a four-die stripe in a stream of
+                            jobs on dies outside STRIPE_MASK whose reads fail without a decode, so
+                            that their rebuild requests are refused, with completions ready in 30%
+                            of the cycles. Then 21 rebuilds of a stripe read without noise, each
+                            with one refused job timed so that its request comes from 10 cycles
+                            before to 10 cycles after the rebuild's final done, from the lags of a
+                            rebuild and a refusal run alone. At most four reports may leave the
+                            done queue between a rebuild's final done and its own report, none of
+                            them for a request taken in or after the cycle of the final done. At
+                            least three finished reports must wait while a request is offered, and
+                            every final release must be taken within 146 cycles of waiting
+top_open_packet_wait        Z = 64, one core. 240 jobs, five error-free codewords to one at raw
+                            BER 3e-3, at the sense rate with data out always ready. At most 19
+                            bypass packets may start between a decoded packet's first beat and its
+                            TLAST, and at least 8 decoded packets must have two or more inside.
+                            Seen at the data-out port alone
+top_retry_read_wait         Z = 64, one core. Six bursts of 64 new jobs, each met by 100
+                            RETRY_ENTRY reads back to back, so that register reads meet the
+                            sequencer's table reads for the read requests. RVALID must come 3 or 4
+                            cycles after the AR handshake (one cycle of waiting at most), and at
+                            least 4 reads must wait
+=========================== ========================================================================
+
+The pages of top_release_wait are chosen on the model before they are queued: a heavy page has
+a syndrome weight above BF_WEIGHT_LIMIT and not above SYN_CEILING and decodes on the model's
+cores, and a fallback page is under the limit, is not converged by the model's engine at
+BF_MAX_ITER and decodes on the cores. The model's expected engine results of each job must
+show that path. top_rebuild_report_wait needs the timed refusals because a refused request is
+answered at once, so in the stream the done queue seldom holds a refusal when a rebuild ends.
+
+What these tests do not reach:
+
+* Final releases at the check queue beside BF and decoded requests. top_release_wait has no
+  rebuild, and top_rebuild_report_wait has no BF traffic. The check queue's unit tests hold
+  that case.
+* The passes lengthened by a verdict that the output engine cannot take. Data out is always
+  ready in top_release_wait, and no codeword is released as read there.
+* A rebuild ended by a failing member. The sweep ends every rebuild at its final release.
+* The other rows of the interface note's table (core and engine dispatch, core results,
+  sequencer events, the soft wait queues, the first beat's slot, the bypass packet's own wait)
+  have no top-level test of their own.
+
 Units
 ~~~~~
 

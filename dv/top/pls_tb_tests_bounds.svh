@@ -343,10 +343,10 @@ endtask
 // Rebuilds of a four-die stripe among jobs on dies outside STRIPE_MASK whose read fails without
 // a decode, so that their rebuild requests are refused and their reports share the done queue
 // with the finished rebuilds. A finished rebuild's report must leave the queue behind at most
-// three earlier reports and the one whose leaving made room for it (four in all), and never
-// behind a refusal whose request was taken in or after the cycle in which the rebuild ended
-// (interface note, Bounded waits). The final release of each rebuild must be taken within one
-// check-engine pass (Release check order).
+// four earlier reports, and never behind a refusal whose request was taken in or after the
+// cycle in which the rebuild ended, because from that cycle until the report is queued the
+// rebuild unit takes no request (interface note, Bounded waits). The final release of each
+// rebuild must be taken within one check-engine pass (Release check order).
 //
 // First the rebuilds run one after another in a stream of refusals, with completions held back
 // at random. A refused request rarely meets the few cycles between a rebuild's end and its
