@@ -467,10 +467,11 @@ Test                        Case
 top_release_wait            320 hard reads at raw BER 1e-3, Z = 256, four cores and two engines,
                             reads always ready at the channel sequencer (tR of 10 to 20 cycles), no
                             gap between sense packets and data out always ready. From job 20 on,
-                            every 40 jobs bring four pages for the cores, two jobs apart, one
-                            heavier than BF_WEIGHT_LIMIT and one on which the engine stops at
-                            BF_MAX_ITER in turn, so that the cores release them close together
-                            while BF release requests keep arriving. Every decoded and BF release
+                            every 40 jobs bring four pages heavier than BF_WEIGHT_LIMIT, two jobs
+                            apart, that the cores decode in 8, 7, 6 and 5 iterations, so that the
+                            four decodes end together and their releases meet the BF release
+                            requests at a full queue, and one page on which the engine stops at
+                            BF_MAX_ITER and falls back to a core. Every decoded and BF release
                             request must be taken within 440 cycles of waiting (three passes), with
                             at most one request of the other kind taken ahead of it, and at least
                             8 decoded requests must meet a BF request at the port. The longest
@@ -500,9 +501,13 @@ top_retry_read_wait         Z = 64, one core. Six bursts of 64 new jobs, each me
 
 The pages of top_release_wait are chosen on the model before they are queued: a heavy page has
 a syndrome weight above BF_WEIGHT_LIMIT and not above SYN_CEILING and decodes on the model's
-cores, and a fallback page is under the limit, is not converged by the model's engine at
-BF_MAX_ITER and decodes on the cores. The model's expected engine results of each job must
-show that path. top_rebuild_report_wait needs the timed refusals because a refused request is
+min-sum decoder in the iterations asked for (the nearest count found in 300 draws otherwise,
+printed in the log), and a fallback page is under the limit, is not converged by the model's
+engine at BF_MAX_ITER and decodes on the cores. The model's expected engine results of each job
+must show that path. The groups are needed because the check queue holds two requests and the
+sense port brings a BF request only about every 152 cycles, against a 147-cycle pass, so
+single decoded releases, or groups whose decodes end apart, find room before a BF request
+waits at the port and never meet one. top_rebuild_report_wait needs the timed refusals because a refused request is
 answered at once, so in the stream the done queue seldom holds a refusal when a rebuild ends.
 
 What these tests do not reach:

@@ -208,30 +208,56 @@ end
 // RELEASE WAIT
 // An unbroken run of BF-eligible hard pages at the sense rate, with reads always ready in the
 // channel sequencer, no gap between packets and data out always ready, so that BF release
-// requests keep arriving at the check queue. Among them, groups of pages that the cores decode
-// at the same time: some heavier than BF_WEIGHT_LIMIT, and some on which the engine stops at
-// BF_MAX_ITER and falls back. Every decoded and BF release request must be taken within the
-// bound of the interface note (Release check order), with at most one request of the other kind
-// taken ahead of it, and enough decoded requests must meet a BF request at the port.
+// requests keep arriving at the check queue. Among them, pages that the cores decode: groups of
+// four heavier than BF_WEIGHT_LIMIT, read two jobs apart with one iteration less each, so that
+// their decodes end together and their releases meet the BF stream at a full queue, and single
+// pages on which the engine stops at BF_MAX_ITER and falls back. Every decoded and BF release
+// request must be taken within the bound of the interface note (Release check order), with at
+// most one request of the other kind taken ahead of it, and enough decoded requests must meet a
+// BF request at the port.
 localparam int RELEASE_WAIT_BOUND = 440;  // cycles of waiting, three check-engine passes
 localparam int RELEASE_MEETINGS_NEEDED = 8;
 localparam int RELEASE_GROUP_EVERY = 40;  // jobs from one group of core pages to the next
-localparam int RELEASE_GROUP = 4;  // core pages in a group
-localparam int RELEASE_GROUP_SPACING = 2;  // jobs from one core page of a group to the next
+localparam int RELEASE_GROUP = 4;  // heavy pages in a group
+localparam int RELEASE_GROUP_SPACING = 2;  // jobs from one heavy page of a group to the next
+localparam int RELEASE_GROUP_ITERATIONS = 8;  // decode iterations of a group's first page
+localparam int RELEASE_FALLBACK_AT = 30;  // place of the fallback page among the 40 jobs
 
-// A page heavier than BF_WEIGHT_LIMIT and not above SYN_CEILING that a core decodes
-function automatic int heavy_core_page(input int die, input int block, input int page,
-                                       input int cw);
-  for (int attempt = 0; attempt < 200; attempt++) begin
-    int handle;
+// Iterations of the model's min-sum decode of a page, 0 unless it decodes as a core would
+function automatic int core_iterations(input int handle);
+  expect_t probe;
+  probe = expect_hard_step(handle, 0);
+  if (probe.owned && probe.data_handle >= 0) pls_cw_free(probe.data_handle);
+  if (probe.status != PLS_STATUS_OK || probe.bypass || probe.bf_trail != "") return 0;
+  return (probe.layers + `PLS_LAYERS - 1) / `PLS_LAYERS;
+endfunction
+
+// A page heavier than BF_WEIGHT_LIMIT and not above SYN_CEILING that a core decodes in the
+// given number of iterations, or in the nearest number found, stored at the location given
+function automatic bit heavy_core_page(input int die, input int block, input int iterations,
+                                       output int found);
+  int best;
+  int handle;
+  best = pls_cw_alloc();
+  found = 0;
+  for (int attempt = 0; attempt < 300 && found != iterations; attempt++) begin
     int weight;
-    handle = make_page(die, block, page, cw, PAGE_FLIPS, 0.0, $urandom_range(170, 120), 0,
+    int taken;
+    handle = make_page(die, block, 0, 0, PAGE_FLIPS, 0.0, $urandom_range(190, 110), 0,
                        `PLS_COLS - 1);
     weight = pls_cw_syndrome_weight(handle);
-    if (weight > cfg_bf_weight_limit && weight <= cfg_syn_ceiling && correctable(handle))
-      return handle;
+    if (weight <= cfg_bf_weight_limit || weight > cfg_syn_ceiling) continue;
+    taken = core_iterations(handle);
+    if (taken == 0) continue;
+    if (found == 0 || (taken - iterations) * (taken - iterations) <
+                      (found - iterations) * (found - iterations)) begin
+      void'(pls_cw_copy(best, handle));
+      found = taken;
+    end
   end
-  return -1;
+  if (found > 0) void'(pls_cw_copy(page_handle[location_key(die, block, 0, 0)], best));
+  pls_cw_free(best);
+  return found > 0;
 endfunction
 
 // A page under BF_WEIGHT_LIMIT on which the engine stops at BF_MAX_ITER, and that a core then
@@ -246,19 +272,19 @@ function automatic int fallback_core_page(input int die, input int block);
   return -1;
 endfunction
 
-task automatic submit_core_page(input bit fallback, output int tag);
+// A job on a page for a core, heavy with the given iterations or a fallback
+task automatic submit_core_page(input bit fallback, input int iterations, output int found);
+  int tag;
   int die;
   int block;
-  int handle;
   string trail;
   wait_free_tag(tag);
   die = $urandom_range(`PLS_DIES - 1, 0);
   block = next_block++;
-  if (fallback) handle = fallback_core_page(die, block);
-  else handle = heavy_core_page(die, block, 0, 0);
-  if (handle < 0) begin
+  found = 0;
+  if (fallback ? (fallback_core_page(die, block) < 0) : !heavy_core_page(die, block, iterations, found))
+  begin
     error($sformatf("no %s page found", fallback ? "fallback" : "heavy"));
-    tag = -1;
     return;
   end
   submit_on(tag, die, block, 0, 0, FAULT_NONE, 0, 0);
@@ -275,6 +301,7 @@ task automatic test_release_wait();
   bit idle;
   int heavy;
   int fallbacks;
+  string iterations;
   real mean;
   tr_min = 10;
   tr_max = 20;
@@ -290,16 +317,22 @@ task automatic test_release_wait();
   fallbacks = 0;
   for (int index = 0; index < job_count; index++) begin
     int position;
+    int found;
     position = index % RELEASE_GROUP_EVERY;
     if (index >= RELEASE_GROUP_EVERY / 2 && position % RELEASE_GROUP_SPACING == 0 &&
         position / RELEASE_GROUP_SPACING < RELEASE_GROUP) begin
-      submit_core_page(heavy > fallbacks, tag);
-      if (heavy > fallbacks) fallbacks++;
-      else heavy++;
+      submit_core_page(0, RELEASE_GROUP_ITERATIONS - position / RELEASE_GROUP_SPACING, found);
+      iterations = {iterations, $sformatf(" %0d", found)};
+      heavy++;
+    end else if (position == RELEASE_FALLBACK_AT) begin
+      submit_core_page(1, 0, found);
+      fallbacks++;
     end else begin
       submit_new(PAGE_BER, ber, 0, 0, 0, FAULT_NONE, tag);
     end
   end
+  $display("INFO decode iterations of the heavy pages in groups of %0d:%s", RELEASE_GROUP,
+           iterations);
   wait_idle(job_count * 5000, idle);
   report_bf("release wait");
 
