@@ -252,6 +252,7 @@ module pls_tb_channel #(
       if (!blocked) candidates.push_back(index);
     end
     if (candidates.size() == 0) return -1;
+    if (channel_in_order) return candidates[0];
     return candidates[$urandom_range(candidates.size() - 1, 0)];
   endfunction
 

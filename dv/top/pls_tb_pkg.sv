@@ -178,6 +178,7 @@ package pls_tb_pkg;
   int     tr_max;
   int     gap_max;
   int     rd_ready_pct;
+  bit     channel_in_order;  // due packets go in the order of their requests, else shuffled
   bit [`PLS_SENSE_USER_W-1:0] stray_queue[$];
   int     stray_length[$];
   read_t  read_log[$];

@@ -207,57 +207,36 @@ end
 
 // RELEASE WAIT
 // An unbroken run of BF-eligible hard pages at the sense rate, with reads always ready in the
-// channel sequencer, no gap between packets and data out always ready, so that BF release
-// requests keep arriving at the check queue. Among them, pages that the cores decode: groups of
-// four heavier than BF_WEIGHT_LIMIT, read two jobs apart with one iteration less each, so that
-// their decodes end together and their releases meet the BF stream at a full queue, and single
-// pages on which the engine stops at BF_MAX_ITER and falls back. Every decoded and BF release
-// request must be taken within the bound of the interface note (Release check order), with at
-// most one request of the other kind taken ahead of it, and enough decoded requests must meet a
-// BF request at the port.
+// channel sequencer, packets in request order with no gap between them, and data out always
+// ready, so that BF release requests keep arriving at the check queue. Among them, pages that a
+// core decodes: groups of four reads of one page heavier than BF_WEIGHT_LIMIT, back to back,
+// whose decodes take the same time, so that their releases come one read apart, single pages on
+// which the engine stops at BF_MAX_ITER, and every sixth page a stored codeword with a wrong CRC
+// on which the engine converges and whose check fails, so that a core decodes it again and it
+// takes two passes of the check engine. Those keep the check engine busy, because one pass
+// (147 cycles) is about as long as a sense packet (about 152 cycles). Every decoded and BF
+// release request must be taken within the bound of the interface note (Release check order),
+// with at most one request of the other kind taken ahead of it, and enough decoded requests must
+// meet a BF request at the port.
 localparam int RELEASE_WAIT_BOUND = 440;  // cycles of waiting, three check-engine passes
 localparam int RELEASE_MEETINGS_NEEDED = 8;
-localparam int RELEASE_GROUP_EVERY = 40;  // jobs from one group of core pages to the next
-localparam int RELEASE_GROUP = 4;  // heavy pages in a group
-localparam int RELEASE_GROUP_SPACING = 2;  // jobs from one heavy page of a group to the next
-localparam int RELEASE_GROUP_ITERATIONS = 8;  // decode iterations of a group's first page
+localparam int RELEASE_GROUP_EVERY = 40;  // jobs from one group of heavy reads to the next
+localparam int RELEASE_GROUP = 4;  // reads of one heavy page in a group
 localparam int RELEASE_FALLBACK_AT = 30;  // place of the fallback page among the 40 jobs
+localparam int RELEASE_CHECK_FAIL_EVERY = 6;  // one page whose BF result fails its check
 
-// Iterations of the model's min-sum decode of a page, 0 unless it decodes as a core would
-function automatic int core_iterations(input int handle);
-  expect_t probe;
-  probe = expect_hard_step(handle, 0);
-  if (probe.owned && probe.data_handle >= 0) pls_cw_free(probe.data_handle);
-  if (probe.status != PLS_STATUS_OK || probe.bypass || probe.bf_trail != "") return 0;
-  return (probe.layers + `PLS_LAYERS - 1) / `PLS_LAYERS;
-endfunction
-
-// A page heavier than BF_WEIGHT_LIMIT and not above SYN_CEILING that a core decodes in the
-// given number of iterations, or in the nearest number found, stored at the location given
-function automatic bit heavy_core_page(input int die, input int block, input int iterations,
-                                       output int found);
-  int best;
-  int handle;
-  best = pls_cw_alloc();
-  found = 0;
-  for (int attempt = 0; attempt < 300 && found != iterations; attempt++) begin
+// A page heavier than BF_WEIGHT_LIMIT and not above SYN_CEILING that a core decodes
+function automatic int heavy_core_page(input int die, input int block);
+  for (int attempt = 0; attempt < 200; attempt++) begin
+    int handle;
     int weight;
-    int taken;
-    handle = make_page(die, block, 0, 0, PAGE_FLIPS, 0.0, $urandom_range(190, 110), 0,
+    handle = make_page(die, block, 0, 0, PAGE_FLIPS, 0.0, $urandom_range(170, 110), 0,
                        `PLS_COLS - 1);
     weight = pls_cw_syndrome_weight(handle);
-    if (weight <= cfg_bf_weight_limit || weight > cfg_syn_ceiling) continue;
-    taken = core_iterations(handle);
-    if (taken == 0) continue;
-    if (found == 0 || (taken - iterations) * (taken - iterations) <
-                      (found - iterations) * (found - iterations)) begin
-      void'(pls_cw_copy(best, handle));
-      found = taken;
-    end
+    if (weight > cfg_bf_weight_limit && weight <= cfg_syn_ceiling && correctable(handle))
+      return handle;
   end
-  if (found > 0) void'(pls_cw_copy(page_handle[location_key(die, block, 0, 0)], best));
-  pls_cw_free(best);
-  return found > 0;
+  return -1;
 endfunction
 
 // A page under BF_WEIGHT_LIMIT on which the engine stops at BF_MAX_ITER, and that a core then
@@ -272,8 +251,26 @@ function automatic int fallback_core_page(input int die, input int block);
   return -1;
 endfunction
 
-// A job on a page for a core, heavy with the given iterations or a fallback
-task automatic submit_core_page(input bit fallback, input int iterations, output int found);
+// A job on a stored codeword with a wrong CRC read with a few bit errors: the engine converges
+// on it, the check fails, and a core decodes it again, so the page takes two check-engine passes
+// and ends UNCORRECTABLE
+task automatic submit_check_fail_page();
+  int tag;
+  int die;
+  int block;
+  wait_free_tag(tag);
+  die = $urandom_range(`PLS_DIES - 1, 0);
+  block = next_block++;
+  if (bad_crc_page(die, block, 0) < 0) begin
+    error("no page found whose BF result fails the release check");
+    return;
+  end
+  submit_on(tag, die, block, 0, 0, FAULT_NONE, 0, 0);
+endtask
+
+// A job on a page for a core: a fallback page, a fresh heavy page, or a copy of the heavy page
+// `same` at a location of its own. Returns the page's handle.
+task automatic submit_core_page(input bit fallback, input int same, output int handle);
   int tag;
   int die;
   int block;
@@ -281,9 +278,15 @@ task automatic submit_core_page(input bit fallback, input int iterations, output
   wait_free_tag(tag);
   die = $urandom_range(`PLS_DIES - 1, 0);
   block = next_block++;
-  found = 0;
-  if (fallback ? (fallback_core_page(die, block) < 0) : !heavy_core_page(die, block, iterations, found))
-  begin
+  if (fallback) begin
+    handle = fallback_core_page(die, block);
+  end else if (same >= 0) begin
+    handle = make_page(die, block, 0, 0, PAGE_CLEAN, 0.0, 0, 0, 0);
+    void'(pls_cw_copy(handle, same));
+  end else begin
+    handle = heavy_core_page(die, block);
+  end
+  if (handle < 0) begin
     error($sformatf("no %s page found", fallback ? "fallback" : "heavy"));
     return;
   end
@@ -296,13 +299,81 @@ task automatic submit_core_page(input bit fallback, input int iterations, output
                     trail));
 endtask
 
-task automatic test_release_wait();
+// The traffic of one phase: `count` jobs, groups of heavy reads from job 20 on
+task automatic release_wait_traffic(input int count, output int heavy, output int fallbacks,
+                                    output int check_fails);
   int tag;
+  int handle;
+  int group_page;
   bit idle;
+  heavy = 0;
+  fallbacks = 0;
+  check_fails = 0;
+  for (int index = 0; index < count; index++) begin
+    int position;
+    position = index % RELEASE_GROUP_EVERY;
+    if (index >= RELEASE_GROUP_EVERY / 2 && position < RELEASE_GROUP) begin
+      submit_core_page(0, (position == 0) ? -1 : group_page, handle);
+      if (position == 0) group_page = handle;
+      heavy++;
+    end else if (position == RELEASE_FALLBACK_AT) begin
+      submit_core_page(1, -1, handle);
+      fallbacks++;
+    end else if (position % RELEASE_CHECK_FAIL_EVERY == RELEASE_CHECK_FAIL_EVERY - 1) begin
+      submit_check_fail_page();
+      check_fails++;
+    end else begin
+      submit_new(PAGE_BER, ber, 0, 0, 0, FAULT_NONE, tag);
+    end
+  end
+  wait_idle(count * 5000, idle);
+endtask
+
+// The waits of a run against the bounds. The bound in cycles holds only while every pass lasts
+// 147 cycles, so it is checked only with data out always ready.
+task automatic release_wait_check(input string phase, input int heavy, input int fallbacks,
+                                  input bit cycles_bound, output int met);
+  real mean;
+  mean = (release_wait_decoded_count > 0) ?
+      real'(release_wait_decoded_sum) / real'(release_wait_decoded_count) : 0.0;
+  $display("INFO %s: %0d pages for a core (%0d heavier than BF_WEIGHT_LIMIT, %0d fallbacks)",
+           phase, heavy + fallbacks, heavy, fallbacks);
+  $display("INFO %s: decoded release requests: %0d, mean wait %0.1f cycles, longest %0d (tag %0d)",
+           phase, release_wait_decoded_count, mean, release_wait_decoded_most,
+           release_wait_decoded_tag);
+  $display("INFO %s: decoded requests that met a BF request: %0d, passed by one: %0d, most BF requests taken during one wait: %0d",
+           phase, release_wait_decoded_met, release_wait_decoded_overtaken,
+           release_wait_bf_passed_most);
+  $display("INFO %s: BF release requests: %0d, longest wait %0d, most decoded requests taken during one wait: %0d",
+           phase, release_wait_bf_count, release_wait_bf_most, release_wait_decoded_passed_most);
+  $display("METRIC release_wait_%s_decoded_max_cycles %0d", phase, release_wait_decoded_most);
+  $display("METRIC release_wait_%s_bf_max_cycles %0d", phase, release_wait_bf_most);
+  $display("METRIC release_wait_%s_decoded_met_bf %0d", phase, release_wait_decoded_met);
+  $display("METRIC release_wait_%s_bf_taken_ahead_max %0d", phase, release_wait_bf_passed_most);
+  if (release_wait_decoded_count < heavy + fallbacks)
+    error($sformatf("%s: %0d decoded release requests seen, %0d pages went to a core", phase,
+                    release_wait_decoded_count, heavy + fallbacks));
+  if (cycles_bound && release_wait_decoded_most > RELEASE_WAIT_BOUND)
+    error($sformatf("%s: a decoded release request of tag %0d waited %0d cycles, bound %0d",
+                    phase, release_wait_decoded_tag, release_wait_decoded_most,
+                    RELEASE_WAIT_BOUND));
+  if (cycles_bound && release_wait_bf_most > RELEASE_WAIT_BOUND)
+    error($sformatf("%s: a BF release request waited %0d cycles, bound %0d", phase,
+                    release_wait_bf_most, RELEASE_WAIT_BOUND));
+  if (release_wait_bf_passed_most > 1)
+    error($sformatf("%s: %0d BF requests were taken while one decoded request waited, bound 1",
+                    phase, release_wait_bf_passed_most));
+  if (release_wait_decoded_passed_most > 1)
+    error($sformatf("%s: %0d decoded requests were taken while one BF request waited, bound 1",
+                    phase, release_wait_decoded_passed_most));
+  met = release_wait_decoded_met;
+endtask
+
+task automatic test_release_wait();
   int heavy;
   int fallbacks;
-  string iterations;
-  real mean;
+  int check_fails;
+  int met;
   tr_min = 10;
   tr_max = 20;
   gap_max = 0;
@@ -310,65 +381,15 @@ task automatic test_release_wait();
   job_valid_pct = 100;
   data_ready_pct = 100;
   cpl_ready_pct = 100;
-  first_in_cycle = -1;
-  packets_out = 0;
+  channel_in_order = 1;
   clear_release_waits();
-  heavy = 0;
-  fallbacks = 0;
-  for (int index = 0; index < job_count; index++) begin
-    int position;
-    int found;
-    position = index % RELEASE_GROUP_EVERY;
-    if (index >= RELEASE_GROUP_EVERY / 2 && position % RELEASE_GROUP_SPACING == 0 &&
-        position / RELEASE_GROUP_SPACING < RELEASE_GROUP) begin
-      submit_core_page(0, RELEASE_GROUP_ITERATIONS - position / RELEASE_GROUP_SPACING, found);
-      iterations = {iterations, $sformatf(" %0d", found)};
-      heavy++;
-    end else if (position == RELEASE_FALLBACK_AT) begin
-      submit_core_page(1, 0, found);
-      fallbacks++;
-    end else begin
-      submit_new(PAGE_BER, ber, 0, 0, 0, FAULT_NONE, tag);
-    end
-  end
-  $display("INFO decode iterations of the heavy pages in groups of %0d:%s", RELEASE_GROUP,
-           iterations);
-  wait_idle(job_count * 5000, idle);
+  release_wait_traffic(job_count, heavy, fallbacks, check_fails);
+  $display("INFO %0d pages whose BF result fails its check", check_fails);
+  release_wait_check("ready", heavy, fallbacks, 1, met);
   report_bf("release wait");
-
-  mean = (release_wait_decoded_count > 0) ?
-      real'(release_wait_decoded_sum) / real'(release_wait_decoded_count) : 0.0;
-  $display("INFO %0d codewords out in %0d cycles, %0d for a core (%0d heavier than BF_WEIGHT_LIMIT, %0d fallbacks)",
-           packets_out, last_out_cycle - first_in_cycle, heavy + fallbacks, heavy, fallbacks);
-  $display("INFO decoded release requests: %0d, mean wait %0.1f cycles, longest %0d (tag %0d), bound %0d",
-           release_wait_decoded_count, mean, release_wait_decoded_most, release_wait_decoded_tag,
-           RELEASE_WAIT_BOUND);
-  $display("INFO decoded requests that met a BF request: %0d, passed by one: %0d, most BF requests taken during one wait: %0d",
-           release_wait_decoded_met, release_wait_decoded_overtaken, release_wait_bf_passed_most);
-  $display("INFO BF release requests: %0d, longest wait %0d, bound %0d, most decoded requests taken during one wait: %0d",
-           release_wait_bf_count, release_wait_bf_most, RELEASE_WAIT_BOUND,
-           release_wait_decoded_passed_most);
-  $display("METRIC release_wait_decoded_max_cycles %0d", release_wait_decoded_most);
-  $display("METRIC release_wait_bf_max_cycles %0d", release_wait_bf_most);
-  $display("METRIC release_wait_decoded_met_bf %0d", release_wait_decoded_met);
-  if (release_wait_decoded_count < heavy + fallbacks)
-    error($sformatf("%0d decoded release requests seen, %0d pages went to a core",
-                    release_wait_decoded_count, heavy + fallbacks));
-  if (release_wait_decoded_most > RELEASE_WAIT_BOUND)
-    error($sformatf("a decoded release request of tag %0d waited %0d cycles, bound %0d",
-                    release_wait_decoded_tag, release_wait_decoded_most, RELEASE_WAIT_BOUND));
-  if (release_wait_bf_most > RELEASE_WAIT_BOUND)
-    error($sformatf("a BF release request waited %0d cycles, bound %0d", release_wait_bf_most,
-                    RELEASE_WAIT_BOUND));
-  if (release_wait_bf_passed_most > 1)
-    error($sformatf("%0d BF requests were taken while one decoded request waited, bound 1",
-                    release_wait_bf_passed_most));
-  if (release_wait_decoded_passed_most > 1)
-    error($sformatf("%0d decoded requests were taken while one BF request waited, bound 1",
-                    release_wait_decoded_passed_most));
-  if (release_wait_decoded_met < RELEASE_MEETINGS_NEEDED)
-    error($sformatf("only %0d decoded release requests met a BF request, %0d needed",
-                    release_wait_decoded_met, RELEASE_MEETINGS_NEEDED));
+  if (met < RELEASE_MEETINGS_NEEDED)
+    error($sformatf("only %0d decoded release requests met a BF request, %0d needed", met,
+                    RELEASE_MEETINGS_NEEDED));
   check_bf_counters("release wait", 0);
 endtask
 
