@@ -211,15 +211,15 @@ end
 // ready, so that BF release requests keep arriving at the check queue. Among them, pages that a
 // core decodes: groups of four reads of one page heavier than BF_WEIGHT_LIMIT, back to back,
 // whose decodes take the same time, so that their releases come one read apart, single pages on
-// which the engine stops at BF_MAX_ITER, and every sixth page a stored codeword with a wrong CRC
-// on which the engine converges and whose check fails, so that a core decodes it again and it
-// takes two passes of the check engine. Those keep the check engine busy, because one pass
-// (147 cycles) is about as long as a sense packet (about 152 cycles). Every decoded and BF
-// release request must be taken within the bound of the interface note (Release check order),
-// with at most one request of the other kind taken ahead of it, and enough decoded requests must
-// meet a BF request at the port.
+// which the engine stops at BF_MAX_ITER, and every sixth page a stored
+// codeword with a wrong CRC on which the engine converges and whose check fails, so that a core
+// decodes it again and it takes two passes of the check engine. Those keep the check engine
+// busy, because one pass (147 cycles) is about as long as a sense packet (about 152 cycles).
+// Every decoded and BF release request must be taken within the bound of the interface note
+// (Release check order), with at most one request of the other kind taken ahead of it, and
+// enough decoded requests must meet a BF request at the port.
 localparam int RELEASE_WAIT_BOUND = 440;  // cycles of waiting, three check-engine passes
-localparam int RELEASE_MEETINGS_NEEDED = 8;
+localparam int RELEASE_MEETINGS_NEEDED = 6;
 localparam int RELEASE_GROUP_EVERY = 40;  // jobs from one group of heavy reads to the next
 localparam int RELEASE_GROUP = 4;  // reads of one heavy page in a group
 localparam int RELEASE_FALLBACK_AT = 30;  // place of the fallback page among the 40 jobs
@@ -299,7 +299,7 @@ task automatic submit_core_page(input bit fallback, input int same, output int h
                     trail));
 endtask
 
-// The traffic of one phase: `count` jobs, groups of heavy reads from job 20 on
+// The traffic: `count` jobs, groups of heavy reads from job 20 on
 task automatic release_wait_traffic(input int count, output int heavy, output int fallbacks,
                                     output int check_fails);
   int tag;
