@@ -517,17 +517,17 @@ BF, then decoded). On that order, with the same traffic and seed, 12 decoded req
 request, none was passed by more than one BF request, and the longest decoded wait was 286
 cycles, inside the bound. The wait that the strict priority allows needs BF requests at the
 port whenever the queue has room, for longer than the slots let the sense port run ahead of
-the check engine, and this traffic does not bring that about. With the alternating order the test gave 7 meetings, a longest
-decoded wait of 140 cycles and a longest BF wait of 280 cycles.
+the check engine, and this traffic does not bring that about. With the alternating order the
+test gave 7 meetings, a longest decoded wait of 140 cycles and a longest BF wait of 280 cycles.
 
-top_rebuild_report_wait needs the timed refusals because a refused request is
-answered at once, so in the stream the done queue seldom holds a refusal when a rebuild ends.
+top_rebuild_report_wait needs the timed refusals because a refused request is answered at once,
+so in the stream the done queue seldom holds a refusal when a rebuild ends.
 
 What these tests do not reach:
 
 * Final releases at the check queue beside BF and decoded requests. top_release_wait has no
-  rebuild, and top_rebuild_report_wait has no BF traffic. The check queue's unit tests hold
-  that case.
+  rebuild, and top_rebuild_report_wait has no BF traffic. That case is left to the release
+  checker's unit tests.
 * The passes lengthened by a verdict that the output engine cannot take. Data out is always
   ready in top_release_wait, and no codeword is released as read there.
 * A rebuild ended by a failing member. The sweep ends every rebuild at its final release.
