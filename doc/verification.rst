@@ -453,8 +453,8 @@ Bounded waits
 The interface note bounds the wait of every request that loses a fixed-priority choice
 (sections Release check order and Bounded waits). These tests drive the case in which the loser
 waits longest and fail when a wait exceeds the note's bound or when the case was not reached
-often enough. A wait runs from the first cycle in which a request is offered to the cycle of
-its handshake. Where the choice is made inside the block, the testbench reads the request ports
+often enough. A wait is the number of cycles in which a request is offered and not taken,
+from its first offer to its handshake. Where the choice is made inside the block, the testbench reads the request ports
 of the unit that makes it, as it reads the dispatcher for the BF tests: the decoded, BF and
 final release ports of the release checker (``s_rel`` without ``s_rel_bypass``, ``s_brel``,
 ``s_frel``) and the request, report and final release ports of the rebuild unit (``s_rbreq``,

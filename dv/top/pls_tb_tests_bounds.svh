@@ -1,7 +1,7 @@
 // BOUNDED WAITS
 // The waits that the interface note bounds, measured inside the block at the request ports of
-// the unit that makes the choice, as the BF tests read the dispatcher. A request waits from the
-// first cycle of its valid to the cycle of its handshake, so one taken at once waits 0 cycles.
+// the unit that makes the choice, as the BF tests read the dispatcher. A request waits in the
+// cycles in which it is offered and not taken, so one taken at once waits 0 cycles.
 
 // Release checker: decoded release requests of the sequencer (members included, releases as
 // read left out because they skip the check queue), BF release requests and final releases
