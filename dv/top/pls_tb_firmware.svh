@@ -29,7 +29,7 @@ task automatic axil_write(input bit [`PLS_AXIL_ADDR_W-1:0] address, input bit [3
   axil_wvalid <= 1'b1;
   axil_wdata <= value;
   axil_wstrb <= 4'hF;
-  axil_bready <= 1'b1;
+  axil_bready <= $urandom_range(99, 0) < axil_ready_pct;
   address_done = 0;
   data_done = 0;
   waited = 0;
@@ -59,6 +59,7 @@ task automatic axil_write(input bit [`PLS_AXIL_ADDR_W-1:0] address, input bit [3
     response_now = axil_bvalid && axil_bready;
     response = axil_bresp;
     @(posedge clk);
+    axil_bready <= $urandom_range(99, 0) < axil_ready_pct;
     if (++waited > 2000) begin
       error($sformatf("no write response for 0x%03h", address));
       axil_bready <= 1'b0;
@@ -77,7 +78,7 @@ task automatic axil_read(input bit [`PLS_AXIL_ADDR_W-1:0] address, output bit [3
   @(posedge clk);
   axil_arvalid <= 1'b1;
   axil_araddr <= address;
-  axil_rready <= 1'b1;
+  axil_rready <= $urandom_range(99, 0) < axil_ready_pct;
   waited = 0;
   value = '0;
   do begin
@@ -98,6 +99,7 @@ task automatic axil_read(input bit [`PLS_AXIL_ADDR_W-1:0] address, output bit [3
     value = axil_rdata;
     response = axil_rresp;
     @(posedge clk);
+    axil_rready <= $urandom_range(99, 0) < axil_ready_pct;
     if (++waited > 2000) begin
       error($sformatf("no read data for 0x%03h", address));
       axil_rready <= 1'b0;

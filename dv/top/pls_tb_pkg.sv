@@ -189,6 +189,7 @@ package pls_tb_pkg;
 
   // Buffer manager controls
   int     data_ready_pct;
+  int     axil_ready_pct = 100;  // RREADY and BREADY while a response is due
   int     cpl_ready_pct;
   bit     data_hold;  // data-out held not ready
 

@@ -18,6 +18,7 @@ module pls_tb_port_checker #(
     input wire                        s_axil_wvalid,
     input wire                        s_axil_wready,
     input wire [                31:0] s_axil_wdata,
+    input wire [                 3:0] s_axil_wstrb,
     input wire                        s_axil_bvalid,
     input wire                        s_axil_bready,
     input wire [                 1:0] s_axil_bresp,
@@ -53,6 +54,7 @@ module pls_tb_port_checker #(
     input wire [  `PLS_PAGE_W-1:0]  m_rd_page,
     input wire [    `PLS_CW_W-1:0]  m_rd_cw,
     input wire                      m_rd_soft,
+    input wire [ `PLS_OFFSET_W-1:0] m_rd_soft_delta,
     input wire [`PLS_OFFSETS_W-1:0] m_rd_offsets,
 
     // SENSE DATA IN
@@ -284,7 +286,8 @@ module pls_tb_port_checker #(
   a_rd_hold :
   assert property (@(posedge clk)
       rst_n && m_rd_valid && !m_rd_ready |=> m_rd_valid &&
-      $stable({m_rd_id, m_rd_die, m_rd_block, m_rd_page, m_rd_cw, m_rd_soft, m_rd_offsets}))
+      $stable({m_rd_id, m_rd_die, m_rd_block, m_rd_page, m_rd_cw, m_rd_soft, m_rd_soft_delta,
+               m_rd_offsets}))
   else begin
     $error("read request dropped or changed before it was accepted");
     pls_tb_pkg::errors++;
@@ -390,6 +393,159 @@ module pls_tb_port_checker #(
     pls_tb_pkg::errors++;
   end
 
+  // REGISTER PORT TIMING
+  // One write and one read at a time. A write's response rises two cycles after the later of its
+  // AW and W handshakes, and read data two cycles after the AR handshake. A retry-table read
+  // takes three cycles, or longer while the sequencer reads the table, so only its least latency
+  // is fixed. A new request may be taken in the cycle of the previous response's handshake.
+  wire aw_handshake = s_axil_awvalid && s_axil_awready;
+  wire w_handshake = s_axil_wvalid && s_axil_wready;
+  wire b_handshake = s_axil_bvalid && s_axil_bready;
+  wire ar_handshake = s_axil_arvalid && s_axil_arready;
+  wire r_handshake = s_axil_rvalid && s_axil_rready;
+  wire [`PLS_AXIL_ADDR_W-1:0] aw_word = s_axil_awaddr & ~`PLS_AXIL_ADDR_W'(3);
+  wire [`PLS_AXIL_ADDR_W-1:0] ar_word = s_axil_araddr & ~`PLS_AXIL_ADDR_W'(3);
+
+  function automatic bit outside_map(input bit [`PLS_AXIL_ADDR_W-1:0] address);
+    return (address >= 12'h054 && address <= 12'h0FC) || (address >= 12'h180 && address <= 12'h1FC) ||
+        (address >= 12'h280 && address <= 12'h3FC);
+  endfunction
+
+  function automatic bit retry_table(input bit [`PLS_AXIL_ADDR_W-1:0] address);
+    return address >= `PLS_REG_RETRY_BASE && address < `PLS_REG_STATS_BASE;
+  endfunction
+
+  reg                         aw_taken_reg;  // AW handshake seen, W not yet
+  reg                         w_taken_reg;  // W handshake seen, AW not yet
+  reg [`PLS_AXIL_ADDR_W-1:0]  write_address_reg;
+  reg [                  3:0] write_strobe_reg;
+  reg                         write_open_reg;  // both handshakes done, response not yet taken
+  reg [                  1:0] write_age_reg;  // cycles after the later handshake, up to 2
+  reg [                  1:0] write_response_reg;
+  reg                         read_open_reg;  // AR taken, read data not yet taken
+  reg [                  1:0] read_age_reg;  // cycles after the AR handshake, up to 3
+  reg                         read_retry_reg;
+  reg [                  1:0] read_response_reg;
+
+  wire aw_now = aw_handshake || aw_taken_reg;
+  wire w_now = w_handshake || w_taken_reg;
+  wire write_complete = aw_now && w_now && (aw_handshake || w_handshake);
+  wire [`PLS_AXIL_ADDR_W-1:0] write_address = aw_handshake ? aw_word : write_address_reg;
+  wire [3:0] write_strobe = w_handshake ? s_axil_wstrb : write_strobe_reg;
+  wire [1:0] write_response = outside_map(write_address) ||
+      (retry_table(write_address) && write_strobe != 4'hF) ? 2'b10 : 2'b00;
+  wire [1:0] read_least = read_retry_reg ? 2'd3 : 2'd2;
+
+  always @(posedge clk) begin
+    if (in_reset_reg) begin
+      aw_taken_reg <= 1'b0;
+      w_taken_reg <= 1'b0;
+      write_open_reg <= 1'b0;
+      write_age_reg <= 2'd0;
+      read_open_reg <= 1'b0;
+      read_age_reg <= 2'd0;
+    end else begin
+      // write channels
+      if (write_complete) begin
+        aw_taken_reg <= 1'b0;
+        w_taken_reg <= 1'b0;
+        write_open_reg <= 1'b1;
+        write_age_reg <= 2'd1;
+        write_response_reg <= write_response;
+      end else begin
+        if (aw_handshake) begin
+          aw_taken_reg <= 1'b1;
+          write_address_reg <= aw_word;
+        end
+        if (w_handshake) begin
+          w_taken_reg <= 1'b1;
+          write_strobe_reg <= s_axil_wstrb;
+        end
+        if (b_handshake) write_open_reg <= 1'b0;
+        if (write_open_reg && write_age_reg != 2'd2) write_age_reg <= write_age_reg + 2'd1;
+      end
+
+      // read channels
+      if (ar_handshake) begin
+        read_open_reg <= 1'b1;
+        read_age_reg <= 2'd1;
+        read_retry_reg <= retry_table(ar_word);
+        read_response_reg <= outside_map(ar_word) ? 2'b10 : 2'b00;
+      end else begin
+        if (r_handshake) read_open_reg <= 1'b0;
+        if (read_open_reg && read_age_reg != 2'd3) read_age_reg <= read_age_reg + 2'd1;
+      end
+    end
+  end
+
+  a_axil_one_write :
+  assert property (@(posedge clk)
+      started_reg && !in_reset_reg && (aw_handshake || w_handshake) |->
+      !(aw_handshake && aw_taken_reg) && !(w_handshake && w_taken_reg) &&
+      !(write_open_reg && !b_handshake))
+  else begin
+    $error("register write taken while another write is open");
+    pls_tb_pkg::errors++;
+  end
+
+  a_axil_bvalid_early :
+  assert property (@(posedge clk)
+      started_reg && !in_reset_reg && s_axil_bvalid |-> write_open_reg && write_age_reg == 2'd2)
+  else begin
+    $error("BVALID without a write, or earlier than two cycles after its later handshake");
+    pls_tb_pkg::errors++;
+  end
+
+  a_axil_bvalid_late :
+  assert property (@(posedge clk)
+      started_reg && !in_reset_reg && write_open_reg && write_age_reg == 2'd1 |=>
+      in_reset_reg || s_axil_bvalid)
+  else begin
+    $error("BVALID not two cycles after the later of the AW and W handshakes");
+    pls_tb_pkg::errors++;
+  end
+
+  a_axil_bresp :
+  assert property (@(posedge clk)
+      started_reg && !in_reset_reg && s_axil_bvalid |-> s_axil_bresp == write_response_reg)
+  else begin
+    $error("write response other than SLVERR outside the map or for a partial retry-table write, OKAY elsewhere");
+    pls_tb_pkg::errors++;
+  end
+
+  a_axil_one_read :
+  assert property (@(posedge clk)
+      started_reg && !in_reset_reg && ar_handshake |-> !(read_open_reg && !r_handshake))
+  else begin
+    $error("register read taken while another read is open");
+    pls_tb_pkg::errors++;
+  end
+
+  a_axil_rvalid_early :
+  assert property (@(posedge clk)
+      started_reg && !in_reset_reg && s_axil_rvalid |-> read_open_reg && read_age_reg >= read_least)
+  else begin
+    $error("RVALID without a read, or earlier than two cycles after AR (three for the retry table)");
+    pls_tb_pkg::errors++;
+  end
+
+  a_axil_rvalid_late :
+  assert property (@(posedge clk)
+      started_reg && !in_reset_reg && read_open_reg && !read_retry_reg && read_age_reg == 2'd1 |=>
+      in_reset_reg || s_axil_rvalid)
+  else begin
+    $error("RVALID not two cycles after the AR handshake");
+    pls_tb_pkg::errors++;
+  end
+
+  a_axil_rresp :
+  assert property (@(posedge clk)
+      started_reg && !in_reset_reg && s_axil_rvalid |-> s_axil_rresp == read_response_reg)
+  else begin
+    $error("read response other than SLVERR outside the map, OKAY inside it");
+    pls_tb_pkg::errors++;
+  end
+
   // COVERAGE
   c_sense_stalled :
   cover property (@(posedge clk) !in_reset_reg && s_sense_tvalid && !s_sense_tready);
@@ -401,6 +557,8 @@ module pls_tb_port_checker #(
   cover property (@(posedge clk) !in_reset_reg && s_wr_tvalid && !s_wr_tready);
   c_wr_out_stalled :
   cover property (@(posedge clk) !in_reset_reg && m_wr_tvalid && !m_wr_tready);
+  c_axil_read_stalled :
+  cover property (@(posedge clk) !in_reset_reg && s_axil_rvalid && !s_axil_rready);
 
   wire offer_in = s_axil_awvalid || s_axil_wvalid || s_axil_arvalid || s_job_valid
       || s_sense_tvalid || s_wr_tvalid;
@@ -418,6 +576,8 @@ module pls_tb_port_checker #(
   int cpl_stalls;
   int wr_in_stalls;
   int wr_out_stalls;
+  int axil_read_stalls;  // RVALID held against RREADY low
+  int axil_write_stalls;  // BVALID held against BREADY low
   int timeout_mid_hard_hits;
   int timeout_mid_soft_hits;
   int reset_cores_members_hits;
@@ -432,6 +592,8 @@ module pls_tb_port_checker #(
     cpl_stalls = 0;
     wr_in_stalls = 0;
     wr_out_stalls = 0;
+    axil_read_stalls = 0;
+    axil_write_stalls = 0;
     timeout_mid_hard_hits = 0;
     timeout_mid_soft_hits = 0;
     reset_cores_members_hits = 0;
@@ -448,6 +610,8 @@ module pls_tb_port_checker #(
       if (m_cpl_valid && !m_cpl_ready) cpl_stalls++;
       if (s_wr_tvalid && !s_wr_tready) wr_in_stalls++;
       if (m_wr_tvalid && !m_wr_tready) wr_out_stalls++;
+      if (s_axil_rvalid && !s_axil_rready) axil_read_stalls++;
+      if (s_axil_bvalid && !s_axil_bready) axil_write_stalls++;
     end
     if (started_reg && rst_n && in_reset_reg) begin
       release_cycles++;
