@@ -530,5 +530,6 @@ module pls_tb #(
   `include "pls_tb_tests_corners.svh"
   `include "pls_tb_tests_bf.svh"
   `include "pls_tb_tests_bounds.svh"
+  `include "pls_tb_tests_settings.svh"
 
 endmodule

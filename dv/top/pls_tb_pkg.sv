@@ -154,6 +154,8 @@ package pls_tb_pkg;
   bit     tag_in_use[`PLS_TAGS];
   job_t   job_queue[$];
   expect_t expected[int];  // active jobs by tag
+  expect_t expected_alt[int];  // tag -> a second completion that the test accepts as well
+  int      outcome_alt[int];  // tag -> 1 when the last completion matched the second one
   int     jobs_accepted;
   int     jobs_completed;
   int     status_count[4];  // completions by status

@@ -133,6 +133,28 @@ module pls_tb_scoreboard #(
         error($sformatf("completion for tag %0d with no active job", tag));
       end else begin
         want = expected[tag];
+        // a setting written inside its sampling window may give either completion
+        if (expected_alt.exists(tag)) begin
+          expect_t alt;
+          bit primary_fits;
+          bit alt_fits;
+          alt = expected_alt[tag];
+          primary_fits = int'(cpl_status) == want.status && int'(cpl_reads) == want.reads &&
+              int'(cpl_step) == want.step;
+          alt_fits = int'(cpl_status) == alt.status && int'(cpl_reads) == alt.reads &&
+              int'(cpl_step) == alt.step;
+          outcome_alt[tag] = !primary_fits && alt_fits;
+          if (outcome_alt[tag]) begin
+            if (alt.data_handle < 0 && (beats_seen[tag] > 0 || data_done[tag]))
+              error($sformatf("tag %0d released data and completed %s", tag,
+                              status_name(alt.status)));
+            if (want.owned && want.data_handle >= 0) pls_cw_free(want.data_handle);
+            want = alt;
+          end else if (alt.owned && alt.data_handle >= 0) begin
+            pls_cw_free(alt.data_handle);
+          end
+          expected_alt.delete(tag);
+        end
         // a read whose timeout and packet lookup fall within a few cycles may end either way
         if (want.alt_read_error && want.status != PLS_STATUS_READ_ERROR &&
             int'(cpl_status) == PLS_STATUS_READ_ERROR) begin

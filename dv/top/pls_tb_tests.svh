@@ -1654,6 +1654,11 @@ initial begin
     "rebuild_report_wait": fork test_rebuild_report_wait(); join
     "open_packet_wait": fork test_open_packet_wait(); join
     "retry_read_wait": fork test_retry_read_wait(); join
+    "settings_edge_enable": fork test_settings_edge_enable(); join
+    "settings_edge_result": fork test_settings_edge_result(); join
+    "settings_edge_request": fork test_settings_edge_request(); join
+    "settings_edge_ladder": fork test_settings_edge_ladder(); join
+    "settings_edge_llr": fork test_settings_edge_llr(); join
     "mixed": begin
       data_ready_pct = 70;
       cpl_ready_pct = 60;
