@@ -69,6 +69,14 @@ Scoreboard checks
   SLVERR cases and the outcomes of the interface note's table of requests that meet.
 * Protocol assertions on every valid/ready port, and the reset rule of the port checker, given
   below.
+* The register port's timing, in the port checker: BVALID rises exactly two cycles after the
+  later of the AW and W handshakes, RVALID exactly two cycles after the AR handshake and no
+  sooner than three for a retry-table address (the wait for the sequencer has no bound at the
+  ports), neither comes without its request, both hold against BREADY and RREADY low, and no
+  second write or read is taken before the response of the first is (a new one may be taken in
+  the cycle of that handshake). BRESP and RRESP are SLVERR outside the map and for a retry-table
+  write with a partial strobe, and OKAY elsewhere. The register tasks hold RREADY and BREADY low
+  at random when a test sets ``axil_ready_pct``, which the top_settings_edge tests do.
 
 Reset at the ports
 ~~~~~~~~~~~~~~~~~~
@@ -461,7 +469,8 @@ final release ports of the release checker (``s_rel`` without ``s_rel_bypass``, 
 ``m_rbdone``, ``m_frel``, ``s_fdone``). The scoreboard checks every completion, status and data
 packet against the model as in the other tests.
 
-=========================== ========================================================================
+=========================== =================================================================
+
 Test                        Case
 =========================== ========================================================================
 top_release_wait            320 hard reads at raw BER 1e-3, Z = 256, four cores and two engines,
@@ -534,6 +543,71 @@ What these tests do not reach:
 * The other rows of the interface note's table (core and engine dispatch, core results,
   sequencer events, the soft wait queues, the first beat's slot, the bypass packet's own wait)
   have no top-level test of their own.
+=======
+Settings across their sampling point
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each of these tests writes one setting at a time while a probe job runs among clean
+background jobs (at most eight, on dies 0 to 27, released as read at entry 0), with the read
+port 80% ready, data out 70%, completions 80%, RREADY and BREADY 60%, and pages from the TLC
+channel. The write's later handshake H is swept across the point at which the probe samples the
+setting, as the interface note's table of sampling points gives it. The policy of the model
+gives the probe's completion for the old and for the new value, and the two must differ (for a
+retry entry and SOFT_DELTA the request's own field decides, because the two completions may
+agree). The scoreboard accepts either completion, and the test then checks the one that came
+against the rule:
+
+* at an exact point, with B the last cycle whose write is seen, every H from B-3 to B+3 must be
+  reached, H <= B must give the new value and H > B the old one,
+* at a window from S0 to S1, every H from S0-3 to S0+3 and from S1-3 to S1+3 must be reached,
+  H <= S0 must give the new value, H >= S1 the old one, and each write inside the window is
+  counted by the value it gave.
+
+Every probe of a sweep reads the same page, so that its decode time stays the same, and each
+write is aimed from the offset and the outcome of the probe before it. The swept register is
+read back after each probe.
+
+=========================== ========================================================================
+Test                        Settings and points
+=========================== ========================================================================
+top_settings_edge_enable    ENABLE cleared and set, with one descriptor first presented at V from
+                            H-2 to H+4. A descriptor presented at or after H+1 must wait after a
+                            clearing write and be taken at V after a setting write, and one
+                            presented before must be taken at V and at H+1. The background pauses
+                            while the descriptor is queued, so that no other descriptor is ahead
+                            of it
+top_settings_edge_result    SYN_CEILING (the page's weight less one against the reset value) and
+                            ERASED_THRESHOLD (the page's zero count against one less), in the
+                            window from the TLAST handshake of sense 0 to the first data beat or
+                            completion of the probe
+top_settings_edge_request   a retry entry (zero offsets against +90 on every level, written by its
+                            word 1) and SOFT_DELTA (6 against 60, on the soft read) at R-3, where
+                            ``m_rd_valid`` rises at R, READ_TIMEOUT (the reset value against 1,500
+                            cycles, with the sense packet held 3,000 cycles) at T-4, where T is
+                            the request's handshake, and STICKY (entry 0 against entry 24, whose
+                            offsets spoil the read) in the window from the descriptor handshake to
+                            the first read request
+top_settings_edge_ladder    RETRY_LIMIT (2 against 1, at the first retry read's failure), SOFT_EN
+                            (1 against 0), REBUILD_EN (0 against 1) and STRIPE_MASK (probe and
+                            member die against the probe die alone), each in the window from the
+                            TLAST handshake of the failed read's packet to the next read request
+                            or the completion. SYN_CEILING is 1, so that the hard reads fail at
+                            their result
+top_settings_edge_llr       hard bin 0 of LLR table 0 (+8 against +1), with the tier off, in the
+                            window from the TLAST handshake to the first data beat or completion
+=========================== ========================================================================
+
+What these tests do not reach:
+
+* The end of a window that closes at the probe's first data beat (SYN_CEILING,
+  ERASED_THRESHOLD and the LLR table) moves by up to a bypass packet of the background, so the
+  probes aimed at that end run with the background paused, and each test prints how many did.
+* The decode settings other than hard bin 0 of LLR table 0, the other LLR tables and the
+  retry class of an entry are not swept here. top_bf_settings_edge sweeps BF_ENABLE, MAX_ITER
+  and that bin across the dispatcher's cycle, one job at a time.
+* CRC_INSERT, IRQ_ENABLE, the ERROR clear and ID_RETIRE are not swept by these tests.
+* A window hides a setting that is sampled a cycle late inside it. Only the exact points and
+  the ends of a window are seen at the ports.
 
 Units
 ~~~~~
@@ -1191,6 +1265,7 @@ c_reset_one_cycle                          port checker       one cycle of ``rst
 c_sense_stalled, c_data_stalled            port checker       a stream port stalled
 c_cpl_stalled, c_wr_in_stalled             port checker       the same
 c_wr_out_stalled                           port checker       the same
+c_axil_read_stalled                        port checker       RVALID held against RREADY low
 ========================================== ================== ==================================
 
 The hazard stall is never reached with the generated column order, so it is hit only by the
