@@ -211,7 +211,7 @@ task automatic sweep_background();
       submit_on(tag, die, block, page, cw, FAULT_NONE, 0, 0);
       sweep_background_jobs++;
     end
-    wait_cycles($urandom_range(40, 1));
+    wait_cycles($urandom_range(20, 1));
   end
 endtask
 
@@ -512,7 +512,20 @@ task automatic timed_write(input sweep_kind_t kind, input int value, output long
   sweep_write(kind, value);
   handshake = write_effect_cycle - 1;
   write_lead = int'(handshake - started);
+  count_traffic();
 endtask
+
+// Swept writes made while background jobs were active
+int swept_writes;
+int swept_writes_in_traffic;
+
+function automatic void count_traffic();
+  int active;
+  active = 0;
+  foreach (expected[tag]) if (tag != probe_tag) active++;
+  swept_writes++;
+  if (active > 0) swept_writes_in_traffic++;
+endfunction
 
 task automatic sweep_once(input sweep_kind_t kind, input int offset, input bit quiet,
                           output bit done, output int at_start, output int at_end);
@@ -808,7 +821,9 @@ task automatic enable_once(input bit set_enable, input int offset);
   int k;
   // background jobs in flight, every one taken before the probe's descriptor is queued
   sweep_background_hold = 0;
-  wait_cycles($urandom_range(150, 60));
+  started = cycle;
+  while (expected.size() < 4 && cycle - started < 2000) @(posedge clk);
+  wait_cycles($urandom_range(40, 0));
   sweep_background_hold = 1;
   while (job_queue.size() > 0 || job_valid) @(posedge clk);
   ctl_soft = 0;
@@ -844,6 +859,7 @@ task automatic enable_once(input bit set_enable, input int offset);
   end
   handshake = write_effect_cycle - 1;
   write_lead = int'(handshake - started);
+  count_traffic();
   // a clearing write: wait, then let the descriptor in
   wait_cycles(30);
   if (!set_enable) begin
@@ -915,9 +931,11 @@ task automatic test_settings_edge_enable();
     end
     $display("INFO ENABLE %s, k = V - (H+1) from -3 to +3:%s", set_enable ? "set" : "cleared", line);
   end
-  $display("INFO %0d background jobs, %0d RREADY and %0d BREADY stalls", sweep_background_jobs,
+  $display("INFO %0d background jobs, %0d of %0d swept writes with background jobs active, %0d RREADY and %0d BREADY stalls",
+           sweep_background_jobs, swept_writes_in_traffic, swept_writes,
            u_port_checker.axil_read_stalls, u_port_checker.axil_write_stalls);
   if (u_port_checker.axil_read_stalls == 0) error("RVALID never met RREADY low");
+  if (swept_writes_in_traffic * 2 < swept_writes) error("fewer than half the swept writes met background jobs");
 endtask
 
 // THE SWEEPS
@@ -958,10 +976,11 @@ task automatic sweep_run(input sweep_kind_t kinds[$]);
     end
   join
   wait_idle(200000, idle);
-  $display("INFO %0d background jobs, %0d probes against the rule, %0d RREADY and %0d BREADY stalls",
-           sweep_background_jobs, sweep_mismatch, u_port_checker.axil_read_stalls,
-           u_port_checker.axil_write_stalls);
+  $display("INFO %0d background jobs, %0d probes against the rule, %0d of %0d swept writes with background jobs active, %0d RREADY and %0d BREADY stalls",
+           sweep_background_jobs, sweep_mismatch, swept_writes_in_traffic, swept_writes,
+           u_port_checker.axil_read_stalls, u_port_checker.axil_write_stalls);
   if (u_port_checker.axil_read_stalls == 0) error("RVALID never met RREADY low");
+  if (swept_writes_in_traffic * 2 < swept_writes) error("fewer than half the swept writes met background jobs");
 endtask
 
 task automatic test_settings_edge_result();
