@@ -565,7 +565,8 @@ against the rule:
 
 Every probe of a sweep reads the same page, so that its decode time stays the same, and each
 write is aimed from the offset and the outcome of the probe before it. The swept register is
-read back after each probe.
+read back after each probe. A test fails when fewer than half of its swept writes meet a
+background job in flight.
 
 =========================== ========================================================================
 Test                        Settings and points
@@ -573,9 +574,9 @@ Test                        Settings and points
 top_settings_edge_enable    ENABLE cleared and set, with one descriptor first presented at V from
                             H-2 to H+4. A descriptor presented at or after H+1 must wait after a
                             clearing write and be taken at V after a setting write, and one
-                            presented before must be taken at V and at H+1. The background pauses
-                            while the descriptor is queued, so that no other descriptor is ahead
-                            of it
+                            presented before must be taken at V and at H+1. At least four
+                            background jobs are in flight, and no new one is queued while the
+                            descriptor is, so that no other descriptor is ahead of it
 top_settings_edge_result    SYN_CEILING (the page's weight less one against the reset value) and
                             ERASED_THRESHOLD (the page's zero count against one less), in the
                             window from the TLAST handshake of sense 0 to the first data beat or
