@@ -469,8 +469,7 @@ final release ports of the release checker (``s_rel`` without ``s_rel_bypass``, 
 ``m_rbdone``, ``m_frel``, ``s_fdone``). The scoreboard checks every completion, status and data
 packet against the model as in the other tests.
 
-=========================== =================================================================
-
+=========================== ========================================================================
 Test                        Case
 =========================== ========================================================================
 top_release_wait            320 hard reads at raw BER 1e-3, Z = 256, four cores and two engines,
@@ -543,7 +542,7 @@ What these tests do not reach:
 * The other rows of the interface note's table (core and engine dispatch, core results,
   sequencer events, the soft wait queues, the first beat's slot, the bypass packet's own wait)
   have no top-level test of their own.
-=======
+
 Settings across their sampling point
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
