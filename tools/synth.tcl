@@ -7,6 +7,12 @@ set out_dir [lindex $argv 2]
 set parameters [lrange $argv 3 end]
 set platform $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
+# SYNTH_SDC replaces the constraints, for example by a copy with a shorter period
+set sdc_file syn/pls_ldpc_synth.sdc
+if {[info exists ::env(SYNTH_SDC)] && $::env(SYNTH_SDC) ne ""} {
+  set sdc_file $::env(SYNTH_SDC)
+}
+
 # FILE LIST
 proc read_list {path files_var includes_var defines_var} {
   upvar $files_var files
@@ -55,7 +61,7 @@ set_thread_count 8
 set_design_rules -same_polarity
 read_rtl {*}$options {*}$files
 link_design $top
-read_sdc -read_dir syn syn/pls_ldpc_synth.sdc
+read_sdc -read_dir syn $sdc_file
 synthesize
 
 file mkdir $out_dir
