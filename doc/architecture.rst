@@ -403,7 +403,9 @@ the handshake. Engine results and verdicts are pulses without a ready. They are 
 arrival and matched to their entry by tag, which is unique in the queue, so a fallback joins the
 core class two cycles after its pulse. Two engine results and a verdict can arrive in one cycle.
 ``bf_fallback_inc`` gives the number of fallbacks of the cycle (0 to 3) and ``bf_decode_inc``
-marks an engine handshake, for the BF_FALLBACKS and BF_DECODES counters. ``bf_waiting`` is high
+marks the cycle after an engine handshake, for the BF_FALLBACKS and BF_DECODES counters. The
+handshake is registered first so that an engine's ready, which follows its stop test, does not
+reach the counter's adder. ``bf_waiting`` is high
 while an eligible entry waits for an engine.
 
 Results are collected from the cores by a rotating token. Each core has

@@ -287,9 +287,10 @@ Bit-flipping decoder, and the reference model follows them bit for bit.
 
 BF_DECODES counts the decodes given to an engine and BF_FALLBACKS the engine decodes that went
 on to a core, of both kinds (see Bit-flipping decodes below). Both stop at 0xFFFFFFFF and are
-cleared by a write of any value with any strobes. Up to three fallbacks can happen in one
-cycle. Events in the cycle of a clearing write are counted after the clear, so the register
-then reads the number of events of that cycle.
+cleared by a write of any value with any strobes. A decode is counted in the cycle after the
+engine takes the request, and up to three fallbacks can be counted in one cycle. Events counted
+in the cycle of a clearing write are added after the clear, so the register then reads the
+number of events of that cycle.
 
 LLR tables
 ~~~~~~~~~~
@@ -959,8 +960,8 @@ STRAY_COUNT cleared and counted    reads 1
 in one cycle
 setting written around the cycle   the sampling point of the setting decides (see When settings
 in which it is sampled             are sampled)
-BF_DECODES or BF_FALLBACKS cleared reads the events of that cycle, at most 1 decode or 3
-and counted in one cycle           fallbacks
+BF_DECODES or BF_FALLBACKS cleared reads the events counted in that cycle, at most 1 decode
+and counted in one cycle           (taken by an engine in the cycle before) or 3 fallbacks
 ID_RETIRE and a read issue for the the issue sees the generations before the retire
 tag in one cycle
 ID_RETIRE and a new abandonment of the abandoned read keeps its count of packets due

@@ -374,8 +374,9 @@ with the data, status and flips. For a job of one read, the expected result is t
 model's decode request (``pls_request_decode``). For a ladder, it comes from the model's policy.
 The dispatcher's counts must equal the engine request handshakes and fallbacks that the
 testbench sees, and BF_DECODES and BF_FALLBACKS must equal the counts from the cycle in which
-the last clearing write took effect. A fallback may be counted a cycle or two after the engine
-result that causes it, so the cycle of a count is taken from the dispatcher.
+the last clearing write took effect. A decode must be counted exactly one cycle after its
+engine handshake. A fallback may be counted a cycle or two after the engine result that causes
+it, so the cycle of a fallback count is taken from the dispatcher.
 
 =========================== ========================================================================
 Test                        Case

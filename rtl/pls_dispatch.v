@@ -346,7 +346,9 @@ module pls_dispatch #(
     end
   end
 
-  assign bf_decode_inc = |bf_take_vec;
+  // A decode is counted in the cycle after the engine takes it, so that the engine's ready never
+  // reaches the counter in the register file.
+  assign bf_decode_inc = |bf_granted_last_reg;
   assign bf_fallback_inc = fallbacks;
   assign bf_waiting = |bf_wait;
 

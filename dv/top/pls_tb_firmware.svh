@@ -235,6 +235,12 @@ task automatic check_bf_counters(input string what, input bit clear);
     error($sformatf("%s: the dispatcher counted %0d decodes and %0d fallbacks, %0d and %0d seen",
                     what, bf_decode_counted.size(), bf_fallback_counted.size(),
                     bf_request_cycles.size(), bf_fallback_cycles.size()));
+  // a decode is counted in the cycle after the engine takes it
+  foreach (bf_decode_counted[index])
+    if (index < bf_request_cycles.size() &&
+        bf_decode_counted[index] != bf_request_cycles[index] + 1)
+      error($sformatf("%s: decode %0d counted in cycle %0d, taken by an engine in cycle %0d", what,
+                      index, bf_decode_counted[index], bf_request_cycles[index]));
   want_decodes = bf_events_since(bf_decode_counted, bf_decodes_cleared_at);
   want_fallbacks = bf_events_since(bf_fallback_counted, bf_fallbacks_cleared_at);
   $display("INFO %s: BF_DECODES %0d, BF_FALLBACKS %0d; seen %0d engine requests, %0d fallbacks",

@@ -525,7 +525,8 @@ module pls_dispatch_checker #(
       tags_apart_reg |-> bf_fallback_inc == fallbacks);
 
   a_decode_count :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) bf_decode_inc == (|engine_give));
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      bf_decode_inc == (|engine_give_last_reg));
 
   a_waiting :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
