@@ -1100,8 +1100,8 @@ S1    t       syndrome rows of the group's edges read, first half of the rotatio
 S2    t + 1   second half of the rotation, decision and channel read
 S3    t + 2   energy and compare, flip vector
 S4    t + 3   first half of the rotation of the flip vector back to the row alignment
-S5    t + 4   second half, then the commit: decision write and syndrome XOR at the end of
-              the cycle
+S5    t + 4   second half, then the commit: syndrome XOR at the end of the cycle, and the
+              decision write, registered and made in cycle t + 5
 ===== ======= ==========================================================================
 
 A group reads the syndrome as it stands at the start of its S1 cycle. Group n therefore sees
@@ -1233,8 +1233,14 @@ stays in its buffer for the check engine and the output engine while the engine 
 decodes the next ones. A load or an iteration group writes exactly one word of each bank it
 touches per cycle, so every bank is a 1R1W array.
 
-* The engine reads the decisions and the channel bits of a group in S2 and writes in S5, both
-  at the group's address, so a read and a write in one bank are always three groups apart.
+* The engine reads the decisions and the channel bits of a group in S2 and writes them in the
+  cycle after S5, both at the group's address, so a read and a write in one bank are always
+  four groups apart.
+* The store registers the writes of S5 once more, with its own enable and address registers
+  for every bank and every 64 lanes (the RAM wrapper's groups, one tile column each), so that
+  no register drives every tile and the stop reaches the enables through a register only. The
+  last write of a decode lands in its test cycle, before the result pulse, and a load's
+  channel write lands before the first group reads it.
 * The release ports read only held buffers, and the engine only the buffer it decodes. The
   check and output ports must not name the same buffer in one cycle, which holds because they
   work on different codewords, so every bank serves one read per cycle.

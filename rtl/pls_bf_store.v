@@ -13,7 +13,7 @@ module pls_bf_store #(
     input  wire [              5:0] eng_rd_addr,
     output wire [          4*Z-1:0] eng_decision,
     output wire [          4*Z-1:0] eng_channel,
-    // ENGINE WRITES
+    // ENGINE WRITES of S5, made in the next cycle
     input  wire [              3:0] decision_wr_en,
     input  wire [              3:0] channel_wr_en,
     input  wire [              5:0] wr_addr,
@@ -38,6 +38,7 @@ module pls_bf_store #(
   localparam integer AW = 6;  // address inside a bank, slot address divided by two
   localparam integer EVEN_DEPTH = (`PLS_BANK_COLS + 1) / 2;
   localparam integer ODD_DEPTH = `PLS_BANK_COLS / 2;
+  localparam integer GROUPS = Z / 64;  // control copies, one per 64 lanes
 
   // REQUEST STAGE
   wire [`PLS_BANK_ADDR_W-1:0] chk_slot_addr = pls_col_addr(chk_rd_col);
@@ -77,6 +78,39 @@ module pls_bf_store #(
     out_select_reg <= {out_buffer_reg, out_bank_reg};
   end
 
+  // COMMIT STAGE
+  // The writes of S5 are registered once more, so that the stop folds into a registered enable
+  // and every bank and group of 64 lanes has its own enable and address registers. The block is
+  // kept so that synthesis does not join the equal copies back into one wide fan-out.
+  reg [BUFFERS*SLOTS*GROUPS-1:0] decision_wr_reg;
+  reg [        SLOTS*GROUPS-1:0] channel_wr_reg;
+  reg [     SLOTS*GROUPS*AW-1:0] wr_addr_reg;
+  reg [                 4*Z-1:0] wr_data_reg;
+
+  integer                        write_buffer;
+  integer                        write_bank;
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      decision_wr_reg <= {BUFFERS * SLOTS * GROUPS{1'b0}};
+      channel_wr_reg  <= {SLOTS * GROUPS{1'b0}};
+    end else begin
+      for (write_buffer = 0; write_buffer < BUFFERS; write_buffer = write_buffer + 1) begin
+        for (write_bank = 0; write_bank < SLOTS; write_bank = write_bank + 1) begin
+          decision_wr_reg[(write_buffer*SLOTS+write_bank)*GROUPS+:GROUPS] <= {GROUPS{
+              decision_wr_en[write_bank] && active_buffer == write_buffer[`PLS_BF_BUF_W-1:0]}};
+        end
+      end
+      for (write_bank = 0; write_bank < SLOTS; write_bank = write_bank + 1) begin
+        channel_wr_reg[write_bank*GROUPS+:GROUPS] <= {GROUPS{channel_wr_en[write_bank]}};
+      end
+    end
+
+    wr_addr_reg <= {SLOTS * GROUPS{wr_addr}};
+    wr_data_reg <= wr_data;
+  end
+
   // RESULT BUFFERS
   // Buffer b, bank j is array 4b + j. The engine reads only the active buffer and the release
   // ports only held ones, so a release read never meets an engine read.
@@ -101,14 +135,15 @@ module pls_bf_store #(
         pls_ram_1r1w #(
             .WIDTH (Z),
             .DEPTH ((bank % 2 == 0) ? EVEN_DEPTH : ODD_DEPTH),
-            .ADDR_W(AW)
+            .ADDR_W(AW),
+            .GROUPS(GROUPS)
         ) u_ram (
             .clk(clk),
-            .wr_en(decision_wr_en[bank] && active_buffer == BUFFER),
-            .wr_addr(wr_addr),
-            .wr_data(wr_data[bank*Z+:Z]),
-            .rd_en(eng_hit || chk_hit || out_hit),
-            .rd_addr(rd_addr),
+            .wr_en({GROUPS{rst_n}} & decision_wr_reg[(buffer*SLOTS+bank)*GROUPS+:GROUPS]),
+            .wr_addr(wr_addr_reg[bank*GROUPS*AW+:GROUPS*AW]),
+            .wr_data(wr_data_reg[bank*Z+:Z]),
+            .rd_en({GROUPS{eng_hit || chk_hit || out_hit}}),
+            .rd_addr({GROUPS{rd_addr}}),
             .rd_data(decision_data[buffer*SLOTS+bank])
         );
       end
@@ -124,14 +159,15 @@ module pls_bf_store #(
       pls_ram_1r1w #(
           .WIDTH (Z),
           .DEPTH ((bank % 2 == 0) ? EVEN_DEPTH : ODD_DEPTH),
-          .ADDR_W(AW)
+          .ADDR_W(AW),
+          .GROUPS(GROUPS)
       ) u_ram (
           .clk(clk),
-          .wr_en(channel_wr_en[bank]),
-          .wr_addr(wr_addr),
-          .wr_data(wr_data[bank*Z+:Z]),
-          .rd_en(eng_rd_en[bank]),
-          .rd_addr(eng_rd_addr),
+          .wr_en({GROUPS{rst_n}} & channel_wr_reg[bank*GROUPS+:GROUPS]),
+          .wr_addr(wr_addr_reg[bank*GROUPS*AW+:GROUPS*AW]),
+          .wr_data(wr_data_reg[bank*Z+:Z]),
+          .rd_en({GROUPS{eng_rd_en[bank]}}),
+          .rd_addr({GROUPS{eng_rd_addr}}),
           .rd_data(channel_data[bank])
       );
 
