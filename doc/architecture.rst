@@ -1159,6 +1159,12 @@ these row flags. A stop gates the four decision writes of the group in S5 and en
 in S1 to S4, but it does not gate the syndrome XOR, because the syndrome is cleared in the
 following cycle, before the next load's first commit.
 
+The stop and the request handshake reach only the stage valid bits, the request registers and
+the registered write enables. The row selects, shift selects and weight classes of S1 are read
+for the group that the running schedule issues next, whether it issues or not, because a load
+ignores them and a stop leaves S1 empty. This keeps the stop test off the 1,024 row-select
+registers at Z = 256.
+
 Thresholds and limits
 ~~~~~~~~~~~~~~~~~~~~~
 

@@ -257,7 +257,12 @@ module pls_bf_ctrl #(
   wire [     GW-1:0] wrap_group = (s1_group == LAST_GROUP) ? {GW{1'b0}} : s1_group + 1'b1;
   wire [     IW-1:0] wrap_iter = (s1_group == LAST_GROUP) ? s1_iter + 1'b1 : s1_iter;
   wire [     GW-1:0] pair_group = s1_odd ? s1_group + 1'b1 : s1_group;
-  wire [SLOTS*2-1:0] class_next = table_class[s1_next[F_GROUP+:GW]*SLOTS*2+:SLOTS*2];
+
+  // The tables of S1 are read for the group that the running schedule issues next, whether or
+  // not it issues. A load ignores the rows and selects of S1 and a stop empties S1, so the stop
+  // test and the request handshake stay off these wide registers.
+  wire [     GW-1:0] run_group = s5_load_done ? {GW{1'b0}} : wrap_group;
+  wire [SLOTS*2-1:0] class_next = table_class[run_group*SLOTS*2+:SLOTS*2];
 
   always @* begin
     s1_next = {STAGE_W{1'b0}};
@@ -315,16 +320,15 @@ module pls_bf_ctrl #(
 
   always @* begin
     for (e = 0; e < EDGES; e = e + 1) begin
-      s1_coarse_next[e*4+:4] = table_shift[(s1_next[F_GROUP+:GW]*EDGES+e)*8+4+:4];
-      s1_fine_next[e*4+:4]   = table_shift[(s1_next[F_GROUP+:GW]*EDGES+e)*8+:4];
+      s1_coarse_next[e*4+:4] = table_shift[(run_group*EDGES+e)*8+4+:4];
+      s1_fine_next[e*4+:4]   = table_shift[(run_group*EDGES+e)*8+:4];
       s4_coarse_next[e*4+:4] = table_shift[(s3_group*EDGES+e)*8+4+:4];
     end
   end
 
   (* keep *)
   always @(posedge clk) begin
-    s1_row_select_reg <= {COPIES{s1_next[F_LOAD] ? {EDGES * ROWS{1'b0}}
-        : table_row_hit[s1_next[F_GROUP+:GW]*EDGES*ROWS+:EDGES*ROWS]}};
+    s1_row_select_reg <= {COPIES{table_row_hit[run_group*EDGES*ROWS+:EDGES*ROWS]}};
     s1_coarse_reg <= {COPIES{s1_coarse_next}};
     s2_fine_reg <= {COPIES{s1_fine_reg}};
     s4_coarse_reg <= {COPIES{s4_coarse_next}};
