@@ -82,13 +82,13 @@ module pls_bf_store #(
   // The writes of S5 are registered once more, so that the stop folds into a registered enable
   // and every bank and group of 64 lanes has its own enable and address registers. The block is
   // kept so that synthesis does not join the equal copies back into one wide fan-out.
-  reg [BUFFERS*SLOTS*GROUPS-1:0] decision_wr_reg;
-  reg [        SLOTS*GROUPS-1:0] channel_wr_reg;
-  reg [     SLOTS*GROUPS*AW-1:0] wr_addr_reg;
-  reg [                 4*Z-1:0] wr_data_reg;
+  reg     [BUFFERS*SLOTS*GROUPS-1:0] decision_wr_reg;
+  reg     [        SLOTS*GROUPS-1:0] channel_wr_reg;
+  reg     [     SLOTS*GROUPS*AW-1:0] wr_addr_reg;
+  reg     [                 4*Z-1:0] wr_data_reg;
 
-  integer                        write_buffer;
-  integer                        write_bank;
+  integer                            write_buffer;
+  integer                            write_bank;
 
   (* keep *)
   always @(posedge clk) begin
