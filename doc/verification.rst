@@ -1746,27 +1746,32 @@ clock tree and port buffers. It also reports the worst path into each unit with 
 fan-out loads, before any repair. Those unit figures show where the next fix belongs, not the
 margin, because synthesis gives spare time back as area and leaves the buffering of large
 fan-outs to layout. Between two runs they moved by up to 300 ps, also in units whose RTL did
-not change. On this revision:
+not change.
+
+We measure the margin with the same target and a copy of the constraints whose period is
+shortened by the 110 ps of margin that we aim at, named by ``SYNTH_SDC`` (``make synth
+SYNTH_SDC=copy.sdc``, with ``clock_period`` set to 2110 in the copy). The layout estimate must
+then show no negative slack. On this revision, in the run at 2,110 ps:
 
 =============== ========= ============================================================
 Unit            Slack     Worst path
 =============== ========= ============================================================
-BF engine       -4,576 ps one register of the commit stage driving the write address of
-                          the 64 register-file tiles of a result buffer, left unbuffered
-decoder core    -757 ps   phase 2's schedule fetch copy to the table look-ahead
-job tracker     -697 ps   tag input to the job store
+BF engine       -956 ps   one copy of the S4 coarse shift select driving the coarse
+                          restore of its 64 lanes, left unbuffered
+decoder core    -640 ps   phase 2's schedule fetch copy to the table look-ahead
+job tracker     -630 ps   tag input to the job store
+rebuild unit    -614 ps   sequencer's rebuild request queue to the rebuild request FIFO
 sequencer       -540 ps   read-ID write-back entry to the read timer's stamp
-rebuild unit    -433 ps   sequencer's rebuild request queue to the done queue
-registers       -372 ps   an engine's row zero flag, through its ready and the dispatcher's
-                          take, to the BF_DECODES count
-accumulator     -355 ps   release checker's column to the tile row select
-codeword buffer -241 ps   write column to a slot tile's address
-statistics      -141 ps   figure shift to the mean snapshot
-dispatch        -121 ps   register port's write flag, through the BF_CONFIG value being
-                          written, to an entry's class
-encoder         -35 ps    column count to the CRC term
-release checker -16 ps    check queue count to the check queue
-ingest          +193 ps   sense valid input to the beat count
+registers       -516 ps   register port's write address, through the clearing write, to
+                          the increment of the BF_DECODES count
+statistics      -171 ps   figure shift to the mean snapshot
+dispatch        -118 ps   register port's write address, through the BF_CONFIG value
+                          being written, to an entry's class
+codeword buffer -70 ps    write column to a slot tile's enable
+encoder         -65 ps    column count to the CRC term
+accumulator     +9 ps     release checker's column to the tile read address
+ingest          +66 ps    sense valid input to the beat count
+release checker +359 ps   rebuild state to the check queue
 =============== ========= ============================================================
 
 ``make pnr`` takes the reduced build (Z = 64, one core, one BF engine, every feature, 89 RAM
