@@ -642,8 +642,9 @@ it arrives. A refused request is answered UNCORRECTABLE at once and starts no me
 requests wait in a 64-entry FIFO, which cannot overflow because each tag has at most one
 request. Refusals and finished rebuilds share a 4-entry done queue, so rbdone reports leave in
 the order in which they arose, and the request port is not ready while that queue is full. It
-is not ready in END either, so the finished report takes the first free entry and a run of
-refusals cannot keep it out. The report then leaves behind at most the four reports queued when
+is not ready in END either, nor in the cycle in which the final done or a failing member's done
+ends the rebuild, so the finished report takes the first free entry and a run of refusals cannot
+keep it out. The report then leaves behind at most the four reports queued when
 the rebuild ended.
 
 =========== ==================================================================

@@ -898,8 +898,8 @@ soft wait queues       the job at the head of the passed by at most one member g
                                                   to 6 are free for it                            is presented
 rebuild done queue     a finished rebuild's       enters the queue in the first cycle with room  none
                        report                     and leaves behind at most 4 earlier reports,
-                                                  none of them a refusal taken after the
-                                                  rebuild ended
+                                                  none of them a refusal taken in or after
+                                                  the cycle in which the rebuild ended
 rebuild done queue     a rebuild request          waits for at most one finished report to       none
                                                   enter the done queue
 slot for a first beat  a hard packet's first beat passed by at most 2 grants, one per soft       the first beat stays presented

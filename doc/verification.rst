@@ -1803,12 +1803,10 @@ Known issues
 name, then the reason. A listed test still runs in every ``make test`` and is reported as a
 known issue, but it does not fail the target. A listed test that passes is reported as such,
 so its line can be removed. The list holds top_duplicate_wrap, whose failure the
-specification leaves to the channel sequencer (row KI1 of the design review), and
-top_rebuild_report_wait. In its sweep a refused request taken in the cycle of a rebuild's final
-done (offset 0), or in the cycle after it (offset 1), is reported ahead of the finished rebuild,
-where the interface note says that the rebuild unit takes no request from that cycle until the
-finished report is queued. With the request port held not ready in END, the request of offset 0
-still goes ahead.
+specification leaves to the channel sequencer (row KI1 of the design review).
+top_rebuild_report_wait failed here at first: in its sweep a refused request taken in the cycle
+of a rebuild's final done, or in the cycle after it, was reported ahead of the finished rebuild.
+The request port is now also closed in those cycles (row F3 of the design review).
 
 Not covered yet
 ---------------

@@ -68,8 +68,8 @@ module pls_rebuild (
 
   // DONE QUEUE
   // Refusals and finished rebuilds share one queue, so their reports leave in the order they
-  // arose. No request is taken while a finished report waits for room, so a run of refusals
-  // cannot keep it out of the queue.
+  // arose. No request is taken from the cycle in which a rebuild ends until its report is
+  // queued, so a run of refusals cannot keep it out of the queue.
   reg [DONE_W*DONE_DEPTH-1:0] done_queue_reg;
   reg [2:0] done_count_reg;
   wire done_pop = m_rbdone_valid && m_rbdone_ready;
@@ -79,7 +79,13 @@ module pls_rebuild (
   reg [2:0] state_reg;
   reg [2:0] state_next;
 
-  assign s_rbreq_ready = rst_n && request_fifo_ready && done_has_room && state_reg != STATE_END;
+  // A request met in the cycle in which the rebuild ends would take the room that its report
+  // needs in the next cycle, so the port is closed in that cycle too.
+  wire rebuild_ending = (state_reg == STATE_FINAL_WAIT && s_fdone_valid)
+      || (state_reg == STATE_MEMBER_WAIT && s_mdone_valid && s_mdone_status != `PLS_ST_OK);
+
+  assign s_rbreq_ready = rst_n && request_fifo_ready && done_has_room && state_reg != STATE_END
+      && !rebuild_ending;
 
   wire request_take = s_rbreq_valid && s_rbreq_ready;
   wire refuse_push = request_take && !request_allowed;

@@ -185,9 +185,6 @@ failing.
   a later read with the same read ID once the tag's 2-bit generation wraps, and another page's
   data is released OK. The specification forbids the channel sequencer to repeat packets, and the
   block cannot tell such a packet from a fresh one.
-- `top_rebuild_report_wait` fails: a rebuild request taken in the cycle in which a rebuild's final
-  release ends, or in the cycle after it, is refused and its report leaves the done queue ahead
-  of the finished rebuild's report, against the interface note's bound on the done queue.
 - A rebuilt codeword is checked only as a codeword with a valid CRC. A stripe whose parity page
   is stale or misplaced rebuilds to wrong data that passes the check and is released OK
   (`top_rebuild_member_fail` shows it). The specification leaves the check of the metadata to
