@@ -8,7 +8,8 @@ ladder and of the sequencer pipeline added rows M1 to M6, and row KI1 comes from
 test that fails and stands in the known-issues list. The unit plan for the soft path, rebuild,
 statistics and the encoder got the same review before its RTL was written (rows R3), and two
 rows come from its top-level tests. Row F1 was found later by reasoning about the release proof,
-row F2 by reasoning about the BF throughput, row T1 by a random write-path test in the coverage run, row T2 by a sequencer unit test
+row F2 by reasoning about the BF throughput, rows F3 to F5 when every fixed-priority choice was
+given a bound, row T4 by the settings tests, row T1 by a random write-path test in the coverage run, row T2 by a sequencer unit test
 written to reach a cover point, and rows T3 and L1 when the reset input was registered and the
 layout's equivalence check was run without don't-care values. The plan of the bit-flipping tier got the
 same review before its RTL was written (rows DR13 to DR16).
@@ -347,7 +348,49 @@ Findings
        waits at most three check-engine passes.
      - release_bf_stream (fails on the earlier order), release_bf_stream_small, the checker's
        wait bounds in every release test, make formal (pls_release, one request of the other
-       kind ahead)
+       kind ahead), top_release_wait (at the top level a sense packet takes about 152 cycles
+       against a pass of 147, so the queue did not fill on BF pages alone and the longest wait
+       under the earlier order was 286 cycles)
+   * - F3
+     - Jobs whose rebuild requests are refused arrive while a rebuild ends, and the done queue
+       is full. A refusal took the queue's write port ahead of the finished report in every
+       cycle with room, so the finished rebuild's completion waited as long as refusals came.
+       After a first fix a refusal taken in the cycle of the final done still went ahead.
+     - major
+     - The request port is not ready from the cycle in which the final done or a failing
+       member's done ends a rebuild until the report is queued, so the report leaves behind at
+       most the four reports queued before it.
+     - rebuild_done_bound, top_rebuild_report_wait (both fail on the earlier rule), the rebuild
+       checker's report bound
+   * - F4
+     - One core. A job's core request waits while rebuild members decode on the reserved core,
+       and the reserved core frees while the next member waits. Each member went ahead of the
+       job, so the job was passed once per member of every later rebuild.
+     - major
+     - A job request that a member has passed is served before the next member, so a core
+       request is passed at most once and at most 8 decodes go to cores ahead of it.
+     - dispatch_passes, dispatch_passes_3_cores, dispatch_passes_1_core, the dispatch checker's
+       bounds, make formal (pls_dispatch order)
+   * - F5
+     - 64 reads start while the sense port stalls, or READ_TIMEOUT is lowered between reads, so
+       many timers reach the limit in one cycle. The interface said a timed-out job ends within
+       16 cycles, but the sequencer takes one event per cycle.
+     - minor
+     - The interface now bounds it as 16 cycles plus 2 for each other READ_ERROR ending in the
+       meantime, at most 142 cycles with the completion port ready.
+     - seq_timeout_together (128 cycles measured), the sequencer checker's timer bounds
+   * - T4
+     - A CONTROL write clears or sets ENABLE while a descriptor is presented in the cycle in which
+       the write takes effect. The register file passed ENABLE, SYN_CEILING, ERASED_THRESHOLD,
+       RETRY_LIMIT, STRIPE_MASK and firmware's sticky writes to their units one cycle after the
+       write took effect, so a sample in that cycle saw the old value.
+     - minor
+     - Every setting that a unit samples in the cycle of its event is passed on as written in
+       the cycle in which the write takes effect, and the interface gives every setting's
+       sampling point in one table.
+     - regs_settings_cycle, top_settings_edge_enable (both fail on the earlier register file),
+       top_settings_edge_result, top_settings_edge_request, top_settings_edge_ladder,
+       top_settings_edge_llr
    * - T1
      - A CONTROL write that changes CRC_INSERT is handshaken in the cycle before the first beat
        of a codeword. The value must come from the state after that write, but the encoder
