@@ -1362,7 +1362,7 @@ shortest first, and a row is caught when one of its tests fails, other than a te
 known issue. Once a row is caught, its tests that have not started are left out, because the
 row's verdict cannot change. A row that survives has run every test of its list. A row whose line is gone fails the target until it leaves the table, and a survivor
 gets a new test or a waiver with its reason in ``dv/mutants/waivers.txt``, at most two in all.
-With 34 live rows, no new draw is needed. A test that only reaches the runner's wall-clock limit
+Rows M47 to M52 were drawn with ``--since`` over the lines that the bounded check queue, the reserved core rule and the rebuild done queue added. A test that only reaches the runner's wall-clock limit
 does not kill a row, because only the testbench's own cycle watchdog counts as a kill. The
 runner keeps the first and last 256 KiB of a longer test log and notes the cut, and the encoder
 testbench stops at 20 errors or after 2,000 cycles in which no beat moves, so that a hung
