@@ -1360,13 +1360,15 @@ gets a copy of the tree with its fault, and each of its testbenches is compiled 
 build error from a kill. The test lines of all rows then share one pool of ``JOBS`` runs, the
 shortest first, and a row is caught when one of its tests fails, other than a test listed as a
 known issue. Once a row is caught, its tests that have not started are left out, because the
-row's verdict cannot change. A row that survives has run every test of its list. A row whose line is gone fails the target until it leaves the table, and a survivor
-gets a new test or a waiver with its reason in ``dv/mutants/waivers.txt``, at most two in all.
-Rows M47 to M52 were drawn with ``--since`` over the lines that the bounded check queue, the reserved core rule and the rebuild done queue added. A test that only reaches the runner's wall-clock limit
-does not kill a row, because only the testbench's own cycle watchdog counts as a kill. The
-runner keeps the first and last 256 KiB of a longer test log and notes the cut, and the encoder
-testbench stops at 20 errors or after 2,000 cycles in which no beat moves, so that a hung
-encoder whose assertions fail in every cycle does not fill the disk.
+row's verdict cannot change. A row that survives has run every test of its list. A row whose line
+is gone fails the target until it leaves the table, and a survivor gets a new test or a waiver
+with its reason in ``dv/mutants/waivers.txt``, at most two in all. Rows M47 to M52 were drawn
+with ``--since`` over the lines that the bounded check queue, the reserved core rule and the
+rebuild done queue added. A test that only reaches the runner's wall-clock limit does not kill a
+row, because only the testbench's own cycle watchdog counts as a kill. The runner keeps the first
+and last 256 KiB of a longer test log and notes the cut, and the encoder testbench stops at 20
+errors or after 2,000 cycles in which no beat moves, so that a hung encoder whose assertions fail
+in every cycle does not fill the disk.
 
 Formal proofs
 -------------
