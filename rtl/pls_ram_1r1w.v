@@ -19,6 +19,8 @@ module pls_ram_1r1w #(
   // the bound checker asserts, and the caller registers each one so that no control register
   // drives every tile of a wide array.
   localparam integer GROUP_W = WIDTH / GROUPS;
+  localparam [ADDR_W:0] ENTRIES = DEPTH[ADDR_W:0];
+  localparam integer FULL = (DEPTH == (1 << ADDR_W)) ? 1 : 0;
 
 `ifdef PLS_RAM_MACROS
   localparam integer FLOP_LIMIT = 4096;  // larger arrays use register-file macros
@@ -51,9 +53,13 @@ module pls_ram_1r1w #(
           end
         end
 
+        // An address past the last entry reads zero rather than X, so the netlist and the RTL
+        // agree on every read.
+        wire group_rd_in_range = FULL != 0 || {1'b0, group_rd_addr} < ENTRIES;
+
         always @(posedge clk) begin
           if (rd_en[group]) begin
-            rd_data_reg <= mem[group_rd_addr];
+            rd_data_reg <= group_rd_in_range ? mem[group_rd_addr] : {GROUP_W{1'b0}};
           end
         end
 
