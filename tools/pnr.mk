@@ -14,6 +14,9 @@ PNR_REPORTS := $(PNR_FLOW_DIR)/reports/asap7/pls_ldpc/base
 PNR_LOGS := $(PNR_FLOW_DIR)/logs/asap7/pls_ldpc/base
 PNR_THREADS ?= 2
 PNR_TIMES := $(PNR_DIR)/times.txt
+# Modules kept apart through synthesis and layout, each proved alone against its RTL
+PNR_UNITS := pls_regs pls_job_tracker pls_seq pls_ingest pls_cw_buffer pls_dispatch pls_core \
+  pls_bf_engine pls_release pls_rebuild pls_rebuild_acc pls_stats pls_encoder
 ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
 PNR_MACROS := fakeram7_256x256 fakeregfile_128x64
 PNR_CELL_LIBS = $(addprefix $(ASAP7_DIR)/lib/NLDM/, \
@@ -39,16 +42,18 @@ pnr-flow-home:
 
 pnr-synth: pnr-flow-home
 	rm -rf $(PNR_DIR)/synth && mkdir -p $(PNR_DIR)/synth
-	$(call pnr_timed,synthesis,$(SYNTHESIS) tools/pnr_synth.tcl rtl/pls_ldpc_full.f $(PNR_TOP) \
+	$(call pnr_timed,synthesis,PNR_UNITS="$(PNR_UNITS)" $(SYNTHESIS) tools/pnr_synth.tcl rtl/pls_ldpc_full.f $(PNR_TOP) \
 	  $(PNR_DIR)/synth syn/pls_ldpc_pnr.sdc $(PNR_PARAMETERS) > $(PNR_DIR)/synth/synth.log 2>&1)
 	@grep -q "worst slack" $(PNR_DIR)/synth/synth.log || { echo "FAIL no timing report"; exit 1; }
 	@! grep -E "^(FAIL|ERROR|Error)" $(PNR_DIR)/synth/synth.log || { echo "FAIL synthesis"; exit 1; }
 	@grep -E "^macros|worst slack" $(PNR_DIR)/synth/synth.log
 
-# The flow's synthesis step only copies the netlist and the SDC
+# The flow's synthesis step only copies the netlist and the SDC. The router keeps the units'
+# ports (PNR_KEEP_MODULES) under the flow's hierarchical mode, so that each routed unit can be
+# proved alone.
 pnr-layout: pnr-flow-home
 	rm -rf $(PNR_FLOW_DIR) && mkdir -p $(PNR_FLOW_DIR)
-	$(call pnr_timed,layout,cd $(PNR_FLOW_DIR) && $(MAKE) --no-print-directory \
+	$(call pnr_timed,layout,cd $(PNR_FLOW_DIR) && PNR_KEEP_MODULES=1 $(MAKE) --no-print-directory \
 	  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(PNR_FLOW_DIR) \
 	  FLOW_HOME=$(FLOW_HOME) OPENROAD_EXE=$$(command -v $(ROUTER)) NUM_CORES=$(PNR_THREADS) \
 	  SYNTH_NETLIST_FILES=$(PNR_NETLIST) > $(PNR_DIR)/layout.log 2>&1)
@@ -56,34 +61,22 @@ pnr-layout: pnr-flow-home
 pnr-check:
 	python3 tools/pnr_check.py $(PNR_REPORTS) $(PNR_LOGS)
 
-# Routed netlist against the RTL of the same build, the macros compared at their pins.
-# The checker refuses inputs in its working folder, so they lie one folder below it.
+# Each routed unit against its RTL module, and the top's own logic with the units as boxes, in
+# parallel jobs under one wall budget each. A job without an answer fails the step.
 PNR_EQ_DIR := $(PNR_DIR)/eq
 PNR_EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
+PNR_EQ_JOBS ?= $(PNR_THREADS)
+PNR_EQ_BUDGET ?= 1800
 pnr-eq: pnr-flow-home
-	rm -rf $(PNR_EQ_DIR) && mkdir -p $(PNR_EQ_DIR)/in
-	$(SYNTHESIS) ref --top $(PNR_TOP) $(addprefix --lib ,$(PNR_CELL_LIBS)) \
-	  $(addprefix --blackbox ,$(PNR_MACROS)) -D PLS_RAM_MACROS $(addprefix -G ,$(PNR_PARAMETERS)) \
-	  --findings $(PNR_EQ_DIR)/in/ref.found -o $(PNR_EQ_DIR)/in/ref.v -f rtl/pls_ldpc_full.f \
-	  $(addprefix dv/gate/,$(addsuffix .v,$(PNR_MACROS)))
-	cp $(PNR_EQ_NETLIST) $(PNR_EQ_DIR)/in/net.v
-	cp -r $(PNR_DIR)/synth/stages $(PNR_EQ_DIR)/in/stages
-	printf '%s\n' \
-	  "input_paths:" \
-	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
-	  "  - ['in/net.v', 'in/ref.v.boxes']" \
-	  "verilog_design1_top: '$(PNR_TOP)'" \
-	  "verilog_design2_top: '$(PNR_TOP)'" \
-	  "liberty_files:" $(foreach lib,$(PNR_CELL_LIBS),"  - '$(lib)'") \
-	  "mode: replace" \
-	  "coarse_cells: true" \
-	  "clock: ['clk']" \
-	  "hints: ['in/stages']" \
-	  "budget_wall_s: 3000" \
-	  "report_json: 'eq_report.json'" > $(PNR_EQ_DIR)/job.yaml
-	$(call pnr_timed,equivalence,cd $(PNR_EQ_DIR) && $(EQUIVALENCE) --config job.yaml \
-	  > $(PNR_EQ_DIR)/eq.log 2>&1)
-	@tail -5 $(PNR_EQ_DIR)/eq.log
+	@test -f $(PNR_EQ_NETLIST) || { echo "FAIL no routed netlist $(PNR_EQ_NETLIST)"; exit 1; }
+	$(call pnr_timed,equivalence,python3 tools/pnr_eq.py --netlist $(PNR_EQ_NETLIST) \
+	  --file-list rtl/pls_ldpc_full.f --top $(PNR_TOP) --top-rtl rtl/$(PNR_TOP).v \
+	  --out $(PNR_EQ_DIR) --stages $(PNR_DIR)/synth/stages --units $(PNR_UNITS) \
+	  --parameters $(PNR_PARAMETERS) $(addprefix --lib ,$(PNR_CELL_LIBS)) \
+	  $(addprefix --macro ,$(PNR_MACROS)) \
+	  $(addprefix --macro-model dv/gate/,$(addsuffix .v,$(PNR_MACROS))) --define PLS_RAM_MACROS \
+	  --checker $(EQUIVALENCE) --synthesis $(SYNTHESIS) --jobs $(PNR_EQ_JOBS) --threads 1 \
+	  --budget $(PNR_EQ_BUDGET))
 
 # Synthesized netlist in one top-level test, from unknown state, with the kit's cell models
 # and the project's macro models

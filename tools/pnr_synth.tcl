@@ -66,6 +66,13 @@ foreach define [lsort -unique $defines] { lappend options -define $define }
 foreach parameter $parameters { lappend options -parameter $parameter }
 set_thread_count 4
 set_design_rules -same_polarity
+
+# UNITS KEPT APART
+# Each unit keeps the ports of its text and is built where it stands, so that the equivalence
+# check can take the routed netlist module by module.
+if {[info exists ::env(PNR_UNITS)] && [llength $::env(PNR_UNITS)] > 0} {
+  set_keep_hierarchy -in_place {*}$::env(PNR_UNITS)
+}
 read_rtl {*}$options {*}$files
 link_design $top
 read_sdc $sdc_file
