@@ -19,6 +19,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# The netlist keeps each unit as a module, and the flow keeps them through layout so that the
+# routed netlist can be checked unit by unit.
+export OPENROAD_HIERARCHICAL = 1
+
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
