@@ -48,12 +48,10 @@ pnr-synth: pnr-flow-home
 	@! grep -E "^(FAIL|ERROR|Error)" $(PNR_DIR)/synth/synth.log || { echo "FAIL synthesis"; exit 1; }
 	@grep -E "^macros|worst slack" $(PNR_DIR)/synth/synth.log
 
-# The flow's synthesis step only copies the netlist and the SDC. The router keeps the units'
-# ports (PNR_KEEP_MODULES) under the flow's hierarchical mode, so that each routed unit can be
-# proved alone.
+# The flow's synthesis step only copies the netlist and the SDC
 pnr-layout: pnr-flow-home
 	rm -rf $(PNR_FLOW_DIR) && mkdir -p $(PNR_FLOW_DIR)
-	$(call pnr_timed,layout,cd $(PNR_FLOW_DIR) && PNR_KEEP_MODULES=1 $(MAKE) --no-print-directory \
+	$(call pnr_timed,layout,cd $(PNR_FLOW_DIR) && $(MAKE) --no-print-directory \
 	  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(PNR_FLOW_DIR) \
 	  FLOW_HOME=$(FLOW_HOME) OPENROAD_EXE=$$(command -v $(ROUTER)) NUM_CORES=$(PNR_THREADS) \
 	  SYNTH_NETLIST_FILES=$(PNR_NETLIST) > $(PNR_DIR)/layout.log 2>&1)
@@ -61,17 +59,19 @@ pnr-layout: pnr-flow-home
 pnr-check:
 	python3 tools/pnr_check.py $(PNR_REPORTS) $(PNR_LOGS)
 
-# Each routed unit against its RTL module, and the top's own logic with the units as boxes, in
-# parallel jobs under one wall budget each. A job without an answer fails the step.
+# Each synthesized unit against its RTL module, the top's own logic with the units as boxes, and
+# the routed netlist against the synthesized one, in parallel jobs under one wall budget each.
+# A job without an answer fails the step.
 PNR_EQ_DIR := $(PNR_DIR)/eq
 PNR_EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
 PNR_EQ_JOBS ?= $(PNR_THREADS)
 PNR_EQ_BUDGET ?= 1800
 pnr-eq: pnr-flow-home
 	@test -f $(PNR_EQ_NETLIST) || { echo "FAIL no routed netlist $(PNR_EQ_NETLIST)"; exit 1; }
-	$(call pnr_timed,equivalence,python3 tools/pnr_eq.py --netlist $(PNR_EQ_NETLIST) \
+	$(call pnr_timed,equivalence,python3 tools/pnr_eq.py --netlist $(PNR_NETLIST) \
+	  --routed $(PNR_EQ_NETLIST) \
 	  --file-list rtl/pls_ldpc_full.f --top $(PNR_TOP) --top-rtl rtl/$(PNR_TOP).v \
-	  --out $(PNR_EQ_DIR) --stages $(PNR_DIR)/synth/stages --units $(PNR_UNITS) \
+	  --out $(PNR_EQ_DIR) --units $(PNR_UNITS) \
 	  --parameters $(PNR_PARAMETERS) $(addprefix --lib ,$(PNR_CELL_LIBS)) \
 	  $(addprefix --macro ,$(PNR_MACROS)) \
 	  $(addprefix --macro-model dv/gate/,$(addsuffix .v,$(PNR_MACROS))) --define PLS_RAM_MACROS \

@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
-"""Prove the routed reduced build equal to its RTL with eqcheck, one job per kept unit and one for
-the top's own logic with the units as black boxes. Each job is a folder of its own, with its
-inputs one folder below it, because eqcheck refuses inputs in its working folder."""
+"""Prove the routed reduced build equal to its RTL with eqcheck in two links. The synthesized
+netlist against the RTL, one job per kept unit and one for the top's own logic with the units as
+black boxes, and the routed netlist against the synthesized one, gate to gate and register by
+register. Each job is a folder of its own, with its inputs one folder below it, because eqcheck
+refuses inputs in its working folder."""
 
 import argparse
 import concurrent.futures
-import os
 import pathlib
 import re
 import shutil
@@ -20,6 +21,8 @@ INSTANCE_PARAMETERS = re.compile(
 OVERRIDE = re.compile(r"\.(\w+)\s*\(\s*([^()]*?)\s*\)")
 CELL = re.compile(r"^\s*(\\\S+|[\w$]+)\s+(\\\S+\s|[\w$.\[\]]+)\s*\(", re.M)
 TOP_GLUE = "top"
+ROUTED = "routed"
+BOX = re.compile(r"\(\* blackbox \*\)\nmodule (\w+)\(.*?^endmodule\n", re.S | re.M)
 
 
 def split_modules(text):
@@ -73,7 +76,7 @@ def used_modules(name, modules, seen=None):
     return seen
 
 
-def write_job(folder, args, ref_top, net_top, budget):
+def write_job(folder, args, ref_top, net_top, budget, gates=False):
     lines = [
         "input_paths:",
         "  - ['in/ref.v', 'in/ref.v.boxes']",
@@ -81,12 +84,13 @@ def write_job(folder, args, ref_top, net_top, budget):
         f"verilog_design1_top: '{ref_top}'",
         f"verilog_design2_top: '{net_top}'",
         "liberty_files:",
-    ] + [f"  - '{lib}'" for lib in args.lib] + [
-        "mode: replace",
-        "golden_x: free",
-        "coarse_cells: true",
+    ] + [f"  - '{lib}'" for lib in args.lib]
+    # Without a mode two netlists of the same cells are compared register by register from the
+    # first frame, which is the strict claim
+    if not gates:
+        lines += ["mode: replace", "golden_x: free", "coarse_cells: true"]
+    lines += [
         f"clock: ['{args.clock}']",
-        "hints: ['in/stages']",
         f"threads: {args.threads}",
         f"budget_wall_s: {budget}",
         f"budget_rss_gb: {args.rss_gb}",
@@ -106,11 +110,11 @@ def run_job(checker, folder, name):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--netlist", required=True, type=pathlib.Path)
+    parser.add_argument("--routed", required=True, type=pathlib.Path)
     parser.add_argument("--file-list", required=True)
     parser.add_argument("--top", required=True)
     parser.add_argument("--top-rtl", required=True, type=pathlib.Path)
     parser.add_argument("--out", required=True, type=pathlib.Path)
-    parser.add_argument("--stages", required=True, type=pathlib.Path)
     parser.add_argument("--units", required=True, nargs="+")
     parser.add_argument("--parameters", default=[], nargs="*")
     parser.add_argument("--lib", required=True, action="append")
@@ -142,7 +146,6 @@ def main():
     for unit in args.units + [TOP_GLUE]:
         folder = args.out / unit
         (folder / "in").mkdir(parents=True)
-        shutil.copytree(args.stages, folder / "in" / "stages", copy_function=os.link)
         ref_top = args.top if unit == TOP_GLUE else unit
         boxes = list(args.macro) + (list(args.units) if unit == TOP_GLUE else [])
         command = [args.synthesis, "ref", "--top", ref_top, "-o", str(folder / "in" / "ref.v"),
@@ -176,6 +179,23 @@ def main():
         (folder / "in" / "net.v").write_text(net_text)
         write_job(folder, args, ref_top, net_top, args.budget)
         jobs[unit] = folder
+
+    # ROUTED AGAINST SYNTHESIZED, with the macros as the boxes of the references
+    boxes = {}
+    for folder in jobs.values():
+        for match in BOX.finditer((folder / "in" / "ref.v.boxes").read_text()):
+            if match.group(1) in args.macro:
+                boxes.setdefault(match.group(1), match.group(0))
+    if set(boxes) != set(args.macro):
+        print(f"FAIL no box of {', '.join(sorted(set(args.macro) - set(boxes)))}")
+        return 1
+    folder = args.out / ROUTED
+    (folder / "in").mkdir(parents=True)
+    shutil.copyfile(args.netlist, folder / "in" / "ref.v")
+    shutil.copyfile(args.routed, folder / "in" / "net.v")
+    (folder / "in" / "ref.v.boxes").write_text("".join(boxes.values()))
+    write_job(folder, args, args.top, args.top, args.budget, gates=True)
+    jobs[ROUTED] = folder
 
     # PROOFS, the largest netlists first
     unknown = set(args.only) - set(jobs)
