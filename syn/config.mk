@@ -19,8 +19,8 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# The netlist keeps each unit as a module, and the flow keeps them through layout so that the
-# routed netlist can be checked unit by unit.
+# The flow keeps the netlist's units as modules through layout, so that the routed netlist has
+# the hierarchy of the synthesized one that it is compared with.
 export OPENROAD_HIERARCHICAL = 1
 
 # FLOORPLAN AND PLACEMENT
