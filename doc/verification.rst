@@ -1784,20 +1784,25 @@ unrouted net, a router DRC violation, or negative setup or hold slack at WC or B
 paths included.
 
 The whole netlist of about 480,000 cells is too large for the equivalence checker to relate its
-registers to those of the RTL, so the reduced build is checked unit by unit. Synthesis keeps
-thirteen modules apart with the ports of their text: the register file, job tracker,
-sequencer, ingest, codeword buffer, dispatcher, decoder core, BF engine, release checker,
-rebuild unit, rebuild accumulator, statistics and encoder. Nothing is optimised across their
-ports, and the flow keeps them through layout (``OPENROAD_HIERARCHICAL``), with buffers, ties
-and clock trees on one side of each port. ``make pnr-eq`` then runs fourteen proofs, one for each
-unit's routed module against its RTL module with the parameters of its instance, and one for the
-top's own logic (the reset register and the wiring between units) with every unit a black box
-compared at its pins. The RAM macros are black boxes in every proof. Each proof takes the RTL's
-x as a free value that the netlist has to match whatever it holds, never as a don't-care, and
-starts every register of the netlist from any power-up value that the RTL could also take. The
-proofs run in parallel, each with its own wall budget, and a proof that gives no answer fails
-the step like a difference does. Each ends with one line giving the unit, PASS or FAIL and its
-time.
+registers to those of the RTL, so ``make pnr-eq`` proves the routed netlist equal to the RTL in
+two links. Synthesis keeps thirteen modules apart with the ports of their text: the register
+file, job tracker, sequencer, ingest, codeword buffer, dispatcher, decoder core, BF engine,
+release checker, rebuild unit, rebuild accumulator, statistics and encoder. Nothing is
+optimised across their ports, and the flow keeps them as modules through layout
+(``OPENROAD_HIERARCHICAL``).
+
+* The synthesized netlist against the RTL: one proof for each unit's module against its RTL
+  module with the parameters of its instance, and one for the top's own logic (the reset
+  register and the wiring between units) with every unit a black box compared at its pins. Each
+  takes the RTL's x as a free value that the netlist has to match whatever it holds, never as
+  a don't-care, and lets every register of the netlist start from any power-up value that the
+  RTL could also take.
+* The routed netlist against the synthesized one, whole and register by register from the first
+  clock. Layout only resizes and buffers, so each register of one has its twin in the other.
+
+The RAM macros are black boxes compared at their pins in every proof. The fifteen proofs run in
+parallel, each with its own wall budget, and a proof that gives no answer fails the step as a
+difference does. Each prints one line with its name, PASS or FAIL and its time.
 
 The register files have their pins on one M4 edge, 24 nm wide and 24 nm from the macro's own M4
 supply straps. Where an M5 track crossed a pin, the router dropped its via onto the pin and the
