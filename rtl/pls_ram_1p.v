@@ -13,6 +13,9 @@ module pls_ram_1p #(
     output wire [ WIDTH-1:0] rd_data
 );
 
+  localparam [ADDR_W:0] ENTRIES = DEPTH[ADDR_W:0];
+  localparam integer FULL = (DEPTH == (1 << ADDR_W)) ? 1 : 0;
+
 `ifdef PLS_RAM_MACROS
   localparam integer FLOP_LIMIT = 4096;  // larger arrays use SRAM macros
   localparam integer TILE_W = 256;
@@ -37,9 +40,12 @@ module pls_ram_1p #(
         end
       end
 
+      // An address past the last entry reads zero rather than X, as in the 1R1W wrapper
+      wire rd_in_range = FULL != 0 || {1'b0, addr} < ENTRIES;
+
       always @(posedge clk) begin
         if (en && !wr) begin
-          rd_data_reg <= mem[addr];
+          rd_data_reg <= rd_in_range ? mem[addr] : {WIDTH{1'b0}};
         end
       end
 
