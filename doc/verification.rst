@@ -1592,8 +1592,8 @@ pls_seq_wait          ``pls_seq_wait``    4 tags           unbounded,   smtbmc  
 pls_seq_rid           ``pls_seq_rid``     2 tags           unbounded    abc pdr   20 s  71 s   16 s   51 s
 pls_seq_owner         read IDs and slots  2 tags, 4 slots  unbounded    abc pdr   36 s  45 s   82 s   100 s
 pls_dispatch_queue    ``pls_dispatch``    2 cores, 2 BF    unbounded,   smtbmc    30 s  48 s   49 s   46 s
-                                          engines, 8       k = 6
-                                          entries, 4 tags
+                                          engines, 4       k = 6
+                                          entries, 8 tags
 pls_dispatch_order    ``pls_dispatch``    as above         unbounded,   smtbmc    29 s  50 s   64 s   51 s
                                                            k = 6
 pls_dispatch_progress ``pls_dispatch``    as above         unbounded,   smtbmc    33 s  51 s   38 s   76 s

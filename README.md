@@ -64,16 +64,25 @@ bit-flipping tier added (see below for what was run for it).
   values, compressed check state, a pending-column hazard mask and a convergence monitor that
   stops on sixteen clean layers, at MAX_ITER or on a stalled syndrome weight.
 - Release checker that recomputes the syndrome and the CRC on the exact bits released and counts
-  the corrected bits. Bypass packets preempt decoded packets between beats, a decoded packet is
-  finished before a second bypass packet in a row, at most two packets are open, and the job tag
-  is carried in TID and TUSER.
+  the corrected bits. Its check queue takes a rebuilt codeword first and alternates between BF
+  results and the sequencer's decoded codewords, so each waits at most three check-engine passes.
+  Bypass packets preempt decoded packets between beats, a decoded packet is finished before a
+  second bypass packet in a row, at most two packets are open, and the job tag is carried in TID
+  and TUSER.
+- Bounded waits: every fixed-priority choice in the block (check queue, dispatch classes and the
+  reserved core, the sequencer's events and timers, the output engine, the soft wait queues,
+  the rebuild done queue, the slot for a first beat) has its wait bound in the specification,
+  and bound checkers assert each one in simulation, except the output engine's, which a
+  top-level test checks at the data-out port.
 - Statistics: a 16-bin error-weight histogram with minimum, maximum, sum and count over
   intervals of a power-of-two number of codewords, copied whole to snapshot registers with the
   interval's mean error weight and its raw BER estimate (corrected bits over bits read), both
   exact quotients computed without a divider.
 - Write-path encoder at one 256-bit column per cycle with CRC insertion and framing checks.
 - AXI4-Lite registers with the retry, LLR and sticky tables, and the C register header
-  `include/pls_ldpc_regs.h`.
+  `include/pls_ldpc_regs.h`. Every setting has a stated sampling point, and a setting that a
+  unit samples in the cycle of its event reaches the unit in the cycle in which the write takes
+  effect.
 - Builds without the soft path (`PLS_NO_SOFT`, the hard-only part) and without rebuild
   (`PLS_NO_REBUILD`).
 
