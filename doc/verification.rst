@@ -109,7 +109,10 @@ each unit under ``dv/unit``) and fails if any test fails that is not a known iss
 the test name, ``sim`` with the testbench top, its file list, the seed and the plusargs, or
 ``exec`` with a command. The runner keeps the first and the last 256 KiB of a longer output and
 every PASS, FAIL, METRIC and error line between them, and notes in the log how much it cut, so
-that a runaway test cannot fill the memory before its time-out.
+that a runaway test cannot fill the memory before its time-out. The time-out is an hour of wall
+time for a test (an hour and a half for a coverage build), far above the longest run on a loaded
+machine, because it only guards against a hung process. On the eight-core machine heavily loaded
+by other jobs a test took up to 920 s, and the earlier 900 s limit failed one such run.
 
 A ``sim`` line may also carry ``random=MODULE``. The test then starts every register and memory
 of that module from random values, so it shows that reset sets every control flop and that

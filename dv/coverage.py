@@ -439,7 +439,7 @@ def main():
     parser.add_argument("--build-threads", type=int, default=2, help="threads of a unit build")
     parser.add_argument("--top-build-threads", type=int, default=4, help="threads of a top-level build")
     parser.add_argument("--build-timeout", type=int, default=1800)
-    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--timeout", type=int, default=5400)
     parser.add_argument("--match", default="")
     parser.add_argument("--build", default=str(ROOT / "build" / "coverage"))
     parser.add_argument("--report-only", action="store_true",

@@ -176,7 +176,7 @@ def run_one(words, build, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--match", default="")
     parser.add_argument("--build", default=str(ROOT / "build" / "test"))
     parser.add_argument("--list", default=None, help="run only this test list")

@@ -109,7 +109,7 @@ def main():
     parser.add_argument("--units-file", default=None)
     parser.add_argument("--ids", nargs="*", default=None, help="only these rows")
     parser.add_argument("--jobs", type=int, default=8)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=3600)
     options = parser.parse_args()
 
     if not TABLE.exists():
