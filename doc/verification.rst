@@ -1608,15 +1608,18 @@ pls_job_tracker       ``pls_job_tracker`` 4 tags           unbounded,   smtbmc  
                                                            k = 6
 pls_rebuild           ``pls_rebuild``     4 tags, 4 dies   unbounded,   smtbmc    20 s  32 s   68 s   42 s
                                                            k = 14
-pls_release_cols2     ``pls_release``     4 tags, 2 beats, unbounded,   smtbmc    15 s  21 s   RELC2  RELC8
+pls_release_cols2     ``pls_release``     4 tags, 2 beats, unbounded,   smtbmc    15 s  21 s   n/r    12 s  
                                           1 BF engine      k = 3
-pls_release_cols4     ``pls_release``     4 tags, 4 beats, unbounded,   smtbmc    15 s  25 s   RELD2  RELD8
+pls_release_cols4     ``pls_release``     4 tags, 4 beats, unbounded,   smtbmc    15 s  25 s   n/r    13 s  
                                           1 BF engine      k = 3
 ===================== =================== ================ ============ ========= ===== ====== ====== ======
 
 The smtbmc proofs use Yices, except the release and dispatch proofs, which use Bitwuzla. With
 Yices the dispatch queue proof took 9.5 minutes at a queue of four and gave no result within ten
-minutes at eight entries. All seventeen proofs together take about 290 CPU-s.
+minutes at eight entries. All seventeen proofs together take about 290 CPU-s. The release rows
+give the proof with the check queue order and one BF engine; it was not run confined to two
+cores (n/r), and its eight-core figures come from a later clean-clone run in which the whole
+formal step took 132 s.
 
 The wait queues, the read-ID table and the ownership proof failed the rule before this revision.
 In a CI run under load the first and the last gave no result within the limit. Run alone under
