@@ -1608,9 +1608,9 @@ pls_job_tracker       ``pls_job_tracker`` 4 tags           unbounded,   smtbmc  
                                                            k = 6
 pls_rebuild           ``pls_rebuild``     4 tags, 4 dies   unbounded,   smtbmc    20 s  32 s   68 s   42 s
                                                            k = 14
-pls_release_cols2     ``pls_release``     4 tags, 2 beats, unbounded,   smtbmc    15 s  21 s   n/r    12 s  
+pls_release_cols2     ``pls_release``     4 tags, 2 beats, unbounded,   smtbmc    15 s  21 s   n/r    12 s
                                           1 BF engine      k = 3
-pls_release_cols4     ``pls_release``     4 tags, 4 beats, unbounded,   smtbmc    15 s  25 s   n/r    13 s  
+pls_release_cols4     ``pls_release``     4 tags, 4 beats, unbounded,   smtbmc    15 s  25 s   n/r    13 s
                                           1 BF engine      k = 3
 ===================== =================== ================ ============ ========= ===== ====== ====== ======
 
