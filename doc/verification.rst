@@ -1808,7 +1808,10 @@ optimised across their ports, and the flow keeps them as modules through layout
 
 The RAM macros are black boxes compared at their pins in every proof. The fifteen proofs run in
 parallel, each with its own wall budget, and a proof that gives no answer fails the step as a
-difference does. Each prints one line with its name, PASS or FAIL and its time.
+difference does. Each prints one line with its name, PASS or FAIL and its time. The RAM wrappers
+read zero for an address past the last entry of a flop array whose depth is not a power of two.
+Before that, such a read gave x in the RTL, and the BF engine's proof, whose stores have 36 and
+37 entries, gave no answer in 666 s and in 900 s. It now passes in about 160 s.
 
 The register files have their pins on one M4 edge, 24 nm wide and 24 nm from the macro's own M4
 supply straps. Where an M5 track crossed a pin, the router dropped its via onto the pin and the
