@@ -245,6 +245,12 @@ module pls_rebuild_checker (
   a_reports_ahead :
   assert property (disable iff (!rst_n || !clocked) ending |-> ahead_count <= REPORTS_AHEAD);
 
+  // No request is taken in the cycle in which the final done or a failing member ends the
+  // rebuild, because its report needs the queue's room in the next cycle.
+  a_no_request_at_rebuild_end :
+  assert property (disable iff (!rst_n || !clocked)
+      fdone_take || (mdone_take && s_mdone_status != `PLS_ST_OK) |-> !s_rbreq_ready);
+
   // HANDSHAKES
   a_quiet_in_reset :
   assert property (!rst_n |-> !s_rbreq_ready && !m_mstart_valid && !s_mdone_ready
