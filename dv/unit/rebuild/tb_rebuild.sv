@@ -611,13 +611,19 @@ module tb_rebuild #(
   // Refusals come back to back while rebuilds end, by a final release or a failing member, and
   // the slow report port keeps the done queue full of them. One process drives the request
   // port and sends each round's rebuild between two refusals.
+  // Shared with the forked request driver, so kept at module scope: a simulator may give a
+  // forked process its own copy of a task's automatic variables.
+  bit flood;
+  bit flood_ended;
+  bit round_due;
+  int round_die;
+  bit [Dies-1:0] round_mask;
+  int round_fail;
+
   task automatic run_done_bound();
-    bit flood = 1;
-    bit flood_ended = 0;
-    bit round_due = 0;
-    int round_die;
-    bit [Dies-1:0] round_mask;
-    int round_fail;
+    flood = 1;
+    flood_ended = 0;
+    round_due = 0;
     fork
       begin
         while (flood) begin
