@@ -100,25 +100,28 @@ of the plan is `doc/design_review.rst`. The test plan is `doc/verification.rst`.
 | `make coverage` | every test of every list built and run again in Verilator: line and branch coverage of `rtl/` (at least 90% each) and every cover point of the test plan hit |
 | `make formal` | the SymbiYosys proofs of `formal/` at small sizes, every one unbounded (`make formal-ci` is the same set) |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` applied to a copy of the tree and run against its tests |
-| `make model` | the Murphi models of the escalation ladder and the sequencer pipeline (Debian package rumur) |
-| `make fer` | decoder figures on the bit-exact model, about ten minutes |
-| `make synth` | full size (Z = 256, four cores, two BF engines) at 450 MHz on ASAP7 with RAM macros |
+| `make model` | both Murphi models without error (from an earlier revision; the models are unchanged) |
+| `make fer` | both required points met (from an earlier revision; the C model is unchanged) |
+| `make synth` | 450 MHz met by the layout estimate with 2 ps, and the 110 ps aim met with 18 ps in a run at 2,110 ps |
 | `make synth-unit` | one unit alone with the same script and constraints |
-| `make pnr` | the reduced build (Z = 64, one core, one BF engine, every feature) through synthesis, layout under the stock OpenROAD flow, the sign-off check, equivalence and the gate-level test (`make pnr-synth`, `pnr-layout`, `pnr-check`, `pnr-eq`, `gate` run the steps alone) |
+| `make pnr` | passes whole: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, equivalence proved, gate-level test from X passes |
 
 CI runs `.ci/run`, which installs what it needs and calls `make lint`, `make elab`, `make test`,
-`make coverage`, `make formal` and `make mutants`. Lint, elab and formal run beside the tests,
-and the wall time of each step is printed. On a clean clone with eight cores it took 2,367 s,
-about 39 minutes, over the half-hour aim: test 560 s (296 passed, 1 known issue), coverage
-1,038 s, mutants 657 s (42 rows), and beside the tests lint 668 s, elab 103 s and formal 614 s
-(17 proofs). The BF engines doubled the coverage builds of the top level, and a full-size
-synthesis ran on the same machine during part of that run. The builds are
-selected with `PLS_NO_SOFT` and `PLS_NO_REBUILD` (file lists
-`rtl/pls_ldpc_{full,no_soft,no_rebuild,hard_only}.f`). The layout settings and constraints are
-in `syn/`. The simulator, synthesis, the router, the equivalence checker and the open tools that
-the flow calls, with their versions and the step each one runs, are listed in
-`tools/README.rst`. The per-unit synthesis paths and the layout's settings are described in the
-test plan.
+`make coverage`, `make formal` and `make mutants`. It takes its job counts from `nproc`, runs the
+tests and the coverage step together and the mutants once the tests have ended, with lint, elab
+and formal beside them, and prints each step's wall and CPU time. The proofs keep the normal
+priority, lint and elab run at nice 5 and the other steps at nice 19. The last clean-clone run on
+eight cores took 3,755 s while `make pnr` and two full-size synthesis runs shared the machine for
+most of it: test 2,075 s (318 passed, 1 known issue; 8,074 CPU-s), coverage 3,745 s (14,130
+CPU-s), mutants 294 s (48 rows; 1,016 CPU-s), and beside them lint 316 s, elab 37 s and formal
+158 s (17 proofs, 254 CPU-s). That run failed on two faults that have since been fixed and rerun alone
+(a unit test whose flags a forked process in Verilator did not see, and a mutant row that then got
+its assertion), so the half-hour aim is not shown by a whole run on an idle machine. The builds
+are selected with `PLS_NO_SOFT` and `PLS_NO_REBUILD` (file lists
+`rtl/pls_ldpc_{full,no_soft,no_rebuild,hard_only}.f`). The layout settings and constraints are in
+`syn/`. The simulator, synthesis, the router, the equivalence checker and the open tools that the
+flow calls, with their versions and the step each one runs, are listed in `tools/README.rst`. The
+per-unit synthesis paths and the layout's settings are described in the test plan.
 
 ## Measured results
 
@@ -129,7 +132,7 @@ the requirements' figures, or the architecture's budgets where the requirements 
 |---|---|---|---|
 | error-free codeword, last input beat to first output beat | at most 24 cycles | 15 cycles, idle and with decoded packets streaming | `make test` (top_bypass_latency) |
 | user data throughput, four cores alone (BF_ENABLE 0), hard reads at raw BER 1e-3, 256 codewords | at least 6 GB/s | 9.28 GB/s | `make test` (top_throughput) |
-| user data throughput with the BF tier on, hard reads at raw BER 1e-3, 256 codewords | at least 11 GB/s | 11.99 GB/s (256 BF decodes, 2 fallbacks) | `make test` (top_bf_throughput) |
+| user data throughput with the BF tier on, hard reads at raw BER 1e-3, 256 codewords | at least 11 GB/s | 11.99 (256 BF decodes, 2 fallbacks) GB/s | `make test` (top_bf_throughput) |
 | mean BF engine time at raw BER 1e-3, request to result | at most 300 cycles | 163.6 cycles, and no cycle in which a request waited for a result buffer | `make test` (top_bf_throughput) |
 | throughput with BF on against BF off, hard reads at raw BER 4e-3, 256 codewords | at least 95% | 103.4% (4.68 against 4.53 GB/s) | `make test` (top_bf_throughput_4e3) |
 | RTL against the bit-exact model with BF on, hard reads | every bit, BF iteration count and fallback on 64 codewords | every one on 64 codewords at raw BER 1e-3 (64 BF decodes) and 3e-3 (58 BF decodes, 4 fallbacks) (Z = 256) | `make test` (top_bf_decode_ber1e3, top_bf_decode_ber3e3) |
@@ -142,21 +145,28 @@ the requirements' figures, or the architecture's budgets where the requirements 
 | RTL against the bit-exact model, hard reads on the cores alone | every bit on 64 codewords | every bit on 64 codewords at raw BER 1e-3 and at 4e-3 (Z = 256) | `make test` (top_decode_ber1e3, top_decode_ber4e3) |
 | RTL against the bit-exact model, soft reads | every bit on 64 codewords | every bit on 64 codewords at raw BER 8e-3 of the centre sense (Z = 256) | `make test` (top_soft_decode_z256) |
 | write-path encoder rate, both streams always ready | 146 output beats in 146 cycles, input 130 of 146 (specification) | 146 of 146 and 130 of 146 | `make test` (encoder_rate, top_write_full_rate) |
-| tests in the simulator, four builds | every test passes | 296 passed, 1 known issue (top_duplicate_wrap, outside the contract) | `make test` |
-| line and branch coverage of `rtl/`, every test in Verilator | at least 90% each | 100% of lines (3,098) and of branches (3,707), 292 passed and 1 known issue | `make coverage` |
-| cover points of the test plan | every one hit | 106 of 106 hit | `make coverage` |
-| formal proofs at small sizes | every proof decided | 17 of 17 proved unbounded | `make formal` |
-| one-line RTL faults | at least 30, at most two waived | 40 of 42 rows caught, 2 waived (M05, M45) | `make mutants` |
-| Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.77 M states in 113 s and 3.55 M states in 154 s | `make model` |
-| full-size synthesis with two BF engines, ASAP7 slow corner, layout estimate | 450 MHz (2,220 ps) with no negative slack, aiming at 110 ps of margin | met with 5 ps (latest path: a BF engine's row zero flags, through its stop test, to the first stage's row select), 2.21 M cells, 414 s | `make synth` |
-| reduced build (Z = 64, one core, one BF engine, every feature) laid out and routed | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met: 489,832 of 489,832 nets routed, no DRC violation; WC setup +186.0 ps, WC hold +42.9 ps, BC setup +987.3 ps, BC hold +10.3 ps; 479,181 cells (65,109 um²), 89 RAM macros (65,193 um²), die 563.4 x 563.4 um; layout 1,147 s | `make pnr` (`pnr-layout`, `pnr-check`) |
-| equivalence of the routed netlist with the RTL | proved | missed: no answer in two runs and no difference found (822 s, no relation found between the 90,308 registers of the RTL and the 89,193 of the netlist; 3,000 s with the reset named, the wall budget ran out) | `make pnr` (`pnr-eq`) |
-| synthesized netlist in the simulator from X | one top-level test bit-exact, every control output known after reset | top_backpressure with 32 codewords bit-exact, every valid, ready and interrupt output known in all 11,247 cycles after reset | `make pnr` (`gate`) |
+| tests in the simulator, four builds | every test passes | 318 passed, 1 known issue (top_duplicate_wrap, outside the contract) | `make test` |
+| wait of a decoded or BF release at the check queue | at most 3 check-engine passes, 440 cycles (specification) | 440 and 439 cycles in the release unit's stream test; 141 and 284 at the top level under a BF stream with core decodes among it | `make test` (release_bf_stream, top_release_wait) |
+| a finished rebuild's report behind refused rebuild requests | at most 4 earlier reports, none taken in or after the cycle the rebuild ended (specification) | at most 1 ahead, none late, in a sweep of refusals across the rebuild's end | `make test` (top_rebuild_report_wait, rebuild_done_bound) |
+| READ_ERROR completion of 64 reads timing out in one cycle | 16 cycles plus 2 per other READ_ERROR ending, at most 142 (specification) | 128 cycles with 63 others ahead | `make test` (seq_timeout_together) |
+| a new job behind the sequencer's other events | at most 512 cycles (specification) | 112 cycles behind a burst of 56 timeouts | `make test` (seq_event_wait) |
+| line and branch coverage of `rtl/`, every test in Verilator | at least 90% each | 100% of lines (3,154) and of branches (3,782) | `make coverage` |
+| cover points of the test plan | every one hit | 119 of 119 hit (118 in the clean-clone run, and c_report_waits_for_room, whose test did not run in Verilator there, hit 30 times in its own run after the fix) | `make coverage` |
+| formal proofs at small sizes | every proof decided, each within a third of its 600 s limit under CI load | 17 of 17 proved unbounded, the longest in 54 s beside the tests and coverage | `make formal` |
+| one-line RTL faults | at least 30, at most two waived | 46 of 48 rows caught, 2 waived (M05, M45) | `make mutants` |
+| Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.77 M states in 113 s and 3.55 M states in 154 s | `make model` (not run again; its models are unchanged) |
+| full-size synthesis with two BF engines, ASAP7 slow corner, layout estimate | 450 MHz (2,220 ps) with no negative slack, aiming at 110 ps of margin | met with 2 ps (latest path: a BF engine's S4 coarse shift register to its restore register), 2.22 M cells | `make synth` |
+| the same at 2,110 ps, the 110 ps aim | no negative slack | met with 18 ps (latest path: a BF engine's S1 coarse shift register to its flip stage), 2.21 M cells | `make synth SYNTH_SDC=` a copy of the constraints with a 2,110 ps period |
+| reduced build (Z = 64, one core, one BF engine, every feature) laid out and routed | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met: 494,062 of 494,062 nets routed, no DRC violation; WC setup +232.0 ps, WC hold +43.1 ps, BC setup +1,006.0 ps, BC hold +12.2 ps; 483,363 cells (65,374 um²), 89 RAM macros (65,193 um²), die 564.3 x 564.3 um; layout 1,554 s | `make pnr` (`pnr-layout`, `pnr-check`) |
+| equivalence of the routed netlist with the RTL | proved | proved in two links: the routed netlist equal to the synthesized one, register by register (75 s), and each of the 13 synthesized units and the top's own logic, the units as boxes at their pins, equal to its RTL with X not taken as don't-care (3 to 159 s each, 174 s in all) | `make pnr` (`pnr-eq`) |
+| synthesized netlist in the simulator from X | one top-level test bit-exact, every control output known after reset | top_backpressure with 32 codewords bit-exact, every valid, ready and interrupt output known in all 11,231 cycles after reset | `make pnr` (`gate`) |
 | bit-flipping engine alone in the C model, hard reads at raw BER 1e-3, 2,000 codewords | at least 99% decoded, mean engine time at most 300 cycles | 99.60%, 162.4 cycles (mean 2.17 iterations) | `make fer` |
 
-`make pnr PNR_THREADS=4` ran on the eight-core machine beside other work: synthesis 109 s
-(419,705 cells, 38 ps to spare by the layout estimate), layout 1,147 s, equivalence 822 s
-without an answer, and the gate-level test 159 s, run alone with `make gate` after it.
+`make pnr PNR_THREADS=6` ran whole on the eight-core machine beside other work in 1,910 s:
+synthesis 145 s (426,313 cells, 63 ps to spare by the layout estimate), layout 1,554 s, the
+equivalence jobs 174 s and the gate-level test 37 s. `make model` and `make fer` were not run
+again, because the C model and the Murphi models have not changed since their figures were
+measured.
 
 Because the fixed-point and floating-point decoders both have no failure at the two required
 points, `make fer` also runs harder points: hard reads at raw BER 8e-3 give a ratio of 1.45
@@ -169,16 +179,16 @@ give these figures and the thresholds chosen from them.
 
 The ID register reads 0x504C5310, version 1.0. Every feature of the requirements is built, with
 the bit-flipping tier of the later work, and every target above has a figure. These were run on
-this revision:
+this revision, except where a row says otherwise:
 
 | check | result |
 |---|---|
 | `make lint` | clean on the four builds |
 | `make elab` | no latch, loop, undriven or multiply driven net on the four builds |
-| `make test` | 296 passed, 1 known issue (top_duplicate_wrap, outside the contract) |
-| `make coverage` | passes: every line and branch of `rtl/`, 106 of 106 cover points, 292 passed and 1 known issue |
+| `make test` | 318 passed, 1 known issue (top_duplicate_wrap, outside the contract) |
+| `make coverage` | 100% of lines and branches of `rtl/`, 119 of 119 cover points (see the results table) |
 | `make formal` | 17 of 17 proved unbounded |
-| `make mutants` | 40 of 42 rows caught, 2 waived (M05, M45) |
+| `make mutants` | 46 of 48 rows caught, 2 waived (M05, M45) |
 | `make model` | both Murphi models without error |
 | `make fer` | both required points met |
 | `make synth` | 450 MHz met by the layout estimate with 5 ps, short of the 110 ps aim |
@@ -198,39 +208,49 @@ failing.
   is stale or misplaced rebuilds to wrong data that passes the check and is released OK
   (`top_rebuild_member_fail` shows it). The specification leaves the check of the metadata to
   firmware.
-- The equivalence check of the routed reduced build gave no answer, so `make pnr` does not pass
-  whole. With the BF engine the netlist holds 1,115 registers fewer than the RTL, which
-  synthesis merged or found constant, and the checker found no relation between the two sets
-  in 822 s. A second run with the reset named ran out of its 3,000 s budget. Neither found a
-  difference, and the synthesized netlist passes the gate-level test. Checking the block unit by
-  unit was not tried.
-- Full-size synthesis meets 450 MHz with 5 ps, short of the aim of 110 ps. Two earlier rounds
-  of path fixes reached +39 ps before the BF engines were added, which take 0.46 M cells. This
-  revision's latest path runs from an engine's row zero flags through its stop test to the
-  first stage's row select, a path of the engine's one-cycle stop rule. Synthesis reports that it
-  gives spare time back as area, so the estimate is not a measure of the RTL's margin. The
-  per-unit paths are in the test plan.
-- The reduced layout's BC hold slack is +10.3 ps, on a register into a register file's write
-  address. The fast-corner library of the simple cells lacks some XOR2 and XNOR2 timing arcs,
-  which the timer skips with a warning, so hold through those cells at BC is checked less
-  closely.
-- Only the decode settings are swept across the cycle in which they are sampled
-  (top_bf_settings_edge). That sweep found the register file passing a write on one cycle late,
-  which is fixed for the decode settings. The other settings (SYN_CEILING, RETRY_LIMIT,
-  READ_TIMEOUT and the rest) reach their units from the registers in the same way, one cycle
-  after the write takes effect, and no test checks their sampling cycle.
+- The CI time aims are not shown: no whole run since the proofs and the mutant runner changed ran
+  on an idle machine, and a run confined to two cores was started twice on the shared machine and
+  did not finish. From the CPU time of this revision's eight-core run (23,736 CPU-s in all) it
+  would take about 100 to 200 minutes on two cores, against the 120-minute limit. The CPU time of
+  the tests and the coverage grows on a loaded machine (the coverage step took 7,610 CPU-s in an
+  earlier, quieter run against 14,130 here), so the figure is wide. Running each simulation on one
+  thread cut one top-level test's CPU time by a third in a trial and is not yet in the flow.
+- Full-size synthesis meets 450 MHz with 2 ps by the layout estimate and the 110 ps aim
+  with 18 ps (a run at 2,110 ps), so the aim is met only narrowly. Synthesis reports that it
+  gives spare time back as area, so the estimate is not a measure of the RTL's margin, and it
+  moves by tens of ps between runs. The per-unit paths are in the test plan.
+- The reduced layout's BC hold slack is +12.2 ps. The fast-corner library of the simple cells
+  lacks some XOR2 and XNOR2 timing arcs, which the timer skips with a warning, so hold through
+  those cells at BC is checked less closely.
+- The settings tests (`top_settings_edge_*`) see a sampling point exactly only where a port shows
+  it. Where the specification gives a window, a setting sampled one cycle late inside it would
+  not be seen at the ports; the register unit test (`regs_settings_cycle`) checks every setting
+  output across its write cycle. CRC_INSERT, IRQ_ENABLE, the ERROR clear, ID_RETIRE, the retry
+  class and the decode settings other than one LLR bin are not swept at the top level.
+  READ_TIMEOUT and `irq` keep their registers for timing, so the specification states their
+  later sampling point.
+- `top_release_wait` does not reach a long wait: a sense packet takes about 152 cycles against a
+  check-engine pass of 147, so BF pages alone do not fill the check queue, and under the earlier
+  strict order the longest decoded wait at the top level was 286 cycles. The three-pass bound is
+  shown by the release unit tests (`release_bf_stream`, which fails on the earlier order), the
+  release checker's bound assertions and the release proof. The proof runs one BF engine and
+  bounds the requests taken ahead of a waiting release, not the cycles.
+- The soft wait queue's bound (one member grant passes the head job) holds only while no member
+  joins its queue when the head's grant event is presented; the specification states this
+  condition. In that corner, found by reasoning and reached by no test, the head can be passed by
+  a second member of the same stripe.
+- The output engine's bound (at most 19 bypass packets inside an open decoded packet) has no
+  checker and is seen only at the data-out port (`top_open_packet_wait`, at most 6 seen). The
+  sequencer's 512-cycle event bound is asserted in every test, and the heaviest case driven
+  (`seq_event_wait`) gave 112 cycles.
+- A timed-out read whose timer meets others ends its job within 16 cycles plus 2 for each other
+  READ_ERROR ending meanwhile, at most 142 cycles, rather than the 16 cycles stated before
+  (`seq_timeout_together`, 128 measured).
 - At raw BER 4e-3 only about 4% of hard pages are at or below BF_WEIGHT_LIMIT, so the 95%
   throughput test there (10 BF decodes of 256) says little about the tier.
-- The release checker takes BF release requests ahead of the sequencer's decoded releases. The
-  sense port bounds how many BF results can arrive, but no test or proof bounds how long a core
-  result waits behind them.
 - A BF engine holds about 22,000 flops at full size, mostly the 16 x Z pipeline registers of
-  three stages, beyond the 4,096 syndrome flops of the architecture's budget. Its commit stage
-  drives the write address of a result buffer's 64 register-file tiles from one register, which
-  synthesis leaves to layout to buffer. The full size is synthesized but not laid out.
-- The count of BF decodes is taken combinationally from an engine's ready, through the
-  dispatcher's take, into the register file's counter, the register file's worst path before
-  repair in full-size synthesis.
+  three stages and the store's commit stage, beyond the 4,096 syndrome flops of the
+  architecture's budget. The full size is synthesized but not laid out.
 - The dispatch proof runs four queue entries with narrowed settings, not eight. A member decode
   that waits for the reserved core while fallbacks take the other cores is counted at the top
   level only as a member ladder running beside a fallback. BF_DECODES and BF_FALLBACKS saturate
@@ -250,15 +270,11 @@ failing.
   traffic. A saturated sum and a held raw BER are checked in the unit and model tests only,
   because the top level would need over 459,000 codewords.
 - The formal proofs run at small sizes, and the release proof abstracts the check engine, so the
-  syndrome and CRC arithmetic is checked by simulation only. The sequencer's decision engine has
-  no proof, and the output fairness bound (532 counted cycles at 130 columns) is loose. The test
-  plan lists each proof's size.
-- A finished rebuild's report can wait while refused rebuild requests keep taking the full done
-  queue. The number of tags bounds this, because each refusal needs a job that walked its whole
-  ladder, but no proof or test shows it.
-- The latency of a register read (RVALID two cycles after the AR handshake) is specified but not
-  checked by any test.
-- Two mutants survive and are waived in `dv/mutants/waivers.txt`, which is the limit: M05, the
-  job tracker's bypass reset value, and M45, the reset value of a BF engine's row zero flags,
-  which are rewritten in the first cycle after reset and read no earlier than the end of a load. Rows M28, M30, M34 and M36 left the mutant table because their lines
-  were rewritten.
+  syndrome and CRC arithmetic is checked by simulation only. The ownership proof runs four slots
+  (three job slots and the member slot) where the block has eight. The sequencer's decision
+  engine has no proof, and the output fairness bound (532 counted cycles at 130 columns) is
+  loose. The test plan lists each proof's size.
+- Two mutants survive and are waived in `dv/mutants/waivers.txt`, which is the limit: M05, the job
+  tracker's bypass reset value, and M45, the reset value of a BF engine's row zero flags, which
+  are rewritten in the first cycle after reset and read no earlier than the end of a load. Rows
+  M28, M30, M34 and M36 left the mutant table because their lines were rewritten.
