@@ -1034,17 +1034,19 @@ Results
 The whole target ran on this revision in ``.ci/run`` on a clean clone with eight cores, beside
 the tests and while ``make pnr`` and two full-size synthesis runs shared the machine, in 3,745 s.
 All 40 builds built, the last of them 3,634 s after the start, and a top-level build took 1,967
-to 2,625 s on the loaded machine. The tools took 14,130 CPU-s: conversion 6,413 s, the C++
-compiles 9,234 s and the 315 runs 6,558 s, the longest being top_bf_throughput_4e3 (938 s). 313
-passed, top_duplicate_wrap failed as its known issue, and rebuild_done_bound failed in Verilator
-alone: its forked request driver did not see the round flags of the task that forked it, so no
-round started. The flags are now kept at module scope, and the test then passed in Verilator and
-hit c_report_waits_for_room 30 times, the one cover point that the failing run missed.
+to 2,625 s on the loaded machine. The step took 14,130 CPU-s. Summed over the builds, conversion
+took 6,413 s and the C++ compiles 9,234 s of wall time, and the 315 runs 6,558 s, the longest
+being top_bf_throughput_4e3 (938 s). 313 passed, top_duplicate_wrap failed as its known issue,
+and rebuild_done_bound failed in Verilator alone: its forked request driver did not see the round
+flags of the task that forked it, so no round started. The flags are now kept at module scope,
+and the test then passed in Verilator and hit c_report_waits_for_room 30 times, the one cover
+point that the failing run missed.
 
 Every file of ``rtl/`` reached all of its lines and branches: 3,154 of 3,154 lines and 3,782 of
 3,782 branches after the exclusions, which left out 85 measured lines. ``pls_ldpc_top.v`` counts
 only its reset register, and ``pls_bf_engine.v`` has no line or branch of its own. 118 of the 119
-cover points were hit in that run, and the last one in the rerun above.The hit count of every point is in ``build/coverage/covers.txt``.
+cover points were hit in that run, and the last one in the rerun above. The hit count of every
+point is in ``build/coverage/covers.txt``.
 
 Lines not reached
 ~~~~~~~~~~~~~~~~~
