@@ -1574,17 +1574,17 @@ The input rules that the harnesses assume:
   outstanding and not offered on another port in the same cycle, a built engine and one of its
   three buffers that no open BF release holds, and the buffers do not change.
 
-Every proof must end within a third of its limit (200 s) under the full load of CI. The
-figures below were measured on this revision. CPU is the CPU time of the proof's own target
-(``make formal-pls_seq_wait.`` and so on) run alone, and the wall time of that run follows it.
-The other columns give the wall time of each proof in ``.ci/run`` on a clean clone, confined to
-two cores (one proof at a time, with the bulk steps at nice 10) and on all eight (two at a time,
-the bulk steps at nice 19, as ``.ci/run`` now sets them), beside the tests and the coverage
-builds. The machine was shared with seven other sessions' jobs throughout (load average 50 to
-130 on eight cores), so the wall times measure the machine as much as the proofs, and the CPU
-times are the figures to compare. An earlier eight-core run with four proofs at a time and the
-bulk steps at nice 10 took up to 250 s for a dispatch proof and 372 s for a release proof at the
-same load. k is the induction length.
+Every proof must end within a third of its limit (200 s) under the full load of CI. The figures
+below were measured on this revision. CPU is the CPU time of the proof's own target (``make
+formal-pls_seq_wait.`` and so on) run alone, and the wall time of that run follows it. The other
+columns give the wall time of each proof in ``.ci/run`` on a clean clone, confined to two cores
+(one proof at a time, with the bulk steps at nice 10) and on all eight (two at a time, the bulk
+steps at nice 19, as ``.ci/run`` now sets them), beside the tests and the coverage builds. The
+machine was shared with other jobs throughout (load average 50 to 130 on eight cores), so the
+wall times measure the machine as much as the proofs, and the CPU times are the figures to
+compare. An earlier eight-core run with four proofs at a time and the bulk steps at nice 10 took
+up to 250 s for a dispatch proof and 372 s for a release proof at the same load. k is the
+induction length.
 
 ===================== =================== ================ ============ ========= ===== ====== ====== ======
 Proof                 Unit                Size             Kind         Engine    CPU   Alone  CI, 2  CI, 8
