@@ -1045,7 +1045,9 @@ point that the failing run missed.
 Every file of ``rtl/`` reached all of its lines and branches: 3,154 of 3,154 lines and 3,782 of
 3,782 branches after the exclusions, which left out 85 measured lines. ``pls_ldpc_top.v`` counts
 only its reset register, and ``pls_bf_engine.v`` has no line or branch of its own. 118 of the 119
-cover points were hit in that run, and the last one in the rerun above. The hit count of every
+cover points were hit in that run, and the last one in the rerun above. A later run of the whole target in ``.ci/run`` on an idle
+machine took 2,637 s (12,626 CPU-s), passed 314 tests with top_duplicate_wrap as its known
+issue, and hit all 119 cover points. The hit count of every
 point is in ``build/coverage/covers.txt``.
 
 Lines not reached

@@ -110,14 +110,11 @@ CI runs `.ci/run`, which installs what it needs and calls `make lint`, `make ela
 `make coverage`, `make formal` and `make mutants`. It takes its job counts from `nproc`, runs the
 tests and the coverage step together and the mutants once the tests have ended, with lint, elab
 and formal beside them, and prints each step's wall and CPU time. The proofs keep the normal
-priority, lint and elab run at nice 5 and the other steps at nice 19. The last clean-clone run on
-eight cores took 3,755 s while `make pnr` and two full-size synthesis runs shared the machine for
-most of it: test 2,075 s (318 passed, 1 known issue; 8,074 CPU-s), coverage 3,745 s (14,130
-CPU-s), mutants 294 s (48 rows; 1,016 CPU-s), and beside them lint 316 s, elab 37 s and formal
-158 s (17 proofs, 254 CPU-s). That run failed on two faults that have since been fixed and rerun alone
-(a unit test whose flags a forked process in Verilator did not see, and a mutant row that then got
-its assertion), so the half-hour aim is not shown by a whole run on an idle machine. The builds
-are selected with `PLS_NO_SOFT` and `PLS_NO_REBUILD` (file lists
+priority, lint and elab run at nice 5 and the other steps at nice 19. On a clean clone with eight
+cores and nothing else running, it passed in 2,646 s: test 1,158 s (318 passed, 1 known issue;
+6,713 CPU-s), coverage 2,637 s (12,626 CPU-s), mutants 283 s (48 rows; 977 CPU-s), and beside them
+lint 239 s, elab 20 s and formal 152 s (17 proofs, 266 CPU-s). The builds are selected with
+`PLS_NO_SOFT` and `PLS_NO_REBUILD` (file lists
 `rtl/pls_ldpc_{full,no_soft,no_rebuild,hard_only}.f`). The layout settings and constraints are in
 `syn/`. The simulator, synthesis, the router, the equivalence checker and the open tools that the
 flow calls, with their versions and the step each one runs, are listed in `tools/README.rst`. The
@@ -151,7 +148,7 @@ the requirements' figures, or the architecture's budgets where the requirements 
 | READ_ERROR completion of 64 reads timing out in one cycle | 16 cycles plus 2 per other READ_ERROR ending, at most 142 (specification) | 128 cycles with 63 others ahead | `make test` (seq_timeout_together) |
 | a new job behind the sequencer's other events | at most 512 cycles (specification) | 112 cycles behind a burst of 56 timeouts | `make test` (seq_event_wait) |
 | line and branch coverage of `rtl/`, every test in Verilator | at least 90% each | 100% of lines (3,154) and of branches (3,782) | `make coverage` |
-| cover points of the test plan | every one hit | 119 of 119 hit (118 in the clean-clone run, and c_report_waits_for_room, whose test did not run in Verilator there, hit 30 times in its own run after the fix) | `make coverage` |
+| cover points of the test plan | every one hit | 119 of 119 hit | `make coverage` |
 | formal proofs at small sizes | every proof decided, each within a third of its 600 s limit under CI load | 17 of 17 proved unbounded, the longest in 54 s beside the tests and coverage | `make formal` |
 | one-line RTL faults | at least 30, at most two waived | 46 of 48 rows caught, 2 waived (M05, M45) | `make mutants` |
 | Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.77 M states in 113 s and 3.55 M states in 154 s | `make model` (not run again; its models are unchanged) |
@@ -186,7 +183,7 @@ this revision, except where a row says otherwise:
 | `make lint` | clean on the four builds |
 | `make elab` | no latch, loop, undriven or multiply driven net on the four builds |
 | `make test` | 318 passed, 1 known issue (top_duplicate_wrap, outside the contract) |
-| `make coverage` | 100% of lines and branches of `rtl/`, 119 of 119 cover points (see the results table) |
+| `make coverage` | 100% of lines and branches of `rtl/`, 119 of 119 cover points |
 | `make formal` | 17 of 17 proved unbounded |
 | `make mutants` | 46 of 48 rows caught, 2 waived (M05, M45) |
 | `make model` | both Murphi models without error |
@@ -208,13 +205,14 @@ failing.
   is stale or misplaced rebuilds to wrong data that passes the check and is released OK
   (`top_rebuild_member_fail` shows it). The specification leaves the check of the metadata to
   firmware.
-- The CI time aims are not shown: no whole run since the proofs and the mutant runner changed ran
-  on an idle machine, and a run confined to two cores was started twice on the shared machine and
-  did not finish. From the CPU time of this revision's eight-core run (23,736 CPU-s in all) it
-  would take about 100 to 200 minutes on two cores, against the 120-minute limit. The CPU time of
-  the tests and the coverage grows on a loaded machine (the coverage step took 7,610 CPU-s in an
-  earlier, quieter run against 14,130 here), so the figure is wide. Running each simulation on one
-  thread cut one top-level test's CPU time by a third in a trial and is not yet in the flow.
+- CI misses both time aims. On eight cores with nothing else running it took 2,646 s, about 44
+  minutes, over the half-hour aim: the coverage step (2,637 s) now runs beside the tests and no
+  longer after them, but both compete for the cores. The whole run took 20,834 CPU-s, so on a
+  machine with two cores it would take about 175 minutes, over CI's 120-minute limit. A run
+  confined to two cores was started twice on the shared machine and did not finish. The largest
+  parts are the coverage step's Verilator builds and runs (12,626 CPU-s) and the tests in the
+  simulator (6,713 CPU-s); running each simulation on one thread cut one top-level test's CPU time
+  by a third in a trial and is not yet in the flow.
 - Full-size synthesis meets 450 MHz with 2 ps by the layout estimate and the 110 ps aim
   with 18 ps (a run at 2,110 ps), so the aim is met only narrowly. Synthesis reports that it
   gives spare time back as area, so the estimate is not a measure of the RTL's margin, and it
