@@ -510,6 +510,59 @@ module pls_release_checker #(
   a_fair_bound :
   assert property (disable iff (!rst_n || !started) fair |-> fair_wait <= FAIR_BOUND);
 
+  // BYPASS PACKETS INSIDE AN OPEN DECODED PACKET
+  // Counted at the data-out port, so member reads, which never leave it, are not counted. The
+  // bound holds only for a wait with data out ready in every cycle, so a cycle without ready
+  // drops the check of the open packet until its TLAST, and the next one is checked afresh.
+  localparam integer OPEN_BYPASS_BOUND = 19;
+
+  logic [`PLS_TAGS-1:0] bypass_packet;  // the tag's packet is released as read
+  logic open_decoded;
+  logic [`PLS_TAG_W-1:0] open_decoded_tag;
+  logic open_decoded_ready;  // data out ready in every cycle since its first beat
+  int open_decoded_bypasses;
+
+  wire packet_start = data_beat && tag_beats == 0;
+  wire bypass_start = packet_start && bypass_packet[m_data_tid];
+  wire decoded_start = packet_start && !bypass_packet[m_data_tid];
+  wire open_checked = open_decoded && open_decoded_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bypass_packet <= '0;
+      open_decoded <= 1'b0;
+      open_decoded_ready <= 1'b0;
+      open_decoded_bypasses <= 0;
+    end else begin
+      if (rel_take) begin
+        bypass_packet[s_rel_tag] <= s_rel_bypass;
+      end
+      if (pass_take) begin
+        bypass_packet[verdict_tag] <= 1'b0;
+      end
+      if (decoded_start) begin
+        open_decoded <= 1'b1;
+        open_decoded_tag <= m_data_tid;
+        open_decoded_ready <= 1'b1;
+        open_decoded_bypasses <= 0;
+      end else if (open_decoded) begin
+        if (data_beat && m_data_tlast && m_data_tid == open_decoded_tag) begin
+          open_decoded <= 1'b0;
+        end
+        if (!m_data_tready) begin
+          open_decoded_ready <= 1'b0;
+        end
+        if (bypass_start) begin
+          open_decoded_bypasses <= open_decoded_bypasses + 1;
+        end
+      end
+    end
+  end
+
+  a_open_decoded_bypass_bound :
+  assert property (disable iff (!rst_n || !started)
+                   bypass_start && open_checked |-> open_decoded_bypasses < OPEN_BYPASS_BOUND);
+
   a_fdone_valid_hold :
   assert property (disable iff (!rst_n || !started) m_fdone_valid && !m_fdone_ready |=> m_fdone_valid
                    && $stable(
@@ -545,6 +598,11 @@ module pls_release_checker #(
   // A bypass and a decoded packet are both open on data out.
   c_two_packets_open :
   cover property (@(posedge clk) disable iff (!rst_n || !started) open_count == MAX_OPEN);
+
+  // The last bypass packet that the bound allows starts inside a decoded packet.
+  c_open_decoded_bypass_bound :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      bypass_start && open_checked && open_decoded_bypasses == OPEN_BYPASS_BOUND - 1);
 
   // Flipped bits of the information columns, counted beside the check engine's own sum
   reg [`PLS_COL_W-1:0] cover_col_reg;

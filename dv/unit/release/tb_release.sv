@@ -26,6 +26,10 @@ module tb_release #(
   localparam int BfPasses = 3;
   localparam int DecodedPasses = 3;
   localparam int TimeoutCycles = 400000;
+  // Bypass packets inside an open decoded packet with data out always ready, and the fewest
+  // decoded beats between two of them that the bound assumes (interface note, Bounded waits)
+  localparam int OpenBypassBound = 19;
+  localparam int OpenGapBeats = 7;
 
   localparam int KindBypass = 0;
   localparam int KindDecoded = 1;
@@ -225,6 +229,7 @@ module tb_release #(
     bit fallback;  // failed BF result waiting to go to a core, slot still held
     bit was_bf;  // a core decode after a failed BF check
     longint requested;  // cycle of the request handshake
+    longint first_beat;  // cycle of the first data-out beat
     bit timed;  // first-beat latency is checked
     int word;  // model handle of a member's codeword as it is added
   } release_t;
@@ -303,6 +308,12 @@ module tb_release #(
   int waits_checked = 0;
   int resets_in_bf = 0;  // resets with a BF result held
   bit crowd_final = 1'b0;  // BF and decoded releases arrive with each final release
+  int open_tag = -1;  // decoded packet open on data out
+  int open_bypasses = 0;  // bypass packets started inside it
+  bit open_ready = 1'b0;  // data out ready in every cycle since its first beat
+  int open_bypass_max = 0;  // of the packets with data out always ready
+  int open_checked = 0;
+  int last_tag = -1;  // tag of the last release request taken
 
   function automatic bit is_member(input int kind);
     return kind == KindMemberBypass || kind == KindMemberDecoded;
@@ -435,6 +446,33 @@ module tb_release #(
 
     if (bf_take) bf_turn = 1'b0;
     else if (decoded_take) bf_turn = 1'b1;
+  endtask
+
+  // BYPASS PACKETS INSIDE AN OPEN DECODED PACKET
+  // At most OpenBypassBound bypass packets start between a decoded packet's first beat and its
+  // TLAST, when data out is ready in every cycle between them. A packet with a cycle of data out
+  // not ready is not checked.
+  task automatic check_open_packet(input int tag);
+    if (jobs[tag].beats == 0) begin
+      jobs[tag].first_beat = cycle;
+      if (jobs[tag].kind != KindBypass) begin
+        open_tag = tag;
+        open_bypasses = 0;
+        open_ready = 1'b1;
+      end else if (open_tag >= 0) begin
+        open_bypasses++;
+        if (open_ready && open_bypasses > OpenBypassBound)
+          fail($sformatf("%0d bypass packets inside decoded tag %0d, bound %0d", open_bypasses,
+                         open_tag, OpenBypassBound));
+      end
+    end
+    if (tag == open_tag && m_data_tlast) begin
+      if (open_ready) begin
+        open_checked++;
+        if (open_bypasses > open_bypass_max) open_bypass_max = open_bypasses;
+      end
+      open_tag = -1;
+    end
   endtask
 
   // CODEWORD BUFFER AND CORE MODELS
@@ -588,6 +626,8 @@ module tb_release #(
       end
     end
 
+    if (rst_n && open_tag >= 0 && !m_data_tready) open_ready = 1'b0;
+
     if (rst_n && m_data_tvalid && m_data_tready) begin
       tag = m_data_tid;
       beat_count++;
@@ -646,6 +686,7 @@ module tb_release #(
         if (m_data_tlast != (jobs[tag].beats == InfoCols - 1))
           fail($sformatf("tag %0d TLAST on beat %0d", tag, jobs[tag].beats));
         if (m_data_tuser != m_data_tid) fail("TUSER differs from TID");
+        check_open_packet(tag);
         jobs[tag].beats++;
         if (m_data_tlast && jobs[tag].kind == KindBypass) bypass_open--;
       end
@@ -900,6 +941,7 @@ module tb_release #(
     // nonblocking assignments of waiting processes in source order and would lose that set.
     s_rel_valid <= 1'b0;
     port_busy = 1'b0;
+    last_tag = tag;
     jobs[tag].requested = cycle;
     jobs[tag].timed = timed && kind == KindBypass && bypass_open == 0 && data_ready_percent == 100;
     if (kind == KindBypass) bypass_open++;
@@ -1059,6 +1101,7 @@ module tb_release #(
     finish_tag  = -1;
     due_tag     = -1;
     port_busy   = 1'b0;
+    open_tag    = -1;
     for (int index = 0; index < OutputAhead; index++) out_cycles[index] = -1;
   endfunction
 
@@ -1196,6 +1239,51 @@ module tb_release #(
       fail("no bypass ended with another one waiting while a decoded packet was queued to start");
   endtask
 
+  // One decoded packet at a time on an idle port, met by bypass releases every InfoCols +
+  // OpenGapBeats cycles, so that it sends OpenGapBeats beats between two bypass packets, the
+  // fewest that the bound assumes. A first pass takes the lags from a request to its first beat
+  // on the idle port, and each round then starts the bypass packets one beat later into the
+  // decoded packet, so that the rounds with one to three beats ahead of the first bypass packet
+  // can reach the bound.
+  task automatic wait_first_beat(input int tag, output int lag);
+    while (jobs[tag].beats == 0) @(negedge clk);
+    lag = int'(jobs[tag].first_beat - jobs[tag].requested);
+  endtask
+
+  task automatic run_open_wait();
+    int decoded_lag;
+    int bypass_lag;
+    int tag;
+    int lag;
+    longint start;
+    fail_percent = 0;
+
+    // Lags on the idle port
+    send_request(KindDecoded, 1'b0);
+    wait_first_beat(last_tag, decoded_lag);
+    wait_drained();
+    send_request(KindBypass, 1'b0);
+    wait_first_beat(last_tag, bypass_lag);
+    wait_drained();
+
+    // Bypass trains
+    for (int round = 0; round <= OpenGapBeats; round++) begin
+      @(negedge clk);
+      send_request(KindDecoded, 1'b0, 1'b1);
+      tag   = last_tag;
+      start = jobs[tag].requested + decoded_lag - bypass_lag + round;
+      for (int index = 0; index <= OpenBypassBound + 1; index++) begin
+        while (cycle < start + index * (InfoCols + OpenGapBeats)) @(negedge clk);
+        if (jobs[tag].kind != KindDecoded || jobs[tag].beats == InfoCols) break;
+        send_request(KindBypass, 1'b0, 1'b1);
+      end
+      wait_drained();
+    end
+    if (open_bypass_max < OpenBypassBound)
+      fail($sformatf("at most %0d bypass packets came inside a decoded packet, bound %0d not reached",
+                     open_bypass_max, OpenBypassBound));
+  endtask
+
   // Reset with checks, decodes and output in flight; every output is checked while reset is
   // held, and a request waits at the port in the first cycle after reset.
   // With rebuild set, rebuild rounds run beside the requests, and a round follows each reset.
@@ -1308,6 +1396,7 @@ module tb_release #(
           "rebuild": run_rebuild();
           "bf_priority": run_bf_priority();
           "bf_stream": run_bf_stream();
+          "open_wait": run_open_wait();
           default: run_mixed();
         endcase
         wait_drained();
@@ -1338,6 +1427,10 @@ module tb_release #(
       $display("METRIC release_check_wait_decoded_max %0d", decoded_wait_max);
       $display("METRIC release_check_wait_final_max %0d", final_wait_max);
       if (wait_checked && waits_checked == 0) fail("no wait checked");
+    end
+    if (test_name == "open_wait") begin
+      $display("METRIC release_open_packet_bypass_max %0d", open_bypass_max);
+      if (open_checked == 0) fail("no decoded packet was checked against the bound");
     end
     if (preempt_checked > 0)
       $display("METRIC release_bypass_latency_streaming_max %0d", preempt_max);
