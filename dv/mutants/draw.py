@@ -106,6 +106,8 @@ def main():
     parser.add_argument("--seed", default="pulsatilla")
     parser.add_argument("--since", default=None,
                         help="draw only from lines added since this revision")
+    parser.add_argument("--files", nargs="+", default=None,
+                        help="draw only from these files of the units")
     options = parser.parse_args()
 
     rows = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
@@ -125,7 +127,8 @@ def main():
     new_rows = []
     for unit in options.units:
         kind, prefixes, tests = UNITS[unit]
-        pool = [c for c in candidates(prefixes, only) if tuple(c.split(":")) not in taken]
+        pool = [c for c in candidates(prefixes, only) if tuple(c.split(":")) not in taken
+                and (options.files is None or c.split(":")[0] in options.files)]
         source = ROOT / "build" / "mutants" / f"random_{unit}"
         source.parent.mkdir(parents=True, exist_ok=True)
         block, stream = f"{options.seed}-{unit}".encode(), b""
