@@ -503,7 +503,8 @@ top_open_packet_wait        Z = 64, one core. 240 jobs, five error-free codeword
                             BER 3e-3, at the sense rate with data out always ready. At most 19
                             bypass packets may start between a decoded packet's first beat and its
                             TLAST, and at least 8 decoded packets must have two or more inside.
-                            Seen at the data-out port alone
+                            Seen at the data-out port alone, beside the release checker's
+                            assertion of the same bound. At most 6 were seen
 top_retry_read_wait         Z = 64, one core. Six bursts of 64 new jobs, each met by 100
                             RETRY_ENTRY reads back to back, so that register reads meet the
                             sequencer's table reads for the read requests. RVALID must come 3 or 4
@@ -654,7 +655,7 @@ release       release_mixed, release_latency, release_fairness, release_reset, r
               release_fairness_start, release_parity_only, release_parity_only_small,
               release_bf, release_bf_small, release_bf_rebuild, release_bf_reset,
               release_bf_rebuild_reset, release_bf_priority, release_bf_stream,
-              release_bf_stream_small, release_bf_stream_backpressure
+              release_bf_stream_small, release_bf_stream_backpressure, release_open_wait
 rebuild       rebuild_directed, rebuild_directed_backpressure, rebuild_random,
               rebuild_random_small, rebuild_reset, rebuild_random_init, rebuild_unwritten,
               rebuild_unwritten_small, rebuild_done_bound
@@ -731,10 +732,26 @@ Assertions in the units' checkers hold the bounds of that section in every test 
 * a RETRY_ENTRY register read waiting one cycle at most for the table's read port
   (a_table_read_wait), unless an entry is stored or the sequencer reads in two consecutive
   cycles, and the sequencer never reading the table in two consecutive cycles
-  (a_table_read_spacing).
+  (a_table_read_spacing),
+* at most 19 bypass packets starting between a decoded packet's first beat and its TLAST while
+  data out is ready in every cycle (a_open_decoded_bypass_bound). The release checker counts
+  them at the data-out port, so rebuild member reads are not counted. A cycle with data out not
+  ready drops the check of the open packet until its TLAST, because the bound does not hold
+  for that wait, and the next decoded packet is checked afresh.
 
-The bound on bypass packets inside an open decoded packet is argued in the interface note and
-has no checker.
+release_open_wait sends one decoded release at a time to an idle data-out port, with data out
+and the done ports always ready, and meets it with bypass releases every 137 cycles. That is a
+130-beat bypass packet and the 7 decoded beats that the interface note gives as the fewest
+between two bypass packets, and is closer than the ingest's one codeword per 146 sense beats. A
+first pass measures the lag from a request to its first beat on the idle port for each kind,
+and each of the eight rounds that follow starts the first bypass packet one beat later into the
+decoded packet. The testbench counts the bypass packets that start inside each decoded packet
+at the data-out port, fails above 19, and fails unless one packet had 19. The rounds with one
+to three decoded beats ahead of the first bypass packet reached 19 and the others 18 (METRIC
+release_open_packet_bypass_max). On a copy of the test with 136 cycles between bypass
+releases (6 decoded beats), 20 and 21 bypass packets started inside one decoded packet, and
+both the testbench and the checker failed. The bound therefore rests on the spacing of the
+bypass releases at the unit's port, which the output engine does not enforce.
 
 seq_member_pass holds both soft-plane sets with long soft decodes while a job waits at the soft
 step, and lets a rebuild member reach its soft step behind it, then the stripe's second member.
@@ -1048,7 +1065,9 @@ only its reset register, and ``pls_bf_engine.v`` has no line or branch of its ow
 cover points were hit in that run, and the last one in the rerun above. A later run of the whole target in ``.ci/run`` on an idle
 machine took 2,637 s (12,626 CPU-s), passed 314 tests with top_duplicate_wrap as its known
 issue, and hit all 119 cover points. The hit count of every
-point is in ``build/coverage/covers.txt``.
+point is in ``build/coverage/covers.txt``. c_open_decoded_bypass_bound was added after these
+runs. A Verilator build of the release testbench hit it 3 times in release_open_wait, and the
+full target has not been run with it.
 
 Lines not reached
 ~~~~~~~~~~~~~~~~~
@@ -1189,6 +1208,9 @@ c_fairness_starts_decoded                  release            the same rule star
                                                               packet
 c_two_packets_open                         release            a bypass and a decoded packet are
                                                               open at once
+c_open_decoded_bypass_bound                release            the 19th bypass packet starts
+                                                              inside a decoded packet, with data
+                                                              out ready since its first beat
 c_bf_pass_done                             release            a BF result is released and done
 c_bf_fail                                  release            a BF check fails
 c_bf_fail_waits_for_bf_last_beat           release            a failed BF verdict waits for a
@@ -1373,7 +1395,11 @@ row's verdict cannot change. A row that survives has run every test of its list.
 is gone fails the target until it leaves the table, and a survivor gets a new test or a waiver
 with its reason in ``dv/mutants/waivers.txt``, at most two in all. Rows M47 to M52 were drawn
 with ``--since`` over the lines that the bounded check queue, the reserved core rule and the
-rebuild done queue added. A test that only reaches the runner's wall-clock limit does not kill a
+rebuild done queue added. Row M53 was drawn with ``--files rtl/pls_release_out.v``, which keeps
+the draw to the named files of a unit, over the output engine's lines. It stops the decoded
+column count, and release_parity_only_small and release_small caught it first. Run alone on
+the same copy, release_open_wait failed too, with a_open_decoded_bypass_bound among the failed
+assertions. A test that only reaches the runner's wall-clock limit does not kill a
 row, because only the testbench's own cycle watchdog counts as a kill. The runner keeps the first
 and last 256 KiB of a longer test log and notes the cut, and the encoder testbench stops at 20
 errors or after 2,000 cycles in which no beat moves, so that a hung encoder whose assertions fail
