@@ -5,6 +5,9 @@ SYNTHESIS ?= gatesyn
 
 SIM_SEED ?= 1
 SIM_ARGS ?=
+# One thread for the simulation and one for the build. The tests already run side by side on
+# every core, and the default threads cost up to half as much CPU time again on a top-level test.
+SIM_THREADS ?= --threads 1 --build-threads 1
 
 # One simulation: make sim SIM_TOP=tb SIM_FILES=dv/x/tb.f [SIM_SEED=n] [SIM_ARGS=+plusargs]
 .PHONY: sim sim-run elab synth
@@ -18,15 +21,15 @@ SIM_RANDOM_ARGS = $(if $(strip $(SIM_RANDOM_MODULE)),--two-state=random:$(SIM_SE
 
 sim-run:
 	$(SIMULATOR) sim -f $(SIM_FILES) -sv_lib $(MODEL_LIB_BASE) --top $(SIM_TOP) \
-	  --seed $(SIM_SEED) $(SIM_RANDOM_ARGS) $(SIM_ARGS)
+	  --seed $(SIM_SEED) $(SIM_THREADS) $(SIM_RANDOM_ARGS) $(SIM_ARGS)
 
 # Elaboration check of every build: no latch, loop, undriven or multiply driven net
-elab:
-	@set -e; for build in $(BUILDS); do \
-	  echo "elab $$build"; \
-	  $(SYNTHESIS) lint --top pls_ldpc_top --rules chip --no-latches \
-	    -f rtl/pls_ldpc_$$build.f; \
-	done
+.PHONY: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@echo "elab $*"
+	@$(SYNTHESIS) lint --top pls_ldpc_top --rules chip --no-latches -f rtl/pls_ldpc_$*.f
 
 # The four tools must be on the path, or every check that needs them fails
 .PHONY: tools-check
