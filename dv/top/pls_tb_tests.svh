@@ -1659,6 +1659,9 @@ initial begin
     "settings_edge_request": fork test_settings_edge_request(); join
     "settings_edge_ladder": fork test_settings_edge_ladder(); join
     "settings_edge_llr": fork test_settings_edge_llr(); join
+    "settings_edge_decode": fork test_settings_edge_decode(); join
+    "settings_edge_llr_hard": fork test_settings_edge_llr_hard(); join
+    "settings_edge_llr_soft": fork test_settings_edge_llr_soft(); join
     "mixed": begin
       data_ready_pct = 70;
       cpl_ready_pct = 60;
