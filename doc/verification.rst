@@ -599,16 +599,39 @@ top_settings_edge_ladder    RETRY_LIMIT (2 against 1, at the first retry read's 
                             their result
 top_settings_edge_llr       hard bin 0 of LLR table 0 (+8 against +1), with the tier off, in the
                             window from the TLAST handshake to the first data beat or completion
+top_settings_edge_decode    MAX_ITER (20 against 2) and OFFSET (1 against 0) at raw BER 3e-3, and
+                            STALL_ITERS (3 against 1) at 4.5e-3, on a hard read, in the same window
+top_settings_edge_llr_hard  hard bin 7 of LLR table 0 (-8 against -1) and both hard bins of table 2
+                            (+8 against +1, -8 against -1), the table chosen by the probe entry's
+                            retry class, in the same window. Then the retry class of the probe
+                            entry (0 against 3, with the hard bins of table 3 at +1 and -1),
+                            written by word 1, at R-3 as for the entry's offsets
+top_settings_edge_llr_soft  bins 1 to 3 (_low) and 4 to 6 (_high) of LLR table 1, each turned to
+                            the full scale of the other sign, on the probe's soft read at raw BER
+                            4e-3, in the window from the TLAST handshake of sense 6 to the first
+                            data beat or completion. SYN_CEILING is 1, so that the hard read fails
+                            at its result, and MAX_ITER is 5, so that a spoiled decode ends soon
 =========================== ========================================================================
+
+In top_settings_edge_decode, _llr_hard and _llr_soft the probe die starts at retry entry 20, and the tier is off, so that
+every decode goes to the core. The page is one on which the model gives the two values different
+completions, which for MAX_ITER means a decode that needs more than two iterations.
 
 What these tests do not reach:
 
 * The end of a window that closes at the probe's first data beat (SYN_CEILING,
-  ERASED_THRESHOLD and the LLR table) moves by up to a bypass packet of the background, so the
-  probes aimed at that end run with the background paused, and each test prints how many did.
-* The decode settings other than hard bin 0 of LLR table 0, the other LLR tables and the
-  retry class of an entry are not swept here. top_bf_settings_edge sweeps BF_ENABLE, MAX_ITER
-  and that bin across the dispatcher's cycle, one job at a time.
+  ERASED_THRESHOLD and the decode settings) moves by up to a bypass packet of the background, so
+  the probes aimed at that end run with the background paused, and each test prints how many did.
+* The decode settings are taken when the dispatcher takes the request, which no port shows, so
+  the ports give only their window. regs_settings_cycle keeps the exact check that DECODE and
+  LLR entries (six drawn at random) reach the units from H + 1, and dispatch_settings that a request keeps the
+  values it was taken with. top_bf_settings_edge sweeps BF_ENABLE, MAX_ITER and hard bin 0 of
+  table 0 across the dispatcher's cycle through the hierarchy, one job at a time.
+* The retry class is seen at its exact point only through the completion, because the read
+  request does not carry it. regs_settings_cycle does not write the retry table.
+* Not swept: the soft bins of tables 0, 2 and 3, the hard bins of tables 1 and 3 (table 3 only
+  as the new class), bins 0 and 7 on a soft read, and the BF thresholds and BF_WEIGHT_LIMIT at
+  the ports.
 * CRC_INSERT, IRQ_ENABLE, the ERROR clear and ID_RETIRE are not swept by these tests.
 * A window hides a setting that is sampled a cycle late inside it. Only the exact points and
   the ends of a window are seen at the ports.
