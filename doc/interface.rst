@@ -891,8 +891,9 @@ data-out, bypass       a bypass packet            the open bypass packet, or the
                                                   at most 130 beats
 data-out, decoded      a decoded packet ready to  one bypass TLAST (see Decoded data out)        none
                        start
-data-out, decoded      an open decoded packet     at most 19 bypass packets come between its     data-out ready in every cycle
-                                                  first beat and its TLAST
+data-out, decoded      an open decoded packet     at most 19 bypass packets come between its     data-out ready in every cycle,
+                                                  first beat and its TLAST                       and bypass releases taken at
+                                                                                                 least 137 cycles apart
 soft wait queues       the job at the head of the passed by at most one member grant made in a   no member joins its queue
                        job queue                  cycle in which a plane set and one of slots 0   while the head's grant event
                                                   to 6 are free for it                            is presented
@@ -928,7 +929,10 @@ event is presented and go first. The bound leaves that case out.
 
 The ingest delivers a codeword released as read at most once per 146 sense beats, so with
 data-out ready an open decoded packet sends at least 7 beats between two bypass packets, a stripe
-member's 146-beat bypass included. A waiting grant for the last free slot goes ahead of a hard
+member's 146-beat bypass included. The release unit takes bypass releases from the sequencer,
+which may hold an ingest result behind other events, so two releases can arrive closer than the
+ingest delivers them. The bound is therefore stated for releases taken at least 137 cycles apart
+(a 130-beat packet and 7 decoded beats), and closer releases let more bypass packets in. A waiting grant for the last free slot goes ahead of a hard
 packet's first beat, but a plane set frees only when its soft read ends, and those senses queue
 behind the waiting packet, so each set lets at most one grant through. The sequencer reads the
 retry table at most every other cycle, so a register read of it waits at most one cycle.
