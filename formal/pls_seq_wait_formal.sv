@@ -1,4 +1,4 @@
-// Order, ownership and progress proof of the soft wait queues at four tags.
+// Order, ownership, pass bound and progress proof of the soft wait queues at four tags.
 
 `include "pls_defs.vh"
 
@@ -223,6 +223,23 @@ module pls_seq_wait_formal (
     end
   end
 
+  // JOB HEAD PASSES
+  // Member grants made while a job waits and a set and one of slots 0 to 6 are free count
+  // against the head of the job queue until it is popped. The count saturates at 3.
+  reg [1:0] job_passes_reg;
+  wire member_passes = take && member_reg[ev_tag] && (|set_free) && (|slot_free[LAST_JOB_SLOT:0])
+      && waiting_jobs != 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_passes_reg <= 2'd0;
+    end else if (done && !member_reg[granted_tag_reg]) begin
+      job_passes_reg <= 2'd0;
+    end else if (member_passes && job_passes_reg != 2'd3) begin
+      job_passes_reg <= job_passes_reg + 2'd1;
+    end
+  end
+
   // SEQUENCER RULES
   // A tag waits once, the member queue is never pushed full, and a grant ends only while its
   // resources are still free.
@@ -248,7 +265,14 @@ module pls_seq_wait_formal (
   assert property (@(posedge clk) !(rst_n && take) || !older_waits);
 
   a_members_first :
-  assert property (@(posedge clk) !(rst_n && take && !member_reg[ev_tag]) || !member_waits);
+  assert property (@(posedge clk)
+      !(rst_n && take && !member_reg[ev_tag] && member_waits) || job_passes_reg != 2'd0);
+
+  a_passed_head_next :
+  assert property (@(posedge clk) !(rst_n && take && job_passes_reg != 2'd0) || !member_reg[ev_tag]);
+
+  a_job_head_passed_once :
+  assert property (@(posedge clk) !rst_n || job_passes_reg <= 2'd1);
 
   a_one_grant_in_flight :
   assert property (@(posedge clk) !(rst_n && ev_valid) || !busy_reg);
@@ -278,5 +302,9 @@ module pls_seq_wait_formal (
 
   a_busy :
   assert property (@(posedge clk) !rst_n || busy_ok);
+
+  a_passed :
+  assert property (@(posedge clk)
+      !rst_n || (dut.passed_reg == (job_passes_reg != 2'd0) && (!dut.passed_reg || waiting_jobs != 0)));
 
 endmodule

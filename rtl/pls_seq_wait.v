@@ -42,6 +42,8 @@ module pls_seq_wait (
   wire    [ `PLS_TAG_W-1:0] job_tag;
   reg                       busy_reg;  // a grant is between E0 and the end of E1
   reg                       busy_member_reg;
+  reg                       passed_reg;  // a member grant passed the job head with room for it
+  wire                      job_room;
   wire                      serve_member;
   wire                      head_valid;
   reg                       job_slot_ok;
@@ -54,7 +56,6 @@ module pls_seq_wait (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // QUEUES
-  // Members are served first.
   pls_seq_fifo #(
       .WIDTH (`PLS_TAG_W),
       .DEPTH (MEMBER_DEPTH),
@@ -88,10 +89,11 @@ module pls_seq_wait (
   );
 
   // HEAD AND RESOURCES
-  // The queue in service is fixed from the grant event to its E1, so the claimed slot cannot
-  // move to the other queue while the grant is in flight. A member still being fetched into
-  // the queue head already counts, so no job is granted ahead of it.
-  assign serve_member = busy_reg ? busy_member_reg : (member_level != 2'd0);
+  // Members go first, except that a job head passed once by a member is served next. The
+  // queue in service is fixed from the grant event to its E1, so the claimed slot cannot move
+  // to the other queue while the grant is in flight. A member still being fetched into the
+  // queue head already counts, so no job is granted ahead of it.
+  assign serve_member = busy_reg ? busy_member_reg : (member_level != 2'd0 && !passed_reg);
   assign head_valid   = serve_member ? member_valid : job_valid;
 
   always @* begin
@@ -105,6 +107,7 @@ module pls_seq_wait (
     end
   end
 
+  assign job_room = (|set_free) && job_slot_ok;
   assign grant_slot = serve_member ? `PLS_MEMBER_SLOT : job_slot;
   assign grant_set = !set_free[0];
   assign grant_ready = head_valid && (|set_free)
@@ -124,6 +127,20 @@ module pls_seq_wait (
       busy_member_reg <= serve_member;
     end else if (done) begin
       busy_reg <= 1'b0;
+    end
+  end
+
+  // JOB HEAD PASSED
+  // Set only when the head could have had the grant, so a job short of a slot does not hold
+  // the members back. It clears as the head leaves its queue.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      passed_reg <= 1'b0;
+    end else if (ev_valid && ev_ready && serve_member && job_room
+        && job_level != {(`PLS_TAG_W + 1){1'b0}}) begin
+      passed_reg <= 1'b1;
+    end else if (done && !busy_member_reg) begin
+      passed_reg <= 1'b0;
     end
   end
 

@@ -93,7 +93,7 @@ module pls_seq_wait_checker (
     end
   end
 
-  // NO LOSS, NO DUPLICATE, FIFO ORDER, MEMBERS FIRST
+  // NO LOSS, NO DUPLICATE, FIFO ORDER
   a_push_not_waiting :
   assert property (@(posedge clk) disable iff (!rst_n || !started) push_valid |-> !waiting_reg[push_tag]);
 
@@ -107,9 +107,6 @@ module pls_seq_wait_checker (
 
   a_grant_oldest :
   assert property (@(posedge clk) disable iff (!rst_n || !started) take |-> !older_waits);
-
-  a_members_first :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) take && !serve_member |-> !member_waits);
 
   a_one_grant_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n || !started) take |-> !busy);
@@ -142,32 +139,34 @@ module pls_seq_wait_checker (
   a_claim_free :
   assert property (@(posedge clk) disable iff (!rst_n || !started) (claim & ~slot_free) == '0);
 
-  // JOB HEAD PASSES
+  // MEMBERS FIRST AND JOB HEAD PASSES
   // Member grants made while the head of the job queue has a set and one of slots 0 to 6 free
-  // are counted against that head until it is popped. A member that joins its queue while the
-  // head's grant event is presented ends the check, because its decode or release result went
-  // ahead of that grant at the event arbiter.
+  // are counted against that head until it is popped. A job goes ahead of a waiting member
+  // only once its head has been passed, and then it has the next grant.
   localparam integer JOB_PASS_BOUND = 1;
 
   wire job_room = (|set_free) && (|slot_free[`PLS_MEMBER_SLOT-1:0]);
   wire job_pop = done && !serve_member;
   wire member_passes = take && serve_member && job_room && job_level != '0;
   int  job_passes;
-  reg  job_pass_excused;
 
   always_ff @(posedge clk) begin
     if (!rst_n || job_level == '0 || job_pop) begin
       job_passes <= 0;
-      job_pass_excused <= 1'b0;
-    end else begin
-      if (member_passes) job_passes <= job_passes + 1;
-      if (push_valid && push_member && ev_valid && !serve_member) job_pass_excused <= 1'b1;
+    end else if (member_passes) begin
+      job_passes <= job_passes + 1;
     end
   end
 
-  a_job_head_passed_once :
+  a_members_first :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
-      !job_pass_excused |-> job_passes <= JOB_PASS_BOUND);
+      take && !serve_member && member_waits |-> job_passes != 0);
+
+  a_passed_head_next :
+  assert property (@(posedge clk) disable iff (!rst_n || !started) take && job_passes != 0 |-> !serve_member);
+
+  a_job_head_passed_once :
+  assert property (@(posedge clk) disable iff (!rst_n || !started) job_passes <= JOB_PASS_BOUND);
 
   // COVER POINTS
   reg cover_older_job;
@@ -191,6 +190,10 @@ module pls_seq_wait_checker (
   // a member grant passes a job head that has a set and a job slot
   c_member_passes_job_with_room :
   cover property (@(posedge clk) disable iff (!rst_n || !started) member_passes);
+
+  // the passed job head is granted while a member waits
+  c_passed_head_before_member :
+  cover property (@(posedge clk) disable iff (!rst_n || !started) take && !serve_member && member_waits);
 
 endmodule
 
