@@ -315,6 +315,8 @@ module tb_seq;
   longint timeout_latency_max = -1;
   int dd_min = 2;
   int dd_cycles[int];  // decode time of a tag, in place of dd_min to dd_max
+  bit dd_held[int];  // decode results of these tags wait for let_go
+  bit rdone_held[int];  // release results of these tags wait for let_go
   int dd_max = 30;
   int rdone_min = 2;
   int rdone_max = 20;
@@ -1150,6 +1152,7 @@ module tb_seq;
     int half;
     longint ready_cycle;
   } done_t;
+  localparam longint HeldCycle = 64'h7FFF_FFFF_FFFF;
   done_t dones[$];
   done_t current_done;
   int decodes = 0;
@@ -1188,6 +1191,7 @@ module tb_seq;
         done.half = $urandom_range(1);
         done.ready_cycle = cycle + $urandom_range(dd_min, dd_max);
         if (dd_cycles.exists(tag)) done.ready_cycle = cycle + dd_cycles[tag];
+        if (dd_held.exists(tag)) done.ready_cycle = HeldCycle;
         // A hard decode of a job's own die may end in a bit-flipping engine whose result
         // passes the release check. The release checker then reports the release without a
         // decode result or a release request.
@@ -1270,6 +1274,7 @@ module tb_seq;
         releases_seen++;
         release_item.tag = tag;
         release_item.ready_cycle = cycle + $urandom_range(rdone_min, rdone_max);
+        if (rdone_held.exists(tag)) release_item.ready_cycle = HeldCycle;
         releases.push_back(release_item);
       end
       if (s_rdone_valid && s_rdone_ready) begin
@@ -2682,6 +2687,145 @@ module tb_seq;
     end
   endtask
 
+  // Decode and release results of chosen tags are held and then let go together, so that
+  // they reach the sequencer as one burst of events.
+  function automatic bit result_queued(input int tag, input bit decode);
+    if (decode) begin
+      foreach (dones[index]) if (dones[index].tag == tag) return 1;
+    end else begin
+      foreach (releases[index]) if (releases[index].tag == tag) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void let_go(input int tag, input bit decode);
+    if (decode) begin
+      dd_held.delete(tag);
+      foreach (dones[index]) if (dones[index].tag == tag) dones[index].ready_cycle = cycle;
+    end else begin
+      rdone_held.delete(tag);
+      foreach (releases[index]) begin
+        if (releases[index].tag == tag) releases[index].ready_cycle = cycle;
+      end
+    end
+  endfunction
+
+  task automatic wait_queued(input int decode_tags[$], input int release_tags[$],
+                             input int limit);
+    automatic bit ready = 0;
+    for (int waited = 0; !ready && waited < limit; waited++) begin
+      @(posedge clk);
+      ready = 1;
+      foreach (decode_tags[index]) ready &= result_queued(decode_tags[index], 1);
+      foreach (release_tags[index]) ready &= result_queued(release_tags[index], 0);
+    end
+    if (!ready) fail($sformatf("held results not all queued after %0d cycles", limit));
+  endtask
+
+  // Soft reads in issue order, a member read as 1000 plus its parent tag
+  int soft_read_log[$];
+  int member_joins_at_grant = 0;  // member pushes while the job head's grant event waits
+
+  always @(posedge clk) begin
+    if (rst_n && m_rd_valid && m_rd_ready && m_rd_soft) begin
+      automatic int tag = m_rd_id[`PLS_TAG_W-1:0];
+      soft_read_log.push_back(job_member[tag] ? 1000 + tag : tag);
+    end
+    if (rst_n && dut.u_wait.push_valid && dut.u_wait.push_member && dut.u_wait.ev_valid
+        && !dut.u_wait.ev_ready && !dut.u_wait.serve_member) begin
+      member_joins_at_grant++;
+    end
+  end
+
+  // Each member of one stripe fails its sticky decode in a burst of results that first frees
+  // room for the waiting job head, so the member joins its queue while the head's grant event
+  // is presented and held back by the burst. The first member passes the head. The second
+  // finds the head passed, so the head takes the next grant.
+  task automatic test_passed_head();
+    localparam int PARENT = 40;
+    localparam int HEAD = 43;
+    localparam int FirstFillers = 44;  // 44 and 45 hold releases, 46 and 47 decodes
+    localparam int SecondFillers = 48;  // 48 to 51 hold decodes
+    int expected[$];
+    string order = "";
+    cfg_soft_en = 1;
+    cfg_rebuild_en = 1;
+    cfg_retry_limit = 0;
+    cfg_read_timeout = 100000;
+    cfg_stripe_mask = 32'h0000_0700;
+    dd_held[PARENT] = 1;
+    rdone_held[41] = 1;
+    rdone_held[42] = 1;
+    // The parent's soft read fails without a decode. Each member fails its sticky decode and
+    // decodes at its soft step.
+    submit(PARENT, 8, 1, '{O_ABOVE, O_CRC_BAD, O_NO_CONVERGE, O_DECODE_OK, O_NO_CONVERGE,
+                           O_DECODE_OK});
+    wait (job_soft[PARENT] && rid_out[PARENT]);
+    // Jobs 41 and 42 hold both sets, the head waits, and the fillers leave one job slot free.
+    for (int tag = 41; tag <= HEAD; tag++) begin
+      submit(tag, tag % 32, tag % 4, '{O_ABOVE, O_DECODE_OK});
+    end
+    for (int tag = FirstFillers; tag < FirstFillers + 4; tag++) begin
+      rdone_held[tag] = 1;
+      if (tag >= FirstFillers + 2) dd_held[tag] = 1;
+      submit(tag, tag % 32, tag % 4, '{O_DECODE_OK});
+    end
+    wait_queued('{PARENT, FirstFillers + 2, FirstFillers + 3},
+                '{41, 42, FirstFillers, FirstFillers + 1}, 20000);
+    repeat (20) @(posedge clk);
+    if (soft_waiters.size() != 1 || soft_waiters[0] != HEAD) fail("the head is not waiting");
+
+    // First burst: a set frees, then the first member's decode and four more results.
+    rdone_held[PARENT] = 1;
+    let_go(41, 0);
+    let_go(PARENT, 1);
+    @(posedge clk);
+    let_go(FirstFillers, 0);
+    let_go(FirstFillers + 1, 0);
+    let_go(FirstFillers + 2, 1);
+    let_go(FirstFillers + 3, 1);
+    while (member_soft_reads < 1) @(posedge clk);
+
+    // Every job slot is taken before the first member's release frees its set.
+    for (int tag = SecondFillers; tag < SecondFillers + 4; tag++) begin
+      dd_held[tag] = 1;
+      submit(tag, tag % 32, tag % 4, '{O_DECODE_OK});
+    end
+    wait_queued('{SecondFillers, SecondFillers + 1, SecondFillers + 2, SecondFillers + 3},
+                '{PARENT, FirstFillers + 2, FirstFillers + 3}, 20000);
+    dd_held[PARENT] = 1;
+    let_go(PARENT, 0);
+    wait_queued('{PARENT}, '{}, 20000);
+    repeat (20) @(posedge clk);
+    if (soft_waiters.size() != 1 || soft_waiters[0] != HEAD) fail("the head is not waiting");
+
+    // Second burst: a job slot frees, then the second member's decode and more results.
+    let_go(FirstFillers + 2, 0);
+    let_go(PARENT, 1);
+    @(posedge clk);
+    let_go(FirstFillers + 3, 0);
+    for (int tag = SecondFillers; tag < SecondFillers + 4; tag++) let_go(tag, 1);
+    repeat (200) @(posedge clk);
+    let_go(42, 0);
+    wait_idle(40000);
+    dd_held.delete();
+    rdone_held.delete();
+
+    foreach (soft_read_log[index]) order = {order, $sformatf(" %0d", soft_read_log[index])};
+    $display("passed_head: members joined at the head's grant event %0d times, soft reads%s",
+             member_joins_at_grant, order);
+    if (member_joins_at_grant < 2) begin
+      fail($sformatf("members joined at the head's grant event %0d times, 2 aimed",
+                     member_joins_at_grant));
+    end
+    expected = '{PARENT, 41, 42, 1000 + PARENT, HEAD, 1000 + PARENT};
+    if (soft_read_log != expected) fail({"soft reads out of the expected order:", order});
+    if (head_passes_max != JobPassBound || member_soft_reads != 2) begin
+      fail($sformatf("head passed by at most %0d members with room, %0d member soft reads",
+                     head_passes_max, member_soft_reads));
+    end
+  endtask
+
   // A hard first beat waits while every job slot is held, two soft decodes hold both sets and
   // two jobs wait at the soft step. As each soft decode ends, its slot and set go to a waiting
   // job ahead of the beat, whose senses then queue behind the beat, so no third grant passes.
@@ -2993,6 +3137,7 @@ module tb_seq;
       "rebuild_events": test_rebuild_events();
       "member_ahead": test_member_ahead();
       "member_pass": test_member_pass();
+      "passed_head": test_passed_head();
       "event_wait": test_event_wait();
       "first_beat_passes": test_first_beat_passes();
       "lookup_meets_command": test_lookup_meets_command();
