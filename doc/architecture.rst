@@ -194,7 +194,10 @@ path. The cost is about four cycles per soft read, against 1,022 beats of sense 
 There are two FIFO queues, one for members (depth 2, since rebuild serves one job at a time)
 and one for jobs (64, one entry per tag). The head served is the member head whenever a member
 is in its queue, counted from the cycle after its push, and it stays fixed from the grant event to
-its E1. A grant event is raised when no other grant is in flight and the head has a free set and a
+its E1. The exception is a passed job head. A member grant taken while the job queue is not
+empty, in a cycle with a free set and a free slot of 0 to 6, sets a flag that serves the job queue
+until its head's grant ends in E1, so no job head is passed twice. The flag is a register, so the
+queue select gains one gate and no path from the slot or set state. A grant event is raised when no other grant is in flight and the head has a free set and a
 free slot of its kind (slot 7 for a member, the lowest free slot of 0 to 6 for a job). From then on the slot it will
 take is claimed, which hides it from the header lookup, so a hard first beat in that cycle gets
 RETRY and waits for the next slot. In E1 the grant reserves the slot and the set and issues

@@ -9,7 +9,7 @@ test that fails and stands in the known-issues list. The unit plan for the soft 
 statistics and the encoder got the same review before its RTL was written (rows R3), and two
 rows come from its top-level tests. Row F1 was found later by reasoning about the release proof,
 row F2 by reasoning about the BF throughput, rows F3 to F5 when every fixed-priority choice was
-given a bound, row T4 by the settings tests, row T1 by a random write-path test in the coverage run, row T2 by a sequencer unit test
+given a bound, row F6 by reasoning about the soft wait queues' bound, row T4 by the settings tests, row T1 by a random write-path test in the coverage run, row T2 by a sequencer unit test
 written to reach a cover point, and rows T3 and L1 when the reset input was registered and the
 layout's equivalence check was run without don't-care values. The plan of the bit-flipping tier got the
 same review before its RTL was written (rows DR13 to DR16).
@@ -62,8 +62,8 @@ Findings
        grants served before first-beat slot allocation.
      - top_soft_sets_busy (64 jobs, soft reads start in arrival order, at most two at once),
        top_soft_member_first, seq_soft_queue, seq_soft_full_table, make model, make formal
-       (pls_seq_wait: oldest first, members first, a grant whenever the head's resources are
-       free)
+       (pls_seq_wait: oldest first, members first unless the job head was passed, a grant
+       whenever the head's resources are free)
    * - DR5
      - Data-out is held not ready, slots stay full, the ingest holds TREADY low, and queued
        reads time out with their data ready.
@@ -379,6 +379,17 @@ Findings
      - The interface now bounds it as 16 cycles plus 2 for each other READ_ERROR ending in the
        meantime, at most 142 cycles with the completion port ready.
      - seq_timeout_together (128 cycles measured), the sequencer checker's timer bounds
+   * - F6
+     - A job waits at the head of the soft wait queue. A member's decode result is taken ahead
+       of the head's grant event in the cycle in which a set and a job slot free for the head,
+       so the member joins its queue while the grant waits and goes first. The stripe's next
+       member can do the same, so the head is passed twice while it has room, and the bound
+       held only while no member joined during the head's grant event.
+     - major
+     - A member grant made while the job head has a set and a job slot passes the head, which
+       then has the next grant, so the head is passed at most once without a condition.
+     - seq_passed_head (fails on the earlier rule), the wait checker's a_job_head_passed_once
+       and a_passed_head_next, make formal (pls_seq_wait)
    * - T4
      - A CONTROL write clears or sets ENABLE while a descriptor is presented in the cycle in which
        the write takes effect. The register file passed ENABLE, SYN_CEILING, ERASED_THRESHOLD,

@@ -488,7 +488,8 @@ of the job's block class, and goes through these steps. No job ever has two read
 
 A soft read is issued only when a soft-plane set and a codeword slot (slot 7 for a rebuild
 member) are both free. Jobs that wait for them are served in the order they arrived, rebuild
-members first. After a ladder with rebuild left out or refused, the job ends UNCORRECTABLE. The
+members first, except that a job passed once by a member is served before the next member (see
+Bounded waits). After a ladder with rebuild left out or refused, the job ends UNCORRECTABLE. The
 most reads a job can issue are 1 + 31 + 1 = 33 before rebuild and 33 per member, so 1,056 in
 all with 31 members.
 
@@ -893,9 +894,9 @@ data-out, decoded      a decoded packet ready to  one bypass TLAST (see Decoded 
                        start
 data-out, decoded      an open decoded packet     at most 19 bypass packets come between its     data-out ready in every cycle
                                                   first beat and its TLAST
-soft wait queues       the job at the head of the passed by at most one member grant made in a   no member joins its queue
-                       job queue                  cycle in which a plane set and one of slots 0   while the head's grant event
-                                                  to 6 are free for it                            is presented
+soft wait queues       the job at the head of the passed by at most one member grant made in a   none
+                       job queue                  cycle in which a plane set and one of slots 0
+                                                  to 6 are free for it
 rebuild done queue     a finished rebuild's       enters the queue in the first cycle with room  none
                        report                     and leaves behind at most 4 earlier reports,
                                                   none of them a refusal taken in or after
@@ -920,11 +921,15 @@ while a waiting new job keeps further jobs out. With the completion port held no
 sequencer takes no event while its completion queue is full, and the block does not bound those
 cycles.
 
-Members are served first, and a rebuild reads its members one at a time on slot 7, so a member
-reaches its soft step only after the member before it has freed its set. The job at the head has
-that set first unless it has no job slot. A member joins the queue by a decode or release result,
-which the sequencer takes ahead of a grant, so a member can still join while the head's grant
-event is presented and go first. The bound leaves that case out.
+Members are served first, except after a pass. A member grant passes the job at the head when
+it is made in a cycle in which a plane set and one of slots 0 to 6 are free. After a pass the
+next grant goes to that job, and no member is granted until it has been, even while it waits for
+a set or a job slot. A member grant made while the head has no room for it is not a pass and
+does not hold the members back. A member can meet a head that has room in two ways: a member
+that waited for a set takes the first one that frees, and a member joins its queue by a decode
+or release result, which the sequencer takes ahead of a grant, so it can join while the head's
+grant event is presented. In both cases the second member of the stripe finds the head passed
+and waits for it.
 
 The ingest delivers a codeword released as read at most once per 146 sense beats, so with
 data-out ready an open decoded packet sends at least 7 beats between two bypass packets, a stripe
@@ -975,6 +980,9 @@ codeword in one cycle              starts, so it closes no snapshot of the empti
 the last free slot wanted by a     the soft read takes it, and the packet waits for the next slot
 soft-read reservation (at issue
 or by a grant) and a first beat
+soft-read grant wanted by a        the member, unless a member grant has passed the job at the
+waiting member and the job at the  head, which then goes first (see Bounded waits)
+head of the job queue
 bypass and decoded packet ready    bypass first, except at a bypass TLAST at which another
                                    bypass waits: the decoded packet, open or ready to start,
                                    then runs to its TLAST before the next bypass starts

@@ -636,7 +636,7 @@ seq           seq_decisions, seq_timeout_late_packet, seq_count_enable, seq_time
               seq_random_ladders_hard_only, seq_soft_claim, seq_stale_result,
               seq_fail_after_end, seq_retire_same_cycle, seq_member_ahead,
               seq_lookup_meets_command, seq_bf_pass, seq_bf_pass_hard_only, seq_member_pass,
-              seq_first_beat_passes, seq_event_wait
+              seq_first_beat_passes, seq_event_wait, seq_passed_head
 ingest        ingest_hard, ingest_malformed, ingest_reset, ingest_z64, ingest_back_to_back,
               ingest_soft, ingest_soft_back_to_back, ingest_soft_reset, ingest_soft_z64,
               ingest_soft_reset_z64, ingest_malformed_hard_only, ingest_soft_reset_random_init
@@ -724,8 +724,8 @@ Assertions in the units' checkers hold the bounds of that section in every test 
   has room (a_event_wait).
 
 * the head of the soft job queue passed by one member grant at most while it has a set and a
-  job slot (a_job_head_passed_once), unless a member joined its queue while the head's grant
-  event was presented,
+  job slot (a_job_head_passed_once), a job granted while a member waits only once its head has
+  been passed (a_members_first), and a passed head taking the next grant (a_passed_head_next),
 * a hard first beat that stays presented passed by one grant per soft-plane set at most
   (a_first_beat_passes),
 * a RETRY_ENTRY register read waiting one cycle at most for the table's read port
@@ -741,6 +741,19 @@ step, and lets a rebuild member reach its soft step behind it, then the stripe's
 The testbench counts the member soft reads issued while the oldest waiting job has a job slot
 free in its own slot model, and fails on more than one and unless one was seen. The second
 member reached its soft step while a set was still held and went after the job.
+
+seq_passed_head builds the corner in which a member joins its queue while the job head's grant
+event is presented. The testbench holds chosen decode and release results and lets them go
+together, so the sequencer takes a burst of results, one per cycle, ahead of the grant. In the
+first burst a release frees a set for the waiting head and the first member's sticky decode
+fails among four more results, so the member joins while the head's grant waits and then
+passes the head. Hard jobs then take every job slot before that member's release frees its set,
+and a second burst frees a job slot and fails the second member's sticky decode in the same
+way. The test fails unless both members joined while the head's grant event was presented, on
+more than one member soft read issued while the head had a job slot free, and unless the soft
+reads came in the order of the interface note: the parent, jobs 41 and 42, the first member,
+the head and then the second member. On the earlier rule, in which members always went first,
+it failed with the head passed twice and the second member read ahead of the head.
 
 seq_first_beat_passes fills every job slot with long decodes, two of them soft decodes holding
 both sets, with two more jobs waiting at the soft step, and then sends a hard read whose first
@@ -1224,6 +1237,8 @@ c_timer_event_waits_long                   sequencer          the timer event of
 c_member_passes_job_with_room              soft wait queues   a member grant passes the head of
                                                               the job queue while it has a set
                                                               and a job slot
+c_passed_head_before_member                soft wait queues   the passed head of the job queue
+                                                              is granted while a member waits
 c_first_beat_passed_per_set                sequencer          a waiting hard first beat passed
                                                               by a grant on each soft-plane set
 c_table_read_waits                         registers          a RETRY_ENTRY read granted after
@@ -1452,13 +1467,17 @@ The properties in detail:
   A set is free exactly when it has not been granted since its slot last became free, a held
   set is paired with a held slot, and two held sets are on different slots.
 * ``pls_seq_wait``. ``job_level`` and ``member_level`` equal the tags waiting in each queue. A
-  grant goes to a waiting tag that no older tag of its queue precedes, a job is granted only
-  while no member waits, and no grant is offered while one is in flight. A grant has a free
+  grant goes to a waiting tag that no older tag of its queue precedes, and no grant is offered
+  while one is in flight. The harness counts the member grants taken while a job waits and a
+  set and one of slots 0 to 6 are free, and clears the count as the head is popped. The count
+  never exceeds one, a job is granted while a member waits only when it is not zero, and while
+  it is not zero every grant goes to a job, so the head of the job queue is passed at most
+  once and then served next. A grant has a free
   set, claims exactly one free slot, and takes the member slot if and only if it serves a
   member. With no grant in flight, every slot and a set free, and every waiting tag pushed two
   or more cycles earlier, a grant is offered. The invariants tie each queue's head register and
   RAM entries, from the read pointer on, to the waiting tags of its kind, oldest first, and the
-  head of the queue in service to the granted tag.
+  head of the queue in service to the granted tag, and the unit's pass flag to the count.
 * ``pls_job_tracker``. ``s_fin_ready`` is high whenever a finish is offered. Every completion
   carries a tag that is finished, and its handshake makes the tag idle, so an accepted job
   completes exactly once and its tag can then be reused. ``err_dup_tag`` is set in the cycle
@@ -1596,7 +1615,7 @@ pls_fifo_depth4       ``pls_fifo``        depth 4, 2-bit   unbounded    abc pdr 
 pls_seq_fifo_depth2   ``pls_seq_fifo``    depth 2, 2-bit   unbounded    abc pdr   1 s   6 s    1 s    1 s
 pls_seq_fifo_depth4   ``pls_seq_fifo``    depth 4, 2-bit   unbounded    abc pdr   2 s   16 s   1 s    2 s
 pls_seq_slots         ``pls_seq_slots``   8 slots, 2 sets  unbounded    abc pdr   4 s   14 s   3 s    4 s
-pls_seq_wait          ``pls_seq_wait``    4 tags           unbounded,   smtbmc    3 s   3 s    6 s    5 s
+pls_seq_wait          ``pls_seq_wait``    4 tags           unbounded,   smtbmc    2 s   2 s    n/r    n/r
                                                            k = 3
 pls_seq_rid           ``pls_seq_rid``     2 tags           unbounded    abc pdr   20 s  71 s   16 s   51 s
 pls_seq_owner         read IDs and slots  2 tags, 4 slots  unbounded    abc pdr   36 s  45 s   82 s   100 s
@@ -1625,7 +1644,9 @@ Yices the dispatch queue proof took 9.5 minutes at a queue of four and gave no r
 minutes at eight entries. All seventeen proofs together take about 290 CPU-s. The release rows
 give the proof with the check queue order and one BF engine; it was not run confined to two
 cores (n/r), and its eight-core figures come from a later clean-clone run in which the whole
-formal step took 132 s.
+formal step took 132 s. The wait-queue row gives the proof with the pass bound, run alone with
+``make formal-pls_seq_wait.`` on a machine with a load of about 21 on eight cores. It has not
+yet run in CI (n/r), where the earlier wait proof took 5 to 6 s.
 
 The wait queues, the read-ID table and the ownership proof failed the rule before this revision.
 In a CI run under load the first and the last gave no result within the limit. Run alone under
@@ -1666,7 +1687,14 @@ shows which invariant no longer holds. The faults were:
 * ``pls_seq_slots`` with a slot freed while packets are in flight, or a set freed by the
   slot's old free flag.
 * ``pls_seq_wait`` with the served queue chosen by the member queue's head valid in place of
-  its level (a job is then granted ahead of a member still being fetched).
+  its level (a job is then granted ahead of a member still being fetched). The earlier unit,
+  in which members always went first, was run at depth 12 without the invariant on the pass
+  flag, which it lacks. Its base case fails a_passed_head_next at step 6, and without that
+  property a_job_head_passed_once at step 7. Two more faults set the pass flag on a member
+  grant for which the head had no room, or clear it at the end of the passing member's grant.
+  The proof gives no PASS on either, because the induction breaks the invariant on the flag,
+  and at depth 12 without that invariant their base cases fail a_members_first and
+  a_passed_head_next at step 6.
 * ``pls_job_tracker`` with the duplicate test removed (base case fails), with the lookup bypass
   register never set (base case fails), and with a completion queue of three entries
   (induction fails).
