@@ -2826,6 +2826,24 @@ module tb_seq;
     end
   endtask
 
+  // SOFT_EN is 0 when the parent's walk fails and 1 when its member's walk fails, so the member
+  // is the first soft read since reset and waits with the job queue empty.
+  task automatic test_member_soft_first();
+    localparam int PARENT = 20;
+    cfg_soft_en = 0;
+    cfg_rebuild_en = 1;
+    cfg_retry_limit = 0;
+    cfg_stripe_mask = 32'h0000_0300;
+    submit(PARENT, 8, 1, '{O_ABOVE, O_ABOVE, O_DECODE_OK});
+    wait (rebuild_requests == 1);
+    cfg_soft_en = 1;
+    wait_idle(20000);
+    if (member_soft_reads != 1 || soft_read_log.size() != 1) begin
+      fail($sformatf("%0d soft reads, %0d of them by members, 1 member read aimed",
+                     soft_read_log.size(), member_soft_reads));
+    end
+  endtask
+
   // A hard first beat waits while every job slot is held, two soft decodes hold both sets and
   // two jobs wait at the soft step. As each soft decode ends, its slot and set go to a waiting
   // job ahead of the beat, whose senses then queue behind the beat, so no third grant passes.
@@ -3138,6 +3156,7 @@ module tb_seq;
       "member_ahead": test_member_ahead();
       "member_pass": test_member_pass();
       "passed_head": test_passed_head();
+      "member_soft_first": test_member_soft_first();
       "event_wait": test_event_wait();
       "first_beat_passes": test_first_beat_passes();
       "lookup_meets_command": test_lookup_meets_command();
