@@ -636,7 +636,8 @@ seq           seq_decisions, seq_timeout_late_packet, seq_count_enable, seq_time
               seq_random_ladders_hard_only, seq_soft_claim, seq_stale_result,
               seq_fail_after_end, seq_retire_same_cycle, seq_member_ahead,
               seq_lookup_meets_command, seq_bf_pass, seq_bf_pass_hard_only, seq_member_pass,
-              seq_first_beat_passes, seq_event_wait, seq_passed_head
+              seq_first_beat_passes, seq_event_wait, seq_passed_head,
+              seq_member_soft_first
 ingest        ingest_hard, ingest_malformed, ingest_reset, ingest_z64, ingest_back_to_back,
               ingest_soft, ingest_soft_back_to_back, ingest_soft_reset, ingest_soft_z64,
               ingest_soft_reset_z64, ingest_malformed_hard_only, ingest_soft_reset_random_init
@@ -754,6 +755,11 @@ more than one member soft read issued while the head had a job slot free, and un
 reads came in the order of the interface note: the parent, jobs 41 and 42, the first member,
 the head and then the second member. On the earlier rule, in which members always went first,
 it failed with the head passed twice and the second member read ahead of the head.
+
+seq_member_soft_first turns SOFT_EN on between the parent's failed walk and its member's, so the
+member is the first soft read after reset and finds the job queue empty. The test fails unless
+the member's soft read is issued and the rebuild completes. It was written for mutant M53, which
+starts the wait queues with the pass flag set and survived the other sequencer tests.
 
 seq_first_beat_passes fills every job slot with long decodes, two of them soft decodes holding
 both sets, with two more jobs waiting at the soft step, and then sends a hard read whose first
@@ -1388,7 +1394,9 @@ row's verdict cannot change. A row that survives has run every test of its list.
 is gone fails the target until it leaves the table, and a survivor gets a new test or a waiver
 with its reason in ``dv/mutants/waivers.txt``, at most two in all. Rows M47 to M52 were drawn
 with ``--since`` over the lines that the bounded check queue, the reserved core rule and the
-rebuild done queue added. A test that only reaches the runner's wall-clock limit does not kill a
+rebuild done queue added, and rows M53 and M54 over the lines of the passed-head rule of the
+soft wait queues. M54 was caught by seq_passed_head. M53 survived its first run and is caught
+by seq_member_soft_first, which was added for it. A test that only reaches the runner's wall-clock limit does not kill a
 row, because only the testbench's own cycle watchdog counts as a kill. The runner keeps the first
 and last 256 KiB of a longer test log and notes the cut, and the encoder testbench stops at 20
 errors or after 2,000 cycles in which no beat moves, so that a hung encoder whose assertions fail
