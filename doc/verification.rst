@@ -601,6 +601,50 @@ top_settings_edge_llr       hard bin 0 of LLR table 0 (+8 against +1), with the 
                             window from the TLAST handshake to the first data beat or completion
 =========================== ========================================================================
 
+Four more tests sweep the settings that act on the write path, the interrupt and the read
+IDs, with the same background traffic and port settings. Their writes are aimed at a codeword's
+first beat, at an offending write-path beat or at a descriptor, and every point from -3 to +3
+must be reached:
+
+============================= ======================================================================
+Test                          Settings and points
+============================= ======================================================================
+top_settings_edge_crc_insert  CRC_INSERT (0 to 1 and 1 to 0) at B = F-1, where beat 0 of a codeword
+                              is taken on ``s_wr`` in F, for a codeword alone and for one right
+                              behind another
+top_settings_edge_irq_enable  the WRITE_FRAMING bit of IRQ_ENABLE set and cleared at H = X+1+k,
+                              where the offending beat is taken in X. A setting write must raise
+                              ``irq`` in X+3+max(k, 0). After a clearing write ``irq`` must rise in
+                              X+3 and fall in H+2 for k >= 1, and stay low for k <= 0
+top_settings_edge_error_clear a clear of WRITE_FRAMING and a read of ERROR at X+1+k. After the
+                              clear the bit must stay set for k <= 0 and be cleared for k >= 1,
+                              and ``irq`` must rise in X+3 and fall in H+2 for k >= 1. The read
+                              must return the bit for k >= 1
+top_settings_edge_id_retire   ID_RETIRE of a tag whose four generations are held, in the window
+                              from D-1 (the retire's B handshake, with D the descriptor handshake of
+                              the tag's next job) to P-2 (the write's later handshake, with P the
+                              first cycle of that job's read request or completion)
+============================= ======================================================================
+
+* In top_settings_edge_crc_insert the value that each codeword took is read from its column 129
+  against that column as it came in, and the write-path monitor checks every codeword against
+  the model's encoder with the value that the rule gives.
+* In the interrupt tests the offending beat is a one-beat codeword with TLAST. The interface
+  note gives WRITE_FRAMING as reading 1 from X+2, so the bit is set as by a write handshaken in
+  X+1, and k = H - (X+1) places the swept access against the set. The testbench models ERROR,
+  IRQ_ENABLE and ``irq`` from the ports. A write takes effect in H+1, a read returns the
+  registers of its AR cycle, ``irq`` follows the registers of the cycle before, BVALID rises in
+  H+2, and a set and a clear in one cycle leave the bit set. ``irq`` is checked in every cycle
+  and every read of the two registers against this model, and each probe also checks the edges
+  of ``irq`` that the rule gives.
+* In top_settings_edge_id_retire four reads of the tag fail on their sense index with no real
+  packet to follow, so every generation of the tag is held, and the job comes once their packets
+  have passed their TLAST handshakes. A job that the retire reaches reads at the generation
+  after the last one used and completes OK. One that it does not reach ends READ_ERROR with
+  ERROR.NO_READ_ID and no request. The testbench follows the generations by the interface
+  note's rule and checks every read ID of the tag at the read-request port, and no packet may be
+  counted as stray. The background keeps off the tag.
+
 What these tests do not reach:
 
 * The end of a window that closes at the probe's first data beat (SYN_CEILING,
@@ -609,7 +653,12 @@ What these tests do not reach:
 * The decode settings other than hard bin 0 of LLR table 0, the other LLR tables and the
   retry class of an entry are not swept here. top_bf_settings_edge sweeps BF_ENABLE, MAX_ITER
   and that bin across the dispatcher's cycle, one job at a time.
-* CRC_INSERT, IRQ_ENABLE, the ERROR clear and ID_RETIRE are not swept by these tests.
+* Of the ERROR bits only WRITE_FRAMING is swept, because the ports do not show the cycle in
+  which DUP_TAG, STRAY or NO_READ_ID is set. A STRAY event in the cycle of its clearing write is
+  checked by regs_errors, and ``irq`` from H+2 by regs_settings_cycle.
+* ID_RETIRE acts on the read IDs in H+2, inside the block, so the ports show only a window,
+  which was eight cycles long in these runs. regs_settings_cycle checks the retire pulse in H+2,
+  and seq_retire_same_cycle a retire in the cycle of a command for its tag.
 * A window hides a setting that is sampled a cycle late inside it. Only the exact points and
   the ends of a window are seen at the ports.
 

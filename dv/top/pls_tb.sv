@@ -531,5 +531,6 @@ module pls_tb #(
   `include "pls_tb_tests_bf.svh"
   `include "pls_tb_tests_bounds.svh"
   `include "pls_tb_tests_settings.svh"
+  `include "pls_tb_tests_settings_io.svh"
 
 endmodule

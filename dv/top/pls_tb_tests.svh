@@ -1659,6 +1659,10 @@ initial begin
     "settings_edge_request": fork test_settings_edge_request(); join
     "settings_edge_ladder": fork test_settings_edge_ladder(); join
     "settings_edge_llr": fork test_settings_edge_llr(); join
+    "settings_edge_crc_insert": fork test_settings_edge_crc_insert(); join
+    "settings_edge_irq_enable": fork test_settings_edge_irq_enable(); join
+    "settings_edge_error_clear": fork test_settings_edge_error_clear(); join
+    "settings_edge_id_retire": fork test_settings_edge_id_retire(); join
     "mixed": begin
       data_ready_pct = 70;
       cpl_ready_pct = 60;
