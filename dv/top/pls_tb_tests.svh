@@ -1662,6 +1662,10 @@ initial begin
     "settings_edge_decode": fork test_settings_edge_decode(); join
     "settings_edge_llr_hard": fork test_settings_edge_llr_hard(); join
     "settings_edge_llr_soft": fork test_settings_edge_llr_soft(); join
+    "settings_edge_crc_insert": fork test_settings_edge_crc_insert(); join
+    "settings_edge_irq_enable": fork test_settings_edge_irq_enable(); join
+    "settings_edge_error_clear": fork test_settings_edge_error_clear(); join
+    "settings_edge_id_retire": fork test_settings_edge_id_retire(); join
     "mixed": begin
       data_ready_pct = 70;
       cpl_ready_pct = 60;
