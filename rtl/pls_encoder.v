@@ -134,6 +134,7 @@ module pls_encoder #(
   reg             beat_insert_reg;  // column 129 takes the CRC
   reg [    Z-1:0] beat_data_reg;
   reg             framing_reg;
+  reg             framing_late_reg;  // ERROR.WRITE_FRAMING reads as 1 two cycles after the beat
 
   always @(posedge clk) begin
     beat_col_reg    <= col_reg;
@@ -146,13 +147,15 @@ module pls_encoder #(
     if (!rst_n) begin
       beat_valid_reg <= 1'b0;
       framing_reg <= 1'b0;
+      framing_late_reg <= 1'b0;
     end else begin
       beat_valid_reg <= issue;
       framing_reg <= framing_error;
+      framing_late_reg <= framing_reg;
     end
   end
 
-  assign err_write_framing = rst_n && framing_reg;
+  assign err_write_framing = rst_n && framing_late_reg;
 
   // CRC INSERTION
   wire [CRC_W-1:0] crc;

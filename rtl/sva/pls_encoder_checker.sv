@@ -133,7 +133,7 @@ module pls_encoder_checker #(
       && (s_wr_tlast != (in_beats == `PLS_INFO_COLS - 1));
 
   a_framing_pulse :
-  assert property (disable iff (!rst_n || !started) err_write_framing == $past(framing_seen));
+  assert property (disable iff (!rst_n || !started) err_write_framing == $past(framing_seen, 2));
 
   // COVER POINTS
   c_framing_early_last :
