@@ -9,7 +9,7 @@ test that fails and stands in the known-issues list. The unit plan for the soft 
 statistics and the encoder got the same review before its RTL was written (rows R3), and two
 rows come from its top-level tests. Row F1 was found later by reasoning about the release proof,
 row F2 by reasoning about the BF throughput, rows F3 to F5 when every fixed-priority choice was
-given a bound, row F6 by reasoning about the soft wait queues' bound, row T4 by the settings tests, row T1 by a random write-path test in the coverage run, row T2 by a sequencer unit test
+given a bound, row F6 by reasoning about the soft wait queues' bound, row F7 when the output engine's bound got its checker, rows T4 and T5 by the settings tests, row T1 by a random write-path test in the coverage run, row T2 by a sequencer unit test
 written to reach a cover point, and rows T3 and L1 when the reset input was registered and the
 layout's equivalence check was run without don't-care values. The plan of the bit-flipping tier got the
 same review before its RTL was written (rows DR13 to DR16).
@@ -390,6 +390,17 @@ Findings
        then has the next grant, so the head is passed at most once without a condition.
      - seq_passed_head (fails on the earlier rule), the wait checker's a_job_head_passed_once
        and a_passed_head_next, make formal (pls_seq_wait)
+   * - F7
+     - A decoded packet is open with data out ready, and bypass releases reach the release unit
+       136 cycles apart, so each bypass packet lets only 6 decoded beats go and 21 bypass packets
+       come inside the decoded packet. The interface bounded this wait by 19 with data out ready
+       alone. The ingest delivers a released codeword at most once per 146 sense beats, but the
+       sequencer can hold an ingest result behind other events and bring two releases closer.
+     - minor
+     - The interface states the bound for bypass releases taken at least 137 cycles apart, and
+       the release checker asserts 19 in every run with data out ready.
+     - release_open_wait (19 reached), a copy of it with releases 136 cycles apart (20 and 21,
+       run once), the release checker's a_open_decoded_bypass_bound
    * - T4
      - A CONTROL write clears or sets ENABLE while a descriptor is presented in the cycle in which
        the write takes effect. The register file passed ENABLE, SYN_CEILING, ERASED_THRESHOLD,
@@ -402,6 +413,16 @@ Findings
      - regs_settings_cycle, top_settings_edge_enable (both fail on the earlier register file),
        top_settings_edge_result, top_settings_edge_request, top_settings_edge_ladder,
        top_settings_edge_llr
+   * - T5
+     - A write-path codeword ends with an early TLAST in cycle X while IRQ_ENABLE.WRITE_FRAMING is
+       set, and firmware reads ERROR or clears the bit in X+1. The interface gives the bit as
+       reading 1 from X+2, but the encoder's framing pulse set it one cycle earlier, so the read
+       returned it, the clear cleared it and ``irq`` rose in X+2.
+     - minor
+     - The encoder passes the framing error through one more register, so the bit reads as 1 from
+       X+2 and ``irq`` rises in X+3.
+     - top_settings_edge_error_clear, top_settings_edge_irq_enable (both fail on the earlier
+       encoder), the encoder checker's a_framing_pulse
    * - T1
      - A CONTROL write that changes CRC_INSERT is handshaken in the cycle before the first beat
        of a codeword. The value must come from the state after that write, but the encoder
