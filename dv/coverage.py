@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of rtl/ and the cover points, from every test list run in Verilator."""
+"""Line and branch coverage of rtl/ and the cover points, from the tests of the coverage list run in
+Verilator, and the choice of that list from a run of every test."""
 
 import argparse
 import collections
@@ -20,6 +21,7 @@ import run_tests  # noqa: E402
 ROOT = run_tests.ROOT
 TARGET = 90.0
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
+SELECTION = ROOT / "dv" / "coverage_tests.txt"
 
 # Verilator takes the testbenches with these warnings off. Lint of the RTL is the lint target's job.
 # The X options let a run ask for a random start state (+verilator+rand+reset+2) and leave every
@@ -40,6 +42,8 @@ TOP_FILES = "dv/top/"
 TOP_TESTS = ROOT / "dv" / "top" / "pls_tb_tests.svh"
 TEST_ITEM = re.compile(r'\s*"(\w+)"\s*:\s*fork\s+\w+\s*\(\s*\)\s*;\s*join\s*')
 TIMES = "times.txt"
+BUILD_TIMES = "build_cpu.txt"  # CPU seconds of each testbench's build
+RUN_TIMES = "run_cpu.txt"  # CPU seconds of each test's run
 TIMES_HINT = ROOT / "dv" / "coverage_times.txt"
 RUNTIME_LIST = re.compile(r"^(VM_GLOBAL_FAST|VM_GLOBAL_SLOW)\s*\+?=((?:.*\\\n)*.*)$", re.M)
 
@@ -125,17 +129,21 @@ def select_tests(build, name, tests):
 
 
 CPU = collections.Counter()  # CPU seconds of the child processes by step
+BUILD_CPU = collections.Counter()  # CPU seconds of each testbench's conversion and compile
+RUN_CPU = {}  # CPU seconds of each test's run
 CPU_LOCK = threading.Lock()
 
 
-def count_cpu(step, seconds):
+def count_cpu(step, seconds, build=None):
     with CPU_LOCK:
         CPU[step] += seconds
+        if build:
+            BUILD_CPU[build] += seconds
 
 
 def build_step(command, log, timeout, step, cwd=ROOT):
     output, code, seconds = run_tests.capture(command, timeout, cwd)
-    count_cpu(step, seconds)
+    count_cpu(step, seconds, log.stem[len("build_"):])
     with log.open("a") as handle:
         handle.write(output)
     first_error = next((l for l in output.splitlines() if l.startswith("%Error") or "error:" in l
@@ -309,6 +317,7 @@ def run_one(words, build, timeout):
     start = time.time()
     output, code, seconds = run_tests.capture(command, timeout)
     count_cpu("runs", seconds)
+    RUN_CPU[name] = seconds
     log.write_text(output)
     lines = output.splitlines()
     passed = code == 0 and any(l.startswith("PASS") for l in lines) \
@@ -429,6 +438,131 @@ def declared_covers():
     return declared
 
 
+def read_selection(failures):
+    """Names of the tests of the coverage list."""
+    if not SELECTION.exists():
+        failures.append(f"coverage list: {SELECTION.relative_to(ROOT)} is missing")
+        return set()
+    names = set()
+    for text in SELECTION.read_text().splitlines():
+        text = text.split("#", 1)[0].strip()
+        if text:
+            names.add(text)
+    if not names:
+        failures.append(f"coverage list: {SELECTION.relative_to(ROOT)} names no test")
+    return names
+
+
+def test_points(build, name, design_file, excluded, whole):
+    """The line, branch and cover points of the design that one passing test hit, read from its
+    coverage data. A point is named by its file, line, column and kind, and not by the instance,
+    so a point counts as hit where any instance in any testbench hit it, as in the merged report."""
+    data = build / "data" / f"{name}.dat"
+    if not data.exists():
+        return None
+    points = set()
+    for text in data.read_bytes().decode(errors="replace").splitlines():
+        match = re.fullmatch(r"C '(.*)' (\d+)", text)
+        if not match or match.group(2) == "0":
+            continue
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")
+                      if "\x02" in item)
+        kind, source = fields.get("t"), fields.get("f", "")
+        if kind == "user":
+            points.add(("cover", source, fields.get("o", "")))
+        elif kind in ("line", "branch"):
+            source = os.path.relpath(ROOT / source, ROOT)
+            line = int(fields.get("l", "0"))
+            if design_file(source) and line not in excluded.get(source, ()):
+                points.add((kind, source, line, fields.get("n", ""), fields.get("o", "")))
+    return points
+
+
+def choose(tests, points, run_cost, build_cost):
+    """Tests that together hit every point that all of them hit, chosen greedily by new points
+    per CPU second, a testbench's build counted with its first test. A chosen test whose points
+    the others hit is then dropped, the dearest first."""
+    goal = set().union(*points.values())
+    bench = {t[0]: build_name(t[2], t[3]) for t in tests if t[0] in points}
+    chosen, covered, built = [], set(), set()
+    while covered != goal:
+        best = None
+        for name in points:
+            if name in chosen:
+                continue
+            gain = len(points[name] - covered)
+            cost = run_cost[name] + (0.0 if bench[name] in built else build_cost[bench[name]])
+            if gain and (best is None or gain / max(cost, 1.0) > best[0]):
+                best = (gain / max(cost, 1.0), name)
+        chosen.append(best[1])
+        covered |= points[best[1]]
+        built.add(bench[best[1]])
+    hits = collections.Counter(p for name in chosen for p in points[name])
+
+    def saving(name):
+        alone = sum(1 for n in chosen if bench[n] == bench[name]) == 1
+        return run_cost[name] + (build_cost[bench[name]] if alone else 0.0)
+
+    for name in sorted(chosen, key=saving, reverse=True):
+        if all(hits[p] > 1 for p in points[name]):
+            chosen.remove(name)
+            hits.subtract(points[name])
+    cost = sum(run_cost[n] for n in chosen) + sum(build_cost[b] for b in {bench[n] for n in chosen})
+    return sorted(chosen), goal, cost
+
+
+def write_selection(build, tests, passed, known, design_file, excluded, whole, run_cost, jobs,
+                    failures):
+    """Choose the coverage list from the data of a run of every test and write it."""
+    names = [t[0] for t in tests if t[0] in passed]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        found = dict(zip(names, pool.map(
+            lambda n: test_points(build, n, design_file, excluded, whole), names)))
+    unread = sorted(n for n, p in found.items() if p is None)
+    if unread:
+        failures.append(f"selection: no coverage data read for {' '.join(unread)}")
+        return
+    failing = sorted(t[0] for t in tests if t[0] not in passed and t[0] not in known)
+    if failing:
+        failures.append(f"selection: every test must pass first, and {' '.join(failing)} did not")
+        return
+    # A report of an earlier run takes the CPU times that it wrote
+    bench = {t[0]: build_name(t[2], t[3]) for t in tests if t[0] in found}
+    build_times = run_tests.read_times([build / BUILD_TIMES])
+    run_times = run_tests.read_times([build / RUN_TIMES])
+    build_times.update(BUILD_CPU)
+    run_times.update(run_cost)
+    missing = sorted({b for b in bench.values() if b not in build_times}
+                     | {n for n in found if n not in run_times})
+    build_cost = {b: build_times.get(b, 0.0) for b in bench.values()}
+    run_cost = {n: run_times.get(n, 0.0) for n in found}
+    if missing:
+        failures.append(f"selection: no CPU time for {' '.join(missing)}")
+        return
+    chosen, goal, cost = choose(tests, found, run_cost, build_cost)
+    everything = sum(run_cost[n] for n in names) + sum(build_cost.values())
+    kinds = collections.Counter(p[0] for p in goal)
+    lines = {p[1:3] for p in goal if p[0] == "line"}
+    benches = sorted({bench[n] for n in chosen})
+    header = [
+        "# Tests of make coverage. Generated by make coverage-select (dv/coverage.py --all --select),",
+        "# which runs every simulation test in Verilator and reads each passing test's lines,",
+        "# branches and cover points of the design. Tests are taken greedily by new points per CPU",
+        "# second of their run, a testbench's build counted with its first test, until together",
+        "# they hit every point that all the tests hit, and a test whose points the others also hit",
+        "# is then dropped. Run it again whenever the RTL or the tests change.",
+        f"# All {len(names)} tests on {len(build_cost)} testbenches hit {kinds['line']} line points"
+        f" on {len(lines)} lines, {kinds['branch']} branch points and {kinds['cover']} cover points",
+        f"# in {everything:.0f} CPU-s. These {len(chosen)} tests on {len(benches)} testbenches hit "
+        f"the same in {cost:.0f} CPU-s.",
+        "# Testbenches: " + ", ".join(benches),
+    ]
+    SELECTION.write_text("\n".join(header + chosen) + "\n")
+    print(f"coverage list: {len(chosen)} of {len(names)} tests on {len(benches)} of "
+          f"{len(build_cost)} testbenches, {cost:.0f} of {everything:.0f} CPU-s, written to "
+          f"{SELECTION.relative_to(ROOT)}")
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -438,14 +572,19 @@ def main():
     parser.add_argument("--jobs", type=int, default=8, help="cores for builds and runs together")
     parser.add_argument("--build-threads", type=int, default=2, help="threads of a unit build")
     parser.add_argument("--top-build-threads", type=int, default=4, help="threads of a top-level build")
-    parser.add_argument("--build-timeout", type=int, default=1800)
+    parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--timeout", type=int, default=5400)
     parser.add_argument("--match", default="")
     parser.add_argument("--build", default=str(ROOT / "build" / "coverage"))
     parser.add_argument("--report-only", action="store_true",
                         help="merge and report the data of an earlier run")
     parser.add_argument("--model-lib", default=str(ROOT / "build" / "model" / "libpls_model.so"))
+    parser.add_argument("--all", action="store_true", help="every simulation test, not the list")
+    parser.add_argument("--select", action="store_true",
+                        help="after a run of every test, choose the coverage list and write it")
     options = parser.parse_args()
+    if options.select and not options.all:
+        parser.error("--select needs the data of every test, so it goes with --all")
     wall_start = time.time()
 
     build = pathlib.Path(options.build)
@@ -460,6 +599,12 @@ def main():
 
     tests = [t for t in run_tests.read_lists(options.match) if t[1] == "sim"]
     known = run_tests.read_known()
+    if not options.all:
+        chosen = read_selection(failures)
+        unknown = sorted(chosen - {t[0] for t in tests})
+        if unknown and not options.match:
+            failures.append(f"coverage list: no such simulation test: {' '.join(unknown)}")
+        tests = [t for t in tests if t[0] in chosen]
     if not tests:
         print("FAIL no test found")
         print("0 passed, 1 failed")
@@ -467,6 +612,8 @@ def main():
 
     excluded, whole, entries = read_exclusions(failures)
     control = write_control(build, whole)
+    print(f"{len(tests)} tests on {len({(t[2], t[3]) for t in tests})} testbenches"
+          + ("" if options.all else f", from {SELECTION.relative_to(ROOT)}"), flush=True)
 
     # BUILD AND RUN
     # Cores go first to the step with the longest expected path to its end: a build step's path
@@ -576,6 +723,10 @@ def main():
         known_times.update({n: convert_seconds.get(n, 0.0) + compile_seconds.get(n, 0.0)
                             for n in build_seconds})
         (build / TIMES).write_text("".join(f"{n} {s:.1f}\n" for n, s in sorted(known_times.items())))
+        for path, seconds in ((build / BUILD_TIMES, BUILD_CPU), (build / RUN_TIMES, RUN_CPU)):
+            kept = run_tests.read_times([path])
+            kept.update(seconds)
+            path.write_text("".join(f"{n} {s:.1f}\n" for n, s in sorted(kept.items())))
 
     passed = sorted(n for n, (ok, _, _) in results.items() if ok)
     for words in tests:
@@ -688,6 +839,14 @@ def main():
         cover_report.append(f"{hit_points} of {len(covers)} cover points hit")
         (build / "covers.txt").write_text("\n".join(cover_report) + "\n")
         print("\n".join(cover_report))
+
+    # SELECTION
+    if options.select:
+        def design_file(source):
+            return re.fullmatch(r"rtl/[^/]+\.v", source) and not any(
+                pathlib.PurePath(source).match(p) for p in whole)
+        write_selection(build, tests, set(passed), known, design_file, excluded, whole, RUN_CPU,
+                        options.jobs, failures)
 
     line_percent = percent(total_line_hit, total_line)
     branch_percent = percent(total_branch_hit, total_branch)

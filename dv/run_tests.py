@@ -199,23 +199,26 @@ def main():
 
     results = []
     seconds_by_test = {}
+    cpu_by_test = {}
     cpu_seconds = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         futures = [pool.submit(run_one, t, build, options.timeout) for t in tests]
         for future in concurrent.futures.as_completed(futures):
             name, passed, seconds, metrics, cpu = future.result()
             seconds_by_test[name] = seconds
+            cpu_by_test[name] = cpu
             cpu_seconds += cpu
             if passed:
                 state = "pass" if name not in known else "pass (listed as known issue)"
             else:
                 state = "KNOWN ISSUE" if name in known else "FAIL"
-            print(f"{state:28s} {name:40s} {seconds:7.1f} s", flush=True)
+            print(f"{state:28s} {name:40s} {seconds:7.1f} s {cpu:7.1f} CPU-s", flush=True)
             results.append((name, passed, metrics))
 
     known_times = read_times([build / TIMES])
     known_times.update(seconds_by_test)
     (build / TIMES).write_text("".join(f"{n} {s:.1f}\n" for n, s in sorted(known_times.items())))
+    (build / "cpu.txt").write_text("".join(f"{n} {s:.1f}\n" for n, s in sorted(cpu_by_test.items())))
 
     metrics_file = build / "metrics.txt"
     with metrics_file.open("w") as out:
