@@ -738,6 +738,9 @@ task automatic retire_once(input int delay, output bit done, output int at_start
   retire_wait_job("the probe job", completed);
   probe_tag = -1;
   if (!completed) return;
+  // The job can end before the retire's B handshake, and then the monitor records that
+  // handshake at the same edge at which the write returns, so read it half a cycle later.
+  @(negedge clk);
   retire_b = io_b_handshake;
 
   // what the job took, at the read-request port and at its completion
