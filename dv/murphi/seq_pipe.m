@@ -5,7 +5,8 @@
 -- packets, ID_RETIRE, bad packet lengths, erased pages, failed releases, refused rebuilds,
 -- the finish and member-report queues and their stall, the read-request queue and its table
 -- lookups, best weight, sticky entries, reads counts, cores and halves. A run starts at most
--- three jobs. Outcomes are chosen freely, and every neighbour answers after any delay.
+-- three jobs, and a rebuild reads one member, so no second member meets a passed job head.
+-- Outcomes are chosen freely, and every neighbour answers after any delay.
 
 -- SIZES
 const
@@ -17,6 +18,7 @@ const
   RESULTS: 2;             -- accepted packets whose result has not been taken
   WAIT_DEPTH: 2;          -- each soft wait queue
   JOBS: 3;                -- jobs started in one run, over both tags
+  MEMBERS: 1;             -- most members of one rebuild, 31 in the design
   -- Forwarding sources of E1. Setting one to false removes it from the model.
   FORWARD_E2: true;
   FORWARD_HELD: true;
@@ -124,6 +126,7 @@ var
   e2_wait: boolean;
   e2_rbreq: boolean;
   e2_mdone: boolean;
+  e2_member_ok: boolean;                -- the member report is OK
   e2_fin: boolean;
   w_valid: boolean;                     -- the row written in the previous cycle
   w_tag: tag_t;
@@ -148,6 +151,7 @@ var
   job_queue: wait_queue_t;
   grant_busy: boolean;
   grant_busy_member: boolean;
+  head_passed: boolean;                 -- a member grant passed the job head with room for it
 
   -- neighbours
   stream: array [tag_t] of array [gen_t] of record sent: count_t; total: count_t; end;
@@ -172,6 +176,7 @@ var
   rebuild_queue: ghost_queue_t;
   rebuild_state: rebuild_state_t;
   rebuild_tag: tag_t;
+  rebuild_left: 0..MEMBERS-1;           -- members of the stripe not yet started
   new_valid: boolean;
   new_tag: tag_t;
 
@@ -182,6 +187,7 @@ var
   set_owner: array [set_t] of tag_t;
   waiting_members: ghost_queue_t;       -- in push order
   waiting_jobs: ghost_queue_t;
+  head_passes: 0..1;                    -- member grants made while the job head had room
   jobs_started: 0..JOBS;
   env_step: 0..8;                       -- neighbours act in a fixed order between two clocks
 
@@ -358,6 +364,7 @@ begin
   e2_wait := false;
   e2_rbreq := false;
   e2_mdone := false;
+  undefine e2_member_ok;
   e2_fin := false;
   w_valid := false;
   undefine w_tag;
@@ -387,6 +394,7 @@ begin
   job_queue.head_valid := false;
   grant_busy := false;
   grant_busy_member := false;
+  head_passed := false;
   ing_valid := false;
   ing_present := false;
   undefine ing_tag;
@@ -407,12 +415,14 @@ begin
   rebuild_queue.count := 0;
   rebuild_state := RB_IDLE;
   undefine rebuild_tag;
+  undefine rebuild_left;
   new_valid := false;
   undefine new_tag;
   undefine waiting_members;
   waiting_members.count := 0;
   undefine waiting_jobs;
   waiting_jobs.count := 0;
+  head_passes := 0;
   env_step := 0;
   jobs_started := 0;
 end;
@@ -428,6 +438,9 @@ var job_slot: slot_t;
 var grant_slot: slot_t;
 var grant_set: set_t;
 var any_set_free: boolean;
+var job_room: boolean;
+var job_waits: boolean;
+var head_room: boolean;
 var grant_ready: boolean;
 var claimed: boolean;
 var grant_ev_valid: boolean;
@@ -466,6 +479,7 @@ var rel_push: boolean;
 var wait_push: boolean;
 var rbreq_push: boolean;
 var mdone_push: boolean;
+var member_ok: boolean;
 var fin_push: boolean;
 var grant_alloc: boolean;
 var grant_done: boolean;
@@ -486,7 +500,7 @@ var next_ram_out: row_t;
 begin
   -- SOFT WAIT QUEUE HEAD
   if grant_busy then serve_member := grant_busy_member;
-  else serve_member := queue_level(member_queue) != 0; endif;
+  else serve_member := queue_level(member_queue) != 0 & !head_passed; endif;
   head_valid := serve_member ? member_queue.head_valid : job_queue.head_valid;
   job_slot_ok := false;
   job_slot := 0;
@@ -499,6 +513,8 @@ begin
   for k := SETS-1 to 0 by -1 do
     if set_free[k] then any_set_free := true; grant_set := k; endif;
   end;
+  job_room := any_set_free & job_slot_ok;
+  job_waits := queue_level(job_queue) != 0;
   grant_ready := head_valid & any_set_free & (serve_member ? slot_free[JOB_SLOTS] : job_slot_ok);
   grant_ev_valid := grant_ready & !grant_busy;
   if grant_ev_valid then
@@ -572,19 +588,27 @@ begin
       dd_valid := false; undefine dd_tag; undefine dd_pass;
     elsif rebuild_state = RB_DONE then
       e0.valid := true; e0.kind := EV_RBDONE; e0.tag := rebuild_tag;
-      rebuild_state := RB_IDLE; undefine rebuild_tag;
+      rebuild_state := RB_IDLE; undefine rebuild_tag; undefine rebuild_left;
     elsif rebuild_state = RB_START then
       e0.valid := true; e0.kind := EV_MSTART; e0.tag := rebuild_tag;
       rebuild_state := RB_MEMBER;
     elsif grant_ev_valid then
       e0.valid := true; e0.kind := EV_GRANT; e0.tag := grant_ev_tag;
       take_grant := true;
-      -- order: FIFO per queue, and a member pushed before this cycle goes first
+      -- order: FIFO per queue, and a member pushed before this cycle goes first unless the
+      -- job head has been passed, in which case the head has this grant
       if serve_member then
         assert waiting_members.count > 0 & waiting_members.entry[0] = grant_ev_tag
           "member grant out of order";
+        -- a passed head has the next grant, so no member grant passes it a second time
+        assert head_passes = 0 "member granted ahead of a passed job head";
+        head_room := (exists k: set_t do set_free[k] endexists) &
+                     (exists s: slot_t do s < JOB_SLOTS & slot_free[s] endexists);
+        if waiting_jobs.count > 0 & head_room then head_passes := 1; endif;
+        cover "a member grant passes the job head" waiting_jobs.count > 0 & head_room;
       else
-        assert waiting_members.count = 0 "job granted while a member waits";
+        assert waiting_members.count = 0 | head_passes != 0
+          "job granted while a member waits and its head was not passed";
         assert waiting_jobs.count > 0 & waiting_jobs.entry[0] = grant_ev_tag
           "job grant out of order";
       endif;
@@ -626,6 +650,7 @@ begin
   -- E1 DECISION
   nx_we := false; read_push := false; dec_push := false; rel_push := false; wait_push := false;
   rbreq_push := false; mdone_push := false; fin_push := false; grant_alloc := false;
+  member_ok := false;
   grant_done := false; cmd_issue := false; cmd_abandon := false; result_done := false;
   slot_release := false; step_failed := false; start_read := false; ladder_end := false;
   undefine release_slot;
@@ -786,6 +811,7 @@ begin
     if ladder_end then
       if nx.member then
         mdone_push := true;
+        member_ok := e1.kind = EV_RELEASE & e1.pass;
         nx.phase := PH_REBUILD;
       else
         fin_push := true;
@@ -816,7 +842,12 @@ begin
       assert (grant_slot = JOB_SLOTS) = cur.member "grant takes a slot of the wrong kind";
     endif;
     if grant_done then
-      if cur.member then ghost_pop(waiting_members); else ghost_pop(waiting_jobs); endif;
+      if cur.member then
+        ghost_pop(waiting_members);
+      else
+        ghost_pop(waiting_jobs);
+        head_passes := 0;
+      endif;
     endif;
 
     if nx_we then reference[e1.tag] := nx; endif;
@@ -913,6 +944,11 @@ begin
   if e2_wait then
     if e2_row.member then queue_push(member_queue, e2_tag); else queue_push(job_queue, e2_tag); endif;
   endif;
+  if take_grant & serve_member & job_room & job_waits then
+    head_passed := true;
+  elsif grant_done & !grant_busy_member then
+    head_passed := false;
+  endif;
   if take_grant then
     grant_busy := true;
     grant_busy_member := serve_member;
@@ -937,7 +973,13 @@ begin
   if e2_rbreq then ghost_push(rebuild_queue, e2_tag); endif;
   if e2_mdone then
     assert rebuild_state = RB_MEMBER & rebuild_tag = e2_tag "member report without a member";
-    rebuild_state := RB_DONE;
+    if e2_member_ok & rebuild_left != 0 then
+      rebuild_state := RB_START;
+      rebuild_left := rebuild_left - 1;
+    else
+      rebuild_state := RB_DONE;
+      undefine rebuild_left;
+    endif;
   endif;
   if e2_fin then
     assert active[e2_tag] "job completed twice";
@@ -956,6 +998,7 @@ begin
   e2_wait := e1_active & wait_push;
   e2_rbreq := e1_active & rbreq_push;
   e2_mdone := e1_active & mdone_push;
+  if e2_mdone then e2_member_ok := member_ok; else undefine e2_member_ok; endif;
   e2_fin := e1_active & fin_push;
   if e1_active then
     e2_tag := e1.tag;
@@ -1117,16 +1160,19 @@ ruleset t: tag_t do
 end;
 
 -- REBUILD UNIT
--- One job at a time, with one member. A refused request ends at once.
-ruleset refused: boolean do
+-- One job at a time, with a stripe of 1 to MEMBERS members started in turn. The next member
+-- starts only after an OK report, and a refused request ends at once.
+ruleset refused: boolean; members: 1..MEMBERS do
   rule "rebuild request taken"
-    env_step < 8 & rebuild_state = RB_IDLE & rebuild_queue.count > 0 & (!refused | REFUSAL)
+    env_step < 8 & rebuild_state = RB_IDLE & rebuild_queue.count > 0 & (!refused | REFUSAL) &
+    (!refused | members = 1)
   ==>
   begin
     env_step := 8;
     rebuild_tag := rebuild_queue.entry[0];
     ghost_pop(rebuild_queue);
     rebuild_state := refused ? RB_DONE : RB_START;
+    if !refused then rebuild_left := members - 1; endif;
   end;
 end;
 
