@@ -1385,20 +1385,36 @@ packets in flight, and the two wait queues with the claim and the grant event. T
 ingest, timer, cores, release checker, rebuild unit and firmware answer after any delay. A
 passing bit-flipping result may take the place of a decode result for a hard read of the job's
 own die. It holds two tags, two generations, two senses per soft read, two job slots and the
-member slot, one soft-plane set, two pending ingest results and at most three jobs per run. It
-checks that every E1 decision sees the row that the events before it left, field by field, that
-a slot or set is taken only when free and released only by its holder, that each wait queue
-grants in push order with members first, that a grant finds its job waiting, and that every job
-can complete. It leaves out the retry walk, malformed and duplicated packets, ID_RETIRE, bad
-packet lengths, erased pages, failed releases, refused rebuilds, the finish and member-report
-queues with their stall, and the read-request queue. The forwarding paths it reaches are in the
-design notes (Recovery sequencer).
+member slot, one soft-plane set, two pending ingest results, at most three jobs per run and one
+member per rebuild. It checks that every E1 decision sees the row that the events before it
+left, field by field, that a slot or set is taken only when free and released only by its
+holder, that a grant finds its job waiting, and that every job can complete. For the wait
+queues it checks that each grants in push order and that a member goes first, except that a
+member grant made while the job at the head had a set and one of the job slots free passes
+that head, which then has the next grant. A head is therefore passed by one member grant at
+most. The passed-head flag is modelled as the sequencer sets and clears it. It leaves out the
+retry walk, malformed and duplicated packets, ID_RETIRE, bad packet lengths, erased pages,
+failed releases, refused rebuilds, the finish and member-report queues with their stall, and
+the read-request queue. The forwarding paths it reaches are in the design notes (Recovery
+sequencer).
+
+At this size a member grant passes a job head, but no later member can meet the passed head.
+That needs a second member of the stripe and a third tag that holds the only free job slot
+while the second member reads, because the head otherwise takes the set that the first member
+frees before the second member reaches its queue. With three tags, one job slot, a job queue
+of three and two members per rebuild (the constants ``TAGS``, ``JOB_SLOTS``, ``WAIT_DEPTH``
+and ``MEMBERS``), the model reaches that case, and no assertion or invariant fails while it
+explores about 17.3 million states in two minutes. With the earlier select, in which members
+always went first, it fails "member granted ahead of a passed job head" on a trace of 83 steps
+(51 clock cycles). The liveness check at that size still had 13.7 of 16.8 million constraints
+open after five minutes, so ``make model`` runs the smaller size, and the second member at a
+passed head is left to seq_passed_head and the proof of ``pls_seq_wait``.
 
 ============ =============================== ==========================
 Model        States                          Run time (``make model``)
 ============ =============================== ==========================
-ladder       5,767,410                       113 s
-seq_pipe     3,553,653                       154 s
+ladder       5,767,410                       131 s
+seq_pipe     3,573,642                       116 s
 ============ =============================== ==========================
 
 Counterexamples and their tests:
