@@ -110,9 +110,15 @@ the test name, ``sim`` with the testbench top, its file list, the seed and the p
 ``exec`` with a command. The runner keeps the first and the last 256 KiB of a longer output and
 every PASS, FAIL, METRIC and error line between them, and notes in the log how much it cut, so
 that a runaway test cannot fill the memory before its time-out. The time-out is an hour of wall
-time for a test (an hour and a half for a coverage build), far above the longest run on a loaded
-machine, because it only guards against a hung process. On the eight-core machine heavily loaded
+time for a test or a coverage build, far above the longest run on a loaded machine, because it
+only guards against a hung process. On the eight-core machine heavily loaded
 by other jobs a test took up to 920 s, and the earlier 900 s limit failed one such run.
+
+Every simulation runs on one thread with a one-thread build. The tests already run side by side
+on every core, and with the simulator's default threads a top-level test took up to half as much
+CPU time again (110 against 74 CPU-s for top_throughput). ``make test`` takes its job count
+from ``JOBS`` (``nproc`` by default), starts its longest tests first and prints each test's wall
+and CPU time.
 
 A ``sim`` line may also carry ``random=MODULE``. The test then starts every register and memory
 of that module from random values, so it shows that reset sets every control flop and that
@@ -1077,14 +1083,35 @@ Some checks are weaker than the rule they stand for:
 Coverage
 --------
 
-``make coverage`` runs every ``sim`` line of every test list (``dv/top``, ``dv/core`` and each
-unit under ``dv/unit``) in Verilator, with the line's seed and plusargs, and measures line and
-branch coverage of ``rtl/*.v`` and the cover points below. It runs in CI beside ``make test``.
-``dv/coverage.py`` does the work:
+``make coverage`` runs the tests named in ``dv/coverage_tests.txt`` in Verilator, each with the
+seed and plusargs of its line in the test lists, and measures line and branch coverage of
+``rtl/*.v`` and the cover points below. It runs in CI after ``make test``. Every test of the
+lists passes in the simulator in ``make test``, so the coverage step does not run them all a
+second time. ``make coverage-all`` runs every ``sim`` line of every list in the same way, and
+``make coverage-select`` also chooses the list again from that run and writes it:
 
-* It builds each pair of testbench top and file list once, at ``-O1``: the ten top-level builds
-  (``pls_tb_z64_c1``, ``pls_tb_z64_c4``, ``pls_tb_z256_c1`` and ``pls_tb_z256_c4`` on the file
-  lists that the top-level list uses) and 28 unit and core builds. Verilator converts each build
+* Each passing test's data gives the points of the design that it hit. A point is a line or
+  branch point of Verilator's data, named by its file, line, column and kind but not by its
+  instance, or a cover point. The merged report's lines and branches follow from these points,
+  so a list that hits every point gives the same report as every test.
+* Tests are taken one at a time, each time the one with the most points not yet hit per CPU
+  second. A test's cost is the CPU time of its run, plus the CPU time of its testbench's build
+  if no test chosen before it uses that build.
+* This stops when the chosen tests hit every point that all the tests hit together. A chosen
+  test whose points the others also hit is then dropped, the dearest first.
+* The list's header gives the counts and the CPU times of all the tests and of the chosen ones.
+
+The list goes stale when the RTL or the tests change, so ``make coverage-select`` is run again
+with every such change and its list committed with it. The coverage step still fails on any
+goal below (90% of lines and of branches, every cover point) that the list misses, and on a
+name in the list that is not a ``sim`` line of the test lists. ``dv/coverage.py`` does the
+work:
+
+* It builds each pair of testbench top and file list that its tests use once, at ``-O1``. There
+  are ten top-level pairs (``pls_tb_z64_c1``, ``pls_tb_z64_c4``, ``pls_tb_z256_c1`` and
+  ``pls_tb_z256_c4`` on the file lists that the top-level list uses) and 30 unit and core pairs.
+  In one trial at ``-O0`` a top-level build took 11% less time and a run ten times as long, so ``-O1``
+  stays. Verilator converts each build
   to C++ on one core, and ``make`` then compiles it on several, so that conversions overlap with
   compiles. ``JOBS`` is the number of cores for the builds and the runs together. A compile
   starts on half its cores when no more are free.
@@ -1139,26 +1166,30 @@ around it.
 Results
 ~~~~~~~
 
-The whole target ran on this revision in ``.ci/run`` on a clean clone with eight cores, beside
-the tests and while ``make pnr`` and two full-size synthesis runs shared the machine, in 3,745 s.
-All 40 builds built, the last of them 3,634 s after the start, and a top-level build took 1,967
-to 2,625 s on the loaded machine. The step took 14,130 CPU-s. Summed over the builds, conversion
-took 6,413 s and the C++ compiles 9,234 s of wall time, and the 315 runs 6,558 s, the longest
-being top_bf_throughput_4e3 (938 s). 313 passed, top_duplicate_wrap failed as its known issue,
-and rebuild_done_bound failed in Verilator alone: its forked request driver did not see the round
-flags of the task that forked it, so no round started. The flags are now kept at module scope,
-and the test then passed in Verilator and hit c_report_waits_for_room 30 times, the one cover
-point that the failing run missed.
+``make coverage-select`` ran on this revision on the eight-core machine with seven jobs, beside
+other work, in 1,809 s. All 40 builds built, the last 1,717 s after the start, and a top-level
+build took 221 to 783 s. The target took 9,916 CPU-s: conversion 775 s, the runtime library
+64 s, the C++ compiles 4,377 s and the 326 runs 4,700 s, the longest being
+top_bf_throughput_4e3 (609 s of wall time). 325 tests passed and top_duplicate_wrap failed as its
+known issue, except that top_settings_edge_id_retire failed in Verilator alone: its probe job
+could end before the ID_RETIRE write's B handshake, and the test read the handshake's cycle at
+the same edge at which the monitor records it, which Verilator ran in the other order. The test
+now reads it half a cycle later. It then passed in a Verilator build of its own, and the list
+was chosen from the full run with that test's data put in.
 
-Every file of ``rtl/`` reached all of its lines and branches: 3,154 of 3,154 lines and 3,782 of
-3,782 branches after the exclusions, which left out 85 measured lines. ``pls_ldpc_top.v`` counts
-only its reset register, and ``pls_bf_engine.v`` has no line or branch of its own. 118 of the 119
-cover points were hit in that run, and the last one in the rerun above. A later run of the whole target in ``.ci/run`` on an idle
-machine took 2,637 s (12,626 CPU-s), passed 314 tests with top_duplicate_wrap as its known
-issue, and hit all 119 cover points. The hit count of every
-point is in ``build/coverage/covers.txt``. c_open_decoded_bypass_bound was added after these
-runs. A Verilator build of the release testbench hit it 3 times in release_open_wait, and the
-full target has not been run with it.
+Every file of ``rtl/`` reached all of its lines and branches with every test: 3,164 of 3,164 lines
+and 3,793 of 3,793 branches after the exclusions, and 121 of 121 cover points. ``pls_ldpc_top.v``
+counts only its reset register, and ``pls_bf_engine.v`` has no line or branch of its own. The
+tests hit 664 line points, 1,068 branch points and the 121 cover points, and the 34 tests of the
+list, on 15 of the 40 testbenches, hit them all. By the full run's CPU times the list costs
+1,911 CPU-s against 9,835 for every test. It builds four of the ten top-level testbenches, all at
+Z = 64 and none of them the full build: the hard-only build with one and with four cores, the
+build without rebuild with one core and the build without the soft path with four. The lines of
+the full build are reached there and in the unit testbenches. In the two-core CI runs the coverage step built the 15 testbenches
+and ran the 34 tests in 944 and 956 s (1,689 and 1,708 CPU-s), with 100% of lines and branches
+and 121 of 121 cover points. Run alone on four cores it took 449 s and 1,702 CPU-s, of which the
+runs were 84 CPU-s. The hit count of
+every point is in ``build/coverage/covers.txt``.
 
 Lines not reached
 ~~~~~~~~~~~~~~~~~
@@ -1510,9 +1541,9 @@ column count, and release_parity_only_small and release_small caught it first. R
 the same copy, release_open_wait failed too, with a_open_decoded_bypass_bound among the failed
 assertions. Rows M54 and M55 were drawn with ``--since`` over the lines of the passed-head rule
 of the soft wait queues. M55 was caught by seq_passed_head. M54 survived its first run and is
-caught by seq_member_soft_first, which was added for it. A test that only reaches the runner's
-wall-clock limit does not kill a
-row, because only the testbench's own cycle watchdog counts as a kill. The runner keeps the first
+caught by seq_member_soft_first, which was added for it. Row M56 was drawn with ``--since`` over
+the encoder's framing register and was caught by encoder_patterns_z64 and encoder_rate_z64. A
+test that only reaches the runner's wall-clock limit does not kill a row, because only the testbench's own cycle watchdog counts as a kill. The runner keeps the first
 and last 256 KiB of a longer test log and notes the cut, and the encoder testbench stops at 20
 errors or after 2,000 cycles in which no beat moves, so that a hung encoder whose assertions fail
 in every cycle does not fill the disk.
@@ -1723,7 +1754,7 @@ below were measured on this revision. CPU is the CPU time of the proof's own tar
 formal-pls_seq_wait.`` and so on) run alone, and the wall time of that run follows it. The other
 columns give the wall time of each proof in ``.ci/run`` on a clean clone, confined to two cores
 (one proof at a time, with the bulk steps at nice 10) and on all eight (two at a time, the bulk
-steps at nice 19, as ``.ci/run`` now sets them), beside the tests and the coverage builds. The
+steps at nice 19, as ``.ci/run`` then set them), beside the tests and the coverage builds. The
 machine was shared with other jobs throughout (load average 50 to 130 on eight cores), so the
 wall times measure the machine as much as the proofs, and the CPU times are the figures to
 compare. An earlier eight-core run with four proofs at a time and the bulk steps at nice 10 took
@@ -1738,7 +1769,7 @@ pls_fifo_depth4       ``pls_fifo``        depth 4, 2-bit   unbounded    abc pdr 
 pls_seq_fifo_depth2   ``pls_seq_fifo``    depth 2, 2-bit   unbounded    abc pdr   1 s   6 s    1 s    1 s
 pls_seq_fifo_depth4   ``pls_seq_fifo``    depth 4, 2-bit   unbounded    abc pdr   2 s   16 s   1 s    2 s
 pls_seq_slots         ``pls_seq_slots``   8 slots, 2 sets  unbounded    abc pdr   4 s   14 s   3 s    4 s
-pls_seq_wait          ``pls_seq_wait``    4 tags           unbounded,   smtbmc    2 s   2 s    n/r    n/r
+pls_seq_wait          ``pls_seq_wait``    4 tags           unbounded,   smtbmc    2 s   2 s    2 s    n/r
                                                            k = 3
 pls_seq_rid           ``pls_seq_rid``     2 tags           unbounded    abc pdr   20 s  71 s   16 s   51 s
 pls_seq_owner         read IDs and slots  2 tags, 4 slots  unbounded    abc pdr   36 s  45 s   82 s   100 s
@@ -1756,20 +1787,24 @@ pls_job_tracker       ``pls_job_tracker`` 4 tags           unbounded,   smtbmc  
                                                            k = 6
 pls_rebuild           ``pls_rebuild``     4 tags, 4 dies   unbounded,   smtbmc    20 s  32 s   68 s   42 s
                                                            k = 14
-pls_release_cols2     ``pls_release``     4 tags, 2 beats, unbounded,   smtbmc    15 s  21 s   n/r    12 s
+pls_release_cols2     ``pls_release``     4 tags, 2 beats, unbounded,   smtbmc    15 s  21 s   13 s   12 s
                                           1 BF engine      k = 3
-pls_release_cols4     ``pls_release``     4 tags, 4 beats, unbounded,   smtbmc    15 s  25 s   n/r    13 s
+pls_release_cols4     ``pls_release``     4 tags, 4 beats, unbounded,   smtbmc    15 s  25 s   13 s   13 s
                                           1 BF engine      k = 3
 ===================== =================== ================ ============ ========= ===== ====== ====== ======
 
 The smtbmc proofs use Yices, except the release and dispatch proofs, which use Bitwuzla. With
 Yices the dispatch queue proof took 9.5 minutes at a queue of four and gave no result within ten
-minutes at eight entries. All seventeen proofs together take about 290 CPU-s. The release rows
-give the proof with the check queue order and one BF engine; it was not run confined to two
-cores (n/r), and its eight-core figures come from a later clean-clone run in which the whole
-formal step took 132 s. The wait-queue row gives the proof with the pass bound, run alone with
-``make formal-pls_seq_wait.`` on a machine with a load of about 21 on eight cores. It has not
-yet run in CI (n/r), where the earlier wait proof took 5 to 6 s.
+minutes at eight entries. All seventeen proofs together take about 290 CPU-s. The CI columns
+come from runs in which the proofs ran beside the tests and the coverage builds. In the two
+clean-clone runs of this revision confined to two cores, in which the proofs share the cores with
+lint and elab alone, all seventeen passed, the longest (pls_seq_owner) in 47 and 78 s. The
+release rows give the proof with the check queue order and one BF engine. Their two-core figures
+come from the first of those runs, and their eight-core figures from an earlier clean-clone run
+in which the whole formal step took 132 s. The wait-queue row gives the proof with the pass
+bound, run alone with ``make formal-pls_seq_wait.`` on a machine with a load of about 21 on
+eight cores, and in the first two-core run. It has not run in an eight-core CI run (n/r), where
+the earlier wait proof took 5 to 6 s.
 
 The wait queues, the read-ID table and the ownership proof failed the rule before this revision.
 In a CI run under load the first and the last gave no result within the limit. Run alone under
@@ -1782,9 +1817,9 @@ ownership proof had no result after 84 CPU-s, so it now runs at four.
 The proofs kept losing their share of the cores in CI for a second reason. The test runner
 started every simulation in a session of its own, and the kernel gives each session its own
 scheduling group, so each test took as large a share as the whole of CI with its proofs. The
-runner now starts each simulation in a process group of its own, and ``.ci/run`` runs the proofs
-at the normal priority on a quarter of the cores, lint and elab a little lower and the bulk
-steps at the lowest priority.
+runner now starts each simulation in a process group of its own. ``.ci/run`` now runs the proofs
+in its first step with lint and elab alone, within the cores, and the tests, the coverage runs
+and the mutants only after it (see CI).
 
 Each release proof runs the check queue order with one BF engine at an induction length of 3
 (two engines and k = 6 before). With two engines the induction's last query took about 30 s of
@@ -1985,6 +2020,47 @@ their write addresses. The fast-corner library of the simple cells lacks some XO
 arcs, which the timer skips with a warning, so hold through those cells at BC is checked less
 closely than the rest.
 
+CI
+--
+
+``.ci/run`` installs the Debian packages it uses, checks that every tool is on the path, builds
+the C model's library and then runs four steps one after another. Each step takes every core
+that the run may use (``JOBS``, from ``nproc``, which taskset and cgroups limit), so no more jobs
+run than there are cores:
+
+* ``make checks``: lint, elab and the proofs in one make with ``-j JOBS``, the proofs first, so
+  that the longest start early. The proofs have the only wall-clock limit that load could reach
+  (600 s a proof), and they share the cores with lint and elab alone.
+* ``make test``, longest tests first.
+* ``make coverage``, the tests of the coverage list.
+* ``make mutants``, every row's tests in one pool, shortest first.
+
+A failed step does not stop the later ones, so one run reports every step. Each step prints its
+wall time and the CPU time of its processes, and the run ends with the test step's count line.
+Earlier the steps ran side by side at different priorities, which put up to five jobs per core
+on the machine and made the proofs' time depend on the load.
+
+Two runs of ``.ci/run`` on clean clones of this revision with an empty HOME, confined with
+taskset to cores 0 and 1 and to cores 2 and 3 of the eight-core machine and run at the same time,
+both passed. An eight-core run on a clean clone followed with the machine otherwise idle. Wall
+time and CPU time of each step:
+
+========================================== ==================== ==================== ====================
+Step                                       Two cores, run 1     Two cores, run 2     Eight cores
+========================================== ==================== ==================== ====================
+``make checks`` (lint, elab, 17 proofs)    173 s, 333 CPU-s     191 s, 377 CPU-s     49 s, 289 CPU-s
+``make test`` (329 passed, 1 known issue)  1,680 s, 3,354 CPU-s 1,671 s, 3,337 CPU-s 441 s, 3,495 CPU-s
+``make coverage`` (34 tests)               944 s, 1,689 CPU-s   956 s, 1,708 CPU-s   227 s, 1,696 CPU-s
+``make mutants`` (52 rows)                 169 s, 327 CPU-s     167 s, 318 CPU-s     179 s, 867 CPU-s
+whole run                                  2,973 s              2,997 s              901 s
+========================================== ==================== ==================== ====================
+
+The whole run takes about 5,700 CPU-s, against about 15,100 in the earlier arrangement, in which
+every test was built and run again in Verilator (9,552 CPU-s) and each simulation took the
+simulator's default threads. The two-core runs took 50 minutes and the eight-core run 15. The
+tests are now the largest step, and the 138 top-level tests take nine tenths of it. On eight
+cores the mutants take more CPU time, because more of a row's tests start before its first kill.
+
 Known issues
 ------------
 
@@ -1992,13 +2068,12 @@ Known issues
 name, then the reason. A listed test still runs in every ``make test`` and is reported as a
 known issue, but it does not fail the target. A listed test that passes is reported as such,
 so its line can be removed. The list holds top_duplicate_wrap, whose failure the
-specification leaves to the channel sequencer (row KI1 of the design review), and
-top_settings_edge_irq_enable and top_settings_edge_error_clear. In both, ERROR.WRITE_FRAMING is
-set a cycle earlier than the interface note gives. After an offending write-path beat taken in
-X, the bit reads as 1 with the AR handshake in X+1, ``irq`` rises in X+2, and a clear handshaken
-in X+1 clears it. The note has the bit read as 1 from X+2, so ``irq`` should rise in X+3 and
-that clear should meet the set in its cycle and leave the bit set. The design's reads, ``irq``
-and clears agree with one another, one cycle early.
+specification leaves to the channel sequencer (row KI1 of the design review).
+top_settings_edge_irq_enable and top_settings_edge_error_clear failed when they were written:
+ERROR.WRITE_FRAMING was set a cycle earlier than the interface note gives, so after an offending
+write-path beat taken in X the bit read as 1 with the AR handshake in X+1 and ``irq`` rose in
+X+2. The encoder now passes the framing error through one more register, and both tests pass
+(row T5 of the design review).
 top_rebuild_report_wait failed here at first: in its sweep a refused request taken in the cycle
 of a rebuild's final done, or in the cycle after it, was reported ahead of the finished rebuild.
 The request port is now also closed in those cycles (row F3 of the design review).

@@ -44,8 +44,8 @@ bit-flipping tier added (see below for what was run for it).
   reads.
 - Soft reads: the seven senses of a soft read are folded per bit into a 3-bit bin as they
   stream in, into one of two soft-plane sets that are reserved with a codeword slot when the
-  read is issued. Jobs that wait for a set sit in FIFO wait queues, rebuild members first, and
-  a grant wakes the queue head.
+  read is issued. Jobs that wait for a set sit in FIFO wait queues, rebuild members first, except
+  that a job head passed once by a member is granted next, and a grant wakes the queue head.
 - XOR rebuild from the rest of the die stripe: one job at a time, the members read in die order
   under the parent's tag in the reserved slot, the reserved core taking members first, the
   accumulator started from the constant codeword for an even member count, and the rebuilt
@@ -72,8 +72,7 @@ bit-flipping tier added (see below for what was run for it).
 - Bounded waits: every fixed-priority choice in the block (check queue, dispatch classes and the
   reserved core, the sequencer's events and timers, the output engine, the soft wait queues,
   the rebuild done queue, the slot for a first beat) has its wait bound in the specification,
-  and bound checkers assert each one in simulation, except the output engine's, which a
-  top-level test checks at the data-out port.
+  and bound checkers assert each one in simulation.
 - Statistics: a 16-bin error-weight histogram with minimum, maximum, sum and count over
   intervals of a power-of-two number of codewords, copied whole to snapshot registers with the
   interval's mean error weight and its raw BER estimate (corrected bits over bits read), both
@@ -94,76 +93,98 @@ of the plan is `doc/design_review.rst`. The test plan is `doc/verification.rst`.
 
 | command | what it does |
 |---|---|
-| `make test` | model tests, unit tests and top-level tests on the four builds in the simulator; prints `N passed, N failed` |
+| `make test` | model tests, unit tests and top-level tests on the four builds in the simulator, each simulation on one thread; prints `N passed, N failed` |
 | `make lint` | Verilator `-Wall` and slang on the four builds, Verible format check |
 | `make elab` | synthesis reads every build and refuses latches, loops, undriven and multiply driven nets |
-| `make coverage` | every test of every list built and run again in Verilator: line and branch coverage of `rtl/` (at least 90% each) and every cover point of the test plan hit |
 | `make formal` | the SymbiYosys proofs of `formal/` at small sizes, every one unbounded (`make formal-ci` is the same set) |
+| `make checks` | `make lint`, `make elab` and the proofs in one make, at most `JOBS` jobs at once |
+| `make coverage` | the tests of `dv/coverage_tests.txt` built and run in Verilator: line and branch coverage of `rtl/` (at least 90% each) and every cover point of the test plan hit |
+| `make coverage-select` | every simulation test built and run in Verilator, with the same report, then the coverage list chosen again from that run and written (`make coverage-all` without the choice) |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` applied to a copy of the tree and run against its tests |
-| `make model` | both Murphi models without error (from an earlier revision; the models are unchanged) |
-| `make fer` | both required points met (from an earlier revision; the C model is unchanged) |
-| `make synth` | 450 MHz met by the layout estimate with 2 ps, and the 110 ps aim met with 18 ps in a run at 2,110 ps |
+| `make model` | both Murphi models, each without error within five minutes |
+| `make fer` | the C model's frame error rates at the required points and beyond |
+| `make synth` | full-size synthesis at 450 MHz with the ASAP7 slow corner and the layout estimate |
 | `make synth-unit` | one unit alone with the same script and constraints |
-| `make pnr` | passes whole: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, equivalence proved, gate-level test from X passes |
+| `make pnr` | the reduced build synthesized, laid out and routed, checked, proved equal to the RTL and run from X in the simulator |
 
-CI runs `.ci/run`, which installs what it needs and calls `make lint`, `make elab`, `make test`,
-`make coverage`, `make formal` and `make mutants`. It takes its job counts from `nproc`, runs the
-tests and the coverage step together and the mutants once the tests have ended, with lint, elab
-and formal beside them, and prints each step's wall and CPU time. The proofs keep the normal
-priority, lint and elab run at nice 5 and the other steps at nice 19. On a clean clone with eight
-cores and nothing else running, it passed in 2,646 s: test 1,158 s (318 passed, 1 known issue;
-6,713 CPU-s), coverage 2,637 s (12,626 CPU-s), mutants 283 s (48 rows; 977 CPU-s), and beside them
-lint 239 s, elab 20 s and formal 152 s (17 proofs, 266 CPU-s). The builds are selected with
-`PLS_NO_SOFT` and `PLS_NO_REBUILD` (file lists
-`rtl/pls_ldpc_{full,no_soft,no_rebuild,hard_only}.f`). The layout settings and constraints are in
-`syn/`. The simulator, synthesis, the router, the equivalence checker and the open tools that the
-flow calls, with their versions and the step each one runs, are listed in `tools/README.rst`. The
-per-unit synthesis paths and the layout's settings are described in the test plan.
+`JOBS` is `nproc` unless it is set. The builds are selected with `PLS_NO_SOFT` and
+`PLS_NO_REBUILD` (file lists `rtl/pls_ldpc_{full,no_soft,no_rebuild,hard_only}.f`). The layout
+settings and constraints are in `syn/`. The simulator, synthesis, the router, the equivalence
+checker and the open tools that the flow calls, with their versions and the step each one runs,
+are listed in `tools/README.rst`. The per-unit synthesis paths and the layout's settings are
+described in the test plan.
+
+CI runs `.ci/run`, which installs what it needs and runs four steps one after another, each on
+every core that the run may use: `make checks`, `make test`, `make coverage` and `make mutants`.
+No more jobs run than there are cores, and the proofs, the only step with a wall-clock limit that
+load could reach, run beside lint and elab alone. The coverage step runs only the tests of its
+list, which `make coverage-select` chooses from a run of every test so that they hit every line,
+branch and cover point that all the tests hit (see the test plan). Each step prints its wall and
+CPU time, and the run ends with the test count. On clean clones with an empty HOME:
+
+| step | two cores, run 1 | two cores, run 2 | eight cores |
+|---|---|---|---|
+| `make checks`: lint, elab, 17 proofs | 173 s, 333 CPU-s | 191 s, 377 CPU-s | 49 s, 289 CPU-s |
+| `make test`: 329 passed, 1 known issue | 1,680 s, 3,354 CPU-s | 1,671 s, 3,337 CPU-s | 441 s, 3,495 CPU-s |
+| `make coverage`: 34 tests on 15 testbenches | 944 s, 1,689 CPU-s | 956 s, 1,708 CPU-s | 227 s, 1,696 CPU-s |
+| `make mutants`: 52 rows, 50 caught, 2 waived | 169 s, 327 CPU-s | 167 s, 318 CPU-s | 179 s, 867 CPU-s |
+| whole run, with the installs and the model library | 2,973 s | 2,997 s | 901 s |
+
+The two-core runs were confined with `taskset` to cores 0 and 1 and to cores 2 and 3 of the
+eight-core machine and ran at the same time, so `nproc` gave 2 in each. Both passed, in 50
+minutes. The eight-core run followed on a clean clone with the machine otherwise idle and
+passed in 15 minutes, inside the half-hour aim. The mutants take more CPU time on eight cores
+because more of a row's tests start before its first kill.
 
 ## Measured results
 
-Every figure below was measured on this revision by the make target named with it. Targets are
-the requirements' figures, or the architecture's budgets where the requirements give none.
+Each figure below was measured by the make target named with it, on the revision in the last
+column. "This" is this revision, measured in the two-core CI runs above or by the target run
+alone. The layout and full-size synthesis were last run on 11241f3. Since then the RTL has
+gained one register in the soft wait queues (the passed-head flag) and one in the encoder (the
+framing error), and `pls_seq` alone still met 450 MHz by the layout estimate with 4.7 ps in
+`make synth-unit`. Targets are the requirements' figures, or the architecture's budgets where
+the requirements give none.
 
-| figure | target | measured | measured by |
-|---|---|---|---|
-| error-free codeword, last input beat to first output beat | at most 24 cycles | 15 cycles, idle and with decoded packets streaming | `make test` (top_bypass_latency) |
-| user data throughput, four cores alone (BF_ENABLE 0), hard reads at raw BER 1e-3, 256 codewords | at least 6 GB/s | 9.28 GB/s | `make test` (top_throughput) |
-| user data throughput with the BF tier on, hard reads at raw BER 1e-3, 256 codewords | at least 11 GB/s | 11.99 (256 BF decodes, 2 fallbacks) GB/s | `make test` (top_bf_throughput) |
-| mean BF engine time at raw BER 1e-3, request to result | at most 300 cycles | 163.6 cycles, and no cycle in which a request waited for a result buffer | `make test` (top_bf_throughput) |
-| throughput with BF on against BF off, hard reads at raw BER 4e-3, 256 codewords | at least 95% | 103.4% (4.68 against 4.53 GB/s) | `make test` (top_bf_throughput_4e3) |
-| RTL against the bit-exact model with BF on, hard reads | every bit, BF iteration count and fallback on 64 codewords | every one on 64 codewords at raw BER 1e-3 (64 BF decodes) and 3e-3 (58 BF decodes, 4 fallbacks) (Z = 256) | `make test` (top_bf_decode_ber1e3, top_bf_decode_ber3e3) |
-| hard reads at raw BER 4e-3, decoded within 20 iterations, 2,000 codewords | at least 99% | 100% (mean 5.59 iterations) | `make fer` |
-| soft reads at raw BER 8e-3 of the centre sense, within 20 iterations, 2,000 codewords | at least 99% | 100% (mean 2.93 iterations) | `make fer` |
-| fixed-point failures against floating-point min-sum at those two points | at most 1.5 times | 0 against 0 at both | `make fer` |
-| mean iterations, hard reads at raw BER 1e-3 | below 4.3 (throughput budget) | 2.64 | `make fer` |
-| core cycles per codeword at raw BER 1e-3, 256 codewords | at most 1,229 (budget per core) | 771 | `make test` (core_budget_z256) |
-| cycles per iteration without stalls | 280 (the schedule) | 280 | `make test` (core tests) |
-| RTL against the bit-exact model, hard reads on the cores alone | every bit on 64 codewords | every bit on 64 codewords at raw BER 1e-3 and at 4e-3 (Z = 256) | `make test` (top_decode_ber1e3, top_decode_ber4e3) |
-| RTL against the bit-exact model, soft reads | every bit on 64 codewords | every bit on 64 codewords at raw BER 8e-3 of the centre sense (Z = 256) | `make test` (top_soft_decode_z256) |
-| write-path encoder rate, both streams always ready | 146 output beats in 146 cycles, input 130 of 146 (specification) | 146 of 146 and 130 of 146 | `make test` (encoder_rate, top_write_full_rate) |
-| tests in the simulator, four builds | every test passes | 318 passed, 1 known issue (top_duplicate_wrap, outside the contract) | `make test` |
-| wait of a decoded or BF release at the check queue | at most 3 check-engine passes, 440 cycles (specification) | 440 and 439 cycles in the release unit's stream test; 141 and 284 at the top level under a BF stream with core decodes among it | `make test` (release_bf_stream, top_release_wait) |
-| a finished rebuild's report behind refused rebuild requests | at most 4 earlier reports, none taken in or after the cycle the rebuild ended (specification) | at most 1 ahead, none late, in a sweep of refusals across the rebuild's end | `make test` (top_rebuild_report_wait, rebuild_done_bound) |
-| READ_ERROR completion of 64 reads timing out in one cycle | 16 cycles plus 2 per other READ_ERROR ending, at most 142 (specification) | 128 cycles with 63 others ahead | `make test` (seq_timeout_together) |
-| a new job behind the sequencer's other events | at most 512 cycles (specification) | 112 cycles behind a burst of 56 timeouts | `make test` (seq_event_wait) |
-| line and branch coverage of `rtl/`, every test in Verilator | at least 90% each | 100% of lines (3,154) and of branches (3,782) | `make coverage` |
-| cover points of the test plan | every one hit | 119 of 119 hit | `make coverage` |
-| formal proofs at small sizes | every proof decided, each within a third of its 600 s limit under CI load | 17 of 17 proved unbounded, the longest in 54 s beside the tests and coverage | `make formal` |
-| one-line RTL faults | at least 30, at most two waived | 46 of 48 rows caught, 2 waived (M05, M45) | `make mutants` |
-| Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.77 M states in 113 s and 3.55 M states in 154 s | `make model` (not run again; its models are unchanged) |
-| full-size synthesis with two BF engines, ASAP7 slow corner, layout estimate | 450 MHz (2,220 ps) with no negative slack, aiming at 110 ps of margin | met with 2 ps (latest path: a BF engine's S4 coarse shift register to its restore register), 2.22 M cells | `make synth` |
-| the same at 2,110 ps, the 110 ps aim | no negative slack | met with 18 ps (latest path: a BF engine's S1 coarse shift register to its flip stage), 2.21 M cells | `make synth SYNTH_SDC=` a copy of the constraints with a 2,110 ps period |
-| reduced build (Z = 64, one core, one BF engine, every feature) laid out and routed | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met: 494,062 of 494,062 nets routed, no DRC violation; WC setup +232.0 ps, WC hold +43.1 ps, BC setup +1,006.0 ps, BC hold +12.2 ps; 483,363 cells (65,374 um²), 89 RAM macros (65,193 um²), die 564.3 x 564.3 um; layout 1,554 s | `make pnr` (`pnr-layout`, `pnr-check`) |
-| equivalence of the routed netlist with the RTL | proved | proved in two links: the routed netlist equal to the synthesized one, register by register (75 s), and each of the 13 synthesized units and the top's own logic, the units as boxes at their pins, equal to its RTL with X not taken as don't-care (3 to 159 s each, 174 s in all) | `make pnr` (`pnr-eq`) |
-| synthesized netlist in the simulator from X | one top-level test bit-exact, every control output known after reset | top_backpressure with 32 codewords bit-exact, every valid, ready and interrupt output known in all 11,231 cycles after reset | `make pnr` (`gate`) |
-| bit-flipping engine alone in the C model, hard reads at raw BER 1e-3, 2,000 codewords | at least 99% decoded, mean engine time at most 300 cycles | 99.60%, 162.4 cycles (mean 2.17 iterations) | `make fer` |
+| figure | target | measured | measured by | revision |
+|---|---|---|---|---|
+| error-free codeword, last input beat to first output beat | at most 24 cycles | 15 cycles, idle and with decoded packets streaming | `make test` (top_bypass_latency) | this |
+| user data throughput, four cores alone (BF_ENABLE 0), hard reads at raw BER 1e-3, 256 codewords | at least 6 GB/s | 9.28 GB/s | `make test` (top_throughput) | this |
+| user data throughput with the BF tier on, hard reads at raw BER 1e-3, 256 codewords | at least 11 GB/s | 11.99 (256 BF decodes, 2 fallbacks) GB/s | `make test` (top_bf_throughput) | this |
+| mean BF engine time at raw BER 1e-3, request to result | at most 300 cycles | 163.6 cycles, and no cycle in which a request waited for a result buffer | `make test` (top_bf_throughput) | this |
+| throughput with BF on against BF off, hard reads at raw BER 4e-3, 256 codewords | at least 95% | 103.4% (4.68 against 4.53 GB/s) | `make test` (top_bf_throughput_4e3) | this |
+| RTL against the bit-exact model with BF on, hard reads | every bit, BF iteration count and fallback on 64 codewords | every one on 64 codewords at raw BER 1e-3 (64 BF decodes) and 3e-3 (58 BF decodes, 4 fallbacks) (Z = 256) | `make test` (top_bf_decode_ber1e3, top_bf_decode_ber3e3) | this |
+| hard reads at raw BER 4e-3, decoded within 20 iterations, 2,000 codewords | at least 99% | 100% (mean 5.59 iterations) | `make fer` | this |
+| soft reads at raw BER 8e-3 of the centre sense, within 20 iterations, 2,000 codewords | at least 99% | 100% (mean 2.93 iterations) | `make fer` | this |
+| fixed-point failures against floating-point min-sum at those two points | at most 1.5 times | 0 against 0 at both | `make fer` | this |
+| mean iterations, hard reads at raw BER 1e-3 | below 4.3 (throughput budget) | 2.64 | `make fer` | this |
+| core cycles per codeword at raw BER 1e-3, 256 codewords | at most 1,229 (budget per core) | 771 | `make test` (core_budget_z256) | this |
+| cycles per iteration without stalls | 280 (the schedule) | 280 | `make test` (core tests) | this |
+| RTL against the bit-exact model, hard reads on the cores alone | every bit on 64 codewords | every bit on 64 codewords at raw BER 1e-3 and at 4e-3 (Z = 256) | `make test` (top_decode_ber1e3, top_decode_ber4e3) | this |
+| RTL against the bit-exact model, soft reads | every bit on 64 codewords | every bit on 64 codewords at raw BER 8e-3 of the centre sense (Z = 256) | `make test` (top_soft_decode_z256) | this |
+| write-path encoder rate, both streams always ready | 146 output beats in 146 cycles, input 130 of 146 (specification) | 146 of 146 and 130 of 146 | `make test` (encoder_rate, top_write_full_rate) | this |
+| tests in the simulator, four builds | every test passes | 329 passed, 1 known issue (top_duplicate_wrap, outside the contract) | `make test` | this |
+| wait of a decoded or BF release at the check queue | at most 3 check-engine passes, 440 cycles (specification) | 440 and 439 cycles in the release unit's stream test; 141 and 284 at the top level under a BF stream with core decodes among it | `make test` (release_bf_stream, top_release_wait) | this |
+| a finished rebuild's report behind refused rebuild requests | at most 4 earlier reports, none taken in or after the cycle the rebuild ended (specification) | at most 1 ahead, none late, in a sweep of refusals across the rebuild's end | `make test` (top_rebuild_report_wait, rebuild_done_bound) | this |
+| READ_ERROR completion of 64 reads timing out in one cycle | 16 cycles plus 2 per other READ_ERROR ending, at most 142 (specification) | 128 cycles with 63 others ahead | `make test` (seq_timeout_together) | this |
+| a new job behind the sequencer's other events | at most 512 cycles (specification) | 112 cycles behind a burst of 56 timeouts | `make test` (seq_event_wait) | this |
+| bypass packets between an open decoded packet's first beat and its TLAST, data out always ready | at most 19 with bypass releases at least 137 cycles apart (specification) | 19 in the release unit's test, at most 6 at the top level, and the release checker's assertion held in every test | `make test` (release_open_wait, top_open_packet_wait) | this |
+| member grants that pass the job at the head of a soft wait queue | at most 1 (specification) | 1, with the corner of a member joining during the head's grant event reached twice per run, and the proof | `make test` (seq_passed_head), `make formal` (pls_seq_wait) | this |
+| line and branch coverage of `rtl/` | at least 90% each | 100% of lines (3,164) and of branches (3,793) with the 34 tests of the coverage list; 100% of lines (3,164) and of branches (3,793) with every test | `make coverage`, `make coverage-select` | this |
+| cover points of the test plan | every one hit | 121 of 121 hit, with the coverage list and with every test | `make coverage`, `make coverage-select` | this |
+| formal proofs at small sizes | every proof decided, each within a third of its 600 s limit under CI load | 17 of 17 proved unbounded, the longest in 47 and 78 s in the two-core runs | `make formal` (in `make checks`) | this |
+| one-line RTL faults | at least 30, at most two waived | 50 of 52 rows caught, 2 waived (M05, M45) | `make mutants` | this |
+| Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.77 M states in 131 s and 3.57 M states in 116 s, on a machine loaded with other work | `make model` | this |
+| full-size synthesis with two BF engines, ASAP7 slow corner, layout estimate | 450 MHz (2,220 ps) with no negative slack, aiming at 110 ps of margin | met with 2 ps (latest path: a BF engine's S4 coarse shift register to its restore register), 2.22 M cells | `make synth` | 11241f3 |
+| the same at 2,110 ps, the 110 ps aim | no negative slack | met with 18 ps (latest path: a BF engine's S1 coarse shift register to its flip stage), 2.21 M cells | `make synth SYNTH_SDC=` a copy of the constraints with a 2,110 ps period | 11241f3 |
+| reduced build (Z = 64, one core, one BF engine, every feature) laid out and routed | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met: 494,062 of 494,062 nets routed, no DRC violation; WC setup +232.0 ps, WC hold +43.1 ps, BC setup +1,006.0 ps, BC hold +12.2 ps; 483,363 cells (65,374 um²), 89 RAM macros (65,193 um²), die 564.3 x 564.3 um; layout 1,554 s | `make pnr` (`pnr-layout`, `pnr-check`) | 11241f3 |
+| equivalence of the routed netlist with the RTL | proved | proved in two links: the routed netlist equal to the synthesized one, register by register (75 s), and each of the 13 synthesized units and the top's own logic, the units as boxes at their pins, equal to its RTL with X not taken as don't-care (3 to 159 s each, 174 s in all) | `make pnr` (`pnr-eq`) | 11241f3 |
+| synthesized netlist in the simulator from X | one top-level test bit-exact, every control output known after reset | top_backpressure with 32 codewords bit-exact, every valid, ready and interrupt output known in all 11,231 cycles after reset | `make pnr` (`gate`) | 11241f3 |
+| bit-flipping engine alone in the C model, hard reads at raw BER 1e-3, 2,000 codewords | at least 99% decoded, mean engine time at most 300 cycles | 99.60%, 162.4 cycles (mean 2.17 iterations) | `make fer` | this |
 
-`make pnr PNR_THREADS=6` ran whole on the eight-core machine beside other work in 1,910 s:
-synthesis 145 s (426,313 cells, 63 ps to spare by the layout estimate), layout 1,554 s, the
-equivalence jobs 174 s and the gate-level test 37 s. `make model` and `make fer` were not run
-again, because the C model and the Murphi models have not changed since their figures were
-measured.
+On 11241f3, `make pnr PNR_THREADS=6` ran whole on the eight-core machine beside other work in
+1,910 s: synthesis 145 s (426,313 cells, 63 ps to spare by the layout estimate), layout 1,554 s,
+the equivalence jobs 174 s and the gate-level test 37 s. `make fer` took 142 s on this revision.
 
 Because the fixed-point and floating-point decoders both have no failure at the two required
 points, `make fer` also runs harder points: hard reads at raw BER 8e-3 give a ratio of 1.45
@@ -175,21 +196,21 @@ give these figures and the thresholds chosen from them.
 ## Sign-off runs
 
 The ID register reads 0x504C5310, version 1.0. Every feature of the requirements is built, with
-the bit-flipping tier of the later work, and every target above has a figure. These were run on
-this revision, except where a row says otherwise:
+the bit-flipping tier of the later work, and every target above has a figure. Each check's
+figures are in the tables above. Its verdict and the revision on which it was run:
 
-| check | result |
-|---|---|
-| `make lint` | clean on the four builds |
-| `make elab` | no latch, loop, undriven or multiply driven net on the four builds |
-| `make test` | 318 passed, 1 known issue (top_duplicate_wrap, outside the contract) |
-| `make coverage` | 100% of lines and branches of `rtl/`, 119 of 119 cover points |
-| `make formal` | 17 of 17 proved unbounded |
-| `make mutants` | 46 of 48 rows caught, 2 waived (M05, M45) |
-| `make model` | both Murphi models without error |
-| `make fer` | both required points met |
-| `make synth` | 450 MHz met by the layout estimate with 5 ps, short of the 110 ps aim |
-| `make pnr` | fails at the equivalence step: routed with no DRC violation and no negative slack at WC and BC, gate-level test from X passes, equivalence undecided |
+| check | verdict | revision |
+|---|---|---|
+| `make lint` | clean on the four builds | this |
+| `make elab` | no latch, loop, undriven or multiply driven net on the four builds | this |
+| `make test` | passes, with one known issue outside the contract | this |
+| `make coverage` | passes | this |
+| `make formal` | passes | this |
+| `make mutants` | passes, with two rows waived | this |
+| `make model` | passes | this |
+| `make fer` | every required point met | this |
+| `make synth` | 450 MHz met by the layout estimate, and the 110 ps aim met in a run at 2,110 ps | 11241f3 |
+| `make pnr` | passes whole: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, equivalence proved, gate-level test from X passes | 11241f3 |
 
 ## Known issues
 
@@ -205,14 +226,8 @@ failing.
   is stale or misplaced rebuilds to wrong data that passes the check and is released OK
   (`top_rebuild_member_fail` shows it). The specification leaves the check of the metadata to
   firmware.
-- CI misses both time aims. On eight cores with nothing else running it took 2,646 s, about 44
-  minutes, over the half-hour aim: the coverage step (2,637 s) now runs beside the tests and no
-  longer after them, but both compete for the cores. The whole run took 20,834 CPU-s, so on a
-  machine with two cores it would take about 175 minutes, over CI's 120-minute limit. A run
-  confined to two cores was started twice on the shared machine and did not finish. The largest
-  parts are the coverage step's Verilator builds and runs (12,626 CPU-s) and the tests in the
-  simulator (6,713 CPU-s); running each simulation on one thread cut one top-level test's CPU time
-  by a third in a trial and is not yet in the flow.
+- `make synth` and `make pnr` were not run on this revision. Their figures come from 11241f3,
+  before the soft wait queues' pass flag and the encoder's framing register were added.
 - Full-size synthesis meets 450 MHz with 2 ps by the layout estimate and the 110 ps aim
   with 18 ps (a run at 2,110 ps), so the aim is met only narrowly. Synthesis reports that it
   gives spare time back as area, so the estimate is not a measure of the RTL's margin, and it
@@ -222,9 +237,12 @@ failing.
   those cells at BC is checked less closely.
 - The settings tests (`top_settings_edge_*`) see a sampling point exactly only where a port shows
   it. Where the specification gives a window, a setting sampled one cycle late inside it would
-  not be seen at the ports; the register unit test (`regs_settings_cycle`) checks every setting
-  output across its write cycle. CRC_INSERT, IRQ_ENABLE, the ERROR clear, ID_RETIRE, the retry
-  class and the decode settings other than one LLR bin are not swept at the top level.
+  not be seen at the ports, and the register unit test (`regs_settings_cycle`) checks every
+  setting output across its write cycle, with six LLR entries drawn at random and no retry-table
+  word. Not swept at the top level: the soft bins of LLR tables 0, 2 and 3, the hard bins of
+  tables 1 and 3 (table 3 only as a new retry class), bins 0 and 7 on a soft read, the BF
+  thresholds and BF_WEIGHT_LIMIT, and the ERROR bits other than WRITE_FRAMING, whose setting
+  cycle no port shows. ID_RETIRE is seen only through a window of about eight cycles.
   READ_TIMEOUT and `irq` keep their registers for timing, so the specification states their
   later sampling point.
 - `top_release_wait` does not reach a long wait: a sense packet takes about 152 cycles against a
@@ -233,14 +251,19 @@ failing.
   shown by the release unit tests (`release_bf_stream`, which fails on the earlier order), the
   release checker's bound assertions and the release proof. The proof runs one BF engine and
   bounds the requests taken ahead of a waiting release, not the cycles.
-- The soft wait queue's bound (one member grant passes the head job) holds only while no member
-  joins its queue when the head's grant event is presented; the specification states this
-  condition. In that corner, found by reasoning and reached by no test, the head can be passed by
-  a second member of the same stripe.
-- The output engine's bound (at most 19 bypass packets inside an open decoded packet) has no
-  checker and is seen only at the data-out port (`top_open_packet_wait`, at most 6 seen). The
-  sequencer's 512-cycle event bound is asserted in every test, and the heaviest case driven
+- The output engine's bound of 19 bypass packets inside an open decoded packet holds for bypass
+  releases taken at least 137 cycles apart, as the specification now states. The ingest delivers
+  them at most once per 146 sense beats, but the sequencer can hold an ingest result behind other
+  events and bring two releases closer, and a copy of `release_open_wait` with releases 136
+  cycles apart let 20 and 21 in. No top-level test has brought releases that close (at most 6
+  seen), and the release checker asserts 19 in every test with data out ready. The sequencer's
+  512-cycle event bound is asserted in every test, and the heaviest case driven
   (`seq_event_wait`) gave 112 cycles.
+- The Murphi pipeline model follows the soft wait queues' passed-head rule, but at its sizes (two
+  tags, one member) a second member never meets a passed head, so with the earlier
+  members-first select put back it still finds no error. At three tags, one job slot and two
+  members it failed that select after 83 steps, but that size needs more than the five minutes
+  of `make model`. The corner is covered by `seq_passed_head` and the `pls_seq_wait` proof.
 - A timed-out read whose timer meets others ends its job within 16 cycles plus 2 for each other
   READ_ERROR ending meanwhile, at most 142 cycles, rather than the 16 cycles stated before
   (`seq_timeout_together`, 128 measured).
@@ -272,6 +295,9 @@ failing.
   (three job slots and the member slot) where the block has eight. The sequencer's decision
   engine has no proof, and the output fairness bound (532 counted cycles at 130 columns) is
   loose. The test plan lists each proof's size.
+- The coverage step runs the 34 tests of its list in Verilator, and the other tests only in the
+  simulator. The list is chosen again by `make coverage-select` with each change of the RTL or
+  the tests. A change that leaves it stale fails the coverage step only where a goal is missed.
 - Two mutants survive and are waived in `dv/mutants/waivers.txt`, which is the limit: M05, the job
   tracker's bypass reset value, and M45, the reset value of a BF engine's row zero flags, which
   are rewritten in the first cycle after reset and read no earlier than the end of a load. Rows
