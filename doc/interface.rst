@@ -25,15 +25,15 @@ Port                 Dir    Width Meaning
 ``clk``              in     1     the only clock
 ``rst_n``            in     1     synchronous reset, active low, seen by the block one
                                   cycle after the port (see Reset)
-``s_axil_aw*``       in/out 12    write address channel (awvalid, awready, awaddr)
+``s_axil_aw*``       in/out 13    write address channel (awvalid, awready, awaddr)
 ``s_axil_w*``        in/out 32    write data channel (wvalid, wready, wdata, wstrb)
 ``s_axil_b*``        in/out 2     write response (bvalid, bready, bresp)
-``s_axil_ar*``       in/out 12    read address channel (arvalid, arready, araddr)
+``s_axil_ar*``       in/out 13    read address channel (arvalid, arready, araddr)
 ``s_axil_r*``        in/out 32    read data channel (rvalid, rready, rdata, rresp)
 ``irq``              out    1     level, high while ``ERROR & IRQ_ENABLE`` is nonzero
 ==================== ====== ===== ==========================================================
 
-The register port is AXI4-Lite with 32-bit data and a 12-bit byte address. Addresses are word
+The register port is AXI4-Lite with 32-bit data and a 13-bit byte address. Addresses are word
 aligned and the two low address bits are ignored. The port serves one write and one read at a
 time. AW and W may arrive in either order or together. The write takes effect in the cycle after
 the later of the two handshakes, and BVALID rises one cycle after that. RVALID rises two cycles
@@ -42,8 +42,8 @@ retry table takes one cycle more, and it waits for as long as the sequencer is r
 for a read request.
 
 ``WSTRB`` selects the bytes written in every register and table entry, the W1C bits of ERROR
-included. The retry table takes only full-word writes. A retry-table write with ``WSTRB`` other
-than ``1111`` changes nothing and returns SLVERR.
+included. The retry table and its extension window take only full-word writes. A write there with
+``WSTRB`` other than ``1111`` changes nothing and returns SLVERR.
 
 Job descriptors
 ~~~~~~~~~~~~~~~
@@ -60,7 +60,8 @@ Port             Dir  Width Meaning
 ``s_job_block``  in   16    block
 ``s_job_page``   in   12    page
 ``s_job_cw``     in   2     codeword index in the page
-``s_job_class``  in   2     block class, selects one of four retry tables
+``s_job_class``  in   2     block class, selects one of four retry tables and
+                            the job's cell mode (CLASS_MODE)
 ================ ==== ===== =================================================
 
 Completions
@@ -93,8 +94,14 @@ Port                 Dir  Width Meaning
 ``m_rd_cw``          out  2
 ``m_rd_soft``        out  1     0 hard read (one sense), 1 soft read (seven senses)
 ``m_rd_soft_delta``  out  8     SOFT_DELTA for a soft read, 0 for a hard read
-``m_rd_offsets``     out  56    read level k+1 offset at bits [8k+7:8k], signed DAC steps
+``m_rd_offsets``     out  120   read level k+1 offset at bits [8k+7:8k], signed DAC steps,
+                                levels 1 to 15. Levels 8 to 15 are zero for a TLC job
+``m_rd_mode``        out  1     the job's cell mode, 0 TLC, 1 QLC
 ==================== ==== ===== ===========================================================
+
+The block does not interpret the page number. The channel sequencer decides from
+``m_rd_mode`` and ``m_rd_page`` which read levels a page is sensed at, and for a soft read it
+applies SOFT_DELTA to each of them (see Cell modes).
 
 Sense data in
 ~~~~~~~~~~~~~
@@ -145,21 +152,23 @@ Registers
 ---------
 
 Every register is 32 bits. Bits not listed read as zero and ignore writes. The addresses outside
-the map are 0x054 to 0x0FC, 0x180 to 0x1FC and 0x280 to 0x3FC. A read there returns zero
+the map are 0x058 to 0x0FC, 0x280 to 0x3FC and 0x1400 to 0x1FFC. A read there returns zero
 with SLVERR, and a write changes nothing and returns SLVERR. Every mapped address answers OKAY,
-except a retry-table write with a partial strobe. A write to a read-only register is ignored.
+except a write with a partial strobe to the retry table or its extension window. A write to a read-only register is ignored.
 The statistics space runs from 0x800 to 0xFFC. Its unlisted addresses read zero, ignore writes
 and answer OKAY.
 
 ==================== ================= ====== =========== ============================================
 Register             Address           Access Reset       Fields
 ==================== ================= ====== =========== ============================================
-ID                   0x000             RO     0x504C5310  block "PLS" [31:8], version MAJOR [7:4],
-                                                          MINOR [3:0], release 1.0
+ID                   0x000             RO     0x504C5311  block "PLS" [31:8], version MAJOR [7:4],
+                                                          MINOR [3:0], version 1.1
 CAPABILITY           0x004             RO     build       see below
 CONTROL              0x008             RW     build       ENABLE [0], SOFT_EN [1], REBUILD_EN [2],
                                                           CRC_INSERT [3]
-STATUS               0x00C             RO     0           active jobs [6:0], 0 to 64
+STATUS               0x00C             RO     0           active jobs [6:0], 0 to 64, CLASS_ACTIVE
+                                                          [11:8], bit c set while a job of class c
+                                                          is active
 ERROR                0x010             W1C    0           DUP_TAG [0], STRAY [1], WRITE_FRAMING [2],
                                                           NO_READ_ID [3]
 IRQ_ENABLE           0x014             RW     0           one enable per ERROR bit [3:0]
@@ -181,7 +190,12 @@ BF_THRESHOLD_W2      0x048             RW     0x00499493  thresholds of columns 
 BF_DECODES           0x04C             RC     0           BF decodes started [31:0], saturating
 BF_FALLBACKS         0x050             RC     0           BF decodes sent on to a core [31:0],
                                                           saturating
-STICKY[d]            0x100 + 4d        RW     0           retry entry [4:0], die d = 0 to 31
+CLASS_MODE           0x054             RW     0           cell mode of class c in bit c [3:0], 0 TLC,
+                                                          1 QLC
+STICKY[d]            0x100 + 4d        RW     0           retry entry [4:0] of TLC jobs, die d = 0
+                                                          to 31
+STICKY_QLC[d]        0x180 + 4d        RW     0           retry entry [4:0] of QLC jobs, die d = 0
+                                                          to 31
 LLR[t][b]            0x200 + 32t + 4b  RW     default     LLR [4:0], table t = 0 to 3, bin b = 0 to 7
 RETRY_ENTRY[c][e]    0x400 + 256c + 8e RW     0           two words, class c = 0 to 3, entry 0 to 31
 STATS_CONTROL        0x800             RW     0x00000A02  BIN_SHIFT [3:0], INTERVAL_SHIFT [12:8]
@@ -194,6 +208,8 @@ STATS_MEAN           0x818             RO     0           mean error weight [31:
 STATS_RAW_BER        0x81C             RO     0           raw BER estimate [31:0], 32 fraction bits
 STATS_HIST[b]        0x840 + 4b        RO     0           codewords in bin b = 0 to 15 [31:0],
                                                           saturating
+RETRY_EXT[c][e]      0x1000 + 256c     RW     0           two extension words of RETRY_ENTRY[c][e],
+                     + 8e                                 levels 8 to 15
 ==================== ================= ====== =========== ============================================
 
 RC means that a write of any value clears the register.
@@ -332,13 +348,41 @@ zero. When a read request takes an entry is given under When settings are sample
 reset every entry reads as zero offsets and retry class 0, and the staging
 register is zero.
 
+Levels 8 to 15 of each entry, which only QLC jobs use, sit in a separate window of two
+extension words per entry.
+
+====== ========= =====================================================
+Word   Bits      Field
+====== ========= =====================================================
+0      7:0       offset of read level 8, signed
+0      15:8      offset of read level 9
+0      23:16     offset of read level 10
+0      31:24     offset of read level 11
+1      7:0       offset of read level 12
+1      15:8      offset of read level 13
+1      23:16     offset of read level 14
+1      31:24     offset of read level 15
+====== ========= =====================================================
+
+A write to either extension word goes to an extension staging register of its own, which is
+shared by the whole table like the word-0 staging register. The word-1 write of RETRY_ENTRY
+stores the two staged extension words with the entry that it addresses and then clears the
+extension staging. An entry written in the release 1.0 way (word 0, then word 1) therefore gets
+zero levels 8 to 15, and extension words that no word-1 write follows change no entry. QLC
+firmware writes extension word 0, extension word 1, word 0 and then word 1 of the same entry.
+The address of an extension write only selects which of the two staging words it fills. A read
+of RETRY_EXT returns the levels stored with the entry, never the staging, and an entry that has
+not been written since reset reads zero in both windows. Reset clears the extension staging.
+
 Sticky table and ID_RETIRE
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-STICKY[d] holds die d's last good retry entry, where its ladder starts. Hardware writes it on
-every OK completion of a sticky, retry or soft step, also when the value is unchanged. When
-firmware and hardware write the same die in one cycle, the hardware value is kept and the
-firmware write is lost (its response is still OKAY).
+STICKY[d] holds die d's last good retry entry of TLC jobs, where their ladder starts, and
+STICKY_QLC[d] that of QLC jobs. Hardware writes the table of the job's mode on every OK
+completion of a sticky, retry or soft step, also when the value is unchanged. When firmware
+and hardware write the same die of one table in one cycle, the hardware value is kept and the
+firmware write is lost (its response is still OKAY). A hardware write to one table never
+changes the other.
 
 A write to ID_RETIRE makes every abandoned read ID of that tag usable again. The tag is taken
 from bits 5:0, the write acts only when ``WSTRB[0]`` is set, and the retire takes effect one
@@ -370,20 +414,24 @@ Setting                       Sampled                        Write handshaken in
 ENABLE                        every cycle, by                ``s_job_ready`` follows the new value from
                               ``s_job_ready``                cycle H+1, so a descriptor handshaken in H+1
                                                              sees it and one in H does not
+CLASS_MODE                    the bit of the job's class, at seen if H < D, so a descriptor handshaken
+                              the descriptor handshake,      in H+1 takes the new mode and one in H the
+                              cycle D                        old
 CRC_INSERT                    at the handshake of beat 0 of  seen if H < F
                               a codeword on ``s_wr``, cycle
                               F
-retry entry, SOFT_DELTA       the entry's offsets and retry  seen if H < R-2, so H = R-3 is the last
-                              class and SOFT_DELTA together, cycle seen. ``m_rd_valid`` is always low in
-                              in cycle R-2, where R is the   R-1. An entry is written by its word-1 write
-                              cycle in which ``m_rd_valid``
-                              rises with the request
+retry entry, SOFT_DELTA       the entry's offsets (levels 1  seen if H < R-2, so H = R-3 is the last
+                              to 15) and retry class and     cycle seen. ``m_rd_valid`` is always low in
+                              SOFT_DELTA together, in cycle  R-1. An entry is written by its word-1 write,
+                              R-2, where R is the cycle in   extension levels included
+                              which ``m_rd_valid`` rises
+                              with the request
 READ_TIMEOUT                  in cycle T-3, where T is the   seen if H < T-3
                               read request's handshake
-STICKY[die] by firmware       when the sequencer starts the  window from the descriptor handshake to the
+STICKY[die] or STICKY_QLC     when the sequencer starts the  window from the descriptor handshake to the
                               job, or a rebuild member       cycle in which the job's first read request
                                                              is presented on ``m_rd_valid``. For a
-                                                             member, from the TLAST handshake of the
+[die] by firmware                                            member, from the TLAST handshake of the
                                                              parent's last sense packet to the member's
                                                              first read request
 SYN_CEILING, ERASED_THRESHOLD together, when the sequencer   window from the TLAST handshake of the
@@ -430,9 +478,10 @@ ID_RETIRE                     acts on the read IDs in cycle  a read of the tag i
 ============================= ============================== ============================================
 
 The sticky entry that hardware writes at a job's OK completion reaches every job of the same
-die whose descriptor is handshaken in or after the first cycle in which that completion is
-presented on ``m_cpl_valid``. A job of that die whose descriptor came earlier may start from
-either entry.
+die and mode whose descriptor is handshaken in or after the first cycle in which that completion
+is presented on ``m_cpl_valid``. A job of that die and mode whose descriptor came earlier may
+start from either entry, so the order of two such jobs on the sticky entry is free. A job of the
+other mode is never affected.
 
 ``irq`` follows ERROR and IRQ_ENABLE one cycle after a read does: ``irq`` in cycle c+1 is
 computed from the values that a read handshaken in cycle c returns, for a bit set by hardware
@@ -476,8 +525,9 @@ the members' counts, saturating at 0xFFFF. It is 0 when the status is not OK.
 The escalation ladder
 ---------------------
 
-The ladder starts at entry S = STICKY[die], read once when the job starts, in the retry table
-of the job's block class, and goes through these steps. No job ever has two reads outstanding.
+The ladder starts at entry S, read once when the job starts, in the retry table of the job's
+block class. S is STICKY[die] for a TLC job and STICKY_QLC[die] for a QLC job. The ladder then
+goes through these steps, which are the same in both modes. No job ever has two reads outstanding.
 
 1. Sticky: one hard read at entry S.
 2. Retry: hard reads at entries S+1, S+2 and so on, modulo 32, at most RETRY_LIMIT reads.
@@ -533,8 +583,9 @@ rebuild not allowed            UNCORRECTABLE
 ============================== =================================================================
 
 An OK completion at the sticky or retry step writes the entry of the released read to
-STICKY[die]. An OK completion at the soft step writes the centre entry. A rebuild leaves the
-job's own die's entry alone.
+STICKY[die] for a TLC job and to STICKY_QLC[die] for a QLC job. An OK completion at the soft
+step writes the centre entry. A rebuild leaves the job's own die's entry alone. A rebuild
+member starts at the sticky entry of the member die in the table of the parent's mode.
 
 Bit-flipping decodes
 ~~~~~~~~~~~~~~~~~~~~
@@ -624,6 +675,47 @@ ERROR.NO_READ_ID. No read request is sent for it.
 
 A read ID is outstanding from its request until its last expected packet has been accepted.
 After reset the first read of every tag uses generation 0.
+
+Cell modes
+----------
+
+Every block class is either TLC or QLC, as set by its bit of CLASS_MODE. A TLC wordline holds
+three pages in eight threshold-voltage states, read at levels 1 to 7. A QLC wordline holds four
+pages (lower, middle, upper and top) in sixteen states, read at levels 1 to 15. The codeword, the
+sense packets, the decoders, the release check and the ladder are the same in both modes. The
+mode changes only the read levels that a request carries and the sticky table that the ladder
+starts from.
+
+The job tracker takes the mode of the job's class at the descriptor handshake and keeps it with
+the job until its completion. Every read request of the job, its soft read and every rebuild
+member read included, carries that mode on ``m_rd_mode`` and takes its start entry from the
+sticky table of that mode. A QLC job sends levels 1 to 15 of the entry. A TLC job sends levels 1
+to 7 and zero for levels 8 to 15, whatever the entry holds. CLASS_MODE resets to 0, so firmware
+of release 1.0, which never writes it, sees the block of release 1.0.
+
+In normal use firmware converts a class only while no job of that class is active. It stops
+issuing descriptors of the class, waits until its CLASS_ACTIVE bit in STATUS reads 0, writes the
+class's CLASS_MODE bit and its retry entries (both windows for QLC), and writes STICKY_QLC or
+STICKY for the dies that will use it. If firmware does not wait, the block still behaves
+predictably:
+
+* a job keeps the mode it was accepted with, and a descriptor handshaken after the CLASS_MODE
+  write takes the new mode (see When settings are sampled)
+* each read uses the entry as it is stored when the request takes it, in the job's mode, so a
+  TLC job still sends zero levels 8 to 15
+* an entry rewritten in the middle of a job's walk is seen by the job's later reads only
+
+Such a job may then read the wordline at levels meant for the other mode, and it ends with
+whatever status its reads give. Nothing else is affected.
+
+Two jobs on one die and one mode share one sticky entry, and the order in which they meet it is
+free. A job whose descriptor is handshaken before another job's OK completion is presented may
+start from the old or the new entry. Jobs of different modes on one die never share an entry.
+
+The ladder's steps, its read count bound, the read-ID rules and the order in which the sequencer
+takes events are the same for TLC and QLC jobs. The mode is one more field that stays with the
+job, like its block class. The models that check the ladder and the read-ID protocol by state
+enumeration therefore hold for both modes without change.
 
 Sense data contract
 -------------------
@@ -959,8 +1051,14 @@ Case                               Outcome
 descriptor with an active tag      consumed, DUP_TAG set, no completion, active job unchanged
 descriptor in the cycle of the     tag still active, so a duplicate
 tag's completion handshake
-STICKY[d] written by firmware and  hardware value kept
-hardware in one cycle
+STICKY[d] or STICKY_QLC[d]         hardware value kept
+written by firmware and hardware
+in one cycle
+two jobs of one die and mode, the  order free, the later job starts from the entry before or after
+sticky entry updated by the first  the update (see When settings are sampled)
+around the second's start
+CLASS_MODE written while a job of  the job keeps the mode it was accepted with for every read,
+its class is active                its soft read and rebuild members included
 register read and write in one     the read returns the value before the write
 cycle, same address
 ERROR bit set and cleared in one   stays set
@@ -1048,8 +1146,10 @@ soft-plane sets, the wait queues, the decode queue, the cores, the BF engines wi
 buffers, the release checker, the rebuild unit (its job, its request queue and the accumulator),
 the statistics and the encoder. A reset while BF engines decode or hold results therefore ends
 those decodes with no fallback and no release. An open data-out packet is cut without its
-TLAST. The registers return to the reset values above, BF_DECODES and BF_FALLBACKS to 0, the
-sticky table to 0, the LLR tables to their defaults, and the retry table reads as zero.
+TLAST. The registers return to the reset values above, BF_DECODES and BF_FALLBACKS to 0,
+CLASS_MODE to 0 (every class TLC), both sticky tables to 0, the LLR tables to their defaults,
+the staging registers to zero, and the retry table reads as zero in both windows, whatever the
+RAM holds.
 
 The second cycle with ``rst_n`` high is the first normal cycle. A register access in that cycle
 is served and sees the reset values. The descriptor port stays not ready because ENABLE resets
@@ -1064,5 +1164,5 @@ Integration rules:
 * The buffer manager is reset with the block, so both streams restart at a packet boundary. A
   write-path packet cut by reset would otherwise be taken as a new one, shifted, and given a
   valid CRC. The encoder sets ERROR.WRITE_FRAMING when an input TLAST is not on beat 129.
-* Firmware treats every job active at reset as lost, and it reprograms the retry table, the
-  LLR tables and the sticky table before setting ENABLE.
+* Firmware treats every job active at reset as lost, and it reprograms CLASS_MODE, the retry
+  table, the LLR tables and both sticky tables before setting ENABLE.

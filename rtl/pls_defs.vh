@@ -28,8 +28,14 @@
 `define PLS_ENTRY_W 5  // retry table entry
 `define PLS_ENTRIES 32
 `define PLS_OFFSET_W 8
-`define PLS_LEVELS 7
+`define PLS_LEVELS 15  // read levels of a QLC page set
+`define PLS_TLC_LEVELS 7
 `define PLS_OFFSETS_W (`PLS_LEVELS * `PLS_OFFSET_W)
+`define PLS_TLC_OFFSETS_W (`PLS_TLC_LEVELS * `PLS_OFFSET_W)
+`define PLS_RT_ENTRY_W (`PLS_CLASS_W + `PLS_OFFSETS_W)  // stored retry entry
+`define PLS_CLASSES 4
+`define PLS_MODE_TLC 1'b0
+`define PLS_MODE_QLC 1'b1
 `define PLS_SENSE_W 3
 `define PLS_SENSE_USER_W (`PLS_SENSE_W + `PLS_RID_W)  // {sense, read id}
 `define PLS_SLOT_W 3
@@ -94,43 +100,50 @@
 `define PLS_HD_RD_LAT 2  // core hard-decision read, request to data
 
 // REGISTER MAP (byte addresses)
-`define PLS_AXIL_ADDR_W 12
-`define PLS_REG_ID 12'h000
-`define PLS_REG_CAPABILITY 12'h004
-`define PLS_REG_CONTROL 12'h008
-`define PLS_REG_STATUS 12'h00C
-`define PLS_REG_ERROR 12'h010
-`define PLS_REG_IRQ_ENABLE 12'h014
-`define PLS_REG_STRAY_COUNT 12'h018
-`define PLS_REG_DUP_TAG 12'h01C
-`define PLS_REG_DECODE 12'h020
-`define PLS_REG_SYN_CEILING 12'h024
-`define PLS_REG_ERASED_THRESHOLD 12'h028
-`define PLS_REG_RETRY 12'h02C
-`define PLS_REG_READ_TIMEOUT 12'h030
-`define PLS_REG_STRIPE_MASK 12'h034
-`define PLS_REG_ID_RETIRE 12'h038
-`define PLS_REG_BF_CONFIG 12'h03C
-`define PLS_REG_BF_THRESHOLD_W4 12'h040
-`define PLS_REG_BF_THRESHOLD_W3 12'h044
-`define PLS_REG_BF_THRESHOLD_W2 12'h048
-`define PLS_REG_BF_DECODES 12'h04C
-`define PLS_REG_BF_FALLBACKS 12'h050
-`define PLS_REG_STICKY_BASE 12'h100  // + 4 * die
-`define PLS_REG_LLR_BASE 12'h200  // + 4 * (8 * table + bin)
-`define PLS_REG_RETRY_BASE 12'h400  // + 8 * (32 * class + entry), two words
-`define PLS_REG_STATS_BASE 12'h800
-`define PLS_REG_STATS_CONTROL 12'h800
-`define PLS_REG_STATS_SEQUENCE 12'h804
-`define PLS_REG_STATS_COUNT 12'h808
-`define PLS_REG_STATS_MIN 12'h80C
-`define PLS_REG_STATS_MAX 12'h810
-`define PLS_REG_STATS_SUM 12'h814
-`define PLS_REG_STATS_MEAN 12'h818
-`define PLS_REG_STATS_RAW_BER 12'h81C
-`define PLS_REG_STATS_HIST_BASE 12'h840  // + 4 * bin
+`define PLS_AXIL_ADDR_W 13
+`define PLS_REG_ID 13'h0000
+`define PLS_REG_CAPABILITY 13'h0004
+`define PLS_REG_CONTROL 13'h0008
+`define PLS_REG_STATUS 13'h000C
+`define PLS_REG_ERROR 13'h0010
+`define PLS_REG_IRQ_ENABLE 13'h0014
+`define PLS_REG_STRAY_COUNT 13'h0018
+`define PLS_REG_DUP_TAG 13'h001C
+`define PLS_REG_DECODE 13'h0020
+`define PLS_REG_SYN_CEILING 13'h0024
+`define PLS_REG_ERASED_THRESHOLD 13'h0028
+`define PLS_REG_RETRY 13'h002C
+`define PLS_REG_READ_TIMEOUT 13'h0030
+`define PLS_REG_STRIPE_MASK 13'h0034
+`define PLS_REG_ID_RETIRE 13'h0038
+`define PLS_REG_BF_CONFIG 13'h003C
+`define PLS_REG_BF_THRESHOLD_W4 13'h0040
+`define PLS_REG_BF_THRESHOLD_W3 13'h0044
+`define PLS_REG_BF_THRESHOLD_W2 13'h0048
+`define PLS_REG_BF_DECODES 13'h004C
+`define PLS_REG_BF_FALLBACKS 13'h0050
+`define PLS_REG_CLASS_MODE 13'h0054
+`define PLS_REG_STICKY_BASE 13'h0100  // + 4 * die, TLC jobs
+`define PLS_REG_STICKY_QLC_BASE 13'h0180  // + 4 * die, QLC jobs
+`define PLS_REG_LLR_BASE 13'h0200  // + 4 * (8 * table + bin)
+`define PLS_REG_RETRY_BASE 13'h0400  // + 8 * (32 * class + entry), two words
+`define PLS_REG_STATS_BASE 13'h0800
+`define PLS_REG_STATS_CONTROL 13'h0800
+`define PLS_REG_STATS_SEQUENCE 13'h0804
+`define PLS_REG_STATS_COUNT 13'h0808
+`define PLS_REG_STATS_MIN 13'h080C
+`define PLS_REG_STATS_MAX 13'h0810
+`define PLS_REG_STATS_SUM 13'h0814
+`define PLS_REG_STATS_MEAN 13'h0818
+`define PLS_REG_STATS_RAW_BER 13'h081C
+`define PLS_REG_STATS_HIST_BASE 13'h0840  // + 4 * bin
+`define PLS_REG_RETRY_EXT_BASE 13'h1000  // + 8 * (32 * class + entry), levels 8 to 15
 
-`define PLS_ID_VALUE 32'h504C_5310  // "PLS", release 1.0
+`define PLS_ID_VALUE 32'h504C_5311  // "PLS", version 1.1
+
+// STATUS fields
+`define PLS_STATUS_ACTIVE_LSB 0
+`define PLS_STATUS_CLASS_ACTIVE_LSB 8  // one bit per block class
 
 // CONTROL fields
 `define PLS_CTRL_ENABLE 0
