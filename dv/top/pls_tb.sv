@@ -89,6 +89,7 @@ module pls_tb #(
   wire                      rd_soft;
   wire [`PLS_OFFSET_W-1:0]  rd_soft_delta;
   wire [`PLS_OFFSETS_W-1:0] rd_offsets;
+  wire                      rd_mode;
 
   // SENSE DATA
   wire                         sense_tvalid;
@@ -166,6 +167,7 @@ module pls_tb #(
       .m_rd_soft(rd_soft),
       .m_rd_soft_delta(rd_soft_delta),
       .m_rd_offsets(rd_offsets),
+      .m_rd_mode(rd_mode),
       .s_sense_tvalid(sense_tvalid),
       .s_sense_tready(sense_tready),
       .s_sense_tdata(sense_tdata),
@@ -203,6 +205,7 @@ module pls_tb #(
       .s_rd_soft(rd_soft),
       .s_rd_soft_delta(rd_soft_delta),
       .s_rd_offsets(rd_offsets),
+      .s_rd_mode(rd_mode),
       .m_sense_tvalid(sense_tvalid),
       .m_sense_tready(sense_tready),
       .m_sense_tdata(sense_tdata),
@@ -284,6 +287,7 @@ module pls_tb #(
       .m_rd_soft(rd_soft),
       .m_rd_soft_delta(rd_soft_delta),
       .m_rd_offsets(rd_offsets),
+      .m_rd_mode(rd_mode),
       .s_sense_tvalid(sense_tvalid),
       .s_sense_tready(sense_tready),
       .s_sense_tlast(sense_tlast),
@@ -322,6 +326,12 @@ module pls_tb #(
             error($sformatf("testbench sent tag %0d while it was active", job_current.tag));
           expected[int'(job_current.tag)] = job_current.expected;
           reads_by_tag[int'(job_current.tag)] = 0;
+          job_mode[int'(job_current.tag)] = class_mode_at(int'(job_current.block_class), cycle);
+          if (job_current.expected.mode >= 0 &&
+              job_mode[int'(job_current.tag)] != job_current.expected.mode)
+            error($sformatf("tag %0d of class %0d accepted in mode %0d, its expectation is for mode %0d",
+                            job_current.tag, job_current.block_class,
+                            job_mode[int'(job_current.tag)], job_current.expected.mode));
           bf_trail_seen.delete(int'(job_current.tag));
         end
         jobs_accepted++;
@@ -478,6 +488,7 @@ module pls_tb #(
       bf_fallback_counted.delete();
       bf_decodes_cleared_at = 0;
       bf_fallbacks_cleared_at = 0;
+      mirror_block_reset();
       if (mirror_at_port) pls_cfg_reset();
     end else begin
 `ifndef PLS_GATE_LEVEL
@@ -506,8 +517,11 @@ module pls_tb #(
         port_data = axil_wdata;
       end
       if (port_address_done && port_data_done) begin
+        // a descriptor in this cycle takes the mode before the write
+        if ((port_address & ~`PLS_AXIL_ADDR_W'(3)) == `PLS_REG_CLASS_MODE)
+          class_mode_port_write(port_data, cycle);
         if (mirror_at_port) mirror_register_write(port_address, port_data);
-        if (trace) $display("TRACE %0d register write 0x%03h = 0x%08h", cycle, port_address, port_data);
+        if (trace) $display("TRACE %0d register write 0x%04h = 0x%08h", cycle, port_address, port_data);
         // the write takes effect in the next cycle
         write_effect_cycle = cycle + 1;
         if (port_address == `PLS_REG_BF_DECODES) bf_decodes_cleared_at = cycle + 1;

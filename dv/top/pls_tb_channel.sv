@@ -19,6 +19,7 @@ module pls_tb_channel #(
     input  wire                      s_rd_soft,
     input  wire [`PLS_OFFSET_W-1:0]  s_rd_soft_delta,
     input  wire [`PLS_OFFSETS_W-1:0] s_rd_offsets,
+    input  wire                      s_rd_mode,
 
     // SENSE DATA
     output reg                          m_sense_tvalid,
@@ -61,9 +62,15 @@ module pls_tb_channel #(
   function automatic int data_source(packet_t packet);
     longint key;
     if (packet.stray) return scratch;
+    if (use_nand && packet.read.mode) begin
+      void'(pls_nand_read_mode(scratch, packet.read.die, packet.read.block, packet.read.page,
+                               packet.read.cw, packet.read.offsets, packet.sense,
+                               int'(packet.read.soft_delta), 1));
+      return scratch;
+    end
     if (use_nand) begin
       void'(pls_nand_read(scratch, packet.read.die, packet.read.block, packet.read.page,
-                          packet.read.cw, packet.read.offsets, packet.sense,
+                          packet.read.cw, packet.read.offsets[`PLS_TLC_OFFSETS_W-1:0], packet.sense,
                           int'(packet.read.soft_delta)));
       return scratch;
     end
@@ -160,9 +167,10 @@ module pls_tb_channel #(
   endfunction
 
   // A walk read must carry the offsets of the entry that the model read at this point of
-  // its ladder, in the job's block class.
+  // its ladder, in the job's block class and mode.
   function automatic void check_walk_read(int tag, read_t read);
     int entry;
+    int mode;
     bit [`PLS_OFFSETS_W-1:0] want;
     if (walk_entries[tag].size() == 0) begin
       error($sformatf("tag %0d read %0d is past the end of the model's walk", tag,
@@ -170,14 +178,15 @@ module pls_tb_channel #(
       return;
     end
     entry = walk_entries[tag].pop_front();
-    want = cfg_retry_offsets[walk_class[tag]][entry];
+    mode = job_mode.exists(tag) ? job_mode[tag] : 0;
+    want = offsets_in_mode(cfg_retry_offsets[walk_class[tag]][entry], mode);
     if (read.offsets != want)
-      error($sformatf("tag %0d read %0d offsets 0x%014h, model entry %0d of class %0d has 0x%014h",
+      error($sformatf("tag %0d read %0d offsets 0x%030h, model entry %0d of class %0d has 0x%030h",
                       tag, reads_by_tag[tag], read.offsets, entry, walk_class[tag], want));
   endfunction
 
-  // A read of the model's ladder must be of the die, kind and entry that the model read at
-  // this point, in the job's block class, and a soft read must carry SOFT_DELTA.
+  // A read of the model's ladder must be of the die, kind, entry and mode that the model read
+  // at this point, in the job's block class, and a soft read must carry SOFT_DELTA.
   function automatic void check_ladder_read(int tag, read_t read);
     ladder_read_t want;
     bit [`PLS_OFFSETS_W-1:0] offsets;
@@ -187,13 +196,13 @@ module pls_tb_channel #(
       return;
     end
     want = ladder_reads[tag].pop_front();
-    offsets = cfg_retry_offsets[want.block_class][want.entry];
+    offsets = offsets_in_mode(cfg_retry_offsets[want.block_class][want.entry], want.mode);
     if (read.die != want.die || read.is_soft != (want.kind == PLS_READ_SOFT) ||
-        read.offsets != offsets)
-      error($sformatf({"tag %0d read %0d die %0d soft %0b offsets 0x%014h, model die %0d ",
-                       "soft %0b entry %0d offsets 0x%014h"}, tag, reads_by_tag[tag], read.die,
-                      read.is_soft, read.offsets, want.die, want.kind == PLS_READ_SOFT,
-                      want.entry, offsets));
+        read.offsets != offsets || int'(read.mode) != want.mode)
+      error($sformatf({"tag %0d read %0d die %0d soft %0b mode %0d offsets 0x%030h, model die %0d ",
+                       "soft %0b mode %0d entry %0d offsets 0x%030h"}, tag, reads_by_tag[tag],
+                      read.die, read.is_soft, read.mode, read.offsets, want.die,
+                      want.kind == PLS_READ_SOFT, want.mode, want.entry, offsets));
     if (read.is_soft && int'(read.soft_delta) != cfg_soft_delta)
       error($sformatf("tag %0d soft read with SOFT_DELTA %0d, written %0d", tag, read.soft_delta,
                       cfg_soft_delta));
@@ -222,6 +231,13 @@ module pls_tb_channel #(
       error($sformatf("tag %0d hard read with SOFT_DELTA %0d", tag, read.soft_delta));
     if (!use_nand && read.offsets != '0)
       error($sformatf("tag %0d read offsets 0x%0h, expected zero", tag, read.offsets));
+    // every read of a job carries the mode taken at its descriptor handshake
+    reads_by_mode[read.mode]++;
+    if (!job_mode.exists(tag))
+      error($sformatf("tag %0d read with no mode taken at a descriptor handshake", tag));
+    else if (int'(read.mode) != job_mode[tag])
+      error($sformatf("tag %0d read %0d (die %0d soft %0b) in mode %0d, the job was accepted in mode %0d",
+                      tag, reads_by_tag[tag] + 1, read.die, read.is_soft, read.mode, job_mode[tag]));
     if (due_by_rid.exists(int'(read.rid)) && due_by_rid[int'(read.rid)] > 0)
       error($sformatf("read ID %0d reused with %0d packets of its abandoned read still due",
                       read.rid, due_by_rid[int'(read.rid)]));
@@ -280,13 +296,14 @@ module pls_tb_channel #(
         read.is_soft = s_rd_soft;
         read.soft_delta = s_rd_soft_delta;
         read.offsets = s_rd_offsets;
+        read.mode = s_rd_mode;
         read.issued = cycle;
         read_log.push_back(read);
         check_request(read);
         if (trace)
-          $display("TRACE %0d read id %0d tag %0d die %0d block %0d page %0d cw %0d soft %0b", cycle,
-                   s_rd_id, s_rd_id[`PLS_TAG_W-1:0], s_rd_die, s_rd_block, s_rd_page, s_rd_cw,
-                   s_rd_soft);
+          $display("TRACE %0d read id %0d tag %0d die %0d block %0d page %0d cw %0d soft %0b mode %0b",
+                   cycle, s_rd_id, s_rd_id[`PLS_TAG_W-1:0], s_rd_die, s_rd_block, s_rd_page,
+                   s_rd_cw, s_rd_soft, s_rd_mode);
         reads_issued++;
         queue_read(read);
       end

@@ -268,6 +268,106 @@ task automatic set_read_timeout(input int value);
   axil_write(`PLS_REG_READ_TIMEOUT, value);
 endtask
 
+// CELL MODES
+// The mirror follows the register port when mirror_at_port is set, so the tasks update it only
+// otherwise. The retry staging registers must see each write exactly once.
+task automatic firmware_write(input bit [`PLS_AXIL_ADDR_W-1:0] address, input bit [31:0] value);
+  axil_write(address, value);
+  if (!mirror_at_port) mirror_register_write(address, value);
+endtask
+
+task automatic set_class_mode(input bit [3:0] mask);
+  bit [31:0] value;
+  firmware_write(`PLS_REG_CLASS_MODE, 32'(mask));
+  axil_read(`PLS_REG_CLASS_MODE, value);
+  if (value != 32'(mask)) error($sformatf("CLASS_MODE reads 0x%08h, written 0x%0h", value, mask));
+endtask
+
+function automatic bit [`PLS_AXIL_ADDR_W-1:0] retry_address(input int block_class, input int entry,
+                                                          input bit extension);
+  return (extension ? `PLS_REG_RETRY_EXT_BASE : `PLS_REG_RETRY_BASE) +
+      `PLS_AXIL_ADDR_W'(8 * (`PLS_ENTRIES * block_class + entry));
+endfunction
+
+// Extension word 0, extension word 1, word 0 and then word 1, which stores the whole entry
+task automatic write_retry_entry_qlc(input int block_class, input int entry,
+                                     input bit [119:0] offsets, input int retry_class);
+  bit [`PLS_AXIL_ADDR_W-1:0] address;
+  bit [`PLS_AXIL_ADDR_W-1:0] extension;
+  address = retry_address(block_class, entry, 0);
+  extension = retry_address(block_class, entry, 1);
+  firmware_write(extension, offsets[87:56]);
+  firmware_write(extension + `PLS_AXIL_ADDR_W'(4), offsets[119:88]);
+  firmware_write(address, offsets[31:0]);
+  firmware_write(address + `PLS_AXIL_ADDR_W'(4), {6'd0, 2'(retry_class), offsets[55:32]});
+endtask
+
+// The extension words alone, which fill the staging and store nothing
+task automatic write_retry_ext(input int block_class, input int entry,
+                               input bit [63:0] levels_8_to_15);
+  bit [`PLS_AXIL_ADDR_W-1:0] extension;
+  extension = retry_address(block_class, entry, 1);
+  firmware_write(extension, levels_8_to_15[31:0]);
+  firmware_write(extension + `PLS_AXIL_ADDR_W'(4), levels_8_to_15[63:32]);
+endtask
+
+task automatic read_retry_entry_full(input int block_class, input int entry,
+                                     output bit [119:0] offsets, output int retry_class);
+  bit [31:0] words[4];
+  axil_read(retry_address(block_class, entry, 0), words[0]);
+  axil_read(retry_address(block_class, entry, 0) + `PLS_AXIL_ADDR_W'(4), words[1]);
+  axil_read(retry_address(block_class, entry, 1), words[2]);
+  axil_read(retry_address(block_class, entry, 1) + `PLS_AXIL_ADDR_W'(4), words[3]);
+  if (words[1][31:26] != '0)
+    error($sformatf("retry class %0d entry %0d word 1 reads 0x%08h, bits 31:26 set", block_class,
+                    entry, words[1]));
+  offsets = {words[3], words[2], words[1][23:0], words[0]};
+  retry_class = int'(words[1][25:24]);
+endtask
+
+// STICKY[die] for mode 0, STICKY_QLC[die] for mode 1, in the block, the mirror and the model
+task automatic set_sticky_mode(input int die, input int mode, input int entry);
+  axil_write((mode != 0 ? `PLS_REG_STICKY_QLC_BASE : `PLS_REG_STICKY_BASE) +
+                 `PLS_AXIL_ADDR_W'(4 * die), 32'(entry));
+  if (mode != 0) cfg_sticky_qlc[die] = entry;
+  else cfg_sticky[die] = entry;
+  void'(pls_cfg_set_sticky_mode(die, mode, entry));
+endtask
+
+// The model's QLC retry table, designed for its end-of-life setting, into one class, read back
+task automatic program_qlc_table(input int block_class);
+  bit [119:0] offsets[32];
+  int retry_class[32];
+  for (int entry = 0; entry < `PLS_ENTRIES; entry++) begin
+    retry_class[entry] = pls_model_qlc_retry_offsets(entry, offsets[entry]);
+    write_retry_entry_qlc(block_class, entry, offsets[entry], retry_class[entry]);
+  end
+  for (int entry = 0; entry < `PLS_ENTRIES; entry++) begin
+    bit [119:0] stored;
+    int stored_class;
+    read_retry_entry_full(block_class, entry, stored, stored_class);
+    if (stored != offsets[entry] || stored_class != retry_class[entry])
+      error($sformatf("QLC retry class %0d entry %0d reads 0x%030h class %0d, written 0x%030h class %0d",
+                      block_class, entry, stored, stored_class, offsets[entry], retry_class[entry]));
+    if (cfg_retry_offsets[block_class][entry] != offsets[entry])
+      error($sformatf("mirror of QLC retry class %0d entry %0d holds 0x%030h", block_class, entry,
+                      cfg_retry_offsets[block_class][entry]));
+  end
+endtask
+
+task automatic read_status(output int active_jobs, output bit [3:0] class_active);
+  bit [31:0] value;
+  axil_read(`PLS_REG_STATUS, value);
+  active_jobs = int'((value & PLS_STATUS_ACTIVE_JOBS_MASK) >> PLS_STATUS_ACTIVE_JOBS_SHIFT);
+  class_active = value[`PLS_STATUS_CLASS_ACTIVE_LSB+:4];
+endtask
+
+// A block of the model's channel programmed as QLC, with a retention shift
+function automatic void nand_qlc_block(input int die, input int block, input int shift);
+  void'(pls_nand_set_mode(die, block, 1));
+  void'(pls_nand_set_retention(die, block, shift));
+endfunction
+
 task automatic read_active_jobs(output int count);
   bit [31:0] value;
   axil_read(`PLS_REG_STATUS, value);
@@ -282,6 +382,7 @@ localparam int PAGE_NO_CRC = 3;
 localparam int PAGE_FLIPS = 4;  // `count` flipped bits in columns first..last
 
 int next_block;
+int submit_classes[$];  // block classes of the jobs that submit_on queues, class 0 when empty
 
 function automatic int make_page(input int die, input int block, input int page, input int cw,
                                  input int kind, input real ber, input int count,
@@ -348,9 +449,10 @@ task automatic submit_on(input int tag, input int die, input int block, input in
   job.block = `PLS_BLOCK_W'(block);
   job.page = `PLS_PAGE_W'(page);
   job.cw = `PLS_CW_W'(cw);
-  job.block_class = 0;
+  job.block_class = (submit_classes.size() > 0) ?
+      `PLS_CLASS_W'(submit_classes[$urandom_range(submit_classes.size() - 1, 0)]) : '0;
   job.duplicate = 0;
-  if (use_nand) job.expected = expect_policy(tag, die, block, page, cw, 0);
+  if (use_nand) job.expected = expect_policy(tag, die, block, page, cw, int'(job.block_class));
   else job.expected = expect_hard_step(page_handle[key], die);
   // a late or repeated packet reads the page after the job ends
   job.expected.location = key;

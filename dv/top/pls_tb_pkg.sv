@@ -80,6 +80,7 @@ package pls_tb_pkg;
     int  bf_cycles;  // engine cycles of the model's last BF decode, 0 for none
     longint page_key;  // location of the job's page, -1 when kept after completion
     longint location;
+    int  mode;  // cell mode the model ran the job in, -1 when either is accepted
   } expect_t;
 
   typedef struct {
@@ -102,6 +103,7 @@ package pls_tb_pkg;
     bit                      is_soft;
     bit [`PLS_OFFSET_W-1:0]  soft_delta;
     bit [`PLS_OFFSETS_W-1:0] offsets;
+    bit                      mode;
     longint                  issued;
   } read_t;
 
@@ -111,6 +113,7 @@ package pls_tb_pkg;
     int entry;
     int kind;
     int block_class;
+    int mode;
   } ladder_read_t;
 
   // SIMULATION STATE
@@ -133,6 +136,10 @@ package pls_tb_pkg;
   int cfg_sticky[32];
   bit [`PLS_OFFSETS_W-1:0] cfg_retry_offsets[4][32];
   int cfg_retry_class[4][32];
+  bit cfg_class_mode[4];
+  int cfg_sticky_qlc[32];
+  bit [31:0] cfg_retry_stage;  // word 0 of RETRY_ENTRY, shared by the table
+  bit [63:0] cfg_retry_ext_stage;  // both RETRY_EXT words, cleared by each word-1 write
   bit cfg_soft_en;
   bit cfg_rebuild_en;
   int cfg_stripe_mask;
@@ -145,6 +152,17 @@ package pls_tb_pkg;
   // each one-read job's expected result is sampled when the dispatcher takes its request.
   bit mirror_at_port;
   bit sample_at_dispatch;
+
+  // CLASS_MODE as the descriptor port sees it: the value before the last write and the cycle of
+  // that write's later handshake, so a descriptor in the same cycle still takes the old mode.
+  bit     class_mode_before[4];
+  longint class_mode_written_at = -1;
+
+  // Cell mode of every active job, taken at its descriptor handshake
+  int     job_mode[int];
+  int     reads_by_mode[2];
+  int     completions_by_mode[2][4];  // by mode and status
+  int     die_mode_active[2 * `PLS_DIES];  // jobs queued or active per die and mode
 
   // Stored pages, keyed by location
   int page_handle[longint];
@@ -267,6 +285,10 @@ package pls_tb_pkg;
       end
     end
     for (int d = 0; d < 32; d++) cfg_sticky[d] = 0;
+    for (int d = 0; d < 32; d++) cfg_sticky_qlc[d] = 0;
+    for (int c = 0; c < 4; c++) cfg_class_mode[c] = 0;
+    cfg_retry_stage = '0;
+    cfg_retry_ext_stage = '0;
     cfg_soft_en = 0;
     cfg_rebuild_en = 0;
     cfg_stripe_mask = -1;
@@ -311,15 +333,79 @@ package pls_tb_pkg;
       for (int b = 0; b < 8; b++) void'(pls_cfg_set_llr(t, b, cfg_llr[t][b]));
     end
     for (int d = 0; d < 32; d++) void'(pls_cfg_set_sticky(d, cfg_sticky[d]));
+    for (int d = 0; d < 32; d++) void'(pls_cfg_set_sticky_mode(d, 1, cfg_sticky_qlc[d]));
     for (int c = 0; c < 4; c++) begin
       for (int e = 0; e < 32; e++)
         void'(pls_cfg_set_retry(c, e, cfg_retry_offsets[c][e], cfg_retry_class[c][e]));
     end
   endfunction
 
-  // A register write as the block takes it, for the decode settings that a request samples
+  // CELL MODES
+  // The mode of a class for a descriptor handshaken in cycle `at`: a CLASS_MODE write is seen
+  // when its later handshake came before that cycle.
+  function automatic int class_mode_at(int block_class, longint at);
+    if (at > class_mode_written_at) return int'(cfg_class_mode[block_class]);
+    return int'(class_mode_before[block_class]);
+  endfunction
+
+  // A CLASS_MODE write whose later handshake is in cycle `at`
+  function automatic void class_mode_port_write(bit [31:0] value, longint at);
+    for (int c = 0; c < 4; c++) class_mode_before[c] = cfg_class_mode[c];
+    for (int c = 0; c < 4; c++) cfg_class_mode[c] = value[c];
+    class_mode_written_at = at;
+  endfunction
+
+  // What the block resets: CLASS_MODE and both staging registers
+  function automatic void mirror_block_reset();
+    for (int c = 0; c < 4; c++) begin
+      cfg_class_mode[c] = 0;
+      class_mode_before[c] = 0;
+    end
+    class_mode_written_at = -1;
+    cfg_retry_stage = '0;
+    cfg_retry_ext_stage = '0;
+  endfunction
+
+  // The offsets that a request of this mode carries for an entry: levels 8 to 15 are zero for
+  // a TLC job.
+  function automatic bit [`PLS_OFFSETS_W-1:0] offsets_in_mode(bit [`PLS_OFFSETS_W-1:0] offsets,
+                                                             int mode);
+    if (mode == 0) offsets[`PLS_OFFSETS_W-1:`PLS_TLC_OFFSETS_W] = '0;
+    return offsets;
+  endfunction
+
+  // A register write as the block takes it, for the decode settings that a request samples,
+  // the cell modes, the sticky tables and the retry table with its two staging registers
   function automatic void mirror_register_write(bit [`PLS_AXIL_ADDR_W-1:0] address, bit [31:0] value);
-    if (address == `PLS_REG_DECODE) begin
+    address = address & ~`PLS_AXIL_ADDR_W'(3);
+    if (address == `PLS_REG_CLASS_MODE) begin
+      for (int c = 0; c < 4; c++) cfg_class_mode[c] = value[c];
+    end else if (address >= `PLS_REG_STICKY_BASE && address < `PLS_REG_STICKY_QLC_BASE) begin
+      cfg_sticky[int'(address - `PLS_REG_STICKY_BASE) / 4] = int'(value[4:0]);
+      void'(pls_cfg_set_sticky_mode(int'(address - `PLS_REG_STICKY_BASE) / 4, 0, int'(value[4:0])));
+    end else if (address >= `PLS_REG_STICKY_QLC_BASE && address < `PLS_REG_LLR_BASE) begin
+      cfg_sticky_qlc[int'(address - `PLS_REG_STICKY_QLC_BASE) / 4] = int'(value[4:0]);
+      void'(pls_cfg_set_sticky_mode(int'(address - `PLS_REG_STICKY_QLC_BASE) / 4, 1,
+                                    int'(value[4:0])));
+    end else if (address >= `PLS_REG_RETRY_BASE && address < `PLS_REG_STATS_BASE) begin
+      int index;
+      index = int'(address - `PLS_REG_RETRY_BASE) / 8;
+      if (address[2] == 1'b0) begin
+        cfg_retry_stage = value;
+      end else begin
+        // word 1 stores the entry with the staged words and empties the extension staging
+        bit [`PLS_OFFSETS_W-1:0] offsets;
+        offsets = {cfg_retry_ext_stage, value[23:0], cfg_retry_stage};
+        cfg_retry_offsets[index / 32][index % 32] = offsets;
+        cfg_retry_class[index / 32][index % 32] = int'(value[25:24]);
+        void'(pls_cfg_set_retry(index / 32, index % 32, offsets, int'(value[25:24])));
+        cfg_retry_ext_stage = '0;
+      end
+    end else if (address >= `PLS_REG_RETRY_EXT_BASE &&
+                 address < `PLS_REG_RETRY_EXT_BASE + `PLS_AXIL_ADDR_W'(8 * 4 * 32)) begin
+      if (address[2] == 1'b0) cfg_retry_ext_stage[31:0] = value;
+      else cfg_retry_ext_stage[63:32] = value;
+    end else if (address == `PLS_REG_DECODE) begin
       void'(pls_cfg_set(PLS_CFG_MAX_ITER, int'(value[5:0])));
       void'(pls_cfg_set(PLS_CFG_STALL_ITERS, int'(value[11:8])));
       void'(pls_cfg_set(PLS_CFG_OFFSET, int'(value[17:16])));
@@ -376,6 +462,7 @@ package pls_tb_pkg;
     result.check_bf = 1;
     result.bf_trail = "";
     result.bf_cycles = 0;
+    result.mode = -1;
 
     if (pls_cw_zero_count(raw) <= cfg_erased_threshold) begin
       result.status = PLS_STATUS_ERASED;
@@ -461,9 +548,16 @@ package pls_tb_pkg;
     return "";
   endfunction
 
-  // Same job through the model's own escalation ladder and TLC channel.
+  // Same job through the model's own escalation ladder and channel, in the mode that the mirror
+  // holds for the class.
   function automatic expect_t expect_policy(int tag, int die, int block, int page, int cw,
                                             int block_class);
+    return expect_policy_mode(tag, die, block, page, cw, block_class,
+                              int'(cfg_class_mode[block_class]));
+  endfunction
+
+  function automatic expect_t expect_policy_mode(int tag, int die, int block, int page, int cw,
+                                                 int block_class, int mode);
     expect_t result;
     int out;
     int status;
@@ -471,8 +565,9 @@ package pls_tb_pkg;
     int reads;
     int corrected;
     out = pls_cw_alloc();
-    void'(pls_policy_run(tag, die, block, page, cw, block_class, out, status, final_step, reads,
-                         corrected));
+    void'(pls_policy_run_mode(tag, die, block, page, cw, block_class, mode, out, status,
+                              final_step, reads, corrected));
+    result.mode = mode;
     result.status = status;
     result.step = final_step;
     result.reads = reads;

@@ -56,6 +56,7 @@ module pls_tb_port_checker #(
     input wire                      m_rd_soft,
     input wire [ `PLS_OFFSET_W-1:0] m_rd_soft_delta,
     input wire [`PLS_OFFSETS_W-1:0] m_rd_offsets,
+    input wire                      m_rd_mode,
 
     // SENSE DATA IN
     input wire                         s_sense_tvalid,
@@ -287,9 +288,26 @@ module pls_tb_port_checker #(
   assert property (@(posedge clk)
       rst_n && m_rd_valid && !m_rd_ready |=> m_rd_valid &&
       $stable({m_rd_id, m_rd_die, m_rd_block, m_rd_page, m_rd_cw, m_rd_soft, m_rd_soft_delta,
-               m_rd_offsets}))
+               m_rd_offsets, m_rd_mode}))
   else begin
     $error("read request dropped or changed before it was accepted");
+    pls_tb_pkg::errors++;
+  end
+
+  a_rd_mode_known :
+  assert property (@(posedge clk) started_reg && !in_reset_reg && m_rd_valid |-> !$isunknown(m_rd_mode))
+  else begin
+    $error("m_rd_mode unknown while m_rd_valid is high");
+    pls_tb_pkg::errors++;
+  end
+
+  // A TLC request sends zero for levels 8 to 15, whatever the entry holds
+  a_rd_tlc_levels :
+  assert property (@(posedge clk)
+      started_reg && !in_reset_reg && m_rd_valid && !m_rd_mode |->
+      m_rd_offsets[`PLS_OFFSETS_W-1:`PLS_TLC_OFFSETS_W] == '0)
+  else begin
+    $error("TLC read request with nonzero offsets at levels 8 to 15");
     pls_tb_pkg::errors++;
   end
 
@@ -407,12 +425,14 @@ module pls_tb_port_checker #(
   wire [`PLS_AXIL_ADDR_W-1:0] ar_word = s_axil_araddr & ~`PLS_AXIL_ADDR_W'(3);
 
   function automatic bit outside_map(input bit [`PLS_AXIL_ADDR_W-1:0] address);
-    return (address >= 12'h054 && address <= 12'h0FC) || (address >= 12'h180 && address <= 12'h1FC) ||
-        (address >= 12'h280 && address <= 12'h3FC);
+    return (address >= 13'h0058 && address <= 13'h00FC) || (address >= 13'h0280 && address <= 13'h03FC) ||
+        (address >= 13'h1400 && address <= 13'h1FFC);
   endfunction
 
+  // Both windows of the retry table, RETRY_ENTRY and RETRY_EXT
   function automatic bit retry_table(input bit [`PLS_AXIL_ADDR_W-1:0] address);
-    return address >= `PLS_REG_RETRY_BASE && address < `PLS_REG_STATS_BASE;
+    return (address >= `PLS_REG_RETRY_BASE && address < `PLS_REG_STATS_BASE) ||
+        (address >= `PLS_REG_RETRY_EXT_BASE && address < 13'h1400);
   endfunction
 
   reg                         aw_taken_reg;  // AW handshake seen, W not yet

@@ -213,6 +213,14 @@ module pls_tb_scoreboard #(
                           ladder_reads[tag].size()));
         ladder_reads.delete(tag);
         if (die_active[want.die] > 0) die_active[want.die]--;
+        if (job_mode.exists(tag)) begin
+          completions_by_mode[job_mode[tag]][int'(cpl_status)]++;
+          if (die_mode_active[2 * want.die + job_mode[tag]] > 0)
+            die_mode_active[2 * want.die + job_mode[tag]]--;
+        end else begin
+          error($sformatf("completion for tag %0d with no mode taken at its descriptor", tag));
+        end
+        job_mode.delete(tag);
         expected.delete(tag);
         tag_in_use[tag] = 0;
         jobs_completed++;

@@ -40,6 +40,7 @@ task automatic hold_reset_now(input int cycles);
   fault_delay.delete();
   last_in_cycle.delete();
   reads_by_tag.delete();
+  job_mode.delete();
   walk_entries.delete();
   ladder_reads.delete();
   bf_trail_seen.delete();
@@ -49,6 +50,7 @@ task automatic hold_reset_now(input int cycles);
   fault_soft.delete();
   for (int tag = 0; tag < `PLS_TAGS; tag++) tag_in_use[tag] = 0;
   for (int die = 0; die < `PLS_DIES; die++) die_active[die] = 0;
+  for (int index = 0; index < 2 * `PLS_DIES; index++) die_mode_active[index] = 0;
   reset_request = 0;
 endtask
 
@@ -1293,7 +1295,8 @@ function automatic bit [`PLS_OFFSETS_W-1:0] retry_offsets_for(input int block_cl
   bit [`PLS_OFFSETS_W-1:0] offsets;
   int shift;
   shift = retry_target_shift(block_class, entry);
-  for (int level = 1; level <= `PLS_LEVELS; level++) begin
+  offsets = '0;
+  for (int level = 1; level <= `PLS_TLC_LEVELS; level++) begin
     int offset;
     offset = -((shift * (2 * level - 1) * 2 + 14) / 28);
     offsets[8*(level-1)+:8] = 8'(offset);
@@ -1395,7 +1398,7 @@ task automatic submit_walk(input int die, input int block_class, input int shift
   key = location_key(die, block, page, cw);
   void'(make_page(die, block, page, cw, PAGE_CLEAN, 0.0, 0, 0, 0));
   void'(pls_nand_set_retention(die, block, shift));
-  start = pls_cfg_get_sticky(die);
+  start = pls_cfg_get_sticky_mode(die, int'(cfg_class_mode[block_class]));
 
   job.tag = `PLS_TAG_W'(tag);
   job.die = `PLS_DIE_W'(die);

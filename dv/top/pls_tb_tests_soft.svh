@@ -118,6 +118,7 @@ task automatic submit_ladder(input int tag, input int die, input int block, inpu
     int outcome;
     void'(pls_policy_get_read(index, read.die, read.entry, read.kind, weight, outcome));
     read.block_class = block_class;
+    read.mode = job.expected.mode;
     if (fault_read < 0 || index <= fault_read) ladder_reads[tag].push_back(read);
     if (read.kind == PLS_READ_SOFT && read.die == die) soft_read = 1;
     if (read.die != die) member_read = 1;
