@@ -1669,6 +1669,10 @@ initial begin
     "settings_edge_irq_enable": fork test_settings_edge_irq_enable(); join
     "settings_edge_error_clear": fork test_settings_edge_error_clear(); join
     "settings_edge_id_retire": fork test_settings_edge_id_retire(); join
+    "qlc_mixed": fork test_qlc_mixed(); join
+    "qlc_walk_sticky": fork test_qlc_walk_sticky(); join
+    "qlc_soft_rebuild": fork test_qlc_soft_rebuild(); join
+    "qlc_throughput": fork test_qlc_throughput(); join
     "mixed": begin
       data_ready_pct = 70;
       cpl_ready_pct = 60;
