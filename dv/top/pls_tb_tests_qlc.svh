@@ -39,9 +39,16 @@ task automatic build_mode_job(input int tag, input int die, input int block, inp
     ladder_read_t read;
     int weight;
     int outcome;
+    bit [`PLS_OFFSETS_W-1:0] model_offsets;
     void'(pls_policy_get_read(index, read.die, read.entry, read.kind, weight, outcome));
+    void'(pls_policy_get_read_offsets(index, model_offsets));
     read.block_class = block_class;
     read.mode = mode;
+    // the requests are checked against the mirror, which must hold what the model read
+    if (model_offsets != offsets_in_mode(cfg_retry_offsets[block_class][read.entry], mode))
+      error($sformatf("tag %0d model read %0d at entry %0d has offsets 0x%030h, the mirror 0x%030h",
+                      tag, index, read.entry, model_offsets,
+                      offsets_in_mode(cfg_retry_offsets[block_class][read.entry], mode)));
     ladder_reads[tag].push_back(read);
   end
   if (trace)
@@ -292,9 +299,10 @@ task automatic test_qlc_walk_sticky();
 endtask
 
 // SOFT READ AND REBUILD
-// Class 2 is QLC. A page whose short walk fails and whose soft read passes, found by the model
-// over noise and shift, then a stripe of QLC blocks whose own die holds a page with a bad CRC,
-// so the job rebuilds and every member walks from its die's STICKY_QLC entry in QLC mode.
+// Class 2 is QLC. SYN_CEILING 1 fails every hard read of a noisy fresh page without a decode,
+// so the walk ends and the soft read at the centre entry decodes, on a page that the model
+// picks over the noise. Then a stripe of end-of-life QLC blocks whose own die holds a page with
+// a bad CRC, so the job rebuilds and every member walks from its die's STICKY_QLC entry.
 localparam int MODE_CLASS = 2;
 localparam int SOFT_DIE = 2;
 localparam int SOFT_TRIES = 60;
@@ -321,6 +329,7 @@ task automatic test_qlc_soft_rebuild();
   // soft read after the walk
   enable_ladder(1, 0, -1);
   set_retry_limit(4);
+  set_syn_ceiling(1);
   set_sticky_mode(SOFT_DIE, 1, 0);
   found = 0;
   for (int attempt = 0; attempt < SOFT_TRIES && !found; attempt++) begin
@@ -329,8 +338,8 @@ task automatic test_qlc_soft_rebuild();
     int cw;
     int shift;
     int noise;
-    shift = (attempt % 2 == 0) ? 0 : eol;
-    noise = $urandom_range(700, 100);
+    shift = 0;
+    noise = $urandom_range(105, 80);
     new_nand_page(SOFT_DIE, 1, shift, noise, block, page, cw);
     wait_free_tag(tag);
     build_mode_job(tag, SOFT_DIE, block, page, cw, MODE_CLASS, job);
@@ -356,6 +365,7 @@ task automatic test_qlc_soft_rebuild();
   end
 
   // rebuild with QLC members
+  set_syn_ceiling(pls_model_default(PLS_CFG_SYN_CEILING));
   set_retry_limit(31);
   mask = REBUILD_MEMBERS | (1 << REBUILD_DIE);
   enable_ladder(1, 1, mask);
