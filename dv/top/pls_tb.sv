@@ -477,6 +477,8 @@ module pls_tb #(
   bit [`PLS_AXIL_ADDR_W-1:0] port_address;
   bit                        port_data_done;
   bit [                31:0] port_data;
+  bit [                 3:0] port_strobe;
+  bit [`PLS_AXIL_ADDR_W-1:0] port_word;
 
   always @(posedge clk) begin
     if (block_reset) begin
@@ -515,12 +517,18 @@ module pls_tb #(
       if (axil_wvalid && axil_wready) begin
         port_data_done = 1;
         port_data = axil_wdata;
+        port_strobe = axil_wstrb;
       end
       if (port_address_done && port_data_done) begin
         // a descriptor in this cycle takes the mode before the write
-        if ((port_address & ~`PLS_AXIL_ADDR_W'(3)) == `PLS_REG_CLASS_MODE)
+        port_word = port_address & ~`PLS_AXIL_ADDR_W'(3);
+        if (port_word == `PLS_REG_CLASS_MODE && port_strobe[0])
           class_mode_port_write(port_data, cycle);
-        if (mirror_at_port) mirror_register_write(port_address, port_data);
+        // a partial strobe changes neither a retry entry nor a staging register
+        if (mirror_at_port && (port_strobe == 4'hF ||
+                               !(port_word >= `PLS_REG_RETRY_BASE && port_word < `PLS_REG_STATS_BASE ||
+                                 port_word >= `PLS_REG_RETRY_EXT_BASE)))
+          mirror_register_write(port_address, port_data);
         if (trace) $display("TRACE %0d register write 0x%04h = 0x%08h", cycle, port_address, port_data);
         // the write takes effect in the next cycle
         write_effect_cycle = cycle + 1;
