@@ -41,8 +41,10 @@ Units
 =============== ==================================================================================
 Unit            Job
 =============== ==================================================================================
-pls_regs        AXI4-Lite registers, retry table, LLR tables, sticky table, error bits and counters
-pls_job_tracker tag check, descriptor store, completion queue, active count
+pls_regs        AXI4-Lite registers, retry table, LLR tables, sticky tables, CLASS_MODE, error bits
+                and counters
+pls_job_tracker tag check, descriptor store, mode per tag, completion queue, active count and
+                active classes
 pls_seq         ladder state per tag, read IDs, slot and soft-set ownership, wait queues, read timer,
                 member ladders of a rebuild
 pls_ingest      header lookup, slot write, syndrome, zero count and CRC at line rate
@@ -570,6 +572,37 @@ setting. CRC_INSERT, SOFT_DELTA and READ_TIMEOUT leave from their registers, bec
 the read-request output stage and the read timer take them a cycle after the event that samples
 them. Register reads and write merges use the registers, never the values being written.
 
+Cell modes
+~~~~~~~~~~
+
+QLC pages change only what a read request carries and where the ladder starts. The codeword,
+the sense packets, the decoders, the soft fold and the ladder's steps are the same for both
+modes, so the change stays in the register file, the job tracker and the sequencer's edges.
+
+* CLASS_MODE is one register of four bits. The job tracker takes the bit of the descriptor's
+  class at the accepting handshake and keeps it in a flop per tag, beside a copy of the class,
+  so STATUS.CLASS_ACTIVE is the OR over active tags of a class match. The mode goes to the
+  sequencer with the new-job event and is stored in the job's row, so a rebuild member, which
+  runs on the parent's row, reads in the parent's mode.
+* The retry table grows to 122 bits per entry in the same single RAM (4 x 32 words), with
+  the 128 written flags that reset clears. The extension window has two staging registers of
+  its own. The word-1 write builds the whole entry from the word-0 staging, word 1 and the
+  extension staging, and clears the extension staging in the same cycle. The sequencer's read
+  and its same-cycle commit bypass keep their latency, now over 120 offset bits.
+* The read-request stage zeroes levels 8 to 15 of a TLC job's request, so a TLC job never
+  depends on what the extension window holds.
+* The sticky table becomes two tables of 32 x 5 flops, indexed by die and selected by the
+  job's mode for the start entry of a job or member and for the write at an OK completion.
+  The sequencer's write wins a same-cycle firmware write within its own table only.
+
+The register address grows to 13 bits for the extension window at 0x1000. STICKY_QLC uses the
+hole at 0x180 and CLASS_MODE the word after BF_FALLBACKS, so every address of release 1.0 keeps
+its meaning.
+
+We kept the ladder, the read-ID rules and the sequencer's event order unchanged for QLC jobs.
+The mode is one more field that stays with a job, like its class, so the Murphi models of the
+ladder and the sequencer pipeline need no change.
+
 Write-path encoder
 ~~~~~~~~~~~~~~~~~~
 
@@ -788,8 +821,8 @@ Every bus below is valid/ready unless it is marked as a pulse or a fixed-latency
 ================ ======================= ================================================================
 Bus              From, to                Payload
 ================ ======================= ================================================================
-new              tracker, sequencer      tag, die, class
-lookup           sequencer, tracker      tag in cycle t, die, block, page, cw, class in t+1
+new              tracker, sequencer      tag, die, class, mode
+lookup           sequencer, tracker      tag in cycle t, die, block, page, cw, class, mode in t+1
 fin              sequencer, tracker      tag, status, step, reads, flips, one per job
 hdr (pulse)      ingest, sequencer       read ID, sense index
 hdr_resp (pulse) sequencer, ingest       action (ACCEPT, DROP, FAIL, RETRY), slot, soft, set, in t+1
@@ -814,8 +847,9 @@ bf_free (pulse)  release, BF engines     engine, buffer, after a BF packet or a 
 chk_bf, out_bf   release, BF engines     one-hot engine, buffer, column, data back after 2 cycles
 bf_rd            BF engines, buffer      slot, bank address, hard bits of banks A and B back after
                                          2 cycles
-rt_rd            sequencer, regs         class, entry in t, offsets and retry class in t+1
-sticky_wr        sequencer, regs         die, entry (pulse)
+rt_rd            sequencer, regs         class, entry in t, offsets of levels 1 to 15 and retry class
+                                         in t+1
+sticky_wr        sequencer, regs         die, entry, mode (pulse)
 retire (pulse)   regs, sequencer         tag written to ID_RETIRE
 err_* (pulse)    units, regs             DUP_TAG with its tag, STRAY, NO_READ_ID, WRITE_FRAMING
 cfg_*            regs, all               current register values
