@@ -17,6 +17,10 @@ extern "C" {
 #define PLS_MODEL_RETRY_ENTRIES 32
 #define PLS_MODEL_DIES 32
 
+/* CELL MODES */
+#define PLS_MODE_TLC 0
+#define PLS_MODE_QLC 1
+
 /* STOP REASONS */
 #define PLS_STOP_CONVERGED 0
 #define PLS_STOP_MAX_ITER 1
@@ -84,8 +88,9 @@ extern "C" {
  * over DPI-C. A packed vector is an array of 32-bit words with word 0 holding
  * bits 31:0, the layout of svBitVecVal. A column of bits is 256 bits (8 words)
  * with the low Z bits used, a column of bins 768 bits (24 words) with bits
- * 3j+2..3j holding the bin of bit j, and an offset set 56 bits (2 words) with
- * the signed offset of read level k+1 in bits 8k+7..8k. Handles are small
+ * 3j+2..3j holding the bin of bit j, and an offset set 120 bits (4 words) with
+ * the signed offset of read level k+1 in bits 8k+7..8k. A TLC read takes words 0
+ * and 1 alone, so a 56-bit set of 2 words serves it. Handles are small
  * non-negative integers, and a bad one gives a negative return value. */
 int pls_model_init(int z, int seed);        /* z is 256 or 64; clears every handle, NAND and config */
 int pls_model_z(void);
@@ -159,14 +164,22 @@ void pls_request_free(int r);
 int pls_request_decode(int r, int b, int out_h, int kind, int member, int ingest_weight, int *engine, int *fallback,
                        int *bf_iterations, int *bf_cycles, int *layers, int *stop_reason, int *outcome, int *corrected);
 
-/* TLC CHANNEL */
+/* NAND CHANNEL
+ * A TLC wordline w holds pages 3w..3w+2 (lower, middle, upper) and a QLC wordline pages 4w..4w+3
+ * (lower, middle, upper, top). Mode 0 is TLC, 1 QLC. */
 void pls_nand_reset(void);
 int pls_nand_program(int die, int block, int page, int cw_index, int h);
 int pls_nand_set_retention(int die, int block, int shift); /* block -1: every block of the die */
 int pls_nand_set_noise(int die, int block, int percent);    /* cell and read noise, 100 nominal, 0 none */
+int pls_nand_set_mode(int die, int block, int mode);        /* programmed cell mode, block -1: every block */
 int pls_nand_read(int out_h, int die, int block, int page, int cw_index, const uint32_t *offsets, int sense,
-                  int soft_delta);
+                  int soft_delta);                          /* TLC read, levels 1 to 7 */
+int pls_nand_read_mode(int out_h, int die, int block, int page, int cw_index, const uint32_t *offsets, int sense,
+                       int soft_delta, int mode);
 int pls_nand_suggested_offset(int die, int block, int level); /* centre of the valley, DAC steps */
+int pls_nand_suggested_offset_mode(int die, int block, int level, int mode); /* level 1..15 for QLC */
+int pls_model_qlc_retry_offsets(int entry, uint32_t *offsets); /* retry class of the entry (0), -1 bad entry */
+int pls_model_qlc_eol_shift(void);
 
 /* CONFIGURATION MIRROR */
 void pls_cfg_reset(void);
@@ -175,15 +188,20 @@ int pls_cfg_get(int field);
 int pls_cfg_set_retry(int block_class, int entry, const uint32_t *offsets, int retry_class);
 int pls_cfg_set_llr(int table_index, int bin, int value);
 int pls_cfg_get_llr(int table_index, int bin);
-int pls_cfg_set_sticky(int die, int entry);
+int pls_cfg_set_sticky(int die, int entry);               /* TLC */
 int pls_cfg_get_sticky(int die);
+int pls_cfg_set_sticky_mode(int die, int mode, int entry);
+int pls_cfg_get_sticky_mode(int die, int mode);
 
 /* ESCALATION POLICY */
 int pls_policy_run(int tag, int die, int block, int page, int cw_index, int block_class, int out_h, int *status,
-                   int *final_step, int *reads, int *corrected);
+                   int *final_step, int *reads, int *corrected); /* TLC */
+int pls_policy_run_mode(int tag, int die, int block, int page, int cw_index, int block_class, int mode, int out_h,
+                        int *status, int *final_step, int *reads, int *corrected);
 int pls_policy_read_count(void);
 int pls_policy_get_read(int index, int *die, int *entry, int *kind, int *syndrome_weight, int *outcome);
 int pls_policy_get_read_engine(int index, int *engine, int *fallback, int *bf_iterations);
+int pls_policy_get_read_offsets(int index, uint32_t *offsets); /* 4 words as sent */
 
 #ifdef __cplusplus
 }

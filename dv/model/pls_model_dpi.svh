@@ -11,6 +11,8 @@ localparam int PLS_MODEL_BIN_WORDS = 24;
 localparam int PLS_MODEL_SENSES = 7;
 localparam int PLS_MODEL_RETRY_ENTRIES = 32;
 localparam int PLS_MODEL_DIES = 32;
+localparam int PLS_MODE_TLC = 0;
+localparam int PLS_MODE_QLC = 1;
 localparam int PLS_STOP_CONVERGED = 0;
 localparam int PLS_STOP_MAX_ITER = 1;
 localparam int PLS_STOP_STALL = 2;
@@ -212,7 +214,7 @@ import "DPI-C" function int pls_request_decode(
     output int corrected
 );
 
-// TLC CHANNEL
+// NAND CHANNEL
 import "DPI-C" function void pls_nand_reset();
 import "DPI-C" function int pls_nand_program(
     input int die,
@@ -223,6 +225,7 @@ import "DPI-C" function int pls_nand_program(
 );
 import "DPI-C" function int pls_nand_set_retention(input int die, input int block, input int shift);
 import "DPI-C" function int pls_nand_set_noise(input int die, input int block, input int percent);
+import "DPI-C" function int pls_nand_set_mode(input int die, input int block, input int mode);
 import "DPI-C" function int pls_nand_read(
     input int out_h,
     input int die,
@@ -233,11 +236,33 @@ import "DPI-C" function int pls_nand_read(
     input int sense,
     input int soft_delta
 );
+import "DPI-C" function int pls_nand_read_mode(
+    input int out_h,
+    input int die,
+    input int block,
+    input int page,
+    input int cw_index,
+    input bit [119:0] offsets,
+    input int sense,
+    input int soft_delta,
+    input int mode
+);
 import "DPI-C" function int pls_nand_suggested_offset(
     input int die,
     input int block,
     input int level
 );
+import "DPI-C" function int pls_nand_suggested_offset_mode(
+    input int die,
+    input int block,
+    input int level,
+    input int mode
+);
+import "DPI-C" function int pls_model_qlc_retry_offsets(
+    input int entry,
+    output bit [119:0] offsets
+);
+import "DPI-C" function int pls_model_qlc_eol_shift();
 
 // CONFIGURATION MIRROR
 import "DPI-C" function void pls_cfg_reset();
@@ -246,13 +271,15 @@ import "DPI-C" function int pls_cfg_get(input int field);
 import "DPI-C" function int pls_cfg_set_retry(
     input int block_class,
     input int entry,
-    input bit [55:0] offsets,
+    input bit [119:0] offsets,
     input int retry_class
 );
 import "DPI-C" function int pls_cfg_set_llr(input int table_index, input int bin, input int value);
 import "DPI-C" function int pls_cfg_get_llr(input int table_index, input int bin);
 import "DPI-C" function int pls_cfg_set_sticky(input int die, input int entry);
 import "DPI-C" function int pls_cfg_get_sticky(input int die);
+import "DPI-C" function int pls_cfg_set_sticky_mode(input int die, input int mode, input int entry);
+import "DPI-C" function int pls_cfg_get_sticky_mode(input int die, input int mode);
 
 // ESCALATION POLICY
 import "DPI-C" function int pls_policy_run(
@@ -268,12 +295,30 @@ import "DPI-C" function int pls_policy_run(
     output int reads,
     output int corrected
 );
+import "DPI-C" function int pls_policy_run_mode(
+    input int tag,
+    input int die,
+    input int block,
+    input int page,
+    input int cw_index,
+    input int block_class,
+    input int mode,
+    input int out_h,
+    output int status,
+    output int final_step,
+    output int reads,
+    output int corrected
+);
 import "DPI-C" function int pls_policy_read_count();
 import "DPI-C" function int pls_policy_get_read_engine(
     input int index,
     output int engine,
     output int fallback,
     output int bf_iterations
+);
+import "DPI-C" function int pls_policy_get_read_offsets(
+    input int index,
+    output bit [119:0] offsets
 );
 import "DPI-C" function int pls_policy_get_read(
     input int index,

@@ -12,10 +12,13 @@ pls_word *pls_model_word(int h);
 
 /* CONFIGURATION MIRROR */
 static int config[PLS_CFG_FIELDS];
-static uint32_t retry_offsets[BLOCK_CLASSES][PLS_MODEL_RETRY_ENTRIES][2];
+#define OFFSET_WORDS 4
+#define MODES 2
+
+static uint32_t retry_offsets[BLOCK_CLASSES][PLS_MODEL_RETRY_ENTRIES][OFFSET_WORDS];
 static int retry_class[BLOCK_CLASSES][PLS_MODEL_RETRY_ENTRIES];
 static int llr_table[LLR_TABLES][8];
-static int sticky[PLS_MODEL_DIES];
+static int sticky[MODES][PLS_MODEL_DIES];
 static int bf_config[PLS_BF_CFG_FIELDS];
 
 /* READ LOG OF THE LAST JOB */
@@ -25,6 +28,7 @@ typedef struct {
     int kind;
     int syndrome_weight;
     int outcome;
+    uint32_t offsets[OFFSET_WORDS];
 } read_record;
 
 static read_record read_log[READS_MAX];
@@ -103,7 +107,9 @@ int pls_cfg_set_retry(int block_class, int entry, const uint32_t *offsets, int r
         retry_class_value < 0 || retry_class_value >= LLR_TABLES)
         return -1;
     retry_offsets[block_class][entry][0] = offsets[0];
-    retry_offsets[block_class][entry][1] = offsets[1] & 0xFFFFFFu;
+    retry_offsets[block_class][entry][1] = offsets[1];
+    retry_offsets[block_class][entry][2] = offsets[2];
+    retry_offsets[block_class][entry][3] = offsets[3] & 0xFFFFFFu;
     retry_class[block_class][entry] = retry_class_value;
     return 0;
 }
@@ -123,19 +129,30 @@ int pls_cfg_get_llr(int table_index, int bin)
     return llr_table[table_index][bin];
 }
 
+int pls_cfg_set_sticky_mode(int die, int mode, int entry)
+{
+    if (die < 0 || die >= PLS_MODEL_DIES || mode < 0 || mode >= MODES || entry < 0 ||
+        entry >= PLS_MODEL_RETRY_ENTRIES)
+        return -1;
+    sticky[mode][die] = entry;
+    return 0;
+}
+
+int pls_cfg_get_sticky_mode(int die, int mode)
+{
+    if (die < 0 || die >= PLS_MODEL_DIES || mode < 0 || mode >= MODES)
+        return -1;
+    return sticky[mode][die];
+}
+
 int pls_cfg_set_sticky(int die, int entry)
 {
-    if (die < 0 || die >= PLS_MODEL_DIES || entry < 0 || entry >= PLS_MODEL_RETRY_ENTRIES)
-        return -1;
-    sticky[die] = entry;
-    return 0;
+    return pls_cfg_set_sticky_mode(die, 0, entry);
 }
 
 int pls_cfg_get_sticky(int die)
 {
-    if (die < 0 || die >= PLS_MODEL_DIES)
-        return -1;
-    return sticky[die];
+    return pls_cfg_get_sticky_mode(die, 0);
 }
 
 int pls_policy_read_count(void)
@@ -150,6 +167,14 @@ int pls_policy_get_read_engine(int index, int *engine, int *fallback, int *bf_it
     *engine = read_engine[index];
     *fallback = read_fallback[index];
     *bf_iterations = read_bf_iterations[index];
+    return 0;
+}
+
+int pls_policy_get_read_offsets(int index, uint32_t *offsets)
+{
+    if (index < 0 || index >= read_count || index >= READS_MAX)
+        return -1;
+    memcpy(offsets, read_log[index].offsets, sizeof read_log[index].offsets);
     return 0;
 }
 
@@ -171,6 +196,7 @@ typedef struct {
     int page;
     int cw_index;
     int block_class;
+    int mode;
     int scratch; /* handle for one sense plane */
     int member;
 } job_location;
@@ -186,9 +212,10 @@ static pls_binset soft_bins;
 static pls_binset hard_bins;
 static walk_result member_result;
 
-static void log_read(int die, int entry, int kind, int weight, int outcome)
+static void log_read(int die, int entry, int kind, int weight, int outcome, const uint32_t *offsets)
 {
     if (read_count < READS_MAX) {
+        memcpy(read_log[read_count].offsets, offsets, sizeof read_log[read_count].offsets);
         read_log[read_count].die = die;
         read_log[read_count].entry = entry;
         read_log[read_count].kind = kind;
@@ -203,22 +230,30 @@ static int read_step(const job_location *where, int die, int entry, int kind, in
 {
     const pls_code *code = &pls_code_active;
     pls_binset *bins = kind == PLS_READ_SOFT ? &soft_bins : &hard_bins;
-    const uint32_t *offsets = retry_offsets[where->block_class][entry];
+    const uint32_t *stored = retry_offsets[where->block_class][entry];
     const int table = retry_class[where->block_class][entry];
     pls_word *sense_word = pls_model_word(where->scratch);
     pls_decode_settings settings;
     pls_request_result decoded;
     int weight, zeros, outcome, s, engine = PLS_ENGINE_NONE, fallback = PLS_FALLBACK_NONE, bf_iterations = 0;
+    uint32_t offsets[OFFSET_WORDS];
+
+    /* a TLC job sends zero levels 8 to 15 */
+    offsets[0] = stored[0];
+    offsets[1] = where->mode ? stored[1] : stored[1] & 0xFFFFFFu;
+    offsets[2] = where->mode ? stored[2] : 0;
+    offsets[3] = where->mode ? stored[3] : 0;
 
     if (kind == PLS_READ_SOFT) {
         for (s = 0; s < PLS_MODEL_SENSES; s++) {
-            pls_nand_read(where->scratch, die, where->block, where->page, where->cw_index, offsets, s,
-                          config[PLS_CFG_SOFT_DELTA] & 0xFF);
+            pls_nand_read_mode(where->scratch, die, where->block, where->page, where->cw_index, offsets, s,
+                               config[PLS_CFG_SOFT_DELTA] & 0xFF, where->mode);
             bins->sense[s] = *sense_word;
         }
         pls_bins_build(code, bins);
     } else {
-        pls_nand_read(where->scratch, die, where->block, where->page, where->cw_index, offsets, 0, 0);
+        pls_nand_read_mode(where->scratch, die, where->block, where->page, where->cw_index, offsets, 0, 0,
+                           where->mode);
         pls_bins_hard(code, bins, sense_word);
     }
 
@@ -250,14 +285,15 @@ static int read_step(const job_location *where, int die, int entry, int kind, in
         read_fallback[read_count] = fallback;
         read_bf_iterations[read_count] = bf_iterations;
     }
-    log_read(die, entry, kind, weight, outcome);
+    log_read(die, entry, kind, weight, outcome, offsets);
     return outcome;
 }
 
 /* Steps 1 to 3 at one die. */
 static void walk_die(const job_location *where, int die, walk_result *result)
 {
-    int start = sticky[die], limit = config[PLS_CFG_RETRY_LIMIT];
+    int *die_sticky = &sticky[where->mode][die];
+    int start = *die_sticky, limit = config[PLS_CFG_RETRY_LIMIT];
     int best_entry = start, best_weight = INT_MAX, k, outcome, weight;
     if (limit > PLS_MODEL_RETRY_ENTRIES - 1)
         limit = PLS_MODEL_RETRY_ENTRIES - 1;
@@ -273,7 +309,7 @@ static void walk_die(const job_location *where, int die, walk_result *result)
             return;
         }
         if (outcome == PLS_OUTCOME_BYPASS || outcome == PLS_OUTCOME_DECODED) {
-            sticky[die] = entry;
+            *die_sticky = entry;
             result->status = PLS_STATUS_OK;
             return;
         }
@@ -291,7 +327,7 @@ static void walk_die(const job_location *where, int die, walk_result *result)
             return;
         }
         if (outcome == PLS_OUTCOME_BYPASS || outcome == PLS_OUTCOME_DECODED) {
-            sticky[die] = best_entry;
+            *die_sticky = best_entry;
             result->status = PLS_STATUS_OK;
             return;
         }
@@ -301,8 +337,8 @@ static void walk_die(const job_location *where, int die, walk_result *result)
 
 static walk_result job_result;
 
-int pls_policy_run(int tag, int die, int block, int page, int cw_index, int block_class, int out_h, int *status,
-                   int *final_step, int *reads, int *corrected)
+int pls_policy_run_mode(int tag, int die, int block, int page, int cw_index, int block_class, int mode, int out_h,
+                        int *status, int *final_step, int *reads, int *corrected)
 {
     const pls_code *code = &pls_code_active;
     pls_word *out = pls_model_word(out_h);
@@ -310,9 +346,10 @@ int pls_policy_run(int tag, int die, int block, int page, int cw_index, int bloc
     int mask = config[PLS_CFG_STRIPE_MASK], member, members = 0, c, i;
     (void)tag;
     if (!out || die < 0 || die >= PLS_MODEL_DIES || block < 0 || page < 0 || cw_index < 0 || block_class < 0 ||
-        block_class >= BLOCK_CLASSES)
+        block_class >= BLOCK_CLASSES || mode < 0 || mode >= MODES)
         return -1;
     where.block = block;
+    where.mode = mode;
     where.page = page;
     where.cw_index = cw_index;
     where.block_class = block_class;
@@ -369,6 +406,13 @@ int pls_policy_run(int tag, int die, int block, int page, int cw_index, int bloc
     *reads = read_count;
     *corrected = job_result.status == PLS_STATUS_OK ? job_result.corrected : 0;
     return 0;
+}
+
+int pls_policy_run(int tag, int die, int block, int page, int cw_index, int block_class, int out_h, int *status,
+                   int *final_step, int *reads, int *corrected)
+{
+    return pls_policy_run_mode(tag, die, block, page, cw_index, block_class, 0, out_h, status, final_step, reads,
+                               corrected);
 }
 
 int pls_policy_get_read_flips(int index)
