@@ -3,8 +3,13 @@
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
+#include <sys/wait.h>
+#include <time.h>
+#include <unistd.h>
 
 #include "pls_model_internal.h"
+
+pls_word *pls_model_word(int h);
 
 typedef struct {
     int soft;
@@ -503,9 +508,159 @@ static int bf_option(const char *text)
     return 0;
 }
 
+/* QLC LADDER
+ * Every page of a wordline is programmed, and each job starts at entry 0 of the QLC table with
+ * rebuild off. Pages are shared among worker processes, since the model's channel and policy
+ * state is global. A page's outcome depends on its location alone, so the figure does not
+ * depend on the worker count. */
+#define QLC_WORDLINE_DIES 32
+
+typedef struct {
+    int pages;
+    int sticky_fail;      /* the read at entry 0 is not released */
+    int recovered;        /* released with the written data, without rebuild */
+    int wrong;            /* released with other data */
+    int step[4];          /* final step of the recovered pages */
+    long reads;
+    long sticky_errors;   /* raw errors of the read at entry 0 */
+    long best_errors;     /* raw errors of the read at the end-of-life entry */
+} qlc_point;
+
+static int qlc_spread;        /* block shifts spread around the end-of-life shift */
+static int qlc_soft_delta = -1;
+
+static int qlc_block_shift(int block)
+{
+    return pls_model_qlc_eol_shift() + (qlc_spread ? 2 * (block % 7) - 6 : 0);
+}
+
+static void qlc_worker(int first, int step, int pages, qlc_point *point)
+{
+    int data[4], out, sense, wordline, entry, die, block, t, status, final_step, reads, corrected;
+    uint32_t offsets[4], eol_offsets[4];
+    memset(point, 0, sizeof *point);
+    pls_model_init(256, 1);
+    data[0] = pls_cw_alloc();
+    data[1] = pls_cw_alloc();
+    data[2] = pls_cw_alloc();
+    data[3] = pls_cw_alloc();
+    out = pls_cw_alloc();
+    sense = pls_cw_alloc();
+    for (entry = 0; entry < PLS_MODEL_RETRY_ENTRIES; entry++) {
+        int retry_class = pls_model_qlc_retry_offsets(entry, offsets);
+        pls_cfg_set_retry(0, entry, offsets, retry_class);
+    }
+    pls_model_qlc_retry_offsets(16, eol_offsets);
+    pls_cfg_set(PLS_CFG_REBUILD_EN, 0);
+    if (qlc_soft_delta >= 0)
+        pls_cfg_set(PLS_CFG_SOFT_DELTA, qlc_soft_delta);
+    for (wordline = first; wordline * 4 < pages; wordline += step) {
+        die = wordline % QLC_WORDLINE_DIES;
+        block = 1 + wordline / QLC_WORDLINE_DIES % 64;
+        pls_nand_set_mode(die, block, PLS_MODE_QLC);
+        pls_nand_set_retention(die, block, qlc_block_shift(block));
+        for (t = 0; t < 4; t++) {
+            pls_rng rng;
+            pls_rng_seed(&rng, 0x9c1ull * 1000003ull + (uint64_t)(4 * wordline + t));
+            pls_word_random_info(&pls_code_active, pls_model_word(data[t]), &rng);
+            pls_word_encode(&pls_code_active, pls_model_word(data[t]), 1);
+            pls_nand_program(die, block, 4 * (wordline / (QLC_WORDLINE_DIES * 64)) + t, 0, data[t]);
+        }
+        for (t = 0; t < 4 && 4 * wordline + t < pages; t++) {
+            int page = 4 * (wordline / (QLC_WORDLINE_DIES * 64)) + t;
+            memset(offsets, 0, sizeof offsets);
+            pls_nand_read_mode(sense, die, block, page, 0, offsets, 0, 0, PLS_MODE_QLC);
+            point->sticky_errors += pls_cw_diff(sense, data[t]);
+            pls_nand_read_mode(sense, die, block, page, 0, eol_offsets, 0, 0, PLS_MODE_QLC);
+            point->best_errors += pls_cw_diff(sense, data[t]);
+            pls_cfg_set_sticky_mode(die, PLS_MODE_QLC, 0);
+            pls_policy_run_mode(1, die, block, page, 0, 0, PLS_MODE_QLC, out, &status, &final_step, &reads,
+                                &corrected);
+            point->pages++;
+            point->reads += reads;
+            point->sticky_fail += status != PLS_STATUS_OK || final_step != PLS_STEP_STICKY;
+            if (status == PLS_STATUS_OK && pls_cw_diff(out, data[t]) == 0) {
+                point->recovered++;
+                point->step[final_step & 3]++;
+            } else if (status == PLS_STATUS_OK) {
+                point->wrong++;
+            }
+        }
+    }
+}
+
+static qlc_point qlc_run(int pages)
+{
+    qlc_point total, part;
+    pid_t children[64];
+    int pipes[64][2], w, k;
+    memset(&total, 0, sizeof total);
+    for (w = 0; w < thread_count; w++) {
+        if (pipe(pipes[w]) != 0)
+            abort();
+        children[w] = fork();
+        if (children[w] == 0) {
+            close(pipes[w][0]);
+            qlc_worker(w, thread_count, pages, &part);
+            if (write(pipes[w][1], &part, sizeof part) != (ssize_t)sizeof part)
+                _exit(1);
+            _exit(0);
+        }
+        close(pipes[w][1]);
+    }
+    for (w = 0; w < thread_count; w++) {
+        int status;
+        if (read(pipes[w][0], &part, sizeof part) != (ssize_t)sizeof part) {
+            fprintf(stderr, "QLC worker %d gave no result\n", w);
+            exit(1);
+        }
+        close(pipes[w][0]);
+        waitpid(children[w], &status, 0);
+        total.pages += part.pages;
+        total.sticky_fail += part.sticky_fail;
+        total.recovered += part.recovered;
+        total.wrong += part.wrong;
+        for (k = 0; k < 4; k++)
+            total.step[k] += part.step[k];
+        total.reads += part.reads;
+        total.sticky_errors += part.sticky_errors;
+        total.best_errors += part.best_errors;
+    }
+    return total;
+}
+
+static void qlc_figure(int pages)
+{
+    struct timespec start, end;
+    double bits = (double)pages * PLS_MODEL_COLS * 256, seconds;
+    qlc_point r;
+    uint32_t offsets[4];
+    int entry, level;
+    printf("QLC table, shift per entry %.1f, end-of-life shift %d at entry 16, offsets of levels 1 to 15 at entry 16:",
+           pls_model_qlc_eol_shift() / 16.0, pls_model_qlc_eol_shift());
+    pls_model_qlc_retry_offsets(16, offsets);
+    for (level = 1; level <= 15; level++)
+        printf(" %d", (int8_t)(offsets[(level - 1) >> 2] >> (8 * ((level - 1) & 3))));
+    printf("\n");
+    (void)entry;
+    clock_gettime(CLOCK_MONOTONIC, &start);
+    r = qlc_run(pages);
+    clock_gettime(CLOCK_MONOTONIC, &end);
+    seconds = (double)(end.tv_sec - start.tv_sec) + 1e-9 * (double)(end.tv_nsec - start.tv_nsec);
+    printf("QLC ladder, shift %s, %d pages: raw BER %.3e at entry 0, %.3e at entry 16; sticky read at entry 0 fails "
+           "%d (%.2f%%); recovered without rebuild %d (%.2f%%): retry %d, soft %d; released wrong %d; mean reads "
+           "%.2f; %.1f s on %d workers\n",
+           qlc_spread ? "spread 26 to 38" : "at end of life", r.pages, r.sticky_errors / bits, r.best_errors / bits,
+           r.sticky_fail, 100.0 * r.sticky_fail / r.pages, r.recovered, 100.0 * r.recovered / r.pages, r.step[1],
+           r.step[2], r.wrong, (double)r.reads / r.pages, seconds, thread_count);
+    printf("  sticky read fails on most pages: %s; recovered without rebuild, target 99%%: %s\n",
+           2 * r.sticky_fail > r.pages ? "met" : "MISSED", r.recovered >= 0.99 * r.pages ? "met" : "MISSED");
+    fflush(stdout);
+}
+
 static void usage(const char *name)
 {
-    fprintf(stderr, "usage: %s [-n CODEWORDS] [-t THREADS] [-m MAGNITUDE] [-c CAP] [-o OFFSET] [-s STALL_ITERS] [-d SOFT_DELTA] [-f FLOAT_OFFSET] [-x] [-T W4,W3,W2 (eight threshold digits each)] [-i BF_MAX_ITER] [-w BF_WEIGHT_LIMIT] [tables] [probe hard|soft BER] [bf] [tier]...\n", name);
+    fprintf(stderr, "usage: %s [-n CODEWORDS] [-t THREADS] [-m MAGNITUDE] [-c CAP] [-o OFFSET] [-s STALL_ITERS] [-d SOFT_DELTA] [-f FLOAT_OFFSET] [-x] [-T W4,W3,W2 (eight threshold digits each)] [-i BF_MAX_ITER] [-w BF_WEIGHT_LIMIT] [tables] [probe hard|soft BER] [bf] [tier] [qlc] [qlc-spread] [-q QLC_SOFT_DELTA]...\n", name);
 }
 
 int main(int argc, char **argv)
@@ -542,6 +697,13 @@ int main(int argc, char **argv)
             bf_figures(count, 1);
             if (i == argc - 1)
                 return 0;
+        } else if (!strcmp(argv[i], "qlc") || !strcmp(argv[i], "qlc-spread")) {
+            qlc_spread = !strcmp(argv[i], "qlc-spread");
+            qlc_figure(count);
+            if (i == argc - 1)
+                return 0;
+        } else if (!strcmp(argv[i], "-q") && i + 1 < argc) {
+            qlc_soft_delta = atoi(argv[++i]);
         } else if (!strcmp(argv[i], "tier")) {
             bf_print_settings();
             tier_figures(count);
