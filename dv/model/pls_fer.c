@@ -635,14 +635,13 @@ static void qlc_figure(int pages)
     double bits = (double)pages * PLS_MODEL_COLS * 256, seconds;
     qlc_point r;
     uint32_t offsets[4];
-    int entry, level;
+    int level;
     printf("QLC table, shift per entry %.1f, end-of-life shift %d at entry 16, offsets of levels 1 to 15 at entry 16:",
            pls_model_qlc_eol_shift() / 16.0, pls_model_qlc_eol_shift());
     pls_model_qlc_retry_offsets(16, offsets);
     for (level = 1; level <= 15; level++)
         printf(" %d", (int8_t)(offsets[(level - 1) >> 2] >> (8 * ((level - 1) & 3))));
     printf("\n");
-    (void)entry;
     clock_gettime(CLOCK_MONOTONIC, &start);
     r = qlc_run(pages);
     clock_gettime(CLOCK_MONOTONIC, &end);
@@ -797,5 +796,8 @@ int main(int argc, char **argv)
     /* bit-flipping tier */
     bf_figures(count, 1);
     tier_figures(count);
+
+    /* QLC ladder at end of life */
+    qlc_figure(count);
     return 0;
 }

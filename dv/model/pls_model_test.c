@@ -1,3 +1,4 @@
+#include <stdint.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -574,6 +575,467 @@ static void test_channel(void)
     report("channel: an offset sense differs from the centre sense", pls_cw_diff(a, b) > 0, "");
 }
 
+/* TLC REFERENCE */
+static uint64_t fold(uint64_t x, uint32_t v)
+{
+    return (x ^ v) * 1099511628211ull;
+}
+
+static uint64_t fold_word(uint64_t x, int h)
+{
+    uint32_t column[PLS_MODEL_COL_WORDS];
+    int c, i;
+    for (c = 0; c < PLS_MODEL_COLS; c++) {
+        pls_cw_get_col(h, c, column);
+        for (i = 0; i < PLS_MODEL_COL_WORDS; i++)
+            x = fold(x, column[i]);
+    }
+    return x;
+}
+
+/* Reads and one job on TLC blocks, folded into one value that the model before the QLC channel gave. */
+static uint64_t tlc_reference_hash(void)
+{
+    uint64_t x = 1469598103934665603ull;
+    uint32_t offsets[4];
+    int data, read, page, cw, sense, set, level, entry, status, step, reads, corrected, i;
+    pls_model_init(256, 7);
+    data = pls_cw_alloc();
+    read = pls_cw_alloc();
+    for (page = 0; page < 6; page++)
+        for (cw = 0; cw < 2; cw++)
+            if (page != 4) {
+                pls_cw_random(data, 1);
+                pls_nand_program(3, 5, page, cw, data);
+                pls_nand_program(7, 9, page, cw, data);
+            }
+    pls_nand_set_retention(3, -1, 30);
+    pls_nand_set_retention(7, 9, 55);
+    pls_nand_set_noise(7, -1, 120);
+    for (set = 0; set < 3; set++)
+        for (page = 0; page < 7; page++)
+            for (sense = 0; sense < 7; sense += 3) {
+                offsets[0] = 0;
+                offsets[1] = 0;
+                offsets[2] = 0xDEADBEEFu;
+                offsets[3] = 0x12345678u;
+                for (level = 1; level <= 7; level++) {
+                    int value = set == 0 ? 0 : set == 1 ? pls_nand_suggested_offset(3, 5, level) : -3 * level;
+                    offsets[(level - 1) >> 2] |= (uint32_t)(value & 0xFF) << (8 * ((level - 1) & 3));
+                }
+                pls_nand_read(read, 3, 5, page, page & 1, offsets, sense, 6);
+                x = fold_word(x, read);
+                pls_nand_read(read, 7, 9, page, page & 1, offsets, sense, 4);
+                x = fold_word(x, read);
+            }
+    for (entry = 0; entry < 32; entry++) {
+        offsets[0] = 0;
+        offsets[1] = 0;
+        offsets[2] = 0xFFFFFFFFu;
+        offsets[3] = 0xFFFFFFFFu;
+        for (level = 1; level <= 7; level++) {
+            int value = -(entry * 3 * (2 * level - 1)) / 14;
+            offsets[(level - 1) >> 2] |= (uint32_t)(value & 0xFF) << (8 * ((level - 1) & 3));
+        }
+        pls_cfg_set_retry(0, entry, offsets, entry & 3);
+    }
+    for (page = 0; page < 4; page++) {
+        pls_policy_run(1, 3, 5, page, 0, 0, read, &status, &step, &reads, &corrected);
+        x = fold(fold(fold(fold(x, (uint32_t)status), (uint32_t)step), (uint32_t)reads), (uint32_t)corrected);
+        x = fold(x, (uint32_t)pls_cfg_get_sticky(3));
+        if (status == PLS_STATUS_OK)
+            x = fold_word(x, read);
+        for (i = 0; i < reads; i++) {
+            int die, read_entry, kind, weight, outcome;
+            pls_policy_get_read(i, &die, &read_entry, &kind, &weight, &outcome);
+            x = fold(fold(fold(fold(fold(x, (uint32_t)die), (uint32_t)read_entry), (uint32_t)kind), (uint32_t)weight),
+                     (uint32_t)outcome);
+        }
+    }
+    pls_cw_free(data);
+    pls_cw_free(read);
+    return x;
+}
+
+static void test_tlc_unchanged(void)
+{
+    uint32_t two[2], four[4];
+    int data, a, b, status[2], step[2], reads[2], corrected[2], ok;
+    uint64_t value = tlc_reference_hash();
+    char detail[64];
+    snprintf(detail, sizeof detail, "got 0x%016llX", (unsigned long long)value);
+    report("tlc: reads and a job match the TLC channel before QLC", value == 0x5C3093953C0A654Bull, detail);
+
+    /* the TLC read ignores words 2 and 3, and other blocks' modes */
+    pls_model_init(256, 9);
+    data = pls_cw_alloc();
+    a = pls_cw_alloc();
+    b = pls_cw_alloc();
+    pls_cw_random(data, 1);
+    pls_nand_program(6, 3, 4, 0, data);
+    pls_nand_set_retention(6, -1, 30);
+    two[0] = four[0] = 0xF4F8FCFEu;
+    two[1] = four[1] = 0x00EEF0F2u;
+    four[2] = 0x80808080u;
+    four[3] = 0x7F7F7F7Fu;
+    pls_nand_read(a, 6, 3, 4, 0, two, 2, 6);
+    pls_nand_set_mode(6, 4, PLS_MODE_QLC);
+    pls_nand_read_mode(b, 6, 3, 4, 0, four, 2, 6, PLS_MODE_TLC);
+    ok = pls_cw_diff(a, b) == 0;
+    pls_nand_read(b, 6, 3, 4, 0, four, 2, 6);
+    report("tlc: mode 0 read equals pls_nand_read whatever words 2 and 3 hold", ok && pls_cw_diff(a, b) == 0, "");
+
+    pls_cfg_set_retry(0, 0, four, 0);
+    pls_cfg_set_sticky(6, 0);
+    pls_policy_run(1, 6, 3, 4, 0, 0, a, &status[0], &step[0], &reads[0], &corrected[0]);
+    pls_cfg_set_sticky(6, 0);
+    pls_policy_run_mode(1, 6, 3, 4, 0, 0, PLS_MODE_TLC, b, &status[1], &step[1], &reads[1], &corrected[1]);
+    report("tlc: pls_policy_run equals mode 0", status[0] == status[1] && step[0] == step[1] &&
+           reads[0] == reads[1] && corrected[0] == corrected[1] && pls_cw_diff(a, b) == 0, "");
+    pls_cw_free(data);
+    pls_cw_free(a);
+    pls_cw_free(b);
+}
+
+/* QLC */
+/* The Gray code as documented, bit order lower, middle, upper, top. */
+static const char *const qlc_code[16] = {
+    "1111", "0111", "0011", "1011", "1001", "1101", "1100", "1000",
+    "1010", "0010", "0000", "0001", "0101", "0100", "0110", "1110",
+};
+
+static int qlc_state(const int bits[4])
+{
+    int s, t;
+    for (s = 0; s < 16; s++) {
+        for (t = 0; t < 4 && qlc_code[s][t] - '0' == bits[t]; t++)
+            ;
+        if (t == 4)
+            return s;
+    }
+    return -1;
+}
+
+static void set_level(uint32_t *offsets, int level, int value)
+{
+    int k = level - 1;
+    offsets[k >> 2] = (offsets[k >> 2] & ~(0xFFu << (8 * (k & 3)))) | (uint32_t)(value & 0xFF) << (8 * (k & 3));
+}
+
+static int level_of(const uint32_t *offsets, int level)
+{
+    int k = level - 1;
+    return (int8_t)(offsets[k >> 2] >> (8 * (k & 3)));
+}
+
+static void test_qlc_gray(void)
+{
+    uint32_t offsets[4];
+    int data[4], read, t, s, level, c, j, ok = 1, exact = 1, counts[4] = {0, 0, 0, 0}, used = 0;
+    static int state[146][256];
+    char detail[96];
+
+    /* the code itself */
+    for (s = 0; s < 16; s++) {
+        int other;
+        for (other = s + 1; other < 16; other++)
+            ok &= strcmp(qlc_code[s], qlc_code[other]) != 0;
+        if (s > 0) {
+            int differ = 0;
+            for (t = 0; t < 4; t++)
+                if (qlc_code[s][t] != qlc_code[s - 1][t]) {
+                    differ++;
+                    counts[t]++;
+                }
+            ok &= differ == 1;
+        }
+    }
+    snprintf(detail, sizeof detail, "levels per page %d %d %d %d", counts[0], counts[1], counts[2], counts[3]);
+    report("qlc: Gray code, erased all ones, 4-4-4-3 levels", ok && !strcmp(qlc_code[0], "1111") &&
+           counts[0] == 4 && counts[1] == 4 && counts[2] == 4 && counts[3] == 3, detail);
+
+    /* exact cells read back their pages */
+    pls_model_init(256, 13);
+    read = pls_cw_alloc();
+    pls_nand_set_mode(2, 8, PLS_MODE_QLC);
+    pls_nand_set_noise(2, 8, 0);
+    for (t = 0; t < 4; t++) {
+        data[t] = pls_cw_alloc();
+        pls_cw_random(data[t], 1);
+        pls_nand_program(2, 8, 4 + t, 1, data[t]);
+    }
+    memset(offsets, 0, sizeof offsets);
+    for (t = 0; t < 4; t++) {
+        pls_nand_read_mode(read, 2, 8, 4 + t, 1, offsets, 0, 0, PLS_MODE_QLC);
+        exact &= pls_cw_diff(read, data[t]) == 0;
+    }
+    report("qlc: noiseless cells read back all four pages", exact, "");
+
+    for (c = 0; c < 146; c++)
+        for (j = 0; j < 256; j++) {
+            int bits[4];
+            for (t = 0; t < 4; t++)
+                bits[t] = pls_cw_get_bit(data[t], c, j);
+            state[c][j] = qlc_state(bits);
+        }
+
+    /* moving level L below state L-1 flips exactly the cells of state L-1, and only on pages reading at L */
+    ok = 1;
+    for (level = 1; level <= 15; level++) {
+        int expected = 0;
+        memset(offsets, 0, sizeof offsets);
+        set_level(offsets, level, level == 1 ? -50 : -12);
+        for (c = 0; c < 146; c++)
+            for (j = 0; j < 256; j++)
+                expected += state[c][j] == level - 1;
+        for (t = 0; t < 4; t++) {
+            int senses = 0, flips, k;
+            for (k = 1; k <= 15; k++)
+                if (k == level && qlc_code[k][t] != qlc_code[k - 1][t])
+                    senses = 1;
+            pls_nand_read_mode(read, 2, 8, 4 + t, 1, offsets, 0, 0, PLS_MODE_QLC);
+            flips = pls_cw_diff(read, data[t]);
+            ok &= flips == (senses ? expected : 0);
+            used += senses;
+        }
+    }
+    snprintf(detail, sizeof detail, "%d page levels seen", used);
+    report("qlc: each page flips across exactly the levels it senses", ok && used == 15, detail);
+    for (t = 0; t < 4; t++)
+        pls_cw_free(data[t]);
+    pls_cw_free(read);
+}
+
+static void test_qlc_eol(void)
+{
+    uint32_t zero[4] = {0, 0, 0, 0}, suggested[4], entry_offsets_qlc[4];
+    int data, read, t, level, errors_zero = 0, errors_suggested = 0, ok = 1, entry, shift = pls_model_qlc_eol_shift();
+    double bits = 4.0 * 146 * 256;
+    char detail[128];
+    pls_model_init(256, 17);
+    data = pls_cw_alloc();
+    read = pls_cw_alloc();
+    pls_nand_set_mode(5, -1, PLS_MODE_QLC);
+    pls_nand_set_retention(5, 2, shift);
+    memset(suggested, 0, sizeof suggested);
+    for (level = 1; level <= 15; level++)
+        set_level(suggested, level, pls_nand_suggested_offset_mode(5, 2, level, PLS_MODE_QLC));
+    for (t = 0; t < 4; t++) {
+        pls_cw_random(data, 1);
+        pls_nand_program(5, 2, 40 + t, 0, data);
+        pls_nand_read_mode(read, 5, 2, 40 + t, 0, zero, 0, 0, PLS_MODE_QLC);
+        errors_zero += pls_cw_diff(read, data);
+        pls_nand_read_mode(read, 5, 2, 40 + t, 0, suggested, 0, 0, PLS_MODE_QLC);
+        errors_suggested += pls_cw_diff(read, data);
+    }
+    snprintf(detail, sizeof detail, "shift %d: raw BER %.2e at zero offsets, %.2e at suggested", shift,
+             errors_zero / bits, errors_suggested / bits);
+    report("qlc: end of life, suggested offsets low BER, zero offsets high",
+           errors_suggested / bits < 6e-3 && errors_zero / bits > 5e-2, detail);
+
+    /* table: entry 0 zero, entry 16 at the end-of-life valleys, levels growing along the walk */
+    for (entry = 0; entry < 32; entry++) {
+        uint32_t previous[4];
+        memcpy(previous, entry_offsets_qlc, sizeof previous);
+        ok &= pls_model_qlc_retry_offsets(entry, entry_offsets_qlc) == 0 && (entry_offsets_qlc[3] >> 24) == 0;
+        if (entry == 0)
+            ok &= !entry_offsets_qlc[0] && !entry_offsets_qlc[1] && !entry_offsets_qlc[2] && !entry_offsets_qlc[3];
+        if (entry == 16)
+            ok &= !memcmp(entry_offsets_qlc, suggested, sizeof suggested);
+        if (entry > 0)
+            for (level = 1; level <= 15; level++)
+                ok &= level_of(entry_offsets_qlc, level) <= level_of(previous, level);
+    }
+    ok &= pls_model_qlc_retry_offsets(32, entry_offsets_qlc) < 0;
+    report("qlc: retry table from zero through the end-of-life valleys", ok, "");
+    pls_cw_free(data);
+    pls_cw_free(read);
+}
+
+static void test_qlc_mismatch(void)
+{
+    uint32_t offsets[4] = {0xFCFDFEFFu, 0x0u, 0x01020304u, 0x00F0F0F0u};
+    int data, a, b, t, ok = 1, garbage = 1;
+    char detail[96];
+    pls_model_init(256, 19);
+    data = pls_cw_alloc();
+    a = pls_cw_alloc();
+    b = pls_cw_alloc();
+    pls_nand_set_mode(1, 4, PLS_MODE_QLC);
+    for (t = 0; t < 12; t++) {
+        pls_cw_random(data, 1);
+        pls_nand_program(0, 4, t, 0, data);
+        pls_nand_program(1, 4, t, 0, data);
+    }
+    for (t = 0; t < 12; t++) {
+        pls_nand_read_mode(a, 0, 4, t, 0, offsets, t % 7, 6, PLS_MODE_QLC);
+        pls_nand_read_mode(b, 0, 4, t, 0, offsets, t % 7, 6, PLS_MODE_QLC);
+        ok &= pls_cw_diff(a, b) == 0;
+        pls_nand_read(a, 1, 4, t, 0, offsets, t % 7, 6);
+        pls_nand_read_mode(b, 1, 4, t, 0, offsets, t % 7, 6, PLS_MODE_TLC);
+        ok &= pls_cw_diff(a, b) == 0;
+    }
+    /* a TLC wordline read as QLC pages gives wrong data */
+    pls_model_init(256, 19);
+    data = pls_cw_alloc();
+    a = pls_cw_alloc();
+    for (t = 0; t < 3; t++) {
+        pls_cw_random(data, 1);
+        pls_nand_program(0, 4, t, 0, data);
+    }
+    memset(offsets, 0, sizeof offsets);
+    pls_nand_read_mode(a, 0, 4, 0, 0, offsets, 0, 0, PLS_MODE_QLC);
+    garbage = pls_cw_diff(a, data) > 1000 && pls_cw_syndrome_weight(a) > 1024;
+    snprintf(detail, sizeof detail, "%d bits differ, syndrome weight %d", pls_cw_diff(a, data),
+             pls_cw_syndrome_weight(a));
+    report("qlc: reads in the other mode repeat exactly", ok, "");
+    report("qlc: TLC cells read as a QLC page are uncorrectable", garbage, detail);
+    pls_cw_free(data);
+    pls_cw_free(a);
+    pls_cw_free(b);
+}
+
+/* Noiseless dies; class 1 has zero offsets in every entry and nonzero levels 8 to 15 in entry 6. */
+static void qlc_ladder_setup(void)
+{
+    uint32_t offsets[4] = {0, 0, 0, 0};
+    int die, entry;
+    pls_nand_reset();
+    pls_cfg_reset();
+    for (die = 0; die < 32; die++)
+        pls_nand_set_noise(die, -1, 0);
+    for (entry = 0; entry < 32; entry++)
+        pls_cfg_set_retry(1, entry, offsets, 0);
+    pls_cfg_set(PLS_CFG_SOFT_EN, 0);
+    pls_cfg_set(PLS_CFG_REBUILD_EN, 0);
+}
+
+static int job_mode(int die, int block, int page, int block_class, int mode, int out, completion *done)
+{
+    return pls_policy_run_mode(1, die, block, page, 0, block_class, mode, out, &done->status, &done->step,
+                               &done->reads, &done->corrected);
+}
+
+static void test_qlc_policy(void)
+{
+    uint32_t offsets[4], reported[4], wide[4] = {0x11223344u, 0x55667788u, 0x99AABBCCu, 0xDDEEFF00u};
+    int data, out, entry, ok, i, words_ok, weight, outcome, tlc_weight, tlc_outcome;
+    completion done, tlc_done;
+    char detail[128];
+    pls_model_init(256, 29);
+    data = pls_cw_alloc();
+    out = pls_cw_alloc();
+
+    /* sticky per die and mode */
+    pls_cfg_reset();
+    ok = pls_cfg_set_sticky(4, 3) == 0 && pls_cfg_set_sticky_mode(4, PLS_MODE_QLC, 9) == 0 &&
+         pls_cfg_get_sticky(4) == 3 && pls_cfg_get_sticky_mode(4, PLS_MODE_TLC) == 3 &&
+         pls_cfg_get_sticky_mode(4, PLS_MODE_QLC) == 9 && pls_cfg_set_sticky_mode(4, 2, 1) < 0 &&
+         pls_cfg_get_sticky_mode(4, 2) < 0;
+    pls_cfg_set_sticky_mode(4, PLS_MODE_TLC, 5);
+    ok &= pls_cfg_get_sticky(4) == 5 && pls_cfg_get_sticky_mode(4, PLS_MODE_QLC) == 9;
+    report("qlc: sticky entries per die and mode are independent", ok, "");
+
+    /* QLC walk at end of life with the model's table updates the QLC sticky alone */
+    pls_cfg_reset();
+    for (entry = 0; entry < 32; entry++)
+        pls_cfg_set_retry(2, entry, offsets, pls_model_qlc_retry_offsets(entry, offsets));
+    pls_nand_set_mode(11, 7, PLS_MODE_QLC);
+    pls_nand_set_retention(11, 7, pls_model_qlc_eol_shift());
+    pls_cfg_set(PLS_CFG_REBUILD_EN, 0);
+    pls_cfg_set_sticky(11, 2);
+    pls_cw_random(data, 1);
+    pls_nand_program(11, 7, 9, 0, data);
+    job_mode(11, 7, 9, 2, PLS_MODE_QLC, out, &done);
+    snprintf(detail, sizeof detail, "status %d step %d reads %d, QLC sticky %d, TLC sticky %d", done.status,
+             done.step, done.reads, pls_cfg_get_sticky_mode(11, PLS_MODE_QLC), pls_cfg_get_sticky(11));
+    report("qlc: end-of-life walk from entry 0 succeeds, QLC sticky moves",
+           done.status == PLS_STATUS_OK && done.step == PLS_STEP_RETRY && pls_cw_diff(out, data) == 0 &&
+               read_is(0, 11, 0, PLS_READ_HARD, -1) &&
+               pls_cfg_get_sticky_mode(11, PLS_MODE_QLC) == done.reads - 1 && pls_cfg_get_sticky(11) == 2,
+           detail);
+    job_mode(11, 7, 9, 2, PLS_MODE_QLC, out, &done);
+    report("qlc: next QLC job reads once at its sticky entry", done.status == PLS_STATUS_OK &&
+           done.step == PLS_STEP_STICKY && done.reads == 1 && pls_cfg_get_sticky(11) == 2, "");
+
+    /* TLC job zeroes levels 8 to 15, QLC job sends all fifteen */
+    qlc_ladder_setup();
+    pls_cfg_set_retry(0, 6, wide, 0);
+    pls_cfg_set_retry(1, 6, wide, 0);
+    pls_cfg_set_sticky(12, 6);
+    pls_cfg_set_sticky_mode(12, PLS_MODE_QLC, 6);
+    pls_cw_random(data, 1);
+    pls_nand_program(12, 1, 0, 0, data);
+    pls_cfg_set(PLS_CFG_RETRY_LIMIT, 0);
+    job_mode(12, 1, 0, 0, PLS_MODE_TLC, out, &tlc_done);
+    pls_policy_get_read(0, &i, &entry, &ok, &tlc_weight, &tlc_outcome);
+    pls_policy_get_read_offsets(0, reported);
+    words_ok = reported[0] == wide[0] && reported[1] == (wide[1] & 0xFFFFFFu) && reported[2] == 0 && reported[3] == 0;
+    memcpy(offsets, wide, sizeof offsets);
+    offsets[1] &= 0xFFFFFFu;
+    offsets[2] = offsets[3] = 0;
+    pls_cfg_set_retry(0, 6, offsets, 0);
+    job_mode(12, 1, 0, 0, PLS_MODE_TLC, out, &done);
+    pls_policy_get_read(0, &i, &entry, &ok, &weight, &outcome);
+    snprintf(detail, sizeof detail, "reported %08X %08X %08X %08X, weight %d and %d", reported[3], reported[2],
+             reported[1], reported[0], tlc_weight, weight);
+    report("qlc: TLC job sends zero levels 8 to 15 whatever the entry holds", words_ok && tlc_done.reads == 1 &&
+           done.reads == 1 && done.status == tlc_done.status && weight == tlc_weight && outcome == tlc_outcome,
+           detail);
+
+    job_mode(12, 1, 0, 1, PLS_MODE_QLC, out, &done);
+    pls_policy_get_read_offsets(0, reported);
+    ok = reported[0] == wide[0] && reported[1] == wide[1] && reported[2] == wide[2] &&
+         reported[3] == (wide[3] & 0xFFFFFFu);
+    snprintf(detail, sizeof detail, "reported %08X %08X %08X %08X", reported[3], reported[2], reported[1],
+             reported[0]);
+    report("qlc: offsets are four words, level 15 in bits 119:112", ok && pls_policy_get_read_offsets(1, reported) < 0,
+           detail);
+
+    /* rebuild members read in the job's mode from their own QLC sticky */
+    qlc_ladder_setup();
+    {
+        int member = pls_cw_alloc(), parity = pls_cw_alloc(), broken = pls_cw_alloc(), kind, weight, outcome, die;
+        int first_entry[3] = {-1, -1, -1};
+        pls_nand_set_mode(20, 3, PLS_MODE_QLC);
+        pls_nand_set_mode(21, 3, PLS_MODE_QLC);
+        pls_nand_set_mode(22, 3, PLS_MODE_QLC);
+        pls_cw_random(data, 1);
+        pls_cw_copy(broken, data);
+        pls_cw_flip_n(broken, 600, 0, 145);
+        pls_nand_program(20, 3, 7, 0, broken);
+        pls_cw_random(member, 1);
+        pls_nand_program(21, 3, 7, 0, member);
+        pls_cw_copy(parity, data);
+        pls_cw_xor(parity, member);
+        pls_cw_encode(parity, 1);
+        pls_nand_program(22, 3, 7, 0, parity);
+        pls_cfg_set(PLS_CFG_REBUILD_EN, 1);
+        pls_cfg_set(PLS_CFG_RETRY_LIMIT, 1);
+        pls_cfg_set(PLS_CFG_STRIPE_MASK, 7 << 20);
+        pls_cfg_set_sticky_mode(21, PLS_MODE_QLC, 4);
+        pls_cfg_set_sticky_mode(22, PLS_MODE_QLC, 13);
+        pls_cfg_set_sticky(21, 30);
+        pls_cfg_set_sticky(22, 30);
+        job_mode(20, 3, 7, 1, PLS_MODE_QLC, out, &done);
+        for (i = 0; i < done.reads; i++) {
+            pls_policy_get_read(i, &die, &entry, &kind, &weight, &outcome);
+            if (die >= 20 && die <= 22 && first_entry[die - 20] < 0)
+                first_entry[die - 20] = entry;
+        }
+        snprintf(detail, sizeof detail, "status %d step %d reads %d, member entries %d %d", done.status, done.step,
+                 done.reads, first_entry[1], first_entry[2]);
+        report("qlc: rebuild members read in QLC from their QLC sticky", done.status == PLS_STATUS_OK &&
+               done.step == PLS_STEP_REBUILD && pls_cw_diff(out, data) == 0 && first_entry[1] == 4 &&
+               first_entry[2] == 13 && pls_cfg_get_sticky(21) == 30, detail);
+        pls_cw_free(member);
+        pls_cw_free(parity);
+        pls_cw_free(broken);
+    }
+    pls_cw_free(data);
+    pls_cw_free(out);
+}
+
 /* API */
 static void test_api(void)
 {
@@ -628,6 +1090,11 @@ int main(void)
     test_decoder_soft();
     test_ladder();
     test_channel();
+    test_tlc_unchanged();
+    test_qlc_gray();
+    test_qlc_eol();
+    test_qlc_mismatch();
+    test_qlc_policy();
     printf("%d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
 }
