@@ -531,7 +531,7 @@ static int qlc_soft_delta = -1;
 
 static int qlc_block_shift(int block)
 {
-    return pls_model_qlc_eol_shift() + (qlc_spread ? 2 * (block % 7) - 6 : 0);
+    return pls_model_qlc_eol_shift() + (qlc_spread ? block % 13 - 6 : 0);
 }
 
 static void qlc_worker(int first, int step, int pages, qlc_point *point)
