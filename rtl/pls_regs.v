@@ -50,6 +50,7 @@ module pls_regs #(
     output reg  [                                31:0] cfg_read_timeout,
     output wire [                       `PLS_DIES-1:0] cfg_stripe_mask,
     output wire [`PLS_LLR_TABLES*`PLS_LLR_TABLE_W-1:0] cfg_llr_tables,
+    output wire [                    `PLS_CLASSES-1:0] cfg_class_mode,
 
     // BIT-FLIPPING TIER
     output wire                           cfg_bf_enable,
@@ -68,9 +69,11 @@ module pls_regs #(
     output wire [`PLS_OFFSETS_W-1:0] rt_rd_offsets,
     output wire [  `PLS_CLASS_W-1:0] rt_rd_rclass,
 
-    // STICKY TABLE
+    // STICKY TABLES
     output wire [`PLS_DIES*`PLS_ENTRY_W-1:0] sticky_table,
+    output wire [`PLS_DIES*`PLS_ENTRY_W-1:0] sticky_qlc_table,
     input  wire                              sticky_wr_en,
+    input  wire                              sticky_wr_mode,
     input  wire [            `PLS_DIE_W-1:0] sticky_wr_die,
     input  wire [          `PLS_ENTRY_W-1:0] sticky_wr_entry,
 
@@ -79,12 +82,13 @@ module pls_regs #(
     output reg [`PLS_TAG_W-1:0] retire_tag,
 
     // ERRORS AND STATUS
-    input wire                  err_dup_tag,
-    input wire [`PLS_TAG_W-1:0] err_dup_tag_value,
-    input wire                  err_stray,
-    input wire                  err_write_framing,
-    input wire                  err_no_read_id,
-    input wire [  `PLS_TAG_W:0] active_jobs,
+    input wire                    err_dup_tag,
+    input wire [  `PLS_TAG_W-1:0] err_dup_tag_value,
+    input wire                    err_stray,
+    input wire                    err_write_framing,
+    input wire                    err_no_read_id,
+    input wire [    `PLS_TAG_W:0] active_jobs,
+    input wire [`PLS_CLASSES-1:0] class_active,
 
     // STATISTICS
     output wire                                   stats_ctl_wr_en,
@@ -113,7 +117,6 @@ module pls_regs #(
   reg [                    `PLS_COUNT_W-1:0] erased_threshold_reg;
   reg [                    `PLS_ENTRY_W-1:0] retry_limit_reg;
   reg [                       `PLS_DIES-1:0] stripe_mask_reg;
-  reg [          `PLS_DIES*`PLS_ENTRY_W-1:0] sticky_table_reg;
 
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
@@ -121,7 +124,8 @@ module pls_regs #(
   localparam [31:0] Z_VALUE = Z;
   localparam [31:0] CORES_VALUE = NUM_CORES;
   localparam [31:0] BF_ENGINES_VALUE = BF_ENGINES;
-  localparam [9:0] CTRL_WORDS = 10'h015;  // 0x000 to 0x050
+  localparam integer WORD_W = `PLS_AXIL_ADDR_W - 2;
+  localparam [WORD_W-1:0] CTRL_WORDS = 11'h016;  // 0x000 to 0x054
 
 `ifdef PLS_NO_SOFT
   localparam SOFT_BUILT = 1'b0;
@@ -135,14 +139,14 @@ module pls_regs #(
 `endif
 
   // WRITE CHANNEL
-  reg         aw_full_reg;
-  reg  [ 9:0] aw_word_reg;
-  reg         w_full_reg;
-  reg  [31:0] w_data_reg;
-  reg  [ 3:0] w_strb_reg;
-  reg         b_valid_reg;
-  reg  [ 1:0] b_resp_reg;
-  wire        write_go;
+  reg               aw_full_reg;
+  reg  [WORD_W-1:0] aw_word_reg;
+  reg               w_full_reg;
+  reg  [      31:0] w_data_reg;
+  reg  [       3:0] w_strb_reg;
+  reg               b_valid_reg;
+  reg  [       1:0] b_resp_reg;
+  wire              write_go;
 
   assign s_axil_awready = rst_n && !aw_full_reg && !b_valid_reg;
   assign s_axil_wready = rst_n && !w_full_reg && !b_valid_reg;
@@ -152,17 +156,18 @@ module pls_regs #(
 
   // WRITE DECODE
   // The write is decoded from the registered address in the cycle after both halves are in.
-  wire [ 9:0] wr_word;
-  wire [11:0] wr_byte_addr;
+  wire [WORD_W-1:0] wr_word;
+  wire [`PLS_AXIL_ADDR_W-1:0] wr_byte_addr;
   wire [31:0] wr_mask;
-  wire        wr_full_strobe;
-  wire        wr_ctrl_space;
-  wire        wr_sticky;
-  wire        wr_llr;
-  wire        wr_retry;
-  wire        wr_stats;
-  wire        wr_mapped;
-  reg  [31:0] wr_current;  // value of the addressed register before the write
+  wire wr_full_strobe;
+  wire wr_ctrl_space;
+  wire wr_sticky;
+  wire wr_llr;
+  wire wr_retry;
+  wire wr_retry_ext;
+  wire wr_stats;
+  wire wr_mapped;
+  reg [31:0] wr_current;  // value of the addressed register before the write
   wire [31:0] wr_merged;
 
   assign wr_word = aw_word_reg;
@@ -170,18 +175,19 @@ module pls_regs #(
   assign wr_mask = {{8{w_strb_reg[3]}}, {8{w_strb_reg[2]}}, {8{w_strb_reg[1]}}, {8{w_strb_reg[0]}}};
   assign wr_full_strobe = &w_strb_reg;
   assign wr_ctrl_space = wr_word < CTRL_WORDS;
-  assign wr_sticky = (wr_word[9:5] == 5'b00010);
-  assign wr_llr = (wr_word[9:5] == 5'b00100);
-  assign wr_retry = (wr_word[9:8] == 2'b01);
-  assign wr_stats = wr_word[9];
-  assign wr_mapped = wr_ctrl_space || wr_sticky || wr_llr || (wr_retry && wr_full_strobe) ||
-      wr_stats;
+  assign wr_sticky = (wr_word[10:6] == 5'b00001);  // both tables, 0x100 to 0x1FC
+  assign wr_llr = (wr_word[10:5] == 6'b000100);
+  assign wr_retry = (wr_word[10:8] == 3'b001);
+  assign wr_retry_ext = (wr_word[10:8] == 3'b100);
+  assign wr_stats = (wr_word[10:9] == 2'b01);
+  assign wr_mapped = wr_ctrl_space || wr_sticky || wr_llr ||
+      ((wr_retry || wr_retry_ext) && wr_full_strobe) || wr_stats;
 
   // Register addresses are word aligned, so the byte offset is dropped.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic is_ctrl;
     input [`PLS_AXIL_ADDR_W-1:0] address;
-    input [9:0] word;
+    input [WORD_W-1:0] word;
     begin
       is_ctrl = (word == address[`PLS_AXIL_ADDR_W-1:2]);
     end
@@ -215,6 +221,7 @@ module pls_regs #(
   wire wr_bf_threshold_w2;
   wire wr_bf_decodes;
   wire wr_bf_fallbacks;
+  wire wr_class_mode;
 
   assign wr_control = write_go && is_ctrl(`PLS_REG_CONTROL, wr_word);
   assign wr_error = write_go && is_ctrl(`PLS_REG_ERROR, wr_word);
@@ -233,6 +240,7 @@ module pls_regs #(
   assign wr_bf_threshold_w2 = write_go && is_ctrl(`PLS_REG_BF_THRESHOLD_W2, wr_word);
   assign wr_bf_decodes = write_go && is_ctrl(`PLS_REG_BF_DECODES, wr_word);
   assign wr_bf_fallbacks = write_go && is_ctrl(`PLS_REG_BF_FALLBACKS, wr_word);
+  assign wr_class_mode = write_go && is_ctrl(`PLS_REG_CLASS_MODE, wr_word);
   assign stats_ctl_wr_en = write_go && is_ctrl(`PLS_REG_STATS_CONTROL, wr_word);
 
   // WRITE CHANNEL STATE
@@ -381,6 +389,17 @@ module pls_regs #(
     end
   end
 
+  // CELL MODE PER CLASS
+  reg [`PLS_CLASSES-1:0] class_mode_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      class_mode_reg <= {`PLS_CLASSES{1'b0}};
+    end else if (wr_class_mode) begin
+      class_mode_reg <= wr_merged[`PLS_CLASSES-1:0];
+    end
+  end
+
   // BIT-FLIPPING SETTINGS
   wire [31:0] bf_config_value;
 
@@ -454,36 +473,42 @@ module pls_regs #(
   // the entry takes the write data without the read-modify-write merge. The table flags are
   // decoded when the address is taken, which keeps the address decode off the table enables.
   reg aw_sticky_reg;
+  reg aw_sticky_qlc_reg;
   reg aw_llr_reg;
 
   always @(posedge clk) begin
     if (s_axil_awvalid && s_axil_awready) begin
-      aw_sticky_reg <= s_axil_awaddr[`PLS_AXIL_ADDR_W-1:7] == 5'b00010;
-      aw_llr_reg <= s_axil_awaddr[`PLS_AXIL_ADDR_W-1:7] == 5'b00100;
+      aw_sticky_reg <= s_axil_awaddr[`PLS_AXIL_ADDR_W-1:7] == 6'b000010;
+      aw_sticky_qlc_reg <= s_axil_awaddr[`PLS_AXIL_ADDR_W-1:7] == 6'b000011;
+      aw_llr_reg <= s_axil_awaddr[`PLS_AXIL_ADDR_W-1:7] == 6'b000100;
     end
   end
 
-  // STICKY TABLE
-  // When firmware and the sequencer write the same die in one cycle, the sequencer's value is
-  // kept.
-  wire [`PLS_DIE_W-1:0] wr_die;
-  wire                  sticky_write;
+  // STICKY TABLES
+  wire [            `PLS_DIE_W-1:0] wr_die;
+  wire                              sticky_write;
+  wire [`PLS_DIES*`PLS_ENTRY_W-1:0] sticky_table_reg;
+  wire [`PLS_DIES*`PLS_ENTRY_W-1:0] sticky_qlc_table_reg;
 
   assign wr_die = wr_word[`PLS_DIE_W-1:0];
-  assign sticky_write = write_go && aw_sticky_reg && w_strb_reg[0];
+  assign sticky_write = write_go && (aw_sticky_reg || aw_sticky_qlc_reg) && w_strb_reg[0];
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      sticky_table_reg <= {(`PLS_DIES * `PLS_ENTRY_W) {1'b0}};
-    end else begin
-      if (sticky_write) begin
-        sticky_table_reg[wr_die*`PLS_ENTRY_W+:`PLS_ENTRY_W] <= w_data_reg[`PLS_ENTRY_W-1:0];
-      end
-      if (sticky_wr_en) begin
-        sticky_table_reg[sticky_wr_die*`PLS_ENTRY_W+:`PLS_ENTRY_W] <= sticky_wr_entry;
-      end
-    end
-  end
+  pls_regs_sticky u_sticky (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fw_wr_en(sticky_write),
+      .fw_wr_mode(aw_sticky_qlc_reg),
+      .fw_wr_die(wr_die),
+      .fw_wr_entry(w_data_reg[`PLS_ENTRY_W-1:0]),
+      .hw_wr_en(sticky_wr_en),
+      .hw_wr_mode(sticky_wr_mode),
+      .hw_wr_die(sticky_wr_die),
+      .hw_wr_entry(sticky_wr_entry),
+      .tlc_table_reg(sticky_table_reg),
+      .qlc_table_reg(sticky_qlc_table_reg),
+      .tlc_table_written(sticky_table),
+      .qlc_table_written(sticky_qlc_table)
+  );
 
   // LLR TABLES
   wire [           4:0] wr_llr_index;
@@ -507,9 +532,7 @@ module pls_regs #(
   // WRITE MERGE
   always @(*) begin
     wr_current = 32'd0;
-    if (wr_sticky) begin
-      wr_current = {27'd0, sticky_table_reg[wr_die*`PLS_ENTRY_W+:`PLS_ENTRY_W]};
-    end else if (wr_llr) begin
+    if (wr_llr) begin
       wr_current = {27'd0, llr_tables_reg[wr_llr_index*`PLS_LLR_W+:`PLS_LLR_W]};
     end else begin
       case (wr_byte_addr)
@@ -525,6 +548,7 @@ module pls_regs #(
         `PLS_REG_BF_THRESHOLD_W4: wr_current = {8'd0, bf_threshold_w4_reg};
         `PLS_REG_BF_THRESHOLD_W3: wr_current = {8'd0, bf_threshold_w3_reg};
         `PLS_REG_BF_THRESHOLD_W2: wr_current = {8'd0, bf_threshold_w2_reg};
+        `PLS_REG_CLASS_MODE: wr_current = {28'd0, class_mode_reg};
         `PLS_REG_STATS_CONTROL: wr_current = stats_ctl_value;
         default: wr_current = 32'd0;
       endcase
@@ -542,26 +566,30 @@ module pls_regs #(
       stats_ctl_value[`PLS_STATS_INTERVAL_SHIFT_LSB+:`PLS_STATS_INTERVAL_SHIFT_W];
 
   // RETRY TABLE
-  // Word 0 of an entry is staged and word 1 writes the whole entry. A retry table write must
-  // have every strobe set, because a partial entry cannot be merged without a read.
-  wire                                   rt_stage_en;
-  wire                                   rt_commit_en;
-  wire                                   rt_axi_rd_req;
-  wire                                   rt_axi_rd_grant;
-  wire [`PLS_CLASS_W+`PLS_OFFSETS_W-1:0] rt_axi_rd_data;
+  // Word 0 and the two extension words of an entry are staged and word 1 writes the whole
+  // entry. A retry table write must have every strobe set, because a partial entry cannot be
+  // merged without a read.
+  wire                       rt_stage_en;
+  wire                       rt_ext_stage_en;
+  wire                       rt_commit_en;
+  wire                       rt_axi_rd_req;
+  wire                       rt_axi_rd_grant;
+  wire [`PLS_RT_ENTRY_W-1:0] rt_axi_rd_data;
 
-  assign rt_stage_en  = write_go && wr_retry && wr_full_strobe && !wr_word[0];
+  assign rt_stage_en = write_go && wr_retry && wr_full_strobe && !wr_word[0];
+  assign rt_ext_stage_en = write_go && wr_retry_ext && wr_full_strobe;
   assign rt_commit_en = write_go && wr_retry && wr_full_strobe && wr_word[0];
 
   // READ CHANNEL
-  reg         ar_full_reg;
-  reg  [ 9:0] ar_word_reg;
-  reg         rt_wait_reg;  // retry table data arrives this cycle
-  reg         r_valid_reg;
-  reg  [31:0] r_data_reg;
-  reg  [ 1:0] r_resp_reg;
-  wire [ 9:0] rd_word;
-  wire        rd_retry;
+  reg               ar_full_reg;
+  reg  [WORD_W-1:0] ar_word_reg;
+  reg               rt_wait_reg;  // retry table data arrives this cycle
+  reg               r_valid_reg;
+  reg  [      31:0] r_data_reg;
+  reg  [       1:0] r_resp_reg;
+  wire [WORD_W-1:0] rd_word;
+  wire              rd_retry_ext;
+  wire              rd_retry;
 
   assign s_axil_arready = rst_n && !ar_full_reg && !r_valid_reg;
   assign s_axil_rvalid = rst_n && r_valid_reg;
@@ -572,7 +600,8 @@ module pls_regs #(
   // The statistics unit takes its snapshot value on the AR handshake edge.
   assign stats_rd_en = s_axil_arvalid && s_axil_arready;
   assign stats_rd_word = s_axil_araddr[2+:`PLS_STATS_WORD_W];
-  assign rd_retry = (rd_word[9:8] == 2'b01);
+  assign rd_retry_ext = (rd_word[10:8] == 3'b100);
+  assign rd_retry = (rd_word[10:8] == 3'b001) || rd_retry_ext;
   assign rt_axi_rd_req = ar_full_reg && rd_retry && !rt_wait_reg;
 
   pls_regs_retry_table u_retry_table (
@@ -580,6 +609,8 @@ module pls_regs #(
       .rst_n(rst_n),
       .stage_en(rt_stage_en),
       .stage_data(w_data_reg),
+      .ext_stage_en(rt_ext_stage_en),
+      .ext_stage_word(wr_word[0]),
       .commit_en(rt_commit_en),
       .commit_index(wr_word[7:1]),
       .commit_data(w_data_reg[25:0]),
@@ -595,11 +626,11 @@ module pls_regs #(
   );
 
   // READ MUX
-  reg  [31:0] rd_value;
-  reg         rd_mapped;
-  wire [31:0] capability_value;
-  wire [ 4:0] rd_index;
-  wire [11:0] rd_byte_addr;
+  reg  [                31:0] rd_value;
+  reg                         rd_mapped;
+  wire [                31:0] capability_value;
+  wire [                 4:0] rd_index;
+  wire [`PLS_AXIL_ADDR_W-1:0] rd_byte_addr;
 
   assign capability_value = {
     10'd0, BF_ENGINES_VALUE[3:0], Z_VALUE[9:0], CORES_VALUE[3:0], 2'd0, REBUILD_BUILT, SOFT_BUILT
@@ -610,18 +641,20 @@ module pls_regs #(
   always @(*) begin
     rd_value  = 32'd0;
     rd_mapped = 1'b1;
-    if (rd_word[9]) begin
+    if (rd_word[10:9] == 2'b01) begin
       rd_value = (rd_byte_addr == `PLS_REG_STATS_CONTROL) ? stats_ctl_value : stats_rd_data;
-    end else if (rd_word[9:5] == 5'b00010) begin
+    end else if (rd_word[10:5] == 6'b000010) begin
       rd_value = {27'd0, sticky_table_reg[rd_index*`PLS_ENTRY_W+:`PLS_ENTRY_W]};
-    end else if (rd_word[9:5] == 5'b00100) begin
+    end else if (rd_word[10:5] == 6'b000011) begin
+      rd_value = {27'd0, sticky_qlc_table_reg[rd_index*`PLS_ENTRY_W+:`PLS_ENTRY_W]};
+    end else if (rd_word[10:5] == 6'b000100) begin
       rd_value = {27'd0, llr_tables_reg[rd_index*`PLS_LLR_W+:`PLS_LLR_W]};
     end else if (rd_word < CTRL_WORDS) begin
       case (rd_byte_addr)
         `PLS_REG_ID: rd_value = `PLS_ID_VALUE;
         `PLS_REG_CAPABILITY: rd_value = capability_value;
         `PLS_REG_CONTROL: rd_value = control_value;
-        `PLS_REG_STATUS: rd_value = {25'd0, active_jobs};
+        `PLS_REG_STATUS: rd_value = {20'd0, class_active, 1'b0, active_jobs};
         `PLS_REG_ERROR: rd_value = {28'd0, error_reg};
         `PLS_REG_IRQ_ENABLE: rd_value = {28'd0, irq_enable_reg};
         `PLS_REG_STRAY_COUNT: rd_value = {16'd0, stray_count_reg};
@@ -639,6 +672,7 @@ module pls_regs #(
         `PLS_REG_BF_THRESHOLD_W2: rd_value = {8'd0, bf_threshold_w2_reg};
         `PLS_REG_BF_DECODES: rd_value = bf_decodes_reg;
         `PLS_REG_BF_FALLBACKS: rd_value = bf_fallbacks_reg;
+        `PLS_REG_CLASS_MODE: rd_value = {28'd0, class_mode_reg};
         default: rd_mapped = 1'b0;
       endcase
     end else begin
@@ -646,10 +680,19 @@ module pls_regs #(
     end
   end
 
-  wire [31:0] rt_word_value;
+  // Entry bits: levels 1 to 7 in 55:0, levels 8 to 15 in 119:56, retry class in 121:120
+  reg [31:0] rt_word_value;
 
-  assign rt_word_value = rd_word[0] ?
-      {6'd0, rt_axi_rd_data[57:56], rt_axi_rd_data[55:32]} : rt_axi_rd_data[31:0];
+  always @(*) begin
+    case ({
+      rd_retry_ext, rd_word[0]
+    })
+      2'b00:   rt_word_value = rt_axi_rd_data[31:0];
+      2'b01:   rt_word_value = {6'd0, rt_axi_rd_data[121:120], rt_axi_rd_data[55:32]};
+      2'b10:   rt_word_value = rt_axi_rd_data[87:56];
+      default: rt_word_value = rt_axi_rd_data[119:88];
+    endcase
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -699,6 +742,7 @@ module pls_regs #(
   reg aw_bf_threshold_w4_reg;
   reg aw_bf_threshold_w3_reg;
   reg aw_bf_threshold_w2_reg;
+  reg aw_class_mode_reg;
 
   always @(posedge clk) begin
     if (s_axil_awvalid && s_axil_awready) begin
@@ -720,6 +764,7 @@ module pls_regs #(
       aw_bf_threshold_w2_reg <= is_ctrl(
           `PLS_REG_BF_THRESHOLD_W2, s_axil_awaddr[`PLS_AXIL_ADDR_W-1:2]
       );
+      aw_class_mode_reg <= is_ctrl(`PLS_REG_CLASS_MODE, s_axil_awaddr[`PLS_AXIL_ADDR_W-1:2]);
     end
   end
 
@@ -729,12 +774,12 @@ module pls_regs #(
   // Each is merged from its own register by the strobes, which keeps the register mux off the
   // path. CRC_INSERT, SOFT_DELTA and READ_TIMEOUT stay registered, because their units take
   // them a cycle after the event that samples them.
-  wire [                       2:0] control_written;
-  wire [         `PLS_WEIGHT_W-1:0] syn_ceiling_written;
-  wire [          `PLS_COUNT_W-1:0] erased_threshold_written;
-  wire [          `PLS_ENTRY_W-1:0] retry_limit_written;
-  wire [             `PLS_DIES-1:0] stripe_mask_written;
-  reg  [`PLS_DIES*`PLS_ENTRY_W-1:0] sticky_table_written;
+  wire [              2:0] control_written;
+  wire [`PLS_WEIGHT_W-1:0] syn_ceiling_written;
+  wire [ `PLS_COUNT_W-1:0] erased_threshold_written;
+  wire [ `PLS_ENTRY_W-1:0] retry_limit_written;
+  wire [    `PLS_DIES-1:0] stripe_mask_written;
+  wire [ `PLS_CLASSES-1:0] class_mode_written;
 
   assign control_written = (control_value[2:0] & ~wr_mask[2:0]) | (w_data_reg[2:0] & wr_mask[2:0]);
   assign syn_ceiling_written = (syn_ceiling_reg & ~wr_mask[15:0]) |
@@ -744,12 +789,8 @@ module pls_regs #(
   assign retry_limit_written = (retry_limit_reg & ~wr_mask[4:0]) | (w_data_reg[4:0] & wr_mask[4:0]);
   assign stripe_mask_written = merge(stripe_mask_reg, w_data_reg, wr_mask);
 
-  always @(*) begin
-    sticky_table_written = sticky_table_reg;
-    if (sticky_write) begin
-      sticky_table_written[wr_die*`PLS_ENTRY_W+:`PLS_ENTRY_W] = w_data_reg[`PLS_ENTRY_W-1:0];
-    end
-  end
+  assign class_mode_written = (class_mode_reg & ~wr_mask[`PLS_CLASSES-1:0]) |
+      (w_data_reg[`PLS_CLASSES-1:0] & wr_mask[`PLS_CLASSES-1:0]);
 
   assign cfg_enable = write_go && aw_control_reg ? control_written[`PLS_CTRL_ENABLE] : enable_reg;
   assign cfg_soft_en = write_go && aw_control_reg ? control_written[`PLS_CTRL_SOFT_EN] && SOFT_BUILT : soft_en_reg;
@@ -760,7 +801,9 @@ module pls_regs #(
       erased_threshold_reg;
   assign cfg_retry_limit = write_go && aw_retry_reg ? retry_limit_written : retry_limit_reg;
   assign cfg_stripe_mask = write_go && aw_stripe_mask_reg ? stripe_mask_written : stripe_mask_reg;
-  assign sticky_table = sticky_table_written;
+  // The job tracker takes the mode of a class at the descriptor handshake, so a descriptor in
+  // the cycle in which the write takes effect gets the new mode.
+  assign cfg_class_mode = write_go && aw_class_mode_reg ? class_mode_written : class_mode_reg;
 
   // The decode settings go to the dispatcher, which samples them as it takes a request.
   reg [`PLS_LLR_TABLES*`PLS_LLR_TABLE_W-1:0] llr_tables_written;

@@ -9,15 +9,17 @@ module pls_regs_retry_table (
     // REGISTER FILE WRITES
     input wire        stage_en,
     input wire [31:0] stage_data,
+    input wire        ext_stage_en,
+    input wire        ext_stage_word,  // 0 levels 8 to 11, 1 levels 12 to 15
     input wire        commit_en,
     input wire [ 6:0] commit_index,
     input wire [25:0] commit_data,
 
     // REGISTER FILE READS
-    input  wire                                   axi_rd_req,
-    input  wire [                            6:0] axi_rd_index,
-    output wire                                   axi_rd_grant,
-    output wire [`PLS_CLASS_W+`PLS_OFFSETS_W-1:0] axi_rd_data,
+    input  wire                       axi_rd_req,
+    input  wire [                6:0] axi_rd_index,
+    output wire                       axi_rd_grant,
+    output wire [`PLS_RT_ENTRY_W-1:0] axi_rd_data,
 
     // SEQUENCER READS
     input  wire                      rt_rd_en,
@@ -27,25 +29,43 @@ module pls_regs_retry_table (
     output wire [  `PLS_CLASS_W-1:0] rt_rd_rclass
 );
 
-  localparam integer ENTRY_W = `PLS_CLASS_W + `PLS_OFFSETS_W;
-  localparam integer ENTRIES = 4 * `PLS_ENTRIES;
+  localparam integer ENTRY_W = `PLS_RT_ENTRY_W;
+  localparam integer ENTRIES = `PLS_CLASSES * `PLS_ENTRIES;
   localparam integer INDEX_W = 7;
 
-  // STAGED FIRST WORD
+  // STAGED WORDS
+  // The word-1 write clears the extension staging as it stores the entry, so an entry written
+  // without extension words gets zero levels 8 to 15. The word-0 staging keeps its value.
   reg [31:0] stage_reg;
+  reg [31:0] ext_stage_low_reg;  // levels 8 to 11
+  reg [31:0] ext_stage_high_reg;  // levels 12 to 15
 
   always @(posedge clk) begin
     if (!rst_n) begin
       stage_reg <= 32'd0;
-    end else if (stage_en) begin
-      stage_reg <= stage_data;
+      ext_stage_low_reg <= 32'd0;
+      ext_stage_high_reg <= 32'd0;
+    end else begin
+      if (stage_en) begin
+        stage_reg <= stage_data;
+      end
+      if (commit_en) begin
+        ext_stage_low_reg  <= 32'd0;
+        ext_stage_high_reg <= 32'd0;
+      end else if (ext_stage_en && !ext_stage_word) begin
+        ext_stage_low_reg <= stage_data;
+      end else if (ext_stage_en && ext_stage_word) begin
+        ext_stage_high_reg <= stage_data;
+      end
     end
   end
 
-  // The second word carries offsets 5 to 7 in bytes 0 to 2 and the retry class in bits 25:24.
+  // The second word carries levels 5 to 7 in bytes 0 to 2 and the retry class in bits 25:24.
   wire [ENTRY_W-1:0] commit_entry;
 
-  assign commit_entry = {commit_data[25:24], commit_data[23:0], stage_reg};
+  assign commit_entry = {
+    commit_data[25:24], ext_stage_high_reg, ext_stage_low_reg, commit_data[23:0], stage_reg
+  };
 
   // ENTRY VALID BITS
   // The RAM is not cleared by reset. An entry reads as zero until it is first written.

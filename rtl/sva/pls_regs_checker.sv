@@ -29,14 +29,19 @@ module pls_regs_checker (
     input wire [                  `PLS_OFFSETS_W-1:0] rt_rd_offsets,
     input wire [                    `PLS_CLASS_W-1:0] rt_rd_rclass,
     input wire [          `PLS_DIES*`PLS_ENTRY_W-1:0] sticky_table,
+    input wire [          `PLS_DIES*`PLS_ENTRY_W-1:0] sticky_qlc_table,
     input wire                                        sticky_wr_en,
+    input wire                                        sticky_wr_mode,
     input wire [                      `PLS_DIE_W-1:0] sticky_wr_die,
     input wire [                    `PLS_ENTRY_W-1:0] sticky_wr_entry,
     input wire                                        aw_full_reg,
-    input wire [                                 9:0] aw_word_reg,
+    input wire [                `PLS_AXIL_ADDR_W-3:0] aw_word_reg,
     input wire                                        aw_sticky_reg,
+    input wire                                        aw_sticky_qlc_reg,
     input wire                                        aw_llr_reg,
-    input wire [`PLS_LLR_TABLES*`PLS_LLR_TABLE_W-1:0] cfg_llr_tables
+    input wire [`PLS_LLR_TABLES*`PLS_LLR_TABLE_W-1:0] cfg_llr_tables,
+    input wire [                    `PLS_CLASSES-1:0] class_mode_reg,
+    input wire [                    `PLS_CLASSES-1:0] class_active
 );
 
   // The reset comes from the block's reset register, which holds no value before the first
@@ -127,12 +132,154 @@ module pls_regs_checker (
       rt_rd_rclass
   ));
 
+  // STICKY TABLES
+  // The sequencer's write lands in the table of its mode and wins there. A firmware write to
+  // the other table in the same cycle lands, and a table that nobody writes holds.
+  wire sticky_fw_tlc = pls_regs.sticky_write && !aw_sticky_qlc_reg;
+  wire sticky_fw_qlc = pls_regs.sticky_write && aw_sticky_qlc_reg;
+  wire sticky_hw_tlc = sticky_wr_en && (sticky_wr_mode == `PLS_MODE_TLC);
+  wire sticky_hw_qlc = sticky_wr_en && (sticky_wr_mode == `PLS_MODE_QLC);
+  wire [`PLS_ENTRY_W-1:0] sticky_fw_entry = pls_regs.w_data_reg[`PLS_ENTRY_W-1:0];
+
   a_sticky_hw_wins :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && sticky_wr_en |=> sticky_table[$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && sticky_hw_tlc |=> sticky_table[$past(
       sticky_wr_die
   )*`PLS_ENTRY_W+:`PLS_ENTRY_W] == $past(
       sticky_wr_entry
   ));
+
+  a_sticky_qlc_hw_wins :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      rst_n && sticky_hw_qlc |=> sticky_qlc_table[$past(
+      sticky_wr_die
+  )*`PLS_ENTRY_W+:`PLS_ENTRY_W] == $past(
+      sticky_wr_entry
+  ));
+
+  a_sticky_fw_lands :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      rst_n && sticky_fw_tlc && !(sticky_hw_tlc && sticky_wr_die == pls_regs.wr_die)
+      |=> sticky_table[$past(
+      pls_regs.wr_die
+  )*`PLS_ENTRY_W+:`PLS_ENTRY_W] == $past(
+      sticky_fw_entry
+  ));
+
+  a_sticky_qlc_fw_lands :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      rst_n && sticky_fw_qlc && !(sticky_hw_qlc && sticky_wr_die == pls_regs.wr_die)
+      |=> sticky_qlc_table[$past(
+      pls_regs.wr_die
+  )*`PLS_ENTRY_W+:`PLS_ENTRY_W] == $past(
+      sticky_fw_entry
+  ));
+
+  a_sticky_holds :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      rst_n && !sticky_fw_tlc && !sticky_hw_tlc |=> $stable(
+      sticky_table
+  ));
+
+  a_sticky_qlc_holds :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      rst_n && !sticky_fw_qlc && !sticky_hw_qlc |=> $stable(
+      sticky_qlc_table
+  ));
+
+  a_sticky_reset :
+  assert property (@(posedge clk) disable iff (!started) !rst_n |=> sticky_table == '0 && sticky_qlc_table == '0);
+
+  // CELL MODE
+  a_class_mode_reset :
+  assert property (@(posedge clk) disable iff (!started) !rst_n |=> class_mode_reg == '0);
+
+  a_class_mode_holds :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      rst_n && !pls_regs.wr_class_mode |=> $stable(
+      class_mode_reg
+  ));
+
+  // RETRY TABLE STAGING
+  // An extension write fills the staging word its address picks, and the word-1 write stores
+  // both staging words with the entry and clears them in the same cycle.
+  wire [31:0] ext_stage_low = pls_regs.u_retry_table.ext_stage_low_reg;
+  wire [31:0] ext_stage_high = pls_regs.u_retry_table.ext_stage_high_reg;
+  wire rt_ext_stage_en = pls_regs.rt_ext_stage_en;
+  wire rt_commit_en = pls_regs.rt_commit_en;
+  wire [6:0] rt_commit_index = pls_regs.u_retry_table.commit_index;
+  wire [`PLS_RT_ENTRY_W-1:0] rt_commit_entry = pls_regs.u_retry_table.commit_entry;
+  wire [`PLS_CLASSES*`PLS_ENTRIES-1:0] rt_written = pls_regs.u_retry_table.written_reg;
+  wire rt_ext_window = pls_regs.write_go && pls_regs.wr_retry_ext;
+
+  a_ext_stage_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      rst_n && rt_ext_stage_en |=> (($past(
+      aw_word_reg[0]
+  ) ? ext_stage_high : ext_stage_low) == $past(
+      pls_regs.w_data_reg
+  )) && (($past(
+      aw_word_reg[0]
+  ) ? $stable(
+      ext_stage_low
+  ) : $stable(
+      ext_stage_high
+  ))));
+
+  a_ext_stage_clear :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      rst_n && rt_commit_en |=> ext_stage_low == 32'd0 && ext_stage_high == 32'd0);
+
+  a_ext_stage_holds :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      rst_n && !rt_ext_stage_en && !rt_commit_en |=> $stable(
+      ext_stage_low
+  ) && $stable(
+      ext_stage_high
+  ));
+
+  a_ext_stage_reset :
+  assert property (@(posedge clk) disable iff (!started)
+      !rst_n |=> ext_stage_low == 32'd0 && ext_stage_high == 32'd0);
+
+  // The port serves one write at a time, so an extension write never meets a commit.
+  a_ext_stage_alone :
+  assert property (@(posedge clk) disable iff (!rst_n || !started) !(rt_ext_stage_en && rt_commit_en));
+
+  a_commit_entry :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      rt_commit_en |-> rt_commit_entry == {
+      pls_regs.w_data_reg[25:24],
+      ext_stage_high,
+      ext_stage_low,
+      pls_regs.w_data_reg[23:0],
+      pls_regs.u_retry_table.stage_reg
+  });
+
+  a_ext_partial_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      rt_ext_window && !(&pls_regs.w_strb_reg) |-> !rt_ext_stage_en ##1 s_axil_bvalid && s_axil_bresp == 2'b10);
+
+  // WRITTEN FLAGS
+  a_written_reset :
+  assert property (@(posedge clk) disable iff (!started) !rst_n |=> rt_written == '0);
+
+  a_written_set :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      rst_n && rt_commit_en |=> rt_written[$past(
+      rt_commit_index
+  )]);
+
+  a_written_only_by_commit :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      rst_n && !rt_commit_en |=> $stable(
+      rt_written
+  ));
+
+  // An entry not written since reset reads as zero at both ports.
+  a_unwritten_reads_zero :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      rst_n && pls_regs.u_retry_table.ram_rd_en
+      && !rt_written[pls_regs.u_retry_table.ram_rd_index] |=> pls_regs.u_retry_table.ram_entry == '0);
 
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n || !started) irq == |(error_reg & irq_enable_reg));
@@ -140,11 +287,12 @@ module pls_regs_checker (
   // The table flags taken with the address agree with the decode of the held address.
   a_sticky_flag :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
-      aw_full_reg |-> aw_sticky_reg == (aw_word_reg[9:5] == 5'b00010));
+      aw_full_reg |-> aw_sticky_reg == (aw_word_reg[10:5] == 6'b000010)
+      && aw_sticky_qlc_reg == (aw_word_reg[10:5] == 6'b000011));
 
   a_llr_flag :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
-      aw_full_reg |-> aw_llr_reg == (aw_word_reg[9:5] == 5'b00100));
+      aw_full_reg |-> aw_llr_reg == (aw_word_reg[10:5] == 6'b000100));
 
   a_setting_flags :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
@@ -157,7 +305,8 @@ module pls_regs_checker (
       && pls_regs.aw_bf_config_reg == (aw_word_reg == `PLS_REG_BF_CONFIG >> 2)
       && pls_regs.aw_bf_threshold_w4_reg == (aw_word_reg == `PLS_REG_BF_THRESHOLD_W4 >> 2)
       && pls_regs.aw_bf_threshold_w3_reg == (aw_word_reg == `PLS_REG_BF_THRESHOLD_W3 >> 2)
-      && pls_regs.aw_bf_threshold_w2_reg == (aw_word_reg == `PLS_REG_BF_THRESHOLD_W2 >> 2));
+      && pls_regs.aw_bf_threshold_w2_reg == (aw_word_reg == `PLS_REG_BF_THRESHOLD_W2 >> 2)
+      && pls_regs.aw_class_mode_reg == (aw_word_reg == `PLS_REG_CLASS_MODE >> 2));
 
   // No LLR entry holds -16.
   generate
@@ -240,10 +389,61 @@ module pls_regs_checker (
   cover property (@(posedge clk) disable iff (!rst_n || !started)
       pls_regs.wr_bf_fallbacks && pls_regs.bf_fallback_inc != 2'd0);
 
-  // Firmware and the sequencer write the same sticky entry in one cycle.
+  // Firmware and the sequencer write the same die of one sticky table in one cycle.
   c_sticky_collision :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
-      pls_regs.sticky_write && sticky_wr_en && pls_regs.wr_die == sticky_wr_die);
+      sticky_fw_tlc && sticky_hw_tlc && pls_regs.wr_die == sticky_wr_die);
+
+  c_sticky_qlc_collision :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      sticky_fw_qlc && sticky_hw_qlc && pls_regs.wr_die == sticky_wr_die);
+
+  // A CLASS_MODE write changes the mode of a class that has active jobs.
+  c_class_mode_while_active :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      pls_regs.wr_class_mode
+      && ((pls_regs.class_mode_written ^ class_mode_reg) & class_active) != '0);
+
+  // EXTENSION STAGING
+  // Per entry, whether the stored levels 8 to 15 are nonzero, and whether the last commit took
+  // written extension staging
+  reg [`PLS_CLASSES*`PLS_ENTRIES-1:0] ext_stored;
+  reg ext_was_committed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ext_stored <= '0;
+      ext_was_committed <= 1'b0;
+    end else if (rt_commit_en) begin
+      ext_stored[rt_commit_index] <= (ext_stage_low | ext_stage_high) != 32'd0;
+      ext_was_committed <= (ext_stage_low | ext_stage_high) != 32'd0;
+    end
+  end
+
+  // Extension staging written, then stored by the word-1 write
+  c_ext_staged_committed :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      rt_commit_en && (ext_stage_low != 32'd0) && (ext_stage_high != 32'd0));
+
+  // Staging cleared by a commit that took it, then an entry written the release 1.0 way
+  c_ext_cleared_then_plain_commit :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      rt_commit_en && ext_was_committed && (ext_stage_low | ext_stage_high) == 32'd0);
+
+  // A commit over an entry that holds nonzero levels 8 to 15, the release 1.0 way
+  c_commit_over_ext_entry :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      rt_commit_en && ext_stored[rt_commit_index] && (ext_stage_low | ext_stage_high) == 32'd0);
+
+  // A partial-strobe write to the extension window
+  c_ext_partial_strobe :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      rt_ext_window && !(&pls_regs.w_strb_reg));
+
+  // A sequencer read of the entry being committed with nonzero extension levels
+  c_seq_bypass_ext :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      pls_regs.u_retry_table.seq_collide && (ext_stage_low | ext_stage_high) != 32'd0);
 
   // A RETRY_ENTRY read is granted after waiting one cycle for a sequencer read.
   c_table_read_waits :
@@ -279,12 +479,17 @@ bind pls_regs pls_regs_checker u_checker (
     .rt_rd_offsets(rt_rd_offsets),
     .rt_rd_rclass(rt_rd_rclass),
     .sticky_table(sticky_table_reg),
+    .sticky_qlc_table(sticky_qlc_table_reg),
     .sticky_wr_en(sticky_wr_en),
+    .sticky_wr_mode(sticky_wr_mode),
     .sticky_wr_die(sticky_wr_die),
     .sticky_wr_entry(sticky_wr_entry),
     .aw_full_reg(aw_full_reg),
     .aw_word_reg(aw_word_reg),
     .aw_sticky_reg(aw_sticky_reg),
+    .aw_sticky_qlc_reg(aw_sticky_qlc_reg),
     .aw_llr_reg(aw_llr_reg),
-    .cfg_llr_tables(cfg_llr_tables)
+    .cfg_llr_tables(cfg_llr_tables),
+    .class_mode_reg(class_mode_reg),
+    .class_active(class_active)
 );
