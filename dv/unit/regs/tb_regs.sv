@@ -28,14 +28,14 @@ module tb_regs;
 
   // DUT PORTS
   logic awvalid = 1'b0, awready;
-  logic [11:0] awaddr = '0;
+  logic [12:0] awaddr = '0;
   logic wvalid = 1'b0, wready;
   logic [31:0] wdata = '0;
   logic [3:0] wstrb = '0;
   logic bvalid, bready = 1'b0;
   logic [1:0] bresp;
   logic arvalid = 1'b0, arready;
-  logic [11:0] araddr = '0;
+  logic [12:0] araddr = '0;
   logic rvalid, rready = 1'b0;
   logic [31:0] rdata;
   logic [1:0] rresp;
@@ -60,10 +60,12 @@ module tb_regs;
   logic rt_rd_en = 1'b0;
   logic [1:0] rt_rd_class = '0;
   logic [4:0] rt_rd_entry = '0;
-  logic [55:0] rt_rd_offsets;
+  logic [119:0] rt_rd_offsets;
   logic [1:0] rt_rd_rclass;
   logic [159:0] sticky_table;
+  logic [159:0] sticky_qlc_table;
   logic sticky_wr_en = 1'b0;
+  logic sticky_wr_mode = 1'b0;
   logic [4:0] sticky_wr_die = '0;
   logic [4:0] sticky_wr_entry = '0;
   logic retire_valid;
@@ -74,6 +76,8 @@ module tb_regs;
   logic err_write_framing = 1'b0;
   logic err_no_read_id = 1'b0;
   logic [6:0] active_jobs = '0;
+  logic [3:0] class_active = '0;
+  logic [3:0] cfg_class_mode;
   logic st_valid = 1'b0;
   logic [15:0] st_weight = '0;
   logic stats_ctl_wr_en;
@@ -137,6 +141,7 @@ module tb_regs;
       .cfg_read_timeout(cfg_read_timeout),
       .cfg_stripe_mask(cfg_stripe_mask),
       .cfg_llr_tables(cfg_llr_tables),
+      .cfg_class_mode(cfg_class_mode),
       .cfg_bf_enable(cfg_bf_enable),
       .cfg_bf_weight_limit(cfg_bf_weight_limit),
       .cfg_bf_max_iter(cfg_bf_max_iter),
@@ -151,7 +156,9 @@ module tb_regs;
       .rt_rd_offsets(rt_rd_offsets),
       .rt_rd_rclass(rt_rd_rclass),
       .sticky_table(sticky_table),
+      .sticky_qlc_table(sticky_qlc_table),
       .sticky_wr_en(sticky_wr_en),
+      .sticky_wr_mode(sticky_wr_mode),
       .sticky_wr_die(sticky_wr_die),
       .sticky_wr_entry(sticky_wr_entry),
       .retire_valid(retire_valid),
@@ -162,6 +169,7 @@ module tb_regs;
       .err_write_framing(err_write_framing),
       .err_no_read_id(err_no_read_id),
       .active_jobs(active_jobs),
+      .class_active(class_active),
       .stats_ctl_wr_en(stats_ctl_wr_en),
       .stats_ctl_wr_bin_shift(stats_ctl_wr_bin_shift),
       .stats_ctl_wr_interval_shift(stats_ctl_wr_interval_shift),
@@ -200,10 +208,14 @@ module tb_regs;
   bit [31:0] exp_timeout;
   bit [31:0] exp_stripe;
   bit [4:0] exp_sticky[32];
+  bit [4:0] exp_sticky_qlc[32];
+  bit [3:0] exp_class_mode;
   bit [4:0] exp_llr[32];
   bit [31:0] exp_rt_word0[128];
   bit [31:0] exp_rt_word1[128];
+  bit [31:0] exp_rt_ext[2][128];  // extension words 0 and 1: levels 8 to 11 and 12 to 15
   bit [31:0] exp_stage;
+  bit [31:0] exp_ext_stage[2];
   bit [31:0] exp_stats_control;
   bit [31:0] exp_bf_config;
   bit [31:0] exp_bf_threshold[3];  // weight 4, 3 and 2
@@ -241,13 +253,18 @@ module tb_regs;
     exp_stripe = 32'hffff_ffff;
     for (int i = 0; i < 32; i++) begin
       exp_sticky[i] = '0;
+      exp_sticky_qlc[i] = '0;
       exp_llr[i] = default_llr(i % 8);
     end
+    exp_class_mode = '0;
     for (int i = 0; i < 128; i++) begin
       exp_rt_word0[i] = '0;
       exp_rt_word1[i] = '0;
+      exp_rt_ext[0][i] = '0;
+      exp_rt_ext[1][i] = '0;
     end
     exp_stage = '0;
+    exp_ext_stage = '{default: '0};
     exp_stats_control = 32'h0000_0A02;
     exp_bf_config = 32'h01AF_0801;
     exp_bf_threshold[0] = 32'h006D_B6DC;
@@ -266,28 +283,37 @@ module tb_regs;
   endfunction
 
   // Expected read value and response of an address.
-  task automatic expected_read(input bit [11:0] addr, output bit [31:0] value,
+  task automatic expected_read(input bit [12:0] addr, output bit [31:0] value,
                                output bit [1:0] resp);
-    bit [9:0] word = addr[11:2];
+    bit [10:0] word = addr[12:2];
     value = '0;
     resp  = OKAY;
-    if (word >= 10'h200) begin
+    if (word >= 11'h500) begin
+      resp = SLVERR;
+    end else if (word >= 11'h400) begin
+      int index = (word - 11'h400) >> 1;
+      value = exp_rt_ext[word[0]][index];
+    end else if (word >= 11'h200) begin
       // No codeword is counted here, so the snapshot keeps its reset value of zero.
-      value = (word == 10'h200) ? exp_stats_control : '0;
-    end else if (word >= 10'h100) begin
-      int index = (word - 10'h100) >> 1;
+      value = (word == 11'h200) ? exp_stats_control : '0;
+    end else if (word >= 11'h100) begin
+      int index = (word - 11'h100) >> 1;
       value = word[0] ? exp_rt_word1[index] : exp_rt_word0[index];
-    end else if (word >= 10'h80 && word < 10'hA0) begin
-      value = {27'd0, exp_llr[word-10'h80]};
-    end else if (word >= 10'h40 && word < 10'h60) begin
-      value = {27'd0, exp_sticky[word-10'h40]};
+    end else if (word >= 11'hA0) begin
+      resp = SLVERR;
+    end else if (word >= 11'h80) begin
+      value = {27'd0, exp_llr[word-11'h80]};
+    end else if (word >= 11'h60) begin
+      value = {27'd0, exp_sticky_qlc[word-11'h60]};
+    end else if (word >= 11'h40) begin
+      value = {27'd0, exp_sticky[word-11'h40]};
     end else begin
       case ({word, 2'b00})
-        12'h000: value = 32'h504C_5310;
+        12'h000: value = 32'h504C_5311;
         12'h004:
         value = {10'd0, 4'(BF_ENGINES), 10'(Z), 4'(NUM_CORES), 2'd0, REBUILD_BUILT, SOFT_BUILT};
         12'h008: value = exp_control;
-        12'h00C: value = {25'd0, active_jobs};
+        12'h00C: value = {20'd0, class_active, 1'b0, active_jobs};
         12'h010: value = {28'd0, exp_error};
         12'h014: value = {28'd0, exp_irq_enable};
         12'h018: value = exp_stray;
@@ -305,34 +331,50 @@ module tb_regs;
         12'h048: value = exp_bf_threshold[2];
         12'h04C: value = exp_bf_decodes;
         12'h050: value = exp_bf_fallbacks;
+        12'h054: value = {28'd0, exp_class_mode};
         default: resp = SLVERR;
       endcase
     end
   endtask
 
   // Model of a write; returns the expected response.
-  function automatic bit [1:0] model_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
-    bit [9:0] word = addr[11:2];
+  function automatic bit [1:0] model_write(bit [12:0] addr, bit [31:0] data, bit [3:0] strb);
+    bit [10:0] word = addr[12:2];
     bit [31:0] mask = strobe_mask(strb);
-    if (word >= 10'h200) begin
-      if (word == 10'h200) exp_stats_control = merge(exp_stats_control, data, mask & 32'h1f0f);
+    if (word >= 11'h500) begin
+      return SLVERR;
+    end else if (word >= 11'h400) begin
+      // Either extension word fills its own staging word, whatever entry it addresses.
+      if (strb != 4'hf) return SLVERR;
+      exp_ext_stage[word[0]] = data;
       return OKAY;
-    end else if (word >= 10'h100) begin
-      int index = (word - 10'h100) >> 1;
+    end else if (word >= 11'h200) begin
+      if (word == 11'h200) exp_stats_control = merge(exp_stats_control, data, mask & 32'h1f0f);
+      return OKAY;
+    end else if (word >= 11'h100) begin
+      int index = (word - 11'h100) >> 1;
       if (strb != 4'hf) return SLVERR;
       if (!word[0]) begin
         exp_stage = data;
       end else begin
         exp_rt_word0[index] = exp_stage;
         exp_rt_word1[index] = data & 32'h03ff_ffff;
+        exp_rt_ext[0][index] = exp_ext_stage[0];
+        exp_rt_ext[1][index] = exp_ext_stage[1];
+        exp_ext_stage = '{default: '0};
       end
       return OKAY;
-    end else if (word >= 10'h80 && word < 10'hA0) begin
-      exp_llr[word-10'h80] = 5'(merge({27'd0, exp_llr[word-10'h80]}, data, mask));
-      if (exp_llr[word-10'h80] == 5'b10000) exp_llr[word-10'h80] = 5'b10001;
+    end else if (word >= 11'hA0) begin
+      return SLVERR;
+    end else if (word >= 11'h80) begin
+      exp_llr[word-11'h80] = 5'(merge({27'd0, exp_llr[word-11'h80]}, data, mask));
+      if (exp_llr[word-11'h80] == 5'b10000) exp_llr[word-11'h80] = 5'b10001;
       return OKAY;
-    end else if (word >= 10'h40 && word < 10'h60) begin
-      exp_sticky[word-10'h40] = 5'(merge({27'd0, exp_sticky[word-10'h40]}, data, mask));
+    end else if (word >= 11'h60) begin
+      exp_sticky_qlc[word-11'h60] = 5'(merge({27'd0, exp_sticky_qlc[word-11'h60]}, data, mask));
+      return OKAY;
+    end else if (word >= 11'h40) begin
+      exp_sticky[word-11'h40] = 5'(merge({27'd0, exp_sticky[word-11'h40]}, data, mask));
       return OKAY;
     end
     case ({word, 2'b00})
@@ -354,6 +396,7 @@ module tb_regs;
       12'h048: exp_bf_threshold[2] = merge(exp_bf_threshold[2], data, mask & 32'h00ff_ffff);
       12'h04C: exp_bf_decodes = 0;
       12'h050: exp_bf_fallbacks = 0;
+      12'h054: exp_class_mode = 4'(merge({28'd0, exp_class_mode}, data, mask & 32'hf));
       default: return SLVERR;
     endcase
     return OKAY;
@@ -384,7 +427,10 @@ module tb_regs;
     for (int i = 0; i < 32; i++) begin
       check(cfg_llr_tables[i*5+:5] == exp_llr[i], $sformatf("%s: llr %0d", where, i));
       check(sticky_table[i*5+:5] == exp_sticky[i], $sformatf("%s: sticky %0d", where, i));
+      check(sticky_qlc_table[i*5+:5] == exp_sticky_qlc[i], $sformatf("%s: sticky QLC %0d", where,
+                                                                     i));
     end
+    check(cfg_class_mode == exp_class_mode, {where, ": cfg_class_mode"});
   endtask
 
   // AXI4-LITE MASTER
@@ -398,7 +444,7 @@ module tb_regs;
     repeat (cycles) @(posedge clk);
   endtask
 
-  task automatic send_aw(bit [11:0] addr, int delay);
+  task automatic send_aw(bit [12:0] addr, int delay);
     idle(delay);
     awvalid <= 1'b1;
     awaddr  <= addr;
@@ -419,7 +465,7 @@ module tb_regs;
     wdata  <= $urandom;
   endtask
 
-  task automatic axi_write(input bit [11:0] addr, input bit [31:0] data, input bit [3:0] strb,
+  task automatic axi_write(input bit [12:0] addr, input bit [31:0] data, input bit [3:0] strb,
                            output bit [1:0] resp);
     int mode = (order_mode < 0) ? $urandom_range(0, 2) : order_mode;
     int aw_delay = (mode == 1) ? $urandom_range(1, max_delay + 1) : 0;
@@ -440,7 +486,7 @@ module tb_regs;
     bready <= 1'b0;
   endtask
 
-  task automatic axi_read(input bit [11:0] addr, output bit [31:0] data, output bit [1:0] resp);
+  task automatic axi_read(input bit [12:0] addr, output bit [31:0] data, output bit [1:0] resp);
     idle($urandom_range(0, max_delay));
     arvalid <= 1'b1;
     araddr  <= addr;
@@ -458,7 +504,7 @@ module tb_regs;
     rready <= 1'b0;
   endtask
 
-  task automatic write_check(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hf);
+  task automatic write_check(bit [12:0] addr, bit [31:0] data, bit [3:0] strb = 4'hf);
     bit [1:0] resp;
     bit [1:0] want;
     want = model_write(addr, data, strb);
@@ -466,7 +512,7 @@ module tb_regs;
     check(resp == want, $sformatf("write %03h resp %0d want %0d", addr, resp, want));
   endtask
 
-  task automatic read_check(bit [11:0] addr);
+  task automatic read_check(bit [12:0] addr);
     bit [31:0] value;
     bit [1:0] resp;
     bit [31:0] want;
@@ -480,20 +526,23 @@ module tb_regs;
   // Every address of the map, mapped or not.
   task automatic read_all();
     for (int addr = 0; addr < 12'h800; addr += 4) begin
-      if (addr < 12'h054 || (addr >= 12'h100 && addr < 12'h180) ||
-          (addr >= 12'h200 && addr < 12'h280) || addr >= 12'h400 ||
-          $urandom_range(0, 7) == 0) begin
-        read_check(12'(addr));
+      if (addr <= 12'h058 || addr == 12'h0fc || (addr >= 12'h100 && addr < 12'h284) ||
+          addr == 12'h3fc || addr >= 12'h400 || $urandom_range(0, 7) == 0) begin
+        read_check(13'(addr));
       end
     end
-    for (int addr = 12'h800; addr < 12'h880; addr += 4) read_check(12'(addr));
+    for (int addr = 12'h800; addr < 12'h880; addr += 4) read_check(13'(addr));
     read_check(12'h880);
     read_check(12'hc14);
     read_check(12'hffc);
+    for (int addr = 13'h1000; addr < 13'h1400; addr += 4) read_check(13'(addr));
+    for (int addr = 13'h1400; addr < 'h2000; addr += 4) begin
+      if (addr == 13'h1400 || addr == 13'h1ffc || $urandom_range(0, 31) == 0) read_check(13'(addr));
+    end
   endtask
 
   // SEQUENCER TABLE READ
-  task automatic rt_read(input int index, output bit [57:0] entry);
+  task automatic rt_read(input int index, output bit [121:0] entry);
     rt_rd_en <= 1'b1;
     rt_rd_class <= 2'(index >> 5);
     rt_rd_entry <= 5'(index);
@@ -503,8 +552,10 @@ module tb_regs;
     entry = {rt_rd_rclass, rt_rd_offsets};
   endtask
 
-  function automatic bit [57:0] exp_entry(int index);
-    return {exp_rt_word1[index][25:0], exp_rt_word0[index]};
+  // Level k + 1 at bits 8k + 7 to 8k, the retry class above level 15
+  function automatic bit [121:0] exp_entry(int index);
+    return {exp_rt_word1[index][25:24], exp_rt_ext[1][index], exp_rt_ext[0][index],
+            exp_rt_word1[index][23:0], exp_rt_word0[index]};
   endfunction
 
   task automatic do_reset(int cycles);
@@ -519,33 +570,38 @@ module tb_regs;
     read_all();
     check_outputs("defaults");
     for (int i = 0; i < 128; i++) begin
-      bit [57:0] entry;
+      bit [121:0] entry;
       rt_read(i, entry);
       check(entry == '0, $sformatf("retry entry %0d after reset", i));
     end
   endtask
 
   task automatic test_random_rw(int count);
-    bit [11:0] addresses[$];
-    for (int a = 0; a < 12'h054; a += 4) addresses.push_back(12'(a));
+    bit [12:0] addresses[$];
+    for (int a = 0; a <= 12'h054; a += 4) addresses.push_back(13'(a));
     for (int i = 0; i < 8; i++) begin
-      addresses.push_back(12'(12'h100 + 4 * $urandom_range(0, 31)));
-      addresses.push_back(12'(12'h200 + 4 * $urandom_range(0, 31)));
-      addresses.push_back(12'(12'h400 + 4 * $urandom_range(0, 255)));
+      addresses.push_back(13'(12'h100 + 4 * $urandom_range(0, 31)));
+      addresses.push_back(13'(12'h180 + 4 * $urandom_range(0, 31)));
+      addresses.push_back(13'(12'h200 + 4 * $urandom_range(0, 31)));
+      addresses.push_back(13'(12'h400 + 4 * $urandom_range(0, 255)));
+      addresses.push_back(13'(13'h1000 + 4 * $urandom_range(0, 255)));
     end
-    addresses.push_back(12'h054);
+    addresses.push_back(12'h058);
     addresses.push_back(12'h0fc);
-    addresses.push_back(12'h180);
+    addresses.push_back(12'h280);
     addresses.push_back(12'h3fc);
+    addresses.push_back(13'h1400);
+    addresses.push_back(13'h1ffc);
+    addresses.push_back(13'(13'h1400 + 4 * $urandom_range(0, 767)));
     addresses.push_back(12'h900);
     addresses.push_back(12'h800);
     addresses.push_back(12'h800);
     addresses.push_back(12'h804);
     addresses.push_back(12'h814);
     addresses.push_back(12'h818);
-    addresses.push_back(12'(12'h840 + 4 * $urandom_range(0, 15)));
+    addresses.push_back(13'(12'h840 + 4 * $urandom_range(0, 15)));
     for (int n = 0; n < count; n++) begin
-      bit [11:0] addr = addresses[$urandom_range(0, addresses.size() - 1)];
+      bit [12:0] addr = addresses[$urandom_range(0, addresses.size() - 1)];
       bit [3:0] strb = ($urandom_range(0, 2) == 0) ? 4'($urandom) : 4'hf;
       // The enable would let the job path run; keep it as the model has it.
       if (addr == 12'h010 || addr == 12'h018) continue;
@@ -700,7 +756,7 @@ module tb_regs;
     read_check(12'h050);
     // Clear while counting: the event of the write's cycle is counted after the clear.
     for (int n = 0; n < 8; n++) begin
-      bit [11:0] addr = (n % 2 == 0) ? 12'h04C : 12'h050;
+      bit [12:0] addr = (n % 2 == 0) ? 12'h04C : 12'h050;
       bit decode = (n % 4 < 2);
       bit [1:0] fallbacks = 2'(n % 4);
       order_mode = 2;
@@ -778,22 +834,22 @@ module tb_regs;
   endtask
 
   task automatic test_retry_table();
-    bit [57:0] entry;
+    bit [121:0] entry;
     // Word 0 alone changes nothing the sequencer sees.
     for (int n = 0; n < 40; n++) begin
       int index = $urandom_range(0, 127);
       bit [31:0] w0 = $urandom;
       bit [31:0] w1 = $urandom;
-      write_check(12'(12'h400 + 8 * index), w0);
+      write_check(13'(12'h400 + 8 * index), w0);
       rt_read(index, entry);
       check(entry == exp_entry(index), $sformatf("entry %0d after word 0 only", index));
-      read_check(12'(12'h400 + 8 * index));
-      write_check(12'(12'h404 + 8 * index), w1);
+      read_check(13'(12'h400 + 8 * index));
+      write_check(13'(12'h404 + 8 * index), w1);
       rt_read(index, entry);
       check(entry == exp_entry(index), $sformatf("entry %0d after word 1: %h want %h", index,
                                                  entry, exp_entry(index)));
-      read_check(12'(12'h400 + 8 * index));
-      read_check(12'(12'h404 + 8 * index));
+      read_check(13'(12'h400 + 8 * index));
+      read_check(13'(12'h404 + 8 * index));
     end
     // A partial strobe is refused and leaves the entry.
     write_check(12'h404, 32'hdead_beef, 4'h3);
@@ -805,18 +861,24 @@ module tb_regs;
   endtask
 
   // The sequencer reads one entry every cycle while firmware writes it. A read issued in the
-  // cycle before BVALID sees the new entry, and once seen the new entry stays.
+  // cycle before BVALID sees the new entry, and once seen the new entry stays. Half the new
+  // entries carry extension levels and half are written the release 1.0 way, so the reads also
+  // see levels 8 to 15 change with the entry.
   task automatic test_retry_race();
-    for (int n = 0; n < 20; n++) begin
+    for (int n = 0; n < 24; n++) begin
       int index = $urandom_range(0, 127);
-      bit [57:0] old_entry;
-      bit [57:0] new_entry;
+      bit [121:0] old_entry;
+      bit [121:0] new_entry;
       bit saw_new = 0;
       bit done = 0;
       longint seen_new_cycle = -1;
-      write_check(12'(12'h400 + 8 * index), $urandom);
+      if (n % 2 == 0) begin
+        write_check(13'(13'h1000 + 8 * index), $urandom);
+        write_check(13'(13'h1004 + 8 * $urandom_range(0, 127)), $urandom);
+      end
+      write_check(13'(12'h400 + 8 * index), $urandom);
       old_entry = exp_entry(index);
-      void'(model_write(12'(12'h404 + 8 * index), $urandom & 32'h03ff_ffff, 4'hf));
+      void'(model_write(13'(12'h404 + 8 * index), $urandom & 32'h03ff_ffff, 4'hf));
       new_entry = exp_entry(index);
       rt_rd_en <= 1'b1;
       rt_rd_class <= 2'(index >> 5);
@@ -825,7 +887,7 @@ module tb_regs;
       fork
         begin
           bit [1:0] resp;
-          axi_write(12'(12'h404 + 8 * index), exp_rt_word1[index], 4'hf, resp);
+          axi_write(13'(12'h404 + 8 * index), exp_rt_word1[index], 4'hf, resp);
           check(resp == OKAY, "race write response");
           idle(2);
           done = 1;
@@ -847,6 +909,8 @@ module tb_regs;
       check(saw_new, "new entry seen");
       check(seen_new_cycle >= 0 && seen_new_cycle <= b_first_cycle,
             $sformatf("new entry seen in cycle %0d, BVALID in %0d", seen_new_cycle, b_first_cycle));
+      read_check(13'(13'h1000 + 8 * index));
+      read_check(13'(13'h1004 + 8 * index));
     end
     // A table read over AXI waits while the sequencer reads, then completes.
     begin
@@ -855,7 +919,7 @@ module tb_regs;
       int index = $urandom_range(0, 127);
       rt_rd_en <= 1'b1;
       fork
-        axi_read(12'(12'h404 + 8 * index), value, resp);
+        axi_read(13'(12'h404 + 8 * index), value, resp);
         begin
           idle(30);
           rt_rd_en <= 1'b0;
@@ -871,10 +935,11 @@ module tb_regs;
   // interface note. The test fails unless some read waited that cycle.
   localparam int TableReadWaitBound = 1;
 
-  task automatic table_read_timed(input int word, output bit [31:0] value, output int latency);
+  task automatic table_read_timed(input int word, input bit extension, output bit [31:0] value,
+                                  output int latency);
     longint ar_cycle;
     arvalid <= 1'b1;
-    araddr  <= 12'(12'h400 + 4 * word);
+    araddr  <= 13'((extension ? 13'h1000 : 13'h0400) + 4 * word);
     rready  <= 1'b1;
     do @(posedge clk); while (!(arvalid && arready));
     ar_cycle = cycle;
@@ -896,8 +961,10 @@ module tb_regs;
     bit stop = 0;
     for (int n = 0; n < 16; n++) begin
       int index = $urandom_range(0, 127);
-      write_check(12'(12'h400 + 8 * index), $urandom);
-      write_check(12'(12'h404 + 8 * index), $urandom);
+      write_check(13'(13'h1000 + 8 * index), $urandom);
+      write_check(13'(13'h1004 + 8 * index), $urandom);
+      write_check(13'(12'h400 + 8 * index), $urandom);
+      write_check(13'(12'h404 + 8 * index), $urandom);
     end
     fork
       // Sequencer reads, never in two consecutive cycles, with idle cycles drawn at random
@@ -916,13 +983,17 @@ module tb_regs;
       begin
         for (int n = 0; n < 400; n++) begin
           int word = $urandom_range(0, 255);
+          bit extension = (n % 2 == 1);
           int latency;
           bit [31:0] value;
+          bit [31:0] want;
           sequencer_on = (n >= 8);
           idle($urandom_range(0, 3));
-          table_read_timed(word, value, latency);
-          check(value == ((word % 2) ? exp_rt_word1[word/2] : exp_rt_word0[word/2]),
-                $sformatf("table word %0d = %08h", word, value));
+          table_read_timed(word, extension, value, latency);
+          if (extension) want = exp_rt_ext[word%2][word/2];
+          else want = (word % 2) ? exp_rt_word1[word/2] : exp_rt_word0[word/2];
+          check(value == want, $sformatf("table word %0d extension %0d = %08h want %08h", word,
+                                         extension, value, want));
           if (n < 8) begin
             check(base_latency < 0 || latency == base_latency, "latency without sequencer reads");
             base_latency = latency;
@@ -943,20 +1014,28 @@ module tb_regs;
     check(waited > 0, "no table read waited for a sequencer read");
   endtask
 
-  // Firmware and the sequencer write one sticky entry in the same cycle: the sequencer's value
-  // is kept. The write takes effect in the cycle after the later of its AW and W handshakes.
+  // Firmware and the sequencer write sticky entries in the same cycle. The sequencer's write
+  // goes to the table of its mode and its value is kept when firmware writes the same die of
+  // that table. A firmware write to the other table, or to another die, takes effect. The
+  // write takes effect in the cycle after the later of its AW and W handshakes.
   task automatic test_sticky_race();
-    for (int n = 0; n < 24; n++) begin
+    int kinds[4] = '{default: 0};
+    for (int n = 0; n < 64; n++) begin
       int die = $urandom_range(0, 31);
       int other = (die + 1 + $urandom_range(0, 30)) % 32;
       bit [4:0] fw_value = 5'($urandom);
       bit [4:0] hw_value = 5'($urandom);
-      bit same = (n % 2 == 0);
-      void'(model_write(12'(12'h100 + 4 * die), {27'd0, fw_value}, 4'hf));
+      bit same_die = (n % 2 == 0);
+      bit fw_qlc = n[1];
+      bit hw_qlc = n[2];
+      int hw_die = same_die ? die : other;
+      bit [12:0] addr = 13'((fw_qlc ? 12'h180 : 12'h100) + 4 * die);
+      void'(model_write(addr, {27'd0, fw_value}, 4'hf));
       fork
         begin
           bit [1:0] resp;
-          axi_write(12'(12'h100 + 4 * die), {27'd0, fw_value}, 4'hf, resp);
+          axi_write(addr, {27'd0, fw_value}, 4'hf, resp);
+          check(resp == OKAY, "sticky write response");
         end
         begin
           bit aw_done = 0;
@@ -967,18 +1046,26 @@ module tb_regs;
             w_done |= wvalid && wready;
           end
           sticky_wr_en <= 1'b1;
-          sticky_wr_die <= 5'(same ? die : other);
+          sticky_wr_mode <= hw_qlc;
+          sticky_wr_die <= 5'(hw_die);
           sticky_wr_entry <= hw_value;
           check_before_response("sticky write");
           sticky_wr_en <= 1'b0;
           check_response_follows("sticky write");
         end
       join
-      exp_sticky[same ? die : other] = hw_value;
+      if (hw_qlc) exp_sticky_qlc[hw_die] = hw_value;
+      else exp_sticky[hw_die] = hw_value;
+      if (same_die) kinds[{fw_qlc == hw_qlc, 1'b1}]++;
       idle(1);
-      check_outputs("sticky race");
-      read_check(12'(12'h100 + 4 * die));
+      check_outputs($sformatf("sticky race, firmware %s die %0d, sequencer %s die %0d",
+                              fw_qlc ? "QLC" : "TLC", die, hw_qlc ? "QLC" : "TLC", hw_die));
+      read_check(13'(12'h100 + 4 * die));
+      read_check(13'(12'h180 + 4 * die));
+      read_check(13'(12'h100 + 4 * hw_die));
+      read_check(13'(12'h180 + 4 * hw_die));
     end
+    check(kinds[3] > 0 && kinds[1] > 0, "same die met in one table and across tables");
   endtask
 
   // A write and a read of the same register, with the AR handshake one cycle before, in the
@@ -987,17 +1074,18 @@ module tb_regs;
   // after its later handshake, so the first two return the value before the write and the third
   // the new one. Each handshake is checked at its edge, so every seed reaches the case.
   task automatic test_same_cycle();
-    bit [11:0] addresses[$];
+    bit [12:0] addresses[$];
     addresses = '{12'h008, 12'h010, 12'h014, 12'h020, 12'h024, 12'h028, 12'h02C, 12'h030, 12'h034,
-                  12'h03C, 12'h040, 12'h044, 12'h048, 12'h800};
+                  12'h03C, 12'h040, 12'h044, 12'h048, 12'h054, 12'h800};
     for (int n = 0; n < 4; n++) begin
-      addresses.push_back(12'(12'h100 + 4 * $urandom_range(0, 31)));
-      addresses.push_back(12'(12'h200 + 4 * $urandom_range(0, 31)));
+      addresses.push_back(13'(12'h100 + 4 * $urandom_range(0, 31)));
+      addresses.push_back(13'(12'h180 + 4 * $urandom_range(0, 31)));
+      addresses.push_back(13'(12'h200 + 4 * $urandom_range(0, 31)));
     end
     foreach (addresses[a]) begin
       for (int offset = -1; offset <= 1; offset++) begin
         for (int order = 0; order < 3; order++) begin
-          bit [11:0] addr = addresses[a];
+          bit [12:0] addr = addresses[a];
           bit [31:0] data = $urandom;
           bit [ 3:0] strb = ($urandom_range(0, 2) == 0) ? 4'($urandom) : 4'hf;
           bit [31:0] old_value;
@@ -1081,28 +1169,31 @@ module tb_regs;
   // sees the write and one in H does not. CRC_INSERT, SOFT_DELTA and READ_TIMEOUT are taken by
   // their units a cycle after the event, so they show it from H + 2, as do irq and BVALID, and
   // an ID_RETIRE write pulses the retire in H + 2 alone.
-  localparam integer PASS_W = 3 + 6 + 4 + 2 + 16 + 16 + 5 + 32 + 160 + 1 + 5 + 16 + 72 + 160;
+  localparam integer PASS_W = 3 + 6 + 4 + 2 + 16 + 16 + 5 + 32 + 160 + 1 + 5 + 16 + 72 + 160 + 160 + 4;
   localparam integer HELD_W = 1 + 8 + 32;
 
   function automatic bit [PASS_W-1:0] expected_pass();
     bit [159:0] llr;
     bit [159:0] sticky;
+    bit [159:0] sticky_qlc;
     for (int i = 0; i < 32; i++) begin
       llr[i*5+:5] = exp_llr[i];
       sticky[i*5+:5] = exp_sticky[i];
+      sticky_qlc[i*5+:5] = exp_sticky_qlc[i];
     end
     return {exp_control[2:0], exp_decode[5:0], exp_decode[11:8], exp_decode[17:16],
             exp_syn_ceiling[15:0], exp_erased[15:0], exp_retry[4:0], exp_stripe, llr,
             exp_bf_config[0], exp_bf_config[12:8], exp_bf_config[31:16],
             exp_bf_threshold[0][23:0], exp_bf_threshold[1][23:0], exp_bf_threshold[2][23:0],
-            sticky};
+            sticky, sticky_qlc, exp_class_mode};
   endfunction
 
   function automatic bit [PASS_W-1:0] actual_pass();
     return {cfg_rebuild_en, cfg_soft_en, cfg_enable, cfg_max_iter, cfg_stall_iters, cfg_offset,
             cfg_syn_ceiling, cfg_erased_threshold, cfg_retry_limit, cfg_stripe_mask,
             cfg_llr_tables, cfg_bf_enable, cfg_bf_max_iter, cfg_bf_weight_limit,
-            cfg_bf_threshold_w4, cfg_bf_threshold_w3, cfg_bf_threshold_w2, sticky_table};
+            cfg_bf_threshold_w4, cfg_bf_threshold_w3, cfg_bf_threshold_w2, sticky_table,
+            sticky_qlc_table, cfg_class_mode};
   endfunction
 
   function automatic bit [HELD_W-1:0] expected_held();
@@ -1114,19 +1205,20 @@ module tb_regs;
   endfunction
 
   task automatic test_settings_cycle();
-    bit [11:0] addresses[$];
+    bit [12:0] addresses[$];
     int changed_pass = 0;
     int changed_held = 0;
     int changed_irq = 0;
     addresses = '{12'h008, 12'h010, 12'h014, 12'h020, 12'h024, 12'h028, 12'h02C, 12'h030, 12'h034,
-                  12'h038, 12'h03C, 12'h040, 12'h044, 12'h048};
+                  12'h038, 12'h03C, 12'h040, 12'h044, 12'h048, 12'h054};
     for (int n = 0; n < 6; n++) begin
-      addresses.push_back(12'(12'h100 + 4 * $urandom_range(0, 31)));
-      addresses.push_back(12'(12'h200 + 4 * $urandom_range(0, 31)));
+      addresses.push_back(13'(12'h100 + 4 * $urandom_range(0, 31)));
+      addresses.push_back(13'(12'h180 + 4 * $urandom_range(0, 31)));
+      addresses.push_back(13'(12'h200 + 4 * $urandom_range(0, 31)));
     end
     foreach (addresses[a]) begin
       for (int order = 0; order < 3; order++) begin
-        bit [11:0] addr = addresses[a];
+        bit [12:0] addr = addresses[a];
         bit [31:0] old_value;
         bit [ 1:0] old_resp;
         bit [31:0] data;
@@ -1269,8 +1361,8 @@ module tb_regs;
   // An AXI master may present the next write's address and data while the previous response
   // is still held. They must wait at the port and leave the earlier write's data alone.
   task automatic test_pipelined_writes(int count);
-    bit [11:0] first_addr;
-    bit [11:0] second_addr;
+    bit [12:0] first_addr;
+    bit [12:0] second_addr;
     bit [31:0] first_data;
     bit [31:0] second_data;
     bit [ 1:0] first_want;
@@ -1333,6 +1425,211 @@ module tb_regs;
     end
   endtask
 
+  // CELL MODES AND STATUS
+  // CLASS_MODE holds one bit per class and resets to 0. STATUS shows the active-job count in
+  // bits 6:0 and the per-class active bits in 11:8, with bit 7 and bits 31:12 zero.
+  task automatic test_class_mode();
+    read_check(12'h054);
+    check(cfg_class_mode == 4'h0, "CLASS_MODE resets to TLC for every class");
+    for (int n = 0; n < 24; n++) begin
+      bit [31:0] data = $urandom;
+      bit [3:0] strb = (n % 3 == 0) ? 4'($urandom) : 4'hf;
+      class_active <= 4'($urandom);
+      active_jobs <= 7'($urandom_range(0, 64));
+      write_check(12'h054, data, strb);
+      check_outputs($sformatf("after CLASS_MODE write %08h strobes %h", data, strb));
+      read_check(12'h054);
+      read_check(12'h00C);
+    end
+    // Every class alone, set and cleared while a job of that class is active
+    for (int c = 0; c < 4; c++) begin
+      class_active <= 4'(1 << c);
+      write_check(12'h054, 32'(1 << c));
+      check_outputs($sformatf("class %0d QLC", c));
+      read_check(12'h00C);
+      write_check(12'h054, 32'h0);
+      check_outputs($sformatf("class %0d TLC", c));
+    end
+    class_active <= 4'hf;
+    active_jobs <= 7'd64;
+    @(posedge clk);
+    read_check(12'h00C);
+    class_active <= '0;
+    active_jobs <= '0;
+    @(posedge clk);
+    read_check(12'h00C);
+  endtask
+
+  // Checks one entry at the sequencer port and in both register windows.
+  task automatic check_entry(input int index, input string where);
+    bit [121:0] entry;
+    rt_read(index, entry);
+    check(entry == exp_entry(index), $sformatf("%s: entry %0d at the sequencer port %h want %h",
+                                               where, index, entry, exp_entry(index)));
+    read_check(13'(12'h400 + 8 * index));
+    read_check(13'(12'h404 + 8 * index));
+    read_check(13'(13'h1000 + 8 * index));
+    read_check(13'(13'h1004 + 8 * index));
+  endtask
+
+  // Levels as the interface note lays them out: level k + 1 in bits 8k + 7 to 8k
+  function automatic bit [119:0] random_levels();
+    bit [119:0] levels;
+    for (int k = 0; k < 15; k++) levels[8*k+:8] = 8'($urandom_range(1, 255));
+    return levels;
+  endfunction
+
+  // QLC firmware order: extension word 0, extension word 1, word 0, word 1
+  task automatic write_entry_qlc(input int index, input bit [119:0] levels, input int rclass);
+    write_check(13'(13'h1000 + 8 * index), levels[87:56]);
+    write_check(13'(13'h1004 + 8 * index), levels[119:88]);
+    write_check(13'(12'h400 + 8 * index), levels[31:0]);
+    write_check(13'(12'h404 + 8 * index), {6'd0, 2'(rclass), levels[55:32]});
+  endtask
+
+  task automatic write_entry_plain(input int index, input bit [55:0] levels, input int rclass);
+    write_check(13'(12'h400 + 8 * index), levels[31:0]);
+    write_check(13'(12'h404 + 8 * index), {6'd0, 2'(rclass), levels[55:32]});
+  endtask
+
+  // RELEASE 1.0 FIRMWARE BESIDE QLC ENTRIES
+  task automatic test_qlc_entries();
+    int index;
+    bit [119:0] levels;
+    bit [121:0] want;
+    bit [121:0] entry;
+    // A QLC entry stores all fifteen levels, in the layout typed here from the interface note.
+    for (int n = 0; n < 24; n++) begin
+      index  = $urandom_range(0, 127);
+      levels = random_levels();
+      write_entry_qlc(index, levels, n % 4);
+      rt_read(index, entry);
+      want = {2'(n % 4), levels};
+      check(entry == want, $sformatf("QLC entry %0d %h want %h", index, entry, want));
+      check_entry(index, "QLC entry");
+    end
+
+    // An entry written the release 1.0 way after a QLC entry reads zero levels 8 to 15.
+    for (int n = 0; n < 12; n++) begin
+      index  = $urandom_range(0, 127);
+      levels = random_levels();
+      write_entry_qlc(index, levels, 1);
+      check(exp_rt_ext[0][index] != 0 && exp_rt_ext[1][index] != 0, "QLC entry has levels 8-15");
+      write_entry_plain(index, random_levels() >> 64, 2);
+      rt_read(index, entry);
+      check(entry[119:56] == '0, $sformatf("1.0 entry %0d after a QLC entry: levels 8-15 %h",
+                                           index, entry[119:56]));
+      check_entry(index, "1.0 entry after a QLC entry");
+      // And a 1.0 entry at another index after a QLC commit
+      write_entry_qlc(index, levels, 3);
+      index = (index + 1 + $urandom_range(0, 126)) % 128;
+      write_entry_plain(index, random_levels() >> 64, 0);
+      rt_read(index, entry);
+      check(entry[119:56] == '0, $sformatf("1.0 entry %0d after a QLC commit: levels 8-15 %h",
+                                           index, entry[119:56]));
+      check_entry(index, "1.0 entry after a QLC commit");
+    end
+
+    // Extension words without a word-1 write change no entry, in either window or at the port.
+    for (int n = 0; n < 8; n++) begin
+      index = $urandom_range(0, 127);
+      write_entry_qlc(index, random_levels(), 2);
+      write_check(13'(13'h1000 + 8 * index), $urandom);
+      write_check(13'(13'h1004 + 8 * index), $urandom);
+      write_check(13'(12'h400 + 8 * index), $urandom);
+      check_entry(index, "extension words and word 0 without word 1");
+      for (int k = 0; k < 4; k++) check_entry($urandom_range(0, 127), "other entry");
+      // The staged words go with the next word-1 write, whatever entry it addresses.
+      index = $urandom_range(0, 127);
+      write_check(13'(12'h404 + 8 * index), $urandom);
+      check_entry(index, "word 1 after staged extension words");
+    end
+
+    // A partial-strobe extension write changes nothing and answers SLVERR. The staging word it
+    // addressed keeps the value of the last full write, and no entry changes.
+    for (int n = 0; n < 12; n++) begin
+      bit [3:0] strb;
+      bit [1:0] resp;
+      index = $urandom_range(0, 127);
+      do strb = 4'($urandom); while (strb == 4'hf);
+      write_entry_qlc(index, random_levels(), 1);
+      if (n % 2 == 0) write_check(13'(13'h1000 + 8 * index), $urandom);
+      axi_write(13'(13'h1000 + 8 * index + 4 * (n % 3 == 0)), $urandom, strb, resp);
+      check(resp == SLVERR, $sformatf("partial-strobe extension write %h answers %0d", strb, resp));
+      axi_write(13'(13'h1004 + 8 * index), $urandom, strb, resp);
+      check(resp == SLVERR, "partial-strobe extension word 1 write answers SLVERR");
+      check_entry(index, "after partial-strobe extension writes");
+      write_check(13'(12'h404 + 8 * index), $urandom);
+      check_entry(index, "word 1 after partial-strobe extension writes");
+    end
+  endtask
+
+  // WRITTEN FLAGS ACROSS RESET
+  // Entries programmed in both windows read as zero after reset, at the sequencer port and
+  // over the register port, from the first cycle after reset. The extension staging is cleared.
+  task automatic test_written();
+    bit [121:0] entry;
+    bit [31:0] value;
+    bit [1:0] resp;
+    int first_index;
+    for (int round = 0; round < 3; round++) begin
+      for (int n = 0; n < 32; n++) write_entry_qlc($urandom_range(0, 127), random_levels(), n % 4);
+      first_index = $urandom_range(0, 127);
+      write_entry_qlc(first_index, random_levels(), 3);
+      write_check(13'h1000, 32'hffff_ffff);
+      write_check(13'h1004, 32'h8080_8080);
+
+      // Reset with the sequencer reading and a register read waiting
+      fork
+        begin
+          rt_rd_en <= 1'b1;
+          rt_rd_class <= 2'(first_index >> 5);
+          rt_rd_entry <= 5'(first_index);
+          arvalid <= 1'b1;
+          araddr <= 13'(13'h1000 + 8 * first_index);
+          @(posedge clk);
+          rst_n <= 1'b0;
+          idle(1 + round);
+          // An access and a table read in the first cycle after reset
+          arvalid <= 1'b1;
+          araddr <= 13'(13'h1004 + 8 * first_index);
+          rst_n <= 1'b1;
+          model_reset();
+          @(posedge clk);
+          check(arready, "register read taken in the first cycle after reset");
+          arvalid <= 1'b0;
+          rt_rd_en <= 1'b0;
+          rready <= 1'b1;
+          @(posedge clk);
+          check({rt_rd_rclass, rt_rd_offsets} == '0, $sformatf(
+                "entry %0d read in the first cycle after reset", first_index));
+          while (!rvalid) @(posedge clk);
+          check(rdata == 32'd0 && rresp == OKAY, $sformatf(
+                "extension word of entry %0d in the first cycle after reset = %08h", first_index,
+                rdata));
+          @(posedge clk);
+          rready <= 1'b0;
+        end
+      join
+      for (int i = 0; i < 128; i++) begin
+        rt_read(i, entry);
+        check(entry == '0, $sformatf("entry %0d after reset at the sequencer port", i));
+      end
+      for (int i = 0; i < 128; i += 1 + round) begin
+        read_check(13'(12'h400 + 8 * i));
+        read_check(13'(12'h404 + 8 * i));
+        read_check(13'(13'h1000 + 8 * i));
+        read_check(13'(13'h1004 + 8 * i));
+      end
+      // The staging written before the reset is gone, so a 1.0 entry gets zero levels 8 to 15.
+      write_entry_plain(first_index, random_levels() >> 64, 1);
+      check_entry(first_index, "1.0 entry after reset");
+      rt_read(first_index, entry);
+      check(entry[119:56] == '0, "extension staging cleared by reset");
+      check_entry((first_index + 1) % 128, "unwritten neighbour after reset");
+    end
+  endtask
+
   // MAIN
   string test_name;
 
@@ -1357,6 +1654,9 @@ module tb_regs;
     if (test_name == "settings_cycle" || test_name == "all") test_settings_cycle();
     if (test_name == "reset" || test_name == "all") test_reset();
     if (test_name == "table_wait" || test_name == "all") test_table_read_wait();
+    if (test_name == "class_mode" || test_name == "all") test_class_mode();
+    if (test_name == "qlc_entries" || test_name == "all") test_qlc_entries();
+    if (test_name == "written" || test_name == "all") test_written();
     idle(5);
     if (errors == 0 && checks > 0) $display("PASS tb_regs %s: %0d checks", test_name, checks);
     else $display("FAIL tb_regs %s: %0d of %0d checks failed", test_name, errors, checks);
