@@ -24,7 +24,9 @@
 #define PLS_REG_BF_THRESHOLD_W2 0x048u
 #define PLS_REG_BF_DECODES 0x04Cu
 #define PLS_REG_BF_FALLBACKS 0x050u
+#define PLS_REG_CLASS_MODE 0x054u
 #define PLS_REG_STICKY_BASE 0x100u
+#define PLS_REG_STICKY_QLC_BASE 0x180u
 #define PLS_REG_LLR_BASE 0x200u
 #define PLS_REG_RETRY_BASE 0x400u
 #define PLS_REG_STATS_BASE 0x800u
@@ -37,6 +39,12 @@
 #define PLS_REG_STATS_MEAN 0x818u
 #define PLS_REG_STATS_RAW_BER 0x81Cu
 #define PLS_REG_STATS_HIST_BASE 0x840u
+#define PLS_REG_RETRY_EXT_BASE 0x1000u
+
+/* The register space spans 13 address bits. 0x058 to 0x0FC, 0x280 to 0x3FC and 0x1400 to
+   0x1FFC are unmapped and answer SLVERR. */
+#define PLS_REG_ADDR_BITS 13
+#define PLS_REG_SPACE_SIZE 0x2000u
 
 /* Table addresses */
 #define PLS_DIES 32u
@@ -45,15 +53,20 @@
 #define PLS_RETRY_CLASSES 4u
 #define PLS_RETRY_ENTRIES 32u
 #define PLS_REG_STICKY(die) (PLS_REG_STICKY_BASE + 4u * (die))
+#define PLS_REG_STICKY_QLC(die) (PLS_REG_STICKY_QLC_BASE + 4u * (die))
 #define PLS_REG_LLR(table, bin) (PLS_REG_LLR_BASE + 4u * (PLS_LLR_BINS * (table) + (bin)))
 #define PLS_REG_RETRY_WORD0(block_class, entry) \
   (PLS_REG_RETRY_BASE + 8u * (PLS_RETRY_ENTRIES * (block_class) + (entry)))
 #define PLS_REG_RETRY_WORD1(block_class, entry) (PLS_REG_RETRY_WORD0(block_class, entry) + 4u)
+#define PLS_REG_RETRY_EXT_WORD0(block_class, entry) \
+  (PLS_REG_RETRY_EXT_BASE + 8u * (PLS_RETRY_ENTRIES * (block_class) + (entry)))
+#define PLS_REG_RETRY_EXT_WORD1(block_class, entry) \
+  (PLS_REG_RETRY_EXT_WORD0(block_class, entry) + 4u)
 #define PLS_STATS_BINS 16u
 #define PLS_REG_STATS_HIST(bin) (PLS_REG_STATS_HIST_BASE + 4u * (bin))
 
 /* ID: "PLS", major and minor version of the release */
-#define PLS_ID_VALUE 0x504C5310u
+#define PLS_ID_VALUE 0x504C5311u
 #define PLS_ID_BLOCK_SHIFT 8
 #define PLS_ID_BLOCK_MASK 0xFFFFFF00u
 #define PLS_ID_MAJOR_SHIFT 4
@@ -89,6 +102,9 @@
 /* STATUS */
 #define PLS_STATUS_ACTIVE_JOBS_SHIFT 0
 #define PLS_STATUS_ACTIVE_JOBS_MASK 0x0000007Fu
+/* One bit per block class, set while a job of that class is active */
+#define PLS_STATUS_CLASS_ACTIVE_SHIFT 8
+#define PLS_STATUS_CLASS_ACTIVE_MASK 0x00000F00u
 #define PLS_STATUS_RESET 0x00000000u
 
 /* ERROR and IRQ_ENABLE share the bit layout. ERROR bits are cleared by writing 1. */
@@ -175,7 +191,14 @@
 #define PLS_BF_FALLBACKS_MASK 0xFFFFFFFFu
 #define PLS_BF_COUNT_RESET 0x00000000u
 
-/* Sticky table entry */
+/* CLASS_MODE, one bit per block class */
+#define PLS_CLASS_MODE_SHIFT(block_class) (block_class)
+#define PLS_CLASS_MODE_MASK 0x0000000Fu
+#define PLS_CLASS_MODE_TLC 0u
+#define PLS_CLASS_MODE_QLC 1u
+#define PLS_CLASS_MODE_RESET 0x00000000u
+
+/* Sticky table entry, STICKY for TLC jobs and STICKY_QLC for QLC jobs */
 #define PLS_STICKY_ENTRY_SHIFT 0
 #define PLS_STICKY_ENTRY_MASK 0x0000001Fu
 #define PLS_STICKY_RESET 0x00000000u
@@ -207,6 +230,19 @@
 #define PLS_RETRY_W1_MASK 0x03FFFFFFu
 #define PLS_RETRY_OFFSET_MASK 0xFFu
 #define PLS_RETRY_ENTRY_RESET 0x00000000u
+
+/* Retry table extension words, levels 8 to 15. Both words are staged, and the word-1 write of
+   RETRY_ENTRY stores them with the entry and clears them. QLC firmware writes extension word 0,
+   extension word 1, word 0 and word 1 of the same entry. Partial strobes answer SLVERR. */
+#define PLS_RETRY_EXT_W0_OFFSET8_SHIFT 0
+#define PLS_RETRY_EXT_W0_OFFSET9_SHIFT 8
+#define PLS_RETRY_EXT_W0_OFFSET10_SHIFT 16
+#define PLS_RETRY_EXT_W0_OFFSET11_SHIFT 24
+#define PLS_RETRY_EXT_W1_OFFSET12_SHIFT 0
+#define PLS_RETRY_EXT_W1_OFFSET13_SHIFT 8
+#define PLS_RETRY_EXT_W1_OFFSET14_SHIFT 16
+#define PLS_RETRY_EXT_W1_OFFSET15_SHIFT 24
+#define PLS_RETRY_EXT_MASK 0xFFFFFFFFu
 
 /* STATS_CONTROL. A write empties the running interval. */
 #define PLS_STATS_CONTROL_BIN_SHIFT_SHIFT 0

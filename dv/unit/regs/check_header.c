@@ -35,7 +35,12 @@ static const struct header_value header_values[] = {
     VALUE(PLS_REG_BF_THRESHOLD_W2),
     VALUE(PLS_REG_BF_DECODES),
     VALUE(PLS_REG_BF_FALLBACKS),
+    VALUE(PLS_REG_CLASS_MODE),
     VALUE(PLS_REG_STICKY_BASE),
+    VALUE(PLS_REG_STICKY_QLC_BASE),
+    VALUE(PLS_REG_RETRY_EXT_BASE),
+    VALUE(PLS_REG_ADDR_BITS),
+    VALUE(PLS_REG_SPACE_SIZE),
     VALUE(PLS_REG_LLR_BASE),
     VALUE(PLS_REG_RETRY_BASE),
     VALUE(PLS_REG_STATS_BASE),
@@ -69,6 +74,12 @@ static const struct header_value header_values[] = {
     VALUE(PLS_STATUS_ACTIVE_JOBS_SHIFT),
     VALUE(PLS_STATUS_ACTIVE_JOBS_MASK),
     VALUE(PLS_STATUS_RESET),
+    VALUE(PLS_STATUS_CLASS_ACTIVE_SHIFT),
+    VALUE(PLS_STATUS_CLASS_ACTIVE_MASK),
+    VALUE(PLS_CLASS_MODE_MASK),
+    VALUE(PLS_CLASS_MODE_TLC),
+    VALUE(PLS_CLASS_MODE_QLC),
+    VALUE(PLS_CLASS_MODE_RESET),
     VALUE(PLS_ERR_DUP_TAG_SHIFT),
     VALUE(PLS_ERR_DUP_TAG_MASK),
     VALUE(PLS_ERR_STRAY_SHIFT),
@@ -152,6 +163,15 @@ static const struct header_value header_values[] = {
     VALUE(PLS_RETRY_W1_MASK),
     VALUE(PLS_RETRY_OFFSET_MASK),
     VALUE(PLS_RETRY_ENTRY_RESET),
+    VALUE(PLS_RETRY_EXT_W0_OFFSET8_SHIFT),
+    VALUE(PLS_RETRY_EXT_W0_OFFSET9_SHIFT),
+    VALUE(PLS_RETRY_EXT_W0_OFFSET10_SHIFT),
+    VALUE(PLS_RETRY_EXT_W0_OFFSET11_SHIFT),
+    VALUE(PLS_RETRY_EXT_W1_OFFSET12_SHIFT),
+    VALUE(PLS_RETRY_EXT_W1_OFFSET13_SHIFT),
+    VALUE(PLS_RETRY_EXT_W1_OFFSET14_SHIFT),
+    VALUE(PLS_RETRY_EXT_W1_OFFSET15_SHIFT),
+    VALUE(PLS_RETRY_EXT_MASK),
     VALUE(PLS_REG_STATS_CONTROL),
     VALUE(PLS_REG_STATS_SEQUENCE),
     VALUE(PLS_REG_STATS_COUNT),
@@ -194,6 +214,10 @@ int pls_header_value(const char *name, unsigned *value) {
 
 unsigned pls_header_sticky(int die) { return PLS_REG_STICKY(die); }
 
+unsigned pls_header_sticky_qlc(int die) { return PLS_REG_STICKY_QLC(die); }
+
+unsigned pls_header_class_mode_shift(int block_class) { return PLS_CLASS_MODE_SHIFT(block_class); }
+
 unsigned pls_header_llr(int table, int bin) { return PLS_REG_LLR(table, bin); }
 
 unsigned pls_header_stats_hist(int bin) { return PLS_REG_STATS_HIST(bin); }
@@ -202,6 +226,11 @@ unsigned pls_header_bf_threshold_shift(int index) { return PLS_BF_THRESHOLD_SHIF
 
 unsigned pls_header_retry(int block_class, int entry, int word) {
   return word ? PLS_REG_RETRY_WORD1(block_class, entry) : PLS_REG_RETRY_WORD0(block_class, entry);
+}
+
+unsigned pls_header_retry_ext(int block_class, int entry, int word) {
+  return word ? PLS_REG_RETRY_EXT_WORD1(block_class, entry)
+              : PLS_REG_RETRY_EXT_WORD0(block_class, entry);
 }
 
 #ifdef __cplusplus

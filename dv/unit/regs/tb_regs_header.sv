@@ -24,6 +24,13 @@ module tb_regs_header;
     output int unsigned value
   );
   import "DPI-C" function int unsigned pls_header_sticky(input int die);
+  import "DPI-C" function int unsigned pls_header_sticky_qlc(input int die);
+  import "DPI-C" function int unsigned pls_header_class_mode_shift(input int class_index);
+  import "DPI-C" function int unsigned pls_header_retry_ext(
+    input int class_index,
+    input int entry,
+    input int word
+  );
   import "DPI-C" function int unsigned pls_header_llr(
     input int table_index,
     input int bin
@@ -41,14 +48,14 @@ module tb_regs_header;
   always #1 clk = ~clk;
 
   logic awvalid = 1'b0, awready;
-  logic [11:0] awaddr = '0;
+  logic [12:0] awaddr = '0;
   logic wvalid = 1'b0, wready;
   logic [31:0] wdata = '0;
   logic [3:0] wstrb = 4'hf;
   logic bvalid, bready = 1'b1;
   logic [1:0] bresp;
   logic arvalid = 1'b0, arready;
-  logic [11:0] araddr = '0;
+  logic [12:0] araddr = '0;
   logic rvalid, rready = 1'b1;
   logic [31:0] rdata;
   logic [1:0] rresp;
@@ -71,9 +78,12 @@ module tb_regs_header;
   logic rt_rd_en = 1'b0;
   logic [1:0] rt_rd_class = '0;
   logic [4:0] rt_rd_entry = '0;
-  logic [55:0] rt_rd_offsets;
+  logic [119:0] rt_rd_offsets;
   logic [1:0] rt_rd_rclass;
   logic [159:0] sticky_table;
+  logic [159:0] sticky_qlc_table;
+  logic [3:0] cfg_class_mode;
+  logic [3:0] class_active = '0;
   logic retire_valid;
   logic [5:0] retire_tag;
   logic [3:0] err_in = '0;
@@ -142,6 +152,7 @@ module tb_regs_header;
       .cfg_read_timeout(cfg_read_timeout),
       .cfg_stripe_mask(cfg_stripe_mask),
       .cfg_llr_tables(cfg_llr_tables),
+      .cfg_class_mode(cfg_class_mode),
       .cfg_bf_enable(cfg_bf_enable),
       .cfg_bf_weight_limit(cfg_bf_weight_limit),
       .cfg_bf_max_iter(cfg_bf_max_iter),
@@ -156,7 +167,9 @@ module tb_regs_header;
       .rt_rd_offsets(rt_rd_offsets),
       .rt_rd_rclass(rt_rd_rclass),
       .sticky_table(sticky_table),
+      .sticky_qlc_table(sticky_qlc_table),
       .sticky_wr_en(1'b0),
+      .sticky_wr_mode(1'b0),
       .sticky_wr_die(5'd0),
       .sticky_wr_entry(5'd0),
       .retire_valid(retire_valid),
@@ -167,6 +180,7 @@ module tb_regs_header;
       .err_write_framing(err_in[2]),
       .err_no_read_id(err_in[3]),
       .active_jobs(active_jobs),
+      .class_active(class_active),
       .stats_ctl_wr_en(stats_ctl_wr_en),
       .stats_ctl_wr_bin_shift(stats_ctl_wr_bin_shift),
       .stats_ctl_wr_interval_shift(stats_ctl_wr_interval_shift),
@@ -209,7 +223,7 @@ module tb_regs_header;
 
   task automatic write(input int unsigned addr, input int unsigned data);
     awvalid <= 1'b1;
-    awaddr  <= 12'(addr);
+    awaddr  <= 13'(addr);
     wvalid  <= 1'b1;
     wdata   <= data;
     fork
@@ -228,7 +242,7 @@ module tb_regs_header;
 
   task automatic read(input int unsigned addr, output int unsigned data);
     arvalid <= 1'b1;
-    araddr  <= 12'(addr);
+    araddr  <= 13'(addr);
     do @(posedge clk); while (!arready);
     arvalid <= 1'b0;
     do @(posedge clk); while (!rvalid);
@@ -252,9 +266,13 @@ module tb_regs_header;
     // RESET VALUES
     read(h("PLS_REG_ID"), value);
     check(value == h("PLS_ID_VALUE"), "ID");
-    // Release 1.0 of block "PLS" (interface note, Registers)
+    // Release 1.1 of block "PLS" (interface note, Registers)
     check(get("PLS_ID_BLOCK", value) == 24'h504C53 && get("PLS_ID_MAJOR", value) == 1 &&
-              get("PLS_ID_MINOR", value) == 0, "ID fields");
+              get("PLS_ID_MINOR", value) == 1, "ID fields");
+    check(value == 32'h504C_5311, "ID value");
+    check(h("PLS_REG_ADDR_BITS") == 13 && h("PLS_REG_SPACE_SIZE") == 32'h2000, "register space");
+    expect_reset("PLS_REG_CLASS_MODE", "PLS_CLASS_MODE_RESET");
+    check(cfg_class_mode == 4'h0, "CLASS_MODE resets to TLC");
     read(h("PLS_REG_CAPABILITY"), value);
     check(get("PLS_CAPABILITY_SOFT", value) == SOFT_BUILT, "CAPABILITY soft");
     check(get("PLS_CAPABILITY_REBUILD", value) == REBUILD_BUILT, "CAPABILITY rebuild");
@@ -318,6 +336,8 @@ module tb_regs_header;
     for (int die = 0; die < 32; die++) begin
       read(pls_header_sticky(die), value);
       check(value == h("PLS_STICKY_RESET"), $sformatf("sticky %0d reset", die));
+      read(pls_header_sticky_qlc(die), value);
+      check(value == h("PLS_STICKY_RESET"), $sformatf("sticky QLC %0d reset", die));
     end
     for (int t = 0; t < 4; t++) begin
       for (int b = 0; b < 8; b++) begin
@@ -330,6 +350,8 @@ module tb_regs_header;
       for (int w = 0; w < 2; w++) begin
         read(pls_header_retry(c, 31 - c, w), value);
         check(value == h("PLS_RETRY_ENTRY_RESET"), "retry entry reset");
+        read(pls_header_retry_ext(c, 31 - c, w), value);
+        check(value == h("PLS_RETRY_ENTRY_RESET"), "retry extension reset");
       end
     end
 
@@ -418,8 +440,25 @@ module tb_regs_header;
     read(h("PLS_REG_STRAY_COUNT"), value);
     check(get("PLS_STRAY_COUNT", value) == 1, "STRAY_COUNT field");
     active_jobs <= 7'd63;
+    class_active <= 4'b0101;
     read(h("PLS_REG_STATUS"), value);
     check(get("PLS_STATUS_ACTIVE_JOBS", value) == 63, "STATUS active jobs");
+    check(get("PLS_STATUS_CLASS_ACTIVE", value) == 4'b0101, "STATUS class active");
+    class_active <= 4'b1010;
+    read(h("PLS_REG_STATUS"), value);
+    check(get("PLS_STATUS_CLASS_ACTIVE", value) == 4'b1010, "STATUS class active, other classes");
+
+    // CELL MODE
+    for (int c = 0; c < 4; c++) begin
+      write(h("PLS_REG_CLASS_MODE"), h("PLS_CLASS_MODE_QLC") << pls_header_class_mode_shift(c));
+      @(posedge clk);
+      check(cfg_class_mode == 4'(1 << c), $sformatf("CLASS_MODE class %0d", c));
+      read(h("PLS_REG_CLASS_MODE"), value);
+      check((value & h("PLS_CLASS_MODE_MASK")) == (1 << c), "CLASS_MODE read back");
+    end
+    write(h("PLS_REG_CLASS_MODE"), h("PLS_CLASS_MODE_TLC"));
+    @(posedge clk);
+    check(cfg_class_mode == 4'h0, "CLASS_MODE back to TLC");
     fork
       write(h("PLS_REG_ID_RETIRE"), field("PLS_ID_RETIRE_TAG", 6'd27));
       begin
@@ -431,6 +470,7 @@ module tb_regs_header;
     // TABLES
     for (int die = 0; die < 32; die++) begin
       write(pls_header_sticky(die), field("PLS_STICKY_ENTRY", 31 - die));
+      write(pls_header_sticky_qlc(die), field("PLS_STICKY_ENTRY", (die + 7) % 32));
     end
     for (int t = 0; t < 4; t++) begin
       for (int b = 0; b < 8; b++) begin
@@ -440,6 +480,7 @@ module tb_regs_header;
     @(posedge clk);
     for (int die = 0; die < 32; die++) begin
       check(sticky_table[die*5+:5] == 31 - die, $sformatf("sticky %0d address", die));
+      check(sticky_qlc_table[die*5+:5] == (die + 7) % 32, $sformatf("sticky QLC %0d address", die));
     end
     for (int t = 0; t < 4; t++) begin
       for (int b = 0; b < 8; b++) begin
@@ -450,10 +491,20 @@ module tb_regs_header;
     end
     for (int c = 0; c < 4; c++) begin
       for (int e = 0; e < 32; e += 7) begin
-        bit [7:0] offsets[7];
+        bit [7:0] offsets[15];
         int unsigned w0;
         int unsigned w1;
-        for (int k = 0; k < 7; k++) offsets[k] = 8'(16 * c + 3 * e + k + 1);
+        int unsigned x0;
+        int unsigned x1;
+        for (int k = 0; k < 15; k++) offsets[k] = 8'(16 * c + 3 * e + k + 1);
+        x0 = (offsets[7] << h("PLS_RETRY_EXT_W0_OFFSET8_SHIFT")) |
+            (offsets[8] << h("PLS_RETRY_EXT_W0_OFFSET9_SHIFT")) |
+            (offsets[9] << h("PLS_RETRY_EXT_W0_OFFSET10_SHIFT")) |
+            (offsets[10] << h("PLS_RETRY_EXT_W0_OFFSET11_SHIFT"));
+        x1 = (offsets[11] << h("PLS_RETRY_EXT_W1_OFFSET12_SHIFT")) |
+            (offsets[12] << h("PLS_RETRY_EXT_W1_OFFSET13_SHIFT")) |
+            (offsets[13] << h("PLS_RETRY_EXT_W1_OFFSET14_SHIFT")) |
+            (offsets[14] << h("PLS_RETRY_EXT_W1_OFFSET15_SHIFT"));
         w0 = (offsets[0] << h("PLS_RETRY_W0_OFFSET1_SHIFT")) |
             (offsets[1] << h("PLS_RETRY_W0_OFFSET2_SHIFT")) |
             (offsets[2] << h("PLS_RETRY_W0_OFFSET3_SHIFT")) |
@@ -462,6 +513,8 @@ module tb_regs_header;
             (offsets[5] << h("PLS_RETRY_W1_OFFSET6_SHIFT")) |
             (offsets[6] << h("PLS_RETRY_W1_OFFSET7_SHIFT")) |
             field("PLS_RETRY_W1_CLASS", 3 - c);
+        write(pls_header_retry_ext(c, e, 0), x0 & h("PLS_RETRY_EXT_MASK"));
+        write(pls_header_retry_ext(c, e, 1), x1 & h("PLS_RETRY_EXT_MASK"));
         write(pls_header_retry(c, e, 0), w0);
         write(pls_header_retry(c, e, 1), w1);
         rt_rd_en <= 1'b1;
@@ -470,13 +523,18 @@ module tb_regs_header;
         @(posedge clk);
         rt_rd_en <= 1'b0;
         @(posedge clk);
-        for (int k = 0; k < 7; k++) begin
+        // Level k + 1 at bits 8k + 7 to 8k of the read offsets (interface note, Read requests)
+        for (int k = 0; k < 15; k++) begin
           check(rt_rd_offsets[8*k+:8] == offsets[k], $sformatf("retry %0d/%0d offset %0d", c, e,
                                                                k + 1));
         end
         check(rt_rd_rclass == 3 - c, $sformatf("retry %0d/%0d class", c, e));
         read(pls_header_retry(c, e, 1), value);
         check(value == (w1 & h("PLS_RETRY_W1_MASK")), "retry word 1 read back");
+        read(pls_header_retry_ext(c, e, 0), value);
+        check(value == x0, "retry extension word 0 read back");
+        read(pls_header_retry_ext(c, e, 1), value);
+        check(value == x1, "retry extension word 1 read back");
       end
     end
 
