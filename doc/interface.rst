@@ -371,6 +371,9 @@ extension staging. The word-0 staging register keeps its value, as in release 1.
 a partial strobe to either window changes neither an entry nor a staging register. An entry written in the release 1.0 way (word 0, then word 1) therefore gets
 zero levels 8 to 15, and extension words that no word-1 write follows change no entry. QLC
 firmware writes extension word 0, extension word 1, word 0 and then word 1 of the same entry.
+Extension words that no word-1 write has followed yet are stored by the next word-1 write of
+any entry, a write in the release 1.0 way included, so firmware writes them directly before the
+entry they belong to.
 The address of an extension write only selects which of the two staging words it fills. A read
 of RETRY_EXT returns the levels stored with the entry, never the staging, and an entry that has
 not been written since reset reads zero in both windows. Reset clears the extension staging.
