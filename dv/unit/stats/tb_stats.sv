@@ -31,14 +31,14 @@ module tb_stats;
 
   // DUT PORTS
   logic awvalid = 1'b0, awready;
-  logic [11:0] awaddr = '0;
+  logic [12:0] awaddr = '0;
   logic wvalid = 1'b0, wready;
   logic [31:0] wdata = '0;
   logic [3:0] wstrb = '0;
   logic bvalid, bready = 1'b0;
   logic [1:0] bresp;
   logic arvalid = 1'b0, arready;
-  logic [11:0] araddr = '0;
+  logic [12:0] araddr = '0;
   logic rvalid, rready = 1'b0;
   logic [31:0] rdata;
   logic [1:0] rresp;
@@ -55,9 +55,10 @@ module tb_stats;
   logic [7:0] cfg_soft_delta;
   logic [31:0] cfg_read_timeout, cfg_stripe_mask;
   logic [159:0] cfg_llr_tables;
-  logic [55:0] rt_rd_offsets;
+  logic [119:0] rt_rd_offsets;
   logic [1:0] rt_rd_rclass;
-  logic [159:0] sticky_table;
+  logic [159:0] sticky_table, sticky_qlc_table;
+  logic [3:0] cfg_class_mode;
   logic retire_valid;
   logic [5:0] retire_tag;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -143,12 +144,15 @@ module tb_stats;
       .cfg_read_timeout(cfg_read_timeout),
       .cfg_stripe_mask(cfg_stripe_mask),
       .cfg_llr_tables(cfg_llr_tables),
+      .cfg_class_mode(cfg_class_mode),
       .rt_rd_en(1'b0),
       .rt_rd_class(2'd0),
       .rt_rd_entry(5'd0),
       .rt_rd_offsets(rt_rd_offsets),
       .rt_rd_rclass(rt_rd_rclass),
       .sticky_table(sticky_table),
+      .sticky_qlc_table(sticky_qlc_table),
+      .sticky_wr_mode(1'b0),
       .sticky_wr_en(1'b0),
       .sticky_wr_die(5'd0),
       .sticky_wr_entry(5'd0),
@@ -160,6 +164,7 @@ module tb_stats;
       .err_write_framing(1'b0),
       .err_no_read_id(1'b0),
       .active_jobs(7'd0),
+      .class_active(4'd0),
       .bf_decode_inc(1'b0),
       .bf_fallback_inc(2'd0),
       .stats_ctl_wr_en(stats_ctl_wr_en),
