@@ -1,4 +1,5 @@
-// Tag lifetime, completion and descriptor proof of the job tracker at four tags.
+// Tag lifetime, completion, descriptor, cell mode and active-class proof of the job tracker at
+// four tags.
 
 `include "pls_defs.vh"
 
@@ -12,6 +13,7 @@ module pls_job_tracker_formal (
     input wire                     clk,
     input wire                     rst_n,
     input wire                     cfg_enable,
+    input wire [ `PLS_CLASSES-1:0] cfg_class_mode,
     input wire                     s_job_valid,
     input wire [   `PLS_TAG_W-1:0] s_job_tag,
     input wire [   `PLS_DIE_W-1:0] s_job_die,
@@ -45,20 +47,24 @@ module pls_job_tracker_formal (
   wire [   `PLS_TAG_W-1:0] m_new_tag;
   wire [   `PLS_DIE_W-1:0] m_new_die;
   wire [ `PLS_CLASS_W-1:0] m_new_class;
+  wire                     m_new_mode;
   wire [   `PLS_DIE_W-1:0] lookup_die;
   wire [ `PLS_BLOCK_W-1:0] lookup_block;
   wire [  `PLS_PAGE_W-1:0] lookup_page;
   wire [    `PLS_CW_W-1:0] lookup_cw;
   wire [ `PLS_CLASS_W-1:0] lookup_class;
+  wire                     lookup_mode;
   wire                     s_fin_ready;
   wire                     err_dup_tag;
   wire [   `PLS_TAG_W-1:0] err_dup_tag_value;
   wire [     `PLS_TAG_W:0] active_jobs;
+  wire [ `PLS_CLASSES-1:0] class_active;
 
   pls_job_tracker dut (
       .clk              (clk),
       .rst_n            (rst_n),
       .cfg_enable       (cfg_enable),
+      .cfg_class_mode   (cfg_class_mode),
       .s_job_valid      (s_job_valid),
       .s_job_ready      (s_job_ready),
       .s_job_tag        (s_job_tag),
@@ -79,12 +85,14 @@ module pls_job_tracker_formal (
       .m_new_tag        (m_new_tag),
       .m_new_die        (m_new_die),
       .m_new_class      (m_new_class),
+      .m_new_mode       (m_new_mode),
       .lookup_tag       (lookup_tag),
       .lookup_die       (lookup_die),
       .lookup_block     (lookup_block),
       .lookup_page      (lookup_page),
       .lookup_cw        (lookup_cw),
       .lookup_class     (lookup_class),
+      .lookup_mode      (lookup_mode),
       .s_fin_valid      (s_fin_valid),
       .s_fin_ready      (s_fin_ready),
       .s_fin_tag        (s_fin_tag),
@@ -94,7 +102,8 @@ module pls_job_tracker_formal (
       .s_fin_flips      (s_fin_flips),
       .err_dup_tag      (err_dup_tag),
       .err_dup_tag_value(err_dup_tag_value),
-      .active_jobs      (active_jobs)
+      .active_jobs      (active_jobs),
+      .class_active     (class_active)
   );
 
   // RESET AT START
@@ -120,6 +129,7 @@ module pls_job_tracker_formal (
   reg [`PLS_TAGS-1:0][1:0] age_reg;  // cycles in the state, saturating
   reg [`PLS_TAGS-1:0] new_due_reg;  // new-job event not yet taken
   reg [`PLS_TAGS-1:0][DESC_W-1:0] desc_reg;
+  reg [`PLS_TAGS-1:0] mode_reg;  // CLASS_MODE bit of the class at the accepting handshake
   reg dup_due_reg;
   reg [`PLS_TAG_W-1:0] dup_tag_reg;
   reg lookup_due_reg;
@@ -146,6 +156,7 @@ module pls_job_tracker_formal (
         new_due_reg[s_job_tag] <= 1'b1;
         age_reg[s_job_tag]     <= 2'd1;
         desc_reg[s_job_tag]    <= job_desc;
+        mode_reg[s_job_tag]    <= cfg_class_mode[s_job_class];
       end
       if (new_take) new_due_reg[m_new_tag] <= 1'b0;
       if (fin_take) begin
@@ -156,14 +167,15 @@ module pls_job_tracker_formal (
     end
   end
 
-  integer busy_tags;
-  integer finished_tags;
-  integer new_tags;
-  reg     finished_waits;
-  reg     new_waits;
-  reg     finished_young;  // every finished tag entered its state one cycle ago
-  reg     new_young;  // the same for every pending new-job event
-  reg     flags_match;
+  integer                    busy_tags;
+  integer                    finished_tags;
+  integer                    new_tags;
+  reg                        finished_waits;
+  reg                        new_waits;
+  reg                        finished_young;  // every finished tag entered its state one cycle ago
+  reg                        new_young;  // the same for every pending new-job event
+  reg                        flags_match;
+  reg     [`PLS_CLASSES-1:0] busy_classes;
 
   always @* begin
     busy_tags      = 0;
@@ -174,8 +186,10 @@ module pls_job_tracker_formal (
     finished_young = 1'b1;
     new_young      = 1'b1;
     flags_match    = 1'b1;
+    busy_classes   = {`PLS_CLASSES{1'b0}};
     for (tag = 0; tag < `PLS_TAGS; tag = tag + 1) begin
       if (state_reg[tag] != TAG_IDLE) busy_tags = busy_tags + 1;
+      if (state_reg[tag] != TAG_IDLE) busy_classes[desc_reg[tag][`PLS_CLASS_W-1:0]] = 1'b1;
       if (state_reg[tag] == TAG_FINISHED) finished_tags = finished_tags + 1;
       if (new_due_reg[tag]) new_tags = new_tags + 1;
       if (state_reg[tag] == TAG_FINISHED && age_reg[tag] >= 2'd2) finished_waits = 1'b1;
@@ -199,10 +213,12 @@ module pls_job_tracker_formal (
   // Both queues hold exactly the tags of their shadow set, each once. These invariants make the
   // properties inductive.
   localparam integer DEPTH = `PLS_TAGS;  // both queues at four tags
-  localparam integer NEW_TAG_LSB = `PLS_DIE_W + `PLS_CLASS_W;
+  localparam integer NEW_TAG_LSB = `PLS_DIE_W + `PLS_CLASS_W + 1;
+  localparam integer NEW_MODE_LSB = 0;
   localparam integer CPL_TAG_LSB = `PLS_STATUS_W + `PLS_STEP_W + `PLS_READS_W + `PLS_FLIPS_W;
 
   reg [`PLS_TAG_W-1:0] new_entry[DEPTH+1];  // entry 0 is the output stage
+  reg new_entry_mode[DEPTH+1];
   reg [`PLS_TAG_W-1:0] cpl_entry[DEPTH+1];
   reg new_queue_ok;
   reg cpl_queue_ok;
@@ -212,11 +228,15 @@ module pls_job_tracker_formal (
   always @* begin
     new_entry[0] = dut.u_new_fifo.fetched_reg ? dut.u_new_fifo.u_ram.g_flops.g_group[0].rd_data_reg[NEW_TAG_LSB+:`PLS_TAG_W]
         : dut.u_new_fifo.hold_data_reg[NEW_TAG_LSB+:`PLS_TAG_W];
+    new_entry_mode[0] = dut.u_new_fifo.fetched_reg ? dut.u_new_fifo.u_ram.g_flops.g_group[0].rd_data_reg[NEW_MODE_LSB]
+        : dut.u_new_fifo.hold_data_reg[NEW_MODE_LSB];
     cpl_entry[0] = dut.u_cpl_fifo.fetched_reg ? dut.u_cpl_fifo.u_ram.g_flops.g_group[0].rd_data_reg[CPL_TAG_LSB+:`PLS_TAG_W]
         : dut.u_cpl_fifo.hold_data_reg[CPL_TAG_LSB+:`PLS_TAG_W];
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
       new_entry[entry+1] = dut.u_new_fifo.u_ram.g_flops.g_group[0].mem[
           (dut.u_new_fifo.rd_ptr_reg + entry) % DEPTH][NEW_TAG_LSB+:`PLS_TAG_W];
+      new_entry_mode[entry+1] = dut.u_new_fifo.u_ram.g_flops.g_group[0].mem[
+          (dut.u_new_fifo.rd_ptr_reg + entry) % DEPTH][NEW_MODE_LSB];
       cpl_entry[entry+1] = dut.u_cpl_fifo.u_ram.g_flops.g_group[0].mem[
           (dut.u_cpl_fifo.rd_ptr_reg + entry) % DEPTH][CPL_TAG_LSB+:`PLS_TAG_W];
     end
@@ -238,6 +258,7 @@ module pls_job_tracker_formal (
     for (entry = 0; entry <= DEPTH; entry = entry + 1) begin
       if (entry == 0 ? dut.u_new_fifo.out_valid_reg : entry <= dut.u_new_fifo.ram_count_reg) begin
         if (!new_due_reg[new_entry[entry]]) new_queue_ok = 1'b0;
+        if (new_entry_mode[entry] != mode_reg[new_entry[entry]]) new_queue_ok = 1'b0;
         for (other = entry + 1; other <= DEPTH; other = other + 1) begin
           if (other <= dut.u_new_fifo.ram_count_reg && new_entry[other] == new_entry[entry]) begin
             new_queue_ok = 1'b0;
@@ -262,6 +283,10 @@ module pls_job_tracker_formal (
     store_ok = !dut.bypass_reg || dut.bypass_data_reg == desc_reg[lookup_tag_reg];
     for (tag = 0; tag < `PLS_TAGS; tag = tag + 1) begin
       if (state_reg[tag] != TAG_IDLE && dut.u_store.g_flops.g_group[0].mem[tag] != desc_reg[tag]) begin
+        store_ok = 1'b0;
+      end
+      if (state_reg[tag] != TAG_IDLE && dut.class_reg[tag*`PLS_CLASS_W+:`PLS_CLASS_W]
+          != desc_reg[tag][`PLS_CLASS_W-1:0]) begin
         store_ok = 1'b0;
       end
     end
@@ -297,6 +322,20 @@ module pls_job_tracker_formal (
   a_lookup :
   assert property (@(posedge clk)
       !(rst_n && lookup_due_reg) || lookup_desc == desc_reg[lookup_tag_reg]);
+
+  a_new_mode :
+  assert property (@(posedge clk) !(rst_n && new_take) || m_new_mode == mode_reg[m_new_tag]);
+
+  a_lookup_mode :
+  assert property (@(posedge clk) !(rst_n && lookup_due_reg) || lookup_mode == mode_reg[lookup_tag_reg]);
+
+  // The mode of a tag holds from its accepting handshake to its completion handshake.
+  a_mode_held :
+  assert property (@(posedge clk)
+      !rst_n || (dut.mode_reg & dut.active_reg) == (mode_reg & dut.active_reg));
+
+  a_class_active :
+  assert property (@(posedge clk) !rst_n || class_active == busy_classes);
 
   // STRENGTHENING INVARIANTS
   a_flags_match :

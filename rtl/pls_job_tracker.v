@@ -3,9 +3,10 @@
 `include "pls_defs.vh"
 
 module pls_job_tracker (
-    input wire clk,
-    input wire rst_n,
-    input wire cfg_enable,
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    cfg_enable,
+    input wire [`PLS_CLASSES-1:0] cfg_class_mode,
 
     // JOB DESCRIPTORS
     input  wire                    s_job_valid,
@@ -32,6 +33,7 @@ module pls_job_tracker (
     output wire [  `PLS_TAG_W-1:0] m_new_tag,
     output wire [  `PLS_DIE_W-1:0] m_new_die,
     output wire [`PLS_CLASS_W-1:0] m_new_class,
+    output wire                    m_new_mode,
 
     // DESCRIPTOR LOOKUP
     input  wire [  `PLS_TAG_W-1:0] lookup_tag,
@@ -40,6 +42,7 @@ module pls_job_tracker (
     output wire [ `PLS_PAGE_W-1:0] lookup_page,
     output wire [   `PLS_CW_W-1:0] lookup_cw,
     output wire [`PLS_CLASS_W-1:0] lookup_class,
+    output reg                     lookup_mode,
 
     // FINISHED JOBS
     input  wire                     s_fin_valid,
@@ -51,13 +54,14 @@ module pls_job_tracker (
     input  wire [ `PLS_FLIPS_W-1:0] s_fin_flips,
 
     // ERRORS AND STATUS
-    output reg                  err_dup_tag,
-    output reg [`PLS_TAG_W-1:0] err_dup_tag_value,
-    output reg [  `PLS_TAG_W:0] active_jobs
+    output reg                     err_dup_tag,
+    output reg  [  `PLS_TAG_W-1:0] err_dup_tag_value,
+    output reg  [    `PLS_TAG_W:0] active_jobs,
+    output wire [`PLS_CLASSES-1:0] class_active
 );
 
   localparam integer DESC_W = `PLS_DIE_W + `PLS_BLOCK_W + `PLS_PAGE_W + `PLS_CW_W + `PLS_CLASS_W;
-  localparam integer NEW_W = `PLS_TAG_W + `PLS_DIE_W + `PLS_CLASS_W;
+  localparam integer NEW_W = `PLS_TAG_W + `PLS_DIE_W + `PLS_CLASS_W + 1;
   localparam integer CPL_W = `PLS_TAG_W + `PLS_STATUS_W + `PLS_STEP_W + `PLS_READS_W + `PLS_FLIPS_W;
   localparam integer NEW_DEPTH = 4;
   localparam integer NEW_ADDR_W = 2;
@@ -70,11 +74,13 @@ module pls_job_tracker (
   wire                 job_new;
   wire                 cpl_take;
   wire [    CPL_W-1:0] cpl_data;
+  wire                 job_mode;
 
   assign s_job_ready = rst_n && cfg_enable && new_fifo_ready;
   assign job_take = s_job_valid && s_job_ready;
   assign job_dup = active_reg[s_job_tag];
   assign job_new = job_take && !job_dup;
+  assign job_mode = cfg_class_mode[s_job_class];
   assign cpl_take = m_cpl_valid && m_cpl_ready;
 
   // A descriptor that meets the completion handshake of its own tag still sees the tag active
@@ -110,11 +116,46 @@ module pls_job_tracker (
       .rst_n(rst_n),
       .s_valid(job_new),
       .s_ready(new_fifo_ready),
-      .s_data({s_job_tag, s_job_die, s_job_class}),
+      .s_data({s_job_tag, s_job_die, s_job_class, job_mode}),
       .m_valid(m_new_valid),
       .m_ready(m_new_ready),
-      .m_data({m_new_tag, m_new_die, m_new_class})
+      .m_data({m_new_tag, m_new_die, m_new_class, m_new_mode})
   );
+
+  // MODE AND CLASS PER TAG
+  // Both are kept in flops beside the descriptor store, because the active-class bits read
+  // every tag at once.
+  reg [`PLS_TAGS-1:0] mode_reg;
+  reg [`PLS_TAGS*`PLS_CLASS_W-1:0] class_reg;
+  reg [`PLS_TAGS-1:0] class_match[0:`PLS_CLASSES-1];
+  integer tag;
+  integer class_index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mode_reg  <= {`PLS_TAGS{1'b0}};
+      class_reg <= {(`PLS_TAGS * `PLS_CLASS_W) {1'b0}};
+    end else if (job_new) begin
+      mode_reg[s_job_tag] <= job_mode;
+      class_reg[s_job_tag*`PLS_CLASS_W+:`PLS_CLASS_W] <= s_job_class;
+    end
+  end
+
+  always @* begin
+    for (class_index = 0; class_index < `PLS_CLASSES; class_index = class_index + 1) begin
+      for (tag = 0; tag < `PLS_TAGS; tag = tag + 1) begin
+        class_match[class_index][tag] =
+            class_reg[tag*`PLS_CLASS_W+:`PLS_CLASS_W] == class_index[`PLS_CLASS_W-1:0];
+      end
+    end
+  end
+
+  genvar class_bit;
+  generate
+    for (class_bit = 0; class_bit < `PLS_CLASSES; class_bit = class_bit + 1) begin : g_class_active
+      assign class_active[class_bit] = |(active_reg & class_match[class_bit]);
+    end
+  endgenerate
 
   // DESCRIPTOR STORE
   // A lookup of the tag being written skips the RAM read, which gives no data then, and takes a
@@ -139,6 +180,14 @@ module pls_job_tracker (
   always @(posedge clk) begin
     if (store_collide) begin
       bypass_data_reg <= store_wr_data;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_mode <= `PLS_MODE_TLC;
+    end else begin
+      lookup_mode <= store_collide ? job_mode : mode_reg[lookup_tag];
     end
   end
 

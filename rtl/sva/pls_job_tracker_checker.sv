@@ -8,6 +8,8 @@ module pls_job_tracker_checker #(
     input wire                     clk,
     input wire                     rst_n,
     input wire                     cfg_enable,
+    input wire [ `PLS_CLASSES-1:0] cfg_class_mode,
+    input wire [ `PLS_CLASS_W-1:0] s_job_class,
     input wire                     s_job_valid,
     input wire                     s_job_ready,
     input wire [   `PLS_TAG_W-1:0] s_job_tag,
@@ -24,6 +26,10 @@ module pls_job_tracker_checker #(
     input wire                     m_new_valid,
     input wire                     m_new_ready,
     input wire [   `PLS_TAG_W-1:0] m_new_tag,
+    input wire                     m_new_mode,
+    input wire                     lookup_mode,
+    input wire [ `PLS_CLASSES-1:0] class_active,
+    input wire [    `PLS_TAGS-1:0] mode_flags,
     input wire                     s_fin_valid,
     input wire                     s_fin_ready,
     input wire [   `PLS_TAG_W-1:0] s_fin_tag,
@@ -74,17 +80,19 @@ module pls_job_tracker_checker #(
   end
 
   // NEW-JOB EVENTS, PROGRESS AND DESCRIPTORS
-  wire                  new_take = m_new_valid && m_new_ready;
-  wire                  job_new = job_take && tag_state[s_job_tag] == TAG_IDLE;
-  reg  [ `PLS_TAGS-1:0] new_due_reg;  // new-job event not yet taken
-  bit  [          31:0] cycle_reg;
-  reg  [          31:0] new_cycle_reg                                          [0:`PLS_TAGS-1];
-  reg  [          31:0] finished_cycle_reg                                     [0:`PLS_TAGS-1];
-  reg  [    DESC_W-1:0] desc_reg                                               [0:`PLS_TAGS-1];
-  reg                   lookup_due_reg;
-  reg  [`PLS_TAG_W-1:0] lookup_tag_reg;
-  reg                   new_waits;
-  reg                   finished_waits;
+  wire new_take = m_new_valid && m_new_ready;
+  wire job_new = job_take && tag_state[s_job_tag] == TAG_IDLE;
+  reg [`PLS_TAGS-1:0] new_due_reg;  // new-job event not yet taken
+  bit [31:0] cycle_reg;
+  reg [31:0] new_cycle_reg[0:`PLS_TAGS-1];
+  reg [31:0] finished_cycle_reg[0:`PLS_TAGS-1];
+  reg [DESC_W-1:0] desc_reg[0:`PLS_TAGS-1];
+  reg [`PLS_TAGS-1:0] mode_model_reg;  // CLASS_MODE bit of the class at acceptance
+  reg [`PLS_CLASS_W-1:0] class_model_reg[0:`PLS_TAGS-1];
+  reg lookup_due_reg;
+  reg [`PLS_TAG_W-1:0] lookup_tag_reg;
+  reg new_waits;
+  reg finished_waits;
 
   always @(posedge clk) begin
     lookup_due_reg <= rst_n
@@ -96,9 +104,11 @@ module pls_job_tracker_checker #(
     end else begin
       cycle_reg <= cycle_reg + 32'd1;
       if (job_new) begin
-        new_due_reg[s_job_tag]   <= 1'b1;
-        new_cycle_reg[s_job_tag] <= cycle_reg;
-        desc_reg[s_job_tag]      <= s_job_desc;
+        new_due_reg[s_job_tag]     <= 1'b1;
+        new_cycle_reg[s_job_tag]   <= cycle_reg;
+        desc_reg[s_job_tag]        <= s_job_desc;
+        mode_model_reg[s_job_tag]  <= cfg_class_mode[s_job_class];
+        class_model_reg[s_job_tag] <= s_job_class;
       end
       if (new_take) begin
         new_due_reg[m_new_tag] <= 1'b0;
@@ -132,6 +142,56 @@ module pls_job_tracker_checker #(
   a_lookup :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
       rst_n && lookup_due_reg |-> lookup_desc == desc_reg[lookup_tag_reg]);
+
+  // CELL MODE AND ACTIVE CLASSES
+  // The mode is the class's CLASS_MODE bit in the cycle of the accepting handshake, and it stays
+  // with the tag until the completion handshake, whatever CLASS_MODE does meanwhile.
+  reg [`PLS_CLASSES-1:0] class_busy;
+  reg                    mode_held;
+  reg                    mode_changed;
+  reg                    qlc_busy;
+
+  always @* begin
+    class_busy   = '0;
+    mode_held    = 1'b1;
+    mode_changed = 1'b0;
+    qlc_busy     = 1'b0;
+    for (tag = 0; tag < `PLS_TAGS; tag = tag + 1) begin
+      if (tag_state[tag] != TAG_IDLE) begin
+        class_busy[class_model_reg[tag]] = 1'b1;
+        if (mode_flags[tag] != mode_model_reg[tag]) mode_held = 1'b0;
+        if (cfg_class_mode[class_model_reg[tag]] != mode_model_reg[tag]) mode_changed = 1'b1;
+        if (mode_model_reg[tag]) qlc_busy = 1'b1;
+      end
+    end
+  end
+
+  a_new_mode :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      rst_n && new_take |-> m_new_mode == mode_model_reg[m_new_tag]);
+
+  a_lookup_mode :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      rst_n && lookup_due_reg |-> lookup_mode == mode_model_reg[lookup_tag_reg]);
+
+  a_mode_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !started) mode_held);
+
+  a_class_active :
+  assert property (@(posedge clk) disable iff (!rst_n || !started) class_active == class_busy);
+
+  c_qlc_job :
+  cover property (@(posedge clk) disable iff (!rst_n || !started) qlc_busy);
+
+  c_mixed_modes :
+  cover property (@(posedge clk) disable iff (!rst_n || !started) qlc_busy && (|(class_busy & ~cfg_class_mode)));
+
+  // CLASS_MODE of a class written while a job of the class is active
+  c_mode_changed_while_active :
+  cover property (@(posedge clk) disable iff (!rst_n || !started) mode_changed);
+
+  c_all_classes_active :
+  cover property (@(posedge clk) disable iff (!rst_n || !started) &class_active);
 
   // ONE COMPLETION PER ACCEPTED JOB
   a_fin_for_active :
@@ -196,6 +256,9 @@ module pls_job_tracker_checker #(
   assert property (@(posedge clk) !rst_n |->
       !s_job_ready && !m_cpl_valid && !m_new_valid && !s_fin_ready);
 
+  a_idle_classes :
+  assert property (@(posedge clk) disable iff (!started) !rst_n |=> class_active == '0);
+
   a_cpl_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
       rst_n && m_cpl_valid && !m_cpl_ready |=> m_cpl_valid && $stable(
@@ -205,7 +268,7 @@ module pls_job_tracker_checker #(
   a_new_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
       rst_n && m_new_valid && !m_new_ready |=> m_new_valid && $stable(
-      m_new_tag
+      {m_new_tag, m_new_mode}
   ));
 
 endmodule
@@ -214,6 +277,8 @@ bind pls_job_tracker pls_job_tracker_checker u_checker (
     .clk(clk),
     .rst_n(rst_n),
     .cfg_enable(cfg_enable),
+    .cfg_class_mode(cfg_class_mode),
+    .s_job_class(s_job_class),
     .s_job_valid(s_job_valid),
     .s_job_ready(s_job_ready),
     .s_job_tag(s_job_tag),
@@ -230,6 +295,10 @@ bind pls_job_tracker pls_job_tracker_checker u_checker (
     .m_new_valid(m_new_valid),
     .m_new_ready(m_new_ready),
     .m_new_tag(m_new_tag),
+    .m_new_mode(m_new_mode),
+    .lookup_mode(lookup_mode),
+    .class_active(class_active),
+    .mode_flags(mode_reg),
     .s_fin_valid(s_fin_valid),
     .s_fin_ready(s_fin_ready),
     .s_fin_tag(s_fin_tag),

@@ -1,4 +1,5 @@
-// Unit testbench of the job tracker: random jobs, duplicate tags, completions, lookups and reset.
+// Unit testbench of the job tracker: random jobs, duplicate tags, completions, lookups, cell
+// modes and reset.
 
 `include "pls_defs.vh"
 
@@ -10,6 +11,7 @@ module tb_job_tracker;
 
   // DUT PORTS
   logic cfg_enable = 1'b1;
+  logic [3:0] cfg_class_mode = '0;
   logic s_job_valid = 1'b0, s_job_ready;
   logic [5:0] s_job_tag = '0;
   logic [4:0] s_job_die = '0;
@@ -26,11 +28,13 @@ module tb_job_tracker;
   logic [5:0] m_new_tag;
   logic [4:0] m_new_die;
   logic [1:0] m_new_class;
+  logic m_new_mode;
   logic [5:0] lookup_tag = '0;
   logic [4:0] lookup_die;
   logic [15:0] lookup_block;
   logic [11:0] lookup_page;
   logic [1:0] lookup_cw, lookup_class;
+  logic lookup_mode;
   logic s_fin_valid = 1'b0, s_fin_ready;
   logic [5:0] s_fin_tag = '0;
   logic [1:0] s_fin_status = '0, s_fin_step = '0;
@@ -39,11 +43,13 @@ module tb_job_tracker;
   logic err_dup_tag;
   logic [5:0] err_dup_tag_value;
   logic [6:0] active_jobs;
+  logic [3:0] class_active;
 
   pls_job_tracker dut (
       .clk(clk),
       .rst_n(rst_n),
       .cfg_enable(cfg_enable),
+      .cfg_class_mode(cfg_class_mode),
       .s_job_valid(s_job_valid),
       .s_job_ready(s_job_ready),
       .s_job_tag(s_job_tag),
@@ -64,12 +70,14 @@ module tb_job_tracker;
       .m_new_tag(m_new_tag),
       .m_new_die(m_new_die),
       .m_new_class(m_new_class),
+      .m_new_mode(m_new_mode),
       .lookup_tag(lookup_tag),
       .lookup_die(lookup_die),
       .lookup_block(lookup_block),
       .lookup_page(lookup_page),
       .lookup_cw(lookup_cw),
       .lookup_class(lookup_class),
+      .lookup_mode(lookup_mode),
       .s_fin_valid(s_fin_valid),
       .s_fin_ready(s_fin_ready),
       .s_fin_tag(s_fin_tag),
@@ -79,7 +87,8 @@ module tb_job_tracker;
       .s_fin_flips(s_fin_flips),
       .err_dup_tag(err_dup_tag),
       .err_dup_tag_value(err_dup_tag_value),
-      .active_jobs(active_jobs)
+      .active_jobs(active_jobs),
+      .class_active(class_active)
   );
 
   int errors = 0;
@@ -114,6 +123,12 @@ module tb_job_tracker;
   bit written[64];  // the store holds a descriptor
   desc_t store[64];
   desc_t new_queue_desc[$];
+  bit new_queue_mode[$];
+  bit job_mode[64];  // CLASS_MODE bit of the class in the cycle of the accepting handshake
+  bit lookup_mode_checked;
+  bit lookup_mode_expected;
+  int qlc_jobs = 0;
+  int mode_changes_seen = 0;  // CLASS_MODE bit flipped under an active job of the class
   int new_queue_tag[$];
   cpl_t cpl_queue[$];
   int running_tags[$];  // jobs the sequencer holds
@@ -135,6 +150,8 @@ module tb_job_tracker;
   int cpl_ready_rate = 60;
   int fin_delay_max = 40;
   bit sequencer_holds = 0;
+  int mode_rate = 0;  // chance per cycle in percent that CLASS_MODE is rewritten
+  bit directed = 0;  // a directed test drives the descriptor port
 
   function automatic void model_reset();
     foreach (active[i]) active[i] = 0;
@@ -146,6 +163,8 @@ module tb_job_tracker;
     model_active = 0;
     expect_dup = 0;
     lookup_checked = 0;
+    lookup_mode_checked = 0;
+    new_queue_mode.delete();
   endfunction
 
   function automatic int pick_tag();
@@ -181,6 +200,22 @@ module tb_job_tracker;
         check({lookup_die, lookup_block, lookup_page, lookup_cw, lookup_class} == lookup_expected,
               "lookup data");
       end
+      if (lookup_mode_checked) begin
+        check(lookup_mode == lookup_mode_expected, $sformatf("lookup mode %0b want %0b",
+                                                             lookup_mode, lookup_mode_expected));
+      end
+      begin
+        logic [3:0] want_classes;
+        want_classes = '0;
+        for (int tag = 0; tag < 64; tag++) begin
+          if (active[tag]) begin
+            want_classes[store[tag].class_index] = 1'b1;
+            if (cfg_class_mode[store[tag].class_index] != job_mode[tag]) mode_changes_seen++;
+          end
+        end
+        check(class_active == want_classes, $sformatf("class_active %b want %b", class_active,
+                                                      want_classes));
+      end
       check(!cfg_enable ? !s_job_ready : 1'b1, "ready low while disabled");
       if (s_fin_valid) check(s_fin_ready, "finish refused");
 
@@ -191,10 +226,14 @@ module tb_job_tracker;
         end else begin
           desc_t want;
           int want_tag;
+          bit want_mode;
           want = new_queue_desc.pop_front();
           want_tag = new_queue_tag.pop_front();
+          want_mode = new_queue_mode.pop_front();
           check(m_new_tag == want_tag && m_new_die == want.die && m_new_class == want.class_index,
                 $sformatf("new-job event tag %0d want %0d", m_new_tag, want_tag));
+          check(m_new_mode == want_mode, $sformatf("new-job event tag %0d mode %0b want %0b",
+                                                   m_new_tag, m_new_mode, want_mode));
           running_tags.push_back(want_tag);
           running_delay.push_back($urandom_range(0, fin_delay_max));
         end
@@ -229,13 +268,18 @@ module tb_job_tracker;
         end else begin
           store[s_job_tag] = d;
           written[s_job_tag] = 1;
+          job_mode[s_job_tag] = cfg_class_mode[s_job_class];
+          if (job_mode[s_job_tag]) qlc_jobs++;
           new_queue_desc.push_back(d);
           new_queue_tag.push_back(s_job_tag);
+          new_queue_mode.push_back(job_mode[s_job_tag]);
           accepted++;
         end
       end
       lookup_checked = written[lookup_tag];
       lookup_expected = store[lookup_tag];
+      lookup_mode_checked = active[lookup_tag] || (job_take && !expect_dup && s_job_tag == lookup_tag);
+      lookup_mode_expected = job_mode[lookup_tag];
 
       if (job_take && !expect_dup) begin
         active[s_job_tag] = 1;
@@ -247,7 +291,8 @@ module tb_job_tracker;
       end
 
       // DRIVE THE NEXT CYCLE
-      if (!s_job_valid || job_take) begin
+      if ($urandom_range(0, 99) < mode_rate) cfg_class_mode <= $urandom;
+      if (!directed && (!s_job_valid || job_take)) begin
         if ($urandom_range(0, 99) < job_rate) begin
           s_job_valid <= 1'b1;
           s_job_tag <= 6'(pick_tag());
@@ -263,7 +308,7 @@ module tb_job_tracker;
       end
       m_new_ready <= ($urandom_range(0, 99) < new_ready_rate);
       m_cpl_ready <= ($urandom_range(0, 99) < cpl_ready_rate);
-      lookup_tag  <= $urandom;
+      if (!directed) lookup_tag <= $urandom;
 
       for (int i = 0; i < running_delay.size(); i++) begin
         if (running_delay[i] > 0) running_delay[i]--;
@@ -302,6 +347,7 @@ module tb_job_tracker;
   // Reset in mid-traffic. The descriptor offered when reset ends must be taken in the first cycle.
   task automatic reset_in_traffic();
     rst_n <= 1'b0;
+    cfg_class_mode <= '0;
     idle(4);
     model_reset();
     s_fin_valid <= 1'b0;
@@ -310,6 +356,62 @@ module tb_job_tracker;
     s_job_tag <= 6'd9;
     @(posedge clk);
     check(s_job_ready, "descriptor taken in the first cycle after reset");
+  endtask
+
+  // CLASS_MODE AROUND THE DESCRIPTOR HANDSHAKE
+  // A write handshaken in cycle H shows on CLASS_MODE from cycle H+1. The descriptor is
+  // handshaken in cycle D and takes the new mode if H < D.
+  int mode_cases = 0;
+
+  task automatic mode_case(input int offset);
+    int tag;
+    int class_index;
+    bit old_mode;
+    bit want_mode;
+    bit got_event;
+    tag = -1;
+    for (int n = 0; n < 64; n++) if (!active[n] && tag < 0) tag = n;
+    if (tag < 0) begin
+      check(0, "no free tag for the mode case");
+      return;
+    end
+    class_index = $urandom_range(0, 3);
+    old_mode = cfg_class_mode[class_index];
+    want_mode = (offset < 0) ? !old_mode : old_mode;
+
+    // Cycle D is the cycle after the edge at step 0. The new-job event and a lookup of the tag
+    // carry the mode.
+    got_event = 0;
+    for (int step = -3; step <= 20; step++) begin
+      @(posedge clk);
+      if (m_new_valid && m_new_ready && m_new_tag == tag && step > 0) begin
+        check(m_new_mode == want_mode, $sformatf("mode case H-D %0d: event mode %0b", offset,
+                                                 m_new_mode));
+        got_event = 1;
+      end
+      if (step == 2) lookup_tag <= 6'(tag);
+      if (step == offset + 1) cfg_class_mode[class_index] <= !old_mode;
+      if (step == 0) begin
+        check(s_job_ready, "descriptor port ready for the mode case");
+        s_job_valid <= 1'b1;
+        s_job_tag <= 6'(tag);
+        s_job_die <= $urandom;
+        s_job_block <= $urandom;
+        s_job_page <= $urandom;
+        s_job_cw <= $urandom;
+        s_job_class <= 2'(class_index);
+      end
+      if (step == 1) s_job_valid <= 1'b0;
+      if (step == 3) begin
+        check(job_mode[tag] == want_mode && written[tag], $sformatf(
+              "mode case H-D %0d: mode %0b, want %0b", offset, job_mode[tag], want_mode));
+      end
+    end
+
+    check(got_event, "mode case: no new-job event");
+    check(lookup_mode == want_mode, $sformatf("mode case H-D %0d: lookup mode %0b", offset,
+                                              lookup_mode));
+    mode_cases++;
   endtask
 
   string test_name;
@@ -344,6 +446,31 @@ module tb_job_tracker;
         idle($urandom_range(5, 100));
         cfg_enable <= 1'b1;
       end
+    end else if (test_name == "modes") begin
+      // Random CLASS_MODE writes under random traffic, then the handshake cases.
+      mode_rate = 5;
+      idle(8000);
+      mode_rate = 0;
+      job_rate = 0;
+      new_ready_rate = 100;
+      idle(200);
+      directed = 1;
+      for (int round = 0; round < 8; round++) begin
+        for (int offset = -2; offset <= 1; offset++) mode_case(offset);
+      end
+      directed = 0;
+      check(mode_cases == 32, "mode cases run");
+      job_rate = 50;
+      mode_rate = 5;
+      repeat (8) begin
+        idle($urandom_range(300, 1200));
+        reset_in_traffic();
+      end
+      idle(2000);
+      mode_rate = 0;
+      check(qlc_jobs > 100 && mode_changes_seen > 0, $sformatf(
+            "modes exercised: %0d QLC jobs, %0d cycles with a changed mode", qlc_jobs,
+            mode_changes_seen));
     end else if (test_name == "reset") begin
       repeat (15) begin
         idle($urandom_range(100, 1500));
@@ -361,8 +488,9 @@ module tb_job_tracker;
     check(model_active == 0, $sformatf("%0d jobs never completed", model_active));
     check(cpl_queue.size() == 0 && new_queue_tag.size() == 0, "queues empty at the end");
     if (errors == 0 && checks > 0 && accepted > 0 && completed > 0)
-      $display("PASS tb_job_tracker %s: %0d jobs, %0d duplicates, %0d completions, %0d checks",
-               test_name, accepted, duplicates, completed, checks);
+      $display(
+          "PASS tb_job_tracker %s: %0d jobs (%0d QLC), %0d duplicates, %0d completions, %0d checks",
+          test_name, accepted, qlc_jobs, duplicates, completed, checks);
     else
       $display("FAIL tb_job_tracker %s: %0d of %0d checks failed (%0d jobs, %0d completions)",
                test_name, errors, checks, accepted, completed);
