@@ -31,7 +31,9 @@ module pls_seq #(
     input  wire [        `PLS_OFFSETS_W-1:0] rt_rd_offsets,
     input  wire [          `PLS_CLASS_W-1:0] rt_rd_rclass,
     input  wire [`PLS_DIES*`PLS_ENTRY_W-1:0] sticky_table,
+    input  wire [`PLS_DIES*`PLS_ENTRY_W-1:0] sticky_qlc_table,
     output wire                              sticky_wr_en,
+    output wire                              sticky_wr_mode,
     output wire [            `PLS_DIE_W-1:0] sticky_wr_die,
     output wire [          `PLS_ENTRY_W-1:0] sticky_wr_entry,
     input  wire                              retire_valid,
@@ -44,12 +46,14 @@ module pls_seq #(
     input  wire [  `PLS_TAG_W-1:0] s_new_tag,
     input  wire [  `PLS_DIE_W-1:0] s_new_die,
     input  wire [`PLS_CLASS_W-1:0] s_new_class,
+    input  wire                    s_new_mode,
     output wire [  `PLS_TAG_W-1:0] lookup_tag,
     input  wire [  `PLS_DIE_W-1:0] lookup_die,
     input  wire [`PLS_BLOCK_W-1:0] lookup_block,
     input  wire [ `PLS_PAGE_W-1:0] lookup_page,
     input  wire [   `PLS_CW_W-1:0] lookup_cw,
     input  wire [`PLS_CLASS_W-1:0] lookup_class,
+    input  wire                    lookup_mode,
 
     // COMPLETIONS
     output wire                     m_fin_valid,
@@ -71,6 +75,7 @@ module pls_seq #(
     output wire                      m_rd_soft,
     output wire [ `PLS_OFFSET_W-1:0] m_rd_soft_delta,
     output wire [`PLS_OFFSETS_W-1:0] m_rd_offsets,
+    output wire                      m_rd_mode,
 
     // INGEST
     input  wire                     sense_count_en,
@@ -224,6 +229,7 @@ module pls_seq #(
   reg [`PLS_FLIPS_W-1:0] e1_rb_flips_reg;
   reg [`PLS_DIE_W-1:0] e1_new_die_reg;
   reg [`PLS_CLASS_W-1:0] e1_new_class_reg;
+  reg e1_new_mode_reg;
 
   // The fin and mdone queues must take what E1 and E2 may still push.
   assign fin_stall = fin_level > FIN_DEPTH[FIN_ADDR_W:0] - 3'd3
@@ -307,6 +313,7 @@ module pls_seq #(
       e1_rb_flips_reg     <= s_rbdone_flips;
       e1_new_die_reg      <= take_mstart ? s_mstart_die : s_new_die;
       e1_new_class_reg    <= s_new_class;
+      e1_new_mode_reg     <= s_new_mode;
     end
   end
 
@@ -389,7 +396,9 @@ module pls_seq #(
   wire view_stale;
   wire view_issue_ok;
   wire [`PLS_GEN_W-1:0] view_issue_gen;
-  wire [`PLS_ENTRY_W-1:0] new_sticky = sticky_table[e1_new_die_reg*`PLS_ENTRY_W+:`PLS_ENTRY_W];
+  wire [`PLS_ENTRY_W-1:0] new_sticky_tlc = sticky_table[e1_new_die_reg*`PLS_ENTRY_W+:`PLS_ENTRY_W];
+  wire [`PLS_ENTRY_W-1:0] new_sticky_qlc =
+      sticky_qlc_table[e1_new_die_reg*`PLS_ENTRY_W+:`PLS_ENTRY_W];
   wire e1_active = e1_valid_reg && !hold;
   wire [`PLS_SLOT_W-1:0] grant_slot;
   wire grant_set;
@@ -444,7 +453,9 @@ module pls_seq #(
       .rb_flips         (e1_rb_flips_reg),
       .new_die          (e1_new_die_reg),
       .new_class        (e1_new_class_reg),
-      .new_sticky       (new_sticky),
+      .new_mode         (e1_new_mode_reg),
+      .new_sticky_tlc   (new_sticky_tlc),
+      .new_sticky_qlc   (new_sticky_qlc),
       .grant_slot       (grant_slot),
       .grant_set        (grant_set),
       .job_cur          (job_cur),
@@ -562,6 +573,7 @@ module pls_seq #(
   assign sticky_wr_en     = rst_n && e2_sticky_reg;
   assign sticky_wr_die    = e2_die;
   assign sticky_wr_entry  = e2_job_reg[`PLS_ROW_ENTRY+:`PLS_ENTRY_W];
+  assign sticky_wr_mode   = e2_job_reg[`PLS_ROW_MODE];
   assign err_no_read_id   = rst_n && e2_no_read_id_reg;
   assign hd_discard_valid = rst_n && e2_discard_reg;
   assign hd_discard_core  = e2_job_reg[`PLS_ROW_CORE+:`PLS_CORE_W];
@@ -721,6 +733,7 @@ module pls_seq #(
       .lookup_block   (lookup_block),
       .lookup_page    (lookup_page),
       .lookup_cw      (lookup_cw),
+      .lookup_mode    (lookup_mode),
       .rclass_valid   (rclass_valid),
       .rclass_tag     (rclass_tag),
       .rclass_value   (rclass_value),
@@ -734,6 +747,7 @@ module pls_seq #(
       .m_rd_soft      (m_rd_soft),
       .m_rd_soft_delta(m_rd_soft_delta),
       .m_rd_offsets   (m_rd_offsets),
+      .m_rd_mode      (m_rd_mode),
       .start_valid    (start_valid),
       .start_tag      (start_tag),
       .start_gen      (start_gen)

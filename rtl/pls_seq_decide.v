@@ -29,7 +29,9 @@ module pls_seq_decide (
     input wire [ `PLS_FLIPS_W-1:0] rb_flips,
     input wire [   `PLS_DIE_W-1:0] new_die,
     input wire [ `PLS_CLASS_W-1:0] new_class,
-    input wire [ `PLS_ENTRY_W-1:0] new_sticky,
+    input wire                     new_mode,
+    input wire [ `PLS_ENTRY_W-1:0] new_sticky_tlc,
+    input wire [ `PLS_ENTRY_W-1:0] new_sticky_qlc,
     input wire [  `PLS_SLOT_W-1:0] grant_slot,
     input wire                     grant_set,
     input wire [   `PLS_ROW_W-1:0] job_cur,
@@ -99,6 +101,13 @@ module pls_seq_decide (
   wire s0_erased = job_cur[`PLS_ROW_S0_ERASED];
   wire s0_zero = job_cur[`PLS_ROW_S0_ZERO];
   wire s0_crc_ok = job_cur[`PLS_ROW_S0_CRC_OK];
+  wire cur_mode = job_cur[`PLS_ROW_MODE];
+
+  // START ENTRY
+  // A new job starts from the sticky table of the mode it was accepted with, and a member from
+  // the member die's entry in the table of its parent's mode.
+  wire start_mode = (kind == `PLS_EV_NEW) ? new_mode : cur_mode;
+  wire [`PLS_ENTRY_W-1:0] new_sticky = start_mode ? new_sticky_qlc : new_sticky_tlc;
 
   wire read_live = (cur_phase == `PLS_PH_READ) && (cur_gen == gen);
   wire id_live = view_outstanding && (view_gen == gen);
@@ -148,6 +157,7 @@ module pls_seq_decide (
         nx_job[`PLS_ROW_STEP+:`PLS_STEP_W] = `PLS_STEP_STICKY;
         nx_job[`PLS_ROW_DIE+:`PLS_DIE_W] = new_die;
         nx_job[`PLS_ROW_CLASS+:`PLS_CLASS_W] = new_class;
+        nx_job[`PLS_ROW_MODE] = new_mode;
         nx_job[`PLS_ROW_ENTRY+:`PLS_ENTRY_W] = new_sticky;
         nx_job[`PLS_ROW_BEST_WEIGHT+:`PLS_WEIGHT_W] = {`PLS_WEIGHT_W{1'b1}};
         nx_job[`PLS_ROW_BEST_ENTRY+:`PLS_ENTRY_W] = new_sticky;

@@ -28,6 +28,7 @@ module pls_seq_read_out (
     input  wire [  `PLS_BLOCK_W-1:0] lookup_block,
     input  wire [   `PLS_PAGE_W-1:0] lookup_page,
     input  wire [     `PLS_CW_W-1:0] lookup_cw,
+    input  wire                      lookup_mode,
 
     // RETRY CLASS OF THE READ
     output wire                    rclass_valid,
@@ -45,6 +46,7 @@ module pls_seq_read_out (
     output reg                       m_rd_soft,
     output reg  [ `PLS_OFFSET_W-1:0] m_rd_soft_delta,
     output reg  [`PLS_OFFSETS_W-1:0] m_rd_offsets,
+    output reg                       m_rd_mode,
 
     // TIMER START
     output wire                  start_valid,
@@ -55,6 +57,7 @@ module pls_seq_read_out (
   // One entry per tag is enough, because a job never has two reads outstanding.
   localparam integer QUEUE_DEPTH = `PLS_TAGS;
   localparam integer QUEUE_ADDR_W = `PLS_TAG_W;
+  localparam integer QLC_LEVELS_W = `PLS_OFFSETS_W - `PLS_TLC_OFFSETS_W;
   localparam integer QUEUE_W = `PLS_TAG_W + `PLS_GEN_W + `PLS_ENTRY_W + `PLS_CLASS_W + 1 + 1
       + `PLS_DIE_W;
 
@@ -146,15 +149,19 @@ module pls_seq_read_out (
 
   always @(posedge clk) begin
     if (p1_valid_reg) begin
-      out_tag_reg     <= p1_tag_reg;
-      out_gen_reg     <= p1_gen_reg;
-      m_rd_die        <= p1_member_reg ? p1_die_reg : lookup_die;
-      m_rd_block      <= lookup_block;
-      m_rd_page       <= lookup_page;
-      m_rd_cw         <= lookup_cw;
-      m_rd_soft       <= p1_soft_reg;
+      out_tag_reg <= p1_tag_reg;
+      out_gen_reg <= p1_gen_reg;
+      m_rd_die <= p1_member_reg ? p1_die_reg : lookup_die;
+      m_rd_block <= lookup_block;
+      m_rd_page <= lookup_page;
+      m_rd_cw <= lookup_cw;
+      m_rd_soft <= p1_soft_reg;
       m_rd_soft_delta <= p1_soft_reg ? cfg_soft_delta : {`PLS_OFFSET_W{1'b0}};
-      m_rd_offsets    <= rt_rd_offsets;
+      m_rd_mode <= lookup_mode;
+      m_rd_offsets <= {
+        rt_rd_offsets[`PLS_OFFSETS_W-1:`PLS_TLC_OFFSETS_W] & {QLC_LEVELS_W{lookup_mode}},
+        rt_rd_offsets[`PLS_TLC_OFFSETS_W-1:0]
+      };
     end
   end
 

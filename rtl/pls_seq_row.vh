@@ -47,6 +47,7 @@
 `define PLS_ROW_S0_ERASED 66  // sense 0 of the soft read
 `define PLS_ROW_S0_ZERO 67
 `define PLS_ROW_S0_CRC_OK 68
-`define PLS_ROW_W 69
+`define PLS_ROW_MODE 69  // cell mode of the job, kept for its members
+`define PLS_ROW_W 70
 
 `endif

@@ -11,6 +11,7 @@ module pls_seq_checker (
     input wire                      s_new_valid,
     input wire                      s_new_ready,
     input wire [    `PLS_TAG_W-1:0] s_new_tag,
+    input wire                      s_new_mode,
     input wire                      m_fin_valid,
     input wire                      m_fin_ready,
     input wire [    `PLS_TAG_W-1:0] m_fin_tag,
@@ -22,6 +23,10 @@ module pls_seq_checker (
     input wire                      m_rd_ready,
     input wire [    `PLS_RID_W-1:0] m_rd_id,
     input wire [`PLS_OFFSETS_W-1:0] m_rd_offsets,
+    input wire                      m_rd_mode,
+    input wire                      sticky_wr_en,
+    input wire                      sticky_wr_mode,
+    input wire [    `PLS_TAG_W-1:0] sticky_wr_tag,
     input wire                      m_dec_valid,
     input wire                      m_dec_ready,
     input wire [    `PLS_TAG_W-1:0] m_dec_tag,
@@ -382,8 +387,70 @@ module pls_seq_checker (
   a_rd_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
       m_rd_valid && !m_rd_ready |=> m_rd_valid && $stable(
-      {m_rd_id, m_rd_offsets}
+      {m_rd_id, m_rd_offsets, m_rd_mode}
   ));
+
+  // CELL MODE
+  // The mode is kept here from the new-job event, apart from the job state row.
+  reg [`PLS_TAGS-1:0] job_mode_reg;
+  reg [`PLS_TAGS-1:0] member_read_reg;  // the tag's latest read belongs to a member ladder
+  wire [`PLS_TAG_W-1:0] rd_tag = m_rd_id[`PLS_TAG_W-1:0];
+  wire rd_take = m_rd_valid && m_rd_ready;
+  wire [`PLS_DIE_W-1:0] mstart_die = pls_seq.e1_new_die_reg;
+  wire [`PLS_ENTRY_W-1:0] mstart_entry_tlc = pls_seq.sticky_table[mstart_die*`PLS_ENTRY_W+:`PLS_ENTRY_W];
+  wire [`PLS_ENTRY_W-1:0] mstart_entry_qlc =
+      pls_seq.sticky_qlc_table[mstart_die*`PLS_ENTRY_W+:`PLS_ENTRY_W];
+
+  always @(posedge clk) begin
+    if (new_fire) begin
+      job_mode_reg[s_new_tag] <= s_new_mode;
+    end
+    if (rid_issue) begin
+      member_read_reg[e1_tag] <= issue_member;
+    end
+  end
+
+  a_rd_mode_of_job :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      m_rd_valid |-> m_rd_mode == job_mode_reg[rd_tag]);
+
+  a_rd_tlc_levels_zero :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      m_rd_valid && m_rd_mode == `PLS_MODE_TLC |->
+      m_rd_offsets[`PLS_OFFSETS_W-1:`PLS_TLC_OFFSETS_W] == '0);
+
+  a_sticky_write_mode :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      sticky_wr_en |-> sticky_wr_mode == job_mode_reg[sticky_wr_tag]);
+
+  // A member starts at its die's entry in the table of its parent's mode.
+  a_member_start_table :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      e1_active && e1_kind == `PLS_EV_MSTART |->
+      pls_seq.nx_job[`PLS_ROW_ENTRY+:`PLS_ENTRY_W]
+      == (job_mode_reg[e1_tag] ? mstart_entry_qlc : mstart_entry_tlc));
+
+  c_qlc_read :
+  cover property (@(posedge clk) disable iff (!rst_n || !started) rd_take && m_rd_mode);
+
+  // a TLC read whose retry entry holds nonzero levels 8 to 15, which are sent as zero
+  c_tlc_read_upper_levels_zeroed :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      pls_seq.u_read_out.p1_valid_reg && pls_seq.lookup_mode ==
+  `PLS_MODE_TLC
+  && pls_seq.rt_rd_offsets[`PLS_OFFSETS_W-1:`PLS_TLC_OFFSETS_W] != '0);
+
+  c_qlc_sticky_write :
+  cover property (@(posedge clk) disable iff (!rst_n || !started) sticky_wr_en && sticky_wr_mode);
+
+  c_qlc_member_read :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      rd_take && m_rd_mode && member_read_reg[rd_tag]);
+
+  c_qlc_member_start :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      e1_active && e1_kind == `PLS_EV_MSTART && job_mode_reg[e1_tag]
+      && mstart_entry_qlc != mstart_entry_tlc);
 
   a_dec_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
@@ -781,6 +848,7 @@ bind pls_seq pls_seq_checker u_checker (
     .s_new_valid(s_new_valid),
     .s_new_ready(s_new_ready),
     .s_new_tag(s_new_tag),
+    .s_new_mode(s_new_mode),
     .m_fin_valid(m_fin_valid),
     .m_fin_ready(m_fin_ready),
     .m_fin_tag(m_fin_tag),
@@ -792,6 +860,10 @@ bind pls_seq pls_seq_checker u_checker (
     .m_rd_ready(m_rd_ready),
     .m_rd_id(m_rd_id),
     .m_rd_offsets(m_rd_offsets),
+    .m_rd_mode(m_rd_mode),
+    .sticky_wr_en(sticky_wr_en),
+    .sticky_wr_mode(sticky_wr_mode),
+    .sticky_wr_tag(e2_tag_reg),
     .m_dec_valid(m_dec_valid),
     .m_dec_ready(m_dec_ready),
     .m_dec_tag(m_dec_tag),

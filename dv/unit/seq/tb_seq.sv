@@ -60,7 +60,9 @@ module tb_seq;
   logic [    `PLS_OFFSETS_W-1:0] rt_rd_offsets;
   logic [      `PLS_CLASS_W-1:0] rt_rd_rclass;
   logic [`PLS_DIES*`PLS_ENTRY_W-1:0] sticky_table;
+  logic [`PLS_DIES*`PLS_ENTRY_W-1:0] sticky_qlc_table;
   logic                          sticky_wr_en;
+  logic                          sticky_wr_mode;
   logic [        `PLS_DIE_W-1:0] sticky_wr_die;
   logic [      `PLS_ENTRY_W-1:0] sticky_wr_entry;
   logic                          retire_valid = 1'b0;
@@ -71,12 +73,14 @@ module tb_seq;
   logic [        `PLS_TAG_W-1:0] s_new_tag = '0;
   logic [        `PLS_DIE_W-1:0] s_new_die = '0;
   logic [      `PLS_CLASS_W-1:0] s_new_class = '0;
+  logic                          s_new_mode = 1'b0;
   logic [        `PLS_TAG_W-1:0] lookup_tag;
   logic [        `PLS_DIE_W-1:0] lookup_die;
   logic [      `PLS_BLOCK_W-1:0] lookup_block;
   logic [       `PLS_PAGE_W-1:0] lookup_page;
   logic [         `PLS_CW_W-1:0] lookup_cw;
   logic [      `PLS_CLASS_W-1:0] lookup_class;
+  logic                          lookup_mode;
   logic                          m_fin_valid;
   logic                          m_fin_ready = 1'b1;
   logic [        `PLS_TAG_W-1:0] m_fin_tag;
@@ -94,6 +98,7 @@ module tb_seq;
   logic                          m_rd_soft;
   logic [     `PLS_OFFSET_W-1:0] m_rd_soft_delta;
   logic [    `PLS_OFFSETS_W-1:0] m_rd_offsets;
+  logic                          m_rd_mode;
   logic                          sense_count_en = 1'b1;
   logic                          hdr_valid = 1'b0;
   logic [        `PLS_RID_W-1:0] hdr_rid = '0;
@@ -185,7 +190,9 @@ module tb_seq;
       .rt_rd_offsets(rt_rd_offsets),
       .rt_rd_rclass(rt_rd_rclass),
       .sticky_table(sticky_table),
+      .sticky_qlc_table(sticky_qlc_table),
       .sticky_wr_en(sticky_wr_en),
+      .sticky_wr_mode(sticky_wr_mode),
       .sticky_wr_die(sticky_wr_die),
       .sticky_wr_entry(sticky_wr_entry),
       .retire_valid(retire_valid),
@@ -196,12 +203,14 @@ module tb_seq;
       .s_new_tag(s_new_tag),
       .s_new_die(s_new_die),
       .s_new_class(s_new_class),
+      .s_new_mode(s_new_mode),
       .lookup_tag(lookup_tag),
       .lookup_die(lookup_die),
       .lookup_block(lookup_block),
       .lookup_page(lookup_page),
       .lookup_cw(lookup_cw),
       .lookup_class(lookup_class),
+      .lookup_mode(lookup_mode),
       .m_fin_valid(m_fin_valid),
       .m_fin_ready(m_fin_ready),
       .m_fin_tag(m_fin_tag),
@@ -219,6 +228,7 @@ module tb_seq;
       .m_rd_soft(m_rd_soft),
       .m_rd_soft_delta(m_rd_soft_delta),
       .m_rd_offsets(m_rd_offsets),
+      .m_rd_mode(m_rd_mode),
       .sense_count_en(sense_count_en),
       .hdr_valid(hdr_valid),
       .hdr_rid(hdr_rid),
@@ -327,6 +337,11 @@ module tb_seq;
   int late_early = 4;  // a late packet comes this many cycles before the timeout at most
   int late_after = 12;
   int debug_tag = -1;
+  int qlc_pct = 0;  // share of submitted jobs in QLC mode
+  int qlc_reads = 0;
+  int qlc_member_reads = 0;
+  int qlc_sticky_writes = 0;
+  logic [`PLS_OFFSETS_W-1:0] first_rd_offsets[`PLS_TAGS];  // first read request of the job
   int retry_delay = 4;  // cycles before a packet answered RETRY is looked up again
   int soft_fault_sense = -1;  // sense of a faulty soft packet, -1 draws one
   int stream_stall = 0;
@@ -337,10 +352,11 @@ module tb_seq;
 
   // ---------------------------------------------------------------------------------------
   // REGISTER FILE MODEL
-  logic [`PLS_ENTRY_W-1:0] sticky[`PLS_DIES];
-  longint sticky_written_cycle[`PLS_DIES];
-  logic [`PLS_ENTRY_W-1:0] sticky_written_value[`PLS_DIES];
-  int sticky_unmatched[`PLS_DIES][$];  // written entries not yet matched to a completion
+  // STICKY[die] in mode 0 (TLC) and STICKY_QLC[die] in mode 1
+  logic [`PLS_ENTRY_W-1:0] sticky[2][`PLS_DIES];
+  longint sticky_written_cycle[2][`PLS_DIES];
+  logic [`PLS_ENTRY_W-1:0] sticky_written_value[2][`PLS_DIES];
+  int sticky_unmatched[2][`PLS_DIES][$];  // written entries not yet matched to a completion
 
   function automatic logic [`PLS_OFFSETS_W-1:0] table_offsets(input int block_class,
                                                               input int entry);
@@ -351,13 +367,23 @@ module tb_seq;
     return value;
   endfunction
 
+  // A TLC read carries levels 1 to 7 of the entry and zero for levels 8 to 15.
+  function automatic logic [`PLS_OFFSETS_W-1:0] read_offsets(input int block_class,
+                                                             input int entry, input bit mode);
+    logic [`PLS_OFFSETS_W-1:0] value;
+    value = table_offsets(block_class, entry);
+    if (mode == `PLS_MODE_TLC) value[`PLS_OFFSETS_W-1:`PLS_TLC_LEVELS*8] = '0;
+    return value;
+  endfunction
+
   function automatic logic [1:0] table_rclass(input int block_class, input int entry);
     return 2'((entry >> 1) ^ block_class);
   endfunction
 
   always_comb begin
     for (int die = 0; die < `PLS_DIES; die++) begin
-      sticky_table[die*`PLS_ENTRY_W+:`PLS_ENTRY_W] = sticky[die];
+      sticky_table[die*`PLS_ENTRY_W+:`PLS_ENTRY_W] = sticky[0][die];
+      sticky_qlc_table[die*`PLS_ENTRY_W+:`PLS_ENTRY_W] = sticky[1][die];
     end
   end
 
@@ -367,10 +393,11 @@ module tb_seq;
       rt_rd_rclass  <= table_rclass(rt_rd_class, rt_rd_entry);
     end
     if (sticky_wr_en) begin
-      sticky[sticky_wr_die] <= sticky_wr_entry;
-      sticky_written_cycle[sticky_wr_die] <= cycle;
-      sticky_written_value[sticky_wr_die] <= sticky_wr_entry;
-      sticky_unmatched[sticky_wr_die].push_back(sticky_wr_entry);
+      sticky[sticky_wr_mode][sticky_wr_die] <= sticky_wr_entry;
+      sticky_written_cycle[sticky_wr_mode][sticky_wr_die] <= cycle;
+      sticky_written_value[sticky_wr_mode][sticky_wr_die] <= sticky_wr_entry;
+      sticky_unmatched[sticky_wr_mode][sticky_wr_die].push_back(sticky_wr_entry);
+      if (sticky_wr_mode) qlc_sticky_writes++;
     end
   end
 
@@ -381,6 +408,7 @@ module tb_seq;
   int job_block[`PLS_TAGS];
   int job_page[`PLS_TAGS];
   int job_cw[`PLS_TAGS];
+  bit job_mode[`PLS_TAGS];  // cell mode the tracker took at the descriptor handshake
 
   always @(posedge clk) begin
     lookup_die   <= `PLS_DIE_W'(job_die[lookup_tag]);
@@ -388,6 +416,7 @@ module tb_seq;
     lookup_page  <= `PLS_PAGE_W'(job_page[lookup_tag]);
     lookup_cw    <= `PLS_CW_W'(job_cw[lookup_tag]);
     lookup_class <= `PLS_CLASS_W'(job_class[lookup_tag]);
+    lookup_mode  <= job_mode[lookup_tag];
   end
 
   // ---------------------------------------------------------------------------------------
@@ -540,10 +569,10 @@ module tb_seq;
   function automatic void start_ladder(input int tag, input int die);
     job_walk[tag] = 0;
     job_step[tag] = `PLS_STEP_STICKY;
-    job_entry[tag] = sticky[die];
-    job_ladder_sticky[tag] = sticky[die];
+    job_entry[tag] = sticky[job_mode[tag]][die];
+    job_ladder_sticky[tag] = sticky[job_mode[tag]][die];
     job_best_weight[tag] = 1 << 20;
-    job_best_entry[tag] = sticky[die];
+    job_best_entry[tag] = sticky[job_mode[tag]][die];
     job_soft[tag] = 0;
     job_ladder_reads[tag] = 0;
     job_ladder_cycle[tag] = cycle;
@@ -572,6 +601,7 @@ module tb_seq;
     int tag;
     int die;
     int block_class;
+    bit mode;
     int script[MAX_READS];
   } job_request_t;
   job_request_t submit_queue[$];
@@ -584,13 +614,14 @@ module tb_seq;
       job_active[tag] = 1;
       job_script[tag] = request.script;
       job_reads[tag] = 0;
+      if (job_mode[tag] != request.mode) fail($sformatf("tag %0d: mode of the new job", tag));
       start_ladder(tag, request.die);
       job_member[tag] = 0;
       job_member_started[tag] = 0;
       job_expect_rbreq[tag] = 0;
       job_rebuilt[tag] = 0;
       new_cycle[tag] = cycle;
-      new_sticky[tag] = sticky[request.die];
+      new_sticky[tag] = sticky[request.mode][request.die];
       job_expect_read[tag] = 0;
       job_expect_dec[tag] = 0;
       job_expect_rel[tag] = 0;
@@ -608,6 +639,7 @@ module tb_seq;
       automatic job_request_t request = submit_queue[0];
       job_die[request.tag]   = request.die;
       job_class[request.tag] = request.block_class;
+      job_mode[request.tag]  = request.mode;
       job_block[request.tag] = $urandom_range(65535);
       job_page[request.tag]  = $urandom_range(4095);
       job_cw[request.tag]    = $urandom_range(3);
@@ -615,6 +647,7 @@ module tb_seq;
       s_new_tag   <= `PLS_TAG_W'(request.tag);
       s_new_die   <= `PLS_DIE_W'(request.die);
       s_new_class <= `PLS_CLASS_W'(request.block_class);
+      s_new_mode  <= request.mode;
     end
   end
 
@@ -651,17 +684,24 @@ module tb_seq;
         if (job_reads[tag] == 0 && job_entry[tag] != new_sticky[tag]) begin
           fail($sformatf("tag %0d: start entry", tag));
         end
-        if (m_rd_offsets !== table_offsets(job_class[tag], job_entry[tag])) begin
-          // The sticky entry may have been rewritten by another job of the die between
-          // the start of the ladder and the issue.
+        if (m_rd_mode !== job_mode[tag]) begin
+          fail($sformatf("tag %0d read %0d: mode %0b, expected %0b", tag, job_reads[tag],
+                         m_rd_mode, job_mode[tag]));
+        end
+        if (job_mode[tag]) qlc_reads++;
+        if (job_reads[tag] == 0) first_rd_offsets[tag] = m_rd_offsets;
+        if (job_mode[tag] && job_member[tag]) qlc_member_reads++;
+        if (m_rd_offsets !== read_offsets(job_class[tag], job_entry[tag], job_mode[tag])) begin
+          // The sticky entry may have been rewritten by another job of the die and mode
+          // between the start of the ladder and the issue.
           if (!(job_ladder_reads[tag] == 0
-                && sticky_written_cycle[die] >= job_ladder_cycle[tag] - 1
-                && m_rd_offsets === table_offsets(
-                job_class[tag], sticky_written_value[die]))) begin
+                && sticky_written_cycle[job_mode[tag]][die] >= job_ladder_cycle[tag] - 1
+                && m_rd_offsets === read_offsets(
+                job_class[tag], sticky_written_value[job_mode[tag]][die], job_mode[tag]))) begin
             fail($sformatf("tag %0d read %0d: offsets %h, expected entry %0d", tag,
                            job_reads[tag], m_rd_offsets, job_entry[tag]));
           end else begin
-            job_entry[tag] = sticky_written_value[die];
+            job_entry[tag] = sticky_written_value[job_mode[tag]][die];
           end
         end
         if (m_rd_die != die || m_rd_block != job_block[tag]
@@ -1405,14 +1445,16 @@ module tb_seq;
     job_wait_timeout[tag] = 0;
     if (status == `PLS_ST_OK && !job_rebuilt[tag]) begin
       automatic int found = -1;
-      foreach (sticky_unmatched[die][index]) begin
-        if (found < 0 && sticky_unmatched[die][index] == job_entry[tag]) found = index;
+      foreach (sticky_unmatched[job_mode[tag]][die][index]) begin
+        if (found < 0 && sticky_unmatched[job_mode[tag]][die][index] == job_entry[tag]) begin
+          found = index;
+        end
       end
       if (found < 0) begin
         fail($sformatf("tag %0d: sticky entry of die %0d not written with %0d", tag, die,
                        job_entry[tag]));
       end else begin
-        sticky_unmatched[die].delete(found);
+        sticky_unmatched[job_mode[tag]][die].delete(found);
       end
     end
     if (job_expect_read[tag] || job_expect_dec[tag] || job_expect_rel[tag]) begin
@@ -1641,7 +1683,10 @@ module tb_seq;
       for (int gen = 0; gen < 4; gen++) rid_due[tag][gen] = 0;
     end
     for (int slot = 0; slot < `PLS_SLOTS; slot++) slot_held[slot] = 0;
-    for (int die = 0; die < `PLS_DIES; die++) sticky_unmatched[die].delete();
+    for (int die = 0; die < `PLS_DIES; die++) begin
+      sticky_unmatched[0][die].delete();
+      sticky_unmatched[1][die].delete();
+    end
     soft_waiting = 0;
     rebuild_order.delete();
   endtask
@@ -1658,10 +1703,16 @@ module tb_seq;
   // STIMULUS HELPERS
   task automatic submit(input int tag, input int die, input int block_class,
                         input int outcomes[$]);
+    submit_mode(tag, die, block_class, $urandom_range(99) < qlc_pct, outcomes);
+  endtask
+
+  task automatic submit_mode(input int tag, input int die, input int block_class, input bit mode,
+                             input int outcomes[$]);
     job_request_t request;
     request.tag = tag;
     request.die = die;
     request.block_class = block_class;
+    request.mode = mode;
     for (int index = 0; index < MAX_READS; index++) begin
       request.script[index] = (index < outcomes.size()) ? outcomes[index] : O_BYPASS;
     end
@@ -1731,7 +1782,7 @@ module tb_seq;
     submit(17, 16, 1, '{O_ABOVE, O_ZEROS_ABOVE});
     wait_idle(20000);
     // Sticky entries near the end of the table wrap the walk to entry 0.
-    sticky[12] = 5'd30;
+    sticky[0][12] = 5'd30;
     submit(13, 12, 1, '{O_ABOVE, O_CRC_BAD, O_ABOVE, O_DECODE_OK});
     wait_idle(20000);
     // The next job of die 12 starts where the last one succeeded.
@@ -2063,6 +2114,7 @@ module tb_seq;
              O_AT_CEILING, O_ERASED, O_LATE, O_LATE, O_LATE};
     packet_any_order = 1;
     packet_min = 0;
+    qlc_pct = 50;
     packet_max = 2;
     dd_min = 0;
     dd_max = 1;
@@ -2112,6 +2164,7 @@ module tb_seq;
 
   task automatic test_random(input int jobs, input bit with_reset);
     automatic int submitted = 0;
+    qlc_pct = 50;
     rd_ready_pct = 70;
     dec_ready_pct = 60;
     rel_ready_pct = 60;
@@ -2908,6 +2961,98 @@ module tb_seq;
     end
   end
 
+  // Cell modes: the start entry from the sticky table of the job's mode, the sticky write to
+  // that table only, zero levels 8 to 15 in a TLC read and the parent's mode for members.
+  function automatic void expect_first_read(input int tag, input int block_class, input int entry,
+                                            input bit mode);
+    logic [`PLS_OFFSETS_W-1:0] want;
+    want = table_offsets(block_class, entry);
+    if (mode == `PLS_MODE_TLC) want[`PLS_OFFSETS_W-1:56] = '0;
+    if (first_rd_offsets[tag] !== want) begin
+      fail($sformatf("tag %0d: first read %h, expected entry %0d in mode %0d", tag,
+                     first_rd_offsets[tag], entry, mode));
+    end
+  endfunction
+
+  function automatic void expect_sticky(input int mode, input int die, input int entry);
+    if (sticky[mode][die] != entry) begin
+      fail($sformatf("sticky table %0d die %0d holds %0d, expected %0d", mode, die,
+                     sticky[mode][die], entry));
+    end
+  endfunction
+
+  task automatic test_modes();
+    int member_script[$];
+    cfg_soft_en = 0;
+    cfg_rebuild_en = 0;
+    cfg_retry_limit = 3;
+    sticky[0][5] = 5'd3;
+    sticky[1][5] = 5'd17;
+
+    // Each mode starts from its own table, and a TLC read sends zero levels 8 to 15.
+    submit_mode(1, 5, 2, `PLS_MODE_TLC, '{O_BYPASS});
+    submit_mode(2, 5, 2, `PLS_MODE_QLC, '{O_BYPASS});
+    wait_idle(5000);
+    expect_first_read(1, 2, 3, `PLS_MODE_TLC);
+    expect_first_read(2, 2, 17, `PLS_MODE_QLC);
+    if (first_rd_offsets[2][`PLS_OFFSETS_W-1:56] == '0) fail("QLC entry without levels 8 to 15");
+
+    // An OK completion writes the table of its mode only.
+    submit_mode(3, 5, 1, `PLS_MODE_QLC, '{O_ABOVE, O_DECODE_OK});
+    wait_idle(5000);
+    expect_sticky(1, 5, 18);
+    expect_sticky(0, 5, 3);
+    submit_mode(4, 5, 1, `PLS_MODE_TLC, '{O_ABOVE, O_ABOVE, O_DECODE_OK});
+    wait_idle(5000);
+    expect_sticky(0, 5, 5);
+    expect_sticky(1, 5, 18);
+
+    // Alternating modes on one die each start from their last good entry.
+    for (int round = 0; round < 3; round++) begin
+      submit_mode(5, 5, 3, `PLS_MODE_QLC, '{O_BYPASS});
+      wait_idle(5000);
+      submit_mode(6, 5, 3, `PLS_MODE_TLC, '{O_DECODE_OK});
+      wait_idle(5000);
+      expect_first_read(5, 3, 18, `PLS_MODE_QLC);
+      expect_first_read(6, 3, 5, `PLS_MODE_TLC);
+    end
+
+    // Rebuild members start at their die's entry in the parent's table and write only it.
+    if (REBUILD_BUILT) begin
+      cfg_rebuild_en = 1;
+      cfg_retry_limit = 1;
+      cfg_stripe_mask = 32'h0000_0700;
+      sticky[0][8] = 5'd1;
+      sticky[1][8] = 5'd11;
+      sticky[0][9] = 5'd2;
+      sticky[1][9] = 5'd7;
+      sticky[0][10] = 5'd4;
+      sticky[1][10] = 5'd21;
+      member_script = '{O_ABOVE, O_ABOVE, O_ABOVE, O_DECODE_OK, O_ABOVE, O_DECODE_OK};
+      // A job of the other mode follows each parent, so the new-job port shows the other mode
+      // while the members start.
+      submit_mode(7, 8, 0, `PLS_MODE_QLC, member_script);
+      submit_mode(9, 20, 0, `PLS_MODE_TLC, '{O_BYPASS});
+      wait_idle(20000);
+      expect_sticky(1, 9, 8);
+      expect_sticky(1, 10, 22);
+      expect_sticky(0, 9, 2);
+      expect_sticky(0, 10, 4);
+      expect_sticky(1, 8, 11);
+      submit_mode(8, 8, 0, `PLS_MODE_TLC, member_script);
+      submit_mode(9, 20, 0, `PLS_MODE_QLC, '{O_BYPASS});
+      wait_idle(20000);
+      expect_sticky(0, 9, 3);
+      expect_sticky(0, 10, 5);
+      expect_sticky(1, 9, 8);
+      expect_sticky(1, 10, 22);
+      expect_sticky(0, 8, 1);
+      if (qlc_member_reads != 4) fail($sformatf("%0d QLC member reads, expected 4",
+                                                 qlc_member_reads));
+    end
+    if (qlc_sticky_writes == 0) fail("no QLC sticky write");
+  endtask
+
   task automatic test_event_wait();
     cfg_read_timeout = 200;
     rdone_min = 2;
@@ -2961,7 +3106,7 @@ module tb_seq;
                  O_AT_CEILING};
     submit(2, 4, 1, outcomes);
     wait_idle(20000);
-    if (sticky[4] != 5'(4 * 7)) fail("rebuild wrote the job's own sticky entry");
+    if (sticky[0][4] != 5'(4 * 7)) fail("rebuild wrote the job's own sticky entry");
     // The final check fails.
     rebuild_final_fail = 1;
     submit(3, 4, 1, '{O_ABOVE, O_ABOVE, O_BYPASS, O_BYPASS, O_BYPASS});
@@ -3019,6 +3164,7 @@ module tb_seq;
   // Random ladders with the soft step and rebuild over small stripes.
   task automatic test_random_ladders(input int jobs, input bit with_reset);
     automatic int submitted = 0;
+    qlc_pct = 50;
     int failing[$];
     failing = '{O_ABOVE, O_NO_CONVERGE, O_RELEASE_FAIL, O_CRC_BAD};
     rd_ready_pct = 70;
@@ -3126,7 +3272,10 @@ module tb_seq;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "decisions";
     void'($value$plusargs("debug_tag=%d", debug_tag));
-    for (int die = 0; die < `PLS_DIES; die++) sticky[die] = 5'(die * 7);
+    for (int die = 0; die < `PLS_DIES; die++) begin
+      sticky[0][die] = 5'(die * 7);
+      sticky[1][die] = 5'(die * 11 + 3);
+    end
     reset_models();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -3165,6 +3314,7 @@ module tb_seq;
       "reset_ladders": test_random_ladders(500, 1);
       "reset": test_random(600, 1);
       "bf_pass": test_bf_pass();
+      "modes": test_modes();
       default: fail({"unknown test ", test_name});
     endcase
     repeat (50) @(posedge clk);
@@ -3188,6 +3338,8 @@ module tb_seq;
              rebuild_refused, members_started, mdones_seen, max_reads, reset_in_flight);
     $display("%s: first beats held back by a grant's claim %0d in %0d rounds", test_name,
              claim_retries, claim_rounds);
+    $display("%s: QLC reads %0d, QLC member reads %0d, QLC sticky writes %0d", test_name,
+             qlc_reads, qlc_member_reads, qlc_sticky_writes);
     if (timeout_latency_max >= 0) begin
       $display("METRIC seq_timeout_completion_cycles %0d", timeout_latency_max);
       $display("METRIC seq_timeout_read_errors_ahead %0d", timeout_ahead_max);
