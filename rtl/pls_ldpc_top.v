@@ -60,6 +60,7 @@ module pls_ldpc_top #(
     output wire                      m_rd_soft,
     output wire [ `PLS_OFFSET_W-1:0] m_rd_soft_delta,
     output wire [`PLS_OFFSETS_W-1:0] m_rd_offsets,
+    output wire                      m_rd_mode,
 
     // SENSE DATA IN
     input  wire                         s_sense_tvalid,
@@ -116,7 +117,9 @@ module pls_ldpc_top #(
   wire [                  `PLS_OFFSETS_W-1:0] rt_rd_offsets;
   wire [                    `PLS_CLASS_W-1:0] rt_rd_rclass;
   wire [          `PLS_DIES*`PLS_ENTRY_W-1:0] sticky_table;
+  wire [          `PLS_DIES*`PLS_ENTRY_W-1:0] sticky_qlc_table;
   wire                                        sticky_wr_en;
+  wire                                        sticky_wr_mode;
   wire [                      `PLS_DIE_W-1:0] sticky_wr_die;
   wire [                    `PLS_ENTRY_W-1:0] sticky_wr_entry;
   wire                                        retire_valid;
@@ -128,6 +131,8 @@ module pls_ldpc_top #(
   wire                                        err_stray;
   wire                                        err_no_read_id;
   wire [                        `PLS_TAG_W:0] active_jobs;
+  wire [                    `PLS_CLASSES-1:0] class_active;
+  wire [                    `PLS_CLASSES-1:0] cfg_class_mode;
 
   // JOB TRACKER TO SEQUENCER
   wire                                        new_valid;
@@ -135,12 +140,14 @@ module pls_ldpc_top #(
   wire [                      `PLS_TAG_W-1:0] new_tag;
   wire [                      `PLS_DIE_W-1:0] new_die;
   wire [                    `PLS_CLASS_W-1:0] new_class;
+  wire                                        new_mode;
   wire [                      `PLS_TAG_W-1:0] lookup_tag;
   wire [                      `PLS_DIE_W-1:0] lookup_die;
   wire [                    `PLS_BLOCK_W-1:0] lookup_block;
   wire [                     `PLS_PAGE_W-1:0] lookup_page;
   wire [                       `PLS_CW_W-1:0] lookup_cw;
   wire [                    `PLS_CLASS_W-1:0] lookup_class;
+  wire                                        lookup_mode;
   wire                                        fin_valid;
   wire                                        fin_ready;
   wire [                      `PLS_TAG_W-1:0] fin_tag;
@@ -467,7 +474,9 @@ module pls_ldpc_top #(
       .rt_rd_offsets(rt_rd_offsets),
       .rt_rd_rclass(rt_rd_rclass),
       .sticky_table(sticky_table),
+      .sticky_qlc_table(sticky_qlc_table),
       .sticky_wr_en(sticky_wr_en),
+      .sticky_wr_mode(sticky_wr_mode),
       .sticky_wr_die(sticky_wr_die),
       .sticky_wr_entry(sticky_wr_entry),
       .retire_valid(retire_valid),
@@ -478,6 +487,8 @@ module pls_ldpc_top #(
       .err_write_framing(err_write_framing),
       .err_no_read_id(err_no_read_id),
       .active_jobs(active_jobs),
+      .class_active(class_active),
+      .cfg_class_mode(cfg_class_mode),
       .stats_ctl_wr_en(stats_ctl_wr_en),
       .stats_ctl_wr_bin_shift(stats_ctl_wr_bin_shift),
       .stats_ctl_wr_interval_shift(stats_ctl_wr_interval_shift),
@@ -492,6 +503,7 @@ module pls_ldpc_top #(
       .clk(clk),
       .rst_n(rst_n_reg),
       .cfg_enable(cfg_enable),
+      .cfg_class_mode(cfg_class_mode),
       .s_job_valid(s_job_valid),
       .s_job_ready(s_job_ready),
       .s_job_tag(s_job_tag),
@@ -512,12 +524,14 @@ module pls_ldpc_top #(
       .m_new_tag(new_tag),
       .m_new_die(new_die),
       .m_new_class(new_class),
+      .m_new_mode(new_mode),
       .lookup_tag(lookup_tag),
       .lookup_die(lookup_die),
       .lookup_block(lookup_block),
       .lookup_page(lookup_page),
       .lookup_cw(lookup_cw),
       .lookup_class(lookup_class),
+      .lookup_mode(lookup_mode),
       .s_fin_valid(fin_valid),
       .s_fin_ready(fin_ready),
       .s_fin_tag(fin_tag),
@@ -527,7 +541,8 @@ module pls_ldpc_top #(
       .s_fin_flips(fin_flips),
       .err_dup_tag(err_dup_tag),
       .err_dup_tag_value(err_dup_tag_value),
-      .active_jobs(active_jobs)
+      .active_jobs(active_jobs),
+      .class_active(class_active)
   );
 
   // RECOVERY SEQUENCER
@@ -552,7 +567,9 @@ module pls_ldpc_top #(
       .rt_rd_offsets(rt_rd_offsets),
       .rt_rd_rclass(rt_rd_rclass),
       .sticky_table(sticky_table),
+      .sticky_qlc_table(sticky_qlc_table),
       .sticky_wr_en(sticky_wr_en),
+      .sticky_wr_mode(sticky_wr_mode),
       .sticky_wr_die(sticky_wr_die),
       .sticky_wr_entry(sticky_wr_entry),
       .retire_valid(retire_valid),
@@ -563,12 +580,14 @@ module pls_ldpc_top #(
       .s_new_tag(new_tag),
       .s_new_die(new_die),
       .s_new_class(new_class),
+      .s_new_mode(new_mode),
       .lookup_tag(lookup_tag),
       .lookup_die(lookup_die),
       .lookup_block(lookup_block),
       .lookup_page(lookup_page),
       .lookup_cw(lookup_cw),
       .lookup_class(lookup_class),
+      .lookup_mode(lookup_mode),
       .m_fin_valid(fin_valid),
       .m_fin_ready(fin_ready),
       .m_fin_tag(fin_tag),
@@ -586,6 +605,7 @@ module pls_ldpc_top #(
       .m_rd_soft(m_rd_soft),
       .m_rd_soft_delta(m_rd_soft_delta),
       .m_rd_offsets(m_rd_offsets),
+      .m_rd_mode(m_rd_mode),
       .sense_count_en(sense_count_en),
       .hdr_valid(hdr_valid),
       .hdr_rid(hdr_rid),

@@ -60,6 +60,7 @@ module pls_ldpc_top #(
     output wire                      m_rd_soft,
     output wire [ `PLS_OFFSET_W-1:0] m_rd_soft_delta,
     output wire [`PLS_OFFSETS_W-1:0] m_rd_offsets,
+    output wire                      m_rd_mode,
 
     // SENSE DATA IN
     input  wire                         s_sense_tvalid,
@@ -145,6 +146,7 @@ module pls_ldpc_top #(
       .m_rd_soft(m_rd_soft),
       .m_rd_soft_delta(m_rd_soft_delta),
       .m_rd_offsets(m_rd_offsets),
+      .m_rd_mode(m_rd_mode),
       .s_sense_tvalid(s_sense_tvalid),
       .s_sense_tready(s_sense_tready),
       .s_sense_tdata(s_sense_tdata),
@@ -203,7 +205,7 @@ module pls_ldpc_top #(
           )) || (m_cpl_valid && $isunknown(
               {m_cpl_tag, m_cpl_status, m_cpl_step, m_cpl_reads}
           )) || (m_rd_valid && $isunknown(
-              {m_rd_id, m_rd_die, m_rd_soft}
+              {m_rd_id, m_rd_die, m_rd_soft, m_rd_mode}
           )) || (m_data_tvalid && $isunknown(
               {m_data_tlast, m_data_tid, m_data_tuser}
           )) || (m_wr_tvalid && $isunknown(
