@@ -533,5 +533,6 @@ module pls_tb #(
   `include "pls_tb_tests_settings.svh"
   `include "pls_tb_tests_settings_decode.svh"
   `include "pls_tb_tests_settings_io.svh"
+  `include "pls_tb_tests_qlc_review.svh"
 
 endmodule

@@ -1666,6 +1666,11 @@ initial begin
     "settings_edge_irq_enable": fork test_settings_edge_irq_enable(); join
     "settings_edge_error_clear": fork test_settings_edge_error_clear(); join
     "settings_edge_id_retire": fork test_settings_edge_id_retire(); join
+    "qlc_mode_switch": fork test_qlc_mode_switch(); join
+    "qlc_alternate_modes": fork test_qlc_alternate_modes(); join
+    "qlc_sticky_sweep": fork test_qlc_sticky_sweep(); join
+    "qlc_reset_random": fork test_qlc_reset_random(); join
+    "qlc_ext_window": fork test_qlc_ext_window(); join
     "mixed": begin
       data_ready_pct = 70;
       cpl_ready_pct = 60;
