@@ -78,6 +78,7 @@ function automatic expect_t review_expect(input int tag, input int die, input in
   result.bf_cycles = 0;
   result.page_key = -1;
   result.location = location_key(die, block, page, cw);
+  result.mode = mode;
   reads = {};
   for (int index = 0; index < pls_policy_read_count(); index++) begin
     ladder_read_t read;
@@ -86,6 +87,7 @@ function automatic expect_t review_expect(input int tag, input int die, input in
     result.bf_trail = {result.bf_trail, bf_step(engine, fallback, bf_iterations)};
     void'(pls_policy_get_read(index, read.die, read.entry, read.kind, weight, outcome));
     read.block_class = block_class;
+    read.mode = mode;
     reads.push_back(read);
     if (index == pls_policy_read_count() - 1 && status == PLS_STATUS_OK)
       result.bypass = (outcome == PLS_OUTCOME_BYPASS) && final_step != PLS_STEP_REBUILD;
@@ -195,6 +197,7 @@ function automatic void review_book(input int tag, input int die, input int bloc
   review_accepted_at.delete(tag);
   review_presented_at.delete(tag);
   die_active[die]++;
+  die_mode_active[2 * die + mode]++;
   tag_in_use[tag] = 1;
 endfunction
 
@@ -242,16 +245,17 @@ function automatic int review_check_reads(input int tag, input string what);
 endfunction
 
 // Reads of the job issued from cycle `from` on: own-die hard, soft and member reads
-function automatic void review_reads_since(input int tag, input longint from, output int own,
-                                           output int soft, output int member);
-  own = 0;
-  soft = 0;
-  member = 0;
+function automatic void review_reads_since(input int tag, input longint from,
+                                           output int own_reads, output int soft_reads,
+                                           output int member_reads);
+  own_reads = 0;
+  soft_reads = 0;
+  member_reads = 0;
   for (int index = review_log_from[tag]; index < read_log.size(); index++) begin
     if (int'(read_log[index].rid[`PLS_TAG_W-1:0]) != tag || read_log[index].issued < from) continue;
-    if (read_log[index].die != review_die[tag]) member++;
-    else if (read_log[index].is_soft) soft++;
-    else own++;
+    if (read_log[index].die != review_die[tag]) member_reads++;
+    else if (read_log[index].is_soft) soft_reads++;
+    else own_reads++;
   end
 endfunction
 
@@ -290,25 +294,25 @@ function automatic bit [3:0] review_classes_active();
 endfunction
 
 task automatic review_sample_status(input string what, output bit [3:0] class_active);
-  bit [3:0] before;
-  bit [3:0] after;
+  bit [3:0] active_before;
+  bit [3:0] active_after;
   int events_before[4];
   int total_before;
   int count_before;
   int active_jobs;
-  before = review_classes_active();
+  active_before = review_classes_active();
   events_before = review_class_events;
   total_before = review_events;
   count_before = expected.size();
   read_status(active_jobs, class_active);
-  after = review_classes_active();
+  active_after = review_classes_active();
   for (int block_class = 0; block_class < 4; block_class++) begin
     if (class_active[block_class]) review_class_seen[block_class] = 1;
     if (events_before[block_class] != review_class_events[block_class]) continue;
-    if (before[block_class] && after[block_class] && !class_active[block_class])
+    if (active_before[block_class] && active_after[block_class] && !class_active[block_class])
       error($sformatf("%s: CLASS_ACTIVE bit %0d reads 0 with a job of the class active", what,
                       block_class));
-    if (!before[block_class] && !after[block_class] && class_active[block_class])
+    if (!active_before[block_class] && !active_after[block_class] && class_active[block_class])
       error($sformatf("%s: CLASS_ACTIVE bit %0d reads 1 with no job of the class", what,
                       block_class));
   end
@@ -434,6 +438,8 @@ task automatic review_word(input bit extension, input int block_class, input int
   if (response != 2'b00)
     error($sformatf("%s: write to %s word %0d of class %0d entry %0d answered %0d", what,
                     extension ? "RETRY_EXT" : "RETRY_ENTRY", word, block_class, entry, response));
+  if (!mirror_at_port)
+    mirror_register_write(review_entry_address(extension, block_class, entry, word), value);
   if (extension) begin
     review_stage_ext[32*word+:32] = value;
   end else if (word == 0) begin
@@ -457,6 +463,7 @@ endtask
 task automatic review_entry_qlc(input int block_class, input int entry,
                                 input bit [`PLS_OFFSETS_W-1:0] offsets, input int retry_class);
   write_retry_entry_qlc(block_class, entry, offsets, retry_class);
+  review_stage_ext = '0;
   review_table[block_class][entry] = offsets;
   review_table_class[block_class][entry] = retry_class;
   review_stage_word0 = offsets[31:0];
@@ -705,9 +712,9 @@ task automatic test_qlc_mode_switch();
   while (!member_seen && waited < 4000) begin
     review_sample_status("walks before the write", class_active);
     foreach (first[index]) begin
-      int own, soft, member;
-      review_reads_since(first[index], 0, own, soft, member);
-      if (member > 0) member_seen = 1;
+      int own_reads, soft_reads, member_reads;
+      review_reads_since(first[index], 0, own_reads, soft_reads, member_reads);
+      if (member_reads > 0) member_seen = 1;
     end
     waited++;
   end
@@ -746,12 +753,12 @@ task automatic test_qlc_mode_switch();
   soft_after = 0;
   member_after = 0;
   foreach (first[index]) begin
-    int own, soft, member;
+    int own_reads, soft_reads, member_reads;
     void'(review_check_reads(first[index], "job accepted before the write"));
-    review_reads_since(first[index], written_at, own, soft, member);
-    own_after += own;
-    soft_after += soft;
-    member_after += member;
+    review_reads_since(first[index], written_at, own_reads, soft_reads, member_reads);
+    own_after += own_reads;
+    soft_after += soft_reads;
+    member_after += member_reads;
     if (last_status.exists(first[index]) && last_status[first[index]] != PLS_STATUS_OK)
       error($sformatf("tag %0d ended %s", first[index], status_name(last_status[first[index]])));
   end
