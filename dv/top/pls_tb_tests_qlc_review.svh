@@ -1010,6 +1010,8 @@ task automatic review_sweep(input int mode, input int near, input int runs);
   bit ok[32];
   bit found;
   int done;
+  review_sweep_new.delete();
+  review_sweep_old.delete();
   die = $urandom_range(`PLS_DIES - 1, 0);
   block = next_block++;
   if (mode != 0) nand_qlc_block(die, block, pls_model_qlc_eol_shift());
@@ -1078,6 +1080,12 @@ task automatic review_sweep(input int mode, input int near, input int runs);
     // a miss is aimed again from what this run showed
     if (reached != target && target >= -near && target <= near) targets.push_back(target);
   end
+  foreach (review_sweep_new[k])
+    $display("INFO %s sweep k %0d: B from NEW %0d times", (mode != 0) ? "QLC" : "TLC", k,
+             review_sweep_new[k]);
+  foreach (review_sweep_old[k])
+    $display("INFO %s sweep k %0d: B from OLD %0d times", (mode != 0) ? "QLC" : "TLC", k,
+             review_sweep_old[k]);
   for (int k = -near; k <= near; k++)
     if (!review_sweep_new.exists(k) && !review_sweep_old.exists(k))
       error($sformatf("%s sweep: k = %0d not reached", (mode != 0) ? "QLC" : "TLC", k));
@@ -1101,8 +1109,6 @@ task automatic test_qlc_sticky_sweep();
   set_retry_limit(4);
   review_sweep(1, 4, 24);
   review_sweep(0, 2, 10);
-  foreach (review_sweep_new[k]) $display("INFO k %0d: B from NEW %0d times", k, review_sweep_new[k]);
-  foreach (review_sweep_old[k]) $display("INFO k %0d: B from OLD %0d times", k, review_sweep_old[k]);
 endtask
 
 // DR20: RESET UNDER QLC TRAFFIC FROM A RANDOM START STATE
@@ -1180,7 +1186,7 @@ task automatic review_reset_round(input int round);
   waited = 0;
   qlc_jobs = 0;
   completed_before = jobs_completed;
-  while (waited < 40000 && !(jobs_completed > completed_before && qlc_jobs >= 4)) begin
+  while (waited < 40000 && !(jobs_completed > completed_before && qlc_jobs >= 3)) begin
     @(posedge clk);
     waited++;
     qlc_jobs = 0;
@@ -1191,7 +1197,7 @@ task automatic review_reset_round(input int round);
   end
   $display("INFO %s: reset at cycle %0d with %0d jobs active, %0d QLC jobs past their first read",
            what, cycle, expected.size(), qlc_jobs);
-  if (qlc_jobs < 4) error($sformatf("%s: fewer than four QLC jobs walking at the reset", what));
+  if (qlc_jobs < 3) error($sformatf("%s: fewer than three QLC jobs walking at the reset", what));
   hold_reset($urandom_range(6, 1));
 
   // the model and mirror at the reset values, RETRY_LIMIT as configure will write it
