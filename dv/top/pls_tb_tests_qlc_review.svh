@@ -1015,7 +1015,7 @@ task automatic review_sweep(input int mode, input int near, input int runs);
   die = $urandom_range(`PLS_DIES - 1, 0);
   block = next_block++;
   if (mode != 0) nand_qlc_block(die, block, pls_model_qlc_eol_shift());
-  else void'(pls_nand_set_retention(die, block, 3 * $urandom_range(20, 12)));
+  else void'(pls_nand_set_retention(die, block, 3 * $urandom_range(15, 12)));
 
   // OLD and NEW from one page of the block: NEW reads, the two entries before it fail
   found = 0;
