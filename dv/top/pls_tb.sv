@@ -556,5 +556,6 @@ module pls_tb #(
   `include "pls_tb_tests_settings_decode.svh"
   `include "pls_tb_tests_settings_io.svh"
   `include "pls_tb_tests_qlc.svh"
+  `include "pls_tb_tests_qlc_review.svh"
 
 endmodule

@@ -1673,6 +1673,11 @@ initial begin
     "qlc_walk_sticky": fork test_qlc_walk_sticky(); join
     "qlc_soft_rebuild": fork test_qlc_soft_rebuild(); join
     "qlc_throughput": fork test_qlc_throughput(); join
+    "qlc_mode_switch": fork test_qlc_mode_switch(); join
+    "qlc_alternate_modes": fork test_qlc_alternate_modes(); join
+    "qlc_sticky_sweep": fork test_qlc_sticky_sweep(); join
+    "qlc_reset_random": fork test_qlc_reset_random(); join
+    "qlc_ext_window": fork test_qlc_ext_window(); join
     "mixed": begin
       data_ready_pct = 70;
       cpl_ready_pct = 60;
