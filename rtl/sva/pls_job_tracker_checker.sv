@@ -177,6 +177,10 @@ module pls_job_tracker_checker #(
   a_mode_held :
   assert property (@(posedge clk) disable iff (!rst_n || !started) mode_held);
 
+  // The mode flags are control state, so a reset cycle clears every one of them.
+  a_mode_reset :
+  assert property (@(posedge clk) disable iff (!started) !rst_n |=> mode_flags == {`PLS_TAGS{1'b0}});
+
   a_class_active :
   assert property (@(posedge clk) disable iff (!rst_n || !started) class_active == class_busy);
 
