@@ -623,10 +623,14 @@ task automatic test_qlc_ext_window();
 endtask
 
 // DR17: CLASS_MODE WRITTEN WHILE ITS JOBS WALK AND REBUILD
-// Own pages fail every read, so each stripe job walks the whole table, fails its soft read and
+// Own pages fail every read, so each stripe job walks to RETRY_LIMIT, fails its soft read and
 // is rebuilt from members that read clean at entry 0. No sticky entry then moves, so the jobs
 // meet on no shared state. Class 1 starts TLC and class 2 QLC, and one write swaps them.
 localparam int REVIEW_STRIPE_DIES[4] = '{3, 8, 17, 26};
+localparam int REVIEW_SWITCH_LIMIT = 3;  // RETRY_LIMIT of the mode switch
+// A failing read of the own page keeps the one core for about 3,000 cycles, so the first
+// member read of two such jobs comes some 30,000 cycles after they are queued.
+localparam int REVIEW_MEMBER_WAIT = 200000;
 
 task automatic review_stripe_job(input int die, input int mask, input int block_class,
                                  input int mode, output int tag);
@@ -643,9 +647,11 @@ task automatic review_stripe_job(input int die, input int mask, input int block_
   original = program_stripe(mask, random_die_of(mask), block, page, 0, die);
   stripe_noise(mask, die, block, REVIEW_OWN_FAILS, REVIEW_MEMBER_CLEAN);
   review_submit(tag, die, block, page, 0, block_class, mode, 0, want);
-  if (want.status != PLS_STATUS_OK || want.step != PLS_STEP_REBUILD)
-    error($sformatf("tag %0d: the model gives %s at step %0d, the case needs a rebuild", tag,
-                    status_name(want.status), want.step));
+  if (want.status != PLS_STATUS_OK || want.step != PLS_STEP_REBUILD ||
+      want.reads != cfg_retry_limit + 1 + $countones(mask))
+    error($sformatf("tag %0d: the model gives %s at step %0d after %0d reads, the case needs a rebuild after %0d",
+                    tag, status_name(want.status), want.step, want.reads,
+                    cfg_retry_limit + 1 + $countones(mask)));
   else if (pls_cw_diff(want.data_handle, original) != 0)
     error($sformatf("tag %0d: the model's rebuilt codeword is not the stripe's", tag));
   pls_cw_free(original);
@@ -673,12 +679,13 @@ task automatic test_qlc_mode_switch();
   int tag;
   int waited;
   longint written_at;
+  longint deadline;
   bit member_seen;
   bit [3:0] class_active;
   bit [`PLS_OFFSETS_W-1:0] offsets;
-  int own_after;
-  int soft_after;
-  int member_after;
+  int own_after[2];  // reads after the write per accepted mode
+  int soft_after[2];
+  int member_after[2];
   use_nand = 1;
   tr_min = 40;
   tr_max = 120;
@@ -691,7 +698,7 @@ task automatic test_qlc_mode_switch();
   review_qlc_entry_mirrored(1, 0, '0, 0);
   review_qlc_entry_mirrored(2, 0, '0, 0);
   set_class_mode(4'b0100);
-  set_retry_limit(6);
+  set_retry_limit(REVIEW_SWITCH_LIMIT);
   enable_ladder(1, 1, mask);
   for (int block_class = 1; block_class <= 2; block_class++) begin
     for (int entry = 0; entry < `PLS_ENTRIES; entry++) begin
@@ -702,31 +709,40 @@ task automatic test_qlc_mode_switch();
     end
   end
 
-  // two stripe jobs, one per class, then a third once a member is read
+  // two stripe jobs, one per class, walking until a member is read
   review_stripe_job(REVIEW_STRIPE_DIES[0], mask, 1, 0, tag);
   first.push_back(tag);
   review_stripe_job(REVIEW_STRIPE_DIES[1], mask, 2, 1, tag);
   first.push_back(tag);
   member_seen = 0;
-  waited = 0;
-  while (!member_seen && waited < 4000) begin
+  deadline = cycle + REVIEW_MEMBER_WAIT;
+  while (!member_seen && cycle < deadline) begin
     review_sample_status("walks before the write", class_active);
     foreach (first[index]) begin
       int own_reads, soft_reads, member_reads;
       review_reads_since(first[index], 0, own_reads, soft_reads, member_reads);
       if (member_reads > 0) member_seen = 1;
     end
-    waited++;
   end
   if (!member_seen) error("no member read before the CLASS_MODE write");
+
+  // one stripe job of each class taken now, so the write meets walks of both modes
   review_stripe_job(REVIEW_STRIPE_DIES[2], mask, 1, 0, tag);
   first.push_back(tag);
+  review_stripe_job(REVIEW_STRIPE_DIES[3], mask, 2, 1, tag);
+  first.push_back(tag);
   waited = 0;
-  while (!(review_accepted_at.exists(tag) && reads_by_tag.exists(tag) && reads_by_tag[tag] > 0) &&
-         waited < 100000) begin
+  while (waited < 100000) begin
+    bit started;
+    started = 1;
+    for (int index = 2; index < 4; index++)
+      started &= review_accepted_at.exists(first[index]) && reads_by_tag.exists(first[index]) &&
+          reads_by_tag[first[index]] > 0;
+    if (started) break;
     @(posedge clk);
     waited++;
   end
+  if (waited >= 100000) error("the two stripe jobs taken last did not start before the write");
   foreach (first[index]) begin
     if (!expected.exists(first[index]))
       error($sformatf("tag %0d is no longer active at the CLASS_MODE write", first[index]));
@@ -740,7 +756,7 @@ task automatic test_qlc_mode_switch();
   $display("INFO CLASS_MODE written at cycle %0d with %0d jobs active", written_at, expected.size());
 
   // jobs taken after the write carry the new modes
-  review_stripe_job(REVIEW_STRIPE_DIES[3], mask, 1, 1, tag);
+  review_stripe_job(REVIEW_STRIPE_DIES[1], mask, 1, 1, tag);
   later.push_back(tag);
   review_clean_job($urandom_range(2, 0), 2, 0, tag);
   later.push_back(tag);
@@ -749,24 +765,29 @@ task automatic test_qlc_mode_switch();
   review_wait_idle_status("mode switch", 100000);
 
   // every read in the accepted mode, and the write met walks, soft reads and members
-  own_after = 0;
-  soft_after = 0;
-  member_after = 0;
+  own_after = '{0, 0};
+  soft_after = '{0, 0};
+  member_after = '{0, 0};
   foreach (first[index]) begin
     int own_reads, soft_reads, member_reads;
+    int mode;
+    mode = review_mode[first[index]];
     void'(review_check_reads(first[index], "job accepted before the write"));
     review_reads_since(first[index], written_at, own_reads, soft_reads, member_reads);
-    own_after += own_reads;
-    soft_after += soft_reads;
-    member_after += member_reads;
+    own_after[mode] += own_reads;
+    soft_after[mode] += soft_reads;
+    member_after[mode] += member_reads;
     if (last_status.exists(first[index]) && last_status[first[index]] != PLS_STATUS_OK)
       error($sformatf("tag %0d ended %s", first[index], status_name(last_status[first[index]])));
   end
   foreach (later[index]) void'(review_check_reads(later[index], "job accepted after the write"));
-  $display("INFO reads of the earlier jobs after the write: %0d walk, %0d soft, %0d member",
-           own_after, soft_after, member_after);
-  if (own_after == 0 || soft_after == 0 || member_after == 0)
-    error("the write did not meet a walk, a soft read and a rebuild of earlier jobs");
+  for (int mode = 0; mode < 2; mode++) begin
+    $display("INFO reads of the earlier %s jobs after the write: %0d walk, %0d soft, %0d member",
+             (mode != 0) ? "QLC" : "TLC", own_after[mode], soft_after[mode], member_after[mode]);
+    if (own_after[mode] == 0 || soft_after[mode] == 0 || member_after[mode] == 0)
+      error($sformatf("the write did not meet a walk, a soft read and a rebuild of earlier %s jobs",
+                      (mode != 0) ? "QLC" : "TLC"));
+  end
   if (!review_class_seen[1] || !review_class_seen[2])
     error($sformatf("CLASS_ACTIVE bits 1 and 2 not both seen set (%0b %0b)", review_class_seen[1],
                     review_class_seen[2]));
