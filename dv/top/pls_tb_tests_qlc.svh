@@ -431,7 +431,6 @@ task automatic test_qlc_soft_rebuild();
   end
   check_sticky_tables("after the QLC rebuild");
   report_modes();
-  report_ladder();
 endtask
 
 // THROUGHPUT
