@@ -133,7 +133,7 @@ task automatic configure();
     if (value != PLS_READ_TIMEOUT_RESET) error($sformatf("READ_TIMEOUT resets to 0x%08h", value));
     for (int table_index = 0; table_index < 4; table_index++) begin
       for (int bin = 0; bin < 8; bin++) begin
-        axil_read(12'(`PLS_REG_LLR_BASE + 4 * (8 * table_index + bin)), value);
+        axil_read(`PLS_AXIL_ADDR_W'(`PLS_REG_LLR_BASE + 4 * (8 * table_index + bin)), value);
         if ((value & PLS_LLR_VALUE_MASK) != 32'(PLS_LLR_RESET[bin]))
           error($sformatf("LLR table %0d bin %0d resets to 0x%0h", table_index, bin, value));
       end
@@ -161,7 +161,7 @@ task automatic configure();
   axil_write(`PLS_REG_READ_TIMEOUT, cfg_read_timeout);
   for (int table_index = 0; table_index < 4; table_index++) begin
     for (int bin = 0; bin < 8; bin++) begin
-      axil_write(12'(`PLS_REG_LLR_BASE + 4 * (8 * table_index + bin)),
+      axil_write(`PLS_AXIL_ADDR_W'(`PLS_REG_LLR_BASE + 4 * (8 * table_index + bin)),
                  cfg_llr[table_index][bin] & 32'h1F);
     end
   end
@@ -184,7 +184,7 @@ task automatic check_bf_reset_values(input bit [31:0] capability);
                 (pls_bf_default(PLS_BF_CFG_WEIGHT_LIMIT) << PLS_BF_CONFIG_WEIGHT_LIMIT_SHIFT)))
     error($sformatf("BF_CONFIG resets to 0x%08h, not the model's defaults", value));
   for (int w = 0; w < 3; w++) begin
-    axil_read(12'(`PLS_REG_BF_THRESHOLD_W4 + 4 * w), value);
+    axil_read(`PLS_AXIL_ADDR_W'(`PLS_REG_BF_THRESHOLD_W4 + 4 * w), value);
     if (value != PLS_BF_THRESHOLD_RESET[w] || value != pls_bf_default(PLS_BF_CFG_THRESHOLD_W4 + w))
       error($sformatf("BF threshold row %0d resets to 0x%08h", w, value));
   end
@@ -200,7 +200,7 @@ task automatic write_bf_config();
                                       PLS_BF_CONFIG_MAX_ITER_MASK) |
                                      (cfg_bf_weight_limit << PLS_BF_CONFIG_WEIGHT_LIMIT_SHIFT));
   for (int w = 0; w < 3; w++)
-    axil_write(12'(`PLS_REG_BF_THRESHOLD_W4 + 4 * w), cfg_bf_threshold[w] & PLS_BF_THRESHOLD_MASK);
+    axil_write(`PLS_AXIL_ADDR_W'(`PLS_REG_BF_THRESHOLD_W4 + 4 * w), cfg_bf_threshold[w] & PLS_BF_THRESHOLD_MASK);
 endtask
 
 task automatic set_bf_config(input bit enable, input int weight_limit, input int max_iter);

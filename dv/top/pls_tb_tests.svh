@@ -1322,8 +1322,8 @@ task automatic program_retry_walk(input int limit);
 
   for (int block_class = 0; block_class < 4; block_class++) begin
     for (int entry = 0; entry < `PLS_ENTRIES; entry++) begin
-      bit [11:0] address;
-      address = 12'(`PLS_REG_RETRY_BASE + 8 * (`PLS_ENTRIES * block_class + entry));
+      bit [`PLS_AXIL_ADDR_W-1:0] address;
+      address = `PLS_AXIL_ADDR_W'(`PLS_REG_RETRY_BASE + 8 * (`PLS_ENTRIES * block_class + entry));
       offsets = cfg_retry_offsets[block_class][entry];
       axil_write(address, offsets[31:0]);
       axil_write(address + 12'd4, {6'd0, 2'(cfg_retry_class[block_class][entry]), offsets[55:32]});
@@ -1332,8 +1332,8 @@ task automatic program_retry_walk(input int limit);
 
   for (int block_class = 0; block_class < 4; block_class++) begin
     for (int entry = 0; entry < `PLS_ENTRIES; entry++) begin
-      bit [11:0] address;
-      address = 12'(`PLS_REG_RETRY_BASE + 8 * (`PLS_ENTRIES * block_class + entry));
+      bit [`PLS_AXIL_ADDR_W-1:0] address;
+      address = `PLS_AXIL_ADDR_W'(`PLS_REG_RETRY_BASE + 8 * (`PLS_ENTRIES * block_class + entry));
       offsets = cfg_retry_offsets[block_class][entry];
       axil_read(address, value);
       if (value != offsets[31:0])
@@ -1349,13 +1349,13 @@ task automatic program_retry_walk(input int limit);
   for (int table_index = 0; table_index < 4; table_index++) begin
     for (int bin = 0; bin < 8; bin++) begin
       cfg_llr[table_index][bin] = WALK_LLR[table_index][bin];
-      axil_write(12'(`PLS_REG_LLR_BASE + 4 * (8 * table_index + bin)),
+      axil_write(`PLS_AXIL_ADDR_W'(`PLS_REG_LLR_BASE + 4 * (8 * table_index + bin)),
                  cfg_llr[table_index][bin] & PLS_LLR_VALUE_MASK);
     end
   end
 
   for (int die = 0; die < `PLS_DIES; die++)
-    axil_write(12'(`PLS_REG_STICKY_BASE + 4 * die), cfg_sticky[die]);
+    axil_write(`PLS_AXIL_ADDR_W'(`PLS_REG_STICKY_BASE + 4 * die), cfg_sticky[die]);
 
   cfg_retry_limit = limit;
   axil_write(`PLS_REG_RETRY, (cfg_retry_limit << PLS_RETRY_LIMIT_SHIFT) |
@@ -1367,7 +1367,7 @@ endtask
 task automatic check_sticky_table(input string what);
   bit [31:0] value;
   for (int die = 0; die < `PLS_DIES; die++) begin
-    axil_read(12'(`PLS_REG_STICKY_BASE + 4 * die), value);
+    axil_read(`PLS_AXIL_ADDR_W'(`PLS_REG_STICKY_BASE + 4 * die), value);
     if (value != 32'(pls_cfg_get_sticky(die)))
       error($sformatf("%s: STICKY[%0d] reads %0d, model %0d", what, die, value,
                       pls_cfg_get_sticky(die)));
@@ -1376,7 +1376,7 @@ endtask
 
 task automatic set_sticky(input int die, input int entry);
   cfg_sticky[die] = entry;
-  axil_write(12'(`PLS_REG_STICKY_BASE + 4 * die), entry);
+  axil_write(`PLS_AXIL_ADDR_W'(`PLS_REG_STICKY_BASE + 4 * die), entry);
   void'(pls_cfg_set_sticky(die, entry));
 endtask
 

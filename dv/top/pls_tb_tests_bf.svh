@@ -282,7 +282,7 @@ task automatic test_bf_check_fail();
     check_fail_order(tag, 1, "one read");
     if (last_status[tag] != PLS_STATUS_UNCORRECTABLE)
       error($sformatf("round %0d: the job ended %s", round, status_name(last_status[tag])));
-    axil_read(12'(`PLS_REG_STICKY_BASE + 4 * die), value);
+    axil_read(`PLS_AXIL_ADDR_W'(`PLS_REG_STICKY_BASE + 4 * die), value);
     if (value != 32'(5 + round))
       error($sformatf("round %0d: STICKY[%0d] reads %0d after the failed check, written %0d",
                       round, die, value, 5 + round));
@@ -313,7 +313,7 @@ task automatic test_bf_check_fail();
     wait_idle(200000, idle);
     check_watch_tag = -1;
     check_fail_order(tag, 3, "retry walk");
-    axil_read(12'(`PLS_REG_STICKY_BASE + 4 * die), value);
+    axil_read(`PLS_AXIL_ADDR_W'(`PLS_REG_STICKY_BASE + 4 * die), value);
     if (value != 32'd3)
       error($sformatf("retry walk: STICKY[%0d] reads %0d, written 3", die, value));
   end
@@ -370,14 +370,14 @@ task automatic race_writer();
       row = $urandom_range(2, 0);
       value = threshold_choices[$urandom_range(2, 0)];
       if (value == 0) value = pls_bf_default(PLS_BF_CFG_THRESHOLD_W4 + row);
-      axil_write(12'(`PLS_REG_BF_THRESHOLD_W4 + 4 * row), value);
+      axil_write(`PLS_AXIL_ADDR_W'(`PLS_REG_BF_THRESHOLD_W4 + 4 * row), value);
     end else begin
       // a hard bin of LLR table 0 one step from its reset value
       int bin;
       int value;
       bin = $urandom_range(1, 0) ? 0 : 7;
       value = pls_model_default_llr(0, bin) + $urandom_range(2, 0) - 1;
-      axil_write(12'(`PLS_REG_LLR_BASE + 4 * bin), value & 32'h1F);
+      axil_write(`PLS_AXIL_ADDR_W'(`PLS_REG_LLR_BASE + 4 * bin), value & 32'h1F);
     end
     race_writes++;
 `ifndef PLS_GATE_LEVEL

@@ -688,7 +688,7 @@ task automatic test_retry_read_wait();
     repeat (100) begin
       int entry;
       entry = $urandom_range(4 * 32 * 2 - 1, 0);
-      axil_read(12'(`PLS_REG_RETRY_BASE + 4 * entry), value);
+      axil_read(`PLS_AXIL_ADDR_W'(`PLS_REG_RETRY_BASE + 4 * entry), value);
       if (value != 0) error($sformatf("RETRY_ENTRY word %0d reads 0x%08h, never written", entry, value));
     end
     wait_idle(200000, idle);

@@ -523,7 +523,7 @@ task automatic test_reset_pulse();
   axil_read(`PLS_REG_SYN_CEILING, value);
   if (value != PLS_SYN_CEILING_RESET)
     error($sformatf("one-cycle reset: SYN_CEILING reads %0d", value));
-  axil_read(12'(`PLS_REG_STICKY_BASE + 4 * 3), value);
+  axil_read(`PLS_AXIL_ADDR_W'(`PLS_REG_STICKY_BASE + 4 * 3), value);
   if (value != 0) error($sformatf("one-cycle reset: STICKY[3] reads %0d", value));
   axil_read(`PLS_REG_CONTROL, value);
   if (value != (PLS_CONTROL_CRC_INSERT_MASK | ((capability & PLS_CAPABILITY_SOFT_MASK) << 1) |

@@ -232,8 +232,8 @@ endtask
 
 task automatic write_retry_entry(input int entry, input bit [`PLS_OFFSETS_W-1:0] offsets,
                                  input bit word_one);
-  if (!word_one) axil_write(12'(`PLS_REG_RETRY_BASE + 8 * entry), offsets[31:0]);
-  else axil_write(12'(`PLS_REG_RETRY_BASE + 8 * entry + 4), {8'd0, offsets[55:32]});
+  if (!word_one) axil_write(`PLS_AXIL_ADDR_W'(`PLS_REG_RETRY_BASE + 8 * entry), offsets[31:0]);
+  else axil_write(`PLS_AXIL_ADDR_W'(`PLS_REG_RETRY_BASE + 8 * entry + 4), {8'd0, offsets[55:32]});
 endtask
 
 // The old (0) or new (1) value of a sweep, as written and as the model takes it
@@ -286,7 +286,7 @@ task automatic sweep_write(input sweep_kind_t kind, input int value);
       write_control();
     end
     SWEEP_STRIPE_MASK: axil_write(`PLS_REG_STRIPE_MASK, value);
-    SWEEP_STICKY: axil_write(12'(`PLS_REG_STICKY_BASE + 4 * PROBE_DIE), value);
+    SWEEP_STICKY: axil_write(`PLS_AXIL_ADDR_W'(`PLS_REG_STICKY_BASE + 4 * PROBE_DIE), value);
     SWEEP_RETRY_ENTRY: write_retry_entry(PROBE_ENTRY, value ? BAD_OFFSETS : '0, 1);
     SWEEP_READ_TIMEOUT: axil_write(`PLS_REG_READ_TIMEOUT, value);
     default: axil_write(`PLS_REG_LLR_BASE, 32'(value) & 32'h1F);
@@ -326,7 +326,7 @@ task automatic sweep_readback(input sweep_kind_t kind, input int value);
       want = value;
     end
     SWEEP_RETRY_ENTRY: begin
-      address = 12'(`PLS_REG_RETRY_BASE + 8 * PROBE_ENTRY + 4);
+      address = `PLS_AXIL_ADDR_W'(`PLS_REG_RETRY_BASE + 8 * PROBE_ENTRY + 4);
       want = 0;
     end
     SWEEP_READ_TIMEOUT: begin
@@ -562,7 +562,7 @@ task automatic sweep_once(input sweep_kind_t kind, input int offset, input bit q
   // old value, probe die at its entry, staged word 0 of the entry sweep
   if (kind == SWEEP_RETRY_ENTRY) write_retry_entry(PROBE_ENTRY, '0, 0);
   sweep_write(kind, old_value);
-  axil_write(12'(`PLS_REG_STICKY_BASE + 4 * PROBE_DIE), (kind == SWEEP_RETRY_ENTRY) ? PROBE_ENTRY : 0);
+  axil_write(`PLS_AXIL_ADDR_W'(`PLS_REG_STICKY_BASE + 4 * PROBE_DIE), (kind == SWEEP_RETRY_ENTRY) ? PROBE_ENTRY : 0);
   if (kind == SWEEP_RETRY_ENTRY) write_retry_entry(PROBE_ENTRY, BAD_OFFSETS, 0);
   if (kind == SWEEP_READ_TIMEOUT) begin
     fault_plan[tag] = FAULT_SLOW;

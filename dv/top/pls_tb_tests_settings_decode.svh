@@ -125,8 +125,8 @@ endfunction
 
 function automatic bit [`PLS_AXIL_ADDR_W-1:0] decode_register(input int index);
   case (decode_kind[index])
-    DECODE_LLR: return 12'(`PLS_REG_LLR_BASE + 4 * (8 * decode_table[index] + decode_bin[index]));
-    DECODE_RETRY_CLASS: return 12'(`PLS_REG_RETRY_BASE + 8 * PROBE_ENTRY + 4);
+    DECODE_LLR: return `PLS_AXIL_ADDR_W'(`PLS_REG_LLR_BASE + 4 * (8 * decode_table[index] + decode_bin[index]));
+    DECODE_RETRY_CLASS: return `PLS_AXIL_ADDR_W'(`PLS_REG_RETRY_BASE + 8 * PROBE_ENTRY + 4);
     default: return `PLS_REG_DECODE;
   endcase
 endfunction
@@ -160,13 +160,13 @@ endtask
 task automatic write_probe_entry(input int retry_class);
   cfg_retry_offsets[0][PROBE_ENTRY] = '0;
   cfg_retry_class[0][PROBE_ENTRY] = retry_class;
-  axil_write(12'(`PLS_REG_RETRY_BASE + 8 * PROBE_ENTRY), 32'd0);
-  axil_write(12'(`PLS_REG_RETRY_BASE + 8 * PROBE_ENTRY + 4), 32'(retry_class) << 24);
+  axil_write(`PLS_AXIL_ADDR_W'(`PLS_REG_RETRY_BASE + 8 * PROBE_ENTRY), 32'd0);
+  axil_write(`PLS_AXIL_ADDR_W'(`PLS_REG_RETRY_BASE + 8 * PROBE_ENTRY + 4), 32'(retry_class) << 24);
 endtask
 
 task automatic write_llr(input int table_index, input int bin, input int value);
   cfg_llr[table_index][bin] = value;
-  axil_write(12'(`PLS_REG_LLR_BASE + 4 * (8 * table_index + bin)), 32'(value) & PLS_LLR_VALUE_MASK);
+  axil_write(`PLS_AXIL_ADDR_W'(`PLS_REG_LLR_BASE + 4 * (8 * table_index + bin)), 32'(value) & PLS_LLR_VALUE_MASK);
 endtask
 
 // The probe's ladder: the sticky read at PROBE_ENTRY, then for a soft sweep a soft read at the
@@ -223,7 +223,7 @@ task automatic decode_restore(input int index);
     write_llr(SPOILED_TABLE, 7, pls_model_default_llr(SPOILED_TABLE, 7));
   end
   cfg_sticky[PROBE_DIE] = 0;
-  axil_write(12'(`PLS_REG_STICKY_BASE + 4 * PROBE_DIE), 0);
+  axil_write(`PLS_AXIL_ADDR_W'(`PLS_REG_STICKY_BASE + 4 * PROBE_DIE), 0);
   mirror_config();
   sweep_location_valid = 0;
 endtask
@@ -337,7 +337,7 @@ task automatic decode_once(input int index, input int offset, input bit quiet, o
 
   // old value, probe die at its entry
   decode_write(index, decode_old[index]);
-  axil_write(12'(`PLS_REG_STICKY_BASE + 4 * PROBE_DIE), PROBE_ENTRY);
+  axil_write(`PLS_AXIL_ADDR_W'(`PLS_REG_STICKY_BASE + 4 * PROBE_DIE), PROBE_ENTRY);
   probe_clear(tag);
 
   packet = decode_soft[index] ? PLS_MODEL_SENSES : 0;

@@ -17,17 +17,17 @@ bit        io_model_on;
 bit [3:0]  io_error;  // registers as held in the cycle just ended
 bit [3:0]  io_enable;
 bit        io_write_pending;  // a write handshaken in the cycle before
-bit [11:0] io_write_address;
+bit [`PLS_AXIL_ADDR_W-1:0] io_write_address;
 bit [31:0] io_write_data;
 bit [3:0]  io_write_strobe;
 bit        io_aw_done;
 bit        io_w_done;
-bit [11:0] io_aw_address;
+bit [`PLS_AXIL_ADDR_W-1:0] io_aw_address;
 bit [31:0] io_w_data;
 bit [3:0]  io_w_strobe;
 bit        io_framing_pending[2];  // offending beats one and two cycles back
 bit        io_read_due;
-bit [11:0] io_read_address;
+bit [`PLS_AXIL_ADDR_W-1:0] io_read_address;
 bit [3:0]  io_read_want;
 longint    io_write_handshake;  // H of the latest write
 longint    io_b_handshake;  // cycle of the latest B handshake

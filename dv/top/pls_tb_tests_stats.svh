@@ -92,11 +92,11 @@ endfunction
 
 // REGISTER ACCESS
 task automatic stats_read(input int address, output bit [31:0] value);
-  axil_read(12'(address), value);
+  axil_read(`PLS_AXIL_ADDR_W'(address), value);
 endtask
 
 task automatic stats_control_write(input bit [31:0] value);
-  axil_write(12'(PLS_STATS_CONTROL), value);
+  axil_write(`PLS_AXIL_ADDR_W'(PLS_STATS_CONTROL), value);
   pls_stats_control(int'(value));
 endtask
 
@@ -381,8 +381,8 @@ task automatic test_stats_races();
 
   // register space
   stats_check_registers("after reset");
-  axil_write(12'(PLS_STATS_SEQUENCE), 32'h1234_5678);
-  axil_write(12'(PLS_STATS_COUNT), 32'h1);
+  axil_write(`PLS_AXIL_ADDR_W'(PLS_STATS_SEQUENCE), 32'h1234_5678);
+  axil_write(`PLS_AXIL_ADDR_W'(PLS_STATS_COUNT), 32'h1);
   axil_write(12'h880, 32'hFFFF_FFFF);
   stats_check_registers("after writes to read-only and unlisted addresses");
   stats_control_write(32'hFFFF_FFFF);
@@ -601,7 +601,7 @@ task automatic stats_write_timed(input bit [31:0] value, output longint effect);
   bit response_done;
   longint later;
   axil_awvalid <= 1'b1;
-  axil_awaddr <= 12'(PLS_STATS_CONTROL);
+  axil_awaddr <= `PLS_AXIL_ADDR_W'(PLS_STATS_CONTROL);
   axil_wvalid <= 1'b1;
   axil_wdata <= value;
   axil_wstrb <= 4'hF;
@@ -658,7 +658,7 @@ task automatic stats_read_at_completion(input int tag, input int address,
   if (trace)
     $display("TRACE %0d completion of tag %0d presented at %0t, AR of 0x%03h raised", cycle, tag,
              $time, address);
-  axil_araddr <= 12'(address);
+  axil_araddr <= `PLS_AXIL_ADDR_W'(address);
   axil_arvalid <= 1'b1;
   axil_rready <= 1'b1;
   @(negedge clk);

@@ -64,7 +64,7 @@ int            write_in_number;
 bit            control_crc_insert;
 bit            control_aw_seen;
 bit            control_w_seen;
-bit [11:0]     control_aw_address;
+bit [`PLS_AXIL_ADDR_W-1:0] control_aw_address;
 bit [31:0]     control_w_data;
 int            write_framing_errors;
 int            write_dropped_beats;
