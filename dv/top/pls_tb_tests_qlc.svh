@@ -184,6 +184,14 @@ task automatic test_qlc_mixed();
   end
 
   wait_idle(job_count * 200000, idle);
+  begin
+    int active_jobs;
+    bit [3:0] class_active;
+    read_status(active_jobs, class_active);
+    if (active_jobs != 0 || class_active != 0)
+      error($sformatf("STATUS shows %0d active jobs and classes 0x%0h with every job complete",
+                      active_jobs, class_active));
+  end
   check_sticky_tables("after the mixed jobs");
   report_modes();
   for (int mode = 0; mode < 2; mode++)
@@ -437,14 +445,31 @@ endtask
 // Hard reads at raw BER 1e-3 on stored codewords, every job on one of the two QLC classes, as
 // top_throughput and top_bf_throughput measure it. The cores alone must give 6 GB/s and the
 // cores with the BF tier 11 GB/s.
+int status_samples;  // STATUS reads with a class active
+
 task automatic test_qlc_throughput();
   real gbps;
   real target;
   target = cfg_bf_enable ? 11.0 : 6.0;
   set_class_mode(4'b1010);
   submit_classes = '{1, 3};
+  status_samples = 0;
+  // one read gives the count and the classes of the same cycle, so they must agree
+  fork
+    repeat (20) begin
+      int active_jobs;
+      bit [3:0] class_active;
+      wait_cycles(1000);
+      read_status(active_jobs, class_active);
+      if ((active_jobs > 0) != (class_active != 0) || (class_active & 4'b0101) != 0)
+        error($sformatf("STATUS shows %0d active jobs and classes 0x%0h, every job on class 1 or 3",
+                        active_jobs, class_active));
+      if (class_active != 0) status_samples++;
+    end
+  join_none
   bf_throughput_run(job_count, ber, gbps);
   submit_classes.delete();
+  if (status_samples == 0) error("STATUS never showed an active class during the run");
   report_modes();
   $display("METRIC qlc_throughput_gbps %0.3f", gbps);
   if (reads_by_mode[0] != 0 || reads_by_mode[1] < job_count)
