@@ -38,8 +38,8 @@ aligned and the two low address bits are ignored. The port serves one write and 
 time. AW and W may arrive in either order or together. The write takes effect in the cycle after
 the later of the two handshakes, and BVALID rises one cycle after that. RVALID rises two cycles
 after the AR handshake, because the address is registered before the read select. A read of the
-retry table takes one cycle more, and it waits for as long as the sequencer is reading the table
-for a read request.
+retry table or its extension window takes one cycle more, and it waits for as long as the
+sequencer is reading the table for a read request.
 
 ``WSTRB`` selects the bytes written in every register and table entry, the W1C bits of ERROR
 included. The retry table and its extension window take only full-word writes. A write there with
