@@ -1002,8 +1002,8 @@ rebuild done queue     a rebuild request          waits for at most one finished
                                                   enter the done queue
 slot for a first beat  a hard packet's first beat passed by at most 2 grants, one per soft       the first beat stays presented
                                                   plane set
-retry table reads      a RETRY_ENTRY register     1 cycle                                        no retry entry stored during
-                       read                                                                      the wait
+retry table reads      a RETRY_ENTRY or           1 cycle                                        no retry entry stored during
+                       RETRY_EXT register read                                                   the wait
 timer events           a timeout or a malformed   at most 126 other timer events, two per other  completion port ready
                        packet                     tag, lowest tag first, and 142 cycles from the
                                                   count to the completion (see Read timeout)
