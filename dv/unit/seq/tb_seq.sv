@@ -3164,8 +3164,8 @@ module tb_seq;
   // Random ladders with the soft step and rebuild over small stripes.
   task automatic test_random_ladders(input int jobs, input bit with_reset);
     automatic int submitted = 0;
-    qlc_pct = 50;
     int failing[$];
+    qlc_pct = 50;
     failing = '{O_ABOVE, O_NO_CONVERGE, O_RELEASE_FAIL, O_CRC_BAD};
     rd_ready_pct = 70;
     dec_ready_pct = 60;
