@@ -1313,6 +1313,7 @@ hard decisions, per core        2 halves x A and B x 73 x 256      74,752
 codeword slots                  8 x A and B x 73 x 256, 1 port     299,008
 soft planes                     2 sets x A and B x 73 x 768, 1R1W  224,256
 rebuild accumulator             146 x 256, 1R1W                    37,376
+retry table                     4 classes x 32 x 122, 1R1W         15,616
 =============================== ================================== ==========
 
 A core holds 676,352 bits, so four cores hold 2.71 Mbit. The codeword buffer holds 0.52 Mbit.

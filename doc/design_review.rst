@@ -12,7 +12,8 @@ row F2 by reasoning about the BF throughput, rows F3 to F5 when every fixed-prio
 given a bound, row F6 by reasoning about the soft wait queues' bound, row F7 when the output engine's bound got its checker, rows T4 and T5 by the settings tests, row T1 by a random write-path test in the coverage run, row T2 by a sequencer unit test
 written to reach a cover point, and rows T3 and L1 when the reset input was registered and the
 layout's equivalence check was run without don't-care values. The plan of the bit-flipping tier got the
-same review before its RTL was written (rows DR13 to DR16).
+same review before its RTL was written (rows DR13 to DR16), and so did the plan of QLC pages
+(rows DR17 to DR21).
 Every accepted finding has a fix in the interface or architecture notes. The last column names
 the tests of ``make test``, the runs of ``make model`` and the proofs of ``make formal`` that
 cover it.
@@ -160,6 +161,48 @@ Findings
        file now passes on the value being written.
      - top_bf_settings_edge (fails on the earlier register file), top_bf_settings_race,
        dispatch_settings, dispatch_settings_3_cores, the dispatch proofs
+   * - DR17
+     - The cell mode was sampled at each read. A TLC job fails its sticky read, firmware then
+       sets its class to QLC for new blocks, and the job's retry reads, soft read and rebuild
+       members sense a TLC wordline at QLC levels, so it ends UNCORRECTABLE, and the model
+       cannot tell which reads took the new mode.
+     - major
+     - The job tracker samples the class's mode at the descriptor handshake and keeps it per
+       tag for every read of the job. STATUS shows the active classes, and the specification
+       asks for a class to be idle while it is converted and says what a job does if it is not.
+     - top_qlc_mode_switch, job tracker unit tests and proof
+   * - DR18
+     - One sticky index per die served TLC and QLC blocks. A fresh TLC block on die 6 wants
+       entry 0 and an aged QLC block entry 12, so alternating jobs walk 13 and 21 reads where
+       two would do, and with RETRY_LIMIT 8 the QLC job never reaches entry 12 and goes to
+       rebuild.
+     - major
+     - One sticky index per die and mode. STICKY[d] keeps its address for TLC, and STICKY_QLC
+       is a second table for QLC with the same write rule.
+     - top_qlc_alternate_modes, top_qlc_walk_sticky
+   * - DR19
+     - The mixed bit-exact comparison took the start entry of a job from the sticky table, which
+       another job on the same die and mode may update a few cycles before or after, so the
+       compared read count depended on timing.
+     - minor
+     - The specification states that this order is free and gives the window. The tests accept
+       each allowed outcome or run such jobs one after another.
+     - top_qlc_sticky_sweep, top_qlc_mixed
+   * - DR20
+     - A RAM macro keeps old offsets through reset, so a job in the first cycle after reset
+       would read them.
+     - critical
+     - Already met: the per-entry written flags that reset clears are kept for the grown entry,
+       so an unwritten entry reads zero in both windows from any start state.
+     - top_qlc_reset_random, register unit tests
+   * - DR21
+     - A four-word entry moved every entry of the 1.0 window, so firmware of release 1.0
+       scrambled the table without an error, and firmware writing two words never committed.
+     - major
+     - The 1.0 window stays. Levels 8 to 15 go in two extension words per entry, which are
+       staged and stored by the word-1 write, and that write then clears the extension
+       staging.
+     - top_qlc_ext_window, register unit tests
    * - R2-1
      - A job whose die is outside STRIPE_MASK, or a mask with no other die, is rebuilt from
        nothing and all-zero data is released as OK.
