@@ -10,7 +10,9 @@ import threading
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
+sys.path.insert(0, str(ROOT / "tools"))
 import run_tests  # noqa: E402
+import sim_messages  # noqa: E402
 
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
@@ -76,8 +78,12 @@ def compile_check(tree, model_lib, tests):
 
 
 def run_test(tree, model_lib, words, timeout):
-    """One test line of a row in the row's tree. Return whether it failed, and not by the
-    runner's wall-clock limit."""
+    """One test line of a row in the row's tree. Return "pass", "kill" or "error".
+
+    Only a check of the test itself kills: a FAIL line of the testbench, its cycle watchdog
+    included, or a failed assertion or $error of a testbench or checker. A run that fails
+    without one (a build error, a crash, a library that does not load) and a wall-clock
+    time-out are errors."""
     name, kind = words[0], words[1]
     folder = tree / "build" / "test"
     folder.mkdir(parents=True, exist_ok=True)
@@ -99,8 +105,14 @@ def run_test(tree, model_lib, words, timeout):
     if kind == "sim":
         passed = passed and any(l.startswith("PASS") for l in lines) \
             and not any(l.startswith("FAIL") for l in lines)
-    # A wall-clock time-out is no kill; the testbench's own cycle watchdog is one.
-    return not passed and "FAIL wall-clock time-out" not in output
+    if passed:
+        return "pass"
+    if "FAIL wall-clock time-out" in output:
+        return "error"
+    checked = any(l.startswith("FAIL") for l in lines)
+    if kind == "sim":
+        checked = checked or any(sim_messages.CHECK_FAILED.match(l) for l in lines)
+    return "kill" if checked else "error"
 
 
 def main():
@@ -146,11 +158,13 @@ def main():
     expected = run_tests.read_times([run_tests.TIMES_HINT, ROOT / "build" / "test" / run_tests.TIMES])
 
     # Every test of every row goes into one pool of JOBS runs, shortest first. A row is caught
-    # when one of its tests fails, other than a test listed as a known issue, and its tests not
-    # yet started are then left out, so a caught row costs its quickest failing test and a
-    # surviving row runs its whole list.
+    # when one of its tests fails by a check of its own, other than a test listed as a known
+    # issue, and its tests not yet started are then left out, so a caught row costs its quickest
+    # failing test and a surviving row runs its whole list. A test that ends in an error leaves
+    # the row neither caught nor survived.
     states = {}
     caught = {r["id"]: [] for r in rows}
+    errors = {r["id"]: [] for r in rows}
     lock = threading.Lock()
 
     def prepare(row):
@@ -165,9 +179,11 @@ def main():
         with lock:
             if caught[row["id"]]:
                 return
-        if run_test(tree, model_lib, words, options.timeout) and words[0] not in known:
-            with lock:
-                caught[row["id"]].append(words[0])
+        verdict = run_test(tree, model_lib, words, options.timeout)
+        if verdict == "pass" or words[0] in known:
+            return
+        with lock:
+            (caught if verdict == "kill" else errors)[row["id"]].append(words[0])
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         prepared = list(pool.map(prepare, rows))
@@ -187,6 +203,8 @@ def main():
             results.append((row["id"], *states[row["id"]]))
         elif caught[row["id"]]:
             results.append((row["id"], "killed", " ".join(sorted(caught[row["id"]]))))
+        elif errors[row["id"]]:
+            results.append((row["id"], "test error", " ".join(sorted(errors[row["id"]]))))
         else:
             results.append((row["id"], "survived", ""))
 
