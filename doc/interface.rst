@@ -38,8 +38,8 @@ aligned and the two low address bits are ignored. The port serves one write and 
 time. AW and W may arrive in either order or together. The write takes effect in the cycle after
 the later of the two handshakes, and BVALID rises one cycle after that. RVALID rises two cycles
 after the AR handshake, because the address is registered before the read select. A read of the
-retry table or its extension window takes one cycle more, and it waits for as long as the
-sequencer is reading the table for a read request.
+retry table or its extension window takes one cycle more, and it waits while the sequencer reads
+the table for a read request or a word-1 write stores an entry (see Retry table).
 
 ``WSTRB`` selects the bytes written in every register and table entry, the W1C bits of ERROR
 included. The retry table and its extension window take only full-word writes. A write there with
@@ -101,7 +101,7 @@ Port                 Dir  Width Meaning
 
 The block does not interpret the page number. The channel sequencer decides from
 ``m_rd_mode`` and ``m_rd_page`` which read levels a page is sensed at, and for a soft read it
-applies SOFT_DELTA to each of them (see Cell modes).
+applies SOFT_DELTA to each of them (see Sense data contract).
 
 Sense data in
 ~~~~~~~~~~~~~
@@ -230,12 +230,29 @@ BF_ENGINES 21:18 number of bit-flipping engines, 1 or 2
 CONTROL
 ~~~~~~~
 
-CONTROL resets to 0x0000000E, so ENABLE starts at 0 and the other three bits at 1. While
-ENABLE is 0 the descriptor port is not ready. Jobs already accepted go on and complete.
-SOFT_EN and REBUILD_EN allow the soft step and the rebuild step. In a build without the soft
-path or without rebuild the matching bit reads 0 and ignores writes, so the hard-only build
-resets to 0x00000008. SOFT_DELTA and STRIPE_MASK stay writable in every build. CRC_INSERT
-selects whether the encoder writes the CRC field.
+ENABLE resets to 0 and CRC_INSERT to 1. While ENABLE is 0 the descriptor port is not ready.
+Jobs already accepted go on and complete. SOFT_EN and REBUILD_EN allow the soft step and the
+rebuild step. They reset to 1 where the build has the path, and in a build without it the
+matching bit reads 0 and ignores writes. SOFT_DELTA and STRIPE_MASK stay writable in every
+build. CRC_INSERT selects whether the encoder writes the CRC field.
+
+========================================== ==============
+Build                                      CONTROL reset
+========================================== ==============
+default                                    0x0000000E
+``PLS_NO_SOFT``                            0x0000000C
+``PLS_NO_REBUILD``                         0x0000000A
+hard-only (both defines)                   0x00000008
+========================================== ==============
+
+STATUS
+~~~~~~
+
+A job counts in the active count, and sets the CLASS_ACTIVE bit of its block class, from the
+cycle after its descriptor handshake up to and including the cycle of its completion handshake.
+A duplicate descriptor changes neither. A read of STATUS returns the value held in the cycle
+after its AR handshake, so a read handshaken in cycle A counts every job whose descriptor
+handshake came in A or earlier and whose completion handshake comes in A + 1 or later.
 
 ERROR and the counters
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -344,9 +361,7 @@ A write to word 0 goes to a staging register that is shared by the whole table. 
 word 1 stores the staged word 0 and word 1 together into the entry that word 1 addresses, so a
 read request never sees half an entry. Firmware writes word 0 and then word 1 of the same entry.
 Reads return the stored entry, never the staging register, and bits 31:26 of word 1 read as
-zero. When a read request takes an entry is given under When settings are sampled. After
-reset every entry reads as zero offsets and retry class 0, and the staging
-register is zero.
+zero. When a read request takes an entry is given under When settings are sampled.
 
 Levels 8 to 15 of each entry, which only QLC jobs use, sit in a separate window of two
 extension words per entry.
@@ -375,18 +390,75 @@ Extension words that no word-1 write has followed yet are stored by the next wor
 any entry, a write in the release 1.0 way included, so firmware writes them directly before the
 entry they belong to.
 The address of an extension write only selects which of the two staging words it fills. A read
-of RETRY_EXT returns the levels stored with the entry, never the staging, and an entry that has
-not been written since reset reads zero in both windows. Reset clears the extension staging.
+of RETRY_EXT returns the levels stored with the entry, never the staging. An entry that has not
+been written since reset reads zero in both windows (zero offsets and retry class 0), and reset
+clears every staging register.
+
+A register read of either window takes its entry from the table later than a read of another
+register takes its value. With R the cycle in which RVALID rises, it returns the entry as stored by every word-1 write whose
+later handshake came before cycle R - 3, and by none later. The read waits in every cycle in
+which the sequencer reads the table or a word-1 write of any entry takes effect, so RVALID rises
+3 to 6 cycles after the AR handshake (see Bounded waits). A word-1 write handshaken in the cycle
+of the AR handshake or earlier is therefore always seen, unlike a write to another register in
+that cycle, and whether one handshaken after it is seen depends on the wait, which R shows.
 
 Sticky table and ID_RETIRE
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 STICKY[d] holds die d's last good retry entry of TLC jobs, where their ladder starts, and
-STICKY_QLC[d] that of QLC jobs. Hardware writes the table of the job's mode on every OK
-completion of a sticky, retry or soft step, also when the value is unchanged. When firmware
-and hardware write the same die of one table in one cycle, the hardware value is kept and the
-firmware write is lost (its response is still OKAY). A hardware write to one table never
-changes the other.
+STICKY_QLC[d] that of QLC jobs. Hardware writes one entry at each event below, also when the
+value is unchanged. The write is made in one cycle after the port event A of its row and before
+the port event B. A hardware write to one table never changes the other, so jobs of different
+modes on one die never share an entry.
+
++----------------------+--------------------------------+----------------------------------------+
+| Event                | Entry written                  | A and B                                |
++======================+================================+========================================+
+| OK completion of a   | the job's die in the table of  | A is the handshake of the job's last   |
+| job at the sticky,   | the job's mode, set to the     | data-out beat, and B the first cycle   |
+| retry or soft step   | entry of the released read     | in which the job's completion is       |
+|                      | (the centre entry at the soft  | presented on ``m_cpl_valid``           |
+|                      | step)                          |                                        |
++----------------------+--------------------------------+----------------------------------------+
+| a rebuild member     | the member die in the table of | A is the TLAST handshake of the last   |
+| that passes          | the parent's mode, set as for  | sense packet of the member's last      |
+|                      | a job                          | read, and B the first cycle in which   |
+|                      |                                | the next member's first read request   |
+|                      |                                | or the parent's completion is          |
+|                      |                                | presented                              |
++----------------------+--------------------------------+----------------------------------------+
+
+The rebuilt codeword writes nothing, so the job's own die keeps its entry. A member's write
+stands whatever the job's status, also when a later member or the final release check makes the
+job UNCORRECTABLE, or a later member's read ends it READ_ERROR.
+
+Hardware makes at most one sticky write per cycle, and an entry keeps the last value written.
+The writes of two jobs are made in the order in which their completions are presented, so after
+two such completions of one die and mode the entry holds the value written by the later one. A
+member's write comes before its parent's completion, and its order against the writes of other
+jobs is free.
+
+A job or member starts from the value that its entry holds in one cycle of its start window
+(see When settings are sampled), with every hardware write made before that cycle. A hardware
+write inside the window may or may not be seen, and with two writes inside it the start entry
+may be the value before, between or after them. A job of the same die and mode whose descriptor
+is handshaken in or after cycle B of a write therefore starts from that write's entry or from
+that of a later write, by hardware or firmware.
+
+Firmware can write the same entry around a hardware write. When a firmware write to that die of
+that table takes effect in the cycle of the hardware write, the hardware value is kept and the
+firmware write is lost (its response is still OKAY). At the ports this gives, with A and B of
+the hardware write:
+
+========================================== ================================
+Later handshake of the firmware write      Entry afterwards
+========================================== ================================
+cycle A or earlier                         the hardware value
+cycle B - 1 or later                       the firmware value
+between A and B - 1                        either, the order is free
+========================================== ================================
+
+A firmware write to the other table, or to another die, takes effect as usual.
 
 A write to ID_RETIRE makes every abandoned read ID of that tag usable again. The tag is taken
 from bits 5:0, the write acts only when ``WSTRB[0]`` is set, and the retire takes effect one
@@ -401,10 +473,10 @@ When settings are sampled
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A write takes effect in the cycle after the later of its AW and W handshakes. A unit that
-samples a setting in cycle S therefore sees every write whose later handshake came before S,
-and no write handshaken in S or later. A register read samples in the cycle of its AR
-handshake by the same rule. A value once sampled stays with the read, decode, job or codeword
-that took it, whatever is written later.
+samples a setting in cycle S therefore sees every write whose later handshake came before S, and
+no write handshaken in S or later. A register read samples in the cycle of its AR handshake by
+the same rule, except a read of the retry table (see Retry table). A value once sampled stays
+with the read, decode, job or codeword that took it, whatever is written later.
 
 In the table, H is the cycle of a write's later handshake. Where the sampling cycle can be seen
 at a port, the table gives it exactly. Where it lies inside the block, the table gives a window
@@ -432,12 +504,16 @@ retry entry, SOFT_DELTA       the entry's offsets (levels 1  seen if H < R-2, so
                               with the request
 READ_TIMEOUT                  in cycle T-3, where T is the   seen if H < T-3
                               read request's handshake
-STICKY[die] or STICKY_QLC     when the sequencer starts the  window from the descriptor handshake to the
-                              job, or a rebuild member       cycle in which the job's first read request
-                                                             is presented on ``m_rd_valid``. For a
-[die] by firmware                                            member, from the TLAST handshake of the
-                                                             parent's last sense packet to the member's
-                                                             first read request
+start entry                   the die's entry in the sticky  window from the descriptor handshake to the
+                              table of the job's mode, when  cycle in which the job's first read request
+                              the sequencer starts the job.  is presented on ``m_rd_valid``. For a
+                              For a member, the member       member, from the TLAST handshake of the last
+                              die's entry in the table of    sense packet of the read before it (the
+                              the parent's mode, when the    parent's last read for the first member, the
+                              sequencer starts the member    previous member's last read for the others)
+                                                             to the member's first read request. Hardware
+                                                             writes are given under Sticky table and
+                                                             ID_RETIRE
 SYN_CEILING, ERASED_THRESHOLD together, when the sequencer   window from the TLAST handshake of the
                               takes the result of the read's read's sense-0 packet to the first cycle in
                               sense 0                        which the read's outcome is presented at a
@@ -480,12 +556,6 @@ ID_RETIRE                     acts on the read IDs in cycle  a read of the tag i
                                                              before the descriptor handshake of the tag's
                                                              next job reaches that job's first read
 ============================= ============================== ============================================
-
-The sticky entry that hardware writes at a job's OK completion reaches every job of the same
-die and mode whose descriptor is handshaken in or after the first cycle in which that completion
-is presented on ``m_cpl_valid``. A job of that die and mode whose descriptor came earlier may
-start from either entry, so the order of two such jobs on the sticky entry is free. A job of the
-other mode is never affected.
 
 ``irq`` follows ERROR and IRQ_ENABLE one cycle after a read does: ``irq`` in cycle c+1 is
 computed from the values that a read handshaken in cycle c returns, for a bit set by hardware
@@ -586,10 +656,8 @@ soft not allowed               rebuild
 rebuild not allowed            UNCORRECTABLE
 ============================== =================================================================
 
-An OK completion at the sticky or retry step writes the entry of the released read to
-STICKY[die] for a TLC job and to STICKY_QLC[die] for a QLC job. An OK completion at the soft
-step writes the centre entry. A rebuild leaves the job's own die's entry alone. A rebuild
-member starts at the sticky entry of the member die in the table of the parent's mode.
+An OK completion at the sticky, retry or soft step moves the die's sticky entry, as given
+under Sticky table and ID_RETIRE.
 
 Bit-flipping decodes
 ~~~~~~~~~~~~~~~~~~~~
@@ -640,10 +708,10 @@ members are the other dies of the mask, taken in increasing die order. Rebuild s
 at a time, and jobs that reach it later wait in order.
 
 Each member runs steps 1 to 3 of the ladder at its own die, under the parent's tag, with the
-same block, page and codeword index, and with the member die's sticky entry. Member reads count
-as the rebuild step. A member that
-passes is added into the accumulator (all 146 columns) and writes its die's sticky entry as an
-OK completion would. A member that ends ERASED or UNCORRECTABLE fails the rebuild and the job
+same block, page and codeword index, starting at the member die's entry in the sticky table of
+the parent's mode. Member reads count as the rebuild step. A member that passes is added into
+the accumulator (all 146 columns) and writes its die's sticky entry (see Sticky table and
+ID_RETIRE). A member that ends ERASED or UNCORRECTABLE fails the rebuild and the job
 ends UNCORRECTABLE. A member read that ends in READ_ERROR ends the job READ_ERROR. No further
 member is read after a member fails. After the last member the accumulator goes through the release check, and the job completes OK at the
 rebuild step or, if the check fails, UNCORRECTABLE.
@@ -692,10 +760,19 @@ starts from.
 
 The job tracker takes the mode of the job's class at the descriptor handshake and keeps it with
 the job until its completion. Every read request of the job, its soft read and every rebuild
-member read included, carries that mode on ``m_rd_mode`` and takes its start entry from the
-sticky table of that mode. A QLC job sends levels 1 to 15 of the entry. A TLC job sends levels 1
-to 7 and zero for levels 8 to 15, whatever the entry holds. CLASS_MODE resets to 0, so firmware
-of release 1.0, which never writes it, sees the block of release 1.0.
+member read included, carries that mode on ``m_rd_mode``, and the job and its members start
+from the sticky table of that mode (see The escalation ladder and Rebuild). A QLC job sends
+levels 1 to 15 of the entry. A TLC job sends levels 1 to 7 and zero for levels 8 to 15, whatever
+the entry holds. With CLASS_MODE at its reset value, firmware of release 1.0, which never writes
+it, sees the block of release 1.0.
+
+Both modes share every other setting, each with one value for the whole block:
+
+* SOFT_DELTA, sent with the soft reads of both modes
+* READ_TIMEOUT, SYN_CEILING, ERASED_THRESHOLD, RETRY_LIMIT, SOFT_EN, REBUILD_EN and STRIPE_MASK
+* the decode settings (DECODE, BF_CONFIG and the three BF thresholds)
+* the LLR tables, which a decode selects by the retry class of the read's entry in either mode
+* STATS_CONTROL, the statistics and the error registers
 
 In normal use firmware converts a class only while no job of that class is active. It stops
 issuing descriptors of the class, waits until its CLASS_ACTIVE bit in STATUS reads 0, writes the
@@ -712,9 +789,8 @@ predictably:
 Such a job may then read the wordline at levels meant for the other mode, and it ends with
 whatever status its reads give. Nothing else is affected.
 
-Two jobs on one die and one mode share one sticky entry, and the order in which they meet it is
-free. A job whose descriptor is handshaken before another job's OK completion is presented may
-start from the old or the new entry. Jobs of different modes on one die never share an entry.
+Jobs of one die and one mode share one sticky entry, and the order in which they meet it is
+given under Sticky table and ID_RETIRE.
 
 The ladder's steps, its read count bound, the read-ID rules and the order in which the sequencer
 takes events are the same for TLC and QLC jobs. The mode is one more field that stays with the
@@ -1002,8 +1078,8 @@ rebuild done queue     a rebuild request          waits for at most one finished
                                                   enter the done queue
 slot for a first beat  a hard packet's first beat passed by at most 2 grants, one per soft       the first beat stays presented
                                                   plane set
-retry table reads      a RETRY_ENTRY or           1 cycle                                        no retry entry stored during
-                       RETRY_EXT register read                                                   the wait
+retry table reads      a RETRY_ENTRY or           1 cycle, or 3 cycles when a word-1 write       none
+                       RETRY_EXT register read    stores an entry during the wait
 timer events           a timeout or a malformed   at most 126 other timer events, two per other  completion port ready
                        packet                     tag, lowest tag first, and 142 cycles from the
                                                   count to the completion (see Read timeout)
@@ -1036,7 +1112,10 @@ ingest delivers them. The bound is therefore stated for releases taken at least 
 (a 130-beat packet and 7 decoded beats), and closer releases let more bypass packets in. A waiting grant for the last free slot goes ahead of a hard
 packet's first beat, but a plane set frees only when its soft read ends, and those senses queue
 behind the waiting packet, so each set lets at most one grant through. The sequencer reads the
-retry table at most every other cycle, so a register read of it waits at most one cycle.
+retry table at most every other cycle, and the register port stores at most one entry in three
+cycles, because a write waits for the B handshake of the one before. A register read of the
+table therefore waits at most one cycle for sequencer reads alone, and at most three (a
+sequencer read, a store and a sequencer read) when a store comes during the wait.
 
 Core NUM_CORES - 1 takes the oldest waiting rebuild member first, unless a core request that a
 member already passed waits. That request goes first, so no core request is passed twice. A
@@ -1049,87 +1128,114 @@ takes no rebuild request, so no refusal can take the room that the report waits 
 Where requests meet
 -------------------
 
-================================== ==============================================================
-Case                               Outcome
-================================== ==============================================================
-descriptor with an active tag      consumed, DUP_TAG set, no completion, active job unchanged
-descriptor in the cycle of the     tag still active, so a duplicate
-tag's completion handshake
-STICKY[d] or STICKY_QLC[d]         hardware value kept
-written by firmware and hardware
-in one cycle
-two jobs of one die and mode, the  order free, the later job starts from the entry before or after
-sticky entry updated by the first  the update (see When settings are sampled)
-around the second's start
-CLASS_MODE written while a job of  the job keeps the mode it was accepted with for every read,
-its class is active                its soft read and rebuild members included
-register read and write in one     the read returns the value before the write
-cycle, same address
-ERROR bit set and cleared in one   stays set
-cycle
-STRAY_COUNT cleared and counted    reads 1
-in one cycle
-setting written around the cycle   the sampling point of the setting decides (see When settings
-in which it is sampled             are sampled)
-BF_DECODES or BF_FALLBACKS cleared reads the events counted in that cycle, at most 1 decode
-and counted in one cycle           (taken by an engine in the cycle before) or 3 fallbacks
-ID_RETIRE and a read issue for the the issue sees the generations before the retire
-tag in one cycle
-ID_RETIRE and a new abandonment of the abandoned read keeps its count of packets due
-a read of the tag in one cycle
-retry-table register read while    the register read waits until the sequencer's read ends
-the sequencer reads the table
-statistics read and a snapshot     the read returns the value held in the cycle after its AR
-update                             handshake, so the old or the new snapshot, never a mix
-STATS_CONTROL write and a counted  the codeword is counted in the interval that the write
-codeword in one cycle              starts, so it closes no snapshot of the emptied interval
-the last free slot wanted by a     the soft read takes it, and the packet waits for the next slot
-soft-read reservation (at issue
-or by a grant) and a first beat
-soft-read grant wanted by a        the member, unless a member grant has passed the job at the
-waiting member and the job at the  head, which then goes first (see Bounded waits)
-head of the job queue
-bypass and decoded packet ready    bypass first, except at a bypass TLAST at which another
-                                   bypass waits: the decoded packet, open or ready to start,
-                                   then runs to its TLAST before the next bypass starts
-completions of different jobs      order free
-decodes to cores                   arrival order, core choice free, except that core
-                                   NUM_CORES - 1 takes a rebuild member first unless a request
-                                   that a member passed waits, and a fallback goes ahead of
-                                   every request that arrived after it
-eligible decodes to BF engines     arrival order, engine choice free
-BF and decoded release requests at a final release first, then of BF and decoded releases the
-the check queue                    kind not taken last (BF after reset), so each waits for at
-                                   most one of the other kind and is taken within 3 check-engine
-                                   passes
-================================== ==============================================================
++------------------------------------+----------------------------------------------------------------+
+| Case                               | Outcome                                                        |
++====================================+================================================================+
+| descriptor with an active tag      | consumed, DUP_TAG set, no completion, active job unchanged     |
++------------------------------------+----------------------------------------------------------------+
+| descriptor in the cycle of the     | tag still active, so a duplicate                               |
+| tag's completion handshake         |                                                                |
++------------------------------------+----------------------------------------------------------------+
+| STICKY[d] or STICKY_QLC[d] written | see Sticky table and ID_RETIRE                                 |
+| by firmware around a hardware      |                                                                |
+| write                              |                                                                |
++------------------------------------+----------------------------------------------------------------+
+| two hardware writes of one sticky  | see Sticky table and ID_RETIRE                                 |
+| entry                              |                                                                |
++------------------------------------+----------------------------------------------------------------+
+| a job or member starting around a  | see Sticky table and ID_RETIRE                                 |
+| hardware write of its sticky entry |                                                                |
++------------------------------------+----------------------------------------------------------------+
+| CLASS_MODE written while a job of  | the job keeps its mode (see Cell modes)                        |
+| its class is active                |                                                                |
++------------------------------------+----------------------------------------------------------------+
+| register read and write in one     | the read returns the value before the write, except a read of  |
+| cycle, same address                | the retry table (see Retry table)                              |
++------------------------------------+----------------------------------------------------------------+
+| STATUS read and a descriptor or    | see STATUS                                                     |
+| completion handshake               |                                                                |
++------------------------------------+----------------------------------------------------------------+
+| ERROR bit set and cleared in one   | stays set                                                      |
+| cycle                              |                                                                |
++------------------------------------+----------------------------------------------------------------+
+| STRAY_COUNT cleared and counted in | reads 1                                                        |
+| one cycle                          |                                                                |
++------------------------------------+----------------------------------------------------------------+
+| setting written around the cycle   | the sampling point of the setting decides (see When settings   |
+| in which it is sampled             | are sampled)                                                   |
++------------------------------------+----------------------------------------------------------------+
+| BF_DECODES or BF_FALLBACKS cleared | reads the events counted in that cycle, at most 1 decode       |
+| and counted in one cycle           | (taken by an engine in the cycle before) or 3 fallbacks        |
++------------------------------------+----------------------------------------------------------------+
+| ID_RETIRE and a read issue for the | the issue sees the generations before the retire               |
+| tag in one cycle                   |                                                                |
++------------------------------------+----------------------------------------------------------------+
+| ID_RETIRE and a new abandonment of | the abandoned read keeps its count of packets due              |
+| a read of the tag in one cycle     |                                                                |
++------------------------------------+----------------------------------------------------------------+
+| retry-table register read while    | the register read waits (see Bounded waits) and returns the    |
+| the sequencer reads the table or a | entry given under Retry table                                  |
+| word-1 write stores an entry       |                                                                |
++------------------------------------+----------------------------------------------------------------+
+| statistics read and a snapshot     | the read returns the value held in the cycle after its AR      |
+| update                             | handshake, so the old or the new snapshot, never a mix         |
++------------------------------------+----------------------------------------------------------------+
+| STATS_CONTROL write and a counted  | the codeword is counted in the interval that the write starts, |
+| codeword in one cycle              | so it closes no snapshot of the emptied interval               |
++------------------------------------+----------------------------------------------------------------+
+| the last free slot wanted by a     | the soft read takes it, and the packet waits for the next slot |
+| soft-read reservation (at issue or |                                                                |
+| by a grant) and a first beat       |                                                                |
++------------------------------------+----------------------------------------------------------------+
+| soft-read grant wanted by a        | the member, unless a member grant has passed the job at the    |
+| waiting member and the job at the  | head, which then goes first (see Bounded waits)                |
+| head of the job queue              |                                                                |
++------------------------------------+----------------------------------------------------------------+
+| bypass and decoded packet ready    | bypass first, except at a bypass TLAST at which another bypass |
+|                                    | waits: the decoded packet, open or ready to start, then runs   |
+|                                    | to its TLAST before the next bypass starts                     |
++------------------------------------+----------------------------------------------------------------+
+| completions of different jobs      | order free                                                     |
++------------------------------------+----------------------------------------------------------------+
+| decodes to cores                   | arrival order, core choice free, except that core NUM_CORES -  |
+|                                    | 1 takes a rebuild member first unless a request that a member  |
+|                                    | passed waits, and a fallback goes ahead of every request that  |
+|                                    | arrived after it                                               |
++------------------------------------+----------------------------------------------------------------+
+| eligible decodes to BF engines     | arrival order, engine choice free                              |
++------------------------------------+----------------------------------------------------------------+
+| BF and decoded release requests at | a final release first, then of BF and decoded releases the     |
+| the check queue                    | kind not taken last (BF after reset), so each waits for at     |
+|                                    | most one of the other kind and is taken within 3 check-engine  |
+|                                    | passes                                                         |
++------------------------------------+----------------------------------------------------------------+
+
 
 Error cases
 -----------
 
-=============================================== =============================================
-Case                                            Outcome
-=============================================== =============================================
-read timeout                                    READ_ERROR, no further read, ID abandoned
-packet short or long                            READ_ERROR, ID abandoned if senses are due
-packet with the wrong sense index               dropped, READ_ERROR, ID abandoned
-packet matching no outstanding read             dropped, STRAY, STRAY_COUNT + 1
-late packet of an abandoned read                dropped, STRAY, counts the ID down
-no usable read ID                               READ_ERROR, NO_READ_ID, no request sent
-erased page                                     ERASED, nothing released
-zero syndrome, CRC fails                        step failed, next step
-hard weight above SYN_CEILING                   step failed without decode
-hard weight exactly SYN_CEILING                 decoded
-decode not converged                            step failed
-converged, release check fails                  step failed, nothing sent
-BF decode stopped at BF_MAX_ITER                decoded by a core, no read
-BF result, release check fails                  decoded by a core, nothing sent, no read
-rebuild with die outside STRIPE_MASK or no      UNCORRECTABLE
-other die in it
-rebuild member ERASED or UNCORRECTABLE          UNCORRECTABLE
-rebuild member READ_ERROR                       READ_ERROR
-duplicate descriptor                            DUP_TAG, no completion
-=============================================== =============================================
+========================================================== ==========================================
+Case                                                       Outcome
+========================================================== ==========================================
+read timeout                                               READ_ERROR, no further read, ID abandoned
+packet short or long                                       READ_ERROR, ID abandoned if senses are due
+packet with the wrong sense index                          dropped, READ_ERROR, ID abandoned
+packet matching no outstanding read                        dropped, STRAY, STRAY_COUNT + 1
+late packet of an abandoned read                           dropped, STRAY, counts the ID down
+no usable read ID                                          READ_ERROR, NO_READ_ID, no request sent
+erased page                                                ERASED, nothing released
+zero syndrome, CRC fails                                   step failed, next step
+hard weight above SYN_CEILING                              step failed without decode
+hard weight exactly SYN_CEILING                            decoded
+decode not converged                                       step failed
+converged, release check fails                             step failed, nothing sent
+BF decode stopped at BF_MAX_ITER                           decoded by a core, no read
+BF result, release check fails                             decoded by a core, nothing sent, no read
+rebuild with die outside STRIPE_MASK or no other die in it UNCORRECTABLE
+rebuild member ERASED or UNCORRECTABLE                     UNCORRECTABLE
+rebuild member READ_ERROR                                  READ_ERROR
+duplicate descriptor                                       DUP_TAG, no completion
+========================================================== ==========================================
 
 Reset
 -----
@@ -1150,10 +1256,20 @@ soft-plane sets, the wait queues, the decode queue, the cores, the BF engines wi
 buffers, the release checker, the rebuild unit (its job, its request queue and the accumulator),
 the statistics and the encoder. A reset while BF engines decode or hold results therefore ends
 those decodes with no fallback and no release. An open data-out packet is cut without its
-TLAST. The registers return to the reset values above, BF_DECODES and BF_FALLBACKS to 0,
-CLASS_MODE to 0 (every class TLC), both sticky tables to 0, the LLR tables to their defaults,
-the staging registers to zero, and the retry table reads as zero in both windows, whatever the
-RAM holds.
+TLAST. Every register and table returns to the reset value given under Registers, and the retry
+table reads as given under Retry table, so no register write made before the reset survives it.
+
+The register port ends every access that has not completed by the end of the first cycle of
+``rst_n`` low:
+
+* A write whose later handshake comes before that cycle takes effect in a normal cycle, and the
+  reset then clears what it wrote. A write whose later handshake comes in that cycle would take
+  effect in a reset cycle, so it changes nothing.
+* An AW or W taken without its other half is dropped. After reset the port waits for both
+  halves of a new write.
+* A BVALID or RVALID that has not been handshaken by the end of that cycle is dropped, and a
+  read that has not raised RVALID by then, a read waiting for the retry table included, is
+  dropped too. None of them is answered after reset.
 
 The second cycle with ``rst_n`` high is the first normal cycle. A register access in that cycle
 is served and sees the reset values. The descriptor port stays not ready because ENABLE resets
@@ -1168,5 +1284,8 @@ Integration rules:
 * The buffer manager is reset with the block, so both streams restart at a packet boundary. A
   write-path packet cut by reset would otherwise be taken as a new one, shifted, and given a
   valid CRC. The encoder sets ERROR.WRITE_FRAMING when an input TLAST is not on beat 129.
+* The register master is reset with the block, so it starts every access again with AW, W and
+  AR after reset. A master that is not reset and sends only the missing half of a write cut by
+  reset leaves the port waiting for the other half.
 * Firmware treats every job active at reset as lost, and it reprograms CLASS_MODE, the retry
   table, the LLR tables and both sticky tables before setting ENABLE.
