@@ -167,7 +167,11 @@ The outputs are queued: read requests 64 deep, decode and release requests 8 eac
 requests 64, member reports 4 and finish records 4. E0 stops while the finish or member-report
 queue could not take what E1 and E2 may still push.
 
-* STICKY[die] is read when a new-job or member-start event is decided.
+* The start entry is read when a new-job or member-start event is decided, from the die's entry
+  in the sticky table of the descriptor's mode for a new job and of the row's mode (the
+  parent's) for a member. The sequencer's own sticky write, made in E2, is not passed on, so an
+  event decided in the cycle of that write starts from the entry before it. The interface
+  leaves that order free.
 * The offsets, the retry class and SOFT_DELTA are sampled when a request enters the output
   stage of the read-request port, after its queue.
 * SYN_CEILING and ERASED_THRESHOLD are compared when the ingest result event is taken.
@@ -252,19 +256,21 @@ members in order.
 ============== ===========================================================================
 Event          Action of the sequencer
 ============== ===========================================================================
-member start   starts steps 1 to 3 at the member die, with the member's own STICKY entry,
-               under the parent tag, and marks the row as a member
+member start   starts steps 1 to 3 at the member die, from the member die's entry in the
+               sticky table of the row's mode, under the parent tag, and marks the row as a
+               member
 member end     sends a member report (OK after the release done of the member codeword,
                ERASED, UNCORRECTABLE or READ_ERROR) and waits for the next member start
 rebuild done   completes the job with the status and, for OK, the flips of the rebuild done
 ============== ===========================================================================
 
 Member reads carry the member die on the read-request port and use slot 7, member decodes and
-releases carry the member flag, and a member OK writes the member die's STICKY entry. The die
-field of the row holds the member die while a member runs, because the job's own die is not
-needed after the rebuild request. The completion reports the rebuild step once a member ladder
-was started (a member whose first read found no read ID included), else the step of the last
-read. Reads count over the job and all members, at most 1,056.
+releases carry the member flag, and a member OK writes the member die's entry in the sticky
+table of the row's mode. The die field of the row holds the member die while a member runs,
+because the job's own die is not needed after the rebuild request. The completion reports the
+rebuild step once a member ladder was started (a member whose first read found no read ID
+included), else the step of the last read. Reads count over the job and all members, at most
+1,056.
 
 Under ``PLS_NO_SOFT`` the soft step is never chosen, and under ``PLS_NO_REBUILD`` a job whose
 walk or soft read fails ends UNCORRECTABLE at the step of its last read. The wait queues and
@@ -515,10 +521,9 @@ closes an interval.
 Event                                          Cycle
 ============================================== =========================================
 snapshot update (late-stage load enable high)  C + 6
-register read whose AR handshake is at or      returns the snapshot from before the
-before C + 5                                   update
-register read whose AR handshake is at C + 6   returns the new snapshot
-or later
+register read, AR handshake at or before C + 5 returns the snapshot from before the
+                                               update
+register read, AR handshake at C + 6 or later  returns the new snapshot
 STATS_CONTROL written with effect in W         codewords counted in W and later are in
                                                the new interval
 ============================================== =========================================
@@ -566,10 +571,10 @@ with the same result as the merge.
 A unit that samples a setting in the cycle of its event must see a write that takes effect in
 that cycle. The register file therefore passes on the value being written, merged from the
 setting's own register under a flag decoded when the address is taken, in the cycle in which
-the write takes effect: the CONTROL enables,
-SYN_CEILING, ERASED_THRESHOLD, RETRY_LIMIT, STRIPE_MASK, the sticky table and every decode
-setting. CRC_INSERT, SOFT_DELTA and READ_TIMEOUT leave from their registers, because the encoder,
-the read-request output stage and the read timer take them a cycle after the event that samples
+the write takes effect: the CONTROL enables, SYN_CEILING, ERASED_THRESHOLD, RETRY_LIMIT,
+STRIPE_MASK, CLASS_MODE, the firmware writes of both sticky tables and every decode setting.
+CRC_INSERT, SOFT_DELTA and READ_TIMEOUT leave from their registers, because the encoder, the
+read-request output stage and the read timer take them a cycle after the event that samples
 them. Register reads and write merges use the registers, never the values being written.
 
 Cell modes
@@ -581,9 +586,12 @@ modes, so the change stays in the register file, the job tracker and the sequenc
 
 * CLASS_MODE is one register of four bits. The job tracker takes the bit of the descriptor's
   class at the accepting handshake and keeps it in a flop per tag, beside a copy of the class,
-  so STATUS.CLASS_ACTIVE is the OR over active tags of a class match. The mode goes to the
-  sequencer with the new-job event and is stored in the job's row, so a rebuild member, which
-  runs on the parent's row, reads in the parent's mode.
+  so STATUS.CLASS_ACTIVE is the OR over active tags of a class match.
+* The read-request stage takes ``m_rd_mode`` from the tracker's flop, looked up by the tag of
+  the read beside the descriptor fields. A member reads under its parent's tag, so its reads
+  carry the parent's mode.
+* The mode also goes to the sequencer with the new-job event and is stored in the job's row,
+  and a member start keeps it there.
 * The retry table grows to 122 bits per entry in the same single RAM (4 x 32 words), with
   the 128 written flags that reset clears. The extension window has two staging registers of
   its own. The word-1 write builds the whole entry from the word-0 staging, word 1 and the
@@ -592,7 +600,7 @@ modes, so the change stays in the register file, the job tracker and the sequenc
 * The read-request stage zeroes levels 8 to 15 of a TLC job's request, so a TLC job never
   depends on what the extension window holds.
 * The sticky table becomes two tables of 32 x 5 flops, indexed by die and selected by the
-  job's mode for the start entry of a job or member and for the write at an OK completion.
+  row's mode for the start entry of a job or member and for the write at an OK completion.
   The sequencer's write wins a same-cycle firmware write within its own table only.
 
 The register address grows to 13 bits for the extension window at 0x1000. STICKY_QLC uses the
@@ -1335,21 +1343,22 @@ one iteration                                    280 pairs, 280 cycles without s
 mean iterations allowed at raw BER 1e-3          (1,229 - 28 start and drain) / 280 = 4.3
 sense stream, hard reads                         146 beats per codeword, 48% busy
 check engine, output engine                      146 and 130 cycles per codeword, 48% and 42%
-error-free latency, last input beat to first     24 cycles: ingest 8, sequencer 6, release 6,
-output beat                                      spare 4
+error-free latency, last input to first output   24 cycles: ingest 8, sequencer 6, release 6,
+                                                 spare 4
 barrel rotator, popcount of 4,096, 256-bit CRC   2, 3 and up to 2 stages
 ================================================ ============================================
 
 Two of these figures are measured by ``make test`` at Z = 256:
 
-=============================================== ============== ======================
-Figure                                          Measured       Test
-=============================================== ============== ======================
-error-free latency, idle and with decoded       15 cycles      top_bypass_latency
-packets streaming out
-user data rate, four cores, raw BER 1e-3,       9.29 GB/s      top_throughput
-256 codewords, data out always ready
-=============================================== ============== ======================
++-----------------------------------------------+--------------+----------------------+
+| Figure                                        | Measured     | Test                 |
++===============================================+==============+======================+
+| error-free latency, idle and with decoded     | 15 cycles    | top_bypass_latency   |
+| packets streaming out                         |              |                      |
++-----------------------------------------------+--------------+----------------------+
+| user data rate, four cores, raw BER 1e-3, 256 | 9.29 GB/s    | top_throughput       |
+| codewords, data out always ready              |              |                      |
++-----------------------------------------------+--------------+----------------------+
 
 The other figures are design values. core_budget_z256 checks that one core stays within 1,229
 cycles per codeword over 256 codewords. Every core test checks that a decode's cycles, less its
