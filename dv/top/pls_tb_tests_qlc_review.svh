@@ -624,8 +624,11 @@ endtask
 
 // DR17: CLASS_MODE WRITTEN WHILE ITS JOBS WALK AND REBUILD
 // Own pages fail every read, so each stripe job walks to RETRY_LIMIT, fails its soft read and
-// is rebuilt from members that read clean at entry 0. No sticky entry then moves, so the jobs
-// meet on no shared state. Class 1 starts TLC and class 2 QLC, and one write swaps them.
+// is rebuilt from members that read clean at their sticky entry. No sticky entry then moves,
+// so the jobs meet on no shared state. Class 1 starts TLC and class 2 QLC, and one write swaps
+// them. STICKY and STICKY_QLC of each stripe die name different entries, and each of those
+// entries holds small offsets of its own in each class, so the offsets of a member's first
+// read show the class, entry and mode it started from.
 localparam int REVIEW_STRIPE_DIES[4] = '{3, 8, 17, 26};
 localparam int REVIEW_SWITCH_LIMIT = 3;  // RETRY_LIMIT of the mode switch
 // A failing read of the own page keeps the one core for about 3,000 cycles, so the first
@@ -656,6 +659,80 @@ task automatic review_stripe_job(input int die, input int mask, input int block_
     error($sformatf("tag %0d: the model's rebuilt codeword is not the stripe's", tag));
   pls_cw_free(original);
 endtask
+
+// Levels of -3 to +3 DAC steps, none zero, which read a fresh page of either mode
+function automatic bit [`PLS_OFFSETS_W-1:0] review_small_offsets();
+  bit [`PLS_OFFSETS_W-1:0] offsets;
+  for (int level = 0; level < `PLS_LEVELS; level++) begin
+    offsets[8*level+:8] = 8'($urandom_range(5, 0) - 3);
+    if (offsets[8*level+:8] == 8'd0) offsets[8*level+:8] = 8'd3;
+  end
+  return offsets;
+endfunction
+
+// Start entries of the stripe dies, one per die and mode, each with offsets in classes 1 and 2
+// whose levels 1 to 7 are found in no other of them
+task automatic review_member_starts();
+  int entries[$];
+  bit [`PLS_TLC_OFFSETS_W-1:0] used[$];
+  for (int entry = 1; entry < `PLS_ENTRIES; entry++) entries.push_back(entry);
+  entries.shuffle();
+  foreach (REVIEW_STRIPE_DIES[index]) begin
+    for (int mode = 0; mode < 2; mode++) begin
+      int entry;
+      entry = entries.pop_front();
+      for (int block_class = 1; block_class <= 2; block_class++) begin
+        bit [`PLS_OFFSETS_W-1:0] offsets;
+        do begin
+          offsets = review_small_offsets();
+        end while (offsets[`PLS_TLC_OFFSETS_W-1:0] inside {used});
+        used.push_back(offsets[`PLS_TLC_OFFSETS_W-1:0]);
+        review_qlc_entry_mirrored(block_class, entry, offsets, 0);
+      end
+      review_set_sticky(REVIEW_STRIPE_DIES[index], mode, entry);
+    end
+    $display("INFO die %0d starts at entry %0d for TLC jobs and %0d for QLC jobs",
+             REVIEW_STRIPE_DIES[index], pls_cfg_get_sticky_mode(REVIEW_STRIPE_DIES[index], 0),
+             pls_cfg_get_sticky_mode(REVIEW_STRIPE_DIES[index], 1));
+  end
+endtask
+
+// The first read of each member die of a stripe job must carry the entry that the model starts
+// the member from, the sticky entry of the die in the job's mode, and not that of the other mode
+function automatic int review_check_member_starts(input int tag, input string what);
+  int mode;
+  int block_class;
+  int checked;
+  bit seen[int];
+  mode = review_mode[tag];
+  block_class = review_class[tag];
+  checked = 0;
+  for (int index = review_log_from[tag]; index < read_log.size(); index++) begin
+    read_t read;
+    int start;
+    int other;
+    bit [`PLS_OFFSETS_W-1:0] want;
+    bit [`PLS_OFFSETS_W-1:0] wrong;
+    read = read_log[index];
+    if (int'(read.rid[`PLS_TAG_W-1:0]) != tag || read.die == review_die[tag] || seen.exists(read.die))
+      continue;
+    seen[read.die] = 1;
+    checked++;
+    start = pls_cfg_get_sticky_mode(read.die, mode);
+    other = pls_cfg_get_sticky_mode(read.die, 1 - mode);
+    want = review_sent_offsets(block_class, start, mode);
+    wrong = review_sent_offsets(block_class, other, 1 - mode);
+    if (start == other || want[`PLS_TLC_OFFSETS_W-1:0] == wrong[`PLS_TLC_OFFSETS_W-1:0])
+      error($sformatf("%s: member die %0d starts at entry %0d in both modes", what, read.die, start));
+    if (read.offsets != want || int'(read.mode) != mode || read.is_soft)
+      error($sformatf({"%s: tag %0d member die %0d first read mode %0d soft %0b offsets 0x%030h, ",
+                       "model starts it in mode %0d at entry %0d of class %0d with 0x%030h%s"},
+                      what, tag, read.die, read.mode, read.is_soft, read.offsets, mode, start,
+                      block_class, want,
+                      (read.offsets == wrong) ? ", the other mode's start entry" : ""));
+  end
+  return checked;
+endfunction
 
 // A clean page read once at entry 0
 task automatic review_clean_job(input int die, input int block_class, input int mode,
@@ -692,11 +769,13 @@ task automatic test_qlc_mode_switch();
   mask = 0;
   for (int index = 0; index < 4; index++) mask |= 1 << REVIEW_STRIPE_DIES[index];
 
-  // classes 1 and 2: entry 0 at zero offsets, the model's QLC table past it
+  // classes 1 and 2: entry 0 at zero offsets, the member start entries, the model's QLC table
+  // elsewhere
   program_qlc_table(1);
   program_qlc_table(2);
   review_qlc_entry_mirrored(1, 0, '0, 0);
   review_qlc_entry_mirrored(2, 0, '0, 0);
+  review_member_starts();
   set_class_mode(4'b0100);
   set_retry_limit(REVIEW_SWITCH_LIMIT);
   enable_ladder(1, 1, mask);
@@ -779,8 +858,12 @@ task automatic test_qlc_mode_switch();
     member_after[mode] += member_reads;
     if (last_status.exists(first[index]) && last_status[first[index]] != PLS_STATUS_OK)
       error($sformatf("tag %0d ended %s", first[index], status_name(last_status[first[index]])));
+    if (review_check_member_starts(first[index], "job accepted before the write") != 3)
+      error($sformatf("tag %0d read other than three member dies", first[index]));
   end
   foreach (later[index]) void'(review_check_reads(later[index], "job accepted after the write"));
+  if (review_check_member_starts(later[0], "stripe job accepted after the write") != 3)
+    error($sformatf("tag %0d read other than three member dies", later[0]));
   for (int mode = 0; mode < 2; mode++) begin
     $display("INFO reads of the earlier %s jobs after the write: %0d walk, %0d soft, %0d member",
              (mode != 0) ? "QLC" : "TLC", own_after[mode], soft_after[mode], member_after[mode]);
