@@ -1219,6 +1219,10 @@ endtask
 // Programmed entries of both modes, QLC jobs walking, then a reset. In the first normal cycle
 // a descriptor and a table read are presented: the table reads zero in both windows, and the
 // job, of a class that was QLC, is taken as TLC once ENABLE is set and reads at zero offsets.
+// The four rounds read the four words of an entry in that cycle. Word 0 and both extension
+// words are staged before the reset, and word 1 written alone after it stores zero levels 1 to
+// 4 and 8 to 15, because reset clears the staging. A class set to QLC before ENABLE, its table
+// not written, then reads at zero levels 1 to 15 in QLC mode.
 task automatic review_check_zero_table(input string what);
   bit [`PLS_OFFSETS_W-1:0] offsets;
   int retry_class;
@@ -1234,9 +1238,16 @@ endtask
 
 task automatic review_reset_round(input int round);
   int tag;
+  int qlc_tag;
+  int qlc_class;
   int die;
   int block;
   int page;
+  int retry_class;
+  int reads;
+  bit [31:0] word1;
+  bit [31:0] staged_word0;
+  bit [63:0] staged_ext;
   int qlc_jobs;
   int completed_before;
   int waited;
@@ -1274,6 +1285,13 @@ task automatic review_reset_round(input int round);
     review_set_sticky(dies[index], 0, $urandom_range(31, 1));
     review_set_sticky(dies[index], 1, $urandom_range(31, 1));
   end
+
+  // word 0 and both extension words staged, no word 1 before the reset
+  staged_word0 = $urandom() | 32'h0101_0101;
+  staged_ext = {$urandom() | 32'h0101_0101, $urandom() | 32'h0101_0101};
+  review_word(0, 3, 5, 0, staged_word0, 4'hF, {what, ", word 0 staged"});
+  review_word(1, 3, 5, 0, staged_ext[31:0], 4'hF, {what, ", extension word 0 staged"});
+  review_word(1, 3, 5, 1, staged_ext[63:32], 4'hF, {what, ", extension word 1 staged"});
 
   // QLC walks on eight dies and TLC jobs on four, one job per die
   job_valid_pct = 100;
@@ -1349,6 +1367,28 @@ task automatic review_reset_round(input int round);
   review_check_sticky(what);
   if (review_accepted_at.exists(tag)) error($sformatf("%s: descriptor taken before ENABLE", what));
 
+  // word 1 alone after the reset
+  word1 = {6'd0, 2'(round), 24'($urandom() | 32'h0001_0101)};
+  review_word(0, 3, 5 + round, 1, word1, 4'hF, {what, ", word 1 after the reset"});
+  read_retry_entry_full(3, 5 + round, offsets, retry_class);
+  if (offsets != {64'd0, word1[23:0], 32'd0} || retry_class != round)
+    error($sformatf("%s: word 1 0x%08h alone after the reset stores 0x%030h class %0d, expected 0x%030h class %0d (staged before the reset 0x%016h and 0x%08h)",
+                    what, word1, offsets, retry_class, {64'd0, word1[23:0], 32'd0}, round,
+                    staged_ext, staged_word0));
+
+  // a class that held QLC entries made QLC before ENABLE, a job on it
+  qlc_class = 2 + round % 2;
+  set_class_mode(4'(1 << qlc_class));
+  block = next_block++;
+  page = review_page(1);
+  nand_qlc_block(dies[1], block, 0);
+  void'(make_page(dies[1], block, page, 0, PAGE_CLEAN, 0.0, 0, 0, 0));
+  wait_free_tag(qlc_tag);
+  review_submit(qlc_tag, dies[1], block, page, 0, qlc_class, 1, 0, want);
+  if (want.status != PLS_STATUS_OK || want.reads != 1)
+    error($sformatf("%s: the model gives the QLC job %s after %0d reads, the case needs OK after 1",
+                    what, status_name(want.status), want.reads));
+
   configure();
   wait_idle(100000, idle);
   if (review_check_reads(tag, what) != 1)
@@ -1361,6 +1401,18 @@ task automatic review_reset_round(input int round);
   end
   if (last_status[tag] != PLS_STATUS_OK)
     error($sformatf("%s: the job after reset ended %s", what, status_name(last_status[tag])));
+
+  // the QLC job reads unwritten entry 0 of its class
+  reads = review_check_reads(qlc_tag, {what, ", QLC job"});
+  if (reads != 1) error($sformatf("%s: the QLC job after reset made %0d reads", what, reads));
+  for (int index = review_log_from[qlc_tag]; index < read_log.size(); index++) begin
+    if (int'(read_log[index].rid[`PLS_TAG_W-1:0]) == qlc_tag &&
+        (read_log[index].offsets != '0 || read_log[index].mode != 1))
+      error($sformatf("%s: the QLC job of class %0d after reset reads with mode %0d offsets 0x%030h",
+                      what, qlc_class, read_log[index].mode, read_log[index].offsets));
+  end
+  if (!last_status.exists(qlc_tag) || last_status[qlc_tag] != PLS_STATUS_OK)
+    error($sformatf("%s: the QLC job after reset did not end OK", what));
 endtask
 
 task automatic test_qlc_reset_random();
@@ -1373,4 +1425,5 @@ task automatic test_qlc_reset_random();
   review_reset_round(0);
   review_reset_round(1);
   review_reset_round(2);
+  review_reset_round(3);
 endtask
