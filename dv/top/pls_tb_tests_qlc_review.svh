@@ -507,6 +507,192 @@ function automatic bit [`PLS_OFFSETS_W-1:0] review_random_offsets();
   return offsets;
 endfunction
 
+// A WORD-1 STORE MEETING A WALK
+// Every entry of class 1 holds a QLC entry, and a QLC job of the class walks all 32 entries on a
+// page that fails every read without a decode (SYN_CEILING 0, no valid CRC), so its requests
+// come at a fixed pitch. Ahead of each request the entry it will read is staged with levels
+// that all differ from the stored ones, and the word-1 write that stores them is aimed a few
+// cycles before the request. With R the cycle in which m_rd_valid rises with the request and H
+// the store's later handshake, the request carries the whole new entry if H < R - 2 and the
+// whole old one otherwise.
+localparam int REVIEW_STORE_TR = 60;
+localparam int REVIEW_STORE_AIMS[8] = '{3, 2, 4, 1, 3, 2, 5, 0};  // R - H aimed at
+
+longint review_rise_at[longint];  // handshake cycle of a request -> cycle in which it was raised
+longint review_rise;
+bit     review_rise_open;
+
+always @(posedge clk) begin
+  if (block_reset) begin
+    review_rise_open = 0;
+  end else begin
+    if (rd_valid && !review_rise_open) review_rise = cycle;
+    if (rd_valid && rd_ready) review_rise_at[cycle] = review_rise;
+    review_rise_open = rd_valid && !rd_ready;
+  end
+end
+
+// Levels that all differ from the given ones, none zero
+function automatic bit [`PLS_OFFSETS_W-1:0] review_other_offsets(
+    input bit [`PLS_OFFSETS_W-1:0] old);
+  bit [`PLS_OFFSETS_W-1:0] offsets;
+  for (int level = 0; level < `PLS_LEVELS; level++) begin
+    do begin
+      offsets[8*level+:8] = 8'($urandom_range(40, 1) - 20);
+    end while (offsets[8*level+:8] == 8'd0 || offsets[8*level+:8] == old[8*level+:8]);
+  end
+  return offsets;
+endfunction
+
+// read_log index of read n of a job, -1 while it is not issued
+function automatic int review_read_index(input int tag, input int n);
+  int count;
+  count = 0;
+  for (int index = review_log_from[tag]; index < read_log.size(); index++) begin
+    if (int'(read_log[index].rid[`PLS_TAG_W-1:0]) != tag) continue;
+    if (count == n) return index;
+    count++;
+  end
+  return -1;
+endfunction
+
+task automatic review_store_during_walk();
+  bit [`PLS_OFFSETS_W-1:0] old_entry[32];
+  bit [`PLS_OFFSETS_W-1:0] new_entry[32];
+  longint stored_at[int];  // entry -> later handshake of its word-1 store
+  int distances[int];  // R - H -> requests
+  int die;
+  int block;
+  int page;
+  int tag;
+  int start;
+  int count;
+  int retry_class;
+  longint pitch;
+  longint lag;
+  longint called;
+  longint previous;
+  bit idle;
+  expect_t want;
+  tr_min = REVIEW_STORE_TR;
+  tr_max = REVIEW_STORE_TR;
+  gap_max = 0;
+  rd_ready_pct = 100;
+  data_ready_pct = 100;
+  cpl_ready_pct = 100;
+  job_valid_pct = 100;
+  set_syn_ceiling(0);
+  set_retry_limit(`PLS_ENTRIES - 1);
+  for (int entry = 0; entry < `PLS_ENTRIES; entry++) begin
+    old_entry[entry] = review_random_offsets();
+    review_entry_qlc(1, entry, old_entry[entry], $urandom_range(3, 0));
+  end
+  review_table_mirror();
+
+  die = $urandom_range(`PLS_DIES - 1, 0);
+  start = $urandom_range(`PLS_ENTRIES - 1, 0);
+  review_set_sticky(die, 1, start);
+  block = next_block++;
+  page = review_page(1);
+  nand_qlc_block(die, block, 0);
+  void'(make_page(die, block, page, 0, PAGE_NO_CRC, 0.0, 0, 0, 0));
+  wait_free_tag(tag);
+  review_submit(tag, die, block, page, 0, 1, 1, 0, want);
+  if (want.status != PLS_STATUS_UNCORRECTABLE || want.reads != `PLS_ENTRIES)
+    error($sformatf("store during a walk: the model gives %s after %0d reads, the case needs UNCORRECTABLE after %0d",
+                    status_name(want.status), want.reads, `PLS_ENTRIES));
+  // the channel would check each read against the table as it is now, which the stores change
+  ladder_reads.delete(tag);
+
+  // the pitch from the first two requests, then one store aimed at each later request
+  pitch = 0;
+  lag = 2;
+  for (int n = 1; n < `PLS_ENTRIES; n++) begin
+    int entry;
+    int index;
+    int waited;
+    longint target;
+    waited = 0;
+    index = review_read_index(tag, n - 1);
+    while (index < 0 && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+      index = review_read_index(tag, n - 1);
+    end
+    if (index < 0) begin
+      error($sformatf("store during a walk: request %0d not seen", n - 1));
+      break;
+    end
+    if (!review_rise_at.exists(read_log[index].issued)) begin
+      error($sformatf("store during a walk: no cycle in which request %0d was raised", n - 1));
+      break;
+    end
+    if (n == 1) begin
+      previous = review_rise_at[read_log[index].issued];
+      continue;
+    end
+    pitch = review_rise_at[read_log[index].issued] - previous;
+    previous = review_rise_at[read_log[index].issued];
+    entry = (start + n) % `PLS_ENTRIES;
+    new_entry[entry] = review_other_offsets(old_entry[entry]);
+    review_word(1, 1, entry, 0, new_entry[entry][87:56], 4'hF, "extension word 0 during a walk");
+    review_word(1, 1, entry, 1, new_entry[entry][119:88], 4'hF, "extension word 1 during a walk");
+    review_word(0, 1, entry, 0, new_entry[entry][31:0], 4'hF, "word 0 during a walk");
+    target = previous + pitch - REVIEW_STORE_AIMS[(n - 2) % 8] - lag;
+    while (cycle < target) @(posedge clk);
+    called = cycle;
+    retry_class = $urandom_range(3, 0);
+    review_word(0, 1, entry, 1, {6'd0, 2'(retry_class), new_entry[entry][55:32]}, 4'hF,
+                "word 1 during a walk");
+    stored_at[entry] = write_effect_cycle - 1;
+    lag = stored_at[entry] - called;
+  end
+  wait_idle(100000, idle);
+
+  // each request against the entry before and after its store
+  count = 0;
+  for (int index = review_log_from[tag]; index < read_log.size(); index++) begin
+    read_t read;
+    int entry;
+    bit stored;
+    bit want_new;
+    longint raised;
+    read = read_log[index];
+    if (int'(read.rid[`PLS_TAG_W-1:0]) != tag) continue;
+    entry = (start + count) % `PLS_ENTRIES;
+    count++;
+    if (!review_rise_at.exists(read.issued)) begin
+      error($sformatf("store during a walk: no cycle in which request %0d was raised", count - 1));
+      continue;
+    end
+    raised = review_rise_at[read.issued];
+    stored = stored_at.exists(entry);
+    want_new = stored && stored_at[entry] < raised - 2;
+    if (stored)
+      distances[int'(raised - stored_at[entry])] = distances.exists(int'(raised - stored_at[entry])) ?
+          distances[int'(raised - stored_at[entry])] + 1 : 1;
+    if (read.offsets != old_entry[entry] && !(stored && read.offsets == new_entry[entry]))
+      error($sformatf({"store during a walk: request %0d at entry %0d raised in cycle %0d sends ",
+                       "0x%030h, neither the old entry 0x%030h nor the new 0x%030h stored in %0d"},
+                      count - 1, entry, raised, read.offsets, old_entry[entry],
+                      stored ? new_entry[entry] : '0, stored ? stored_at[entry] : -1));
+    else if ((read.offsets == new_entry[entry] && stored) != want_new)
+      error($sformatf({"store during a walk: request %0d at entry %0d raised in cycle %0d (R) sends ",
+                       "the %s entry, its store's later handshake was in cycle %0d (R - %0d)"},
+                      count - 1, entry, raised, want_new ? "old" : "new", stored_at[entry],
+                      raised - stored_at[entry]));
+  end
+  if (count != `PLS_ENTRIES)
+    error($sformatf("store during a walk: %0d requests, expected %0d", count, `PLS_ENTRIES));
+  foreach (distances[distance])
+    $display("INFO store during a walk: %0d requests raised %0d cycles after their store",
+             distances[distance], distance);
+  if (!distances.exists(2) || !distances.exists(3))
+    error("store during a walk: the stores did not reach requests raised 2 and 3 cycles after them");
+  void'(review_check_reads(tag, "store during a walk"));
+  review_check_table("stores during a walk");
+endtask
+
 // DR21: RELEASE 1.0 FIRMWARE AND THE EXTENSION WINDOW
 task automatic test_qlc_ext_window();
   bit [`PLS_OFFSETS_W-1:0] qlc_entry;
@@ -620,6 +806,9 @@ task automatic test_qlc_ext_window();
   reads += review_check_reads(qlc_tag, "QLC job on the same entry of another class");
   if (reads != 2) error($sformatf("%0d reads of the two jobs, expected 2", reads));
   review_check_sticky("after the two jobs");
+
+  // stores of whole entries while a QLC job of the class walks over them
+  review_store_during_walk();
 endtask
 
 // DR17: CLASS_MODE WRITTEN WHILE ITS JOBS WALK AND REBUILD
