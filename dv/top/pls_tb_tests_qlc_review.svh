@@ -507,6 +507,192 @@ function automatic bit [`PLS_OFFSETS_W-1:0] review_random_offsets();
   return offsets;
 endfunction
 
+// A WORD-1 STORE MEETING A WALK
+// Every entry of class 1 holds a QLC entry, and a QLC job of the class walks all 32 entries on a
+// page that fails every read without a decode (SYN_CEILING 0, no valid CRC), so its requests
+// come at a fixed pitch. Ahead of each request the entry it will read is staged with levels
+// that all differ from the stored ones, and the word-1 write that stores them is aimed a few
+// cycles before the request. With R the cycle in which m_rd_valid rises with the request and H
+// the store's later handshake, the request carries the whole new entry if H < R - 2 and the
+// whole old one otherwise.
+localparam int REVIEW_STORE_TR = 60;
+localparam int REVIEW_STORE_AIMS[8] = '{3, 2, 4, 1, 3, 2, 5, 0};  // R - H aimed at
+
+longint review_rise_at[longint];  // handshake cycle of a request -> cycle in which it was raised
+longint review_rise;
+bit     review_rise_open;
+
+always @(posedge clk) begin
+  if (block_reset) begin
+    review_rise_open = 0;
+  end else begin
+    if (rd_valid && !review_rise_open) review_rise = cycle;
+    if (rd_valid && rd_ready) review_rise_at[cycle] = review_rise;
+    review_rise_open = rd_valid && !rd_ready;
+  end
+end
+
+// Levels that all differ from the given ones, none zero
+function automatic bit [`PLS_OFFSETS_W-1:0] review_other_offsets(
+    input bit [`PLS_OFFSETS_W-1:0] old);
+  bit [`PLS_OFFSETS_W-1:0] offsets;
+  for (int level = 0; level < `PLS_LEVELS; level++) begin
+    do begin
+      offsets[8*level+:8] = 8'($urandom_range(40, 1) - 20);
+    end while (offsets[8*level+:8] == 8'd0 || offsets[8*level+:8] == old[8*level+:8]);
+  end
+  return offsets;
+endfunction
+
+// read_log index of read n of a job, -1 while it is not issued
+function automatic int review_read_index(input int tag, input int n);
+  int count;
+  count = 0;
+  for (int index = review_log_from[tag]; index < read_log.size(); index++) begin
+    if (int'(read_log[index].rid[`PLS_TAG_W-1:0]) != tag) continue;
+    if (count == n) return index;
+    count++;
+  end
+  return -1;
+endfunction
+
+task automatic review_store_during_walk();
+  bit [`PLS_OFFSETS_W-1:0] old_entry[32];
+  bit [`PLS_OFFSETS_W-1:0] new_entry[32];
+  longint stored_at[int];  // entry -> later handshake of its word-1 store
+  int distances[int];  // R - H -> requests
+  int die;
+  int block;
+  int page;
+  int tag;
+  int start;
+  int count;
+  int retry_class;
+  longint pitch;
+  longint lag;
+  longint called;
+  longint previous;
+  bit idle;
+  expect_t want;
+  tr_min = REVIEW_STORE_TR;
+  tr_max = REVIEW_STORE_TR;
+  gap_max = 0;
+  rd_ready_pct = 100;
+  data_ready_pct = 100;
+  cpl_ready_pct = 100;
+  job_valid_pct = 100;
+  set_syn_ceiling(0);
+  set_retry_limit(`PLS_ENTRIES - 1);
+  for (int entry = 0; entry < `PLS_ENTRIES; entry++) begin
+    old_entry[entry] = review_random_offsets();
+    review_entry_qlc(1, entry, old_entry[entry], $urandom_range(3, 0));
+  end
+  review_table_mirror();
+
+  die = $urandom_range(`PLS_DIES - 1, 0);
+  start = $urandom_range(`PLS_ENTRIES - 1, 0);
+  review_set_sticky(die, 1, start);
+  block = next_block++;
+  page = review_page(1);
+  nand_qlc_block(die, block, 0);
+  void'(make_page(die, block, page, 0, PAGE_NO_CRC, 0.0, 0, 0, 0));
+  wait_free_tag(tag);
+  review_submit(tag, die, block, page, 0, 1, 1, 0, want);
+  if (want.status != PLS_STATUS_UNCORRECTABLE || want.reads != `PLS_ENTRIES)
+    error($sformatf("store during a walk: the model gives %s after %0d reads, the case needs UNCORRECTABLE after %0d",
+                    status_name(want.status), want.reads, `PLS_ENTRIES));
+  // the channel would check each read against the table as it is now, which the stores change
+  ladder_reads.delete(tag);
+
+  // the pitch from the first two requests, then one store aimed at each later request
+  pitch = 0;
+  lag = 2;
+  for (int n = 1; n < `PLS_ENTRIES; n++) begin
+    int entry;
+    int index;
+    int waited;
+    longint target;
+    waited = 0;
+    index = review_read_index(tag, n - 1);
+    while (index < 0 && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+      index = review_read_index(tag, n - 1);
+    end
+    if (index < 0) begin
+      error($sformatf("store during a walk: request %0d not seen", n - 1));
+      break;
+    end
+    if (!review_rise_at.exists(read_log[index].issued)) begin
+      error($sformatf("store during a walk: no cycle in which request %0d was raised", n - 1));
+      break;
+    end
+    if (n == 1) begin
+      previous = review_rise_at[read_log[index].issued];
+      continue;
+    end
+    pitch = review_rise_at[read_log[index].issued] - previous;
+    previous = review_rise_at[read_log[index].issued];
+    entry = (start + n) % `PLS_ENTRIES;
+    new_entry[entry] = review_other_offsets(old_entry[entry]);
+    review_word(1, 1, entry, 0, new_entry[entry][87:56], 4'hF, "extension word 0 during a walk");
+    review_word(1, 1, entry, 1, new_entry[entry][119:88], 4'hF, "extension word 1 during a walk");
+    review_word(0, 1, entry, 0, new_entry[entry][31:0], 4'hF, "word 0 during a walk");
+    target = previous + pitch - REVIEW_STORE_AIMS[(n - 2) % 8] - lag;
+    while (cycle < target) @(posedge clk);
+    called = cycle;
+    retry_class = $urandom_range(3, 0);
+    review_word(0, 1, entry, 1, {6'd0, 2'(retry_class), new_entry[entry][55:32]}, 4'hF,
+                "word 1 during a walk");
+    stored_at[entry] = write_effect_cycle - 1;
+    lag = stored_at[entry] - called;
+  end
+  wait_idle(100000, idle);
+
+  // each request against the entry before and after its store
+  count = 0;
+  for (int index = review_log_from[tag]; index < read_log.size(); index++) begin
+    read_t read;
+    int entry;
+    bit stored;
+    bit want_new;
+    longint raised;
+    read = read_log[index];
+    if (int'(read.rid[`PLS_TAG_W-1:0]) != tag) continue;
+    entry = (start + count) % `PLS_ENTRIES;
+    count++;
+    if (!review_rise_at.exists(read.issued)) begin
+      error($sformatf("store during a walk: no cycle in which request %0d was raised", count - 1));
+      continue;
+    end
+    raised = review_rise_at[read.issued];
+    stored = stored_at.exists(entry);
+    want_new = stored && stored_at[entry] < raised - 2;
+    if (stored)
+      distances[int'(raised - stored_at[entry])] = distances.exists(int'(raised - stored_at[entry])) ?
+          distances[int'(raised - stored_at[entry])] + 1 : 1;
+    if (read.offsets != old_entry[entry] && !(stored && read.offsets == new_entry[entry]))
+      error($sformatf({"store during a walk: request %0d at entry %0d raised in cycle %0d sends ",
+                       "0x%030h, neither the old entry 0x%030h nor the new 0x%030h stored in %0d"},
+                      count - 1, entry, raised, read.offsets, old_entry[entry],
+                      stored ? new_entry[entry] : '0, stored ? stored_at[entry] : -1));
+    else if ((read.offsets == new_entry[entry] && stored) != want_new)
+      error($sformatf({"store during a walk: request %0d at entry %0d raised in cycle %0d (R) sends ",
+                       "the %s entry, its store's later handshake was in cycle %0d (R - %0d)"},
+                      count - 1, entry, raised, want_new ? "old" : "new", stored_at[entry],
+                      raised - stored_at[entry]));
+  end
+  if (count != `PLS_ENTRIES)
+    error($sformatf("store during a walk: %0d requests, expected %0d", count, `PLS_ENTRIES));
+  foreach (distances[distance])
+    $display("INFO store during a walk: %0d requests raised %0d cycles after their store",
+             distances[distance], distance);
+  if (!distances.exists(2) || !distances.exists(3))
+    error("store during a walk: the stores did not reach requests raised 2 and 3 cycles after them");
+  void'(review_check_reads(tag, "store during a walk"));
+  review_check_table("stores during a walk");
+endtask
+
 // DR21: RELEASE 1.0 FIRMWARE AND THE EXTENSION WINDOW
 task automatic test_qlc_ext_window();
   bit [`PLS_OFFSETS_W-1:0] qlc_entry;
@@ -620,12 +806,18 @@ task automatic test_qlc_ext_window();
   reads += review_check_reads(qlc_tag, "QLC job on the same entry of another class");
   if (reads != 2) error($sformatf("%0d reads of the two jobs, expected 2", reads));
   review_check_sticky("after the two jobs");
+
+  // stores of whole entries while a QLC job of the class walks over them
+  review_store_during_walk();
 endtask
 
 // DR17: CLASS_MODE WRITTEN WHILE ITS JOBS WALK AND REBUILD
 // Own pages fail every read, so each stripe job walks to RETRY_LIMIT, fails its soft read and
-// is rebuilt from members that read clean at entry 0. No sticky entry then moves, so the jobs
-// meet on no shared state. Class 1 starts TLC and class 2 QLC, and one write swaps them.
+// is rebuilt from members that read clean at their sticky entry. No sticky entry then moves,
+// so the jobs meet on no shared state. Class 1 starts TLC and class 2 QLC, and one write swaps
+// them. STICKY and STICKY_QLC of each stripe die name different entries, and each of those
+// entries holds small offsets of its own in each class, so the offsets of a member's first
+// read show the class, entry and mode it started from.
 localparam int REVIEW_STRIPE_DIES[4] = '{3, 8, 17, 26};
 localparam int REVIEW_SWITCH_LIMIT = 3;  // RETRY_LIMIT of the mode switch
 // A failing read of the own page keeps the one core for about 3,000 cycles, so the first
@@ -656,6 +848,80 @@ task automatic review_stripe_job(input int die, input int mask, input int block_
     error($sformatf("tag %0d: the model's rebuilt codeword is not the stripe's", tag));
   pls_cw_free(original);
 endtask
+
+// Levels of -3 to +3 DAC steps, none zero, which read a fresh page of either mode
+function automatic bit [`PLS_OFFSETS_W-1:0] review_small_offsets();
+  bit [`PLS_OFFSETS_W-1:0] offsets;
+  for (int level = 0; level < `PLS_LEVELS; level++) begin
+    offsets[8*level+:8] = 8'($urandom_range(5, 0) - 3);
+    if (offsets[8*level+:8] == 8'd0) offsets[8*level+:8] = 8'd3;
+  end
+  return offsets;
+endfunction
+
+// Start entries of the stripe dies, one per die and mode, each with offsets in classes 1 and 2
+// whose levels 1 to 7 are found in no other of them
+task automatic review_member_starts();
+  int entries[$];
+  bit [`PLS_TLC_OFFSETS_W-1:0] used[$];
+  for (int entry = 1; entry < `PLS_ENTRIES; entry++) entries.push_back(entry);
+  entries.shuffle();
+  foreach (REVIEW_STRIPE_DIES[index]) begin
+    for (int mode = 0; mode < 2; mode++) begin
+      int entry;
+      entry = entries.pop_front();
+      for (int block_class = 1; block_class <= 2; block_class++) begin
+        bit [`PLS_OFFSETS_W-1:0] offsets;
+        do begin
+          offsets = review_small_offsets();
+        end while (offsets[`PLS_TLC_OFFSETS_W-1:0] inside {used});
+        used.push_back(offsets[`PLS_TLC_OFFSETS_W-1:0]);
+        review_qlc_entry_mirrored(block_class, entry, offsets, 0);
+      end
+      review_set_sticky(REVIEW_STRIPE_DIES[index], mode, entry);
+    end
+    $display("INFO die %0d starts at entry %0d for TLC jobs and %0d for QLC jobs",
+             REVIEW_STRIPE_DIES[index], pls_cfg_get_sticky_mode(REVIEW_STRIPE_DIES[index], 0),
+             pls_cfg_get_sticky_mode(REVIEW_STRIPE_DIES[index], 1));
+  end
+endtask
+
+// The first read of each member die of a stripe job must carry the entry that the model starts
+// the member from, the sticky entry of the die in the job's mode, and not that of the other mode
+function automatic int review_check_member_starts(input int tag, input string what);
+  int mode;
+  int block_class;
+  int checked;
+  bit seen[int];
+  mode = review_mode[tag];
+  block_class = review_class[tag];
+  checked = 0;
+  for (int index = review_log_from[tag]; index < read_log.size(); index++) begin
+    read_t read;
+    int start;
+    int other;
+    bit [`PLS_OFFSETS_W-1:0] want;
+    bit [`PLS_OFFSETS_W-1:0] wrong;
+    read = read_log[index];
+    if (int'(read.rid[`PLS_TAG_W-1:0]) != tag || read.die == review_die[tag] || seen.exists(read.die))
+      continue;
+    seen[read.die] = 1;
+    checked++;
+    start = pls_cfg_get_sticky_mode(read.die, mode);
+    other = pls_cfg_get_sticky_mode(read.die, 1 - mode);
+    want = review_sent_offsets(block_class, start, mode);
+    wrong = review_sent_offsets(block_class, other, 1 - mode);
+    if (start == other || want[`PLS_TLC_OFFSETS_W-1:0] == wrong[`PLS_TLC_OFFSETS_W-1:0])
+      error($sformatf("%s: member die %0d starts at entry %0d in both modes", what, read.die, start));
+    if (read.offsets != want || int'(read.mode) != mode || read.is_soft)
+      error($sformatf({"%s: tag %0d member die %0d first read mode %0d soft %0b offsets 0x%030h, ",
+                       "model starts it in mode %0d at entry %0d of class %0d with 0x%030h%s"},
+                      what, tag, read.die, read.mode, read.is_soft, read.offsets, mode, start,
+                      block_class, want,
+                      (read.offsets == wrong) ? ", the other mode's start entry" : ""));
+  end
+  return checked;
+endfunction
 
 // A clean page read once at entry 0
 task automatic review_clean_job(input int die, input int block_class, input int mode,
@@ -692,11 +958,13 @@ task automatic test_qlc_mode_switch();
   mask = 0;
   for (int index = 0; index < 4; index++) mask |= 1 << REVIEW_STRIPE_DIES[index];
 
-  // classes 1 and 2: entry 0 at zero offsets, the model's QLC table past it
+  // classes 1 and 2: entry 0 at zero offsets, the member start entries, the model's QLC table
+  // elsewhere
   program_qlc_table(1);
   program_qlc_table(2);
   review_qlc_entry_mirrored(1, 0, '0, 0);
   review_qlc_entry_mirrored(2, 0, '0, 0);
+  review_member_starts();
   set_class_mode(4'b0100);
   set_retry_limit(REVIEW_SWITCH_LIMIT);
   enable_ladder(1, 1, mask);
@@ -779,8 +1047,12 @@ task automatic test_qlc_mode_switch();
     member_after[mode] += member_reads;
     if (last_status.exists(first[index]) && last_status[first[index]] != PLS_STATUS_OK)
       error($sformatf("tag %0d ended %s", first[index], status_name(last_status[first[index]])));
+    if (review_check_member_starts(first[index], "job accepted before the write") != 3)
+      error($sformatf("tag %0d read other than three member dies", first[index]));
   end
   foreach (later[index]) void'(review_check_reads(later[index], "job accepted after the write"));
+  if (review_check_member_starts(later[0], "stripe job accepted after the write") != 3)
+    error($sformatf("tag %0d read other than three member dies", later[0]));
   for (int mode = 0; mode < 2; mode++) begin
     $display("INFO reads of the earlier %s jobs after the write: %0d walk, %0d soft, %0d member",
              (mode != 0) ? "QLC" : "TLC", own_after[mode], soft_after[mode], member_after[mode]);
@@ -1136,6 +1408,10 @@ endtask
 // Programmed entries of both modes, QLC jobs walking, then a reset. In the first normal cycle
 // a descriptor and a table read are presented: the table reads zero in both windows, and the
 // job, of a class that was QLC, is taken as TLC once ENABLE is set and reads at zero offsets.
+// The four rounds read the four words of an entry in that cycle. Word 0 and both extension
+// words are staged before the reset, and word 1 written alone after it stores zero levels 1 to
+// 4 and 8 to 15, because reset clears the staging. A class set to QLC before ENABLE, its table
+// not written, then reads at zero levels 1 to 15 in QLC mode.
 task automatic review_check_zero_table(input string what);
   bit [`PLS_OFFSETS_W-1:0] offsets;
   int retry_class;
@@ -1151,9 +1427,16 @@ endtask
 
 task automatic review_reset_round(input int round);
   int tag;
+  int qlc_tag;
+  int qlc_class;
   int die;
   int block;
   int page;
+  int retry_class;
+  int reads;
+  bit [31:0] word1;
+  bit [31:0] staged_word0;
+  bit [63:0] staged_ext;
   int qlc_jobs;
   int completed_before;
   int waited;
@@ -1191,6 +1474,13 @@ task automatic review_reset_round(input int round);
     review_set_sticky(dies[index], 0, $urandom_range(31, 1));
     review_set_sticky(dies[index], 1, $urandom_range(31, 1));
   end
+
+  // word 0 and both extension words staged, no word 1 before the reset
+  staged_word0 = $urandom() | 32'h0101_0101;
+  staged_ext = {$urandom() | 32'h0101_0101, $urandom() | 32'h0101_0101};
+  review_word(0, 3, 5, 0, staged_word0, 4'hF, {what, ", word 0 staged"});
+  review_word(1, 3, 5, 0, staged_ext[31:0], 4'hF, {what, ", extension word 0 staged"});
+  review_word(1, 3, 5, 1, staged_ext[63:32], 4'hF, {what, ", extension word 1 staged"});
 
   // QLC walks on eight dies and TLC jobs on four, one job per die
   job_valid_pct = 100;
@@ -1266,6 +1556,28 @@ task automatic review_reset_round(input int round);
   review_check_sticky(what);
   if (review_accepted_at.exists(tag)) error($sformatf("%s: descriptor taken before ENABLE", what));
 
+  // word 1 alone after the reset
+  word1 = {6'd0, 2'(round), 24'($urandom() | 32'h0001_0101)};
+  review_word(0, 3, 5 + round, 1, word1, 4'hF, {what, ", word 1 after the reset"});
+  read_retry_entry_full(3, 5 + round, offsets, retry_class);
+  if (offsets != {64'd0, word1[23:0], 32'd0} || retry_class != round)
+    error($sformatf("%s: word 1 0x%08h alone after the reset stores 0x%030h class %0d, expected 0x%030h class %0d (staged before the reset 0x%016h and 0x%08h)",
+                    what, word1, offsets, retry_class, {64'd0, word1[23:0], 32'd0}, round,
+                    staged_ext, staged_word0));
+
+  // a class that held QLC entries made QLC before ENABLE, a job on it
+  qlc_class = 2 + round % 2;
+  set_class_mode(4'(1 << qlc_class));
+  block = next_block++;
+  page = review_page(1);
+  nand_qlc_block(dies[1], block, 0);
+  void'(make_page(dies[1], block, page, 0, PAGE_CLEAN, 0.0, 0, 0, 0));
+  wait_free_tag(qlc_tag);
+  review_submit(qlc_tag, dies[1], block, page, 0, qlc_class, 1, 0, want);
+  if (want.status != PLS_STATUS_OK || want.reads != 1)
+    error($sformatf("%s: the model gives the QLC job %s after %0d reads, the case needs OK after 1",
+                    what, status_name(want.status), want.reads));
+
   configure();
   wait_idle(100000, idle);
   if (review_check_reads(tag, what) != 1)
@@ -1278,6 +1590,18 @@ task automatic review_reset_round(input int round);
   end
   if (last_status[tag] != PLS_STATUS_OK)
     error($sformatf("%s: the job after reset ended %s", what, status_name(last_status[tag])));
+
+  // the QLC job reads unwritten entry 0 of its class
+  reads = review_check_reads(qlc_tag, {what, ", QLC job"});
+  if (reads != 1) error($sformatf("%s: the QLC job after reset made %0d reads", what, reads));
+  for (int index = review_log_from[qlc_tag]; index < read_log.size(); index++) begin
+    if (int'(read_log[index].rid[`PLS_TAG_W-1:0]) == qlc_tag &&
+        (read_log[index].offsets != '0 || read_log[index].mode != 1))
+      error($sformatf("%s: the QLC job of class %0d after reset reads with mode %0d offsets 0x%030h",
+                      what, qlc_class, read_log[index].mode, read_log[index].offsets));
+  end
+  if (!last_status.exists(qlc_tag) || last_status[qlc_tag] != PLS_STATUS_OK)
+    error($sformatf("%s: the QLC job after reset did not end OK", what));
 endtask
 
 task automatic test_qlc_reset_random();
@@ -1290,4 +1614,5 @@ task automatic test_qlc_reset_random();
   review_reset_round(0);
   review_reset_round(1);
   review_reset_round(2);
+  review_reset_round(3);
 endtask
