@@ -381,9 +381,11 @@ Word   Bits      Field
 
 A write to either extension word goes to an extension staging register of its own, which is
 shared by the whole table like the word-0 staging register. The word-1 write of RETRY_ENTRY
-stores the two staged extension words with the entry that it addresses and then clears the
-extension staging. The word-0 staging register keeps its value, as in release 1.0. A write with
-a partial strobe to either window changes neither an entry nor a staging register. An entry written in the release 1.0 way (word 0, then word 1) therefore gets
+stores the two staged extension words with the entry that it addresses, in the same write as
+levels 1 to 7 and the retry class, and then clears the extension staging, so a read request sees
+all fifteen levels of one stored entry, never a mix of two. The word-0 staging register keeps
+its value, as in release 1.0. A write with a partial strobe to either window changes neither an
+entry nor a staging register. An entry written in the release 1.0 way (word 0, then word 1) therefore gets
 zero levels 8 to 15, and extension words that no word-1 write follows change no entry. QLC
 firmware writes extension word 0, extension word 1, word 0 and then word 1 of the same entry.
 Extension words that no word-1 write has followed yet are stored by the next word-1 write of
