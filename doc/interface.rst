@@ -1166,6 +1166,10 @@ Where requests meet
 | setting written around the cycle   | the sampling point of the setting decides (see When settings   |
 | in which it is sampled             | are sampled)                                                   |
 +------------------------------------+----------------------------------------------------------------+
+| word-1 write of a retry entry and  | the request carries the whole new entry if the write's later   |
+| a read request that takes that     | handshake came before R-2, else the whole old one, all fifteen |
+| entry                              | levels and the retry class together                            |
++------------------------------------+----------------------------------------------------------------+
 | BF_DECODES or BF_FALLBACKS cleared | reads the events counted in that cycle, at most 1 decode       |
 | and counted in one cycle           | (taken by an engine in the cycle before) or 3 fallbacks        |
 +------------------------------------+----------------------------------------------------------------+
