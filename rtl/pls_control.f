@@ -2,6 +2,7 @@
 rtl/pls_fifo.v
 rtl/pls_regs_retry_table.v
 rtl/pls_regs_sticky.v
+rtl/pls_regs_read.v
 rtl/pls_regs.v
 rtl/pls_stats.v
 rtl/pls_job_tracker.v

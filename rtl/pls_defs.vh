@@ -33,6 +33,11 @@
 `define PLS_OFFSETS_W (`PLS_LEVELS * `PLS_OFFSET_W)
 `define PLS_TLC_OFFSETS_W (`PLS_TLC_LEVELS * `PLS_OFFSET_W)
 `define PLS_RT_ENTRY_W (`PLS_CLASS_W + `PLS_OFFSETS_W)  // stored retry entry
+`define PLS_RT_INDEX_W (`PLS_CLASS_W + `PLS_ENTRY_W)  // {block class, entry}
+`define PLS_RT_CLASS_LSB `PLS_OFFSETS_W  // retry class above the offsets of levels 1 to 15
+`define PLS_RT_WORD_W 32  // register word of a retry entry
+`define PLS_RT_WORD1_LEVELS_W (`PLS_TLC_OFFSETS_W - `PLS_RT_WORD_W)  // levels 5 to 7 in word 1
+`define PLS_RT_WORD1_W (`PLS_RT_WORD1_LEVELS_W + `PLS_CLASS_W)  // fields of word 1
 `define PLS_CLASSES 4
 `define PLS_MODE_TLC 1'b0
 `define PLS_MODE_QLC 1'b1
@@ -138,6 +143,14 @@
 `define PLS_REG_STATS_RAW_BER 13'h081C
 `define PLS_REG_STATS_HIST_BASE 13'h0840  // + 4 * bin
 `define PLS_REG_RETRY_EXT_BASE 13'h1000  // + 8 * (32 * class + entry), levels 8 to 15
+
+// Words of the control space, 0x000 up to CLASS_MODE, as a 32-bit value
+`define PLS_REG_CTRL_WORDS (({{(32 - `PLS_AXIL_ADDR_W) {1'b0}}, `PLS_REG_CLASS_MODE} >> 2) + 1)
+
+// Table windows, each aligned to its size: word-address bits inside one window
+`define PLS_REG_STICKY_WORD_W `PLS_DIE_W  // STICKY or STICKY_QLC, a word per die
+`define PLS_REG_LLR_WORD_W (`PLS_CLASS_W + `PLS_BIN_W)  // a table per retry class, a word per bin
+`define PLS_REG_RETRY_WORD_W (`PLS_RT_INDEX_W + 1)  // RETRY_ENTRY or RETRY_EXT, two words each
 
 `define PLS_ID_VALUE 32'h504C_5311  // "PLS", version 1.1
 

@@ -26,9 +26,7 @@ module pls_regs #(
     output wire [                 1:0] s_axil_bresp,
     input  wire                        s_axil_arvalid,
     output wire                        s_axil_arready,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`PLS_AXIL_ADDR_W-1:0] s_axil_araddr,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire                        s_axil_rvalid,
     input  wire                        s_axil_rready,
     output wire [                31:0] s_axil_rdata,
@@ -125,7 +123,8 @@ module pls_regs #(
   localparam [31:0] CORES_VALUE = NUM_CORES;
   localparam [31:0] BF_ENGINES_VALUE = BF_ENGINES;
   localparam integer WORD_W = `PLS_AXIL_ADDR_W - 2;
-  localparam [WORD_W-1:0] CTRL_WORDS = 11'h016;  // 0x000 to 0x054
+  localparam integer CTRL_WORDS = `PLS_REG_CTRL_WORDS;
+  localparam [WORD_W-1:0] CTRL_END = CTRL_WORDS[WORD_W-1:0];
 
 `ifdef PLS_NO_SOFT
   localparam SOFT_BUILT = 1'b0;
@@ -146,18 +145,19 @@ module pls_regs #(
   reg  [       3:0] w_strb_reg;
   reg               b_valid_reg;
   reg  [       1:0] b_resp_reg;
+  wire [WORD_W-1:0] aw_word;
   wire              write_go;
 
   assign s_axil_awready = rst_n && !aw_full_reg && !b_valid_reg;
   assign s_axil_wready = rst_n && !w_full_reg && !b_valid_reg;
   assign s_axil_bvalid = rst_n && b_valid_reg;
   assign s_axil_bresp = b_resp_reg;
+  assign aw_word = s_axil_awaddr[`PLS_AXIL_ADDR_W-1:2];
   assign write_go = aw_full_reg && w_full_reg;
 
   // WRITE DECODE
   // The write is decoded from the registered address in the cycle after both halves are in.
   wire [WORD_W-1:0] wr_word;
-  wire [`PLS_AXIL_ADDR_W-1:0] wr_byte_addr;
   wire [31:0] wr_mask;
   wire wr_full_strobe;
   wire wr_ctrl_space;
@@ -171,15 +171,15 @@ module pls_regs #(
   wire [31:0] wr_merged;
 
   assign wr_word = aw_word_reg;
-  assign wr_byte_addr = {wr_word, 2'b00};
   assign wr_mask = {{8{w_strb_reg[3]}}, {8{w_strb_reg[2]}}, {8{w_strb_reg[1]}}, {8{w_strb_reg[0]}}};
   assign wr_full_strobe = &w_strb_reg;
-  assign wr_ctrl_space = wr_word < CTRL_WORDS;
-  assign wr_sticky = (wr_word[10:6] == 5'b00001);  // both tables, 0x100 to 0x1FC
-  assign wr_llr = (wr_word[10:5] == 6'b000100);
-  assign wr_retry = (wr_word[10:8] == 3'b001);
-  assign wr_retry_ext = (wr_word[10:8] == 3'b100);
-  assign wr_stats = (wr_word[10:9] == 2'b01);
+  assign wr_ctrl_space = wr_word < CTRL_END;
+  // Both sticky tables, as STICKY_QLC lies directly above STICKY
+  assign wr_sticky = in_window(`PLS_REG_STICKY_BASE, `PLS_REG_STICKY_WORD_W + 1, wr_word);
+  assign wr_llr = in_window(`PLS_REG_LLR_BASE, `PLS_REG_LLR_WORD_W, wr_word);
+  assign wr_retry = in_window(`PLS_REG_RETRY_BASE, `PLS_REG_RETRY_WORD_W, wr_word);
+  assign wr_retry_ext = in_window(`PLS_REG_RETRY_EXT_BASE, `PLS_REG_RETRY_WORD_W, wr_word);
+  assign wr_stats = in_window(`PLS_REG_STATS_BASE, `PLS_STATS_WORD_W, wr_word);
   assign wr_mapped = wr_ctrl_space || wr_sticky || wr_llr ||
       ((wr_retry || wr_retry_ext) && wr_full_strobe) || wr_stats;
 
@@ -190,6 +190,24 @@ module pls_regs #(
     input [WORD_W-1:0] word;
     begin
       is_ctrl = (word == address[`PLS_AXIL_ADDR_W-1:2]);
+    end
+  endfunction
+
+  // A table window is aligned to its size, so the word bits above its offset select it.
+  function automatic in_window;
+    input [`PLS_AXIL_ADDR_W-1:0] base;
+    input integer offset_w;
+    input [WORD_W-1:0] word;
+    begin
+      in_window = (word >> offset_w) == (base[`PLS_AXIL_ADDR_W-1:2] >> offset_w);
+    end
+  endfunction
+
+  // First bit of a register in the control space
+  function automatic integer ctrl_lsb;
+    input [`PLS_AXIL_ADDR_W-1:0] address;
+    begin
+      ctrl_lsb = 32 * address[`PLS_AXIL_ADDR_W-1:2];
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -272,7 +290,7 @@ module pls_regs #(
 
   always @(posedge clk) begin
     if (s_axil_awvalid && s_axil_awready) begin
-      aw_word_reg <= s_axil_awaddr[`PLS_AXIL_ADDR_W-1:2];
+      aw_word_reg <= aw_word;
     end
     if (s_axil_wvalid && s_axil_wready) begin
       w_data_reg <= s_axil_wdata;
@@ -281,13 +299,19 @@ module pls_regs #(
   end
 
   // CONTROL
-  reg         enable_reg;
-  reg         soft_en_reg;
-  reg         rebuild_en_reg;
-  reg         crc_insert_reg;
-  wire [31:0] control_value;
+  reg        enable_reg;
+  reg        soft_en_reg;
+  reg        rebuild_en_reg;
+  reg        crc_insert_reg;
+  reg [31:0] control_value;
 
-  assign control_value = {28'd0, crc_insert_reg, rebuild_en_reg, soft_en_reg, enable_reg};
+  always @(*) begin
+    control_value = 32'd0;
+    control_value[`PLS_CTRL_ENABLE] = enable_reg;
+    control_value[`PLS_CTRL_SOFT_EN] = soft_en_reg;
+    control_value[`PLS_CTRL_REBUILD_EN] = rebuild_en_reg;
+    control_value[`PLS_CTRL_CRC_INSERT] = crc_insert_reg;
+  end
 
   // The enables of a path that is not built read as zero and ignore writes.
   always @(posedge clk) begin
@@ -402,8 +426,14 @@ module pls_regs #(
 
   // BIT-FLIPPING SETTINGS
   wire [31:0] bf_config_value;
+  wire [31:0] bf_threshold_w4_value;
+  wire [31:0] bf_threshold_w3_value;
+  wire [31:0] bf_threshold_w2_value;
 
   assign bf_config_value = {bf_weight_limit_reg, 3'd0, bf_max_iter_reg, 7'd0, bf_enable_reg};
+  assign bf_threshold_w4_value = {{(32 - `PLS_BF_THRESHOLD_W) {1'b0}}, bf_threshold_w4_reg};
+  assign bf_threshold_w3_value = {{(32 - `PLS_BF_THRESHOLD_W) {1'b0}}, bf_threshold_w3_reg};
+  assign bf_threshold_w2_value = {{(32 - `PLS_BF_THRESHOLD_W) {1'b0}}, bf_threshold_w2_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -478,17 +508,17 @@ module pls_regs #(
 
   always @(posedge clk) begin
     if (s_axil_awvalid && s_axil_awready) begin
-      aw_sticky_reg <= s_axil_awaddr[`PLS_AXIL_ADDR_W-1:7] == 6'b000010;
-      aw_sticky_qlc_reg <= s_axil_awaddr[`PLS_AXIL_ADDR_W-1:7] == 6'b000011;
-      aw_llr_reg <= s_axil_awaddr[`PLS_AXIL_ADDR_W-1:7] == 6'b000100;
+      aw_sticky_reg <= in_window(`PLS_REG_STICKY_BASE, `PLS_REG_STICKY_WORD_W, aw_word);
+      aw_sticky_qlc_reg <= in_window(`PLS_REG_STICKY_QLC_BASE, `PLS_REG_STICKY_WORD_W, aw_word);
+      aw_llr_reg <= in_window(`PLS_REG_LLR_BASE, `PLS_REG_LLR_WORD_W, aw_word);
     end
   end
 
   // STICKY TABLES
   wire [            `PLS_DIE_W-1:0] wr_die;
   wire                              sticky_write;
-  wire [`PLS_DIES*`PLS_ENTRY_W-1:0] sticky_table_reg;
-  wire [`PLS_DIES*`PLS_ENTRY_W-1:0] sticky_qlc_table_reg;
+  wire [`PLS_DIES*`PLS_ENTRY_W-1:0] sticky_tlc_stored;
+  wire [`PLS_DIES*`PLS_ENTRY_W-1:0] sticky_qlc_stored;
 
   assign wr_die = wr_word[`PLS_DIE_W-1:0];
   assign sticky_write = write_go && (aw_sticky_reg || aw_sticky_qlc_reg) && w_strb_reg[0];
@@ -504,18 +534,18 @@ module pls_regs #(
       .hw_wr_mode(sticky_wr_mode),
       .hw_wr_die(sticky_wr_die),
       .hw_wr_entry(sticky_wr_entry),
-      .tlc_table_reg(sticky_table_reg),
-      .qlc_table_reg(sticky_qlc_table_reg),
+      .tlc_table_stored(sticky_tlc_stored),
+      .qlc_table_stored(sticky_qlc_stored),
       .tlc_table_written(sticky_table),
       .qlc_table_written(sticky_qlc_table)
   );
 
   // LLR TABLES
-  wire [           4:0] wr_llr_index;
-  wire                  llr_write;
-  wire [`PLS_LLR_W-1:0] llr_value;
+  wire [`PLS_REG_LLR_WORD_W-1:0] wr_llr_index;
+  wire                           llr_write;
+  wire [         `PLS_LLR_W-1:0] llr_value;
 
-  assign wr_llr_index = wr_word[4:0];
+  assign wr_llr_index = wr_word[`PLS_REG_LLR_WORD_W-1:0];
   assign llr_write = write_go && aw_llr_reg && w_strb_reg[0];
   // The decoder takes channel values in -15..+15, so -16 is stored as -15.
   assign llr_value = (w_data_reg[`PLS_LLR_W-1:0] == 5'b10000) ? 5'b10001 :
@@ -529,29 +559,48 @@ module pls_regs #(
     end
   end
 
+  // CONTROL SPACE
+  // Every word below CTRL_END is a register, so reads and write merges take a word of this
+  // vector by its index. Bits that no field covers read as zero.
+  reg [32*CTRL_WORDS-1:0] ctrl_space;
+  wire [31:0] capability_value;
+
+  assign capability_value = {
+    10'd0, BF_ENGINES_VALUE[3:0], Z_VALUE[9:0], CORES_VALUE[3:0], 2'd0, REBUILD_BUILT, SOFT_BUILT
+  };
+
+  always @(*) begin
+    ctrl_space = {(32 * CTRL_WORDS) {1'b0}};
+    ctrl_space[ctrl_lsb(`PLS_REG_ID)+:32] = `PLS_ID_VALUE;
+    ctrl_space[ctrl_lsb(`PLS_REG_CAPABILITY)+:32] = capability_value;
+    ctrl_space[ctrl_lsb(`PLS_REG_CONTROL)+:32] = control_value;
+    ctrl_space[ctrl_lsb(`PLS_REG_STATUS)+`PLS_STATUS_ACTIVE_LSB+:(`PLS_TAG_W+1)] = active_jobs;
+    ctrl_space[ctrl_lsb(`PLS_REG_STATUS)+`PLS_STATUS_CLASS_ACTIVE_LSB+:`PLS_CLASSES] = class_active;
+    ctrl_space[ctrl_lsb(`PLS_REG_ERROR)+:`PLS_ERR_BITS] = error_reg;
+    ctrl_space[ctrl_lsb(`PLS_REG_IRQ_ENABLE)+:`PLS_ERR_BITS] = irq_enable_reg;
+    ctrl_space[ctrl_lsb(`PLS_REG_STRAY_COUNT)+:STRAY_W] = stray_count_reg;
+    ctrl_space[ctrl_lsb(`PLS_REG_DUP_TAG)+:`PLS_TAG_W] = dup_tag_reg;
+    ctrl_space[ctrl_lsb(`PLS_REG_DECODE)+:32] = decode_value;
+    ctrl_space[ctrl_lsb(`PLS_REG_SYN_CEILING)+:`PLS_WEIGHT_W] = syn_ceiling_reg;
+    ctrl_space[ctrl_lsb(`PLS_REG_ERASED_THRESHOLD)+:`PLS_COUNT_W] = erased_threshold_reg;
+    ctrl_space[ctrl_lsb(`PLS_REG_RETRY)+:32] = retry_value;
+    ctrl_space[ctrl_lsb(`PLS_REG_READ_TIMEOUT)+:32] = cfg_read_timeout;
+    ctrl_space[ctrl_lsb(`PLS_REG_STRIPE_MASK)+:`PLS_DIES] = stripe_mask_reg;
+    ctrl_space[ctrl_lsb(`PLS_REG_BF_CONFIG)+:32] = bf_config_value;
+    ctrl_space[ctrl_lsb(`PLS_REG_BF_THRESHOLD_W4)+:32] = bf_threshold_w4_value;
+    ctrl_space[ctrl_lsb(`PLS_REG_BF_THRESHOLD_W3)+:32] = bf_threshold_w3_value;
+    ctrl_space[ctrl_lsb(`PLS_REG_BF_THRESHOLD_W2)+:32] = bf_threshold_w2_value;
+    ctrl_space[ctrl_lsb(`PLS_REG_BF_DECODES)+:32] = bf_decodes_reg;
+    ctrl_space[ctrl_lsb(`PLS_REG_BF_FALLBACKS)+:32] = bf_fallbacks_reg;
+    ctrl_space[ctrl_lsb(`PLS_REG_CLASS_MODE)+:`PLS_CLASSES] = class_mode_reg;
+  end
+
   // WRITE MERGE
+  // Only the registers that keep written bits take the merged value.
   always @(*) begin
     wr_current = 32'd0;
-    if (wr_llr) begin
-      wr_current = {27'd0, llr_tables_reg[wr_llr_index*`PLS_LLR_W+:`PLS_LLR_W]};
-    end else begin
-      case (wr_byte_addr)
-        `PLS_REG_CONTROL: wr_current = control_value;
-        `PLS_REG_IRQ_ENABLE: wr_current = {28'd0, irq_enable_reg};
-        `PLS_REG_DECODE: wr_current = decode_value;
-        `PLS_REG_SYN_CEILING: wr_current = {16'd0, syn_ceiling_reg};
-        `PLS_REG_ERASED_THRESHOLD: wr_current = {16'd0, erased_threshold_reg};
-        `PLS_REG_RETRY: wr_current = retry_value;
-        `PLS_REG_READ_TIMEOUT: wr_current = cfg_read_timeout;
-        `PLS_REG_STRIPE_MASK: wr_current = stripe_mask_reg;
-        `PLS_REG_BF_CONFIG: wr_current = bf_config_value;
-        `PLS_REG_BF_THRESHOLD_W4: wr_current = {8'd0, bf_threshold_w4_reg};
-        `PLS_REG_BF_THRESHOLD_W3: wr_current = {8'd0, bf_threshold_w3_reg};
-        `PLS_REG_BF_THRESHOLD_W2: wr_current = {8'd0, bf_threshold_w2_reg};
-        `PLS_REG_CLASS_MODE: wr_current = {28'd0, class_mode_reg};
-        `PLS_REG_STATS_CONTROL: wr_current = stats_ctl_value;
-        default: wr_current = 32'd0;
-      endcase
+    if (wr_ctrl_space) begin
+      wr_current = ctrl_space[wr_word*32+:32];
     end
   end
 
@@ -573,36 +622,13 @@ module pls_regs #(
   wire                       rt_ext_stage_en;
   wire                       rt_commit_en;
   wire                       rt_axi_rd_req;
+  wire [`PLS_RT_INDEX_W-1:0] rt_axi_rd_index;
   wire                       rt_axi_rd_grant;
   wire [`PLS_RT_ENTRY_W-1:0] rt_axi_rd_data;
 
   assign rt_stage_en = write_go && wr_retry && wr_full_strobe && !wr_word[0];
   assign rt_ext_stage_en = write_go && wr_retry_ext && wr_full_strobe;
   assign rt_commit_en = write_go && wr_retry && wr_full_strobe && wr_word[0];
-
-  // READ CHANNEL
-  reg               ar_full_reg;
-  reg  [WORD_W-1:0] ar_word_reg;
-  reg               rt_wait_reg;  // retry table data arrives this cycle
-  reg               r_valid_reg;
-  reg  [      31:0] r_data_reg;
-  reg  [       1:0] r_resp_reg;
-  wire [WORD_W-1:0] rd_word;
-  wire              rd_retry_ext;
-  wire              rd_retry;
-
-  assign s_axil_arready = rst_n && !ar_full_reg && !r_valid_reg;
-  assign s_axil_rvalid = rst_n && r_valid_reg;
-  assign s_axil_rdata = r_data_reg;
-  assign s_axil_rresp = r_resp_reg;
-
-  assign rd_word = ar_word_reg;
-  // The statistics unit takes its snapshot value on the AR handshake edge.
-  assign stats_rd_en = s_axil_arvalid && s_axil_arready;
-  assign stats_rd_word = s_axil_araddr[2+:`PLS_STATS_WORD_W];
-  assign rd_retry_ext = (rd_word[10:8] == 3'b100);
-  assign rd_retry = (rd_word[10:8] == 3'b001) || rd_retry_ext;
-  assign rt_axi_rd_req = ar_full_reg && rd_retry && !rt_wait_reg;
 
   pls_regs_retry_table u_retry_table (
       .clk(clk),
@@ -612,10 +638,10 @@ module pls_regs #(
       .ext_stage_en(rt_ext_stage_en),
       .ext_stage_word(wr_word[0]),
       .commit_en(rt_commit_en),
-      .commit_index(wr_word[7:1]),
-      .commit_data(w_data_reg[25:0]),
+      .commit_index(wr_word[`PLS_RT_INDEX_W:1]),
+      .commit_data(w_data_reg[`PLS_RT_WORD1_W-1:0]),
       .axi_rd_req(rt_axi_rd_req),
-      .axi_rd_index(rd_word[7:1]),
+      .axi_rd_index(rt_axi_rd_index),
       .axi_rd_grant(rt_axi_rd_grant),
       .axi_rd_data(rt_axi_rd_data),
       .rt_rd_en(rt_rd_en),
@@ -625,109 +651,30 @@ module pls_regs #(
       .rt_rd_rclass(rt_rd_rclass)
   );
 
-  // READ MUX
-  reg  [                31:0] rd_value;
-  reg                         rd_mapped;
-  wire [                31:0] capability_value;
-  wire [                 4:0] rd_index;
-  wire [`PLS_AXIL_ADDR_W-1:0] rd_byte_addr;
-
-  assign capability_value = {
-    10'd0, BF_ENGINES_VALUE[3:0], Z_VALUE[9:0], CORES_VALUE[3:0], 2'd0, REBUILD_BUILT, SOFT_BUILT
-  };
-  assign rd_index = rd_word[4:0];
-  assign rd_byte_addr = {rd_word, 2'b00};
-
-  always @(*) begin
-    rd_value  = 32'd0;
-    rd_mapped = 1'b1;
-    if (rd_word[10:9] == 2'b01) begin
-      rd_value = (rd_byte_addr == `PLS_REG_STATS_CONTROL) ? stats_ctl_value : stats_rd_data;
-    end else if (rd_word[10:5] == 6'b000010) begin
-      rd_value = {27'd0, sticky_table_reg[rd_index*`PLS_ENTRY_W+:`PLS_ENTRY_W]};
-    end else if (rd_word[10:5] == 6'b000011) begin
-      rd_value = {27'd0, sticky_qlc_table_reg[rd_index*`PLS_ENTRY_W+:`PLS_ENTRY_W]};
-    end else if (rd_word[10:5] == 6'b000100) begin
-      rd_value = {27'd0, llr_tables_reg[rd_index*`PLS_LLR_W+:`PLS_LLR_W]};
-    end else if (rd_word < CTRL_WORDS) begin
-      case (rd_byte_addr)
-        `PLS_REG_ID: rd_value = `PLS_ID_VALUE;
-        `PLS_REG_CAPABILITY: rd_value = capability_value;
-        `PLS_REG_CONTROL: rd_value = control_value;
-        `PLS_REG_STATUS: rd_value = {20'd0, class_active, 1'b0, active_jobs};
-        `PLS_REG_ERROR: rd_value = {28'd0, error_reg};
-        `PLS_REG_IRQ_ENABLE: rd_value = {28'd0, irq_enable_reg};
-        `PLS_REG_STRAY_COUNT: rd_value = {16'd0, stray_count_reg};
-        `PLS_REG_DUP_TAG: rd_value = {26'd0, dup_tag_reg};
-        `PLS_REG_DECODE: rd_value = decode_value;
-        `PLS_REG_SYN_CEILING: rd_value = {16'd0, syn_ceiling_reg};
-        `PLS_REG_ERASED_THRESHOLD: rd_value = {16'd0, erased_threshold_reg};
-        `PLS_REG_RETRY: rd_value = retry_value;
-        `PLS_REG_READ_TIMEOUT: rd_value = cfg_read_timeout;
-        `PLS_REG_STRIPE_MASK: rd_value = stripe_mask_reg;
-        `PLS_REG_ID_RETIRE: rd_value = 32'd0;
-        `PLS_REG_BF_CONFIG: rd_value = bf_config_value;
-        `PLS_REG_BF_THRESHOLD_W4: rd_value = {8'd0, bf_threshold_w4_reg};
-        `PLS_REG_BF_THRESHOLD_W3: rd_value = {8'd0, bf_threshold_w3_reg};
-        `PLS_REG_BF_THRESHOLD_W2: rd_value = {8'd0, bf_threshold_w2_reg};
-        `PLS_REG_BF_DECODES: rd_value = bf_decodes_reg;
-        `PLS_REG_BF_FALLBACKS: rd_value = bf_fallbacks_reg;
-        `PLS_REG_CLASS_MODE: rd_value = {28'd0, class_mode_reg};
-        default: rd_mapped = 1'b0;
-      endcase
-    end else begin
-      rd_mapped = 1'b0;
-    end
-  end
-
-  // Entry bits: levels 1 to 7 in 55:0, levels 8 to 15 in 119:56, retry class in 121:120
-  reg [31:0] rt_word_value;
-
-  always @(*) begin
-    case ({
-      rd_retry_ext, rd_word[0]
-    })
-      2'b00:   rt_word_value = rt_axi_rd_data[31:0];
-      2'b01:   rt_word_value = {6'd0, rt_axi_rd_data[121:120], rt_axi_rd_data[55:32]};
-      2'b10:   rt_word_value = rt_axi_rd_data[87:56];
-      default: rt_word_value = rt_axi_rd_data[119:88];
-    endcase
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ar_full_reg <= 1'b0;
-      rt_wait_reg <= 1'b0;
-      r_valid_reg <= 1'b0;
-    end else begin
-      if (s_axil_arvalid && s_axil_arready) begin
-        ar_full_reg <= 1'b1;
-      end else if (ar_full_reg && !rd_retry) begin
-        ar_full_reg <= 1'b0;
-        r_valid_reg <= 1'b1;
-      end else if (rt_wait_reg) begin
-        ar_full_reg <= 1'b0;
-        r_valid_reg <= 1'b1;
-      end
-      rt_wait_reg <= rt_axi_rd_grant;
-      if (r_valid_reg && s_axil_rready) begin
-        r_valid_reg <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s_axil_arvalid && s_axil_arready) begin
-      ar_word_reg <= s_axil_araddr[`PLS_AXIL_ADDR_W-1:2];
-    end
-    if (ar_full_reg && !rd_retry) begin
-      r_resp_reg <= rd_mapped ? RESP_OKAY : RESP_SLVERR;
-      r_data_reg <= rd_value;
-    end else if (rt_wait_reg) begin
-      r_resp_reg <= RESP_OKAY;
-      r_data_reg <= rt_word_value;
-    end
-  end
+  // READ CHANNEL
+  pls_regs_read u_read (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr(s_axil_araddr),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .ctrl_space(ctrl_space),
+      .sticky_tlc_stored(sticky_tlc_stored),
+      .sticky_qlc_stored(sticky_qlc_stored),
+      .llr_tables(llr_tables_reg),
+      .rt_axi_rd_req(rt_axi_rd_req),
+      .rt_axi_rd_index(rt_axi_rd_index),
+      .rt_axi_rd_grant(rt_axi_rd_grant),
+      .rt_axi_rd_data(rt_axi_rd_data),
+      .stats_rd_en(stats_rd_en),
+      .stats_rd_word(stats_rd_word),
+      .stats_ctl_value(stats_ctl_value),
+      .stats_rd_data(stats_rd_data)
+  );
 
   // SETTING FLAGS
   // The registers passed on as written are also decoded when the address is taken, so the
@@ -746,25 +693,17 @@ module pls_regs #(
 
   always @(posedge clk) begin
     if (s_axil_awvalid && s_axil_awready) begin
-      aw_control_reg <= is_ctrl(`PLS_REG_CONTROL, s_axil_awaddr[`PLS_AXIL_ADDR_W-1:2]);
-      aw_syn_ceiling_reg <= is_ctrl(`PLS_REG_SYN_CEILING, s_axil_awaddr[`PLS_AXIL_ADDR_W-1:2]);
-      aw_erased_threshold_reg <= is_ctrl(
-          `PLS_REG_ERASED_THRESHOLD, s_axil_awaddr[`PLS_AXIL_ADDR_W-1:2]
-      );
-      aw_retry_reg <= is_ctrl(`PLS_REG_RETRY, s_axil_awaddr[`PLS_AXIL_ADDR_W-1:2]);
-      aw_stripe_mask_reg <= is_ctrl(`PLS_REG_STRIPE_MASK, s_axil_awaddr[`PLS_AXIL_ADDR_W-1:2]);
-      aw_decode_reg <= is_ctrl(`PLS_REG_DECODE, s_axil_awaddr[`PLS_AXIL_ADDR_W-1:2]);
-      aw_bf_config_reg <= is_ctrl(`PLS_REG_BF_CONFIG, s_axil_awaddr[`PLS_AXIL_ADDR_W-1:2]);
-      aw_bf_threshold_w4_reg <= is_ctrl(
-          `PLS_REG_BF_THRESHOLD_W4, s_axil_awaddr[`PLS_AXIL_ADDR_W-1:2]
-      );
-      aw_bf_threshold_w3_reg <= is_ctrl(
-          `PLS_REG_BF_THRESHOLD_W3, s_axil_awaddr[`PLS_AXIL_ADDR_W-1:2]
-      );
-      aw_bf_threshold_w2_reg <= is_ctrl(
-          `PLS_REG_BF_THRESHOLD_W2, s_axil_awaddr[`PLS_AXIL_ADDR_W-1:2]
-      );
-      aw_class_mode_reg <= is_ctrl(`PLS_REG_CLASS_MODE, s_axil_awaddr[`PLS_AXIL_ADDR_W-1:2]);
+      aw_control_reg <= is_ctrl(`PLS_REG_CONTROL, aw_word);
+      aw_syn_ceiling_reg <= is_ctrl(`PLS_REG_SYN_CEILING, aw_word);
+      aw_erased_threshold_reg <= is_ctrl(`PLS_REG_ERASED_THRESHOLD, aw_word);
+      aw_retry_reg <= is_ctrl(`PLS_REG_RETRY, aw_word);
+      aw_stripe_mask_reg <= is_ctrl(`PLS_REG_STRIPE_MASK, aw_word);
+      aw_decode_reg <= is_ctrl(`PLS_REG_DECODE, aw_word);
+      aw_bf_config_reg <= is_ctrl(`PLS_REG_BF_CONFIG, aw_word);
+      aw_bf_threshold_w4_reg <= is_ctrl(`PLS_REG_BF_THRESHOLD_W4, aw_word);
+      aw_bf_threshold_w3_reg <= is_ctrl(`PLS_REG_BF_THRESHOLD_W3, aw_word);
+      aw_bf_threshold_w2_reg <= is_ctrl(`PLS_REG_BF_THRESHOLD_W2, aw_word);
+      aw_class_mode_reg <= is_ctrl(`PLS_REG_CLASS_MODE, aw_word);
     end
   end
 
@@ -828,9 +767,9 @@ module pls_regs #(
 
   assign decode_written = merge(decode_value, w_data_reg, wr_mask);
   assign bf_config_written = merge(bf_config_value, w_data_reg, wr_mask);
-  assign bf_threshold_w4_written = merge({8'd0, bf_threshold_w4_reg}, w_data_reg, wr_mask);
-  assign bf_threshold_w3_written = merge({8'd0, bf_threshold_w3_reg}, w_data_reg, wr_mask);
-  assign bf_threshold_w2_written = merge({8'd0, bf_threshold_w2_reg}, w_data_reg, wr_mask);
+  assign bf_threshold_w4_written = merge(bf_threshold_w4_value, w_data_reg, wr_mask);
+  assign bf_threshold_w3_written = merge(bf_threshold_w3_value, w_data_reg, wr_mask);
+  assign bf_threshold_w2_written = merge(bf_threshold_w2_value, w_data_reg, wr_mask);
   assign decode_go = write_go && aw_decode_reg;
   assign bf_config_go = write_go && aw_bf_config_reg;
 

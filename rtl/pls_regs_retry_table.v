@@ -7,17 +7,17 @@ module pls_regs_retry_table (
     input wire rst_n,
 
     // REGISTER FILE WRITES
-    input wire        stage_en,
-    input wire [31:0] stage_data,
-    input wire        ext_stage_en,
-    input wire        ext_stage_word,  // 0 levels 8 to 11, 1 levels 12 to 15
-    input wire        commit_en,
-    input wire [ 6:0] commit_index,
-    input wire [25:0] commit_data,
+    input wire                       stage_en,
+    input wire [ `PLS_RT_WORD_W-1:0] stage_data,
+    input wire                       ext_stage_en,
+    input wire                       ext_stage_word,  // 0 levels 8 to 11, 1 levels 12 to 15
+    input wire                       commit_en,
+    input wire [`PLS_RT_INDEX_W-1:0] commit_index,
+    input wire [`PLS_RT_WORD1_W-1:0] commit_data,
 
     // REGISTER FILE READS
     input  wire                       axi_rd_req,
-    input  wire [                6:0] axi_rd_index,
+    input  wire [`PLS_RT_INDEX_W-1:0] axi_rd_index,
     output wire                       axi_rd_grant,
     output wire [`PLS_RT_ENTRY_W-1:0] axi_rd_data,
 
@@ -31,27 +31,28 @@ module pls_regs_retry_table (
 
   localparam integer ENTRY_W = `PLS_RT_ENTRY_W;
   localparam integer ENTRIES = `PLS_CLASSES * `PLS_ENTRIES;
-  localparam integer INDEX_W = 7;
+  localparam integer INDEX_W = `PLS_RT_INDEX_W;
+  localparam integer WORD_W = `PLS_RT_WORD_W;
 
   // STAGED WORDS
   // The word-1 write clears the extension staging as it stores the entry, so an entry written
   // without extension words gets zero levels 8 to 15. The word-0 staging keeps its value.
-  reg [31:0] stage_reg;
-  reg [31:0] ext_stage_low_reg;  // levels 8 to 11
-  reg [31:0] ext_stage_high_reg;  // levels 12 to 15
+  reg [WORD_W-1:0] stage_reg;
+  reg [WORD_W-1:0] ext_stage_low_reg;  // levels 8 to 11
+  reg [WORD_W-1:0] ext_stage_high_reg;  // levels 12 to 15
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      stage_reg <= 32'd0;
-      ext_stage_low_reg <= 32'd0;
-      ext_stage_high_reg <= 32'd0;
+      stage_reg <= {WORD_W{1'b0}};
+      ext_stage_low_reg <= {WORD_W{1'b0}};
+      ext_stage_high_reg <= {WORD_W{1'b0}};
     end else begin
       if (stage_en) begin
         stage_reg <= stage_data;
       end
       if (commit_en) begin
-        ext_stage_low_reg  <= 32'd0;
-        ext_stage_high_reg <= 32'd0;
+        ext_stage_low_reg  <= {WORD_W{1'b0}};
+        ext_stage_high_reg <= {WORD_W{1'b0}};
       end else if (ext_stage_en && !ext_stage_word) begin
         ext_stage_low_reg <= stage_data;
       end else if (ext_stage_en && ext_stage_word) begin
@@ -60,11 +61,15 @@ module pls_regs_retry_table (
     end
   end
 
-  // The second word carries levels 5 to 7 in bytes 0 to 2 and the retry class in bits 25:24.
+  // ENTRY AS STORED
   wire [ENTRY_W-1:0] commit_entry;
 
   assign commit_entry = {
-    commit_data[25:24], ext_stage_high_reg, ext_stage_low_reg, commit_data[23:0], stage_reg
+    commit_data[`PLS_RT_WORD1_LEVELS_W+:`PLS_CLASS_W],
+    ext_stage_high_reg,
+    ext_stage_low_reg,
+    commit_data[`PLS_RT_WORD1_LEVELS_W-1:0],
+    stage_reg
   };
 
   // ENTRY VALID BITS

@@ -135,56 +135,49 @@ module pls_regs_checker (
   // STICKY TABLES
   // The sequencer's write lands in the table of its mode and wins there. A firmware write to
   // the other table in the same cycle lands, and a table that nobody writes holds.
-  wire sticky_fw_tlc = pls_regs.sticky_write && !aw_sticky_qlc_reg;
-  wire sticky_fw_qlc = pls_regs.sticky_write && aw_sticky_qlc_reg;
-  wire sticky_hw_tlc = sticky_wr_en && (sticky_wr_mode == `PLS_MODE_TLC);
-  wire sticky_hw_qlc = sticky_wr_en && (sticky_wr_mode == `PLS_MODE_QLC);
+  localparam integer STICKY_W = `PLS_DIES * `PLS_ENTRY_W;
+
+  wire                    sticky_fw_mode = aw_sticky_qlc_reg ? `PLS_MODE_QLC : `PLS_MODE_TLC;
   wire [`PLS_ENTRY_W-1:0] sticky_fw_entry = pls_regs.w_data_reg[`PLS_ENTRY_W-1:0];
+  wire [             1:0] sticky_fw;  // firmware write by mode
+  wire [             1:0] sticky_hw;  // sequencer write by mode
+  wire [  2*STICKY_W-1:0] sticky_tables;  // tables by mode
 
-  a_sticky_hw_wins :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && sticky_hw_tlc |=> sticky_table[$past(
-      sticky_wr_die
-  )*`PLS_ENTRY_W+:`PLS_ENTRY_W] == $past(
-      sticky_wr_entry
-  ));
+  assign sticky_tables[`PLS_MODE_TLC*STICKY_W+:STICKY_W] = sticky_table;
+  assign sticky_tables[`PLS_MODE_QLC*STICKY_W+:STICKY_W] = sticky_qlc_table;
 
-  a_sticky_qlc_hw_wins :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
-      rst_n && sticky_hw_qlc |=> sticky_qlc_table[$past(
-      sticky_wr_die
-  )*`PLS_ENTRY_W+:`PLS_ENTRY_W] == $past(
-      sticky_wr_entry
-  ));
+  generate
+    for (genvar mode = 0; mode < 2; mode++) begin : g_sticky
+      localparam bit MODE = mode;
+      wire [STICKY_W-1:0] table_value = sticky_tables[mode*STICKY_W+:STICKY_W];
 
-  a_sticky_fw_lands :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
-      rst_n && sticky_fw_tlc && !(sticky_hw_tlc && sticky_wr_die == pls_regs.wr_die)
-      |=> sticky_table[$past(
-      pls_regs.wr_die
-  )*`PLS_ENTRY_W+:`PLS_ENTRY_W] == $past(
-      sticky_fw_entry
-  ));
+      assign sticky_fw[mode] = pls_regs.sticky_write && sticky_fw_mode == MODE;
+      assign sticky_hw[mode] = sticky_wr_en && sticky_wr_mode == MODE;
 
-  a_sticky_qlc_fw_lands :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
-      rst_n && sticky_fw_qlc && !(sticky_hw_qlc && sticky_wr_die == pls_regs.wr_die)
-      |=> sticky_qlc_table[$past(
-      pls_regs.wr_die
-  )*`PLS_ENTRY_W+:`PLS_ENTRY_W] == $past(
-      sticky_fw_entry
-  ));
+      a_sticky_hw_wins :
+      assert property (@(posedge clk) disable iff (!rst_n || !started)
+          rst_n && sticky_hw[mode] |=> table_value[$past(
+          sticky_wr_die
+      )*`PLS_ENTRY_W+:`PLS_ENTRY_W] == $past(
+          sticky_wr_entry
+      ));
 
-  a_sticky_holds :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
-      rst_n && !sticky_fw_tlc && !sticky_hw_tlc |=> $stable(
-      sticky_table
-  ));
+      a_sticky_fw_lands :
+      assert property (@(posedge clk) disable iff (!rst_n || !started)
+          rst_n && sticky_fw[mode] && !(sticky_hw[mode] && sticky_wr_die == pls_regs.wr_die)
+          |=> table_value[$past(
+          pls_regs.wr_die
+      )*`PLS_ENTRY_W+:`PLS_ENTRY_W] == $past(
+          sticky_fw_entry
+      ));
 
-  a_sticky_qlc_holds :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
-      rst_n && !sticky_fw_qlc && !sticky_hw_qlc |=> $stable(
-      sticky_qlc_table
-  ));
+      a_sticky_holds :
+      assert property (@(posedge clk) disable iff (!rst_n || !started)
+          rst_n && !sticky_fw[mode] && !sticky_hw[mode] |=> $stable(
+          table_value
+      ));
+    end
+  endgenerate
 
   a_sticky_reset :
   assert property (@(posedge clk) disable iff (!started) !rst_n |=> sticky_table == '0 && sticky_qlc_table == '0);
@@ -206,7 +199,7 @@ module pls_regs_checker (
   wire [31:0] ext_stage_high = pls_regs.u_retry_table.ext_stage_high_reg;
   wire rt_ext_stage_en = pls_regs.rt_ext_stage_en;
   wire rt_commit_en = pls_regs.rt_commit_en;
-  wire [6:0] rt_commit_index = pls_regs.u_retry_table.commit_index;
+  wire [`PLS_RT_INDEX_W-1:0] rt_commit_index = pls_regs.u_retry_table.commit_index;
   wire [`PLS_RT_ENTRY_W-1:0] rt_commit_entry = pls_regs.u_retry_table.commit_entry;
   wire [`PLS_CLASSES*`PLS_ENTRIES-1:0] rt_written = pls_regs.u_retry_table.written_reg;
   wire rt_ext_window = pls_regs.write_go && pls_regs.wr_retry_ext;
@@ -248,10 +241,10 @@ module pls_regs_checker (
   a_commit_entry :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
       rt_commit_en |-> rt_commit_entry == {
-      pls_regs.w_data_reg[25:24],
+      pls_regs.w_data_reg[`PLS_RT_WORD1_LEVELS_W+:`PLS_CLASS_W],
       ext_stage_high,
       ext_stage_low,
-      pls_regs.w_data_reg[23:0],
+      pls_regs.w_data_reg[`PLS_RT_WORD1_LEVELS_W-1:0],
       pls_regs.u_retry_table.stage_reg
   });
 
@@ -285,14 +278,22 @@ module pls_regs_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !started) irq == |(error_reg & irq_enable_reg));
 
   // The table flags taken with the address agree with the decode of the held address.
+  function automatic bit in_window(logic [`PLS_AXIL_ADDR_W-3:0] word,
+                                   logic [`PLS_AXIL_ADDR_W-1:0] base, int offset_w);
+    return (word >> offset_w) == (base >> (offset_w + 2));
+  endfunction
+
+  wire held_sticky = in_window(aw_word_reg, `PLS_REG_STICKY_BASE, `PLS_REG_STICKY_WORD_W);
+  wire held_sticky_qlc = in_window(aw_word_reg, `PLS_REG_STICKY_QLC_BASE, `PLS_REG_STICKY_WORD_W);
+  wire held_llr = in_window(aw_word_reg, `PLS_REG_LLR_BASE, `PLS_REG_LLR_WORD_W);
+
   a_sticky_flag :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
-      aw_full_reg |-> aw_sticky_reg == (aw_word_reg[10:5] == 6'b000010)
-      && aw_sticky_qlc_reg == (aw_word_reg[10:5] == 6'b000011));
+      aw_full_reg |-> aw_sticky_reg == held_sticky && aw_sticky_qlc_reg == held_sticky_qlc);
 
   a_llr_flag :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
-      aw_full_reg |-> aw_llr_reg == (aw_word_reg[10:5] == 6'b000100));
+      aw_full_reg |-> aw_llr_reg == held_llr);
 
   a_setting_flags :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
@@ -373,8 +374,8 @@ module pls_regs_checker (
   // A write takes effect in the cycle in which a read of the same register takes its value.
   c_write_meets_read :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
-      pls_regs.write_go && pls_regs.wr_mapped && pls_regs.ar_full_reg && !pls_regs.rd_retry
-      && pls_regs.ar_word_reg == aw_word_reg);
+      pls_regs.write_go && pls_regs.wr_mapped && pls_regs.u_read.ar_full_reg
+      && !pls_regs.u_read.rd_retry && pls_regs.u_read.ar_word_reg == aw_word_reg);
 
   // An ERROR bit is set by its event and cleared by a W1C write in one cycle.
   c_error_set_meets_clear :
@@ -392,11 +393,11 @@ module pls_regs_checker (
   // Firmware and the sequencer write the same die of one sticky table in one cycle.
   c_sticky_collision :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
-      sticky_fw_tlc && sticky_hw_tlc && pls_regs.wr_die == sticky_wr_die);
+      sticky_fw[`PLS_MODE_TLC] && sticky_hw[`PLS_MODE_TLC] && pls_regs.wr_die == sticky_wr_die);
 
   c_sticky_qlc_collision :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
-      sticky_fw_qlc && sticky_hw_qlc && pls_regs.wr_die == sticky_wr_die);
+      sticky_fw[`PLS_MODE_QLC] && sticky_hw[`PLS_MODE_QLC] && pls_regs.wr_die == sticky_wr_die);
 
   // A CLASS_MODE write changes the mode of a class that has active jobs.
   c_class_mode_while_active :
@@ -478,8 +479,8 @@ bind pls_regs pls_regs_checker u_checker (
     .rt_rd_en(rt_rd_en),
     .rt_rd_offsets(rt_rd_offsets),
     .rt_rd_rclass(rt_rd_rclass),
-    .sticky_table(sticky_table_reg),
-    .sticky_qlc_table(sticky_qlc_table_reg),
+    .sticky_table(sticky_tlc_stored),
+    .sticky_qlc_table(sticky_qlc_stored),
     .sticky_wr_en(sticky_wr_en),
     .sticky_wr_mode(sticky_wr_mode),
     .sticky_wr_die(sticky_wr_die),
