@@ -57,7 +57,7 @@ module pls_seq_read_out (
   // One entry per tag is enough, because a job never has two reads outstanding.
   localparam integer QUEUE_DEPTH = `PLS_TAGS;
   localparam integer QUEUE_ADDR_W = `PLS_TAG_W;
-  localparam integer QLC_LEVELS_W = `PLS_OFFSETS_W - `PLS_TLC_OFFSETS_W;
+  localparam integer EXT_LEVELS_W = `PLS_OFFSETS_W - `PLS_TLC_OFFSETS_W;
   localparam integer QUEUE_W = `PLS_TAG_W + `PLS_GEN_W + `PLS_ENTRY_W + `PLS_CLASS_W + 1 + 1
       + `PLS_DIE_W;
 
@@ -159,7 +159,7 @@ module pls_seq_read_out (
       m_rd_soft_delta <= p1_soft_reg ? cfg_soft_delta : {`PLS_OFFSET_W{1'b0}};
       m_rd_mode <= lookup_mode;
       m_rd_offsets <= {
-        rt_rd_offsets[`PLS_OFFSETS_W-1:`PLS_TLC_OFFSETS_W] & {QLC_LEVELS_W{lookup_mode}},
+        rt_rd_offsets[`PLS_OFFSETS_W-1:`PLS_TLC_OFFSETS_W] & {EXT_LEVELS_W{lookup_mode}},
         rt_rd_offsets[`PLS_TLC_OFFSETS_W-1:0]
       };
     end
