@@ -61,7 +61,8 @@ module pls_job_tracker (
 );
 
   localparam integer DESC_W = `PLS_DIE_W + `PLS_BLOCK_W + `PLS_PAGE_W + `PLS_CW_W + `PLS_CLASS_W;
-  localparam integer NEW_W = `PLS_TAG_W + `PLS_DIE_W + `PLS_CLASS_W + 1;
+  localparam integer MODE_W = 1;  // cell mode of a job
+  localparam integer NEW_W = `PLS_TAG_W + `PLS_DIE_W + `PLS_CLASS_W + MODE_W;
   localparam integer CPL_W = `PLS_TAG_W + `PLS_STATUS_W + `PLS_STEP_W + `PLS_READS_W + `PLS_FLIPS_W;
   localparam integer NEW_DEPTH = 4;
   localparam integer NEW_ADDR_W = 2;
@@ -123,8 +124,9 @@ module pls_job_tracker (
   );
 
   // MODE AND CLASS PER TAG
-  // Both are kept in flops beside the descriptor store, because the active-class bits read
-  // every tag at once.
+  // The class is copied into flops because the active-class bits read every tag at once. The
+  // mode is kept in flops rather than in the descriptor RAM because it is control state that
+  // reset must clear, which the RAM is not.
   reg [`PLS_TAGS-1:0] mode_reg;
   reg [`PLS_TAGS*`PLS_CLASS_W-1:0] class_reg;
   reg [`PLS_TAGS-1:0] class_match[0:`PLS_CLASSES-1];
