@@ -1566,7 +1566,7 @@ module tb_regs;
 
   // WRITTEN FLAGS ACROSS RESET
   // Entries programmed in both windows read as zero after reset, at the sequencer port and
-  // over the register port, from the first cycle after reset. The extension staging is cleared.
+  // over the register port, from the first cycle after reset. Every staging word is cleared.
   task automatic test_written();
     bit [121:0] entry;
     bit [31:0] value;
@@ -1621,6 +1621,12 @@ module tb_regs;
         read_check(13'(13'h1000 + 8 * i));
         read_check(13'(13'h1004 + 8 * i));
       end
+      // The word-0 staging written before the reset is gone too, so a word-1 write alone stores
+      // zero levels 1 to 4.
+      write_check(13'(12'h404 + 8 * first_index), $urandom());
+      check_entry(first_index, "word 1 alone after reset");
+      rt_read(first_index, entry);
+      check(entry[31:0] == '0, "word-0 staging cleared by reset");
       // The staging written before the reset is gone, so a 1.0 entry gets zero levels 8 to 15.
       write_entry_plain(first_index, random_levels() >> 64, 1);
       check_entry(first_index, "1.0 entry after reset");
