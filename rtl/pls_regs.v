@@ -597,10 +597,14 @@ module pls_regs #(
 
   // WRITE MERGE
   // Only the registers that keep written bits take the merged value.
+  integer ctrl_word;
+
   always @(*) begin
     wr_current = 32'd0;
-    if (wr_ctrl_space) begin
-      wr_current = ctrl_space[wr_word*32+:32];
+    for (ctrl_word = 0; ctrl_word < CTRL_WORDS; ctrl_word = ctrl_word + 1) begin
+      if (wr_word == ctrl_word[WORD_W-1:0]) begin
+        wr_current = ctrl_space[ctrl_word*32+:32];
+      end
     end
   end
 

@@ -93,6 +93,19 @@ module pls_regs_read (
   assign rd_die = rd_word[`PLS_DIE_W-1:0];
   assign rd_byte_addr = {rd_word, 2'b00};
 
+  // Control register of the held address
+  reg     [31:0] ctrl_value;
+  integer        ctrl_word;
+
+  always @(*) begin
+    ctrl_value = 32'd0;
+    for (ctrl_word = 0; ctrl_word < CTRL_WORDS; ctrl_word = ctrl_word + 1) begin
+      if (rd_word == ctrl_word[WORD_W-1:0]) begin
+        ctrl_value = ctrl_space[ctrl_word*32+:32];
+      end
+    end
+  end
+
   always @(*) begin
     rd_value  = 32'd0;
     rd_mapped = 1'b1;
@@ -109,7 +122,7 @@ module pls_regs_read (
     end else if (in_window(`PLS_REG_LLR_BASE, `PLS_REG_LLR_WORD_W, rd_word)) begin
       rd_value = {{(32 - `PLS_LLR_W) {1'b0}}, llr_tables[rd_llr_index*`PLS_LLR_W+:`PLS_LLR_W]};
     end else if (rd_word < CTRL_END) begin
-      rd_value = ctrl_space[rd_word*32+:32];
+      rd_value = ctrl_value;
     end else begin
       rd_mapped = 1'b0;
     end
