@@ -557,5 +557,6 @@ module pls_tb #(
   `include "pls_tb_tests_settings_io.svh"
   `include "pls_tb_tests_qlc.svh"
   `include "pls_tb_tests_qlc_review.svh"
+  `include "pls_tb_tests_sticky.svh"
 
 endmodule

@@ -1678,6 +1678,9 @@ initial begin
     "qlc_sticky_sweep": fork test_qlc_sticky_sweep(); join
     "qlc_reset_random": fork test_qlc_reset_random(); join
     "qlc_ext_window": fork test_qlc_ext_window(); join
+    "sticky_firmware_sweep": fork test_sticky_firmware_sweep(); join
+    "sticky_member_window": fork test_sticky_member_window(); join
+    "sticky_two_completions": fork test_sticky_two_completions(); join
     "mixed": begin
       data_ready_pct = 70;
       cpl_ready_pct = 60;
