@@ -1630,6 +1630,776 @@ module tb_regs;
     end
   endtask
 
+  // RETRY TABLE READS AROUND WORD-1 STORES
+  // With R the cycle in which RVALID rises, a read of either window returns the entry as stored
+  // by every word-1 write whose later handshake came before R - 3, and by none later. RVALID
+  // rises 3 to 6 cycles after the AR handshake, and at most 4 when no store takes effect while
+  // the read waits, because the sequencer reads the table at most every other cycle.
+  localparam int TableReadShortest = 3;
+  localparam int TableReadLongest = 6;
+  localparam int TableReadNoStore = 4;
+  localparam int TableSeenBefore = 3;  // seen when the handshake is before R - 3
+
+  // Word 0, word 1, extension word 0 and extension word 1, from bit 0 up
+  function automatic bit [127:0] entry_words(int index);
+    return {exp_rt_ext[1][index], exp_rt_ext[0][index], exp_rt_word1[index], exp_rt_word0[index]};
+  endfunction
+
+  function automatic bit [12:0] table_address(int index, int word);
+    return 13'(((word < 2) ? 13'h0400 : 13'h1000) + 8 * index + 4 * (word % 2));
+  endfunction
+
+  // Writes of one burst, and the stores among them
+  bit [12:0] burst_addr[$];
+  bit [31:0] burst_data[$];
+  bit [3:0] burst_strb[$];
+  bit [1:0] burst_resp[$];
+  int burst_store[$];  // position in the store lists, or -1
+  longint store_handshake[$];
+  int store_index[$];
+  bit [127:0] store_words[$];  // the entry as the store leaves it
+
+  int table_latency[7];
+  int table_edge_seen;  // stores in R - 4 that changed the word read
+  int table_edge_unseen;  // stores in R - 3 that changed the word read
+  int table_late_unseen;  // stores in R - 2 that changed the word read
+  int table_at_ar[int];  // stores of the read entry by handshake less the AR handshake
+
+  task automatic burst_clear();
+    burst_addr.delete();
+    burst_data.delete();
+    burst_strb.delete();
+    burst_resp.delete();
+    burst_store.delete();
+    store_handshake.delete();
+    store_index.delete();
+    store_words.delete();
+  endtask
+
+  task automatic burst_push(input bit [12:0] addr, input bit [31:0] data, input bit [3:0] strb);
+    bit [10:0] word = addr[12:2];
+    burst_addr.push_back(addr);
+    burst_data.push_back(data);
+    burst_strb.push_back(strb);
+    burst_resp.push_back(model_write(addr, data, strb));
+    if (word >= 11'h100 && word < 11'h200 && word[0] && strb == 4'hf) begin
+      int index = (word - 11'h100) >> 1;
+      burst_store.push_back(store_index.size());
+      store_index.push_back(index);
+      store_words.push_back(entry_words(index));
+      store_handshake.push_back(-1);
+    end else begin
+      burst_store.push_back(-1);
+    end
+  endtask
+
+  // One read of word `word` of entry `target` against the stores of the burst
+  task automatic check_table_read(input int target, input int word, input bit [127:0] base,
+                                  input longint ar_cycle, input longint r_cycle,
+                                  input bit [31:0] value, input bit [1:0] resp,
+                                  input string where);
+    bit [127:0] want = base;
+    bit [127:0] running = base;
+    bit store_in_wait = 0;
+    longint latency = r_cycle - ar_cycle;
+    string what = $sformatf("%s: read of entry %0d word %0d, AR in %0d, RVALID in %0d", where,
+                            target, word, ar_cycle, r_cycle);
+    check(r_cycle >= 0, {what, ": no RVALID"});
+    check(latency >= TableReadShortest && latency <= TableReadLongest,
+          $sformatf("%s: RVALID %0d cycles after the AR handshake", what, latency));
+    if (latency >= 0 && latency <= TableReadLongest) table_latency[latency]++;
+    foreach (store_index[i]) begin
+      longint handshake = store_handshake[i];
+      int offset;
+      if (handshake + 1 > ar_cycle && handshake + 1 < r_cycle) store_in_wait = 1;
+      if (store_index[i] != target) continue;
+      offset = int'(handshake - ar_cycle);
+      if (!table_at_ar.exists(offset)) table_at_ar[offset] = 0;
+      table_at_ar[offset]++;
+      if (handshake <= ar_cycle) begin
+        check(handshake < r_cycle - TableSeenBefore, $sformatf(
+              "%s: word-1 write handshaken in %0d, at or before the AR handshake, is not seen",
+              what, handshake));
+      end
+      if (handshake < r_cycle - TableSeenBefore) want = store_words[i];
+      if (store_words[i][32*word+:32] != running[32*word+:32]) begin
+        if (handshake == r_cycle - TableSeenBefore - 1) table_edge_seen++;
+        if (handshake == r_cycle - TableSeenBefore) table_edge_unseen++;
+        if (handshake == r_cycle - TableSeenBefore + 1) table_late_unseen++;
+      end
+      running = store_words[i];
+    end
+    if (!store_in_wait) begin
+      check(latency <= TableReadNoStore, $sformatf(
+            "%s: RVALID %0d cycles after the AR handshake with no store during the wait", what,
+            latency));
+    end
+    check(resp == OKAY, {what, ": response"});
+    check(value == want[32*word+:32], $sformatf("%s = %08h want %08h (stores: %s)", what, value,
+                                               want[32*word+:32], store_list(target)));
+  endtask
+
+  function automatic string store_list(int target);
+    string text = "";
+    foreach (store_index[i]) begin
+      if (store_index[i] == target) begin
+        text = {text, $sformatf(" %0d", store_handshake[i])};
+      end
+    end
+    return text;
+  endfunction
+
+  task automatic table_rule_summary(input string name);
+    $display("INFO %s: latencies 3 to 6: %0d %0d %0d %0d, stores in R-4 %0d, R-3 %0d, R-2 %0d",
+             name, table_latency[3], table_latency[4], table_latency[5], table_latency[6],
+             table_edge_seen, table_edge_unseen, table_late_unseen);
+    // The read waits for a store that takes effect in its table cycle, so a store in R - 3 may
+    // never be met. It is counted, and R - 2 is the nearest later store required.
+    check(table_edge_seen > 0 && table_late_unseen > 0,
+          "stores of the read entry met in R - 4 and in R - 2");
+    check(table_latency[3] > 0 && table_latency[4] > 0 && table_latency[5] + table_latency[6] > 0,
+          "table reads of 3, 4 and more cycles");
+    check(table_at_ar.exists(-1) && table_at_ar.exists(0) && table_at_ar.exists(1),
+          "stores of the read entry in AR - 1, AR and AR + 1");
+  endtask
+
+  task automatic test_table_read_rule(int count);
+    bit sequencer_last = 0;
+    table_latency = '{default: 0};
+    table_edge_seen = 0;
+    table_edge_unseen = 0;
+    table_late_unseen = 0;
+    table_at_ar.delete();
+    for (int n = 0; n < count; n++) begin
+      int target = $urandom_range(0, 127);
+      int word = $urandom_range(0, 3);
+      int pattern = $urandom_range(0, 2);  // sequencer off, every other cycle, random
+      int groups = $urandom_range(1, 4);
+      int read_delay;
+      bit [127:0] base = entry_words(target);
+      longint aw_taken[$];
+      longint w_taken[$];
+      longint ar_cycle = -1;
+      longint r_cycle = -1;
+      bit [31:0] value;
+      bit [1:0] resp;
+      bit stop = 0;
+
+      // Groups of staging writes and a word-1 write, most of them to the entry read
+      burst_clear();
+      for (int g = 0; g < groups; g++) begin
+        int index = ($urandom_range(0, 4) < 3) ? target : $urandom_range(0, 127);
+        bit [3:0] strb = ($urandom_range(0, 19) == 0) ? 4'($urandom_range(0, 14)) : 4'hf;
+        if ($urandom_range(0, 2) != 0) begin
+          burst_push(table_address(index, 2), $urandom, 4'hf);
+          burst_push(table_address(index, 3), $urandom, 4'hf);
+        end
+        if ($urandom_range(0, 3) != 0) burst_push(table_address(index, 0), $urandom, 4'hf);
+        burst_push(table_address(index, 1), $urandom, strb);
+      end
+      read_delay = $urandom_range(0, 3 * burst_addr.size() + 2);
+
+      fork
+        // Sequencer reads, never in two consecutive cycles, also across cases
+        begin
+          while (!stop) begin
+            bit read = (pattern == 1) ? !sequencer_last :
+                (pattern == 2) ? (!sequencer_last && $urandom_range(0, 1) == 1) : 1'b0;
+            int index = ($urandom_range(0, 2) == 0) ? target : $urandom_range(0, 127);
+            rt_rd_en <= read;
+            rt_rd_class <= 2'(index >> 5);
+            rt_rd_entry <= 5'(index);
+            sequencer_last = read;
+            @(posedge clk);
+          end
+        end
+        begin
+          fork
+            // Addresses and data as early as the port takes them. A valid is lowered only
+            // before a gap, so that no cycle gets two assignments.
+            begin
+              foreach (burst_addr[i]) begin
+                int gap = ($urandom_range(0, 1) == 0) ? 0 : $urandom_range(1, 3);
+                if (gap > 0) begin
+                  awvalid <= 1'b0;
+                  idle(gap);
+                end
+                awvalid <= 1'b1;
+                awaddr  <= burst_addr[i];
+                do @(posedge clk); while (!(awvalid && awready));
+                aw_taken.push_back(cycle);
+              end
+              awvalid <= 1'b0;
+            end
+            begin
+              foreach (burst_data[i]) begin
+                int gap = ($urandom_range(0, 1) == 0) ? 0 : $urandom_range(1, 3);
+                if (gap > 0) begin
+                  wvalid <= 1'b0;
+                  idle(gap);
+                end
+                wvalid <= 1'b1;
+                wdata  <= burst_data[i];
+                wstrb  <= burst_strb[i];
+                do @(posedge clk); while (!(wvalid && wready));
+                w_taken.push_back(cycle);
+              end
+              wvalid <= 1'b0;
+            end
+            begin
+              foreach (burst_resp[i]) begin
+                do begin
+                  bready <= ($urandom_range(0, 3) != 0);
+                  @(posedge clk);
+                end while (!(bvalid && bready));
+                check(bresp == burst_resp[i], $sformatf("burst write %04h resp %0d want %0d",
+                                                        burst_addr[i], bresp, burst_resp[i]));
+              end
+            end
+            // The read
+            begin
+              idle(read_delay);
+              arvalid <= 1'b1;
+              araddr  <= table_address(target, word);
+              do @(posedge clk); while (!(arvalid && arready));
+              ar_cycle = cycle;
+              arvalid <= 1'b0;
+              araddr  <= $urandom;
+              rready  <= ($urandom_range(0, 1) == 1);
+              forever begin
+                @(posedge clk);
+                if (rvalid && r_cycle < 0) begin
+                  r_cycle = cycle;
+                  value   = rdata;
+                end
+                if (rvalid) check(rdata == value, "read data held until its handshake");
+                if (rvalid && rready) break;
+                rready <= ($urandom_range(0, 2) != 0);
+              end
+              resp = rresp;
+              rready <= 1'b0;
+            end
+          join
+          stop = 1;
+        end
+      join
+
+      foreach (burst_store[i]) begin
+        if (burst_store[i] >= 0) begin
+          store_handshake[burst_store[i]] = (aw_taken[i] > w_taken[i]) ? aw_taken[i] : w_taken[i];
+        end
+      end
+      check_table_read(target, word, base, ar_cycle, r_cycle, value, resp,
+                       $sformatf("random case %0d, sequencer %0d", n, pattern));
+      if (n % 64 == 63) check_entry(target, "after a burst");
+    end
+    rt_rd_en <= 1'b0;
+    bready   <= 1'b0;
+    table_rule_summary("table_read_rule");
+  endtask
+
+  // Directed corners: one word-1 write whose later handshake comes from AR - 2 to AR + 6, with
+  // each order of AW and W, to the entry read or another, with the sequencer idle or reading in
+  // every other cycle of either phase.
+  task automatic table_corner(input int offset, input int order, input int pattern,
+                              input bit same, input int word, input string where);
+    int target = $urandom_range(0, 127);
+    int index = same ? target : (target + 1 + $urandom_range(0, 126)) % 128;
+    int ar_step = 4;
+    int later = ar_step + offset;
+    int aw_step = (order == 0) ? later - 2 : later;
+    int w_step = (order == 1) ? later - 2 : later;
+    bit [31:0] word1;
+    bit [127:0] base;
+    longint aw_cycle = -1;
+    longint w_cycle = -1;
+    longint ar_cycle = -1;
+    longint r_cycle = -1;
+    int responses = 0;
+    bit [31:0] value;
+    bit [1:0] resp;
+
+    // Staged words unlike the entry's own, so that the store changes every word
+    for (int staged = 0; staged < 3; staged++) begin
+      int word_of = (staged == 2) ? 0 : staged + 2;
+      write_check(table_address(index, word_of),
+                  32'(entry_words(index) >> (32 * word_of)) ^ 32'($urandom_range(1, 32'hffff)));
+    end
+    word1 = {6'($urandom_range(0, 63)), exp_rt_word1[index][25:0] ^ 26'($urandom_range(1, 255))};
+    base = entry_words(target);
+    burst_clear();
+    burst_push(table_address(index, 1), word1, 4'hf);
+    @(posedge clk);
+
+    for (int step = 0; step < 20; step++) begin
+      int seq_index = ($urandom_range(0, 1) == 0) ? target : $urandom_range(0, 127);
+      awvalid <= (step >= aw_step) && (aw_cycle < 0);
+      awaddr <= table_address(index, 1);
+      wvalid <= (step >= w_step) && (w_cycle < 0);
+      wdata <= word1;
+      wstrb <= 4'hf;
+      arvalid <= (step >= ar_step) && (ar_cycle < 0);
+      araddr <= table_address(target, word);
+      bready <= 1'b1;
+      rready <= 1'b1;
+      rt_rd_en <= (pattern == 1 && step % 2 == 0) || (pattern == 2 && step % 2 == 1);
+      rt_rd_class <= 2'(seq_index >> 5);
+      rt_rd_entry <= 5'(seq_index);
+      @(posedge clk);
+      if (awvalid && awready) aw_cycle = cycle;
+      if (wvalid && wready) w_cycle = cycle;
+      if (arvalid && arready) ar_cycle = cycle;
+      if (bvalid) begin
+        responses++;
+        check(bresp == OKAY, {where, ": word-1 write response"});
+      end
+      if (rvalid && r_cycle < 0) begin
+        r_cycle = cycle;
+        value = rdata;
+        resp = rresp;
+      end
+    end
+    awvalid  <= 1'b0;
+    wvalid   <= 1'b0;
+    arvalid  <= 1'b0;
+    bready   <= 1'b0;
+    rready   <= 1'b0;
+    rt_rd_en <= 1'b0;
+    @(posedge clk);
+    check(aw_cycle >= 0 && w_cycle >= 0 && ar_cycle >= 0 && responses == 1,
+          {where, ": write and read taken, one response"});
+    check(((aw_cycle > w_cycle) ? aw_cycle : w_cycle) - ar_cycle == offset,
+          $sformatf("%s: later handshake %0d cycles from the AR handshake", where,
+                    ((aw_cycle > w_cycle) ? aw_cycle : w_cycle) - ar_cycle));
+    store_handshake[0] = (aw_cycle > w_cycle) ? aw_cycle : w_cycle;
+    check_table_read(target, word, base, ar_cycle, r_cycle, value, resp, where);
+  endtask
+
+  task automatic test_table_read_corners();
+    table_latency = '{default: 0};
+    table_edge_seen = 0;
+    table_edge_unseen = 0;
+    table_late_unseen = 0;
+    table_at_ar.delete();
+    for (int pattern = 0; pattern < 3; pattern++) begin
+      for (int offset = -2; offset <= 6; offset++) begin
+        for (int order = 0; order < 3; order++) begin
+          for (int same = 0; same < 2; same++) begin
+            for (int word = 0; word < 4; word++) begin
+              table_corner(offset, order, pattern, same[0], word, $sformatf(
+                           "corner: write in AR %s %0d, order %0d, sequencer %0d, %s entry",
+                           (offset < 0) ? "-" : "+", (offset < 0) ? -offset : offset, order,
+                           pattern, same ? "same" : "other"));
+            end
+          end
+        end
+      end
+    end
+    table_rule_summary("table_read_corners");
+    check(table_at_ar.exists(-2) && table_at_ar.exists(6), "corners from AR - 2 to AR + 6");
+  endtask
+
+  // STATUS ACROSS ITS READ CYCLE
+  // A read of STATUS handshaken in cycle A returns the active count and CLASS_ACTIVE of cycle
+  // A + 1. Both inputs change in every cycle, so the cycles before and after give other values.
+  task automatic test_status_cycle(int count);
+    bit [10:0] held[256];  // {class_active, active_jobs} by cycle, modulo 256
+    bit stop = 0;
+    fork
+      begin
+        bit [6:0] jobs = active_jobs;
+        bit [3:0] classes = class_active;
+        while (!stop) begin
+          bit [6:0] next_jobs;
+          bit [3:0] next_classes;
+          do next_jobs = 7'($urandom_range(0, 64)); while (next_jobs == jobs);
+          do next_classes = 4'($urandom); while (next_classes == classes);
+          jobs = next_jobs;
+          classes = next_classes;
+          active_jobs <= jobs;
+          class_active <= classes;
+          @(posedge clk);
+          held[int'(cycle % 256)] = {classes, jobs};
+        end
+      end
+      begin
+        for (int n = 0; n < count; n++) begin
+          longint ar_cycle;
+          bit [10:0] want;
+          bit [31:0] value;
+          idle($urandom_range(0, 3));
+          arvalid <= 1'b1;
+          araddr  <= 12'h00C;
+          do @(posedge clk); while (!(arvalid && arready));
+          ar_cycle = cycle;
+          arvalid <= 1'b0;
+          araddr  <= $urandom;
+          rready  <= ($urandom_range(0, 2) != 0);
+          do begin
+            @(posedge clk);
+            if (!(rvalid && rready)) rready <= ($urandom_range(0, 2) != 0);
+          end while (!(rvalid && rready));
+          value = rdata;
+          want  = held[int'((ar_cycle + 1) % 256)];
+          rready <= 1'b0;
+          check(rresp == OKAY && value == {20'd0, want[10:7], 1'b0, want[6:0]}, $sformatf(
+                "STATUS read handshaken in %0d = %08h want %08h, the value of the cycle after",
+                ar_cycle, value, {20'd0, want[10:7], 1'b0, want[6:0]}));
+        end
+        stop = 1;
+      end
+    join
+    active_jobs  <= '0;
+    class_active <= '0;
+    @(posedge clk);
+  endtask
+
+  // RESET OF THE REGISTER PORT
+  // The top level drives the register file's rst_n from its reset register, one cycle after the
+  // rst_n pin. Step 0 is cycle P, the first cycle of rst_n low at the pin, still a normal cycle
+  // here, and the unit's rst_n is low from P + 1 for as many cycles as the pin is. The first
+  // normal cycle after reset is step 0 again.
+  localparam int Never = 1000;
+  int offer_aw, offer_w, offer_ar, offer_bready, offer_rready;  // first step, or Never
+  bit [12:0] offer_aw_addr;
+  bit [12:0] offer_ar_addr;
+  bit [31:0] offer_w_data;
+  bit offer_sequencer;
+  bit offer_no_retire;
+  int offer_outputs_until;
+  int took_aw, took_w, took_ar, rose_b, took_b, rose_r, took_r;  // step, or Never
+  int count_b, count_r;
+  bit [1:0] got_bresp, got_rresp;
+  bit [31:0] got_rdata;
+  bit [12:0] access_writes[$];
+  bit [12:0] access_reads[$];
+
+  task automatic offers_clear();
+    offer_aw = Never;
+    offer_w = Never;
+    offer_ar = Never;
+    offer_bready = Never;
+    offer_rready = Never;
+    offer_sequencer = 0;
+    offer_outputs_until = -Never;
+    took_aw = Never;
+    took_w = Never;
+    took_ar = Never;
+    rose_b = Never;
+    took_b = Never;
+    rose_r = Never;
+    took_r = Never;
+    count_b = 0;
+    count_r = 0;
+  endtask
+
+  // Each offer is held from its step until it is taken
+  task automatic run_offers(input int first, input int last, input string where);
+    for (int step = first; step <= last; step++) begin
+      awvalid <= (step >= offer_aw) && (took_aw == Never);
+      awaddr <= offer_aw_addr;
+      wvalid <= (step >= offer_w) && (took_w == Never);
+      wdata <= offer_w_data;
+      wstrb <= 4'hf;
+      arvalid <= (step >= offer_ar) && (took_ar == Never);
+      araddr <= offer_ar_addr;
+      bready <= (step >= offer_bready);
+      rready <= (step >= offer_rready);
+      rt_rd_en <= offer_sequencer && ((step + Never) % 2 == 0);
+      rt_rd_class <= 2'($urandom);
+      rt_rd_entry <= 5'($urandom);
+      @(posedge clk);
+      if (awvalid && awready) took_aw = step;
+      if (wvalid && wready) took_w = step;
+      if (arvalid && arready) took_ar = step;
+      if (bvalid && rose_b == Never) rose_b = step;
+      if (bvalid && bready) begin
+        count_b++;
+        took_b = step;
+        got_bresp = bresp;
+      end
+      if (rvalid && rose_r == Never) rose_r = step;
+      if (rvalid && rready) begin
+        count_r++;
+        took_r = step;
+        got_rdata = rdata;
+        got_rresp = rresp;
+      end
+      if (!rst_n) begin
+        check(!awready && !wready && !arready && !bvalid && !rvalid && !irq,
+              $sformatf("%s, reset step %0d: port quiet in reset", where, step));
+      end
+      if (offer_no_retire) begin
+        check(!retire_valid, $sformatf("%s, step %0d: retire pulse", where, step));
+      end
+      if (step <= offer_outputs_until) check_outputs($sformatf("%s, step %0d", where, step));
+    end
+  endtask
+
+  // Back to the register tasks, a cycle later so that no signal gets two assignments in one
+  task automatic offers_end();
+    awvalid  <= 1'b0;
+    wvalid   <= 1'b0;
+    arvalid  <= 1'b0;
+    bready   <= 1'b0;
+    rready   <= 1'b0;
+    rt_rd_en <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // A write and a read offered together, in the first normal cycle or eight cycles later
+  task automatic first_access(input string where, input bit quiet_first);
+    bit [12:0] waddr = access_writes[$urandom_range(0, access_writes.size() - 1)];
+    bit [12:0] raddr;
+    bit table_read = ($urandom_range(0, 1) == 1);
+    bit [31:0] data = $urandom;
+    bit [31:0] want;
+    bit [1:0] want_resp;
+    bit [1:0] want_b;
+    int start = quiet_first ? 8 : 0;
+    int latency = table_read ? 3 : 2;
+    if (table_read) raddr = table_address($urandom_range(0, 127), $urandom_range(0, 3));
+    else begin
+      do raddr = access_reads[$urandom_range(0, access_reads.size() - 1)]; while (raddr == waddr);
+    end
+    expected_read(raddr, want, want_resp);
+    offers_clear();
+    offer_aw = start;
+    offer_w = start;
+    offer_ar = start;
+    offer_aw_addr = waddr;
+    offer_w_data = data;
+    offer_ar_addr = raddr;
+    offer_bready = 0;
+    offer_rready = 0;
+    offer_outputs_until = start;
+    run_offers(0, start + 10, where);
+    offers_end();
+    want_b = model_write(waddr, data, 4'hf);
+    where = $sformatf("%s, first access write %04h read %04h from step %0d", where, waddr, raddr,
+                      start);
+    check(took_aw == start && took_w == start && took_ar == start,
+          $sformatf("%s: taken in steps %0d %0d %0d", where, took_aw, took_w, took_ar));
+    check(count_b == 1 && rose_b == start + 2 && got_bresp == want_b, $sformatf(
+          "%s: %0d write responses, BVALID from step %0d, BRESP %0d", where, count_b, rose_b,
+          got_bresp));
+    check(count_r == 1 && rose_r == start + latency && got_rresp == want_resp && got_rdata == want,
+          $sformatf("%s: %0d read responses, RVALID from step %0d, %08h want %08h", where,
+                    count_r, rose_r, got_rdata, want));
+    check_outputs({where, ": after the access"});
+    read_check(waddr);
+  endtask
+
+  // A half write from before reset, then after reset the missing half alone for twelve cycles
+  // and the other half after them
+  task automatic missing_half(input string where, input bit address_first,
+                              input bit [12:0] old_addr);
+    bit [12:0] addr = ($urandom_range(0, 1) == 1) ? old_addr :
+        access_writes[$urandom_range(0, access_writes.size() - 1)];
+    bit [31:0] data = $urandom;
+    bit [1:0] want_b;
+    int later;
+    offers_clear();
+    offer_aw_addr = addr;
+    offer_w_data = data;
+    offer_bready = 0;
+    offer_rready = 0;
+    offer_aw = address_first ? 12 : $urandom_range(0, 2);
+    offer_w = address_first ? $urandom_range(0, 2) : 12;
+    offer_outputs_until = 11;
+    run_offers(0, 24, where);
+    offers_end();
+    later = (took_aw > took_w) ? took_aw : took_w;
+    want_b = model_write(addr, data, 4'hf);
+    check(rose_b > 12, $sformatf("%s: write response in step %0d, to the %s alone after reset",
+                                 where, rose_b, address_first ? "W" : "AW"));
+    check(later == 12 && count_b == 1 && rose_b == later + 2 && got_bresp == want_b, $sformatf(
+          "%s: write of two halves after reset, later half in step %0d, %0d responses from %0d",
+          where, later, count_b, rose_b));
+    check_outputs({where, ": after the write"});
+    read_check(addr);
+    read_check(old_addr);
+  endtask
+
+  // Kinds of access cut by reset:
+  // 0 a write with its later handshake in P (both halves, AW two steps earlier, W two earlier)
+  // 1 an AW taken without W (in P, two steps earlier)
+  // 2 a W taken without AW (in P, two steps earlier)
+  // 3 BVALID up and not taken, a write in P - 1, BVALID taken in P
+  // 4 RVALID up and not taken, a read in P - 1, a read in P, RVALID taken in P
+  // 5 a table read waiting: AR in P - 2, AR in P - 3 with a store in that cycle, AR in P - 1
+  //   beside sequencer reads, AR in P beside sequencer reads and a store in P - 1
+  task automatic reset_case(input int kind, input int variant, input int length,
+                            input bit [12:0] addr);
+    string where = $sformatf("reset kind %0d variant %0d at %04h, %0d cycles low", kind, variant,
+                             addr, length);
+    bit [31:0] data = $urandom;
+    bit [31:0] want;
+    bit [1:0] want_resp;
+    bit [1:0] want_b;
+    bit [10:0] word = addr[12:2];
+    bit table_word = (word >= 11'h100 && word < 11'h200) || word >= 11'h400;
+    int index = word[7:1];
+    int ar_step = (variant == 0) ? -2 : (variant == 1) ? -3 : (variant == 2) ? -1 : 0;
+    bit quiet_first = ($urandom_range(0, 1) == 1);
+
+    // Registers away from their reset values
+    for (int n = 0; n < 2; n++) begin
+      write_check(access_writes[$urandom_range(0, access_writes.size() - 1)], $urandom);
+    end
+    offer_no_retire = 0;
+    offers_clear();
+    offer_aw_addr = addr;
+    offer_w_data = data;
+    offer_ar_addr = addr;
+    expected_read(addr, want, want_resp);
+    case (kind)
+      0: begin
+        offer_w_data = ~want;
+        offer_aw = (variant == 1) ? -2 : 0;
+        offer_w = (variant == 2) ? -2 : 0;
+        offer_bready = -3;
+      end
+      1: offer_aw = variant ? -2 : 0;
+      2: offer_w = variant ? -2 : 0;
+      3: begin
+        want_b = model_write(addr, data, 4'hf);
+        offer_aw = (variant == 1) ? -1 : -6;
+        offer_w = offer_aw;
+        offer_bready = (variant == 0) ? Never : (variant == 1) ? -1 : 0;
+      end
+      4: begin
+        offer_ar = (variant == 1) ? -1 : (variant == 2) ? 0 : -6;
+        offer_rready = (variant == 0) ? Never : (variant == 3) ? 0 : offer_ar;
+      end
+      default: begin
+        offer_ar_addr = table_address(index, $urandom_range(0, 3));
+        offer_ar = ar_step;
+        offer_rready = ar_step;
+        offer_sequencer = (variant >= 2);
+        if (variant == 1 || variant == 3) begin
+          offer_aw_addr = table_address(index, 1);
+          offer_aw = (variant == 1) ? ar_step : ar_step - 1;
+          offer_w = offer_aw;
+          offer_bready = offer_aw;
+          void'(model_write(offer_aw_addr, data, 4'hf));
+        end
+      end
+    endcase
+    run_offers(-7, 0, where);
+    case (kind)
+      0: begin
+        check(took_aw == offer_aw && took_w == offer_w, $sformatf(
+              "%s: write halves taken in steps %0d and %0d", where, took_aw, took_w));
+      end
+      1: check(took_aw == offer_aw && took_w == Never, {where, ": AW taken alone"});
+      2: check(took_w == offer_w && took_aw == Never, {where, ": W taken alone"});
+      3: begin
+        check(took_aw == offer_aw && took_w == offer_w, {where, ": write taken"});
+        if (variant == 0) check(rose_b == -4 && count_b == 0, {where, ": BVALID up and held"});
+        if (variant == 1) check(rose_b == Never, {where, ": BVALID before reset"});
+        if (variant == 2) begin
+          check(rose_b == -4 && count_b == 1 && took_b == 0 && got_bresp == want_b,
+                {where, ": write response taken in P"});
+        end
+      end
+      4: begin
+        check(took_ar == offer_ar, {where, ": read taken"});
+        if (variant == 0) check(rose_r == -4 && count_r == 0, {where, ": RVALID up and held"});
+        if (variant == 1 || variant == 2) check(rose_r == Never, {where, ": RVALID before reset"});
+        if (variant == 3) begin
+          check(rose_r == -4 && count_r == 1 && took_r == 0 && got_rdata == want &&
+                got_rresp == want_resp, {where, ": read response taken in P"});
+        end
+      end
+      default: begin
+        check(took_ar == ar_step && took_aw == offer_aw && took_w == offer_w,
+              {where, ": table read and store taken"});
+        check(rose_r == Never, $sformatf("%s: table read answered before reset, AR in step %0d",
+                                         where, ar_step));
+      end
+    endcase
+
+    // Reset, with every response ready to be taken
+    if (kind == 0) offer_no_retire = 1;
+    offers_clear();
+    offer_bready = 1;
+    offer_rready = 1;
+    rst_n <= 1'b0;
+    run_offers(1, length, where);
+    rst_n <= 1'b1;
+    model_reset();
+
+    // After reset
+    if (kind == 1 || kind == 2) missing_half(where, kind == 1, addr);
+    else first_access(where, quiet_first);
+
+    // The write in P left nothing: no entry, no staged word, no register
+    if (kind == 0) begin
+      if (table_word && !(word[0] && word < 11'h200)) begin
+        write_check(table_address(index, 1), $urandom);
+      end
+      if (table_word) check_entry(index, {where, ": entry or staging written in P"});
+      else read_check(addr);
+      check_outputs({where, ": at the end"});
+      offer_no_retire = 0;
+    end
+  endtask
+
+  task automatic test_reset_port(int rounds);
+    bit [12:0] targets[$];
+    int kinds[$];
+    int variants[$];
+    int lengths[$];
+    bit [12:0] addresses[$];
+    access_writes = '{12'h008, 12'h014, 12'h020, 12'h024, 12'h028, 12'h02C, 12'h030, 12'h034,
+                      12'h03C, 12'h040, 12'h044, 12'h048, 12'h054, 12'h800};
+    for (int n = 0; n < 3; n++) begin
+      access_writes.push_back(13'(12'h100 + 4 * $urandom_range(0, 31)));
+      access_writes.push_back(13'(12'h180 + 4 * $urandom_range(0, 31)));
+      access_writes.push_back(13'(12'h200 + 4 * $urandom_range(0, 31)));
+    end
+    access_reads = access_writes;
+    access_reads.push_back(12'h000);
+    access_reads.push_back(12'h004);
+    access_reads.push_back(12'h00C);
+    access_reads.push_back(12'h804);
+    targets = access_writes;
+    targets.push_back(12'h038);
+    for (int w = 0; w < 4; w++) targets.push_back(table_address($urandom_range(0, 127), w));
+
+    // Every target written in P with each order and reset length, then the other kinds with
+    // each variant and reset length
+    for (int round = 0; round < rounds; round++) begin
+      foreach (targets[t]) begin
+        kinds.push_back(0);
+        variants.push_back((t + round) % 3);
+        lengths.push_back(1 + (t / 3 + round) % 3);
+        addresses.push_back(targets[t]);
+      end
+      for (int length = 1; length <= 3; length++) begin
+        for (int kind = 1; kind <= 5; kind++) begin
+          for (int variant = 0; variant < ((kind <= 2) ? 2 : (kind == 3) ? 3 : 4); variant++) begin
+            bit [12:0] write_addr = access_writes[$urandom_range(0, access_writes.size() - 1)];
+            bit [12:0] read_addr = access_reads[$urandom_range(0, access_reads.size() - 1)];
+            bit [12:0] table_addr = table_address($urandom_range(0, 127), $urandom_range(0, 3));
+            bit to_table = (kind == 5) || (kind <= 2 && variant == kind - 1);
+            kinds.push_back(kind);
+            variants.push_back(variant);
+            lengths.push_back(length);
+            if (kind == 4) addresses.push_back(read_addr);
+            else if (to_table) addresses.push_back(table_addr);
+            else addresses.push_back(write_addr);
+          end
+        end
+      end
+    end
+    do_reset(2);
+    @(posedge clk);
+    foreach (kinds[n]) reset_case(kinds[n], variants[n], lengths[n], addresses[n]);
+    check_outputs("after the reset cases");
+  endtask
+
   // MAIN
   string test_name;
 
@@ -1657,6 +2427,16 @@ module tb_regs;
     if (test_name == "class_mode" || test_name == "all") test_class_mode();
     if (test_name == "qlc_entries" || test_name == "all") test_qlc_entries();
     if (test_name == "written" || test_name == "all") test_written();
+    if (test_name == "table_read_rule" || test_name == "all") begin
+      test_table_read_rule((test_name == "all") ? 300 : 4000);
+    end
+    if (test_name == "table_read_corners" || test_name == "all") test_table_read_corners();
+    if (test_name == "status_cycle" || test_name == "all") begin
+      test_status_cycle((test_name == "all") ? 200 : 2000);
+    end
+    if (test_name == "reset_port" || test_name == "all") begin
+      test_reset_port((test_name == "all") ? 1 : 3);
+    end
     idle(5);
     if (errors == 0 && checks > 0) $display("PASS tb_regs %s: %0d checks", test_name, checks);
     else $display("FAIL tb_regs %s: %0d of %0d checks failed", test_name, errors, checks);
