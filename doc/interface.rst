@@ -402,7 +402,9 @@ later handshake came before cycle R - 3, and by none later. The read waits in ev
 which the sequencer reads the table or a word-1 write of any entry takes effect, so RVALID rises
 3 to 6 cycles after the AR handshake (see Bounded waits). A word-1 write handshaken in the cycle
 of the AR handshake or earlier is therefore always seen, unlike a write to another register in
-that cycle, and whether one handshaken after it is seen depends on the wait, which R shows.
+that cycle, and whether one handshaken after it is seen depends on the wait, which R shows. A
+word-1 write whose later handshake comes in R - 3 cannot occur, because its store would delay
+the read, so the rule reads the same with R - 2.
 
 Sticky table and ID_RETIRE
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1272,7 +1274,8 @@ The register port ends every access that has not completed by the end of the fir
   reset then clears what it wrote. A write whose later handshake comes in that cycle would take
   effect in a reset cycle, so it changes nothing.
 * An AW or W taken without its other half is dropped. After reset the port waits for both
-  halves of a new write.
+  halves of a new write, and a lone half sent after reset pairs with the other half sent after
+  it.
 * A BVALID or RVALID that has not been handshaken by the end of that cycle is dropped, and a
   read that has not raised RVALID by then, a read waiting for the retry table included, is
   dropped too. None of them is answered after reset.
