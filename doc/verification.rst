@@ -122,8 +122,8 @@ and CPU time.
 
 A ``sim`` line may also carry ``random=MODULE``. The test then starts every register and memory
 of that module from random values, so it shows that reset sets every control flop and that
-nothing relies on initial values. top_random_init (``pls_ldpc_top``), core_reset_random_z256 and
-core_hard_random_z64 (``pls_core``) use it.
+nothing relies on initial values. top_random_init and top_qlc_reset_random (``pls_ldpc_top``),
+core_reset_random_z256 and core_hard_random_z64 (``pls_core``) use it.
 
 Jobs and the ladder
 ~~~~~~~~~~~~~~~~~~~
@@ -365,7 +365,8 @@ BF_ENABLE resets to 1, so every top-level test runs with the tier on, except the
 ``dv/top/tests.list`` marked ``+bf_off``. Those measure or need the min-sum cores alone:
 top_decode_ber1e3 and top_decode_ber4e3 (bit-exact min-sum), top_throughput (the four-core
 figure), top_parity_only_z256, the retry walks (one LLR table per retry class), the reset
-tests that need every core decoding, and top_output_packets. With the tier on, the traffic of
+tests that need every core decoding, top_output_packets, top_qlc_throughput_cores (the QLC
+figure on the cores alone) and top_qlc_mode_switch. With the tier on, the traffic of
 that test almost never puts a bypass packet inside a decoded one (none in four rounds of 80 jobs
 on two seeds). Data out is half ready and backed up with bypass packets, so a decoded packet
 mostly starts at a bypass TLAST with another bypass waiting and, by the fairness rule, runs
@@ -455,7 +456,7 @@ top_bf_fallback_busy        BF decodes limited to one iteration fall back while 
                             ladder runs (the rebuild unit's state, read as in the reset tests).
                             Whether the member's decode is then waiting for the reserved core
                             is not seen
-top_bf_parity_only_z256     top_parity_only with the tier on
+top_bf_parity_only_z256     top_parity_only_z256 with the tier on
 =========================== ========================================================================
 
 What these tests do not reach:
@@ -464,6 +465,139 @@ What these tests do not reach:
 * Three fallbacks in one cycle. The counts are compared, but no test aims at that cycle.
 * Whether an engine ever waits for a read port of its result buffers. The ports do not show
   it, and the throughput figure stands for it.
+
+Cell modes
+~~~~~~~~~~
+
+The model's channel senses QLC blocks with sixteen states and a 4-4-4-3 Gray code (see
+``dv/model/README.rst``), and its policy runs a job in the mode that the job was accepted with.
+The testbench adds the mode to every read record and keeps the register mirror of CLASS_MODE,
+STICKY_QLC, the retry table's fifteen levels and both staging rules, written into the model as
+the port takes each write. A partial-strobe write to either retry window leaves the mirror alone.
+Each tag's mode is taken from the mirror at its descriptor handshake, a write handshaken in the
+same cycle not seen, and every read of the tag must carry that mode. A QLC read is sensed
+through the model's QLC channel with all fifteen offsets. The port checker holds ``m_rd_mode``
+with the payload and requires zero levels 8 to 15 on every TLC request. Where a test compares
+read requests with the model, each read's die, kind, offsets and mode must match the read that
+the model's ladder made in the job's mode.
+
+=========================== ========================================================================
+Test                        Case
+=========================== ========================================================================
+top_qlc_mixed               64 jobs at Z = 256, two TLC classes and two QLC classes, QLC pages
+                            with a retention shift: every read request (all fifteen offsets and
+                            the mode), status, step, read count and released data against the
+                            model, and both sticky tables read back. Jobs on one die and mode
+                            run one after another, so the start entry is exact
+top_qlc_walk_sticky         a QLC walk at the end-of-life shift that finds its entry, then a
+                            second job on that die and mode that reads once at it. STICKY_QLC
+                            must hold the entry and STICKY of that die its earlier value
+top_qlc_soft_rebuild        a QLC job that passes at its soft read, and a QLC job that rebuilds,
+                            every member read in QLC mode at the entries of the member die's
+                            STICKY_QLC walk
+top_qlc_throughput_cores    top_throughput with every job on a QLC class, BF off: at least
+                            6 GB/s
+top_qlc_throughput_bf       the same with the tier on: at least 11 GB/s
+top_qlc_mode_switch         CLASS_MODE swapped for two classes while earlier jobs of both walk,
+                            read soft and rebuild. Every read of each job, members included,
+                            must carry the mode it was accepted with and match the model in that
+                            mode, and the test fails unless walk, soft and member reads of
+                            earlier jobs of both modes follow the write. Later jobs take the new
+                            modes, and CLASS_ACTIVE is polled against the active jobs. The
+                            member dies' STICKY and STICKY_QLC entries differ and point at
+                            entries whose levels 1 to 7 differ, so every member's first read
+                            shows which table it started from
+top_qlc_alternate_modes     RETRY_LIMIT 8, eight jobs alternating TLC and QLC on one die, each
+                            page chosen through the model to pass at its own mode's entry and
+                            fail at the other's. After the first QLC walk every job must read
+                            once, and STICKY and STICKY_QLC are read back
+top_qlc_sticky_sweep        job A walks two entries past the sticky entry, and job B's
+                            descriptor on the same die and mode is placed from 4 cycles before
+                            to 4 after the first cycle of A's completion (2 for TLC). From that
+                            cycle on B must start at the new entry, and before it B may start
+                            at either, with its reads checked against the model for the outcome
+                            it shows. Every placement must be reached
+top_qlc_reset_random        from a random start of the whole top, all 512 table words read zero.
+                            Then three rounds of programmed entries in both windows and both
+                            modes, reset under QLC walks, and a descriptor and a table read in
+                            the first normal cycle. The table, CLASS_MODE, STATUS and both
+                            sticky tables must be at their reset values, and the job's read
+                            has mode 0 and zero offsets. A fourth round reads both words of
+                            both windows in the first normal cycle. Before each reset word 0
+                            and both extension words are staged, and a lone word-1 write after
+                            it must store zero levels. A class set to QLC before ENABLE, whose
+                            entry 0 held QLC levels before the reset, reads once in mode 1
+                            with all fifteen levels zero
+top_qlc_ext_window          entries written the release 1.0 way after a QLC entry read back zero
+                            levels 8 to 15, extension words or a word 0 without a word 1 change
+                            no entry, the next word-1 write of any entry takes the pending
+                            extension words and clears them, partial strobes on either word of
+                            either window answer SLVERR and change nothing, and a TLC entry
+                            with nonzero levels 8 to 15 sends zeros while a QLC job of another
+                            class on the same entry number sends them. A QLC walk over all 32
+                            entries meets a store of each entry timed 0 to 5 cycles before its
+                            request, which must carry the whole new entry exactly when the
+                            store's handshake came before R-2, else the whole old one
+=========================== ========================================================================
+
+The unit tests check the same rules closer to the logic. regs_class_mode, regs_qlc_entries,
+regs_written and regs_written_random_init cover CLASS_MODE, STATUS, both windows, the staging
+rules and the written flags from a random start, and regs_races has the same-cycle sticky
+writes in both tables. job_tracker_modes writes CLASS_MODE from two cycles before to one after
+a descriptor handshake and checks the mode on the new-job event and the lookup, and
+class_active in every cycle. seq_modes and seq_modes_no_soft check the start entry and the
+sticky write of each mode, the zeroed levels of TLC requests and the parent's mode on members.
+
+What these tests do not reach:
+
+* The throughput tests use stored codewords, as top_throughput does, so a QLC job there
+  changes only the offsets and the mode, and the QLC channel is not in that loop.
+* With the reset value of SOFT_DELTA, which serves both modes, the model's QLC soft read
+  rescued no page in a sweep over noise and shift, so top_qlc_soft_rebuild finds its soft
+  case with SYN_CEILING 1 on noisy fresh pages.
+* top_qlc_mode_switch writes CLASS_MODE at one point per run. The write against the
+  descriptor handshake cycle by cycle is checked in job_tracker_modes and by the testbench's
+  per-job mode on every test.
+
+Sticky writes
+~~~~~~~~~~~~~
+
+The interface note gives each hardware sticky write a window between two port events A and B,
+and the outcome of a firmware write to the same entry by the cycle of its later handshake
+(section Sticky table and ID_RETIRE). These tests take A, B and the firmware write's handshake
+from the ports in every run, with a fixed tR and every port ready so that a case repeats to the
+cycle, and aim again at a target cycle that a run misses. Every job's status and reads are
+checked against the model's ladder, and pages and entries are chosen by asking the model for
+one read at each entry.
+
+=========================== ========================================================================
+Test                        Case
+=========================== ========================================================================
+top_sticky_firmware_sweep   a job walks two entries past its start and completes OK, in both
+                            modes, decoded and read clean. A firmware write of another value to
+                            its entry is placed in every cycle from A - 16 to B + 16 and the
+                            entry read back: the hardware value up to A, the firmware value
+                            from B - 1, either between. Writes to the other table and another
+                            die in the same cycles must land
+top_sticky_member_window    a rebuild whose first member passes one entry past its start and
+                            whose second member ends UNCORRECTABLE or ERASED, in both modes. The
+                            job ends UNCORRECTABLE and the first member's entry in the parent's
+                            table holds its passing entry, every other entry unchanged. A
+                            firmware write swept across the member's window follows the same
+                            rule
+top_sticky_two_completions  two jobs of one die and mode complete OK at different entries, the
+                            later one writing the value that the entry already held. Their
+                            delay is swept across the flip of their completion order, also with
+                            the completion port held so that they are presented back to back,
+                            and the entry must end with the value of the job presented later.
+                            Both orders must occur
+=========================== ========================================================================
+
+In these runs B - A was 7 cycles for a job and 172 for a member, and inside the window a
+firmware write at A + 1 or A + 2 lost to the hardware value and one from A + 3 on was kept, and
+for the member one up to B - 10. That is the design's own placement of the write, which the
+note leaves free. With the completion port held, B can come long after the job's data, and the
+tests then rely only on the order of the presented completions.
 
 Bounded waits
 ~~~~~~~~~~~~~
@@ -537,7 +671,7 @@ request, none was passed by more than one BF request, and the longest decoded wa
 cycles, inside the bound. The wait that the strict priority allows needs BF requests at the
 port whenever the queue has room, for longer than the slots let the sense port run ahead of
 the check engine, and this traffic does not bring that about. With the alternating order the
-test gave 7 meetings, a longest decoded wait of 140 cycles and a longest BF wait of 280 cycles.
+test gave 7 meetings, a longest decoded wait of 141 cycles and a longest BF wait of 284 cycles.
 
 top_rebuild_report_wait needs the timed refusals because a refused request is answered at once,
 so in the stream the done queue seldom holds a refusal when a rebuild ends.
@@ -701,9 +835,12 @@ Unit          Tests
 regs          regs_defaults, regs_random_rw, regs_errors, regs_retire, regs_retry_table,
               regs_races, regs_reset, regs_all, regs_all_hard_only, regs_header,
               regs_header_hard_only, regs_pipelined_writes, regs_same_cycle, regs_bf_counts,
-              regs_table_read_wait, regs_settings_cycle
+              regs_table_read_wait, regs_settings_cycle, regs_class_mode, regs_qlc_entries,
+              regs_written, regs_written_random_init, regs_table_read_rule,
+              regs_table_read_rule_2, regs_table_read_corners, regs_status_cycle,
+              regs_reset_port, regs_reset_port_hard_only
 job_tracker   job_tracker_random, job_tracker_random_2, job_tracker_full, job_tracker_enable,
-              job_tracker_reset
+              job_tracker_reset, job_tracker_modes
 seq           seq_decisions, seq_timeout_late_packet, seq_count_enable, seq_timeout_zero,
               seq_timeout_burst, seq_timeout_together, seq_malformed, seq_read_ids, seq_slots, seq_back_to_back,
               seq_random_1, seq_random_2, seq_reset, seq_reset_2, seq_same_tag_burst,
@@ -716,7 +853,7 @@ seq           seq_decisions, seq_timeout_late_packet, seq_count_enable, seq_time
               seq_fail_after_end, seq_retire_same_cycle, seq_member_ahead,
               seq_lookup_meets_command, seq_bf_pass, seq_bf_pass_hard_only, seq_member_pass,
               seq_first_beat_passes, seq_event_wait, seq_passed_head,
-              seq_member_soft_first
+              seq_member_soft_first, seq_modes, seq_modes_no_soft
 ingest        ingest_hard, ingest_malformed, ingest_reset, ingest_z64, ingest_back_to_back,
               ingest_soft, ingest_soft_back_to_back, ingest_soft_reset, ingest_soft_z64,
               ingest_soft_reset_z64, ingest_malformed_hard_only, ingest_soft_reset_random_init
@@ -759,6 +896,25 @@ samples in the cycle of its event must show the new value from H + 1. CRC_INSERT
 READ_TIMEOUT, which their units take a cycle after the event, must show it from H + 2, as must
 ``irq``. The expected values come from the testbench's register model and the interface's
 table of sampling points.
+
+regs_table_read_rule and regs_table_read_rule_2 read a random word of either retry window
+during bursts of word-1 writes to the read entry and to others, 4,000 reads each, with the
+sequencer model idle, reading every other cycle or at random but never in two cycles running.
+RVALID must rise 3 to 6 cycles after the AR handshake, and at most 4 when no store takes effect
+during the wait, and the data must be the mirror with exactly the word-1 writes handshaken
+before R - 3. regs_table_read_corners places one word-1 write from AR - 2 to AR + 6 with each
+order of AW and W, on the same entry or another, for each of the four words. A write with its
+later handshake in R - 3 never occurs, because its store delays the read, so at the port the
+rule cannot be told from one at R - 2. The tests require the neighbours: a write in R - 4 is
+seen and one in R - 2 is not. regs_status_cycle changes the active count and CLASS_ACTIVE
+inputs in every cycle and requires each STATUS read to return the value of the cycle after its
+AR handshake. regs_reset_port and regs_reset_port_hard_only put writes, half writes, pending
+responses and waiting table reads across a reset of 1 to 3 cycles and check that a write in
+the first reset cycle changes nothing, that no response comes after reset for anything begun
+before it, that a lone half sent before reset is dropped, and that the first access after
+reset is answered at the usual latency. The register file's reset comes from the top's reset
+register a cycle after ``rst_n``, so the tests place the top's first reset cycle in the last
+cycle before the unit's reset input falls.
 
 seq_timeout_zero reaches the READ_TIMEOUT = 0 bound by moving the timer's count forward in the
 design and in its reference, in place of 2^32 - 41 simulated cycles.
@@ -983,6 +1139,10 @@ core_hard_random_z64               hard decodes from a random initial state
 model_test                         code properties, CRC check value 0xE3069283, K, encoder,
                                    rebuild start codeword, policy cases
 model_code_table_check             the committed code tables equal a fresh run of the generator
+model_bf_test                      the BF engine of the model against a plain reference engine
+                                   in the test (decisions, trace and cycles), escapes,
+                                   staleness, the dispatch rule and the ladder with BF
+model_stats_test                   the statistics reference on fixed and worked examples
 ================================== ==============================================================
 
 Every core test also checks that a decode's cycles, less its stall cycles, exceed the
@@ -1205,9 +1365,11 @@ removed as dead:
   (seq_retire_same_cycle), the read-ahead of a first beat's lookup in the cycle that the timer
   abandons its read and ID_RETIRE names its tag (seq_lookup_meets_command), and the carry of
   STATS_SEQUENCE into its high half (stats_sequence_carry, 65,536 intervals of one codeword).
-* Excluded with their reasons in ``dv/coverage_exclusions.txt``: the BF engine's constant
-  function of its group table, which runs at elaboration, and the default arm of the register
-  file's control-space read decode, which no address reaches since BF_CONFIG filled 0x03C.
+* Excluded with its reason in ``dv/coverage_exclusions.txt``: the BF engine's constant
+  function of its group table, which runs at elaboration. The default arm of the register
+  file's control-space read decode, which no address reached, was excluded until the read mux
+  moved to ``pls_regs_read.v``, which selects the control registers by comparing each word
+  index and has no default arm.
 * Removed as dead: the default items of the state case statements of the core, the rebuild unit
   and ingest, which only a random start state reached. The idle item now also takes the spare
   encodings and goes to idle, as the default item did. The default item of the sequencer
@@ -1397,8 +1559,9 @@ c_write_meets_read                         registers          a write takes effe
                                                               its value
 c_error_set_meets_clear                    registers          an ERROR bit is set by its event
                                                               and cleared by W1C in one cycle
-c_sticky_collision                         registers          firmware and the sequencer write
-                                                              one sticky entry in one cycle
+c_sticky_collision,                        registers          firmware and the sequencer write
+c_sticky_qlc_collision                                        one STICKY or one STICKY_QLC
+                                                              entry in one cycle
 c_bf_three_fallbacks                       registers          three fallbacks counted in one
                                                               cycle
 c_bf_clear_meets_count                     registers          BF_FALLBACKS cleared in a cycle
@@ -1422,6 +1585,42 @@ c_sense_stalled, c_data_stalled            port checker       a stream port stal
 c_cpl_stalled, c_wr_in_stalled             port checker       the same
 c_wr_out_stalled                           port checker       the same
 c_axil_read_stalled                        port checker       RVALID held against RREADY low
+c_back_to_back                             BF engine          a request taken while the engine
+                                                              decodes the previous one
+c_all_held                                 BF engine          a request waits while all three
+                                                              buffers are held
+c_not_converged                            BF engine          a result that did not converge
+c_release_both                             BF engine          the check and the output engine
+                                                              read the buffers in one cycle
+c_bf_buffers_full_waiting                  port checker       a BF request waits with every
+                                                              engine's buffers held
+c_bf_check_fail                            port checker       a BF result fails the release
+                                                              check
+c_bf_check_fail_cores_busy                 port checker       the same while every core decodes
+c_class_mode_while_active                  registers          a CLASS_MODE bit written while
+                                                              its class has an active job
+c_ext_staged_committed                     registers          extension words stored by a
+                                                              word-1 write
+c_ext_cleared_then_plain_commit            registers          a word-1 write after the staging
+                                                              was cleared by the previous one
+c_commit_over_ext_entry                    registers          a release 1.0 write over an entry
+                                                              with nonzero levels 8 to 15
+c_ext_partial_strobe                       registers          a partial-strobe extension write
+c_seq_bypass_ext                           registers          a sequencer read of the entry being
+                                                              written, with extension levels
+c_qlc_job, c_mixed_modes                   job tracker        a QLC job active, and TLC and QLC
+                                                              jobs active at once
+c_mode_changed_while_active                job tracker        a class's mode changed while one of
+                                                              its jobs is active
+c_all_classes_active                       job tracker        a job of every class active
+c_qlc_read, c_qlc_member_read              sequencer          a QLC read request, and one of a
+                                                              rebuild member
+c_tlc_read_upper_levels_zeroed             sequencer          a TLC request whose entry holds
+                                                              nonzero levels 8 to 15
+c_qlc_sticky_write                         sequencer          an OK completion writes STICKY_QLC
+c_qlc_member_start                         sequencer          a member of a QLC parent starts
+                                                              where the member die's TLC and QLC
+                                                              entries differ
 ========================================== ================== ==================================
 
 The hazard stall is never reached with the generated column order, so it is hit only by the
@@ -1493,8 +1692,8 @@ passed head is left to seq_passed_head and the proof of ``pls_seq_wait``.
 ============ =============================== ==========================
 Model        States                          Run time (``make model``)
 ============ =============================== ==========================
-ladder       5,767,410                       131 s
-seq_pipe     3,573,642                       116 s
+ladder       5,767,410                       77 s
+seq_pipe     3,573,642                       78 s
 ============ =============================== ==========================
 
 Counterexamples and their tests:
@@ -1529,8 +1728,12 @@ bank).
 ``make mutants`` runs every row against the tests it names, and CI runs the same set. Each row
 gets a copy of the tree with its fault, and each of its testbenches is compiled once to tell a
 build error from a kill. The test lines of all rows then share one pool of ``JOBS`` runs, the
-shortest first, and a row is caught when one of its tests fails, other than a test listed as a
-known issue. Once a row is caught, its tests that have not started are left out, because the
+shortest first, and a row is caught when one of its tests fails by a check of its own, other
+than a test listed as a known issue. Such a check is a FAIL line of the testbench, its cycle
+watchdog included, or a failed assertion or ``$error`` of a testbench or bound checker. A test
+that fails without one (a build error in the run, a crash, a model library that does not load)
+or that reaches the runner's wall-clock limit is an error of its row, which then fails the
+target unless another test catches it. Once a row is caught, its tests that have not started are left out, because the
 row's verdict cannot change. A row that survives has run every test of its list. A row whose line
 is gone fails the target until it leaves the table, and a survivor gets a new test or a waiver
 with its reason in ``dv/mutants/waivers.txt``, at most two in all. Rows M47 to M52 were drawn
@@ -1542,8 +1745,20 @@ the same copy, release_open_wait failed too, with a_open_decoded_bypass_bound am
 assertions. Rows M54 and M55 were drawn with ``--since`` over the lines of the passed-head rule
 of the soft wait queues. M55 was caught by seq_passed_head. M54 survived its first run and is
 caught by seq_member_soft_first, which was added for it. Row M56 was drawn with ``--since`` over
-the encoder's framing register and was caught by encoder_patterns_z64 and encoder_rate_z64. A
-test that only reaches the runner's wall-clock limit does not kill a row, because only the testbench's own cycle watchdog counts as a kill. The runner keeps the first
+the encoder's framing register and was caught by encoder_patterns_z64 and encoder_rate_z64.
+Rows M57 to M62 were drawn with ``--since`` over the lines that the cell modes added to the
+register file, the sequencer's read-out and the job tracker (the draw found only one candidate
+line in the sequencer). All six were caught. M57, M59 and M60 have since left the table, because
+the register file's address decodes were rewritten from the map's base addresses and the
+read-out's width name was renamed. Rows M63 to M66 were drawn with ``--since`` over those
+rewritten lines, the read channel that moved to ``pls_regs_read.v`` and the read-out (the job
+tracker had no candidate line). M65 sets the retry table's word-0 staging to all ones at reset.
+It survived its first run, and regs_written now writes word 1 alone after reset and requires
+zero levels 1 to 4, which catches it. M62 sets the job tracker's mode flags to 1 at reset.
+The flags are written at every accepted descriptor before they are read, so at first no test
+saw it, and the job tracker's checker now asserts that a reset cycle clears them
+(a_mode_reset), as it does for the other control state it checks. M09, M11 and M64 stand twice
+in their files of the register file, and their line numbers follow the moved lines. The runner keeps the first
 and last 256 KiB of a longer test log and notes the cut, and the encoder testbench stops at 20
 errors or after 2,000 cycles in which no beat moves, so that a hung encoder whose assertions fail
 in every cycle does not fill the disk.
@@ -1640,6 +1855,9 @@ The properties in detail:
   Each accepted job gives one new-job event, and a pending new-job event or completion is valid
   on its port from the second cycle after it was queued. A descriptor lookup of an active tag,
   or of the tag written in the same cycle, returns that job's descriptor in the next cycle.
+  The mode taken from CLASS_MODE at the accepting handshake comes out with the job's new-job
+  event and with every lookup of the tag, the tag's mode flag holds it while the job is active,
+  and CLASS_ACTIVE equals the OR over the active tags of their class.
 * ``pls_dispatch`` (five proofs, two cores and two BF engines). Queue: a tracked request is
   held exactly once from its handshake until a core takes it or its BF result passes the
   check, in an entry whose class matches the request's state (waiting for a core, waiting for
@@ -1956,32 +2174,36 @@ then show no negative slack. On this revision, in the run at 2,110 ps:
 =============== ========= ============================================================
 Unit            Slack     Worst path
 =============== ========= ============================================================
-BF engine       -956 ps   one copy of the S4 coarse shift select driving the coarse
-                          restore of its 64 lanes, left unbuffered
-decoder core    -640 ps   phase 2's schedule fetch copy to the table look-ahead
-job tracker     -630 ps   tag input to the job store
-rebuild unit    -614 ps   sequencer's rebuild request queue to the rebuild request FIFO
-sequencer       -540 ps   read-ID write-back entry to the read timer's stamp
-registers       -516 ps   register port's write address, through the clearing write, to
-                          the increment of the BF_DECODES count
-statistics      -171 ps   figure shift to the mean snapshot
-dispatch        -118 ps   register port's write address, through the BF_CONFIG value
-                          being written, to an entry's class
-codeword buffer -70 ps    write column to a slot tile's enable
-encoder         -65 ps    column count to the CRC term
-accumulator     +9 ps     release checker's column to the tile read address
-ingest          +66 ps    sense valid input to the beat count
-release checker +359 ps   rebuild state to the check queue
+BF engine       -1088 ps  S1 coarse shift register to the flip stage's coarse lanes,
+                          left unbuffered
+decoder core    -869 ps   phase 2's schedule fetch copy to the table look-ahead
+sequencer       -608 ps   read-ID write-back entry to a timer bank's stamp memory
+job tracker     -582 ps   descriptor port's tag input to the new-job queue
+registers       -534 ps   register port's write address to STRIPE_MASK
+rebuild unit    -510 ps   sequencer's rebuild request queue to the done queue
+codeword buffer -298 ps   output column to a slot tile's address
+statistics      -138 ps   running sum to the mean's product
+dispatch        -82 ps    register port's write flag to a queued LLR setting
+encoder         -67 ps    beat column to the CRC term
+accumulator     +45 ps    write column to the unwritten flags
+ingest          +234 ps   sense data input to the CRC term
+release checker +301 ps   CRC stage to its verdict
 =============== ========= ============================================================
 
-``make pnr`` takes the reduced build (Z = 64, one core, one BF engine, every feature, 89 RAM
+The cell modes added a 2:1 select on the start entry and a second 32:1 sticky select in the
+sequencer, an AND on levels 8 to 15 of the read request and the mode flags and class copies of
+the job tracker. None of them is on a unit's worst path in this run. The register file alone,
+with its read channel in ``pls_regs_read.v``, met 450 MHz by the layout estimate with 21 ps in
+``make synth-unit``, and with 22 ps before the read channel moved.
+
+``make pnr`` takes the reduced build (Z = 64, one core, one BF engine, every feature, 90 RAM
 macros) through synthesis, the stock OpenROAD flow with the settings of ``syn/config.mk``, the sign-off check,
 equivalence of the routed netlist with the RTL, and the gate-level test. The sign-off check
 reads the final stage's report and the router's log and fails on a missing or unparsed line, an
 unrouted net, a router DRC violation, or negative setup or hold slack at WC or BC, the reset's
 paths included.
 
-The whole netlist of about 480,000 cells is too large for the equivalence checker to relate its
+The whole netlist of about 490,000 cells is too large for the equivalence checker to relate its
 registers to those of the RTL, so ``make pnr-eq`` proves the routed netlist equal to the RTL in
 two links. Synthesis keeps thirteen modules apart with the ports of their text: the register
 file, job tracker, sequencer, ingest, codeword buffer, dispatcher, decoder core, BF engine,
@@ -2029,8 +2251,10 @@ that the run may use (``JOBS``, from ``nproc``, which taskset and cgroups limit)
 run than there are cores:
 
 * ``make checks``: lint, elab and the proofs in one make with ``-j JOBS``, the proofs first, so
-  that the longest start early. The proofs have the only wall-clock limit that load could reach
-  (600 s a proof), and they share the cores with lint and elab alone.
+  that the longest start early. A proof's limit of 600 s is the closest wall-clock limit to the
+  time it guards, about six times the longest proof in CI, so the proofs share the cores with
+  lint and elab alone. The other limits (an hour a test, an hour a coverage build, 90 minutes
+  a coverage run) are more than ten times the longest time they guard.
 * ``make test``, longest tests first.
 * ``make coverage``, the tests of the coverage list.
 * ``make mutants``, every row's tests in one pool, shortest first.

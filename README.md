@@ -7,14 +7,14 @@ decoded or must be read again, and ends every job with exactly one completion. T
 bit-flipping engines decode most hard reads, and four layered offset min-sum cores decode the
 rest of a quasi-cyclic code with 256-bit circulants and a 16 x 146 base matrix. Everything runs
 in one clock domain at 450 MHz. The RTL is Verilog-2005, the testbenches
-are SystemVerilog, and the reference model is C, reached over DPI. This is release 1.0 with the
-bit-flipping tier added (see below for what was run for it).
+are SystemVerilog, and the reference model is C, reached over DPI. This is version 1.1: release
+1.0 with the bit-flipping tier and QLC pages added (see below for what was run for them).
 
 ## Block diagram
 
 ```
  job descriptors ──► job tracker ───────────────────────────► completions
-                        │   ▲ sticky retry entry per die
+                        │   ▲ sticky retry entry per die and mode
                         ▼   │
  AXI4-Lite ──► registers ─► recovery sequencer ◄──────────► XOR rebuild
      ▲                       ▲   │        │  read requests    │ accumulator
@@ -60,6 +60,12 @@ bit-flipping tier added (see below for what was run for it).
   does not converge, or whose result fails the release check, falls back to a core with no new
   read, ahead of later requests. Every decode setting is sampled when the dispatcher takes the
   request, and BF_DECODES and BF_FALLBACKS count the tier's work.
+- QLC pages with fifteen read levels: CLASS_MODE sets each block class to TLC or QLC, a job
+  keeps the mode it was accepted with for every read, soft read and rebuild member, and STATUS
+  shows which classes have active jobs. Retry entries hold fifteen offsets, levels 8 to 15 in an
+  extension window that an entry written the release 1.0 way leaves at zero, and a TLC request
+  sends zero levels 8 to 15. Each die has one sticky entry per mode. Firmware that never writes
+  CLASS_MODE sees the block of release 1.0.
 - Four layered min-sum cores, two circulant columns per cycle on 512 lanes, 7-bit saturating APP
   values, compressed check state, a pending-column hazard mask and a convergence monitor that
   stops on sixteen clean layers, at MAX_ITER or on a stalled syndrome weight.
@@ -78,7 +84,7 @@ bit-flipping tier added (see below for what was run for it).
   interval's mean error weight and its raw BER estimate (corrected bits over bits read), both
   exact quotients computed without a divider.
 - Write-path encoder at one 256-bit column per cycle with CRC insertion and framing checks.
-- AXI4-Lite registers with the retry, LLR and sticky tables, and the C register header
+- AXI4-Lite registers (13-bit address) with the retry, LLR and sticky tables, and the C register header
   `include/pls_ldpc_regs.h`. Every setting has a stated sampling point, and a setting that a
   unit samples in the cycle of its event reaches the unit in the cycle in which the write takes
   effect.
@@ -102,12 +108,13 @@ of the plan is `doc/design_review.rst`. The test plan is `doc/verification.rst`.
 | `make coverage-select` | every simulation test built and run in Verilator, with the same report, then the coverage list chosen again from that run and written (`make coverage-all` without the choice) |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` applied to a copy of the tree and run against its tests |
 | `make model` | both Murphi models, each without error within five minutes |
-| `make fer` | the C model's frame error rates at the required points and beyond |
+| `make fer` | the C model's frame error rates at the required points and beyond, and the QLC ladder at the model's end-of-life shift |
 | `make synth` | full-size synthesis at 450 MHz with the ASAP7 slow corner and the layout estimate |
 | `make synth-unit` | one unit alone with the same script and constraints |
 | `make pnr` | the reduced build synthesized, laid out and routed, checked, proved equal to the RTL and run from X in the simulator |
 
-`JOBS` is `nproc` unless it is set. The builds are selected with `PLS_NO_SOFT` and
+`JOBS` is `nproc` unless it is set. `make model` needs the Murphi verifier rumur (Debian package
+`rumur`), which CI does not install because it does not run the models. The builds are selected with `PLS_NO_SOFT` and
 `PLS_NO_REBUILD` (file lists `rtl/pls_ldpc_{full,no_soft,no_rebuild,hard_only}.f`). The layout
 settings and constraints are in `syn/`. The simulator, synthesis, the router, the equivalence
 checker and the open tools that the flow calls, with their versions and the step each one runs,
@@ -116,8 +123,8 @@ described in the test plan.
 
 CI runs `.ci/run`, which installs what it needs and runs four steps one after another, each on
 every core that the run may use: `make checks`, `make test`, `make coverage` and `make mutants`.
-No more jobs run than there are cores, and the proofs, the only step with a wall-clock limit that
-load could reach, run beside lint and elab alone. The coverage step runs only the tests of its
+No more jobs run than there are cores, and the proofs, whose wall-clock limit is the closest to
+the time it guards, run beside lint and elab alone. The coverage step runs only the tests of its
 list, which `make coverage-select` chooses from a run of every test so that they hit every line,
 branch and cover point that all the tests hit (see the test plan). Each step prints its wall and
 CPU time, and the run ends with the test count. On clean clones with an empty HOME:
@@ -140,11 +147,8 @@ because more of a row's tests start before its first kill.
 
 Each figure below was measured by the make target named with it, on the revision in the last
 column. "This" is this revision, measured in the two-core CI runs above or by the target run
-alone. The layout and full-size synthesis were last run on 11241f3. Since then the RTL has
-gained one register in the soft wait queues (the passed-head flag) and one in the encoder (the
-framing error), and `pls_seq` alone still met 450 MHz by the layout estimate with 4.7 ps in
-`make synth-unit`. Targets are the requirements' figures, or the architecture's budgets where
-the requirements give none.
+alone. Targets are the requirements' figures, or the architecture's budgets where the
+requirements give none.
 
 | figure | target | measured | measured by | revision |
 |---|---|---|---|---|
@@ -153,6 +157,9 @@ the requirements give none.
 | user data throughput with the BF tier on, hard reads at raw BER 1e-3, 256 codewords | at least 11 GB/s | 11.99 (256 BF decodes, 2 fallbacks) GB/s | `make test` (top_bf_throughput) | this |
 | mean BF engine time at raw BER 1e-3, request to result | at most 300 cycles | 163.6 cycles, and no cycle in which a request waited for a result buffer | `make test` (top_bf_throughput) | this |
 | throughput with BF on against BF off, hard reads at raw BER 4e-3, 256 codewords | at least 95% | 103.4% (4.68 against 4.53 GB/s) | `make test` (top_bf_throughput_4e3) | this |
+| user data throughput with every job on a QLC class, hard reads at raw BER 1e-3, 256 codewords | at least 6 GB/s on the cores alone, at least 11 GB/s with BF on | 9.25 GB/s and 11.95 GB/s | `make test` (top_qlc_throughput_cores, top_qlc_throughput_bf) | this |
+| RTL against the model, TLC and QLC jobs mixed, QLC pages with retention shift on the model channel | every read request (fifteen offsets and the mode), status, step, read count and released bit on 64 jobs | every one on 64 jobs at Z = 256 (551 reads, 62 OK and 2 UNCORRECTABLE) | `make test` (top_qlc_mixed) | this |
+| QLC pages at the model's end-of-life shift, C model, 2,000 pages, sticky entry 0 | the sticky read fails on most pages, at least 99% recovered without rebuild | the sticky read fails on 100%, 100% recovered by the retry walk (mean 15.88 reads), none released wrong | `make fer` | this |
 | RTL against the bit-exact model with BF on, hard reads | every bit, BF iteration count and fallback on 64 codewords | every one on 64 codewords at raw BER 1e-3 (64 BF decodes) and 3e-3 (58 BF decodes, 4 fallbacks) (Z = 256) | `make test` (top_bf_decode_ber1e3, top_bf_decode_ber3e3) | this |
 | hard reads at raw BER 4e-3, decoded within 20 iterations, 2,000 codewords | at least 99% | 100% (mean 5.59 iterations) | `make fer` | this |
 | soft reads at raw BER 8e-3 of the centre sense, within 20 iterations, 2,000 codewords | at least 99% | 100% (mean 2.93 iterations) | `make fer` | this |
@@ -173,18 +180,20 @@ the requirements give none.
 | line and branch coverage of `rtl/` | at least 90% each | 100% of lines (3,164) and of branches (3,793) with the 34 tests of the coverage list; 100% of lines (3,164) and of branches (3,793) with every test | `make coverage`, `make coverage-select` | this |
 | cover points of the test plan | every one hit | 121 of 121 hit, with the coverage list and with every test | `make coverage`, `make coverage-select` | this |
 | formal proofs at small sizes | every proof decided, each within a third of its 600 s limit under CI load | 17 of 17 proved unbounded, the longest in 47 and 78 s in the two-core runs | `make formal` (in `make checks`) | this |
-| one-line RTL faults | at least 30, at most two waived | 50 of 52 rows caught, 2 waived (M05, M45) | `make mutants` | this |
-| Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.77 M states in 131 s and 3.57 M states in 116 s, on a machine loaded with other work | `make model` | this |
-| full-size synthesis with two BF engines, ASAP7 slow corner, layout estimate | 450 MHz (2,220 ps) with no negative slack, aiming at 110 ps of margin | met with 2 ps (latest path: a BF engine's S4 coarse shift register to its restore register), 2.22 M cells | `make synth` | 11241f3 |
-| the same at 2,110 ps, the 110 ps aim | no negative slack | met with 18 ps (latest path: a BF engine's S1 coarse shift register to its flip stage), 2.21 M cells | `make synth SYNTH_SDC=` a copy of the constraints with a 2,110 ps period | 11241f3 |
-| reduced build (Z = 64, one core, one BF engine, every feature) laid out and routed | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met: 494,062 of 494,062 nets routed, no DRC violation; WC setup +232.0 ps, WC hold +43.1 ps, BC setup +1,006.0 ps, BC hold +12.2 ps; 483,363 cells (65,374 um²), 89 RAM macros (65,193 um²), die 564.3 x 564.3 um; layout 1,554 s | `make pnr` (`pnr-layout`, `pnr-check`) | 11241f3 |
-| equivalence of the routed netlist with the RTL | proved | proved in two links: the routed netlist equal to the synthesized one, register by register (75 s), and each of the 13 synthesized units and the top's own logic, the units as boxes at their pins, equal to its RTL with X not taken as don't-care (3 to 159 s each, 174 s in all) | `make pnr` (`pnr-eq`) | 11241f3 |
-| synthesized netlist in the simulator from X | one top-level test bit-exact, every control output known after reset | top_backpressure with 32 codewords bit-exact, every valid, ready and interrupt output known in all 11,231 cycles after reset | `make pnr` (`gate`) | 11241f3 |
+| one-line RTL faults | at least 30, at most two waived | 57 of 59 rows caught, 2 waived (M05, M45) | `make mutants` | this |
+| Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.77 M states in 77 s and 3.57 M states in 78 s, on a machine loaded with other work | `make model` | this |
+| full-size synthesis with two BF engines, ASAP7 slow corner, layout estimate | 450 MHz (2,220 ps) with no negative slack, aiming at 110 ps of margin | met with 1 ps (latest path: a core's schedule fetch copy to its table look-ahead), 2.21 M cells | `make synth` | this |
+| the same at 2,110 ps, the 110 ps aim | no negative slack | met with 3 ps (latest path: a BF engine's S5 fine shift register to its syndrome's row-zero flag), 2.21 M cells | `make synth SYNTH_SDC=` a copy of the constraints with a 2,110 ps period | this |
+| reduced build (Z = 64, one core, one BF engine, every feature) laid out and routed | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met: 502,568 of 502,568 nets routed, no DRC violation; WC setup +256.8 ps, WC hold +37.2 ps, BC setup +1,011.0 ps, BC hold +12.2 ps; 491,812 cells (66,038 um²), 90 RAM macros (65,474 um²), die 565.5 x 565.5 um; layout 633 s | `make pnr` (`pnr-layout`, `pnr-check`) | this |
+| equivalence of the routed netlist with the RTL | proved | proved in two links: the routed netlist equal to the synthesized one, register by register (12 s), and each of the 13 synthesized units and the top's own logic, the units as boxes at their pins, equal to its RTL with X not taken as don't-care (1 to 39 s each, 44 s in all) | `make pnr` (`pnr-eq`) | this |
+| synthesized netlist in the simulator from X | one top-level test bit-exact, every control output known after reset | top_backpressure with 32 codewords bit-exact, every valid, ready and interrupt output known in all 11,231 cycles after reset | `make pnr` (`gate`) | this |
 | bit-flipping engine alone in the C model, hard reads at raw BER 1e-3, 2,000 codewords | at least 99% decoded, mean engine time at most 300 cycles | 99.60%, 162.4 cycles (mean 2.17 iterations) | `make fer` | this |
 
-On 11241f3, `make pnr PNR_THREADS=6` ran whole on the eight-core machine beside other work in
-1,910 s: synthesis 145 s (426,313 cells, 63 ps to spare by the layout estimate), layout 1,554 s,
-the equivalence jobs 174 s and the gate-level test 37 s. `make fer` took 142 s on this revision.
+On this revision, `make pnr PNR_THREADS=3` ran whole on the eight-core machine beside other work
+in 745 s: synthesis 45 s (426,628 cells, 30 ps to spare by the layout estimate), layout 633 s,
+the equivalence jobs 44 s and the gate-level test 20 s. The retry table's RAM grew from 58 to
+122 bits a word, which adds one macro. `make synth` took about 5 minutes, and `make fer` 92 s,
+its QLC figure 24 s of that.
 
 Because the fixed-point and floating-point decoders both have no failure at the two required
 points, `make fer` also runs harder points: hard reads at raw BER 8e-3 give a ratio of 1.45
@@ -195,8 +204,8 @@ give these figures and the thresholds chosen from them.
 
 ## Sign-off runs
 
-The ID register reads 0x504C5310, version 1.0. Every feature of the requirements is built, with
-the bit-flipping tier of the later work, and every target above has a figure. Each check's
+The ID register reads 0x504C5311, version 1.1. Every feature of the requirements is built, with
+the bit-flipping tier and QLC pages of the later work, and every target above has a figure. Each check's
 figures are in the tables above. Its verdict and the revision on which it was run:
 
 | check | verdict | revision |
@@ -209,8 +218,8 @@ figures are in the tables above. Its verdict and the revision on which it was ru
 | `make mutants` | passes, with two rows waived | this |
 | `make model` | passes | this |
 | `make fer` | every required point met | this |
-| `make synth` | 450 MHz met by the layout estimate, and the 110 ps aim met in a run at 2,110 ps | 11241f3 |
-| `make pnr` | passes whole: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, equivalence proved, gate-level test from X passes | 11241f3 |
+| `make synth` | 450 MHz met by the layout estimate, and the 110 ps aim met in a run at 2,110 ps | this |
+| `make pnr` | passes whole: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, equivalence proved, gate-level test from X passes | this |
 
 ## Known issues
 
@@ -226,10 +235,8 @@ failing.
   is stale or misplaced rebuilds to wrong data that passes the check and is released OK
   (`top_rebuild_member_fail` shows it). The specification leaves the check of the metadata to
   firmware.
-- `make synth` and `make pnr` were not run on this revision. Their figures come from 11241f3,
-  before the soft wait queues' pass flag and the encoder's framing register were added.
-- Full-size synthesis meets 450 MHz with 2 ps by the layout estimate and the 110 ps aim
-  with 18 ps (a run at 2,110 ps), so the aim is met only narrowly. Synthesis reports that it
+- Full-size synthesis meets 450 MHz with 1 ps by the layout estimate and the 110 ps aim
+  with 3 ps (a run at 2,110 ps), so both are met only narrowly. Synthesis reports that it
   gives spare time back as area, so the estimate is not a measure of the RTL's margin, and it
   moves by tens of ps between runs. The per-unit paths are in the test plan.
 - The reduced layout's BC hold slack is +12.2 ps. The fast-corner library of the simple cells
@@ -298,7 +305,30 @@ failing.
 - The coverage step runs the 34 tests of its list in Verilator, and the other tests only in the
   simulator. The list is chosen again by `make coverage-select` with each change of the RTL or
   the tests. A change that leaves it stale fails the coverage step only where a goal is missed.
+- QLC soft reads are tested only on a made case. SOFT_DELTA serves both modes, and at its reset
+  value the outer senses of a QLC soft read land past the middle of the next state, so in the
+  model's QLC channel the soft read rescued no page in a sweep over noise and shift.
+  `top_qlc_soft_rebuild` finds its soft case with SYN_CEILING 1 on noisy fresh pages, and the
+  QLC figure of `make fer` is met by the retry walk alone.
+- The QLC figure of `make fer` gives each block one retention shift, and entry 16 of the
+  model's QLC table sits exactly on the end-of-life valleys. A run with the shifts spread from
+  26 to 38 also recovered every page, but the table leaves little room: a read one entry off
+  the valleys has a raw BER of about 6.5e-3 against 4.1e-3 on them, by the model's state
+  distributions.
+- The QLC throughput tests use stored codewords, as `top_throughput` does, so a QLC job there
+  changes only the offsets and the mode. `top_qlc_mixed` runs the jobs of one die and mode one
+  after another, so the free order of two such jobs on the sticky entry is exercised only by
+  `top_qlc_sticky_sweep`.
+- A start entry taken in the cycle of a firmware sticky write that loses to a hardware write of
+  the same die and table is the firmware value, which is then lost. The specification's window
+  for firmware sticky writes allows it, in both tables.
+- Extension words that no word-1 write has followed are stored by the next word-1 write of any
+  entry, also a write in the release 1.0 way. The specification asks firmware to write them
+  directly before their entry, and `top_qlc_ext_window` checks the rule.
+- The model test that TLC reads and jobs are unchanged by the QLC channel compares 64-bit hashes
+  of read data, which depend on the C library's `log` and `cos`, so it may need new hashes with
+  another toolchain.
 - Two mutants survive and are waived in `dv/mutants/waivers.txt`, which is the limit: M05, the job
   tracker's bypass reset value, and M45, the reset value of a BF engine's row zero flags, which
   are rewritten in the first cycle after reset and read no earlier than the end of a load. Rows
-  M28, M30, M34 and M36 left the mutant table because their lines were rewritten.
+  M28, M30, M34, M36, M57, M59 and M60 left the mutant table because their lines were rewritten.
