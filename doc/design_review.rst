@@ -187,14 +187,15 @@ Findings
      - minor
      - The specification states that this order is free and gives the window. The tests accept
        each allowed outcome or run such jobs one after another.
-     - top_qlc_sticky_sweep, top_qlc_mixed
+     - top_qlc_sticky_sweep, top_qlc_mixed, top_sticky_two_completions,
+       top_sticky_firmware_sweep, top_sticky_member_window
    * - DR20
      - A RAM macro keeps old offsets through reset, so a job in the first cycle after reset
        would read them.
      - critical
      - Already met: the per-entry written flags that reset clears are kept for the grown entry,
        so an unwritten entry reads zero in both windows from any start state.
-     - top_qlc_reset_random, register unit tests
+     - top_qlc_reset_random, regs_written, regs_written_random_init, regs_reset_port
    * - DR21
      - A four-word entry moved every entry of the 1.0 window, so firmware of release 1.0
        scrambled the table without an error, and firmware writing two words never committed.
@@ -202,7 +203,7 @@ Findings
      - The 1.0 window stays. Levels 8 to 15 go in two extension words per entry, which are
        staged and stored by the word-1 write, and that write then clears the extension
        staging.
-     - top_qlc_ext_window, register unit tests
+     - top_qlc_ext_window, regs_qlc_entries, regs_table_read_rule, regs_table_read_corners
    * - R2-1
      - A job whose die is outside STRIPE_MASK, or a mask with no other die, is rebuilt from
        nothing and all-zero data is released as OK.
