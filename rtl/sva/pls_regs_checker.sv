@@ -135,49 +135,58 @@ module pls_regs_checker (
   // STICKY TABLES
   // The sequencer's write lands in the table of its mode and wins there. A firmware write to
   // the other table in the same cycle lands, and a table that nobody writes holds.
-  localparam integer STICKY_W = `PLS_DIES * `PLS_ENTRY_W;
-
-  wire                    sticky_fw_mode = aw_sticky_qlc_reg ? `PLS_MODE_QLC : `PLS_MODE_TLC;
+  wire sticky_fw_tlc = pls_regs.sticky_write && !aw_sticky_qlc_reg;
+  wire sticky_fw_qlc = pls_regs.sticky_write && aw_sticky_qlc_reg;
+  wire sticky_hw_tlc = sticky_wr_en && (sticky_wr_mode == `PLS_MODE_TLC);
+  wire sticky_hw_qlc = sticky_wr_en && (sticky_wr_mode == `PLS_MODE_QLC);
   wire [`PLS_ENTRY_W-1:0] sticky_fw_entry = pls_regs.w_data_reg[`PLS_ENTRY_W-1:0];
-  wire [             1:0] sticky_fw;  // firmware write by mode
-  wire [             1:0] sticky_hw;  // sequencer write by mode
-  wire [  2*STICKY_W-1:0] sticky_tables;  // tables by mode
 
-  assign sticky_tables[`PLS_MODE_TLC*STICKY_W+:STICKY_W] = sticky_table;
-  assign sticky_tables[`PLS_MODE_QLC*STICKY_W+:STICKY_W] = sticky_qlc_table;
+  // One property per table, not a generate over the modes. In Verilator the generate's QLC
+  // properties failed on firmware writes of STICKY that left the QLC table unchanged.
+  a_sticky_hw_wins :
+  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && sticky_hw_tlc |=> sticky_table[$past(
+      sticky_wr_die
+  )*`PLS_ENTRY_W+:`PLS_ENTRY_W] == $past(
+      sticky_wr_entry
+  ));
 
-  generate
-    for (genvar mode = 0; mode < 2; mode++) begin : g_sticky
-      localparam bit MODE = mode;
-      wire [STICKY_W-1:0] table_value = sticky_tables[mode*STICKY_W+:STICKY_W];
+  a_sticky_qlc_hw_wins :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      rst_n && sticky_hw_qlc |=> sticky_qlc_table[$past(
+      sticky_wr_die
+  )*`PLS_ENTRY_W+:`PLS_ENTRY_W] == $past(
+      sticky_wr_entry
+  ));
 
-      assign sticky_fw[mode] = pls_regs.sticky_write && sticky_fw_mode == MODE;
-      assign sticky_hw[mode] = sticky_wr_en && sticky_wr_mode == MODE;
+  a_sticky_fw_lands :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      rst_n && sticky_fw_tlc && !(sticky_hw_tlc && sticky_wr_die == pls_regs.wr_die)
+      |=> sticky_table[$past(
+      pls_regs.wr_die
+  )*`PLS_ENTRY_W+:`PLS_ENTRY_W] == $past(
+      sticky_fw_entry
+  ));
 
-      a_sticky_hw_wins :
-      assert property (@(posedge clk) disable iff (!rst_n || !started)
-          rst_n && sticky_hw[mode] |=> table_value[$past(
-          sticky_wr_die
-      )*`PLS_ENTRY_W+:`PLS_ENTRY_W] == $past(
-          sticky_wr_entry
-      ));
+  a_sticky_qlc_fw_lands :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      rst_n && sticky_fw_qlc && !(sticky_hw_qlc && sticky_wr_die == pls_regs.wr_die)
+      |=> sticky_qlc_table[$past(
+      pls_regs.wr_die
+  )*`PLS_ENTRY_W+:`PLS_ENTRY_W] == $past(
+      sticky_fw_entry
+  ));
 
-      a_sticky_fw_lands :
-      assert property (@(posedge clk) disable iff (!rst_n || !started)
-          rst_n && sticky_fw[mode] && !(sticky_hw[mode] && sticky_wr_die == pls_regs.wr_die)
-          |=> table_value[$past(
-          pls_regs.wr_die
-      )*`PLS_ENTRY_W+:`PLS_ENTRY_W] == $past(
-          sticky_fw_entry
-      ));
+  a_sticky_holds :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      rst_n && !sticky_fw_tlc && !sticky_hw_tlc |=> $stable(
+      sticky_table
+  ));
 
-      a_sticky_holds :
-      assert property (@(posedge clk) disable iff (!rst_n || !started)
-          rst_n && !sticky_fw[mode] && !sticky_hw[mode] |=> $stable(
-          table_value
-      ));
-    end
-  endgenerate
+  a_sticky_qlc_holds :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      rst_n && !sticky_fw_qlc && !sticky_hw_qlc |=> $stable(
+      sticky_qlc_table
+  ));
 
   a_sticky_reset :
   assert property (@(posedge clk) disable iff (!started) !rst_n |=> sticky_table == '0 && sticky_qlc_table == '0);
@@ -393,11 +402,11 @@ module pls_regs_checker (
   // Firmware and the sequencer write the same die of one sticky table in one cycle.
   c_sticky_collision :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
-      sticky_fw[`PLS_MODE_TLC] && sticky_hw[`PLS_MODE_TLC] && pls_regs.wr_die == sticky_wr_die);
+      sticky_fw_tlc && sticky_hw_tlc && pls_regs.wr_die == sticky_wr_die);
 
   c_sticky_qlc_collision :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
-      sticky_fw[`PLS_MODE_QLC] && sticky_hw[`PLS_MODE_QLC] && pls_regs.wr_die == sticky_wr_die);
+      sticky_fw_qlc && sticky_hw_qlc && pls_regs.wr_die == sticky_wr_die);
 
   // A CLASS_MODE write changes the mode of a class that has active jobs.
   c_class_mode_while_active :
