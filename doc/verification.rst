@@ -1326,30 +1326,28 @@ around it.
 Results
 ~~~~~~~
 
-``make coverage-select`` ran on this revision on the eight-core machine with seven jobs, beside
-other work, in 1,809 s. All 40 builds built, the last 1,717 s after the start, and a top-level
-build took 221 to 783 s. The target took 9,916 CPU-s: conversion 775 s, the runtime library
-64 s, the C++ compiles 4,377 s and the 326 runs 4,700 s, the longest being
-top_bf_throughput_4e3 (609 s of wall time). 325 tests passed and top_duplicate_wrap failed as its
-known issue, except that top_settings_edge_id_retire failed in Verilator alone: its probe job
-could end before the ID_RETIRE write's B handshake, and the test read the handshake's cycle at
-the same edge at which the monitor records it, which Verilator ran in the other order. The test
-now reads it half a cycle later. It then passed in a Verilator build of its own, and the list
-was chosen from the full run with that test's data put in.
+``make coverage-select`` ran on this revision on the eight-core machine with eight jobs in
+1,480 s. All 40 builds built, the last 1,382 s after the start, and a top-level build took 150
+to 589 s. The target took 11,099 CPU-s: conversion 638 s, the runtime library 42 s, the C++
+compiles 4,451 s and the 352 runs 5,968 s, the longest being top_soft_ladder (405 s of wall
+time). 351 tests passed and top_duplicate_wrap failed as its known issue. An earlier run on the
+cell-mode register file failed most top-level tests in Verilator alone, on the sticky
+properties of the register file's checker, which had been folded into a generate over the two
+modes. The properties failed on firmware writes of STICKY that left the QLC table unchanged,
+and they passed in the simulator. The checker has one property per table again, as before.
 
-Every file of ``rtl/`` reached all of its lines and branches with every test: 3,164 of 3,164 lines
-and 3,793 of 3,793 branches after the exclusions, and 121 of 121 cover points. ``pls_ldpc_top.v``
+Every file of ``rtl/`` reached all of its lines and branches with every test: 3,217 of 3,217 lines
+and 3,856 of 3,856 branches after the exclusions, and 137 of 137 cover points. ``pls_ldpc_top.v``
 counts only its reset register, and ``pls_bf_engine.v`` has no line or branch of its own. The
-tests hit 664 line points, 1,068 branch points and the 121 cover points, and the 34 tests of the
-list, on 15 of the 40 testbenches, hit them all. By the full run's CPU times the list costs
-1,911 CPU-s against 9,835 for every test. It builds four of the ten top-level testbenches, all at
-Z = 64 and none of them the full build: the hard-only build with one and with four cores, the
-build without rebuild with one core and the build without the soft path with four. The lines of
-the full build are reached there and in the unit testbenches. In the two-core CI runs the coverage step built the 15 testbenches
-and ran the 34 tests in 944 and 956 s (1,689 and 1,708 CPU-s), with 100% of lines and branches
-and 121 of 121 cover points. Run alone on four cores it took 449 s and 1,702 CPU-s, of which the
-runs were 84 CPU-s. The hit count of
-every point is in ``build/coverage/covers.txt``.
+tests hit 649 line points, 1,088 branch points and the 137 cover points, and the 34 tests of the
+list, on 18 of the 40 testbenches, hit them all. By the full run's CPU times the list costs
+1,821 CPU-s against 11,051 for every test. It builds five of the ten top-level testbenches, all
+at Z = 64 and none of them the full build: the hard-only build with one and with four cores,
+the build without rebuild with one core and the build without the soft path with one and with
+four. The lines of the full build are reached there and in the unit testbenches. In the two-core
+CI runs the coverage step built the 18 testbenches and ran the 34 tests in 814 and 819 s (1,497
+and 1,501 CPU-s), with 100% of lines and branches and 137 of 137 cover points.
+The hit count of every point is in ``build/coverage/covers.txt``.
 
 Lines not reached
 ~~~~~~~~~~~~~~~~~
@@ -2016,7 +2014,8 @@ Yices the dispatch queue proof took 9.5 minutes at a queue of four and gave no r
 minutes at eight entries. All seventeen proofs together take about 290 CPU-s. The CI columns
 come from runs in which the proofs ran beside the tests and the coverage builds. In the two
 clean-clone runs of this revision confined to two cores, in which the proofs share the cores with
-lint and elab alone, all seventeen passed, the longest (pls_seq_owner) in 47 and 78 s. The
+lint and elab alone, all seventeen passed, the longest (pls_seq_owner) in 42 and 34 s, and the
+job tracker proof, which now also covers the mode flags, in 3 and 4 s. The
 release rows give the proof with the check queue order and one BF engine. Their two-core figures
 come from the first of those runs, and their eight-core figures from an earlier clean-clone run
 in which the whole formal step took 132 s. The wait-queue row gives the proof with the pass
@@ -2252,8 +2251,8 @@ run than there are cores:
 
 * ``make checks``: lint, elab and the proofs in one make with ``-j JOBS``, the proofs first, so
   that the longest start early. A proof's limit of 600 s is the closest wall-clock limit to the
-  time it guards, about six times the longest proof in CI, so the proofs share the cores with
-  lint and elab alone. The other limits (an hour a test, an hour a coverage build, 90 minutes
+  time it guards, more than ten times the longest proof in the two-core runs, and the proofs
+  still share the cores with lint and elab alone. The other limits (an hour a test, an hour a coverage build, 90 minutes
   a coverage run) are more than ten times the longest time they guard.
 * ``make test``, longest tests first.
 * ``make coverage``, the tests of the coverage list.
@@ -2272,17 +2271,17 @@ time and CPU time of each step:
 ========================================== ==================== ==================== ====================
 Step                                       Two cores, run 1     Two cores, run 2     Eight cores
 ========================================== ==================== ==================== ====================
-``make checks`` (lint, elab, 17 proofs)    173 s, 333 CPU-s     191 s, 377 CPU-s     49 s, 289 CPU-s
-``make test`` (329 passed, 1 known issue)  1,680 s, 3,354 CPU-s 1,671 s, 3,337 CPU-s 441 s, 3,495 CPU-s
-``make coverage`` (34 tests)               944 s, 1,689 CPU-s   956 s, 1,708 CPU-s   227 s, 1,696 CPU-s
-``make mutants`` (52 rows)                 169 s, 327 CPU-s     167 s, 318 CPU-s     179 s, 867 CPU-s
-whole run                                  2,973 s              2,997 s              901 s
+``make checks`` (lint, elab, 17 proofs)    136 s, 267 CPU-s     129 s, 250 CPU-s     37 s, 227 CPU-s
+``make test`` (355 passed, 1 known issue)  1,703 s, 3,405 CPU-s 1,719 s, 3,437 CPU-s 380 s, 3,019 CPU-s
+``make coverage`` (34 tests)               814 s, 1,497 CPU-s   819 s, 1,501 CPU-s   214 s, 1,548 CPU-s
+``make mutants`` (59 rows)                 127 s, 235 CPU-s     125 s, 235 CPU-s     145 s, 578 CPU-s
+whole run                                  2,789 s              2,798 s              779 s
 ========================================== ==================== ==================== ====================
 
-The whole run takes about 5,700 CPU-s, against about 15,100 in the earlier arrangement, in which
+The whole run takes about 5,400 CPU-s, against about 15,100 in the earlier arrangement, in which
 every test was built and run again in Verilator (9,552 CPU-s) and each simulation took the
-simulator's default threads. The two-core runs took 50 minutes and the eight-core run 15. The
-tests are now the largest step, and the 138 top-level tests take nine tenths of it. On eight
+simulator's default threads. The two-core runs took 47 minutes and the eight-core run 13. The
+tests are now the largest step, and the 151 top-level tests take nine tenths of it. On eight
 cores the mutants take more CPU time, because more of a row's tests start before its first kill.
 
 Known issues

@@ -131,16 +131,16 @@ CPU time, and the run ends with the test count. On clean clones with an empty HO
 
 | step | two cores, run 1 | two cores, run 2 | eight cores |
 |---|---|---|---|
-| `make checks`: lint, elab, 17 proofs | 173 s, 333 CPU-s | 191 s, 377 CPU-s | 49 s, 289 CPU-s |
-| `make test`: 329 passed, 1 known issue | 1,680 s, 3,354 CPU-s | 1,671 s, 3,337 CPU-s | 441 s, 3,495 CPU-s |
-| `make coverage`: 34 tests on 15 testbenches | 944 s, 1,689 CPU-s | 956 s, 1,708 CPU-s | 227 s, 1,696 CPU-s |
-| `make mutants`: 52 rows, 50 caught, 2 waived | 169 s, 327 CPU-s | 167 s, 318 CPU-s | 179 s, 867 CPU-s |
-| whole run, with the installs and the model library | 2,973 s | 2,997 s | 901 s |
+| `make checks`: lint, elab, 17 proofs | 136 s, 267 CPU-s | 129 s, 250 CPU-s | 37 s, 227 CPU-s |
+| `make test`: 355 passed, 1 known issue | 1,703 s, 3,405 CPU-s | 1,719 s, 3,437 CPU-s | 380 s, 3,019 CPU-s |
+| `make coverage`: 34 tests on 18 testbenches | 814 s, 1,497 CPU-s | 819 s, 1,501 CPU-s | 214 s, 1,548 CPU-s |
+| `make mutants`: 59 rows, 57 caught, 2 waived | 127 s, 235 CPU-s | 125 s, 235 CPU-s | 145 s, 578 CPU-s |
+| whole run, with the installs and the model library | 2,789 s | 2,798 s | 779 s |
 
 The two-core runs were confined with `taskset` to cores 0 and 1 and to cores 2 and 3 of the
-eight-core machine and ran at the same time, so `nproc` gave 2 in each. Both passed, in 50
+eight-core machine and ran at the same time, so `nproc` gave 2 in each. Both passed, in 47
 minutes. The eight-core run followed on a clean clone with the machine otherwise idle and
-passed in 15 minutes, inside the half-hour aim. The mutants take more CPU time on eight cores
+passed in 13 minutes, inside the half-hour aim. The mutants take more CPU time on eight cores
 because more of a row's tests start before its first kill.
 
 ## Measured results
@@ -170,16 +170,16 @@ requirements give none.
 | RTL against the bit-exact model, hard reads on the cores alone | every bit on 64 codewords | every bit on 64 codewords at raw BER 1e-3 and at 4e-3 (Z = 256) | `make test` (top_decode_ber1e3, top_decode_ber4e3) | this |
 | RTL against the bit-exact model, soft reads | every bit on 64 codewords | every bit on 64 codewords at raw BER 8e-3 of the centre sense (Z = 256) | `make test` (top_soft_decode_z256) | this |
 | write-path encoder rate, both streams always ready | 146 output beats in 146 cycles, input 130 of 146 (specification) | 146 of 146 and 130 of 146 | `make test` (encoder_rate, top_write_full_rate) | this |
-| tests in the simulator, four builds | every test passes | 329 passed, 1 known issue (top_duplicate_wrap, outside the contract) | `make test` | this |
+| tests in the simulator, four builds | every test passes | 355 passed, 1 known issue (top_duplicate_wrap, outside the contract) | `make test` | this |
 | wait of a decoded or BF release at the check queue | at most 3 check-engine passes, 440 cycles (specification) | 440 and 439 cycles in the release unit's stream test; 141 and 284 at the top level under a BF stream with core decodes among it | `make test` (release_bf_stream, top_release_wait) | this |
 | a finished rebuild's report behind refused rebuild requests | at most 4 earlier reports, none taken in or after the cycle the rebuild ended (specification) | at most 1 ahead, none late, in a sweep of refusals across the rebuild's end | `make test` (top_rebuild_report_wait, rebuild_done_bound) | this |
 | READ_ERROR completion of 64 reads timing out in one cycle | 16 cycles plus 2 per other READ_ERROR ending, at most 142 (specification) | 128 cycles with 63 others ahead | `make test` (seq_timeout_together) | this |
 | a new job behind the sequencer's other events | at most 512 cycles (specification) | 112 cycles behind a burst of 56 timeouts | `make test` (seq_event_wait) | this |
 | bypass packets between an open decoded packet's first beat and its TLAST, data out always ready | at most 19 with bypass releases at least 137 cycles apart (specification) | 19 in the release unit's test, at most 6 at the top level, and the release checker's assertion held in every test | `make test` (release_open_wait, top_open_packet_wait) | this |
 | member grants that pass the job at the head of a soft wait queue | at most 1 (specification) | 1, with the corner of a member joining during the head's grant event reached twice per run, and the proof | `make test` (seq_passed_head), `make formal` (pls_seq_wait) | this |
-| line and branch coverage of `rtl/` | at least 90% each | 100% of lines (3,164) and of branches (3,793) with the 34 tests of the coverage list; 100% of lines (3,164) and of branches (3,793) with every test | `make coverage`, `make coverage-select` | this |
-| cover points of the test plan | every one hit | 121 of 121 hit, with the coverage list and with every test | `make coverage`, `make coverage-select` | this |
-| formal proofs at small sizes | every proof decided, each within a third of its 600 s limit under CI load | 17 of 17 proved unbounded, the longest in 47 and 78 s in the two-core runs | `make formal` (in `make checks`) | this |
+| line and branch coverage of `rtl/` | at least 90% each | 100% of lines (3,217) and of branches (3,856) with the 34 tests of the coverage list; 100% of lines (3,217) and of branches (3,856) with every test | `make coverage`, `make coverage-select` | this |
+| cover points of the test plan | every one hit | 137 of 137 hit, with the coverage list and with every test | `make coverage`, `make coverage-select` | this |
+| formal proofs at small sizes | every proof decided, each within a third of its 600 s limit under CI load | 17 of 17 proved unbounded, the longest in 42 and 34 s in the two-core runs | `make formal` (in `make checks`) | this |
 | one-line RTL faults | at least 30, at most two waived | 57 of 59 rows caught, 2 waived (M05, M45) | `make mutants` | this |
 | Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.77 M states in 77 s and 3.57 M states in 78 s, on a machine loaded with other work | `make model` | this |
 | full-size synthesis with two BF engines, ASAP7 slow corner, layout estimate | 450 MHz (2,220 ps) with no negative slack, aiming at 110 ps of margin | met with 1 ps (latest path: a core's schedule fetch copy to its table look-ahead), 2.21 M cells | `make synth` | this |
