@@ -93,7 +93,8 @@ Port                 Dir  Width Meaning
 ``m_rd_page``        out  12
 ``m_rd_cw``          out  2
 ``m_rd_soft``        out  1     0 hard read (one sense), 1 soft read (seven senses)
-``m_rd_soft_delta``  out  8     SOFT_DELTA for a soft read, 0 for a hard read
+``m_rd_soft_delta``  out  8     soft step of a soft read, SOFT_DELTA for a TLC job and
+                                SOFT_DELTA_QLC for a QLC job, 0 for a hard read
 ``m_rd_offsets``     out  120   read level k+1 offset at bits [8k+7:8k], signed DAC steps,
                                 levels 1 to 15. Levels 8 to 15 are zero for a TLC job
 ``m_rd_mode``        out  1     the job's cell mode, 0 TLC, 1 QLC
@@ -101,7 +102,7 @@ Port                 Dir  Width Meaning
 
 The block does not interpret the page number. The channel sequencer decides from
 ``m_rd_mode`` and ``m_rd_page`` which read levels a page is sensed at, and for a soft read it
-applies SOFT_DELTA to each of them (see Sense data contract).
+applies the soft step to each of them (see Sense data contract).
 
 Sense data in
 ~~~~~~~~~~~~~
@@ -152,7 +153,7 @@ Registers
 ---------
 
 Every register is 32 bits. Bits not listed read as zero and ignore writes. The addresses outside
-the map are 0x058 to 0x0FC, 0x280 to 0x3FC and 0x1400 to 0x1FFC. A read there returns zero
+the map are 0x05C to 0x0FC, 0x280 to 0x3FC and 0x1400 to 0x1FFC. A read there returns zero
 with SLVERR, and a write changes nothing and returns SLVERR. Every mapped address answers OKAY,
 except a write with a partial strobe to the retry table or its extension window. A write to a read-only register is ignored.
 The statistics space runs from 0x800 to 0xFFC. Its unlisted addresses read zero, ignore writes
@@ -192,6 +193,7 @@ BF_FALLBACKS         0x050             RC     0           BF decodes sent on to 
                                                           saturating
 CLASS_MODE           0x054             RW     0           cell mode of class c in bit c [3:0], 0 TLC,
                                                           1 QLC
+SOFT_QLC             0x058             RW     0x00000003  SOFT_DELTA_QLC [7:0]
 STICKY[d]            0x100 + 4d        RW     0           retry entry [4:0] of TLC jobs, die d = 0
                                                           to 31
 STICKY_QLC[d]        0x180 + 4d        RW     0           retry entry [4:0] of QLC jobs, die d = 0
@@ -225,6 +227,7 @@ REBUILD    1     1 unless the build defines ``PLS_NO_REBUILD``
 NUM_CORES  7:4   number of decoder cores, 1 to 4
 Z          17:8  circulant size, 256 or 64
 BF_ENGINES 21:18 number of bit-flipping engines, 1 or 2
+SOFT_QLC   22    1, QLC soft reads take SOFT_DELTA_QLC (every build)
 ========== ===== ==========================================================
 
 CONTROL
@@ -233,7 +236,7 @@ CONTROL
 ENABLE resets to 0 and CRC_INSERT to 1. While ENABLE is 0 the descriptor port is not ready.
 Jobs already accepted go on and complete. SOFT_EN and REBUILD_EN allow the soft step and the
 rebuild step. They reset to 1 where the build has the path, and in a build without it the
-matching bit reads 0 and ignores writes. SOFT_DELTA and STRIPE_MASK stay writable in every
+matching bit reads 0 and ignores writes. SOFT_DELTA, SOFT_DELTA_QLC and STRIPE_MASK stay writable in every
 build. CRC_INSERT selects whether the encoder writes the CRC field.
 
 ========================================== ==============
@@ -289,10 +292,11 @@ OFFSET           17:16   1       min-sum offset
 SYN_CEILING      15:0    1024    a hard read above this weight is not decoded
 ERASED_THRESHOLD 15:0    256     a read with at most this many zeros is erased
 RETRY_LIMIT      4:0     31      most retry-walk reads after the sticky read
-SOFT_DELTA       15:8    6       soft sense step, unsigned DAC steps
+SOFT_DELTA       15:8    6       soft sense step of TLC jobs, unsigned DAC steps
+SOFT_DELTA_QLC   7:0     3       soft sense step of QLC jobs, unsigned DAC steps (SOFT_QLC)
 ================ ======= ======= =====================================================
 
-The reset values of OFFSET, STALL_ITERS, SOFT_DELTA and the LLR tables come from the
+The reset values of OFFSET, STALL_ITERS, SOFT_DELTA, SOFT_DELTA_QLC and the LLR tables come from the
 decoder tuning on the reference model (``make fer``). The register header, the model and this
 table hold the same values.
 
@@ -500,12 +504,13 @@ CLASS_MODE                    the bit of the job's class, at seen if H < D, so a
 CRC_INSERT                    at the handshake of beat 0 of  seen if H < F
                               a codeword on ``s_wr``, cycle
                               F
-retry entry, SOFT_DELTA       the entry's offsets (levels 1  seen if H < R-2, so H = R-3 is the last
-                              to 15) and retry class and     cycle seen. ``m_rd_valid`` is always low in
-                              SOFT_DELTA together, in cycle  R-1. An entry is written by its word-1 write,
-                              R-2, where R is the cycle in   extension levels included
-                              which ``m_rd_valid`` rises
-                              with the request
+retry entry, SOFT_DELTA,      the entry's offsets (levels 1  seen if H < R-2, so H = R-3 is the last
+SOFT_DELTA_QLC                to 15) and retry class and     cycle seen. ``m_rd_valid`` is always low in
+                              the soft step of the job's     R-1. An entry is written by its word-1 write,
+                              mode together, in cycle R-2,   extension levels included
+                              where R is the cycle in which
+                              ``m_rd_valid`` rises with the
+                              request
 READ_TIMEOUT                  in cycle T-3, where T is the   seen if H < T-3
                               read request's handshake
 start entry                   the die's entry in the sticky  window from the descriptor handshake to the
@@ -770,12 +775,18 @@ levels 1 to 15 of the entry. A TLC job sends levels 1 to 7 and zero for levels 8
 the entry holds. With CLASS_MODE at its reset value, firmware of release 1.0, which never writes
 it, sees the block of release 1.0.
 
+Each mode has a soft step of its own. A soft read of a TLC job carries SOFT_DELTA and a soft
+read of a QLC job SOFT_DELTA_QLC, because QLC states are about half as wide as TLC states and
+the outer senses of a TLC step land past the middle of the next QLC state. Firmware of release
+1.1 writes RETRY alone, so its QLC soft reads take the reset value of SOFT_DELTA_QLC.
+
 Both modes share every other setting, each with one value for the whole block:
 
-* SOFT_DELTA, sent with the soft reads of both modes
 * READ_TIMEOUT, SYN_CEILING, ERASED_THRESHOLD, RETRY_LIMIT, SOFT_EN, REBUILD_EN and STRIPE_MASK
 * the decode settings (DECODE, BF_CONFIG and the three BF thresholds)
-* the LLR tables, which a decode selects by the retry class of the read's entry in either mode
+* the LLR tables, which a decode selects by the retry class of the read's entry in either mode,
+  so QLC entries are given a retry class whose table suits QLC soft reads (the architecture
+  notes give the values measured on the reference model)
 * STATS_CONTROL, the statistics and the error registers
 
 In normal use firmware converts a class only while no job of that class is active. It stops
@@ -810,9 +821,10 @@ seven for a soft read, in sense index order. Every packet has exactly 146 beats,
 first beat and its TLAST. Gaps in TVALID within a packet are allowed. Packets of different reads
 may arrive in any order. The channel sequencer sends each packet at most once.
 
-Sense s of a soft read reads every level at ``offset + d(s) x SOFT_DELTA``, saturated to -128 to
-+127, with d = 0, -1, +1, -2, +2, -3, +3 for s = 0 to 6. Sense 0 is the plain hard read at the
-centre entry. The block only sends the centre offsets and SOFT_DELTA, and the channel sequencer
+Sense s of a soft read reads every level at ``offset + d(s) x D``, saturated to -128 to
++127, with d = 0, -1, +1, -2, +2, -3, +3 for s = 0 to 6 and D the soft step on
+``m_rd_soft_delta``. Sense 0 is the plain hard read at the
+centre entry. The block only sends the centre offsets and the soft step, and the channel sequencer
 applies the steps.
 
 TUSER is taken from the first beat of a packet and ignored on the others. While the block looks
