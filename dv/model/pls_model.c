@@ -26,6 +26,7 @@ const int pls_default_config[PLS_CFG_FIELDS] = {
     -1,   /* STRIPE_MASK, every die */
     1,    /* SOFT_EN */
     1,    /* REBUILD_EN */
+    3,    /* SOFT_DELTA_QLC */
 };
 
 /* STATE */

@@ -62,7 +62,8 @@ extern "C" {
 #define PLS_CFG_STRIPE_MASK 7
 #define PLS_CFG_SOFT_EN 8
 #define PLS_CFG_REBUILD_EN 9
-#define PLS_CFG_FIELDS 10
+#define PLS_CFG_SOFT_DELTA_QLC 10
+#define PLS_CFG_FIELDS 11
 
 /* BIT-FLIPPING FIELDS */
 #define PLS_BF_CFG_ENABLE 0

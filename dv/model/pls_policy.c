@@ -247,7 +247,8 @@ static int read_step(const job_location *where, int die, int entry, int kind, in
     if (kind == PLS_READ_SOFT) {
         for (s = 0; s < PLS_MODEL_SENSES; s++) {
             pls_nand_read_mode(where->scratch, die, where->block, where->page, where->cw_index, offsets, s,
-                               config[PLS_CFG_SOFT_DELTA] & 0xFF, where->mode);
+                               config[where->mode ? PLS_CFG_SOFT_DELTA_QLC : PLS_CFG_SOFT_DELTA] & 0xFF,
+                               where->mode);
             bins->sense[s] = *sense_word;
         }
         pls_bins_build(code, bins);
