@@ -573,9 +573,9 @@ that cycle. The register file therefore passes on the value being written, merge
 setting's own register under a flag decoded when the address is taken, in the cycle in which
 the write takes effect: the CONTROL enables, SYN_CEILING, ERASED_THRESHOLD, RETRY_LIMIT,
 STRIPE_MASK, CLASS_MODE, the firmware writes of both sticky tables and every decode setting.
-CRC_INSERT, SOFT_DELTA and READ_TIMEOUT leave from their registers, because the encoder, the
-read-request output stage and the read timer take them a cycle after the event that samples
-them. Register reads and write merges use the registers, never the values being written.
+CRC_INSERT, SOFT_DELTA, SOFT_DELTA_QLC and READ_TIMEOUT leave from their registers, because
+the encoder, the read-request output stage and the read timer take them a cycle after the event
+that samples them. Register reads and write merges use the registers, never the values being written.
 
 Cell modes
 ~~~~~~~~~~
@@ -599,13 +599,17 @@ modes, so the change stays in the register file, the job tracker and the sequenc
   and its same-cycle commit bypass keep their latency, now over 120 offset bits.
 * The read-request stage zeroes levels 8 to 15 of a TLC job's request, so a TLC job never
   depends on what the extension window holds.
+* The same stage picks the soft step by the job's mode, SOFT_DELTA for TLC and SOFT_DELTA_QLC
+  for QLC, in the cycle in which it takes the entry, so both steps keep the sampling point
+  that SOFT_DELTA had.
 * The sticky table becomes two tables of 32 x 5 flops, indexed by die and selected by the
   row's mode for the start entry of a job or member and for the write at an OK completion.
   The sequencer's write wins a same-cycle firmware write within its own table only.
 
 The register address grows to 13 bits for the extension window at 0x1000. STICKY_QLC uses the
-hole at 0x180 and CLASS_MODE the word after BF_FALLBACKS, so every address of release 1.0 keeps
-its meaning.
+hole at 0x180, CLASS_MODE the word after BF_FALLBACKS and SOFT_QLC the word after CLASS_MODE,
+so every address of release 1.0 keeps its meaning. SOFT_DELTA_QLC has a register of its own
+rather than the free byte of RETRY, because firmware that writes RETRY whole would clear it.
 
 We kept the ladder, the read-ID rules and the sequencer's event order unchanged for QLC jobs.
 The mode is one more field that stays with a job, like its class, so the Murphi models of the
