@@ -193,7 +193,7 @@ BF_FALLBACKS         0x050             RC     0           BF decodes sent on to 
                                                           saturating
 CLASS_MODE           0x054             RW     0           cell mode of class c in bit c [3:0], 0 TLC,
                                                           1 QLC
-SOFT_QLC             0x058             RW     0x00000003  SOFT_DELTA_QLC [7:0]
+SOFT_QLC             0x058             RW     0x00000002  SOFT_DELTA_QLC [7:0]
 STICKY[d]            0x100 + 4d        RW     0           retry entry [4:0] of TLC jobs, die d = 0
                                                           to 31
 STICKY_QLC[d]        0x180 + 4d        RW     0           retry entry [4:0] of QLC jobs, die d = 0
@@ -293,7 +293,7 @@ SYN_CEILING      15:0    1024    a hard read above this weight is not decoded
 ERASED_THRESHOLD 15:0    256     a read with at most this many zeros is erased
 RETRY_LIMIT      4:0     31      most retry-walk reads after the sticky read
 SOFT_DELTA       15:8    6       soft sense step of TLC jobs, unsigned DAC steps
-SOFT_DELTA_QLC   7:0     3       soft sense step of QLC jobs, unsigned DAC steps (SOFT_QLC)
+SOFT_DELTA_QLC   7:0     2       soft sense step of QLC jobs, unsigned DAC steps (SOFT_QLC)
 ================ ======= ======= =====================================================
 
 The reset values of OFFSET, STALL_ITERS, SOFT_DELTA, SOFT_DELTA_QLC and the LLR tables come from the
