@@ -2,6 +2,7 @@
 
 SIMULATOR ?= poppy
 SYNTHESIS ?= gatesyn
+EQUIVALENCE ?= eqcheck
 
 SIM_SEED ?= 1
 SIM_ARGS ?=
@@ -74,5 +75,34 @@ synth-unit:
 .PHONY: sim-lint
 sim-lint:
 	$(SIMULATOR) sim --lint-only -f $(SIM_FILES) --top $(SIM_TOP)
+
+# One unit's RTL in a tree against the same unit at an earlier revision, for refactors:
+# make eq-rtl UNIT=pls_core REF_REV=55cdebe [EQ_RTL_DIR=tree]
+# The reference comes from the revision's rtl folder, the tree's unit is synthesized and both
+# keep the RAM wrappers as boxes. The full build's parameters are tried first and the reduced
+# build's after a proof that gives no answer within EQ_RTL_BUDGET seconds.
+REF_REV ?=
+EQ_RTL_DIR ?= $(ROOT)
+EQ_RTL_OUT ?= $(EQ_RTL_DIR)/build/eq-rtl/$(UNIT)
+EQ_RTL_BUDGET ?= 1800
+EQ_RTL_THREADS ?= 2
+EQ_RTL_BOXES := pls_ram_1p pls_ram_1r1w
+EQ_RTL_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/, \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+.PHONY: eq-rtl
+eq-rtl:
+	@test -n "$(UNIT)" -a -n "$(REF_REV)" || { echo "FAIL set UNIT and REF_REV"; exit 1; }
+	@test -n "$(FLOW_HOME)" -a -d "$(FLOW_HOME)/platforms/asap7" || \
+	  { echo "FAIL FLOW_HOME does not hold the ASAP7 platform"; exit 1; }
+	@for tool in $(SYNTHESIS) $(EQUIVALENCE); do \
+	  command -v $$tool > /dev/null || { echo "FAIL missing tool: $$tool"; exit 1; }; \
+	done
+	python3 tools/eq_rtl.py --unit $(UNIT) --ref-rev $(REF_REV) --tree $(EQ_RTL_DIR) \
+	  --repository $(ROOT) --out $(EQ_RTL_OUT) --parameters Z=256 NUM_CORES=4 BF_ENGINES=2 \
+	  --reduced $(PNR_PARAMETERS) $(addprefix --box ,$(EQ_RTL_BOXES)) \
+	  $(addprefix --lib ,$(EQ_RTL_LIBS)) --checker $(EQUIVALENCE) --synthesis $(SYNTHESIS) \
+	  --threads $(EQ_RTL_THREADS) --budget $(EQ_RTL_BUDGET)
 
 include tools/pnr.mk

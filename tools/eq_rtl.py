@@ -1,0 +1,225 @@
+#!/usr/bin/env python3
+"""Prove one unit's RTL in a tree equal to the same unit's RTL at an earlier revision, for a
+refactor such as a file split. The reference is written by gatesyn ref from the earlier
+revision's rtl folder, the implementation is the unit synthesized by gatesyn from the tree with
+--same-polarity, and eqcheck compares them with the RAM wrappers as black boxes on both sides.
+The unit is tried with the parameters that the full build's top gives it, and again with those
+of the reduced build if eqcheck gives no answer within the budget."""
+
+import argparse
+import collections
+import json
+import pathlib
+import shutil
+import subprocess
+import sys
+import tarfile
+import time
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+from pnr_eq import unit_parameters  # noqa: E402
+
+# Findings of gatesyn ref that let a netlist pass where the RTL has no one value
+LOOSE_KINDS = ("x", "z", "undriven", "latch", "full_case", "parallel_case", "init", "async")
+# Extra seconds past the budget before a job counts as hung
+GRACE = 300
+
+
+def run(command, cwd, log, timeout):
+    """A command's exit status, or None when it ran past its time."""
+    with open(log, "w") as handle:
+        try:
+            return subprocess.call(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                   timeout=timeout)
+        except subprocess.TimeoutExpired:
+            handle.write(f"\nstopped after {timeout} s\n")
+            return None
+
+
+def extract_reference(repository, revision, folder):
+    """The revision's rtl folder, taken with git archive."""
+    archive = folder.parent / "ref-rtl.tar"
+    with open(archive, "wb") as handle:
+        status = subprocess.call(["git", "-C", str(repository), "archive", revision, "rtl"],
+                                 stdout=handle)
+    if status != 0:
+        raise ValueError(f"git archive {revision} rtl failed with exit {status}")
+    folder.mkdir(parents=True)
+    with tarfile.open(archive) as tar:
+        tar.extractall(folder)
+    archive.unlink()
+
+
+def count_findings(path):
+    """Findings by kind, from a findings file of gatesyn ref."""
+    kinds = collections.Counter()
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if words:
+            kinds[words[0].rstrip(":")] += 1
+    return kinds
+
+
+def box_options(args):
+    options = ["--boxes-by-parameters"]
+    for box in args.box:
+        options += ["--blackbox", box]
+    return options
+
+
+def write_job(folder, args, budget):
+    lines = [
+        "input_paths:",
+        "  - ['in/ref.v', 'in/ref.v.boxes']",
+        "  - ['in/net.v', 'in/ref.v.boxes']",
+        f"verilog_design1_top: '{args.unit}'",
+        f"verilog_design2_top: '{args.unit}'",
+        "liberty_files:",
+    ] + [f"  - '{lib}'" for lib in args.lib] + [
+        "mode: replace",
+        "golden_x: free",
+        "coarse_cells: true",
+        f"clock: ['{args.clock}']",
+        "hints: ['in/stages']",
+        f"threads: {args.threads}",
+        f"budget_wall_s: {budget}",
+        f"budget_rss_gb: {args.rss_gb}",
+        "report_json: 'report.json'",
+        "trace_vcd: 'difference.vcd'",
+    ]
+    (folder / "job.yaml").write_text("\n".join(lines) + "\n")
+
+
+def prove(args, reference_tree, parameters, folder):
+    """One proof at one set of parameters: exit status of eqcheck, or a reason it did not run."""
+    shutil.rmtree(folder, ignore_errors=True)
+    inputs = folder / "in"
+    inputs.mkdir(parents=True)
+    defines = [f"-G{parameter}" for parameter in parameters]
+    file_list = ["-f", args.file_list]
+
+    # REFERENCE, from the earlier revision
+    command = [args.synthesis, "ref", "--top", args.unit, "-o", str(inputs / "ref.v"),
+               "--findings", str(inputs / "ref.found")] + box_options(args) + defines + file_list
+    if run(command, reference_tree, folder / "ref.log", args.budget) != 0:
+        return None, f"no reference, see {folder / 'ref.log'}"
+
+    # IMPLEMENTATION, synthesized from the tree
+    command = [args.synthesis, "--top", args.unit, "--same-polarity", "--period",
+               str(args.period), "--threads", str(args.threads), "--stages",
+               str(inputs / "stages"), "-o", str(inputs / "net.v")]
+    for lib in args.lib:
+        command += ["--lib", lib]
+    command += box_options(args) + defines + file_list
+    if run(command, args.tree, folder / "synth.log", args.budget) != 0:
+        return None, f"no netlist, see {folder / 'synth.log'}"
+
+    # The tree's own reference, only for its findings: an x that the tree adds and synthesis
+    # fills would pass unseen under golden_x free
+    command = [args.synthesis, "ref", "--top", args.unit, "-o", str(folder / "tree-ref.v"),
+               "--findings", str(folder / "tree-ref.found")] + box_options(args) + defines \
+        + file_list
+    if run(command, args.tree, folder / "tree-ref.log", args.budget) != 0:
+        return None, f"no reference of the tree, see {folder / 'tree-ref.log'}"
+    before = count_findings(inputs / "ref.found")
+    after = count_findings(folder / "tree-ref.found")
+    added = [f"{kind} {before[kind]} -> {after[kind]}" for kind in LOOSE_KINDS
+             if after[kind] > before[kind]]
+    if added:
+        return None, "the tree adds findings of gatesyn ref: " + ", ".join(added)
+    if not (inputs / "ref.v.boxes").is_file():
+        return None, "gatesyn ref wrote no boxes file"
+
+    # PROOF
+    write_job(folder, args, args.budget)
+    status = run([args.checker, "--config", "job.yaml"], folder, folder / "eq.log",
+                 args.budget + GRACE)
+    if status is None:
+        return None, f"eqcheck ran past {args.budget + GRACE} s"
+    return status, report_summary(folder / "report.json", status)
+
+
+def report_summary(path, status):
+    """eqcheck's own account of the verdict: the claim of a pass, or where the designs differ."""
+    try:
+        report = json.loads(path.read_text())
+    except (OSError, ValueError):
+        return "eqcheck wrote no readable report"
+    if status == 0:
+        return f"claim: {report.get('claim', '')}"
+    reasons = "; ".join(str(reason) for reason in report.get("reasons") or [])
+    return f"{report.get('verdict', 'no verdict')}: {report.get('why', '')} {reasons}".strip()
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--unit", required=True)
+    parser.add_argument("--ref-rev", required=True)
+    parser.add_argument("--tree", required=True, type=pathlib.Path,
+                        help="the tree whose rtl folder is proved")
+    parser.add_argument("--repository", required=True, type=pathlib.Path,
+                        help="the git repository that holds the revision")
+    parser.add_argument("--out", required=True, type=pathlib.Path)
+    parser.add_argument("--file-list", default="rtl/pls_ldpc_full.f")
+    parser.add_argument("--top", default="pls_ldpc_top")
+    parser.add_argument("--parameters", nargs="+", required=True,
+                        help="the full build's top parameters")
+    parser.add_argument("--reduced", nargs="*", default=[],
+                        help="the reduced build's top parameters, tried after a time-out")
+    parser.add_argument("--box", action="append", default=[])
+    parser.add_argument("--lib", action="append", required=True)
+    parser.add_argument("--clock", default="clk")
+    parser.add_argument("--period", type=int, default=2222)
+    parser.add_argument("--checker", default="eqcheck")
+    parser.add_argument("--synthesis", default="gatesyn")
+    parser.add_argument("--threads", type=int, default=2)
+    parser.add_argument("--budget", type=int, default=1800)
+    parser.add_argument("--rss-gb", type=int, default=8)
+    args = parser.parse_args()
+    args.tree = args.tree.resolve()
+    args.out = args.out.resolve()
+
+    if not (args.tree / args.file_list).is_file():
+        print(f"FAIL no file list {args.file_list} in {args.tree}")
+        return 1
+    if args.out == args.tree or args.out in args.tree.parents:
+        print(f"FAIL the build folder {args.out} holds the tree")
+        return 1
+    shutil.rmtree(args.out, ignore_errors=True)
+    args.out.mkdir(parents=True)
+    reference_tree = args.out / "ref-src"
+    extract_reference(args.repository, args.ref_rev, reference_tree)
+    top_rtl = reference_tree / "rtl" / f"{args.top}.v"
+
+    builds = [("full", args.parameters)]
+    if args.reduced:
+        builds.append(("reduced", args.reduced))
+    for build, top_parameters in builds:
+        top_values = dict(word.split("=", 1) for word in top_parameters)
+        parameters = unit_parameters(top_rtl, top_values, [args.unit])[args.unit]
+        described = " ".join(parameters) or "defaults"
+        start = time.monotonic()
+        status, reason = prove(args, reference_tree, parameters, args.out / build)
+        seconds = time.monotonic() - start
+        verdict = "PASS" if status == 0 else "FAIL"
+        shown = "none" if status is None else status
+        line = f"equivalence {args.unit} {verdict} {seconds:.0f} s exit {shown} " \
+            f"({build} build, {described})"
+        print(line, flush=True)
+        if reason:
+            print(f"  {reason}")
+        with open(args.out / "verdict.txt", "a") as verdicts:
+            verdicts.write(line + "\n")
+        # Only an undecided proof at full size goes on to the reduced build
+        if status != 2:
+            return 0 if status == 0 else 1
+        print(f"  no answer at full size within {args.budget} s, trying the reduced build")
+    return 1
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main())
+    except (OSError, ValueError, tarfile.TarError) as error:
+        print(f"FAIL equivalence: {error}")
+        sys.exit(1)
