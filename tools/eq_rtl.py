@@ -7,9 +7,9 @@ The unit is tried with the parameters that the full build's top gives it, and ag
 of the reduced build if eqcheck gives no answer within the budget."""
 
 import argparse
-import collections
 import json
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
@@ -21,6 +21,8 @@ from pnr_eq import unit_parameters  # noqa: E402
 
 # Findings of gatesyn ref that let a netlist pass where the RTL has no one value
 LOOSE_KINDS = ("x", "z", "undriven", "latch", "full_case", "parallel_case", "init", "async")
+# Constants of a reference, where x, z and undriven nets end up
+CONSTANT = re.compile(r"\d+'[sS]?([bBhH])([0-9a-fA-FxXzZ?_]+)")
 # Extra seconds past the budget before a job counts as hung
 GRACE = 300
 
@@ -50,14 +52,19 @@ def extract_reference(repository, revision, folder):
     archive.unlink()
 
 
-def count_findings(path):
-    """Findings by kind, from a findings file of gatesyn ref."""
-    kinds = collections.Counter()
-    for line in path.read_text().splitlines():
-        words = line.split()
-        if words:
-            kinds[words[0].rstrip(":")] += 1
-    return kinds
+def finding_kinds(path):
+    """Kinds of finding of gatesyn ref. A finding names a module, so a split changes the lines
+    but not the kinds."""
+    return {line.split()[0] for line in path.read_text().splitlines() if line.split()}
+
+
+def unknown_bits(path):
+    """Bits of x or z in the constants of a reference written by gatesyn ref."""
+    bits = 0
+    for base, digits in CONSTANT.findall(path.read_text()):
+        width = 4 if base in "hH" else 1
+        bits += width * sum(digits.count(letter) for letter in "xXzZ?")
+    return bits
 
 
 def box_options(args):
@@ -114,19 +121,21 @@ def prove(args, reference_tree, parameters, folder):
     if run(command, args.tree, folder / "synth.log", args.budget) != 0:
         return None, f"no netlist, see {folder / 'synth.log'}"
 
-    # The tree's own reference, only for its findings: an x that the tree adds and synthesis
-    # fills would pass unseen under golden_x free
+    # The tree's own reference, only for its findings and unknown bits: an x that the tree adds
+    # and that synthesis fills would pass unseen under golden_x free
     command = [args.synthesis, "ref", "--top", args.unit, "-o", str(folder / "tree-ref.v"),
                "--findings", str(folder / "tree-ref.found")] + box_options(args) + defines \
         + file_list
     if run(command, args.tree, folder / "tree-ref.log", args.budget) != 0:
         return None, f"no reference of the tree, see {folder / 'tree-ref.log'}"
-    before = count_findings(inputs / "ref.found")
-    after = count_findings(folder / "tree-ref.found")
-    added = [f"{kind} {before[kind]} -> {after[kind]}" for kind in LOOSE_KINDS
-             if after[kind] > before[kind]]
+    added = sorted((finding_kinds(folder / "tree-ref.found")
+                    - finding_kinds(inputs / "ref.found")) & set(LOOSE_KINDS))
     if added:
-        return None, "the tree adds findings of gatesyn ref: " + ", ".join(added)
+        return None, "the tree adds findings of gatesyn ref of kind " + ", ".join(added)
+    before = unknown_bits(inputs / "ref.v")
+    after = unknown_bits(folder / "tree-ref.v")
+    if after > before:
+        return None, f"the tree's reference holds {after} bits of x or z, the revision's {before}"
     if not (inputs / "ref.v.boxes").is_file():
         return None, "gatesyn ref wrote no boxes file"
 
