@@ -98,7 +98,8 @@ def write_job(folder, args, budget):
 
 
 def prove(args, reference_tree, parameters, folder):
-    """One proof at one set of parameters: exit status of eqcheck, or a reason it did not run."""
+    """One proof at one set of parameters: exit status of eqcheck (None if it did not run), what
+    eqcheck or the failed step tells, and whether the proof ran out of time or answer."""
     shutil.rmtree(folder, ignore_errors=True)
     inputs = folder / "in"
     inputs.mkdir(parents=True)
@@ -109,7 +110,7 @@ def prove(args, reference_tree, parameters, folder):
     command = [args.synthesis, "ref", "--top", args.unit, "-o", str(inputs / "ref.v"),
                "--findings", str(inputs / "ref.found")] + box_options(args) + defines + file_list
     if run(command, reference_tree, folder / "ref.log", args.budget) != 0:
-        return None, f"no reference, see {folder / 'ref.log'}"
+        return None, f"no reference, see {folder / 'ref.log'}", False
 
     # IMPLEMENTATION, synthesized from the tree
     command = [args.synthesis, "--top", args.unit, "--same-polarity", "--period",
@@ -118,8 +119,11 @@ def prove(args, reference_tree, parameters, folder):
     for lib in args.lib:
         command += ["--lib", lib]
     command += box_options(args) + defines + file_list
-    if run(command, args.tree, folder / "synth.log", args.budget) != 0:
-        return None, f"no netlist, see {folder / 'synth.log'}"
+    status = run(command, args.tree, folder / "synth.log", args.budget)
+    if status is None:
+        return None, f"synthesis ran past {args.budget} s", True
+    if status != 0:
+        return None, f"no netlist, see {folder / 'synth.log'}", False
 
     # The tree's own reference, only for its findings and unknown bits: an x that the tree adds
     # and that synthesis fills would pass unseen under golden_x free
@@ -127,25 +131,26 @@ def prove(args, reference_tree, parameters, folder):
                "--findings", str(folder / "tree-ref.found")] + box_options(args) + defines \
         + file_list
     if run(command, args.tree, folder / "tree-ref.log", args.budget) != 0:
-        return None, f"no reference of the tree, see {folder / 'tree-ref.log'}"
+        return None, f"no reference of the tree, see {folder / 'tree-ref.log'}", False
     added = sorted((finding_kinds(folder / "tree-ref.found")
                     - finding_kinds(inputs / "ref.found")) & set(LOOSE_KINDS))
     if added:
-        return None, "the tree adds findings of gatesyn ref of kind " + ", ".join(added)
+        return None, "the tree adds findings of gatesyn ref of kind " + ", ".join(added), False
     before = unknown_bits(inputs / "ref.v")
     after = unknown_bits(folder / "tree-ref.v")
     if after > before:
-        return None, f"the tree's reference holds {after} bits of x or z, the revision's {before}"
+        return (None, f"the tree's reference holds {after} bits of x or z, the revision's {before}",
+                False)
     if not (inputs / "ref.v.boxes").is_file():
-        return None, "gatesyn ref wrote no boxes file"
+        return None, "gatesyn ref wrote no boxes file", False
 
     # PROOF
     write_job(folder, args, args.budget)
     status = run([args.checker, "--config", "job.yaml"], folder, folder / "eq.log",
                  args.budget + GRACE)
     if status is None:
-        return None, f"eqcheck ran past {args.budget + GRACE} s"
-    return status, report_summary(folder / "report.json", status)
+        return None, f"eqcheck ran past {args.budget + GRACE} s", True
+    return status, report_summary(folder / "report.json", status), status == 2
 
 
 def report_summary(path, status):
@@ -156,7 +161,8 @@ def report_summary(path, status):
         return "eqcheck wrote no readable report"
     if status == 0:
         return f"claim: {report.get('claim', '')}"
-    reasons = "; ".join(str(reason) for reason in report.get("reasons") or [])
+    reasons = "; ".join(reason.get("code", str(reason)) if isinstance(reason, dict) else str(reason)
+                        for reason in report.get("reasons") or [])
     return f"{report.get('verdict', 'no verdict')}: {report.get('why', '')} {reasons}".strip()
 
 
@@ -208,7 +214,7 @@ def main():
         parameters = unit_parameters(top_rtl, top_values, [args.unit])[args.unit]
         described = " ".join(parameters) or "defaults"
         start = time.monotonic()
-        status, reason = prove(args, reference_tree, parameters, args.out / build)
+        status, reason, undecided = prove(args, reference_tree, parameters, args.out / build)
         seconds = time.monotonic() - start
         verdict = "PASS" if status == 0 else "FAIL"
         shown = "none" if status is None else status
@@ -216,13 +222,15 @@ def main():
             f"({build} build, {described})"
         print(line, flush=True)
         if reason:
-            print(f"  {reason}")
+            print(f"  {reason}", flush=True)
         with open(args.out / "verdict.txt", "a") as verdicts:
             verdicts.write(line + "\n")
         # Only an undecided proof at full size goes on to the reduced build
-        if status != 2:
+        if not undecided:
             return 0 if status == 0 else 1
-        print(f"  no answer at full size within {args.budget} s, trying the reduced build")
+        if build != builds[-1][0]:
+            print(f"  no answer at full size within {args.budget} s, trying the reduced build",
+                  flush=True)
     return 1
 
 
