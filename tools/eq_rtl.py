@@ -23,6 +23,7 @@ from pnr_eq import unit_parameters  # noqa: E402
 LOOSE_KINDS = ("x", "z", "undriven", "latch", "full_case", "parallel_case", "init", "async")
 # Constants of a reference, where x, z and undriven nets end up
 CONSTANT = re.compile(r"\d+'[sS]?([bBhH])([0-9a-fA-FxXzZ?_]+)")
+DEFAULT_LIST = "rtl/pls_ldpc_full.f"
 # Extra seconds past the budget before a job counts as hung
 GRACE = 300
 
@@ -175,7 +176,8 @@ def main():
     parser.add_argument("--repository", required=True, type=pathlib.Path,
                         help="the git repository that holds the revision")
     parser.add_argument("--out", required=True, type=pathlib.Path)
-    parser.add_argument("--file-list", default="rtl/pls_ldpc_full.f")
+    parser.add_argument("--file-list", default=DEFAULT_LIST,
+                        help="the build's file list, the same path in both trees")
     parser.add_argument("--top", default="pls_ldpc_top")
     parser.add_argument("--parameters", nargs="+", required=True,
                         help="the full build's top parameters")
@@ -213,13 +215,15 @@ def main():
         top_values = dict(word.split("=", 1) for word in top_parameters)
         parameters = unit_parameters(top_rtl, top_values, [args.unit])[args.unit]
         described = " ".join(parameters) or "defaults"
+        if args.file_list != DEFAULT_LIST:
+            described += f", {args.file_list}"
         start = time.monotonic()
         status, reason, undecided = prove(args, reference_tree, parameters, args.out / build)
         seconds = time.monotonic() - start
         verdict = "PASS" if status == 0 else "FAIL"
         shown = "none" if status is None else status
         line = f"equivalence {args.unit} {verdict} {seconds:.0f} s exit {shown} " \
-            f"({build} build, {described})"
+            f"({build} size, {described})"
         print(line, flush=True)
         if reason:
             print(f"  {reason}", flush=True)

@@ -77,13 +77,14 @@ sim-lint:
 	$(SIMULATOR) sim --lint-only -f $(SIM_FILES) --top $(SIM_TOP)
 
 # One unit's RTL in a tree against the same unit at an earlier revision, for refactors:
-# make eq-rtl UNIT=pls_core REF_REV=55cdebe [EQ_RTL_DIR=tree]
+# make eq-rtl UNIT=pls_core REF_REV=55cdebe [EQ_RTL_DIR=tree] [EQ_RTL_BUILD=no_soft]
 # The reference comes from the revision's rtl folder, the tree's unit is synthesized and both
 # keep the RAM wrappers as boxes. The full build's parameters are tried first and the reduced
 # build's after a proof that gives no answer within EQ_RTL_BUDGET seconds.
 REF_REV ?=
 EQ_RTL_DIR ?= $(ROOT)
-EQ_RTL_OUT ?= $(EQ_RTL_DIR)/build/eq-rtl/$(UNIT)
+EQ_RTL_BUILD ?= full
+EQ_RTL_OUT ?= $(EQ_RTL_DIR)/build/eq-rtl/$(UNIT)$(filter-out -full,-$(EQ_RTL_BUILD))
 EQ_RTL_BUDGET ?= 1800
 EQ_RTL_THREADS ?= 2
 EQ_RTL_BOXES := pls_ram_1p pls_ram_1r1w
@@ -100,7 +101,7 @@ eq-rtl:
 	  command -v $$tool > /dev/null || { echo "FAIL missing tool: $$tool"; exit 1; }; \
 	done
 	python3 tools/eq_rtl.py --unit $(UNIT) --ref-rev $(REF_REV) --tree $(EQ_RTL_DIR) \
-	  --repository $(ROOT) --out $(EQ_RTL_OUT) --parameters Z=256 NUM_CORES=4 BF_ENGINES=2 \
+	  --repository $(ROOT) --out $(EQ_RTL_OUT) --file-list rtl/pls_ldpc_$(EQ_RTL_BUILD).f --parameters Z=256 NUM_CORES=4 BF_ENGINES=2 \
 	  --reduced $(PNR_PARAMETERS) $(addprefix --box ,$(EQ_RTL_BOXES)) \
 	  $(addprefix --lib ,$(EQ_RTL_LIBS)) --checker $(EQUIVALENCE) --synthesis $(SYNTHESIS) \
 	  --threads $(EQ_RTL_THREADS) --budget $(EQ_RTL_BUDGET)
