@@ -139,7 +139,7 @@ module pls_regs_checker (
   wire sticky_fw_qlc = pls_regs.sticky_write && aw_sticky_qlc_reg;
   wire sticky_hw_tlc = sticky_wr_en && (sticky_wr_mode == `PLS_MODE_TLC);
   wire sticky_hw_qlc = sticky_wr_en && (sticky_wr_mode == `PLS_MODE_QLC);
-  wire [`PLS_ENTRY_W-1:0] sticky_fw_entry = pls_regs.w_data_reg[`PLS_ENTRY_W-1:0];
+  wire [`PLS_ENTRY_W-1:0] sticky_fw_entry = pls_regs.u_write.w_data_reg[`PLS_ENTRY_W-1:0];
 
   // One property per table, not a generate over the modes. In Verilator the generate's QLC
   // properties failed on firmware writes of STICKY that left the QLC table unchanged.
@@ -218,7 +218,7 @@ module pls_regs_checker (
       rst_n && rt_ext_stage_en |=> (($past(
       aw_word_reg[0]
   ) ? ext_stage_high : ext_stage_low) == $past(
-      pls_regs.w_data_reg
+      pls_regs.u_write.w_data_reg
   )) && (($past(
       aw_word_reg[0]
   ) ? $stable(
@@ -250,16 +250,16 @@ module pls_regs_checker (
   a_commit_entry :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
       rt_commit_en |-> rt_commit_entry == {
-      pls_regs.w_data_reg[`PLS_RT_WORD1_LEVELS_W+:`PLS_CLASS_W],
+      pls_regs.u_write.w_data_reg[`PLS_RT_WORD1_LEVELS_W+:`PLS_CLASS_W],
       ext_stage_high,
       ext_stage_low,
-      pls_regs.w_data_reg[`PLS_RT_WORD1_LEVELS_W-1:0],
+      pls_regs.u_write.w_data_reg[`PLS_RT_WORD1_LEVELS_W-1:0],
       pls_regs.u_retry_table.stage_reg
   });
 
   a_ext_partial_strobe :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
-      rt_ext_window && !(&pls_regs.w_strb_reg) |-> !rt_ext_stage_en ##1 s_axil_bvalid && s_axil_bresp == 2'b10);
+      rt_ext_window && !(&pls_regs.u_write.w_strb_reg) |-> !rt_ext_stage_en ##1 s_axil_bvalid && s_axil_bresp == 2'b10);
 
   // WRITTEN FLAGS
   a_written_reset :
@@ -306,17 +306,17 @@ module pls_regs_checker (
 
   a_setting_flags :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
-      aw_full_reg |-> pls_regs.aw_control_reg == (aw_word_reg == `PLS_REG_CONTROL >> 2)
-      && pls_regs.aw_syn_ceiling_reg == (aw_word_reg == `PLS_REG_SYN_CEILING >> 2)
-      && pls_regs.aw_erased_threshold_reg == (aw_word_reg == `PLS_REG_ERASED_THRESHOLD >> 2)
-      && pls_regs.aw_retry_reg == (aw_word_reg == `PLS_REG_RETRY >> 2)
-      && pls_regs.aw_stripe_mask_reg == (aw_word_reg == `PLS_REG_STRIPE_MASK >> 2)
-      && pls_regs.aw_decode_reg == (aw_word_reg == `PLS_REG_DECODE >> 2)
-      && pls_regs.aw_bf_config_reg == (aw_word_reg == `PLS_REG_BF_CONFIG >> 2)
-      && pls_regs.aw_bf_threshold_w4_reg == (aw_word_reg == `PLS_REG_BF_THRESHOLD_W4 >> 2)
-      && pls_regs.aw_bf_threshold_w3_reg == (aw_word_reg == `PLS_REG_BF_THRESHOLD_W3 >> 2)
-      && pls_regs.aw_bf_threshold_w2_reg == (aw_word_reg == `PLS_REG_BF_THRESHOLD_W2 >> 2)
-      && pls_regs.aw_class_mode_reg == (aw_word_reg == `PLS_REG_CLASS_MODE >> 2));
+      aw_full_reg |-> pls_regs.u_write.aw_control_reg == (aw_word_reg == `PLS_REG_CONTROL >> 2)
+      && pls_regs.u_write.aw_syn_ceiling_reg == (aw_word_reg == `PLS_REG_SYN_CEILING >> 2)
+      && pls_regs.u_write.aw_erased_threshold_reg == (aw_word_reg == `PLS_REG_ERASED_THRESHOLD >> 2)
+      && pls_regs.u_write.aw_retry_reg == (aw_word_reg == `PLS_REG_RETRY >> 2)
+      && pls_regs.u_write.aw_stripe_mask_reg == (aw_word_reg == `PLS_REG_STRIPE_MASK >> 2)
+      && pls_regs.u_write.aw_decode_reg == (aw_word_reg == `PLS_REG_DECODE >> 2)
+      && pls_regs.u_write.aw_bf_config_reg == (aw_word_reg == `PLS_REG_BF_CONFIG >> 2)
+      && pls_regs.u_write.aw_bf_threshold_w4_reg == (aw_word_reg == `PLS_REG_BF_THRESHOLD_W4 >> 2)
+      && pls_regs.u_write.aw_bf_threshold_w3_reg == (aw_word_reg == `PLS_REG_BF_THRESHOLD_W3 >> 2)
+      && pls_regs.u_write.aw_bf_threshold_w2_reg == (aw_word_reg == `PLS_REG_BF_THRESHOLD_W2 >> 2)
+      && pls_regs.u_write.aw_class_mode_reg == (aw_word_reg == `PLS_REG_CLASS_MODE >> 2));
 
   // No LLR entry holds -16.
   generate
@@ -331,22 +331,22 @@ module pls_regs_checker (
   // Without a clearing write a counter adds its events and stops at all ones, never wrapping.
   a_bf_decodes_count :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
-      rst_n && !pls_regs.wr_bf_decodes |=> pls_regs.bf_decodes_reg == (($past(
-      pls_regs.bf_decodes_reg
+      rst_n && !pls_regs.wr_bf_decodes |=> pls_regs.u_status.bf_decodes_reg == (($past(
+      pls_regs.u_status.bf_decodes_reg
   ) == 32'hFFFF_FFFF) ? 32'hFFFF_FFFF : $past(
-      pls_regs.bf_decodes_reg
+      pls_regs.u_status.bf_decodes_reg
   ) + $past(
       pls_regs.bf_decode_inc
   )));
 
   a_bf_fallbacks_count :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
-      rst_n && !pls_regs.wr_bf_fallbacks |=> pls_regs.bf_fallbacks_reg == (({1'b0, $past(
-      pls_regs.bf_fallbacks_reg
+      rst_n && !pls_regs.wr_bf_fallbacks |=> pls_regs.u_status.bf_fallbacks_reg == (({1'b0, $past(
+      pls_regs.u_status.bf_fallbacks_reg
   )} + $past(
       pls_regs.bf_fallback_inc
   ) > 33'hFFFF_FFFF) ? 32'hFFFF_FFFF : $past(
-      pls_regs.bf_fallbacks_reg
+      pls_regs.u_status.bf_fallbacks_reg
   ) + $past(
       pls_regs.bf_fallback_inc
   )));
@@ -383,13 +383,13 @@ module pls_regs_checker (
   // A write takes effect in the cycle in which a read of the same register takes its value.
   c_write_meets_read :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
-      pls_regs.write_go && pls_regs.wr_mapped && pls_regs.u_read.ar_full_reg
+      pls_regs.write_go && pls_regs.u_write.wr_mapped && pls_regs.u_read.ar_full_reg
       && !pls_regs.u_read.rd_retry && pls_regs.u_read.ar_word_reg == aw_word_reg);
 
   // An ERROR bit is set by its event and cleared by a W1C write in one cycle.
   c_error_set_meets_clear :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
-      (pls_regs.error_set & pls_regs.error_clear) != '0);
+      (pls_regs.u_status.error_set & pls_regs.u_status.error_clear) != '0);
 
   // Three fallbacks are counted in one cycle, and a count meets its clearing write.
   c_bf_three_fallbacks :
@@ -412,7 +412,7 @@ module pls_regs_checker (
   c_class_mode_while_active :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
       pls_regs.wr_class_mode
-      && ((pls_regs.class_mode_written ^ class_mode_reg) & class_active) != '0);
+      && ((pls_regs.u_config.class_mode_written ^ class_mode_reg) & class_active) != '0);
 
   // EXTENSION STAGING
   // Per entry, whether the stored levels 8 to 15 are nonzero, and whether the last commit took
@@ -448,7 +448,7 @@ module pls_regs_checker (
   // A partial-strobe write to the extension window
   c_ext_partial_strobe :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
-      rt_ext_window && !(&pls_regs.w_strb_reg));
+      rt_ext_window && !(&pls_regs.u_write.w_strb_reg));
 
   // A sequencer read of the entry being committed with nonzero extension levels
   c_seq_bypass_ext :
@@ -483,8 +483,8 @@ bind pls_regs pls_regs_checker u_checker (
     .s_axil_rdata(s_axil_rdata),
     .s_axil_rresp(s_axil_rresp),
     .irq(irq),
-    .error_reg(error_reg),
-    .irq_enable_reg(irq_enable_reg),
+    .error_reg(u_status.error_reg),
+    .irq_enable_reg(u_status.irq_enable_reg),
     .rt_rd_en(rt_rd_en),
     .rt_rd_offsets(rt_rd_offsets),
     .rt_rd_rclass(rt_rd_rclass),
@@ -494,12 +494,12 @@ bind pls_regs pls_regs_checker u_checker (
     .sticky_wr_mode(sticky_wr_mode),
     .sticky_wr_die(sticky_wr_die),
     .sticky_wr_entry(sticky_wr_entry),
-    .aw_full_reg(aw_full_reg),
-    .aw_word_reg(aw_word_reg),
-    .aw_sticky_reg(aw_sticky_reg),
-    .aw_sticky_qlc_reg(aw_sticky_qlc_reg),
-    .aw_llr_reg(aw_llr_reg),
+    .aw_full_reg(u_write.aw_full_reg),
+    .aw_word_reg(u_write.aw_word_reg),
+    .aw_sticky_reg(u_write.aw_sticky_reg),
+    .aw_sticky_qlc_reg(u_write.aw_sticky_qlc_reg),
+    .aw_llr_reg(u_write.aw_llr_reg),
     .cfg_llr_tables(cfg_llr_tables),
-    .class_mode_reg(class_mode_reg),
+    .class_mode_reg(u_config.class_mode_reg),
     .class_active(class_active)
 );

@@ -789,11 +789,11 @@ module tb_regs;
     // Saturation, from a count placed just below the top. The checker's counting properties
     // are held off across the forced edge, which no event explains.
     $assertkill(0, dut.u_checker.a_bf_decodes_count, dut.u_checker.a_bf_fallbacks_count);
-    force dut.bf_decodes_reg = 32'hffff_fff0;
-    force dut.bf_fallbacks_reg = 32'hffff_ffd0;
+    force dut.u_status.bf_decodes_reg = 32'hffff_fff0;
+    force dut.u_status.bf_fallbacks_reg = 32'hffff_ffd0;
     @(posedge clk);
-    release dut.bf_decodes_reg;
-    release dut.bf_fallbacks_reg;
+    release dut.u_status.bf_decodes_reg;
+    release dut.u_status.bf_fallbacks_reg;
     @(posedge clk);
     $asserton(0, dut.u_checker.a_bf_decodes_count, dut.u_checker.a_bf_fallbacks_count);
     exp_bf_decodes   = 32'hffff_fff0;
