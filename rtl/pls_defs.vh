@@ -145,8 +145,8 @@
 `define PLS_REG_STATS_HIST_BASE 13'h0840  // + 4 * bin
 `define PLS_REG_RETRY_EXT_BASE 13'h1000  // + 8 * (32 * class + entry), levels 8 to 15
 
-// Words of the control space, 0x000 up to CLASS_MODE, as a 32-bit value
-`define PLS_REG_CTRL_WORDS (({{(32 - `PLS_AXIL_ADDR_W) {1'b0}}, `PLS_REG_CLASS_MODE} >> 2) + 1)
+// Words of the control space, 0x000 up to SOFT_QLC, as a 32-bit value
+`define PLS_REG_CTRL_WORDS (({{(32 - `PLS_AXIL_ADDR_W) {1'b0}}, `PLS_REG_SOFT_QLC} >> 2) + 1)
 
 // Table windows, each aligned to its size: word-address bits inside one window
 `define PLS_REG_STICKY_WORD_W `PLS_DIE_W  // STICKY or STICKY_QLC, a word per die

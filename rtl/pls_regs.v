@@ -45,6 +45,7 @@ module pls_regs #(
     output wire [                    `PLS_COUNT_W-1:0] cfg_erased_threshold,
     output wire [                    `PLS_ENTRY_W-1:0] cfg_retry_limit,
     output wire [                   `PLS_OFFSET_W-1:0] cfg_soft_delta,
+    output wire [                   `PLS_OFFSET_W-1:0] cfg_soft_delta_qlc,
     output wire [                                31:0] cfg_read_timeout,
     output wire [                       `PLS_DIES-1:0] cfg_stripe_mask,
     output wire [`PLS_LLR_TABLES*`PLS_LLR_TABLE_W-1:0] cfg_llr_tables,
@@ -115,6 +116,7 @@ module pls_regs #(
 `else
   localparam REBUILD_BUILT = 1'b1;
 `endif
+  localparam SOFT_QLC_BUILT = 1'b1;
 
   // First bit of a register in the control space
   /* verilator lint_off UNUSEDSIGNAL */
@@ -158,6 +160,7 @@ module pls_regs #(
   wire                     wr_bf_decodes;
   wire                     wr_bf_fallbacks;
   wire                     wr_class_mode;
+  wire                     wr_soft_qlc;
   wire                     flag_control;
   wire                     flag_syn_ceiling;
   wire                     flag_erased_threshold;
@@ -214,6 +217,7 @@ module pls_regs #(
       .wr_bf_decodes(wr_bf_decodes),
       .wr_bf_fallbacks(wr_bf_fallbacks),
       .wr_class_mode(wr_class_mode),
+      .wr_soft_qlc(wr_soft_qlc),
       .stats_ctl_wr_en(stats_ctl_wr_en),
       .flag_control(flag_control),
       .flag_syn_ceiling(flag_syn_ceiling),
@@ -243,6 +247,7 @@ module pls_regs #(
   wire [                                31:0] bf_threshold_w3_value;
   wire [                                31:0] bf_threshold_w2_value;
   wire [                    `PLS_CLASSES-1:0] class_mode_value;
+  wire [                                31:0] soft_qlc_value;
   wire [`PLS_LLR_TABLES*`PLS_LLR_TABLE_W-1:0] llr_tables_stored;
   wire [             `PLS_REG_LLR_WORD_W-1:0] wr_llr_index;
   wire                                        llr_write;
@@ -273,6 +278,7 @@ module pls_regs #(
       .wr_bf_threshold_w3(wr_bf_threshold_w3),
       .wr_bf_threshold_w2(wr_bf_threshold_w2),
       .wr_class_mode(wr_class_mode),
+      .wr_soft_qlc(wr_soft_qlc),
       .flag_control(flag_control),
       .flag_syn_ceiling(flag_syn_ceiling),
       .flag_erased_threshold(flag_erased_threshold),
@@ -295,6 +301,7 @@ module pls_regs #(
       .cfg_erased_threshold(cfg_erased_threshold),
       .cfg_retry_limit(cfg_retry_limit),
       .cfg_soft_delta(cfg_soft_delta),
+      .cfg_soft_delta_qlc(cfg_soft_delta_qlc),
       .cfg_read_timeout(cfg_read_timeout),
       .cfg_stripe_mask(cfg_stripe_mask),
       .cfg_llr_tables(cfg_llr_tables),
@@ -316,6 +323,7 @@ module pls_regs #(
       .bf_threshold_w3_value(bf_threshold_w3_value),
       .bf_threshold_w2_value(bf_threshold_w2_value),
       .class_mode_value(class_mode_value),
+      .soft_qlc_value(soft_qlc_value),
       .llr_tables_stored(llr_tables_stored)
   );
 
@@ -401,7 +409,14 @@ module pls_regs #(
   wire [31:0] capability_value;
 
   assign capability_value = {
-    10'd0, BF_ENGINES_VALUE[3:0], Z_VALUE[9:0], CORES_VALUE[3:0], 2'd0, REBUILD_BUILT, SOFT_BUILT
+    9'd0,
+    SOFT_QLC_BUILT,
+    BF_ENGINES_VALUE[3:0],
+    Z_VALUE[9:0],
+    CORES_VALUE[3:0],
+    2'd0,
+    REBUILD_BUILT,
+    SOFT_BUILT
   };
 
   always @(*) begin
@@ -428,6 +443,7 @@ module pls_regs #(
     ctrl_space[ctrl_lsb(`PLS_REG_BF_DECODES)+:32] = bf_decodes_value;
     ctrl_space[ctrl_lsb(`PLS_REG_BF_FALLBACKS)+:32] = bf_fallbacks_value;
     ctrl_space[ctrl_lsb(`PLS_REG_CLASS_MODE)+:`PLS_CLASSES] = class_mode_value;
+    ctrl_space[ctrl_lsb(`PLS_REG_SOFT_QLC)+:32] = soft_qlc_value;
   end
 
   // Each STATS_CONTROL field lies in one byte, so it is merged from its own strobe without

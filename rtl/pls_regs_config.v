@@ -27,6 +27,7 @@ module pls_regs_config (
     input wire wr_bf_threshold_w3,
     input wire wr_bf_threshold_w2,
     input wire wr_class_mode,
+    input wire wr_soft_qlc,
 
     // FLAGS TAKEN WITH THE ADDRESS
     input wire flag_control,
@@ -53,6 +54,7 @@ module pls_regs_config (
     output wire [                    `PLS_COUNT_W-1:0] cfg_erased_threshold,
     output wire [                    `PLS_ENTRY_W-1:0] cfg_retry_limit,
     output reg  [                   `PLS_OFFSET_W-1:0] cfg_soft_delta,
+    output reg  [                   `PLS_OFFSET_W-1:0] cfg_soft_delta_qlc,
     output reg  [                                31:0] cfg_read_timeout,
     output wire [                       `PLS_DIES-1:0] cfg_stripe_mask,
     output wire [`PLS_LLR_TABLES*`PLS_LLR_TABLE_W-1:0] cfg_llr_tables,
@@ -78,6 +80,7 @@ module pls_regs_config (
     output wire [                                31:0] bf_threshold_w3_value,
     output wire [                                31:0] bf_threshold_w2_value,
     output wire [                    `PLS_CLASSES-1:0] class_mode_value,
+    output wire [                                31:0] soft_qlc_value,
     output wire [`PLS_LLR_TABLES*`PLS_LLR_TABLE_W-1:0] llr_tables_stored
 );
 
@@ -154,6 +157,7 @@ module pls_regs_config (
   // DECODER AND LADDER SETTINGS
   assign decode_value = {14'd0, offset_reg, 4'd0, stall_iters_reg, 2'd0, max_iter_reg};
   assign retry_value = {16'd0, cfg_soft_delta, 3'd0, retry_limit_reg};
+  assign soft_qlc_value = {{(32 - `PLS_OFFSET_W) {1'b0}}, cfg_soft_delta_qlc};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -164,6 +168,7 @@ module pls_regs_config (
       erased_threshold_reg <= `PLS_DEF_ERASED_THRESHOLD;
       retry_limit_reg <= `PLS_DEF_RETRY_LIMIT;
       cfg_soft_delta <= `PLS_DEF_SOFT_DELTA;
+      cfg_soft_delta_qlc <= `PLS_DEF_SOFT_DELTA_QLC;
       cfg_read_timeout <= `PLS_DEF_READ_TIMEOUT;
       stripe_mask_reg <= `PLS_DEF_STRIPE_MASK;
     end else begin
@@ -181,6 +186,9 @@ module pls_regs_config (
       if (wr_retry_settings) begin
         retry_limit_reg <= wr_merged[4:0];
         cfg_soft_delta  <= wr_merged[15:8];
+      end
+      if (wr_soft_qlc) begin
+        cfg_soft_delta_qlc <= wr_merged[`PLS_OFFSET_W-1:0];
       end
       if (wr_read_timeout) begin
         cfg_read_timeout <= wr_merged;
@@ -252,7 +260,7 @@ module pls_regs_config (
   // A unit that samples a setting must see a write that takes effect in the sampling cycle, so
   // these outputs show the value being written in that cycle, one cycle ahead of the registers.
   // Each is merged from its own register by the strobes, which keeps the register mux off the
-  // path. CRC_INSERT, SOFT_DELTA and READ_TIMEOUT stay registered, because their units take
+  // path. CRC_INSERT, SOFT_DELTA, SOFT_DELTA_QLC and READ_TIMEOUT stay registered, because their units take
   // them a cycle after the event that samples them.
   wire [              2:0] control_written;
   wire [`PLS_WEIGHT_W-1:0] syn_ceiling_written;

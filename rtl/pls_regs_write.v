@@ -54,6 +54,7 @@ module pls_regs_write (
     output wire wr_bf_decodes,
     output wire wr_bf_fallbacks,
     output wire wr_class_mode,
+    output wire wr_soft_qlc,
     output wire stats_ctl_wr_en,
 
     // FLAGS TAKEN WITH THE ADDRESS
@@ -169,6 +170,7 @@ module pls_regs_write (
   assign wr_bf_decodes = write_go && is_ctrl(`PLS_REG_BF_DECODES, wr_word);
   assign wr_bf_fallbacks = write_go && is_ctrl(`PLS_REG_BF_FALLBACKS, wr_word);
   assign wr_class_mode = write_go && is_ctrl(`PLS_REG_CLASS_MODE, wr_word);
+  assign wr_soft_qlc = write_go && is_ctrl(`PLS_REG_SOFT_QLC, wr_word);
   assign stats_ctl_wr_en = write_go && is_ctrl(`PLS_REG_STATS_CONTROL, wr_word);
 
   // WRITE CHANNEL STATE

@@ -41,6 +41,7 @@ module pls_regs_checker (
     input wire                                        aw_llr_reg,
     input wire [`PLS_LLR_TABLES*`PLS_LLR_TABLE_W-1:0] cfg_llr_tables,
     input wire [                    `PLS_CLASSES-1:0] class_mode_reg,
+    input wire [                   `PLS_OFFSET_W-1:0] cfg_soft_delta_qlc,
     input wire [                    `PLS_CLASSES-1:0] class_active
 );
 
@@ -199,6 +200,19 @@ module pls_regs_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !started)
       rst_n && !pls_regs.wr_class_mode |=> $stable(
       class_mode_reg
+  ));
+
+  // QLC SOFT STEP
+  // SOFT_DELTA_QLC leaves as its register, so it changes only in the cycle after a write to
+  // SOFT_QLC.
+  a_soft_delta_qlc_reset :
+  assert property (@(posedge clk) disable iff (!started)
+      !rst_n |=> cfg_soft_delta_qlc == `PLS_DEF_SOFT_DELTA_QLC);
+
+  a_soft_delta_qlc_holds :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      rst_n && !pls_regs.wr_soft_qlc |=> $stable(
+      cfg_soft_delta_qlc
   ));
 
   // RETRY TABLE STAGING
@@ -501,5 +515,6 @@ bind pls_regs pls_regs_checker u_checker (
     .aw_llr_reg(u_write.aw_llr_reg),
     .cfg_llr_tables(cfg_llr_tables),
     .class_mode_reg(u_config.class_mode_reg),
+    .cfg_soft_delta_qlc(cfg_soft_delta_qlc),
     .class_active(class_active)
 );

@@ -48,6 +48,7 @@ module tb_regs;
   logic [15:0] cfg_syn_ceiling, cfg_erased_threshold;
   logic [4:0] cfg_retry_limit;
   logic [7:0] cfg_soft_delta;
+  logic [7:0] cfg_soft_delta_qlc;
   logic [31:0] cfg_read_timeout, cfg_stripe_mask;
   logic [159:0] cfg_llr_tables;
   logic cfg_bf_enable;
@@ -138,6 +139,7 @@ module tb_regs;
       .cfg_erased_threshold(cfg_erased_threshold),
       .cfg_retry_limit(cfg_retry_limit),
       .cfg_soft_delta(cfg_soft_delta),
+      .cfg_soft_delta_qlc(cfg_soft_delta_qlc),
       .cfg_read_timeout(cfg_read_timeout),
       .cfg_stripe_mask(cfg_stripe_mask),
       .cfg_llr_tables(cfg_llr_tables),
@@ -210,6 +212,7 @@ module tb_regs;
   bit [4:0] exp_sticky[32];
   bit [4:0] exp_sticky_qlc[32];
   bit [3:0] exp_class_mode;
+  bit [31:0] exp_soft_qlc;
   bit [4:0] exp_llr[32];
   bit [31:0] exp_rt_word0[128];
   bit [31:0] exp_rt_word1[128];
@@ -257,6 +260,7 @@ module tb_regs;
       exp_llr[i] = default_llr(i % 8);
     end
     exp_class_mode = '0;
+    exp_soft_qlc = 32'h0000_0003;
     for (int i = 0; i < 128; i++) begin
       exp_rt_word0[i] = '0;
       exp_rt_word1[i] = '0;
@@ -310,8 +314,11 @@ module tb_regs;
     end else begin
       case ({word, 2'b00})
         12'h000: value = 32'h504C_5311;
+        // SOFT_QLC at bit 22 is set in every build.
         12'h004:
-        value = {10'd0, 4'(BF_ENGINES), 10'(Z), 4'(NUM_CORES), 2'd0, REBUILD_BUILT, SOFT_BUILT};
+        value = {
+          9'd0, 1'b1, 4'(BF_ENGINES), 10'(Z), 4'(NUM_CORES), 2'd0, REBUILD_BUILT, SOFT_BUILT
+        };
         12'h008: value = exp_control;
         12'h00C: value = {20'd0, class_active, 1'b0, active_jobs};
         12'h010: value = {28'd0, exp_error};
@@ -332,6 +339,7 @@ module tb_regs;
         12'h04C: value = exp_bf_decodes;
         12'h050: value = exp_bf_fallbacks;
         12'h054: value = {28'd0, exp_class_mode};
+        12'h058: value = exp_soft_qlc;
         default: resp = SLVERR;
       endcase
     end
@@ -397,6 +405,7 @@ module tb_regs;
       12'h04C: exp_bf_decodes = 0;
       12'h050: exp_bf_fallbacks = 0;
       12'h054: exp_class_mode = 4'(merge({28'd0, exp_class_mode}, data, mask & 32'hf));
+      12'h058: exp_soft_qlc = merge(exp_soft_qlc, data, mask & 32'hff);
       default: return SLVERR;
     endcase
     return OKAY;
@@ -415,6 +424,7 @@ module tb_regs;
     check(cfg_erased_threshold == exp_erased[15:0], {where, ": cfg_erased_threshold"});
     check(cfg_retry_limit == exp_retry[4:0], {where, ": cfg_retry_limit"});
     check(cfg_soft_delta == exp_retry[15:8], {where, ": cfg_soft_delta"});
+    check(cfg_soft_delta_qlc == exp_soft_qlc[7:0], {where, ": cfg_soft_delta_qlc"});
     check(cfg_read_timeout == exp_timeout, {where, ": cfg_read_timeout"});
     check(cfg_stripe_mask == exp_stripe, {where, ": cfg_stripe_mask"});
     check(irq == |(exp_error & exp_irq_enable), {where, ": irq"});
@@ -526,7 +536,7 @@ module tb_regs;
   // Every address of the map, mapped or not.
   task automatic read_all();
     for (int addr = 0; addr < 12'h800; addr += 4) begin
-      if (addr <= 12'h058 || addr == 12'h0fc || (addr >= 12'h100 && addr < 12'h284) ||
+      if (addr <= 12'h05c || addr == 12'h0fc || (addr >= 12'h100 && addr < 12'h284) ||
           addr == 12'h3fc || addr >= 12'h400 || $urandom_range(0, 7) == 0) begin
         read_check(13'(addr));
       end
@@ -578,7 +588,7 @@ module tb_regs;
 
   task automatic test_random_rw(int count);
     bit [12:0] addresses[$];
-    for (int a = 0; a <= 12'h054; a += 4) addresses.push_back(13'(a));
+    for (int a = 0; a <= 12'h058; a += 4) addresses.push_back(13'(a));
     for (int i = 0; i < 8; i++) begin
       addresses.push_back(13'(12'h100 + 4 * $urandom_range(0, 31)));
       addresses.push_back(13'(12'h180 + 4 * $urandom_range(0, 31)));
@@ -586,7 +596,7 @@ module tb_regs;
       addresses.push_back(13'(12'h400 + 4 * $urandom_range(0, 255)));
       addresses.push_back(13'(13'h1000 + 4 * $urandom_range(0, 255)));
     end
-    addresses.push_back(12'h058);
+    addresses.push_back(12'h05c);
     addresses.push_back(12'h0fc);
     addresses.push_back(12'h280);
     addresses.push_back(12'h3fc);
@@ -1076,7 +1086,7 @@ module tb_regs;
   task automatic test_same_cycle();
     bit [12:0] addresses[$];
     addresses = '{12'h008, 12'h010, 12'h014, 12'h020, 12'h024, 12'h028, 12'h02C, 12'h030, 12'h034,
-                  12'h03C, 12'h040, 12'h044, 12'h048, 12'h054, 12'h800};
+                  12'h03C, 12'h040, 12'h044, 12'h048, 12'h054, 12'h058, 12'h800};
     for (int n = 0; n < 4; n++) begin
       addresses.push_back(13'(12'h100 + 4 * $urandom_range(0, 31)));
       addresses.push_back(13'(12'h180 + 4 * $urandom_range(0, 31)));
@@ -1166,11 +1176,11 @@ module tb_regs;
   // SETTINGS ACROSS THE WRITE CYCLE
   // A write with its later handshake in cycle H takes effect in H + 1. The settings that a unit
   // samples in the cycle of its event show the new value from H + 1, so that an event in H + 1
-  // sees the write and one in H does not. CRC_INSERT, SOFT_DELTA and READ_TIMEOUT are taken by
-  // their units a cycle after the event, so they show it from H + 2, as do irq and BVALID, and
-  // an ID_RETIRE write pulses the retire in H + 2 alone.
+  // sees the write and one in H does not. CRC_INSERT, SOFT_DELTA, SOFT_DELTA_QLC and
+  // READ_TIMEOUT are taken by their units a cycle after the event, so they show it from H + 2,
+  // as do irq and BVALID, and an ID_RETIRE write pulses the retire in H + 2 alone.
   localparam integer PASS_W = 3 + 6 + 4 + 2 + 16 + 16 + 5 + 32 + 160 + 1 + 5 + 16 + 72 + 160 + 160 + 4;
-  localparam integer HELD_W = 1 + 8 + 32;
+  localparam integer HELD_W = 1 + 8 + 8 + 32;
 
   function automatic bit [PASS_W-1:0] expected_pass();
     bit [159:0] llr;
@@ -1197,11 +1207,11 @@ module tb_regs;
   endfunction
 
   function automatic bit [HELD_W-1:0] expected_held();
-    return {exp_control[3], exp_retry[15:8], exp_timeout};
+    return {exp_control[3], exp_retry[15:8], exp_soft_qlc[7:0], exp_timeout};
   endfunction
 
   function automatic bit [HELD_W-1:0] actual_held();
-    return {cfg_crc_insert, cfg_soft_delta, cfg_read_timeout};
+    return {cfg_crc_insert, cfg_soft_delta, cfg_soft_delta_qlc, cfg_read_timeout};
   endfunction
 
   task automatic test_settings_cycle();
@@ -1210,7 +1220,7 @@ module tb_regs;
     int changed_held = 0;
     int changed_irq = 0;
     addresses = '{12'h008, 12'h010, 12'h014, 12'h020, 12'h024, 12'h028, 12'h02C, 12'h030, 12'h034,
-                  12'h038, 12'h03C, 12'h040, 12'h044, 12'h048, 12'h054};
+                  12'h038, 12'h03C, 12'h040, 12'h044, 12'h048, 12'h054, 12'h058};
     for (int n = 0; n < 6; n++) begin
       addresses.push_back(13'(12'h100 + 4 * $urandom_range(0, 31)));
       addresses.push_back(13'(12'h180 + 4 * $urandom_range(0, 31)));
@@ -1426,6 +1436,48 @@ module tb_regs;
   endtask
 
   // CELL MODES AND STATUS
+  // SOFT_QLC holds SOFT_DELTA_QLC in bits 7:0 and resets to 3. CAPABILITY bit 22 is set in
+  // every build, and 0x05C is the first unmapped word of the control space.
+  task automatic test_soft_qlc();
+    bit [31:0] value;
+    bit [ 1:0] resp;
+    axi_read(12'h004, value, resp);
+    check(resp == OKAY && value[22] && value[31:23] == '0, $sformatf(
+          "CAPABILITY %08h has SOFT_QLC", value));
+    axi_read(12'h058, value, resp);
+    check(resp == OKAY && value == 32'h0000_0003, $sformatf("SOFT_QLC reset %08h", value));
+    check(cfg_soft_delta_qlc == 8'd3, "cfg_soft_delta_qlc reset");
+    check_outputs("SOFT_QLC after reset");
+
+    // Every strobe pattern, then bits above the field
+    for (int strb = 0; strb < 16; strb++) begin
+      write_check(12'h058, $urandom, 4'(strb));
+      check_outputs($sformatf("after SOFT_QLC write strobes %h", strb));
+      read_check(12'h058);
+    end
+    write_check(12'h058, 32'hffff_ffff);
+    axi_read(12'h058, value, resp);
+    check(resp == OKAY && value == 32'h0000_00ff, $sformatf("SOFT_QLC reads %08h", value));
+
+    // RETRY and SOFT_QLC leave each other's soft step alone.
+    write_check(12'h058, 32'h0000_0011);
+    write_check(12'h02C, 32'h0000_0a05);
+    check(cfg_soft_delta_qlc == 8'h11 && cfg_soft_delta == 8'h0a, "RETRY write keeps SOFT_QLC");
+    write_check(12'h058, 32'h0000_0022);
+    check(cfg_soft_delta_qlc == 8'h22 && cfg_soft_delta == 8'h0a, "SOFT_QLC write keeps RETRY");
+    read_check(12'h02C);
+    read_check(12'h058);
+
+    // The unmapped word above SOFT_QLC
+    axi_write(12'h05C, 32'hffff_ffff, 4'hf, resp);
+    check(resp == SLVERR, "write 05C answers SLVERR");
+    axi_read(12'h05C, value, resp);
+    check(resp == SLVERR && value == '0, $sformatf("read 05C = %08h resp %0d", value, resp));
+    check_outputs("after the unmapped accesses");
+    read_check(12'h058);
+    read_all();
+  endtask
+
   // CLASS_MODE holds one bit per class and resets to 0. STATUS shows the active-job count in
   // bits 6:0 and the per-class active bits in 11:8, with bit 7 and bits 31:12 zero.
   task automatic test_class_mode();
@@ -2359,7 +2411,7 @@ module tb_regs;
     int lengths[$];
     bit [12:0] addresses[$];
     access_writes = '{12'h008, 12'h014, 12'h020, 12'h024, 12'h028, 12'h02C, 12'h030, 12'h034,
-                      12'h03C, 12'h040, 12'h044, 12'h048, 12'h054, 12'h800};
+                      12'h03C, 12'h040, 12'h044, 12'h048, 12'h054, 12'h058, 12'h800};
     for (int n = 0; n < 3; n++) begin
       access_writes.push_back(13'(12'h100 + 4 * $urandom_range(0, 31)));
       access_writes.push_back(13'(12'h180 + 4 * $urandom_range(0, 31)));
@@ -2431,6 +2483,7 @@ module tb_regs;
     if (test_name == "reset" || test_name == "all") test_reset();
     if (test_name == "table_wait" || test_name == "all") test_table_read_wait();
     if (test_name == "class_mode" || test_name == "all") test_class_mode();
+    if (test_name == "soft_qlc" || test_name == "all") test_soft_qlc();
     if (test_name == "qlc_entries" || test_name == "all") test_qlc_entries();
     if (test_name == "written" || test_name == "all") test_written();
     if (test_name == "table_read_rule" || test_name == "all") begin
