@@ -25,6 +25,7 @@
 #define PLS_REG_BF_DECODES 0x04Cu
 #define PLS_REG_BF_FALLBACKS 0x050u
 #define PLS_REG_CLASS_MODE 0x054u
+#define PLS_REG_SOFT_QLC 0x058u
 #define PLS_REG_STICKY_BASE 0x100u
 #define PLS_REG_STICKY_QLC_BASE 0x180u
 #define PLS_REG_LLR_BASE 0x200u
@@ -41,7 +42,7 @@
 #define PLS_REG_STATS_HIST_BASE 0x840u
 #define PLS_REG_RETRY_EXT_BASE 0x1000u
 
-/* The register space spans 13 address bits. 0x058 to 0x0FC, 0x280 to 0x3FC and 0x1400 to
+/* The register space spans 13 address bits. 0x05C to 0x0FC, 0x280 to 0x3FC and 0x1400 to
    0x1FFC are unmapped and answer SLVERR. */
 #define PLS_REG_ADDR_BITS 13
 #define PLS_REG_SPACE_SIZE 0x2000u
@@ -85,6 +86,8 @@
 #define PLS_CAPABILITY_Z_MASK 0x0003FF00u
 #define PLS_CAPABILITY_BF_ENGINES_SHIFT 18
 #define PLS_CAPABILITY_BF_ENGINES_MASK 0x003C0000u
+#define PLS_CAPABILITY_SOFT_QLC_SHIFT 22
+#define PLS_CAPABILITY_SOFT_QLC_MASK 0x00400000u
 
 /* CONTROL */
 #define PLS_CONTROL_ENABLE_SHIFT 0
@@ -197,6 +200,11 @@
 #define PLS_CLASS_MODE_TLC 0u
 #define PLS_CLASS_MODE_QLC 1u
 #define PLS_CLASS_MODE_RESET 0x00000000u
+
+/* SOFT_QLC, the soft sense step of QLC jobs */
+#define PLS_SOFT_DELTA_QLC_SHIFT 0
+#define PLS_SOFT_DELTA_QLC_MASK 0x000000FFu
+#define PLS_SOFT_QLC_RESET 0x00000003u
 
 /* Sticky table entry, STICKY for TLC jobs and STICKY_QLC for QLC jobs */
 #define PLS_STICKY_ENTRY_SHIFT 0

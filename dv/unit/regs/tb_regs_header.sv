@@ -67,6 +67,7 @@ module tb_regs_header;
   logic [15:0] cfg_syn_ceiling, cfg_erased_threshold;
   logic [4:0] cfg_retry_limit;
   logic [7:0] cfg_soft_delta;
+  logic [7:0] cfg_soft_delta_qlc;
   logic [31:0] cfg_read_timeout, cfg_stripe_mask;
   logic [159:0] cfg_llr_tables;
   logic cfg_bf_enable;
@@ -149,6 +150,7 @@ module tb_regs_header;
       .cfg_erased_threshold(cfg_erased_threshold),
       .cfg_retry_limit(cfg_retry_limit),
       .cfg_soft_delta(cfg_soft_delta),
+      .cfg_soft_delta_qlc(cfg_soft_delta_qlc),
       .cfg_read_timeout(cfg_read_timeout),
       .cfg_stripe_mask(cfg_stripe_mask),
       .cfg_llr_tables(cfg_llr_tables),
@@ -279,6 +281,10 @@ module tb_regs_header;
     check(get("PLS_CAPABILITY_NUM_CORES", value) == NUM_CORES, "CAPABILITY cores");
     check(get("PLS_CAPABILITY_Z", value) == Z, "CAPABILITY Z");
     check(get("PLS_CAPABILITY_BF_ENGINES", value) == BF_ENGINES, "CAPABILITY BF engines");
+    // SOFT_QLC is bit 22 and set in every build (interface note, CAPABILITY).
+    check(h("PLS_CAPABILITY_SOFT_QLC_SHIFT") == 22 && h("PLS_CAPABILITY_SOFT_QLC_MASK") == 32'h0040_0000,
+          "CAPABILITY SOFT_QLC position");
+    check(get("PLS_CAPABILITY_SOFT_QLC", value) == 1, "CAPABILITY SOFT_QLC");
     read(h("PLS_REG_CONTROL"), value);
     check(value == h((SOFT_BUILT && REBUILD_BUILT) ? "PLS_CONTROL_RESET" :
                                                      "PLS_CONTROL_RESET_HARD_ONLY"),
@@ -300,6 +306,13 @@ module tb_regs_header;
     expect_reset("PLS_REG_BF_THRESHOLD_W2", "PLS_BF_THRESHOLD_W2_RESET");
     expect_reset("PLS_REG_BF_DECODES", "PLS_BF_COUNT_RESET");
     expect_reset("PLS_REG_BF_FALLBACKS", "PLS_BF_COUNT_RESET");
+    // SOFT_QLC at 0x058, SOFT_DELTA_QLC in bits 7:0 with reset 3 (interface note, Registers)
+    check(h("PLS_REG_SOFT_QLC") == 32'h058, "SOFT_QLC address");
+    check(h("PLS_SOFT_DELTA_QLC_SHIFT") == 0 && h("PLS_SOFT_DELTA_QLC_MASK") == 32'hff,
+          "SOFT_DELTA_QLC position");
+    check(h("PLS_SOFT_QLC_RESET") == 32'h3, "SOFT_QLC reset in the header");
+    expect_reset("PLS_REG_SOFT_QLC", "PLS_SOFT_QLC_RESET");
+    check(cfg_soft_delta_qlc == 8'd3, "SOFT_DELTA_QLC output reset");
     // Defaults of the tier (interface note, Bit-flipping tier): on, limit 8, weight 431, and
     // the threshold rows 4 3 3 3 3 3 3 3, 3 throughout, and 3 2 2 2 1 3 2 2.
     read(h("PLS_REG_BF_CONFIG"), value);
@@ -381,6 +394,12 @@ module tb_regs_header;
     check(cfg_syn_ceiling == 16'hbeef, "SYN_CEILING field");
     check(cfg_erased_threshold == 16'h1234, "ERASED_THRESHOLD field");
     check(cfg_retry_limit == 19 && cfg_soft_delta == 8'ha5, "RETRY fields");
+    check(cfg_soft_delta_qlc == 8'd3, "RETRY write keeps SOFT_DELTA_QLC");
+    write(h("PLS_REG_SOFT_QLC"), field("PLS_SOFT_DELTA_QLC", 8'h5c));
+    @(posedge clk);
+    check(cfg_soft_delta_qlc == 8'h5c && cfg_soft_delta == 8'ha5, "SOFT_DELTA_QLC field");
+    read(h("PLS_REG_SOFT_QLC"), value);
+    check(get("PLS_SOFT_DELTA_QLC", value) == 8'h5c, "SOFT_DELTA_QLC read back");
     check(cfg_read_timeout == 32'h89ab_cdef, "READ_TIMEOUT");
     check(cfg_stripe_mask == 32'h1357_9bdf, "STRIPE_MASK");
     write(h("PLS_REG_BF_CONFIG"), field("PLS_BF_CONFIG_MAX_ITER", 5'd19) |
