@@ -204,7 +204,7 @@
 /* SOFT_QLC, the soft sense step of QLC jobs */
 #define PLS_SOFT_DELTA_QLC_SHIFT 0
 #define PLS_SOFT_DELTA_QLC_MASK 0x000000FFu
-#define PLS_SOFT_QLC_RESET 0x00000003u
+#define PLS_SOFT_QLC_RESET 0x00000002u
 
 /* Sticky table entry, STICKY for TLC jobs and STICKY_QLC for QLC jobs */
 #define PLS_STICKY_ENTRY_SHIFT 0

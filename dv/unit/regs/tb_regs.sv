@@ -260,7 +260,7 @@ module tb_regs;
       exp_llr[i] = default_llr(i % 8);
     end
     exp_class_mode = '0;
-    exp_soft_qlc = 32'h0000_0003;
+    exp_soft_qlc = 32'h0000_0002;
     for (int i = 0; i < 128; i++) begin
       exp_rt_word0[i] = '0;
       exp_rt_word1[i] = '0;
@@ -1436,7 +1436,7 @@ module tb_regs;
   endtask
 
   // CELL MODES AND STATUS
-  // SOFT_QLC holds SOFT_DELTA_QLC in bits 7:0 and resets to 3. CAPABILITY bit 22 is set in
+  // SOFT_QLC holds SOFT_DELTA_QLC in bits 7:0 and resets to 2. CAPABILITY bit 22 is set in
   // every build, and 0x05C is the first unmapped word of the control space.
   task automatic test_soft_qlc();
     bit [31:0] value;
@@ -1445,8 +1445,8 @@ module tb_regs;
     check(resp == OKAY && value[22] && value[31:23] == '0, $sformatf(
           "CAPABILITY %08h has SOFT_QLC", value));
     axi_read(12'h058, value, resp);
-    check(resp == OKAY && value == 32'h0000_0003, $sformatf("SOFT_QLC reset %08h", value));
-    check(cfg_soft_delta_qlc == 8'd3, "cfg_soft_delta_qlc reset");
+    check(resp == OKAY && value == 32'h0000_0002, $sformatf("SOFT_QLC reset %08h", value));
+    check(cfg_soft_delta_qlc == 8'd2, "cfg_soft_delta_qlc reset");
     check_outputs("SOFT_QLC after reset");
 
     // Every strobe pattern, then bits above the field

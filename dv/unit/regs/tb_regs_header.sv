@@ -306,13 +306,13 @@ module tb_regs_header;
     expect_reset("PLS_REG_BF_THRESHOLD_W2", "PLS_BF_THRESHOLD_W2_RESET");
     expect_reset("PLS_REG_BF_DECODES", "PLS_BF_COUNT_RESET");
     expect_reset("PLS_REG_BF_FALLBACKS", "PLS_BF_COUNT_RESET");
-    // SOFT_QLC at 0x058, SOFT_DELTA_QLC in bits 7:0 with reset 3 (interface note, Registers)
+    // SOFT_QLC at 0x058, SOFT_DELTA_QLC in bits 7:0 with reset 2 (interface note, Registers)
     check(h("PLS_REG_SOFT_QLC") == 32'h058, "SOFT_QLC address");
     check(h("PLS_SOFT_DELTA_QLC_SHIFT") == 0 && h("PLS_SOFT_DELTA_QLC_MASK") == 32'hff,
           "SOFT_DELTA_QLC position");
-    check(h("PLS_SOFT_QLC_RESET") == 32'h3, "SOFT_QLC reset in the header");
+    check(h("PLS_SOFT_QLC_RESET") == 32'h2, "SOFT_QLC reset in the header");
     expect_reset("PLS_REG_SOFT_QLC", "PLS_SOFT_QLC_RESET");
-    check(cfg_soft_delta_qlc == 8'd3, "SOFT_DELTA_QLC output reset");
+    check(cfg_soft_delta_qlc == 8'd2, "SOFT_DELTA_QLC output reset");
     // Defaults of the tier (interface note, Bit-flipping tier): on, limit 8, weight 431, and
     // the threshold rows 4 3 3 3 3 3 3 3, 3 throughout, and 3 2 2 2 1 3 2 2.
     read(h("PLS_REG_BF_CONFIG"), value);
@@ -394,7 +394,7 @@ module tb_regs_header;
     check(cfg_syn_ceiling == 16'hbeef, "SYN_CEILING field");
     check(cfg_erased_threshold == 16'h1234, "ERASED_THRESHOLD field");
     check(cfg_retry_limit == 19 && cfg_soft_delta == 8'ha5, "RETRY fields");
-    check(cfg_soft_delta_qlc == 8'd3, "RETRY write keeps SOFT_DELTA_QLC");
+    check(cfg_soft_delta_qlc == 8'd2, "RETRY write keeps SOFT_DELTA_QLC");
     write(h("PLS_REG_SOFT_QLC"), field("PLS_SOFT_DELTA_QLC", 8'h5c));
     @(posedge clk);
     check(cfg_soft_delta_qlc == 8'h5c && cfg_soft_delta == 8'ha5, "SOFT_DELTA_QLC field");
