@@ -670,12 +670,12 @@ module pls_tb_port_checker #(
   // The timer and reset cover points look inside the block, which a synthesized netlist does
   // not have, so the gate-level build leaves them out.
 `ifndef PLS_GATE_LEVEL
-  wire [`PLS_TAG_W-1:0] timer_tag = pls_tb.u_dut.u_seq.e1_tag_reg;
+  wire [`PLS_TAG_W-1:0] timer_tag = pls_tb.u_dut.u_seq.e1_tag;
   wire timer_event = pls_tb.u_dut.u_seq.e1_active
-      && pls_tb.u_dut.u_seq.e1_kind_reg == `PLS_EV_TIMER;
+      && pls_tb.u_dut.u_seq.u_front.e1_kind_reg == `PLS_EV_TIMER;
   wire timer_abandon = timer_event
-      && pls_tb.u_dut.u_seq.u_decide.rid_cmd_valid
-      && pls_tb.u_dut.u_seq.u_decide.rid_cmd_op == `PLS_CMD_ABANDON;
+      && pls_tb.u_dut.u_seq.u_front.u_decide.rid_cmd_valid
+      && pls_tb.u_dut.u_seq.u_front.u_decide.rid_cmd_op == `PLS_CMD_ABANDON;
 
   // A hard read's timer stops at its packet's lookup, so its expiry meets an open packet only
   // inside the window in which the read may still end normally.

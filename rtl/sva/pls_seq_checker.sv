@@ -396,7 +396,7 @@ module pls_seq_checker (
   reg [`PLS_TAGS-1:0] member_read_reg;  // the tag's latest read belongs to a member ladder
   wire [`PLS_TAG_W-1:0] rd_tag = m_rd_id[`PLS_TAG_W-1:0];
   wire rd_take = m_rd_valid && m_rd_ready;
-  wire [`PLS_DIE_W-1:0] mstart_die = pls_seq.e1_new_die_reg;
+  wire [`PLS_DIE_W-1:0] mstart_die = pls_seq.u_front.e1_new_die_reg;
   wire [`PLS_ENTRY_W-1:0] mstart_entry_tlc = pls_seq.sticky_table[mstart_die*`PLS_ENTRY_W+:`PLS_ENTRY_W];
   wire [`PLS_ENTRY_W-1:0] mstart_entry_qlc =
       pls_seq.sticky_qlc_table[mstart_die*`PLS_ENTRY_W+:`PLS_ENTRY_W];
@@ -436,7 +436,7 @@ module pls_seq_checker (
   // a TLC read whose retry entry holds nonzero levels 8 to 15, which are sent as zero
   c_tlc_read_upper_levels_zeroed :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
-      pls_seq.u_read_out.p1_valid_reg && pls_seq.lookup_mode ==
+      pls_seq.u_queues.u_read_out.p1_valid_reg && pls_seq.lookup_mode ==
   `PLS_MODE_TLC
   && pls_seq.rt_rd_offsets[`PLS_OFFSETS_W-1:`PLS_TLC_OFFSETS_W] != '0);
 
@@ -505,7 +505,8 @@ module pls_seq_checker (
   a_release_event_phase :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
       e1_active && e1_kind == `PLS_EV_RELEASE |->
-      (e1_phase == `PLS_PH_RELEASE) || (e1_phase == `PLS_PH_DECODE) && pls_seq.e1_rdone_pass_reg);
+      (e1_phase == `PLS_PH_RELEASE)
+      || (e1_phase == `PLS_PH_DECODE) && pls_seq.u_front.e1_rdone_pass_reg);
 
   // QUIET IN RESET
   a_reset_quiet :
@@ -530,13 +531,13 @@ module pls_seq_checker (
     pls_seq.s_rdone_valid
   };
   wire [EVENT_CLASSES-1:0] event_take = {
-    pls_seq.take_new,
-    pls_seq.take_result,
-    pls_seq.take_grant,
-    pls_seq.take_mstart,
-    pls_seq.take_rbdone,
-    pls_seq.take_decode,
-    pls_seq.take_release
+    pls_seq.u_front.take_new,
+    pls_seq.u_front.take_result,
+    pls_seq.u_front.take_grant,
+    pls_seq.u_front.take_mstart,
+    pls_seq.u_front.take_rbdone,
+    pls_seq.u_front.take_decode,
+    pls_seq.u_front.take_release
   };
   int event_wait[EVENT_CLASSES];
 
@@ -571,7 +572,7 @@ module pls_seq_checker (
   wire [32:0] timer_count = pls_seq.u_timer.count_reg;
   wire [`PLS_TAGS-1:0] timer_pending = pls_seq.u_timer.pending_reg;
   wire [`PLS_TAGS-1:0] timer_run = pls_seq.u_timer.run_reg;
-  wire timer_take = pls_seq.take_timer;
+  wire timer_take = pls_seq.u_front.take_timer;
   int timer_scan_wait[`PLS_TAGS];
   int timer_event_wait[`PLS_TAGS];
 
@@ -592,7 +593,7 @@ module pls_seq_checker (
       end
       if (!rst_n || !timer_pending[tag] || (timer_take && pls_seq.timer_ev_tag == tag)) begin
         timer_event_wait[tag] <= 0;
-      end else if (pls_seq.e0_open) begin
+      end else if (pls_seq.u_front.e0_open) begin
         timer_event_wait[tag] <= timer_event_wait[tag] + 1;
       end
     end
@@ -713,21 +714,24 @@ module pls_seq_checker (
   // decisions of a hard read
   c_weight_at_ceiling :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
-      e1_result && !pls_seq.u_decide.cur_soft && pls_seq.u_decide.dec_push
-      && pls_seq.e1_res_weight_reg == pls_seq.cfg_syn_ceiling);
+      e1_result && !pls_seq.u_front.u_decide.cur_soft && pls_seq.u_front.u_decide.dec_push
+      && pls_seq.u_front.e1_res_weight_reg == pls_seq.cfg_syn_ceiling);
   c_weight_above_ceiling :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
-      e1_result && !pls_seq.u_decide.cur_soft && pls_seq.u_decide.step_failed
-      && pls_seq.e1_res_weight_reg == pls_seq.cfg_syn_ceiling + 1'b1);
+      e1_result && !pls_seq.u_front.u_decide.cur_soft && pls_seq.u_front.u_decide.step_failed
+      && pls_seq.u_front.e1_res_weight_reg == pls_seq.cfg_syn_ceiling + 1'b1);
   c_erased_page :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
-      e1_result && pls_seq.u_decide.ladder_end && pls_seq.u_decide.end_status == `PLS_ST_ERASED);
+      e1_result && pls_seq.u_front.u_decide.ladder_end
+      && pls_seq.u_front.u_decide.end_status == `PLS_ST_ERASED);
 
   // A walk of RETRY_LIMIT 31 has read every entry of the table.
   c_table_end_soft_fail_rebuild :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
-      e1_active && pls_seq.u_decide.rbreq_push
-      && pls_seq.u_decide.cur_step == `PLS_STEP_SOFT && pls_seq.u_decide.cur_walk == 5'd31);
+      e1_active && pls_seq.u_front.u_decide.rbreq_push
+      && pls_seq.u_front.u_decide.cur_step ==
+  `PLS_STEP_SOFT
+  && pls_seq.u_front.u_decide.cur_walk == 5'd31);
 
   // reads of a job at its completion: the fewest, and sticky, 31 retries and soft
   c_one_read :
@@ -738,7 +742,7 @@ module pls_seq_checker (
   cover property (@(posedge clk) disable iff (!rst_n || !started) fin_take && m_fin_reads == 11'd33);
 
   // zero count of a first sense against ERASED_THRESHOLD
-  wire first_sense_taken = pls_seq.take_result && pls_seq.s_res_good
+  wire first_sense_taken = pls_seq.u_front.take_result && pls_seq.s_res_good
       && pls_seq.s_res_sense == {`PLS_SENSE_W{1'b0}};
 
   c_zeros_at_erased_threshold :
@@ -773,8 +777,8 @@ module pls_seq_checker (
   // the failure event of a read that a bad-length result already ended
   c_fail_event_after_read_end :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
-      e1_active && e1_kind == `PLS_EV_TIMER && pls_seq.u_decide.view_fail
-      && pls_seq.u_decide.view_gen == e1_gen && !pls_seq.u_decide.read_live);
+      e1_active && e1_kind == `PLS_EV_TIMER && pls_seq.u_front.u_decide.view_fail
+      && pls_seq.u_front.u_decide.view_gen == e1_gen && !pls_seq.u_front.u_decide.read_live);
 
   // events of one tag one to four cycles apart in E1
   localparam integer APART = 4;
@@ -812,28 +816,32 @@ module pls_seq_checker (
   cover property (@(posedge clk) disable iff (!rst_n || !started) same_tag[3] && same_tag[2:0] == 3'b000);
 
   // sources of the row that E1 decides on
-  wire forward_write_back = pls_seq.e2_we_reg && pls_seq.e2_tag_reg == e1_tag;
-  wire forward_last_write = pls_seq.w_valid_reg && pls_seq.w_tag_reg == e1_tag;
+  wire forward_write_back = pls_seq.u_front.u_state.e2_we_reg
+      && pls_seq.u_front.u_state.e2_tag_reg == e1_tag;
+  wire forward_last_write = pls_seq.u_front.u_state.w_valid_reg
+      && pls_seq.u_front.u_state.w_tag_reg == e1_tag;
 
   c_forward_from_write_back :
   cover property (@(posedge clk) disable iff (!rst_n || !started) e1_active && forward_write_back);
   c_forward_from_held_copy :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
-      e1_active && !forward_write_back && pls_seq.cap_valid_reg);
+      e1_active && !forward_write_back && pls_seq.u_front.u_state.cap_valid_reg);
   c_forward_from_last_write :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
-      e1_active && !forward_write_back && !pls_seq.cap_valid_reg && forward_last_write);
+      e1_active && !forward_write_back && !pls_seq.u_front.u_state.cap_valid_reg
+      && forward_last_write);
   c_table_read_left_out :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) pls_seq.e0_load && !pls_seq.job_rd_en);
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      pls_seq.e0_load && !pls_seq.u_front.u_state.job_rd_en);
 
   // A new job and an ingest result wait while E0 takes a higher event.
   c_new_job_waits_for_event :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
-      pls_seq.s_new_valid && pls_seq.e0_load && !pls_seq.take_new);
+      pls_seq.s_new_valid && pls_seq.e0_load && !pls_seq.u_front.take_new);
 
   c_result_waits_for_event :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
-      pls_seq.s_res_valid && pls_seq.e0_load && !pls_seq.take_result);
+      pls_seq.s_res_valid && pls_seq.e0_load && !pls_seq.u_front.take_result);
 
   // a hard first beat passed by a grant on each soft-plane set
   c_first_beat_passed_per_set :
@@ -863,7 +871,7 @@ bind pls_seq pls_seq_checker u_checker (
     .m_rd_mode(m_rd_mode),
     .sticky_wr_en(sticky_wr_en),
     .sticky_wr_mode(sticky_wr_mode),
-    .sticky_wr_tag(e2_tag_reg),
+    .sticky_wr_tag(e2_tag),
     .m_dec_valid(m_dec_valid),
     .m_dec_ready(m_dec_ready),
     .m_dec_tag(m_dec_tag),
@@ -890,17 +898,17 @@ bind pls_seq pls_seq_checker u_checker (
     .s_mstart_ready(s_mstart_ready),
     .s_rbdone_ready(s_rbdone_ready),
     .e1_active(e1_active),
-    .e1_kind(e1_kind_reg),
-    .e1_phase(job_cur[`PLS_ROW_PHASE+:3]),
+    .e1_kind(u_front.e1_kind_reg),
+    .e1_phase(u_front.job_cur[`PLS_ROW_PHASE+:3]),
     .rid_issue(rid_issue),
     .rid_abandon(e1_active && rid_cmd_valid && rid_cmd_op == `PLS_CMD_ABANDON),
     .issue_soft(nx_job[`PLS_ROW_SOFT]),
     .issue_member(nx_job[`PLS_ROW_MEMBER]),
     .gens(gens),
-    .e1_tag(e1_tag_reg),
-    .e1_gen(e1_gen_reg),
-    .e1_sense(e1_res_sense_reg),
-    .e1_effect         (nx_we || rid_cmd_valid || fin_push || mdone_push || read_push
+    .e1_tag(e1_tag),
+    .e1_gen(u_front.e1_gen_reg),
+    .e1_sense(u_front.e1_res_sense_reg),
+    .e1_effect         (u_front.nx_we || rid_cmd_valid || fin_push || mdone_push || read_push
         || dec_push || rel_push || wait_push || rbreq_push),
     .result_stale(view_stale),
     .lookup_sense(u_rid.hdr_q_sense_reg),
@@ -920,16 +928,18 @@ bind pls_seq pls_seq_checker u_checker (
     .slot_alloc_slot(slot_alloc_slot),
     .slot_release_valid(e1_active && slot_release),
     .slot_release_slot(slot_release_slot),
-    .fin_push(e2_fin_reg),
-    .fin_push_ready(fin_s_ready),
-    .dec_push(e2_dec_reg),
-    .dec_push_ready(dec_s_ready),
-    .rel_push(e2_rel_reg),
-    .rel_push_ready(rel_s_ready),
-    .read_push(e2_read_reg),
-    .read_push_ready(u_read_out.queue_s_ready),
-    .copy_select_equal((!e2_we_reg || e2_same_tag_reg == (e2_tag_reg == e1_tag_reg))
-                       && (!w_valid_reg || w_same_tag_reg == (w_tag_reg == e1_tag_reg))),
+    .fin_push(u_queues.e2_fin_reg),
+    .fin_push_ready(u_queues.fin_s_ready),
+    .dec_push(u_queues.e2_dec_reg),
+    .dec_push_ready(u_queues.dec_s_ready),
+    .rel_push(u_queues.e2_rel_reg),
+    .rel_push_ready(u_queues.rel_s_ready),
+    .read_push(u_queues.e2_read_reg),
+    .read_push_ready(u_queues.u_read_out.queue_s_ready),
+    .copy_select_equal((!u_front.u_state.e2_we_reg || u_front.u_state.e2_same_tag_reg
+                        == (u_front.u_state.e2_tag_reg == e1_tag))
+                       && (!u_front.u_state.w_valid_reg || u_front.u_state.w_same_tag_reg
+                        == (u_front.u_state.w_tag_reg == e1_tag))),
     .timer_first_equal(!timer_ev_valid || (u_timer.pending_reg[timer_ev_tag]
                        && (u_timer.pending_reg & ((`PLS_TAGS'd1 << timer_ev_tag) - `PLS_TAGS'd1))
                        == {`PLS_TAGS{1'b0}}))

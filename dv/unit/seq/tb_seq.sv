@@ -984,7 +984,7 @@ module tb_seq;
           // A late packet goes ahead of the others, so that it meets its timeout.
           automatic int pick = -1;
           foreach (packets[index]) begin
-            if (pick < 0 && packets[index].strike && dut.take_timer
+            if (pick < 0 && packets[index].strike && dut.u_front.take_timer
                 && dut.timer_ev_tag == packets[index].tag) begin
               pick = index;
             end
@@ -1603,13 +1603,14 @@ module tb_seq;
   int seen_collision = 0;
 
   always @(posedge clk) begin
-    if (rst_n && dut.e1_valid_reg) begin
-      if (dut.hold) seen_hold++;
-      if (dut.e2_we_reg && dut.e2_tag_reg == dut.e1_tag_reg) seen_forward_e2++;
-      else if (dut.cap_valid_reg) seen_forward_cap++;
-      else if (dut.w_valid_reg && dut.w_tag_reg == dut.e1_tag_reg) seen_forward_w++;
+    if (rst_n && dut.e1_valid) begin
+      if (dut.u_front.hold) seen_hold++;
+      if (dut.u_front.u_state.e2_we_reg && dut.e2_tag == dut.e1_tag) seen_forward_e2++;
+      else if (dut.u_front.u_state.cap_valid_reg) seen_forward_cap++;
+      else if (dut.u_front.u_state.w_valid_reg && dut.u_front.u_state.w_tag_reg == dut.e1_tag)
+        seen_forward_w++;
     end
-    if (rst_n && dut.e0_load && !dut.job_rd_en) seen_collision++;
+    if (rst_n && dut.e0_load && !dut.u_front.u_state.job_rd_en) seen_collision++;
   end
 
   // Events of one tag decided one to four cycles apart in E1.
@@ -1620,10 +1621,10 @@ module tb_seq;
 
   always @(posedge clk) begin
     if (rst_n && dut.e1_active) begin
-      if (cycle - decided_cycle[dut.e1_tag_reg] <= 4) begin
-        decided_apart[cycle-decided_cycle[dut.e1_tag_reg]]++;
+      if (cycle - decided_cycle[dut.e1_tag] <= 4) begin
+        decided_apart[cycle-decided_cycle[dut.e1_tag]]++;
       end
-      decided_cycle[dut.e1_tag_reg] = cycle;
+      decided_cycle[dut.e1_tag] = cycle;
     end
   end
 
@@ -1637,12 +1638,12 @@ module tb_seq;
 
   always @(posedge clk) begin
     automatic int taken_tag = -1;
-    if (dut.take_timer) taken_tag = dut.timer_ev_tag;
+    if (dut.u_front.take_timer) taken_tag = dut.timer_ev_tag;
     else if (s_rdone_valid && s_rdone_ready) taken_tag = s_rdone_tag;
     else if (s_dd_valid && s_dd_ready) taken_tag = s_dd_tag;
     else if (s_rbdone_valid && s_rbdone_ready) taken_tag = s_rbdone_tag;
     else if (s_mstart_valid && s_mstart_ready) taken_tag = s_mstart_tag;
-    else if (dut.take_grant) taken_tag = dut.grant_ev_tag;
+    else if (dut.u_front.take_grant) taken_tag = dut.grant_ev_tag;
     else if (s_res_valid && s_res_ready) taken_tag = s_res_rid[`PLS_TAG_W-1:0];
     else if (s_new_valid && s_new_ready) taken_tag = s_new_tag;
     if (rst_n && taken_tag >= 0) begin
@@ -1843,7 +1844,7 @@ module tb_seq;
   int stalled_timeouts = 0;
 
   always @(posedge clk) begin
-    if (rst_n && dut.e1_active && dut.e1_kind_reg == `PLS_EV_TIMER && dut.rid_cmd_valid
+    if (rst_n && dut.e1_active && dut.u_front.e1_kind_reg == `PLS_EV_TIMER && dut.rid_cmd_valid
         && dut.rid_cmd_op == `PLS_CMD_ABANDON && !sense_count_en) begin
       stalled_timeouts++;
     end
@@ -2363,8 +2364,9 @@ module tb_seq;
   int fail_after_end = 0;
 
   always @(posedge clk) begin
-    if (rst_n && dut.e1_active && dut.e1_kind_reg == `PLS_EV_TIMER && dut.u_decide.view_fail
-        && dut.u_decide.view_gen == dut.e1_gen_reg && !dut.u_decide.read_live) begin
+    if (rst_n && dut.e1_active && dut.u_front.e1_kind_reg == `PLS_EV_TIMER
+        && dut.u_front.u_decide.view_fail && dut.u_front.u_decide.view_gen == dut.u_front.e1_gen_reg
+        && !dut.u_front.u_decide.read_live) begin
       fail_after_end++;
     end
   end
@@ -2440,7 +2442,7 @@ module tb_seq;
         kept_gen = hdr_rid[`PLS_RID_W-1:`PLS_TAG_W];
       end else begin
         submit(tag, 5, 2, '{O_LOST});
-        do @(posedge clk); while (!(dut.take_timer && dut.timer_ev_tag == tag));
+        do @(posedge clk); while (!(dut.u_front.take_timer && dut.timer_ev_tag == tag));
         kept_gen = dut.timer_ev_gen;
       end
       retire_now(tag, kept_gen);
@@ -2499,7 +2501,7 @@ module tb_seq;
       strike_late = 1;
       submit(tag, 6, round, '{O_LATE});
       if (with_retire) begin
-        do @(posedge clk); while (!(dut.take_timer && dut.timer_ev_tag == tag));
+        do @(posedge clk); while (!(dut.u_front.take_timer && dut.timer_ev_tag == tag));
         kept_gen = dut.timer_ev_gen;
         retire_now(tag, kept_gen);
       end
