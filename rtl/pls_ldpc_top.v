@@ -100,6 +100,7 @@ module pls_ldpc_top #(
   wire [                    `PLS_COUNT_W-1:0] cfg_erased_threshold;
   wire [                    `PLS_ENTRY_W-1:0] cfg_retry_limit;
   wire [                   `PLS_OFFSET_W-1:0] cfg_soft_delta;
+  wire [                   `PLS_OFFSET_W-1:0] cfg_soft_delta_qlc;
   wire [                                31:0] cfg_read_timeout;
   wire [                       `PLS_DIES-1:0] cfg_stripe_mask;
   wire [`PLS_LLR_TABLES*`PLS_LLR_TABLE_W-1:0] cfg_llr_tables;
@@ -559,6 +560,7 @@ module pls_ldpc_top #(
       .cfg_erased_threshold(cfg_erased_threshold),
       .cfg_retry_limit(cfg_retry_limit),
       .cfg_soft_delta(cfg_soft_delta),
+      .cfg_soft_delta_qlc(cfg_soft_delta_qlc),
       .cfg_read_timeout(cfg_read_timeout),
       .cfg_stripe_mask(cfg_stripe_mask),
       .rt_rd_en(rt_rd_en),

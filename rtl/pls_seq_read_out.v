@@ -6,6 +6,7 @@ module pls_seq_read_out (
     input wire                     clk,
     input wire                     rst_n,
     input wire [`PLS_OFFSET_W-1:0] cfg_soft_delta,
+    input wire [`PLS_OFFSET_W-1:0] cfg_soft_delta_qlc,
 
     // READS FROM THE ENGINE
     input wire                    s_valid,
@@ -156,7 +157,8 @@ module pls_seq_read_out (
       m_rd_page <= lookup_page;
       m_rd_cw <= lookup_cw;
       m_rd_soft <= p1_soft_reg;
-      m_rd_soft_delta <= p1_soft_reg ? cfg_soft_delta : {`PLS_OFFSET_W{1'b0}};
+      m_rd_soft_delta <= !p1_soft_reg ? {`PLS_OFFSET_W{1'b0}}
+          : lookup_mode ? cfg_soft_delta_qlc : cfg_soft_delta;
       m_rd_mode <= lookup_mode;
       m_rd_offsets <= {
         rt_rd_offsets[`PLS_OFFSETS_W-1:`PLS_TLC_OFFSETS_W] & {EXT_LEVELS_W{lookup_mode}},

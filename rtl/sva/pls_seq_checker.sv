@@ -22,8 +22,12 @@ module pls_seq_checker (
     input wire                      m_rd_valid,
     input wire                      m_rd_ready,
     input wire [    `PLS_RID_W-1:0] m_rd_id,
+    input wire                      m_rd_soft,
+    input wire [ `PLS_OFFSET_W-1:0] m_rd_soft_delta,
     input wire [`PLS_OFFSETS_W-1:0] m_rd_offsets,
     input wire                      m_rd_mode,
+    input wire [ `PLS_OFFSET_W-1:0] cfg_soft_delta,
+    input wire [ `PLS_OFFSET_W-1:0] cfg_soft_delta_qlc,
     input wire                      sticky_wr_en,
     input wire                      sticky_wr_mode,
     input wire [    `PLS_TAG_W-1:0] sticky_wr_tag,
@@ -387,8 +391,31 @@ module pls_seq_checker (
   a_rd_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
       m_rd_valid && !m_rd_ready |=> m_rd_valid && $stable(
-      {m_rd_id, m_rd_offsets, m_rd_mode}
+      {m_rd_id, m_rd_soft, m_rd_soft_delta, m_rd_offsets, m_rd_mode}
   ));
+
+  // SOFT STEP
+  // The step of the job's mode is taken in the cycle before the request is presented, in which
+  // m_rd_valid is always low, and a hard read carries zero.
+  reg rd_valid_last_reg;
+  reg [`PLS_OFFSET_W-1:0] soft_delta_last_reg;
+  reg [`PLS_OFFSET_W-1:0] soft_delta_qlc_last_reg;
+  wire [`PLS_OFFSET_W-1:0] rd_step_expected = !m_rd_soft ? {`PLS_OFFSET_W{1'b0}}
+      : m_rd_mode ? soft_delta_qlc_last_reg : soft_delta_last_reg;
+
+  always @(posedge clk) begin
+    rd_valid_last_reg <= m_rd_valid;
+    soft_delta_last_reg <= cfg_soft_delta;
+    soft_delta_qlc_last_reg <= cfg_soft_delta_qlc;
+  end
+
+  a_rd_gap_before_request :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      m_rd_valid && m_rd_ready |=> !m_rd_valid);
+
+  a_rd_soft_step :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      m_rd_valid && !rd_valid_last_reg |-> m_rd_soft_delta == rd_step_expected);
 
   // CELL MODE
   // The mode is kept here from the new-job event, apart from the job state row.
@@ -867,8 +894,12 @@ bind pls_seq pls_seq_checker u_checker (
     .m_rd_valid(m_rd_valid),
     .m_rd_ready(m_rd_ready),
     .m_rd_id(m_rd_id),
+    .m_rd_soft(m_rd_soft),
+    .m_rd_soft_delta(m_rd_soft_delta),
     .m_rd_offsets(m_rd_offsets),
     .m_rd_mode(m_rd_mode),
+    .cfg_soft_delta(cfg_soft_delta),
+    .cfg_soft_delta_qlc(cfg_soft_delta_qlc),
     .sticky_wr_en(sticky_wr_en),
     .sticky_wr_mode(sticky_wr_mode),
     .sticky_wr_tag(e2_tag),

@@ -52,6 +52,7 @@ module tb_seq;
   logic [      `PLS_COUNT_W-1:0] cfg_erased_threshold = 16'd40;
   logic [      `PLS_ENTRY_W-1:0] cfg_retry_limit = 5'd3;
   logic [     `PLS_OFFSET_W-1:0] cfg_soft_delta = 8'd4;
+  logic [     `PLS_OFFSET_W-1:0] cfg_soft_delta_qlc = 8'd9;
   logic [                  31:0] cfg_read_timeout = 32'd3000;
   logic [        `PLS_DIES-1:0]  cfg_stripe_mask = '1;
   logic                          rt_rd_en;
@@ -182,6 +183,7 @@ module tb_seq;
       .cfg_erased_threshold(cfg_erased_threshold),
       .cfg_retry_limit(cfg_retry_limit),
       .cfg_soft_delta(cfg_soft_delta),
+      .cfg_soft_delta_qlc(cfg_soft_delta_qlc),
       .cfg_read_timeout(cfg_read_timeout),
       .cfg_stripe_mask(cfg_stripe_mask),
       .rt_rd_en(rt_rd_en),
@@ -670,6 +672,66 @@ module tb_seq;
   int job_serial[`PLS_TAGS];  // current read of the tag, -1 once its result has ended it
   packet_t packets[$];
 
+  // SOFT STEP
+  // A request carries the step of its job's mode as the setting stood in the cycle before
+  // m_rd_valid rose with it. The register file shows a write handshaken in cycle H from H+2,
+  // so this is the rule that a write is seen if H < R-2.
+  logic rd_valid_last = 1'b0;
+  logic [`PLS_OFFSET_W-1:0] step_tlc_last;
+  logic [`PLS_OFFSET_W-1:0] step_qlc_last;
+  logic [`PLS_OFFSET_W-1:0] step_tlc_request;
+  logic [`PLS_OFFSET_W-1:0] step_qlc_request;
+  bit step_sweep = 0;  // both settings change in every cycle
+  int step_write_delay = -1;  // cycles from a QLC soft read's table read to a SOFT_DELTA_QLC write
+  bit step_write_armed = 0;
+  longint step_write_at;
+  longint step_write_cycle = -100;  // first cycle with the last written SOFT_DELTA_QLC
+  int step_write_seen = 0;  // requests whose sampling cycle was the first with the new value
+  int step_write_unseen = 0;  // requests presented in the first cycle with the new value
+  int soft_steps_checked[2];
+
+  always @(posedge clk) begin
+    rd_valid_last <= m_rd_valid;
+    step_tlc_last <= cfg_soft_delta;
+    step_qlc_last <= cfg_soft_delta_qlc;
+    if (m_rd_valid && !rd_valid_last) begin
+      automatic int tag = m_rd_id[`PLS_TAG_W-1:0];
+      step_tlc_request <= step_tlc_last;
+      step_qlc_request <= step_qlc_last;
+      if (job_soft[tag] && job_mode[tag] == `PLS_MODE_QLC) begin
+        if (step_write_cycle == cycle - 1) step_write_seen++;
+        if (step_write_cycle == cycle) step_write_unseen++;
+      end
+    end
+  end
+
+  // Settings are written at clock edges only, so the sequencer and the monitor see one value.
+  always @(posedge clk) begin
+    if (step_sweep) begin
+      cfg_soft_delta <= `PLS_OFFSET_W'(4 * cycle);
+      cfg_soft_delta_qlc <= `PLS_OFFSET_W'(2 * cycle + 1);
+    end else if (step_write_delay >= 0) begin
+      automatic bit write = step_write_armed && cycle == step_write_at;
+      if (!step_write_armed && rt_rd_en && job_soft[lookup_tag]
+          && job_mode[lookup_tag] == `PLS_MODE_QLC) begin
+        step_write_armed <= (step_write_delay > 0);
+        step_write_at <= cycle + step_write_delay;
+        write = (step_write_delay == 0);
+      end
+      if (write) begin
+        cfg_soft_delta_qlc <= cfg_soft_delta_qlc + 8'd16;
+        step_write_cycle <= cycle + 1;
+        step_write_armed <= 0;
+      end
+    end
+  end
+
+  function automatic logic [`PLS_OFFSET_W-1:0] request_step(input int tag);
+    if (!job_soft[tag]) return '0;
+    if (job_mode[tag] == `PLS_MODE_QLC) return rd_valid_last ? step_qlc_request : step_qlc_last;
+    return rd_valid_last ? step_tlc_request : step_tlc_last;
+  endfunction
+
   always @(posedge clk) begin
     m_rd_ready <= ($urandom_range(99) < rd_ready_pct);
     if (m_rd_valid && m_rd_ready) begin
@@ -706,9 +768,11 @@ module tb_seq;
         end
         if (m_rd_die != die || m_rd_block != job_block[tag]
             || m_rd_page != job_page[tag] || m_rd_cw != job_cw[tag] || m_rd_soft !== job_soft[tag]
-            || m_rd_soft_delta != (job_soft[tag] ? cfg_soft_delta : {`PLS_OFFSET_W{1'b0}})) begin
-          fail($sformatf("tag %0d: read request fields", tag));
+            || m_rd_soft_delta !== request_step(tag)) begin
+          fail($sformatf("tag %0d: read request fields (soft step %0d, expected %0d)", tag,
+                         m_rd_soft_delta, request_step(tag)));
         end
+        if (job_soft[tag]) soft_steps_checked[job_mode[tag]]++;
         if (gen != expected_gen) begin
           fail($sformatf("tag %0d: generation %0d, expected %0d", tag, gen, expected_gen));
         end
@@ -3055,6 +3119,70 @@ module tb_seq;
     if (qlc_sticky_writes == 0) fail("no QLC sticky write");
   endtask
 
+  // Soft reads of TLC and QLC jobs interleaved, each with the step of its mode: first with fixed
+  // steps, then with both settings changing in every cycle, then with one SOFT_DELTA_QLC write
+  // at zero, one or two cycles after the table read of a QLC soft read.
+  localparam int StepJobs = 32;
+  localparam int StepWrites = 12;
+
+  task automatic test_soft_step();
+    int fixed_tlc;
+    int fixed_qlc;
+    cfg_soft_en = 1;
+    cfg_rebuild_en = 0;
+    cfg_retry_limit = 0;
+    rd_ready_pct = 60;
+    @(posedge clk);
+    cfg_soft_delta <= 8'd5;
+    cfg_soft_delta_qlc <= 8'd2;
+    @(posedge clk);
+
+    // Fixed steps, with hard reads of both modes in between.
+    for (int tag = 0; tag < StepJobs; tag++) begin
+      automatic bit mode = tag % 2;
+      if (tag % 4 < 2) submit_mode(tag, tag, tag % 4, mode, '{O_ABOVE, O_DECODE_OK});
+      else submit_mode(tag, tag, tag % 4, mode, '{O_BYPASS});
+    end
+    wait_idle(100000);
+    fixed_tlc = soft_steps_checked[`PLS_MODE_TLC];
+    fixed_qlc = soft_steps_checked[`PLS_MODE_QLC];
+    if (fixed_tlc != StepJobs / 4 || fixed_qlc != StepJobs / 4) begin
+      fail($sformatf("fixed steps: %0d TLC and %0d QLC soft reads, expected %0d each", fixed_tlc,
+                     fixed_qlc, StepJobs / 4));
+    end
+
+    // Both settings change in every cycle, to different values for the two modes.
+    step_sweep = 1;
+    for (int tag = 0; tag < StepJobs; tag++) begin
+      submit_mode(tag, tag, tag % 4, (tag / 2) % 2, '{O_ABOVE, O_DECODE_OK});
+    end
+    wait_idle(200000);
+    step_sweep = 0;
+    if (soft_steps_checked[`PLS_MODE_TLC] - fixed_tlc != StepJobs / 2
+        || soft_steps_checked[`PLS_MODE_QLC] - fixed_qlc != StepJobs / 2) begin
+      fail($sformatf("changing steps: %0d TLC and %0d QLC soft reads, expected %0d each",
+                     soft_steps_checked[`PLS_MODE_TLC] - fixed_tlc,
+                     soft_steps_checked[`PLS_MODE_QLC] - fixed_qlc, StepJobs / 2));
+    end
+
+    // One write per QLC soft read, placed around its sampling cycle. A TLC job runs alongside.
+    rd_ready_pct = 100;
+    for (int trial = 0; trial < StepWrites; trial++) begin
+      step_write_delay = trial % 3;
+      submit_mode(2 * trial, trial, trial % 4, `PLS_MODE_QLC, '{O_ABOVE, O_DECODE_OK});
+      submit_mode(2 * trial + 1, trial + 1, trial % 4, `PLS_MODE_TLC, '{O_ABOVE, O_DECODE_OK});
+      wait_idle(20000);
+      step_write_delay = -1;
+    end
+    $display("soft step: %0d TLC and %0d QLC soft reads checked, SOFT_DELTA_QLC written in the sampling cycle %0d times and one cycle later %0d times",
+             soft_steps_checked[`PLS_MODE_TLC], soft_steps_checked[`PLS_MODE_QLC],
+             step_write_seen, step_write_unseen);
+    if (step_write_seen < StepWrites / 3 || step_write_unseen < StepWrites / 3) begin
+      fail($sformatf("writes next to the sampling cycle: %0d seen, %0d just missed",
+                     step_write_seen, step_write_unseen));
+    end
+  endtask
+
   task automatic test_event_wait();
     cfg_read_timeout = 200;
     rdone_min = 2;
@@ -3317,6 +3445,7 @@ module tb_seq;
       "reset": test_random(600, 1);
       "bf_pass": test_bf_pass();
       "modes": test_modes();
+      "soft_step": test_soft_step();
       default: fail({"unknown test ", test_name});
     endcase
     repeat (50) @(posedge clk);
