@@ -7,5 +7,3 @@ lint_off -rule UNUSEDSIGNAL -file "*/pls_ldpc_top.v" -match "*core_hazard_stall*
 // takes each copy for one that hides the copy of an enclosing instance.
 lint_off -rule VARHIDDEN -file "*" -match "*hides declaration in upper scope: 'pls_*"
 
-// The QLC soft step leaves the register file ahead of the sequencer's port for it.
-lint_off -rule UNUSEDSIGNAL -file "*/pls_ldpc_top.v" -match "*cfg_soft_delta_qlc*"
