@@ -15,6 +15,11 @@ const int pls_default_llr_table[4][8] = {
     {8, 5, 3, 1, -1, -3, -5, -8},
 };
 
+/* The table for the retry class of QLC entries. At the SOFT_DELTA_QLC reset value the QLC channel's
+ * bin LLRs fall on the TLC reset table. Larger outer bins rescue more soft reads but are also the
+ * hard LLRs of the walk's reads, and 12 already fails hard reads at raw BER 4e-3. */
+const int pls_qlc_llr_table[8] = {8, 5, 3, 1, -1, -3, -5, -8};
+
 const int pls_default_config[PLS_CFG_FIELDS] = {
     20,   /* MAX_ITER */
     3,    /* STALL_ITERS */
@@ -26,7 +31,7 @@ const int pls_default_config[PLS_CFG_FIELDS] = {
     -1,   /* STRIPE_MASK, every die */
     1,    /* SOFT_EN */
     1,    /* REBUILD_EN */
-    3,    /* SOFT_DELTA_QLC */
+    2,    /* SOFT_DELTA_QLC */
 };
 
 /* STATE */
@@ -110,6 +115,13 @@ int pls_model_default_llr(int table_index, int bin)
     if (table_index < 0 || table_index > 3 || bin < 0 || bin > 7)
         return 0;
     return pls_default_llr_table[table_index][bin];
+}
+
+int pls_model_qlc_llr(int bin)
+{
+    if (bin < 0 || bin > 7)
+        return 0;
+    return pls_qlc_llr_table[bin];
 }
 
 /* CODEWORD HANDLES */

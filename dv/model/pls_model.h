@@ -21,6 +21,11 @@ extern "C" {
 #define PLS_MODE_TLC 0
 #define PLS_MODE_QLC 1
 
+/* QLC ENTRIES
+ * In the model's recommended setting, QLC retry entries use retry class PLS_MODEL_QLC_RETRY_CLASS,
+ * whose LLR table holds pls_model_qlc_llr, and TLC entries keep the other classes. */
+#define PLS_MODEL_QLC_RETRY_CLASS 1
+
 /* STOP REASONS */
 #define PLS_STOP_CONVERGED 0
 #define PLS_STOP_MAX_ITER 1
@@ -98,6 +103,7 @@ int pls_model_z(void);
 int pls_model_sched_len(void);
 int pls_model_default(int field);           /* reset value of a PLS_CFG_ field */
 int pls_model_default_llr(int table_index, int bin); /* table_index 0..3, bin 0..7 */
+int pls_model_qlc_llr(int bin);             /* LLR table of the QLC retry class, bin 0..7 */
 
 /* CODEWORD HANDLES */
 int pls_cw_alloc(void);                     /* -1 when the pool is empty */
@@ -179,7 +185,7 @@ int pls_nand_read_mode(int out_h, int die, int block, int page, int cw_index, co
                        int soft_delta, int mode);
 int pls_nand_suggested_offset(int die, int block, int level); /* centre of the valley, DAC steps */
 int pls_nand_suggested_offset_mode(int die, int block, int level, int mode); /* level 1..15 for QLC */
-int pls_model_qlc_retry_offsets(int entry, uint32_t *offsets); /* retry class of the entry (0), -1 bad entry */
+int pls_model_qlc_retry_offsets(int entry, uint32_t *offsets); /* PLS_MODEL_QLC_RETRY_CLASS, -1 bad entry */
 int pls_model_qlc_eol_shift(void);
 
 /* CONFIGURATION MIRROR */
@@ -203,6 +209,7 @@ int pls_policy_read_count(void);
 int pls_policy_get_read(int index, int *die, int *entry, int *kind, int *syndrome_weight, int *outcome);
 int pls_policy_get_read_engine(int index, int *engine, int *fallback, int *bf_iterations);
 int pls_policy_get_read_offsets(int index, uint32_t *offsets); /* 4 words as sent */
+int pls_policy_get_read_soft_delta(int index); /* soft step as sent, 0 for a hard read, -1 bad index */
 
 #ifdef __cplusplus
 }

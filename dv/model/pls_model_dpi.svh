@@ -45,6 +45,7 @@ localparam int PLS_CFG_SOFT_EN = 8;
 localparam int PLS_CFG_REBUILD_EN = 9;
 localparam int PLS_CFG_SOFT_DELTA_QLC = 10;
 localparam int PLS_CFG_FIELDS = 11;
+localparam int PLS_MODEL_QLC_RETRY_CLASS = 1;
 localparam int PLS_BF_CFG_ENABLE = 0;
 localparam int PLS_BF_CFG_WEIGHT_LIMIT = 1;
 localparam int PLS_BF_CFG_MAX_ITER = 2;
@@ -66,6 +67,7 @@ import "DPI-C" function int pls_model_z();
 import "DPI-C" function int pls_model_sched_len();
 import "DPI-C" function int pls_model_default(input int field);
 import "DPI-C" function int pls_model_default_llr(input int table_index, input int bin);
+import "DPI-C" function int pls_model_qlc_llr(input int bin);
 
 // CODEWORD HANDLES
 import "DPI-C" function int pls_cw_alloc();
@@ -321,6 +323,7 @@ import "DPI-C" function int pls_policy_get_read_offsets(
     input int index,
     output bit [119:0] offsets
 );
+import "DPI-C" function int pls_policy_get_read_soft_delta(input int index);
 import "DPI-C" function int pls_policy_get_read(
     input int index,
     output int die,

@@ -90,6 +90,7 @@ void pls_bins_soft(const pls_code *code, pls_binset *b, const pls_word *w, doubl
 double pls_soft_sigma(double raw_ber);
 void pls_soft_llr_table(double raw_ber, int soft_delta, double llr[8]);
 int pls_sense_offset(int sense, int centre, int soft_delta);
+void pls_qlc_soft_channel(int shift, int noise_percent, int soft_delta, double *raw_ber, double llr[8]);
 
 /* DECODERS */
 typedef struct {
@@ -163,6 +164,7 @@ void pls_request_run(const pls_code *code, const pls_binset *b, int kind, int me
 /* DEFAULTS */
 extern const int pls_default_llr_table[4][8];
 extern const int pls_default_config[PLS_CFG_FIELDS];
+extern const int pls_qlc_llr_table[8];
 extern const int pls_bf_default_config[PLS_BF_CFG_FIELDS];
 
 #endif

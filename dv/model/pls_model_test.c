@@ -837,7 +837,8 @@ static void test_qlc_eol(void)
     for (entry = 0; entry < 32; entry++) {
         uint32_t previous[4];
         memcpy(previous, entry_offsets_qlc, sizeof previous);
-        ok &= pls_model_qlc_retry_offsets(entry, entry_offsets_qlc) == 0 && (entry_offsets_qlc[3] >> 24) == 0;
+        ok &= pls_model_qlc_retry_offsets(entry, entry_offsets_qlc) == PLS_MODEL_QLC_RETRY_CLASS &&
+              (entry_offsets_qlc[3] >> 24) == 0;
         if (entry == 0)
             ok &= !entry_offsets_qlc[0] && !entry_offsets_qlc[1] && !entry_offsets_qlc[2] && !entry_offsets_qlc[3];
         if (entry == 16)
@@ -1036,6 +1037,151 @@ static void test_qlc_policy(void)
     pls_cw_free(out);
 }
 
+/* QLC SOFT READS */
+static int decode_with_qlc_table(int bins, int out, int *layers)
+{
+    int stop, flipped;
+    pls_decode(bins, out, pls_model_qlc_llr(0), pls_model_qlc_llr(1), pls_model_qlc_llr(2), pls_model_qlc_llr(3),
+               pls_model_qlc_llr(4), pls_model_qlc_llr(5), pls_model_qlc_llr(6), pls_model_qlc_llr(7),
+               pls_model_default(PLS_CFG_MAX_ITER), pls_model_default(PLS_CFG_STALL_ITERS),
+               pls_model_default(PLS_CFG_OFFSET), layers, &stop, &flipped);
+    return stop;
+}
+
+/* One noisy soft-read case per mode: the hard read is above SYN_CEILING, so the job reads soft at
+ * its sticky entry. */
+static void soft_case_setup(int soft_delta, int soft_delta_qlc)
+{
+    uint32_t offsets[4] = {0, 0, 0, 0};
+    int entry, bin;
+    pls_nand_reset();
+    pls_cfg_reset();
+    for (entry = 0; entry < 32; entry++) {
+        pls_cfg_set_retry(0, entry, offsets, 0);
+        pls_cfg_set_retry(1, entry, offsets, PLS_MODEL_QLC_RETRY_CLASS);
+    }
+    for (bin = 0; bin < 8; bin++)
+        pls_cfg_set_llr(PLS_MODEL_QLC_RETRY_CLASS, bin, pls_model_qlc_llr(bin));
+    pls_cfg_set(PLS_CFG_SYN_CEILING, 1);
+    pls_cfg_set(PLS_CFG_RETRY_LIMIT, 0);
+    pls_cfg_set(PLS_CFG_REBUILD_EN, 0);
+    pls_cfg_set(PLS_CFG_SOFT_DELTA, soft_delta);
+    pls_cfg_set(PLS_CFG_SOFT_DELTA_QLC, soft_delta_qlc);
+    pls_nand_set_noise(5, 2, 150);
+    pls_nand_set_mode(5, 3, PLS_MODE_QLC);
+    pls_nand_set_noise(5, 3, 153);
+}
+
+static void test_qlc_soft(void)
+{
+    int data[4], out, sense, bins, t, s, layers, ok, bad = 0, errors = 0, i, step_of_read[2];
+    int tlc_data, tlc_out, qlc_out;
+    uint32_t offsets[4] = {0, 0, 0, 0};
+    completion done[2], tlc_done[2], qlc_done[2];
+    char detail[160];
+    pls_model_init(256, 41);
+    for (t = 0; t < 4; t++)
+        data[t] = pls_cw_alloc();
+    out = pls_cw_alloc();
+    sense = pls_cw_alloc();
+    bins = pls_bins_alloc();
+
+    ok = pls_model_qlc_llr(0) > 0 && pls_model_qlc_llr(7) < 0 && pls_model_qlc_llr(8) == 0 &&
+         pls_model_qlc_llr(-1) == 0;
+    for (i = 0; i < 8; i++)
+        ok &= pls_model_qlc_llr(i) == -pls_model_qlc_llr(7 - i) && pls_model_qlc_llr(i) >= -15 &&
+              pls_model_qlc_llr(i) <= 15;
+    report("qlc soft: QLC table symmetric and within -15 to 15", ok, "");
+
+    /* every page type of a wordline at raw BER near 8e-3, read soft at the default step */
+    pls_nand_reset();
+    pls_nand_set_mode(9, 4, PLS_MODE_QLC);
+    pls_nand_set_noise(9, 4, 153);
+    for (t = 0; t < 4; t++) {
+        pls_cw_random(data[t], 1);
+        pls_nand_program(9, 4, 8 + t, 0, data[t]);
+    }
+    for (t = 0; t < 4; t++) {
+        for (s = 0; s < 7; s++) {
+            pls_nand_read_mode(sense, 9, 4, 8 + t, 0, offsets, s, pls_model_default(PLS_CFG_SOFT_DELTA_QLC),
+                               PLS_MODE_QLC);
+            pls_bins_set_sense(bins, s, sense);
+        }
+        pls_bins_get_sense(bins, 0, sense);
+        errors += pls_cw_diff(sense, data[t]) > 0 ? 1 : 0;
+        bad += decode_with_qlc_table(bins, out, &layers) != PLS_STOP_CONVERGED || pls_cw_diff(out, data[t]) != 0;
+    }
+    snprintf(detail, sizeof detail, "SOFT_DELTA_QLC %d: %d of 4 pages with errors, %d not corrected",
+             pls_model_default(PLS_CFG_SOFT_DELTA_QLC), errors, bad);
+    report("qlc soft: every page type decodes at the default step", errors == 4 && bad == 0, detail);
+
+    /* the policy's soft reads, each mode with its own step */
+    tlc_data = data[0];
+    soft_case_setup(pls_model_default(PLS_CFG_SOFT_DELTA), pls_model_default(PLS_CFG_SOFT_DELTA_QLC));
+    pls_nand_program(5, 2, 4, 0, tlc_data);
+    pls_nand_program(5, 3, 4, 0, data[1]);
+    tlc_out = pls_cw_alloc();
+    qlc_out = pls_cw_alloc();
+    job_mode(5, 3, 4, 1, PLS_MODE_QLC, qlc_out, &done[0]);
+    step_of_read[0] = pls_policy_get_read_soft_delta(0);
+    step_of_read[1] = pls_policy_get_read_soft_delta(1);
+    snprintf(detail, sizeof detail, "status %d step %d reads %d, steps sent %d %d", done[0].status, done[0].step,
+             done[0].reads, step_of_read[0], step_of_read[1]);
+    report("qlc soft: soft read rescues a QLC job at the default step",
+           done[0].status == PLS_STATUS_OK && done[0].step == PLS_STEP_SOFT && done[0].reads == 2 &&
+               pls_cw_diff(qlc_out, data[1]) == 0 && read_is(1, 5, 0, PLS_READ_SOFT, PLS_OUTCOME_DECODED),
+           detail);
+
+    /* distinct steps show which field each mode sends */
+    soft_case_setup(5, 3);
+    pls_nand_program(5, 2, 4, 0, tlc_data);
+    pls_nand_program(5, 3, 4, 0, data[1]);
+    job_mode(5, 3, 4, 1, PLS_MODE_QLC, out, &done[0]);
+    step_of_read[0] = pls_policy_get_read_soft_delta(1);
+    job_mode(5, 2, 4, 0, PLS_MODE_TLC, out, &done[1]);
+    step_of_read[1] = pls_policy_get_read_soft_delta(1);
+    snprintf(detail, sizeof detail, "QLC soft read step %d, TLC soft read step %d, hard reads %d",
+             step_of_read[0], step_of_read[1], pls_policy_get_read_soft_delta(0));
+    report("qlc soft: QLC sends SOFT_DELTA_QLC, TLC sends SOFT_DELTA",
+           done[0].step == PLS_STEP_SOFT && done[1].step == PLS_STEP_SOFT && step_of_read[0] == 3 &&
+               step_of_read[1] == 5 && pls_policy_get_read_soft_delta(0) == 0 &&
+               pls_policy_get_read_soft_delta(2) < 0,
+           detail);
+
+    /* a TLC job does not depend on SOFT_DELTA_QLC, nor a QLC job on SOFT_DELTA */
+    for (i = 0; i < 2; i++) {
+        soft_case_setup(pls_model_default(PLS_CFG_SOFT_DELTA), i ? 9 : pls_model_default(PLS_CFG_SOFT_DELTA_QLC));
+        pls_nand_program(5, 2, 4, 0, tlc_data);
+        job_mode(5, 2, 4, 0, PLS_MODE_TLC, i ? out : tlc_out, &tlc_done[i]);
+        step_of_read[i] = pls_policy_get_read_soft_delta(1);
+    }
+    snprintf(detail, sizeof detail, "status %d/%d corrected %d/%d, steps sent %d/%d", tlc_done[0].status,
+             tlc_done[1].status, tlc_done[0].corrected, tlc_done[1].corrected, step_of_read[0], step_of_read[1]);
+    report("qlc soft: TLC soft read unchanged by SOFT_DELTA_QLC",
+           tlc_done[0].status == PLS_STATUS_OK && tlc_done[0].step == PLS_STEP_SOFT &&
+               tlc_done[0].status == tlc_done[1].status && tlc_done[0].step == tlc_done[1].step &&
+               tlc_done[0].reads == tlc_done[1].reads && tlc_done[0].corrected == tlc_done[1].corrected &&
+               tlc_done[0].corrected > 0 && pls_cw_diff(out, tlc_out) == 0 && pls_cw_diff(out, tlc_data) == 0 &&
+               step_of_read[0] == pls_model_default(PLS_CFG_SOFT_DELTA) && step_of_read[1] == step_of_read[0],
+           detail);
+    for (i = 0; i < 2; i++) {
+        soft_case_setup(i ? 11 : pls_model_default(PLS_CFG_SOFT_DELTA), pls_model_default(PLS_CFG_SOFT_DELTA_QLC));
+        pls_nand_program(5, 3, 4, 0, data[1]);
+        job_mode(5, 3, 4, 1, PLS_MODE_QLC, i ? out : qlc_out, &qlc_done[i]);
+    }
+    report("qlc soft: QLC soft read unchanged by SOFT_DELTA",
+           qlc_done[0].status == PLS_STATUS_OK && qlc_done[0].status == qlc_done[1].status &&
+               qlc_done[0].corrected == qlc_done[1].corrected && pls_cw_diff(out, qlc_out) == 0,
+           "");
+    for (t = 0; t < 4; t++)
+        pls_cw_free(data[t]);
+    pls_cw_free(out);
+    pls_cw_free(sense);
+    pls_cw_free(tlc_out);
+    pls_cw_free(qlc_out);
+    pls_bins_free(bins);
+}
+
 /* API */
 static void test_api(void)
 {
@@ -1095,6 +1241,7 @@ int main(void)
     test_qlc_eol();
     test_qlc_mismatch();
     test_qlc_policy();
+    test_qlc_soft();
     printf("%d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
 }

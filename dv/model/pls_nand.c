@@ -278,7 +278,72 @@ int pls_model_qlc_retry_offsets(int entry, uint32_t *offsets)
         int k = level - 1, value = qlc_offset_at((double)QLC_EOL_SHIFT * entry / QLC_RETRY_EOL_ENTRY, level);
         offsets[k >> 2] |= (uint32_t)(value & 0xFF) << (8 * (k & 3));
     }
-    return 0;
+    return PLS_MODEL_QLC_RETRY_CLASS;
+}
+
+/* Bin probabilities of a QLC soft read at the valleys of a shift, from the state distributions with
+ * the read noise added to each state's spread, every page type pooled. Between two neighbouring
+ * thresholds of a page the bin is constant, so each state's share of a bin is a sum of normal
+ * intervals. */
+static double normal_below(double x)
+{
+    return 0.5 * erfc(-x / sqrt(2.0));
+}
+
+void pls_qlc_soft_channel(int shift, int noise_percent, int soft_delta, double *raw_ber, double llr[8])
+{
+    double mean[QLC_STATES], sigma[QLC_STATES], noise_scale = noise_percent / 100.0;
+    double share[2][8], errors = 0.0;
+    int type, k, b;
+    qlc_states((double)shift, noise_scale, mean, sigma);
+    memset(share, 0, sizeof share);
+    for (type = 0; type < 4; type++) {
+        const int *levels = qlc_page_levels[type];
+        int count = qlc_page_level_count[type];
+        double edge[QLC_LEVELS * PLS_MODEL_SENSES + 2];
+        int edges = 0, i, j, s;
+        edge[edges++] = -1e9;
+        for (i = 0; i < count; i++)
+            for (s = 0; s < PLS_MODEL_SENSES; s++)
+                edge[edges++] = qlc_level_voltage(levels[i]) +
+                                pls_sense_offset(s, qlc_offset_at(shift, levels[i]), soft_delta);
+        edge[edges++] = 1e9;
+        for (i = 1; i < edges; i++)
+            for (j = i; j > 0 && edge[j] < edge[j - 1]; j--) {
+                double t = edge[j];
+                edge[j] = edge[j - 1];
+                edge[j - 1] = t;
+            }
+        for (i = 0; i + 1 < edges; i++) {
+            double centre = 0.5 * (edge[i] + edge[i + 1]);
+            int bin = 0, centre_bit;
+            if (edge[i + 1] - edge[i] <= 0.0)
+                continue;
+            for (s = 0; s < PLS_MODEL_SENSES; s++) {
+                int crossed = 0, l;
+                for (l = 0; l < count; l++)
+                    crossed += centre >= qlc_level_voltage(levels[l]) +
+                                             pls_sense_offset(s, qlc_offset_at(shift, levels[l]), soft_delta);
+                bin += !(crossed & 1);
+            }
+            {
+                int crossed = 0, l;
+                for (l = 0; l < count; l++)
+                    crossed += centre >= qlc_level_voltage(levels[l]) + qlc_offset_at(shift, levels[l]);
+                centre_bit = !(crossed & 1);
+            }
+            for (k = 0; k < QLC_STATES; k++) {
+                double spread = sqrt(sigma[k] * sigma[k] + READ_NOISE * READ_NOISE * noise_scale * noise_scale);
+                double p = normal_below((edge[i + 1] - mean[k]) / spread) - normal_below((edge[i] - mean[k]) / spread);
+                share[qlc_state_bits[k][type]][bin] += p;
+                if (centre_bit != qlc_state_bits[k][type])
+                    errors += p;
+            }
+        }
+    }
+    for (b = 0; b < 8; b++)
+        llr[b] = log((share[0][b] + 1e-300) / (share[1][b] + 1e-300));
+    *raw_ber = errors / (4.0 * QLC_STATES);
 }
 
 static double gauss_from_hash(uint64_t h)

@@ -28,6 +28,7 @@ typedef struct {
     int kind;
     int syndrome_weight;
     int outcome;
+    int soft_delta;
     uint32_t offsets[OFFSET_WORDS];
 } read_record;
 
@@ -178,6 +179,13 @@ int pls_policy_get_read_offsets(int index, uint32_t *offsets)
     return 0;
 }
 
+int pls_policy_get_read_soft_delta(int index)
+{
+    if (index < 0 || index >= read_count || index >= READS_MAX)
+        return -1;
+    return read_log[index].soft_delta;
+}
+
 int pls_policy_get_read(int index, int *die, int *entry, int *kind, int *syndrome_weight, int *outcome)
 {
     if (index < 0 || index >= read_count)
@@ -212,9 +220,10 @@ static pls_binset soft_bins;
 static pls_binset hard_bins;
 static walk_result member_result;
 
-static void log_read(int die, int entry, int kind, int weight, int outcome, const uint32_t *offsets)
+static void log_read(int die, int entry, int kind, int weight, int outcome, const uint32_t *offsets, int soft_delta)
 {
     if (read_count < READS_MAX) {
+        read_log[read_count].soft_delta = soft_delta;
         memcpy(read_log[read_count].offsets, offsets, sizeof read_log[read_count].offsets);
         read_log[read_count].die = die;
         read_log[read_count].entry = entry;
@@ -236,6 +245,8 @@ static int read_step(const job_location *where, int die, int entry, int kind, in
     pls_decode_settings settings;
     pls_request_result decoded;
     int weight, zeros, outcome, s, engine = PLS_ENGINE_NONE, fallback = PLS_FALLBACK_NONE, bf_iterations = 0;
+    int soft_field = where->mode ? PLS_CFG_SOFT_DELTA_QLC : PLS_CFG_SOFT_DELTA;
+    int soft_delta = kind == PLS_READ_SOFT ? config[soft_field] & 0xFF : 0;
     uint32_t offsets[OFFSET_WORDS];
 
     /* a TLC job sends zero levels 8 to 15 */
@@ -247,8 +258,7 @@ static int read_step(const job_location *where, int die, int entry, int kind, in
     if (kind == PLS_READ_SOFT) {
         for (s = 0; s < PLS_MODEL_SENSES; s++) {
             pls_nand_read_mode(where->scratch, die, where->block, where->page, where->cw_index, offsets, s,
-                               config[where->mode ? PLS_CFG_SOFT_DELTA_QLC : PLS_CFG_SOFT_DELTA] & 0xFF,
-                               where->mode);
+                               soft_delta, where->mode);
             bins->sense[s] = *sense_word;
         }
         pls_bins_build(code, bins);
@@ -286,7 +296,7 @@ static int read_step(const job_location *where, int die, int entry, int kind, in
         read_fallback[read_count] = fallback;
         read_bf_iterations[read_count] = bf_iterations;
     }
-    log_read(die, entry, kind, weight, outcome, offsets);
+    log_read(die, entry, kind, weight, outcome, offsets, soft_delta);
     return outcome;
 }
 
