@@ -524,14 +524,44 @@ typedef struct {
     long reads;
     long sticky_errors;   /* raw errors of the read at entry 0 */
     long best_errors;     /* raw errors of the read at the end-of-life entry */
+    int soft_reads;       /* walks that ended in a soft read */
+    int uncorrectable;
+    int soft_entry[PLS_MODEL_RETRY_ENTRIES];
+    long rescued_errors;  /* raw errors of the soft read's centre sense, rescued pages */
+    int rescued_most;
+    long lost_errors;     /* the same for the pages that the soft read did not rescue */
 } qlc_point;
 
 static int qlc_spread;        /* block shifts spread around the end-of-life shift */
 static int qlc_soft_delta = -1;
+static int qlc_noise = 100;
 
 static int qlc_block_shift(int block)
 {
     return pls_model_qlc_eol_shift() + (qlc_spread ? block % 13 - 6 : 0);
+}
+
+/* Raw errors of the centre sense of the job's soft read, if it had one */
+static void qlc_soft_centre(int die, int block, int page, int written, int sense, int released, qlc_point *point)
+{
+    uint32_t offsets[4];
+    int index, read_die, entry, kind, weight, outcome, errors;
+    for (index = 0; index < pls_policy_read_count(); index++) {
+        pls_policy_get_read(index, &read_die, &entry, &kind, &weight, &outcome);
+        if (kind != PLS_READ_SOFT)
+            continue;
+        pls_policy_get_read_offsets(index, offsets);
+        pls_nand_read_mode(sense, die, block, page, 0, offsets, 0, 0, PLS_MODE_QLC);
+        errors = pls_cw_diff(sense, written);
+        point->soft_reads++;
+        point->soft_entry[entry]++;
+        if (released) {
+            point->rescued_errors += errors;
+            point->rescued_most = errors > point->rescued_most ? errors : point->rescued_most;
+        } else {
+            point->lost_errors += errors;
+        }
+    }
 }
 
 static void qlc_worker(int first, int step, int pages, qlc_point *point)
@@ -550,15 +580,18 @@ static void qlc_worker(int first, int step, int pages, qlc_point *point)
         int retry_class = pls_model_qlc_retry_offsets(entry, offsets);
         pls_cfg_set_retry(0, entry, offsets, retry_class);
     }
+    for (t = 0; t < 8; t++)
+        pls_cfg_set_llr(PLS_MODEL_QLC_RETRY_CLASS, t, pls_model_qlc_llr(t));
     pls_model_qlc_retry_offsets(16, eol_offsets);
     pls_cfg_set(PLS_CFG_REBUILD_EN, 0);
     if (qlc_soft_delta >= 0)
-        pls_cfg_set(PLS_CFG_SOFT_DELTA, qlc_soft_delta);
+        pls_cfg_set(PLS_CFG_SOFT_DELTA_QLC, qlc_soft_delta);
     for (wordline = first; wordline * 4 < pages; wordline += step) {
         die = wordline % QLC_WORDLINE_DIES;
         block = 1 + wordline / QLC_WORDLINE_DIES % 64;
         pls_nand_set_mode(die, block, PLS_MODE_QLC);
         pls_nand_set_retention(die, block, qlc_block_shift(block));
+        pls_nand_set_noise(die, block, qlc_noise);
         for (t = 0; t < 4; t++) {
             pls_rng rng;
             pls_rng_seed(&rng, 0x9c1ull * 1000003ull + (uint64_t)(4 * wordline + t));
@@ -585,6 +618,8 @@ static void qlc_worker(int first, int step, int pages, qlc_point *point)
             } else if (status == PLS_STATUS_OK) {
                 point->wrong++;
             }
+            point->uncorrectable += status == PLS_STATUS_UNCORRECTABLE;
+            qlc_soft_centre(die, block, page, data[t], sense, status == PLS_STATUS_OK, point);
         }
     }
 }
@@ -625,6 +660,13 @@ static qlc_point qlc_run(int pages)
         total.reads += part.reads;
         total.sticky_errors += part.sticky_errors;
         total.best_errors += part.best_errors;
+        total.soft_reads += part.soft_reads;
+        total.uncorrectable += part.uncorrectable;
+        for (k = 0; k < PLS_MODEL_RETRY_ENTRIES; k++)
+            total.soft_entry[k] += part.soft_entry[k];
+        total.rescued_errors += part.rescued_errors;
+        total.rescued_most = part.rescued_most > total.rescued_most ? part.rescued_most : total.rescued_most;
+        total.lost_errors += part.lost_errors;
     }
     return total;
 }
@@ -657,9 +699,368 @@ static void qlc_figure(int pages)
     fflush(stdout);
 }
 
+/* QLC SOFT READS
+ * Whole wordlines of fresh QLC blocks, read soft at the default levels, with the cell and read
+ * noise raised until the centre sense has the raw BER of the soft target by the state
+ * distributions. Each step is read once and decoded with every table of that step. */
+#define QLC_SOFT_STEPS 8
+#define QLC_SOFT_TABLES 6
+
+typedef struct {
+    int steps;
+    int step[QLC_SOFT_STEPS];
+    int tables;
+    int table[QLC_SOFT_STEPS][QLC_SOFT_TABLES][8];
+    int real_offsets;
+    double real_offset[4];
+    double real_llr[QLC_SOFT_STEPS][8];
+    int noise;
+} qlc_soft_setup;
+
+typedef struct {
+    int pages;
+    long raw_errors;
+    long type_errors[4];
+    int fixed_fail[QLC_SOFT_STEPS][QLC_SOFT_TABLES];
+    int fixed_wrong[QLC_SOFT_STEPS][QLC_SOFT_TABLES];
+    long fixed_layers[QLC_SOFT_STEPS][QLC_SOFT_TABLES];
+    int real_fail[QLC_SOFT_STEPS][4];
+    long real_layers[QLC_SOFT_STEPS][4];
+} qlc_soft_point;
+
+static qlc_soft_setup qlc_soft;
+static double qlc_soft_target = 8e-3;
+
+/* At the end-of-life shift this noise leaves about 40% of the pages to the soft read */
+#define QLC_LADDER_NOISE 115
+
+static void qlc_soft_worker(int first, int step, int pages, qlc_soft_point *point)
+{
+    const pls_code *code = &pls_code_active;
+    pls_binset *bins = (pls_binset *)malloc(sizeof *bins);
+    pls_word *hd = (pls_word *)malloc(sizeof *hd);
+    pls_decoder_config config;
+    int data[4], sense, wordline, die, block, t, k, m, s;
+    uint32_t offsets[4] = {0, 0, 0, 0};
+    memset(point, 0, sizeof *point);
+    pls_model_init(256, 1);
+    for (t = 0; t < 4; t++)
+        data[t] = pls_cw_alloc();
+    sense = pls_cw_alloc();
+    config.max_iter = pls_default_config[PLS_CFG_MAX_ITER];
+    config.stall_iters = pls_default_config[PLS_CFG_STALL_ITERS];
+    config.offset = pls_default_config[PLS_CFG_OFFSET];
+    for (wordline = first; wordline * 4 < pages; wordline += step) {
+        die = wordline % QLC_WORDLINE_DIES;
+        block = 1 + wordline / QLC_WORDLINE_DIES % 64;
+        pls_nand_set_mode(die, block, PLS_MODE_QLC);
+        pls_nand_set_noise(die, block, qlc_soft.noise);
+        for (t = 0; t < 4; t++) {
+            pls_rng rng;
+            pls_rng_seed(&rng, 0x50f7ull * 1000003ull + (uint64_t)(4 * wordline + t));
+            pls_word_random_info(code, pls_model_word(data[t]), &rng);
+            pls_word_encode(code, pls_model_word(data[t]), 1);
+            pls_nand_program(die, block, 4 * (wordline / (QLC_WORDLINE_DIES * 64)) + t, 0, data[t]);
+        }
+        for (t = 0; t < 4 && 4 * wordline + t < pages; t++) {
+            int page = 4 * (wordline / (QLC_WORDLINE_DIES * 64)) + t;
+            const pls_word *written = pls_model_word(data[t]);
+            point->pages++;
+            for (k = 0; k < qlc_soft.steps; k++) {
+                for (s = 0; s < PLS_MODEL_SENSES; s++) {
+                    pls_nand_read_mode(sense, die, block, page, 0, offsets, s, qlc_soft.step[k], PLS_MODE_QLC);
+                    bins->sense[s] = *pls_model_word(sense);
+                }
+                pls_bins_build(code, bins);
+                if (k == 0) {
+                    int errors = pls_word_diff(code, &bins->sense[0], written);
+                    point->raw_errors += errors;
+                    point->type_errors[t] += errors;
+                }
+                for (m = 0; m < qlc_soft.tables; m++) {
+                    pls_decoder_result result;
+                    memcpy(config.llr, qlc_soft.table[k][m], sizeof config.llr);
+                    pls_decode_fixed(code, bins, &config, hd, &result);
+                    point->fixed_layers[k][m] += result.layers;
+                    if (result.stop_reason != PLS_STOP_CONVERGED || pls_word_diff(code, hd, written) != 0) {
+                        point->fixed_fail[k][m]++;
+                        point->fixed_wrong[k][m] += result.stop_reason == PLS_STOP_CONVERGED;
+                    }
+                }
+                for (m = 0; m < qlc_soft.real_offsets; m++) {
+                    pls_decoder_result result;
+                    pls_decode_real(code, bins, qlc_soft.real_llr[k], config.max_iter, config.stall_iters,
+                                    qlc_soft.real_offset[m], hd, &result);
+                    point->real_layers[k][m] += result.layers;
+                    point->real_fail[k][m] +=
+                        result.stop_reason != PLS_STOP_CONVERGED || pls_word_diff(code, hd, written) != 0;
+                }
+            }
+        }
+    }
+    free(bins);
+    free(hd);
+}
+
+static qlc_soft_point qlc_soft_run(int pages)
+{
+    qlc_soft_point total, part;
+    pid_t children[64];
+    int pipes[64][2], w, k, m;
+    memset(&total, 0, sizeof total);
+    for (w = 0; w < thread_count; w++) {
+        if (pipe(pipes[w]) != 0)
+            abort();
+        children[w] = fork();
+        if (children[w] == 0) {
+            close(pipes[w][0]);
+            qlc_soft_worker(w, thread_count, pages, &part);
+            if (write(pipes[w][1], &part, sizeof part) != (ssize_t)sizeof part)
+                _exit(1);
+            _exit(0);
+        }
+        close(pipes[w][1]);
+    }
+    for (w = 0; w < thread_count; w++) {
+        int status;
+        if (read(pipes[w][0], &part, sizeof part) != (ssize_t)sizeof part) {
+            fprintf(stderr, "QLC soft worker %d gave no result\n", w);
+            exit(1);
+        }
+        close(pipes[w][0]);
+        waitpid(children[w], &status, 0);
+        total.pages += part.pages;
+        total.raw_errors += part.raw_errors;
+        for (k = 0; k < 4; k++)
+            total.type_errors[k] += part.type_errors[k];
+        for (k = 0; k < QLC_SOFT_STEPS; k++) {
+            for (m = 0; m < QLC_SOFT_TABLES; m++) {
+                total.fixed_fail[k][m] += part.fixed_fail[k][m];
+                total.fixed_wrong[k][m] += part.fixed_wrong[k][m];
+                total.fixed_layers[k][m] += part.fixed_layers[k][m];
+            }
+            for (m = 0; m < 4; m++) {
+                total.real_fail[k][m] += part.real_fail[k][m];
+                total.real_layers[k][m] += part.real_layers[k][m];
+            }
+        }
+    }
+    return total;
+}
+
+/* Lowest noise whose centre raw BER reaches the target, by the state distributions */
+static int qlc_soft_noise(double *raw_ber)
+{
+    double llr[8];
+    int noise;
+    for (noise = 100; noise < 400; noise++) {
+        pls_qlc_soft_channel(0, noise, 0, raw_ber, llr);
+        if (*raw_ber >= qlc_soft_target)
+            break;
+    }
+    return noise;
+}
+
+/* The channel's bin LLRs at the step, symmetrized and scaled so that bins 0 and 7 get the magnitude */
+static void qlc_scaled_table(const double llr[8], int magnitude, int table[8])
+{
+    double outer = 0.5 * (fabs(llr[0]) + fabs(llr[7]));
+    int b;
+    for (b = 0; b < 8; b++) {
+        long value = lround(0.5 * (fabs(llr[b]) + fabs(llr[7 - b])) * magnitude / outer);
+        value = value > 15 ? 15 : value;
+        table[b] = (int)(b < 4 ? value : -value);
+    }
+}
+
+static void qlc_soft_prepare(int steps, const int *step, int real_offsets)
+{
+    static const double candidates[4] = {0.25, 0.5, 0.75, 1.0};
+    double raw_ber;
+    int k;
+    memset(&qlc_soft, 0, sizeof qlc_soft);
+    qlc_soft.noise = qlc_soft_noise(&raw_ber);
+    qlc_soft.steps = steps;
+    qlc_soft.real_offsets = real_offsets;
+    memcpy(qlc_soft.real_offset, candidates, sizeof candidates);
+    for (k = 0; k < steps; k++) {
+        qlc_soft.step[k] = step[k];
+        pls_qlc_soft_channel(0, qlc_soft.noise, step[k], &raw_ber, qlc_soft.real_llr[k]);
+    }
+}
+
+static void qlc_print_table(const int table[8])
+{
+    int b;
+    for (b = 0; b < 8; b++)
+        printf("%s%d", b ? " " : "", table[b]);
+}
+
+static int qlc_best_real(const qlc_soft_point *r, int k)
+{
+    int m, best = 0;
+    for (m = 1; m < qlc_soft.real_offsets; m++)
+        if (r->real_fail[k][m] < r->real_fail[k][best])
+            best = m;
+    return best;
+}
+
+/* Steps 1 to 6 against the default table and the channel's tables scaled to 8, 10 and 12. */
+static void qlc_soft_sweep(int pages)
+{
+    static const int steps[6] = {1, 2, 3, 4, 5, 6};
+    static const int magnitudes[3] = {8, 10, 12};
+    double raw_ber, llr[8];
+    qlc_soft_point r;
+    int k, m;
+    qlc_soft_prepare(6, steps, 4);
+    qlc_soft.tables = 4;
+    for (k = 0; k < 6; k++) {
+        memcpy(qlc_soft.table[k][0], pls_default_llr_table[0], sizeof qlc_soft.table[k][0]);
+        for (m = 0; m < 3; m++)
+            qlc_scaled_table(qlc_soft.real_llr[k], magnitudes[m], qlc_soft.table[k][m + 1]);
+    }
+    pls_qlc_soft_channel(0, qlc_soft.noise, 0, &raw_ber, llr);
+    r = qlc_soft_run(pages);
+    printf("QLC soft sweep, noise %d%%, %d pages, centre raw BER %.3e by the state distributions, measured %.3e\n",
+           qlc_soft.noise, r.pages, raw_ber, r.raw_errors / ((double)r.pages * PLS_MODEL_COLS * 256));
+    for (k = 0; k < 6; k++) {
+        int best = qlc_best_real(&r, k);
+        printf("  step %d: channel LLR", steps[k]);
+        for (m = 0; m < 8; m++)
+            printf(" %.2f", qlc_soft.real_llr[k][m]);
+        printf("; float fail %d (offset %.2f), mean iter %.3f\n", r.real_fail[k][best], qlc_soft.real_offset[best],
+               r.real_layers[k][best] / 16.0 / r.pages);
+        for (m = 0; m < qlc_soft.tables; m++) {
+            printf("    table ");
+            qlc_print_table(qlc_soft.table[k][m]);
+            printf(": within %d iterations %.2f%%, mean iter %.3f, fixed fail %d (converged wrong %d)\n",
+                   pls_default_config[PLS_CFG_MAX_ITER], 100.0 * (r.pages - r.fixed_fail[k][m]) / r.pages,
+                   r.fixed_layers[k][m] / 16.0 / r.pages, r.fixed_fail[k][m], r.fixed_wrong[k][m]);
+        }
+    }
+    fflush(stdout);
+}
+
+/* One step against a fixed list of tables, for the choice of the QLC table */
+static void qlc_soft_compare(int pages, int step)
+{
+    static const int tables[QLC_SOFT_TABLES][8] = {
+        {8, 5, 3, 1, -1, -3, -5, -8}, {8, 4, 3, 1, -1, -3, -4, -8}, {8, 4, 2, 1, -1, -2, -4, -8},
+        {10, 5, 3, 1, -1, -3, -5, -10}, {12, 6, 4, 1, -1, -4, -6, -12}, {12, 7, 4, 1, -1, -4, -7, -12},
+    };
+    double raw_ber, llr[8];
+    qlc_soft_point r;
+    int m, best;
+    qlc_soft_prepare(1, &step, 4);
+    qlc_soft.tables = QLC_SOFT_TABLES;
+    memcpy(qlc_soft.table[0], tables, sizeof tables);
+    pls_qlc_soft_channel(0, qlc_soft.noise, 0, &raw_ber, llr);
+    r = qlc_soft_run(pages);
+    best = qlc_best_real(&r, 0);
+    printf("QLC soft tables, step %d, noise %d%%, %d pages, centre raw BER %.3e by the state distributions, measured "
+           "%.3e; float fail %d (offset %.2f), mean iter %.3f\n",
+           step, qlc_soft.noise, r.pages, raw_ber, r.raw_errors / ((double)r.pages * PLS_MODEL_COLS * 256),
+           r.real_fail[0][best], qlc_soft.real_offset[best], r.real_layers[0][best] / 16.0 / r.pages);
+    for (m = 0; m < QLC_SOFT_TABLES; m++) {
+        printf("    table ");
+        qlc_print_table(qlc_soft.table[0][m]);
+        printf(": within %d iterations %.2f%%, mean iter %.3f, fixed fail %d (converged wrong %d)\n",
+               pls_default_config[PLS_CFG_MAX_ITER], 100.0 * (r.pages - r.fixed_fail[0][m]) / r.pages,
+               r.fixed_layers[0][m] / 16.0 / r.pages, r.fixed_fail[0][m], r.fixed_wrong[0][m]);
+    }
+    fflush(stdout);
+}
+
+/* The required soft figure on QLC pages at the default step and the QLC table, and the same pages
+ * at the TLC step for the record. The float reference takes the better of offsets 0.25 and 0.5 on
+ * the same pages, because 0.75 and 1.0 won no point of the QLC sweeps at steps 2 to 6. */
+static void qlc_soft_figure(int pages)
+{
+    struct timespec start, end;
+    int steps[2] = {pls_default_config[PLS_CFG_SOFT_DELTA_QLC], pls_default_config[PLS_CFG_SOFT_DELTA]};
+    double raw_ber, llr[8], bits, seconds;
+    qlc_soft_point r;
+    int k;
+    qlc_soft_target = 8e-3;
+    qlc_soft_prepare(2, steps, 2);
+    qlc_soft.tables = 1;
+    for (k = 0; k < 2; k++)
+        memcpy(qlc_soft.table[k][0], pls_qlc_llr_table, sizeof qlc_soft.table[k][0]);
+    pls_qlc_soft_channel(0, qlc_soft.noise, 0, &raw_ber, llr);
+    clock_gettime(CLOCK_MONOTONIC, &start);
+    r = qlc_soft_run(pages);
+    clock_gettime(CLOCK_MONOTONIC, &end);
+    seconds = (double)(end.tv_sec - start.tv_sec) + 1e-9 * (double)(end.tv_nsec - start.tv_nsec);
+    bits = (double)r.pages * PLS_MODEL_COLS * 256;
+    for (k = 0; k < 2; k++) {
+        int best = qlc_best_real(&r, k), fail = r.fixed_fail[k][0], real = r.real_fail[k][best];
+        printf("QLC soft %s, SOFT_DELTA_QLC %d, LLR ", k ? "at the TLC step" : "8e-3", steps[k]);
+        qlc_print_table(qlc_soft.table[k][0]);
+        printf(", noise %d%% fresh, %d pages: raw BER %.3e by the state distributions (measured %.3e; lower %.2e, "
+               "middle %.2e, upper %.2e, top %.2e): fixed fail %d (converged wrong %d), mean iter %.3f, float fail "
+               "%d (offset %.2f), float mean iter %.3f",
+               qlc_soft.noise, r.pages, raw_ber, r.raw_errors / bits, 4 * r.type_errors[0] / bits,
+               4 * r.type_errors[1] / bits, 4 * r.type_errors[2] / bits, 4 * r.type_errors[3] / bits, fail,
+               r.fixed_wrong[k][0], r.fixed_layers[k][0] / 16.0 / r.pages, real, qlc_soft.real_offset[best],
+               r.real_layers[k][best] / 16.0 / r.pages);
+        if (real)
+            printf(", ratio %.2f\n", (double)fail / real);
+        else
+            printf(", ratio undefined (float 0)\n");
+        if (k == 0)
+            printf("  decoded within %d iterations %.2f%%, target 99%%: %s; fixed %d <= 1.5 x float %d: %s; %.1f s "
+                   "for both steps on %d workers\n",
+                   pls_default_config[PLS_CFG_MAX_ITER], 100.0 * (r.pages - fail) / r.pages,
+                   r.pages - fail >= 0.99 * r.pages ? "met" : "MISSED", fail, real, fail <= 1.5 * real ? "met" : "MISSED",
+                   seconds, thread_count);
+        else
+            printf("  decoded within %d iterations %.2f%%, for the record\n", pls_default_config[PLS_CFG_MAX_ITER],
+                   100.0 * (r.pages - fail) / r.pages);
+    }
+    fflush(stdout);
+}
+
+/* The QLC ladder at the end-of-life shift with more noise than the walk's best entry can take */
+static void qlc_soft_ladder_figure(int pages, int noise)
+{
+    struct timespec start, end;
+    double bits = (double)pages * PLS_MODEL_COLS * 256, seconds, raw_ber, llr[8];
+    qlc_point r;
+    int saved = qlc_noise, walk, entry, left;
+    qlc_noise = noise;
+    pls_qlc_soft_channel(pls_model_qlc_eol_shift(), noise, 0, &raw_ber, llr);
+    clock_gettime(CLOCK_MONOTONIC, &start);
+    r = qlc_run(pages);
+    clock_gettime(CLOCK_MONOTONIC, &end);
+    qlc_noise = saved;
+    seconds = (double)(end.tv_sec - start.tv_sec) + 1e-9 * (double)(end.tv_nsec - start.tv_nsec);
+    walk = r.step[0] + r.step[1];
+    left = r.pages - walk;
+    printf("QLC ladder with soft reads, end-of-life shift, noise %d%%, %d pages: raw BER %.3e at entry 16 (%.3e by the "
+           "state distributions); recovered by the walk %d (%.2f%%), left to the soft read %d, rescued by the soft read "
+           "%d, uncorrectable (to rebuild) %d, released wrong %d; SOFT_DELTA_QLC %d, retry class %d, LLR ",
+           noise, r.pages, r.best_errors / bits, raw_ber, walk, 100.0 * walk / r.pages, r.soft_reads, r.step[2],
+           r.uncorrectable, r.wrong, qlc_soft_delta >= 0 ? qlc_soft_delta : pls_default_config[PLS_CFG_SOFT_DELTA_QLC],
+           PLS_MODEL_QLC_RETRY_CLASS);
+    qlc_print_table(pls_qlc_llr_table);
+    printf("; mean reads %.2f; %.1f s on %d workers\n", (double)r.reads / r.pages, seconds, thread_count);
+    printf("  soft reads centred on entries");
+    for (entry = 0; entry < PLS_MODEL_RETRY_ENTRIES; entry++)
+        if (r.soft_entry[entry])
+            printf(" %d (%d)", entry, r.soft_entry[entry]);
+    printf("; centre raw BER of the rescued pages %.3e (at most %.3e), of the others %.3e\n",
+           r.step[2] ? r.rescued_errors / ((double)r.step[2] * PLS_MODEL_COLS * 256) : 0.0,
+           r.rescued_most / ((double)PLS_MODEL_COLS * 256),
+           r.soft_reads > r.step[2] ? r.lost_errors / ((double)(r.soft_reads - r.step[2]) * PLS_MODEL_COLS * 256) : 0.0);
+    printf("  walk leaves pages undecoded: %s; soft read rescues %.2f%% of them; released wrong, target 0: %s\n",
+           left > 0 ? "yes" : "NO", left ? 100.0 * r.step[2] / left : 0.0, r.wrong == 0 ? "met" : "MISSED");
+    fflush(stdout);
+}
+
 static void usage(const char *name)
 {
-    fprintf(stderr, "usage: %s [-n CODEWORDS] [-t THREADS] [-m MAGNITUDE] [-c CAP] [-o OFFSET] [-s STALL_ITERS] [-d SOFT_DELTA] [-f FLOAT_OFFSET] [-x] [-T W4,W3,W2 (eight threshold digits each)] [-i BF_MAX_ITER] [-w BF_WEIGHT_LIMIT] [tables] [probe hard|soft BER] [bf] [tier] [qlc] [qlc-spread] [-q QLC_SOFT_DELTA]...\n", name);
+    fprintf(stderr, "usage: %s [-n CODEWORDS] [-t THREADS] [-m MAGNITUDE] [-c CAP] [-o OFFSET] [-s STALL_ITERS] [-d SOFT_DELTA] [-f FLOAT_OFFSET] [-x] [-T W4,W3,W2 (eight threshold digits each)] [-i BF_MAX_ITER] [-w BF_WEIGHT_LIMIT] [tables] [probe hard|soft BER] [bf] [tier] [qlc] [qlc-spread] [-q SOFT_DELTA_QLC] [qlc-soft] [qlc-soft-ladder NOISE] [qlc-soft-sweep BER] [qlc-soft-tables BER STEP]...\n", name);
 }
 
 int main(int argc, char **argv)
@@ -699,6 +1100,25 @@ int main(int argc, char **argv)
         } else if (!strcmp(argv[i], "qlc") || !strcmp(argv[i], "qlc-spread")) {
             qlc_spread = !strcmp(argv[i], "qlc-spread");
             qlc_figure(count);
+            if (i == argc - 1)
+                return 0;
+        } else if (!strcmp(argv[i], "qlc-soft-sweep") && i + 1 < argc) {
+            qlc_soft_target = atof(argv[++i]);
+            qlc_soft_sweep(count);
+            if (i == argc - 1)
+                return 0;
+        } else if (!strcmp(argv[i], "qlc-soft-tables") && i + 2 < argc) {
+            qlc_soft_target = atof(argv[i + 1]);
+            qlc_soft_compare(count, atoi(argv[i + 2]));
+            i += 2;
+            if (i == argc - 1)
+                return 0;
+        } else if (!strcmp(argv[i], "qlc-soft")) {
+            qlc_soft_figure(count);
+            if (i == argc - 1)
+                return 0;
+        } else if (!strcmp(argv[i], "qlc-soft-ladder") && i + 1 < argc) {
+            qlc_soft_ladder_figure(count, atoi(argv[++i]));
             if (i == argc - 1)
                 return 0;
         } else if (!strcmp(argv[i], "-q") && i + 1 < argc) {
@@ -799,5 +1219,9 @@ int main(int argc, char **argv)
 
     /* QLC ladder at end of life */
     qlc_figure(count);
+
+    /* QLC soft reads */
+    qlc_soft_figure(count);
+    qlc_soft_ladder_figure(count, QLC_LADDER_NOISE);
     return 0;
 }
