@@ -1012,8 +1012,8 @@ static void qlc_soft_figure(int pages)
             printf("  decoded within %d iterations %.2f%%, target 99%%: %s; fixed %d <= 1.5 x float %d: %s; %.1f s "
                    "for both steps on %d workers\n",
                    pls_default_config[PLS_CFG_MAX_ITER], 100.0 * (r.pages - fail) / r.pages,
-                   r.pages - fail >= 0.99 * r.pages ? "met" : "MISSED", fail, real, fail <= 1.5 * real ? "met" : "MISSED",
-                   seconds, thread_count);
+                   r.pages - fail >= 0.99 * r.pages ? "met" : "MISSED", fail, real,
+                   fail <= 1.5 * real ? "met" : "MISSED", seconds, thread_count);
         else
             printf("  decoded within %d iterations %.2f%%, for the record\n", pls_default_config[PLS_CFG_MAX_ITER],
                    100.0 * (r.pages - fail) / r.pages);
@@ -1037,9 +1037,9 @@ static void qlc_soft_ladder_figure(int pages, int noise)
     seconds = (double)(end.tv_sec - start.tv_sec) + 1e-9 * (double)(end.tv_nsec - start.tv_nsec);
     walk = r.step[0] + r.step[1];
     left = r.pages - walk;
-    printf("QLC ladder with soft reads, end-of-life shift, noise %d%%, %d pages: raw BER %.3e at entry 16 (%.3e by the "
-           "state distributions); recovered by the walk %d (%.2f%%), left to the soft read %d, rescued by the soft read "
-           "%d, uncorrectable (to rebuild) %d, released wrong %d; SOFT_DELTA_QLC %d, retry class %d, LLR ",
+    printf("QLC ladder with soft reads, end-of-life shift, noise %d%%, %d pages: raw BER %.3e at entry 16 (%.3e by "
+           "the state distributions); recovered by the walk %d (%.2f%%), left to the soft read %d, rescued by the soft "
+           "read %d, uncorrectable (to rebuild) %d, released wrong %d; SOFT_DELTA_QLC %d, retry class %d, LLR ",
            noise, r.pages, r.best_errors / bits, raw_ber, walk, 100.0 * walk / r.pages, r.soft_reads, r.step[2],
            r.uncorrectable, r.wrong, qlc_soft_delta >= 0 ? qlc_soft_delta : pls_default_config[PLS_CFG_SOFT_DELTA_QLC],
            PLS_MODEL_QLC_RETRY_CLASS);
@@ -1049,10 +1049,13 @@ static void qlc_soft_ladder_figure(int pages, int noise)
     for (entry = 0; entry < PLS_MODEL_RETRY_ENTRIES; entry++)
         if (r.soft_entry[entry])
             printf(" %d (%d)", entry, r.soft_entry[entry]);
-    printf("; centre raw BER of the rescued pages %.3e (at most %.3e), of the others %.3e\n",
+    printf("; centre raw BER of the rescued pages %.3e (at most %.3e)",
            r.step[2] ? r.rescued_errors / ((double)r.step[2] * PLS_MODEL_COLS * 256) : 0.0,
-           r.rescued_most / ((double)PLS_MODEL_COLS * 256),
-           r.soft_reads > r.step[2] ? r.lost_errors / ((double)(r.soft_reads - r.step[2]) * PLS_MODEL_COLS * 256) : 0.0);
+           r.rescued_most / ((double)PLS_MODEL_COLS * 256));
+    if (r.soft_reads > r.step[2])
+        printf(", of the others %.3e\n", r.lost_errors / ((double)(r.soft_reads - r.step[2]) * PLS_MODEL_COLS * 256));
+    else
+        printf(", no others\n");
     printf("  walk leaves pages undecoded: %s; soft read rescues %.2f%% of them; released wrong, target 0: %s\n",
            left > 0 ? "yes" : "NO", left ? 100.0 * r.step[2] / left : 0.0, r.wrong == 0 ? "met" : "MISSED");
     fflush(stdout);
