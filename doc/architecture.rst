@@ -611,6 +611,34 @@ hole at 0x180, CLASS_MODE the word after BF_FALLBACKS and SOFT_QLC the word afte
 so every address of release 1.0 keeps its meaning. SOFT_DELTA_QLC has a register of its own
 rather than the free byte of RETRY, because firmware that writes RETRY whole would clear it.
 
+We chose the reset value of SOFT_DELTA_QLC on the model's QLC channel, on fresh wordlines with
+the noise raised to 153% of nominal, where the centre sense reads at raw BER 8e-3 (8.06e-3 by
+the state distributions, 6.5e-3 to 9.5e-3 by page type). Each step from 1 to 6 was decoded with
+the reset LLR table and with the channel's bin LLRs scaled to magnitudes 8 to 12.
+
+==== ============================== =====================================
+Step 8e-3, 2,000 pages, reset table 1.6e-2, 400 pages, fixed / float fails
+==== ============================== =====================================
+1    100%, 3.09 iterations          87 / 22
+2    100%, 2.89 iterations          0 / 0
+3    100%, 3.35 iterations          95 / 0
+5    48.9%, 8.22 iterations         400 / 35
+6    0%, 5.98 iterations            400 / 134
+==== ============================== =====================================
+
+Step 2 is the only one at which the reset table stays within 1.5 times floating point at every
+point we tried (211 against 201 failures at 2.2e-2), so SOFT_DELTA_QLC resets to 2. The outer
+senses then sit about 1.5 sigma of a QLC state from the level, and the bins' true LLRs (9.3,
+5.1, 3.1 and 1.0) fall close to the reset table. Bins 0 and 7 are also the hard LLRs of every
+walk read of the class, and a magnitude of 12 there failed 7 of 1,000 hard reads at 4e-3, so we
+keep the reset table for QLC. The model puts its QLC entries in retry class 1, so that firmware
+can tune their table apart from TLC. At the TLC step of 6 the same pages decode 0%, because
+the outer senses land past the middle of the next state.
+
+On the model's ladder at the end-of-life shift with 15% more noise (raw BER 8.7e-3 at entry 16),
+the walk recovers 1,201 of 2,000 pages and the soft read rescues the other 799, none released
+wrong. ``make fer`` reports both figures.
+
 We kept the ladder, the read-ID rules and the sequencer's event order unchanged for QLC jobs.
 The mode is one more field that stays with a job, like its class, so the Murphi models of the
 ladder and the sequencer pipeline need no change.

@@ -784,9 +784,9 @@ Both modes share every other setting, each with one value for the whole block:
 
 * READ_TIMEOUT, SYN_CEILING, ERASED_THRESHOLD, RETRY_LIMIT, SOFT_EN, REBUILD_EN and STRIPE_MASK
 * the decode settings (DECODE, BF_CONFIG and the three BF thresholds)
-* the LLR tables, which a decode selects by the retry class of the read's entry in either mode,
-  so QLC entries are given a retry class whose table suits QLC soft reads (the architecture
-  notes give the values measured on the reference model)
+* the LLR tables, which a decode selects by the retry class of the read's entry in either mode.
+  The reset table serves QLC soft reads at the reset value of SOFT_DELTA_QLC, and QLC entries
+  can be given a retry class of their own so that their table is tuned apart from TLC
 * STATS_CONTROL, the statistics and the error registers
 
 In normal use firmware converts a class only while no job of that class is active. It stops
