@@ -491,6 +491,7 @@ module pls_tb #(
       bf_decodes_cleared_at = 0;
       bf_fallbacks_cleared_at = 0;
       mirror_block_reset();
+      soft_step_reset();
       if (mirror_at_port) pls_cfg_reset();
     end else begin
 `ifndef PLS_GATE_LEVEL
@@ -524,6 +525,7 @@ module pls_tb #(
         port_word = port_address & ~`PLS_AXIL_ADDR_W'(3);
         if (port_word == `PLS_REG_CLASS_MODE && port_strobe[0])
           class_mode_port_write(port_data, cycle);
+        soft_step_port_write(port_word, port_data, port_strobe, cycle);
         // a partial strobe changes neither a retry entry nor a staging register
         if (mirror_at_port && (port_strobe == 4'hF ||
                                !(port_word >= `PLS_REG_RETRY_BASE && port_word < `PLS_REG_STATS_BASE ||
@@ -557,6 +559,7 @@ module pls_tb #(
   `include "pls_tb_tests_settings_io.svh"
   `include "pls_tb_tests_qlc.svh"
   `include "pls_tb_tests_qlc_review.svh"
+  `include "pls_tb_tests_qlc_soft.svh"
   `include "pls_tb_tests_sticky.svh"
 
 endmodule

@@ -186,7 +186,8 @@ module pls_tb_channel #(
   endfunction
 
   // A read of the model's ladder must be of the die, kind, entry and mode that the model read
-  // at this point, in the job's block class, and a soft read must carry SOFT_DELTA.
+  // at this point, in the job's block class, and a soft read must carry the step that the model
+  // read with, SOFT_DELTA for a TLC job and SOFT_DELTA_QLC for a QLC job.
   function automatic void check_ladder_read(int tag, read_t read);
     ladder_read_t want;
     bit [`PLS_OFFSETS_W-1:0] offsets;
@@ -203,9 +204,21 @@ module pls_tb_channel #(
                        "soft %0b mode %0d entry %0d offsets 0x%030h"}, tag, reads_by_tag[tag],
                       read.die, read.is_soft, read.mode, read.offsets, want.die,
                       want.kind == PLS_READ_SOFT, want.mode, want.entry, offsets));
-    if (read.is_soft && int'(read.soft_delta) != cfg_soft_delta)
-      error($sformatf("tag %0d soft read with SOFT_DELTA %0d, written %0d", tag, read.soft_delta,
-                      cfg_soft_delta));
+    if (read.is_soft && int'(read.soft_delta) != (want.mode ? cfg_soft_delta_qlc : cfg_soft_delta))
+      error($sformatf("tag %0d soft read in mode %0d with step %0d, the model read with %s %0d", tag,
+                      want.mode, read.soft_delta, want.mode ? "SOFT_DELTA_QLC" : "SOFT_DELTA",
+                      want.mode ? cfg_soft_delta_qlc : cfg_soft_delta));
+  endfunction
+
+  // Every soft request carries the step of its own mode as the block held it in cycle R-2.
+  function automatic void check_soft_step(int tag, read_t read);
+    int want;
+    want = soft_step_at(int'(read.mode), read.rose);
+    soft_steps_checked[read.mode]++;
+    if (int'(read.soft_delta) != want)
+      error($sformatf("tag %0d soft read in mode %0d raised at %0d carries step %0d, %s sampled in cycle %0d is %0d",
+                      tag, read.mode, read.rose, read.soft_delta,
+                      read.mode ? "SOFT_DELTA_QLC" : "SOFT_DELTA", read.rose - 2, want));
   endfunction
 
   // The request must name the job's page, or with rebuild the same page of a member die. With
@@ -229,6 +242,7 @@ module pls_tb_channel #(
     if (read.is_soft && !cfg_soft_en) error($sformatf("tag %0d soft read with the soft step off", tag));
     if (!read.is_soft && read.soft_delta != '0)
       error($sformatf("tag %0d hard read with SOFT_DELTA %0d", tag, read.soft_delta));
+    if (read.is_soft) check_soft_step(tag, read);
     if (!use_nand && read.offsets != '0)
       error($sformatf("tag %0d read offsets 0x%0h, expected zero", tag, read.offsets));
     // every read of a job carries the mode taken at its descriptor handshake
@@ -282,10 +296,21 @@ module pls_tb_channel #(
   end
 
   // REQUESTS
+  // A request is presented anew when m_rd_valid is high after a cycle in which it was low or
+  // handshaken.
+  bit     valid_before;
+  bit     taken_before;
+  longint rose_at;
+
   always @(posedge clk) begin
     if (quiet) begin
       s_rd_ready <= 1'b0;
+      valid_before = 0;
+      taken_before = 0;
     end else begin
+      if (s_rd_valid && (!valid_before || taken_before)) rose_at = cycle;
+      valid_before = s_rd_valid;
+      taken_before = s_rd_valid && s_rd_ready;
       if (s_rd_valid && s_rd_ready) begin
         read_t read;
         read.rid = s_rd_id;
@@ -298,6 +323,7 @@ module pls_tb_channel #(
         read.offsets = s_rd_offsets;
         read.mode = s_rd_mode;
         read.issued = cycle;
+        read.rose = rose_at;
         read_log.push_back(read);
         check_request(read);
         if (trace)

@@ -142,6 +142,10 @@ task automatic configure();
     if ((capability & PLS_CAPABILITY_Z_MASK) >> PLS_CAPABILITY_Z_SHIFT != Z ||
         (capability & PLS_CAPABILITY_NUM_CORES_MASK) >> PLS_CAPABILITY_NUM_CORES_SHIFT != NUM_CORES)
       error($sformatf("CAPABILITY reads 0x%08h with Z %0d and %0d cores", capability, Z, NUM_CORES));
+    if (capability != capability_expected())
+      error($sformatf("CAPABILITY reads 0x%08h, the build gives 0x%08h", capability,
+                      capability_expected()));
+    check_soft_qlc_reset("at the first configuration");
     // soft and rebuild enables reset to set where the build has them
     axil_read(`PLS_REG_CONTROL, value);
     if (value != (PLS_CONTROL_CRC_INSERT_MASK | ((capability & PLS_CAPABILITY_SOFT_MASK) << 1) |
@@ -158,6 +162,7 @@ task automatic configure();
   axil_write(`PLS_REG_ERASED_THRESHOLD, cfg_erased_threshold);
   axil_write(`PLS_REG_RETRY, (cfg_retry_limit << PLS_RETRY_LIMIT_SHIFT) |
                                  (cfg_soft_delta << PLS_RETRY_SOFT_DELTA_SHIFT));
+  axil_write(`PLS_REG_SOFT_QLC, cfg_soft_delta_qlc & PLS_SOFT_QLC_DELTA_MASK);
   axil_write(`PLS_REG_READ_TIMEOUT, cfg_read_timeout);
   for (int table_index = 0; table_index < 4; table_index++) begin
     for (int bin = 0; bin < 8; bin++) begin
@@ -169,6 +174,55 @@ task automatic configure();
   axil_write(`PLS_REG_CONTROL, 32'd1 << `PLS_CTRL_ENABLE);
   cfg_soft_en = 0;
   cfg_rebuild_en = 0;
+  mirror_config();
+endtask
+
+// Every field of CAPABILITY from the build: bit SOFT_QLC is set in every build.
+function automatic bit [31:0] capability_expected();
+  bit [31:0] value;
+  value = PLS_CAPABILITY_SOFT_QLC_MASK | (32'(BF_ENGINES) << PLS_CAPABILITY_BF_ENGINES_SHIFT) |
+      (32'(Z) << PLS_CAPABILITY_Z_SHIFT) | (32'(NUM_CORES) << PLS_CAPABILITY_NUM_CORES_SHIFT);
+`ifndef PLS_NO_SOFT
+  value |= PLS_CAPABILITY_SOFT_MASK;
+`endif
+`ifndef PLS_NO_REBUILD
+  value |= PLS_CAPABILITY_REBUILD_MASK;
+`endif
+  return value;
+endfunction
+
+// SOFT_QLC at its reset value, which the specification and the model's default both give
+task automatic check_soft_qlc_reset(input string what);
+  bit [31:0] value;
+  axil_read(`PLS_REG_SOFT_QLC, value);
+  if (value != PLS_SOFT_QLC_RESET)
+    error($sformatf("%s: SOFT_QLC reads 0x%08h, reset value 0x%08h", what, value,
+                    PLS_SOFT_QLC_RESET));
+  if (value != 32'(pls_model_default(PLS_CFG_SOFT_DELTA_QLC)))
+    error($sformatf("%s: SOFT_QLC reads 0x%08h, the model's SOFT_DELTA_QLC default is %0d", what,
+                    value, pls_model_default(PLS_CFG_SOFT_DELTA_QLC)));
+endtask
+
+// SOFT STEPS
+// SOFT_DELTA goes with RETRY_LIMIT in RETRY, SOFT_DELTA_QLC alone in SOFT_QLC. Each is read back.
+task automatic set_soft_delta(input int value);
+  bit [31:0] seen;
+  bit [31:0] want;
+  cfg_soft_delta = value;
+  want = (cfg_retry_limit << PLS_RETRY_LIMIT_SHIFT) | (cfg_soft_delta << PLS_RETRY_SOFT_DELTA_SHIFT);
+  axil_write(`PLS_REG_RETRY, want);
+  axil_read(`PLS_REG_RETRY, seen);
+  if (seen != want) error($sformatf("RETRY reads 0x%08h, written 0x%08h", seen, want));
+  mirror_config();
+endtask
+
+task automatic set_soft_delta_qlc(input int value);
+  bit [31:0] seen;
+  cfg_soft_delta_qlc = value;
+  axil_write(`PLS_REG_SOFT_QLC, 32'(value));
+  axil_read(`PLS_REG_SOFT_QLC, seen);
+  if (seen != (32'(value) & PLS_SOFT_QLC_DELTA_MASK))
+    error($sformatf("SOFT_QLC reads 0x%08h, written 0x%08h", seen, value));
   mirror_config();
 endtask
 

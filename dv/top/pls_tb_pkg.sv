@@ -36,6 +36,9 @@ package pls_tb_pkg;
   localparam int PLS_CAPABILITY_Z_MASK = 32'h0003_FF00;
   localparam int PLS_CAPABILITY_BF_ENGINES_SHIFT = 18;
   localparam int PLS_CAPABILITY_BF_ENGINES_MASK = 32'h003C_0000;
+  localparam int PLS_CAPABILITY_SOFT_QLC_MASK = 32'h0040_0000;
+  localparam int PLS_SOFT_QLC_DELTA_MASK = 32'h0000_00FF;
+  localparam int PLS_SOFT_QLC_RESET = 32'h0000_0003;
   localparam int PLS_BF_CONFIG_ENABLE_MASK = 32'h0000_0001;
   localparam int PLS_BF_CONFIG_MAX_ITER_SHIFT = 8;
   localparam int PLS_BF_CONFIG_MAX_ITER_MASK = 32'h0000_1F00;
@@ -105,6 +108,7 @@ package pls_tb_pkg;
     bit [`PLS_OFFSETS_W-1:0] offsets;
     bit                      mode;
     longint                  issued;
+    longint                  rose;  // cycle in which m_rd_valid rose with the request
   } read_t;
 
   // One read of the model's ladder, checked against the read request
@@ -131,6 +135,7 @@ package pls_tb_pkg;
   int cfg_erased_threshold;
   int cfg_retry_limit;
   int cfg_soft_delta;
+  int cfg_soft_delta_qlc;
   int cfg_read_timeout;
   int cfg_llr[4][8];
   int cfg_sticky[32];
@@ -278,6 +283,7 @@ package pls_tb_pkg;
     cfg_erased_threshold = pls_model_default(PLS_CFG_ERASED_THRESHOLD);
     cfg_retry_limit = pls_model_default(PLS_CFG_RETRY_LIMIT);
     cfg_soft_delta = pls_model_default(PLS_CFG_SOFT_DELTA);
+    cfg_soft_delta_qlc = pls_model_default(PLS_CFG_SOFT_DELTA_QLC);
     cfg_read_timeout = PLS_READ_TIMEOUT_RESET;
     for (int t = 0; t < 4; t++) begin
       for (int b = 0; b < 8; b++) begin
@@ -325,6 +331,7 @@ package pls_tb_pkg;
     void'(pls_cfg_set(PLS_CFG_ERASED_THRESHOLD, cfg_erased_threshold));
     void'(pls_cfg_set(PLS_CFG_RETRY_LIMIT, cfg_retry_limit));
     void'(pls_cfg_set(PLS_CFG_SOFT_DELTA, cfg_soft_delta));
+    void'(pls_cfg_set(PLS_CFG_SOFT_DELTA_QLC, cfg_soft_delta_qlc));
     void'(pls_cfg_set(PLS_CFG_SOFT_EN, int'(cfg_soft_en)));
     void'(pls_cfg_set(PLS_CFG_REBUILD_EN, int'(cfg_rebuild_en)));
     void'(pls_cfg_set(PLS_CFG_STRIPE_MASK, cfg_stripe_mask));
@@ -338,6 +345,53 @@ package pls_tb_pkg;
       for (int e = 0; e < 32; e++)
         void'(pls_cfg_set_retry(c, e, cfg_retry_offsets[c][e], cfg_retry_class[c][e]));
     end
+  endfunction
+
+  // SOFT STEPS AT THE REQUEST PORT
+  // SOFT_DELTA and SOFT_DELTA_QLC as the block holds them, with the cycle of each write's later
+  // handshake, so that every soft request can be checked against the step it samples in R-2.
+  typedef struct {
+    longint at;
+    int     value;
+  } step_write_t;
+
+  step_write_t soft_step_writes[2][$];  // by mode: TLC SOFT_DELTA, QLC SOFT_DELTA_QLC
+  int          soft_steps_checked[2];
+
+  function automatic int soft_step_reset_value(int mode);
+    if (mode != 0) return PLS_SOFT_QLC_RESET & PLS_SOFT_QLC_DELTA_MASK;
+    return (PLS_RETRY_RESET >> PLS_RETRY_SOFT_DELTA_SHIFT) & 32'hFF;
+  endfunction
+
+  function automatic void soft_step_reset();
+    for (int mode = 0; mode < 2; mode++) soft_step_writes[mode].delete();
+  endfunction
+
+  // WSTRB selects the bytes written: SOFT_DELTA is byte 1 of RETRY, SOFT_DELTA_QLC byte 0 of
+  // SOFT_QLC.
+  function automatic void soft_step_port_write(bit [`PLS_AXIL_ADDR_W-1:0] word, bit [31:0] value,
+                                               bit [3:0] strobe, longint at);
+    step_write_t write;
+    write.at = at;
+    if (word == `PLS_REG_RETRY && strobe[1]) begin
+      write.value = int'(value[15:8]);
+      soft_step_writes[0].push_back(write);
+    end
+    if (word == `PLS_REG_SOFT_QLC && strobe[0]) begin
+      write.value = int'(value[7:0]);
+      soft_step_writes[1].push_back(write);
+    end
+    for (int mode = 0; mode < 2; mode++)
+      while (soft_step_writes[mode].size() > 256) void'(soft_step_writes[mode].pop_front());
+  endfunction
+
+  // The step of the mode sampled in cycle R-2: the last write handshaken in R-3 or earlier
+  function automatic int soft_step_at(int mode, longint rose);
+    int value;
+    value = soft_step_reset_value(mode);
+    for (int index = 0; index < soft_step_writes[mode].size(); index++)
+      if (soft_step_writes[mode][index].at <= rose - 3) value = soft_step_writes[mode][index].value;
+    return value;
   endfunction
 
   // CELL MODES
@@ -405,6 +459,8 @@ package pls_tb_pkg;
                  address < `PLS_REG_RETRY_EXT_BASE + `PLS_AXIL_ADDR_W'(8 * 4 * 32)) begin
       if (address[2] == 1'b0) cfg_retry_ext_stage[31:0] = value;
       else cfg_retry_ext_stage[63:32] = value;
+    end else if (address == `PLS_REG_SOFT_QLC) begin
+      void'(pls_cfg_set(PLS_CFG_SOFT_DELTA_QLC, int'(value[7:0])));
     end else if (address == `PLS_REG_DECODE) begin
       void'(pls_cfg_set(PLS_CFG_MAX_ITER, int'(value[5:0])));
       void'(pls_cfg_set(PLS_CFG_STALL_ITERS, int'(value[11:8])));

@@ -425,7 +425,7 @@ module pls_tb_port_checker #(
   wire [`PLS_AXIL_ADDR_W-1:0] ar_word = s_axil_araddr & ~`PLS_AXIL_ADDR_W'(3);
 
   function automatic bit outside_map(input bit [`PLS_AXIL_ADDR_W-1:0] address);
-    return (address >= 13'h0058 && address <= 13'h00FC) || (address >= 13'h0280 && address <= 13'h03FC) ||
+    return (address >= 13'h005C && address <= 13'h00FC) || (address >= 13'h0280 && address <= 13'h03FC) ||
         (address >= 13'h1400 && address <= 13'h1FFC);
   endfunction
 

@@ -1678,6 +1678,12 @@ initial begin
     "qlc_sticky_sweep": fork test_qlc_sticky_sweep(); join
     "qlc_reset_random": fork test_qlc_reset_random(); join
     "qlc_ext_window": fork test_qlc_ext_window(); join
+    "qlc_soft_decode": fork test_qlc_soft_decode(); join
+    "qlc_soft_after_walk": fork test_qlc_soft_after_walk(); join
+    "qlc_soft_rebuild_fail": fork test_qlc_soft_rebuild_fail(); join
+    "soft_modes_interleaved": fork test_soft_modes_interleaved(); join
+    "soft_qlc_sweep": fork test_soft_qlc_sweep(); join
+    "soft_qlc_reset": fork test_soft_qlc_reset(); join
     "sticky_firmware_sweep": fork test_sticky_firmware_sweep(); join
     "sticky_member_window": fork test_sticky_member_window(); join
     "sticky_two_completions": fork test_sticky_two_completions(); join

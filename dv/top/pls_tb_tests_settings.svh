@@ -17,6 +17,7 @@ localparam int BAD_ENTRY = 24;  // retry entry whose offsets spoil the read
 localparam bit [`PLS_OFFSETS_W-1:0] BAD_OFFSETS = {7{8'd90}};
 localparam int SLOW_DELAY = 3000;  // extra cycles of the probe packet in the timeout sweep
 localparam int SHORT_TIMEOUT = 1500;
+localparam int SWEEP_QLC_CLASS = 2;  // class of the probe in the SOFT_DELTA_QLC sweep, made QLC
 
 typedef enum int {
   SWEEP_SYN_CEILING,
@@ -29,7 +30,8 @@ typedef enum int {
   SWEEP_RETRY_ENTRY,
   SWEEP_SOFT_DELTA,
   SWEEP_READ_TIMEOUT,
-  SWEEP_LLR
+  SWEEP_LLR,
+  SWEEP_SOFT_DELTA_QLC
 } sweep_kind_t;
 
 // PROBE LOCATION
@@ -137,7 +139,7 @@ function automatic longint probe_shown_after(input longint from, input bit with_
 endfunction
 
 // COUNTS
-localparam int SWEEP_KINDS = 11;
+localparam int SWEEP_KINDS = 12;
 string sweep_names[SWEEP_KINDS];
 int    exact_hits[SWEEP_KINDS][SWEEP_BINS];  // exact point, by k
 int    start_hits[SWEEP_KINDS][SWEEP_BINS];  // window start, by H - S0
@@ -159,6 +161,17 @@ function automatic void sweep_names_init();
   sweep_names[SWEEP_SOFT_DELTA] = "SOFT_DELTA";
   sweep_names[SWEEP_READ_TIMEOUT] = "READ_TIMEOUT";
   sweep_names[SWEEP_LLR] = "LLR";
+  sweep_names[SWEEP_SOFT_DELTA_QLC] = "SOFT_DELTA_QLC";
+endfunction
+
+// The soft step sweeps read the step from the probe's soft request.
+function automatic bit sweep_soft_step(input sweep_kind_t kind);
+  return kind == SWEEP_SOFT_DELTA || kind == SWEEP_SOFT_DELTA_QLC;
+endfunction
+
+// The probe of the SOFT_DELTA_QLC sweep is a QLC job, every other probe a TLC job of class 0.
+function automatic int sweep_probe_class(input sweep_kind_t kind);
+  return (kind == SWEEP_SOFT_DELTA_QLC) ? SWEEP_QLC_CLASS : 0;
 endfunction
 
 function automatic bit sweep_decodes(input sweep_kind_t kind);
@@ -170,7 +183,7 @@ function automatic bit sweep_by_descriptor(input sweep_kind_t kind);
 endfunction
 
 function automatic bit sweep_window(input sweep_kind_t kind);
-  return !(kind == SWEEP_RETRY_ENTRY || kind == SWEEP_SOFT_DELTA || kind == SWEEP_READ_TIMEOUT);
+  return !(kind == SWEEP_RETRY_ENTRY || sweep_soft_step(kind) || kind == SWEEP_READ_TIMEOUT);
 endfunction
 
 function automatic bit sweep_bins_full(input sweep_kind_t kind);
@@ -248,6 +261,7 @@ function automatic int sweep_value(input sweep_kind_t kind, input bit new_value,
     SWEEP_STICKY: return new_value ? BAD_ENTRY : 0;
     SWEEP_RETRY_ENTRY: return int'(new_value);
     SWEEP_SOFT_DELTA: return new_value ? 60 : cfg_soft_delta;
+    SWEEP_SOFT_DELTA_QLC: return new_value ? 40 : cfg_soft_delta_qlc;
     SWEEP_READ_TIMEOUT: return new_value ? SHORT_TIMEOUT : cfg_read_timeout;
     default: return new_value ? 1 : pls_model_default_llr(0, 0);
   endcase
@@ -264,6 +278,7 @@ function automatic void sweep_model(input sweep_kind_t kind, input int value);
     SWEEP_STICKY: void'(pls_cfg_set_sticky(PROBE_DIE, value));
     SWEEP_RETRY_ENTRY: void'(pls_cfg_set_retry(0, PROBE_ENTRY, value ? BAD_OFFSETS : '0, 0));
     SWEEP_SOFT_DELTA: void'(pls_cfg_set(PLS_CFG_SOFT_DELTA, value));
+    SWEEP_SOFT_DELTA_QLC: void'(pls_cfg_set(PLS_CFG_SOFT_DELTA_QLC, value));
     SWEEP_LLR: void'(pls_cfg_set_llr(0, 0, value));
     default: ;
   endcase
@@ -277,6 +292,7 @@ task automatic sweep_write(input sweep_kind_t kind, input int value);
                                                      (sweep_soft_delta << PLS_RETRY_SOFT_DELTA_SHIFT));
     SWEEP_SOFT_DELTA: axil_write(`PLS_REG_RETRY, (sweep_retry_limit << PLS_RETRY_LIMIT_SHIFT) |
                                                     (value << PLS_RETRY_SOFT_DELTA_SHIFT));
+    SWEEP_SOFT_DELTA_QLC: axil_write(`PLS_REG_SOFT_QLC, value);
     SWEEP_SOFT_EN: begin
       ctl_soft = value != 0;
       write_control();
@@ -316,6 +332,10 @@ task automatic sweep_readback(input sweep_kind_t kind, input int value);
       address = `PLS_REG_RETRY;
       want = (sweep_retry_limit << PLS_RETRY_LIMIT_SHIFT) | (value << PLS_RETRY_SOFT_DELTA_SHIFT);
     end
+    SWEEP_SOFT_DELTA_QLC: begin
+      address = `PLS_REG_SOFT_QLC;
+      want = value;
+    end
     SWEEP_SOFT_EN, SWEEP_REBUILD_EN: begin
       address = `PLS_REG_CONTROL;
       want = (32'd1 << `PLS_CTRL_ENABLE) | (32'(ctl_soft) << `PLS_CTRL_SOFT_EN) |
@@ -349,7 +369,7 @@ endtask
 // The block's settings before every probe of one sweep: the old value of the swept setting,
 // and the ladder that lets the probe reach it.
 task automatic sweep_setup(input sweep_kind_t kind);
-  ctl_soft = kind == SWEEP_SOFT_EN || kind == SWEEP_SOFT_DELTA;
+  ctl_soft = kind == SWEEP_SOFT_EN || sweep_soft_step(kind);
   ctl_rebuild = kind == SWEEP_STRIPE_MASK;
   sweep_retry_limit = (kind == SWEEP_RETRY_LIMIT) ? 2 : 0;
   sweep_soft_delta = cfg_soft_delta;
@@ -360,7 +380,7 @@ task automatic sweep_setup(input sweep_kind_t kind);
   axil_write(`PLS_REG_STRIPE_MASK, sweep_mask);
   // the hard reads of the ladder sweeps fail at their result, without a decode
   cfg_syn_ceiling = (kind == SWEEP_RETRY_LIMIT || kind == SWEEP_SOFT_EN || kind == SWEEP_REBUILD_EN ||
-                     kind == SWEEP_STRIPE_MASK || kind == SWEEP_SOFT_DELTA) ? 1 : default_ceiling;
+                     kind == SWEEP_STRIPE_MASK || sweep_soft_step(kind)) ? 1 : default_ceiling;
   axil_write(`PLS_REG_SYN_CEILING, cfg_syn_ceiling);
   cfg_sticky[PROBE_DIE] = (kind == SWEEP_RETRY_ENTRY) ? PROBE_ENTRY : 0;
   // the testbench's own bounds take the larger ladder of the two values
@@ -368,6 +388,8 @@ task automatic sweep_setup(input sweep_kind_t kind);
   cfg_rebuild_en = kind == SWEEP_REBUILD_EN || kind == SWEEP_STRIPE_MASK;
   cfg_stripe_mask = sweep_mask;
   cfg_retry_limit = sweep_retry_limit;
+  // the QLC probe's class in its mode, its entries unwritten
+  if (sweep_probe_class(kind) != 0) set_class_mode(4'(1 << sweep_probe_class(kind)));
   mirror_config();
   void'(pls_cfg_set(PLS_CFG_REBUILD_EN, int'(ctl_rebuild)));
 endtask
@@ -390,7 +412,7 @@ function automatic expect_t sweep_expect(input sweep_kind_t kind, input int tag,
   int sticky;
   sticky = pls_cfg_get_sticky(PROBE_DIE);
   sweep_model(kind, value);
-  want = expect_policy(tag, PROBE_DIE, block, page, cw, 0);
+  want = expect_policy(tag, PROBE_DIE, block, page, cw, sweep_probe_class(kind));
   void'(pls_cfg_set_sticky(PROBE_DIE, sticky));
   mirror_config();
   void'(pls_cfg_set(PLS_CFG_REBUILD_EN, int'(ctl_rebuild)));
@@ -439,6 +461,7 @@ function automatic bit sweep_probe(input sweep_kind_t kind, input int tag, outpu
       page = middle_page();
       cw = $urandom_range(3, 0);
       kind_page = (kind == SWEEP_ERASED_THRESHOLD) ? PAGE_ERASED : PAGE_CLEAN;
+      if (sweep_probe_class(kind) != 0) nand_qlc_block(PROBE_DIE, block, 0);
       void'(make_page(PROBE_DIE, block, page, cw, kind_page, 0.0, $urandom_range(60, 10), 0, 0));
       case (kind)
         SWEEP_SYN_CEILING, SWEEP_LLR: noise = decode_noise;
@@ -465,7 +488,7 @@ function automatic bit sweep_probe(input sweep_kind_t kind, input int tag, outpu
     want_old = sweep_expect(kind, tag, block, page, cw, old_value, 0);
     want_new = sweep_expect(kind, tag, block, page, cw, new_value, 1);
     // the entry and SOFT_DELTA sweeps read their outcome from the request itself
-    if (same_outcome(want_old, want_new) && kind != SWEEP_RETRY_ENTRY && kind != SWEEP_SOFT_DELTA ||
+    if (same_outcome(want_old, want_new) && kind != SWEEP_RETRY_ENTRY && !sweep_soft_step(kind) ||
         want_old.data_handle >= 0 && want_new.data_handle >= 0 &&
         pls_cw_diff(want_old.data_handle, want_new.data_handle) != 0) begin
       if (want_old.owned && want_old.data_handle >= 0) pls_cw_free(want_old.data_handle);
@@ -486,7 +509,7 @@ function automatic bit sweep_probe(input sweep_kind_t kind, input int tag, outpu
     job.block = `PLS_BLOCK_W'(block);
     job.page = `PLS_PAGE_W'(page);
     job.cw = `PLS_CW_W'(cw);
-    job.block_class = 0;
+    job.block_class = `PLS_CLASS_W'(sweep_probe_class(kind));
     job.duplicate = 0;
     job.expected = new_is_alt ? want_old : want_new;
     job.expected.location = location_key(PROBE_DIE, block, page, cw);
@@ -573,7 +596,7 @@ task automatic sweep_once(input sweep_kind_t kind, input int offset, input bit q
   // the packet whose mark times the write: the failed read's for the ladder steps
   packet = (kind == SWEEP_RETRY_LIMIT) ? 1 : 0;
   // the request whose fields or handshake are sampled
-  read = (kind == SWEEP_SOFT_DELTA) ? 1 : 0;
+  read = sweep_soft_step(kind) ? 1 : 0;
   if (sweep_by_descriptor(kind)) begin
     if (offset >= 0) begin
       job_queue.push_back(job);
@@ -614,7 +637,7 @@ task automatic sweep_once(input sweep_kind_t kind, input int offset, input bit q
 
   // what the probe took
   seen = outcome_alt[tag] == int'(new_is_alt);
-  if (kind == SWEEP_RETRY_ENTRY || kind == SWEEP_SOFT_DELTA) begin
+  if (kind == SWEEP_RETRY_ENTRY || sweep_soft_step(kind)) begin
     bit by_port;
     if (probe_rise.size() <= read) begin
       error($sformatf("%s: probe request %0d not seen", sweep_names[kind], read));
@@ -623,8 +646,8 @@ task automatic sweep_once(input sweep_kind_t kind, input int offset, input bit q
     by_port = (kind == SWEEP_RETRY_ENTRY) ? probe_offsets[read] == BAD_OFFSETS :
         probe_delta[read] == new_value;
     if (kind == SWEEP_RETRY_ENTRY && probe_offsets[read] != BAD_OFFSETS && probe_offsets[read] != '0 ||
-        kind == SWEEP_SOFT_DELTA && probe_delta[read] != new_value && probe_delta[read] != old_value)
-      error($sformatf("%s: probe request carries offsets 0x%014h and SOFT_DELTA %0d, never written",
+        sweep_soft_step(kind) && probe_delta[read] != new_value && probe_delta[read] != old_value)
+      error($sformatf("%s: probe request carries offsets 0x%014h and soft step %0d, never written",
                       sweep_names[kind], probe_offsets[read], probe_delta[read]));
     if (outcomes_differ && by_port != seen)
       error($sformatf("%s: the request carries the %s value and the completion the other",
