@@ -513,9 +513,9 @@ endtask
 
 // RESET
 // SOFT_QLC is written, and a reset comes while QLC soft reads are in flight. A read of SOFT_QLC
-// in the first normal cycle returns the reset value, and so does a write with WSTRB[0] low
-// afterwards. Firmware that writes RETRY but never SOFT_QLC then sees its first QLC soft read
-// after the reset carry the reset value. A build without the soft path checks the register alone.
+// in the first normal cycle returns the reset value. Firmware that then writes RETRY but never
+// SOFT_QLC sees the first QLC soft read after the reset carry the reset value, and a write with
+// WSTRB[0] low leaves it there. A build without the soft path checks the register alone.
 task automatic soft_qlc_reset_round(input int round, input bit soft_path);
   bit [31:0] value;
   bit [1:0] response;
@@ -524,6 +524,7 @@ task automatic soft_qlc_reset_round(input int round, input bit soft_path);
   int tag;
   int first;
   int waited;
+  int soft_before;
   longint released;
   bit idle;
   job_t job;
@@ -532,6 +533,8 @@ task automatic soft_qlc_reset_round(input int round, input bit soft_path);
   written = (PLS_SOFT_QLC_RESET + 1 + $urandom_range(200, 0)) & 32'hFF;
   set_soft_delta_qlc(written);
   noise = qlc_noise_for_ber(ber, 0, 0, 2);
+  tr_min = 20;
+  tr_max = 80;
   if (soft_path) begin
     program_qlc_soft_table(QLC_SOFT_CLASS);
     set_class_mode(4'(1 << QLC_SOFT_CLASS));
@@ -539,46 +542,44 @@ task automatic soft_qlc_reset_round(input int round, input bit soft_path);
     set_retry_limit(0);
     set_syn_ceiling(1);
     job_valid_pct = 100;
+    soft_before = soft_steps_checked[1];
     for (int index = 0; index < 12; index++) begin
       qlc_soft_job($urandom_range(`PLS_DIES - 2, 0), 0, noise, 2, tag, job);
       queue_mode_job(job);
     end
     waited = 0;
-    while (waited < 40000 && soft_steps_checked[1] < 3) begin
+    while (waited < 40000 && soft_steps_checked[1] < soft_before + 3) begin
       @(posedge clk);
       waited++;
     end
-    if (soft_steps_checked[1] < 3) error($sformatf("%s: fewer than three QLC soft reads before the reset", what));
+    if (soft_steps_checked[1] < soft_before + 3)
+      error($sformatf("%s: fewer than three QLC soft reads before the reset", what));
     $display("INFO %s: reset at cycle %0d with %0d jobs active", what, cycle, expected.size());
   end
   hold_reset($urandom_range(6, 1));
+  released = cycle + 1;
 
   // the first normal cycle
   read_after_reset(what, `PLS_REG_SOFT_QLC, value);
   if (value != PLS_SOFT_QLC_RESET)
     error($sformatf("%s: SOFT_QLC reads 0x%08h in the first normal cycle, reset value 0x%08h", what,
                     value, PLS_SOFT_QLC_RESET));
-  axil_read(`PLS_REG_CAPABILITY, value);
-  if (value != capability_expected())
-    error($sformatf("%s: CAPABILITY reads 0x%08h after reset, expected 0x%08h", what, value,
-                    capability_expected()));
-  review_axil_write(`PLS_REG_SOFT_QLC, 32'hFFFF_FF00 | written, 4'b1110, response);
-  if (response != 2'b00) error($sformatf("%s: SOFT_QLC write with WSTRB 1110 answered %0d", what, response));
-  check_soft_qlc_reset(what);
 
-  // RETRY written, SOFT_QLC never
+  // RETRY written, SOFT_QLC never, and short reads
   config_defaults();
   cfg_soft_delta_qlc = PLS_SOFT_QLC_RESET;
   mirror_config();
   first = read_log.size();
-  released = cycle;
   if (soft_path) begin
+    tr_min = 2;
+    tr_max = 6;
     axil_write(`PLS_REG_CONTROL, (32'd1 << `PLS_CTRL_ENABLE) | (32'd1 << `PLS_CTRL_SOFT_EN));
     firmware_write(`PLS_REG_CLASS_MODE, 32'(1 << QLC_SOFT_CLASS));
     cfg_retry_limit = 0;
+    cfg_syn_ceiling = 1;
     axil_write(`PLS_REG_RETRY, (cfg_retry_limit << PLS_RETRY_LIMIT_SHIFT) |
                                    (cfg_soft_delta << PLS_RETRY_SOFT_DELTA_SHIFT));
-    set_syn_ceiling(1);
+    axil_write(`PLS_REG_SYN_CEILING, cfg_syn_ceiling);
     cfg_soft_en = 1;
     cfg_rebuild_en = 0;
     mirror_config();
@@ -592,7 +593,17 @@ task automatic soft_qlc_reset_round(input int round, input bit soft_path);
       if (read_log[index].is_soft)
         $display("INFO %s: QLC soft request %0d cycles after the reset with step %0d", what,
                  read_log[index].rose - released, read_log[index].soft_delta);
-  end else begin
+  end
+
+  // the register itself
+  axil_read(`PLS_REG_CAPABILITY, value);
+  if (value != capability_expected())
+    error($sformatf("%s: CAPABILITY reads 0x%08h after reset, expected 0x%08h", what, value,
+                    capability_expected()));
+  review_axil_write(`PLS_REG_SOFT_QLC, 32'hFFFF_FF00 | written, 4'b1110, response);
+  if (response != 2'b00) error($sformatf("%s: SOFT_QLC write with WSTRB 1110 answered %0d", what, response));
+  check_soft_qlc_reset(what);
+  if (!soft_path) begin
     // the field stays writable in a build without the soft path
     set_soft_delta_qlc(written);
     set_soft_delta_qlc(PLS_SOFT_QLC_RESET);
@@ -603,8 +614,6 @@ endtask
 task automatic test_soft_qlc_reset();
   bit [31:0] capability;
   use_nand = 1;
-  tr_min = 20;
-  tr_max = 80;
   axil_read(`PLS_REG_CAPABILITY, capability);
   for (int round = 0; round < 3; round++)
     soft_qlc_reset_round(round, (capability & PLS_CAPABILITY_SOFT_MASK) != 0);
