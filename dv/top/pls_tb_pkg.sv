@@ -38,7 +38,7 @@ package pls_tb_pkg;
   localparam int PLS_CAPABILITY_BF_ENGINES_MASK = 32'h003C_0000;
   localparam int PLS_CAPABILITY_SOFT_QLC_MASK = 32'h0040_0000;
   localparam int PLS_SOFT_QLC_DELTA_MASK = 32'h0000_00FF;
-  localparam int PLS_SOFT_QLC_RESET = 32'h0000_0003;
+  localparam int PLS_SOFT_QLC_RESET = 32'h0000_0002;
   localparam int PLS_BF_CONFIG_ENABLE_MASK = 32'h0000_0001;
   localparam int PLS_BF_CONFIG_MAX_ITER_SHIFT = 8;
   localparam int PLS_BF_CONFIG_MAX_ITER_MASK = 32'h0000_1F00;

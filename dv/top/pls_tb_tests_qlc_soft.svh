@@ -1,6 +1,7 @@
 // QLC SOFT READS
 // QLC jobs of class 2 read their entries in retry class 3, whose LLR table holds the table
-// tuned for QLC soft reads. TLC jobs keep classes 0 and 1 and the LLR tables of their entries.
+// tuned on the model for QLC soft reads (with SOFT_DELTA_QLC at its reset value, that table is
+// the reset table). TLC jobs keep classes 0 and 1 and the LLR tables of their entries.
 localparam int QLC_SOFT_CLASS = 2;
 localparam int QLC_SOFT_TABLE = 3;
 localparam int QLC_SOFT_LLR[8] = '{8, 5, 3, 1, -1, -3, -5, -8};
