@@ -145,8 +145,8 @@
 `define PLS_REG_STATS_HIST_BASE 13'h0840  // + 4 * bin
 `define PLS_REG_RETRY_EXT_BASE 13'h1000  // + 8 * (32 * class + entry), levels 8 to 15
 
-// Words of the control space, 0x000 up to CLASS_MODE, as a 32-bit value
-`define PLS_REG_CTRL_WORDS (({{(32 - `PLS_AXIL_ADDR_W) {1'b0}}, `PLS_REG_CLASS_MODE} >> 2) + 1)
+// Words of the control space, 0x000 up to SOFT_QLC, as a 32-bit value
+`define PLS_REG_CTRL_WORDS (({{(32 - `PLS_AXIL_ADDR_W) {1'b0}}, `PLS_REG_SOFT_QLC} >> 2) + 1)
 
 // Table windows, each aligned to its size: word-address bits inside one window
 `define PLS_REG_STICKY_WORD_W `PLS_DIE_W  // STICKY or STICKY_QLC, a word per die
@@ -189,7 +189,7 @@
 `define PLS_DEF_ERASED_THRESHOLD 16'd256
 `define PLS_DEF_RETRY_LIMIT 5'd31
 `define PLS_DEF_SOFT_DELTA 8'd6
-`define PLS_DEF_SOFT_DELTA_QLC 8'd3
+`define PLS_DEF_SOFT_DELTA_QLC 8'd2
 `define PLS_DEF_READ_TIMEOUT 32'h0010_0000
 `define PLS_DEF_STRIPE_MASK 32'hFFFF_FFFF
 `define PLS_DEF_BF_ENABLE 1'b1
