@@ -145,7 +145,8 @@ task automatic configure();
     if (capability != capability_expected())
       error($sformatf("CAPABILITY reads 0x%08h, the build gives 0x%08h", capability,
                       capability_expected()));
-    check_soft_qlc_reset("at the first configuration");
+    axil_read(`PLS_REG_SOFT_QLC, value);
+    if (value != PLS_SOFT_QLC_RESET) error($sformatf("SOFT_QLC resets to 0x%08h", value));
     // soft and rebuild enables reset to set where the build has them
     axil_read(`PLS_REG_CONTROL, value);
     if (value != (PLS_CONTROL_CRC_INSERT_MASK | ((capability & PLS_CAPABILITY_SOFT_MASK) << 1) |
