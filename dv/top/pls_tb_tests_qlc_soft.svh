@@ -4,7 +4,6 @@
 // the reset table). TLC jobs keep classes 0 and 1 and the LLR tables of their entries.
 localparam int QLC_SOFT_CLASS = 2;
 localparam int QLC_SOFT_TABLE = 3;
-localparam int QLC_SOFT_LLR[8] = '{8, 5, 3, 1, -1, -3, -5, -8};
 localparam int QLC_EOL_ENTRY = 16;  // entry of the model's QLC table set for the end-of-life shift
 localparam int QLC_CALIBRATION_DIE = 31;
 localparam int QLC_CALIBRATION_BLOCK = 66000;
@@ -25,13 +24,14 @@ task automatic program_qlc_soft_table(input int block_class);
                       block_class, entry, stored, stored_class, offsets, QLC_SOFT_TABLE));
   end
   for (int bin = 0; bin < 8; bin++) begin
-    cfg_llr[QLC_SOFT_TABLE][bin] = QLC_SOFT_LLR[bin];
+    int llr = pls_model_qlc_llr(bin);
+    cfg_llr[QLC_SOFT_TABLE][bin] = llr;
     axil_write(`PLS_AXIL_ADDR_W'(`PLS_REG_LLR_BASE + 4 * (8 * QLC_SOFT_TABLE + bin)),
-               32'(QLC_SOFT_LLR[bin]) & PLS_LLR_VALUE_MASK);
+               32'(llr) & PLS_LLR_VALUE_MASK);
     axil_read(`PLS_AXIL_ADDR_W'(`PLS_REG_LLR_BASE + 4 * (8 * QLC_SOFT_TABLE + bin)), value);
-    if ((value & PLS_LLR_VALUE_MASK) != (32'(QLC_SOFT_LLR[bin]) & PLS_LLR_VALUE_MASK))
+    if ((value & PLS_LLR_VALUE_MASK) != (32'(llr) & PLS_LLR_VALUE_MASK))
       error($sformatf("LLR table %0d bin %0d reads 0x%0h, written %0d", QLC_SOFT_TABLE, bin, value,
-                      QLC_SOFT_LLR[bin]));
+                      llr));
   end
   mirror_config();
 endtask
