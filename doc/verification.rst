@@ -552,12 +552,66 @@ What these tests do not reach:
 
 * The throughput tests use stored codewords, as top_throughput does, so a QLC job there
   changes only the offsets and the mode, and the QLC channel is not in that loop.
-* With the reset value of SOFT_DELTA, which serves both modes, the model's QLC soft read
-  rescued no page in a sweep over noise and shift, so top_qlc_soft_rebuild finds its soft
-  case with SYN_CEILING 1 on noisy fresh pages.
+* top_qlc_soft_rebuild finds its soft case with SYN_CEILING 1 on noisy fresh pages. The QLC
+  soft tests below read pages of the model's channel at its QLC step.
 * top_qlc_mode_switch writes CLASS_MODE at one point per run. The write against the
   descriptor handshake cycle by cycle is checked in job_tracker_modes and by the testbench's
   per-job mode on every test.
+
+QLC soft reads
+~~~~~~~~~~~~~~
+
+A soft read of a QLC job carries SOFT_DELTA_QLC and that of a TLC job SOFT_DELTA. The
+testbench keeps both steps as the port takes each write, byte by byte, and in every test each
+soft request must carry its mode's step as held in cycle R-2, where R is the cycle in which
+``m_rd_valid`` rose with it. Where a test compares reads with the model, the step of every
+soft read must also be the one that the model's ladder sent. QLC entries of these tests use
+retry class 3, whose LLR table is loaded with the model's QLC table.
+
+=================================== ================================================================
+Test                                Case
+=================================== ================================================================
+top_qlc_soft_decode                 64 QLC jobs at Z = 256 on pages of the model's channel whose
+                                    centre sense reads at raw BER about 8e-3, half of them at the
+                                    end-of-life shift. Each hard read fails at SYN_CEILING 1 and
+                                    the job reads soft. Every released bit, status, step, read
+                                    count and corrected-bit count is compared with the model, and
+                                    both sticky tables are read back
+top_qlc_soft_after_walk             RETRY_LIMIT 3 on shifted noisy pages of eight dies, so the
+                                    walk fails and the soft read at its entry of least weight
+                                    decodes. Every request (offsets, mode and step) is compared
+                                    with the model (also on the build without rebuild)
+top_qlc_soft_rebuild_fail           a failed QLC soft read goes on to rebuild with three QLC
+                                    members (one clean, one found by its walk, one that needs its
+                                    own soft read). The first stripe rebuilds, and in a second one
+                                    that member's soft read fails and the job ends UNCORRECTABLE
+top_soft_modes_interleaved          60 jobs on four cores alternating TLC and QLC, all reaching
+                                    the soft step, in three phases with different pairs of steps,
+                                    the last swapping the reset values (also on the build without
+                                    rebuild)
+top_soft_qlc_sweep                  SOFT_QLC written from three cycles before to three after the
+                                    sampling cycle of a QLC soft request, with traffic beside it.
+                                    A write handshaken in R-3 is seen and one in R-2 is not, and
+                                    every placement must be reached
+top_soft_qlc_reset                  SOFT_QLC written, then reset under QLC soft reads. The
+                                    register reads its reset value in the first normal cycle, the
+                                    first QLC soft request after the reset carries it, a write with
+                                    WSTRB[0] low changes nothing, and the reset value equals the
+                                    model's default. Also from a random start state and on the
+                                    other three builds, where the builds without the soft path
+                                    check the register alone
+=================================== ================================================================
+
+The unit tests check the same rules at the sequencer and the register file. seq_soft_step and
+seq_soft_step_2 interleave soft reads of TLC and QLC jobs and check every request's step, first
+with the two steps held at different values, then with both changing in every cycle, then with
+SOFT_DELTA_QLC written in, and one cycle after, the cycle of a QLC soft read's table read. The
+sequencer's checker asserts the same rule (``a_rd_soft_step``), a low cycle of ``m_rd_valid``
+after every handshake and a step that holds with its request. regs_soft_qlc runs on the four
+builds and checks SOFT_QLC's reset value, every strobe pattern, CAPABILITY.SOFT_QLC, that RETRY
+and SOFT_QLC leave each other's step alone, and that 0x05C answers SLVERR. regs_settings_cycle
+checks that SOFT_DELTA_QLC, like SOFT_DELTA, shows a write from H + 2. The model's QLC step and
+LLR table were chosen by ``make fer`` (see the architecture notes, Cell modes).
 
 Sticky writes
 ~~~~~~~~~~~~~
@@ -838,7 +892,8 @@ regs          regs_defaults, regs_random_rw, regs_errors, regs_retire, regs_retr
               regs_table_read_wait, regs_settings_cycle, regs_class_mode, regs_qlc_entries,
               regs_written, regs_written_random_init, regs_table_read_rule,
               regs_table_read_rule_2, regs_table_read_corners, regs_status_cycle,
-              regs_reset_port, regs_reset_port_hard_only
+              regs_reset_port, regs_reset_port_hard_only, regs_soft_qlc, regs_soft_qlc_no_soft,
+              regs_soft_qlc_no_rebuild, regs_soft_qlc_hard_only
 job_tracker   job_tracker_random, job_tracker_random_2, job_tracker_full, job_tracker_enable,
               job_tracker_reset, job_tracker_modes
 seq           seq_decisions, seq_timeout_late_packet, seq_count_enable, seq_timeout_zero,
@@ -853,7 +908,8 @@ seq           seq_decisions, seq_timeout_late_packet, seq_count_enable, seq_time
               seq_fail_after_end, seq_retire_same_cycle, seq_member_ahead,
               seq_lookup_meets_command, seq_bf_pass, seq_bf_pass_hard_only, seq_member_pass,
               seq_first_beat_passes, seq_event_wait, seq_passed_head,
-              seq_member_soft_first, seq_modes, seq_modes_no_soft
+              seq_member_soft_first, seq_modes, seq_modes_no_soft, seq_soft_step,
+              seq_soft_step_2
 ingest        ingest_hard, ingest_malformed, ingest_reset, ingest_z64, ingest_back_to_back,
               ingest_soft, ingest_soft_back_to_back, ingest_soft_reset, ingest_soft_z64,
               ingest_soft_reset_z64, ingest_malformed_hard_only, ingest_soft_reset_random_init
@@ -892,8 +948,9 @@ bf            bf_random_z256_1e3, bf_random_z256_3e3, bf_random_z256_5e3, bf_mix
 regs_settings_cycle writes every control register, sticky entries and LLR entries with each
 order of AW and W, and checks every setting output, ``irq``, BVALID and the retire pulse in each
 cycle from three before to five after the write's later handshake H. A setting that its unit
-samples in the cycle of its event must show the new value from H + 1. CRC_INSERT, SOFT_DELTA and
-READ_TIMEOUT, which their units take a cycle after the event, must show it from H + 2, as must
+samples in the cycle of its event must show the new value from H + 1. CRC_INSERT, SOFT_DELTA,
+SOFT_DELTA_QLC and READ_TIMEOUT, which their units take a cycle after the event, must show it
+from H + 2, as must
 ``irq``. The expected values come from the testbench's register model and the interface's
 table of sampling points.
 
