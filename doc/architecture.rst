@@ -94,13 +94,18 @@ It is split into these modules:
 ================= ==========================================================================
 Module            Work
 ================= ==========================================================================
-pls_seq           E0 arbitration, the state table and its forwarding, E2 registers, queues
+pls_seq           connects the front, the queues and the read-ID, slot, wait and timer units
+pls_seq_front     E0 arbitration, the E1 event registers and the hold of a back-to-back event
+pls_seq_state     the state table, its E2 write-back register and the forwarding to E1
 pls_seq_decide    the E1 decision, one event at a time
+pls_seq_queues    E2 action registers, the retry class per tag and the completion, decode,
+                  release and rebuild queues
 pls_seq_wait      the two soft wait queues, the grant event and the slot claim
 pls_seq_slots     codeword slots and soft-plane sets, with packets in flight per slot
 pls_seq_rid       read IDs, generations and the header lookup
 pls_seq_timer     read timer and its scan
-pls_seq_read_out  read-request queue with the retry-table and descriptor lookups
+pls_seq_read_out  read-request queue with the retry-table and descriptor lookups and the
+                  soft step of the job's mode
 ================= ==========================================================================
 
 Pipeline
@@ -559,6 +564,20 @@ STATS_SEQUENCE, STATS_COUNT and STATS_SUM against the rule above.
 
 Register file
 ~~~~~~~~~~~~~
+
+================== ===========================================================================
+Module             Work
+================== ===========================================================================
+pls_regs           the control space, CAPABILITY, read-ID retirement and the table instances
+pls_regs_write     the AXI4-Lite write channel, the write decode, the flags taken with the
+                   address and the byte merge
+pls_regs_config    CONTROL, DECODE, the ladder and BF settings, CLASS_MODE, SOFT_QLC and the LLR
+                   tables, with the settings passed on as they are written
+pls_regs_status    ERROR, IRQ_ENABLE and ``irq``, STRAY_COUNT, DUP_TAG and the BF counters
+pls_regs_read      the read channel and its mux
+pls_regs_sticky    both sticky tables
+pls_regs_retry_table the retry table RAM, its staging and its written flags
+================== ===========================================================================
 
 A write is decoded from the registered AW address in the cycle after both halves are in, and
 most registers take the merge of the write data and the addressed register's current value by
