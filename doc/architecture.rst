@@ -565,19 +565,19 @@ STATS_SEQUENCE, STATS_COUNT and STATS_SUM against the rule above.
 Register file
 ~~~~~~~~~~~~~
 
-================== ===========================================================================
-Module             Work
-================== ===========================================================================
-pls_regs           the control space, CAPABILITY, read-ID retirement and the table instances
-pls_regs_write     the AXI4-Lite write channel, the write decode, the flags taken with the
-                   address and the byte merge
-pls_regs_config    CONTROL, DECODE, the ladder and BF settings, CLASS_MODE, SOFT_QLC and the LLR
-                   tables, with the settings passed on as they are written
-pls_regs_status    ERROR, IRQ_ENABLE and ``irq``, STRAY_COUNT, DUP_TAG and the BF counters
-pls_regs_read      the read channel and its mux
-pls_regs_sticky    both sticky tables
+==================== ===========================================================================
+Module               Work
+==================== ===========================================================================
+pls_regs             the control space, CAPABILITY, read-ID retirement and the table instances
+pls_regs_write       the AXI4-Lite write channel, the write decode, the flags taken with the
+                     address and the byte merge
+pls_regs_config      CONTROL, DECODE, the ladder and BF settings, CLASS_MODE, SOFT_QLC and the LLR
+                     tables, with the settings passed on as they are written
+pls_regs_status      ERROR, IRQ_ENABLE and ``irq``, STRAY_COUNT, DUP_TAG and the BF counters
+pls_regs_read        the read channel and its mux
+pls_regs_sticky      both sticky tables
 pls_regs_retry_table the retry table RAM, its staging and its written flags
-================== ===========================================================================
+==================== ===========================================================================
 
 A write is decoded from the registered AW address in the cycle after both halves are in, and
 most registers take the merge of the write data and the addressed register's current value by
