@@ -378,7 +378,7 @@ module pls_tb #(
   assign verdict_pass = u_dut.u_dispatch.s_bver_pass;
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_watch
-    assign core_busy[core] = u_dut.g_core[core].u_core.state_reg == 2'd1;
+    assign core_busy[core] = u_dut.g_core[core].u_core.u_request.state_reg == 2'd1;
   end
 
   for (genvar engine = 0; engine < BF_ENGINES; engine++) begin : g_bf_watch

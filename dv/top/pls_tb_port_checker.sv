@@ -701,10 +701,10 @@ module pls_tb_port_checker #(
 `ifndef PLS_NO_REBUILD
   generate
     if (NUM_CORES == 4) begin : g_reset_cover
-      wire cores_busy = pls_tb.u_dut.g_core[0].u_core.state_reg == 2'd1
-          && pls_tb.u_dut.g_core[1].u_core.state_reg == 2'd1
-          && pls_tb.u_dut.g_core[2].u_core.state_reg == 2'd1
-          && pls_tb.u_dut.g_core[3].u_core.state_reg == 2'd1;
+      wire cores_busy = pls_tb.u_dut.g_core[0].u_core.u_request.state_reg == 2'd1
+          && pls_tb.u_dut.g_core[1].u_core.u_request.state_reg == 2'd1
+          && pls_tb.u_dut.g_core[2].u_core.u_request.state_reg == 2'd1
+          && pls_tb.u_dut.g_core[3].u_core.u_request.state_reg == 2'd1;
       wire member_running = pls_tb.u_dut.u_rebuild.state_reg == 3'd3;
 
       c_reset_cores_and_members :
@@ -730,7 +730,7 @@ module pls_tb_port_checker #(
   end
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_state
-    assign cores_decoding[core] = pls_tb.u_dut.g_core[core].u_core.state_reg == 2'd1;
+    assign cores_decoding[core] = pls_tb.u_dut.g_core[core].u_core.u_request.state_reg == 2'd1;
   end
 
   c_bf_buffers_full_waiting :

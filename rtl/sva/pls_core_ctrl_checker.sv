@@ -261,30 +261,30 @@ bind pls_core pls_core_ctrl_checker u_ctrl_checker (
     .out_rd_en(out_rd_en),
     .out_rd_half(out_rd_half),
     .hd_free(hd_free),
-    .state_reg(state_reg),
-    .max_iter_reg(max_iter_reg),
-    .hd_busy_reg(hd_busy_reg),
-    .half_reg(half_reg),
+    .state_reg(u_request.state_reg),
+    .max_iter_reg(u_request.max_iter_reg),
+    .hd_busy_reg(u_request.hd_busy_reg),
+    .half_reg(u_request.half_reg),
     .accept(accept),
     .kill(kill),
-    .s5_valid_reg(s5_valid_reg),
+    .s5_valid_reg(u_phase1_ctrl.s5_valid_reg),
     .p2_issue(p2_issue),
     .p2_load(p2_load),
     .d_load(d_load),
-    .d_valid_reg(d_valid_reg),
+    .d_valid_reg(u_phase2_ctrl.d_valid_reg),
     .p2_wr_en_a(p2_wr_en_a),
     .p2_wr_en_b(p2_wr_en_b),
     .p2_clear_next_a(p2_clear_next_a),
     .p2_clear_next_b(p2_clear_next_b),
-    .p2c_valid_reg(p2c_valid_reg),
-    .p2c_last_reg(p2c_last_reg),
-    .p2c_iter_end_reg(p2c_iter_end_reg),
+    .p2c_valid_reg(u_phase2_ctrl.p2c_valid_reg),
+    .p2c_last_reg(u_phase2_ctrl.p2c_last_reg),
+    .p2c_iter_end_reg(u_phase2_ctrl.p2c_iter_end_reg),
     .weight_valid(weight_valid),
-    .fifo_wr_en_copy(fifo_wr_en_reg[0]),
-    .fifo_rd_en_copy(fifo_rd_en_reg[0]),
-    .state_rd_en(s2_valid_reg && s2_first_reg && !s2_iter1_reg),
-    .state_rd_en_copy(state_rd_en_reg[0]),
-    .app_wr_en_copy({app_wr_en_b_reg[0], app_wr_en_a_reg[0]}),
+    .fifo_wr_en_copy(u_mem.fifo_wr_en_reg[0]),
+    .fifo_rd_en_copy(u_mem.fifo_rd_en_reg[0]),
+    .state_rd_en(u_phase1_ctrl.s2_valid_reg && u_phase1_ctrl.s2_first_reg && !u_phase1_ctrl.s2_iter1_reg),
+    .state_rd_en_copy(u_mem.state_rd_en_reg[0]),
+    .app_wr_en_copy({u_mem.app_wr_en_b_reg[0], u_mem.app_wr_en_a_reg[0]}),
     .app_rd_en({
       s1_valid && s1_valid_b && !(s1_iter1 && s1_init_b),
       s1_valid && s1_valid_a && !(s1_iter1 && s1_init_a)
@@ -292,5 +292,7 @@ bind pls_core pls_core_ctrl_checker u_ctrl_checker (
     .app_rd_en_copy({s1_app_rd_en_b[0], s1_app_rd_en_a[0]}),
     .app_rd_addr_copy_equal(!s1_valid || (s1_app_rd_addr_a[BA-1:0] == s1_addr_a
                             && s1_app_rd_addr_b[BA-1:0] == s1_addr_b)),
-    .p2_entry_current(p2_now_reg == p2_entry(p2_index_reg))
+    .p2_entry_current(u_phase2_ctrl.p2_now_reg == u_phase2_ctrl.p2_entry(
+        u_phase2_ctrl.p2_index_reg
+    ))
 );
