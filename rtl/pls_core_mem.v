@@ -6,50 +6,51 @@ module pls_core_mem #(
     parameter integer Z          = 256,
     parameter integer APP_COPIES = 4     // write-back copies per APP array
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire accept,
-    input wire kill,
+    input  wire                                   clk,
+    input  wire                                   rst_n,
+    input  wire                                   accept,
+    input  wire                                   kill,
     // APP values by column address
-    input wire [APP_COPIES-1:0] app_rd_en_a,
-    input wire [APP_COPIES-1:0] app_rd_en_b,
-    input wire [APP_COPIES*`PLS_BANK_ADDR_W-1:0] app_rd_addr_a,
-    input wire [APP_COPIES*`PLS_BANK_ADDR_W-1:0] app_rd_addr_b,
-    output wire [`PLS_APP_W*Z-1:0] app_rd_a,
-    output wire [`PLS_APP_W*Z-1:0] app_rd_b,
-    input wire app_wr_next_a,  // write-back due next cycle
-    input wire app_wr_next_b,
-    input wire [`PLS_BANK_ADDR_W-1:0] app_wr_next_addr_a,
-    input wire [`PLS_BANK_ADDR_W-1:0] app_wr_next_addr_b,
-    input wire [`PLS_APP_W*Z-1:0] app_wr_a,
-    input wire [`PLS_APP_W*Z-1:0] app_wr_b,
+    input  wire [                 APP_COPIES-1:0] app_rd_en_a,
+    input  wire [                 APP_COPIES-1:0] app_rd_en_b,
+    input  wire [APP_COPIES*`PLS_BANK_ADDR_W-1:0] app_rd_addr_a,
+    input  wire [APP_COPIES*`PLS_BANK_ADDR_W-1:0] app_rd_addr_b,
+    output wire [               `PLS_APP_W*Z-1:0] app_rd_a,
+    output wire [               `PLS_APP_W*Z-1:0] app_rd_b,
+    // APP write-back, due in the next cycle, and its values
+    input  wire                                   app_wr_next_a,
+    input  wire                                   app_wr_next_b,
+    input  wire [           `PLS_BANK_ADDR_W-1:0] app_wr_next_addr_a,
+    input  wire [           `PLS_BANK_ADDR_W-1:0] app_wr_next_addr_b,
+    input  wire [               `PLS_APP_W*Z-1:0] app_wr_a,
+    input  wire [               `PLS_APP_W*Z-1:0] app_wr_b,
     // edge signs by schedule index
-    input wire sign_rd_en_a,
-    input wire sign_rd_en_b,
-    input wire [8:0] sign_rd_index,
-    output wire [Z-1:0] sign_rd_a,
-    output wire [Z-1:0] sign_rd_b,
-    input wire sign_wr_en_a,
-    input wire sign_wr_en_b,
-    input wire [8:0] sign_wr_index,
-    input wire [Z-1:0] sign_wr_a,
-    input wire [Z-1:0] sign_wr_b,
-    // check state by layer
-    input wire state_rd_next,  // old state read next cycle
-    input wire [3:0] state_rd_layer_next,
-    output wire [16*Z-1:0] state_rd,  // index, min2 and min1 per lane
-    input wire d_load,
-    input wire [3:0] d_layer,
-    input wire [`PLS_MAG_W*Z-1:0] d_min1,
-    input wire [`PLS_MAG_W*Z-1:0] d_min2,
-    input wire [6*Z-1:0] d_index,
-    // variable-to-check FIFO
-    input wire fifo_wr_next,  // write in the next cycle
-    input wire fifo_wr,
-    input wire [(2*`PLS_APP_W+2)*Z-1:0] fifo_wr_data,
-    input wire fifo_rd_next,  // read in the next cycle
-    input wire fifo_rd,
-    output wire [(2*`PLS_APP_W+2)*Z-1:0] fifo_rd_data
+    input  wire                                   sign_rd_en_a,
+    input  wire                                   sign_rd_en_b,
+    input  wire [                            8:0] sign_rd_index,
+    output wire [                          Z-1:0] sign_rd_a,
+    output wire [                          Z-1:0] sign_rd_b,
+    input  wire                                   sign_wr_en_a,
+    input  wire                                   sign_wr_en_b,
+    input  wire [                            8:0] sign_wr_index,
+    input  wire [                          Z-1:0] sign_wr_a,
+    input  wire [                          Z-1:0] sign_wr_b,
+    // check state by layer, read in the cycle after state_rd_next
+    input  wire                                   state_rd_next,
+    input  wire [                            3:0] state_rd_layer_next,
+    output wire [                       16*Z-1:0] state_rd,
+    input  wire                                   d_load,
+    input  wire [                            3:0] d_layer,
+    input  wire [               `PLS_MAG_W*Z-1:0] d_min1,
+    input  wire [               `PLS_MAG_W*Z-1:0] d_min2,
+    input  wire [                        6*Z-1:0] d_index,
+    // variable-to-check FIFO, written and read in the cycle after each _next
+    input  wire                                   fifo_wr_next,
+    input  wire                                   fifo_wr,
+    input  wire [         (2*`PLS_APP_W+2)*Z-1:0] fifo_wr_data,
+    input  wire                                   fifo_rd_next,
+    input  wire                                   fifo_rd,
+    output wire [         (2*`PLS_APP_W+2)*Z-1:0] fifo_rd_data
 );
 
   /* verilator lint_off UNUSEDPARAM */  // the table serves every unit, not every entry is used here
