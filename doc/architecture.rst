@@ -1074,6 +1074,25 @@ Each entry of the variable-to-check FIFO holds both columns of a pair, 16 bits p
 7-bit q values and the two phase-1 hard decisions). The check state is stored with the offset
 already applied, 16 bits per lane, which gives the same messages as the equations above.
 
+The core is built from these modules:
+
+===================== ========================================================================
+Module                Work
+===================== ========================================================================
+pls_core              connects the units below and selects the hard decisions for release
+pls_core_request      the decode request, the run state, the settings kept for the decode and
+                      the result
+pls_core_issue        schedule prefetch, pending mask and the hazard stall
+pls_core_phase1_ctrl  the phase-1 stages after issue, the sign reads and the channel load
+pls_core_phase1       phase-1 lanes: channel mapping, rotation, old-message removal, minimum
+pls_core_phase2_ctrl  the finished-layer state, the phase-2 schedule and the write-back enables
+pls_core_phase2       phase-2 lanes: new check message, APP update, flip test, rotation back
+pls_core_rotator      the two-stage barrel rotator of both phases
+pls_core_mem          APP, edge-sign, check-state and FIFO arrays with their tile-group copies
+pls_core_monitor      layer parity, flips and the stop rules
+pls_core_hd_mem       the two hard-decision halves
+===================== ========================================================================
+
 Without stalls an iteration takes exactly 280 cycles, one per pair. From request to done a
 decode takes one cycle per pair of the layers it ran, plus its stall cycles, plus 28 cycles of
 start and drain.
