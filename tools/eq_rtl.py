@@ -114,7 +114,8 @@ def prove(args, reference_tree, parameters, folder):
         return None, f"no reference, see {folder / 'ref.log'}", False
 
     # IMPLEMENTATION, synthesized from the tree
-    command = [args.synthesis, "--top", args.unit, "--same-polarity", "--period",
+    # A box that nothing reads stays, as in the reference, under --keep-macros
+    command = [args.synthesis, "--top", args.unit, "--same-polarity", "--keep-macros", "--period",
                str(args.period), "--threads", str(args.threads), "--stages",
                str(inputs / "stages"), "-o", str(inputs / "net.v")]
     for lib in args.lib:
@@ -151,20 +152,24 @@ def prove(args, reference_tree, parameters, folder):
                  args.budget + GRACE)
     if status is None:
         return None, f"eqcheck ran past {args.budget + GRACE} s", True
-    return status, report_summary(folder / "report.json", status), status == 2
+    summary, codes = report_summary(folder / "report.json", status)
+    return status, summary, status == 2 and "budget-exhausted" in codes
 
 
 def report_summary(path, status):
-    """eqcheck's own account of the verdict: the claim of a pass, or where the designs differ."""
+    """eqcheck's own account of the verdict, the claim of a pass or where the designs differ,
+    and the codes of its reasons."""
     try:
         report = json.loads(path.read_text())
     except (OSError, ValueError):
-        return "eqcheck wrote no readable report"
+        return "eqcheck wrote no readable report", set()
     if status == 0:
-        return f"claim: {report.get('claim', '')}"
-    reasons = "; ".join(reason.get("code", str(reason)) if isinstance(reason, dict) else str(reason)
-                        for reason in report.get("reasons") or [])
-    return f"{report.get('verdict', 'no verdict')}: {report.get('why', '')} {reasons}".strip()
+        return f"claim: {report.get('claim', '')}", set()
+    reasons = [reason if isinstance(reason, dict) else {"code": str(reason)}
+               for reason in report.get("reasons") or []]
+    codes = {reason.get("code", "") for reason in reasons}
+    return f"{report.get('verdict', 'no verdict')}: {report.get('why', '')} " \
+        f"{'; '.join(sorted(codes))}".strip(), codes
 
 
 def main():
