@@ -22,6 +22,7 @@ from pnr_eq import unit_parameters  # noqa: E402
 # Findings of gatesyn ref that let a netlist pass where the RTL has no one value
 LOOSE_KINDS = ("x", "z", "undriven", "latch", "full_case", "parallel_case", "init", "async")
 # Constants of a reference, where x, z and undriven nets end up
+INSTANCE = re.compile(r"^\s*(\S+)\s+(\\\S+|[\w$]+)\s*\(", re.M)
 CONSTANT = re.compile(r"\d+'[sS]?([bBhH])([0-9a-fA-FxXzZ?_]+)")
 DEFAULT_LIST = "rtl/pls_ldpc_full.f"
 # Extra seconds past the budget before a job counts as hung
@@ -70,9 +71,57 @@ def unknown_bits(path):
 
 def box_options(args):
     options = ["--boxes-by-parameters"]
-    for box in args.box:
+    for box in args.box + args.same_box:
         options += ["--blackbox", box]
     return options
+
+
+def module_text(tree, module):
+    """The text of the one file of a tree's rtl folder that declares a module."""
+    pattern = re.compile(r"^\s*module\s+" + re.escape(module) + r"\b", re.M)
+    files = [path for path in sorted((tree / "rtl").rglob("*.v")) if pattern.search(path.read_text())]
+    if len(files) != 1:
+        raise ValueError(f"{module}: {len(files)} files of {tree / 'rtl'} declare it")
+    return files[0].read_text()
+
+
+def box_instances(text, types):
+    """Instance name, as written, to its type, for the boxes of a flat netlist."""
+    found = {}
+    for match in INSTANCE.finditer(text):
+        if match.group(1) in types:
+            found[match.group(2)] = match.group(1)
+    return found
+
+
+def pair_moved_boxes(inputs):
+    """Give a box of the netlist that a refactor moved into a new submodule the name of the
+    reference's box of the same type whose name ends its own, where exactly one does. eqcheck
+    pairs boxes by instance name, and a box paired with another of the same module and
+    parameters still has its pins compared, so a wrong pairing can only fail the proof."""
+    types = set(re.findall(r"^module\s+(\S+?)\s*\(", (inputs / "ref.v.boxes").read_text(), re.M))
+    net = (inputs / "net.v").read_text()
+    golden = box_instances((inputs / "ref.v").read_text(), types)
+    candidate = box_instances(net, types)
+    plain = {name.lstrip("\\"): name for name in golden}
+    unpaired = {name: kind for name, kind in golden.items()
+                if name.lstrip("\\") not in {other.lstrip("\\") for other in candidate}}
+    renames = []
+    for name, kind in candidate.items():
+        bare = name.lstrip("\\")
+        if bare in plain:
+            continue
+        fits = [other for other, other_kind in unpaired.items() if other_kind == kind
+                and bare.endswith("." + other.lstrip("\\"))]
+        if len(fits) == 1:
+            renames.append((name, fits[0]))
+            del unpaired[fits[0]]
+    for old, new in renames:
+        net = re.sub(r"(^\s*\S+\s+)" + re.escape(old) + r"(\s*\()",
+                     lambda match: match.group(1) + new + (" " if new.startswith("\\") else "")
+                     + match.group(2), net, flags=re.M)
+    (inputs / "net.v").write_text(net)
+    return renames
 
 
 def write_job(folder, args, budget):
@@ -88,6 +137,11 @@ def write_job(folder, args, budget):
         "golden_x: free",
         "coarse_cells: true",
         f"clock: ['{args.clock}']",
+    ]
+    if args.reset:
+        name, level = args.reset.split("=", 1)
+        lines += [f"reset: {{{name}: {level}}}", f"reset_cycles: {args.reset_cycles}"]
+    lines += [
         "hints: ['in/stages']",
         f"threads: {args.threads}",
         f"budget_wall_s: {budget}",
@@ -147,6 +201,9 @@ def prove(args, reference_tree, parameters, folder):
         return None, "gatesyn ref wrote no boxes file", False
 
     # PROOF
+    renames = pair_moved_boxes(inputs)
+    with open(folder / "renamed-boxes.txt", "w") as handle:
+        handle.writelines(f"{old} -> {new}\n" for old, new in renames)
     write_job(folder, args, args.budget)
     status = run([args.checker, "--config", "job.yaml"], folder, folder / "eq.log",
                  args.budget + GRACE)
@@ -189,8 +246,12 @@ def main():
     parser.add_argument("--reduced", nargs="*", default=[],
                         help="the reduced build's top parameters, tried after a time-out")
     parser.add_argument("--box", action="append", default=[])
+    parser.add_argument("--same-box", action="append", default=[],
+                        help="a module whose file is the same in both trees, boxed on both sides")
     parser.add_argument("--lib", action="append", required=True)
     parser.add_argument("--clock", default="clk")
+    parser.add_argument("--reset", default="", help="NAME=LEVEL, held at the start of the proof")
+    parser.add_argument("--reset-cycles", type=int, default=1)
     parser.add_argument("--period", type=int, default=2222)
     parser.add_argument("--checker", default="eqcheck")
     parser.add_argument("--synthesis", default="gatesyn")
@@ -212,6 +273,18 @@ def main():
     reference_tree = args.out / "ref-src"
     extract_reference(args.repository, args.ref_rev, reference_tree)
     top_rtl = reference_tree / "rtl" / f"{args.top}.v"
+    for module in args.same_box:
+        if module_text(reference_tree, module) != module_text(args.tree, module):
+            print(f"FAIL {module} differs between the trees, so it cannot stay a box")
+            return 1
+    # A boxed module's text may read macros of an include file
+    if args.same_box:
+        for header in sorted((reference_tree / "rtl").rglob("*.vh")):
+            other = args.tree / header.relative_to(reference_tree)
+            if not other.is_file() or other.read_text() != header.read_text():
+                print(f"FAIL {header.relative_to(reference_tree)} differs between the trees, "
+                      "so no module can stay a box")
+                return 1
 
     builds = [("full", args.parameters)]
     if args.reduced:
@@ -222,6 +295,11 @@ def main():
         described = " ".join(parameters) or "defaults"
         if args.file_list != DEFAULT_LIST:
             described += f", {args.file_list}"
+        if args.same_box:
+            described += ", unchanged " + " ".join(args.same_box) + " boxed"
+        if args.reset:
+            described += f", after {args.reset} for {args.reset_cycles} cycle" \
+                + ("s" if args.reset_cycles != 1 else "")
         start = time.monotonic()
         status, reason, undecided = prove(args, reference_tree, parameters, args.out / build)
         seconds = time.monotonic() - start

@@ -87,7 +87,11 @@ EQ_RTL_BUILD ?= full
 EQ_RTL_OUT ?= $(EQ_RTL_DIR)/build/eq-rtl/$(UNIT)$(filter-out -full,-$(EQ_RTL_BUILD))
 EQ_RTL_BUDGET ?= 1800
 EQ_RTL_THREADS ?= 2
+# rst_n=0 for a proof from the reset rather than from power-up
+EQ_RTL_RESET ?=
 EQ_RTL_BOXES := pls_ram_1p pls_ram_1r1w
+# Modules whose file the refactor left alone, boxed on both sides to shrink the proof
+EQ_RTL_SAME_BOXES ?=
 EQ_RTL_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/, \
   asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
@@ -103,7 +107,9 @@ eq-rtl:
 	python3 tools/eq_rtl.py --unit $(UNIT) --ref-rev $(REF_REV) --tree $(EQ_RTL_DIR) \
 	  --repository $(ROOT) --out $(EQ_RTL_OUT) --file-list rtl/pls_ldpc_$(EQ_RTL_BUILD).f --parameters Z=256 NUM_CORES=4 BF_ENGINES=2 \
 	  --reduced $(PNR_PARAMETERS) $(addprefix --box ,$(EQ_RTL_BOXES)) \
+	  $(addprefix --same-box ,$(EQ_RTL_SAME_BOXES)) \
 	  $(addprefix --lib ,$(EQ_RTL_LIBS)) --checker $(EQUIVALENCE) --synthesis $(SYNTHESIS) \
-	  --threads $(EQ_RTL_THREADS) --budget $(EQ_RTL_BUDGET)
+	  --threads $(EQ_RTL_THREADS) --budget $(EQ_RTL_BUDGET) \
+	  $(if $(strip $(EQ_RTL_RESET)),--reset $(EQ_RTL_RESET))
 
 include tools/pnr.mk
