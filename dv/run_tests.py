@@ -21,14 +21,15 @@ RESULT_LINES = 2000  # lines that the runners read, kept from the middle of a lo
 RESULT_LINE = re.compile(r"(PASS|FAIL|METRIC |%Error)|\[[^\]]*\] %Error|.*\berror:")
 
 
-def capture(command, timeout, cwd=ROOT):
+def capture(command, timeout, cwd=ROOT, stop_on=None, stop_count=0):
     """Run a command and return its output, its exit code and the CPU seconds of it and its
     children, holding only the head and the tail of a long output.
 
     A runaway test can print for as long as its time-out allows, so the middle of its output
     is dropped as it comes, except for the lines that give the verdict, the metrics and the
     errors. The output says how much was dropped. A time-out ends the whole process group and
-    adds a FAIL line."""
+    adds a FAIL line. With stop_on, the run is also ended once stop_count lines of its output
+    match that pattern, and a line says so."""
     # A process group of its own lets a time-out end every process of the command. A session of
     # its own would also give it a scheduling group of its own where the kernel groups tasks by
     # session, and each test would then take a full share of the cores beside the whole of CI,
@@ -36,12 +37,21 @@ def capture(command, timeout, cwd=ROOT):
     process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                process_group=0)
     head, tail, middle = [], collections.deque(), []
-    sizes = {"head": 0, "tail": 0, "cut": 0, "cut_lines": 0, "results_cut": 0}
+    sizes = {"head": 0, "tail": 0, "cut": 0, "cut_lines": 0, "results_cut": 0, "stops": 0}
+    stopped = threading.Event()
 
     def read():
         # A line without an end comes in pieces of a bounded size
         for raw in iter(lambda: process.stdout.readline(OUTPUT_KEEP), b""):
             line = raw.decode(errors="replace")
+            if stop_on is not None and not stopped.is_set() and stop_on.match(line):
+                sizes["stops"] += 1
+                if sizes["stops"] >= stop_count:
+                    stopped.set()
+                    try:
+                        os.killpg(process.pid, signal.SIGKILL)
+                    except ProcessLookupError:
+                        pass
             if sizes["head"] < OUTPUT_KEEP:
                 head.append(line)
                 sizes["head"] += len(line)
@@ -97,6 +107,9 @@ def capture(command, timeout, cwd=ROOT):
     output = "".join(parts + list(tail))
     if timed_out:
         output += f"\nFAIL wall-clock time-out after {timeout} s\n"
+        code = -1
+    elif stopped.is_set():
+        output += f"\nrun ended after {stop_count} failed checks\n"
         code = -1
     return output, code, usage.ru_utime + usage.ru_stime
 

@@ -96,7 +96,10 @@ def run_test(tree, model_lib, words, timeout):
                    f"SIM_RANDOM_MODULE={' '.join(randoms)}", f"MODEL_LIB_BASE={model_lib}"]
     else:
         command = ["bash", "-c", " ".join(words[2:])]
-    output, code, _ = run_tests.capture(command, timeout, tree)
+    # A fault that fails a checker's assertion in every cycle can keep a test running for hours.
+    # Its verdict is settled long before, so the run ends at a thousand failed checks.
+    output, code, _ = run_tests.capture(command, timeout, tree, stop_on=sim_messages.CHECK_FAILED,
+                                        stop_count=1000)
     log = folder / f"{name}.log"
     log.write_text(output)
     cap_log(log)
