@@ -8,7 +8,8 @@ bit-flipping engines decode most hard reads, and four layered offset min-sum cor
 rest of a quasi-cyclic code with 256-bit circulants and a 16 x 146 base matrix. Everything runs
 in one clock domain at 450 MHz. The RTL is Verilog-2005, the testbenches
 are SystemVerilog, and the reference model is C, reached over DPI. This is version 1.1: release
-1.0 with the bit-flipping tier and QLC pages added (see below for what was run for them).
+1.0 with the bit-flipping tier and QLC pages added, QLC soft reads with a soft step of their own
+(see below for what was run for them).
 
 ## Block diagram
 
@@ -64,8 +65,9 @@ are SystemVerilog, and the reference model is C, reached over DPI. This is versi
   keeps the mode it was accepted with for every read, soft read and rebuild member, and STATUS
   shows which classes have active jobs. Retry entries hold fifteen offsets, levels 8 to 15 in an
   extension window that an entry written the release 1.0 way leaves at zero, and a TLC request
-  sends zero levels 8 to 15. Each die has one sticky entry per mode. Firmware that never writes
-  CLASS_MODE sees the block of release 1.0.
+  sends zero levels 8 to 15. Each die has one sticky entry per mode, and each mode has its own
+  soft step (SOFT_DELTA for TLC, SOFT_DELTA_QLC for QLC, chosen on the model's QLC channel).
+  Firmware that never writes CLASS_MODE sees the block of release 1.0.
 - Four layered min-sum cores, two circulant columns per cycle on 512 lanes, 7-bit saturating APP
   values, compressed check state, a pending-column hazard mask and a convergence monitor that
   stops on sixteen clean layers, at MAX_ITER or on a stalled syndrome weight.
@@ -112,6 +114,7 @@ of the plan is `doc/design_review.rst`. The test plan is `doc/verification.rst`.
 | `make synth` | full-size synthesis at 450 MHz with the ASAP7 slow corner and the layout estimate |
 | `make synth-unit` | one unit alone with the same script and constraints |
 | `make pnr` | the reduced build synthesized, laid out and routed, checked, proved equal to the RTL and run from X in the simulator |
+| `make eq-rtl UNIT=... REF_REV=...` | a unit's RTL proved equal to the same unit at an earlier revision, for changes such as a file split |
 
 `JOBS` is `nproc` unless it is set. `make model` needs the Murphi verifier rumur (Debian package
 `rumur`), which CI does not install because it does not run the models. The builds are selected with `PLS_NO_SOFT` and
@@ -160,6 +163,9 @@ requirements give none.
 | user data throughput with every job on a QLC class, hard reads at raw BER 1e-3, 256 codewords | at least 6 GB/s on the cores alone, at least 11 GB/s with BF on | 9.25 GB/s and 11.95 GB/s | `make test` (top_qlc_throughput_cores, top_qlc_throughput_bf) | this |
 | RTL against the model, TLC and QLC jobs mixed, QLC pages with retention shift on the model channel | every read request (fifteen offsets and the mode), status, step, read count and released bit on 64 jobs | every one on 64 jobs at Z = 256 (551 reads, 62 OK and 2 UNCORRECTABLE) | `make test` (top_qlc_mixed) | this |
 | QLC pages at the model's end-of-life shift, C model, 2,000 pages, sticky entry 0 | the sticky read fails on most pages, at least 99% recovered without rebuild | the sticky read fails on 100%, 100% recovered by the retry walk (mean 15.88 reads), none released wrong | `make fer` | this |
+| QLC soft reads at raw BER 8e-3 of the centre sense, SOFT_DELTA_QLC at reset (2), C model, 2,000 pages | at least 99% within 20 iterations, fixed-point failures at most 1.5 times floating point | 100% (mean 2.89 iterations), 0 against 0; at the TLC step of 6 the same pages decode 0% | `make fer` | this |
+| QLC ladder where the walk leaves pages undecoded (end-of-life shift, noise 115%), C model, 2,000 pages | the soft read rescues pages, none released wrong | the walk recovers 1,201, the soft read rescues the other 799, none released wrong | `make fer` | this |
+| RTL against the model, QLC soft reads on pages of the model's channel | every bit, status, step and read count | every one on 64 jobs at Z = 256 (raw BER about 8e-3 of the centre sense, half at the end-of-life shift) | `make test` (top_qlc_soft_decode) | this |
 | RTL against the bit-exact model with BF on, hard reads | every bit, BF iteration count and fallback on 64 codewords | every one on 64 codewords at raw BER 1e-3 (64 BF decodes) and 3e-3 (58 BF decodes, 4 fallbacks) (Z = 256) | `make test` (top_bf_decode_ber1e3, top_bf_decode_ber3e3) | this |
 | hard reads at raw BER 4e-3, decoded within 20 iterations, 2,000 codewords | at least 99% | 100% (mean 5.59 iterations) | `make fer` | this |
 | soft reads at raw BER 8e-3 of the centre sense, within 20 iterations, 2,000 codewords | at least 99% | 100% (mean 2.93 iterations) | `make fer` | this |
@@ -177,10 +183,11 @@ requirements give none.
 | a new job behind the sequencer's other events | at most 512 cycles (specification) | 112 cycles behind a burst of 56 timeouts | `make test` (seq_event_wait) | this |
 | bypass packets between an open decoded packet's first beat and its TLAST, data out always ready | at most 19 with bypass releases at least 137 cycles apart (specification) | 19 in the release unit's test, at most 6 at the top level, and the release checker's assertion held in every test | `make test` (release_open_wait, top_open_packet_wait) | this |
 | member grants that pass the job at the head of a soft wait queue | at most 1 (specification) | 1, with the corner of a member joining during the head's grant event reached twice per run, and the proof | `make test` (seq_passed_head), `make formal` (pls_seq_wait) | this |
-| line and branch coverage of `rtl/` | at least 90% each | 100% of lines (3,217) and of branches (3,856) with the 34 tests of the coverage list; 100% of lines (3,217) and of branches (3,856) with every test | `make coverage`, `make coverage-select` | this |
+| line and branch coverage of `rtl/` | at least 90% each | 100% of lines (3,228) and of branches (3,870) with the 35 tests of the coverage list; 100% of lines (3,228) and of branches (3,870) with every test | `make coverage`, `make coverage-select` | this |
 | cover points of the test plan | every one hit | 137 of 137 hit, with the coverage list and with every test | `make coverage`, `make coverage-select` | this |
 | formal proofs at small sizes | every proof decided, each within a third of its 600 s limit under CI load | 17 of 17 proved unbounded, the longest in 42 and 34 s in the two-core runs | `make formal` (in `make checks`) | this |
-| one-line RTL faults | at least 30, at most two waived | 57 of 59 rows caught, 2 waived (M05, M45) | `make mutants` | this |
+| one-line RTL faults | at least 30, at most two waived | 66 of 68 rows caught, 2 waived (M05, M45) | `make mutants` | this |
+| the three file splits (min-sum core, sequencer, register file) against the files before them | proved equal | pls_seq and pls_regs proved from power-up on all four builds, pls_core proved after one reset cycle at full size and from power-up with its unchanged submodules as boxes | `make eq-rtl` | the split revisions |
 | Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.77 M states in 77 s and 3.57 M states in 78 s, on a machine loaded with other work | `make model` | this |
 | full-size synthesis with two BF engines, ASAP7 slow corner, layout estimate | 450 MHz (2,220 ps) with no negative slack, aiming at 110 ps of margin | met with 1 ps (latest path: a core's schedule fetch copy to its table look-ahead), 2.21 M cells | `make synth` | this |
 | the same at 2,110 ps, the 110 ps aim | no negative slack | met with 3 ps (latest path: a BF engine's S5 fine shift register to its syndrome's row-zero flag), 2.21 M cells | `make synth SYNTH_SDC=` a copy of the constraints with a 2,110 ps period | this |
@@ -305,11 +312,26 @@ failing.
 - The coverage step runs the 34 tests of its list in Verilator, and the other tests only in the
   simulator. The list is chosen again by `make coverage-select` with each change of the RTL or
   the tests. A change that leaves it stale fails the coverage step only where a goal is missed.
-- QLC soft reads are tested only on a made case. SOFT_DELTA serves both modes, and at its reset
-  value the outer senses of a QLC soft read land past the middle of the next state, so in the
-  model's QLC channel the soft read rescued no page in a sweep over noise and shift.
-  `top_qlc_soft_rebuild` finds its soft case with SYN_CEILING 1 on noisy fresh pages, and the
-  QLC figure of `make fer` is met by the retry walk alone.
+- At the required QLC soft point (raw BER 8e-3) both the fixed-point and the floating-point
+  decoder fail no page, so the 1.5 times rule is shown only at harder points (0 against 0 at
+  1.6e-2, 211 against 201 at 2.2e-2). The floating-point reference there takes the better of two
+  offsets on the same pages rather than an offset tuned apart. At steps of 4 to 6, which the
+  reset value does not use, the fixed-point decoder failed exactly half or all of the pages with
+  some LLR tables, which looks like whole page types failing, and this was not looked into.
+- `top_qlc_soft_decode` decodes all 64 of its soft reads, so an RTL soft failure of a QLC page is
+  seen only in `top_qlc_soft_rebuild_fail`. `top_soft_qlc_sweep` reaches each of its seven
+  write placements at least once on its seed, some only once.
+- The split of the min-sum core is proved equal to the core before it after one reset cycle,
+  and from power-up only with its five unchanged submodules as boxes on both sides. The whole
+  core from power-up gave no answer (no relation between the registers found) at both sizes.
+  The proofs of the splits compare the RAM wrappers at their pins, and the tree side as a
+  synthesized netlist. The checkers of the core, the sequencer and the register file now reach
+  the moved registers through the new instances by hierarchical names.
+- No cover point marks a QLC soft read. The tests count them, and every soft request's step is
+  checked at the ports in every test.
+- The sequencer's unit test checks the soft step against the setting in the cycle before
+  `m_rd_valid` rises, which is the specification's R-2 rule only with the register file's
+  two-cycle write latency. The top-level tests check the rule at the ports.
 - The QLC figure of `make fer` gives each block one retention shift, and entry 16 of the
   model's QLC table sits exactly on the end-of-life valleys. A run with the shifts spread from
   26 to 38 also recovered every page, but the table leaves little room: a read one entry off
