@@ -1813,7 +1813,16 @@ zero levels 1 to 4, which catches it. M62 sets the job tracker's mode flags to 1
 The flags are written at every accepted descriptor before they are read, so at first no test
 saw it, and the job tracker's checker now asserts that a reset cycle clears them
 (a_mode_reset), as it does for the other control state it checks. M09, M11 and M64 stand twice
-in their files of the register file, and their line numbers follow the moved lines. The runner keeps the first
+in their files of the register file, and their line numbers follow the moved lines. When the
+core, the sequencer and the register file were split into more modules, rows M01, M02, M11, M12,
+M58 and M66 moved with their lines, with the same old and new text. Rows M67 to M74 were drawn
+with ``--since`` over the lines that the splits and the QLC soft step added in the three units,
+and M75 with ``--files rtl/pls_seq_read_out.v`` over the read-out's soft step. All nine were
+caught, M69 (the SOFT_QLC write decode) by regs_header and M75 (the step of a hard read) by the
+sequencer's timeout tests. M74 makes phase 2 write bank A without a valid pair, which the core's
+checkers fail from the first cycle. It kept core_reset_z64 running for many minutes with an
+assertion failing in every cycle, so the runner now ends a mutant's test once it has failed a
+thousand checks, since its verdict cannot change. The runner keeps the first
 and last 256 KiB of a longer test log and notes the cut, and the encoder testbench stops at 20
 errors or after 2,000 cycles in which no beat moves, so that a hung encoder whose assertions fail
 in every cycle does not fill the disk.
