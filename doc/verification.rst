@@ -1383,27 +1383,21 @@ around it.
 Results
 ~~~~~~~
 
-``make coverage-select`` ran on this revision on the eight-core machine with eight jobs in
-1,480 s. All 40 builds built, the last 1,382 s after the start, and a top-level build took 150
-to 589 s. The target took 11,099 CPU-s: conversion 638 s, the runtime library 42 s, the C++
-compiles 4,451 s and the 352 runs 5,968 s, the longest being top_soft_ladder (405 s of wall
-time). 351 tests passed and top_duplicate_wrap failed as its known issue. An earlier run on the
-cell-mode register file failed most top-level tests in Verilator alone, on the sticky
-properties of the register file's checker, which had been folded into a generate over the two
-modes. The properties failed on firmware writes of STICKY that left the QLC table unchanged,
-and they passed in the simulator. The checker has one property per table again, as before.
+``make coverage-select`` ran on this revision on the eight-core machine with five jobs, beside
+other work, in 2,639 s. All 42 builds built, the last 2,517 s after the start, and a top-level
+build took 562 to 1,705 s under that load. The target took 11,404 CPU-s: conversion 649 s, the
+runtime library 41 s, the C++ compiles 4,703 s and the 370 runs 6,010 s, the longest being
+top_bf_throughput_4e3 (437 s of wall time). 369 tests passed and top_duplicate_wrap failed as
+its known issue. An earlier run on the cell-mode register file failed most top-level tests in
+Verilator alone, on the sticky properties of the register file's checker, which had been folded
+into a generate over the two modes. The checker has one property per table again.
 
-Every file of ``rtl/`` reached all of its lines and branches with every test: 3,217 of 3,217 lines
-and 3,856 of 3,856 branches after the exclusions, and 137 of 137 cover points. ``pls_ldpc_top.v``
-counts only its reset register, and ``pls_bf_engine.v`` has no line or branch of its own. The
-tests hit 649 line points, 1,088 branch points and the 137 cover points, and the 34 tests of the
-list, on 18 of the 40 testbenches, hit them all. By the full run's CPU times the list costs
-1,821 CPU-s against 11,051 for every test. It builds five of the ten top-level testbenches, all
-at Z = 64 and none of them the full build: the hard-only build with one and with four cores,
-the build without rebuild with one core and the build without the soft path with one and with
-four. The lines of the full build are reached there and in the unit testbenches. In the two-core
-CI runs the coverage step built the 18 testbenches and ran the 34 tests in 814 and 819 s (1,497
-and 1,501 CPU-s), with 100% of lines and branches and 137 of 137 cover points.
+Every file of ``rtl/`` reached all of its lines and branches with every test: 3,228 of 3,228 lines
+and 3,870 of 3,870 branches after the exclusions, and 137 of 137 cover points. ``pls_ldpc_top.v``
+counts only its reset register, and ``pls_bf_engine.v`` and ``pls_seq.v`` have no line or branch
+of their own. The 35 tests of the list, on 18 of the 42 testbenches, hit every point that all
+the tests hit, and by the full run's CPU times the list costs 1,811 CPU-s against 11,357 for
+every test. The two-core CI runs of the coverage step are given under CI below.
 The hit count of every point is in ``build/coverage/covers.txt``.
 
 Lines not reached
