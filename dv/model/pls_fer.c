@@ -624,20 +624,23 @@ static void qlc_worker(int first, int step, int pages, qlc_point *point)
     }
 }
 
-static qlc_point qlc_run(int pages)
+/* Runs a worker in each of thread_count processes and collects their results in parts */
+static void run_processes(int pages, void (*work)(int first, int step, int pages, void *part), void *parts,
+                          size_t size, const char *name)
 {
-    qlc_point total, part;
     pid_t children[64];
-    int pipes[64][2], w, k;
-    memset(&total, 0, sizeof total);
+    int pipes[64][2], w;
     for (w = 0; w < thread_count; w++) {
         if (pipe(pipes[w]) != 0)
             abort();
         children[w] = fork();
         if (children[w] == 0) {
+            void *part = calloc(1, size);
             close(pipes[w][0]);
-            qlc_worker(w, thread_count, pages, &part);
-            if (write(pipes[w][1], &part, sizeof part) != (ssize_t)sizeof part)
+            if (!part)
+                _exit(1);
+            work(w, thread_count, pages, part);
+            if (write(pipes[w][1], part, size) != (ssize_t)size)
                 _exit(1);
             _exit(0);
         }
@@ -645,12 +648,30 @@ static qlc_point qlc_run(int pages)
     }
     for (w = 0; w < thread_count; w++) {
         int status;
-        if (read(pipes[w][0], &part, sizeof part) != (ssize_t)sizeof part) {
-            fprintf(stderr, "QLC worker %d gave no result\n", w);
+        if (read(pipes[w][0], (char *)parts + (size_t)w * size, size) != (ssize_t)size) {
+            fprintf(stderr, "%s worker %d gave no result\n", name, w);
             exit(1);
         }
         close(pipes[w][0]);
         waitpid(children[w], &status, 0);
+    }
+}
+
+static void qlc_work(int first, int step, int pages, void *part)
+{
+    qlc_worker(first, step, pages, (qlc_point *)part);
+}
+
+static qlc_point qlc_run(int pages)
+{
+    qlc_point total, *parts = calloc(64, sizeof *parts);
+    int w, k;
+    if (!parts)
+        abort();
+    memset(&total, 0, sizeof total);
+    run_processes(pages, qlc_work, parts, sizeof *parts, "QLC");
+    for (w = 0; w < thread_count; w++) {
+        const qlc_point part = parts[w];
         total.pages += part.pages;
         total.sticky_fail += part.sticky_fail;
         total.recovered += part.recovered;
@@ -668,6 +689,7 @@ static qlc_point qlc_run(int pages)
         total.rescued_most = part.rescued_most > total.rescued_most ? part.rescued_most : total.rescued_most;
         total.lost_errors += part.lost_errors;
     }
+    free(parts);
     return total;
 }
 
@@ -802,33 +824,21 @@ static void qlc_soft_worker(int first, int step, int pages, qlc_soft_point *poin
     free(hd);
 }
 
+static void qlc_soft_work(int first, int step, int pages, void *part)
+{
+    qlc_soft_worker(first, step, pages, (qlc_soft_point *)part);
+}
+
 static qlc_soft_point qlc_soft_run(int pages)
 {
-    qlc_soft_point total, part;
-    pid_t children[64];
-    int pipes[64][2], w, k, m;
+    qlc_soft_point total, *parts = calloc(64, sizeof *parts);
+    int w, k, m;
+    if (!parts)
+        abort();
     memset(&total, 0, sizeof total);
+    run_processes(pages, qlc_soft_work, parts, sizeof *parts, "QLC soft");
     for (w = 0; w < thread_count; w++) {
-        if (pipe(pipes[w]) != 0)
-            abort();
-        children[w] = fork();
-        if (children[w] == 0) {
-            close(pipes[w][0]);
-            qlc_soft_worker(w, thread_count, pages, &part);
-            if (write(pipes[w][1], &part, sizeof part) != (ssize_t)sizeof part)
-                _exit(1);
-            _exit(0);
-        }
-        close(pipes[w][1]);
-    }
-    for (w = 0; w < thread_count; w++) {
-        int status;
-        if (read(pipes[w][0], &part, sizeof part) != (ssize_t)sizeof part) {
-            fprintf(stderr, "QLC soft worker %d gave no result\n", w);
-            exit(1);
-        }
-        close(pipes[w][0]);
-        waitpid(children[w], &status, 0);
+        const qlc_soft_point part = parts[w];
         total.pages += part.pages;
         total.raw_errors += part.raw_errors;
         for (k = 0; k < 4; k++)
@@ -845,6 +855,7 @@ static qlc_soft_point qlc_soft_run(int pages)
             }
         }
     }
+    free(parts);
     return total;
 }
 
