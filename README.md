@@ -189,18 +189,18 @@ requirements give none.
 | one-line RTL faults | at least 30, at most two waived | 66 of 68 rows caught, 2 waived (M05, M45) | `make mutants` | this |
 | the three file splits (min-sum core, sequencer, register file) against the files before them | proved equal | pls_seq and pls_regs proved from power-up on all four builds, pls_core proved after one reset cycle at full size and from power-up with its unchanged submodules as boxes | `make eq-rtl` | the split revisions |
 | Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.77 M states in 77 s and 3.57 M states in 78 s, on a machine loaded with other work | `make model` | this |
-| full-size synthesis with two BF engines, ASAP7 slow corner, layout estimate | 450 MHz (2,220 ps) with no negative slack, aiming at 110 ps of margin | met with 1 ps (latest path: a core's schedule fetch copy to its table look-ahead), 2.21 M cells | `make synth` | this |
+| full-size synthesis with two BF engines, ASAP7 slow corner, layout estimate | 450 MHz (2,220 ps) with no negative slack, aiming at 110 ps of margin | met with 18 ps (latest path: the sequencer's state-table capture flag to a read-ID command entry), 2.21 M cells | `make synth` | this |
 | the same at 2,110 ps, the 110 ps aim | no negative slack | met with 3 ps (latest path: a BF engine's S5 fine shift register to its syndrome's row-zero flag), 2.21 M cells | `make synth SYNTH_SDC=` a copy of the constraints with a 2,110 ps period | this |
-| reduced build (Z = 64, one core, one BF engine, every feature) laid out and routed | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met: 502,568 of 502,568 nets routed, no DRC violation; WC setup +256.8 ps, WC hold +37.2 ps, BC setup +1,011.0 ps, BC hold +12.2 ps; 491,812 cells (66,038 um²), 90 RAM macros (65,474 um²), die 565.5 x 565.5 um; layout 633 s | `make pnr` (`pnr-layout`, `pnr-check`) | this |
-| equivalence of the routed netlist with the RTL | proved | proved in two links: the routed netlist equal to the synthesized one, register by register (12 s), and each of the 13 synthesized units and the top's own logic, the units as boxes at their pins, equal to its RTL with X not taken as don't-care (1 to 39 s each, 44 s in all) | `make pnr` (`pnr-eq`) | this |
-| synthesized netlist in the simulator from X | one top-level test bit-exact, every control output known after reset | top_backpressure with 32 codewords bit-exact, every valid, ready and interrupt output known in all 11,231 cycles after reset | `make pnr` (`gate`) | this |
+| reduced build (Z = 64, one core, one BF engine, every feature) laid out and routed | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met: 505,878 of 505,878 nets routed, no DRC violation; WC setup +206.0 ps, WC hold +39.1 ps, BC setup +1,004.7 ps, BC hold +7.6 ps; 495,125 cells (66,439 um²), 90 RAM macros (65,474 um²), die 565.5 x 565.5 um; layout 618 s | `make pnr` (`pnr-layout`, `pnr-check`) | this |
+| equivalence of the routed netlist with the RTL | proved | proved in two links: the routed netlist equal to the synthesized one, register by register (26 s), and each of the 13 synthesized units and the top's own logic, the units as boxes at their pins, equal to its RTL with X not taken as don't-care (1 to 59 s each, 70 s in all) | `make pnr` (`pnr-eq`) | this |
+| synthesized netlist in the simulator from X | one top-level test bit-exact, every control output known after reset | top_backpressure with 32 codewords bit-exact, every valid, ready and interrupt output known in all 29,432 cycles after reset | `make pnr` (`gate`) | this |
 | bit-flipping engine alone in the C model, hard reads at raw BER 1e-3, 2,000 codewords | at least 99% decoded, mean engine time at most 300 cycles | 99.60%, 162.4 cycles (mean 2.17 iterations) | `make fer` | this |
 
-On this revision, `make pnr PNR_THREADS=3` ran whole on the eight-core machine beside other work
-in 745 s: synthesis 45 s (426,628 cells, 30 ps to spare by the layout estimate), layout 633 s,
-the equivalence jobs 44 s and the gate-level test 20 s. The retry table's RAM grew from 58 to
-122 bits a word, which adds one macro. `make synth` took about 5 minutes, and `make fer` 92 s,
-its QLC figure 24 s of that.
+On this revision, `make pnr PNR_THREADS=3` ran whole on the eight-core machine beside two CI
+runs in 765 s: synthesis 55 s (427,210 cells, 46 ps to spare by the layout estimate), layout
+618 s, the equivalence jobs 70 s and the gate-level test 22 s. The equivalence jobs cover the
+split units whole, each unit of the layout with its new submodules inside it. `make synth`
+took about 6 minutes beside the same runs.
 
 Because the fixed-point and floating-point decoders both have no failure at the two required
 points, `make fer` also runs harder points: hard reads at raw BER 8e-3 give a ratio of 1.45
@@ -246,7 +246,7 @@ failing.
   with 3 ps (a run at 2,110 ps), so both are met only narrowly. Synthesis reports that it
   gives spare time back as area, so the estimate is not a measure of the RTL's margin, and it
   moves by tens of ps between runs. The per-unit paths are in the test plan.
-- The reduced layout's BC hold slack is +12.2 ps. The fast-corner library of the simple cells
+- The reduced layout's BC hold slack is +7.6 ps. The fast-corner library of the simple cells
   lacks some XOR2 and XNOR2 timing arcs, which the timer skips with a warning, so hold through
   those cells at BC is checked less closely.
 - The settings tests (`top_settings_edge_*`) see a sampling point exactly only where a port shows
