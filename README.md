@@ -190,7 +190,7 @@ requirements give none.
 | the three file splits (min-sum core, sequencer, register file) against the files before them | proved equal | pls_seq and pls_regs proved from power-up on all four builds, pls_core proved after one reset cycle at full size and from power-up with its unchanged submodules as boxes | `make eq-rtl` | the split revisions |
 | Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.77 M states in 77 s and 3.57 M states in 78 s, on a machine loaded with other work | `make model` | this |
 | full-size synthesis with two BF engines, ASAP7 slow corner, layout estimate | 450 MHz (2,220 ps) with no negative slack, aiming at 110 ps of margin | met with 18 ps (latest path: the sequencer's state-table capture flag to a read-ID command entry), 2.21 M cells | `make synth` | this |
-| the same at 2,110 ps, the 110 ps aim | no negative slack | met with 3 ps (latest path: a BF engine's S5 fine shift register to its syndrome's row-zero flag), 2.21 M cells | `make synth SYNTH_SDC=` a copy of the constraints with a 2,110 ps period | this |
+| the same at 2,110 ps, the 110 ps aim | no negative slack | met with 5 ps (latest path: a BF engine's S5 fine shift register to its syndrome's row-zero flag), 2.21 M cells | `make synth SYNTH_SDC=` a copy of the constraints with a 2,110 ps period | this |
 | reduced build (Z = 64, one core, one BF engine, every feature) laid out and routed | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met: 505,878 of 505,878 nets routed, no DRC violation; WC setup +206.0 ps, WC hold +39.1 ps, BC setup +1,004.7 ps, BC hold +7.6 ps; 495,125 cells (66,439 um²), 90 RAM macros (65,474 um²), die 565.5 x 565.5 um; layout 618 s | `make pnr` (`pnr-layout`, `pnr-check`) | this |
 | equivalence of the routed netlist with the RTL | proved | proved in two links: the routed netlist equal to the synthesized one, register by register (26 s), and each of the 13 synthesized units and the top's own logic, the units as boxes at their pins, equal to its RTL with X not taken as don't-care (1 to 59 s each, 70 s in all) | `make pnr` (`pnr-eq`) | this |
 | synthesized netlist in the simulator from X | one top-level test bit-exact, every control output known after reset | top_backpressure with 32 codewords bit-exact, every valid, ready and interrupt output known in all 29,432 cycles after reset | `make pnr` (`gate`) | this |
