@@ -188,7 +188,7 @@ requirements give none.
 | formal proofs at small sizes | every proof decided, each within a third of its 600 s limit under CI load | 17 of 17 proved unbounded, the longest in 42 and 34 s in the two-core runs | `make formal` (in `make checks`) | this |
 | one-line RTL faults | at least 30, at most two waived | 66 of 68 rows caught, 2 waived (M05, M45) | `make mutants` | this |
 | the three file splits (min-sum core, sequencer, register file) against the files before them | proved equal | pls_seq and pls_regs proved from power-up on all four builds, pls_core proved after one reset cycle at full size and from power-up with its unchanged submodules as boxes | `make eq-rtl` | the split revisions |
-| Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.77 M states in 77 s and 3.57 M states in 78 s, on a machine loaded with other work | `make model` | this |
+| Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.77 M states in 106 s and 3.57 M states in 103 s, on a machine loaded with other work | `make model` | this |
 | full-size synthesis with two BF engines, ASAP7 slow corner, layout estimate | 450 MHz (2,220 ps) with no negative slack, aiming at 110 ps of margin | met with 18 ps (latest path: the sequencer's state-table capture flag to a read-ID command entry), 2.21 M cells | `make synth` | this |
 | the same at 2,110 ps, the 110 ps aim | no negative slack | met with 5 ps (latest path: a BF engine's S5 fine shift register to its syndrome's row-zero flag), 2.21 M cells | `make synth SYNTH_SDC=` a copy of the constraints with a 2,110 ps period | this |
 | reduced build (Z = 64, one core, one BF engine, every feature) laid out and routed | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met: 505,878 of 505,878 nets routed, no DRC violation; WC setup +206.0 ps, WC hold +39.1 ps, BC setup +1,004.7 ps, BC hold +7.6 ps; 495,125 cells (66,439 um²), 90 RAM macros (65,474 um²), die 565.5 x 565.5 um; layout 618 s | `make pnr` (`pnr-layout`, `pnr-check`) | this |
@@ -200,7 +200,8 @@ On this revision, `make pnr PNR_THREADS=3` ran whole on the eight-core machine b
 runs in 765 s: synthesis 55 s (427,210 cells, 46 ps to spare by the layout estimate), layout
 618 s, the equivalence jobs 70 s and the gate-level test 22 s. The equivalence jobs cover the
 split units whole, each unit of the layout with its new submodules inside it. `make synth`
-took about 6 minutes beside the same runs.
+took about 6 minutes beside the same runs, and `make fer` 277 s on four cores, about 150 s of
+that in its QLC figures.
 
 Because the fixed-point and floating-point decoders both have no failure at the two required
 points, `make fer` also runs harder points: hard reads at raw BER 8e-3 give a ratio of 1.45
