@@ -2323,26 +2323,24 @@ wall time and the CPU time of its processes, and the run ends with the test step
 Earlier the steps ran side by side at different priorities, which put up to five jobs per core
 on the machine and made the proofs' time depend on the load.
 
-Two runs of ``.ci/run`` on clean clones of this revision with an empty HOME, confined with
-taskset to cores 0 and 1 and to cores 2 and 3 of the eight-core machine and run at the same time,
-both passed. An eight-core run on a clean clone followed with the machine otherwise idle. Wall
-time and CPU time of each step:
+Two runs of ``.ci/run`` on clean clones with an empty HOME, confined with taskset to cores 0
+and 1 and to cores 2 and 3 of the eight-core machine, both passed while synthesis, the layout
+and ``make fer`` ran on the other cores. The second run started 30 minutes after the first,
+because two runs that start together meet on the package manager's lock. Wall time and CPU
+time of each step:
 
-========================================== ==================== ==================== ====================
-Step                                       Two cores, run 1     Two cores, run 2     Eight cores
-========================================== ==================== ==================== ====================
-``make checks`` (lint, elab, 17 proofs)    136 s, 267 CPU-s     129 s, 250 CPU-s     37 s, 227 CPU-s
-``make test`` (355 passed, 1 known issue)  1,703 s, 3,405 CPU-s 1,719 s, 3,437 CPU-s 380 s, 3,019 CPU-s
-``make coverage`` (34 tests)               814 s, 1,497 CPU-s   819 s, 1,501 CPU-s   214 s, 1,548 CPU-s
-``make mutants`` (59 rows)                 127 s, 235 CPU-s     125 s, 235 CPU-s     145 s, 578 CPU-s
-whole run                                  2,789 s              2,798 s              779 s
-========================================== ==================== ==================== ====================
+========================================== ==================== ====================
+Step                                       Two cores, run 1     Two cores, run 2
+========================================== ==================== ====================
+``make checks`` (lint, elab, 17 proofs)    145 s, 275 CPU-s     124 s, 243 CPU-s
+``make test`` (373 passed, 1 known issue)  1,446 s, 2,889 CPU-s 1,385 s, 2,768 CPU-s
+``make coverage`` (35 tests)               853 s, 1,592 CPU-s   818 s, 1,512 CPU-s
+``make mutants`` (68 rows)                 107 s, 203 CPU-s     101 s, 189 CPU-s
+whole run                                  2,561 s              2,434 s
+========================================== ==================== ====================
 
-The whole run takes about 5,400 CPU-s, against about 15,100 in the earlier arrangement, in which
-every test was built and run again in Verilator (9,552 CPU-s) and each simulation took the
-simulator's default threads. The two-core runs took 47 minutes and the eight-core run 13. The
-tests are now the largest step, and the 151 top-level tests take nine tenths of it. On eight
-cores the mutants take more CPU time, because more of a row's tests start before its first kill.
+The whole run takes about 5,000 CPU-s. The two-core runs took 43 and 41 minutes. The tests are
+the largest step, and the top-level tests take most of it. The longest proof took 26 s.
 
 Known issues
 ------------

@@ -132,19 +132,21 @@ list, which `make coverage-select` chooses from a run of every test so that they
 branch and cover point that all the tests hit (see the test plan). Each step prints its wall and
 CPU time, and the run ends with the test count. On clean clones with an empty HOME:
 
-| step | two cores, run 1 | two cores, run 2 | eight cores |
-|---|---|---|---|
-| `make checks`: lint, elab, 17 proofs | 136 s, 267 CPU-s | 129 s, 250 CPU-s | 37 s, 227 CPU-s |
-| `make test`: 355 passed, 1 known issue | 1,703 s, 3,405 CPU-s | 1,719 s, 3,437 CPU-s | 380 s, 3,019 CPU-s |
-| `make coverage`: 34 tests on 18 testbenches | 814 s, 1,497 CPU-s | 819 s, 1,501 CPU-s | 214 s, 1,548 CPU-s |
-| `make mutants`: 59 rows, 57 caught, 2 waived | 127 s, 235 CPU-s | 125 s, 235 CPU-s | 145 s, 578 CPU-s |
-| whole run, with the installs and the model library | 2,789 s | 2,798 s | 779 s |
+| step | two cores, run 1 | two cores, run 2 |
+|---|---|---|
+| `make checks`: lint, elab, 17 proofs | 145 s, 275 CPU-s | 124 s, 243 CPU-s |
+| `make test`: 373 passed, 1 known issue | 1,446 s, 2,889 CPU-s | 1,385 s, 2,768 CPU-s |
+| `make coverage`: 35 tests on 18 testbenches | 853 s, 1,592 CPU-s | 818 s, 1,512 CPU-s |
+| `make mutants`: 68 rows, 66 caught, 2 waived | 107 s, 203 CPU-s | 101 s, 189 CPU-s |
+| whole run, with the installs and the model library | 2,561 s | 2,434 s |
 
 The two-core runs were confined with `taskset` to cores 0 and 1 and to cores 2 and 3 of the
-eight-core machine and ran at the same time, so `nproc` gave 2 in each. Both passed, in 47
-minutes. The eight-core run followed on a clean clone with the machine otherwise idle and
-passed in 13 minutes, inside the half-hour aim. The mutants take more CPU time on eight cores
-because more of a row's tests start before its first kill.
+eight-core machine, so `nproc` gave 2 in each, while synthesis, the layout and the model's
+figures ran on the other four cores. Both passed, in 43 and 41 minutes. The second run was
+started 30 minutes after the first, on a later revision that changes only the README and the
+model's error-rate program, because two runs that start together meet on the package manager's
+lock. No eight-core run was made on this revision (the last one, before the QLC soft step and
+the splits, passed in 13 minutes).
 
 ## Measured results
 
@@ -176,7 +178,7 @@ requirements give none.
 | RTL against the bit-exact model, hard reads on the cores alone | every bit on 64 codewords | every bit on 64 codewords at raw BER 1e-3 and at 4e-3 (Z = 256) | `make test` (top_decode_ber1e3, top_decode_ber4e3) | this |
 | RTL against the bit-exact model, soft reads | every bit on 64 codewords | every bit on 64 codewords at raw BER 8e-3 of the centre sense (Z = 256) | `make test` (top_soft_decode_z256) | this |
 | write-path encoder rate, both streams always ready | 146 output beats in 146 cycles, input 130 of 146 (specification) | 146 of 146 and 130 of 146 | `make test` (encoder_rate, top_write_full_rate) | this |
-| tests in the simulator, four builds | every test passes | 355 passed, 1 known issue (top_duplicate_wrap, outside the contract) | `make test` | this |
+| tests in the simulator, four builds | every test passes | 373 passed, 1 known issue (top_duplicate_wrap, outside the contract) | `make test` | this |
 | wait of a decoded or BF release at the check queue | at most 3 check-engine passes, 440 cycles (specification) | 440 and 439 cycles in the release unit's stream test; 141 and 284 at the top level under a BF stream with core decodes among it | `make test` (release_bf_stream, top_release_wait) | this |
 | a finished rebuild's report behind refused rebuild requests | at most 4 earlier reports, none taken in or after the cycle the rebuild ended (specification) | at most 1 ahead, none late, in a sweep of refusals across the rebuild's end | `make test` (top_rebuild_report_wait, rebuild_done_bound) | this |
 | READ_ERROR completion of 64 reads timing out in one cycle | 16 cycles plus 2 per other READ_ERROR ending, at most 142 (specification) | 128 cycles with 63 others ahead | `make test` (seq_timeout_together) | this |
@@ -310,7 +312,7 @@ failing.
   (three job slots and the member slot) where the block has eight. The sequencer's decision
   engine has no proof, and the output fairness bound (532 counted cycles at 130 columns) is
   loose. The test plan lists each proof's size.
-- The coverage step runs the 34 tests of its list in Verilator, and the other tests only in the
+- The coverage step runs the 35 tests of its list in Verilator, and the other tests only in the
   simulator. The list is chosen again by `make coverage-select` with each change of the RTL or
   the tests. A change that leaves it stale fails the coverage step only where a goal is missed.
 - At the required QLC soft point (raw BER 8e-3) both the fixed-point and the floating-point
