@@ -245,8 +245,8 @@ failing.
   is stale or misplaced rebuilds to wrong data that passes the check and is released OK
   (`top_rebuild_member_fail` shows it). The specification leaves the check of the metadata to
   firmware.
-- Full-size synthesis meets 450 MHz with 1 ps by the layout estimate and the 110 ps aim
-  with 3 ps (a run at 2,110 ps), so both are met only narrowly. Synthesis reports that it
+- Full-size synthesis meets 450 MHz with 18 ps by the layout estimate and the 110 ps aim
+  with 5 ps (a run at 2,110 ps), so both are met only narrowly. Synthesis reports that it
   gives spare time back as area, so the estimate is not a measure of the RTL's margin, and it
   moves by tens of ps between runs. The per-unit paths are in the test plan.
 - The reduced layout's BC hold slack is +7.6 ps. The fast-corner library of the simple cells
