@@ -14,6 +14,20 @@
 `define PLS_BANK_ADDR_W 7  // column address inside a bank
 `define PLS_BIN_W 3  // soft bin per bit
 
+// CODEWORD FORMATS
+// A 2 KiB codeword holds columns 0 to 72 at the bank and address of the same column of the
+// 4 KiB map, so slots, soft planes and decoder memories need no second map.
+`define PLS_FMT_4K 1'b0
+`define PLS_FMT_2K 1'b1
+`define PLS_COLS_2K 73
+`define PLS_INFO_COLS_2K 65
+`define PLS_LAYERS_2K 8
+`define PLS_NS_W 5  // namespace index
+`define PLS_NAMESPACES 32
+`define PLS_WR_USER_W 2  // write output TUSER
+`define PLS_WR_USER_FMT 0  // sampled format, every beat
+`define PLS_WR_USER_FRAMING 1  // framing error, TLAST beat only
+
 // JOBS AND READS
 `define PLS_TAG_W 6
 `define PLS_TAGS 64
@@ -23,7 +37,7 @@
 `define PLS_DIES 32
 `define PLS_BLOCK_W 16
 `define PLS_PAGE_W 12
-`define PLS_CW_W 2
+`define PLS_CW_W 3  // codeword index in the page
 `define PLS_CLASS_W 2
 `define PLS_ENTRY_W 5  // retry table entry
 `define PLS_ENTRIES 32
@@ -129,6 +143,7 @@
 `define PLS_REG_BF_FALLBACKS 13'h0050
 `define PLS_REG_CLASS_MODE 13'h0054
 `define PLS_REG_SOFT_QLC 13'h0058
+`define PLS_REG_NS_FORMAT 13'h005C
 `define PLS_REG_STICKY_BASE 13'h0100  // + 4 * die, TLC jobs
 `define PLS_REG_STICKY_QLC_BASE 13'h0180  // + 4 * die, QLC jobs
 `define PLS_REG_LLR_BASE 13'h0200  // + 4 * (8 * table + bin)
@@ -145,15 +160,15 @@
 `define PLS_REG_STATS_HIST_BASE 13'h0840  // + 4 * bin
 `define PLS_REG_RETRY_EXT_BASE 13'h1000  // + 8 * (32 * class + entry), levels 8 to 15
 
-// Words of the control space, 0x000 up to SOFT_QLC, as a 32-bit value
-`define PLS_REG_CTRL_WORDS (({{(32 - `PLS_AXIL_ADDR_W) {1'b0}}, `PLS_REG_SOFT_QLC} >> 2) + 1)
+// Words of the control space, 0x000 up to NS_FORMAT, as a 32-bit value
+`define PLS_REG_CTRL_WORDS (({{(32 - `PLS_AXIL_ADDR_W) {1'b0}}, `PLS_REG_NS_FORMAT} >> 2) + 1)
 
 // Table windows, each aligned to its size: word-address bits inside one window
 `define PLS_REG_STICKY_WORD_W `PLS_DIE_W  // STICKY or STICKY_QLC, a word per die
 `define PLS_REG_LLR_WORD_W (`PLS_CLASS_W + `PLS_BIN_W)  // a table per retry class, a word per bin
 `define PLS_REG_RETRY_WORD_W (`PLS_RT_INDEX_W + 1)  // RETRY_ENTRY or RETRY_EXT, two words each
 
-`define PLS_ID_VALUE 32'h504C_5311  // "PLS", version 1.1
+`define PLS_ID_VALUE 32'h504C_5312  // "PLS", version 1.2
 
 // STATUS fields
 `define PLS_STATUS_ACTIVE_LSB 0

@@ -39,6 +39,7 @@ module pls_ldpc_top #(
     input  wire [ `PLS_PAGE_W-1:0] s_job_page,
     input  wire [   `PLS_CW_W-1:0] s_job_cw,
     input  wire [`PLS_CLASS_W-1:0] s_job_class,
+    input  wire [   `PLS_NS_W-1:0] s_job_ns,
 
     // COMPLETIONS
     output wire                     m_cpl_valid,
@@ -61,6 +62,7 @@ module pls_ldpc_top #(
     output wire [ `PLS_OFFSET_W-1:0] m_rd_soft_delta,
     output wire [`PLS_OFFSETS_W-1:0] m_rd_offsets,
     output wire                      m_rd_mode,
+    output wire                      m_rd_fmt,
 
     // SENSE DATA IN
     input  wire                         s_sense_tvalid,
@@ -78,14 +80,16 @@ module pls_ldpc_top #(
     output wire [`PLS_TAG_W-1:0] m_data_tuser,
 
     // WRITE PATH
-    input  wire         s_wr_tvalid,
-    output wire         s_wr_tready,
-    input  wire [Z-1:0] s_wr_tdata,
-    input  wire         s_wr_tlast,
-    output wire         m_wr_tvalid,
-    input  wire         m_wr_tready,
-    output wire [Z-1:0] m_wr_tdata,
-    output wire         m_wr_tlast
+    input  wire                      s_wr_tvalid,
+    output wire                      s_wr_tready,
+    input  wire [             Z-1:0] s_wr_tdata,
+    input  wire                      s_wr_tlast,
+    input  wire [     `PLS_NS_W-1:0] s_wr_tuser,
+    output wire                      m_wr_tvalid,
+    input  wire                      m_wr_tready,
+    output wire [             Z-1:0] m_wr_tdata,
+    output wire                      m_wr_tlast,
+    output wire [`PLS_WR_USER_W-1:0] m_wr_tuser
 );
 
   // CONFIGURATION
@@ -353,6 +357,36 @@ module pls_ldpc_top #(
   wire [                   `PLS_STATUS_W-1:0] mdone_status;
   wire [                    `PLS_FLIPS_W-1:0] mdone_flips;
   wire                                        rbdone_ready;
+
+  // CODEWORD FORMAT
+  wire [                 `PLS_NAMESPACES-1:0] cfg_ns_format;
+  wire                                        new_fmt;
+  wire                                        lookup_fmt;
+  wire                                        hdr_resp_fmt;
+  wire                                        dec_fmt;
+  wire                                        creq_fmt;
+  wire                                        breq_fmt;
+  wire                                        brel_fmt;
+  wire                                        rel_fmt;
+  wire                                        rdone_fmt;
+  wire                                        rbreq_fmt;
+  wire                                        frel_fmt;
+
+  // FORMAT PLACEHOLDERS
+  assign new_fmt = 1'b0;
+  assign lookup_fmt = 1'b0;
+  assign hdr_resp_fmt = 1'b0;
+  assign dec_fmt = 1'b0;
+  assign creq_fmt = 1'b0;
+  assign breq_fmt = 1'b0;
+  assign brel_fmt = 1'b0;
+  assign rel_fmt = 1'b0;
+  assign rdone_fmt = 1'b0;
+  assign rbreq_fmt = 1'b0;
+  assign frel_fmt = 1'b0;
+  assign cfg_ns_format = {`PLS_NAMESPACES{1'b0}};
+  assign m_rd_fmt = 1'b0;
+  assign m_wr_tuser = {`PLS_WR_USER_W{1'b0}};
 
   // RESET REGISTER
   // Only this register fans out, so the reset input delay ends at one flop instead of running

@@ -39,6 +39,7 @@ module pls_ldpc_top #(
     input  wire [ `PLS_PAGE_W-1:0] s_job_page,
     input  wire [   `PLS_CW_W-1:0] s_job_cw,
     input  wire [`PLS_CLASS_W-1:0] s_job_class,
+    input  wire [   `PLS_NS_W-1:0] s_job_ns,
 
     // COMPLETIONS
     output wire                     m_cpl_valid,
@@ -61,6 +62,7 @@ module pls_ldpc_top #(
     output wire [ `PLS_OFFSET_W-1:0] m_rd_soft_delta,
     output wire [`PLS_OFFSETS_W-1:0] m_rd_offsets,
     output wire                      m_rd_mode,
+    output wire                      m_rd_fmt,
 
     // SENSE DATA IN
     input  wire                         s_sense_tvalid,
@@ -81,11 +83,13 @@ module pls_ldpc_top #(
     input  wire         s_wr_tvalid,
     output wire         s_wr_tready,
     input  wire [Z-1:0] s_wr_tdata,
-    input  wire         s_wr_tlast,
-    output wire         m_wr_tvalid,
-    input  wire         m_wr_tready,
-    output wire [Z-1:0] m_wr_tdata,
-    output wire         m_wr_tlast
+    input  wire                      s_wr_tlast,
+    input  wire [     `PLS_NS_W-1:0] s_wr_tuser,
+    output wire                      m_wr_tvalid,
+    input  wire                      m_wr_tready,
+    output wire [             Z-1:0] m_wr_tdata,
+    output wire                      m_wr_tlast,
+    output wire [`PLS_WR_USER_W-1:0] m_wr_tuser
 );
 
   localparam integer NETLIST_Z = 64;
@@ -129,6 +133,7 @@ module pls_ldpc_top #(
       .s_job_page(s_job_page),
       .s_job_cw(s_job_cw),
       .s_job_class(s_job_class),
+      .s_job_ns(s_job_ns),
       .m_cpl_valid(m_cpl_valid),
       .m_cpl_ready(m_cpl_ready),
       .m_cpl_tag(m_cpl_tag),
@@ -147,6 +152,7 @@ module pls_ldpc_top #(
       .m_rd_soft_delta(m_rd_soft_delta),
       .m_rd_offsets(m_rd_offsets),
       .m_rd_mode(m_rd_mode),
+      .m_rd_fmt(m_rd_fmt),
       .s_sense_tvalid(s_sense_tvalid),
       .s_sense_tready(s_sense_tready),
       .s_sense_tdata(s_sense_tdata),
@@ -162,10 +168,12 @@ module pls_ldpc_top #(
       .s_wr_tready(s_wr_tready),
       .s_wr_tdata(s_wr_tdata),
       .s_wr_tlast(s_wr_tlast),
+      .s_wr_tuser(s_wr_tuser),
       .m_wr_tvalid(m_wr_tvalid),
       .m_wr_tready(m_wr_tready),
       .m_wr_tdata(m_wr_tdata),
-      .m_wr_tlast(m_wr_tlast)
+      .m_wr_tlast(m_wr_tlast),
+      .m_wr_tuser(m_wr_tuser)
   );
 
   // CONTROL OUTPUTS FROM RESET ON

@@ -68,6 +68,7 @@ module pls_tb #(
   reg  [ `PLS_PAGE_W-1:0] job_page;
   reg  [   `PLS_CW_W-1:0] job_cw;
   reg  [`PLS_CLASS_W-1:0] job_class;
+  reg  [   `PLS_NS_W-1:0] job_ns;
 
   // COMPLETIONS
   wire                     cpl_valid;
@@ -90,6 +91,7 @@ module pls_tb #(
   wire [`PLS_OFFSET_W-1:0]  rd_soft_delta;
   wire [`PLS_OFFSETS_W-1:0] rd_offsets;
   wire                      rd_mode;
+  wire                      rd_fmt;
 
   // SENSE DATA
   wire                         sense_tvalid;
@@ -111,10 +113,12 @@ module pls_tb #(
   wire         wr_in_tready;
   reg  [Z-1:0] wr_in_tdata;
   reg          wr_in_tlast;
+  reg  [`PLS_NS_W-1:0] wr_in_tuser;
   wire         wr_out_tvalid;
   reg          wr_out_tready;
   wire [Z-1:0] wr_out_tdata;
   wire         wr_out_tlast;
+  wire [`PLS_WR_USER_W-1:0] wr_out_tuser;
 
   // DESIGN UNDER TEST
   pls_ldpc_top #(
@@ -150,6 +154,7 @@ module pls_tb #(
       .s_job_page(job_page),
       .s_job_cw(job_cw),
       .s_job_class(job_class),
+      .s_job_ns(job_ns),
       .m_cpl_valid(cpl_valid),
       .m_cpl_ready(cpl_ready),
       .m_cpl_tag(cpl_tag),
@@ -168,6 +173,7 @@ module pls_tb #(
       .m_rd_soft_delta(rd_soft_delta),
       .m_rd_offsets(rd_offsets),
       .m_rd_mode(rd_mode),
+      .m_rd_fmt(rd_fmt),
       .s_sense_tvalid(sense_tvalid),
       .s_sense_tready(sense_tready),
       .s_sense_tdata(sense_tdata),
@@ -183,10 +189,12 @@ module pls_tb #(
       .s_wr_tready(wr_in_tready),
       .s_wr_tdata(wr_in_tdata),
       .s_wr_tlast(wr_in_tlast),
+      .s_wr_tuser(wr_in_tuser),
       .m_wr_tvalid(wr_out_tvalid),
       .m_wr_tready(wr_out_tready),
       .m_wr_tdata(wr_out_tdata),
-      .m_wr_tlast(wr_out_tlast)
+      .m_wr_tlast(wr_out_tlast),
+      .m_wr_tuser(wr_out_tuser)
   );
 
   // NEIGHBORS
@@ -346,6 +354,7 @@ module pls_tb #(
         job_page <= job_current.page;
         job_cw <= job_current.cw;
         job_class <= job_current.block_class;
+        job_ns <= '0;
       end else if (free) begin
         job_valid <= 1'b0;
       end

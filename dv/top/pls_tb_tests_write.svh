@@ -16,6 +16,7 @@ always @(posedge clk) begin
     // reset with the block, so the stream restarts at a packet boundary
     wr_in_tvalid <= 1'b0;
     wr_in_tlast <= 1'b0;
+    wr_in_tuser <= '0;
     write_source.delete();
   end else begin
     if (!wr_in_tvalid || wr_in_tready) begin
@@ -25,6 +26,7 @@ always @(posedge clk) begin
         wr_in_tvalid <= 1'b1;
         wr_in_tdata <= beat.data[Z-1:0];
         wr_in_tlast <= beat.last;
+        wr_in_tuser <= '0;
       end else begin
         wr_in_tvalid <= 1'b0;
         wr_in_tlast <= 1'b0;
