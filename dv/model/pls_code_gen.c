@@ -12,7 +12,12 @@
 #define ZMAX 256
 #define WORDS_MAX (ZMAX / 64)
 #define SCHED_MAX 320
+#define ROWS_2K 8
+#define COLS_2K 73
+#define INFO_COLS_2K 65
+#define EVEN_COLS_2K 33
 #define SEED 0x5ee0c0de2026ull
+#define SEED_2K 0x5ee0c0de2048ull
 
 static const char *generator_name = "dv/model/pls_code_gen.c";
 
@@ -37,28 +42,34 @@ static double rng_unit(void)
     return (double)(rng_next() >> 11) * (1.0 / 9007199254740992.0);
 }
 
-/* MATRIX */
-static int col_weight[COLS];
-static int col_rows[COLS][MAX_WEIGHT];
-static int col_shift[2][COLS][MAX_WEIGHT]; /* [0] Z = 256, [1] Z = 64 */
+/* CODE DESCRIPTION, one per codeword format */
+typedef struct {
+    int rows;
+    int cols;
+    int info_cols;
+    int col_weight[COLS];
+    int col_rows[COLS][MAX_WEIGHT];
+    int col_shift[2][COLS][MAX_WEIGHT]; /* [0] Z = 256, [1] Z = 64 */
+    int row_member[ROWS][COLS];         /* index k into col_rows, or -1 */
+    int sched_len;
+    int max_layer_pairs;
+    int sched_layer[SCHED_MAX];
+    int sched_first[SCHED_MAX];
+    int sched_last[SCHED_MAX];
+    int sched_valid[SCHED_MAX][2];
+    int sched_col[SCHED_MAX][2];
+    int sched_init[SCHED_MAX][2];
+    int sched_shift[2][SCHED_MAX][2];
+    uint64_t rebuild_init[2][COLS][WORDS_MAX];
+    uint32_t rebuild_crc[2];
+} code_def;
+
+static code_def code_4k = {.rows = ROWS, .cols = COLS, .info_cols = INFO_COLS};
+static code_def code_2k = {.rows = ROWS_2K, .cols = COLS_2K, .info_cols = INFO_COLS_2K};
+
+/* BANKS, chosen for the 4 KiB code and used by both */
 static int col_bank[COLS];
 static int col_addr[COLS];
-static int row_member[ROWS][COLS];         /* index k into col_rows, or -1 */
-
-/* SCHEDULE */
-static int sched_len;
-static int max_layer_pairs;
-static int sched_layer[SCHED_MAX];
-static int sched_first[SCHED_MAX];
-static int sched_last[SCHED_MAX];
-static int sched_valid[SCHED_MAX][2];
-static int sched_col[SCHED_MAX][2];
-static int sched_init[SCHED_MAX][2];
-static int sched_shift[2][SCHED_MAX][2];
-
-/* REBUILD START CODEWORD */
-static uint64_t rebuild_init[2][COLS][WORDS_MAX];
-static uint32_t rebuild_crc[2];
 
 static int cyclic_distance(int a, int b)
 {
@@ -138,7 +149,7 @@ static void apply_pattern(int col, int pattern, int sign)
     (void)col;
 }
 
-static void choose_row_patterns(void)
+static void choose_row_patterns(code_def *m)
 {
     int c, iter;
     double cost, temperature = 2.0;
@@ -171,47 +182,68 @@ static void choose_row_patterns(void)
             exit(1);
         }
     for (c = 0; c < INFO_COLS; c++) {
-        col_weight[c] = 4;
-        memcpy(col_rows[c], pattern_rows[column_pattern[c]], sizeof col_rows[c]);
+        m->col_weight[c] = 4;
+        memcpy(m->col_rows[c], pattern_rows[column_pattern[c]], sizeof m->col_rows[c]);
     }
 }
 
-/* PARITY STRUCTURE */
-static void set_parity_structure(void)
+/* The 2 KiB information columns lie in the four even rows or the four odd rows. Each bank's
+ * columns alternate between the two sets, which gives 14 A and 19 B columns to the even rows,
+ * the split with the fewest pairs per iteration under the fixed bank map. */
+static void choose_rows_2k(code_def *m)
 {
-    int j, z;
-    col_weight[130] = 3;
-    col_rows[130][0] = 0;
-    col_rows[130][1] = 8;
-    col_rows[130][2] = 15;
-    col_rows[130][3] = 0;
-    for (z = 0; z < 2; z++) {
-        col_shift[z][130][0] = 1;
-        col_shift[z][130][1] = 0;
-        col_shift[z][130][2] = 1;
-        col_shift[z][130][3] = 0;
+    int count[2] = {0, 0}, even = 0, c, k;
+    for (c = 0; c < m->info_cols; c++) {
+        int parity = count[col_bank[c]]++ & 1;
+        even += !parity;
+        m->col_weight[c] = 4;
+        for (k = 0; k < 4; k++)
+            m->col_rows[c][k] = 2 * k + parity;
     }
-    for (j = 0; j < 15; j++) {
-        int c = 131 + j;
-        col_weight[c] = 2;
-        col_rows[c][0] = j;
-        col_rows[c][1] = j + 1;
-        col_rows[c][2] = 0;
-        col_rows[c][3] = 0;
-        for (z = 0; z < 2; z++)
-            memset(col_shift[z][c], 0, sizeof col_shift[z][c]);
+    if (even != EVEN_COLS_2K) {
+        fprintf(stderr, "2K even-row columns %d, expected %d\n", even, EVEN_COLS_2K);
+        exit(1);
     }
 }
 
-static void build_row_members(void)
+/* PARITY STRUCTURE
+ * The first parity column has weight 3 (rows 0, rows / 2 and rows - 1), the others form the
+ * dual diagonal. */
+static void set_parity_structure(code_def *m)
+{
+    int j, z, first = m->info_cols, last_row = m->rows - 1;
+    m->col_weight[first] = 3;
+    m->col_rows[first][0] = 0;
+    m->col_rows[first][1] = m->rows / 2;
+    m->col_rows[first][2] = last_row;
+    m->col_rows[first][3] = 0;
+    for (z = 0; z < 2; z++) {
+        m->col_shift[z][first][0] = 1;
+        m->col_shift[z][first][1] = 0;
+        m->col_shift[z][first][2] = 1;
+        m->col_shift[z][first][3] = 0;
+    }
+    for (j = 0; j < last_row; j++) {
+        int c = first + 1 + j;
+        m->col_weight[c] = 2;
+        m->col_rows[c][0] = j;
+        m->col_rows[c][1] = j + 1;
+        m->col_rows[c][2] = 0;
+        m->col_rows[c][3] = 0;
+        for (z = 0; z < 2; z++)
+            memset(m->col_shift[z][c], 0, sizeof m->col_shift[z][c]);
+    }
+}
+
+static void build_row_members(code_def *m)
 {
     int r, c, k;
     for (r = 0; r < ROWS; r++)
         for (c = 0; c < COLS; c++)
-            row_member[r][c] = -1;
-    for (c = 0; c < COLS; c++)
-        for (k = 0; k < col_weight[c]; k++)
-            row_member[col_rows[c][k]][c] = k;
+            m->row_member[r][c] = -1;
+    for (c = 0; c < m->cols; c++)
+        for (k = 0; k < m->col_weight[c]; k++)
+            m->row_member[m->col_rows[c][k]][c] = k;
 }
 
 /* SHIFT SEARCH */
@@ -227,18 +259,18 @@ static int mod_z(int v, int z)
     return v < 0 ? v + z : v;
 }
 
-static void place_column(int c, const int *shift, int z)
+static void place_column(const code_def *m, int c, const int *shift, int z)
 {
-    int i, j, b, v, w = col_weight[c];
+    int i, j, b, v, w = m->col_weight[c];
     for (i = 0; i < w; i++)
         for (j = 0; j < w; j++) {
             int a, x, e;
             if (i == j)
                 continue;
-            a = col_rows[c][i];
-            x = col_rows[c][j];
+            a = m->col_rows[c][i];
+            x = m->col_rows[c][j];
             e = mod_z(shift[i] - shift[j], z);
-            for (b = 0; b < ROWS; b++) {
+            for (b = 0; b < m->rows; b++) {
                 if (b == a)
                     continue;
                 for (v = 0; v < z; v++) {
@@ -254,50 +286,50 @@ static void place_column(int c, const int *shift, int z)
     for (i = 0; i < w; i++)
         for (j = 0; j < w; j++)
             if (i != j)
-                diff_count[col_rows[c][i]][col_rows[c][j]][mod_z(shift[i] - shift[j], z)]++;
+                diff_count[m->col_rows[c][i]][m->col_rows[c][j]][mod_z(shift[i] - shift[j], z)]++;
 }
 
-static long four_cycles(int c, const int *shift, int z)
+static long four_cycles(const code_def *m, int c, const int *shift, int z)
 {
-    int i, j, w = col_weight[c];
+    int i, j, w = m->col_weight[c];
     long n = 0;
     for (i = 0; i < w; i++)
         for (j = i + 1; j < w; j++)
-            n += diff_count[col_rows[c][i]][col_rows[c][j]][mod_z(shift[i] - shift[j], z)];
+            n += diff_count[m->col_rows[c][i]][m->col_rows[c][j]][mod_z(shift[i] - shift[j], z)];
     return n;
 }
 
-static long six_cycles(int c, const int *shift, int z)
+static long six_cycles(const code_def *m, int c, const int *shift, int z)
 {
-    int i, j, w = col_weight[c];
+    int i, j, w = m->col_weight[c];
     long n = 0;
     for (i = 0; i < w; i++)
         for (j = 0; j < w; j++) {
             if (i == j)
                 continue;
             /* new column r1 -> r2, then a path r2 -> r1 closing to zero */
-            n += path_count[col_rows[c][j]][col_rows[c][i]][mod_z(shift[j] - shift[i], z)];
+            n += path_count[m->col_rows[c][j]][m->col_rows[c][i]][mod_z(shift[j] - shift[i], z)];
         }
     return n;
 }
 
-static void choose_shifts(int zi, int z, int trials)
+static void choose_shifts(code_def *m, int zi, int z, int trials)
 {
     int order[INFO_COLS];
     int c, i, k, t;
     long total_six = 0;
     memset(diff_count, 0, sizeof diff_count);
     memset(path_count, 0, sizeof path_count);
-    for (c = PARITY_FIRST; c < COLS; c++)
-        place_column(c, col_shift[zi][c], z);
-    for (i = 0; i < INFO_COLS; i++)
+    for (c = m->info_cols; c < m->cols; c++)
+        place_column(m, c, m->col_shift[zi][c], z);
+    for (i = 0; i < m->info_cols; i++)
         order[i] = i;
-    for (i = INFO_COLS - 1; i > 0; i--) {
+    for (i = m->info_cols - 1; i > 0; i--) {
         int j = rng_below(i + 1), tmp = order[i];
         order[i] = order[j];
         order[j] = tmp;
     }
-    for (i = 0; i < INFO_COLS; i++) {
+    for (i = 0; i < m->info_cols; i++) {
         int best[MAX_WEIGHT];
         long best_six = -1;
         c = order[i];
@@ -306,9 +338,9 @@ static void choose_shifts(int zi, int z, int trials)
             long six;
             for (k = 0; k < MAX_WEIGHT; k++)
                 shift[k] = rng_below(z);
-            if (four_cycles(c, shift, z) != 0)
+            if (four_cycles(m, c, shift, z) != 0)
                 continue;
-            six = six_cycles(c, shift, z);
+            six = six_cycles(m, c, shift, z);
             if (best_six < 0 || six < best_six) {
                 best_six = six;
                 memcpy(best, shift, sizeof best);
@@ -320,28 +352,29 @@ static void choose_shifts(int zi, int z, int trials)
             fprintf(stderr, "no 4-cycle-free shifts for column %d at Z=%d\n", c, z);
             exit(1);
         }
-        memcpy(col_shift[zi][c], best, sizeof best);
+        memcpy(m->col_shift[zi][c], best, sizeof best);
         total_six += best_six;
-        place_column(c, best, z);
+        place_column(m, c, best, z);
     }
-    fprintf(stderr, "Z=%d: %ld directed 6-cycle closures at placement\n", z, total_six);
+    fprintf(stderr, "%d x %d, Z=%d: %ld directed 6-cycle closures at placement\n", m->rows, m->cols, z, total_six);
 }
 
 /* Girth proof: every pair of columns, every pair of shared rows. */
-static int prove_girth6(int zi, int z)
+static int prove_girth6(const code_def *m, int zi, int z)
 {
     int c1, c2, a, b, bad = 0;
-    for (c1 = 0; c1 < COLS; c1++)
-        for (c2 = c1 + 1; c2 < COLS; c2++)
-            for (a = 0; a < col_weight[c1]; a++)
-                for (b = a + 1; b < col_weight[c1]; b++) {
-                    int r1 = col_rows[c1][a], r2 = col_rows[c1][b];
-                    int k1 = row_member[r1][c2], k2 = row_member[r2][c2];
+    for (c1 = 0; c1 < m->cols; c1++)
+        for (c2 = c1 + 1; c2 < m->cols; c2++)
+            for (a = 0; a < m->col_weight[c1]; a++)
+                for (b = a + 1; b < m->col_weight[c1]; b++) {
+                    int r1 = m->col_rows[c1][a], r2 = m->col_rows[c1][b];
+                    int k1 = m->row_member[r1][c2], k2 = m->row_member[r2][c2];
                     if (k1 < 0 || k2 < 0)
                         continue;
-                    if (mod_z(col_shift[zi][c1][a] - col_shift[zi][c1][b], z) ==
-                        mod_z(col_shift[zi][c2][k1] - col_shift[zi][c2][k2], z)) {
-                        fprintf(stderr, "4-cycle Z=%d columns %d %d rows %d %d\n", z, c1, c2, r1, r2);
+                    if (mod_z(m->col_shift[zi][c1][a] - m->col_shift[zi][c1][b], z) ==
+                        mod_z(m->col_shift[zi][c2][k1] - m->col_shift[zi][c2][k2], z)) {
+                        fprintf(stderr, "4-cycle %d x %d, Z=%d columns %d %d rows %d %d\n", m->rows, m->cols, z, c1,
+                                c2, r1, r2);
                         bad++;
                     }
                 }
@@ -349,13 +382,13 @@ static int prove_girth6(int zi, int z)
 }
 
 /* BANKS */
-static int bank_cost(void)
+static int bank_cost(const code_def *m)
 {
     int r, c, cost = 0;
     for (r = 0; r < ROWS; r++) {
         int diff = 0;
         for (c = 0; c < COLS; c++)
-            if (row_member[r][c] >= 0)
+            if (m->row_member[r][c] >= 0)
                 diff += col_bank[c] ? -1 : 1;
         if (abs(diff) > 1)
             cost += abs(diff) - 1;
@@ -363,7 +396,7 @@ static int bank_cost(void)
     return cost;
 }
 
-static void choose_banks(void)
+static void choose_banks(const code_def *m)
 {
     int perm[COLS], i, c, cost, iter;
     for (i = 0; i < COLS; i++)
@@ -375,14 +408,14 @@ static void choose_banks(void)
     }
     for (i = 0; i < COLS; i++)
         col_bank[perm[i]] = i < COLS / 2 ? 0 : 1;
-    cost = bank_cost();
+    cost = bank_cost(m);
     for (iter = 0; iter < 2000000 && cost > 0; iter++) {
         int x = rng_below(COLS), y = rng_below(COLS), next;
         if (col_bank[x] == col_bank[y])
             continue;
         col_bank[x] ^= 1;
         col_bank[y] ^= 1;
-        next = bank_cost();
+        next = bank_cost(m);
         if (next <= cost || rng_unit() < 0.02) {
             cost = next;
         } else {
@@ -406,26 +439,73 @@ static void choose_banks(void)
 }
 
 /* LAYER SCHEDULE */
-static void build_schedule(void)
+static int next_shared_col(const code_def *m, int l)
+{
+    return l < m->rows - 1 ? m->info_cols + 1 + l : m->info_cols;
+}
+
+static int prev_shared_col(const code_def *m, int l)
+{
+    return l == 0 ? m->info_cols : m->info_cols + l;
+}
+
+static void emit_layer(code_def *m, int l, int list[2][COLS], int pairs, int *seen, int *n)
+{
+    int p, side;
+    for (p = 0; p < pairs; p++) {
+        int i = *n;
+        m->sched_layer[i] = l;
+        m->sched_first[i] = p == 0;
+        m->sched_last[i] = p == pairs - 1;
+        for (side = 0; side < 2; side++) {
+            int col = list[side][p];
+            m->sched_valid[i][side] = col >= 0;
+            m->sched_col[i][side] = col >= 0 ? col : 0;
+            m->sched_init[i][side] = 0;
+            m->sched_shift[0][i][side] = 0;
+            m->sched_shift[1][i][side] = 0;
+            if (col >= 0) {
+                int k = m->row_member[l][col];
+                m->sched_init[i][side] = !seen[col];
+                seen[col] = 1;
+                m->sched_shift[0][i][side] = m->col_shift[0][col][k];
+                m->sched_shift[1][i][side] = m->col_shift[1][col][k];
+            }
+        }
+        (*n)++;
+    }
+}
+
+static void check_all_scheduled(const code_def *m, const int *seen)
+{
+    int c;
+    for (c = 0; c < m->cols; c++)
+        if (!seen[c]) {
+            fprintf(stderr, "column %d never scheduled\n", c);
+            exit(1);
+        }
+}
+
+static void build_schedule(code_def *m)
 {
     int seen[COLS];
     int l, c, side, n = 0;
     memset(seen, 0, sizeof seen);
-    max_layer_pairs = 0;
-    for (l = 0; l < ROWS; l++) {
+    m->max_layer_pairs = 0;
+    for (l = 0; l < m->rows; l++) {
         int list[2][COLS], count[2] = {0, 0};
-        int next_shared = l < 15 ? 131 + l : 130;
-        int prev_shared = l == 0 ? 130 : 130 + l;
+        int next_shared = next_shared_col(m, l);
+        int prev_shared = prev_shared_col(m, l);
         int pairs, p;
         /* shared with next layer first, shared with previous layer last */
         list[col_bank[next_shared]][count[col_bank[next_shared]]++] = next_shared;
-        for (c = 0; c < COLS; c++)
-            if (row_member[l][c] >= 0 && c != next_shared && c != prev_shared)
+        for (c = 0; c < m->cols; c++)
+            if (m->row_member[l][c] >= 0 && c != next_shared && c != prev_shared)
                 list[col_bank[c]][count[col_bank[c]]++] = c;
         list[col_bank[prev_shared]][count[col_bank[prev_shared]]++] = prev_shared;
         pairs = count[0] > count[1] ? count[0] : count[1];
-        if (pairs > max_layer_pairs)
-            max_layer_pairs = pairs;
+        if (pairs > m->max_layer_pairs)
+            m->max_layer_pairs = pairs;
         /* the short side gets its empty slot in the middle pair */
         for (side = 0; side < 2; side++)
             if (count[side] < pairs) {
@@ -435,34 +515,170 @@ static void build_schedule(void)
                 list[side][mid] = -1;
                 count[side]++;
             }
-        for (p = 0; p < pairs; p++) {
-            sched_layer[n] = l;
-            sched_first[n] = p == 0;
-            sched_last[n] = p == pairs - 1;
-            for (side = 0; side < 2; side++) {
-                int col = list[side][p];
-                sched_valid[n][side] = col >= 0;
-                sched_col[n][side] = col >= 0 ? col : 0;
-                sched_init[n][side] = 0;
-                sched_shift[0][n][side] = 0;
-                sched_shift[1][n][side] = 0;
-                if (col >= 0) {
-                    int k = row_member[l][col];
-                    sched_init[n][side] = !seen[col];
-                    seen[col] = 1;
-                    sched_shift[0][n][side] = col_shift[0][col][k];
-                    sched_shift[1][n][side] = col_shift[1][col][k];
+        emit_layer(m, l, list, pairs, seen, &n);
+    }
+    m->sched_len = n;
+    check_all_scheduled(m, seen);
+}
+
+/* The 2 KiB banks are uneven, so the short side of a layer has several empty slots.
+ * - Leading empty slots on one side give every layer of one parity the same offset between its
+ *   bank A and bank B information columns, so those layers issue their shared columns in exactly
+ *   the same order.
+ * - The other empty slots go after the information columns and ahead of a trailing shared
+ *   parity column, which stays in the last pair. */
+static int build_layer_lists_2k(const code_def *m, int l, int list[2][COLS], int count[2], int first_info[2])
+{
+    int next_shared = next_shared_col(m, l);
+    int prev_shared = prev_shared_col(m, l);
+    int c, side;
+    count[0] = count[1] = 0;
+    list[col_bank[next_shared]][count[col_bank[next_shared]]++] = next_shared;
+    for (side = 0; side < 2; side++)
+        first_info[side] = count[side];
+    for (c = 0; c < m->cols; c++)
+        if (m->row_member[l][c] >= 0 && c != next_shared && c != prev_shared)
+            list[col_bank[c]][count[col_bank[c]]++] = c;
+    list[col_bank[prev_shared]][count[col_bank[prev_shared]]++] = prev_shared;
+    return count[0] > count[1] ? count[0] : count[1];
+}
+
+static void build_schedule_2k(code_def *m)
+{
+    int seen[COLS];
+    int offset[2], parity, l, side, n = 0;
+    memset(seen, 0, sizeof seen);
+
+    /* smallest offset between the sides that no layer of the parity needs an extra pair for */
+    for (parity = 0; parity < 2; parity++) {
+        int found = 0, d;
+        for (d = 0; d < 2 * COLS && !found; d++) {
+            int sign;
+            for (sign = 1; sign >= -1 && !found; sign -= 2) {
+                int want = sign * d, ok = 1;
+                for (l = parity; l < m->rows; l += 2) {
+                    int list[2][COLS], count[2], first_info[2];
+                    int pairs = build_layer_lists_2k(m, l, list, count, first_info);
+                    int grow = want - (first_info[0] - first_info[1]);
+                    if ((grow > 0 && count[0] + grow > pairs) || (grow < 0 && count[1] - grow > pairs))
+                        ok = 0;
+                }
+                if (ok) {
+                    offset[parity] = want;
+                    found = 1;
                 }
             }
-            n++;
         }
-    }
-    sched_len = n;
-    for (c = 0; c < COLS; c++)
-        if (!seen[c]) {
-            fprintf(stderr, "column %d never scheduled\n", c);
+        if (!found) {
+            fprintf(stderr, "no common bank offset for 2K layers of parity %d\n", parity);
             exit(1);
         }
+    }
+
+    m->max_layer_pairs = 0;
+    for (l = 0; l < m->rows; l++) {
+        int list[2][COLS], count[2], first_info[2], p;
+        int prev_shared = prev_shared_col(m, l);
+        int pairs = build_layer_lists_2k(m, l, list, count, first_info);
+        int grow = offset[l & 1] - (first_info[0] - first_info[1]);
+        int lead = grow > 0 ? 0 : 1;
+        if (grow < 0)
+            grow = -grow;
+        for (p = count[lead] - 1; p >= 0; p--)
+            list[lead][p + grow] = list[lead][p];
+        for (p = 0; p < grow; p++)
+            list[lead][p] = -1;
+        count[lead] += grow;
+        if (pairs > m->max_layer_pairs)
+            m->max_layer_pairs = pairs;
+        for (side = 0; side < 2; side++) {
+            int tail = list[side][count[side] - 1] == prev_shared;
+            while (count[side] < pairs) {
+                if (tail) {
+                    list[side][count[side]] = prev_shared;
+                    list[side][count[side] - 1] = -1;
+                } else {
+                    list[side][count[side]] = -1;
+                }
+                count[side]++;
+            }
+        }
+        emit_layer(m, l, list, pairs, seen, &n);
+    }
+    m->sched_len = n;
+    check_all_scheduled(m, seen);
+}
+
+/* 2 KIB STRUCTURE CHECKS */
+static void prove_structure_2k(const code_def *m)
+{
+    int c, k, l, even = 0, bad = 0;
+    for (c = 0; c < m->info_cols; c++) {
+        int parity = m->col_rows[c][0] & 1;
+        if (m->col_weight[c] != 4)
+            bad++;
+        for (k = 0; k < m->col_weight[c]; k++)
+            if ((m->col_rows[c][k] & 1) != parity)
+                bad++;
+        even += !parity;
+    }
+    if (even != EVEN_COLS_2K || m->info_cols - even != INFO_COLS_2K - EVEN_COLS_2K)
+        bad++;
+
+    /* consecutive layers share only parity columns */
+    for (l = 0; l < m->rows; l++)
+        for (c = 0; c < m->info_cols; c++)
+            if (m->row_member[l][c] >= 0 && m->row_member[(l + 1) % m->rows][c] >= 0)
+                bad++;
+
+    /* every entry takes its A column from bank A and its B column from bank B */
+    for (k = 0; k < m->sched_len; k++) {
+        int side;
+        for (side = 0; side < 2; side++)
+            if (m->sched_valid[k][side] && col_bank[m->sched_col[k][side]] != side)
+                bad++;
+    }
+    if (bad) {
+        fprintf(stderr, "2K structure check failed (%d)\n", bad);
+        exit(1);
+    }
+}
+
+/* Layers l and l + 2 must issue the columns they share in the same order. Returns the largest
+ * number of pairs by which a shared column is issued earlier in layer l + 2 than in layer l. */
+static int prove_order_2k(const code_def *m)
+{
+    int position[ROWS_2K][COLS_2K];
+    int l, n, c, worst = 0;
+    for (l = 0; l < m->rows; l++)
+        for (c = 0; c < m->cols; c++)
+            position[l][c] = -1;
+    for (n = 0; n < m->sched_len; n++) {
+        int pair = 0, side;
+        while (n - pair > 0 && m->sched_layer[n - pair - 1] == m->sched_layer[n])
+            pair++;
+        for (side = 0; side < 2; side++)
+            if (m->sched_valid[n][side])
+                position[m->sched_layer[n]][m->sched_col[n][side]] = pair;
+    }
+    for (l = 0; l < m->rows; l++) {
+        int later = (l + 2) % m->rows, d;
+        for (c = 0; c < m->cols; c++)
+            for (d = 0; d < m->cols; d++) {
+                if (position[l][c] < 0 || position[later][c] < 0 || position[l][d] < 0 ||
+                    position[later][d] < 0)
+                    continue;
+                if ((position[l][c] < position[l][d]) != (position[later][c] < position[later][d]) ||
+                    (position[l][c] == position[l][d]) != (position[later][c] == position[later][d])) {
+                    fprintf(stderr, "layers %d and %d issue columns %d and %d in opposite order\n", l, later, c, d);
+                    exit(1);
+                }
+            }
+        for (c = 0; c < m->cols; c++)
+            if (position[l][c] >= 0 && position[later][c] >= 0 && position[l][c] - position[later][c] > worst)
+                worst = position[l][c] - position[later][c];
+    }
+    return worst;
 }
 
 /* ENCODER AND CRC, written apart from the model for cross-checking */
@@ -498,74 +714,75 @@ static void xor_aligned(uint64_t *acc, const uint64_t *x, int shift, int z)
             acc[j >> 6] ^= 1ull << (j & 63);
 }
 
-static void encode_codeword(uint64_t cw[COLS][WORDS_MAX], int zi, int z)
+static void encode_codeword(const code_def *m, uint64_t cw[COLS][WORDS_MAX], int zi, int z)
 {
     uint64_t lambda[ROWS][WORDS_MAX];
-    int r, c, k, w, words = z / 64;
+    int r, c, k, w, words = z / 64, first = m->info_cols;
     memset(lambda, 0, sizeof lambda);
-    for (c = 0; c < INFO_COLS; c++)
-        for (k = 0; k < col_weight[c]; k++)
-            xor_aligned(lambda[col_rows[c][k]], cw[c], col_shift[zi][c][k], z);
-    memset(cw[130], 0, sizeof cw[130]);
-    for (r = 0; r < ROWS; r++)
+    for (c = 0; c < m->info_cols; c++)
+        for (k = 0; k < m->col_weight[c]; k++)
+            xor_aligned(lambda[m->col_rows[c][k]], cw[c], m->col_shift[zi][c][k], z);
+    memset(cw[first], 0, sizeof cw[first]);
+    for (r = 0; r < m->rows; r++)
         for (w = 0; w < words; w++)
-            cw[130][w] ^= lambda[r][w];
-    /* q_0 = lambda_0 ^ p130 aligned with shift 1 */
-    memcpy(cw[131], lambda[0], sizeof cw[131]);
-    xor_aligned(cw[131], cw[130], 1, z);
-    for (r = 1; r < 15; r++) {
+            cw[first][w] ^= lambda[r][w];
+    /* q_0 = lambda_0 ^ first parity column aligned with shift 1 */
+    memcpy(cw[first + 1], lambda[0], sizeof cw[first + 1]);
+    xor_aligned(cw[first + 1], cw[first], 1, z);
+    for (r = 1; r < m->rows - 1; r++) {
         for (w = 0; w < words; w++)
-            cw[131 + r][w] = lambda[r][w] ^ cw[130 + r][w];
-        if (r == 8)
+            cw[first + 1 + r][w] = lambda[r][w] ^ cw[first + r][w];
+        if (r == m->rows / 2)
             for (w = 0; w < words; w++)
-                cw[131 + r][w] ^= cw[130][w];
+                cw[first + 1 + r][w] ^= cw[first][w];
     }
 }
 
-static int syndrome_weight(uint64_t cw[COLS][WORDS_MAX], int zi, int z)
+static int syndrome_weight(const code_def *m, uint64_t cw[COLS][WORDS_MAX], int zi, int z)
 {
     uint64_t acc[ROWS][WORDS_MAX];
     int c, k, r, j, weight = 0;
     memset(acc, 0, sizeof acc);
-    for (c = 0; c < COLS; c++)
-        for (k = 0; k < col_weight[c]; k++)
-            xor_aligned(acc[col_rows[c][k]], cw[c], col_shift[zi][c][k], z);
-    for (r = 0; r < ROWS; r++)
+    for (c = 0; c < m->cols; c++)
+        for (k = 0; k < m->col_weight[c]; k++)
+            xor_aligned(acc[m->col_rows[c][k]], cw[c], m->col_shift[zi][c][k], z);
+    for (r = 0; r < m->rows; r++)
         for (j = 0; j < z; j++)
             weight += get_bit(acc[r], j);
     return weight;
 }
 
-static void build_rebuild_init(int zi, int z)
+/* The CRC field is the last 32 bits of the last information column. */
+static void build_rebuild_init(code_def *m, int zi, int z)
 {
     uint64_t cw[COLS][WORDS_MAX];
     uint64_t stream[(INFO_COLS * ZMAX) / 64];
-    long nbits = (long)INFO_COLS * z - 32;
-    int c, j, w, words = z / 64;
+    long nbits = (long)m->info_cols * z - 32;
+    int c, j, w, words = z / 64, crc_col = m->info_cols - 1;
     memset(cw, 0, sizeof cw);
     memset(stream, 0, sizeof stream);
-    rebuild_crc[zi] = crc32c_bits(stream, nbits);
+    m->rebuild_crc[zi] = crc32c_bits(stream, nbits);
     for (j = 0; j < 32; j++)
-        set_bit(cw[129], z - 32 + j, (int)((rebuild_crc[zi] >> j) & 1u));
-    encode_codeword(cw, zi, z);
-    if (syndrome_weight(cw, zi, z) != 0) {
+        set_bit(cw[crc_col], z - 32 + j, (int)((m->rebuild_crc[zi] >> j) & 1u));
+    encode_codeword(m, cw, zi, z);
+    if (syndrome_weight(m, cw, zi, z) != 0) {
         fprintf(stderr, "rebuild start codeword has nonzero syndrome\n");
         exit(1);
     }
     /* random words must encode to zero syndrome as well */
-    for (c = 0; c < INFO_COLS; c++)
+    for (c = 0; c < m->info_cols; c++)
         for (w = 0; w < words; w++)
             cw[c][w] = rng_next();
-    encode_codeword(cw, zi, z);
-    if (syndrome_weight(cw, zi, z) != 0) {
+    encode_codeword(m, cw, zi, z);
+    if (syndrome_weight(m, cw, zi, z) != 0) {
         fprintf(stderr, "encoder self-check failed at Z=%d\n", z);
         exit(1);
     }
     memset(cw, 0, sizeof cw);
     for (j = 0; j < 32; j++)
-        set_bit(cw[129], z - 32 + j, (int)((rebuild_crc[zi] >> j) & 1u));
-    encode_codeword(cw, zi, z);
-    memcpy(rebuild_init[zi], cw, sizeof cw);
+        set_bit(cw[crc_col], z - 32 + j, (int)((m->rebuild_crc[zi] >> j) & 1u));
+    encode_codeword(m, cw, zi, z);
+    memcpy(m->rebuild_init[zi], cw, sizeof cw);
 }
 
 /* OUTPUT */
@@ -577,118 +794,137 @@ static void hex_column(FILE *f, const uint64_t *col, int z)
         fprintf(f, "%016llx", (unsigned long long)(w < z / 64 ? col[w] : 0));
 }
 
-static void write_sched_bit(FILE *f, const char *name, const int *values, int stride)
+static void write_sched_bit(FILE *f, const code_def *m, const char *name, const int *values, int stride)
 {
     int n;
     fprintf(f, "  function automatic %s;\n    input [8:0] tab_idx;\n    begin\n      case (tab_idx)\n", name);
-    for (n = 0; n < sched_len; n++)
+    for (n = 0; n < m->sched_len; n++)
         if (values[n * stride])
             fprintf(f, "        9'd%d: %s = 1'b1;\n", n, name);
     fprintf(f, "        default: %s = 1'b0;\n      endcase\n    end\n  endfunction\n\n", name);
 }
 
-static void write_vh(const char *path)
+/* Functions of one code; sfx is appended to every name. */
+static void write_code_functions(FILE *f, const code_def *m, const char *sfx, int with_banks)
 {
-    FILE *f = fopen(path, "w");
     int n, c, k, side;
     static const char side_name[2] = {'a', 'b'};
     int first[SCHED_MAX], last[SCHED_MAX];
+    char name[64];
+
+    fprintf(f, "  function automatic [3:0] pls_sched_layer%s;\n    input [8:0] tab_idx;\n    begin\n      case (tab_idx)\n",
+            sfx);
+    for (n = 0; n < m->sched_len; n++)
+        fprintf(f, "        9'd%d: pls_sched_layer%s = 4'd%d;\n", n, sfx, m->sched_layer[n]);
+    fprintf(f, "        default: pls_sched_layer%s = 4'd0;\n      endcase\n    end\n  endfunction\n\n", sfx);
+
+    for (n = 0; n < m->sched_len; n++) {
+        first[n] = m->sched_first[n];
+        last[n] = m->sched_last[n];
+    }
+    snprintf(name, sizeof name, "pls_sched_first_pair%s", sfx);
+    write_sched_bit(f, m, name, first, 1);
+    snprintf(name, sizeof name, "pls_sched_last_pair%s", sfx);
+    write_sched_bit(f, m, name, last, 1);
+    for (side = 0; side < 2; side++) {
+        snprintf(name, sizeof name, "pls_sched_valid_%c%s", side_name[side], sfx);
+        write_sched_bit(f, m, name, &m->sched_valid[0][side], 2);
+    }
+    for (side = 0; side < 2; side++) {
+        fprintf(f, "  function automatic [7:0] pls_sched_col_%c%s;\n    input [8:0] tab_idx;\n    begin\n      case (tab_idx)\n",
+                side_name[side], sfx);
+        for (n = 0; n < m->sched_len; n++)
+            fprintf(f, "        9'd%d: pls_sched_col_%c%s = 8'd%d;\n", n, side_name[side], sfx, m->sched_col[n][side]);
+        fprintf(f, "        default: pls_sched_col_%c%s = 8'd0;\n      endcase\n    end\n  endfunction\n\n",
+                side_name[side], sfx);
+    }
+    for (side = 0; side < 2; side++) {
+        snprintf(name, sizeof name, "pls_sched_init_%c%s", side_name[side], sfx);
+        write_sched_bit(f, m, name, &m->sched_init[0][side], 2);
+    }
+    for (side = 0; side < 2; side++) {
+        fprintf(f, "  function automatic [7:0] pls_sched_shift_%c%s;\n    input [8:0] tab_idx;\n    input tab_z64;\n"
+                   "    begin\n      case (tab_idx)\n",
+                side_name[side], sfx);
+        for (n = 0; n < m->sched_len; n++)
+            fprintf(f, "        9'd%d: pls_sched_shift_%c%s = tab_z64 ? 8'd%d : 8'd%d;\n", n, side_name[side], sfx,
+                    m->sched_shift[1][n][side], m->sched_shift[0][n][side]);
+        fprintf(f, "        default: pls_sched_shift_%c%s = 8'd0;\n      endcase\n    end\n  endfunction\n\n",
+                side_name[side], sfx);
+    }
+
+    fprintf(f, "  function automatic [2:0] pls_col_weight%s;\n    input [7:0] tab_col;\n    begin\n      case (tab_col)\n",
+            sfx);
+    for (c = 0; c < m->cols; c++)
+        fprintf(f, "        8'd%d: pls_col_weight%s = 3'd%d;\n", c, sfx, m->col_weight[c]);
+    fprintf(f, "        default: pls_col_weight%s = 3'd0;\n      endcase\n    end\n  endfunction\n\n", sfx);
+
+    fprintf(f, "  function automatic [3:0] pls_col_row%s;\n    input [7:0] tab_col;\n    input [1:0] tab_k;\n"
+               "    begin\n      case ({tab_col, tab_k})\n",
+            sfx);
+    for (c = 0; c < m->cols; c++)
+        for (k = 0; k < m->col_weight[c]; k++)
+            if (m->col_rows[c][k] != 0)
+                fprintf(f, "        {8'd%d, 2'd%d}: pls_col_row%s = 4'd%d;\n", c, k, sfx, m->col_rows[c][k]);
+    fprintf(f, "        default: pls_col_row%s = 4'd0;\n      endcase\n    end\n  endfunction\n\n", sfx);
+
+    fprintf(f, "  function automatic [7:0] pls_col_shift%s;\n    input [7:0] tab_col;\n    input [1:0] tab_k;\n"
+               "    input tab_z64;\n    begin\n      case ({tab_col, tab_k})\n",
+            sfx);
+    for (c = 0; c < m->cols; c++)
+        for (k = 0; k < m->col_weight[c]; k++)
+            if (m->col_shift[0][c][k] != 0 || m->col_shift[1][c][k] != 0)
+                fprintf(f, "        {8'd%d, 2'd%d}: pls_col_shift%s = tab_z64 ? 8'd%d : 8'd%d;\n", c, k, sfx,
+                        m->col_shift[1][c][k], m->col_shift[0][c][k]);
+    fprintf(f, "        default: pls_col_shift%s = 8'd0;\n      endcase\n    end\n  endfunction\n\n", sfx);
+
+    if (with_banks) {
+        fprintf(f, "  function automatic pls_col_bank;\n    input [7:0] tab_col;\n    begin\n      case (tab_col)\n");
+        for (c = 0; c < COLS; c++)
+            if (col_bank[c])
+                fprintf(f, "        8'd%d: pls_col_bank = 1'b1;\n", c);
+        fprintf(f, "        default: pls_col_bank = 1'b0;\n      endcase\n    end\n  endfunction\n\n");
+
+        fprintf(f, "  function automatic [6:0] pls_col_addr;\n    input [7:0] tab_col;\n    begin\n      case (tab_col)\n");
+        for (c = 0; c < COLS; c++)
+            fprintf(f, "        8'd%d: pls_col_addr = 7'd%d;\n", c, col_addr[c]);
+        fprintf(f, "        default: pls_col_addr = 7'd0;\n      endcase\n    end\n  endfunction\n\n");
+    }
+
+    fprintf(f, "  function automatic [255:0] pls_rebuild_init_col%s;\n    input [7:0] tab_col;\n    input tab_z64;\n"
+               "    begin\n      case ({tab_z64, tab_col})\n",
+            sfx);
+    for (k = 0; k < 2; k++)
+        for (c = 0; c < m->cols; c++) {
+            int w, any = 0;
+            for (w = 0; w < WORDS_MAX; w++)
+                any |= m->rebuild_init[k][c][w] != 0;
+            if (!any)
+                continue;
+            fprintf(f, "        {1'b%d, 8'd%d}: pls_rebuild_init_col%s = ", k, c, sfx);
+            hex_column(f, m->rebuild_init[k][c], k ? 64 : 256);
+            fprintf(f, ";\n");
+        }
+    fprintf(f, "        default: pls_rebuild_init_col%s = 256'd0;\n      endcase\n    end\n  endfunction\n", sfx);
+}
+
+static void write_vh(const char *path)
+{
+    FILE *f = fopen(path, "w");
     if (!f) {
         perror(path);
         exit(1);
     }
     fprintf(f, "// Generated by %s (make code-table); do not edit.\n", generator_name);
     fprintf(f, "// LDPC base matrix, layer schedule and rebuild start codeword for Z = 256 and Z = 64.\n\n");
-    fprintf(f, "  localparam integer PLS_SCHED_LEN = %d;\n", sched_len);
-    fprintf(f, "  localparam integer PLS_MAX_LAYER_PAIRS = %d;\n\n", max_layer_pairs);
+    fprintf(f, "  localparam integer PLS_SCHED_LEN = %d;\n", code_4k.sched_len);
+    fprintf(f, "  localparam integer PLS_MAX_LAYER_PAIRS = %d;\n\n", code_4k.max_layer_pairs);
+    write_code_functions(f, &code_4k, "", 1);
 
-    fprintf(f, "  function automatic [3:0] pls_sched_layer;\n    input [8:0] tab_idx;\n    begin\n      case (tab_idx)\n");
-    for (n = 0; n < sched_len; n++)
-        fprintf(f, "        9'd%d: pls_sched_layer = 4'd%d;\n", n, sched_layer[n]);
-    fprintf(f, "        default: pls_sched_layer = 4'd0;\n      endcase\n    end\n  endfunction\n\n");
-
-    for (n = 0; n < sched_len; n++) {
-        first[n] = sched_first[n];
-        last[n] = sched_last[n];
-    }
-    write_sched_bit(f, "pls_sched_first_pair", first, 1);
-    write_sched_bit(f, "pls_sched_last_pair", last, 1);
-    for (side = 0; side < 2; side++) {
-        char name[64];
-        snprintf(name, sizeof name, "pls_sched_valid_%c", side_name[side]);
-        write_sched_bit(f, name, &sched_valid[0][side], 2);
-    }
-    for (side = 0; side < 2; side++) {
-        fprintf(f, "  function automatic [7:0] pls_sched_col_%c;\n    input [8:0] tab_idx;\n    begin\n      case (tab_idx)\n",
-                side_name[side]);
-        for (n = 0; n < sched_len; n++)
-            fprintf(f, "        9'd%d: pls_sched_col_%c = 8'd%d;\n", n, side_name[side], sched_col[n][side]);
-        fprintf(f, "        default: pls_sched_col_%c = 8'd0;\n      endcase\n    end\n  endfunction\n\n",
-                side_name[side]);
-    }
-    for (side = 0; side < 2; side++) {
-        char name[64];
-        snprintf(name, sizeof name, "pls_sched_init_%c", side_name[side]);
-        write_sched_bit(f, name, &sched_init[0][side], 2);
-    }
-    for (side = 0; side < 2; side++) {
-        fprintf(f, "  function automatic [7:0] pls_sched_shift_%c;\n    input [8:0] tab_idx;\n    input tab_z64;\n"
-                   "    begin\n      case (tab_idx)\n",
-                side_name[side]);
-        for (n = 0; n < sched_len; n++)
-            fprintf(f, "        9'd%d: pls_sched_shift_%c = tab_z64 ? 8'd%d : 8'd%d;\n", n, side_name[side],
-                    sched_shift[1][n][side], sched_shift[0][n][side]);
-        fprintf(f, "        default: pls_sched_shift_%c = 8'd0;\n      endcase\n    end\n  endfunction\n\n",
-                side_name[side]);
-    }
-
-    fprintf(f, "  function automatic [2:0] pls_col_weight;\n    input [7:0] tab_col;\n    begin\n      case (tab_col)\n");
-    for (c = 0; c < COLS; c++)
-        fprintf(f, "        8'd%d: pls_col_weight = 3'd%d;\n", c, col_weight[c]);
-    fprintf(f, "        default: pls_col_weight = 3'd0;\n      endcase\n    end\n  endfunction\n\n");
-
-    fprintf(f, "  function automatic [3:0] pls_col_row;\n    input [7:0] tab_col;\n    input [1:0] tab_k;\n"
-               "    begin\n      case ({tab_col, tab_k})\n");
-    for (c = 0; c < COLS; c++)
-        for (k = 0; k < col_weight[c]; k++)
-            if (col_rows[c][k] != 0)
-                fprintf(f, "        {8'd%d, 2'd%d}: pls_col_row = 4'd%d;\n", c, k, col_rows[c][k]);
-    fprintf(f, "        default: pls_col_row = 4'd0;\n      endcase\n    end\n  endfunction\n\n");
-
-    fprintf(f, "  function automatic [7:0] pls_col_shift;\n    input [7:0] tab_col;\n    input [1:0] tab_k;\n    input tab_z64;\n"
-               "    begin\n      case ({tab_col, tab_k})\n");
-    for (c = 0; c < COLS; c++)
-        for (k = 0; k < col_weight[c]; k++)
-            if (col_shift[0][c][k] != 0 || col_shift[1][c][k] != 0)
-                fprintf(f, "        {8'd%d, 2'd%d}: pls_col_shift = tab_z64 ? 8'd%d : 8'd%d;\n", c, k,
-                        col_shift[1][c][k], col_shift[0][c][k]);
-    fprintf(f, "        default: pls_col_shift = 8'd0;\n      endcase\n    end\n  endfunction\n\n");
-
-    fprintf(f, "  function automatic pls_col_bank;\n    input [7:0] tab_col;\n    begin\n      case (tab_col)\n");
-    for (c = 0; c < COLS; c++)
-        if (col_bank[c])
-            fprintf(f, "        8'd%d: pls_col_bank = 1'b1;\n", c);
-    fprintf(f, "        default: pls_col_bank = 1'b0;\n      endcase\n    end\n  endfunction\n\n");
-
-    fprintf(f, "  function automatic [6:0] pls_col_addr;\n    input [7:0] tab_col;\n    begin\n      case (tab_col)\n");
-    for (c = 0; c < COLS; c++)
-        fprintf(f, "        8'd%d: pls_col_addr = 7'd%d;\n", c, col_addr[c]);
-    fprintf(f, "        default: pls_col_addr = 7'd0;\n      endcase\n    end\n  endfunction\n\n");
-
-    fprintf(f, "  function automatic [255:0] pls_rebuild_init_col;\n    input [7:0] tab_col;\n    input tab_z64;\n"
-               "    begin\n      case ({tab_z64, tab_col})\n");
-    for (k = 0; k < 2; k++)
-        for (c = 0; c < COLS; c++) {
-            int w, any = 0;
-            for (w = 0; w < WORDS_MAX; w++)
-                any |= rebuild_init[k][c][w] != 0;
-            if (!any)
-                continue;
-            fprintf(f, "        {1'b%d, 8'd%d}: pls_rebuild_init_col = ", k, c);
-            hex_column(f, rebuild_init[k][c], k ? 64 : 256);
-            fprintf(f, ";\n");
-        }
-    fprintf(f, "        default: pls_rebuild_init_col = 256'd0;\n      endcase\n    end\n  endfunction\n");
+    fprintf(f, "\n  // 2 KIB CODE\n  // A column keeps the bank and address of the 4 KiB column of the same index.\n\n");
+    fprintf(f, "  localparam integer PLS_SCHED_LEN_2K = %d;\n", code_2k.sched_len);
+    fprintf(f, "  localparam integer PLS_MAX_LAYER_PAIRS_2K = %d;\n\n", code_2k.max_layer_pairs);
+    write_code_functions(f, &code_2k, "_2k", 0);
     fclose(f);
 }
 
@@ -701,11 +937,75 @@ static void write_int_array(FILE *f, const char *type, const char *name, const i
     fprintf(f, "\n};\n\n");
 }
 
+/* C arrays of one code; sfx is appended to every name. */
+static void write_code_arrays(FILE *f, const code_def *m, const char *sfx, int with_banks)
+{
+    int flat[SCHED_MAX * 2], n, c, k, zi;
+    int colflat[COLS * MAX_WEIGHT];
+    char name[64];
+
+    /* columns */
+    snprintf(name, sizeof name, "pls_tab_col_weight%s", sfx);
+    write_int_array(f, "uint8_t", name, m->col_weight, m->cols);
+    for (c = 0; c < m->cols; c++)
+        for (k = 0; k < MAX_WEIGHT; k++)
+            colflat[c * MAX_WEIGHT + k] = k < m->col_weight[c] ? m->col_rows[c][k] : 0;
+    snprintf(name, sizeof name, "pls_tab_col_row%s", sfx);
+    write_int_array(f, "uint8_t", name, colflat, m->cols * MAX_WEIGHT);
+    for (zi = 0; zi < 2; zi++) {
+        for (c = 0; c < m->cols; c++)
+            for (k = 0; k < MAX_WEIGHT; k++)
+                colflat[c * MAX_WEIGHT + k] = k < m->col_weight[c] ? m->col_shift[zi][c][k] : 0;
+        snprintf(name, sizeof name, "%s%s", zi ? "pls_tab_col_shift64" : "pls_tab_col_shift256", sfx);
+        write_int_array(f, "uint16_t", name, colflat, m->cols * MAX_WEIGHT);
+    }
+    if (with_banks) {
+        write_int_array(f, "uint8_t", "pls_tab_col_bank", col_bank, COLS);
+        write_int_array(f, "uint8_t", "pls_tab_col_addr", col_addr, COLS);
+    }
+
+    /* schedule */
+    snprintf(name, sizeof name, "pls_tab_sched_layer%s", sfx);
+    write_int_array(f, "uint8_t", name, m->sched_layer, m->sched_len);
+    snprintf(name, sizeof name, "pls_tab_sched_first_pair%s", sfx);
+    write_int_array(f, "uint8_t", name, m->sched_first, m->sched_len);
+    snprintf(name, sizeof name, "pls_tab_sched_last_pair%s", sfx);
+    write_int_array(f, "uint8_t", name, m->sched_last, m->sched_len);
+    for (n = 0; n < m->sched_len * 2; n++)
+        flat[n] = m->sched_valid[n / 2][n % 2];
+    snprintf(name, sizeof name, "pls_tab_sched_valid%s", sfx);
+    write_int_array(f, "uint8_t", name, flat, m->sched_len * 2);
+    for (n = 0; n < m->sched_len * 2; n++)
+        flat[n] = m->sched_col[n / 2][n % 2];
+    snprintf(name, sizeof name, "pls_tab_sched_col%s", sfx);
+    write_int_array(f, "uint8_t", name, flat, m->sched_len * 2);
+    for (n = 0; n < m->sched_len * 2; n++)
+        flat[n] = m->sched_init[n / 2][n % 2];
+    snprintf(name, sizeof name, "pls_tab_sched_init%s", sfx);
+    write_int_array(f, "uint8_t", name, flat, m->sched_len * 2);
+    for (zi = 0; zi < 2; zi++) {
+        for (n = 0; n < m->sched_len * 2; n++)
+            flat[n] = m->sched_shift[zi][n / 2][n % 2];
+        snprintf(name, sizeof name, "%s%s", zi ? "pls_tab_sched_shift64" : "pls_tab_sched_shift256", sfx);
+        write_int_array(f, "uint16_t", name, flat, m->sched_len * 2);
+    }
+
+    /* rebuild start codeword, 64-bit words, word 0 holds bits 63:0 */
+    for (zi = 0; zi < 2; zi++) {
+        int words = zi ? 1 : 4;
+        fprintf(f, "static const uint64_t %s%s[%d] = {", zi ? "pls_tab_rebuild_init64" : "pls_tab_rebuild_init256", sfx,
+                m->cols * words);
+        for (c = 0; c < m->cols; c++)
+            for (k = 0; k < words; k++)
+                fprintf(f, "%s%s0x%016llxull", (c || k) ? "," : "", ((c * words + k) % 4) ? " " : "\n    ",
+                        (unsigned long long)m->rebuild_init[zi][c][k]);
+        fprintf(f, "\n};\n\n");
+    }
+}
+
 static void write_h(const char *path)
 {
     FILE *f = fopen(path, "w");
-    int flat[SCHED_MAX * 2], n, c, k, zi;
-    int colflat[COLS * MAX_WEIGHT];
     if (!f) {
         perror(path);
         exit(1);
@@ -713,83 +1013,70 @@ static void write_h(const char *path)
     fprintf(f, "/* Generated by %s (make code-table); do not edit. */\n", generator_name);
     fprintf(f, "#ifndef PLS_CODE_TABLE_H\n#define PLS_CODE_TABLE_H\n\n#include <stdint.h>\n\n");
     fprintf(f, "#define PLS_ROWS %d\n#define PLS_COLS %d\n#define PLS_INFO_COLS %d\n", ROWS, COLS, INFO_COLS);
-    fprintf(f, "#define PLS_SCHED_LEN %d\n#define PLS_MAX_LAYER_PAIRS %d\n", sched_len, max_layer_pairs);
-    fprintf(f, "#define PLS_REBUILD_K256 0x%08Xu\n#define PLS_REBUILD_K64 0x%08Xu\n\n", rebuild_crc[0],
-            rebuild_crc[1]);
+    fprintf(f, "#define PLS_SCHED_LEN %d\n#define PLS_MAX_LAYER_PAIRS %d\n", code_4k.sched_len, code_4k.max_layer_pairs);
+    fprintf(f, "#define PLS_REBUILD_K256 0x%08Xu\n#define PLS_REBUILD_K64 0x%08Xu\n\n", code_4k.rebuild_crc[0],
+            code_4k.rebuild_crc[1]);
+    write_code_arrays(f, &code_4k, "", 1);
 
-    /* columns */
-    write_int_array(f, "uint8_t", "pls_tab_col_weight", col_weight, COLS);
-    for (c = 0; c < COLS; c++)
-        for (k = 0; k < MAX_WEIGHT; k++)
-            colflat[c * MAX_WEIGHT + k] = k < col_weight[c] ? col_rows[c][k] : 0;
-    write_int_array(f, "uint8_t", "pls_tab_col_row", colflat, COLS * MAX_WEIGHT);
-    for (zi = 0; zi < 2; zi++) {
-        for (c = 0; c < COLS; c++)
-            for (k = 0; k < MAX_WEIGHT; k++)
-                colflat[c * MAX_WEIGHT + k] = k < col_weight[c] ? col_shift[zi][c][k] : 0;
-        write_int_array(f, "uint16_t", zi ? "pls_tab_col_shift64" : "pls_tab_col_shift256", colflat,
-                        COLS * MAX_WEIGHT);
-    }
-    write_int_array(f, "uint8_t", "pls_tab_col_bank", col_bank, COLS);
-    write_int_array(f, "uint8_t", "pls_tab_col_addr", col_addr, COLS);
-
-    /* schedule */
-    write_int_array(f, "uint8_t", "pls_tab_sched_layer", sched_layer, sched_len);
-    write_int_array(f, "uint8_t", "pls_tab_sched_first_pair", sched_first, sched_len);
-    write_int_array(f, "uint8_t", "pls_tab_sched_last_pair", sched_last, sched_len);
-    for (n = 0; n < sched_len * 2; n++)
-        flat[n] = sched_valid[n / 2][n % 2];
-    write_int_array(f, "uint8_t", "pls_tab_sched_valid", flat, sched_len * 2);
-    for (n = 0; n < sched_len * 2; n++)
-        flat[n] = sched_col[n / 2][n % 2];
-    write_int_array(f, "uint8_t", "pls_tab_sched_col", flat, sched_len * 2);
-    for (n = 0; n < sched_len * 2; n++)
-        flat[n] = sched_init[n / 2][n % 2];
-    write_int_array(f, "uint8_t", "pls_tab_sched_init", flat, sched_len * 2);
-    for (zi = 0; zi < 2; zi++) {
-        for (n = 0; n < sched_len * 2; n++)
-            flat[n] = sched_shift[zi][n / 2][n % 2];
-        write_int_array(f, "uint16_t", zi ? "pls_tab_sched_shift64" : "pls_tab_sched_shift256", flat,
-                        sched_len * 2);
-    }
-
-    /* rebuild start codeword, 64-bit words, word 0 holds bits 63:0 */
-    for (zi = 0; zi < 2; zi++) {
-        int words = zi ? 1 : 4;
-        fprintf(f, "static const uint64_t %s[%d] = {", zi ? "pls_tab_rebuild_init64" : "pls_tab_rebuild_init256",
-                COLS * words);
-        for (c = 0; c < COLS; c++)
-            for (k = 0; k < words; k++)
-                fprintf(f, "%s%s0x%016llxull", (c || k) ? "," : "", ((c * words + k) % 4) ? " " : "\n    ",
-                        (unsigned long long)rebuild_init[zi][c][k]);
-        fprintf(f, "\n};\n\n");
-    }
+    fprintf(f, "/* 2 KiB code, whose column keeps the bank and address of the 4 KiB column of the same index */\n");
+    fprintf(f, "#define PLS_ROWS_2K %d\n#define PLS_COLS_2K %d\n#define PLS_INFO_COLS_2K %d\n", ROWS_2K, COLS_2K,
+            INFO_COLS_2K);
+    fprintf(f, "#define PLS_SCHED_LEN_2K %d\n#define PLS_MAX_LAYER_PAIRS_2K %d\n", code_2k.sched_len,
+            code_2k.max_layer_pairs);
+    fprintf(f, "#define PLS_REBUILD_K256_2K 0x%08Xu\n#define PLS_REBUILD_K64_2K 0x%08Xu\n\n", code_2k.rebuild_crc[0],
+            code_2k.rebuild_crc[1]);
+    write_code_arrays(f, &code_2k, "_2k", 0);
     fprintf(f, "#endif\n");
     fclose(f);
 }
 
-int main(int argc, char **argv)
+static void prove_girth(const code_def *m)
 {
     int zi;
+    for (zi = 0; zi < 2; zi++)
+        if (prove_girth6(m, zi, zi ? 64 : 256) != 0)
+            exit(1);
+}
+
+int main(int argc, char **argv)
+{
+    int slip;
     if (argc != 3) {
         fprintf(stderr, "usage: %s VH_FILE H_FILE\n", argv[0]);
         return 2;
     }
-    choose_row_patterns();
-    set_parity_structure();
-    build_row_members();
-    choose_shifts(0, 256, 50000);
-    choose_shifts(1, 64, 50000);
-    for (zi = 0; zi < 2; zi++)
-        if (prove_girth6(zi, zi ? 64 : 256) != 0)
-            return 1;
-    choose_banks();
-    build_schedule();
-    build_rebuild_init(0, 256);
-    build_rebuild_init(1, 64);
+
+    /* 4 KIB CODE */
+    choose_row_patterns(&code_4k);
+    set_parity_structure(&code_4k);
+    build_row_members(&code_4k);
+    choose_shifts(&code_4k, 0, 256, 50000);
+    choose_shifts(&code_4k, 1, 64, 50000);
+    prove_girth(&code_4k);
+    choose_banks(&code_4k);
+    build_schedule(&code_4k);
+    build_rebuild_init(&code_4k, 0, 256);
+    build_rebuild_init(&code_4k, 1, 64);
+
+    /* 2 KIB CODE, its own random stream so the 4 KiB code never moves */
+    rng_state = SEED_2K;
+    choose_rows_2k(&code_2k);
+    set_parity_structure(&code_2k);
+    build_row_members(&code_2k);
+    choose_shifts(&code_2k, 0, 256, 50000);
+    choose_shifts(&code_2k, 1, 64, 50000);
+    prove_girth(&code_2k);
+    build_schedule_2k(&code_2k);
+    prove_structure_2k(&code_2k);
+    slip = prove_order_2k(&code_2k);
+    build_rebuild_init(&code_2k, 0, 256);
+    build_rebuild_init(&code_2k, 1, 64);
+
     write_vh(argv[1]);
     write_h(argv[2]);
-    fprintf(stderr, "schedule %d pairs, largest layer %d pairs, K256 %08X, K64 %08X\n", sched_len, max_layer_pairs,
-            rebuild_crc[0], rebuild_crc[1]);
+    fprintf(stderr, "4K schedule %d pairs, largest layer %d pairs, K256 %08X, K64 %08X\n", code_4k.sched_len,
+            code_4k.max_layer_pairs, code_4k.rebuild_crc[0], code_4k.rebuild_crc[1]);
+    fprintf(stderr, "2K schedule %d pairs, largest layer %d pairs, K256 %08X, K64 %08X, shared column slip %d\n",
+            code_2k.sched_len, code_2k.max_layer_pairs, code_2k.rebuild_crc[0], code_2k.rebuild_crc[1], slip);
     return 0;
 }
