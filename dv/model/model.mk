@@ -61,3 +61,12 @@ code-table-check: $(MODEL_BUILD)/pls_code_gen
 	$(MODEL_BUILD)/pls_code_gen $(MODEL_BUILD)/pls_code_table.vh $(MODEL_BUILD)/pls_code_table.h
 	diff -q $(MODEL_BUILD)/pls_code_table.vh $(REPO_ROOT)/rtl/pls_code_table.vh
 	diff -q $(MODEL_BUILD)/pls_code_table.h $(MODEL_DIR)/pls_code_table.h
+
+.PHONY: code-test
+
+$(MODEL_BUILD)/pls_code_test: $(MODEL_DIR)/pls_code.c $(MODEL_DIR)/pls_code_test.c $(MODEL_HEADERS)
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CC) $(MODEL_CFLAGS) -I$(MODEL_DIR) -o $@ $(MODEL_DIR)/pls_code.c $(MODEL_DIR)/pls_code_test.c -lm
+
+code-test: $(MODEL_BUILD)/pls_code_test
+	$(MODEL_BUILD)/pls_code_test

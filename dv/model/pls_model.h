@@ -16,6 +16,15 @@ extern "C" {
 #define PLS_MODEL_SENSES 7
 #define PLS_MODEL_RETRY_ENTRIES 32
 #define PLS_MODEL_DIES 32
+#define PLS_MODEL_COLS_2K 73
+#define PLS_MODEL_INFO_COLS_2K 65
+#define PLS_MODEL_ROWS_2K 8
+#define PLS_MODEL_NAMESPACES 32
+#define PLS_MODEL_CW_INDEX_MASK 7 /* codeword index field of a read request */
+
+/* CODEWORD FORMATS */
+#define PLS_FMT_4K 0
+#define PLS_FMT_2K 1
 
 /* CELL MODES */
 #define PLS_MODE_TLC 0

@@ -37,6 +37,13 @@ typedef struct {
 typedef struct {
     int z;
     int words;
+    int format;         /* PLS_FMT_4K or PLS_FMT_2K */
+    int cols;           /* 146 or 73 */
+    int info_cols;      /* 130 or 65, the CRC in the top 32 bits of column info_cols - 1 */
+    int rows;           /* 16 or 8, also the layers */
+    int sched_len;      /* pairs per iteration */
+    int bf_load_cycles; /* 1 + the highest slot address of the format's columns */
+    int bf_groups;      /* (bf_load_cycles + 1) / 2 */
     int col_weight[PLS_MODEL_COLS];
     int col_row[PLS_MODEL_COLS][4];
     int col_shift[PLS_MODEL_COLS][4];
@@ -47,8 +54,11 @@ typedef struct {
     int bf_group[PLS_BF_GROUPS][PLS_BF_GROUP_COLS];
 } pls_code;
 
-extern pls_code pls_code_active;
-int pls_code_setup(pls_code *code, int z);
+extern pls_code pls_code_active;    /* 4 KiB */
+extern pls_code pls_code_active_2k; /* 2 KiB */
+int pls_code_setup(pls_code *code, int z); /* 4 KiB */
+int pls_code_setup_format(pls_code *code, int z, int format);
+const pls_code *pls_code_of(int format);
 
 /* CODEWORDS, one bit per codeword bit */
 typedef struct {
