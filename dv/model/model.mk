@@ -9,7 +9,7 @@ MODEL_CC ?= gcc
 MODEL_CFLAGS ?= -O2 -Wall -Wextra -std=gnu99
 MODEL_LIBS := -lm -lpthread
 
-MODEL_CORE := $(addprefix $(MODEL_DIR)/,pls_code.c pls_decoder.c pls_bf.c pls_channel.c pls_model.c pls_nand.c pls_policy.c pls_stats.c)
+MODEL_CORE := $(addprefix $(MODEL_DIR)/,pls_code.c pls_decoder.c pls_bf.c pls_channel.c pls_model.c pls_nand.c pls_policy.c pls_stats.c pls_write.c)
 MODEL_HEADERS := $(addprefix $(MODEL_DIR)/,pls_model.h pls_model_internal.h pls_code_table.h pls_stats.h)
 
 .PHONY: model-lib model-test bf-test stats-test fer code-table code-table-check

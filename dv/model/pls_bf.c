@@ -4,6 +4,9 @@
 
 pls_word *pls_model_word(int h);
 pls_binset *pls_model_bins(int b);
+int pls_model_word_format(int h);
+void pls_model_set_word_format(int h, int format);
+int pls_model_bins_format(int b);
 
 /* DEFAULTS */
 const int pls_bf_default_config[PLS_BF_CFG_FIELDS] = {
@@ -88,16 +91,17 @@ static int syndrome_zero(const pls_code *code, const uint64_t syndrome[PLS_MODEL
 {
     uint64_t any = 0;
     int r, i;
-    for (r = 0; r < PLS_MODEL_ROWS; r++)
+    for (r = 0; r < code->rows; r++)
         for (i = 0; i < code->words; i++)
             any |= syndrome[r][i];
     return any == 0;
 }
 
 /* ENGINE
- * Group n of the decode (iteration n / 37 + 1, group g = n mod 37) issues in cycle
- * PLS_BF_ITER_START + n and commits at the end of cycle PLS_BF_ITER_START + n + 4, so it reads
- * the syndrome with the commits of groups up to n - 5 and without those of n - 4 to n - 1. */
+ * With G groups (37 for 4 KiB, 21 for 2 KiB) and L load cycles (73 or 41), group n of the decode
+ * (iteration n / G + 1, group g = n mod G) issues in cycle L + 4 + n and commits at the end of
+ * cycle L + 8 + n, so it reads the syndrome with the commits of groups up to n - 5 and without
+ * those of n - 4 to n - 1. */
 typedef struct {
     int cols;
     int col[PLS_BF_GROUP_COLS];
@@ -109,7 +113,8 @@ void pls_bf_run(const pls_code *code, const pls_word *hard, const int bf[PLS_BF_
 {
     uint64_t syndrome[PLS_MODEL_ROWS][PLS_WORDS_MAX];
     pending_group pending[PLS_BF_DEPTH];
-    const int limit = pls_bf_iteration_limit(bf);
+    const int limit = pls_bf_iteration_limit(bf), groups = code->bf_groups;
+    const int iteration_start = code->bf_load_cycles + PLS_BF_DEPTH - 1;
     int n, iteration = 0, converged;
 
     /* load pass */
@@ -122,7 +127,7 @@ void pls_bf_run(const pls_code *code, const pls_word *hard, const int bf[PLS_BF_
     converged = syndrome_zero(code, syndrome);
 
     for (n = 0; !converged && iteration < limit; n++) {
-        const int group = n % PLS_BF_GROUPS, cycle = PLS_BF_ITER_START + n;
+        const int group = n % groups, cycle = iteration_start + n;
         pending_group *slot = &pending[n % PLS_BF_DEPTH];
         int c, k;
 
@@ -139,14 +144,14 @@ void pls_bf_run(const pls_code *code, const pls_word *hard, const int bf[PLS_BF_
                 result->flips += ones;
                 if (trace && trace->count < PLS_BF_TRACE_MAX) {
                     pls_bf_event *event = &trace->event[trace->count++];
-                    event->iteration = done / PLS_BF_GROUPS + 1;
+                    event->iteration = done / groups + 1;
                     event->col = slot->col[k];
                     event->cycle = cycle - 1;
                     memcpy(event->flips, slot->flips[k], sizeof event->flips);
                 }
             }
-            if (done % PLS_BF_GROUPS == PLS_BF_GROUPS - 1) {
-                iteration = done / PLS_BF_GROUPS + 1;
+            if (done % groups == groups - 1) {
+                iteration = done / groups + 1;
                 converged = syndrome_zero(code, syndrome);
                 if (converged || iteration == limit)
                     break;
@@ -158,21 +163,23 @@ void pls_bf_run(const pls_code *code, const pls_word *hard, const int bf[PLS_BF_
         for (k = 0; k < slot->cols; k++) {
             c = code->bf_group[group][k];
             column_flips(code, c, syndrome, decision->col[c], hard->col[c],
-                         pls_bf_threshold(bf, code->col_weight[c], n / PLS_BF_GROUPS + 1), slot->flips[k]);
+                         pls_bf_threshold(bf, code->col_weight[c], n / groups + 1), slot->flips[k]);
             slot->col[k] = c;
         }
     }
 
     result->iterations = iteration;
     result->converged = converged;
-    result->cycles = iteration == 0 ? PLS_BF_ITER_START + 1 : PLS_BF_ITER_START + PLS_BF_GROUPS * iteration + PLS_BF_DEPTH;
+    result->cycles = iteration == 0 ? iteration_start + 1 : iteration_start + groups * iteration + PLS_BF_DEPTH;
 }
 
 /* DISPATCH */
-int pls_bf_eligible(const pls_decode_settings *settings, int kind, int member, int ingest_weight)
+int pls_bf_eligible(const pls_code *code, const pls_decode_settings *settings, int kind, int member, int ingest_weight)
 {
-    return kind == PLS_READ_HARD && !member && (settings->bf[PLS_BF_CFG_ENABLE] & 1) &&
-           ingest_weight <= (settings->bf[PLS_BF_CFG_WEIGHT_LIMIT] & 0xFFFF);
+    int limit = settings->bf[PLS_BF_CFG_WEIGHT_LIMIT] & 0xFFFF;
+    if (code->format == PLS_FMT_2K)
+        limit >>= 1;
+    return kind == PLS_READ_HARD && !member && (settings->bf[PLS_BF_CFG_ENABLE] & 1) && ingest_weight <= limit;
 }
 
 static int release_check(const pls_code *code, const pls_word *w)
@@ -184,7 +191,7 @@ void pls_request_run(const pls_code *code, const pls_binset *b, int kind, int me
                      const pls_decode_settings *settings, pls_word *out, pls_request_result *result)
 {
     memset(result, 0, sizeof *result);
-    if (pls_bf_eligible(settings, kind, member, ingest_weight)) {
+    if (pls_bf_eligible(code, settings, kind, member, ingest_weight)) {
         pls_bf_run(code, &b->sense[0], settings->bf, out, &result->bf, NULL);
         if (result->bf.converged && release_check(code, out)) {
             result->engine = PLS_ENGINE_BF;
@@ -237,7 +244,8 @@ int pls_bf_decode(int h, int out_h, int max_iter, int threshold_w4, int threshol
     bf[PLS_BF_CFG_THRESHOLD_W4] = threshold_w4;
     bf[PLS_BF_CFG_THRESHOLD_W3] = threshold_w3;
     bf[PLS_BF_CFG_THRESHOLD_W2] = threshold_w2;
-    pls_bf_run(&pls_code_active, hard, bf, &result_word, &result, &last_trace);
+    pls_bf_run(pls_code_of(pls_model_word_format(h)), hard, bf, &result_word, &result, &last_trace);
+    pls_model_set_word_format(out_h, pls_model_word_format(h));
     *out = result_word;
     *iterations = result.iterations;
     *converged = result.converged;
@@ -329,7 +337,8 @@ int pls_request_decode(int r, int b, int out_h, int kind, int member, int ingest
     pls_request_result result;
     if (!settings || !bins || !out)
         return -1;
-    pls_request_run(&pls_code_active, bins, kind, member, ingest_weight, settings, out, &result);
+    pls_model_set_word_format(out_h, pls_model_bins_format(b));
+    pls_request_run(pls_code_of(pls_model_bins_format(b)), bins, kind, member, ingest_weight, settings, out, &result);
     *engine = result.engine;
     *fallback = result.fallback;
     *bf_iterations = result.bf.iterations;

@@ -17,7 +17,7 @@ int pls_sense_offset(int sense, int centre, int soft_delta)
 void pls_bins_build(const pls_code *code, pls_binset *b)
 {
     int c, j, s;
-    for (c = 0; c < PLS_MODEL_COLS; c++)
+    for (c = 0; c < code->cols; c++)
         for (j = 0; j < code->z; j++) {
             int count = 0;
             for (s = 0; s < PLS_MODEL_SENSES; s++)
@@ -31,7 +31,7 @@ void pls_bins_hard(const pls_code *code, pls_binset *b, const pls_word *w)
     int s, c, j;
     for (s = 0; s < PLS_MODEL_SENSES; s++)
         b->sense[s] = *w;
-    for (c = 0; c < PLS_MODEL_COLS; c++)
+    for (c = 0; c < code->cols; c++)
         for (j = 0; j < code->z; j++)
             b->bin[c][j] = (uint8_t)(pls_word_bit(w, c, j) ? 7 : 0);
 }
@@ -94,7 +94,7 @@ void pls_bins_soft(const pls_code *code, pls_binset *b, const pls_word *w, doubl
     double sigma = pls_soft_sigma(raw_ber);
     int c, j, s;
     memset(b->sense, 0, sizeof b->sense);
-    for (c = 0; c < PLS_MODEL_COLS; c++)
+    for (c = 0; c < code->cols; c++)
         for (j = 0; j < code->z; j++) {
             double voltage = (pls_word_bit(w, c, j) ? -TWO_LEVEL_MEAN : TWO_LEVEL_MEAN) + sigma * pls_rng_gauss(rng);
             int count = 0;

@@ -44,9 +44,10 @@ typedef struct {
     int previous_weight;
     int max_iter;
     int stall_iters;
+    int layers; /* per iteration, and clean layers for a full zero-syndrome pass */
 } stop_state;
 
-static void stop_start(stop_state *s, int max_iter, int stall_iters)
+static void stop_start(stop_state *s, int max_iter, int stall_iters, int layers)
 {
     s->clean_run = 0;
     s->stall_run = 0;
@@ -54,6 +55,7 @@ static void stop_start(stop_state *s, int max_iter, int stall_iters)
     s->previous_weight = 0;
     s->max_iter = max_iter == 0 ? 1 : max_iter;
     s->stall_iters = stall_iters;
+    s->layers = layers;
 }
 
 /* Returns the stop reason, or -1 to go on. */
@@ -62,9 +64,9 @@ static int stop_check(stop_state *s, int iteration, int layer, int parity_weight
     int clean = parity_weight == 0 && !flipped;
     s->clean_run = clean ? s->clean_run + 1 : 0;
     s->weight += parity_weight;
-    if (s->clean_run == PLS_MODEL_ROWS)
+    if (s->clean_run == s->layers)
         return PLS_STOP_CONVERGED;
-    if (layer != PLS_MODEL_ROWS - 1)
+    if (layer != s->layers - 1)
         return -1;
     if (iteration == s->max_iter)
         return PLS_STOP_MAX_ITER;
@@ -99,9 +101,9 @@ void pls_decode_fixed(const pls_code *code, const pls_binset *b, const pls_decod
             abort();
     }
     w = fixed_space;
-    stop_start(&stop, config->max_iter, config->stall_iters);
+    stop_start(&stop, config->max_iter, config->stall_iters, code->rows);
     for (iteration = 1; reason < 0; iteration++) {
-        for (layer = 0; layer < PLS_MODEL_ROWS && reason < 0; layer++) {
+        for (layer = 0; layer < code->rows && reason < 0; layer++) {
             const pls_edge *edges = code->layer_edge[layer];
             const int degree = code->layer_edges[layer];
             uint8_t *min1 = w->min1[layer], *min2 = w->min2[layer], *index = w->index[layer];
@@ -189,7 +191,7 @@ void pls_decode_fixed(const pls_code *code, const pls_binset *b, const pls_decod
 
     /* hard decisions are the APP signs, every column was written in iteration 1 */
     memset(hd, 0, sizeof *hd);
-    for (c = 0; c < PLS_MODEL_COLS; c++)
+    for (c = 0; c < code->cols; c++)
         for (j = 0; j < z; j++)
             if (w->app[c][j] < 0)
                 hd->col[c][j >> 6] |= 1ull << (j & 63);
@@ -214,9 +216,9 @@ void pls_decode_real(const pls_code *code, const pls_binset *b, const double llr
     w = real_space;
     for (j = 0; j < 8; j++)
         table[j] = (float)llr[j];
-    stop_start(&stop, max_iter, stall_iters);
+    stop_start(&stop, max_iter, stall_iters, code->rows);
     for (iteration = 1; reason < 0; iteration++) {
-        for (layer = 0; layer < PLS_MODEL_ROWS && reason < 0; layer++) {
+        for (layer = 0; layer < code->rows && reason < 0; layer++) {
             const pls_edge *edges = code->layer_edge[layer];
             const int degree = code->layer_edges[layer];
             float *min1 = w->min1[layer], *min2 = w->min2[layer];
@@ -293,7 +295,7 @@ void pls_decode_real(const pls_code *code, const pls_binset *b, const double llr
         }
     }
     memset(hd, 0, sizeof *hd);
-    for (c = 0; c < PLS_MODEL_COLS; c++)
+    for (c = 0; c < code->cols; c++)
         for (j = 0; j < z; j++)
             if (w->app[c][j] < 0.0f)
                 hd->col[c][j >> 6] |= 1ull << (j & 63);

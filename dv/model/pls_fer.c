@@ -11,6 +11,9 @@
 
 pls_word *pls_model_word(int h);
 
+/* code of the decoder figures, 4 KiB unless the 2 KiB section runs */
+static const pls_code *fer_code = &pls_code_active;
+
 typedef struct {
     int soft;
     double raw_ber;
@@ -43,7 +46,7 @@ static void *worker(void *argument)
 {
     worker_job *job = (worker_job *)argument;
     const point_setup *setup = job->setup;
-    const pls_code *code = &pls_code_active;
+    const pls_code *code = fer_code;
     pls_binset *bins = (pls_binset *)malloc(sizeof *bins);
     pls_word *data = (pls_word *)malloc(sizeof *data), *hd = (pls_word *)malloc(sizeof *hd);
     pls_word *read = (pls_word *)malloc(sizeof *read);
@@ -159,13 +162,13 @@ static void setup_point(point_setup *setup, int soft, double raw_ber, int count,
 
 static void print_point(const char *name, const point_setup *setup, const point_result *r)
 {
-    double bits = (double)setup->count * PLS_MODEL_COLS * 256;
+    double bits = (double)setup->count * fer_code->cols * 256, layers = fer_code->rows;
     printf("%-26s raw BER %.2e (measured %.3e), %d codewords: fixed fail %d (converged wrong %d), mean iter %.3f",
            name, setup->raw_ber, r->raw_errors / bits, setup->count, r->fixed_fail, r->fixed_wrong,
-           r->layers / 16.0 / setup->count);
+           r->layers / layers / setup->count);
     if (setup->run_real) {
         printf(", float fail %d (offset %.2f), float mean iter %.3f", r->real_fail, setup->real_offset,
-               r->real_layers / 16.0 / setup->count);
+               r->real_layers / layers / setup->count);
         if (r->real_fail)
             printf(", ratio %.2f", (double)r->fixed_fail / r->real_fail);
         else
@@ -303,7 +306,7 @@ static void *bf_worker(void *argument)
 {
     bf_job *job = (bf_job *)argument;
     const bf_setup *setup = job->setup;
-    const pls_code *code = &pls_code_active;
+    const pls_code *code = fer_code;
     pls_binset *bins = (pls_binset *)malloc(sizeof *bins);
     pls_word *data = (pls_word *)malloc(sizeof *data), *out = (pls_word *)malloc(sizeof *out);
     pls_word *read = (pls_word *)malloc(sizeof *read);
@@ -352,7 +355,7 @@ static void *bf_worker(void *argument)
             pls_request_result result;
             int kind = setup->soft ? PLS_READ_SOFT : PLS_READ_HARD;
             pls_request_run(code, bins, kind, 0, weight, &settings, out, &result);
-            if (pls_bf_eligible(&settings, kind, 0, weight)) {
+            if (pls_bf_eligible(code, &settings, kind, 0, weight)) {
                 job->result.eligible++;
                 job->result.iterations += result.bf.iterations;
                 job->result.cycles += result.bf.cycles;
@@ -475,8 +478,8 @@ static void tier_figure(int soft, double raw_ber, int count, uint64_t seed)
     if (r.eligible)
         printf(", BF engine cycles mean %.1f per eligible codeword", (double)r.cycles / r.eligible);
     printf("\n  target 99%%: %s; core iterations per codeword %.3f with BF, %.3f without (%d failures)\n",
-           count - r.fail >= 0.99 * count ? "met" : "MISSED", r.core_layers / 16.0 / count,
-           without.core_layers / 16.0 / count, without.fail);
+           count - r.fail >= 0.99 * count ? "met" : "MISSED", r.core_layers / (double)fer_code->rows / count,
+           without.core_layers / (double)fer_code->rows / count, without.fail);
 }
 
 static void tier_figures(int count)
@@ -1072,9 +1075,66 @@ static void qlc_soft_ladder_figure(int pages, int noise)
     fflush(stdout);
 }
 
+/* 2 KIB CODEWORDS
+ * The same points on the 2 KiB code, with the same register defaults. The float reference takes
+ * its offset at the target points themselves, on separate codewords, because at the harder 4 KiB
+ * points the 2 KiB decoders fail too often for a useful choice. */
+static void target_line(const point_setup *setup, const point_result *r, int count)
+{
+    printf("  decoded within %d iterations %.2f%%, target 99%%: %s; fixed %d <= 1.5 x float %d: %s\n",
+           setup->config.max_iter, 100.0 * (count - r->fixed_fail) / count,
+           count - r->fixed_fail >= 0.99 * count ? "met" : "MISSED", r->fixed_fail, r->real_fail,
+           r->fixed_fail <= 1.5 * r->real_fail ? "met" : "MISSED");
+}
+
+static void figures_2k(int count)
+{
+    point_setup setup;
+    point_result r;
+    bf_setup bf = {0, 0, 0, 1e-3, count, 40};
+    bf_point b;
+    double hard_offset, soft_offset, mean_iterations, mean_cycles;
+    fer_code = &pls_code_active_2k;
+    printf("2 KiB codewords (%d columns, %d layers, %d pairs per iteration):\n", fer_code->cols, fer_code->rows,
+           fer_code->sched_len);
+
+    setup_point(&setup, 0, 1e-3, count, 41);
+    r = run_point(&setup);
+    print_point("2K hard 1e-3 (mean iter)", &setup, &r);
+    mean_iterations = r.layers / (double)fer_code->rows / count;
+    printf("  mean iterations %.3f, budget below 4.2: %s\n", mean_iterations, mean_iterations < 4.2 ? "met" : "MISSED");
+
+    hard_offset = tune_real_offset(0, 4e-3, count / 10 > 50 ? count / 10 : 50);
+    soft_offset = tune_real_offset(1, 8e-3, count / 10 > 50 ? count / 10 : 50);
+
+    setup_point(&setup, 0, 4e-3, count, 42);
+    setup.run_real = 1;
+    setup.real_offset = hard_offset;
+    r = run_point(&setup);
+    print_point("2K hard 4e-3", &setup, &r);
+    target_line(&setup, &r, count);
+
+    setup_point(&setup, 1, 8e-3, count, 43);
+    setup.run_real = 1;
+    setup.real_offset = soft_offset;
+    r = run_point(&setup);
+    print_point("2K soft 8e-3", &setup, &r);
+    target_line(&setup, &r, count);
+
+    b = bf_run_point(&bf);
+    mean_cycles = (double)b.cycles / count;
+    printf("2K BF alone, hard 1.0e-03, %d codewords: decoded %.2f%% (%d), converged wrong %d, iterations mean %.3f "
+           "max %d, engine cycles mean %.1f\n",
+           count, 100.0 * b.success / count, b.success, b.wrong, (double)b.iterations / count, b.max_iterations,
+           mean_cycles);
+    printf("  BF alone at 1e-3, target 99%%: %s\n", b.success >= 0.99 * count ? "met" : "MISSED");
+    tier_figure(0, 1e-3, count, 44);
+    fer_code = &pls_code_active;
+}
+
 static void usage(const char *name)
 {
-    fprintf(stderr, "usage: %s [-n CODEWORDS] [-t THREADS] [-m MAGNITUDE] [-c CAP] [-o OFFSET] [-s STALL_ITERS] [-d SOFT_DELTA] [-f FLOAT_OFFSET] [-x] [-T W4,W3,W2 (eight threshold digits each)] [-i BF_MAX_ITER] [-w BF_WEIGHT_LIMIT] [tables] [probe hard|soft BER] [bf] [tier] [qlc] [qlc-spread] [-q SOFT_DELTA_QLC] [qlc-soft] [qlc-soft-ladder NOISE] [qlc-soft-sweep BER] [qlc-soft-tables BER STEP]...\n", name);
+    fprintf(stderr, "usage: %s [-n CODEWORDS] [-t THREADS] [-m MAGNITUDE] [-c CAP] [-o OFFSET] [-s STALL_ITERS] [-d SOFT_DELTA] [-f FLOAT_OFFSET] [-x] [-T W4,W3,W2 (eight threshold digits each)] [-i BF_MAX_ITER] [-w BF_WEIGHT_LIMIT] [tables] [probe hard|soft BER] [bf] [tier] [qlc] [qlc-spread] [-q SOFT_DELTA_QLC] [qlc-soft] [qlc-soft-ladder NOISE] [qlc-soft-sweep BER] [qlc-soft-tables BER STEP] [2k]...\n", name);
 }
 
 int main(int argc, char **argv)
@@ -1085,6 +1145,7 @@ int main(int argc, char **argv)
     point_result r;
     double hard_offset, soft_offset;
     pls_code_setup(&pls_code_active, 256);
+    pls_code_setup_format(&pls_code_active_2k, 256, PLS_FMT_2K);
     memcpy(bf_settings, pls_bf_default_config, sizeof bf_settings);
     for (i = 1; i < argc; i++) {
         if (!strcmp(argv[i], "-n") && i + 1 < argc) {
@@ -1137,6 +1198,10 @@ int main(int argc, char **argv)
                 return 0;
         } else if (!strcmp(argv[i], "-q") && i + 1 < argc) {
             qlc_soft_delta = atoi(argv[++i]);
+        } else if (!strcmp(argv[i], "2k")) {
+            figures_2k(count);
+            if (i == argc - 1)
+                return 0;
         } else if (!strcmp(argv[i], "tier")) {
             bf_print_settings();
             tier_figures(count);
@@ -1230,6 +1295,9 @@ int main(int argc, char **argv)
     /* bit-flipping tier */
     bf_figures(count, 1);
     tier_figures(count);
+
+    /* 2 KiB codewords */
+    figures_2k(count);
 
     /* QLC ladder at end of life */
     qlc_figure(count);

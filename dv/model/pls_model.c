@@ -32,13 +32,18 @@ const int pls_default_config[PLS_CFG_FIELDS] = {
     1,    /* SOFT_EN */
     1,    /* REBUILD_EN */
     2,    /* SOFT_DELTA_QLC */
+    0,    /* NS_FORMAT, every namespace 4 KiB */
 };
 
 /* STATE */
+pls_code pls_code_active_2k;
+
 static pls_word *word_pool[WORD_HANDLES];
 static int word_used[WORD_HANDLES];
+static int word_format[WORD_HANDLES];
 static pls_binset *bin_pool[BIN_HANDLES];
 static int bin_used[BIN_HANDLES];
+static int bin_format[BIN_HANDLES];
 static pls_rng model_rng;
 static int model_ready;
 
@@ -75,11 +80,106 @@ pls_rng *pls_model_rng(void)
     return &model_rng;
 }
 
+/* FORMATS */
+const pls_code *pls_code_of(int format)
+{
+    return format == PLS_FMT_2K ? &pls_code_active_2k : &pls_code_active;
+}
+
+static int format_valid(int format)
+{
+    return format == PLS_FMT_4K || format == PLS_FMT_2K;
+}
+
+static const pls_code *word_code(int h)
+{
+    return pls_code_of(word_format[h]);
+}
+
+static const pls_code *bins_code(int b)
+{
+    return pls_code_of(bin_format[b]);
+}
+
+int pls_model_word_format(int h)
+{
+    return word_of(h) ? word_format[h] : -1;
+}
+
+void pls_model_set_word_format(int h, int format)
+{
+    if (word_of(h) && format_valid(format))
+        word_format[h] = format;
+}
+
+int pls_model_bins_format(int b)
+{
+    return bins_of(b) ? bin_format[b] : -1;
+}
+
+int pls_model_cols(int format)
+{
+    return format_valid(format) ? pls_code_of(format)->cols : -1;
+}
+
+int pls_model_info_cols(int format)
+{
+    return format_valid(format) ? pls_code_of(format)->info_cols : -1;
+}
+
+int pls_model_rows(int format)
+{
+    return format_valid(format) ? pls_code_of(format)->rows : -1;
+}
+
+int pls_model_sched_len_format(int format)
+{
+    return format_valid(format) ? pls_code_of(format)->sched_len : -1;
+}
+
+static void clear_tail(pls_word *w, const pls_code *code)
+{
+    memset(w->col[code->cols], 0, sizeof w->col[0] * (size_t)(PLS_MODEL_COLS - code->cols));
+}
+
+int pls_cw_set_format(int h, int format)
+{
+    pls_word *w = word_of(h);
+    if (!w || !format_valid(format))
+        return -1;
+    word_format[h] = format;
+    clear_tail(w, pls_code_of(format));
+    return 0;
+}
+
+int pls_cw_get_format(int h)
+{
+    return pls_model_word_format(h);
+}
+
+int pls_bins_set_format(int b, int format)
+{
+    pls_binset *set = bins_of(b);
+    int s;
+    if (!set || !format_valid(format))
+        return -1;
+    bin_format[b] = format;
+    for (s = 0; s < PLS_MODEL_SENSES; s++)
+        clear_tail(&set->sense[s], pls_code_of(format));
+    pls_bins_build(pls_code_of(format), set);
+    return 0;
+}
+
+int pls_bins_get_format(int b)
+{
+    return pls_model_bins_format(b);
+}
+
 /* SETUP */
 int pls_model_init(int z, int seed)
 {
     int i;
-    if (pls_code_setup(&pls_code_active, z) != 0)
+    if (pls_code_setup(&pls_code_active, z) != 0 || pls_code_setup_format(&pls_code_active_2k, z, PLS_FMT_2K) != 0)
         return -1;
     for (i = 0; i < WORD_HANDLES; i++)
         word_used[i] = 0;
@@ -90,6 +190,7 @@ int pls_model_init(int z, int seed)
     pls_nand_clear();
     pls_policy_clear();
     pls_request_clear();
+    pls_wr_reset();
     return 0;
 }
 
@@ -139,6 +240,7 @@ int pls_cw_alloc(void)
             }
             memset(word_pool[h], 0, sizeof(pls_word));
             word_used[h] = 1;
+            word_format[h] = PLS_FMT_4K;
             return h;
         }
     return -1;
@@ -155,8 +257,8 @@ int pls_cw_random(int h, int crc_insert)
     pls_word *w = word_of(h);
     if (!w)
         return -1;
-    pls_word_random_info(&pls_code_active, w, &model_rng);
-    pls_word_encode(&pls_code_active, w, crc_insert);
+    pls_word_random_info(word_code(h), w, &model_rng);
+    pls_word_encode(word_code(h), w, crc_insert);
     return 0;
 }
 
@@ -176,8 +278,8 @@ int pls_cw_all_ones(int h)
     if (!w)
         return -1;
     memset(w, 0, sizeof *w);
-    for (c = 0; c < PLS_MODEL_COLS; c++)
-        for (i = 0; i < pls_code_active.words; i++)
+    for (c = 0; c < word_code(h)->cols; c++)
+        for (i = 0; i < word_code(h)->words; i++)
             w->col[c][i] = ~0ull;
     return 0;
 }
@@ -188,6 +290,7 @@ int pls_cw_copy(int dst, int src)
     if (!d || !s)
         return -1;
     *d = *s;
+    word_format[dst] = word_format[src];
     return 0;
 }
 
@@ -207,7 +310,7 @@ int pls_cw_get_col(int h, int col, uint32_t *bits)
 {
     pls_word *w = word_of(h);
     int i;
-    if (!w || col < 0 || col >= PLS_MODEL_COLS)
+    if (!w || col < 0 || col >= word_code(h)->cols)
         return -1;
     for (i = 0; i < PLS_MODEL_COL_WORDS; i++)
         bits[i] = (uint32_t)(w->col[col][i >> 1] >> (32 * (i & 1)));
@@ -218,7 +321,7 @@ int pls_cw_set_col(int h, int col, const uint32_t *bits)
 {
     pls_word *w = word_of(h);
     int i;
-    if (!w || col < 0 || col >= PLS_MODEL_COLS)
+    if (!w || col < 0 || col >= word_code(h)->cols)
         return -1;
     for (i = 0; i < PLS_WORDS_MAX; i++)
         w->col[col][i] = i < pls_code_active.words ? ((uint64_t)bits[2 * i + 1] << 32) | bits[2 * i] : 0;
@@ -228,7 +331,7 @@ int pls_cw_set_col(int h, int col, const uint32_t *bits)
 int pls_cw_get_bit(int h, int col, int bit_index)
 {
     pls_word *w = word_of(h);
-    if (!w || col < 0 || col >= PLS_MODEL_COLS || bit_index < 0 || bit_index >= pls_code_active.z)
+    if (!w || col < 0 || col >= word_code(h)->cols || bit_index < 0 || bit_index >= pls_code_active.z)
         return -1;
     return pls_word_bit(w, col, bit_index);
 }
@@ -236,7 +339,7 @@ int pls_cw_get_bit(int h, int col, int bit_index)
 int pls_cw_flip_bit(int h, int col, int bit_index)
 {
     pls_word *w = word_of(h);
-    if (!w || col < 0 || col >= PLS_MODEL_COLS || bit_index < 0 || bit_index >= pls_code_active.z)
+    if (!w || col < 0 || col >= word_code(h)->cols || bit_index < 0 || bit_index >= pls_code_active.z)
         return -1;
     pls_word_flip(w, col, bit_index);
     return 0;
@@ -247,7 +350,7 @@ int pls_cw_flip_ber(int h, double p)
     pls_word *w = word_of(h);
     if (!w)
         return -1;
-    return pls_word_flip_ber(&pls_code_active, w, p, &model_rng);
+    return pls_word_flip_ber(word_code(h), w, p, &model_rng);
 }
 
 int pls_cw_flip_n(int h, int n, int col_first, int col_last)
@@ -255,7 +358,7 @@ int pls_cw_flip_n(int h, int n, int col_first, int col_last)
     pls_word *w = word_of(h);
     if (!w)
         return -1;
-    return pls_word_flip_n(&pls_code_active, w, n, col_first, col_last, &model_rng);
+    return pls_word_flip_n(word_code(h), w, n, col_first, col_last, &model_rng);
 }
 
 int pls_cw_syndrome_weight(int h)
@@ -263,7 +366,7 @@ int pls_cw_syndrome_weight(int h)
     pls_word *w = word_of(h);
     if (!w)
         return -1;
-    return pls_word_syndrome(&pls_code_active, w, NULL);
+    return pls_word_syndrome(word_code(h), w, NULL);
 }
 
 int pls_cw_get_syndrome_row(int h, int row, uint32_t *bits)
@@ -271,9 +374,9 @@ int pls_cw_get_syndrome_row(int h, int row, uint32_t *bits)
     uint64_t syndrome[PLS_MODEL_ROWS][PLS_WORDS_MAX];
     pls_word *w = word_of(h);
     int i;
-    if (!w || row < 0 || row >= PLS_MODEL_ROWS)
+    if (!w || row < 0 || row >= word_code(h)->rows)
         return -1;
-    pls_word_syndrome(&pls_code_active, w, syndrome);
+    pls_word_syndrome(word_code(h), w, syndrome);
     for (i = 0; i < PLS_MODEL_COL_WORDS; i++)
         bits[i] = (i >> 1) < pls_code_active.words ? (uint32_t)(syndrome[row][i >> 1] >> (32 * (i & 1))) : 0;
     return 0;
@@ -284,7 +387,7 @@ int pls_cw_zero_count(int h)
     pls_word *w = word_of(h);
     if (!w)
         return -1;
-    return pls_word_zero_count(&pls_code_active, w);
+    return pls_word_zero_count(word_code(h), w);
 }
 
 int pls_cw_crc_pass(int h)
@@ -292,7 +395,7 @@ int pls_cw_crc_pass(int h)
     pls_word *w = word_of(h);
     if (!w)
         return -1;
-    return pls_word_crc_pass(&pls_code_active, w);
+    return pls_word_crc_pass(word_code(h), w);
 }
 
 int pls_cw_crc_value(int h)
@@ -300,7 +403,7 @@ int pls_cw_crc_value(int h)
     pls_word *w = word_of(h);
     if (!w)
         return 0;
-    return (int)pls_word_crc(&pls_code_active, w);
+    return (int)pls_word_crc(word_code(h), w);
 }
 
 int pls_cw_diff(int a, int b)
@@ -308,7 +411,7 @@ int pls_cw_diff(int a, int b)
     pls_word *x = word_of(a), *y = word_of(b);
     if (!x || !y)
         return -1;
-    return pls_word_diff(&pls_code_active, x, y);
+    return pls_word_diff(word_code(a), x, y);
 }
 
 /* ENCODER */
@@ -317,7 +420,7 @@ int pls_cw_encode(int h, int crc_insert)
     pls_word *w = word_of(h);
     if (!w)
         return -1;
-    pls_word_encode(&pls_code_active, w, crc_insert);
+    pls_word_encode(word_code(h), w, crc_insert);
     return 0;
 }
 
@@ -327,7 +430,7 @@ int pls_cw_rebuild_init(int h)
     if (!w)
         return -1;
     memset(w, 0, sizeof *w);
-    memcpy(w->col, pls_code_active.rebuild_init, sizeof pls_code_active.rebuild_init);
+    memcpy(w->col, word_code(h)->rebuild_init, sizeof word_code(h)->rebuild_init);
     return 0;
 }
 
@@ -346,6 +449,7 @@ int pls_bins_alloc(void)
             }
             memset(bin_pool[b], 0, sizeof(pls_binset));
             bin_used[b] = 1;
+            bin_format[b] = PLS_FMT_4K;
             return b;
         }
     return -1;
@@ -363,7 +467,8 @@ int pls_bins_from_hard(int b, int h)
     pls_word *w = word_of(h);
     if (!set || !w)
         return -1;
-    pls_bins_hard(&pls_code_active, set, w);
+    bin_format[b] = word_format[h];
+    pls_bins_hard(bins_code(b), set, w);
     return 0;
 }
 
@@ -373,7 +478,8 @@ int pls_bins_from_soft(int b, int h, double raw_ber, int soft_delta)
     pls_word *w = word_of(h);
     if (!set || !w || raw_ber <= 0.0 || raw_ber >= 0.5)
         return -1;
-    pls_bins_soft(&pls_code_active, set, w, raw_ber, soft_delta, &model_rng);
+    bin_format[b] = word_format[h];
+    pls_bins_soft(bins_code(b), set, w, raw_ber, soft_delta, &model_rng);
     return 0;
 }
 
@@ -381,7 +487,7 @@ int pls_bins_get_col(int b, int col, uint32_t *bin_bits)
 {
     pls_binset *set = bins_of(b);
     int j;
-    if (!set || col < 0 || col >= PLS_MODEL_COLS)
+    if (!set || col < 0 || col >= bins_code(b)->cols)
         return -1;
     memset(bin_bits, 0, sizeof(uint32_t) * PLS_MODEL_BIN_WORDS);
     for (j = 0; j < pls_code_active.z; j++) {
@@ -397,7 +503,7 @@ int pls_bins_set_col(int b, int col, const uint32_t *bin_bits)
 {
     pls_binset *set = bins_of(b);
     int j;
-    if (!set || col < 0 || col >= PLS_MODEL_COLS)
+    if (!set || col < 0 || col >= bins_code(b)->cols)
         return -1;
     for (j = 0; j < pls_code_active.z; j++) {
         int k, value = 0;
@@ -415,6 +521,7 @@ int pls_bins_get_sense(int b, int sense, int h)
     if (!set || !w || sense < 0 || sense >= PLS_MODEL_SENSES)
         return -1;
     *w = set->sense[sense];
+    word_format[h] = bin_format[b];
     return 0;
 }
 
@@ -424,8 +531,9 @@ int pls_bins_set_sense(int b, int sense, int h)
     pls_word *w = word_of(h);
     if (!set || !w || sense < 0 || sense >= PLS_MODEL_SENSES)
         return -1;
+    bin_format[b] = word_format[h];
     set->sense[sense] = *w;
-    pls_bins_build(&pls_code_active, set);
+    pls_bins_build(bins_code(b), set);
     return 0;
 }
 
@@ -463,7 +571,8 @@ int pls_decode(int b, int out_h, int llr0, int llr1, int llr2, int llr3, int llr
     config.max_iter = max_iter & 63;
     config.stall_iters = stall_iters & 15;
     config.offset = offset & 3;
-    pls_decode_fixed(&pls_code_active, set, &config, w, &result);
+    word_format[out_h] = bin_format[b];
+    pls_decode_fixed(bins_code(b), set, &config, w, &result);
     *layers = result.layers;
     *stop_reason = result.stop_reason;
     *flipped = result.flipped;
@@ -488,7 +597,8 @@ int pls_decode_float(int b, int out_h, double llr0, double llr1, double llr2, do
     llr[5] = llr5;
     llr[6] = llr6;
     llr[7] = llr7;
-    pls_decode_real(&pls_code_active, set, llr, max_iter, stall_iters, offset, w, &result);
+    word_format[out_h] = bin_format[b];
+    pls_decode_real(bins_code(b), set, llr, max_iter, stall_iters, offset, w, &result);
     *layers = result.layers;
     *stop_reason = result.stop_reason;
     *flipped = result.flipped;

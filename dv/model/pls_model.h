@@ -77,7 +77,8 @@ extern "C" {
 #define PLS_CFG_SOFT_EN 8
 #define PLS_CFG_REBUILD_EN 9
 #define PLS_CFG_SOFT_DELTA_QLC 10
-#define PLS_CFG_FIELDS 11
+#define PLS_CFG_NS_FORMAT 11 /* bit n is the format of namespace n */
+#define PLS_CFG_FIELDS 12
 
 /* BIT-FLIPPING FIELDS */
 #define PLS_BF_CFG_ENABLE 0
@@ -98,6 +99,17 @@ extern "C" {
 #define PLS_FALLBACK_NOT_CONVERGED 1
 #define PLS_FALLBACK_CHECK_FAIL 2
 
+/* WRITE-PATH INPUT BEAT */
+#define PLS_WR_BEAT 0     /* taken into the codeword in progress */
+#define PLS_WR_GOOD 1     /* TLAST on the format's last information beat, codeword encoded */
+#define PLS_WR_SHORT 2    /* TLAST before the last information beat, framing error */
+#define PLS_WR_UNENDED 3  /* no TLAST on the last information beat, framing error */
+#define PLS_WR_DROPPED 4  /* consumed and dropped after an unended codeword */
+
+/* WRITE-PATH OUTPUT TUSER */
+#define PLS_WR_USER_FMT 0     /* bit: sampled format, every beat */
+#define PLS_WR_USER_FRAMING 1 /* bit: framing error, TLAST beat only */
+
 /* SETUP
  * Every function takes plain C types, so the testbench imports it directly
  * over DPI-C. A packed vector is an array of 32-bit words with word 0 holding
@@ -113,6 +125,19 @@ int pls_model_sched_len(void);
 int pls_model_default(int field);           /* reset value of a PLS_CFG_ field */
 int pls_model_default_llr(int table_index, int bin); /* table_index 0..3, bin 0..7 */
 int pls_model_qlc_llr(int bin);             /* LLR table of the QLC retry class, bin 0..7 */
+
+/* FORMATS
+ * Every codeword and bin handle has a format, 4 KiB from allocation. The functions below on a
+ * handle use its format: its columns, rows, information columns, CRC field and schedule. A
+ * function given two handles uses the format of the first, and its result takes that format. */
+int pls_model_cols(int format);             /* -1 for a bad format */
+int pls_model_info_cols(int format);
+int pls_model_rows(int format);
+int pls_model_sched_len_format(int format);
+int pls_cw_set_format(int h, int format);   /* clears the columns past the format's last */
+int pls_cw_get_format(int h);
+int pls_bins_set_format(int b, int format);
+int pls_bins_get_format(int b);
 
 /* CODEWORD HANDLES */
 int pls_cw_alloc(void);                     /* -1 when the pool is empty */
@@ -192,6 +217,8 @@ int pls_nand_read(int out_h, int die, int block, int page, int cw_index, const u
                   int soft_delta);                          /* TLC read, levels 1 to 7 */
 int pls_nand_read_mode(int out_h, int die, int block, int page, int cw_index, const uint32_t *offsets, int sense,
                        int soft_delta, int mode);
+int pls_nand_read_format(int out_h, int die, int block, int page, int cw_index, const uint32_t *offsets, int sense,
+                         int soft_delta, int mode, int format); /* out_h takes the format */
 int pls_nand_suggested_offset(int die, int block, int level); /* centre of the valley, DAC steps */
 int pls_nand_suggested_offset_mode(int die, int block, int level, int mode); /* level 1..15 for QLC */
 int pls_model_qlc_retry_offsets(int entry, uint32_t *offsets); /* PLS_MODEL_QLC_RETRY_CLASS, -1 bad entry */
@@ -214,11 +241,28 @@ int pls_policy_run(int tag, int die, int block, int page, int cw_index, int bloc
                    int *final_step, int *reads, int *corrected); /* TLC */
 int pls_policy_run_mode(int tag, int die, int block, int page, int cw_index, int block_class, int mode, int out_h,
                         int *status, int *final_step, int *reads, int *corrected);
+int pls_policy_run_format(int tag, int die, int block, int page, int cw_index, int block_class, int mode, int format,
+                          int out_h, int *status, int *final_step, int *reads, int *corrected);
+int pls_policy_run_ns(int tag, int die, int block, int page, int cw_index, int block_class, int mode, int ns,
+                      int out_h, int *status, int *final_step, int *reads, int *corrected);
+int pls_policy_job_format(int ns);          /* NS_FORMAT bit of the namespace in the mirror, -1 bad ns */
 int pls_policy_read_count(void);
 int pls_policy_get_read(int index, int *die, int *entry, int *kind, int *syndrome_weight, int *outcome);
 int pls_policy_get_read_engine(int index, int *engine, int *fallback, int *bf_iterations);
 int pls_policy_get_read_offsets(int index, uint32_t *offsets); /* 4 words as sent */
 int pls_policy_get_read_soft_delta(int index); /* soft step as sent, 0 for a hard read, -1 bad index */
+int pls_policy_get_read_format(int index);     /* format as sent, -1 bad index */
+int pls_policy_get_read_cw_index(int index);   /* 3-bit codeword index as sent, -1 bad index */
+
+/* WRITE-PATH ENCODER
+ * Input beats in the order the encoder takes them. The format and CRC_INSERT are sampled at a
+ * codeword's first beat (pls_wr_input_ns samples the namespace's NS_FORMAT bit of the mirror).
+ * Output beats queue in the order the encoder sends them, user holding the PLS_WR_USER_ bits. */
+void pls_wr_reset(void);
+int pls_wr_input(const uint32_t *bits, int last, int format, int crc_insert); /* a PLS_WR_ kind */
+int pls_wr_input_ns(const uint32_t *bits, int last, int ns, int crc_insert);
+int pls_wr_output_count(void);
+int pls_wr_output(uint32_t *bits, int *last, int *user); /* pops one beat, -1 when none */
 
 #ifdef __cplusplus
 }

@@ -11,6 +11,13 @@ localparam int PLS_MODEL_BIN_WORDS = 24;
 localparam int PLS_MODEL_SENSES = 7;
 localparam int PLS_MODEL_RETRY_ENTRIES = 32;
 localparam int PLS_MODEL_DIES = 32;
+localparam int PLS_MODEL_COLS_2K = 73;
+localparam int PLS_MODEL_INFO_COLS_2K = 65;
+localparam int PLS_MODEL_ROWS_2K = 8;
+localparam int PLS_MODEL_NAMESPACES = 32;
+localparam int PLS_MODEL_CW_INDEX_MASK = 7;
+localparam int PLS_FMT_4K = 0;
+localparam int PLS_FMT_2K = 1;
 localparam int PLS_MODE_TLC = 0;
 localparam int PLS_MODE_QLC = 1;
 localparam int PLS_STOP_CONVERGED = 0;
@@ -44,7 +51,8 @@ localparam int PLS_CFG_STRIPE_MASK = 7;
 localparam int PLS_CFG_SOFT_EN = 8;
 localparam int PLS_CFG_REBUILD_EN = 9;
 localparam int PLS_CFG_SOFT_DELTA_QLC = 10;
-localparam int PLS_CFG_FIELDS = 11;
+localparam int PLS_CFG_NS_FORMAT = 11;
+localparam int PLS_CFG_FIELDS = 12;
 localparam int PLS_MODEL_QLC_RETRY_CLASS = 1;
 localparam int PLS_BF_CFG_ENABLE = 0;
 localparam int PLS_BF_CFG_WEIGHT_LIMIT = 1;
@@ -59,6 +67,13 @@ localparam int PLS_ENGINE_CORE = 2;
 localparam int PLS_FALLBACK_NONE = 0;
 localparam int PLS_FALLBACK_NOT_CONVERGED = 1;
 localparam int PLS_FALLBACK_CHECK_FAIL = 2;
+localparam int PLS_WR_BEAT = 0;
+localparam int PLS_WR_GOOD = 1;
+localparam int PLS_WR_SHORT = 2;
+localparam int PLS_WR_UNENDED = 3;
+localparam int PLS_WR_DROPPED = 4;
+localparam int PLS_WR_USER_FMT = 0;
+localparam int PLS_WR_USER_FRAMING = 1;
 /* verilator lint_on UNUSEDPARAM */
 
 // SETUP
@@ -68,6 +83,16 @@ import "DPI-C" function int pls_model_sched_len();
 import "DPI-C" function int pls_model_default(input int field);
 import "DPI-C" function int pls_model_default_llr(input int table_index, input int bin);
 import "DPI-C" function int pls_model_qlc_llr(input int bin);
+
+// FORMATS
+import "DPI-C" function int pls_model_cols(input int format);
+import "DPI-C" function int pls_model_info_cols(input int format);
+import "DPI-C" function int pls_model_rows(input int format);
+import "DPI-C" function int pls_model_sched_len_format(input int format);
+import "DPI-C" function int pls_cw_set_format(input int h, input int format);
+import "DPI-C" function int pls_cw_get_format(input int h);
+import "DPI-C" function int pls_bins_set_format(input int b, input int format);
+import "DPI-C" function int pls_bins_get_format(input int b);
 
 // CODEWORD HANDLES
 import "DPI-C" function int pls_cw_alloc();
@@ -250,6 +275,18 @@ import "DPI-C" function int pls_nand_read_mode(
     input int soft_delta,
     input int mode
 );
+import "DPI-C" function int pls_nand_read_format(
+    input int out_h,
+    input int die,
+    input int block,
+    input int page,
+    input int cw_index,
+    input bit [119:0] offsets,
+    input int sense,
+    input int soft_delta,
+    input int mode,
+    input int format
+);
 import "DPI-C" function int pls_nand_suggested_offset(
     input int die,
     input int block,
@@ -312,6 +349,37 @@ import "DPI-C" function int pls_policy_run_mode(
     output int reads,
     output int corrected
 );
+import "DPI-C" function int pls_policy_run_format(
+    input int tag,
+    input int die,
+    input int block,
+    input int page,
+    input int cw_index,
+    input int block_class,
+    input int mode,
+    input int format,
+    input int out_h,
+    output int status,
+    output int final_step,
+    output int reads,
+    output int corrected
+);
+import "DPI-C" function int pls_policy_run_ns(
+    input int tag,
+    input int die,
+    input int block,
+    input int page,
+    input int cw_index,
+    input int block_class,
+    input int mode,
+    input int ns,
+    input int out_h,
+    output int status,
+    output int final_step,
+    output int reads,
+    output int corrected
+);
+import "DPI-C" function int pls_policy_job_format(input int ns);
 import "DPI-C" function int pls_policy_read_count();
 import "DPI-C" function int pls_policy_get_read_engine(
     input int index,
@@ -324,6 +392,8 @@ import "DPI-C" function int pls_policy_get_read_offsets(
     output bit [119:0] offsets
 );
 import "DPI-C" function int pls_policy_get_read_soft_delta(input int index);
+import "DPI-C" function int pls_policy_get_read_format(input int index);
+import "DPI-C" function int pls_policy_get_read_cw_index(input int index);
 import "DPI-C" function int pls_policy_get_read(
     input int index,
     output int die,
@@ -331,6 +401,27 @@ import "DPI-C" function int pls_policy_get_read(
     output int kind,
     output int syndrome_weight,
     output int outcome
+);
+
+// WRITE-PATH ENCODER
+import "DPI-C" function void pls_wr_reset();
+import "DPI-C" function int pls_wr_input(
+    input bit [255:0] bits,
+    input int last,
+    input int format,
+    input int crc_insert
+);
+import "DPI-C" function int pls_wr_input_ns(
+    input bit [255:0] bits,
+    input int last,
+    input int ns,
+    input int crc_insert
+);
+import "DPI-C" function int pls_wr_output_count();
+import "DPI-C" function int pls_wr_output(
+    output bit [255:0] bits,
+    output int last,
+    output int user
 );
 
 `endif

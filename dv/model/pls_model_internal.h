@@ -9,7 +9,7 @@
 #define PLS_WORDS_MAX (PLS_ZMAX / 64)
 #define PLS_EDGES_MAX 600
 #define PLS_LAYER_EDGES_MAX 40
-#define PLS_BF_GROUPS 37
+#define PLS_BF_GROUPS 37 /* 4 KiB, the most of either format */
 #define PLS_BF_GROUP_COLS 4
 
 /* RANDOM NUMBERS */
@@ -122,9 +122,7 @@ void pls_decode_real(const pls_code *code, const pls_binset *b, const double llr
                      double offset, pls_word *hd, pls_decoder_result *result);
 
 /* BIT-FLIPPING ENGINE */
-#define PLS_BF_LOAD_CYCLES 73
 #define PLS_BF_DEPTH 5 /* syndrome read to commit */
-#define PLS_BF_ITER_START (PLS_BF_LOAD_CYCLES + PLS_BF_DEPTH - 1)
 #define PLS_BF_TRACE_MAX 8192
 
 typedef struct {
@@ -167,7 +165,7 @@ typedef struct {
 } pls_request_result;
 
 void pls_settings_sample(pls_decode_settings *settings, int table_index);
-int pls_bf_eligible(const pls_decode_settings *settings, int kind, int member, int ingest_weight);
+int pls_bf_eligible(const pls_code *code, const pls_decode_settings *settings, int kind, int member, int ingest_weight);
 void pls_request_run(const pls_code *code, const pls_binset *b, int kind, int member, int ingest_weight,
                      const pls_decode_settings *settings, pls_word *out, pls_request_result *result);
 

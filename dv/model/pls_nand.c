@@ -5,6 +5,7 @@
 #include "pls_model_internal.h"
 
 pls_word *pls_model_word(int h);
+void pls_model_set_word_format(int h, int format);
 
 /* TLC CELL MODEL, in DAC steps */
 #define STATES 8
@@ -363,11 +364,12 @@ static int8_t offset_field(const uint32_t *offsets, int level)
  * the effective offsets and the sense, so every read can be repeated exactly.
  * The cells follow the block's own mode, and the levels and page grouping the
  * read's mode, so a read in the other mode senses the programmed cells at
- * levels meant for another state layout. */
-int pls_nand_read_mode(int out_h, int die, int block, int page, int cw_index, const uint32_t *offsets, int sense,
-                       int soft_delta, int mode)
+ * levels meant for another state layout. A 2 KiB read senses the first 73
+ * columns of the location's cells. */
+int pls_nand_read_format(int out_h, int die, int block, int page, int cw_index, const uint32_t *offsets, int sense,
+                         int soft_delta, int mode, int format)
 {
-    const pls_code *code = &pls_code_active;
+    const pls_code *code = pls_code_of(format);
     pls_word *out = pls_model_word(out_h);
     const pls_word *data[4];
     double threshold[QLC_LEVELS + 1], mean[QLC_STATES], sigma[QLC_STATES];
@@ -377,8 +379,9 @@ int pls_nand_read_mode(int out_h, int die, int block, int page, int cw_index, co
     const int *levels;
     double noise_scale;
     if (!out || die < 0 || die >= PLS_MODEL_DIES || block < 0 || page < 0 || cw_index < 0 || sense < 0 ||
-        sense >= PLS_MODEL_SENSES || mode < 0 || mode > 1)
+        sense >= PLS_MODEL_SENSES || mode < 0 || mode > 1 || format < 0 || format > 1)
         return -1;
+    pls_model_set_word_format(out_h, format);
     condition_of(die, block, &shift, &noise, &programmed);
     noise_scale = noise / 100.0;
 
@@ -419,7 +422,7 @@ int pls_nand_read_mode(int out_h, int die, int block, int page, int cw_index, co
     }
     cell_seed = pls_hash64(location_key(die, block, wordline * programmed_pages, cw_index) ^ 0xce11ull);
     memset(out, 0, sizeof *out);
-    for (c = 0; c < PLS_MODEL_COLS; c++)
+    for (c = 0; c < code->cols; c++)
         for (j = 0; j < code->z; j++) {
             uint64_t cell = pls_hash64(cell_seed + (uint64_t)(c * PLS_ZMAX + j));
             int state = 0, crossed = 0;
@@ -446,6 +449,12 @@ int pls_nand_read_mode(int out_h, int die, int block, int page, int cw_index, co
                 out->col[c][j >> 6] |= 1ull << (j & 63);
         }
     return 0;
+}
+
+int pls_nand_read_mode(int out_h, int die, int block, int page, int cw_index, const uint32_t *offsets, int sense,
+                       int soft_delta, int mode)
+{
+    return pls_nand_read_format(out_h, die, block, page, cw_index, offsets, sense, soft_delta, mode, PLS_FMT_4K);
 }
 
 int pls_nand_read(int out_h, int die, int block, int page, int cw_index, const uint32_t *offsets, int sense,

@@ -29,6 +29,8 @@ typedef struct {
     int syndrome_weight;
     int outcome;
     int soft_delta;
+    int format;
+    int cw_index;
     uint32_t offsets[OFFSET_WORDS];
 } read_record;
 
@@ -186,6 +188,27 @@ int pls_policy_get_read_soft_delta(int index)
     return read_log[index].soft_delta;
 }
 
+int pls_policy_get_read_format(int index)
+{
+    if (index < 0 || index >= read_count || index >= READS_MAX)
+        return -1;
+    return read_log[index].format;
+}
+
+int pls_policy_get_read_cw_index(int index)
+{
+    if (index < 0 || index >= read_count || index >= READS_MAX)
+        return -1;
+    return read_log[index].cw_index;
+}
+
+int pls_policy_job_format(int ns)
+{
+    if (ns < 0 || ns >= PLS_MODEL_NAMESPACES)
+        return -1;
+    return (int)(((uint32_t)config[PLS_CFG_NS_FORMAT] >> ns) & 1u);
+}
+
 int pls_policy_get_read(int index, int *die, int *entry, int *kind, int *syndrome_weight, int *outcome)
 {
     if (index < 0 || index >= read_count)
@@ -205,6 +228,7 @@ typedef struct {
     int cw_index;
     int block_class;
     int mode;
+    int format;
     int scratch; /* handle for one sense plane */
     int member;
 } job_location;
@@ -220,9 +244,12 @@ static pls_binset soft_bins;
 static pls_binset hard_bins;
 static walk_result member_result;
 
-static void log_read(int die, int entry, int kind, int weight, int outcome, const uint32_t *offsets, int soft_delta)
+static void log_read(const job_location *where, int die, int entry, int kind, int weight, int outcome,
+                     const uint32_t *offsets, int soft_delta)
 {
     if (read_count < READS_MAX) {
+        read_log[read_count].format = where->format;
+        read_log[read_count].cw_index = where->cw_index & PLS_MODEL_CW_INDEX_MASK;
         read_log[read_count].soft_delta = soft_delta;
         memcpy(read_log[read_count].offsets, offsets, sizeof read_log[read_count].offsets);
         read_log[read_count].die = die;
@@ -234,10 +261,14 @@ static void log_read(int die, int entry, int kind, int weight, int outcome, cons
     read_count++;
 }
 
-/* One read and the ingest decision, then decode and release check. Returns the outcome. */
+/* One read and the ingest decision, then decode and release check. Returns the outcome. The
+ * thresholds count bits or checks over the whole codeword, so a 2 KiB read compares with half. */
 static int read_step(const job_location *where, int die, int entry, int kind, int *weight_out, walk_result *result)
 {
-    const pls_code *code = &pls_code_active;
+    const pls_code *code = pls_code_of(where->format);
+    const int halve = where->format == PLS_FMT_2K;
+    const int erased_threshold = config[PLS_CFG_ERASED_THRESHOLD] >> halve;
+    const int syndrome_ceiling = config[PLS_CFG_SYN_CEILING] >> halve;
     pls_binset *bins = kind == PLS_READ_SOFT ? &soft_bins : &hard_bins;
     const uint32_t *stored = retry_offsets[where->block_class][entry];
     const int table = retry_class[where->block_class][entry];
@@ -257,14 +288,14 @@ static int read_step(const job_location *where, int die, int entry, int kind, in
 
     if (kind == PLS_READ_SOFT) {
         for (s = 0; s < PLS_MODEL_SENSES; s++) {
-            pls_nand_read_mode(where->scratch, die, where->block, where->page, where->cw_index, offsets, s,
-                               soft_delta, where->mode);
+            pls_nand_read_format(where->scratch, die, where->block, where->page, where->cw_index, offsets, s,
+                                 soft_delta, where->mode, where->format);
             bins->sense[s] = *sense_word;
         }
         pls_bins_build(code, bins);
     } else {
-        pls_nand_read_mode(where->scratch, die, where->block, where->page, where->cw_index, offsets, 0, 0,
-                           where->mode);
+        pls_nand_read_format(where->scratch, die, where->block, where->page, where->cw_index, offsets, 0, 0,
+                             where->mode, where->format);
         pls_bins_hard(code, bins, sense_word);
     }
 
@@ -272,13 +303,13 @@ static int read_step(const job_location *where, int die, int entry, int kind, in
     zeros = pls_word_zero_count(code, &bins->sense[0]);
     *weight_out = weight;
     result->corrected = 0;
-    if (zeros <= config[PLS_CFG_ERASED_THRESHOLD]) {
+    if (zeros <= erased_threshold) {
         outcome = PLS_OUTCOME_ERASED;
     } else if (weight == 0) {
         outcome = pls_word_crc_pass(code, &bins->sense[0]) ? PLS_OUTCOME_BYPASS : PLS_OUTCOME_CRC_FAIL;
         if (outcome == PLS_OUTCOME_BYPASS)
             result->data = bins->sense[0];
-    } else if (kind == PLS_READ_HARD && weight > config[PLS_CFG_SYN_CEILING]) {
+    } else if (kind == PLS_READ_HARD && weight > syndrome_ceiling) {
         outcome = PLS_OUTCOME_CEILING;
     } else {
         pls_settings_sample(&settings, table);
@@ -296,7 +327,7 @@ static int read_step(const job_location *where, int die, int entry, int kind, in
         read_fallback[read_count] = fallback;
         read_bf_iterations[read_count] = bf_iterations;
     }
-    log_read(die, entry, kind, weight, outcome, offsets, soft_delta);
+    log_read(where, die, entry, kind, weight, outcome, offsets, soft_delta);
     return outcome;
 }
 
@@ -348,19 +379,20 @@ static void walk_die(const job_location *where, int die, walk_result *result)
 
 static walk_result job_result;
 
-int pls_policy_run_mode(int tag, int die, int block, int page, int cw_index, int block_class, int mode, int out_h,
-                        int *status, int *final_step, int *reads, int *corrected)
+int pls_policy_run_format(int tag, int die, int block, int page, int cw_index, int block_class, int mode, int format,
+                          int out_h, int *status, int *final_step, int *reads, int *corrected)
 {
-    const pls_code *code = &pls_code_active;
+    const pls_code *code = pls_code_of(format);
     pls_word *out = pls_model_word(out_h);
     job_location where;
     int mask = config[PLS_CFG_STRIPE_MASK], member, members = 0, c, i;
     (void)tag;
     if (!out || die < 0 || die >= PLS_MODEL_DIES || block < 0 || page < 0 || cw_index < 0 || block_class < 0 ||
-        block_class >= BLOCK_CLASSES || mode < 0 || mode >= MODES)
+        block_class >= BLOCK_CLASSES || mode < 0 || mode >= MODES || format < 0 || format > 1)
         return -1;
     where.block = block;
     where.mode = mode;
+    where.format = format;
     where.page = page;
     where.cw_index = cw_index;
     where.block_class = block_class;
@@ -393,7 +425,7 @@ int pls_policy_run_mode(int tag, int die, int block, int page, int cw_index, int
                     break;
                 }
                 sum += member_result.corrected;
-                for (c = 0; c < PLS_MODEL_COLS; c++)
+                for (c = 0; c < code->cols; c++)
                     for (i = 0; i < PLS_WORDS_MAX; i++)
                         accumulator.col[c][i] ^= member_result.data.col[c][i];
             }
@@ -410,13 +442,33 @@ int pls_policy_run_mode(int tag, int die, int block, int page, int cw_index, int
     }
 
     pls_cw_free(where.scratch);
-    if (job_result.status == PLS_STATUS_OK)
+    if (job_result.status == PLS_STATUS_OK) {
+        pls_cw_set_format(out_h, format);
         *out = job_result.data;
+    }
     *status = job_result.status;
     *final_step = job_result.step;
     *reads = read_count;
     *corrected = job_result.status == PLS_STATUS_OK ? job_result.corrected : 0;
     return 0;
+}
+
+int pls_policy_run_mode(int tag, int die, int block, int page, int cw_index, int block_class, int mode, int out_h,
+                        int *status, int *final_step, int *reads, int *corrected)
+{
+    return pls_policy_run_format(tag, die, block, page, cw_index, block_class, mode, PLS_FMT_4K, out_h, status,
+                                 final_step, reads, corrected);
+}
+
+/* The job tracker samples the namespace's format at the descriptor handshake, here at the call. */
+int pls_policy_run_ns(int tag, int die, int block, int page, int cw_index, int block_class, int mode, int ns,
+                      int out_h, int *status, int *final_step, int *reads, int *corrected)
+{
+    int format = pls_policy_job_format(ns);
+    if (format < 0)
+        return -1;
+    return pls_policy_run_format(tag, die, block, page, cw_index, block_class, mode, format, out_h, status,
+                                 final_step, reads, corrected);
 }
 
 int pls_policy_run(int tag, int die, int block, int page, int cw_index, int block_class, int out_h, int *status,

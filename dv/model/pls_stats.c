@@ -1,5 +1,6 @@
 #include <string.h>
 
+#include "pls_model.h"
 #include "pls_stats.h"
 
 #define SATURATED 0xFFFFFFFFu
@@ -8,6 +9,7 @@
 typedef struct {
     uint32_t count;
     uint32_t sum;
+    uint32_t raw_sum; /* a 2 KiB codeword adds its weight twice */
     uint32_t least;
     uint32_t greatest;
     uint32_t hist[PLS_STATS_BINS];
@@ -51,9 +53,9 @@ unsigned pls_stats_mean(unsigned sum, unsigned count)
     return quotient_saturating((unsigned __int128)sum << 8, count);
 }
 
-unsigned pls_stats_raw_ber(unsigned sum, unsigned count, int z)
+unsigned pls_stats_raw_ber(unsigned raw_sum, unsigned count, int z)
 {
-    return quotient_saturating((unsigned __int128)sum << 32,
+    return quotient_saturating((unsigned __int128)raw_sum << 32,
                                (unsigned __int128)count * PLS_STATS_CODEWORD_COLUMNS * (unsigned)z);
 }
 
@@ -80,6 +82,11 @@ void pls_stats_control(int value)
 
 int pls_stats_count(int weight)
 {
+    return pls_stats_count_format(weight, 0);
+}
+
+int pls_stats_count_format(int weight, int format)
+{
     uint32_t w = (uint32_t)weight & WEIGHT_MASK;
     uint32_t bin = w >> bin_shift;
     if (bin > PLS_STATS_BINS - 1)
@@ -96,6 +103,7 @@ int pls_stats_count(int weight)
     }
     running.count = add_saturating(running.count, 1);
     running.sum = add_saturating(running.sum, w);
+    running.raw_sum = add_saturating(running.raw_sum, format == PLS_FMT_2K ? 2 * w : w);
     running.hist[bin] = add_saturating(running.hist[bin], 1);
 
     if ((uint64_t)running.count == (1ull << interval_shift)) {
@@ -128,7 +136,7 @@ int pls_stats_read(int address)
     case PLS_STATS_MEAN:
         return (int)pls_stats_mean(snapshot.sum, snapshot.count);
     case PLS_STATS_RAW_BER:
-        return (int)pls_stats_raw_ber(snapshot.sum, snapshot.count, circulant);
+        return (int)pls_stats_raw_ber(snapshot.raw_sum, snapshot.count, circulant);
     default:
         return 0;
     }

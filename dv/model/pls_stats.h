@@ -25,7 +25,8 @@ extern "C" {
  * One instance, kept in the order in which the block counts codewords. */
 void pls_stats_reset(void);                 /* block reset */
 void pls_stats_control(int value);          /* STATS_CONTROL write, empties the running interval */
-int pls_stats_count(int weight);            /* one counted codeword, 1 when it closed an interval */
+int pls_stats_count(int weight);            /* one counted 4 KiB codeword, 1 when it closed an interval */
+int pls_stats_count_format(int weight, int format); /* a 2 KiB codeword adds its weight twice to the BER sum */
 int pls_stats_read(int address);            /* register value at a byte address of the statistics space */
 int pls_stats_running_count(void);          /* codewords in the running interval */
 void pls_stats_save(void);                  /* keep the whole state, to try an order of events */
@@ -35,7 +36,7 @@ void pls_stats_set_z(int z);                /* circulant size of the build, 256 
 /* DERIVED FIGURES
  * Exact quotients rounded down, held at 0xFFFFFFFF when they do not fit, 0 for a count of 0. */
 unsigned pls_stats_mean(unsigned sum, unsigned count);
-unsigned pls_stats_raw_ber(unsigned sum, unsigned count, int z);
+unsigned pls_stats_raw_ber(unsigned raw_sum, unsigned count, int z); /* raw_sum counts 2 KiB codewords twice */
 
 /* CODEWORDS COUNTED BY THE LADDER
  * Corrected bits of read `index` of the last pls_policy_run when its codeword passed the release

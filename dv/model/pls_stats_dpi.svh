@@ -20,6 +20,7 @@ localparam int PLS_STATS_CONTROL_RESET = 'h0000_0A02;
 import "DPI-C" function void pls_stats_reset();
 import "DPI-C" function void pls_stats_control(input int value);
 import "DPI-C" function int pls_stats_count(input int weight);
+import "DPI-C" function int pls_stats_count_format(input int weight, input int format);
 import "DPI-C" function int pls_stats_read(input int address);
 import "DPI-C" function int pls_stats_running_count();
 import "DPI-C" function void pls_stats_save();
