@@ -22,7 +22,6 @@ static void report(const char *name, int ok, const char *detail)
  * kept as a list of groups with the cycle of their commit. depth 5 is the engine, depth 1
  * commits every group before the next one reads. */
 #define MAX_Z 256
-#define LOAD_DONE 77 /* 73 load cycles, the last load commit four cycles later */
 
 typedef struct {
     int iteration;
@@ -33,6 +32,7 @@ typedef struct {
 
 typedef struct {
     int z;
+    int format;
     int depth;
     int max_iter;
     int threshold[3]; /* column weight 4, 3, 2 */
@@ -55,27 +55,81 @@ typedef struct {
     uint8_t flip[4][MAX_Z];
 } ref_group;
 
-/* Group g takes the columns at addresses 2g and 2g + 1 of banks A and B. */
+/* Group g takes the columns at addresses 2g and 2g + 1 of banks A and B. A 2 KiB column sits at
+ * the bank and address of the 4 KiB column of its index, so its groups come from the same map. */
 static int group_count[37], group_col[37][4], group_of[PLS_COLS];
+static int group_count_2k[37], group_col_2k[37][4];
+static int groups_2k, load_done_2k;
 
 static void build_groups(void)
 {
-    int c;
+    int c, highest = 0;
     for (c = 0; c < PLS_COLS; c++) {
         int g = pls_tab_col_addr[c] / 2;
         group_of[c] = g;
         group_col[g][group_count[g]++] = c;
     }
+    for (c = 0; c < PLS_COLS_2K; c++) {
+        int g = pls_tab_col_addr[c] / 2;
+        group_col_2k[g][group_count_2k[g]++] = c;
+        highest = pls_tab_col_addr[c] > highest ? pls_tab_col_addr[c] : highest;
+    }
+    groups_2k = highest / 2 + 1;
+    load_done_2k = highest + 1 + 4;
+}
+
+/* TABLE OF THE ENGINE'S FORMAT */
+static int ref_cols(const ref_engine *e)
+{
+    return e->format ? PLS_COLS_2K : PLS_COLS;
+}
+
+static int ref_rows(const ref_engine *e)
+{
+    return e->format ? PLS_ROWS_2K : PLS_ROWS;
+}
+
+static int ref_groups(const ref_engine *e)
+{
+    return e->format ? groups_2k : 37;
+}
+
+/* the cycle after the last load commit, 73 load cycles and four more for 4 KiB */
+static int ref_load_done(const ref_engine *e)
+{
+    return e->format ? load_done_2k : 77;
+}
+
+static int ref_group_count(const ref_engine *e, int g)
+{
+    return e->format ? group_count_2k[g] : group_count[g];
+}
+
+static int ref_group_col(const ref_engine *e, int g, int p)
+{
+    return e->format ? group_col_2k[g][p] : group_col[g][p];
+}
+
+static int ref_weight(const ref_engine *e, int col)
+{
+    return e->format ? pls_tab_col_weight_2k[col] : pls_tab_col_weight[col];
+}
+
+static int ref_row(const ref_engine *e, int col, int k)
+{
+    return e->format ? pls_tab_col_row_2k[col * 4 + k] : pls_tab_col_row[col * 4 + k];
 }
 
 static int ref_shift(const ref_engine *e, int col, int k)
 {
+    if (e->format)
+        return e->z == 256 ? pls_tab_col_shift256_2k[col * 4 + k] : pls_tab_col_shift64_2k[col * 4 + k];
     return e->z == 256 ? pls_tab_col_shift256[col * 4 + k] : pls_tab_col_shift64[col * 4 + k];
 }
 
 static int ref_threshold(const ref_engine *e, int col, int iteration)
 {
-    int weight = pls_tab_col_weight[col];
+    int weight = ref_weight(e, col);
     int packed = e->threshold[weight == 4 ? 0 : weight == 3 ? 1 : 2];
     return (packed >> (3 * ((iteration - 1) % 8))) & 7;
 }
@@ -84,19 +138,19 @@ static void ref_load(ref_engine *e, int h)
 {
     int c, t, k;
     memset(e->syndrome, 0, sizeof e->syndrome);
-    for (c = 0; c < PLS_COLS; c++)
+    for (c = 0; c < ref_cols(e); c++)
         for (t = 0; t < e->z; t++) {
             e->channel[c][t] = (uint8_t)pls_cw_get_bit(h, c, t);
             e->decision[c][t] = e->channel[c][t];
-            for (k = 0; k < pls_tab_col_weight[c]; k++)
-                e->syndrome[pls_tab_col_row[c * 4 + k]][(t - ref_shift(e, c, k) + e->z) % e->z] ^= e->channel[c][t];
+            for (k = 0; k < ref_weight(e, c); k++)
+                e->syndrome[ref_row(e, c, k)][(t - ref_shift(e, c, k) + e->z) % e->z] ^= e->channel[c][t];
         }
 }
 
 static int ref_syndrome_zero(const ref_engine *e)
 {
     int r, j;
-    for (r = 0; r < PLS_ROWS; r++)
+    for (r = 0; r < ref_rows(e); r++)
         for (j = 0; j < e->z; j++)
             if (e->syndrome[r][j])
                 return 0;
@@ -106,15 +160,15 @@ static int ref_syndrome_zero(const ref_engine *e)
 static void ref_commit(ref_engine *e, ref_group *g, int cycle)
 {
     int p, t, k;
-    for (p = 0; p < group_count[g->group]; p++) {
-        int col = group_col[g->group][p], any = 0;
+    for (p = 0; p < ref_group_count(e, g->group); p++) {
+        int col = ref_group_col(e, g->group, p), any = 0;
         for (t = 0; t < e->z; t++) {
             if (!g->flip[p][t])
                 continue;
             any = 1;
             e->decision[col][t] ^= 1;
-            for (k = 0; k < pls_tab_col_weight[col]; k++)
-                e->syndrome[pls_tab_col_row[col * 4 + k]][(t - ref_shift(e, col, k) + e->z) % e->z] ^= 1;
+            for (k = 0; k < ref_weight(e, col); k++)
+                e->syndrome[ref_row(e, col, k)][(t - ref_shift(e, col, k) + e->z) % e->z] ^= 1;
         }
         if (any && e->events < 4096) {
             ref_event *event = &e->event[e->events++];
@@ -130,7 +184,7 @@ static void ref_commit(ref_engine *e, ref_group *g, int cycle)
 static void ref_run(ref_engine *e, int h)
 {
     ref_group flight[8];
-    int cycle = LOAD_DONE, n = 0, test_due = 1, completed = 0, limit = e->max_iter == 0 ? 1 : e->max_iter, i;
+    int cycle = ref_load_done(e), n = 0, groups = ref_groups(e), test_due = 1, completed = 0, limit = e->max_iter == 0 ? 1 : e->max_iter, i;
     memset(flight, 0, sizeof flight);
     ref_load(e, h);
     e->events = 0;
@@ -152,15 +206,15 @@ static void ref_run(ref_engine *e, int h)
         /* issue group n */
         g = &flight[n % e->depth];
         g->valid = 1;
-        g->iteration = n / 37 + 1;
-        g->group = n % 37;
+        g->iteration = n / groups + 1;
+        g->group = n % groups;
         g->commit_cycle = cycle + e->depth - 1;
-        for (p = 0; p < group_count[g->group]; p++) {
-            int col = group_col[g->group][p];
+        for (p = 0; p < ref_group_count(e, g->group); p++) {
+            int col = ref_group_col(e, g->group, p);
             for (t = 0; t < e->z; t++) {
                 int energy = e->decision[col][t] != e->channel[col][t];
-                for (k = 0; k < pls_tab_col_weight[col]; k++)
-                    energy += e->syndrome[pls_tab_col_row[col * 4 + k]][(t - ref_shift(e, col, k) + e->z) % e->z];
+                for (k = 0; k < ref_weight(e, col); k++)
+                    energy += e->syndrome[ref_row(e, col, k)][(t - ref_shift(e, col, k) + e->z) % e->z];
                 g->flip[p][t] = energy >= ref_threshold(e, col, g->iteration);
             }
         }
@@ -168,7 +222,7 @@ static void ref_run(ref_engine *e, int h)
         /* commit at the end of the cycle */
         for (i = 0; i < e->depth; i++)
             if (flight[i].valid && flight[i].commit_cycle == cycle) {
-                if (flight[i].group == 36) {
+                if (flight[i].group == groups - 1) {
                     test_due = 1;
                     completed = flight[i].iteration;
                 }
@@ -217,7 +271,7 @@ static bf_outcome engine_run(int h, int out, int max_iter, int w4, int w3, int w
 static int decisions_match(const ref_engine *e, int out)
 {
     int c, t;
-    for (c = 0; c < PLS_COLS; c++)
+    for (c = 0; c < ref_cols(e); c++)
         for (t = 0; t < e->z; t++)
             if (pls_cw_get_bit(out, c, t) != e->decision[c][t])
                 return 0;
@@ -330,6 +384,61 @@ static void test_clean_and_single(void)
                trace_is(0, 1, 130, 77 + 32 + 4, 255) &&
                pls_cw_diff(out, data) == 0,
            "");
+    pls_cw_free(data);
+    pls_cw_free(read);
+    pls_cw_free(out);
+}
+
+/* The 2 KiB columns keep the 4 KiB slot addresses 0 to 40 of bank B and 0 to 31 of bank A, so
+ * the load takes 41 cycles and an iteration 21 groups. The first group issues in cycle 45. */
+static void test_clean_and_single_2k(void)
+{
+    int data = pls_cw_alloc(), read = pls_cw_alloc(), out = pls_cw_alloc();
+    bf_outcome o;
+    char detail[128];
+    pls_cw_set_format(data, PLS_FMT_2K);
+    pls_cw_random(data, 1);
+    o = engine_run(data, out, default_max_iter, default_w4, default_w3, default_w2);
+    snprintf(detail, sizeof detail, "iterations %d converged %d cycles %d, %d groups", o.iterations, o.converged,
+             o.cycles, groups_2k);
+    report("bf 2K: clean codeword converges after the load, 46 cycles",
+           groups_2k == 21 && o.iterations == 0 && o.converged && o.cycles == 46 && pls_bf_trace_count() == 0 &&
+               pls_cw_diff(out, data) == 0 && pls_cw_get_format(out) == PLS_FMT_2K,
+           detail);
+
+    /* column 37 sits in group 10 (bank B, address 21), so its commit is at 45 + 10 + 4 */
+    pls_cw_copy(read, data);
+    pls_cw_flip_bit(read, 37, 200);
+    o = engine_run(read, out, default_max_iter, default_w4, default_w3, default_w2);
+    snprintf(detail, sizeof detail, "iterations %d cycles %d commits %d", o.iterations, o.cycles,
+             pls_bf_trace_count());
+    report("bf 2K: information bit error flips in iteration 1, commit cycle 59",
+           group_of[37] == 10 && o.iterations == 1 && o.converged && o.cycles == 71 && pls_bf_trace_count() == 1 &&
+               trace_is(0, 1, 37, 59, 200) && pls_cw_diff(out, data) == 0,
+           detail);
+
+    /* parity column 70 (bank A, address 30, group 15) waits for iteration 2 */
+    pls_cw_copy(read, data);
+    pls_cw_flip_bit(read, 70, 3);
+    o = engine_run(read, out, default_max_iter, default_w4, default_w3, default_w2);
+    snprintf(detail, sizeof detail, "iterations %d cycles %d commits %d", o.iterations, o.cycles,
+             pls_bf_trace_count());
+    report("bf 2K: parity bit error flips in iteration 2, commit cycle 85",
+           group_of[70] == 15 && o.iterations == 2 && o.converged && o.cycles == 92 && pls_bf_trace_count() == 1 &&
+               trace_is(0, 2, 70, 85, 3) && pls_cw_diff(out, data) == 0,
+           detail);
+
+    /* the last group holds column 71 alone (bank B, address 40) */
+    pls_cw_copy(read, data);
+    pls_cw_flip_bit(read, 65, 0);
+    o = engine_run(read, out, default_max_iter, default_w4, default_w3, default_w2);
+    snprintf(detail, sizeof detail, "group of 65 %d, of 71 %d, iterations %d", group_of[65], group_of[71],
+             o.iterations);
+    report("bf 2K: weight-3 column 65 flips in iteration 1, last group is column 71",
+           group_count_2k[20] == 1 && group_col_2k[20][0] == 71 && o.iterations == 1 && o.converged &&
+               pls_bf_trace_count() == 1 && trace_is(0, 1, 65, 45 + group_of[65] + 4, 0) &&
+               pls_cw_diff(out, data) == 0,
+           detail);
     pls_cw_free(data);
     pls_cw_free(read);
     pls_cw_free(out);
@@ -497,14 +606,17 @@ static void test_boundary_discard(void)
     pls_cw_free(out);
 }
 
-static void test_random_against_reference(int z)
+static void test_random_against_reference(int z, int format)
 {
     static const double rates[] = {1e-3, 2e-3, 3e-3, 4e-3, 6e-3};
     int data = pls_cw_alloc(), read = pls_cw_alloc(), out = pls_cw_alloc(), i, ok = 1, converged = 0;
     int plain_differs = 0, errors = 0;
-    char detail[128];
+    char name[96], detail[128];
     ref_engine *e = ref_new(z, 5, default_max_iter, default_w4, default_w3, default_w2);
     ref_engine *plain = ref_new(z, 1, default_max_iter, default_w4, default_w3, default_w2);
+    e->format = format;
+    plain->format = format;
+    pls_cw_set_format(data, format);
     for (i = 0; i < 40; i++) {
         bf_outcome o;
         pls_cw_random(data, 1);
@@ -525,8 +637,8 @@ static void test_random_against_reference(int z)
     }
     snprintf(detail, sizeof detail, "%d errors, %d of 40 converged, unpipelined differs on %d", errors, converged,
              plain_differs);
-    report(z == 256 ? "bf: 40 random pages match the reference, Z = 256" : "bf: 40 random pages match the reference, Z = 64",
-           ok && converged > 0 && converged < 40, detail);
+    snprintf(name, sizeof name, "bf: 40 random %s pages match the reference, Z = %d", format ? "2 KiB" : "4 KiB", z);
+    report(name, ok && converged > 0 && converged < 40 && pls_cw_get_format(out) == format, detail);
     free(e);
     free(plain);
     pls_cw_free(data);
@@ -716,11 +828,14 @@ int main(void)
     test_escape();
     test_staleness();
     test_boundary_discard();
-    test_random_against_reference(256);
+    test_random_against_reference(256, PLS_FMT_4K);
+    test_random_against_reference(256, PLS_FMT_2K);
+    test_clean_and_single_2k();
     test_dispatch();
     test_ladder();
     pls_model_init(64, 12);
-    test_random_against_reference(64);
+    test_random_against_reference(64, PLS_FMT_4K);
+    test_random_against_reference(64, PLS_FMT_2K);
     printf("%d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
 }

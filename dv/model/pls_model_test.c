@@ -1223,6 +1223,674 @@ static void test_api(void)
     pls_bins_free(set);
 }
 
+/* 2 KIB CODE TABLE */
+static int count_four_cycles_2k(const uint16_t *shift, int z)
+{
+    int c1, c2, a, b, k1, k2, cycles = 0;
+    for (c1 = 0; c1 < PLS_COLS_2K; c1++)
+        for (c2 = c1 + 1; c2 < PLS_COLS_2K; c2++)
+            for (a = 0; a < pls_tab_col_weight_2k[c1]; a++)
+                for (b = a + 1; b < pls_tab_col_weight_2k[c1]; b++)
+                    for (k1 = 0; k1 < pls_tab_col_weight_2k[c2]; k1++)
+                        for (k2 = 0; k2 < pls_tab_col_weight_2k[c2]; k2++) {
+                            int d1, d2;
+                            if (k1 == k2 || pls_tab_col_row_2k[c2 * 4 + k1] != pls_tab_col_row_2k[c1 * 4 + a] ||
+                                pls_tab_col_row_2k[c2 * 4 + k2] != pls_tab_col_row_2k[c1 * 4 + b])
+                                continue;
+                            d1 = ((shift[c1 * 4 + a] - shift[c1 * 4 + b]) % z + z) % z;
+                            d2 = ((shift[c2 * 4 + k1] - shift[c2 * 4 + k2]) % z + z) % z;
+                            cycles += d1 == d2;
+                        }
+    return cycles;
+}
+
+static void test_structure_2k(void)
+{
+    int degree[8] = {0}, first_seen[PLS_COLS_2K] = {0}, order[8][4], c, k, n, layer, ok = 1;
+    int cycles256, cycles64;
+    char detail[96];
+
+    for (c = 0; c < PLS_INFO_COLS_2K; c++) {
+        int parity = pls_tab_col_row_2k[c * 4] & 1;
+        if (pls_tab_col_weight_2k[c] != 4)
+            ok = 0;
+        for (k = 0; k < 4; k++) {
+            if ((pls_tab_col_row_2k[c * 4 + k] & 1) != parity)
+                ok = 0;
+            degree[pls_tab_col_row_2k[c * 4 + k]]++;
+        }
+    }
+    for (k = 0; k < 8; k++)
+        if (degree[k] != 32 && degree[k] != 33)
+            ok = 0;
+    report("2K information columns: weight 4, even or odd rows, degree 32/33", ok, "");
+
+    ok = pls_tab_col_weight_2k[65] == 3 && pls_tab_col_row_2k[65 * 4] == 0 && pls_tab_col_row_2k[65 * 4 + 2] == 7 &&
+         pls_tab_col_shift256_2k[65 * 4] == 1 && pls_tab_col_shift256_2k[65 * 4 + 1] == 0 &&
+         pls_tab_col_shift256_2k[65 * 4 + 2] == 1 && pls_tab_col_shift64_2k[65 * 4] == 1 &&
+         pls_tab_col_shift64_2k[65 * 4 + 2] == 1;
+    for (k = 0; k < 7; k++) {
+        c = 66 + k;
+        if (pls_tab_col_weight_2k[c] != 2 || pls_tab_col_row_2k[c * 4] != k || pls_tab_col_row_2k[c * 4 + 1] != k + 1 ||
+            pls_tab_col_shift256_2k[c * 4] || pls_tab_col_shift256_2k[c * 4 + 1] || pls_tab_col_shift64_2k[c * 4] ||
+            pls_tab_col_shift64_2k[c * 4 + 1])
+            ok = 0;
+    }
+    report("2K parity columns: weight-3 column and dual diagonal", ok, "");
+
+    /* the 4 KiB bank map, one first appearance, shared columns first and last */
+    ok = 1;
+    for (n = 0; n < PLS_SCHED_LEN_2K; n++)
+        for (k = 0; k < 2; k++) {
+            if (!pls_tab_sched_valid_2k[n * 2 + k])
+                continue;
+            c = pls_tab_sched_col_2k[n * 2 + k];
+            if (pls_tab_col_bank[c] != k || pls_tab_sched_init_2k[n * 2 + k] != !first_seen[c])
+                ok = 0;
+            first_seen[c]++;
+        }
+    for (c = 0; c < PLS_COLS_2K; c++)
+        if (first_seen[c] != pls_tab_col_weight_2k[c])
+            ok = 0;
+    report("2K schedule: side is the 4 KiB bank, one first appearance each", ok, "");
+
+    ok = 1;
+    for (layer = 0; layer < 8; layer++) {
+        int next_shared = layer < 7 ? 66 + layer : 65, previous_shared = layer == 0 ? 65 : 65 + layer;
+        int first = -1, last = -1, found_next = 0, found_previous = 0, count = 0, side_count[2] = {0, 0};
+        for (n = 0; n < PLS_SCHED_LEN_2K; n++)
+            if (pls_tab_sched_layer_2k[n] == layer) {
+                if (first < 0)
+                    first = n;
+                last = n;
+                count++;
+                side_count[0] += pls_tab_sched_valid_2k[n * 2];
+                side_count[1] += pls_tab_sched_valid_2k[n * 2 + 1];
+            }
+        if (first < 0 || !pls_tab_sched_first_pair_2k[first] || !pls_tab_sched_last_pair_2k[last])
+            ok = 0;
+        for (k = 0; k < 2 && first >= 0; k++) {
+            found_next |= pls_tab_sched_valid_2k[first * 2 + k] && pls_tab_sched_col_2k[first * 2 + k] == next_shared;
+            found_previous |=
+                pls_tab_sched_valid_2k[last * 2 + k] && pls_tab_sched_col_2k[last * 2 + k] == previous_shared;
+        }
+        if (!found_next || !found_previous || count != (side_count[0] > side_count[1] ? side_count[0] : side_count[1]))
+            ok = 0;
+
+        /* information columns of the layer in issue order, compared with the layer two back */
+        for (k = 0; k < 4; k++)
+            order[layer][k] = -1;
+        {
+            int seen = 0;
+            for (n = 0; n < PLS_SCHED_LEN_2K && seen < 4; n++)
+                if (pls_tab_sched_layer_2k[n] == layer)
+                    for (k = 0; k < 2 && seen < 4; k++)
+                        if (pls_tab_sched_valid_2k[n * 2 + k] && pls_tab_sched_col_2k[n * 2 + k] < PLS_INFO_COLS_2K)
+                            order[layer][seen++] = pls_tab_sched_col_2k[n * 2 + k];
+        }
+        if (layer >= 2 && memcmp(order[layer], order[layer - 2], sizeof order[layer]) != 0)
+            ok = 0;
+    }
+    snprintf(detail, sizeof detail, "%d pairs", PLS_SCHED_LEN_2K);
+    report("2K schedule: shared columns first and last, same order per parity", ok, detail);
+
+    cycles256 = count_four_cycles_2k(pls_tab_col_shift256_2k, 256);
+    cycles64 = count_four_cycles_2k(pls_tab_col_shift64_2k, 64);
+    snprintf(detail, sizeof detail, "%d and %d 4-cycles", cycles256, cycles64);
+    report("2K girth at least 6, Z = 256 and Z = 64", cycles256 == 0 && cycles64 == 0, detail);
+}
+
+/* 2 KIB CODEWORDS */
+static void test_format_api(void)
+{
+    uint32_t column[PLS_MODEL_COL_WORDS], row[PLS_MODEL_COL_WORDS];
+    int a, b, set, i, ok;
+    pls_model_init(256, 61);
+    a = pls_cw_alloc();
+    b = pls_cw_alloc();
+    set = pls_bins_alloc();
+    ok = pls_model_cols(PLS_FMT_2K) == 73 && pls_model_info_cols(PLS_FMT_2K) == 65 && pls_model_rows(PLS_FMT_2K) == 8 &&
+         pls_model_cols(PLS_FMT_4K) == 146 && pls_model_sched_len_format(PLS_FMT_4K) == pls_model_sched_len() &&
+         pls_model_sched_len_format(PLS_FMT_2K) == PLS_SCHED_LEN_2K && pls_model_cols(2) < 0 &&
+         pls_cw_get_format(a) == PLS_FMT_4K && pls_bins_get_format(set) == PLS_FMT_4K;
+    report("2K api: sizes, and new handles are 4 KiB", ok, "");
+
+    pls_cw_random(a, 1);
+    pls_cw_set_format(a, PLS_FMT_2K);
+    pls_cw_get_col(a, 72, column);
+    ok = pls_cw_get_format(a) == PLS_FMT_2K && pls_cw_get_col(a, 73, column) < 0 && pls_cw_set_col(a, 73, column) < 0 &&
+         pls_cw_flip_bit(a, 73, 0) < 0 && pls_cw_get_syndrome_row(a, 8, row) < 0 && pls_cw_get_syndrome_row(a, 7, row) == 0;
+    pls_cw_set_format(a, PLS_FMT_4K);
+    pls_cw_get_col(a, 73, column);
+    for (i = 0; i < PLS_MODEL_COL_WORDS; i++)
+        ok &= column[i] == 0;
+    report("2K api: columns 73 and up refused and cleared by the format", ok, "");
+
+    pls_cw_set_format(a, PLS_FMT_2K);
+    pls_cw_all_ones(a);
+    ok = pls_cw_zero_count(a) == 0;
+    pls_cw_zero(a);
+    ok &= pls_cw_zero_count(a) == 73 * 256;
+    pls_cw_random(a, 1);
+    pls_cw_copy(b, a);
+    ok &= pls_cw_get_format(b) == PLS_FMT_2K && pls_cw_diff(a, b) == 0;
+    pls_bins_from_hard(set, a);
+    ok &= pls_bins_get_format(set) == PLS_FMT_2K;
+    pls_cw_set_format(b, PLS_FMT_4K);
+    pls_bins_get_sense(set, 0, b);
+    ok &= pls_cw_get_format(b) == PLS_FMT_2K && pls_cw_diff(a, b) == 0;
+    report("2K api: zero count over 73 columns, formats follow copies and bins", ok, "");
+    pls_cw_free(a);
+    pls_cw_free(b);
+    pls_bins_free(set);
+}
+
+static void test_encoder_2k(int z)
+{
+    char name[80], detail[96];
+    uint8_t zeros[65 * 256 / 8];
+    uint32_t column[PLS_MODEL_COL_WORDS];
+    int h, i, bad = 0, crc_bad = 0, k_ok, crc_top;
+    pls_model_init(z, 67);
+    h = pls_cw_alloc();
+    pls_cw_set_format(h, PLS_FMT_2K);
+    for (i = 0; i < 20; i++) {
+        pls_cw_random(h, 1);
+        bad += pls_cw_syndrome_weight(h) != 0;
+        crc_bad += pls_cw_crc_pass(h) != 1;
+    }
+    pls_cw_get_col(h, 64, column);
+    crc_top = (int)(z == 256 ? column[7] : column[1]);
+    snprintf(name, sizeof name, "2K encoder: zero syndrome and CRC in column 64, Z = %d", z);
+    snprintf(detail, sizeof detail, "%d syndrome, %d CRC failures of 20", bad, crc_bad);
+    report(name, bad == 0 && crc_bad == 0 && crc_top == pls_cw_crc_value(h), detail);
+
+    /* the CRC covers columns 0 to 64 up to the field */
+    pls_cw_flip_bit(h, 64, z - 33);
+    snprintf(name, sizeof name, "2K CRC covers column 64 below the field, Z = %d", z);
+    report(name, pls_cw_crc_pass(h) == 0, "");
+
+    pls_cw_random(h, 0);
+    snprintf(name, sizeof name, "2K encoder without CRC insertion fails CRC, Z = %d", z);
+    report(name, pls_cw_syndrome_weight(h) == 0 && pls_cw_crc_pass(h) == 0, "");
+
+    memset(zeros, 0, sizeof zeros);
+    k_ok = (unsigned)pls_crc32c(zeros, 65 * z / 8 - 4) == (z == 256 ? PLS_REBUILD_K256_2K : PLS_REBUILD_K64_2K);
+    pls_cw_rebuild_init(h);
+    snprintf(name, sizeof name, "2K rebuild start codeword: K, zero syndrome, CRC, Z = %d", z);
+    report(name, k_ok && pls_cw_get_format(h) == PLS_FMT_2K && pls_cw_syndrome_weight(h) == 0 && pls_cw_crc_pass(h) == 1,
+           "");
+    pls_cw_free(h);
+}
+
+static void test_decoder_2k(int z)
+{
+    int data, read, out, layers, stop, flipped, i, bad, b;
+    int real_layers, real_stop, real_flipped;
+    char name[96], detail[96];
+    pls_model_init(z, 71);
+    data = pls_cw_alloc();
+    read = pls_cw_alloc();
+    out = pls_cw_alloc();
+    pls_cw_set_format(data, PLS_FMT_2K);
+    pls_cw_random(data, 1);
+
+    pls_cw_copy(read, data);
+    decode_hard(read, out, 20, 0, &layers, &stop, &flipped);
+    snprintf(name, sizeof name, "2K decoder: clean word stops after 8 layers, Z = %d", z);
+    snprintf(detail, sizeof detail, "layers %d stop %d flipped %d", layers, stop, flipped);
+    report(name, layers == 8 && stop == PLS_STOP_CONVERGED && flipped == 0 && pls_cw_diff(out, data) == 0 &&
+           pls_cw_get_format(out) == PLS_FMT_2K, detail);
+
+    pls_cw_copy(read, data);
+    pls_cw_flip_bit(read, 72, z - 1);
+    decode_hard(read, out, 20, 0, &layers, &stop, &flipped);
+    snprintf(name, sizeof name, "2K decoder: single error in the last parity column, Z = %d", z);
+    snprintf(detail, sizeof detail, "layers %d stop %d flipped %d", layers, stop, flipped);
+    report(name, stop == PLS_STOP_CONVERGED && flipped == 1 && pls_cw_diff(out, data) == 0, detail);
+
+    bad = 0;
+    for (i = 0; i < 10; i++) {
+        pls_cw_copy(read, data);
+        pls_cw_flip_n(read, z == 256 ? 24 : 6, 65, 72);
+        decode_hard(read, out, 20, 0, &layers, &stop, &flipped);
+        bad += stop != PLS_STOP_CONVERGED || pls_cw_diff(out, data) != 0 || flipped != (z == 256 ? 24 : 6);
+    }
+    snprintf(name, sizeof name, "2K decoder: errors confined to parity columns, Z = %d", z);
+    snprintf(detail, sizeof detail, "%d of 10 not corrected", bad);
+    report(name, bad == 0, detail);
+
+    bad = 0;
+    for (i = 0; i < 10; i++) {
+        pls_cw_copy(read, data);
+        pls_cw_flip_n(read, z == 256 ? 20 : 5, 0, 63);
+        decode_hard(read, out, 20, 0, &layers, &stop, &flipped);
+        bad += stop != PLS_STOP_CONVERGED || pls_cw_diff(out, data) != 0;
+    }
+    snprintf(name, sizeof name, "2K decoder: errors confined to user data, Z = %d", z);
+    snprintf(detail, sizeof detail, "%d of 10 not corrected", bad);
+    report(name, bad == 0, detail);
+
+    bad = 0;
+    for (i = 0; i < 10; i++) {
+        pls_cw_copy(read, data);
+        pls_cw_flip_ber(read, z == 256 ? 2e-3 : 1e-3);
+        decode_hard(read, out, 20, 0, &layers, &stop, &flipped);
+        bad += stop != PLS_STOP_CONVERGED || pls_cw_diff(out, data) != 0 || flipped != pls_cw_diff(read, data);
+    }
+    snprintf(name, sizeof name, "2K decoder: hard reads at raw BER %s, Z = %d", z == 256 ? "2e-3" : "1e-3", z);
+    snprintf(detail, sizeof detail, "%d of 10 not corrected", bad);
+    report(name, bad == 0, detail);
+
+    pls_cw_copy(read, data);
+    pls_cw_flip_ber(read, 0.06);
+    decode_hard(read, out, 3, 0, &layers, &stop, &flipped);
+    snprintf(name, sizeof name, "2K decoder: MAX_ITER 3 stops after 24 layers, Z = %d", z);
+    snprintf(detail, sizeof detail, "layers %d stop %d", layers, stop);
+    report(name, layers == 24 && stop == PLS_STOP_MAX_ITER, detail);
+
+    decode_hard(read, out, 0, 0, &layers, &stop, &flipped);
+    snprintf(name, sizeof name, "2K decoder: MAX_ITER 0 acts as 1, Z = %d", z);
+    snprintf(detail, sizeof detail, "layers %d stop %d", layers, stop);
+    report(name, layers == 8 && stop == PLS_STOP_MAX_ITER, detail);
+
+    decode_hard(read, out, 20, 1, &layers, &stop, &flipped);
+    snprintf(name, sizeof name, "2K decoder: STALL_ITERS 1 stop lands on an iteration end, Z = %d", z);
+    snprintf(detail, sizeof detail, "layers %d stop %d", layers, stop);
+    report(name, layers % 8 == 0 && layers >= 16 && (stop == PLS_STOP_STALL || stop == PLS_STOP_MAX_ITER), detail);
+
+    /* without saturation or offset the two decoders are the same algorithm */
+    b = pls_bins_alloc();
+    pls_bins_from_soft(b, data, 4e-3, 6);
+    pls_decode(b, out, 8, 5, 3, 1, -1, -3, -5, -8, 20, 0, 0, &layers, &stop, &flipped);
+    pls_decode_float(b, read, 8, 5, 3, 1, -1, -3, -5, -8, 20, 0, 0.0, &real_layers, &real_stop, &real_flipped);
+    snprintf(name, sizeof name, "2K decoder: fixed and float agree without saturation, Z = %d", z);
+    snprintf(detail, sizeof detail, "layers %d/%d", layers, real_layers);
+    report(name, layers == real_layers && stop == real_stop && pls_cw_diff(out, read) == 0 &&
+           pls_cw_get_format(read) == PLS_FMT_2K, detail);
+
+    bad = 0;
+    for (i = 0; i < 10; i++) {
+        pls_cw_random(data, 1);
+        pls_bins_from_soft(b, data, 8e-3, pls_model_default(PLS_CFG_SOFT_DELTA));
+        pls_decode(b, out, 8, 5, 3, 1, -1, -3, -5, -8, 20, 0, 1, &layers, &stop, &flipped);
+        bad += stop != PLS_STOP_CONVERGED || pls_cw_diff(out, data) != 0;
+    }
+    snprintf(name, sizeof name, "2K decoder: soft reads at raw BER 8e-3, Z = %d", z);
+    snprintf(detail, sizeof detail, "%d of 10 not corrected", bad);
+    report(name, bad == 0, detail);
+    pls_bins_free(b);
+    pls_cw_free(data);
+    pls_cw_free(read);
+    pls_cw_free(out);
+}
+
+/* A 4 KiB decode is unchanged by a 2 KiB decode before it on the same thread. */
+static void test_decoder_mixed(void)
+{
+    int data4, data2, read, out, first, layers, stop, flipped, layers_again, ok;
+    pls_model_init(256, 73);
+    data4 = pls_cw_alloc();
+    data2 = pls_cw_alloc();
+    read = pls_cw_alloc();
+    out = pls_cw_alloc();
+    first = pls_cw_alloc();
+    pls_cw_random(data4, 1);
+    pls_cw_set_format(data2, PLS_FMT_2K);
+    pls_cw_random(data2, 1);
+    pls_cw_copy(read, data4);
+    pls_cw_flip_ber(read, 5e-3);
+    decode_hard(read, first, 20, 3, &layers, &stop, &flipped);
+    pls_cw_copy(out, data2);
+    pls_cw_flip_ber(out, 3e-3);
+    decode_hard(out, out, 20, 3, &layers_again, &stop, &flipped);
+    decode_hard(read, out, 20, 3, &layers_again, &stop, &flipped);
+    ok = layers == layers_again && pls_cw_diff(first, out) == 0 && pls_cw_get_format(out) == PLS_FMT_4K;
+    report("decoder: 4 KiB decode repeats exactly after a 2 KiB one", ok, "");
+    pls_cw_free(data4);
+    pls_cw_free(data2);
+    pls_cw_free(read);
+    pls_cw_free(out);
+    pls_cw_free(first);
+}
+
+/* 2 KIB LADDER */
+static completion run_job_format(int die, int block, int page, int cw_index, int format, int out)
+{
+    completion done;
+    pls_policy_run_format(1, die, block, page, cw_index, 0, PLS_MODE_TLC, format, out, &done.status, &done.step,
+                          &done.reads, &done.corrected);
+    return done;
+}
+
+static int reads_all_format(int format, int cw_index)
+{
+    int index, ok = pls_policy_read_count() > 0;
+    for (index = 0; index < pls_policy_read_count(); index++)
+        ok &= pls_policy_get_read_format(index) == format && pls_policy_get_read_cw_index(index) == cw_index;
+    return ok;
+}
+
+static void test_ladder_2k(void)
+{
+    int data, out, word, weight, zeros, i;
+    completion done;
+    char detail[96];
+    pls_model_init(256, 79);
+    ladder_setup();
+    data = pls_cw_alloc();
+    out = pls_cw_alloc();
+    word = pls_cw_alloc();
+    pls_cw_set_format(data, PLS_FMT_2K);
+    pls_cw_set_format(word, PLS_FMT_2K);
+
+    pls_cw_random(data, 1);
+    pls_nand_program(0, 10, 0, 5, data);
+    done = run_job_format(0, 10, 0, 5, PLS_FMT_2K, out);
+    snprintf(detail, sizeof detail, "status %d step %d reads %d", done.status, done.step, done.reads);
+    report("2K ladder: bypass, read carries the format and index 5",
+           done.status == PLS_STATUS_OK && done.reads == 1 && pls_cw_diff(out, data) == 0 &&
+               pls_cw_get_format(out) == PLS_FMT_2K && reads_all_format(PLS_FMT_2K, 5) &&
+               read_is(0, 0, 0, PLS_READ_HARD, PLS_OUTCOME_BYPASS),
+           detail);
+
+    pls_nand_program(0, 10, 0, 7, data);
+    done = run_job_format(0, 10, 0, 7, PLS_FMT_2K, out);
+    run_job(0, 10, 0, out);
+    report("2K ladder: index 7, and a 4 KiB job reads 4 KiB", done.status == PLS_STATUS_OK &&
+           pls_policy_get_read_format(0) == PLS_FMT_4K && pls_policy_get_read_cw_index(0) == 0, "");
+
+    /* SYN_CEILING halved, equal decodes */
+    pls_cw_copy(word, data);
+    pls_cw_flip_n(word, 20, 0, 72);
+    weight = pls_cw_syndrome_weight(word);
+    pls_nand_program(0, 13, 0, 1, word);
+    pls_cfg_set(PLS_CFG_SYN_CEILING, 2 * weight + 1);
+    done = run_job_format(0, 13, 0, 1, PLS_FMT_2K, out);
+    i = done.status == PLS_STATUS_OK && done.corrected == 20 && read_is(0, 0, 0, PLS_READ_HARD, PLS_OUTCOME_DECODED);
+    pls_cfg_set(PLS_CFG_SYN_CEILING, 2 * weight);
+    done = run_job_format(0, 13, 0, 1, PLS_FMT_2K, out);
+    snprintf(detail, sizeof detail, "weight %d: status %d corrected %d", weight, done.status, done.corrected);
+    report("2K ladder: weight equal to SYN_CEILING >> 1 is decoded", i && done.status == PLS_STATUS_OK &&
+           pls_cw_diff(out, data) == 0 && read_is(0, 0, 0, PLS_READ_HARD, PLS_OUTCOME_DECODED), detail);
+    pls_cfg_set(PLS_CFG_SYN_CEILING, 2 * weight - 1);
+    done = run_job_format(0, 13, 0, 1, PLS_FMT_2K, out);
+    snprintf(detail, sizeof detail, "weight %d: status %d reads %d", weight, done.status, done.reads);
+    report("2K ladder: weight one above SYN_CEILING >> 1 skips the decode", done.status == PLS_STATUS_UNCORRECTABLE &&
+           done.reads == 1 && read_is(0, 0, 0, PLS_READ_HARD, PLS_OUTCOME_CEILING), detail);
+    pls_cfg_set(PLS_CFG_SYN_CEILING, pls_model_default(PLS_CFG_SYN_CEILING));
+
+    /* ERASED_THRESHOLD halved, equal is erased */
+    pls_cw_all_ones(word);
+    for (i = 0; i < 37; i++)
+        pls_cw_flip_bit(word, 2 * i, i);
+    zeros = pls_cw_zero_count(word);
+    pls_nand_program(0, 14, 0, 0, word);
+    pls_cfg_set(PLS_CFG_ERASED_THRESHOLD, 2 * zeros + 1);
+    done = run_job_format(0, 14, 0, 0, PLS_FMT_2K, out);
+    i = done.status == PLS_STATUS_ERASED;
+    pls_cfg_set(PLS_CFG_ERASED_THRESHOLD, 2 * zeros);
+    done = run_job_format(0, 14, 0, 0, PLS_FMT_2K, out);
+    i &= done.status == PLS_STATUS_ERASED && done.reads == 1;
+    pls_cfg_set(PLS_CFG_ERASED_THRESHOLD, 2 * zeros - 1);
+    done = run_job_format(0, 14, 0, 0, PLS_FMT_2K, out);
+    snprintf(detail, sizeof detail, "%d zeros: status %d", zeros, done.status);
+    report("2K ladder: zero count at ERASED_THRESHOLD >> 1 is erased, one above is not",
+           i && done.status == PLS_STATUS_UNCORRECTABLE && read_is(0, 0, 0, PLS_READ_HARD, PLS_OUTCOME_CEILING), detail);
+    pls_cfg_set(PLS_CFG_ERASED_THRESHOLD, pls_model_default(PLS_CFG_ERASED_THRESHOLD));
+    done = run_job_format(0, 15, 0, 0, PLS_FMT_2K, out);
+    report("2K ladder: unprogrammed page completes ERASED", done.status == PLS_STATUS_ERASED && done.reads == 1, "");
+
+    /* retry, soft, rebuild with the 2 KiB start codeword for an even member count */
+    for (i = 0; i < 2; i++) {
+        int members = i == 0 ? 2 : 3, m, broken = pls_cw_alloc(), member_data[3], parity = pls_cw_alloc();
+        int dies[3] = {1, 2, 3};
+        ladder_setup();
+        pls_cfg_set(PLS_CFG_RETRY_LIMIT, 2);
+        pls_cfg_set(PLS_CFG_SOFT_EN, 1);
+        pls_cfg_set(PLS_CFG_REBUILD_EN, 1);
+        pls_cw_random(data, 1);
+        pls_cw_copy(broken, data);
+        pls_cw_flip_n(broken, 400, 0, 72);
+        pls_nand_program(5, 30, 0, 3, broken);
+        pls_cw_copy(parity, data);
+        for (m = 0; m < members - 1; m++) {
+            member_data[m] = pls_cw_alloc();
+            pls_cw_set_format(member_data[m], PLS_FMT_2K);
+            pls_cw_random(member_data[m], 1);
+            pls_nand_program(dies[m], 30, 0, 3, member_data[m]);
+            pls_cw_xor(parity, member_data[m]);
+        }
+        pls_cw_encode(parity, 1);
+        pls_nand_program(dies[members - 1], 30, 0, 3, parity);
+        pls_cfg_set(PLS_CFG_STRIPE_MASK, (1 << 5) | ((1 << members) - 1) << 1);
+        done = run_job_format(5, 30, 0, 3, PLS_FMT_2K, out);
+        snprintf(detail, sizeof detail, "status %d step %d reads %d", done.status, done.step, done.reads);
+        report(members & 1 ? "2K ladder: retry, soft, rebuild with 3 members in 2 KiB"
+                           : "2K ladder: retry, soft, rebuild with 2 members, 2 KiB start",
+               done.status == PLS_STATUS_OK && done.step == PLS_STEP_REBUILD && done.reads == 4 + members &&
+                   pls_cw_diff(out, data) == 0 && pls_cw_get_format(out) == PLS_FMT_2K &&
+                   reads_all_format(PLS_FMT_2K, 3) && read_is(3, 5, 0, PLS_READ_SOFT, -1),
+               detail);
+        for (m = 0; m < members - 1; m++)
+            pls_cw_free(member_data[m]);
+        pls_cw_free(broken);
+        pls_cw_free(parity);
+    }
+
+    /* the job's namespace selects the format */
+    ladder_setup();
+    pls_cfg_set(PLS_CFG_NS_FORMAT, 1 << 9);
+    pls_cw_random(data, 1);
+    pls_nand_program(6, 40, 2, 0, data);
+    pls_policy_run_ns(1, 6, 40, 2, 0, 0, PLS_MODE_TLC, 9, out, &done.status, &done.step, &done.reads, &done.corrected);
+    i = done.status == PLS_STATUS_OK && pls_cw_diff(out, data) == 0 && reads_all_format(PLS_FMT_2K, 0);
+    pls_policy_run_ns(1, 6, 40, 2, 0, 0, PLS_MODE_TLC, 8, out, &done.status, &done.step, &done.reads, &done.corrected);
+    report("2K ladder: NS_FORMAT bit of the job's namespace selects the format",
+           i && pls_policy_job_format(9) == 1 && pls_policy_job_format(8) == 0 && pls_policy_job_format(32) < 0 &&
+               reads_all_format(PLS_FMT_4K, 0) && pls_model_default(PLS_CFG_NS_FORMAT) == 0,
+           "");
+    pls_cw_free(data);
+    pls_cw_free(out);
+    pls_cw_free(word);
+}
+
+/* BF_WEIGHT_LIMIT halved for a 2 KiB decode request */
+static void test_bf_limit_2k(void)
+{
+    int data, read, out, b, r, weight, engine[3], fallback, bf_iterations, bf_cycles, layers, stop, outcome, corrected;
+    char detail[96];
+    pls_model_init(256, 83);
+    data = pls_cw_alloc();
+    read = pls_cw_alloc();
+    out = pls_cw_alloc();
+    b = pls_bins_alloc();
+    pls_cw_set_format(data, PLS_FMT_2K);
+    pls_cw_random(data, 1);
+    pls_cw_copy(read, data);
+    pls_cw_flip_n(read, 8, 0, 72);
+    weight = pls_cw_syndrome_weight(read);
+    pls_bins_from_hard(b, read);
+    pls_bf_cfg_set(PLS_BF_CFG_WEIGHT_LIMIT, 2 * weight);
+    r = pls_request_sample(0);
+    pls_request_decode(r, b, out, PLS_READ_HARD, 0, weight, &engine[0], &fallback, &bf_iterations, &bf_cycles, &layers,
+                       &stop, &outcome, &corrected);
+    pls_request_free(r);
+    pls_bf_cfg_set(PLS_BF_CFG_WEIGHT_LIMIT, 2 * weight - 1);
+    r = pls_request_sample(0);
+    pls_request_decode(r, b, out, PLS_READ_HARD, 0, weight, &engine[1], &fallback, &bf_iterations, &bf_cycles, &layers,
+                       &stop, &outcome, &corrected);
+    pls_request_free(r);
+    pls_cw_set_format(data, PLS_FMT_4K);
+    pls_cw_random(data, 1);
+    pls_cw_copy(read, data);
+    pls_cw_flip_n(read, 4, 0, 145);
+    pls_bins_from_hard(b, read);
+    r = pls_request_sample(0);
+    pls_request_decode(r, b, out, PLS_READ_HARD, 0, 2 * weight - 1, &engine[2], &fallback, &bf_iterations, &bf_cycles,
+                       &layers, &stop, &outcome, &corrected);
+    pls_request_free(r);
+    snprintf(detail, sizeof detail, "weight %d: engines %d %d, 4 KiB %d", weight, engine[0], engine[1], engine[2]);
+    report("2K request: BF eligible at BF_WEIGHT_LIMIT >> 1, 4 KiB unhalved",
+           engine[0] == PLS_ENGINE_BF && engine[1] == PLS_ENGINE_CORE && engine[2] == PLS_ENGINE_BF &&
+               pls_cw_get_format(out) == PLS_FMT_4K,
+           detail);
+    pls_bins_free(b);
+    pls_cw_free(data);
+    pls_cw_free(read);
+    pls_cw_free(out);
+}
+
+/* 2 KIB CHANNEL */
+static void test_channel_2k(void)
+{
+    uint32_t offsets[4] = {0, 0, 0, 0}, left[PLS_MODEL_COL_WORDS], right[PLS_MODEL_COL_WORDS];
+    int data, wide, narrow, c, ok = 1, errors, t, page_data[4];
+    char detail[96];
+    pls_model_init(256, 89);
+    data = pls_cw_alloc();
+    wide = pls_cw_alloc();
+    narrow = pls_cw_alloc();
+    pls_cw_set_format(data, PLS_FMT_2K);
+    pls_cw_random(data, 1);
+    pls_nand_program(4, 7, 1, 6, data);
+    pls_nand_set_retention(4, 7, 40);
+    pls_nand_read_format(narrow, 4, 7, 1, 6, offsets, 3, 6, PLS_MODE_TLC, PLS_FMT_2K);
+    pls_nand_read_mode(wide, 4, 7, 1, 6, offsets, 3, 6, PLS_MODE_TLC);
+    for (c = 0; c < 73; c++) {
+        pls_cw_get_col(narrow, c, left);
+        pls_cw_get_col(wide, c, right);
+        ok &= memcmp(left, right, sizeof left) == 0;
+    }
+    errors = pls_cw_diff(narrow, data);
+    snprintf(detail, sizeof detail, "%d errors at retention 40, default levels", errors);
+    report("2K channel: a TLC 2 KiB read is the first 73 columns of the cells",
+           ok && pls_cw_get_format(narrow) == PLS_FMT_2K && pls_cw_get_format(wide) == PLS_FMT_4K && errors > 0, detail);
+
+    /* QLC wordline of 2 KiB pages, noiseless */
+    pls_nand_set_mode(8, 3, PLS_MODE_QLC);
+    pls_nand_set_noise(8, 3, 0);
+    for (t = 0; t < 4; t++) {
+        page_data[t] = pls_cw_alloc();
+        pls_cw_set_format(page_data[t], PLS_FMT_2K);
+        pls_cw_random(page_data[t], 1);
+        pls_nand_program(8, 3, 4 + t, 2, page_data[t]);
+    }
+    ok = 1;
+    for (t = 0; t < 4; t++) {
+        pls_nand_read_format(narrow, 8, 3, 4 + t, 2, offsets, 0, 0, PLS_MODE_QLC, PLS_FMT_2K);
+        ok &= pls_cw_diff(narrow, page_data[t]) == 0 && pls_cw_syndrome_weight(narrow) == 0;
+        pls_cw_free(page_data[t]);
+    }
+    report("2K channel: noiseless QLC wordline of 2 KiB pages reads back", ok, "");
+    pls_cw_free(data);
+    pls_cw_free(wide);
+    pls_cw_free(narrow);
+}
+
+/* WRITE-PATH ENCODER */
+static int write_packet(int h, int beats, int tlast_beat, int format, int crc_insert)
+{
+    uint32_t column[PLS_MODEL_COL_WORDS];
+    int beat, kind = PLS_WR_BEAT;
+    for (beat = 0; beat < beats; beat++) {
+        pls_cw_get_col(h, beat, column);
+        kind = pls_wr_input(column, beat == tlast_beat, beat == 0 ? format : !format, crc_insert);
+    }
+    return kind;
+}
+
+/* Pops a packet and compares it with the first `length` columns of h. */
+static int read_packet(int h, int length, int format, int framing)
+{
+    uint32_t column[PLS_MODEL_COL_WORDS], want[PLS_MODEL_COL_WORDS];
+    int beat, last, user, ok = 1;
+    for (beat = 0; beat < length; beat++) {
+        if (pls_wr_output(column, &last, &user) != 0)
+            return 0;
+        pls_cw_get_col(h, beat, want);
+        ok &= memcmp(column, want, sizeof want) == 0 && last == (beat == length - 1) &&
+              ((user >> PLS_WR_USER_FMT) & 1) == format &&
+              ((user >> PLS_WR_USER_FRAMING) & 1) == (beat == length - 1 && framing);
+    }
+    return ok;
+}
+
+static void test_write_path(void)
+{
+    uint32_t column[PLS_MODEL_COL_WORDS];
+    int data, expect, kind, ok, i;
+    pls_model_init(256, 97);
+    data = pls_cw_alloc();
+    expect = pls_cw_alloc();
+
+    /* good codewords of both sizes, the format sampled at the first beat */
+    pls_cw_set_format(data, PLS_FMT_2K);
+    pls_cw_random(data, 0);
+    pls_cw_copy(expect, data);
+    pls_cw_encode(expect, 1);
+    kind = write_packet(data, 65, 64, PLS_FMT_2K, 1);
+    ok = kind == PLS_WR_GOOD && pls_wr_output_count() == 73 && read_packet(expect, 73, PLS_FMT_2K, 0) &&
+         pls_cw_crc_pass(expect) && pls_cw_syndrome_weight(expect) == 0;
+    pls_cw_set_format(data, PLS_FMT_4K);
+    pls_cw_random(data, 0);
+    pls_cw_copy(expect, data);
+    pls_cw_encode(expect, 0);
+    kind = write_packet(data, 130, 129, PLS_FMT_4K, 0);
+    ok &= kind == PLS_WR_GOOD && read_packet(expect, 146, PLS_FMT_4K, 0) && pls_wr_output_count() == 0;
+    report("write path: 65 beats in, 73 out for 2 KiB, 130 and 146 for 4 KiB", ok, "");
+
+    /* early TLAST in both formats */
+    ok = 1;
+    for (i = 0; i < 2; i++) {
+        int format = i ? PLS_FMT_4K : PLS_FMT_2K, last = i ? 128 : 63;
+        pls_cw_set_format(data, format);
+        pls_cw_random(data, 0);
+        ok &= write_packet(data, 11, 10, format, 1) == PLS_WR_SHORT && read_packet(data, 11, format, 1);
+        ok &= write_packet(data, last + 1, last, format, 1) == PLS_WR_SHORT && read_packet(data, last + 1, format, 1);
+        ok &= write_packet(data, 1, 0, format, 1) == PLS_WR_SHORT && read_packet(data, 1, format, 1);
+    }
+    report("write path: early TLAST ends the packet with the framing flag", ok && pls_wr_output_count() == 0, "");
+
+    /* missing TLAST: the information columns with the CRC, then a drop to the next TLAST */
+    ok = 1;
+    for (i = 0; i < 2; i++) {
+        int format = i ? PLS_FMT_4K : PLS_FMT_2K, info = i ? 130 : 65;
+        pls_cw_set_format(data, format);
+        pls_cw_random(data, 0);
+        pls_cw_copy(expect, data);
+        pls_cw_encode(expect, 1);
+        ok &= write_packet(data, info, -1, format, 1) == PLS_WR_UNENDED && read_packet(expect, info, format, 1);
+        pls_cw_get_col(data, 0, column);
+        ok &= pls_wr_input(column, 0, PLS_FMT_4K, 1) == PLS_WR_DROPPED && pls_wr_input(column, 1, 0, 1) == PLS_WR_DROPPED;
+        ok &= pls_wr_output_count() == 0;
+    }
+    pls_cw_set_format(data, PLS_FMT_2K);
+    pls_cw_random(data, 0);
+    pls_cw_copy(expect, data);
+    pls_cw_encode(expect, 0);
+    ok &= write_packet(data, 65, 64, PLS_FMT_2K, 0) == PLS_WR_GOOD && read_packet(expect, 73, PLS_FMT_2K, 0);
+    report("write path: missing TLAST sends the CRC, drops to TLAST, then recovers", ok, "");
+
+    /* NS_FORMAT of the namespace at the first beat */
+    pls_cfg_set(PLS_CFG_NS_FORMAT, 1 << 31);
+    pls_cw_set_format(data, PLS_FMT_2K);
+    pls_cw_random(data, 1);
+    for (i = 0; i < 65; i++) {
+        pls_cw_get_col(data, i, column);
+        kind = pls_wr_input_ns(column, i == 64, i == 0 ? 31 : 0, 1);
+        if (i == 0)
+            pls_cfg_set(PLS_CFG_NS_FORMAT, 0);
+    }
+    pls_cw_copy(expect, data);
+    pls_cw_encode(expect, 1);
+    ok = kind == PLS_WR_GOOD && read_packet(expect, 73, PLS_FMT_2K, 0);
+    pls_wr_reset();
+    report("write path: namespace format sampled at the first beat", ok && pls_wr_output_count() == 0, "");
+    pls_cw_free(data);
+    pls_cw_free(expect);
+}
+
 int main(void)
 {
     test_api();
@@ -1242,6 +1910,17 @@ int main(void)
     test_qlc_mismatch();
     test_qlc_policy();
     test_qlc_soft();
+    test_structure_2k();
+    test_format_api();
+    test_encoder_2k(256);
+    test_encoder_2k(64);
+    test_decoder_2k(256);
+    test_decoder_2k(64);
+    test_decoder_mixed();
+    test_ladder_2k();
+    test_bf_limit_2k();
+    test_channel_2k();
+    test_write_path();
     printf("%d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
 }

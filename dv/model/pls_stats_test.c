@@ -194,6 +194,46 @@ static void test_mean_hold(void)
           0);
 }
 
+/* 2 KIB CODEWORDS: the histogram, the extremes, the sum and the mean take the weight once, the
+ * raw BER sum twice */
+static void test_formats(void)
+{
+    static const int weights[4] = {9, 2, 70, 4};
+    int i;
+    pls_stats_reset();
+    pls_stats_control(0x0202);
+    for (i = 0; i < 4; i++)
+        pls_stats_count_format(weights[i], 1);
+    check("2K interval: sum of 85 once", pls_stats_read(PLS_STATS_SUM), 85);
+    check("2K interval: least and greatest", pls_stats_read(PLS_STATS_MIN) << 16 | pls_stats_read(PLS_STATS_MAX),
+          2 << 16 | 70);
+    check("2K interval: bin 15 holds 70", pls_stats_read(PLS_STATS_HIST_BASE + 60), 1);
+    check("2K interval: mean of 85 over 4 codewords", pls_stats_read(PLS_STATS_MEAN), 5440);
+    check("2K interval: raw BER of 85 over 4 x 73 x 256 bits", pls_stats_read(PLS_STATS_RAW_BER), 4883778);
+
+    pls_stats_count_format(10, 0);
+    pls_stats_count_format(5, 1);
+    pls_stats_count(20);
+    pls_stats_count_format(7, 1);
+    check("mixed interval: sum 42", pls_stats_read(PLS_STATS_SUM), 42);
+    check("mixed interval: raw BER of 10 + 20 + 2 x 12 over 4 x 146 x 256", pls_stats_read(PLS_STATS_RAW_BER),
+          1551317);
+    check("mixed interval: least 5", pls_stats_read(PLS_STATS_MIN), 5);
+
+    pls_stats_set_z(64);
+    for (i = 0; i < 4; i++)
+        pls_stats_count_format(weights[i], 1);
+    check("2K interval at Z 64: raw BER of 85 over 4 x 73 x 64 bits", pls_stats_read(PLS_STATS_RAW_BER), 19535114);
+    pls_stats_set_z(256);
+
+    /* a STATS_CONTROL write empties the BER sum too */
+    pls_stats_count_format(1000, 1);
+    pls_stats_control(0x0202);
+    for (i = 0; i < 4; i++)
+        pls_stats_count(weights[i]);
+    check("BER sum emptied by the control write", pls_stats_read(PLS_STATS_RAW_BER), 2441889);
+}
+
 int main(void)
 {
     test_reset();
@@ -203,6 +243,7 @@ int main(void)
     test_worked_example();
     test_interval_lengths();
     test_mean_hold();
+    test_formats();
     printf("%d passed, %d failed\n", passed, failed);
     return failed != 0;
 }
