@@ -214,6 +214,7 @@ module pls_tb #(
       .s_rd_soft_delta(rd_soft_delta),
       .s_rd_offsets(rd_offsets),
       .s_rd_mode(rd_mode),
+      .s_rd_fmt(rd_fmt),
       .m_sense_tvalid(sense_tvalid),
       .m_sense_tready(sense_tready),
       .m_sense_tdata(sense_tdata),
@@ -278,6 +279,7 @@ module pls_tb #(
       .s_job_valid(job_valid),
       .s_job_ready(job_ready),
       .s_job_tag(job_tag),
+      .s_job_ns(job_ns),
       .m_cpl_valid(cpl_valid),
       .m_cpl_ready(cpl_ready),
       .m_cpl_tag(cpl_tag),
@@ -296,6 +298,7 @@ module pls_tb #(
       .m_rd_soft_delta(rd_soft_delta),
       .m_rd_offsets(rd_offsets),
       .m_rd_mode(rd_mode),
+      .m_rd_fmt(rd_fmt),
       .s_sense_tvalid(sense_tvalid),
       .s_sense_tready(sense_tready),
       .s_sense_tlast(sense_tlast),
@@ -310,10 +313,12 @@ module pls_tb #(
       .s_wr_tready(wr_in_tready),
       .s_wr_tdata(wr_in_tdata),
       .s_wr_tlast(wr_in_tlast),
+      .s_wr_tuser(wr_in_tuser),
       .m_wr_tvalid(wr_out_tvalid),
       .m_wr_tready(wr_out_tready),
       .m_wr_tdata(wr_out_tdata),
-      .m_wr_tlast(wr_out_tlast)
+      .m_wr_tlast(wr_out_tlast),
+      .m_wr_tuser(wr_out_tuser)
   );
 
   // JOB DRIVER
@@ -335,6 +340,13 @@ module pls_tb #(
           expected[int'(job_current.tag)] = job_current.expected;
           reads_by_tag[int'(job_current.tag)] = 0;
           job_mode[int'(job_current.tag)] = class_mode_at(int'(job_current.block_class), cycle);
+          job_fmt[int'(job_current.tag)] = ns_format_at(int'(job_current.ns), cycle);
+          if (job_current.expected.fmt >= 0 &&
+              job_fmt[int'(job_current.tag)] != job_current.expected.fmt)
+            error($sformatf("tag %0d of namespace %0d accepted in format %s, its expectation is for %s",
+                            job_current.tag, job_current.ns,
+                            fmt_name(job_fmt[int'(job_current.tag)]),
+                            fmt_name(job_current.expected.fmt)));
           if (job_current.expected.mode >= 0 &&
               job_mode[int'(job_current.tag)] != job_current.expected.mode)
             error($sformatf("tag %0d of class %0d accepted in mode %0d, its expectation is for mode %0d",
@@ -354,7 +366,7 @@ module pls_tb #(
         job_page <= job_current.page;
         job_cw <= job_current.cw;
         job_class <= job_current.block_class;
-        job_ns <= '0;
+        job_ns <= job_current.ns;
       end else if (free) begin
         job_valid <= 1'b0;
       end
@@ -534,6 +546,8 @@ module pls_tb #(
         port_word = port_address & ~`PLS_AXIL_ADDR_W'(3);
         if (port_word == `PLS_REG_CLASS_MODE && port_strobe[0])
           class_mode_port_write(port_data, cycle);
+        if (port_word == `PLS_REG_NS_FORMAT)
+          ns_format_port_write(strobe_merge(cfg_ns_format, port_data, port_strobe), cycle);
         soft_step_port_write(port_word, port_data, port_strobe, cycle);
         // a partial strobe changes neither a retry entry nor a staging register
         if (mirror_at_port && (port_strobe == 4'hF ||
@@ -570,5 +584,6 @@ module pls_tb #(
   `include "pls_tb_tests_qlc_review.svh"
   `include "pls_tb_tests_qlc_soft.svh"
   `include "pls_tb_tests_sticky.svh"
+  `include "pls_tb_tests_fmt2k.svh"
 
 endmodule

@@ -20,6 +20,7 @@ module pls_tb_channel #(
     input  wire [`PLS_OFFSET_W-1:0]  s_rd_soft_delta,
     input  wire [`PLS_OFFSETS_W-1:0] s_rd_offsets,
     input  wire                      s_rd_mode,
+    input  wire                      s_rd_fmt,
 
     // SENSE DATA
     output reg                          m_sense_tvalid,
@@ -32,7 +33,6 @@ module pls_tb_channel #(
   import pls_tb_pkg::*;
 
   localparam int CHANNELS = 8;
-  localparam int BEATS = `PLS_COLS;
 
   // PENDING PACKETS
   typedef struct {
@@ -47,6 +47,7 @@ module pls_tb_channel #(
     int     stall_left;
   } packet_t;
 
+
   packet_t pending[$];
   longint  channel_free[CHANNELS];
 
@@ -59,28 +60,35 @@ module pls_tb_channel #(
   int      source;
   bit [255:0] column;
 
+  // The columns of the source, so that beats past them repeat its last column
+  int source_cols;
+  int scratch_2k;
+
   function automatic int data_source(packet_t packet);
     longint key;
-    if (packet.stray) return scratch;
-    if (use_nand && packet.read.mode) begin
-      void'(pls_nand_read_mode(scratch, packet.read.die, packet.read.block, packet.read.page,
-                               packet.read.cw, packet.read.offsets, packet.sense,
-                               int'(packet.read.soft_delta), 1));
+    int handle;
+    source_cols = fmt_cols(packet.read.fmt);
+    if (packet.stray) begin
+      source_cols = `PLS_COLS;
       return scratch;
     end
     if (use_nand) begin
-      void'(pls_nand_read(scratch, packet.read.die, packet.read.block, packet.read.page,
-                          packet.read.cw, packet.read.offsets[`PLS_TLC_OFFSETS_W-1:0], packet.sense,
-                          int'(packet.read.soft_delta)));
-      return scratch;
+      handle = (packet.read.fmt != 0) ? scratch_2k : scratch;
+      void'(nand_read(handle, packet.read, packet.sense));
+      return handle;
     end
     key = location_key(packet.read.die, packet.read.block, packet.read.page, packet.read.cw);
     if (!page_handle.exists(key)) begin
       error($sformatf("read of an unwritten page die %0d block %0d page %0d cw %0d",
                       packet.read.die, packet.read.block, packet.read.page, packet.read.cw));
+      source_cols = `PLS_COLS;
       void'(pls_cw_zero(scratch));
       return scratch;
     end
+    if (page_fmt.exists(key) && page_fmt[key] != int'(packet.read.fmt))
+      error($sformatf("read id %0d in format %s of a page stored in format %s", packet.read.rid,
+                      fmt_name(packet.read.fmt), fmt_name(page_fmt[key])));
+    if (page_fmt.exists(key)) source_cols = fmt_cols(page_fmt[key]);
     return page_handle[key];
   endfunction
 
@@ -93,6 +101,7 @@ module pls_tb_channel #(
     int fault_at;
     int wrong_sense;
     int due;
+    int beats;
     longint start;
     channel = read.die % CHANNELS;
     tag = int'(read.rid[`PLS_TAG_W-1:0]);
@@ -115,13 +124,15 @@ module pls_tb_channel #(
     senses = read.is_soft ? PLS_MODEL_SENSES : 1;
     // the sense that carries the fault, by default the first or, for a length fault, the last
     if (fault_at < 0 || fault_at >= senses)
-      fault_at = (fault == FAULT_SHORT || fault == FAULT_LONG) ? senses - 1 : 0;
+      fault_at = (fault == FAULT_SHORT || fault == FAULT_LONG || fault == FAULT_OTHER_LENGTH) ?
+          senses - 1 : 0;
     // packets that reach or never reach the port after the read has failed
     due = 0;
     if (fault == FAULT_LOST || fault == FAULT_STALL) due = senses - fault_at;
     if (fault == FAULT_LATE) due = senses;
     if (fault == FAULT_SENSE_LATE) due = 1;
-    if (fault == FAULT_SHORT || fault == FAULT_LONG || fault == FAULT_SENSE)
+    if (fault == FAULT_SHORT || fault == FAULT_LONG || fault == FAULT_SENSE ||
+        fault == FAULT_OTHER_LENGTH)
       due = senses - 1 - fault_at;
     if (due > 0) begin
       if (!due_by_rid.exists(int'(read.rid))) due_by_rid[int'(read.rid)] = 0;
@@ -131,21 +142,26 @@ module pls_tb_channel #(
       packets_dropped_by_plan += senses - fault_at;
       senses = fault_at;
     end
+    beats = fmt_cols(read.fmt);
     for (int sense = 0; sense < senses; sense++) begin
       packet.read = read;
       packet.sense = sense;
       packet.sense_sent = sense;
-      packet.length = BEATS;
+      packet.length = beats;
       packet.due = channel_free[channel];
       packet.stray = 0;
       packet.misnumbered = 0;
       packet.stall_at = -1;
       packet.stall_left = 0;
       if (fault == FAULT_LATE || fault == FAULT_SLOW) packet.due = packet.due + longint'(fault_delay[tag]);
-      if (fault == FAULT_SHORT && sense == fault_at) packet.length = BEATS - 1;
-      if (fault == FAULT_LONG && sense == fault_at) packet.length = BEATS + 1;
+      if (fault == FAULT_SHORT && sense == fault_at) packet.length = beats - 1;
+      if (fault == FAULT_LONG && sense == fault_at) packet.length = beats + 1;
+      if (fault == FAULT_OTHER_LENGTH && sense == fault_at) begin
+        packet.length = fmt_cols(!read.fmt);
+        fmt_cases[(read.fmt != 0) ? FMT_CASE_LONG_FOR_2K : FMT_CASE_SHORT_FOR_4K]++;
+      end
       if (fault == FAULT_STALL && sense == fault_at) begin
-        packet.stall_at = BEATS / 2;
+        packet.stall_at = beats / 2;
         packet.stall_left = fault_delay[tag];
       end
       if ((fault == FAULT_SENSE || fault == FAULT_SENSE_LATE) && sense == fault_at) begin
@@ -199,11 +215,13 @@ module pls_tb_channel #(
     want = ladder_reads[tag].pop_front();
     offsets = offsets_in_mode(cfg_retry_offsets[want.block_class][want.entry], want.mode);
     if (read.die != want.die || read.is_soft != (want.kind == PLS_READ_SOFT) ||
-        read.offsets != offsets || int'(read.mode) != want.mode)
-      error($sformatf({"tag %0d read %0d die %0d soft %0b mode %0d offsets 0x%030h, model die %0d ",
-                       "soft %0b mode %0d entry %0d offsets 0x%030h"}, tag, reads_by_tag[tag],
-                      read.die, read.is_soft, read.mode, read.offsets, want.die,
-                      want.kind == PLS_READ_SOFT, want.mode, want.entry, offsets));
+        read.offsets != offsets || int'(read.mode) != want.mode || int'(read.fmt) != want.fmt ||
+        read.cw != want.cw)
+      error($sformatf({"tag %0d read %0d die %0d soft %0b mode %0d format %0d cw %0d offsets 0x%030h, ",
+                       "model die %0d soft %0b mode %0d format %0d cw %0d entry %0d offsets 0x%030h"},
+                      tag, reads_by_tag[tag], read.die, read.is_soft, read.mode, read.fmt, read.cw,
+                      read.offsets, want.die, want.kind == PLS_READ_SOFT, want.mode, want.fmt,
+                      want.cw, want.entry, offsets));
     if (read.is_soft && int'(read.soft_delta) != (want.mode ? cfg_soft_delta_qlc : cfg_soft_delta))
       error($sformatf("tag %0d soft read in mode %0d with step %0d, the model read with %s %0d", tag,
                       want.mode, read.soft_delta, want.mode ? "SOFT_DELTA_QLC" : "SOFT_DELTA",
@@ -245,6 +263,19 @@ module pls_tb_channel #(
     if (read.is_soft) check_soft_step(tag, read);
     if (!use_nand && read.offsets != '0)
       error($sformatf("tag %0d read offsets 0x%0h, expected zero", tag, read.offsets));
+    // every read of a job carries the format taken at its descriptor handshake, and a rebuild
+    // member reads in its parent's format
+    reads_by_fmt[read.fmt]++;
+    if (!job_fmt.exists(tag))
+      error($sformatf("tag %0d read with no format taken at a descriptor handshake", tag));
+    else if (int'(read.fmt) != job_fmt[tag])
+      error($sformatf("tag %0d read %0d (die %0d soft %0b) in format %s, the job was accepted in %s",
+                      tag, reads_by_tag[tag] + 1, read.die, read.is_soft, fmt_name(read.fmt),
+                      fmt_name(job_fmt[tag])));
+    if (read.fmt && member) fmt_cases[FMT_CASE_MEMBER_READ]++;
+    if (read.fmt && read.is_soft) fmt_cases[FMT_CASE_SOFT_READ]++;
+    if (job_fmt.exists(tag) && job_fmt[tag] == 0 && read.cw > 3)
+      error($sformatf("tag %0d 4 KiB read of codeword %0d", tag, read.cw));
     // every read of a job carries the mode taken at its descriptor handshake
     reads_by_mode[read.mode]++;
     if (!job_mode.exists(tag))
@@ -293,6 +324,8 @@ module pls_tb_channel #(
 
   initial begin
     scratch = -1;
+    scratch_2k = -1;
+    sense_measure = 0;
   end
 
   // REQUESTS
@@ -322,14 +355,15 @@ module pls_tb_channel #(
         read.soft_delta = s_rd_soft_delta;
         read.offsets = s_rd_offsets;
         read.mode = s_rd_mode;
+        read.fmt = s_rd_fmt;
         read.issued = cycle;
         read.rose = rose_at;
         read_log.push_back(read);
         check_request(read);
         if (trace)
-          $display("TRACE %0d read id %0d tag %0d die %0d block %0d page %0d cw %0d soft %0b mode %0b",
+          $display("TRACE %0d read id %0d tag %0d die %0d block %0d page %0d cw %0d soft %0b mode %0b fmt %0b",
                    cycle, s_rd_id, s_rd_id[`PLS_TAG_W-1:0], s_rd_die, s_rd_block, s_rd_page,
-                   s_rd_cw, s_rd_soft, s_rd_mode);
+                   s_rd_cw, s_rd_soft, s_rd_mode, s_rd_fmt);
         reads_issued++;
         queue_read(read);
       end
@@ -340,6 +374,7 @@ module pls_tb_channel #(
   // SENSE STREAM
   always @(posedge clk) begin
     if (scratch < 0) scratch = pls_cw_alloc();
+    if (scratch_2k < 0) scratch_2k = cw_alloc_fmt(1);
     if (quiet) begin
       // The sequencer is reset with the block, so nothing it held survives.
       pending.delete();
@@ -354,9 +389,24 @@ module pls_tb_channel #(
       m_sense_tdata <= {Z{1'b0}};
       m_sense_tuser <= '0;
     end else begin
+      if (sense_measure && m_sense_tvalid && !m_sense_tready && beat == 0) sense_first_wait++;
       if (m_sense_tvalid && m_sense_tready) begin
         if (beat == 0 && first_in_cycle < 0) first_in_cycle = cycle;
+        if (sense_measure) begin
+          sense_busy_cycles++;
+          if (beat == 0 && sense_last_tlast >= 0) begin
+            sense_gap_sum += cycle - sense_last_tlast;
+            if (int'(cycle - sense_last_tlast) > sense_gap_max)
+              sense_gap_max = int'(cycle - sense_last_tlast);
+            sense_wait_sum += sense_first_wait;
+            sense_gap_count++;
+          end
+          if (beat == 0) sense_first_wait = 0;
+          if (m_sense_tlast) sense_last_tlast = cycle;
+        end
         if (m_sense_tlast) begin
+          if (!packets_by_length.exists(beat + 1)) packets_by_length[beat + 1] = 0;
+          packets_by_length[beat + 1]++;
           sending = 0;
           if (!current.stray && !current.misnumbered &&
               due_by_rid.exists(int'(current.read.rid)) && due_by_rid[int'(current.read.rid)] > 0)
@@ -410,7 +460,7 @@ module pls_tb_channel #(
         m_sense_tvalid <= 1'b0;
         m_sense_tlast <= 1'b0;
       end else if (sending) begin
-        void'(pls_cw_get_col(source, (beat < BEATS) ? beat : BEATS - 1, column));
+        void'(pls_cw_get_col(source, (beat < source_cols) ? beat : source_cols - 1, column));
         m_sense_tvalid <= 1'b1;
         m_sense_tdata <= column[Z-1:0];
         m_sense_tlast <= (beat == current.length - 1);

@@ -112,6 +112,7 @@ endtask
 
 // CONFIGURATION
 bit configured_once;
+bit [31:0] format_mask;  // NS_FORMAT that configure writes, from +fmt
 
 // The ladder ends after the first step: no retry walk, soft read or rebuild.
 task automatic configure();
@@ -142,7 +143,9 @@ task automatic configure();
     if ((capability & PLS_CAPABILITY_Z_MASK) >> PLS_CAPABILITY_Z_SHIFT != Z ||
         (capability & PLS_CAPABILITY_NUM_CORES_MASK) >> PLS_CAPABILITY_NUM_CORES_SHIFT != NUM_CORES)
       error($sformatf("CAPABILITY reads 0x%08h with Z %0d and %0d cores", capability, Z, NUM_CORES));
-    if (capability != capability_expected())
+    // FORMAT_2K is checked by the format tests alone, so that the others run on a build that
+    // still lacks it
+    if ((capability | PLS_CAPABILITY_FORMAT_2K_MASK) != capability_expected())
       error($sformatf("CAPABILITY reads 0x%08h, the build gives 0x%08h", capability,
                       capability_expected()));
     axil_read(`PLS_REG_SOFT_QLC, value);
@@ -176,12 +179,14 @@ task automatic configure();
   cfg_soft_en = 0;
   cfg_rebuild_en = 0;
   mirror_config();
+  // a test run in 2 KiB or mixed namespaces sets NS_FORMAT again after every reset
+  if (format_mask != '0) set_ns_format(format_mask);
 endtask
 
-// Every field of CAPABILITY from the build: bit SOFT_QLC is set in every build.
+// Every field of CAPABILITY from the build: bits SOFT_QLC and FORMAT_2K are set in every build.
 function automatic bit [31:0] capability_expected();
   bit [31:0] value;
-  value = PLS_CAPABILITY_SOFT_QLC_MASK | (32'(BF_ENGINES) << PLS_CAPABILITY_BF_ENGINES_SHIFT) |
+  value = PLS_CAPABILITY_SOFT_QLC_MASK | PLS_CAPABILITY_FORMAT_2K_MASK | (32'(BF_ENGINES) << PLS_CAPABILITY_BF_ENGINES_SHIFT) |
       (32'(Z) << PLS_CAPABILITY_Z_SHIFT) | (32'(NUM_CORES) << PLS_CAPABILITY_NUM_CORES_SHIFT);
 `ifndef PLS_NO_SOFT
   value |= PLS_CAPABILITY_SOFT_MASK;
@@ -410,6 +415,15 @@ task automatic program_qlc_table(input int block_class);
   end
 endtask
 
+// CODEWORD FORMATS
+// NS_FORMAT written and read back. The port monitor records the write with its handshake.
+task automatic set_ns_format(input bit [31:0] mask);
+  bit [31:0] value;
+  axil_write(`PLS_REG_NS_FORMAT, mask);
+  axil_read(`PLS_REG_NS_FORMAT, value);
+  if (value != mask) error($sformatf("NS_FORMAT reads 0x%08h, written 0x%08h", value, mask));
+endtask
+
 task automatic read_status(output int active_jobs, output bit [3:0] class_active);
   bit [31:0] value;
   axil_read(`PLS_REG_STATUS, value);
@@ -442,9 +456,15 @@ int submit_classes[$];  // block classes of the jobs that submit_on queues, clas
 function automatic int make_page(input int die, input int block, input int page, input int cw,
                                  input int kind, input real ber, input int count,
                                  input int first, input int last);
+  return make_page_fmt(die, block, page, cw, kind, ber, count, first, last, 0);
+endfunction
+
+function automatic int make_page_fmt(input int die, input int block, input int page, input int cw,
+                                     input int kind, input real ber, input int count,
+                                     input int first, input int last, input int fmt);
   int handle;
   longint key;
-  handle = pls_cw_alloc();
+  handle = cw_alloc_fmt(fmt);
   if (handle < 0) begin
     error("model codeword pool empty");
     return -1;
@@ -461,7 +481,7 @@ function automatic int make_page(input int die, input int block, input int page,
         int col;
         int bit_index;
         do begin
-          col = $urandom_range(`PLS_COLS - 1, 0);
+          col = $urandom_range(fmt_cols(fmt) - 1, 0);
           bit_index = $urandom_range(z - 1, 0);
         end while (pls_cw_get_bit(handle, col, bit_index) == 0);
         void'(pls_cw_flip_bit(handle, col, bit_index));
@@ -476,7 +496,8 @@ function automatic int make_page(input int die, input int block, input int page,
   key = location_key(die, block, page, cw);
   if (page_handle.exists(key)) pls_cw_free(page_handle[key]);
   page_handle[key] = handle;
-  if (use_nand) void'(pls_nand_program(die, block, page, cw, handle));
+  page_fmt[key] = fmt;
+  if (use_nand) void'(nand_program(die, block, page, cw, handle));
   return handle;
 endfunction
 
@@ -493,12 +514,40 @@ task automatic wait_free_tag(output int tag);
   tag = candidates[$urandom_range(candidates.size() - 1, 0)];
 endtask
 
+// The namespace of the next job: one of submit_namespaces, or 0
+function automatic int pick_submit_ns();
+  if (submit_namespaces.size() == 0) return 0;
+  return submit_namespaces[$urandom_range(submit_namespaces.size() - 1, 0)];
+endfunction
+
 // Queue one job on a stored page with its expected completion from the model.
 task automatic submit_on(input int tag, input int die, input int block, input int page,
                          input int cw, input int fault, input int delay, input bit keep_page);
+  longint key;
+  int ns;
+  key = location_key(die, block, page, cw);
+  // a job on a stored page takes a namespace of the page's format
+  ns = pick_submit_ns();
+  if (page_fmt.exists(key) && int'(cfg_ns_format[ns]) != page_fmt[key]) begin
+    ns = ns_of_format(page_fmt[key]);
+    if (ns < 0) begin
+      error($sformatf("no namespace of format %s for the page at die %0d block %0d",
+                      fmt_name(page_fmt[key]), die, block));
+      ns = 0;
+    end
+  end
+  submit_on_ns(tag, ns, die, block, page, cw, fault, delay, keep_page);
+endtask
+
+// The same in a given namespace, whose format NS_FORMAT as last written gives
+task automatic submit_on_ns(input int tag, input int ns, input int die, input int block,
+                            input int page, input int cw, input int fault, input int delay,
+                            input bit keep_page);
   job_t job;
   longint key;
+  int fmt;
   key = location_key(die, block, page, cw);
+  fmt = int'(cfg_ns_format[ns]);
   job.tag = `PLS_TAG_W'(tag);
   job.die = `PLS_DIE_W'(die);
   job.block = `PLS_BLOCK_W'(block);
@@ -506,15 +555,20 @@ task automatic submit_on(input int tag, input int die, input int block, input in
   job.cw = `PLS_CW_W'(cw);
   job.block_class = (submit_classes.size() > 0) ?
       `PLS_CLASS_W'(submit_classes[$urandom_range(submit_classes.size() - 1, 0)]) : '0;
+  job.ns = `PLS_NS_W'(ns);
   job.duplicate = 0;
-  if (use_nand) job.expected = expect_policy(tag, die, block, page, cw, int'(job.block_class));
-  else job.expected = expect_hard_step(page_handle[key], die);
+  if (use_nand)
+    job.expected = expect_policy_fmt(tag, die, block, page, cw, int'(job.block_class),
+                                     int'(cfg_class_mode[job.block_class]), fmt);
+  else job.expected = expect_hard_step_fmt(page_handle[key], die, fmt);
+  job.expected.ns = ns;
   // a late or repeated packet reads the page after the job ends
   job.expected.location = key;
   job.expected.page_key = (keep_page || fault == FAULT_LATE || fault == FAULT_SLOW ||
                            fault == FAULT_DUPLICATE || fault == FAULT_SENSE_LATE) ? -1 : key;
   if (fault == FAULT_LOST || fault == FAULT_LATE || fault == FAULT_SHORT ||
-      fault == FAULT_LONG || fault == FAULT_SENSE || fault == FAULT_SENSE_LATE) begin
+      fault == FAULT_LONG || fault == FAULT_SENSE || fault == FAULT_SENSE_LATE ||
+      fault == FAULT_OTHER_LENGTH) begin
     if (job.expected.owned && job.expected.data_handle >= 0) pls_cw_free(job.expected.data_handle);
     job.expected.status = PLS_STATUS_READ_ERROR;
     job.expected.check_bf = 0;
@@ -538,13 +592,18 @@ task automatic submit_new(input int kind, input real ber, input int count, input
   int block;
   int page;
   int cw;
+  int ns;
+  int fmt;
   wait_free_tag(tag);
+  ns = pick_submit_ns();
+  fmt = int'(cfg_ns_format[ns]);
   die = $urandom_range(`PLS_DIES - 1, 0);
   block = next_block++;
   page = $urandom_range(4095, 0);
-  cw = $urandom_range(3, 0);
-  void'(make_page(die, block, page, cw, kind, ber, count, first, last));
-  submit_on(tag, die, block, page, cw, fault, 0, 0);
+  // a 16 KiB page holds four codewords of 4 KiB or eight of 2 KiB
+  cw = $urandom_range((fmt != 0) ? 7 : 3, 0);
+  void'(make_page_fmt(die, block, page, cw, kind, ber, count, first, last, fmt));
+  submit_on_ns(tag, ns, die, block, page, cw, fault, 0, 0);
 endtask
 
 task automatic submit_duplicate(input int tag);
@@ -555,6 +614,7 @@ task automatic submit_duplicate(input int tag);
   job.page = 0;
   job.cw = 0;
   job.block_class = 0;
+  job.ns = `PLS_NS_W'(pick_submit_ns());
   job.duplicate = 1;
   job_queue.push_back(job);
 endtask

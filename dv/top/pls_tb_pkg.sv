@@ -37,6 +37,7 @@ package pls_tb_pkg;
   localparam int PLS_CAPABILITY_BF_ENGINES_SHIFT = 18;
   localparam int PLS_CAPABILITY_BF_ENGINES_MASK = 32'h003C_0000;
   localparam int PLS_CAPABILITY_SOFT_QLC_MASK = 32'h0040_0000;
+  localparam int PLS_CAPABILITY_FORMAT_2K_MASK = 32'h0080_0000;
   localparam int PLS_SOFT_QLC_DELTA_MASK = 32'h0000_00FF;
   localparam int PLS_SOFT_QLC_RESET = 32'h0000_0002;
   localparam int PLS_BF_CONFIG_ENABLE_MASK = 32'h0000_0001;
@@ -59,6 +60,7 @@ package pls_tb_pkg;
   localparam int FAULT_SLOW = 7;  // packet held back but due before the timeout
   localparam int FAULT_SENSE_LATE = 8;  // wrong sense index, then the right packet late
   localparam int FAULT_STALL = 9;  // TVALID low for fault_delay cycles in the middle of a packet
+  localparam int FAULT_OTHER_LENGTH = 10;  // the length of the other format, 73 or 146 beats
 
   // EXPECTED COMPLETION
   typedef struct {
@@ -84,6 +86,8 @@ package pls_tb_pkg;
     longint page_key;  // location of the job's page, -1 when kept after completion
     longint location;
     int  mode;  // cell mode the model ran the job in, -1 when either is accepted
+    int  fmt;  // codeword format the model ran the job in, 0 for 4 KiB and 1 for 2 KiB
+    int  ns;  // namespace of the descriptor
   } expect_t;
 
   typedef struct {
@@ -93,6 +97,7 @@ package pls_tb_pkg;
     bit [`PLS_PAGE_W-1:0]  page;
     bit [`PLS_CW_W-1:0]    cw;
     bit [`PLS_CLASS_W-1:0] block_class;
+    bit [`PLS_NS_W-1:0]    ns;
     bit                    duplicate;  // sent while its tag is active on purpose
     expect_t               expected;
   } job_t;
@@ -107,6 +112,7 @@ package pls_tb_pkg;
     bit [`PLS_OFFSET_W-1:0]  soft_delta;
     bit [`PLS_OFFSETS_W-1:0] offsets;
     bit                      mode;
+    bit                      fmt;
     longint                  issued;
     longint                  rose;  // cycle in which m_rd_valid rose with the request
   } read_t;
@@ -118,6 +124,8 @@ package pls_tb_pkg;
     int kind;
     int block_class;
     int mode;
+    int fmt;
+    int cw;
   } ladder_read_t;
 
   // SIMULATION STATE
@@ -169,8 +177,41 @@ package pls_tb_pkg;
   int     completions_by_mode[2][4];  // by mode and status
   int     die_mode_active[2 * `PLS_DIES];  // jobs queued or active per die and mode
 
-  // Stored pages, keyed by location
+  // Stored pages, keyed by location, and the format each was written in
   int page_handle[longint];
+  int page_fmt[longint];
+
+  // CODEWORD FORMATS
+  // NS_FORMAT as the ports see it: every write since the last reset with the cycle of its later
+  // handshake. A descriptor or a write-path first beat in cycle C sees the writes before C.
+  typedef struct {
+    longint at;
+    bit [31:0] value;
+  } ns_write_t;
+
+  bit [31:0] cfg_ns_format;  // as last written
+  ns_write_t ns_format_writes[$];
+  int        ns_format_write_count;
+  int        job_fmt[int];  // format of every active job, taken at its descriptor handshake
+  int        reads_by_fmt[2];
+  int        completions_by_fmt[2][4];  // by format and status
+  int        packets_by_length[int];  // sense packets sent, by length
+  int        submit_namespaces[$];  // namespaces that submit_on picks from, 0 when empty
+
+  // Cases that the 2 KiB tests aim at, counted where the testbench sees them. The cover
+  // points of the port checker follow these counts.
+  localparam int FMT_CASE_MEMBER_READ = 0;  // a rebuild member read of a 2 KiB job
+  localparam int FMT_CASE_SOFT_READ = 1;  // a soft read of a 2 KiB job
+  localparam int FMT_CASE_LONG_FOR_2K = 2;  // a 146-beat packet for a 2 KiB read
+  localparam int FMT_CASE_SHORT_FOR_4K = 3;  // a 73-beat packet for a 4 KiB read
+  localparam int FMT_CASE_NS_WRITE_ACTIVE = 4;  // NS_FORMAT changes a namespace with jobs active
+  localparam int FMT_CASE_NS_WRITE_WRITE_PATH = 5;  // NS_FORMAT written inside a write codeword
+  localparam int FMT_CASE_BYPASS_OVER_BYPASS = 6;  // a bypass packet opens inside another bypass
+  localparam int FMT_CASE_THREE_OPEN = 7;  // two bypass packets and a decoded one open
+  localparam int FMT_CASE_MIXED_INTERVAL = 8;  // a statistics interval closes with both sizes
+  localparam int FMT_CASE_RESET_MIXED = 9;  // reset with jobs of both sizes in flight
+  localparam int FMT_CASES = 10;
+  int        fmt_cases[FMT_CASES];
 
   // Job traffic
   bit     reset_request;  // drivers go quiet and the block is held in reset
@@ -235,6 +276,32 @@ package pls_tb_pkg;
   int     packets_out;
   int     slot_full_cycles;
 
+  // SENSE PORT MEASUREMENTS
+  // Busy cycles carry a beat handshake. The gap of a packet runs from the previous packet's TLAST
+  // handshake to its own first beat's handshake, and the wait is the part of that gap in which
+  // its first beat was presented and not taken.
+  longint sense_busy_cycles;
+  longint sense_gap_sum;
+  int     sense_gap_max;
+  longint sense_wait_sum;
+  int     sense_gap_count;
+  longint sense_last_tlast;
+  int     sense_first_wait;
+  bit     sense_measure;
+
+  function automatic void sense_measure_start();
+    sense_busy_cycles = 0;
+    sense_gap_sum = 0;
+    sense_gap_max = 0;
+    sense_wait_sum = 0;
+    sense_gap_count = 0;
+    sense_last_tlast = -1;
+    sense_first_wait = 0;
+    sense_measure = 1;
+  endfunction
+
+  longint user_bytes_out;  // user data of the released packets, 4,096 or 2,048 bytes each
+
   // Bit-flipping engines, seen through the block's hierarchy
   bit     bf_observed;  // the engines can be seen, so every BF trail is checked
   string  bf_trail_seen[int];  // tag -> results and verdicts since the job was accepted
@@ -267,6 +334,54 @@ package pls_tb_pkg;
 
   function automatic longint location_key(int die, int block, int page, int cw);
     return (longint'(die) << 40) | (longint'(block) << 20) | (longint'(page) << 4) | longint'(cw);
+  endfunction
+
+  function automatic int fmt_cols(int fmt);
+    return (fmt != 0) ? `PLS_COLS_2K : `PLS_COLS;
+  endfunction
+
+  function automatic int fmt_info_cols(int fmt);
+    return (fmt != 0) ? `PLS_INFO_COLS_2K : `PLS_INFO_COLS;
+  endfunction
+
+  function automatic string fmt_name(int fmt);
+    return (fmt != 0) ? "2K" : "4K";
+  endfunction
+
+  // The format of a namespace for a descriptor or write-path first beat in cycle `at`
+  function automatic int ns_format_at(int ns, longint at);
+    bit [31:0] value;
+    value = '0;
+    foreach (ns_format_writes[index]) if (ns_format_writes[index].at < at) value = ns_format_writes[index].value;
+    return int'(value[ns]);
+  endfunction
+
+  // An NS_FORMAT write whose later handshake is in cycle `at`
+  function automatic void ns_format_port_write(bit [31:0] value, longint at);
+    ns_write_t write;
+    write.at = at;
+    write.value = value;
+    foreach (job_fmt[tag])
+      if (expected.exists(tag) && value[expected[tag].ns] != cfg_ns_format[expected[tag].ns])
+        fmt_cases[FMT_CASE_NS_WRITE_ACTIVE]++;
+    cfg_ns_format = value;
+    ns_format_write_count++;
+    ns_format_writes.push_back(write);
+    while (ns_format_writes.size() > 64) void'(ns_format_writes.pop_front());
+  endfunction
+
+  // The bytes of a register that a write with this strobe leaves
+  function automatic bit [31:0] strobe_merge(bit [31:0] old_value, bit [31:0] value, bit [3:0] strobe);
+    for (int lane = 0; lane < 4; lane++) if (strobe[lane]) old_value[8*lane+:8] = value[8*lane+:8];
+    return old_value;
+  endfunction
+
+  // A namespace of the given format in NS_FORMAT as last written, -1 when there is none
+  function automatic int ns_of_format(int fmt);
+    int candidates[$];
+    for (int ns = 0; ns < `PLS_NAMESPACES; ns++) if (int'(cfg_ns_format[ns]) == fmt) candidates.push_back(ns);
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size() - 1, 0)];
   endfunction
 
   function automatic void error(string text);
@@ -418,6 +533,8 @@ package pls_tb_pkg;
     class_mode_written_at = -1;
     cfg_retry_stage = '0;
     cfg_retry_ext_stage = '0;
+    cfg_ns_format = '0;
+    ns_format_writes.delete();
   endfunction
 
   // The offsets that a request of this mode carries for an entry: levels 8 to 15 are zero for
@@ -493,13 +610,52 @@ package pls_tb_pkg;
     return count;
   endfunction
 
+  // MODEL CALLS BY FORMAT
+  // Codeword handles carry their format in the model, so every call on a handle follows it.
+  function automatic int cw_alloc_fmt(int fmt);
+    int handle;
+    handle = pls_cw_alloc();
+    if (fmt != 0 && handle >= 0) void'(pls_cw_set_format(handle, fmt));
+    return handle;
+  endfunction
+
+  function automatic int policy_run(int tag, int die, int block, int page, int cw, int block_class,
+                                    int mode, int fmt, int out, output int status,
+                                    output int final_step, output int reads, output int corrected);
+    return pls_policy_run_format(tag, die, block, page, cw, block_class, mode, fmt, out, status,
+                                 final_step, reads, corrected);
+  endfunction
+
+  function automatic int nand_program(int die, int block, int page, int cw, int handle);
+    return pls_nand_program(die, block, page, cw, handle);
+  endfunction
+
+  // One sense of a read from the model's channel into `out`, in the read's mode and format
+  function automatic int nand_read(int out, read_t read, int sense);
+    if (read.fmt != 0)
+      return pls_nand_read_format(out, read.die, read.block, read.page, read.cw, read.offsets, sense,
+                                  int'(read.soft_delta), int'(read.mode), 1);
+    if (read.mode)
+      return pls_nand_read_mode(out, read.die, read.block, read.page, read.cw, read.offsets, sense,
+                                int'(read.soft_delta), 1);
+    return pls_nand_read(out, read.die, read.block, read.page, read.cw,
+                         read.offsets[`PLS_TLC_OFFSETS_W-1:0], sense, int'(read.soft_delta));
+  endfunction
+
   // EXPECTED RESULT OF ONE JOB
   // With the retry walk, soft read and rebuild switched off the ladder is one hard read
   // at the sticky entry. The retry table reads as zero offsets and retry class 0 after
   // reset, so the LLR table is table 0.
   function automatic expect_t expect_hard_step(int raw, int die);
+    return expect_hard_step_fmt(raw, die, 0);
+  endfunction
+
+  // SYN_CEILING and ERASED_THRESHOLD are compared shifted right by one for a 2 KiB codeword.
+  function automatic expect_t expect_hard_step_fmt(int raw, int die, int fmt);
     expect_t result;
     int weight;
+    int erased_threshold;
+    int syn_ceiling;
     result.status = PLS_STATUS_UNCORRECTABLE;
     result.step = PLS_STEP_STICKY;
     result.reads = 1;
@@ -519,8 +675,11 @@ package pls_tb_pkg;
     result.bf_trail = "";
     result.bf_cycles = 0;
     result.mode = -1;
+    result.fmt = fmt;
+    erased_threshold = (fmt != 0) ? cfg_erased_threshold >> 1 : cfg_erased_threshold;
+    syn_ceiling = (fmt != 0) ? cfg_syn_ceiling >> 1 : cfg_syn_ceiling;
 
-    if (pls_cw_zero_count(raw) <= cfg_erased_threshold) begin
+    if (pls_cw_zero_count(raw) <= erased_threshold) begin
       result.status = PLS_STATUS_ERASED;
       return result;
     end
@@ -536,7 +695,7 @@ package pls_tb_pkg;
       end
       return result;
     end
-    if (weight > cfg_syn_ceiling) return result;
+    if (weight > syn_ceiling) return result;
 
     result.raw_handle = raw;
     expect_decode(raw, weight, result);
@@ -569,7 +728,7 @@ package pls_tb_pkg;
     result.bf_cycles = 0;
     if (!mirror_at_port) mirror_decode_config();
     bin_handle = pls_bins_alloc();
-    decoded = pls_cw_alloc();
+    decoded = cw_alloc_fmt(result.fmt);
     request = pls_request_sample(0);
     if (bin_handle < 0 || decoded < 0 || request < 0) begin
       error("model handle pool empty");
@@ -614,16 +773,22 @@ package pls_tb_pkg;
 
   function automatic expect_t expect_policy_mode(int tag, int die, int block, int page, int cw,
                                                  int block_class, int mode);
+    return expect_policy_fmt(tag, die, block, page, cw, block_class, mode, 0);
+  endfunction
+
+  function automatic expect_t expect_policy_fmt(int tag, int die, int block, int page, int cw,
+                                                int block_class, int mode, int fmt);
     expect_t result;
     int out;
     int status;
     int final_step;
     int reads;
     int corrected;
-    out = pls_cw_alloc();
-    void'(pls_policy_run_mode(tag, die, block, page, cw, block_class, mode, out, status,
-                              final_step, reads, corrected));
+    out = cw_alloc_fmt(fmt);
+    void'(policy_run(tag, die, block, page, cw, block_class, mode, fmt, out, status, final_step,
+                     reads, corrected));
     result.mode = mode;
+    result.fmt = fmt;
     result.status = status;
     result.step = final_step;
     result.reads = reads;

@@ -35,6 +35,7 @@ module pls_tb_port_checker #(
     input wire                  s_job_valid,
     input wire                  s_job_ready,
     input wire [`PLS_TAG_W-1:0] s_job_tag,
+    input wire [ `PLS_NS_W-1:0] s_job_ns,
 
     // COMPLETIONS
     input wire                     m_cpl_valid,
@@ -57,6 +58,7 @@ module pls_tb_port_checker #(
     input wire [ `PLS_OFFSET_W-1:0] m_rd_soft_delta,
     input wire [`PLS_OFFSETS_W-1:0] m_rd_offsets,
     input wire                      m_rd_mode,
+    input wire                      m_rd_fmt,
 
     // SENSE DATA IN
     input wire                         s_sense_tvalid,
@@ -77,10 +79,12 @@ module pls_tb_port_checker #(
     input wire         s_wr_tready,
     input wire [Z-1:0] s_wr_tdata,
     input wire         s_wr_tlast,
+    input wire [`PLS_NS_W-1:0] s_wr_tuser,
     input wire         m_wr_tvalid,
     input wire         m_wr_tready,
     input wire [Z-1:0] m_wr_tdata,
-    input wire         m_wr_tlast
+    input wire         m_wr_tlast,
+    input wire [`PLS_WR_USER_W-1:0] m_wr_tuser
 );
 
   // BLOCK RESET
@@ -288,9 +292,16 @@ module pls_tb_port_checker #(
   assert property (@(posedge clk)
       rst_n && m_rd_valid && !m_rd_ready |=> m_rd_valid &&
       $stable({m_rd_id, m_rd_die, m_rd_block, m_rd_page, m_rd_cw, m_rd_soft, m_rd_soft_delta,
-               m_rd_offsets, m_rd_mode}))
+               m_rd_offsets, m_rd_mode, m_rd_fmt}))
   else begin
     $error("read request dropped or changed before it was accepted");
+    pls_tb_pkg::errors++;
+  end
+
+  a_rd_fmt_known :
+  assert property (@(posedge clk) started_reg && !in_reset_reg && m_rd_valid |-> !$isunknown(m_rd_fmt))
+  else begin
+    $error("m_rd_fmt unknown while m_rd_valid is high");
     pls_tb_pkg::errors++;
   end
 
@@ -346,7 +357,8 @@ module pls_tb_port_checker #(
 
   a_wr_out_hold :
   assert property (@(posedge clk)
-      rst_n && m_wr_tvalid && !m_wr_tready |=> m_wr_tvalid && $stable({m_wr_tdata, m_wr_tlast}))
+      rst_n && m_wr_tvalid && !m_wr_tready |=> m_wr_tvalid &&
+      $stable({m_wr_tdata, m_wr_tlast, m_wr_tuser}))
   else begin
     $error("write-path output beat dropped or changed before it was accepted");
     pls_tb_pkg::errors++;
@@ -360,11 +372,66 @@ module pls_tb_port_checker #(
     pls_tb_pkg::errors++;
   end
 
+  a_known_m_wr_tuser :
+  assert property (@(posedge clk)
+      started_reg && !in_reset_reg && m_wr_tvalid |-> !$isunknown(m_wr_tuser))
+  else begin
+    $error("m_wr_tuser unknown while m_wr_tvalid is high");
+    pls_tb_pkg::errors++;
+  end
+
+  // WRITE-PATH OUTPUT TUSER
+  // The sampled format on every beat of a packet, the framing flag on its TLAST beat only. A
+  // packet without the flag has the length of its format.
+  reg                         wr_out_open_reg;
+  reg                         wr_out_fmt_reg;
+  reg [`PLS_COL_W:0]      wr_out_beats_reg;
+
+  always @(posedge clk) begin
+    if (in_reset_reg) begin
+      wr_out_open_reg <= 1'b0;
+      wr_out_beats_reg <= '0;
+    end else if (m_wr_tvalid && m_wr_tready) begin
+      wr_out_open_reg <= !m_wr_tlast;
+      wr_out_fmt_reg <= m_wr_tuser[`PLS_WR_USER_FMT];
+      wr_out_beats_reg <= m_wr_tlast ? '0 : wr_out_beats_reg + 1'b1;
+    end
+  end
+
+  a_wr_framing_on_tlast :
+  assert property (@(posedge clk)
+      started_reg && !in_reset_reg && m_wr_tvalid && !m_wr_tlast |-> !m_wr_tuser[`PLS_WR_USER_FRAMING])
+  else begin
+    $error("write-path framing flag on a beat without TLAST");
+    pls_tb_pkg::errors++;
+  end
+
+  a_wr_fmt_steady :
+  assert property (@(posedge clk)
+      started_reg && !in_reset_reg && m_wr_tvalid && wr_out_open_reg |->
+      m_wr_tuser[`PLS_WR_USER_FMT] == wr_out_fmt_reg)
+  else begin
+    $error("write-path output format changed within a packet");
+    pls_tb_pkg::errors++;
+  end
+
+`ifndef PLS_TB_FRAMING_FLAG_PENDING
+  a_wr_framed_length :
+  assert property (@(posedge clk)
+      started_reg && !in_reset_reg && m_wr_tvalid && m_wr_tlast && !m_wr_tuser[`PLS_WR_USER_FRAMING] |->
+      wr_out_beats_reg + 1'b1 == (m_wr_tuser[`PLS_WR_USER_FMT] ? `PLS_COLS_2K : `PLS_COLS))
+  else begin
+    $error("write-path packet without the framing flag has the wrong length for its format");
+    pls_tb_pkg::errors++;
+  end
+`endif
+
   // HELD UNTIL ACCEPTED, TESTBENCH OUTPUTS
   // The neighbors are reset with the block and drop their offers while rst_n is low.
   a_wr_in_hold :
   assert property (@(posedge clk)
-      s_wr_tvalid && !s_wr_tready |=> !rst_n || s_wr_tvalid && $stable({s_wr_tdata, s_wr_tlast}))
+      s_wr_tvalid && !s_wr_tready |=> !rst_n || s_wr_tvalid &&
+      $stable({s_wr_tdata, s_wr_tlast, s_wr_tuser}))
   else begin
     $error("testbench dropped a write-path input beat");
     pls_tb_pkg::errors++;
@@ -372,7 +439,7 @@ module pls_tb_port_checker #(
 
   a_job_hold :
   assert property (@(posedge clk)
-      s_job_valid && !s_job_ready |=> !rst_n || s_job_valid && $stable(s_job_tag))
+      s_job_valid && !s_job_ready |=> !rst_n || s_job_valid && $stable({s_job_tag, s_job_ns}))
   else begin
     $error("testbench dropped a job descriptor");
     pls_tb_pkg::errors++;
@@ -425,7 +492,7 @@ module pls_tb_port_checker #(
   wire [`PLS_AXIL_ADDR_W-1:0] ar_word = s_axil_araddr & ~`PLS_AXIL_ADDR_W'(3);
 
   function automatic bit outside_map(input bit [`PLS_AXIL_ADDR_W-1:0] address);
-    return (address >= 13'h005C && address <= 13'h00FC) || (address >= 13'h0280 && address <= 13'h03FC) ||
+    return (address >= 13'h0060 && address <= 13'h00FC) || (address >= 13'h0280 && address <= 13'h03FC) ||
         (address >= 13'h1400 && address <= 13'h1FFC);
   endfunction
 
@@ -587,6 +654,88 @@ module pls_tb_port_checker #(
   cover property (@(posedge clk) started_reg && rst_n && in_reset_reg && offer_in);
   c_reset_one_cycle :
   cover property (@(posedge clk) rst_n ##1 !rst_n ##1 rst_n);
+
+  // CODEWORD FORMATS
+  // The format of each tag's last read request, and the beats of the sense and data-out packets
+  // in flight, the data-out ones per tag because packets interleave.
+  reg                    fmt_read_reg[`PLS_TAGS];
+  reg [`PLS_COL_W:0]     sense_beats_reg;
+  reg [`PLS_COL_W:0]     data_beats_reg[`PLS_TAGS];
+  wire [`PLS_TAG_W-1:0]  sense_packet_tag = s_sense_tuser[`PLS_TAG_W-1:0];
+
+  always @(posedge clk) begin
+    if (in_reset_reg) begin
+      sense_beats_reg <= '0;
+      for (int tag = 0; tag < `PLS_TAGS; tag++) data_beats_reg[tag] <= '0;
+    end else begin
+      if (m_rd_valid && m_rd_ready) fmt_read_reg[m_rd_id[`PLS_TAG_W-1:0]] <= m_rd_fmt;
+      if (s_sense_tvalid && s_sense_tready)
+        sense_beats_reg <= s_sense_tlast ? '0 : sense_beats_reg + 1'b1;
+      if (m_data_tvalid && m_data_tready)
+        data_beats_reg[m_data_tid] <= m_data_tlast ? '0 : data_beats_reg[m_data_tid] + 1'b1;
+    end
+  end
+
+  wire sense_end = !in_reset_reg && s_sense_tvalid && s_sense_tready && s_sense_tlast;
+  wire data_end = !in_reset_reg && m_data_tvalid && m_data_tready && m_data_tlast;
+  wire wr_end = !in_reset_reg && m_wr_tvalid && m_wr_tready && m_wr_tlast;
+
+  c_fmt2k_read :
+  cover property (@(posedge clk) !in_reset_reg && m_rd_valid && m_rd_ready && m_rd_fmt);
+  c_fmt2k_soft_read :
+  cover property (@(posedge clk) !in_reset_reg && m_rd_valid && m_rd_ready && m_rd_fmt && m_rd_soft);
+  c_fmt2k_read_cw7 :
+  cover property (@(posedge clk)
+      !in_reset_reg && m_rd_valid && m_rd_ready && m_rd_fmt && m_rd_cw == `PLS_CW_W'(7));
+  c_fmt2k_sense_73 :
+  cover property (@(posedge clk)
+      sense_end && fmt_read_reg[sense_packet_tag] && sense_beats_reg == `PLS_COLS_2K - 1);
+  c_fmt2k_sense_146 :
+  cover property (@(posedge clk)
+      sense_end && fmt_read_reg[sense_packet_tag] && sense_beats_reg == `PLS_COLS - 1);
+  c_fmt4k_sense_73 :
+  cover property (@(posedge clk)
+      sense_end && !fmt_read_reg[sense_packet_tag] && sense_beats_reg == `PLS_COLS_2K - 1);
+  c_fmt2k_data_65 :
+  cover property (@(posedge clk) data_end && data_beats_reg[m_data_tid] == `PLS_INFO_COLS_2K - 1);
+  c_fmt2k_write :
+  cover property (@(posedge clk)
+      wr_end && m_wr_tuser[`PLS_WR_USER_FMT] && !m_wr_tuser[`PLS_WR_USER_FRAMING]);
+  c_fmt2k_write_framing :
+  cover property (@(posedge clk)
+      wr_end && m_wr_tuser[`PLS_WR_USER_FMT] && m_wr_tuser[`PLS_WR_USER_FRAMING]);
+  c_fmt4k_write_framing_73 :
+  cover property (@(posedge clk)
+      wr_end && !m_wr_tuser[`PLS_WR_USER_FMT] && m_wr_tuser[`PLS_WR_USER_FRAMING] &&
+      wr_out_beats_reg == `PLS_COLS_2K - 1);
+  c_fmt2k_write_ns :
+  cover property (@(posedge clk) !in_reset_reg && s_wr_tvalid && s_wr_tready && s_wr_tuser != '0);
+  c_fmt_job_ns :
+  cover property (@(posedge clk) !in_reset_reg && s_job_valid && s_job_ready && s_job_ns != '0);
+
+  // Cases that only the testbench's records show, each counted in the package
+  int fmt_cases_seen[pls_tb_pkg::FMT_CASES];
+  bit [pls_tb_pkg::FMT_CASES-1:0] fmt_case_hit;
+
+  always @(posedge clk) begin
+    for (int index = 0; index < pls_tb_pkg::FMT_CASES; index++) begin
+      fmt_case_hit[index] <= pls_tb_pkg::fmt_cases[index] != fmt_cases_seen[index];
+      fmt_cases_seen[index] <= pls_tb_pkg::fmt_cases[index];
+    end
+  end
+
+  c_fmt2k_member_read :
+  cover property (@(posedge clk) fmt_case_hit[pls_tb_pkg::FMT_CASE_MEMBER_READ]);
+  c_fmt2k_ladder_soft :
+  cover property (@(posedge clk) fmt_case_hit[pls_tb_pkg::FMT_CASE_SOFT_READ]);
+  c_fmt_ns_write_active :
+  cover property (@(posedge clk) fmt_case_hit[pls_tb_pkg::FMT_CASE_NS_WRITE_ACTIVE]);
+  c_fmt_ns_write_write_path :
+  cover property (@(posedge clk) fmt_case_hit[pls_tb_pkg::FMT_CASE_NS_WRITE_WRITE_PATH]);
+  c_fmt_mixed_interval :
+  cover property (@(posedge clk) fmt_case_hit[pls_tb_pkg::FMT_CASE_MIXED_INTERVAL]);
+  c_fmt_reset_mixed :
+  cover property (@(posedge clk) fmt_case_hit[pls_tb_pkg::FMT_CASE_RESET_MIXED]);
 
   // CASE COUNTS
   // A test that aims at a cover point reads these counts of the same expressions and fails

@@ -28,7 +28,10 @@ module pls_tb_scoreboard #(
 
   import pls_tb_pkg::*;
 
-  localparam int BEATS = `PLS_INFO_COLS;
+  // The length of a tag's packet follows the format that its job was accepted in.
+  function automatic int packet_beats(int tag);
+    return fmt_info_cols(job_fmt.exists(tag) ? job_fmt[tag] : 0);
+  endfunction
 
   // PACKETS BY TAG
   int         beats_seen[`PLS_TAGS];
@@ -39,6 +42,12 @@ module pls_tb_scoreboard #(
   bit [255:0] expected_column;
   int         open_packets;
   int         decoded_open;
+  int         bypass_open;
+  int         newest_open;  // tag of the packet opened last, -1 for none
+  bit         three_open;  // two bypass packets and a decoded packet open
+  bit         bypass_over_bypass;  // a bypass packet opened while another was open
+  longint     data_stalls;  // cycles with a data-out beat held back, since reset
+  int         decoded_past_newer;  // decoded beats sent while a newer packet was open
 
   function automatic void clear();
     for (int tag = 0; tag < `PLS_TAGS; tag++) begin
@@ -48,7 +57,25 @@ module pls_tb_scoreboard #(
     end
     open_packets = 0;
     decoded_open = 0;
+    bypass_open = 0;
+    newest_open = -1;
+    data_stalls = 0;
   endfunction
+
+  always @(posedge clk) begin
+    if (!block_reset && data_tvalid && !data_tready) data_stalls++;
+  end
+
+  // A bypass packet takes the output from any open packet and the newest open packet goes
+  // first, so at most two bypass packets and one decoded packet are open.
+  always @(posedge clk) begin
+    three_open <= !block_reset && bypass_open == 2 && decoded_open == 1;
+  end
+
+  c_fmt_three_open :
+  cover property (@(posedge clk) three_open);
+  c_fmt_bypass_over_bypass :
+  cover property (@(posedge clk) bypass_over_bypass);
 
   initial clear();
 
@@ -70,12 +97,17 @@ module pls_tb_scoreboard #(
                         status_name(expected[tag].status)));
       end
 
+      bypass_over_bypass <= 1'b0;
       if (beats_seen[tag] == 0) begin
         open_packets++;
         opened_cycle[tag] = cycle;
         if (open_packets > most_open_packets) most_open_packets = open_packets;
-        if (open_packets > 2) error($sformatf("%0d output packets open at once", open_packets));
         if (expected.exists(tag) && expected[tag].bypass) begin
+          if (bypass_open > 0) begin
+            bypass_over_bypass <= 1'b1;
+            fmt_cases[FMT_CASE_BYPASS_OVER_BYPASS]++;
+          end
+          bypass_open++;
           if (decoded_open > 0) bypass_preemptions++;
           if (last_in_cycle.exists(tag) && measure_latency) begin
             int latency;
@@ -86,10 +118,23 @@ module pls_tb_scoreboard #(
         end else begin
           decoded_open++;
         end
+        if (bypass_open > 2 || decoded_open > 1)
+          error($sformatf("%0d bypass and %0d decoded output packets open at once", bypass_open,
+                          decoded_open));
+        if (bypass_open == 2 && decoded_open == 1) fmt_cases[FMT_CASE_THREE_OPEN]++;
+      end else if (newest_open >= 0 && newest_open != tag && beats_seen[newest_open] > 0) begin
+        // A decoded packet may run to its TLAST past a newer bypass packet only where data out
+        // held a bypass packet back.
+        if ((expected.exists(tag) && expected[tag].bypass) || data_stalls == 0)
+          error($sformatf("beat of tag %0d while the newer packet of tag %0d is open", tag,
+                          newest_open));
+        else decoded_past_newer++;
       end
+      if (beats_seen[tag] == 0) newest_open = tag;
 
       if (data_done[tag]) error($sformatf("second packet for tag %0d", tag));
-      if (beats_seen[tag] < BEATS && expected.exists(tag) && expected[tag].data_handle >= 0) begin
+      if (beats_seen[tag] < packet_beats(tag) && expected.exists(tag) &&
+          expected[tag].data_handle >= 0) begin
         void'(pls_cw_get_col(expected[tag].data_handle, beats_seen[tag], expected_column));
         if (data_tdata !== expected_column[Z-1:0]) begin
           if (!data_bad[tag])
@@ -99,14 +144,26 @@ module pls_tb_scoreboard #(
         end
       end
 
-      if (data_tlast != (beats_seen[tag] == BEATS - 1))
-        error($sformatf("tag %0d TLAST %0b on beat %0d", tag, data_tlast, beats_seen[tag]));
+      if (data_tlast != (beats_seen[tag] == packet_beats(tag) - 1))
+        error($sformatf("tag %0d (%s) TLAST %0b on beat %0d", tag,
+                        fmt_name(job_fmt.exists(tag) ? job_fmt[tag] : 0), data_tlast,
+                        beats_seen[tag]));
       beats_seen[tag]++;
-      if (data_tlast || beats_seen[tag] == BEATS) begin
+      if (data_tlast || beats_seen[tag] == packet_beats(tag)) begin
         data_done[tag] = 1;
         done_cycle[tag] = cycle;
         open_packets--;
         packets_out++;
+        user_bytes_out += (job_fmt.exists(tag) && job_fmt[tag] != 0) ? 2048 : 4096;
+        // the packet opened before this one is the newest open one again
+        if (newest_open == tag) begin
+          newest_open = -1;
+          for (int other = 0; other < `PLS_TAGS; other++)
+            if (other != tag && beats_seen[other] > 0 &&
+                (newest_open < 0 || opened_cycle[other] > opened_cycle[newest_open]))
+              newest_open = other;
+        end
+        if (expected.exists(tag) && expected[tag].bypass) bypass_open--;
         if (!(expected.exists(tag) && expected[tag].bypass)) begin
           decoded_open--;
           if (int'(cycle - opened_cycle[tag]) > decoded_packet_longest)
@@ -213,6 +270,8 @@ module pls_tb_scoreboard #(
                           ladder_reads[tag].size()));
         ladder_reads.delete(tag);
         if (die_active[want.die] > 0) die_active[want.die]--;
+        if (job_fmt.exists(tag)) completions_by_fmt[job_fmt[tag]][int'(cpl_status)]++;
+        job_fmt.delete(tag);
         if (job_mode.exists(tag)) begin
           completions_by_mode[job_mode[tag]][int'(cpl_status)]++;
           if (die_mode_active[2 * want.die + job_mode[tag]] > 0)

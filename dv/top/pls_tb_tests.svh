@@ -30,6 +30,14 @@ endtask
 task automatic hold_reset_now(input int cycles);
   reset_request = 1;
   repeat (cycles) @(negedge clk);
+  begin
+    bit sizes[2];
+    sizes[0] = 0;
+    sizes[1] = 0;
+    foreach (job_fmt[tag]) sizes[job_fmt[tag]] = 1;
+    if (sizes[0] && sizes[1]) fmt_cases[FMT_CASE_RESET_MIXED]++;
+  end
+  job_fmt.delete();
   foreach (expected[tag]) begin
     if (expected[tag].owned && expected[tag].data_handle >= 0)
       pls_cw_free(expected[tag].data_handle);
@@ -235,6 +243,7 @@ task automatic finish_test();
            test_name, seed, jobs_accepted, jobs_completed, reads_issued, packets_sent);
   $display("INFO BF: %0d engine requests, %0d fallbacks, %0d job results checked against the model",
            bf_requests_seen, bf_fallbacks_seen, bf_trail_checked);
+  $display("INFO reads by format: %0d 4K, %0d 2K", reads_by_fmt[0], reads_by_fmt[1]);
   if (errors == 0) $display("PASS %s", test_name);
   else $display("FAIL %s: %0d errors", test_name, errors);
   $finish;
@@ -1570,8 +1579,23 @@ initial begin
   default_settings();
   // tests of the min-sum cores alone run with the tier off
   if ($test$plusargs("bf_off")) cfg_bf_enable = 0;
-  $display("INFO test %s Z %0d cores %0d seed %0d jobs %0d ber %g", test_name, Z, NUM_CORES, seed,
-           job_count, ber);
+  // +fmt=2k runs every job in a 2 KiB namespace, +fmt=mixed half of them
+  begin
+    string fmt_setting;
+    if (!$value$plusargs("fmt=%s", fmt_setting)) fmt_setting = "4k";
+    submit_namespaces.delete();
+    if (fmt_setting == "2k") begin
+      format_mask = 32'hFFFF_FFFE;
+      for (int ns = 1; ns < `PLS_NAMESPACES; ns++) submit_namespaces.push_back(ns);
+    end else if (fmt_setting == "mixed") begin
+      format_mask = 32'hAAAA_AAAA;
+      for (int ns = 0; ns < `PLS_NAMESPACES; ns++) submit_namespaces.push_back(ns);
+    end else if (fmt_setting != "4k") begin
+      error($sformatf("unknown format setting %s", fmt_setting));
+    end
+  end
+  $display("INFO test %s Z %0d cores %0d seed %0d jobs %0d ber %g NS_FORMAT 0x%08h", test_name, Z,
+           NUM_CORES, seed, job_count, ber, format_mask);
 
   reset_request = 1;
   repeat (8) @(posedge clk);
@@ -1687,6 +1711,21 @@ initial begin
     "sticky_firmware_sweep": fork test_sticky_firmware_sweep(); join
     "sticky_member_window": fork test_sticky_member_window(); join
     "sticky_two_completions": fork test_sticky_two_completions(); join
+    "fmt_registers": fork test_fmt_registers(); join
+    "fmt_decode": fork test_fmt_decode(); join
+    "fmt_latency": fork test_fmt_latency(); join
+    "fmt_throughput": fork test_fmt_throughput(); join
+    "fmt_parity_only": fork test_fmt_parity_only(); join
+    "fmt_ceiling": fork test_fmt_ceiling(); join
+    "fmt_erased": fork test_fmt_erased(); join
+    "fmt_wrong_length": fork test_fmt_wrong_length(); join
+    "fmt_ns_edge": fork test_fmt_ns_edge(); join
+    "fmt_ns_switch": fork test_fmt_ns_switch(); join
+    "fmt_reset_mixed": fork test_fmt_reset_mixed(); join
+    "fmt_stats_mixed": fork test_fmt_stats_mixed(); join
+    "fmt_write_framing": fork test_fmt_write_framing(); join
+    "fmt_write_edge": fork test_fmt_write_edge(); join
+    "fmt_ladder": fork test_fmt_ladder(); join
     "mixed": begin
       data_ready_pct = 70;
       cpl_ready_pct = 60;

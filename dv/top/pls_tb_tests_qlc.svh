@@ -3,11 +3,16 @@
 // programmed, and a negative noise keeps the channel's own setting.
 task automatic new_nand_page(input int die, input int mode, input int shift, input int noise,
                              output int block, output int page, output int cw);
+  new_nand_page_fmt(die, mode, shift, noise, 0, block, page, cw);
+endtask
+
+task automatic new_nand_page_fmt(input int die, input int mode, input int shift, input int noise,
+                                 input int fmt, output int block, output int page, output int cw);
   block = next_block++;
   page = $urandom_range(4095, 0);
-  cw = $urandom_range(3, 0);
+  cw = $urandom_range((fmt != 0) ? 7 : 3, 0);
   if (mode != 0) nand_qlc_block(die, block, shift);
-  void'(make_page(die, block, page, cw, PAGE_CLEAN, 0.0, 0, 0, 0));
+  void'(make_page_fmt(die, block, page, cw, PAGE_CLEAN, 0.0, 0, 0, 0, fmt));
   if (mode == 0) void'(pls_nand_set_retention(die, block, shift));
   if (noise >= 0) void'(pls_nand_set_noise(die, block, noise));
 endtask
@@ -17,9 +22,18 @@ endtask
 // outcome first, and the model's sticky entry has moved as the ladder moved it.
 task automatic build_mode_job(input int tag, input int die, input int block, input int page,
                               input int cw, input int block_class, output job_t job);
+  build_format_job(tag, 0, die, block, page, cw, block_class, job);
+endtask
+
+// The same in a given namespace, in the format that NS_FORMAT as last written gives it
+task automatic build_format_job(input int tag, input int ns, input int die, input int block,
+                                input int page, input int cw, input int block_class,
+                                output job_t job);
   longint key;
   int mode;
+  int fmt;
   mode = int'(cfg_class_mode[block_class]);
+  fmt = int'(cfg_ns_format[ns]);
   key = location_key(die, block, page, cw);
   job.tag = `PLS_TAG_W'(tag);
   job.die = `PLS_DIE_W'(die);
@@ -27,8 +41,10 @@ task automatic build_mode_job(input int tag, input int die, input int block, inp
   job.page = `PLS_PAGE_W'(page);
   job.cw = `PLS_CW_W'(cw);
   job.block_class = `PLS_CLASS_W'(block_class);
+  job.ns = `PLS_NS_W'(ns);
   job.duplicate = 0;
-  job.expected = expect_policy_mode(tag, die, block, page, cw, block_class, mode);
+  job.expected = expect_policy_fmt(tag, die, block, page, cw, block_class, mode, fmt);
+  job.expected.ns = ns;
   job.expected.check_step = 1;
   // a rebuilt codeword is released after a check, whatever its last member read was
   if (job.expected.step == PLS_STEP_REBUILD) job.expected.bypass = 0;
@@ -44,6 +60,8 @@ task automatic build_mode_job(input int tag, input int die, input int block, inp
     void'(pls_policy_get_read_offsets(index, model_offsets));
     read.block_class = block_class;
     read.mode = mode;
+    read.fmt = pls_policy_get_read_format(index);
+    read.cw = pls_policy_get_read_cw_index(index);
     // the requests are checked against the mirror, which must hold what the model read
     if (model_offsets != offsets_in_mode(cfg_retry_offsets[block_class][read.entry], mode))
       error($sformatf("tag %0d model read %0d at entry %0d has offsets 0x%030h, the mirror 0x%030h",

@@ -88,6 +88,8 @@ function automatic expect_t review_expect(input int tag, input int die, input in
     void'(pls_policy_get_read(index, read.die, read.entry, read.kind, weight, outcome));
     read.block_class = block_class;
     read.mode = mode;
+    read.fmt = pls_policy_get_read_format(index);
+    read.cw = pls_policy_get_read_cw_index(index);
     reads.push_back(read);
     if (index == pls_policy_read_count() - 1 && status == PLS_STATUS_OK)
       result.bypass = (outcome == PLS_OUTCOME_BYPASS) && final_step != PLS_STEP_REBUILD;

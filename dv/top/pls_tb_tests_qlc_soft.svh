@@ -598,7 +598,7 @@ task automatic soft_qlc_reset_round(input int round, input bit soft_path);
 
   // the register itself
   axil_read(`PLS_REG_CAPABILITY, value);
-  if (value != capability_expected())
+  if ((value | PLS_CAPABILITY_FORMAT_2K_MASK) != capability_expected())
     error($sformatf("%s: CAPABILITY reads 0x%08h after reset, expected 0x%08h", what, value,
                     capability_expected()));
   review_axil_write(`PLS_REG_SOFT_QLC, 32'hFFFF_FF00 | written, 4'b1110, response);

@@ -5,10 +5,16 @@
 // `keep_die` is returned, and the caller frees it.
 function automatic int program_stripe(input int mask, input int parity_die, input int block,
                                       input int page, input int cw, input int keep_die);
+  return program_stripe_fmt(mask, parity_die, block, page, cw, keep_die, 0);
+endfunction
+
+function automatic int program_stripe_fmt(input int mask, input int parity_die, input int block,
+                                          input int page, input int cw, input int keep_die,
+                                          input int fmt);
   int parity;
   int kept;
   int data_dies;
-  parity = pls_cw_alloc();
+  parity = cw_alloc_fmt(fmt);
   kept = -1;
   data_dies = $countones(mask) - 1;
   void'(pls_cw_zero(parity));
@@ -16,16 +22,16 @@ function automatic int program_stripe(input int mask, input int parity_die, inpu
   for (int die = 0; die < `PLS_DIES; die++) begin
     int handle;
     if (!mask[die] || die == parity_die) continue;
-    handle = pls_cw_alloc();
+    handle = cw_alloc_fmt(fmt);
     void'(pls_cw_random(handle, 1));
-    void'(pls_nand_program(die, block, page, cw, handle));
+    void'(nand_program(die, block, page, cw, handle));
     void'(pls_cw_xor(parity, handle));
     if (die == keep_die) kept = handle;
     else pls_cw_free(handle);
   end
   if (pls_cw_syndrome_weight(parity) != 0 || pls_cw_crc_pass(parity) == 0)
     error("stripe parity codeword is not a valid codeword");
-  void'(pls_nand_program(parity_die, block, page, cw, parity));
+  void'(nand_program(parity_die, block, page, cw, parity));
   if (parity_die == keep_die) kept = parity;
   else pls_cw_free(parity);
   return kept;
@@ -54,20 +60,24 @@ task automatic submit_stripe(input int die, input int mask, input int own_noise,
   int page;
   int original;
   int stripe_mask;
+  int ns;
+  int fmt;
   wait_free_tag(tag);
+  ns = pick_submit_ns();
+  fmt = int'(cfg_ns_format[ns]);
   block = next_block++;
   page = middle_page();
   stripe_mask = mask | (1 << die);
-  original = program_stripe(stripe_mask, random_die_of(stripe_mask), block, page, 0, die);
+  original = program_stripe_fmt(stripe_mask, random_die_of(stripe_mask), block, page, 0, die, fmt);
   stripe_noise(stripe_mask, die, block, (own_noise < 0) ? member_noise : own_noise, member_noise);
   if (own_noise < 0) begin
     int bad;
-    bad = pls_cw_alloc();
+    bad = cw_alloc_fmt(fmt);
     void'(pls_cw_random(bad, 0));
-    void'(pls_nand_program(die, block, page, 0, bad));
+    void'(nand_program(die, block, page, 0, bad));
     pls_cw_free(bad);
   end
-  submit_ladder(tag, die, block, page, 0, 0, fault_read, want);
+  submit_ladder_ns(tag, ns, die, block, page, 0, 0, fault_read, want);
   if (want.status == PLS_STATUS_OK && pls_cw_diff(want.data_handle, original) != 0)
     error($sformatf("tag %0d: the model's released codeword is not the stripe's die %0d", tag, die));
   pls_cw_free(original);

@@ -90,6 +90,22 @@ int ladder_rebuilds;  // model jobs with a member read
 task automatic submit_ladder(input int tag, input int die, input int block, input int page,
                              input int cw, input int block_class, input int fault_read,
                              output expect_t want);
+  longint key;
+  int ns;
+  key = location_key(die, block, page, cw);
+  ns = pick_submit_ns();
+  if (page_fmt.exists(key) && int'(cfg_ns_format[ns]) != page_fmt[key]) ns = ns_of_format(page_fmt[key]);
+  if (ns < 0) begin
+    error($sformatf("no namespace of the format of the page at die %0d block %0d", die, block));
+    ns = 0;
+  end
+  submit_ladder_ns(tag, ns, die, block, page, cw, block_class, fault_read, want);
+endtask
+
+// The same in a given namespace, in the format that NS_FORMAT as last written gives it
+task automatic submit_ladder_ns(input int tag, input int ns, input int die, input int block,
+                                input int page, input int cw, input int block_class,
+                                input int fault_read, output expect_t want);
   job_t job;
   longint key;
   bit soft_read;
@@ -101,8 +117,11 @@ task automatic submit_ladder(input int tag, input int die, input int block, inpu
   job.page = `PLS_PAGE_W'(page);
   job.cw = `PLS_CW_W'(cw);
   job.block_class = `PLS_CLASS_W'(block_class);
+  job.ns = `PLS_NS_W'(ns);
   job.duplicate = 0;
-  job.expected = expect_policy(tag, die, block, page, cw, block_class);
+  job.expected = expect_policy_fmt(tag, die, block, page, cw, block_class,
+                                   int'(cfg_class_mode[block_class]), int'(cfg_ns_format[ns]));
+  job.expected.ns = ns;
   job.expected.check_step = 1;
   // a rebuilt codeword is released after a check, whatever its last member read was
   if (job.expected.step == PLS_STEP_REBUILD) job.expected.bypass = 0;
@@ -119,6 +138,8 @@ task automatic submit_ladder(input int tag, input int die, input int block, inpu
     void'(pls_policy_get_read(index, read.die, read.entry, read.kind, weight, outcome));
     read.block_class = block_class;
     read.mode = job.expected.mode;
+    read.fmt = pls_policy_get_read_format(index);
+    read.cw = pls_policy_get_read_cw_index(index);
     if (fault_read < 0 || index <= fault_read) ladder_reads[tag].push_back(read);
     if (read.kind == PLS_READ_SOFT && read.die == die) soft_read = 1;
     if (read.die != die) member_read = 1;
@@ -166,12 +187,16 @@ task automatic submit_noisy_on(input int tag, input int die, input int percent,
   int block;
   int page;
   int cw;
+  int ns;
+  int fmt;
+  ns = pick_submit_ns();
+  fmt = int'(cfg_ns_format[ns]);
   block = next_block++;
   page = middle_page();
-  cw = $urandom_range(3, 0);
-  void'(make_page(die, block, page, cw, PAGE_CLEAN, 0.0, 0, 0, 0));
+  cw = $urandom_range((fmt != 0) ? 7 : 3, 0);
+  void'(make_page_fmt(die, block, page, cw, PAGE_CLEAN, 0.0, 0, 0, 0, fmt));
   void'(pls_nand_set_noise(die, block, percent));
-  submit_ladder(tag, die, block, page, cw, 0, fault_read, want);
+  submit_ladder_ns(tag, ns, die, block, page, cw, 0, fault_read, want);
 endtask
 
 task automatic report_ladder();

@@ -51,9 +51,9 @@ function automatic stats_snapshot_t stats_reference_snapshot();
   return snapshot;
 endfunction
 
-function automatic void stats_count(int weight, string what);
+function automatic void stats_count(int weight, string what, int fmt = 0);
   stats_counted++;
-  if (pls_stats_count(weight) != 0) begin
+  if (((fmt != 0) ? pls_stats_count_format(weight, fmt) : pls_stats_count(weight)) != 0) begin
     stats_snapshot_t snapshot;
     snapshot = stats_reference_snapshot();
     snapshot.what = what;
@@ -80,7 +80,8 @@ always @(posedge clk) begin
         !(expected[tag].status == PLS_STATUS_OK && expected[tag].step == PLS_STEP_REBUILD))
       stats_count(expected[tag].bypass ? 0 : expected[tag].flips,
                   $sformatf("tag %0d %s", tag, expected[tag].bypass ? "released as read" :
-                            "decoded"));
+                            "decoded"),
+                  job_fmt.exists(tag) ? job_fmt[tag] : 0);
   end
 end
 

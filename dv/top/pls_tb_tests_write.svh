@@ -5,9 +5,12 @@ localparam int WRITE_ZEROS = 1;
 localparam int WRITE_ONES = 2;
 
 typedef struct {
-  bit [255:0] data;
-  bit         last;
+  bit [255:0]         data;
+  bit                 last;
+  bit [`PLS_NS_W-1:0] ns;
 } write_beat_t;
+
+bit [`PLS_NS_W-1:0] write_ns;  // namespace of the beats that write_queue adds
 
 write_beat_t write_source[$];
 
@@ -26,7 +29,7 @@ always @(posedge clk) begin
         wr_in_tvalid <= 1'b1;
         wr_in_tdata <= beat.data[Z-1:0];
         wr_in_tlast <= beat.last;
-        wr_in_tuser <= '0;
+        wr_in_tuser <= beat.ns;
       end else begin
         wr_in_tvalid <= 1'b0;
         wr_in_tlast <= 1'b0;
@@ -46,14 +49,15 @@ end
 // builds each expected output packet from the model's encoder. CRC_INSERT is mirrored from
 // the register writes seen at the port and sampled at beat 0 of each codeword.
 localparam int WRITE_GOOD = 0;
-localparam int WRITE_SHORT = 1;  // TLAST before beat 129
-localparam int WRITE_UNENDED = 2;  // no TLAST on beat 129
+localparam int WRITE_SHORT = 1;  // TLAST before the last information beat
+localparam int WRITE_UNENDED = 2;  // no TLAST on the last information beat
 
 typedef struct {
   int handle;
   int length;
   int kind;
   bit crc_insert;
+  int fmt;
   int number;
 } write_expect_t;
 
@@ -62,6 +66,9 @@ int            write_in_handle;
 int            write_in_beat;
 bit            write_in_dropping;
 bit            write_in_crc;
+int            write_in_fmt;
+longint        write_in_first_cycle;  // handshake of the latest first beat
+int            write_in_ns_writes;  // NS_FORMAT writes seen when the codeword started
 int            write_in_number;
 bit            control_crc_insert;
 bit            control_aw_seen;
@@ -71,6 +78,7 @@ bit [31:0]     control_w_data;
 int            write_framing_errors;
 int            write_dropped_beats;
 int            write_crc_sampled[2];  // good codewords by CRC_INSERT
+int            write_by_fmt_kind[2][3];  // codewords by sampled format and framing
 bit [255:0]    write_column;
 
 initial begin
@@ -93,7 +101,10 @@ function automatic void write_close_packet(int length, int kind);
   packet.length = length;
   packet.kind = kind;
   packet.crc_insert = write_in_crc;
+  packet.fmt = write_in_fmt;
   packet.number = write_in_number++;
+  write_by_fmt_kind[write_in_fmt][kind]++;
+  if (ns_format_write_count != write_in_ns_writes) fmt_cases[FMT_CASE_NS_WRITE_WRITE_PATH]++;
   if (kind == WRITE_GOOD) begin
     void'(pls_cw_encode(packet.handle, int'(write_in_crc)));
     write_crc_sampled[write_in_crc]++;
@@ -117,20 +128,24 @@ always @(posedge clk) begin
         write_dropped_beats++;
         if (wr_in_tlast) write_in_dropping = 0;
       end else begin
+        // the namespace's format is sampled at the first beat, after writes of earlier cycles
         if (write_in_beat == 0) begin
-          write_in_handle = pls_cw_alloc();
+          write_in_fmt = ns_format_at(int'(wr_in_tuser), cycle);
+          write_in_first_cycle = cycle;
+          write_in_ns_writes = ns_format_write_count;
+          write_in_handle = cw_alloc_fmt(write_in_fmt);
           void'(pls_cw_zero(write_in_handle));
           write_in_crc = control_crc_insert;
         end
         write_column = '0;
         write_column[Z-1:0] = wr_in_tdata;
         void'(pls_cw_set_col(write_in_handle, write_in_beat, write_column));
-        if (wr_in_tlast && write_in_beat == `PLS_INFO_COLS - 1) begin
-          write_close_packet(`PLS_COLS, WRITE_GOOD);
+        if (wr_in_tlast && write_in_beat == fmt_info_cols(write_in_fmt) - 1) begin
+          write_close_packet(fmt_cols(write_in_fmt), WRITE_GOOD);
         end else if (wr_in_tlast) begin
           write_close_packet(write_in_beat + 1, WRITE_SHORT);
-        end else if (write_in_beat == `PLS_INFO_COLS - 1) begin
-          write_close_packet(`PLS_INFO_COLS, WRITE_UNENDED);
+        end else if (write_in_beat == fmt_info_cols(write_in_fmt) - 1) begin
+          write_close_packet(fmt_info_cols(write_in_fmt), WRITE_UNENDED);
           write_in_dropping = 1;
         end else begin
           write_in_beat++;
@@ -161,6 +176,9 @@ end
 // input framing even when its output starts before its input ends.
 int         write_out_handle;
 int         write_out_beat;
+int         write_out_fmt;  // TUSER format of the packet's first beat
+bit         write_out_fmt_changed;
+bit         write_out_framing;  // TUSER framing flag of the TLAST beat
 int         write_packets_checked;
 int         write_packets_bad;
 int         write_outputs[$];  // good codewords as sent, kept for the round trip
@@ -176,9 +194,9 @@ function automatic int first_set_bit(bit [255:0] value);
   return -1;
 endfunction
 
-function automatic bit [31:0] write_stored_crc(int handle);
+function automatic bit [31:0] write_stored_crc(int handle, int fmt);
   bit [255:0] column;
-  void'(pls_cw_get_col(handle, `PLS_INFO_COLS - 1, column));
+  void'(pls_cw_get_col(handle, fmt_info_cols(fmt) - 1, column));
   return column[Z-1-:32];
 endfunction
 
@@ -191,11 +209,19 @@ function automatic void write_check_packet();
     return;
   end
   want = write_expected.pop_front();
-  where = $sformatf("write path codeword %0d (%s, CRC_INSERT %0b)", want.number,
-                    (want.kind == WRITE_GOOD) ? "framed" :
-                    (want.kind == WRITE_SHORT) ? "early TLAST" : "no TLAST on beat 129",
+  where = $sformatf("write path codeword %0d (%s, %s, CRC_INSERT %0b)", want.number,
+                    fmt_name(want.fmt), (want.kind == WRITE_GOOD) ? "framed" :
+                    (want.kind == WRITE_SHORT) ? "early TLAST" : "no TLAST on the last beat",
                     want.crc_insert);
   write_packets_checked++;
+  // TUSER: the sampled format on every beat, the framing flag on TLAST
+  if (write_out_fmt != want.fmt || write_out_fmt_changed)
+    error($sformatf("%s: output TUSER format %0d%s", where, write_out_fmt,
+                    write_out_fmt_changed ? " and changing within the packet" : ""));
+`ifndef PLS_TB_FRAMING_FLAG_PENDING
+  if (write_out_framing != (want.kind != WRITE_GOOD))
+    error($sformatf("%s: framing flag %0b on the TLAST beat", where, write_out_framing));
+`endif
   if (write_out_beat != want.length) begin
     error($sformatf("%s: output TLAST on column %0d, expected on column %0d", where,
                     write_out_beat - 1, want.length - 1));
@@ -205,7 +231,7 @@ function automatic void write_check_packet();
       mask = '0;
       mask[Z-1:0] = '1;
       // the specification does not say whether an unended codeword gets the CRC field
-      if (want.kind == WRITE_UNENDED && want.crc_insert && col == `PLS_INFO_COLS - 1)
+      if (want.kind == WRITE_UNENDED && want.crc_insert && col == fmt_info_cols(want.fmt) - 1)
         mask[Z-1-:32] = '0;
       void'(pls_cw_get_col(write_out_handle, col, write_got_column));
       void'(pls_cw_get_col(want.handle, col, write_want_column));
@@ -223,7 +249,8 @@ function automatic void write_check_packet();
                       pls_cw_syndrome_weight(write_out_handle)));
     if (want.kind == WRITE_GOOD && want.crc_insert && pls_cw_crc_pass(write_out_handle) == 0)
       error($sformatf("%s: output CRC field 0x%08h, CRC-32C of the data 0x%08h", where,
-                      write_stored_crc(write_out_handle), pls_cw_crc_value(write_out_handle)));
+                      write_stored_crc(write_out_handle, want.fmt),
+                      pls_cw_crc_value(write_out_handle)));
   end
   if (want.kind == WRITE_GOOD && write_keep_outputs) begin
     int copy;
@@ -241,11 +268,18 @@ always @(posedge clk) begin
     write_out_beat = 0;
   end else if (wr_out_tvalid && wr_out_tready) begin
     write_out_beats++;
+    // the packet is gathered in the format that its first beat's TUSER gives
     if (write_out_beat == 0) begin
-      write_out_handle = pls_cw_alloc();
+      write_out_fmt = int'(wr_out_tuser[`PLS_WR_USER_FMT]);
+      write_out_fmt_changed = 0;
+      write_out_handle = cw_alloc_fmt(write_out_fmt);
       void'(pls_cw_zero(write_out_handle));
     end
-    if (write_out_beat < `PLS_COLS) begin
+    if (int'(wr_out_tuser[`PLS_WR_USER_FMT]) != write_out_fmt) write_out_fmt_changed = 1;
+    if (!wr_out_tlast && wr_out_tuser[`PLS_WR_USER_FRAMING])
+      error($sformatf("write path: framing flag on output beat %0d without TLAST", write_out_beat));
+    write_out_framing = wr_out_tuser[`PLS_WR_USER_FRAMING];
+    if (write_out_beat < fmt_cols(write_out_fmt)) begin
       write_got_column = '0;
       write_got_column[Z-1:0] = wr_out_tdata;
       void'(pls_cw_set_col(write_out_handle, write_out_beat, write_got_column));
@@ -277,12 +311,19 @@ task automatic write_queue(input int payload, input int beats, input bit last);
                                (payload == WRITE_ONES) ? 32'hFFFF_FFFF : $urandom();
     end
     beat.last = last && (index == beats - 1);
+    beat.ns = write_ns;
     write_source.push_back(beat);
   end
 endtask
 
 task automatic write_queue_codeword(input int payload);
   write_queue(payload, `PLS_INFO_COLS, 1);
+endtask
+
+// A codeword of the given format in namespace `ns`, whatever NS_FORMAT holds when it starts
+task automatic write_queue_codeword_ns(input int payload, input int ns, input int fmt);
+  write_ns = `PLS_NS_W'(ns);
+  write_queue(payload, fmt_info_cols(fmt), 1);
 endtask
 
 task automatic write_wait_done(input int limit, input string what);

@@ -2,6 +2,7 @@
 +incdir+dv/model
 +incdir+dv/top
 +incdir+include
++define+PLS_TB_FRAMING_FLAG_PENDING
 -f rtl/pls_ldpc.f
 -f rtl/pls_sva.f
 dv/top/pls_tb_pkg.sv
