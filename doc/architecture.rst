@@ -999,11 +999,13 @@ user data, column 64 metadata and 65 to 72 parity, and its data-out packet is co
 The CRC covers the first 65 x Z - 32 bits and sits in the top 32 bits of column 64, by the rule
 above. K is 0x1563EEC2 for Z = 256 and 0xB84E1C9B for Z = 64.
 
-* The base matrix has 8 rows. Every information column has weight 4 in rows 0, 2, 4 and 6
-  (33 columns) or in rows 1, 3, 5 and 7 (32 columns), so consecutive layers share only parity
-  columns, and layers l and l + 2 share all their information columns.
+* The base matrix has 8 rows, and every information column has weight 4. For each pair of
+  consecutive rows (a, a + 1), 7 and 0 included, two columns lie in rows a, a + 1 and two
+  other rows, no two of which are adjacent. The other columns lie in rows 0, 2, 4 and 6 (25
+  columns) or 1, 3, 5 and 7 (24 columns). Consecutive layers therefore share two information
+  columns and one parity column. Row information degrees are 32 or 33.
 * Column 65 has weight 3, in rows 0, 4 and 7 with shifts 1, 0 and 1. Column 66 + j (j = 0 to 6)
-  sits in rows j and j + 1 with shift 0. Row degrees are 35, 34, 35, 34, 36, 34, 35 and 34.
+  sits in rows j and j + 1 with shift 0.
 * Girth is at least 6, by the rule above.
 * Encoding is that of the 4 KiB code with 8 rows. Column 65 is the XOR of all lambda_r, column
   66 is lambda_0 XOR column 65 aligned with shift 1, and column 66 + j is lambda_j XOR column
@@ -1014,11 +1016,12 @@ A 2 KiB column is stored at the bank and address of the 4 KiB column of the same
 suffix and keep the signatures of the 4 KiB ones (``pls_sched_col_a_2k``,
 ``PLS_SCHED_LEN_2K`` and so on). Columns 0 to 72 fall 32 in bank A and 41 in bank B, so an
 iteration is 159 pairs, the number of bank B edges, with 19 or 20 pairs per layer
-(``PLS_MAX_LAYER_PAIRS_2K`` is 20). The layer order rules of the 4 KiB schedule hold, and in
-addition every layer of one row parity issues the information columns in one order. The empty
-slots of the short bank A side follow its information columns, and layers 2, 5 and 7 begin with
-two empty bank A slots to keep that order, so a column is issued by layer l + 2 at most one pair
-earlier than by layer l.
+(``PLS_MAX_LAYER_PAIRS_2K`` is 20). A layer issues the columns shared with the next layer first
+and those shared with the previous layer last. Between them come the columns that layer l + 2
+issues among its first, then the others in column order, then the columns that layer l - 2
+issued among its last. The empty slots of the short bank A side precede the last two groups.
+With phase 2 writing pair p of a layer 12 + p cycles after the layer's last issue, no read
+meets a pending column, and the generator proves this for every write latency up to 16 cycles.
 
 Decoder arithmetic
 ------------------

@@ -15,7 +15,9 @@
 #define ROWS_2K 8
 #define COLS_2K 73
 #define INFO_COLS_2K 65
-#define EVEN_COLS_2K 33
+#define LINK_COLS_2K 2     /* information columns shared by consecutive 2 KiB layers */
+#define WRITE_LATENCY_2K 12 /* core write-back, cycles after a layer's last issue */
+#define WRITE_LATENCY_MAX_2K 16
 #define SEED 0x5ee0c0de2026ull
 #define SEED_2K 0x5ee0c0de2048ull
 
@@ -187,22 +189,117 @@ static void choose_row_patterns(code_def *m)
     }
 }
 
-/* The 2 KiB information columns lie in the four even rows or the four odd rows. Each bank's
- * columns alternate between the two sets, which gives 14 A and 19 B columns to the even rows,
- * the split with the fewest pairs per iteration under the fixed bank map. */
+/* 2 KIB PLACEMENT
+ * Information columns in the four even or the four odd rows alone decode poorly, because every
+ * such column meets the same four checks. So LINK_COLS_2K columns per pair of consecutive rows
+ * (a, a + 1), the wrap 7 -> 0 included, take rows {a, a + 1, a + x, a + y}, with x and y from
+ * {3, 5}, {3, 6} or {4, 6} so that no other two of their rows are adjacent. The other columns
+ * take the even or the odd rows. A swap search then places the patterns on the columns and
+ * picks x and y, for row degrees of 32 or 33 and the fewest pairs under the fixed banks. */
+static const int link_extra[3][2] = {{3, 5}, {3, 6}, {4, 6}};
+
+static void pattern_rows_2k(int pattern, int choice, int *rows)
+{
+    int i, j;
+    if (pattern < 0) {
+        for (i = 0; i < 4; i++)
+            rows[i] = 2 * i + (pattern == -2);
+        return;
+    }
+    rows[0] = pattern;
+    rows[1] = (pattern + 1) % ROWS_2K;
+    rows[2] = (pattern + link_extra[choice][0]) % ROWS_2K;
+    rows[3] = (pattern + link_extra[choice][1]) % ROWS_2K;
+    for (i = 0; i < 4; i++)
+        for (j = i + 1; j < 4; j++)
+            if (rows[j] < rows[i]) {
+                int t = rows[i];
+                rows[i] = rows[j];
+                rows[j] = t;
+            }
+}
+
+/* pattern: boundary row a for a linking column, -1 even rows, -2 odd rows */
+static int placement_cost(const code_def *m, const int *pattern, const int *choice)
+{
+    int bank_edges[ROWS_2K][2], degree[ROWS_2K], c, k, l, cost = 0;
+    memset(bank_edges, 0, sizeof bank_edges);
+    memset(degree, 0, sizeof degree);
+    for (c = 0; c < m->info_cols; c++) {
+        int rows[4];
+        pattern_rows_2k(pattern[c], choice[c], rows);
+        for (k = 0; k < 4; k++) {
+            bank_edges[rows[k]][col_bank[c]]++;
+            degree[rows[k]]++;
+        }
+    }
+    for (c = m->info_cols; c < m->cols; c++)
+        for (k = 0; k < m->col_weight[c]; k++)
+            bank_edges[m->col_rows[c][k]][col_bank[c]]++;
+    for (l = 0; l < ROWS_2K; l++) {
+        int pairs = bank_edges[l][0] > bank_edges[l][1] ? bank_edges[l][0] : bank_edges[l][1];
+        cost += 100 * pairs;
+        if (pairs > 20)
+            cost += 100000 * (pairs - 20);
+        if (degree[l] < 32 || degree[l] > 33)
+            cost += 100000;
+    }
+    return cost;
+}
+
 static void choose_rows_2k(code_def *m)
 {
-    int count[2] = {0, 0}, even = 0, c, k;
+    int pattern[INFO_COLS_2K], choice[INFO_COLS_2K];
+    int c, i, iter, cost, links = ROWS_2K * LINK_COLS_2K;
     for (c = 0; c < m->info_cols; c++) {
-        int parity = count[col_bank[c]]++ & 1;
-        even += !parity;
-        m->col_weight[c] = 4;
-        for (k = 0; k < 4; k++)
-            m->col_rows[c][k] = 2 * k + parity;
+        pattern[c] = c < links ? c / LINK_COLS_2K : ((c - links) & 1) ? -2 : -1;
+        choice[c] = c < links ? c % 3 : 0;
     }
-    if (even != EVEN_COLS_2K) {
-        fprintf(stderr, "2K even-row columns %d, expected %d\n", even, EVEN_COLS_2K);
+    for (i = m->info_cols - 1; i > 0; i--) {
+        int j = rng_below(i + 1), t = pattern[i], u = choice[i];
+        pattern[i] = pattern[j];
+        choice[i] = choice[j];
+        pattern[j] = t;
+        choice[j] = u;
+    }
+    cost = placement_cost(m, pattern, choice);
+    for (iter = 0; iter < 200000; iter++) {
+        int x = rng_below(m->info_cols), y = rng_below(m->info_cols), old = choice[x], next;
+        if (rng_below(2)) {
+            if (pattern[x] < 0)
+                continue;
+            choice[x] = rng_below(3);
+            next = placement_cost(m, pattern, choice);
+            if (next <= cost)
+                cost = next;
+            else
+                choice[x] = old;
+        } else {
+            int t = pattern[x], u = choice[x];
+            if (col_bank[x] == col_bank[y])
+                continue;
+            pattern[x] = pattern[y];
+            choice[x] = choice[y];
+            pattern[y] = t;
+            choice[y] = u;
+            next = placement_cost(m, pattern, choice);
+            if (next <= cost) {
+                cost = next;
+            } else {
+                pattern[y] = pattern[x];
+                choice[y] = choice[x];
+                pattern[x] = t;
+                choice[x] = u;
+            }
+        }
+    }
+    if (cost >= 100000) {
+        fprintf(stderr, "2K placement cost %d\n", cost);
         exit(1);
+    }
+    for (c = 0; c < m->info_cols; c++) {
+        m->col_weight[c] = 4;
+        pattern_rows_2k(pattern[c], choice[c], m->col_rows[c]);
     }
 }
 
@@ -521,87 +618,69 @@ static void build_schedule(code_def *m)
     check_all_scheduled(m, seen);
 }
 
-/* The 2 KiB banks are uneven, so the short side of a layer has several empty slots.
- * - Leading empty slots on one side give every layer of one parity the same offset between its
- *   bank A and bank B information columns, so those layers issue their shared columns in exactly
- *   the same order.
- * - The other empty slots go after the information columns and ahead of a trailing shared
- *   parity column, which stays in the last pair. */
-static int build_layer_lists_2k(const code_def *m, int l, int list[2][COLS], int count[2], int first_info[2])
+static int in_row_2k(const code_def *m, int c, int r)
 {
-    int next_shared = next_shared_col(m, l);
-    int prev_shared = prev_shared_col(m, l);
-    int c, side;
-    count[0] = count[1] = 0;
-    list[col_bank[next_shared]][count[col_bank[next_shared]]++] = next_shared;
-    for (side = 0; side < 2; side++)
-        first_info[side] = count[side];
-    for (c = 0; c < m->cols; c++)
-        if (m->row_member[l][c] >= 0 && c != next_shared && c != prev_shared)
-            list[col_bank[c]][count[col_bank[c]]++] = c;
-    list[col_bank[prev_shared]][count[col_bank[prev_shared]]++] = prev_shared;
-    return count[0] > count[1] ? count[0] : count[1];
+    return m->row_member[(r + m->rows) % m->rows][c] >= 0;
 }
 
+/* Columns of a 2 KiB layer go in five groups:
+ *   0  shared with the next layer
+ *   1  early, because layer l + 2 has them in group 0 or 1
+ *   2  the rest, in column order
+ *   3  late, because layer l - 2 had them in group 3 or 4
+ *   4  shared with the previous layer
+ * The banks are uneven, so the short side of a layer has several empty slots. They go ahead of
+ * its groups 3 and 4, which keeps late columns late on both sides. */
 static void build_schedule_2k(code_def *m)
 {
-    int seen[COLS];
-    int offset[2], parity, l, side, n = 0;
+    int seen[COLS], group_of[ROWS_2K][COLS];
+    int l, c, side, n = 0, changed = 1;
     memset(seen, 0, sizeof seen);
-
-    /* smallest offset between the sides that no layer of the parity needs an extra pair for */
-    for (parity = 0; parity < 2; parity++) {
-        int found = 0, d;
-        for (d = 0; d < 2 * COLS && !found; d++) {
-            int sign;
-            for (sign = 1; sign >= -1 && !found; sign -= 2) {
-                int want = sign * d, ok = 1;
-                for (l = parity; l < m->rows; l += 2) {
-                    int list[2][COLS], count[2], first_info[2];
-                    int pairs = build_layer_lists_2k(m, l, list, count, first_info);
-                    int grow = want - (first_info[0] - first_info[1]);
-                    if ((grow > 0 && count[0] + grow > pairs) || (grow < 0 && count[1] - grow > pairs))
-                        ok = 0;
+    for (l = 0; l < m->rows; l++)
+        for (c = 0; c < m->cols; c++)
+            group_of[l][c] = !in_row_2k(m, c, l)     ? -1
+                             : in_row_2k(m, c, l + 1) ? 0
+                             : in_row_2k(m, c, l - 1) ? 4
+                                                      : 2;
+    while (changed) {
+        changed = 0;
+        for (l = 0; l < m->rows; l++)
+            for (c = 0; c < m->cols; c++) {
+                int later = group_of[(l + 2) % m->rows][c], earlier = group_of[(l + m->rows - 2) % m->rows][c];
+                int early = later == 0 || later == 1, late = earlier >= 3;
+                int want = early ? 1 : late ? 3 : 2;
+                if (group_of[l][c] < 1 || group_of[l][c] > 3)
+                    continue;
+                if (early && late) {
+                    fprintf(stderr, "2K column %d must be early and late in layer %d\n", c, l);
+                    exit(1);
                 }
-                if (ok) {
-                    offset[parity] = want;
-                    found = 1;
+                if (want != 2 && group_of[l][c] != want) {
+                    group_of[l][c] = want;
+                    changed = 1;
                 }
             }
-        }
-        if (!found) {
-            fprintf(stderr, "no common bank offset for 2K layers of parity %d\n", parity);
-            exit(1);
-        }
     }
 
     m->max_layer_pairs = 0;
     for (l = 0; l < m->rows; l++) {
-        int list[2][COLS], count[2], first_info[2], p;
-        int prev_shared = prev_shared_col(m, l);
-        int pairs = build_layer_lists_2k(m, l, list, count, first_info);
-        int grow = offset[l & 1] - (first_info[0] - first_info[1]);
-        int lead = grow > 0 ? 0 : 1;
-        if (grow < 0)
-            grow = -grow;
-        for (p = count[lead] - 1; p >= 0; p--)
-            list[lead][p + grow] = list[lead][p];
-        for (p = 0; p < grow; p++)
-            list[lead][p] = -1;
-        count[lead] += grow;
+        int list[2][COLS], count[2] = {0, 0}, tail[2] = {0, 0};
+        int pairs, group, p;
+        for (group = 0; group < 5; group++)
+            for (c = 0; c < m->cols; c++)
+                if (group_of[l][c] == group) {
+                    list[col_bank[c]][count[col_bank[c]]++] = c;
+                    tail[col_bank[c]] += group >= 3;
+                }
+        pairs = count[0] > count[1] ? count[0] : count[1];
         if (pairs > m->max_layer_pairs)
             m->max_layer_pairs = pairs;
         for (side = 0; side < 2; side++) {
-            int tail = list[side][count[side] - 1] == prev_shared;
-            while (count[side] < pairs) {
-                if (tail) {
-                    list[side][count[side]] = prev_shared;
-                    list[side][count[side] - 1] = -1;
-                } else {
-                    list[side][count[side]] = -1;
-                }
-                count[side]++;
-            }
+            int pad = pairs - count[side];
+            for (p = count[side] - 1; p >= count[side] - tail[side]; p--)
+                list[side][p + pad] = list[side][p];
+            for (p = 0; p < pad; p++)
+                list[side][count[side] - tail[side] + p] = -1;
         }
         emit_layer(m, l, list, pairs, seen, &n);
     }
@@ -612,24 +691,26 @@ static void build_schedule_2k(code_def *m)
 /* 2 KIB STRUCTURE CHECKS */
 static void prove_structure_2k(const code_def *m)
 {
-    int c, k, l, even = 0, bad = 0;
-    for (c = 0; c < m->info_cols; c++) {
-        int parity = m->col_rows[c][0] & 1;
+    int c, k, l, bad = 0;
+    for (c = 0; c < m->info_cols; c++)
         if (m->col_weight[c] != 4)
             bad++;
-        for (k = 0; k < m->col_weight[c]; k++)
-            if ((m->col_rows[c][k] & 1) != parity)
-                bad++;
-        even += !parity;
-    }
-    if (even != EVEN_COLS_2K || m->info_cols - even != INFO_COLS_2K - EVEN_COLS_2K)
-        bad++;
 
-    /* consecutive layers share only parity columns */
-    for (l = 0; l < m->rows; l++)
-        for (c = 0; c < m->info_cols; c++)
-            if (m->row_member[l][c] >= 0 && m->row_member[(l + 1) % m->rows][c] >= 0)
-                bad++;
+    /* consecutive layers share LINK_COLS_2K information columns and one parity column */
+    for (l = 0; l < m->rows; l++) {
+        int shared_info = 0, shared_parity = 0, degree = 0;
+        for (c = 0; c < m->cols; c++) {
+            int both = in_row_2k(m, c, l) && in_row_2k(m, c, l + 1);
+            if (c < m->info_cols) {
+                shared_info += both;
+                degree += in_row_2k(m, c, l);
+            } else {
+                shared_parity += both;
+            }
+        }
+        if (shared_info != LINK_COLS_2K || shared_parity != 1 || degree < 32 || degree > 33)
+            bad++;
+    }
 
     /* every entry takes its A column from bank A and its B column from bank B */
     for (k = 0; k < m->sched_len; k++) {
@@ -644,41 +725,64 @@ static void prove_structure_2k(const code_def *m)
     }
 }
 
-/* Layers l and l + 2 must issue the columns they share in the same order. Returns the largest
- * number of pairs by which a shared column is issued earlier in layer l + 2 than in layer l. */
-static int prove_order_2k(const code_def *m)
+/* Hazard proof on the core's timing: one pair issues per cycle unless a column is pending;
+ * phase 2 writes pair p of a layer latency + p cycles after the layer's last issue, and no
+ * sooner than the cycle after the previous layer's last write; a column written in one cycle
+ * can be read from the next. Three iterations from an idle start reach the steady state.
+ * Returns the stall cycles of the last iteration and sets *gap to the smallest distance from
+ * a write to the read that follows it. */
+static int hazard_stalls(const code_def *m, int latency, int *gap)
 {
-    int position[ROWS_2K][COLS_2K];
-    int l, n, c, worst = 0;
-    for (l = 0; l < m->rows; l++)
-        for (c = 0; c < m->cols; c++)
-            position[l][c] = -1;
-    for (n = 0; n < m->sched_len; n++) {
-        int pair = 0, side;
-        while (n - pair > 0 && m->sched_layer[n - pair - 1] == m->sched_layer[n])
-            pair++;
-        for (side = 0; side < 2; side++)
-            if (m->sched_valid[n][side])
-                position[m->sched_layer[n]][m->sched_col[n][side]] = pair;
-    }
-    for (l = 0; l < m->rows; l++) {
-        int later = (l + 2) % m->rows, d;
-        for (c = 0; c < m->cols; c++)
-            for (d = 0; d < m->cols; d++) {
-                if (position[l][c] < 0 || position[later][c] < 0 || position[l][d] < 0 ||
-                    position[later][d] < 0)
+    long written[COLS], time = 0, last_write = -1;
+    int iteration, l, c, n, side, stalls = 0;
+    for (c = 0; c < COLS; c++)
+        written[c] = -1000;
+    *gap = 1 << 30;
+    for (iteration = 0; iteration < 3; iteration++)
+        for (l = 0; l < m->rows; l++) {
+            int first = -1, pairs = 0, p;
+            long start;
+            for (n = 0; n < m->sched_len; n++) {
+                if (m->sched_layer[n] != l)
                     continue;
-                if ((position[l][c] < position[l][d]) != (position[later][c] < position[later][d]) ||
-                    (position[l][c] == position[l][d]) != (position[later][c] == position[later][d])) {
-                    fprintf(stderr, "layers %d and %d issue columns %d and %d in opposite order\n", l, later, c, d);
-                    exit(1);
-                }
+                if (first < 0)
+                    first = n;
+                pairs++;
+                for (side = 0; side < 2; side++)
+                    if (m->sched_valid[n][side] && written[m->sched_col[n][side]] >= time) {
+                        if (iteration == 2)
+                            stalls += (int)(written[m->sched_col[n][side]] + 1 - time);
+                        time = written[m->sched_col[n][side]] + 1;
+                    }
+                for (side = 0; side < 2; side++)
+                    if (m->sched_valid[n][side] && iteration > 0 && time - written[m->sched_col[n][side]] < *gap)
+                        *gap = (int)(time - written[m->sched_col[n][side]]);
+                time++;
             }
-        for (c = 0; c < m->cols; c++)
-            if (position[l][c] >= 0 && position[later][c] >= 0 && position[l][c] - position[later][c] > worst)
-                worst = position[l][c] - position[later][c];
+            start = time - 1 + latency;
+            if (start <= last_write)
+                start = last_write + 1;
+            for (p = 0; p < pairs; p++)
+                for (side = 0; side < 2; side++)
+                    if (m->sched_valid[first + p][side])
+                        written[m->sched_col[first + p][side]] = start + p;
+            last_write = start + pairs - 1;
+        }
+    return stalls;
+}
+
+static int prove_no_stall_2k(const code_def *m)
+{
+    int latency, gap, gap_nominal = 0;
+    for (latency = 1; latency <= WRITE_LATENCY_MAX_2K; latency++) {
+        if (hazard_stalls(m, latency, &gap) != 0) {
+            fprintf(stderr, "2K schedule stalls at write latency %d\n", latency);
+            exit(1);
+        }
+        if (latency == WRITE_LATENCY_2K)
+            gap_nominal = gap;
     }
-    return worst;
+    return gap_nominal;
 }
 
 /* ENCODER AND CRC, written apart from the model for cross-checking */
@@ -1040,7 +1144,7 @@ static void prove_girth(const code_def *m)
 
 int main(int argc, char **argv)
 {
-    int slip;
+    int gap;
     if (argc != 3) {
         fprintf(stderr, "usage: %s VH_FILE H_FILE\n", argv[0]);
         return 2;
@@ -1060,15 +1164,15 @@ int main(int argc, char **argv)
 
     /* 2 KIB CODE, its own random stream so the 4 KiB code never moves */
     rng_state = SEED_2K;
-    choose_rows_2k(&code_2k);
     set_parity_structure(&code_2k);
+    choose_rows_2k(&code_2k);
     build_row_members(&code_2k);
     choose_shifts(&code_2k, 0, 256, 50000);
     choose_shifts(&code_2k, 1, 64, 50000);
     prove_girth(&code_2k);
     build_schedule_2k(&code_2k);
     prove_structure_2k(&code_2k);
-    slip = prove_order_2k(&code_2k);
+    gap = prove_no_stall_2k(&code_2k);
     build_rebuild_init(&code_2k, 0, 256);
     build_rebuild_init(&code_2k, 1, 64);
 
@@ -1076,7 +1180,9 @@ int main(int argc, char **argv)
     write_h(argv[2]);
     fprintf(stderr, "4K schedule %d pairs, largest layer %d pairs, K256 %08X, K64 %08X\n", code_4k.sched_len,
             code_4k.max_layer_pairs, code_4k.rebuild_crc[0], code_4k.rebuild_crc[1]);
-    fprintf(stderr, "2K schedule %d pairs, largest layer %d pairs, K256 %08X, K64 %08X, shared column slip %d\n",
-            code_2k.sched_len, code_2k.max_layer_pairs, code_2k.rebuild_crc[0], code_2k.rebuild_crc[1], slip);
+    fprintf(stderr, "2K schedule %d pairs, largest layer %d pairs, K256 %08X, K64 %08X, no stall at write latency 1 to %d, "
+                    "read %d cycles after write at latency %d\n",
+            code_2k.sched_len, code_2k.max_layer_pairs, code_2k.rebuild_crc[0], code_2k.rebuild_crc[1],
+            WRITE_LATENCY_MAX_2K, gap, WRITE_LATENCY_2K);
     return 0;
 }

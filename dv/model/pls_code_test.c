@@ -51,21 +51,17 @@ static void test_fields(const pls_code *code)
 /* STRUCTURE OF THE 2 KIB MATRIX */
 static void test_structure_2k(const pls_code *code)
 {
-    static const int degree[8] = {35, 34, 35, 34, 36, 34, 35, 34};
-    int c, k, r, even = 0, odd = 0, ok = 1, shared = 0;
+    int c, k, r, ok = 1, adjacent = 1, degrees = 1, links = 1;
     char detail[96];
     for (c = 0; c < code->info_cols; c++) {
-        int parity = code->col_row[c][0] & 1, same = code->col_weight[c] == 4;
-        for (k = 0; k < code->col_weight[c]; k++)
-            same &= (code->col_row[c][k] & 1) == parity;
-        ok &= same;
-        if (same && parity)
-            odd++;
-        else if (same)
-            even++;
+        int pairs = 0;
+        ok &= code->col_weight[c] == 4;
+        for (r = 0; r < 8; r++)
+            pairs += entry_shift(code, r, c) >= 0 && entry_shift(code, (r + 1) % 8, c) >= 0;
+        adjacent &= pairs <= 1;
     }
-    snprintf(detail, sizeof detail, "%d in even rows, %d in odd rows", even, odd);
-    report_code(code, "information columns weight 4, one row parity", ok && even == 33 && odd == 32, detail);
+    report_code(code, "information columns weight 4", ok, "");
+    report_code(code, "at most one pair of consecutive rows per column", adjacent, "");
 
     ok = code->col_weight[65] == 3 && entry_shift(code, 0, 65) == 1 && entry_shift(code, 4, 65) == 0 &&
          entry_shift(code, 7, 65) == 1;
@@ -74,19 +70,23 @@ static void test_structure_2k(const pls_code *code)
               entry_shift(code, k + 1, 66 + k) == 0;
     report_code(code, "dual-diagonal parity, column 65 weight 3", ok, "");
 
-    ok = 1;
     for (r = 0; r < 8; r++) {
-        int n = 0;
-        for (c = 0; c < code->cols; c++)
-            n += entry_shift(code, r, c) >= 0;
-        ok &= n == degree[r];
-        for (c = 0; c < code->info_cols; c++)
-            if (entry_shift(code, r, c) >= 0 && entry_shift(code, (r + 1) % 8, c) >= 0)
-                shared++;
+        int degree = 0, shared_info = 0, shared_parity = 0;
+        for (c = 0; c < code->cols; c++) {
+            int both = entry_shift(code, r, c) >= 0 && entry_shift(code, (r + 1) % 8, c) >= 0;
+            if (c < code->info_cols) {
+                degree += entry_shift(code, r, c) >= 0;
+                shared_info += both;
+            } else {
+                shared_parity += both;
+            }
+        }
+        degrees &= degree == 32 || degree == 33;
+        links &= shared_info == 2 && shared_parity == 1;
     }
-    report_code(code, "row degrees 35 34 35 34 36 34 35 34", ok, "");
-    snprintf(detail, sizeof detail, "%d shared information columns", shared);
-    report_code(code, "consecutive layers share only parity columns", shared == 0, detail);
+    report_code(code, "row information degrees 32 or 33", degrees, "");
+    snprintf(detail, sizeof detail, "layers l and l+1, 7 and 0 included");
+    report_code(code, "consecutive layers share 2 info, 1 parity column", links, detail);
 }
 
 /* GIRTH: no two columns meet in two rows with equal shift differences */
@@ -143,49 +143,54 @@ static void test_schedule(const pls_code *code)
     report_code(code, "first appearance marked exactly once per column", init, "");
 }
 
-/* pair of column c in layer r, or -1 */
-static int pair_of(const pls_code *code, int r, int c)
+/* CORE TIMING
+ * One pair per cycle; phase 2 writes pair p of a layer latency + p cycles after the layer's last
+ * issue and after the previous layer's writes; a read must follow its column's write. The
+ * schedule is run from an idle start, and the third iteration is counted. */
+static int stall_cycles(const pls_code *code, int latency)
 {
-    int k;
-    for (k = 0; k < code->layer_edges[r]; k++)
-        if (code->layer_edge[r][k].col == c)
-            return code->layer_edge[r][k].pos / 2;
-    return -1;
-}
-
-static int layer_pairs(const pls_code *code, int r)
-{
-    int k, n = 0;
-    for (k = 0; k < code->layer_edges[r]; k++)
-        if (code->layer_edge[r][k].pos / 2 + 1 > n)
-            n = code->layer_edge[r][k].pos / 2 + 1;
-    return n;
-}
-
-static void test_order_2k(const pls_code *code)
-{
-    int r, c, d, same = 1, ends = 1, slip = 0;
-    char detail[96];
-    for (r = 0; r < 8; r++) {
-        int later = (r + 2) % 8, next_col = r < 7 ? 66 + r : 65, prev_col = r == 0 ? 65 : 65 + r;
-        ends &= pair_of(code, r, next_col) == 0 && pair_of(code, r, prev_col) == layer_pairs(code, r) - 1;
-        for (c = 0; c < code->info_cols; c++) {
-            int p = pair_of(code, r, c), q = pair_of(code, later, c);
-            if (p < 0 || q < 0)
-                continue;
-            if (p - q > slip)
-                slip = p - q;
-            for (d = 0; d < code->info_cols; d++) {
-                int p2 = pair_of(code, r, d), q2 = pair_of(code, later, d);
-                if (p2 < 0 || q2 < 0)
-                    continue;
-                same &= (p < p2) == (q < q2) && (p == p2) == (q == q2);
+    static long ready[PLS_MODEL_COLS];
+    long now = 0, writes_end = -1;
+    int iteration, r, k, stalls = 0;
+    for (k = 0; k < PLS_MODEL_COLS; k++)
+        ready[k] = 0;
+    for (iteration = 0; iteration < 3; iteration++)
+        for (r = 0; r < code->rows; r++) {
+            long issue[PLS_LAYER_EDGES_MAX / 2], first_write;
+            int pairs = 0, pair;
+            for (k = 0; k < code->layer_edges[r]; k++)
+                if (code->layer_edge[r][k].pos / 2 + 1 > pairs)
+                    pairs = code->layer_edge[r][k].pos / 2 + 1;
+            for (pair = 0; pair < pairs; pair++) {
+                long wait = now;
+                for (k = 0; k < code->layer_edges[r]; k++)
+                    if (code->layer_edge[r][k].pos / 2 == pair && ready[code->layer_edge[r][k].col] > wait)
+                        wait = ready[code->layer_edge[r][k].col];
+                if (iteration == 2)
+                    stalls += (int)(wait - now);
+                issue[pair] = wait;
+                now = wait + 1;
             }
+            first_write = issue[pairs - 1] + latency;
+            if (first_write <= writes_end)
+                first_write = writes_end + 1;
+            for (k = 0; k < code->layer_edges[r]; k++)
+                ready[code->layer_edge[r][k].col] = first_write + code->layer_edge[r][k].pos / 2 + 1;
+            writes_end = first_write + pairs - 1;
         }
-    }
-    snprintf(detail, sizeof detail, "a shared column is at most %d pair(s) earlier in layer i+2", slip);
-    report_code(code, "layers i, i+2 issue shared columns in one order", same && slip <= 1, detail);
-    report_code(code, "shared parity columns first and last in a layer", ends, "");
+    return stalls;
+}
+
+/* The 2 KiB table is proved to 16 cycles, the 4 KiB one at the core's 12. */
+static void test_timing(const pls_code *code)
+{
+    char detail[64], name[64];
+    int limit = code->format == PLS_FMT_2K ? 16 : 12, latency = 1;
+    while (latency < 40 && stall_cycles(code, latency) == 0)
+        latency++;
+    snprintf(detail, sizeof detail, "first stall at write latency %d", latency);
+    snprintf(name, sizeof name, "no hazard stall up to write latency %d", limit);
+    report_code(code, name, latency > limit, detail);
 }
 
 /* ENCODER AND SYNDROME */
@@ -302,10 +307,9 @@ int main(void)
                 continue;
             }
             test_fields(&code);
-            if (format == PLS_FMT_2K) {
+            if (format == PLS_FMT_2K)
                 test_structure_2k(&code);
-                test_order_2k(&code);
-            }
+            test_timing(&code);
             test_girth(&code);
             test_schedule(&code);
             test_encoder(&code, 0x2000u + (uint64_t)(2 * format + zi));
