@@ -51,8 +51,11 @@ bf-test: $(MODEL_BUILD)/pls_bf_test
 stats-test: $(MODEL_BUILD)/pls_stats_test
 	$(MODEL_BUILD)/pls_stats_test
 
+# worker threads and points, for example FER_ARGS='-t 3' or FER_ARGS='-t 3 2k'
+FER_ARGS ?=
+
 fer: $(MODEL_BUILD)/pls_fer
-	$(MODEL_BUILD)/pls_fer
+	$(MODEL_BUILD)/pls_fer $(FER_ARGS)
 
 code-table: $(MODEL_BUILD)/pls_code_gen
 	$(MODEL_BUILD)/pls_code_gen $(REPO_ROOT)/rtl/pls_code_table.vh $(MODEL_DIR)/pls_code_table.h
