@@ -1,5 +1,5 @@
-// Tag lifetime, completion, descriptor, cell mode and active-class proof of the job tracker at
-// four tags.
+// Tag lifetime, completion, descriptor, cell mode, codeword format and active-class proof of
+// the job tracker at four tags.
 
 `include "pls_defs.vh"
 
@@ -14,6 +14,7 @@ module pls_job_tracker_formal (
     input wire                     rst_n,
     input wire                     cfg_enable,
     input wire [ `PLS_CLASSES-1:0] cfg_class_mode,
+    input wire [`PLS_NAMESPACES-1:0] cfg_ns_format,
     input wire                     s_job_valid,
     input wire [   `PLS_TAG_W-1:0] s_job_tag,
     input wire [   `PLS_DIE_W-1:0] s_job_die,
@@ -21,6 +22,7 @@ module pls_job_tracker_formal (
     input wire [  `PLS_PAGE_W-1:0] s_job_page,
     input wire [    `PLS_CW_W-1:0] s_job_cw,
     input wire [ `PLS_CLASS_W-1:0] s_job_class,
+    input wire [    `PLS_NS_W-1:0] s_job_ns,
     input wire                     m_cpl_ready,
     input wire                     m_new_ready,
     input wire [   `PLS_TAG_W-1:0] lookup_tag,
@@ -48,12 +50,14 @@ module pls_job_tracker_formal (
   wire [   `PLS_DIE_W-1:0] m_new_die;
   wire [ `PLS_CLASS_W-1:0] m_new_class;
   wire                     m_new_mode;
+  wire                     m_new_fmt;
   wire [   `PLS_DIE_W-1:0] lookup_die;
   wire [ `PLS_BLOCK_W-1:0] lookup_block;
   wire [  `PLS_PAGE_W-1:0] lookup_page;
   wire [    `PLS_CW_W-1:0] lookup_cw;
   wire [ `PLS_CLASS_W-1:0] lookup_class;
   wire                     lookup_mode;
+  wire                     lookup_fmt;
   wire                     s_fin_ready;
   wire                     err_dup_tag;
   wire [   `PLS_TAG_W-1:0] err_dup_tag_value;
@@ -65,6 +69,7 @@ module pls_job_tracker_formal (
       .rst_n            (rst_n),
       .cfg_enable       (cfg_enable),
       .cfg_class_mode   (cfg_class_mode),
+      .cfg_ns_format    (cfg_ns_format),
       .s_job_valid      (s_job_valid),
       .s_job_ready      (s_job_ready),
       .s_job_tag        (s_job_tag),
@@ -73,6 +78,7 @@ module pls_job_tracker_formal (
       .s_job_page       (s_job_page),
       .s_job_cw         (s_job_cw),
       .s_job_class      (s_job_class),
+      .s_job_ns         (s_job_ns),
       .m_cpl_valid      (m_cpl_valid),
       .m_cpl_ready      (m_cpl_ready),
       .m_cpl_tag        (m_cpl_tag),
@@ -86,6 +92,7 @@ module pls_job_tracker_formal (
       .m_new_die        (m_new_die),
       .m_new_class      (m_new_class),
       .m_new_mode       (m_new_mode),
+      .m_new_fmt        (m_new_fmt),
       .lookup_tag       (lookup_tag),
       .lookup_die       (lookup_die),
       .lookup_block     (lookup_block),
@@ -93,6 +100,7 @@ module pls_job_tracker_formal (
       .lookup_cw        (lookup_cw),
       .lookup_class     (lookup_class),
       .lookup_mode      (lookup_mode),
+      .lookup_fmt       (lookup_fmt),
       .s_fin_valid      (s_fin_valid),
       .s_fin_ready      (s_fin_ready),
       .s_fin_tag        (s_fin_tag),
@@ -130,6 +138,7 @@ module pls_job_tracker_formal (
   reg [`PLS_TAGS-1:0] new_due_reg;  // new-job event not yet taken
   reg [`PLS_TAGS-1:0][DESC_W-1:0] desc_reg;
   reg [`PLS_TAGS-1:0] mode_reg;  // CLASS_MODE bit of the class at the accepting handshake
+  reg [`PLS_TAGS-1:0] fmt_reg;  // NS_FORMAT bit of the namespace at the accepting handshake
   reg dup_due_reg;
   reg [`PLS_TAG_W-1:0] dup_tag_reg;
   reg lookup_due_reg;
@@ -157,6 +166,7 @@ module pls_job_tracker_formal (
         age_reg[s_job_tag]     <= 2'd1;
         desc_reg[s_job_tag]    <= job_desc;
         mode_reg[s_job_tag]    <= cfg_class_mode[s_job_class];
+        fmt_reg[s_job_tag]     <= cfg_ns_format[s_job_ns];
       end
       if (new_take) new_due_reg[m_new_tag] <= 1'b0;
       if (fin_take) begin
@@ -213,12 +223,14 @@ module pls_job_tracker_formal (
   // Both queues hold exactly the tags of their shadow set, each once. These invariants make the
   // properties inductive.
   localparam integer DEPTH = `PLS_TAGS;  // both queues at four tags
-  localparam integer NEW_TAG_LSB = `PLS_DIE_W + `PLS_CLASS_W + 1;
-  localparam integer NEW_MODE_LSB = 0;
+  localparam integer NEW_TAG_LSB = `PLS_DIE_W + `PLS_CLASS_W + 2;
+  localparam integer NEW_MODE_LSB = 1;
+  localparam integer NEW_FMT_LSB = 0;
   localparam integer CPL_TAG_LSB = `PLS_STATUS_W + `PLS_STEP_W + `PLS_READS_W + `PLS_FLIPS_W;
 
   reg [`PLS_TAG_W-1:0] new_entry[DEPTH+1];  // entry 0 is the output stage
   reg new_entry_mode[DEPTH+1];
+  reg new_entry_fmt[DEPTH+1];
   reg [`PLS_TAG_W-1:0] cpl_entry[DEPTH+1];
   reg new_queue_ok;
   reg cpl_queue_ok;
@@ -230,6 +242,8 @@ module pls_job_tracker_formal (
         : dut.u_new_fifo.hold_data_reg[NEW_TAG_LSB+:`PLS_TAG_W];
     new_entry_mode[0] = dut.u_new_fifo.fetched_reg ? dut.u_new_fifo.u_ram.g_flops.g_group[0].rd_data_reg[NEW_MODE_LSB]
         : dut.u_new_fifo.hold_data_reg[NEW_MODE_LSB];
+    new_entry_fmt[0] = dut.u_new_fifo.fetched_reg ? dut.u_new_fifo.u_ram.g_flops.g_group[0].rd_data_reg[NEW_FMT_LSB]
+        : dut.u_new_fifo.hold_data_reg[NEW_FMT_LSB];
     cpl_entry[0] = dut.u_cpl_fifo.fetched_reg ? dut.u_cpl_fifo.u_ram.g_flops.g_group[0].rd_data_reg[CPL_TAG_LSB+:`PLS_TAG_W]
         : dut.u_cpl_fifo.hold_data_reg[CPL_TAG_LSB+:`PLS_TAG_W];
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
@@ -237,6 +251,8 @@ module pls_job_tracker_formal (
           (dut.u_new_fifo.rd_ptr_reg + entry) % DEPTH][NEW_TAG_LSB+:`PLS_TAG_W];
       new_entry_mode[entry+1] = dut.u_new_fifo.u_ram.g_flops.g_group[0].mem[
           (dut.u_new_fifo.rd_ptr_reg + entry) % DEPTH][NEW_MODE_LSB];
+      new_entry_fmt[entry+1] = dut.u_new_fifo.u_ram.g_flops.g_group[0].mem[
+          (dut.u_new_fifo.rd_ptr_reg + entry) % DEPTH][NEW_FMT_LSB];
       cpl_entry[entry+1] = dut.u_cpl_fifo.u_ram.g_flops.g_group[0].mem[
           (dut.u_cpl_fifo.rd_ptr_reg + entry) % DEPTH][CPL_TAG_LSB+:`PLS_TAG_W];
     end
@@ -259,6 +275,7 @@ module pls_job_tracker_formal (
       if (entry == 0 ? dut.u_new_fifo.out_valid_reg : entry <= dut.u_new_fifo.ram_count_reg) begin
         if (!new_due_reg[new_entry[entry]]) new_queue_ok = 1'b0;
         if (new_entry_mode[entry] != mode_reg[new_entry[entry]]) new_queue_ok = 1'b0;
+        if (new_entry_fmt[entry] != fmt_reg[new_entry[entry]]) new_queue_ok = 1'b0;
         for (other = entry + 1; other <= DEPTH; other = other + 1) begin
           if (other <= dut.u_new_fifo.ram_count_reg && new_entry[other] == new_entry[entry]) begin
             new_queue_ok = 1'b0;
@@ -333,6 +350,17 @@ module pls_job_tracker_formal (
   a_mode_held :
   assert property (@(posedge clk)
       !rst_n || (dut.mode_reg & dut.active_reg) == (mode_reg & dut.active_reg));
+
+  a_new_fmt :
+  assert property (@(posedge clk) !(rst_n && new_take) || m_new_fmt == fmt_reg[m_new_tag]);
+
+  a_lookup_fmt :
+  assert property (@(posedge clk) !(rst_n && lookup_due_reg) || lookup_fmt == fmt_reg[lookup_tag_reg]);
+
+  // The format of a tag holds from its accepting handshake to its completion handshake.
+  a_fmt_held :
+  assert property (@(posedge clk)
+      !rst_n || (dut.fmt_reg & dut.active_reg) == (fmt_reg & dut.active_reg));
 
   a_class_active :
   assert property (@(posedge clk) !rst_n || class_active == busy_classes);

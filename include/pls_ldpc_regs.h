@@ -26,6 +26,7 @@
 #define PLS_REG_BF_FALLBACKS 0x050u
 #define PLS_REG_CLASS_MODE 0x054u
 #define PLS_REG_SOFT_QLC 0x058u
+#define PLS_REG_NS_FORMAT 0x05Cu
 #define PLS_REG_STICKY_BASE 0x100u
 #define PLS_REG_STICKY_QLC_BASE 0x180u
 #define PLS_REG_LLR_BASE 0x200u
@@ -42,7 +43,7 @@
 #define PLS_REG_STATS_HIST_BASE 0x840u
 #define PLS_REG_RETRY_EXT_BASE 0x1000u
 
-/* The register space spans 13 address bits. 0x05C to 0x0FC, 0x280 to 0x3FC and 0x1400 to
+/* The register space spans 13 address bits. 0x060 to 0x0FC, 0x280 to 0x3FC and 0x1400 to
    0x1FFC are unmapped and answer SLVERR. */
 #define PLS_REG_ADDR_BITS 13
 #define PLS_REG_SPACE_SIZE 0x2000u
@@ -67,7 +68,7 @@
 #define PLS_REG_STATS_HIST(bin) (PLS_REG_STATS_HIST_BASE + 4u * (bin))
 
 /* ID: "PLS", major and minor version of the release */
-#define PLS_ID_VALUE 0x504C5311u
+#define PLS_ID_VALUE 0x504C5312u
 #define PLS_ID_BLOCK_SHIFT 8
 #define PLS_ID_BLOCK_MASK 0xFFFFFF00u
 #define PLS_ID_MAJOR_SHIFT 4
@@ -88,6 +89,8 @@
 #define PLS_CAPABILITY_BF_ENGINES_MASK 0x003C0000u
 #define PLS_CAPABILITY_SOFT_QLC_SHIFT 22
 #define PLS_CAPABILITY_SOFT_QLC_MASK 0x00400000u
+#define PLS_CAPABILITY_FORMAT_2K_SHIFT 23
+#define PLS_CAPABILITY_FORMAT_2K_MASK 0x00800000u
 
 /* CONTROL */
 #define PLS_CONTROL_ENABLE_SHIFT 0
@@ -205,6 +208,14 @@
 #define PLS_SOFT_DELTA_QLC_SHIFT 0
 #define PLS_SOFT_DELTA_QLC_MASK 0x000000FFu
 #define PLS_SOFT_QLC_RESET 0x00000002u
+
+/* NS_FORMAT, the codeword size of each namespace index, one bit per namespace */
+#define PLS_NAMESPACES 32u
+#define PLS_NS_FORMAT_SHIFT(ns) (ns)
+#define PLS_NS_FORMAT_MASK 0xFFFFFFFFu
+#define PLS_NS_FORMAT_4K 0u
+#define PLS_NS_FORMAT_2K 1u
+#define PLS_NS_FORMAT_RESET 0x00000000u
 
 /* Sticky table entry, STICKY for TLC jobs and STICKY_QLC for QLC jobs */
 #define PLS_STICKY_ENTRY_SHIFT 0

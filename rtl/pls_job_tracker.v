@@ -3,10 +3,11 @@
 `include "pls_defs.vh"
 
 module pls_job_tracker (
-    input wire                    clk,
-    input wire                    rst_n,
-    input wire                    cfg_enable,
-    input wire [`PLS_CLASSES-1:0] cfg_class_mode,
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire                       cfg_enable,
+    input wire [   `PLS_CLASSES-1:0] cfg_class_mode,
+    input wire [`PLS_NAMESPACES-1:0] cfg_ns_format,
 
     // JOB DESCRIPTORS
     input  wire                    s_job_valid,
@@ -17,6 +18,7 @@ module pls_job_tracker (
     input  wire [ `PLS_PAGE_W-1:0] s_job_page,
     input  wire [   `PLS_CW_W-1:0] s_job_cw,
     input  wire [`PLS_CLASS_W-1:0] s_job_class,
+    input  wire [   `PLS_NS_W-1:0] s_job_ns,
 
     // COMPLETIONS
     output wire                     m_cpl_valid,
@@ -34,6 +36,7 @@ module pls_job_tracker (
     output wire [  `PLS_DIE_W-1:0] m_new_die,
     output wire [`PLS_CLASS_W-1:0] m_new_class,
     output wire                    m_new_mode,
+    output wire                    m_new_fmt,
 
     // DESCRIPTOR LOOKUP
     input  wire [  `PLS_TAG_W-1:0] lookup_tag,
@@ -43,6 +46,7 @@ module pls_job_tracker (
     output wire [   `PLS_CW_W-1:0] lookup_cw,
     output wire [`PLS_CLASS_W-1:0] lookup_class,
     output reg                     lookup_mode,
+    output reg                     lookup_fmt,
 
     // FINISHED JOBS
     input  wire                     s_fin_valid,
@@ -62,7 +66,8 @@ module pls_job_tracker (
 
   localparam integer DESC_W = `PLS_DIE_W + `PLS_BLOCK_W + `PLS_PAGE_W + `PLS_CW_W + `PLS_CLASS_W;
   localparam integer MODE_W = 1;  // cell mode of a job
-  localparam integer NEW_W = `PLS_TAG_W + `PLS_DIE_W + `PLS_CLASS_W + MODE_W;
+  localparam integer FMT_W = 1;  // codeword format of a job
+  localparam integer NEW_W = `PLS_TAG_W + `PLS_DIE_W + `PLS_CLASS_W + MODE_W + FMT_W;
   localparam integer CPL_W = `PLS_TAG_W + `PLS_STATUS_W + `PLS_STEP_W + `PLS_READS_W + `PLS_FLIPS_W;
   localparam integer NEW_DEPTH = 4;
   localparam integer NEW_ADDR_W = 2;
@@ -76,12 +81,14 @@ module pls_job_tracker (
   wire                 cpl_take;
   wire [    CPL_W-1:0] cpl_data;
   wire                 job_mode;
+  wire                 job_fmt;
 
   assign s_job_ready = rst_n && cfg_enable && new_fifo_ready;
   assign job_take = s_job_valid && s_job_ready;
   assign job_dup = active_reg[s_job_tag];
   assign job_new = job_take && !job_dup;
   assign job_mode = cfg_class_mode[s_job_class];
+  assign job_fmt = cfg_ns_format[s_job_ns];
   assign cpl_take = m_cpl_valid && m_cpl_ready;
 
   // A descriptor that meets the completion handshake of its own tag still sees the tag active
@@ -117,17 +124,18 @@ module pls_job_tracker (
       .rst_n(rst_n),
       .s_valid(job_new),
       .s_ready(new_fifo_ready),
-      .s_data({s_job_tag, s_job_die, s_job_class, job_mode}),
+      .s_data({s_job_tag, s_job_die, s_job_class, job_mode, job_fmt}),
       .m_valid(m_new_valid),
       .m_ready(m_new_ready),
-      .m_data({m_new_tag, m_new_die, m_new_class, m_new_mode})
+      .m_data({m_new_tag, m_new_die, m_new_class, m_new_mode, m_new_fmt})
   );
 
-  // MODE AND CLASS PER TAG
+  // MODE, FORMAT AND CLASS PER TAG
   // The class is copied into flops because the active-class bits read every tag at once. The
-  // mode is kept in flops rather than in the descriptor RAM because it is control state that
-  // reset must clear, which the RAM is not.
+  // mode and the format are kept in flops rather than in the descriptor RAM because they are
+  // control state that reset must clear, which the RAM is not.
   reg [`PLS_TAGS-1:0] mode_reg;
+  reg [`PLS_TAGS-1:0] fmt_reg;
   reg [`PLS_TAGS*`PLS_CLASS_W-1:0] class_reg;
   reg [`PLS_TAGS-1:0] class_match[0:`PLS_CLASSES-1];
   integer tag;
@@ -136,9 +144,11 @@ module pls_job_tracker (
   always @(posedge clk) begin
     if (!rst_n) begin
       mode_reg  <= {`PLS_TAGS{1'b0}};
+      fmt_reg   <= {`PLS_TAGS{`PLS_FMT_4K}};
       class_reg <= {(`PLS_TAGS * `PLS_CLASS_W) {1'b0}};
     end else if (job_new) begin
       mode_reg[s_job_tag] <= job_mode;
+      fmt_reg[s_job_tag] <= job_fmt;
       class_reg[s_job_tag*`PLS_CLASS_W+:`PLS_CLASS_W] <= s_job_class;
     end
   end
@@ -188,8 +198,10 @@ module pls_job_tracker (
   always @(posedge clk) begin
     if (!rst_n) begin
       lookup_mode <= `PLS_MODE_TLC;
+      lookup_fmt  <= `PLS_FMT_4K;
     end else begin
       lookup_mode <= store_collide ? job_mode : mode_reg[lookup_tag];
+      lookup_fmt  <= store_collide ? job_fmt : fmt_reg[lookup_tag];
     end
   end
 

@@ -373,8 +373,6 @@ module pls_ldpc_top #(
   wire                                        frel_fmt;
 
   // FORMAT PLACEHOLDERS
-  assign new_fmt = 1'b0;
-  assign lookup_fmt = 1'b0;
   assign hdr_resp_fmt = 1'b0;
   assign dec_fmt = 1'b0;
   assign creq_fmt = 1'b0;
@@ -384,7 +382,6 @@ module pls_ldpc_top #(
   assign rdone_fmt = 1'b0;
   assign rbreq_fmt = 1'b0;
   assign frel_fmt = 1'b0;
-  assign cfg_ns_format = {`PLS_NAMESPACES{1'b0}};
   assign m_rd_fmt = 1'b0;
   assign m_wr_tuser = {`PLS_WR_USER_W{1'b0}};
 
@@ -525,6 +522,7 @@ module pls_ldpc_top #(
       .active_jobs(active_jobs),
       .class_active(class_active),
       .cfg_class_mode(cfg_class_mode),
+      .cfg_ns_format(cfg_ns_format),
       .stats_ctl_wr_en(stats_ctl_wr_en),
       .stats_ctl_wr_bin_shift(stats_ctl_wr_bin_shift),
       .stats_ctl_wr_interval_shift(stats_ctl_wr_interval_shift),
@@ -540,6 +538,7 @@ module pls_ldpc_top #(
       .rst_n(rst_n_reg),
       .cfg_enable(cfg_enable),
       .cfg_class_mode(cfg_class_mode),
+      .cfg_ns_format(cfg_ns_format),
       .s_job_valid(s_job_valid),
       .s_job_ready(s_job_ready),
       .s_job_tag(s_job_tag),
@@ -548,6 +547,7 @@ module pls_ldpc_top #(
       .s_job_page(s_job_page),
       .s_job_cw(s_job_cw),
       .s_job_class(s_job_class),
+      .s_job_ns(s_job_ns),
       .m_cpl_valid(m_cpl_valid),
       .m_cpl_ready(m_cpl_ready),
       .m_cpl_tag(m_cpl_tag),
@@ -561,6 +561,7 @@ module pls_ldpc_top #(
       .m_new_die(new_die),
       .m_new_class(new_class),
       .m_new_mode(new_mode),
+      .m_new_fmt(new_fmt),
       .lookup_tag(lookup_tag),
       .lookup_die(lookup_die),
       .lookup_block(lookup_block),
@@ -568,6 +569,7 @@ module pls_ldpc_top #(
       .lookup_cw(lookup_cw),
       .lookup_class(lookup_class),
       .lookup_mode(lookup_mode),
+      .lookup_fmt(lookup_fmt),
       .s_fin_valid(fin_valid),
       .s_fin_ready(fin_ready),
       .s_fin_tag(fin_tag),

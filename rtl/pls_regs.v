@@ -50,6 +50,7 @@ module pls_regs #(
     output wire [                       `PLS_DIES-1:0] cfg_stripe_mask,
     output wire [`PLS_LLR_TABLES*`PLS_LLR_TABLE_W-1:0] cfg_llr_tables,
     output wire [                    `PLS_CLASSES-1:0] cfg_class_mode,
+    output wire [                 `PLS_NAMESPACES-1:0] cfg_ns_format,
 
     // BIT-FLIPPING TIER
     output wire                           cfg_bf_enable,
@@ -117,6 +118,7 @@ module pls_regs #(
   localparam REBUILD_BUILT = 1'b1;
 `endif
   localparam SOFT_QLC_BUILT = 1'b1;
+  localparam FORMAT_2K_BUILT = 1'b1;
 
   // First bit of a register in the control space
   /* verilator lint_off UNUSEDSIGNAL */
@@ -161,6 +163,7 @@ module pls_regs #(
   wire                     wr_bf_fallbacks;
   wire                     wr_class_mode;
   wire                     wr_soft_qlc;
+  wire                     wr_ns_format;
   wire                     flag_control;
   wire                     flag_syn_ceiling;
   wire                     flag_erased_threshold;
@@ -172,6 +175,7 @@ module pls_regs #(
   wire                     flag_bf_threshold_w3;
   wire                     flag_bf_threshold_w2;
   wire                     flag_class_mode;
+  wire                     flag_ns_format;
   wire                     flag_sticky;
   wire                     flag_sticky_qlc;
   wire                     flag_llr;
@@ -218,6 +222,7 @@ module pls_regs #(
       .wr_bf_fallbacks(wr_bf_fallbacks),
       .wr_class_mode(wr_class_mode),
       .wr_soft_qlc(wr_soft_qlc),
+      .wr_ns_format(wr_ns_format),
       .stats_ctl_wr_en(stats_ctl_wr_en),
       .flag_control(flag_control),
       .flag_syn_ceiling(flag_syn_ceiling),
@@ -230,6 +235,7 @@ module pls_regs #(
       .flag_bf_threshold_w3(flag_bf_threshold_w3),
       .flag_bf_threshold_w2(flag_bf_threshold_w2),
       .flag_class_mode(flag_class_mode),
+      .flag_ns_format(flag_ns_format),
       .flag_sticky(flag_sticky),
       .flag_sticky_qlc(flag_sticky_qlc),
       .flag_llr(flag_llr)
@@ -248,6 +254,7 @@ module pls_regs #(
   wire [                                31:0] bf_threshold_w2_value;
   wire [                    `PLS_CLASSES-1:0] class_mode_value;
   wire [                                31:0] soft_qlc_value;
+  wire [                 `PLS_NAMESPACES-1:0] ns_format_value;
   wire [`PLS_LLR_TABLES*`PLS_LLR_TABLE_W-1:0] llr_tables_stored;
   wire [             `PLS_REG_LLR_WORD_W-1:0] wr_llr_index;
   wire                                        llr_write;
@@ -279,6 +286,7 @@ module pls_regs #(
       .wr_bf_threshold_w2(wr_bf_threshold_w2),
       .wr_class_mode(wr_class_mode),
       .wr_soft_qlc(wr_soft_qlc),
+      .wr_ns_format(wr_ns_format),
       .flag_control(flag_control),
       .flag_syn_ceiling(flag_syn_ceiling),
       .flag_erased_threshold(flag_erased_threshold),
@@ -290,6 +298,7 @@ module pls_regs #(
       .flag_bf_threshold_w3(flag_bf_threshold_w3),
       .flag_bf_threshold_w2(flag_bf_threshold_w2),
       .flag_class_mode(flag_class_mode),
+      .flag_ns_format(flag_ns_format),
       .cfg_enable(cfg_enable),
       .cfg_soft_en(cfg_soft_en),
       .cfg_rebuild_en(cfg_rebuild_en),
@@ -306,6 +315,7 @@ module pls_regs #(
       .cfg_stripe_mask(cfg_stripe_mask),
       .cfg_llr_tables(cfg_llr_tables),
       .cfg_class_mode(cfg_class_mode),
+      .cfg_ns_format(cfg_ns_format),
       .cfg_bf_enable(cfg_bf_enable),
       .cfg_bf_weight_limit(cfg_bf_weight_limit),
       .cfg_bf_max_iter(cfg_bf_max_iter),
@@ -324,6 +334,7 @@ module pls_regs #(
       .bf_threshold_w2_value(bf_threshold_w2_value),
       .class_mode_value(class_mode_value),
       .soft_qlc_value(soft_qlc_value),
+      .ns_format_value(ns_format_value),
       .llr_tables_stored(llr_tables_stored)
   );
 
@@ -409,7 +420,8 @@ module pls_regs #(
   wire [31:0] capability_value;
 
   assign capability_value = {
-    9'd0,
+    8'd0,
+    FORMAT_2K_BUILT,
     SOFT_QLC_BUILT,
     BF_ENGINES_VALUE[3:0],
     Z_VALUE[9:0],
@@ -444,6 +456,7 @@ module pls_regs #(
     ctrl_space[ctrl_lsb(`PLS_REG_BF_FALLBACKS)+:32] = bf_fallbacks_value;
     ctrl_space[ctrl_lsb(`PLS_REG_CLASS_MODE)+:`PLS_CLASSES] = class_mode_value;
     ctrl_space[ctrl_lsb(`PLS_REG_SOFT_QLC)+:32] = soft_qlc_value;
+    ctrl_space[ctrl_lsb(`PLS_REG_NS_FORMAT)+:`PLS_NAMESPACES] = ns_format_value;
   end
 
   // Each STATS_CONTROL field lies in one byte, so it is merged from its own strobe without

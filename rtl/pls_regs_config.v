@@ -28,6 +28,7 @@ module pls_regs_config (
     input wire wr_bf_threshold_w2,
     input wire wr_class_mode,
     input wire wr_soft_qlc,
+    input wire wr_ns_format,
 
     // FLAGS TAKEN WITH THE ADDRESS
     input wire flag_control,
@@ -41,6 +42,7 @@ module pls_regs_config (
     input wire flag_bf_threshold_w3,
     input wire flag_bf_threshold_w2,
     input wire flag_class_mode,
+    input wire flag_ns_format,
 
     // CONFIGURATION
     output wire                                        cfg_enable,
@@ -59,6 +61,7 @@ module pls_regs_config (
     output wire [                       `PLS_DIES-1:0] cfg_stripe_mask,
     output wire [`PLS_LLR_TABLES*`PLS_LLR_TABLE_W-1:0] cfg_llr_tables,
     output wire [                    `PLS_CLASSES-1:0] cfg_class_mode,
+    output wire [                 `PLS_NAMESPACES-1:0] cfg_ns_format,
 
     // BIT-FLIPPING TIER
     output wire                           cfg_bf_enable,
@@ -81,6 +84,7 @@ module pls_regs_config (
     output wire [                                31:0] bf_threshold_w2_value,
     output wire [                    `PLS_CLASSES-1:0] class_mode_value,
     output wire [                                31:0] soft_qlc_value,
+    output wire [                 `PLS_NAMESPACES-1:0] ns_format_value,
     output wire [`PLS_LLR_TABLES*`PLS_LLR_TABLE_W-1:0] llr_tables_stored
 );
 
@@ -210,6 +214,17 @@ module pls_regs_config (
     end
   end
 
+  // CODEWORD FORMAT PER NAMESPACE
+  reg [`PLS_NAMESPACES-1:0] ns_format_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ns_format_reg <= {`PLS_NAMESPACES{`PLS_FMT_4K}};
+    end else if (wr_ns_format) begin
+      ns_format_reg <= wr_merged[`PLS_NAMESPACES-1:0];
+    end
+  end
+
   // BIT-FLIPPING SETTINGS
   assign bf_config_value = {bf_weight_limit_reg, 3'd0, bf_max_iter_reg, 7'd0, bf_enable_reg};
   assign bf_threshold_w4_value = {{(32 - `PLS_BF_THRESHOLD_W) {1'b0}}, bf_threshold_w4_reg};
@@ -262,12 +277,13 @@ module pls_regs_config (
   // Each is merged from its own register by the strobes, which keeps the register mux off the
   // path. CRC_INSERT, SOFT_DELTA, SOFT_DELTA_QLC and READ_TIMEOUT stay registered, because their units take
   // them a cycle after the event that samples them.
-  wire [              2:0] control_written;
-  wire [`PLS_WEIGHT_W-1:0] syn_ceiling_written;
-  wire [ `PLS_COUNT_W-1:0] erased_threshold_written;
-  wire [ `PLS_ENTRY_W-1:0] retry_limit_written;
-  wire [    `PLS_DIES-1:0] stripe_mask_written;
-  wire [ `PLS_CLASSES-1:0] class_mode_written;
+  wire [                2:0] control_written;
+  wire [  `PLS_WEIGHT_W-1:0] syn_ceiling_written;
+  wire [   `PLS_COUNT_W-1:0] erased_threshold_written;
+  wire [   `PLS_ENTRY_W-1:0] retry_limit_written;
+  wire [      `PLS_DIES-1:0] stripe_mask_written;
+  wire [   `PLS_CLASSES-1:0] class_mode_written;
+  wire [`PLS_NAMESPACES-1:0] ns_format_written;
 
   assign control_written = (control_value[2:0] & ~wr_mask[2:0]) | (wr_data[2:0] & wr_mask[2:0]);
   assign syn_ceiling_written = (syn_ceiling_reg & ~wr_mask[15:0]) | (wr_data[15:0] & wr_mask[15:0]);
@@ -291,6 +307,9 @@ module pls_regs_config (
   // The job tracker takes the mode of a class at the descriptor handshake, so a descriptor in
   // the cycle in which the write takes effect gets the new mode.
   assign cfg_class_mode = write_go && flag_class_mode ? class_mode_written : class_mode_reg;
+  // The format of a namespace is taken at the descriptor handshake in the same way.
+  assign ns_format_written = merge(ns_format_reg, wr_data, wr_mask);
+  assign cfg_ns_format = write_go && flag_ns_format ? ns_format_written : ns_format_reg;
 
   // The decode settings go to the dispatcher, which samples them as it takes a request.
   reg [`PLS_LLR_TABLES*`PLS_LLR_TABLE_W-1:0] llr_tables_written;
@@ -340,6 +359,7 @@ module pls_regs_config (
   assign erased_threshold_value = erased_threshold_reg;
   assign stripe_mask_value = stripe_mask_reg;
   assign class_mode_value = class_mode_reg;
+  assign ns_format_value = ns_format_reg;
   assign llr_tables_stored = llr_tables_reg;
 
 endmodule

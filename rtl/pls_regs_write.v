@@ -55,6 +55,7 @@ module pls_regs_write (
     output wire wr_bf_fallbacks,
     output wire wr_class_mode,
     output wire wr_soft_qlc,
+    output wire wr_ns_format,
     output wire stats_ctl_wr_en,
 
     // FLAGS TAKEN WITH THE ADDRESS
@@ -69,6 +70,7 @@ module pls_regs_write (
     output wire flag_bf_threshold_w3,
     output wire flag_bf_threshold_w2,
     output wire flag_class_mode,
+    output wire flag_ns_format,
     output wire flag_sticky,
     output wire flag_sticky_qlc,
     output wire flag_llr
@@ -171,6 +173,7 @@ module pls_regs_write (
   assign wr_bf_fallbacks = write_go && is_ctrl(`PLS_REG_BF_FALLBACKS, wr_word);
   assign wr_class_mode = write_go && is_ctrl(`PLS_REG_CLASS_MODE, wr_word);
   assign wr_soft_qlc = write_go && is_ctrl(`PLS_REG_SOFT_QLC, wr_word);
+  assign wr_ns_format = write_go && is_ctrl(`PLS_REG_NS_FORMAT, wr_word);
   assign stats_ctl_wr_en = write_go && is_ctrl(`PLS_REG_STATS_CONTROL, wr_word);
 
   // WRITE CHANNEL STATE
@@ -244,6 +247,7 @@ module pls_regs_write (
   reg aw_bf_threshold_w3_reg;
   reg aw_bf_threshold_w2_reg;
   reg aw_class_mode_reg;
+  reg aw_ns_format_reg;
 
   always @(posedge clk) begin
     if (s_axil_awvalid && s_axil_awready) begin
@@ -258,6 +262,7 @@ module pls_regs_write (
       aw_bf_threshold_w3_reg <= is_ctrl(`PLS_REG_BF_THRESHOLD_W3, aw_word);
       aw_bf_threshold_w2_reg <= is_ctrl(`PLS_REG_BF_THRESHOLD_W2, aw_word);
       aw_class_mode_reg <= is_ctrl(`PLS_REG_CLASS_MODE, aw_word);
+      aw_ns_format_reg <= is_ctrl(`PLS_REG_NS_FORMAT, aw_word);
     end
   end
 
@@ -272,6 +277,7 @@ module pls_regs_write (
   assign flag_bf_threshold_w3 = aw_bf_threshold_w3_reg;
   assign flag_bf_threshold_w2 = aw_bf_threshold_w2_reg;
   assign flag_class_mode = aw_class_mode_reg;
+  assign flag_ns_format = aw_ns_format_reg;
 
   // WRITE MERGE
   // Every word below CTRL_END is a register, so a write merge takes a word of the control

@@ -5,40 +5,45 @@
 module pls_job_tracker_checker #(
     parameter integer DESC_W = `PLS_DIE_W + `PLS_BLOCK_W + `PLS_PAGE_W + `PLS_CW_W + `PLS_CLASS_W
 ) (
-    input wire                     clk,
-    input wire                     rst_n,
-    input wire                     cfg_enable,
-    input wire [ `PLS_CLASSES-1:0] cfg_class_mode,
-    input wire [ `PLS_CLASS_W-1:0] s_job_class,
-    input wire                     s_job_valid,
-    input wire                     s_job_ready,
-    input wire [   `PLS_TAG_W-1:0] s_job_tag,
-    input wire [       DESC_W-1:0] s_job_desc,
-    input wire [   `PLS_TAG_W-1:0] lookup_tag,
-    input wire [       DESC_W-1:0] lookup_desc,
-    input wire                     m_cpl_valid,
-    input wire                     m_cpl_ready,
-    input wire [   `PLS_TAG_W-1:0] m_cpl_tag,
-    input wire [`PLS_STATUS_W-1:0] m_cpl_status,
-    input wire [  `PLS_STEP_W-1:0] m_cpl_step,
-    input wire [ `PLS_READS_W-1:0] m_cpl_reads,
-    input wire [ `PLS_FLIPS_W-1:0] m_cpl_flips,
-    input wire                     m_new_valid,
-    input wire                     m_new_ready,
-    input wire [   `PLS_TAG_W-1:0] m_new_tag,
-    input wire                     m_new_mode,
-    input wire                     lookup_mode,
-    input wire [ `PLS_CLASSES-1:0] class_active,
-    input wire [    `PLS_TAGS-1:0] mode_flags,
-    input wire                     s_fin_valid,
-    input wire                     s_fin_ready,
-    input wire [   `PLS_TAG_W-1:0] s_fin_tag,
-    input wire                     err_dup_tag,
-    input wire [   `PLS_TAG_W-1:0] err_dup_tag_value,
-    input wire [     `PLS_TAG_W:0] active_jobs,
-    input wire [    `PLS_TAGS-1:0] active_flags,
-    input wire [              2:0] new_queue_level,
-    input wire [     `PLS_TAG_W:0] cpl_queue_level
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire                       cfg_enable,
+    input wire [   `PLS_CLASSES-1:0] cfg_class_mode,
+    input wire [   `PLS_CLASS_W-1:0] s_job_class,
+    input wire [`PLS_NAMESPACES-1:0] cfg_ns_format,
+    input wire [      `PLS_NS_W-1:0] s_job_ns,
+    input wire                       s_job_valid,
+    input wire                       s_job_ready,
+    input wire [     `PLS_TAG_W-1:0] s_job_tag,
+    input wire [         DESC_W-1:0] s_job_desc,
+    input wire [     `PLS_TAG_W-1:0] lookup_tag,
+    input wire [         DESC_W-1:0] lookup_desc,
+    input wire                       m_cpl_valid,
+    input wire                       m_cpl_ready,
+    input wire [     `PLS_TAG_W-1:0] m_cpl_tag,
+    input wire [  `PLS_STATUS_W-1:0] m_cpl_status,
+    input wire [    `PLS_STEP_W-1:0] m_cpl_step,
+    input wire [   `PLS_READS_W-1:0] m_cpl_reads,
+    input wire [   `PLS_FLIPS_W-1:0] m_cpl_flips,
+    input wire                       m_new_valid,
+    input wire                       m_new_ready,
+    input wire [     `PLS_TAG_W-1:0] m_new_tag,
+    input wire                       m_new_mode,
+    input wire                       m_new_fmt,
+    input wire                       lookup_mode,
+    input wire                       lookup_fmt,
+    input wire [   `PLS_CLASSES-1:0] class_active,
+    input wire [      `PLS_TAGS-1:0] mode_flags,
+    input wire [      `PLS_TAGS-1:0] fmt_flags,
+    input wire                       s_fin_valid,
+    input wire                       s_fin_ready,
+    input wire [     `PLS_TAG_W-1:0] s_fin_tag,
+    input wire                       err_dup_tag,
+    input wire [     `PLS_TAG_W-1:0] err_dup_tag_value,
+    input wire [       `PLS_TAG_W:0] active_jobs,
+    input wire [      `PLS_TAGS-1:0] active_flags,
+    input wire [                2:0] new_queue_level,
+    input wire [       `PLS_TAG_W:0] cpl_queue_level
 );
 
   // The block's reset register holds no value before the first clock edge, so nothing is
@@ -88,6 +93,7 @@ module pls_job_tracker_checker #(
   reg [31:0] finished_cycle_reg[0:`PLS_TAGS-1];
   reg [DESC_W-1:0] desc_reg[0:`PLS_TAGS-1];
   reg [`PLS_TAGS-1:0] mode_model_reg;  // CLASS_MODE bit of the class at acceptance
+  reg [`PLS_TAGS-1:0] fmt_model_reg;  // NS_FORMAT bit of the namespace at acceptance
   reg [`PLS_CLASS_W-1:0] class_model_reg[0:`PLS_TAGS-1];
   reg lookup_due_reg;
   reg [`PLS_TAG_W-1:0] lookup_tag_reg;
@@ -108,6 +114,7 @@ module pls_job_tracker_checker #(
         new_cycle_reg[s_job_tag]   <= cycle_reg;
         desc_reg[s_job_tag]        <= s_job_desc;
         mode_model_reg[s_job_tag]  <= cfg_class_mode[s_job_class];
+        fmt_model_reg[s_job_tag]   <= cfg_ns_format[s_job_ns];
         class_model_reg[s_job_tag] <= s_job_class;
       end
       if (new_take) begin
@@ -194,6 +201,52 @@ module pls_job_tracker_checker #(
   c_mode_changed_while_active :
   cover property (@(posedge clk) disable iff (!rst_n || !started) mode_changed);
 
+  // CODEWORD FORMAT
+  // The format is the namespace's NS_FORMAT bit in the cycle of the accepting handshake, and it
+  // stays with the tag until the completion handshake, whatever NS_FORMAT does meanwhile.
+  reg fmt_held;
+  reg fmt_2k_busy;
+  reg fmt_4k_busy;
+
+  always @* begin
+    fmt_held    = 1'b1;
+    fmt_2k_busy = 1'b0;
+    fmt_4k_busy = 1'b0;
+    for (tag = 0; tag < `PLS_TAGS; tag = tag + 1) begin
+      if (tag_state[tag] != TAG_IDLE) begin
+        if (fmt_flags[tag] != fmt_model_reg[tag]) fmt_held = 1'b0;
+        if (fmt_model_reg[tag] == `PLS_FMT_2K) fmt_2k_busy = 1'b1;
+        else fmt_4k_busy = 1'b1;
+      end
+    end
+  end
+
+  a_new_fmt :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      rst_n && new_take |-> m_new_fmt == fmt_model_reg[m_new_tag]);
+
+  a_lookup_fmt :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      rst_n && lookup_due_reg |-> lookup_fmt == fmt_model_reg[lookup_tag_reg]);
+
+  a_fmt_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !started) fmt_held);
+
+  a_fmt_reset :
+  assert property (@(posedge clk) disable iff (!started) !rst_n |=> fmt_flags == {`PLS_TAGS{1'b0}});
+
+  c_mixed_formats :
+  cover property (@(posedge clk) disable iff (!rst_n || !started) fmt_2k_busy && fmt_4k_busy);
+
+  // A descriptor taken in the cycle in which its namespace's bit changes
+  reg [`PLS_NAMESPACES-1:0] ns_format_last;
+
+  always @(posedge clk) ns_format_last <= cfg_ns_format;
+
+  c_format_write_at_handshake :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      job_new && cfg_ns_format[s_job_ns] != ns_format_last[s_job_ns]);
+
   c_all_classes_active :
   cover property (@(posedge clk) disable iff (!rst_n || !started) &class_active);
 
@@ -272,7 +325,7 @@ module pls_job_tracker_checker #(
   a_new_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
       rst_n && m_new_valid && !m_new_ready |=> m_new_valid && $stable(
-      {m_new_tag, m_new_mode}
+      {m_new_tag, m_new_mode, m_new_fmt}
   ));
 
 endmodule
@@ -283,6 +336,8 @@ bind pls_job_tracker pls_job_tracker_checker u_checker (
     .cfg_enable(cfg_enable),
     .cfg_class_mode(cfg_class_mode),
     .s_job_class(s_job_class),
+    .cfg_ns_format(cfg_ns_format),
+    .s_job_ns(s_job_ns),
     .s_job_valid(s_job_valid),
     .s_job_ready(s_job_ready),
     .s_job_tag(s_job_tag),
@@ -300,9 +355,12 @@ bind pls_job_tracker pls_job_tracker_checker u_checker (
     .m_new_ready(m_new_ready),
     .m_new_tag(m_new_tag),
     .m_new_mode(m_new_mode),
+    .m_new_fmt(m_new_fmt),
     .lookup_mode(lookup_mode),
+    .lookup_fmt(lookup_fmt),
     .class_active(class_active),
     .mode_flags(mode_reg),
+    .fmt_flags(fmt_reg),
     .s_fin_valid(s_fin_valid),
     .s_fin_ready(s_fin_ready),
     .s_fin_tag(s_fin_tag),

@@ -41,6 +41,8 @@ module pls_regs_checker (
     input wire                                        aw_llr_reg,
     input wire [`PLS_LLR_TABLES*`PLS_LLR_TABLE_W-1:0] cfg_llr_tables,
     input wire [                    `PLS_CLASSES-1:0] class_mode_reg,
+    input wire [                 `PLS_NAMESPACES-1:0] ns_format_reg,
+    input wire [                 `PLS_NAMESPACES-1:0] cfg_ns_format,
     input wire [                   `PLS_OFFSET_W-1:0] cfg_soft_delta_qlc,
     input wire [                    `PLS_CLASSES-1:0] class_active
 );
@@ -201,6 +203,27 @@ module pls_regs_checker (
       rst_n && !pls_regs.wr_class_mode |=> $stable(
       class_mode_reg
   ));
+
+  // CODEWORD FORMAT
+  // The value passed on is the register, except in the cycle of an NS_FORMAT write, when it is
+  // the value that the register takes on the next edge.
+  a_ns_format_reset :
+  assert property (@(posedge clk) disable iff (!started) !rst_n |=> ns_format_reg == '0);
+
+  a_ns_format_holds :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      rst_n && !pls_regs.wr_ns_format |=> $stable(
+      ns_format_reg
+  ));
+
+  a_ns_format_written :
+  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n |=> $past(
+      cfg_ns_format
+  ) == ns_format_reg);
+
+  a_ns_format_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      !pls_regs.wr_ns_format |-> cfg_ns_format == ns_format_reg);
 
   // QLC SOFT STEP
   // SOFT_DELTA_QLC leaves as its register, so it changes only in the cycle after a write to
@@ -515,6 +538,8 @@ bind pls_regs pls_regs_checker u_checker (
     .aw_llr_reg(u_write.aw_llr_reg),
     .cfg_llr_tables(cfg_llr_tables),
     .class_mode_reg(u_config.class_mode_reg),
+    .ns_format_reg(u_config.ns_format_reg),
+    .cfg_ns_format(cfg_ns_format),
     .cfg_soft_delta_qlc(cfg_soft_delta_qlc),
     .class_active(class_active)
 );

@@ -1,5 +1,5 @@
 // Unit testbench of the job tracker: random jobs, duplicate tags, completions, lookups, cell
-// modes and reset.
+// modes, codeword formats and reset.
 
 `include "pls_defs.vh"
 
@@ -12,13 +12,15 @@ module tb_job_tracker;
   // DUT PORTS
   logic cfg_enable = 1'b1;
   logic [3:0] cfg_class_mode = '0;
+  logic [31:0] cfg_ns_format = '0;
   logic s_job_valid = 1'b0, s_job_ready;
   logic [5:0] s_job_tag = '0;
   logic [4:0] s_job_die = '0;
   logic [15:0] s_job_block = '0;
   logic [11:0] s_job_page = '0;
-  logic [1:0] s_job_cw = '0;
+  logic [2:0] s_job_cw = '0;
   logic [1:0] s_job_class = '0;
+  logic [4:0] s_job_ns = '0;
   logic m_cpl_valid, m_cpl_ready = 1'b0;
   logic [5:0] m_cpl_tag;
   logic [1:0] m_cpl_status, m_cpl_step;
@@ -29,12 +31,15 @@ module tb_job_tracker;
   logic [4:0] m_new_die;
   logic [1:0] m_new_class;
   logic m_new_mode;
+  logic m_new_fmt;
   logic [5:0] lookup_tag = '0;
   logic [4:0] lookup_die;
   logic [15:0] lookup_block;
   logic [11:0] lookup_page;
-  logic [1:0] lookup_cw, lookup_class;
+  logic [2:0] lookup_cw;
+  logic [1:0] lookup_class;
   logic lookup_mode;
+  logic lookup_fmt;
   logic s_fin_valid = 1'b0, s_fin_ready;
   logic [5:0] s_fin_tag = '0;
   logic [1:0] s_fin_status = '0, s_fin_step = '0;
@@ -50,6 +55,7 @@ module tb_job_tracker;
       .rst_n(rst_n),
       .cfg_enable(cfg_enable),
       .cfg_class_mode(cfg_class_mode),
+      .cfg_ns_format(cfg_ns_format),
       .s_job_valid(s_job_valid),
       .s_job_ready(s_job_ready),
       .s_job_tag(s_job_tag),
@@ -58,6 +64,7 @@ module tb_job_tracker;
       .s_job_page(s_job_page),
       .s_job_cw(s_job_cw),
       .s_job_class(s_job_class),
+      .s_job_ns(s_job_ns),
       .m_cpl_valid(m_cpl_valid),
       .m_cpl_ready(m_cpl_ready),
       .m_cpl_tag(m_cpl_tag),
@@ -71,6 +78,7 @@ module tb_job_tracker;
       .m_new_die(m_new_die),
       .m_new_class(m_new_class),
       .m_new_mode(m_new_mode),
+      .m_new_fmt(m_new_fmt),
       .lookup_tag(lookup_tag),
       .lookup_die(lookup_die),
       .lookup_block(lookup_block),
@@ -78,6 +86,7 @@ module tb_job_tracker;
       .lookup_cw(lookup_cw),
       .lookup_class(lookup_class),
       .lookup_mode(lookup_mode),
+      .lookup_fmt(lookup_fmt),
       .s_fin_valid(s_fin_valid),
       .s_fin_ready(s_fin_ready),
       .s_fin_tag(s_fin_tag),
@@ -107,7 +116,7 @@ module tb_job_tracker;
     logic [4:0]  die;
     logic [15:0] block;
     logic [11:0] page;
-    logic [1:0]  cw;
+    logic [2:0]  cw;
     logic [1:0]  class_index;
   } desc_t;
 
@@ -129,6 +138,12 @@ module tb_job_tracker;
   bit lookup_mode_expected;
   int qlc_jobs = 0;
   int mode_changes_seen = 0;  // CLASS_MODE bit flipped under an active job of the class
+  bit new_queue_fmt[$];
+  bit job_fmt[64];  // NS_FORMAT bit of the namespace in the cycle of the accepting handshake
+  int job_ns[64];
+  bit lookup_fmt_expected;
+  int fmt_2k_jobs = 0;
+  int fmt_changes_seen = 0;  // NS_FORMAT bit flipped under an active job of the namespace
   int new_queue_tag[$];
   cpl_t cpl_queue[$];
   int running_tags[$];  // jobs the sequencer holds
@@ -151,6 +166,7 @@ module tb_job_tracker;
   int fin_delay_max = 40;
   bit sequencer_holds = 0;
   int mode_rate = 0;  // chance per cycle in percent that CLASS_MODE is rewritten
+  int fmt_rate = 0;  // chance per cycle in percent that NS_FORMAT is rewritten
   bit directed = 0;  // a directed test drives the descriptor port
 
   function automatic void model_reset();
@@ -165,6 +181,7 @@ module tb_job_tracker;
     lookup_checked = 0;
     lookup_mode_checked = 0;
     new_queue_mode.delete();
+    new_queue_fmt.delete();
   endfunction
 
   function automatic int pick_tag();
@@ -203,6 +220,8 @@ module tb_job_tracker;
       if (lookup_mode_checked) begin
         check(lookup_mode == lookup_mode_expected, $sformatf("lookup mode %0b want %0b",
                                                              lookup_mode, lookup_mode_expected));
+        check(lookup_fmt == lookup_fmt_expected, $sformatf("lookup format %0b want %0b",
+                                                           lookup_fmt, lookup_fmt_expected));
       end
       begin
         logic [3:0] want_classes;
@@ -211,6 +230,7 @@ module tb_job_tracker;
           if (active[tag]) begin
             want_classes[store[tag].class_index] = 1'b1;
             if (cfg_class_mode[store[tag].class_index] != job_mode[tag]) mode_changes_seen++;
+            if (cfg_ns_format[job_ns[tag]] != job_fmt[tag]) fmt_changes_seen++;
           end
         end
         check(class_active == want_classes, $sformatf("class_active %b want %b", class_active,
@@ -227,9 +247,13 @@ module tb_job_tracker;
           desc_t want;
           int want_tag;
           bit want_mode;
+          bit want_fmt;
           want = new_queue_desc.pop_front();
           want_tag = new_queue_tag.pop_front();
           want_mode = new_queue_mode.pop_front();
+          want_fmt = new_queue_fmt.pop_front();
+          check(m_new_fmt == want_fmt, $sformatf("new-job event tag %0d format %0b want %0b",
+                                                 m_new_tag, m_new_fmt, want_fmt));
           check(m_new_tag == want_tag && m_new_die == want.die && m_new_class == want.class_index,
                 $sformatf("new-job event tag %0d want %0d", m_new_tag, want_tag));
           check(m_new_mode == want_mode, $sformatf("new-job event tag %0d mode %0b want %0b",
@@ -270,6 +294,10 @@ module tb_job_tracker;
           written[s_job_tag] = 1;
           job_mode[s_job_tag] = cfg_class_mode[s_job_class];
           if (job_mode[s_job_tag]) qlc_jobs++;
+          job_fmt[s_job_tag] = cfg_ns_format[s_job_ns];
+          job_ns[s_job_tag] = s_job_ns;
+          if (job_fmt[s_job_tag]) fmt_2k_jobs++;
+          new_queue_fmt.push_back(job_fmt[s_job_tag]);
           new_queue_desc.push_back(d);
           new_queue_tag.push_back(s_job_tag);
           new_queue_mode.push_back(job_mode[s_job_tag]);
@@ -280,6 +308,7 @@ module tb_job_tracker;
       lookup_expected = store[lookup_tag];
       lookup_mode_checked = active[lookup_tag] || (job_take && !expect_dup && s_job_tag == lookup_tag);
       lookup_mode_expected = job_mode[lookup_tag];
+      lookup_fmt_expected = job_fmt[lookup_tag];
 
       if (job_take && !expect_dup) begin
         active[s_job_tag] = 1;
@@ -292,6 +321,18 @@ module tb_job_tracker;
 
       // DRIVE THE NEXT CYCLE
       if ($urandom_range(0, 99) < mode_rate) cfg_class_mode <= $urandom;
+      if ($urandom_range(0, 99) < fmt_rate) begin
+        // Whole words, single namespaces and the namespace being offered
+        case ($urandom_range(0, 2))
+          0: cfg_ns_format <= $urandom;
+          1: begin
+            int ns;
+            ns = $urandom_range(0, 31);
+            cfg_ns_format[ns] <= ~cfg_ns_format[ns];
+          end
+          default: cfg_ns_format[s_job_ns] <= ~cfg_ns_format[s_job_ns];
+        endcase
+      end
       if (!directed && (!s_job_valid || job_take)) begin
         if ($urandom_range(0, 99) < job_rate) begin
           s_job_valid <= 1'b1;
@@ -301,6 +342,7 @@ module tb_job_tracker;
           s_job_page <= $urandom;
           s_job_cw <= $urandom;
           s_job_class <= $urandom;
+          s_job_ns <= $urandom;
         end else begin
           s_job_valid <= 1'b0;
           s_job_tag   <= $urandom;
@@ -348,6 +390,7 @@ module tb_job_tracker;
   task automatic reset_in_traffic();
     rst_n <= 1'b0;
     cfg_class_mode <= '0;
+    cfg_ns_format <= '0;
     idle(4);
     model_reset();
     s_fin_valid <= 1'b0;
@@ -414,6 +457,69 @@ module tb_job_tracker;
     mode_cases++;
   endtask
 
+  // NS_FORMAT AROUND THE DESCRIPTOR HANDSHAKE
+  // The same rule as for CLASS_MODE: a write handshaken in cycle H shows on NS_FORMAT from
+  // cycle H+1, and the descriptor handshaken in cycle D takes the new format if H < D. After
+  // the event, the bit is flipped back while the job is in flight, and the job keeps its format.
+  int fmt_cases = 0;
+
+  task automatic fmt_case(input int offset);
+    int tag;
+    int ns;
+    bit old_fmt;
+    bit want_fmt;
+    bit got_event;
+    tag = -1;
+    for (int n = 0; n < 64; n++) if (!active[n] && tag < 0) tag = n;
+    if (tag < 0) begin
+      check(0, "no free tag for the format case");
+      return;
+    end
+    ns = $urandom_range(0, 31);
+    old_fmt = cfg_ns_format[ns];
+    want_fmt = (offset < 0) ? !old_fmt : old_fmt;
+
+    got_event = 0;
+    sequencer_holds = 1;
+    for (int step = -3; step <= 20; step++) begin
+      @(posedge clk);
+      if (m_new_valid && m_new_ready && m_new_tag == tag && step > 0) begin
+        check(m_new_fmt == want_fmt, $sformatf("format case H-D %0d: event format %0b", offset,
+                                               m_new_fmt));
+        got_event = 1;
+      end
+      if (step == 2) lookup_tag <= 6'(tag);
+      if (step == offset + 1) cfg_ns_format[ns] <= !old_fmt;
+      if (step == 8) cfg_ns_format[ns] <= old_fmt;
+      if (step == 12) cfg_ns_format <= ~cfg_ns_format;
+      if (step == 0) begin
+        check(s_job_ready, "descriptor port ready for the format case");
+        s_job_valid <= 1'b1;
+        s_job_tag <= 6'(tag);
+        s_job_die <= $urandom;
+        s_job_block <= $urandom;
+        s_job_page <= $urandom;
+        s_job_cw <= $urandom;
+        s_job_class <= $urandom;
+        s_job_ns <= 5'(ns);
+      end
+      if (step == 1) s_job_valid <= 1'b0;
+      if (step == 3) begin
+        check(job_fmt[tag] == want_fmt && written[tag], $sformatf(
+              "format case H-D %0d: format %0b, want %0b", offset, job_fmt[tag], want_fmt));
+      end
+      if (step > 3) begin
+        check(active[tag] && lookup_fmt == want_fmt, $sformatf(
+              "format case H-D %0d: in-flight lookup format %0b at step %0d", offset, lookup_fmt,
+              step));
+      end
+    end
+    sequencer_holds = 0;
+
+    check(got_event, "format case: no new-job event");
+    fmt_cases++;
+  endtask
+
   string test_name;
 
   initial begin
@@ -471,6 +577,33 @@ module tb_job_tracker;
       check(qlc_jobs > 100 && mode_changes_seen > 0, $sformatf(
             "modes exercised: %0d QLC jobs, %0d cycles with a changed mode", qlc_jobs,
             mode_changes_seen));
+    end else if (test_name == "formats") begin
+      // Random NS_FORMAT writes under random traffic, then the handshake cases.
+      fmt_rate = 5;
+      mode_rate = 2;
+      idle(8000);
+      fmt_rate = 0;
+      mode_rate = 0;
+      job_rate = 0;
+      new_ready_rate = 100;
+      idle(200);
+      directed = 1;
+      for (int round = 0; round < 8; round++) begin
+        for (int offset = -2; offset <= 1; offset++) fmt_case(offset);
+      end
+      directed = 0;
+      check(fmt_cases == 32, "format cases run");
+      job_rate = 50;
+      fmt_rate = 5;
+      repeat (8) begin
+        idle($urandom_range(300, 1200));
+        reset_in_traffic();
+      end
+      idle(2000);
+      fmt_rate = 0;
+      check(fmt_2k_jobs > 100 && fmt_changes_seen > 0, $sformatf(
+            "formats exercised: %0d 2 KiB jobs, %0d cycles with a changed format", fmt_2k_jobs,
+            fmt_changes_seen));
     end else if (test_name == "reset") begin
       repeat (15) begin
         idle($urandom_range(100, 1500));
@@ -489,8 +622,8 @@ module tb_job_tracker;
     check(cpl_queue.size() == 0 && new_queue_tag.size() == 0, "queues empty at the end");
     if (errors == 0 && checks > 0 && accepted > 0 && completed > 0)
       $display(
-          "PASS tb_job_tracker %s: %0d jobs (%0d QLC), %0d duplicates, %0d completions, %0d checks",
-          test_name, accepted, qlc_jobs, duplicates, completed, checks);
+          "PASS tb_job_tracker %s: %0d jobs (%0d QLC, %0d 2 KiB), %0d duplicates, %0d completions, %0d checks",
+          test_name, accepted, qlc_jobs, fmt_2k_jobs, duplicates, completed, checks);
     else
       $display("FAIL tb_job_tracker %s: %0d of %0d checks failed (%0d jobs, %0d completions)",
                test_name, errors, checks, accepted, completed);

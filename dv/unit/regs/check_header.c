@@ -37,6 +37,7 @@ static const struct header_value header_values[] = {
     VALUE(PLS_REG_BF_FALLBACKS),
     VALUE(PLS_REG_CLASS_MODE),
     VALUE(PLS_REG_SOFT_QLC),
+    VALUE(PLS_REG_NS_FORMAT),
     VALUE(PLS_REG_STICKY_BASE),
     VALUE(PLS_REG_STICKY_QLC_BASE),
     VALUE(PLS_REG_RETRY_EXT_BASE),
@@ -64,6 +65,8 @@ static const struct header_value header_values[] = {
     VALUE(PLS_CAPABILITY_BF_ENGINES_MASK),
     VALUE(PLS_CAPABILITY_SOFT_QLC_SHIFT),
     VALUE(PLS_CAPABILITY_SOFT_QLC_MASK),
+    VALUE(PLS_CAPABILITY_FORMAT_2K_SHIFT),
+    VALUE(PLS_CAPABILITY_FORMAT_2K_MASK),
     VALUE(PLS_CONTROL_ENABLE_SHIFT),
     VALUE(PLS_CONTROL_ENABLE_MASK),
     VALUE(PLS_CONTROL_SOFT_EN_SHIFT),
@@ -86,6 +89,11 @@ static const struct header_value header_values[] = {
     VALUE(PLS_SOFT_DELTA_QLC_SHIFT),
     VALUE(PLS_SOFT_DELTA_QLC_MASK),
     VALUE(PLS_SOFT_QLC_RESET),
+    VALUE(PLS_NAMESPACES),
+    VALUE(PLS_NS_FORMAT_MASK),
+    VALUE(PLS_NS_FORMAT_4K),
+    VALUE(PLS_NS_FORMAT_2K),
+    VALUE(PLS_NS_FORMAT_RESET),
     VALUE(PLS_ERR_DUP_TAG_SHIFT),
     VALUE(PLS_ERR_DUP_TAG_MASK),
     VALUE(PLS_ERR_STRAY_SHIFT),
@@ -223,6 +231,8 @@ unsigned pls_header_sticky(int die) { return PLS_REG_STICKY(die); }
 unsigned pls_header_sticky_qlc(int die) { return PLS_REG_STICKY_QLC(die); }
 
 unsigned pls_header_class_mode_shift(int block_class) { return PLS_CLASS_MODE_SHIFT(block_class); }
+
+unsigned pls_header_ns_format_shift(int ns) { return PLS_NS_FORMAT_SHIFT(ns); }
 
 unsigned pls_header_llr(int table, int bin) { return PLS_REG_LLR(table, bin); }
 

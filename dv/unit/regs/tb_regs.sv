@@ -79,6 +79,7 @@ module tb_regs;
   logic [6:0] active_jobs = '0;
   logic [3:0] class_active = '0;
   logic [3:0] cfg_class_mode;
+  logic [31:0] cfg_ns_format;
   logic st_valid = 1'b0;
   logic [15:0] st_weight = '0;
   logic stats_ctl_wr_en;
@@ -144,6 +145,7 @@ module tb_regs;
       .cfg_stripe_mask(cfg_stripe_mask),
       .cfg_llr_tables(cfg_llr_tables),
       .cfg_class_mode(cfg_class_mode),
+      .cfg_ns_format(cfg_ns_format),
       .cfg_bf_enable(cfg_bf_enable),
       .cfg_bf_weight_limit(cfg_bf_weight_limit),
       .cfg_bf_max_iter(cfg_bf_max_iter),
@@ -213,6 +215,7 @@ module tb_regs;
   bit [4:0] exp_sticky_qlc[32];
   bit [3:0] exp_class_mode;
   bit [31:0] exp_soft_qlc;
+  bit [31:0] exp_ns_format;
   bit [4:0] exp_llr[32];
   bit [31:0] exp_rt_word0[128];
   bit [31:0] exp_rt_word1[128];
@@ -261,6 +264,7 @@ module tb_regs;
     end
     exp_class_mode = '0;
     exp_soft_qlc = 32'h0000_0002;
+    exp_ns_format = '0;
     for (int i = 0; i < 128; i++) begin
       exp_rt_word0[i] = '0;
       exp_rt_word1[i] = '0;
@@ -313,11 +317,11 @@ module tb_regs;
       value = {27'd0, exp_sticky[word-11'h40]};
     end else begin
       case ({word, 2'b00})
-        12'h000: value = 32'h504C_5311;
-        // SOFT_QLC at bit 22 is set in every build.
+        12'h000: value = 32'h504C_5312;
+        // SOFT_QLC at bit 22 and FORMAT_2K at bit 23 are set in every build.
         12'h004:
         value = {
-          9'd0, 1'b1, 4'(BF_ENGINES), 10'(Z), 4'(NUM_CORES), 2'd0, REBUILD_BUILT, SOFT_BUILT
+          8'd0, 1'b1, 1'b1, 4'(BF_ENGINES), 10'(Z), 4'(NUM_CORES), 2'd0, REBUILD_BUILT, SOFT_BUILT
         };
         12'h008: value = exp_control;
         12'h00C: value = {20'd0, class_active, 1'b0, active_jobs};
@@ -340,6 +344,7 @@ module tb_regs;
         12'h050: value = exp_bf_fallbacks;
         12'h054: value = {28'd0, exp_class_mode};
         12'h058: value = exp_soft_qlc;
+        12'h05C: value = exp_ns_format;
         default: resp = SLVERR;
       endcase
     end
@@ -406,6 +411,7 @@ module tb_regs;
       12'h050: exp_bf_fallbacks = 0;
       12'h054: exp_class_mode = 4'(merge({28'd0, exp_class_mode}, data, mask & 32'hf));
       12'h058: exp_soft_qlc = merge(exp_soft_qlc, data, mask & 32'hff);
+      12'h05C: exp_ns_format = merge(exp_ns_format, data, mask);
       default: return SLVERR;
     endcase
     return OKAY;
@@ -441,6 +447,7 @@ module tb_regs;
                                                                      i));
     end
     check(cfg_class_mode == exp_class_mode, {where, ": cfg_class_mode"});
+    check(cfg_ns_format == exp_ns_format, {where, ": cfg_ns_format"});
   endtask
 
   // AXI4-LITE MASTER
@@ -536,7 +543,7 @@ module tb_regs;
   // Every address of the map, mapped or not.
   task automatic read_all();
     for (int addr = 0; addr < 12'h800; addr += 4) begin
-      if (addr <= 12'h05c || addr == 12'h0fc || (addr >= 12'h100 && addr < 12'h284) ||
+      if (addr <= 12'h060 || addr == 12'h0fc || (addr >= 12'h100 && addr < 12'h284) ||
           addr == 12'h3fc || addr >= 12'h400 || $urandom_range(0, 7) == 0) begin
         read_check(13'(addr));
       end
@@ -588,7 +595,7 @@ module tb_regs;
 
   task automatic test_random_rw(int count);
     bit [12:0] addresses[$];
-    for (int a = 0; a <= 12'h058; a += 4) addresses.push_back(13'(a));
+    for (int a = 0; a <= 12'h05C; a += 4) addresses.push_back(13'(a));
     for (int i = 0; i < 8; i++) begin
       addresses.push_back(13'(12'h100 + 4 * $urandom_range(0, 31)));
       addresses.push_back(13'(12'h180 + 4 * $urandom_range(0, 31)));
@@ -596,7 +603,7 @@ module tb_regs;
       addresses.push_back(13'(12'h400 + 4 * $urandom_range(0, 255)));
       addresses.push_back(13'(13'h1000 + 4 * $urandom_range(0, 255)));
     end
-    addresses.push_back(12'h05c);
+    addresses.push_back(12'h060);
     addresses.push_back(12'h0fc);
     addresses.push_back(12'h280);
     addresses.push_back(12'h3fc);
@@ -1086,7 +1093,7 @@ module tb_regs;
   task automatic test_same_cycle();
     bit [12:0] addresses[$];
     addresses = '{12'h008, 12'h010, 12'h014, 12'h020, 12'h024, 12'h028, 12'h02C, 12'h030, 12'h034,
-                  12'h03C, 12'h040, 12'h044, 12'h048, 12'h054, 12'h058, 12'h800};
+                  12'h03C, 12'h040, 12'h044, 12'h048, 12'h054, 12'h058, 12'h05C, 12'h800};
     for (int n = 0; n < 4; n++) begin
       addresses.push_back(13'(12'h100 + 4 * $urandom_range(0, 31)));
       addresses.push_back(13'(12'h180 + 4 * $urandom_range(0, 31)));
@@ -1179,7 +1186,8 @@ module tb_regs;
   // sees the write and one in H does not. CRC_INSERT, SOFT_DELTA, SOFT_DELTA_QLC and
   // READ_TIMEOUT are taken by their units a cycle after the event, so they show it from H + 2,
   // as do irq and BVALID, and an ID_RETIRE write pulses the retire in H + 2 alone.
-  localparam integer PASS_W = 3 + 6 + 4 + 2 + 16 + 16 + 5 + 32 + 160 + 1 + 5 + 16 + 72 + 160 + 160 + 4;
+  localparam integer PASS_W = 3 + 6 + 4 + 2 + 16 + 16 + 5 + 32 + 160 + 1 + 5 + 16 + 72 + 160 + 160 + 4
+      + 32;
   localparam integer HELD_W = 1 + 8 + 8 + 32;
 
   function automatic bit [PASS_W-1:0] expected_pass();
@@ -1195,7 +1203,7 @@ module tb_regs;
             exp_syn_ceiling[15:0], exp_erased[15:0], exp_retry[4:0], exp_stripe, llr,
             exp_bf_config[0], exp_bf_config[12:8], exp_bf_config[31:16],
             exp_bf_threshold[0][23:0], exp_bf_threshold[1][23:0], exp_bf_threshold[2][23:0],
-            sticky, sticky_qlc, exp_class_mode};
+            sticky, sticky_qlc, exp_class_mode, exp_ns_format};
   endfunction
 
   function automatic bit [PASS_W-1:0] actual_pass();
@@ -1203,7 +1211,7 @@ module tb_regs;
             cfg_syn_ceiling, cfg_erased_threshold, cfg_retry_limit, cfg_stripe_mask,
             cfg_llr_tables, cfg_bf_enable, cfg_bf_max_iter, cfg_bf_weight_limit,
             cfg_bf_threshold_w4, cfg_bf_threshold_w3, cfg_bf_threshold_w2, sticky_table,
-            sticky_qlc_table, cfg_class_mode};
+            sticky_qlc_table, cfg_class_mode, cfg_ns_format};
   endfunction
 
   function automatic bit [HELD_W-1:0] expected_held();
@@ -1220,7 +1228,7 @@ module tb_regs;
     int changed_held = 0;
     int changed_irq = 0;
     addresses = '{12'h008, 12'h010, 12'h014, 12'h020, 12'h024, 12'h028, 12'h02C, 12'h030, 12'h034,
-                  12'h038, 12'h03C, 12'h040, 12'h044, 12'h048, 12'h054, 12'h058};
+                  12'h038, 12'h03C, 12'h040, 12'h044, 12'h048, 12'h054, 12'h058, 12'h05C};
     for (int n = 0; n < 6; n++) begin
       addresses.push_back(13'(12'h100 + 4 * $urandom_range(0, 31)));
       addresses.push_back(13'(12'h180 + 4 * $urandom_range(0, 31)));
@@ -1437,12 +1445,12 @@ module tb_regs;
 
   // CELL MODES AND STATUS
   // SOFT_QLC holds SOFT_DELTA_QLC in bits 7:0 and resets to 2. CAPABILITY bit 22 is set in
-  // every build, and 0x05C is the first unmapped word of the control space.
+  // every build.
   task automatic test_soft_qlc();
     bit [31:0] value;
     bit [ 1:0] resp;
     axi_read(12'h004, value, resp);
-    check(resp == OKAY && value[22] && value[31:23] == '0, $sformatf(
+    check(resp == OKAY && value[22] && value[31:24] == '0, $sformatf(
           "CAPABILITY %08h has SOFT_QLC", value));
     axi_read(12'h058, value, resp);
     check(resp == OKAY && value == 32'h0000_0002, $sformatf("SOFT_QLC reset %08h", value));
@@ -1468,13 +1476,53 @@ module tb_regs;
     read_check(12'h02C);
     read_check(12'h058);
 
-    // The unmapped word above SOFT_QLC
-    axi_write(12'h05C, 32'hffff_ffff, 4'hf, resp);
-    check(resp == SLVERR, "write 05C answers SLVERR");
-    axi_read(12'h05C, value, resp);
-    check(resp == SLVERR && value == '0, $sformatf("read 05C = %08h resp %0d", value, resp));
-    check_outputs("after the unmapped accesses");
     read_check(12'h058);
+    read_all();
+  endtask
+
+  // NS_FORMAT holds one format bit per namespace and resets to 0 (4 KiB). CAPABILITY bit 23 is
+  // set in every build, and 0x060 is the first unmapped word of the control space.
+  task automatic test_ns_format();
+    bit [31:0] value;
+    bit [ 1:0] resp;
+    axi_read(12'h000, value, resp);
+    check(resp == OKAY && value == 32'h504C_5312, $sformatf("ID %08h, version 1.2", value));
+    axi_read(12'h004, value, resp);
+    check(resp == OKAY && value[23] && value[31:24] == '0, $sformatf(
+          "CAPABILITY %08h has FORMAT_2K", value));
+    axi_read(12'h05C, value, resp);
+    check(resp == OKAY && value == 32'h0, $sformatf("NS_FORMAT reset %08h", value));
+    check(cfg_ns_format == 32'h0, "cfg_ns_format reset");
+    check_outputs("NS_FORMAT after reset");
+
+    // Every strobe pattern, every namespace alone, then all of them
+    for (int strb = 0; strb < 16; strb++) begin
+      write_check(12'h05C, $urandom, 4'(strb));
+      check_outputs($sformatf("after NS_FORMAT write strobes %h", strb));
+      read_check(12'h05C);
+    end
+    for (int ns = 0; ns < 32; ns++) begin
+      write_check(12'h05C, 32'(1) << ns);
+      check_outputs($sformatf("namespace %0d 2 KiB", ns));
+      read_check(12'h05C);
+    end
+    write_check(12'h05C, 32'hffff_ffff);
+    axi_read(12'h05C, value, resp);
+    check(resp == OKAY && value == 32'hffff_ffff, $sformatf("NS_FORMAT reads %08h", value));
+
+    // CLASS_MODE and NS_FORMAT leave each other alone.
+    write_check(12'h054, 32'h0000_0005);
+    check(cfg_ns_format == 32'hffff_ffff && cfg_class_mode == 4'h5, "CLASS_MODE keeps NS_FORMAT");
+    write_check(12'h05C, 32'h8000_0001);
+    check(cfg_ns_format == 32'h8000_0001 && cfg_class_mode == 4'h5, "NS_FORMAT keeps CLASS_MODE");
+
+    // The unmapped word above NS_FORMAT
+    axi_write(12'h060, 32'hffff_ffff, 4'hf, resp);
+    check(resp == SLVERR, "write 060 answers SLVERR");
+    axi_read(12'h060, value, resp);
+    check(resp == SLVERR && value == '0, $sformatf("read 060 = %08h resp %0d", value, resp));
+    check_outputs("after the unmapped accesses");
+    read_check(12'h05C);
     read_all();
   endtask
 
@@ -2411,7 +2459,7 @@ module tb_regs;
     int lengths[$];
     bit [12:0] addresses[$];
     access_writes = '{12'h008, 12'h014, 12'h020, 12'h024, 12'h028, 12'h02C, 12'h030, 12'h034,
-                      12'h03C, 12'h040, 12'h044, 12'h048, 12'h054, 12'h058, 12'h800};
+                      12'h03C, 12'h040, 12'h044, 12'h048, 12'h054, 12'h058, 12'h05C, 12'h800};
     for (int n = 0; n < 3; n++) begin
       access_writes.push_back(13'(12'h100 + 4 * $urandom_range(0, 31)));
       access_writes.push_back(13'(12'h180 + 4 * $urandom_range(0, 31)));
@@ -2484,6 +2532,7 @@ module tb_regs;
     if (test_name == "table_wait" || test_name == "all") test_table_read_wait();
     if (test_name == "class_mode" || test_name == "all") test_class_mode();
     if (test_name == "soft_qlc" || test_name == "all") test_soft_qlc();
+    if (test_name == "ns_format" || test_name == "all") test_ns_format();
     if (test_name == "qlc_entries" || test_name == "all") test_qlc_entries();
     if (test_name == "written" || test_name == "all") test_written();
     if (test_name == "table_read_rule" || test_name == "all") begin

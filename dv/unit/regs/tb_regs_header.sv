@@ -26,6 +26,7 @@ module tb_regs_header;
   import "DPI-C" function int unsigned pls_header_sticky(input int die);
   import "DPI-C" function int unsigned pls_header_sticky_qlc(input int die);
   import "DPI-C" function int unsigned pls_header_class_mode_shift(input int class_index);
+  import "DPI-C" function int unsigned pls_header_ns_format_shift(input int ns);
   import "DPI-C" function int unsigned pls_header_retry_ext(
     input int class_index,
     input int entry,
@@ -84,6 +85,7 @@ module tb_regs_header;
   logic [159:0] sticky_table;
   logic [159:0] sticky_qlc_table;
   logic [3:0] cfg_class_mode;
+  logic [31:0] cfg_ns_format;
   logic [3:0] class_active = '0;
   logic retire_valid;
   logic [5:0] retire_tag;
@@ -155,6 +157,7 @@ module tb_regs_header;
       .cfg_stripe_mask(cfg_stripe_mask),
       .cfg_llr_tables(cfg_llr_tables),
       .cfg_class_mode(cfg_class_mode),
+      .cfg_ns_format(cfg_ns_format),
       .cfg_bf_enable(cfg_bf_enable),
       .cfg_bf_weight_limit(cfg_bf_weight_limit),
       .cfg_bf_max_iter(cfg_bf_max_iter),
@@ -268,10 +271,10 @@ module tb_regs_header;
     // RESET VALUES
     read(h("PLS_REG_ID"), value);
     check(value == h("PLS_ID_VALUE"), "ID");
-    // Release 1.1 of block "PLS" (interface note, Registers)
+    // Release 1.2 of block "PLS" (interface note, Registers)
     check(get("PLS_ID_BLOCK", value) == 24'h504C53 && get("PLS_ID_MAJOR", value) == 1 &&
-              get("PLS_ID_MINOR", value) == 1, "ID fields");
-    check(value == 32'h504C_5311, "ID value");
+              get("PLS_ID_MINOR", value) == 2, "ID fields");
+    check(value == 32'h504C_5312, "ID value");
     check(h("PLS_REG_ADDR_BITS") == 13 && h("PLS_REG_SPACE_SIZE") == 32'h2000, "register space");
     expect_reset("PLS_REG_CLASS_MODE", "PLS_CLASS_MODE_RESET");
     check(cfg_class_mode == 4'h0, "CLASS_MODE resets to TLC");
@@ -285,6 +288,19 @@ module tb_regs_header;
     check(h("PLS_CAPABILITY_SOFT_QLC_SHIFT") == 22 && h("PLS_CAPABILITY_SOFT_QLC_MASK") == 32'h0040_0000,
           "CAPABILITY SOFT_QLC position");
     check(get("PLS_CAPABILITY_SOFT_QLC", value) == 1, "CAPABILITY SOFT_QLC");
+    // FORMAT_2K is bit 23 and set in every build (interface note, CAPABILITY).
+    check(h("PLS_CAPABILITY_FORMAT_2K_SHIFT") == 23 &&
+              h("PLS_CAPABILITY_FORMAT_2K_MASK") == 32'h0080_0000, "CAPABILITY FORMAT_2K position");
+    check(get("PLS_CAPABILITY_FORMAT_2K", value) == 1, "CAPABILITY FORMAT_2K");
+    check((value & 32'hff00_0000) == 0, "CAPABILITY bits 31:24 read zero");
+    // NS_FORMAT at 0x05C, one bit per namespace, 0 for 4 KiB and 1 for 2 KiB, reset 0
+    check(h("PLS_REG_NS_FORMAT") == 32'h05C, "NS_FORMAT address");
+    check(h("PLS_NAMESPACES") == 32 && h("PLS_NS_FORMAT_MASK") == 32'hffff_ffff,
+          "NS_FORMAT width");
+    check(h("PLS_NS_FORMAT_4K") == 0 && h("PLS_NS_FORMAT_2K") == 1, "NS_FORMAT values");
+    check(h("PLS_NS_FORMAT_RESET") == 0, "NS_FORMAT reset in the header");
+    expect_reset("PLS_REG_NS_FORMAT", "PLS_NS_FORMAT_RESET");
+    check(cfg_ns_format == 32'd0, "NS_FORMAT output reset");
     read(h("PLS_REG_CONTROL"), value);
     check(value == h((SOFT_BUILT && REBUILD_BUILT) ? "PLS_CONTROL_RESET" :
                                                      "PLS_CONTROL_RESET_HARD_ONLY"),
@@ -478,6 +494,21 @@ module tb_regs_header;
     write(h("PLS_REG_CLASS_MODE"), h("PLS_CLASS_MODE_TLC"));
     @(posedge clk);
     check(cfg_class_mode == 4'h0, "CLASS_MODE back to TLC");
+
+    // CODEWORD FORMAT
+    for (int ns = 0; ns < 32; ns += 5) begin
+      write(h("PLS_REG_NS_FORMAT"), h("PLS_NS_FORMAT_2K") << pls_header_ns_format_shift(ns));
+      @(posedge clk);
+      check(cfg_ns_format == 32'(1) << ns, $sformatf("NS_FORMAT namespace %0d", ns));
+      read(h("PLS_REG_NS_FORMAT"), value);
+      check((value & h("PLS_NS_FORMAT_MASK")) == 32'(1) << ns, "NS_FORMAT read back");
+    end
+    write(h("PLS_REG_NS_FORMAT"), 32'hffff_ffff);
+    @(posedge clk);
+    check(cfg_ns_format == 32'hffff_ffff, "NS_FORMAT every namespace 2 KiB");
+    write(h("PLS_REG_NS_FORMAT"), h("PLS_NS_FORMAT_4K"));
+    @(posedge clk);
+    check(cfg_ns_format == 32'd0, "NS_FORMAT back to 4 KiB");
     fork
       write(h("PLS_REG_ID_RETIRE"), field("PLS_ID_RETIRE_TAG", 6'd27));
       begin
