@@ -7,7 +7,7 @@ module pls_crc32c #(
     input  wire         rst_n,
     input  wire         in_valid,
     input  wire         in_first,   // column 0
-    input  wire         in_last,    // column 129, which ends with the stored CRC
+    input  wire         in_last,    // last information column, which ends with the stored CRC
     input  wire [Z-1:0] in_data,
     output reg          out_valid,
     output reg          out_ok

@@ -24,6 +24,7 @@ module pls_ingest #(
     input  wire [ `PLS_SLOT_W-1:0] hdr_resp_slot,
     input  wire                    hdr_resp_soft,
     input  wire                    hdr_resp_set,
+    input  wire                    hdr_resp_fmt,
 
     // RESULTS
     output wire                     m_res_valid,
@@ -59,9 +60,11 @@ module pls_ingest #(
   localparam [2:0] ST_DISCARD = 3'd4;
 
   localparam [1:0] RETRY_WAIT = 2'd3;  // cycles between a RETRY answer and the next lookup
-  localparam [`PLS_COL_W-1:0] LAST_COL = `PLS_COLS - 1;
+  localparam [`PLS_COL_W-1:0] LAST_COL_4K = `PLS_COLS - 1;
+  localparam [`PLS_COL_W-1:0] LAST_COL_2K = `PLS_COLS_2K - 1;
   localparam [`PLS_COL_W-1:0] LONG_BEAT = `PLS_COLS;  // saturated beat count of a long packet
-  localparam [`PLS_COL_W-1:0] CRC_LAST_COL = `PLS_INFO_COLS - 1;
+  localparam [`PLS_COL_W-1:0] CRC_LAST_COL_4K = `PLS_INFO_COLS - 1;
+  localparam [`PLS_COL_W-1:0] CRC_LAST_COL_2K = `PLS_INFO_COLS_2K - 1;
   localparam [`PLS_NIBBLE_HOT_W-1:0] NIBBLE_ONE = 1;
   localparam integer BEAT_ZEROS_W = $clog2(Z + 1);
 
@@ -78,6 +81,7 @@ module pls_ingest #(
   reg [`PLS_RID_W-1:0] rid_reg;
   reg [`PLS_SENSE_W-1:0] sense_reg;
   reg [`PLS_SLOT_W-1:0] slot_reg;
+  reg fmt_reg;  // format of the read, from the lookup answer
   reg hdr_valid_reg;
   reg err_stray_reg;
 
@@ -106,12 +110,19 @@ module pls_ingest #(
   wire handshake = s_sense_tvalid && tready;
   wire take_handshake = handshake && state_reg == ST_TAKE;
   wire hard_sense = sense_reg == {`PLS_SENSE_W{1'b0}};
-  wire in_codeword = beat_reg < LONG_BEAT;
+
+  // CODEWORD LENGTH
+  // Each bound is a constant compare, and the read's format register picks one.
+  wire at_last_col = fmt_reg ? beat_reg == LAST_COL_2K : beat_reg == LAST_COL_4K;
+  wire at_crc_col = fmt_reg ? beat_reg == CRC_LAST_COL_2K : beat_reg == CRC_LAST_COL_4K;
+  wire in_crc_cols = fmt_reg ? beat_reg <= CRC_LAST_COL_2K : beat_reg <= CRC_LAST_COL_4K;
+  wire in_codeword = fmt_reg ? beat_reg <= LAST_COL_2K : beat_reg < LONG_BEAT;
+
   wire stats_beat = take_handshake && hard_sense && in_codeword;
-  wire crc_beat = stats_beat && beat_reg <= CRC_LAST_COL;
+  wire crc_beat = stats_beat && in_crc_cols;
   wire first_beat = beat_reg == {`PLS_COL_W{1'b0}};
-  wire stats_last = s_sense_tlast || beat_reg == LAST_COL;
-  wire crc_last = s_sense_tlast || beat_reg == CRC_LAST_COL;
+  wire stats_last = s_sense_tlast || at_last_col;
+  wire crc_last = s_sense_tlast || at_crc_col;
   wire packet_end = take_handshake && s_sense_tlast;
   wire resp_here = state_reg == ST_LOOKUP && hdr_resp_valid;
   wire lookup_start = state_reg == ST_IDLE && s_sense_tvalid;
@@ -153,6 +164,7 @@ module pls_ingest #(
     if (!rst_n) begin
       state_reg <= ST_IDLE;
       backoff_reg <= 2'd0;
+      fmt_reg <= `PLS_FMT_4K;
       beat_reg <= {`PLS_COL_W{1'b0}};
       beat_low_reg <= NIBBLE_ONE;
       beat_high_reg <= NIBBLE_ONE;
@@ -164,6 +176,7 @@ module pls_ingest #(
       err_stray_reg <= resp_here && hdr_resp_action == `PLS_HDR_DROP;
 
       if (resp_here) begin
+        fmt_reg <= hdr_resp_fmt;
         backoff_reg <= RETRY_WAIT;
       end else if (backoff_reg != 2'd0) begin
         backoff_reg <= backoff_reg - 2'd1;
@@ -301,6 +314,7 @@ module pls_ingest #(
       .rst_n(rst_n),
       .in_valid(stats_beat),
       .in_first(first_beat),
+      .in_fmt(fmt_reg),
       .in_last(stats_last),
       .in_col_low(beat_low_reg),
       .in_col_high(beat_high_reg),
@@ -412,7 +426,7 @@ module pls_ingest #(
       close_rid_reg   <= rid_reg;
       close_sense_reg <= sense_reg;
       close_slot_reg  <= slot_reg;
-      close_good_reg  <= beat_reg == LAST_COL;
+      close_good_reg  <= at_last_col;
       close_stats_reg <= hard_sense;
     end
   end

@@ -733,6 +733,7 @@ module pls_ldpc_top #(
       .hdr_resp_slot(hdr_resp_slot),
       .hdr_resp_soft(hdr_resp_soft),
       .hdr_resp_set(hdr_resp_set),
+      .hdr_resp_fmt(hdr_resp_fmt),
       .m_res_valid(res_valid),
       .m_res_ready(res_ready),
       .m_res_rid(res_rid),

@@ -9,6 +9,7 @@ module pls_synd_acc #(
     input  wire                         rst_n,
     input  wire                         in_valid,
     input  wire                         in_first,     // first column of a codeword
+    input  wire                         in_fmt,       // codeword format, valid with in_first
     input  wire                         in_last,      // closes the codeword
     input  wire [`PLS_NIBBLE_HOT_W-1:0] in_col_low,   // one-hot low nibble of the column
     input  wire [`PLS_NIBBLE_HOT_W-1:0] in_col_high,  // one-hot high nibble
@@ -56,44 +57,78 @@ module pls_synd_acc #(
   // STAGE 1: TABLE LOOKUP
   // The callers keep the column as two one-hot nibbles, so every table entry is selected by a
   // single AND gate. A decode of the binary index here was the latest path of both callers.
+  // Both formats are looked up side by side, because the format of the first column arrives
+  // with it, and stage 2 selects one from the codeword's format register.
   reg                         s1_valid_reg;
   reg                         s1_first_reg;
   reg                         s1_last_reg;
+  reg                         s1_fmt_reg;
   reg     [            Z-1:0] s1_data_reg;
-  reg     [  EDGES*ROW_W-1:0] s1_row_reg;
-  reg     [EDGES*SHIFT_W-1:0] s1_shift_reg;
-  reg     [        EDGES-1:0] s1_used_reg;
-  reg     [  EDGES*ROW_W-1:0] row_lookup;
-  reg     [EDGES*SHIFT_W-1:0] shift_lookup;
-  reg     [        EDGES-1:0] used_lookup;
+  reg     [  EDGES*ROW_W-1:0] s1_row_4k_reg;
+  reg     [EDGES*SHIFT_W-1:0] s1_shift_4k_reg;
+  reg     [        EDGES-1:0] s1_used_4k_reg;
+  reg     [  EDGES*ROW_W-1:0] s1_row_2k_reg;
+  reg     [EDGES*SHIFT_W-1:0] s1_shift_2k_reg;
+  reg     [        EDGES-1:0] s1_used_2k_reg;
+  reg     [  EDGES*ROW_W-1:0] row_lookup_4k;
+  reg     [EDGES*SHIFT_W-1:0] shift_lookup_4k;
+  reg     [        EDGES-1:0] used_lookup_4k;
+  reg     [  EDGES*ROW_W-1:0] row_lookup_2k;
+  reg     [EDGES*SHIFT_W-1:0] shift_lookup_2k;
+  reg     [        EDGES-1:0] used_lookup_2k;
   reg                         col_hit;
+  reg                         col_hit_2k;
 
   integer                     edge_index;
   integer                     col_index;
   always @(*) begin
-    row_lookup   = {(EDGES * ROW_W) {1'b0}};
-    shift_lookup = {(EDGES * SHIFT_W) {1'b0}};
-    used_lookup  = {EDGES{1'b0}};
+    row_lookup_4k   = {(EDGES * ROW_W) {1'b0}};
+    shift_lookup_4k = {(EDGES * SHIFT_W) {1'b0}};
+    used_lookup_4k  = {EDGES{1'b0}};
     for (col_index = 0; col_index < `PLS_COLS; col_index = col_index + 1) begin
       col_hit = in_col_high[col_index[7:4]] && in_col_low[col_index[3:0]];
       for (edge_index = 0; edge_index < EDGES; edge_index = edge_index + 1) begin
         if (col_hit) begin
-          row_lookup[edge_index*ROW_W+:ROW_W] = row_lookup[edge_index*ROW_W+:ROW_W] |
+          row_lookup_4k[edge_index*ROW_W+:ROW_W] = row_lookup_4k[edge_index*ROW_W+:ROW_W] |
               pls_col_row(col_index[7:0], edge_index[1:0]);
-          shift_lookup[edge_index*SHIFT_W+:SHIFT_W] = shift_lookup[edge_index*SHIFT_W+:SHIFT_W] |
+          shift_lookup_4k[edge_index*SHIFT_W+:SHIFT_W] =
+              shift_lookup_4k[edge_index*SHIFT_W+:SHIFT_W] |
               pls_col_shift(col_index[7:0], edge_index[1:0], Z64);
-          used_lookup[edge_index] = used_lookup[edge_index] |
+          used_lookup_4k[edge_index] = used_lookup_4k[edge_index] |
               (edge_index[2:0] < pls_col_weight(col_index[7:0]));
         end
       end
     end
   end
 
+  always @(*) begin
+    row_lookup_2k   = {(EDGES * ROW_W) {1'b0}};
+    shift_lookup_2k = {(EDGES * SHIFT_W) {1'b0}};
+    used_lookup_2k  = {EDGES{1'b0}};
+    for (col_index = 0; col_index < `PLS_COLS_2K; col_index = col_index + 1) begin
+      col_hit_2k = in_col_high[col_index[7:4]] && in_col_low[col_index[3:0]];
+      for (edge_index = 0; edge_index < EDGES; edge_index = edge_index + 1) begin
+        if (col_hit_2k) begin
+          row_lookup_2k[edge_index*ROW_W+:ROW_W] = row_lookup_2k[edge_index*ROW_W+:ROW_W] |
+              pls_col_row_2k(col_index[7:0], edge_index[1:0]);
+          shift_lookup_2k[edge_index*SHIFT_W+:SHIFT_W] =
+              shift_lookup_2k[edge_index*SHIFT_W+:SHIFT_W] |
+              pls_col_shift_2k(col_index[7:0], edge_index[1:0], Z64);
+          used_lookup_2k[edge_index] = used_lookup_2k[edge_index] |
+              (edge_index[2:0] < pls_col_weight_2k(col_index[7:0]));
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
-    s1_data_reg  <= in_data;
-    s1_row_reg   <= row_lookup;
-    s1_shift_reg <= shift_lookup;
-    s1_used_reg  <= used_lookup;
+    s1_data_reg     <= in_data;
+    s1_row_4k_reg   <= row_lookup_4k;
+    s1_shift_4k_reg <= shift_lookup_4k;
+    s1_used_4k_reg  <= used_lookup_4k;
+    s1_row_2k_reg   <= row_lookup_2k;
+    s1_shift_2k_reg <= shift_lookup_2k;
+    s1_used_2k_reg  <= used_lookup_2k;
   end
 
   always @(posedge clk) begin
@@ -101,12 +136,23 @@ module pls_synd_acc #(
       s1_valid_reg <= 1'b0;
       s1_first_reg <= 1'b0;
       s1_last_reg  <= 1'b0;
+      s1_fmt_reg   <= `PLS_FMT_4K;
     end else begin
       s1_valid_reg <= in_valid;
       s1_first_reg <= in_first;
       s1_last_reg  <= in_last;
+      if (in_valid && in_first) begin
+        s1_fmt_reg <= in_fmt;
+      end
     end
   end
+
+  // FORMAT SELECT
+  // The select adds one mux level in front of the coarse rotation, which is still shorter than
+  // the fine rotation and accumulation of stage 3.
+  wire    [      EDGES*ROW_W-1:0] s1_row = s1_fmt_reg ? s1_row_2k_reg : s1_row_4k_reg;
+  wire    [    EDGES*SHIFT_W-1:0] s1_shift = s1_fmt_reg ? s1_shift_2k_reg : s1_shift_4k_reg;
+  wire    [            EDGES-1:0] s1_used = s1_fmt_reg ? s1_used_2k_reg : s1_used_4k_reg;
 
   // STAGE 2: COARSE ROTATION AND ROW DECODE
   reg                             s2_valid_reg;
@@ -120,12 +166,12 @@ module pls_synd_acc #(
   always @(posedge clk) begin
     for (edge_index = 0; edge_index < EDGES; edge_index = edge_index + 1) begin
       s2_coarse_reg[edge_index*Z+:Z] <= rotate_right(
-          s1_data_reg, {s1_shift_reg[edge_index*SHIFT_W+FINE_W+:SHIFT_W-FINE_W], {FINE_W{1'b0}}}
+          s1_data_reg, {s1_shift[edge_index*SHIFT_W+FINE_W+:SHIFT_W-FINE_W], {FINE_W{1'b0}}}
       );
-      s2_fine_reg[edge_index*FINE_W+:FINE_W] <= s1_shift_reg[edge_index*SHIFT_W+:FINE_W];
+      s2_fine_reg[edge_index*FINE_W+:FINE_W] <= s1_shift[edge_index*SHIFT_W+:FINE_W];
       for (row_index = 0; row_index < `PLS_LAYERS; row_index = row_index + 1) begin
-        s2_row_hit_reg[edge_index*`PLS_LAYERS+row_index] <= s1_used_reg[edge_index]
-            && s1_row_reg[edge_index*ROW_W+:ROW_W] == row_index[ROW_W-1:0];
+        s2_row_hit_reg[edge_index*`PLS_LAYERS+row_index] <= s1_used[edge_index]
+            && s1_row[edge_index*ROW_W+:ROW_W] == row_index[ROW_W-1:0];
       end
     end
   end

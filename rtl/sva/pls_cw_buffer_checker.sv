@@ -114,7 +114,9 @@ module pls_cw_buffer_checker #(
 `ifndef PLS_NO_SOFT
   // SOFT PLANE SETS
   // A set loads from its sense-0 first beat to its sense-6 last beat, and a core may read it
-  // only once it is loaded and the assembler has written that last beat.
+  // only once it is loaded and the assembler has written that last beat. The buffer does not
+  // see the format, so the last column of a load is the last one that sense 0 wrote (72 for
+  // a 2 KiB codeword, 145 for a 4 KiB one).
   localparam [`PLS_COL_W-1:0] LAST_COL = `PLS_COLS - 1;
   localparam [`PLS_SENSE_W-1:0] LAST_SENSE = `PLS_SENSE_W'd6;
 
@@ -122,13 +124,15 @@ module pls_cw_buffer_checker #(
   reg [`PLS_SOFT_SETS-1:0] loaded_reg;
   reg [`PLS_SOFT_SETS-1:0] recent_reg;
   reg [`PLS_SENSE_W-1:0] sense_reg[0:`PLS_SOFT_SETS-1];
+  reg [`PLS_COL_W-1:0] load_last_col_reg[0:`PLS_SOFT_SETS-1];
   reg [`PLS_SOFT_SETS-1:0] beat_to_set;
   reg [`PLS_SOFT_SETS-1:0] core_to_set;
   reg [`PLS_SOFT_SETS-1:0] core_twice;
   integer set;
 
   wire packet_first = plane_wr_en && plane_wr_col == {`PLS_COL_W{1'b0}};
-  wire load_end = plane_wr_en && plane_wr_col == LAST_COL && plane_wr_sense == LAST_SENSE;
+  wire load_end = plane_wr_en && plane_wr_col == load_last_col_reg[plane_wr_set]
+      && plane_wr_sense == LAST_SENSE;
 
   always @(*) begin
     core_to_set = {`PLS_SOFT_SETS{1'b0}};
@@ -164,6 +168,9 @@ module pls_cw_buffer_checker #(
   always @(posedge clk) begin
     if (packet_first) begin
       sense_reg[plane_wr_set] <= plane_wr_sense;
+    end
+    if (plane_wr_en && plane_wr_sense == {`PLS_SENSE_W{1'b0}}) begin
+      load_last_col_reg[plane_wr_set] <= plane_wr_col;
     end
   end
 

@@ -34,7 +34,8 @@ module pls_ingest_checker #(
     input wire                         close_busy_reg,
     input wire [       `PLS_COL_W-1:0] beat_reg,
     input wire [`PLS_NIBBLE_HOT_W-1:0] beat_low_reg,
-    input wire [`PLS_NIBBLE_HOT_W-1:0] beat_high_reg
+    input wire [`PLS_NIBBLE_HOT_W-1:0] beat_high_reg,
+    input wire                         fmt_reg
 );
 
   // The block's reset register holds no value before the first clock edge, so nothing is
@@ -120,6 +121,17 @@ module pls_ingest_checker #(
   a_write_in_codeword :
   assert property (disable iff (!rst_n || !started) buf_wr_en |-> buf_wr_col < `PLS_COLS);
 
+  // The format changes only at a lookup answer, which comes after the last write of the
+  // previous packet.
+  a_2k_write_in_codeword :
+  assert property (disable iff (!rst_n || !started) (buf_wr_en || plane_wr_en) && $past(
+      fmt_reg
+  ) == `PLS_FMT_2K |-> (!buf_wr_en || buf_wr_col < `PLS_COLS_2K) &&
+      (!plane_wr_en || plane_wr_col < `PLS_COLS_2K));
+
+  a_fmt_only_between_packets :
+  assert property (disable iff (!rst_n || !started) $changed(fmt_reg) |-> $past(hdr_resp_valid));
+
   a_write_after_beat :
   assert property (disable iff (!rst_n || !started) buf_wr_en || plane_wr_en |-> $past(
       s_sense_tvalid && s_sense_tready
@@ -182,5 +194,6 @@ bind pls_ingest pls_ingest_checker #(
     .close_busy_reg(close_busy_reg),
     .beat_reg(beat_reg),
     .beat_low_reg(beat_low_reg),
-    .beat_high_reg(beat_high_reg)
+    .beat_high_reg(beat_high_reg),
+    .fmt_reg(fmt_reg)
 );

@@ -6,6 +6,8 @@ module pls_synd_acc_checker (
     input wire                         clk,
     input wire                         rst_n,
     input wire                         in_valid,
+    input wire                         in_first,
+    input wire                         in_fmt,
     input wire [`PLS_NIBBLE_HOT_W-1:0] in_col_low,
     input wire [`PLS_NIBBLE_HOT_W-1:0] in_col_high
 );
@@ -46,12 +48,36 @@ module pls_synd_acc_checker (
   a_col_in_code :
   assert property (disable iff (!rst_n || !started) in_valid |-> {high_index, low_index} < `PLS_COLS);
 
+  // FORMAT
+  // The format is taken with the first column and holds for the codeword, so a 2 KiB codeword
+  // must stay inside its 73 columns.
+  reg fmt_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fmt_reg <= `PLS_FMT_4K;
+    end else if (in_valid && in_first) begin
+      fmt_reg <= in_fmt;
+    end
+  end
+
+  wire codeword_fmt = in_first ? in_fmt : fmt_reg;
+
+  a_fmt_known :
+  assert property (disable iff (!rst_n || !started) in_valid && in_first |-> !$isunknown(in_fmt));
+
+  a_col_in_2k_code :
+  assert property (disable iff (!rst_n || !started)
+                   in_valid && codeword_fmt == `PLS_FMT_2K |-> {high_index, low_index} < `PLS_COLS_2K);
+
 endmodule
 
 bind pls_synd_acc pls_synd_acc_checker u_col_checker (
     .clk(clk),
     .rst_n(rst_n),
     .in_valid(in_valid),
+    .in_first(in_first),
+    .in_fmt(in_fmt),
     .in_col_low(in_col_low),
     .in_col_high(in_col_high)
 );

@@ -7,15 +7,20 @@ module tb_ingest #(
   `include "pls_model_dpi.svh"
   `include "pls_code_table.vh"
 
-  localparam int Cols = `PLS_COLS;
+  localparam int Cols = `PLS_COLS;  // the longer format
+  localparam int Cols2k = `PLS_COLS_2K;
+  localparam int InfoCols4k = `PLS_INFO_COLS;
+  localparam int InfoCols2k = `PLS_INFO_COLS_2K;
   localparam int ResultLatency = 8;  // last beat to result, the architecture's Budgets
   localparam int MaxBeats = 170;
   localparam int TimeoutCycles = 400000;
   localparam int BlockCycles = 307;  // cycles per codeword at 6 GB/s, the architecture's Budgets
+  localparam int BlockCycles2k = 153;  // the same for 2 KiB codewords
 
   localparam int KindGood = 0;
   localparam int KindShort = 1;
   localparam int KindLong = 2;
+  localparam int KindOther = 3;  // the length of the other format
 
   localparam int Senses = 7;
   localparam int Sets = 2;
@@ -44,6 +49,7 @@ module tb_ingest #(
   logic [      `PLS_SLOT_W-1:0] hdr_resp_slot;
   logic                         hdr_resp_soft;
   logic                         hdr_resp_set;
+  logic                         hdr_resp_fmt;
   logic                         m_res_valid;
   logic                         m_res_ready;
   logic [       `PLS_RID_W-1:0] m_res_rid;
@@ -82,6 +88,7 @@ module tb_ingest #(
       .hdr_resp_slot(hdr_resp_slot),
       .hdr_resp_soft(hdr_resp_soft),
       .hdr_resp_set(hdr_resp_set),
+      .hdr_resp_fmt(hdr_resp_fmt),
       .m_res_valid(m_res_valid),
       .m_res_ready(m_res_ready),
       .m_res_rid(m_res_rid),
@@ -167,6 +174,7 @@ module tb_ingest #(
     int crc_ok;
     bit is_soft;
     int set;
+    bit fmt;  // 1 for a read of a 2 KiB codeword
   } packet_t;
 
   packet_t lookups[$];  // answers still to give, in packet order
@@ -179,7 +187,12 @@ module tb_ingest #(
   int packets;
   int gap_percent;
   int ready_percent;
+  int fmt_percent;  // share of reads in the 2 KiB format
   int errors = 0;
+  int fmt_results[2] = '{0, 0};  // good hard results per format
+  int wrong_length[2] = '{0, 0};  // results of packets with the other format's length
+  int crc_pass_2k = 0;
+  int zero_weight_2k = 0;
   int drops_sent = 0;
   int strays_seen = 0;
   int results_seen = 0;
@@ -198,10 +211,12 @@ module tb_ingest #(
     int next_sense;
     int slot;
     int mode;  // 0 sparse flips of sense 0, 1 random senses, 2 copies of sense 0
+    bit fmt;
   } soft_read_t;
 
   soft_read_t reads[Sets];
   bit verifying[Sets];
+  bit set_fmt[Sets];  // format of the read loaded last on each set
   int sets_to_read[$];  // sets whose sense-6 result arrived, for the core reader
   bit reader_busy = 0;
   int epoch = 0;  // counts resets, so that a read of the planes cut by reset is abandoned
@@ -209,6 +224,7 @@ module tb_ingest #(
   int sense_handle;
   logic [Z-1:0] soft_data[Sets][Senses][Cols];
   int soft_loads_checked = 0;
+  int soft_loads_2k = 0;
   int bin_words_checked = 0;
   int reads_while_loading = 0;
   int next_rid = 0;
@@ -240,6 +256,7 @@ module tb_ingest #(
         hdr_resp_slot  <= lookups[0].slot[`PLS_SLOT_W-1:0];
         hdr_resp_soft  <= lookups[0].is_soft;
         hdr_resp_set   <= 1'(lookups[0].set);
+        hdr_resp_fmt   <= lookups[0].fmt;
         if (lookups[0].retries > 0) begin
           hdr_resp_action <= `PLS_HDR_RETRY;
           lookups[0].retries--;
@@ -277,7 +294,13 @@ module tb_ingest #(
         fail("result with none due");
       end else begin
         expect_packet = results.pop_front();
-        good = expect_packet.beats == Cols;
+        good = expect_packet.beats == cols_of(expect_packet.fmt);
+        if (expect_packet.beats == cols_of(!expect_packet.fmt)) wrong_length[expect_packet.fmt]++;
+        if (good && expect_packet.sense == 0) begin
+          fmt_results[expect_packet.fmt]++;
+          if (expect_packet.fmt && m_res_crc_ok) crc_pass_2k++;
+          if (expect_packet.fmt && m_res_weight == 0) zero_weight_2k++;
+        end
         if (m_res_rid != expect_packet.rid[`PLS_RID_W-1:0] || m_res_sense != expect_packet.sense[2:0]
             || m_res_slot != expect_packet.slot[`PLS_SLOT_W-1:0] || m_res_good != good) begin
           fail($sformatf(
@@ -295,8 +318,9 @@ module tb_ingest #(
         if (expect_packet.check_stats && (m_res_weight != expect_packet.weight
             || m_res_zeros != expect_packet.zeros)) begin
           fail($sformatf(
-               "rid %0d weight %0d zeros %0d, model %0d and %0d",
+               "rid %0d format %0d weight %0d zeros %0d, model %0d and %0d",
                expect_packet.rid,
+               expect_packet.fmt,
                m_res_weight,
                m_res_zeros,
                expect_packet.weight,
@@ -361,6 +385,68 @@ module tb_ingest #(
   end
 
   // PACKET BUILDING
+  function automatic int cols_of(input bit fmt);
+    return fmt ? Cols2k : Cols;
+  endfunction
+
+  function automatic int info_cols_of(input bit fmt);
+    return fmt ? InfoCols2k : InfoCols4k;
+  endfunction
+
+  function automatic bit pick_fmt();
+    return fmt_percent > 0 && $urandom_range(99) < fmt_percent;
+  endfunction
+
+  // REFERENCE CHECKS
+  // Syndrome weight, zero count and CRC of the beats, worked out bit by bit from the code's
+  // base matrix, so that the 2 KiB results need no model support. The 4 KiB results are
+  // compared with the model as well, which checks this reference itself.
+  function automatic int reference_weight(input bit fmt);
+    bit [Z-1:0] rows[16];
+    bit [2*Z-1:0] doubled;
+    int weight = 0;
+    foreach (rows[row]) rows[row] = '0;
+    for (int col = 0; col < cols_of(fmt); col++) begin
+      int edges = fmt ? int'(pls_col_weight_2k(8'(col))) : int'(pls_col_weight(8'(col)));
+      doubled = {beat_data[col], beat_data[col]};
+      for (int k = 0; k < edges; k++) begin
+        int row = fmt ? int'(pls_col_row_2k(8'(col), 2'(k))) : int'(pls_col_row(8'(col), 2'(k)));
+        int shift = fmt ? int'(pls_col_shift_2k(8'(col), 2'(k), Z == 64))
+            : int'(pls_col_shift(8'(col), 2'(k), Z == 64));
+        bit [2*Z-1:0] rotated = doubled >> shift;
+        rows[row] ^= rotated[Z-1:0];
+      end
+    end
+    foreach (rows[row]) weight += $countones(rows[row]);
+    return weight;
+  endfunction
+
+  function automatic int reference_zeros(input bit fmt);
+    int zeros = 0;
+    for (int col = 0; col < cols_of(fmt); col++) zeros += Z - $countones(beat_data[col]);
+    return zeros;
+  endfunction
+
+  // CRC-32C over the information columns up to the stored CRC in the last 32 bits of the last
+  // information column, bytes in bit order.
+  byte unsigned crc_bytes[InfoCols4k*32];
+
+  function automatic int reference_crc(input bit fmt);
+    int col_bytes = Z / 8;
+    int info = info_cols_of(fmt);
+    for (int col = 0; col < info; col++)
+      for (int b = 0; b < col_bytes; b++) crc_bytes[col*col_bytes+b] = beat_data[col][8*b+:8];
+    return pls_dpi_crc32c(crc_bytes, info * col_bytes - 4);
+  endfunction
+
+  function automatic bit reference_crc_pass(input bit fmt);
+    return reference_crc(fmt) == int'(beat_data[info_cols_of(fmt)-1][Z-32+:32]);
+  endfunction
+
+  function automatic void insert_crc(input bit fmt);
+    beat_data[info_cols_of(fmt)-1][Z-32+:32] = 32'(reference_crc(fmt));
+  endfunction
+
   function automatic void load_codeword(input int handle, inout packet_t packet);
     bit [255:0] column;
     for (int col = 0; col < Cols; col++) begin
@@ -371,6 +457,10 @@ module tb_ingest #(
     packet.zeros = pls_cw_zero_count(handle);
     packet.crc_ok = pls_cw_crc_pass(handle);
     packet.check_stats = packet.beats >= Cols;
+    if (fmt_percent > 0 && (packet.weight != reference_weight(0)
+        || packet.zeros != reference_zeros(0) || packet.crc_ok != int'(reference_crc_pass(0)))) begin
+      fail("the testbench reference disagrees with the model on a 4 KiB codeword");
+    end
   endfunction
 
   function automatic void random_beats(input int first);
@@ -379,27 +469,80 @@ module tb_ingest #(
     end
   endfunction
 
-  function automatic int pick_length(input int kind);
+  function automatic void flip_bits(input int count, input int col_first, input int col_last);
+    repeat (count) begin
+      int col = $urandom_range(col_last, col_first);
+      int bit_index = $urandom_range(Z - 1);
+      beat_data[col][bit_index] = ~beat_data[col][bit_index];
+    end
+  endfunction
+
+  function automatic int pick_length(input int kind, input bit fmt = 1'b0);
     case (kind)
-      KindShort: return $urandom_range(Cols - 1, 1);
-      KindLong:  return $urandom_range(MaxBeats, Cols + 1);
-      default:   return Cols;
+      KindShort: return $urandom_range(cols_of(fmt) - 1, 1);
+      KindLong:  return $urandom_range(MaxBeats, cols_of(fmt) + 1);
+      KindOther: return cols_of(!fmt);
+      default:   return cols_of(fmt);
     endcase
+  endfunction
+
+  // A 2 KiB codeword of one of several kinds. The rebuild start codeword of the table is a
+  // valid codeword whose CRC field holds the CRC of zero data, so it gives an error-free
+  // codeword with a passing CRC.
+  function automatic void make_2k_beats(inout packet_t packet);
+    bit [`PLS_MAX_Z-1:0] start_column;
+    random_beats(0);
+    case ($urandom_range(7))
+      0: insert_crc(1);
+      1: begin
+        insert_crc(1);
+        flip_bits($urandom_range(60, 1), 0, Cols2k - 1);
+      end
+      2: begin
+        for (int col = 0; col < Cols2k; col++) begin
+          for (int word = 0; word < Z / 32; word++)
+            beat_data[col][word*32+:32] &= $urandom & $urandom & $urandom;
+        end
+        insert_crc(1);
+      end
+      3: for (int col = 0; col < Cols2k; col++) beat_data[col] = '1;
+      4: for (int col = 0; col < Cols2k; col++) beat_data[col] = '0;
+      5, 6: begin
+        for (int col = 0; col < Cols2k; col++) begin
+          start_column = pls_rebuild_init_col_2k(8'(col), Z == 64);
+          beat_data[col] = start_column[Z-1:0];
+        end
+        // Errors in the parity columns only, or a few anywhere
+        if ($urandom_range(1)) flip_bits($urandom_range(8, 1), InfoCols2k, Cols2k - 1);
+        else if ($urandom_range(1)) flip_bits($urandom_range(8, 1), 0, Cols2k - 1);
+      end
+      default: ;
+    endcase
+    packet.weight = reference_weight(1);
+    packet.zeros = reference_zeros(1);
+    packet.crc_ok = reference_crc_pass(1);
+    packet.check_stats = packet.beats >= Cols2k;
   endfunction
 
   // Hard reads of several kinds: error-free, noisy, heavy, erased, and a valid codeword
   // whose stored CRC is wrong.
-  function automatic packet_t make_hard(input int rid, input int kind);
+  function automatic packet_t make_hard(input int rid, input int kind, input bit fmt = pick_fmt());
     packet_t packet;
-    int handle = pls_cw_alloc();
+    int handle;
     packet.rid = rid;
     packet.sense = 0;
     packet.action = `PLS_HDR_ACCEPT;
     packet.retries = 0;
     packet.slot = $urandom_range(`PLS_SLOTS - 1);
-    packet.beats = pick_length(kind);
+    packet.fmt = fmt;
+    packet.beats = pick_length(kind, fmt);
     packet.is_soft = 0;
     packet.set = 0;
+    if (fmt) begin
+      make_2k_beats(packet);
+      return packet;
+    end
+    handle = pls_cw_alloc();
     case ($urandom_range(
         5
     ))
@@ -432,7 +575,8 @@ module tb_ingest #(
     packet.action = `PLS_HDR_ACCEPT;
     packet.retries = 0;
     packet.slot = $urandom_range(`PLS_SLOTS - 1);
-    packet.beats = pick_length($urandom_range(2));
+    packet.fmt = pick_fmt();
+    packet.beats = pick_length($urandom_range(fmt_percent > 0 ? 3 : 2), packet.fmt);
     packet.check_stats = 0;
     packet.crc_ok = 0;
     // A hard read that names another sense is consumed and written nowhere.
@@ -443,7 +587,7 @@ module tb_ingest #(
   endfunction
 
   function automatic void expect_beat(input packet_t packet, input int beat);
-    if (beat >= Cols) return;
+    if (beat >= cols_of(packet.fmt)) return;
     if (packet.sense == 0) begin
       writes.push_back({packet.slot[`PLS_SLOT_W-1:0], beat[7:0], beat_data[beat]});
     end
@@ -543,9 +687,10 @@ module tb_ingest #(
     packet_t packet;
     int sense = reads[set].next_sense;
     if (sense == 0) begin
-      packet = make_hard(reads[set].rid, kind);
+      packet = make_hard(reads[set].rid, kind, reads[set].fmt);
     end else begin
-      packet.beats = pick_length(kind);
+      packet.fmt = reads[set].fmt;
+      packet.beats = pick_length(kind, packet.fmt);
       packet.check_stats = 0;
       packet.crc_ok = 0;
       packet.weight = 0;
@@ -594,15 +739,17 @@ module tb_ingest #(
       reads[set].next_sense = 0;
       reads[set].slot = $urandom_range(`PLS_SLOTS - 2);
       reads[set].mode = $urandom_range(2);
+      reads[set].fmt = pick_fmt();
       next_rid = (next_rid + 1) % 128;
     end
     packet = make_soft(set, kind);
     drive_packet(packet);
-    if (packet.beats != Cols) begin
+    if (packet.beats != cols_of(packet.fmt)) begin
       // A wrong length fails the read, and the set is free for the next one.
       reads[set].active = 0;
     end else if (packet.sense == Senses - 1) begin
       model_bins(set);
+      set_fmt[set] = packet.fmt;
       reads[set].active = 0;
       verifying[set] = 1;
     end else begin
@@ -612,8 +759,11 @@ module tb_ingest #(
 
   // CORE READER
   // Once a set is loaded, all of its column pairs are read back as a core would.
+  // Columns past the end of a 2 KiB codeword hold older data and are not compared.
   typedef struct {
     bit valid;
+    bit check_a;
+    bit check_b;
     logic [3*Z-1:0] bins_a;
     logic [3*Z-1:0] bins_b;
   } bin_read_t;
@@ -632,14 +782,16 @@ module tb_ingest #(
     end else begin
       if (read_pipe[ReadLatency-1].valid) begin
         bin_words_checked += 2;
-        if (core_rd_bins_a !== read_pipe[ReadLatency-1].bins_a)
+        if (read_pipe[ReadLatency-1].check_a && core_rd_bins_a !== read_pipe[ReadLatency-1].bins_a)
           fail("bank A bins differ from the model");
-        if (core_rd_bins_b !== read_pipe[ReadLatency-1].bins_b)
+        if (read_pipe[ReadLatency-1].check_b && core_rd_bins_b !== read_pipe[ReadLatency-1].bins_b)
           fail("bank B bins differ from the model");
       end
       for (int stage = ReadLatency - 1; stage > 0; stage--) read_pipe[stage] = read_pipe[stage-1];
       read_pipe[0].valid = core_rd_en;
       if (core_rd_en) begin
+        read_pipe[0].check_a = bank_col[0][core_rd_addr_a] < cols_of(set_fmt[core_rd_set]);
+        read_pipe[0].check_b = bank_col[1][core_rd_addr_b] < cols_of(set_fmt[core_rd_set]);
         read_pipe[0].bins_a = model_col(core_rd_set, bank_col[0][core_rd_addr_a]);
         read_pipe[0].bins_b = model_col(core_rd_set, bank_col[1][core_rd_addr_b]);
       end
@@ -668,6 +820,7 @@ module tb_ingest #(
       end
       core_rd_en <= 1'b0;
       if (epoch == start_epoch) soft_loads_checked++;
+      if (epoch == start_epoch && set_fmt[set]) soft_loads_2k++;
       repeat (ReadLatency + 1) @(negedge clk);
       verifying[set] = 0;
       reader_busy = 0;
@@ -688,7 +841,7 @@ module tb_ingest #(
       if (pick < 3) begin
         packet = make_hard(index % 256, KindGood);
       end else if (pick < 5) begin
-        packet = make_hard(index % 256, 1 + $urandom_range(1));
+        packet = make_hard(index % 256, 1 + $urandom_range(fmt_percent > 0 ? 2 : 1));
       end else if (pick < 7) begin
         packet = make_other(index % 256);
       end else begin
@@ -714,6 +867,23 @@ module tb_ingest #(
     end
   endtask
 
+  // Each format with its own length, the other format's length, and one beat either side of
+  // each, in both orders and back to back.
+  task automatic run_wrong_length();
+    int lengths[2][5] = '{'{Cols, Cols2k, Cols - 1, Cols + 1, Cols2k + 1},
+                          '{Cols2k, Cols, Cols2k - 1, Cols2k + 1, Cols - 1}};
+    for (int round = 0; round < packets; round++) begin
+      for (int fmt = 0; fmt < 2; fmt++) begin
+        for (int pick = 0; pick < 5; pick++) begin
+          packet_t packet = make_hard(round % 256, KindGood, 1'(fmt));
+          packet.beats = lengths[fmt][pick];
+          packet.check_stats = packet.beats >= cols_of(packet.fmt);
+          drive_packet(packet);
+        end
+      end
+    end
+  endtask
+
   task automatic run_soft_reset();
     packet_t next;
     for (int round = 0; round < 3; round++) begin
@@ -732,8 +902,12 @@ module tb_ingest #(
         reads[set].next_sense = 0;
         reads[set].slot = 0;
         reads[set].mode = 1;
+        reads[set].fmt = pick_fmt();
       end
-      reset_mid_packet(make_soft(set, KindGood), $urandom_range(Cols - 1, 1), next);
+      begin
+        packet_t cut_packet = make_soft(set, KindGood);
+        reset_mid_packet(cut_packet, $urandom_range(cols_of(cut_packet.fmt) - 1, 1), next);
+      end
       foreach (verifying[index]) verifying[index] = 0;
       drive_packet(next, 1'b1);
     end
@@ -746,7 +920,10 @@ module tb_ingest #(
       for (int index = 0; index < packets / 3; index++) begin
         drive_packet(make_hard(index, KindGood));
       end
-      reset_mid_packet(make_hard(200 + round, KindGood), $urandom_range(Cols - 1, 1), next);
+      begin
+        packet_t cut_packet = make_hard(200 + round, KindGood);
+        reset_mid_packet(cut_packet, $urandom_range(cols_of(cut_packet.fmt) - 1, 1), next);
+      end
       drive_packet(next, 1'b1);
     end
     for (int index = 0; index < 4; index++) drive_packet(make_hard(index, KindGood));
@@ -760,6 +937,7 @@ module tb_ingest #(
     if (!$value$plusargs("packets=%d", packets)) packets = 24;
     if (!$value$plusargs("gap=%d", gap_percent)) gap_percent = 10;
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 100;
+    if (!$value$plusargs("fmt2k=%d", fmt_percent)) fmt_percent = 0;
     void'($value$plusargs("seed=%d", seed));
     void'(pls_model_init(Z, seed));
     bins_handle[0] = pls_bins_alloc();
@@ -768,6 +946,7 @@ module tb_ingest #(
     foreach (reads[set]) begin
       reads[set].active = 0;
       verifying[set] = 0;
+      set_fmt[set] = 0;
     end
     begin
       automatic int count[2] = '{0, 0};
@@ -787,6 +966,7 @@ module tb_ingest #(
     hdr_resp_slot = '0;
     hdr_resp_soft = 1'b0;
     hdr_resp_set = 1'b0;
+    hdr_resp_fmt = 1'b0;
     repeat (5) @(negedge clk);
     rst_n <= 1'b1;
 
@@ -795,6 +975,7 @@ module tb_ingest #(
       begin
         case (test_name)
           "malformed": run_malformed();
+          "wrong_length": run_wrong_length();
           "reset": run_reset();
           "soft": run_soft(packets);
           "soft_reset": run_soft_reset();
@@ -820,18 +1001,34 @@ module tb_ingest #(
            reads_while_loading
            ));
     end
+    if (fmt_percent > 0 || test_name == "wrong_length") begin
+      if (fmt_results[1] == 0) fail("no 2 KiB codeword was taken");
+      if (fmt_percent < 100 && fmt_results[0] == 0) fail("no 4 KiB codeword was taken");
+    end
+    if ((test_name == "malformed" && fmt_percent > 0) || test_name == "wrong_length") begin
+      if (wrong_length[0] == 0 || wrong_length[1] == 0)
+        fail($sformatf("packets of the other length: %0d for 4 KiB reads, %0d for 2 KiB reads",
+                       wrong_length[0], wrong_length[1]));
+    end
+    if (test_name.substr(0, 3) == "soft" && fmt_percent > 0 && soft_loads_2k == 0)
+      fail("no 2 KiB soft load was read back");
+    if (test_name == "hard" && fmt_percent > 0 && (crc_pass_2k == 0 || zero_weight_2k == 0))
+      fail($sformatf("2 KiB results: %0d CRC passes, %0d zero weights", crc_pass_2k,
+                     zero_weight_2k));
     if (latency_checked > 0) $display("METRIC ingest_result_latency_max %0d", latency_max);
     // Back-to-back hard packets: the stream must keep up with the block's codeword rate.
     if (test_name == "hard" && gap_percent == 0) begin
       per_packet = real'(final_beat_cycle - first_beat_cycle + 1) / packets;
       $display("METRIC ingest_cycles_per_packet %0.1f", per_packet);
-      if (per_packet > BlockCycles) fail($sformatf("%0.1f cycles per packet", per_packet));
+      if (per_packet > (fmt_percent == 100 ? BlockCycles2k : BlockCycles))
+        fail($sformatf("%0.1f cycles per packet", per_packet));
     end
     if (errors == 0) begin
       $display(
-          "PASS ingest %s Z %0d: %0d results, %0d buffer writes, %0d plane writes, %0d strays, worst result latency %0d of %0d checked, %0d soft loads read back (%0d bin words, %0d pairs while the other set loaded)",
-          test_name, Z, results_seen, writes_seen, plane_writes_seen, strays_seen, latency_max,
-          latency_checked, soft_loads_checked, bin_words_checked, reads_while_loading);
+          "PASS ingest %s Z %0d: %0d results (%0d good 4 KiB and %0d good 2 KiB hard reads, %0d and %0d of the other length), %0d buffer writes, %0d plane writes, %0d strays, worst result latency %0d of %0d checked, %0d soft loads read back (%0d of 2 KiB, %0d bin words, %0d pairs while the other set loaded)",
+          test_name, Z, results_seen, fmt_results[0], fmt_results[1], wrong_length[0],
+          wrong_length[1], writes_seen, plane_writes_seen, strays_seen, latency_max,
+          latency_checked, soft_loads_checked, soft_loads_2k, bin_words_checked, reads_while_loading);
     end else begin
       $display("FAIL ingest %s Z %0d: %0d errors", test_name, Z, errors);
     end
