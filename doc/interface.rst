@@ -311,7 +311,8 @@ Field            Bits    Reset      Meaning
 ================ ======= ========== =========================================================
 BF_ENABLE        0       1          eligible hard decodes go to a BF engine first
 BF_MAX_ITER      12:8    8          iteration limit of an engine decode, 0 acts as 1
-BF_WEIGHT_LIMIT  31:16   431        largest syndrome weight of a read sent to an engine
+BF_WEIGHT_LIMIT  31:16   431        largest syndrome weight of a 4 KiB read sent to an engine,
+                                    halved for a 2 KiB read (see Bit-flipping decodes)
 BF_THRESHOLD_W4  23:0    0x6DB6DC   4 3 3 3 3 3 3 3, columns of weight 4 (0 to 129)
 BF_THRESHOLD_W3  23:0    0x6DB6DB   3 3 3 3 3 3 3 3, column 130
 BF_THRESHOLD_W2  23:0    0x499493   3 2 2 2 1 3 2 2, columns 131 to 145
@@ -677,7 +678,8 @@ to an engine first when all of these hold:
 * the read is hard,
 * the job is not a rebuild member,
 * BF_ENABLE is 1,
-* the read's syndrome weight is at most BF_WEIGHT_LIMIT (equal goes to an engine).
+* the read's syndrome weight is at most BF_WEIGHT_LIMIT for a 4 KiB codeword, or at most
+  BF_WEIGHT_LIMIT >> 1 for a 2 KiB codeword (equal goes to an engine in both).
 
 Soft decodes, member decodes and heavier pages go to a core as before. An eligible decode never
 takes a core directly. It waits for a free engine, and waiting eligible decodes are given to

@@ -50,6 +50,7 @@ module pls_dispatch_formal #(
     input wire [                    `PLS_CLASS_W-1:0] s_dec_rclass,
     input wire                                        s_dec_member,
     input wire [                   `PLS_WEIGHT_W-1:0] s_dec_weight,
+    input wire                                        s_dec_fmt,
     input wire [                       NUM_CORES-1:0] m_creq_ready,
     input wire [                       NUM_CORES-1:0] s_cdone_valid,
     input wire [                       NUM_CORES-1:0] s_cdone_half,
@@ -78,6 +79,7 @@ module pls_dispatch_formal #(
   wire [          `PLS_ITER_W-1:0] m_creq_max_iter;
   wire [         `PLS_STALL_W-1:0] m_creq_stall_iters;
   wire [    `PLS_DEC_OFFSET_W-1:0] m_creq_offset;
+  wire                             m_creq_fmt;
   wire [            NUM_CORES-1:0] s_cdone_ready;
   wire                             m_dd_valid;
   wire [           `PLS_TAG_W-1:0] m_dd_tag;
@@ -93,12 +95,14 @@ module pls_dispatch_formal #(
   wire [  `PLS_BF_THRESHOLD_W-1:0] m_breq_threshold_w4;
   wire [  `PLS_BF_THRESHOLD_W-1:0] m_breq_threshold_w3;
   wire [  `PLS_BF_THRESHOLD_W-1:0] m_breq_threshold_w2;
+  wire                             m_breq_fmt;
   reg  [`PLS_TAG_W*BF_ENGINES-1:0] s_bres_tag;
   wire                             m_brel_valid;
   wire [           `PLS_TAG_W-1:0] m_brel_tag;
   wire [          `PLS_SLOT_W-1:0] m_brel_slot;
   wire [     `PLS_BF_ENGINE_W-1:0] m_brel_engine;
   wire [        `PLS_BF_BUF_W-1:0] m_brel_buffer;
+  wire                             m_brel_fmt;
   wire                             bf_decode_inc;
   wire [                      1:0] bf_fallback_inc;
   wire                             bf_waiting;
@@ -129,6 +133,7 @@ module pls_dispatch_formal #(
       .s_dec_rclass       (s_dec_rclass),
       .s_dec_member       (s_dec_member),
       .s_dec_weight       (s_dec_weight),
+      .s_dec_fmt          (s_dec_fmt),
       .m_creq_valid       (m_creq_valid),
       .m_creq_ready       (m_creq_ready),
       .m_creq_tag         (m_creq_tag),
@@ -139,6 +144,7 @@ module pls_dispatch_formal #(
       .m_creq_max_iter    (m_creq_max_iter),
       .m_creq_stall_iters (m_creq_stall_iters),
       .m_creq_offset      (m_creq_offset),
+      .m_creq_fmt         (m_creq_fmt),
       .s_cdone_valid      (s_cdone_valid),
       .s_cdone_ready      (s_cdone_ready),
       .s_cdone_tag        (s_cdone_tag),
@@ -160,6 +166,7 @@ module pls_dispatch_formal #(
       .m_breq_threshold_w4(m_breq_threshold_w4),
       .m_breq_threshold_w3(m_breq_threshold_w3),
       .m_breq_threshold_w2(m_breq_threshold_w2),
+      .m_breq_fmt         (m_breq_fmt),
       .s_bres_valid       (s_bres_valid),
       .s_bres_tag         (s_bres_tag),
       .s_bres_converged   (s_bres_converged),
@@ -170,6 +177,7 @@ module pls_dispatch_formal #(
       .m_brel_slot        (m_brel_slot),
       .m_brel_engine      (m_brel_engine),
       .m_brel_buffer      (m_brel_buffer),
+      .m_brel_fmt         (m_brel_fmt),
       .s_bver_valid       (s_bver_valid),
       .s_bver_tag         (s_bver_tag),
       .s_bver_pass        (s_bver_pass),
@@ -212,8 +220,9 @@ module pls_dispatch_formal #(
   wire [NUM_CORES-1:0] collect = s_cdone_valid & s_cdone_ready;
   wire [BF_ENGINES-1:0] engine_give = m_breq_valid & m_breq_ready;
   wire release_give = m_brel_valid && m_brel_ready;
-  wire eligible = !s_dec_soft && !s_dec_member && cfg_bf_enable &&
-      s_dec_weight <= cfg_bf_weight_limit;
+  wire [`PLS_WEIGHT_W-1:0] weight_limit = s_dec_fmt ? cfg_bf_weight_limit >> 1 :
+      cfg_bf_weight_limit;
+  wire eligible = !s_dec_soft && !s_dec_member && cfg_bf_enable && s_dec_weight <= weight_limit;
 
   reg [`PLS_TAGS-1:0] in_flight_reg;
   reg [`PLS_TAGS-1:0] checking_reg;  // release request taken, no verdict yet
@@ -352,6 +361,7 @@ module pls_dispatch_formal #(
   reg [`PLS_SLOT_W-1:0] first_slot_reg;
   reg first_soft_reg;
   reg first_set_reg;
+  reg first_fmt_reg;
   reg [`PLS_LLR_TABLE_W-1:0] first_llr_reg;
   reg [`PLS_ITER_W+`PLS_STALL_W+`PLS_DEC_OFFSET_W-1:0] first_core_settings_reg;
   reg [`PLS_BF_ITER_W+3*`PLS_BF_THRESHOLD_W-1:0] first_bf_settings_reg;
@@ -486,6 +496,7 @@ module pls_dispatch_formal #(
         first_slot_reg <= s_dec_slot;
         first_soft_reg <= s_dec_soft;
         first_set_reg <= s_dec_set;
+        first_fmt_reg <= s_dec_fmt;
         first_llr_reg <= cfg_llr_tables[s_dec_rclass*`PLS_LLR_TABLE_W+:`PLS_LLR_TABLE_W];
         first_core_settings_reg <= {cfg_max_iter, cfg_stall_iters, cfg_offset};
         first_bf_settings_reg <= {
@@ -750,6 +761,7 @@ module pls_dispatch_formal #(
               dut.queue_slot_reg[entry] != first_slot_reg ||
               dut.queue_soft_reg[entry] != first_soft_reg ||
               dut.queue_set_reg[entry] != first_set_reg ||
+              dut.queue_fmt_reg[entry] != first_fmt_reg ||
               dut.queue_llr_reg[entry] != first_llr_reg || {
                 dut.queue_max_iter_reg[entry], dut.queue_stall_reg[entry], dut.queue_offset_reg[entry]
               } != first_core_settings_reg || {
@@ -793,13 +805,15 @@ module pls_dispatch_formal #(
       first_held = first_held + 4'd1;
       if (first_state_reg != CORE_WAIT || m_creq_slot != first_slot_reg ||
           m_creq_soft != first_soft_reg || m_creq_set != first_set_reg ||
+          m_creq_fmt != first_fmt_reg ||
           m_creq_llr != first_llr_reg ||
           {m_creq_max_iter, m_creq_stall_iters, m_creq_offset} != first_core_settings_reg) begin
         fields_kept = 1'b0;
       end
     end
     if (dut.bf_out_valid_reg && m_breq_tag == first_tag) begin
-      if (first_state_reg != ENGINE_WAIT || m_breq_slot != first_slot_reg || {
+      if (first_state_reg != ENGINE_WAIT || m_breq_slot != first_slot_reg ||
+          m_breq_fmt != first_fmt_reg || {
             m_breq_max_iter, m_breq_threshold_w4, m_breq_threshold_w3, m_breq_threshold_w2
           } != first_bf_settings_reg) begin
         fields_kept = 1'b0;
@@ -807,7 +821,8 @@ module pls_dispatch_formal #(
     end
     if (dut.release_valid_reg && m_brel_tag == first_tag) begin
       if (first_state_reg != CONVERGED || m_brel_slot != first_slot_reg ||
-          m_brel_engine != first_engine_reg || m_brel_buffer != first_buffer_reg) begin
+          m_brel_engine != first_engine_reg || m_brel_buffer != first_buffer_reg ||
+          m_brel_fmt != first_fmt_reg) begin
         fields_kept = 1'b0;
       end
     end

@@ -32,6 +32,7 @@ module pls_dispatch #(
     input  wire [ `PLS_CLASS_W-1:0] s_dec_rclass,
     input  wire                     s_dec_member,
     input  wire [`PLS_WEIGHT_W-1:0] s_dec_weight,
+    input  wire                     s_dec_fmt,
 
     // CORE REQUESTS
     output wire [        NUM_CORES-1:0] m_creq_valid,
@@ -44,6 +45,7 @@ module pls_dispatch #(
     output reg  [      `PLS_ITER_W-1:0] m_creq_max_iter,
     output reg  [     `PLS_STALL_W-1:0] m_creq_stall_iters,
     output reg  [`PLS_DEC_OFFSET_W-1:0] m_creq_offset,
+    output reg                          m_creq_fmt,
 
     // CORE RESULTS
     input  wire [                  NUM_CORES-1:0] s_cdone_valid,
@@ -71,6 +73,7 @@ module pls_dispatch #(
     output reg  [`PLS_BF_THRESHOLD_W-1:0] m_breq_threshold_w4,
     output reg  [`PLS_BF_THRESHOLD_W-1:0] m_breq_threshold_w3,
     output reg  [`PLS_BF_THRESHOLD_W-1:0] m_breq_threshold_w2,
+    output reg                            m_breq_fmt,
 
     // BF RESULTS, pulses
     input wire [              BF_ENGINES-1:0] s_bres_valid,
@@ -85,6 +88,7 @@ module pls_dispatch #(
     output reg  [     `PLS_SLOT_W-1:0] m_brel_slot,
     output reg  [`PLS_BF_ENGINE_W-1:0] m_brel_engine,
     output reg  [   `PLS_BF_BUF_W-1:0] m_brel_buffer,
+    output reg                         m_brel_fmt,
 
     // BF CHECK VERDICTS, pulses
     input wire                  s_bver_valid,
@@ -124,6 +128,7 @@ module pls_dispatch #(
   reg [QUEUE_DEPTH-1:0] queue_soft_reg;
   reg [QUEUE_DEPTH-1:0] queue_set_reg;
   reg [QUEUE_DEPTH-1:0] queue_member_reg;
+  reg [QUEUE_DEPTH-1:0] queue_fmt_reg;
   reg [`PLS_LLR_TABLE_W-1:0] queue_llr_reg[0:QUEUE_DEPTH-1];
   reg [`PLS_ITER_W-1:0] queue_max_iter_reg[0:QUEUE_DEPTH-1];
   reg [`PLS_STALL_W-1:0] queue_stall_reg[0:QUEUE_DEPTH-1];
@@ -380,10 +385,13 @@ module pls_dispatch #(
 
   // Settings of the request at the handshake
   wire eligible;
+  wire [`PLS_WEIGHT_W-1:0] weight_limit;
   wire [`PLS_LLR_TABLE_W-1:0] class_llr;
 
-  assign eligible = !s_dec_soft && !s_dec_member && cfg_bf_enable &&
-      (s_dec_weight <= cfg_bf_weight_limit);
+  // The limit counts checks of a 4 KiB codeword, so a 2 KiB one is held to half of it.
+  assign weight_limit = s_dec_fmt ? {1'b0, cfg_bf_weight_limit[`PLS_WEIGHT_W-1:1]} :
+      cfg_bf_weight_limit;
+  assign eligible = !s_dec_soft && !s_dec_member && cfg_bf_enable && (s_dec_weight <= weight_limit);
   assign class_llr = cfg_llr_tables[s_dec_rclass*`PLS_LLR_TABLE_W+:`PLS_LLR_TABLE_W];
 
   always @(posedge clk) begin
@@ -394,6 +402,7 @@ module pls_dispatch #(
         queue_soft_reg[slot] <= s_dec_soft;
         queue_set_reg[slot] <= s_dec_set;
         queue_member_reg[slot] <= s_dec_member;
+        queue_fmt_reg[slot] <= s_dec_fmt;
         queue_llr_reg[slot] <= class_llr;
         queue_max_iter_reg[slot] <= cfg_max_iter;
         queue_stall_reg[slot] <= cfg_stall_iters;
@@ -516,16 +525,19 @@ module pls_dispatch #(
   reg [`PLS_ITER_W-1:0] core_max_iter;
   reg [`PLS_STALL_W-1:0] core_stall;
   reg [`PLS_DEC_OFFSET_W-1:0] core_offset;
+  reg core_fmt;
   reg [`PLS_TAG_W-1:0] bf_tag;
   reg [`PLS_SLOT_W-1:0] bf_slot;
   reg [`PLS_BF_ITER_W-1:0] bf_max_iter;
   reg [`PLS_BF_THRESHOLD_W-1:0] bf_threshold_w4;
   reg [`PLS_BF_THRESHOLD_W-1:0] bf_threshold_w3;
   reg [`PLS_BF_THRESHOLD_W-1:0] bf_threshold_w2;
+  reg bf_fmt;
   reg [`PLS_TAG_W-1:0] release_tag;
   reg [`PLS_SLOT_W-1:0] release_slot;
   reg [`PLS_BF_ENGINE_W-1:0] release_engine;
   reg [`PLS_BF_BUF_W-1:0] release_buffer;
+  reg release_fmt;
 
   always @(*) begin
     core_tag = {`PLS_TAG_W{1'b0}};
@@ -536,16 +548,19 @@ module pls_dispatch #(
     core_max_iter = {`PLS_ITER_W{1'b0}};
     core_stall = {`PLS_STALL_W{1'b0}};
     core_offset = {`PLS_DEC_OFFSET_W{1'b0}};
+    core_fmt = 1'b0;
     bf_tag = {`PLS_TAG_W{1'b0}};
     bf_slot = {`PLS_SLOT_W{1'b0}};
     bf_max_iter = {`PLS_BF_ITER_W{1'b0}};
     bf_threshold_w4 = {`PLS_BF_THRESHOLD_W{1'b0}};
     bf_threshold_w3 = {`PLS_BF_THRESHOLD_W{1'b0}};
     bf_threshold_w2 = {`PLS_BF_THRESHOLD_W{1'b0}};
+    bf_fmt = 1'b0;
     release_tag = {`PLS_TAG_W{1'b0}};
     release_slot = {`PLS_SLOT_W{1'b0}};
     release_engine = {`PLS_BF_ENGINE_W{1'b0}};
     release_buffer = {`PLS_BF_BUF_W{1'b0}};
+    release_fmt = 1'b0;
     for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
       core_tag = core_tag | ({`PLS_TAG_W{core_pick[entry]}} & queue_tag_reg[entry]);
       core_slot = core_slot | ({`PLS_SLOT_W{core_pick[entry]}} & queue_slot_reg[entry]);
@@ -555,6 +570,7 @@ module pls_dispatch #(
       core_max_iter = core_max_iter | ({`PLS_ITER_W{core_pick[entry]}} & queue_max_iter_reg[entry]);
       core_stall = core_stall | ({`PLS_STALL_W{core_pick[entry]}} & queue_stall_reg[entry]);
       core_offset = core_offset | ({`PLS_DEC_OFFSET_W{core_pick[entry]}} & queue_offset_reg[entry]);
+      core_fmt = core_fmt | (core_pick[entry] & queue_fmt_reg[entry]);
       bf_tag = bf_tag | ({`PLS_TAG_W{bf_pick[entry]}} & queue_tag_reg[entry]);
       bf_slot = bf_slot | ({`PLS_SLOT_W{bf_pick[entry]}} & queue_slot_reg[entry]);
       bf_max_iter = bf_max_iter | ({`PLS_BF_ITER_W{bf_pick[entry]}} & queue_bf_iter_reg[entry]);
@@ -564,12 +580,14 @@ module pls_dispatch #(
           ({`PLS_BF_THRESHOLD_W{bf_pick[entry]}} & queue_threshold_w3_reg[entry]);
       bf_threshold_w2 = bf_threshold_w2 |
           ({`PLS_BF_THRESHOLD_W{bf_pick[entry]}} & queue_threshold_w2_reg[entry]);
+      bf_fmt = bf_fmt | (bf_pick[entry] & queue_fmt_reg[entry]);
       release_tag = release_tag | ({`PLS_TAG_W{release_pick[entry]}} & queue_tag_reg[entry]);
       release_slot = release_slot | ({`PLS_SLOT_W{release_pick[entry]}} & queue_slot_reg[entry]);
       release_engine = release_engine |
           ({`PLS_BF_ENGINE_W{release_pick[entry]}} & entry_engine_reg[entry]);
       release_buffer = release_buffer |
           ({`PLS_BF_BUF_W{release_pick[entry]}} & entry_buffer_reg[entry]);
+      release_fmt = release_fmt | (release_pick[entry] & queue_fmt_reg[entry]);
     end
   end
 
@@ -583,6 +601,7 @@ module pls_dispatch #(
       m_creq_max_iter <= core_max_iter;
       m_creq_stall_iters <= core_stall;
       m_creq_offset <= core_offset;
+      m_creq_fmt <= core_fmt;
     end
     if (bf_issue) begin
       m_breq_tag <= bf_tag;
@@ -591,12 +610,14 @@ module pls_dispatch #(
       m_breq_threshold_w4 <= bf_threshold_w4;
       m_breq_threshold_w3 <= bf_threshold_w3;
       m_breq_threshold_w2 <= bf_threshold_w2;
+      m_breq_fmt <= bf_fmt;
     end
     if (release_issue) begin
       m_brel_tag <= release_tag;
       m_brel_slot <= release_slot;
       m_brel_engine <= release_engine;
       m_brel_buffer <= release_buffer;
+      m_brel_fmt <= release_fmt;
     end
   end
 

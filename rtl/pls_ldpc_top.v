@@ -377,9 +377,6 @@ module pls_ldpc_top #(
   assign lookup_fmt = 1'b0;
   assign hdr_resp_fmt = 1'b0;
   assign dec_fmt = 1'b0;
-  assign creq_fmt = 1'b0;
-  assign breq_fmt = 1'b0;
-  assign brel_fmt = 1'b0;
   assign rel_fmt = 1'b0;
   assign rdone_fmt = 1'b0;
   assign rbreq_fmt = 1'b0;
@@ -820,6 +817,7 @@ module pls_ldpc_top #(
       .s_dec_rclass(dec_rclass),
       .s_dec_member(dec_member),
       .s_dec_weight(dec_weight),
+      .s_dec_fmt(dec_fmt),
       .m_creq_valid(creq_valid),
       .m_creq_ready(creq_ready),
       .m_creq_tag(creq_tag),
@@ -830,6 +828,7 @@ module pls_ldpc_top #(
       .m_creq_max_iter(creq_max_iter),
       .m_creq_stall_iters(creq_stall_iters),
       .m_creq_offset(creq_offset),
+      .m_creq_fmt(creq_fmt),
       .s_cdone_valid(cdone_valid),
       .s_cdone_ready(cdone_ready),
       .s_cdone_tag(cdone_tag),
@@ -851,6 +850,7 @@ module pls_ldpc_top #(
       .m_breq_threshold_w4(breq_threshold_w4),
       .m_breq_threshold_w3(breq_threshold_w3),
       .m_breq_threshold_w2(breq_threshold_w2),
+      .m_breq_fmt(breq_fmt),
       .s_bres_valid(bres_valid),
       .s_bres_tag(bres_tag),
       .s_bres_converged(bres_converged),
@@ -861,6 +861,7 @@ module pls_ldpc_top #(
       .m_brel_slot(brel_slot),
       .m_brel_engine(brel_engine),
       .m_brel_buffer(brel_buffer),
+      .m_brel_fmt(brel_fmt),
       .s_bver_valid(bver_valid),
       .s_bver_tag(bver_tag),
       .s_bver_pass(bver_pass),

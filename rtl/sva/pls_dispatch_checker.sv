@@ -27,6 +27,7 @@ module pls_dispatch_checker #(
     input wire [                    `PLS_CLASS_W-1:0] s_dec_rclass,
     input wire                                        s_dec_member,
     input wire [                   `PLS_WEIGHT_W-1:0] s_dec_weight,
+    input wire                                        s_dec_fmt,
     input wire [                       NUM_CORES-1:0] m_creq_valid,
     input wire [                       NUM_CORES-1:0] m_creq_ready,
     input wire [                      `PLS_TAG_W-1:0] m_creq_tag,
@@ -37,6 +38,7 @@ module pls_dispatch_checker #(
     input wire [                     `PLS_ITER_W-1:0] m_creq_max_iter,
     input wire [                    `PLS_STALL_W-1:0] m_creq_stall_iters,
     input wire [               `PLS_DEC_OFFSET_W-1:0] m_creq_offset,
+    input wire                                        m_creq_fmt,
     input wire [                       NUM_CORES-1:0] s_cdone_valid,
     input wire [                       NUM_CORES-1:0] s_cdone_ready,
     input wire [            `PLS_TAG_W*NUM_CORES-1:0] s_cdone_tag,
@@ -52,6 +54,7 @@ module pls_dispatch_checker #(
     input wire [             `PLS_BF_THRESHOLD_W-1:0] m_breq_threshold_w4,
     input wire [             `PLS_BF_THRESHOLD_W-1:0] m_breq_threshold_w3,
     input wire [             `PLS_BF_THRESHOLD_W-1:0] m_breq_threshold_w2,
+    input wire                                        m_breq_fmt,
     input wire [                      BF_ENGINES-1:0] s_bres_valid,
     input wire [           `PLS_TAG_W*BF_ENGINES-1:0] s_bres_tag,
     input wire [                      BF_ENGINES-1:0] s_bres_converged,
@@ -62,6 +65,7 @@ module pls_dispatch_checker #(
     input wire [                     `PLS_SLOT_W-1:0] m_brel_slot,
     input wire [                `PLS_BF_ENGINE_W-1:0] m_brel_engine,
     input wire [                   `PLS_BF_BUF_W-1:0] m_brel_buffer,
+    input wire                                        m_brel_fmt,
     input wire                                        s_bver_valid,
     input wire [                      `PLS_TAG_W-1:0] s_bver_tag,
     input wire                                        s_bver_pass,
@@ -93,8 +97,9 @@ module pls_dispatch_checker #(
   wire [NUM_CORES-1:0] collect = s_cdone_valid & s_cdone_ready;
   wire [BF_ENGINES-1:0] engine_give = m_breq_valid & m_breq_ready;
   wire release_give = m_brel_valid && m_brel_ready;
-  wire eligible = !s_dec_soft && !s_dec_member && cfg_bf_enable &&
-      s_dec_weight <= cfg_bf_weight_limit;
+  wire [`PLS_WEIGHT_W-1:0] weight_limit = s_dec_fmt ? cfg_bf_weight_limit >> 1 :
+      cfg_bf_weight_limit;
+  wire eligible = !s_dec_soft && !s_dec_member && cfg_bf_enable && s_dec_weight <= weight_limit;
 
   reg [NUM_CORES-1:0] out_last_reg;
   reg bf_out_last_reg;
@@ -109,6 +114,7 @@ module pls_dispatch_checker #(
   reg [`PLS_TAGS-1:0] passed_reg;  // a member took the reserved core past it
   reg [`PLS_TAGS-1:0] soft_reg;
   reg [`PLS_TAGS-1:0] set_reg;
+  reg [`PLS_TAGS-1:0] fmt_reg;
   reg [`PLS_SLOT_W-1:0] slot_reg[0:`PLS_TAGS-1];
   reg [`PLS_LLR_TABLE_W-1:0] llr_reg[0:`PLS_TAGS-1];
   reg [`PLS_ITER_W+`PLS_STALL_W+`PLS_DEC_OFFSET_W-1:0] core_settings_reg[0:`PLS_TAGS-1];
@@ -301,6 +307,7 @@ module pls_dispatch_checker #(
         fell_back_reg[s_dec_tag] <= 1'b0;
         soft_reg[s_dec_tag] <= s_dec_soft;
         set_reg[s_dec_tag] <= s_dec_set;
+        fmt_reg[s_dec_tag] <= s_dec_fmt;
         slot_reg[s_dec_tag] <= s_dec_slot;
         llr_reg[s_dec_tag] <= cfg_llr_tables[s_dec_rclass*`PLS_LLR_TABLE_W+:`PLS_LLR_TABLE_W];
         core_settings_reg[s_dec_tag] <= {cfg_max_iter, cfg_stall_iters, cfg_offset};
@@ -396,7 +403,8 @@ module pls_dispatch_checker #(
   a_give_queued :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
       tags_apart_reg && (|give) |-> queued_reg[m_creq_tag] && m_creq_slot == slot_reg[m_creq_tag]
-      && m_creq_soft == soft_reg[m_creq_tag] && m_creq_set == set_reg[m_creq_tag]);
+      && m_creq_soft == soft_reg[m_creq_tag] && m_creq_set == set_reg[m_creq_tag]
+      && m_creq_fmt == fmt_reg[m_creq_tag]);
 
   a_give_settings :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
@@ -408,7 +416,7 @@ module pls_dispatch_checker #(
   a_engine_give_queued :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
       tags_apart_reg && (|engine_give) |-> bf_queued_reg[m_breq_tag]
-      && m_breq_slot == slot_reg[m_breq_tag] && {
+      && m_breq_slot == slot_reg[m_breq_tag] && m_breq_fmt == fmt_reg[m_breq_tag] && {
         m_breq_max_iter, m_breq_threshold_w4, m_breq_threshold_w3, m_breq_threshold_w2
       } == bf_settings_reg[m_breq_tag]);
 
@@ -416,7 +424,7 @@ module pls_dispatch_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !started)
       tags_apart_reg && release_give |-> converged_reg[m_brel_tag]
       && m_brel_slot == slot_reg[m_brel_tag] && m_brel_engine == engine_reg[m_brel_tag]
-      && m_brel_buffer == buffer_reg[m_brel_tag]);
+      && m_brel_buffer == buffer_reg[m_brel_tag] && m_brel_fmt == fmt_reg[m_brel_tag]);
 
   // Arrival order within each kind, members ahead of jobs, members first on the reserved
   // core unless a job request that a member passed waits, and the oldest eligible request
@@ -670,6 +678,7 @@ bind pls_dispatch pls_dispatch_checker #(
     .s_dec_rclass(s_dec_rclass),
     .s_dec_member(s_dec_member),
     .s_dec_weight(s_dec_weight),
+    .s_dec_fmt(s_dec_fmt),
     .m_creq_valid(m_creq_valid),
     .m_creq_ready(m_creq_ready),
     .m_creq_tag(m_creq_tag),
@@ -680,6 +689,7 @@ bind pls_dispatch pls_dispatch_checker #(
     .m_creq_max_iter(m_creq_max_iter),
     .m_creq_stall_iters(m_creq_stall_iters),
     .m_creq_offset(m_creq_offset),
+    .m_creq_fmt(m_creq_fmt),
     .s_cdone_valid(s_cdone_valid),
     .s_cdone_ready(s_cdone_ready),
     .s_cdone_tag(s_cdone_tag),
@@ -695,6 +705,7 @@ bind pls_dispatch pls_dispatch_checker #(
     .m_breq_threshold_w4(m_breq_threshold_w4),
     .m_breq_threshold_w3(m_breq_threshold_w3),
     .m_breq_threshold_w2(m_breq_threshold_w2),
+    .m_breq_fmt(m_breq_fmt),
     .s_bres_valid(s_bres_valid),
     .s_bres_tag(s_bres_tag),
     .s_bres_converged(s_bres_converged),
@@ -705,6 +716,7 @@ bind pls_dispatch pls_dispatch_checker #(
     .m_brel_slot(m_brel_slot),
     .m_brel_engine(m_brel_engine),
     .m_brel_buffer(m_brel_buffer),
+    .m_brel_fmt(m_brel_fmt),
     .s_bver_valid(s_bver_valid),
     .s_bver_tag(s_bver_tag),
     .s_bver_pass(s_bver_pass),

@@ -34,6 +34,7 @@ module tb_dispatch #(
   logic s_dec_soft = 1'b0, s_dec_set = 1'b0, s_dec_member = 1'b0;
   logic [1:0] s_dec_rclass = '0;
   logic [15:0] s_dec_weight = '0;
+  logic s_dec_fmt = 1'b0;
   logic [NUM_CORES-1:0] m_creq_valid;
   logic [NUM_CORES-1:0] m_creq_ready = '0;
   logic [5:0] m_creq_tag;
@@ -43,6 +44,7 @@ module tb_dispatch #(
   logic [5:0] m_creq_max_iter;
   logic [3:0] m_creq_stall_iters;
   logic [1:0] m_creq_offset;
+  logic m_creq_fmt;
   logic [NUM_CORES-1:0] s_cdone_valid = '0;
   logic [NUM_CORES-1:0] s_cdone_ready;
   logic [6*NUM_CORES-1:0] s_cdone_tag = '0;
@@ -61,6 +63,7 @@ module tb_dispatch #(
   logic [2:0] m_breq_slot;
   logic [4:0] m_breq_max_iter;
   logic [23:0] m_breq_threshold_w4, m_breq_threshold_w3, m_breq_threshold_w2;
+  logic m_breq_fmt;
   logic [  BF_ENGINES-1:0] s_bres_valid = '0;
   logic [6*BF_ENGINES-1:0] s_bres_tag = '0;
   logic [  BF_ENGINES-1:0] s_bres_converged = '0;
@@ -70,6 +73,7 @@ module tb_dispatch #(
   logic [2:0] m_brel_slot;
   logic m_brel_engine;
   logic [1:0] m_brel_buffer;
+  logic m_brel_fmt;
   logic s_bver_valid = 1'b0;
   logic [5:0] s_bver_tag = '0;
   logic s_bver_pass = 1'b0;
@@ -102,6 +106,7 @@ module tb_dispatch #(
       .s_dec_rclass(s_dec_rclass),
       .s_dec_member(s_dec_member),
       .s_dec_weight(s_dec_weight),
+      .s_dec_fmt(s_dec_fmt),
       .m_creq_valid(m_creq_valid),
       .m_creq_ready(m_creq_ready),
       .m_creq_tag(m_creq_tag),
@@ -112,6 +117,7 @@ module tb_dispatch #(
       .m_creq_max_iter(m_creq_max_iter),
       .m_creq_stall_iters(m_creq_stall_iters),
       .m_creq_offset(m_creq_offset),
+      .m_creq_fmt(m_creq_fmt),
       .s_cdone_valid(s_cdone_valid),
       .s_cdone_ready(s_cdone_ready),
       .s_cdone_tag(s_cdone_tag),
@@ -133,6 +139,7 @@ module tb_dispatch #(
       .m_breq_threshold_w4(m_breq_threshold_w4),
       .m_breq_threshold_w3(m_breq_threshold_w3),
       .m_breq_threshold_w2(m_breq_threshold_w2),
+      .m_breq_fmt(m_breq_fmt),
       .s_bres_valid(s_bres_valid),
       .s_bres_tag(s_bres_tag),
       .s_bres_converged(s_bres_converged),
@@ -143,6 +150,7 @@ module tb_dispatch #(
       .m_brel_slot(m_brel_slot),
       .m_brel_engine(m_brel_engine),
       .m_brel_buffer(m_brel_buffer),
+      .m_brel_fmt(m_brel_fmt),
       .s_bver_valid(s_bver_valid),
       .s_bver_tag(s_bver_tag),
       .s_bver_pass(s_bver_pass),
@@ -180,6 +188,8 @@ module tb_dispatch #(
     logic set;
     logic member;
     logic [15:0] weight;
+    logic fmt;  // 1 for a 2 KiB codeword
+    logic [15:0] limit;  // weight limit of its format at the handshake
     bit eligible;
     bit at_limit;
     state_t state;
@@ -234,6 +244,11 @@ module tb_dispatch #(
   int full_fallback_cycles = 0;  // cycles with a fallback from every engine and a failed verdict
   int limit_to_engine = 0;  // weight equal to the limit, given to an engine
   int above_limit_to_core = 0;  // weight one above the limit, given to a core
+  int limit_to_engine_2k = 0;  // the same for 2 KiB requests, at the halved limit
+  int above_limit_to_core_2k = 0;
+  int fmt_to_core[2] = '{0, 0};  // requests of each format given to a core
+  int fmt_to_engine[2] = '{0, 0};
+  int fmt_released[2] = '{0, 0};
   int decode_count = 0;  // sum of bf_decode_inc
   int fallback_count = 0;  // sum of bf_fallback_inc
   int releases = 0;
@@ -270,6 +285,7 @@ module tb_dispatch #(
   int check_max = 20;
   int config_rate = 200;  // cycles per register write, on average
   bit limit_weights = 0;  // weights at the limit and next to it
+  int fmt_rate = 50;  // percent of requests for 2 KiB codewords
   bit align = 0;  // answers wait for every 32nd cycle, so they meet
   bit done_stream = 0;  // every core offers a result in every cycle
   bit track_ends = 1;
@@ -296,6 +312,11 @@ module tb_dispatch #(
     creq_valid_last = '0;
     breq_valid_last = '0;
     brel_valid_last = 0;
+  endfunction
+
+  // BF_WEIGHT_LIMIT counts 4 KiB checks, and a 2 KiB codeword is held to half of it, rounded down.
+  function automatic logic [15:0] limit_of(logic fmt);
+    return fmt ? cfg_bf_weight_limit / 16'd2 : cfg_bf_weight_limit;
   endfunction
 
   function automatic int find_id(int id);
@@ -446,14 +467,18 @@ module tb_dispatch #(
                   ));
             check(
                 m_creq_slot == waiting[found].slot && m_creq_soft == waiting[found].soft_read &&
-                      m_creq_set == waiting[found].set,
-                "core request fields");
+                      m_creq_set == waiting[found].set && m_creq_fmt === waiting[found].fmt,
+                $sformatf("core request %0d fields (format %b, expected %b)", waiting[found].id,
+                          m_creq_fmt, waiting[found].fmt));
+            fmt_to_core[waiting[found].fmt]++;
             check(core_settings_kept(found), $sformatf(
                   "core request %0d without the settings of its handshake", waiting[found].id));
             if (waiting[found].fell_back && !core_settings_current(found)) fallback_new_settings++;
-            if (waiting[found].weight == cfg_bf_weight_limit + 16'd1 && waiting[found].at_limit &&
-                !waiting[found].eligible && !waiting[found].soft_read && !waiting[found].member)
-              above_limit_to_core++;
+            if (waiting[found].weight == waiting[found].limit + 16'd1 && waiting[found].at_limit &&
+                !waiting[found].eligible && !waiting[found].soft_read && !waiting[found].member) begin
+              if (waiting[found].fmt) above_limit_to_core_2k++;
+              else above_limit_to_core++;
+            end
             if (core == RESERVED && waiting[found].member) member_to_reserved++;
             core_request[core] = waiting[found].id;
             core_tag[core] = m_creq_tag;
@@ -497,15 +522,19 @@ module tb_dispatch #(
           if (found >= 0) begin
             check(waiting[found].eligible, "engine given a request that is not eligible");
             check(
-                m_breq_slot == waiting[found].slot && m_breq_max_iter == waiting[found].bf_max_iter &&
+                m_breq_slot == waiting[found].slot && m_breq_fmt === waiting[found].fmt &&
+                      m_breq_max_iter == waiting[found].bf_max_iter &&
                       {m_breq_threshold_w4, m_breq_threshold_w3, m_breq_threshold_w2} ==
                       waiting[found].thresholds,
                 $sformatf(
                 "engine request %0d without the fields and settings of its handshake",
                 waiting[found].id
                 ));
-            if (waiting[found].at_limit && waiting[found].weight == cfg_bf_weight_limit)
-              limit_to_engine++;
+            if (waiting[found].at_limit && waiting[found].weight == waiting[found].limit) begin
+              if (waiting[found].fmt) limit_to_engine_2k++;
+              else limit_to_engine++;
+            end
+            fmt_to_engine[waiting[found].fmt]++;
             waiting[found].state   = ON_ENGINE;
             waiting[found].since   = cycle;
             waiting[found].engine  = engine[0];
@@ -536,8 +565,9 @@ module tb_dispatch #(
         if (found >= 0) begin
           check(
               m_brel_slot == waiting[found].slot && m_brel_engine == waiting[found].engine &&
-                    m_brel_buffer == waiting[found].buffer,
+                    m_brel_buffer == waiting[found].buffer && m_brel_fmt === waiting[found].fmt,
               "release request fields");
+          fmt_released[waiting[found].fmt]++;
           waiting[found].state = CHECKING;
           waiting[found].since = cycle;
           verdict_due.push_back(waiting[found].id);
@@ -643,8 +673,9 @@ module tb_dispatch #(
         r.set = s_dec_set;
         r.member = s_dec_member;
         r.weight = s_dec_weight;
-        r.eligible = !s_dec_soft && !s_dec_member && cfg_bf_enable &&
-            s_dec_weight <= cfg_bf_weight_limit;
+        r.fmt = s_dec_fmt;
+        r.limit = limit_of(s_dec_fmt);
+        r.eligible = !s_dec_soft && !s_dec_member && cfg_bf_enable && s_dec_weight <= r.limit;
         r.at_limit = limit_weights;
         r.state = r.eligible ? WAIT_ENGINE : WAIT_CORE;
         r.since = cycle;
@@ -685,6 +716,7 @@ module tb_dispatch #(
         s_dec_set <= $urandom;
         s_dec_rclass <= $urandom;
         s_dec_weight <= 16'($urandom_range(0, 900));
+        s_dec_fmt <= ($urandom_range(0, 99) < fmt_rate);
         void'(feed.pop_front());
       end else if (!s_dec_valid || dec_take) begin
         if ($urandom_range(0, 99) < dec_rate && live_id[next_tag] < 0) begin
@@ -696,10 +728,15 @@ module tb_dispatch #(
           s_dec_set <= $urandom;
           s_dec_rclass <= $urandom;
           s_dec_member <= ($urandom_range(0, 99) < member_rate);
-          if (limit_weights) s_dec_weight <= cfg_bf_weight_limit + 16'($urandom_range(0, 1));
-          else if ($urandom_range(0, 3) == 0)
-            s_dec_weight <= cfg_bf_weight_limit + 16'($urandom_range(0, 2)) - 16'd1;
-          else s_dec_weight <= 16'($urandom_range(0, 900));
+          begin
+            logic fmt;
+            fmt = ($urandom_range(0, 99) < fmt_rate);
+            s_dec_fmt <= fmt;
+            if (limit_weights) s_dec_weight <= limit_of(fmt) + 16'($urandom_range(0, 1));
+            else if ($urandom_range(0, 3) == 0)
+              s_dec_weight <= limit_of(fmt) + 16'($urandom_range(0, 2)) - 16'd1;
+            else s_dec_weight <= 16'($urandom_range(0, 900));
+          end
         end else begin
           s_dec_valid <= 1'b0;
         end
@@ -908,13 +945,22 @@ module tb_dispatch #(
       check(fallback_new_settings > 0,
             "no fallback reached a core after its settings were written again");
     end else if (test_name == "limit") begin
-      // Weights equal to the limit and one above it
+      // Weights equal to the limit of the request's format and one above it, with an odd and
+      // then an even BF_WEIGHT_LIMIT, so that the halved limit is rounded down once.
       limit_weights = 1;
       soft_rate = 0;
       member_rate = 0;
-      idle(20000);
+      cfg_bf_enable = 1'b1;
+      cfg_bf_weight_limit = 16'd431;
+      idle(10000);
+      cfg_bf_weight_limit = 16'd430;
+      idle(10000);
       check(limit_to_engine > 0, "no request at the weight limit went to an engine");
       check(above_limit_to_core > 0, "no request one above the weight limit went to a core");
+      check(limit_to_engine_2k > 0,
+            "no 2 KiB request at the halved weight limit went to an engine");
+      check(above_limit_to_core_2k > 0,
+            "no 2 KiB request one above the halved weight limit went to a core");
     end
     dec_rate = 0;
     dd_ready_rate = 100;
@@ -931,6 +977,14 @@ module tb_dispatch #(
       foreach (ended[id]) if (ended[id] == 1) once++;
       check(once == next_id && ended.num() == next_id, $sformatf(
             "%0d of %0d requests ended with exactly one result", once, next_id));
+    end
+    if (test_name inside {"random", "fallback", "settings", "limit"}) begin
+      check(fmt_to_core[0] > 0 && fmt_to_core[1] > 0 && fmt_to_engine[0] > 0 &&
+                fmt_to_engine[1] > 0 && fmt_released[0] > 0 && fmt_released[1] > 0,
+            $sformatf(
+            "formats not carried both ways: %0d/%0d to cores, %0d/%0d to engines, %0d/%0d released (4 KiB/2 KiB)",
+            fmt_to_core[0], fmt_to_core[1], fmt_to_engine[0], fmt_to_engine[1], fmt_released[0],
+            fmt_released[1]));
     end
     if (test_name != "reset") begin
       check(decode_count == engine_given, $sformatf(
@@ -957,7 +1011,7 @@ module tb_dispatch #(
     if (errors == 0 && checks > 0 && (issued > 0 || test_name == "collect") && collected > 0 &&
         (engine_given > 0 || test_name == "collect"))
       $display(
-          "PASS tb_dispatch %s cores=%0d engines=%0d: %0d requests, %0d to cores, %0d members on the reserved core (%0d past an older job, %0d waits for a passed job), at most %0d decodes ahead of a job and %0d on the reserved core ahead of a member, %0d cycles with every core busy, %0d results, %0d engine decodes, %0d not converged, %0d releases, %0d failed and %0d passed verdicts, %0d fallbacks ahead of later arrivals, %0d with rewritten settings, %0d cycles with a fallback from every engine and a verdict, %0d at the limit to an engine, %0d above it to a core, %0d checks",
+          "PASS tb_dispatch %s cores=%0d engines=%0d: %0d requests, %0d to cores, %0d members on the reserved core (%0d past an older job, %0d waits for a passed job), at most %0d decodes ahead of a job and %0d on the reserved core ahead of a member, %0d cycles with every core busy, %0d results, %0d engine decodes, %0d not converged, %0d releases, %0d failed and %0d passed verdicts, %0d fallbacks ahead of later arrivals, %0d with rewritten settings, %0d cycles with a fallback from every engine and a verdict, %0d at the limit to an engine, %0d above it to a core, 2 KiB %0d at the halved limit to an engine and %0d above it to a core, formats 4 KiB/2 KiB %0d/%0d to cores, %0d/%0d to engines, %0d/%0d released, %0d checks",
           test_name,
           NUM_CORES,
           BF_ENGINES,
@@ -980,6 +1034,14 @@ module tb_dispatch #(
           full_fallback_cycles,
           limit_to_engine,
           above_limit_to_core,
+          limit_to_engine_2k,
+          above_limit_to_core_2k,
+          fmt_to_core[0],
+          fmt_to_core[1],
+          fmt_to_engine[0],
+          fmt_to_engine[1],
+          fmt_released[0],
+          fmt_released[1],
           checks
       );
     else $display("FAIL tb_dispatch %s: %0d of %0d checks failed", test_name, errors, checks);
