@@ -9,7 +9,7 @@ MODEL_CC ?= gcc
 MODEL_CFLAGS ?= -O2 -Wall -Wextra -std=gnu99
 MODEL_LIBS := -lm -lpthread
 
-MODEL_CORE := $(addprefix $(MODEL_DIR)/,pls_code.c pls_decoder.c pls_bf.c pls_channel.c pls_model.c pls_nand.c pls_policy.c pls_stats.c)
+MODEL_CORE := $(addprefix $(MODEL_DIR)/,pls_code.c pls_decoder.c pls_bf.c pls_channel.c pls_model.c pls_nand.c pls_policy.c pls_stats.c pls_write.c)
 MODEL_HEADERS := $(addprefix $(MODEL_DIR)/,pls_model.h pls_model_internal.h pls_code_table.h pls_stats.h)
 
 .PHONY: model-lib model-test bf-test stats-test fer code-table code-table-check
@@ -61,3 +61,12 @@ code-table-check: $(MODEL_BUILD)/pls_code_gen
 	$(MODEL_BUILD)/pls_code_gen $(MODEL_BUILD)/pls_code_table.vh $(MODEL_BUILD)/pls_code_table.h
 	diff -q $(MODEL_BUILD)/pls_code_table.vh $(REPO_ROOT)/rtl/pls_code_table.vh
 	diff -q $(MODEL_BUILD)/pls_code_table.h $(MODEL_DIR)/pls_code_table.h
+
+.PHONY: code-test
+
+$(MODEL_BUILD)/pls_code_test: $(MODEL_DIR)/pls_code.c $(MODEL_DIR)/pls_code_test.c $(MODEL_HEADERS)
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CC) $(MODEL_CFLAGS) -I$(MODEL_DIR) -o $@ $(MODEL_DIR)/pls_code.c $(MODEL_DIR)/pls_code_test.c -lm
+
+code-test: $(MODEL_BUILD)/pls_code_test
+	$(MODEL_BUILD)/pls_code_test

@@ -9,7 +9,7 @@
 #define PLS_WORDS_MAX (PLS_ZMAX / 64)
 #define PLS_EDGES_MAX 600
 #define PLS_LAYER_EDGES_MAX 40
-#define PLS_BF_GROUPS 37
+#define PLS_BF_GROUPS 37 /* 4 KiB, the most of either format */
 #define PLS_BF_GROUP_COLS 4
 
 /* RANDOM NUMBERS */
@@ -37,6 +37,13 @@ typedef struct {
 typedef struct {
     int z;
     int words;
+    int format;         /* PLS_FMT_4K or PLS_FMT_2K */
+    int cols;           /* 146 or 73 */
+    int info_cols;      /* 130 or 65, the CRC in the top 32 bits of column info_cols - 1 */
+    int rows;           /* 16 or 8, also the layers */
+    int sched_len;      /* pairs per iteration */
+    int bf_load_cycles; /* 1 + the highest slot address of the format's columns */
+    int bf_groups;      /* (bf_load_cycles + 1) / 2 */
     int col_weight[PLS_MODEL_COLS];
     int col_row[PLS_MODEL_COLS][4];
     int col_shift[PLS_MODEL_COLS][4];
@@ -47,8 +54,11 @@ typedef struct {
     int bf_group[PLS_BF_GROUPS][PLS_BF_GROUP_COLS];
 } pls_code;
 
-extern pls_code pls_code_active;
-int pls_code_setup(pls_code *code, int z);
+extern pls_code pls_code_active;    /* 4 KiB */
+extern pls_code pls_code_active_2k; /* 2 KiB */
+int pls_code_setup(pls_code *code, int z); /* 4 KiB */
+int pls_code_setup_format(pls_code *code, int z, int format);
+const pls_code *pls_code_of(int format);
 
 /* CODEWORDS, one bit per codeword bit */
 typedef struct {
@@ -112,9 +122,7 @@ void pls_decode_real(const pls_code *code, const pls_binset *b, const double llr
                      double offset, pls_word *hd, pls_decoder_result *result);
 
 /* BIT-FLIPPING ENGINE */
-#define PLS_BF_LOAD_CYCLES 73
 #define PLS_BF_DEPTH 5 /* syndrome read to commit */
-#define PLS_BF_ITER_START (PLS_BF_LOAD_CYCLES + PLS_BF_DEPTH - 1)
 #define PLS_BF_TRACE_MAX 8192
 
 typedef struct {
@@ -157,7 +165,7 @@ typedef struct {
 } pls_request_result;
 
 void pls_settings_sample(pls_decode_settings *settings, int table_index);
-int pls_bf_eligible(const pls_decode_settings *settings, int kind, int member, int ingest_weight);
+int pls_bf_eligible(const pls_code *code, const pls_decode_settings *settings, int kind, int member, int ingest_weight);
 void pls_request_run(const pls_code *code, const pls_binset *b, int kind, int member, int ingest_weight,
                      const pls_decode_settings *settings, pls_word *out, pls_request_result *result);
 
