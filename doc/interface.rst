@@ -134,18 +134,21 @@ Port                 Dir  Width Meaning
 Write path
 ~~~~~~~~~~
 
-=============== ==== ===== ===================================================
+=============== ==== ===== ==============================================================
 Port            Dir  Width Meaning
-=============== ==== ===== ===================================================
+=============== ==== ===== ==============================================================
 ``s_wr_tvalid`` in   1     information beats in
 ``s_wr_tready`` out  1
-``s_wr_tdata``  in   Z     information column, one per beat, columns 0 to 129
-``s_wr_tlast``  in   1     last beat of a codeword (beat 129)
+``s_wr_tdata``  in   Z     information column, one per beat, columns 0 to 129 (0 to 64)
+``s_wr_tlast``  in   1     last beat of a codeword (beat 129, or 64 for 2 KiB)
+``s_wr_tuser``  in   5     namespace index, read at the first beat of a codeword
 ``m_wr_tvalid`` out  1     codeword beats out
 ``m_wr_tready`` in   1
-``m_wr_tdata``  out  Z     codeword column, one per beat, columns 0 to 145
-``m_wr_tlast``  out  1     last beat of a codeword (beat 145)
-=============== ==== ===== ===================================================
+``m_wr_tdata``  out  Z     codeword column, one per beat, columns 0 to 145 (0 to 72)
+``m_wr_tlast``  out  1     last beat of a codeword (beat 145, or 72 for 2 KiB)
+``m_wr_tuser``  out  2     [0] format of the codeword on every beat, [1] framing error on
+                           the TLAST beat (see Write-path encoder)
+=============== ==== ===== ==============================================================
 
 The write path is described under Write-path encoder below.
 
@@ -1008,38 +1011,68 @@ presents that job's completion, and in every later cycle until the next snapshot
 Write-path encoder
 ------------------
 
-The encoder takes the 130 information columns of a codeword on ``s_wr`` and sends the whole
-codeword of 146 columns on ``m_wr``. Columns 0 to 129 leave as they came in, except that with
-CRC_INSERT set the top 32 bits of column 129 are replaced by the CRC-32C of the codeword's first
-130 x Z - 32 bits, with crc[0] at bit Z - 32. Columns 130 to 145 are the parity of the code,
-computed from the columns as sent. CRC_INSERT is sampled at the first beat of each codeword.
+The encoder takes the information columns of a codeword on ``s_wr`` and sends the whole
+codeword on ``m_wr``. The format of a codeword is the NS_FORMAT bit of the namespace that
+``s_wr_tuser`` gives with its first beat, and ``s_wr_tuser`` is ignored on every other beat.
+
+======== ================== ============= ============== ====================
+Format   Information beats  Output beats  CRC-32C field  Parity columns
+======== ================== ============= ============== ====================
+4 KiB    130 (0 to 129)     146           column 129     130 to 145
+2 KiB    65 (0 to 64)       73            column 64      65 to 72
+======== ================== ============= ============== ====================
+
+The information columns leave as they came in, except that with CRC_INSERT set the top 32 bits
+of the last information column are replaced by the CRC-32C of the codeword's bits before them,
+with crc[0] at bit Z - 32 of that column. The parity columns follow, computed from the columns as
+sent with the format's code. CRC_INSERT and NS_FORMAT are sampled at the first beat of each
+codeword: a register write whose later handshake comes in cycle H is seen by a codeword whose
+first beat is handshaken in cycle F if H < F. A codeword keeps its format and CRC setting to its
+last beat whatever is written later.
 
 Both streams follow the AXI rules, and ``s_wr_tready`` never depends on ``s_wr_tvalid``. With
-the input always valid and the output always ready, the output carries one beat in every cycle,
-146 beats per codeword and no idle cycle between codewords, and the input is ready in 130 of
-every 146 cycles. The rate is one codeword per 146 cycles, 4,096 bytes of user data per 325 ns
-at 450 MHz.
+the input always valid and the output always ready, the output carries one beat in every cycle
+with no idle cycle between codewords, and the input is ready in 130 of every 146 cycles for
+4 KiB codewords and in 65 of every 73 for 2 KiB ones. The rate is 4,096 bytes of user data per
+146 cycles (325 ns at 450 MHz), or 2,048 bytes per 73 cycles.
 
-A codeword whose input is not framed as 130 beats with TLAST on beat 129 sets
-ERROR.WRITE_FRAMING and gets no parity:
+``m_wr_tuser`` carries two bits:
+
+====================== ====== ================================================================
+Field                  Bit    Value
+====================== ====== ================================================================
+FMT                    0      the codeword's sampled format (0 4 KiB, 1 2 KiB), on every beat
+FRAMING                1      1 on the TLAST beat of a packet cut by a framing error, 0 on every
+                              other beat
+====================== ====== ================================================================
+
+A codeword whose input is not framed as the format's information beats with TLAST on the last
+one sets ERROR.WRITE_FRAMING, gets no parity and ends with FRAMING set. With L the last
+information beat of its format (129 or 64):
 
 ================================= =============================================================
 Input                             Output
 ================================= =============================================================
-TLAST on beat k, k < 129          columns 0 to k, TLAST on column k. The next input beat
-                                  starts a new codeword.
-no TLAST on beat 129              columns 0 to 129, TLAST on column 129. The input beats that
-                                  follow are consumed and dropped up to and including the next
-                                  TLAST, and the beat after it starts a new codeword.
+TLAST on beat k, k < L            columns 0 to k, TLAST and FRAMING on column k. The next input
+                                  beat starts a new codeword.
+no TLAST on beat L                columns 0 to L, TLAST and FRAMING on column L. The input beats
+                                  that follow are consumed and dropped up to and including the
+                                  next TLAST, and the beat after it starts a new codeword.
 ================================= =============================================================
 
-An output packet shorter than 146 beats is therefore always a framing error, and the buffer
-manager discards it. With CRC_INSERT set, column 129 of a 130-beat packet carries the CRC as
-usual. ERROR.WRITE_FRAMING is set once per codeword, and reads as 1 from the second cycle after
-the handshake of the offending input beat (the early TLAST, or beat 129 without TLAST). The
-latency from an input beat to its output beat, and the input ready pattern after a framing
-error, are not specified beyond the rates above. Reset empties the encoder, and the first input beat after reset is beat 0
-of a codeword.
+With CRC_INSERT set, column L of the second case carries the CRC as usual. ERROR.WRITE_FRAMING
+is set once per codeword, and reads as 1 from the second cycle after the handshake of the
+offending input beat (the early TLAST, or beat L without TLAST). The latency from an input beat
+to its output beat, and the input ready pattern after a framing error, are not specified beyond
+the rates above. Reset empties the encoder, and the first input beat after reset is beat 0 of a
+codeword.
+
+The buffer manager must discard every output packet whose TLAST beat has FRAMING set, and
+must never judge a packet by its length. Both 73 and 146 beats are lengths of whole codewords,
+and a cut packet can have either length (a 4 KiB write with TLAST on beat 72 gives 73 beats with
+FMT 0, a 2 KiB write without TLAST on beat 64 gives 65 beats). A packet whose TLAST beat has
+FRAMING clear is a whole codeword of the format that FMT gives, 146 or 73 beats long. While
+NS_FORMAT holds zero, ``m_wr_tdata`` and ``m_wr_tlast`` carry exactly what release 1.1 sent.
 
 Bounded waits
 -------------

@@ -8,19 +8,22 @@ module pls_encoder #(
     input wire clk,
     input wire rst_n,
 
-    input wire cfg_crc_insert,
+    input wire                       cfg_crc_insert,
+    input wire [`PLS_NAMESPACES-1:0] cfg_ns_format,
 
     // INFORMATION COLUMNS IN
-    input  wire         s_wr_tvalid,
-    output wire         s_wr_tready,
-    input  wire [Z-1:0] s_wr_tdata,
-    input  wire         s_wr_tlast,
+    input  wire                 s_wr_tvalid,
+    output wire                 s_wr_tready,
+    input  wire [        Z-1:0] s_wr_tdata,
+    input  wire                 s_wr_tlast,
+    input  wire [`PLS_NS_W-1:0] s_wr_tuser,   // namespace index, read at the first beat
 
     // CODEWORD COLUMNS OUT
-    output wire         m_wr_tvalid,
-    input  wire         m_wr_tready,
-    output wire [Z-1:0] m_wr_tdata,
-    output wire         m_wr_tlast,
+    output wire                      m_wr_tvalid,
+    input  wire                      m_wr_tready,
+    output wire [             Z-1:0] m_wr_tdata,
+    output wire                      m_wr_tlast,
+    output wire [`PLS_WR_USER_W-1:0] m_wr_tuser,
 
     output wire err_write_framing
 );
@@ -29,6 +32,8 @@ module pls_encoder #(
   localparam integer COL_W = `PLS_COL_W;
   localparam [COL_W-1:0] LAST_INFO_COL = `PLS_INFO_COLS - 1;
   localparam [COL_W-1:0] LAST_COL = `PLS_COLS - 1;
+  localparam [COL_W-1:0] LAST_INFO_COL_2K = `PLS_INFO_COLS_2K - 1;
+  localparam [COL_W-1:0] LAST_COL_2K = `PLS_COLS_2K - 1;
   localparam integer OUT_DEPTH = 8;  // covers the seven beats between issue and output
   localparam integer OUT_ADDR_W = 3;
   localparam integer CREDIT_W = OUT_ADDR_W + 1;
@@ -41,23 +46,27 @@ module pls_encoder #(
 
   // ISSUE
   // Every output beat is issued here, an input beat or a parity slot, and only when the output
-  // FIFO is sure to have room for it. The stages behind never stall. CRC_INSERT is taken in the
-  // cycle after column 0.
-  reg  [         1:0] state_reg;
-  reg  [         1:0] state_next;
-  reg  [   COL_W-1:0] col_reg;
-  reg  [   COL_W-1:0] col_next;
-  reg                 crc_insert_reg;
-  reg                 crc_sample_reg;  // column 0 issued in the cycle before
-  reg  [CREDIT_W-1:0] outstanding_reg;  // issued and not yet taken at the output
-  wire                credit;
-  wire                take;
-  wire                info_issue;
-  wire                parity_issue;
-  wire                issue;
-  wire                pop;
-  wire                at_last_info;
-  wire                framing_error;
+  // FIFO is sure to have room for it. The stages behind never stall. CRC_INSERT and the
+  // namespace format are taken in the cycle after column 0.
+  reg  [          1:0] state_reg;
+  reg  [          1:0] state_next;
+  reg  [    COL_W-1:0] col_reg;
+  reg  [    COL_W-1:0] col_next;
+  reg                  crc_insert_reg;
+  reg                  crc_sample_reg;  // column 0 issued in the cycle before
+  reg  [`PLS_NS_W-1:0] namespace_reg;
+  reg                  fmt_reg;
+  wire [    COL_W-1:0] last_info_col;
+  wire [    COL_W-1:0] last_col;
+  reg  [ CREDIT_W-1:0] outstanding_reg;  // issued and not yet taken at the output
+  wire                 credit;
+  wire                 take;
+  wire                 info_issue;
+  wire                 parity_issue;
+  wire                 issue;
+  wire                 pop;
+  wire                 at_last_info;
+  wire                 framing_error;
 
   assign credit = outstanding_reg != OUT_FULL;
   assign s_wr_tready = rst_n && ((state_reg == ST_INFO && credit) || state_reg == ST_DROP);
@@ -66,7 +75,11 @@ module pls_encoder #(
   assign parity_issue = state_reg == ST_PARITY && credit;
   assign issue = info_issue || parity_issue;
   assign pop = m_wr_tvalid && m_wr_tready;
-  assign at_last_info = col_reg == LAST_INFO_COL;
+  // The format is written in the cycle after column 0, which is also the earliest cycle for
+  // column 1, and no format ends its information columns there.
+  assign last_info_col = fmt_reg ? LAST_INFO_COL_2K : LAST_INFO_COL;
+  assign last_col = fmt_reg ? LAST_COL_2K : LAST_COL;
+  assign at_last_info = col_reg == last_info_col;
   assign framing_error = info_issue && (s_wr_tlast != at_last_info);
 
   always @(*) begin
@@ -90,7 +103,7 @@ module pls_encoder #(
       end
       ST_PARITY: begin
         if (parity_issue) begin
-          if (col_reg == LAST_COL) begin
+          if (col_reg == last_col) begin
             state_next = ST_INFO;
             col_next   = {COL_W{1'b0}};
           end else begin
@@ -112,35 +125,51 @@ module pls_encoder #(
       col_reg <= {COL_W{1'b0}};
       crc_insert_reg <= 1'b0;
       crc_sample_reg <= 1'b0;
+      fmt_reg <= `PLS_FMT_4K;
       outstanding_reg <= {CREDIT_W{1'b0}};
     end else begin
       state_reg <= state_next;
       col_reg <= col_next;
-      // CONTROL is written one cycle after its later handshake, so a write handshaken in the
-      // cycle before column 0 is seen here and one handshaken with column 0 is not.
+      // CONTROL and NS_FORMAT are written one cycle after the later handshake, so a write
+      // handshaken in the cycle before column 0 is seen here and one handshaken with column 0
+      // is not.
       crc_sample_reg <= info_issue && col_reg == {COL_W{1'b0}};
       if (crc_sample_reg) begin
         crc_insert_reg <= cfg_crc_insert;
+        fmt_reg <= cfg_ns_format[namespace_reg];
       end
       outstanding_reg <= outstanding_reg + {{(CREDIT_W - 1) {1'b0}}, issue}
           - {{(CREDIT_W - 1) {1'b0}}, pop};
     end
   end
 
+  always @(posedge clk) begin
+    if (info_issue && col_reg == {COL_W{1'b0}}) begin
+      namespace_reg <= s_wr_tuser;
+    end
+  end
+
   // ISSUED BEAT
+  // A framing error always ends its packet, so the framing flag is also the TLAST of that beat.
   reg             beat_valid_reg;
   reg [COL_W-1:0] beat_col_reg;
+  reg             beat_info_reg;
+  reg             beat_last_info_reg;
   reg             beat_last_reg;
-  reg             beat_insert_reg;  // column 129 takes the CRC
+  reg             beat_framing_reg;
+  reg             beat_insert_reg;  // the last information column takes the CRC
   reg [    Z-1:0] beat_data_reg;
   reg             framing_reg;
   reg             framing_late_reg;  // ERROR.WRITE_FRAMING reads as 1 two cycles after the beat
 
   always @(posedge clk) begin
-    beat_col_reg    <= col_reg;
-    beat_last_reg   <= parity_issue ? (col_reg == LAST_COL) : (s_wr_tlast != at_last_info);
-    beat_insert_reg <= at_last_info && crc_insert_reg;
-    beat_data_reg   <= s_wr_tdata;
+    beat_col_reg       <= col_reg;
+    beat_info_reg      <= !parity_issue;
+    beat_last_info_reg <= at_last_info;
+    beat_last_reg      <= parity_issue ? (col_reg == last_col) : (s_wr_tlast != at_last_info);
+    beat_framing_reg   <= !parity_issue && (s_wr_tlast != at_last_info);
+    beat_insert_reg    <= at_last_info && crc_insert_reg;
+    beat_data_reg      <= s_wr_tdata;
   end
 
   always @(posedge clk) begin
@@ -162,6 +191,7 @@ module pls_encoder #(
   reg              crc_valid_reg;
   reg  [COL_W-1:0] crc_col_reg;
   reg              crc_last_reg;
+  reg              crc_framing_reg;
   reg              crc_insert_col_reg;
   reg  [    Z-1:0] crc_data_reg;
   reg              sent_insert_reg;
@@ -173,9 +203,9 @@ module pls_encoder #(
   ) u_crc (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(beat_valid_reg && beat_col_reg <= LAST_INFO_COL),
+      .in_valid(beat_valid_reg && beat_info_reg),
       .in_first(beat_col_reg == {COL_W{1'b0}}),
-      .in_last(beat_col_reg == LAST_INFO_COL),
+      .in_last(beat_last_info_reg),
       .in_data(beat_data_reg),
       .out_crc(crc)
   );
@@ -183,6 +213,7 @@ module pls_encoder #(
   always @(posedge clk) begin
     crc_col_reg        <= beat_col_reg;
     crc_last_reg       <= beat_last_reg;
+    crc_framing_reg    <= beat_framing_reg;
     crc_insert_col_reg <= beat_insert_reg;
     crc_data_reg       <= beat_data_reg;
     sent_insert_reg    <= crc_insert_col_reg;
@@ -200,9 +231,13 @@ module pls_encoder #(
   assign sent_data = sent_insert_reg ? {crc, sent_data_reg[Z-CRC_W-1:0]} : sent_data_reg;
 
   // ROWS AND PARITY
+  // The fold reads the format register two cycles after a beat's issue, which is after the
+  // write for its own column 0 and before the write for the next codeword.
   wire         fold_valid;
   wire [Z-1:0] fold_data;
   wire         fold_last;
+  wire         fold_fmt;
+  wire         fold_framing;
 
   pls_encoder_fold #(
       .Z(Z)
@@ -212,10 +247,14 @@ module pls_encoder #(
       .in_valid(crc_valid_reg),
       .in_col(crc_col_reg),
       .in_last(crc_last_reg),
+      .in_fmt(fmt_reg),
+      .in_framing(crc_framing_reg),
       .in_data(sent_data),
       .out_valid(fold_valid),
       .out_data(fold_data),
-      .out_last(fold_last)
+      .out_last(fold_last),
+      .out_fmt(fold_fmt),
+      .out_framing(fold_framing)
   );
 
   // OUTPUT FIFO
@@ -224,8 +263,11 @@ module pls_encoder #(
   wire out_fifo_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  wire out_fmt;
+  wire out_framing;
+
   pls_fifo #(
-      .WIDTH (Z + 1),
+      .WIDTH (Z + 3),
       .DEPTH (OUT_DEPTH),
       .ADDR_W(OUT_ADDR_W)
   ) u_out_fifo (
@@ -233,10 +275,13 @@ module pls_encoder #(
       .rst_n(rst_n),
       .s_valid(fold_valid),
       .s_ready(out_fifo_ready),
-      .s_data({fold_last, fold_data}),
+      .s_data({fold_framing, fold_fmt, fold_last, fold_data}),
       .m_valid(m_wr_tvalid),
       .m_ready(m_wr_tready),
-      .m_data({m_wr_tlast, m_wr_tdata})
+      .m_data({out_framing, out_fmt, m_wr_tlast, m_wr_tdata})
   );
+
+  assign m_wr_tuser[`PLS_WR_USER_FMT] = out_fmt;
+  assign m_wr_tuser[`PLS_WR_USER_FRAMING] = out_framing;
 
 endmodule

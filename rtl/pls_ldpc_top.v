@@ -386,7 +386,6 @@ module pls_ldpc_top #(
   assign frel_fmt = 1'b0;
   assign cfg_ns_format = {`PLS_NAMESPACES{1'b0}};
   assign m_rd_fmt = 1'b0;
-  assign m_wr_tuser = {`PLS_WR_USER_W{1'b0}};
 
   // RESET REGISTER
   // Only this register fans out, so the reset input delay ends at one flop instead of running
@@ -412,14 +411,17 @@ module pls_ldpc_top #(
       .clk(clk),
       .rst_n(rst_n_reg),
       .cfg_crc_insert(cfg_crc_insert),
+      .cfg_ns_format(cfg_ns_format),
       .s_wr_tvalid(s_wr_tvalid),
       .s_wr_tready(s_wr_tready),
       .s_wr_tdata(s_wr_tdata),
       .s_wr_tlast(s_wr_tlast),
+      .s_wr_tuser(s_wr_tuser),
       .m_wr_tvalid(m_wr_tvalid),
       .m_wr_tready(m_wr_tready),
       .m_wr_tdata(m_wr_tdata),
       .m_wr_tlast(m_wr_tlast),
+      .m_wr_tuser(m_wr_tuser),
       .err_write_framing(err_write_framing)
   );
 

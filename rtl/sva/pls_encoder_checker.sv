@@ -8,14 +8,17 @@ module pls_encoder_checker #(
 ) (
     input wire                           clk,
     input wire                           rst_n,
+    input wire [    `PLS_NAMESPACES-1:0] cfg_ns_format,
     input wire                           s_wr_tvalid,
     input wire                           s_wr_tready,
     input wire [                  Z-1:0] s_wr_tdata,
     input wire                           s_wr_tlast,
+    input wire [          `PLS_NS_W-1:0] s_wr_tuser,
     input wire                           m_wr_tvalid,
     input wire                           m_wr_tready,
     input wire [                  Z-1:0] m_wr_tdata,
     input wire                           m_wr_tlast,
+    input wire [     `PLS_WR_USER_W-1:0] m_wr_tuser,
     input wire                           err_write_framing,
     input wire [                    1:0] state,
     input wire [$clog2(OUT_DEPTH+1)-1:0] outstanding,
@@ -49,6 +52,8 @@ module pls_encoder_checker #(
       s_wr_tdata
   ) && $stable(
       s_wr_tlast
+  ) && $stable(
+      s_wr_tuser
   ));
 
   // Ready is decoded from the issue state and the credit count, both registers, so it cannot
@@ -66,6 +71,8 @@ module pls_encoder_checker #(
       m_wr_tdata
   ) && $stable(
       m_wr_tlast
+  ) && $stable(
+      m_wr_tuser
   ));
 
   // CREDITS
@@ -75,29 +82,73 @@ module pls_encoder_checker #(
   a_fifo_takes_every_beat :
   assert property (disable iff (!rst_n || !started) fold_valid |-> out_fifo_ready);
 
-  // PACKET LENGTHS
-  // Each input packet gives one output packet in order: 146 beats when its TLAST is on beat
-  // 129, else as many beats as it had up to TLAST, at most 130.
+  // PACKET LENGTHS, FORMAT AND FLAG
+  // Each input packet gives one output packet in order. The format is the NS_FORMAT bit of
+  // the packet's namespace as the register holds it in the cycle after the first beat. A
+  // packet whose TLAST is on the format's last information beat gets its parity, any other
+  // gives as many beats as it had up to TLAST, at most that beat, with the framing flag on its
+  // last beat.
+  // Formats are queued in the cycle after each first beat, lengths and flags when the input
+  // packet ends, which can be after its first output beats.
+  typedef struct {
+    int length;
+    bit framing;
+  } packet_t;
+
   int in_beats;
   int out_beats;
-  int expected  [$];
+  packet_t expected[$];
+  bit formats[$];
   bit dropping;
+  bit sample_fmt;
+  bit [`PLS_NS_W-1:0] namespace_index;
+  bit packet_fmt;
+  packet_t entry;
+
+  function automatic int info_cols(bit fmt);
+    return fmt ? `PLS_INFO_COLS_2K : `PLS_INFO_COLS;
+  endfunction
+
+  function automatic int all_cols(bit fmt);
+    return fmt ? `PLS_COLS_2K : `PLS_COLS;
+  endfunction
+
+  // Beat 1 is the last beat of no format, so a packet that ends there or on beat 0 needs no
+  // format for its length.
+  wire in_take = s_wr_tvalid && s_wr_tready;
+  wire current_fmt = sample_fmt ? cfg_ns_format[namespace_index] : packet_fmt;
+  wire at_last_info = in_beats >= 2 && in_beats == info_cols(current_fmt) - 1;
 
   always @(posedge clk) begin
     if (!rst_n || !started) begin
-      in_beats  <= 0;
-      out_beats <= 0;
-      dropping  <= 1'b0;
+      in_beats   <= 0;
+      out_beats  <= 0;
+      dropping   <= 1'b0;
+      sample_fmt <= 1'b0;
       expected.delete();
+      formats.delete();
     end else begin
-      if (s_wr_tvalid && s_wr_tready) begin
+      sample_fmt <= 1'b0;
+      if (sample_fmt) begin
+        packet_fmt <= cfg_ns_format[namespace_index];
+        formats.push_back(cfg_ns_format[namespace_index]);
+      end
+      if (in_take) begin
+        if (!dropping && in_beats == 0) begin
+          namespace_index <= s_wr_tuser;
+          sample_fmt <= 1'b1;
+        end
         if (dropping) begin
           if (s_wr_tlast) dropping <= 1'b0;
-        end else if (s_wr_tlast && in_beats == `PLS_INFO_COLS - 1) begin
-          expected.push_back(`PLS_COLS);
+        end else if (s_wr_tlast && at_last_info) begin
+          entry.length  = all_cols(current_fmt);
+          entry.framing = 1'b0;
+          expected.push_back(entry);
           in_beats <= 0;
-        end else if (s_wr_tlast || in_beats == `PLS_INFO_COLS - 1) begin
-          expected.push_back(in_beats + 1);
+        end else if (s_wr_tlast || at_last_info) begin
+          entry.length  = in_beats + 1;
+          entry.framing = 1'b1;
+          expected.push_back(entry);
           in_beats <= 0;
           dropping <= !s_wr_tlast;
         end else begin
@@ -105,16 +156,41 @@ module pls_encoder_checker #(
         end
       end
       if (m_wr_tvalid && m_wr_tready) begin
+        a_format_expected :
+        assert (formats.size() > 0)
+        else $error("encoder output beat with no input packet");
+        if (formats.size() > 0) begin
+          a_beat_format :
+          assert (m_wr_tuser[`PLS_WR_USER_FMT] == formats[0])
+          else
+            $error(
+                "encoder output format %0b, %0b expected", m_wr_tuser[`PLS_WR_USER_FMT], formats[0]
+            );
+        end
+        a_flag_on_last_only :
+        assert (m_wr_tlast || !m_wr_tuser[`PLS_WR_USER_FRAMING])
+        else $error("encoder framing flag on beat %0d, not a TLAST beat", out_beats);
         if (m_wr_tlast) begin
           a_packet_expected :
           assert (expected.size() > 0)
           else $error("encoder output packet with no input packet");
+          if (formats.size() > 0) void'(formats.pop_front());
           if (expected.size() > 0) begin
-            a_packet_length :
-            assert (out_beats + 1 == expected[0])
+            a_framing_flag :
+            assert (m_wr_tuser[`PLS_WR_USER_FRAMING] == expected[0].framing)
             else
               $error(
-                  "encoder output packet of %0d beats, %0d expected", out_beats + 1, expected[0]
+                  "encoder framing flag %0b, %0b expected",
+                  m_wr_tuser[`PLS_WR_USER_FRAMING],
+                  expected[0].framing
+              );
+            a_packet_length :
+            assert (out_beats + 1 == expected[0].length)
+            else
+              $error(
+                  "encoder output packet of %0d beats, %0d expected",
+                  out_beats + 1,
+                  expected[0].length
               );
             void'(expected.pop_front());
           end
@@ -129,8 +205,7 @@ module pls_encoder_checker #(
   // FRAMING ERROR
   wire framing_seen;
 
-  assign framing_seen = s_wr_tvalid && s_wr_tready && !dropping
-      && (s_wr_tlast != (in_beats == `PLS_INFO_COLS - 1));
+  assign framing_seen = in_take && !dropping && (s_wr_tlast != at_last_info);
 
   a_framing_pulse :
   assert property (disable iff (!rst_n || !started) err_write_framing == $past(framing_seen, 2));
@@ -143,6 +218,19 @@ module pls_encoder_checker #(
   c_framing_drop_ends :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
       state == 2'd2 && s_wr_tvalid && s_wr_tready && s_wr_tlast);
+  c_framing_early_last_2k :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      pls_encoder.framing_error && s_wr_tlast && pls_encoder.fmt_reg);
+  c_framing_missing_last_2k :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      pls_encoder.framing_error && !s_wr_tlast && pls_encoder.fmt_reg);
+  c_codeword_2k :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      m_wr_tvalid && m_wr_tready && m_wr_tlast && m_wr_tuser == 2'b01);
+  c_format_change :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      pls_encoder.crc_sample_reg && cfg_ns_format[pls_encoder.namespace_reg]
+      != pls_encoder.fmt_reg);
 
 endmodule
 
@@ -152,14 +240,17 @@ bind pls_encoder pls_encoder_checker #(
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .cfg_ns_format(cfg_ns_format),
     .s_wr_tvalid(s_wr_tvalid),
     .s_wr_tready(s_wr_tready),
     .s_wr_tdata(s_wr_tdata),
     .s_wr_tlast(s_wr_tlast),
+    .s_wr_tuser(s_wr_tuser),
     .m_wr_tvalid(m_wr_tvalid),
     .m_wr_tready(m_wr_tready),
     .m_wr_tdata(m_wr_tdata),
     .m_wr_tlast(m_wr_tlast),
+    .m_wr_tuser(m_wr_tuser),
     .err_write_framing(err_write_framing),
     .state(state_reg),
     .outstanding(outstanding_reg),
