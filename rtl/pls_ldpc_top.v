@@ -373,20 +373,13 @@ module pls_ldpc_top #(
   wire                                        frel_fmt;
 
   // FORMAT PLACEHOLDERS
-  assign new_fmt = 1'b0;
-  assign lookup_fmt = 1'b0;
   assign hdr_resp_fmt = 1'b0;
   assign dec_fmt = 1'b0;
-  assign creq_fmt = 1'b0;
-  assign breq_fmt = 1'b0;
-  assign brel_fmt = 1'b0;
   assign rel_fmt = 1'b0;
   assign rdone_fmt = 1'b0;
   assign rbreq_fmt = 1'b0;
   assign frel_fmt = 1'b0;
-  assign cfg_ns_format = {`PLS_NAMESPACES{1'b0}};
   assign m_rd_fmt = 1'b0;
-  assign m_wr_tuser = {`PLS_WR_USER_W{1'b0}};
 
   // RESET REGISTER
   // Only this register fans out, so the reset input delay ends at one flop instead of running
@@ -412,14 +405,17 @@ module pls_ldpc_top #(
       .clk(clk),
       .rst_n(rst_n_reg),
       .cfg_crc_insert(cfg_crc_insert),
+      .cfg_ns_format(cfg_ns_format),
       .s_wr_tvalid(s_wr_tvalid),
       .s_wr_tready(s_wr_tready),
       .s_wr_tdata(s_wr_tdata),
       .s_wr_tlast(s_wr_tlast),
+      .s_wr_tuser(s_wr_tuser),
       .m_wr_tvalid(m_wr_tvalid),
       .m_wr_tready(m_wr_tready),
       .m_wr_tdata(m_wr_tdata),
       .m_wr_tlast(m_wr_tlast),
+      .m_wr_tuser(m_wr_tuser),
       .err_write_framing(err_write_framing)
   );
 
@@ -525,6 +521,7 @@ module pls_ldpc_top #(
       .active_jobs(active_jobs),
       .class_active(class_active),
       .cfg_class_mode(cfg_class_mode),
+      .cfg_ns_format(cfg_ns_format),
       .stats_ctl_wr_en(stats_ctl_wr_en),
       .stats_ctl_wr_bin_shift(stats_ctl_wr_bin_shift),
       .stats_ctl_wr_interval_shift(stats_ctl_wr_interval_shift),
@@ -540,6 +537,7 @@ module pls_ldpc_top #(
       .rst_n(rst_n_reg),
       .cfg_enable(cfg_enable),
       .cfg_class_mode(cfg_class_mode),
+      .cfg_ns_format(cfg_ns_format),
       .s_job_valid(s_job_valid),
       .s_job_ready(s_job_ready),
       .s_job_tag(s_job_tag),
@@ -548,6 +546,7 @@ module pls_ldpc_top #(
       .s_job_page(s_job_page),
       .s_job_cw(s_job_cw),
       .s_job_class(s_job_class),
+      .s_job_ns(s_job_ns),
       .m_cpl_valid(m_cpl_valid),
       .m_cpl_ready(m_cpl_ready),
       .m_cpl_tag(m_cpl_tag),
@@ -561,6 +560,7 @@ module pls_ldpc_top #(
       .m_new_die(new_die),
       .m_new_class(new_class),
       .m_new_mode(new_mode),
+      .m_new_fmt(new_fmt),
       .lookup_tag(lookup_tag),
       .lookup_die(lookup_die),
       .lookup_block(lookup_block),
@@ -568,6 +568,7 @@ module pls_ldpc_top #(
       .lookup_cw(lookup_cw),
       .lookup_class(lookup_class),
       .lookup_mode(lookup_mode),
+      .lookup_fmt(lookup_fmt),
       .s_fin_valid(fin_valid),
       .s_fin_ready(fin_ready),
       .s_fin_tag(fin_tag),
@@ -733,6 +734,7 @@ module pls_ldpc_top #(
       .hdr_resp_slot(hdr_resp_slot),
       .hdr_resp_soft(hdr_resp_soft),
       .hdr_resp_set(hdr_resp_set),
+      .hdr_resp_fmt(hdr_resp_fmt),
       .m_res_valid(res_valid),
       .m_res_ready(res_ready),
       .m_res_rid(res_rid),
@@ -820,6 +822,7 @@ module pls_ldpc_top #(
       .s_dec_rclass(dec_rclass),
       .s_dec_member(dec_member),
       .s_dec_weight(dec_weight),
+      .s_dec_fmt(dec_fmt),
       .m_creq_valid(creq_valid),
       .m_creq_ready(creq_ready),
       .m_creq_tag(creq_tag),
@@ -830,6 +833,7 @@ module pls_ldpc_top #(
       .m_creq_max_iter(creq_max_iter),
       .m_creq_stall_iters(creq_stall_iters),
       .m_creq_offset(creq_offset),
+      .m_creq_fmt(creq_fmt),
       .s_cdone_valid(cdone_valid),
       .s_cdone_ready(cdone_ready),
       .s_cdone_tag(cdone_tag),
@@ -851,6 +855,7 @@ module pls_ldpc_top #(
       .m_breq_threshold_w4(breq_threshold_w4),
       .m_breq_threshold_w3(breq_threshold_w3),
       .m_breq_threshold_w2(breq_threshold_w2),
+      .m_breq_fmt(breq_fmt),
       .s_bres_valid(bres_valid),
       .s_bres_tag(bres_tag),
       .s_bres_converged(bres_converged),
@@ -861,6 +866,7 @@ module pls_ldpc_top #(
       .m_brel_slot(brel_slot),
       .m_brel_engine(brel_engine),
       .m_brel_buffer(brel_buffer),
+      .m_brel_fmt(brel_fmt),
       .s_bver_valid(bver_valid),
       .s_bver_tag(bver_tag),
       .s_bver_pass(bver_pass),

@@ -9,7 +9,7 @@ MODEL_CC ?= gcc
 MODEL_CFLAGS ?= -O2 -Wall -Wextra -std=gnu99
 MODEL_LIBS := -lm -lpthread
 
-MODEL_CORE := $(addprefix $(MODEL_DIR)/,pls_code.c pls_decoder.c pls_bf.c pls_channel.c pls_model.c pls_nand.c pls_policy.c pls_stats.c)
+MODEL_CORE := $(addprefix $(MODEL_DIR)/,pls_code.c pls_decoder.c pls_bf.c pls_channel.c pls_model.c pls_nand.c pls_policy.c pls_stats.c pls_write.c)
 MODEL_HEADERS := $(addprefix $(MODEL_DIR)/,pls_model.h pls_model_internal.h pls_code_table.h pls_stats.h)
 
 .PHONY: model-lib model-test bf-test stats-test fer code-table code-table-check
@@ -51,8 +51,11 @@ bf-test: $(MODEL_BUILD)/pls_bf_test
 stats-test: $(MODEL_BUILD)/pls_stats_test
 	$(MODEL_BUILD)/pls_stats_test
 
+# worker threads and points, for example FER_ARGS='-t 3' or FER_ARGS='-t 3 2k'
+FER_ARGS ?=
+
 fer: $(MODEL_BUILD)/pls_fer
-	$(MODEL_BUILD)/pls_fer
+	$(MODEL_BUILD)/pls_fer $(FER_ARGS)
 
 code-table: $(MODEL_BUILD)/pls_code_gen
 	$(MODEL_BUILD)/pls_code_gen $(REPO_ROOT)/rtl/pls_code_table.vh $(MODEL_DIR)/pls_code_table.h
