@@ -486,13 +486,50 @@ module tb_ingest #(
     endcase
   endfunction
 
+  // The model's 2 KiB results for the beats, which must agree with the reference.
+  function automatic void check_2k_reference(input packet_t packet);
+    bit [255:0] column = '0;
+    int handle = pls_cw_alloc();
+    void'(pls_cw_set_format(handle, PLS_FMT_2K));
+    for (int col = 0; col < Cols2k; col++) begin
+      column[Z-1:0] = beat_data[col];
+      void'(pls_cw_set_col(handle, col, column));
+    end
+    if (pls_cw_syndrome_weight(handle) != packet.weight || pls_cw_zero_count(handle) != packet.zeros
+        || pls_cw_crc_pass(handle) != packet.crc_ok) begin
+      fail($sformatf(
+           "2 KiB reference weight %0d zeros %0d CRC %0d, model %0d, %0d and %0d",
+           packet.weight,
+           packet.zeros,
+           packet.crc_ok,
+           pls_cw_syndrome_weight(handle),
+           pls_cw_zero_count(handle),
+           pls_cw_crc_pass(handle)
+           ));
+    end
+    pls_cw_free(handle);
+  endfunction
+
+  function automatic void load_model_2k(input int flips, input int parity_only);
+    bit [255:0] column;
+    int handle = pls_cw_alloc();
+    void'(pls_cw_set_format(handle, PLS_FMT_2K));
+    void'(pls_cw_random(handle, 1));
+    if (flips > 0) void'(pls_cw_flip_n(handle, flips, parity_only ? InfoCols2k : 0, Cols2k - 1));
+    for (int col = 0; col < Cols2k; col++) begin
+      void'(pls_cw_get_col(handle, col, column));
+      beat_data[col] = column[Z-1:0];
+    end
+    pls_cw_free(handle);
+  endfunction
+
   // A 2 KiB codeword of one of several kinds. The rebuild start codeword of the table is a
   // valid codeword whose CRC field holds the CRC of zero data, so it gives an error-free
-  // codeword with a passing CRC.
+  // codeword with a passing CRC without the model's encoder.
   function automatic void make_2k_beats(inout packet_t packet);
     bit [`PLS_MAX_Z-1:0] start_column;
     random_beats(0);
-    case ($urandom_range(7))
+    case ($urandom_range(9))
       0: insert_crc(1);
       1: begin
         insert_crc(1);
@@ -516,12 +553,15 @@ module tb_ingest #(
         if ($urandom_range(1)) flip_bits($urandom_range(8, 1), InfoCols2k, Cols2k - 1);
         else if ($urandom_range(1)) flip_bits($urandom_range(8, 1), 0, Cols2k - 1);
       end
+      7: load_model_2k(0, 0);
+      8: load_model_2k($urandom_range(40, 1), $urandom_range(1));
       default: ;
     endcase
     packet.weight = reference_weight(1);
     packet.zeros = reference_zeros(1);
     packet.crc_ok = reference_crc_pass(1);
     packet.check_stats = packet.beats >= Cols2k;
+    check_2k_reference(packet);
   endfunction
 
   // Hard reads of several kinds: error-free, noisy, heavy, erased, and a valid codeword
