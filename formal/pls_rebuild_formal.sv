@@ -19,6 +19,7 @@ module pls_rebuild_formal (
     input wire [   `PLS_TAG_W-1:0] s_rbreq_tag,
     input wire [   `PLS_DIE_W-1:0] s_rbreq_die,
     input wire [    `PLS_DIES-1:0] s_rbreq_mask,
+    input wire                     s_rbreq_fmt,
     input wire                     m_mstart_ready,
     input wire                     s_mdone_valid,
     input wire [   `PLS_TAG_W-1:0] s_mdone_tag,
@@ -50,8 +51,10 @@ module pls_rebuild_formal (
   wire [ `PLS_FLIPS_W-1:0] m_rbdone_flips;
   wire                     acc_start;
   wire                     acc_start_even;
+  wire                     acc_start_fmt;
   wire                     m_frel_valid;
   wire [   `PLS_TAG_W-1:0] m_frel_tag;
+  wire                     m_frel_fmt;
   wire                     s_fdone_ready;
 
   pls_rebuild dut (
@@ -62,6 +65,7 @@ module pls_rebuild_formal (
       .s_rbreq_tag    (s_rbreq_tag),
       .s_rbreq_die    (s_rbreq_die),
       .s_rbreq_mask   (s_rbreq_mask),
+      .s_rbreq_fmt    (s_rbreq_fmt),
       .m_mstart_valid (m_mstart_valid),
       .m_mstart_ready (m_mstart_ready),
       .m_mstart_tag   (m_mstart_tag),
@@ -78,9 +82,11 @@ module pls_rebuild_formal (
       .m_rbdone_flips (m_rbdone_flips),
       .acc_start      (acc_start),
       .acc_start_even (acc_start_even),
+      .acc_start_fmt  (acc_start_fmt),
       .m_frel_valid   (m_frel_valid),
       .m_frel_ready   (m_frel_ready),
       .m_frel_tag     (m_frel_tag),
+      .m_frel_fmt     (m_frel_fmt),
       .s_fdone_valid  (s_fdone_valid),
       .s_fdone_ready  (s_fdone_ready),
       .s_fdone_pass   (s_fdone_pass)
@@ -106,6 +112,7 @@ module pls_rebuild_formal (
   wire                          refused = rbreq_take && !dut.request_allowed;
 
   reg     [ `PLS_TAGS-1:0][1:0] state_reg;
+  reg     [ `PLS_TAGS-1:0]      fmt_reg;  // format of each accepted request
   reg                           running_reg;
   reg     [`PLS_TAG_W-1:0]      running_tag_reg;
   reg     [ `PLS_DIES-1:0]      members_reg;  // member dies not yet started
@@ -135,6 +142,7 @@ module pls_rebuild_formal (
       ending_reg      <= 1'b0;
     end else begin
       if (rbreq_take) state_reg[s_rbreq_tag] <= dut.request_allowed ? TAG_QUEUED : TAG_REPORTED;
+      if (rbreq_take) fmt_reg[s_rbreq_tag] <= s_rbreq_fmt;
       if (dut.queue_pop) begin
         state_reg[dut.queue_tag] <= TAG_RUNNING;
         running_reg <= 1'b1;
@@ -201,6 +209,13 @@ module pls_rebuild_formal (
   a_final_release :
   assert property (@(posedge clk) !(rst_n && final_due_reg) || m_frel_valid);
 
+  // The accumulator start and the final release carry the running request's format.
+  a_start_fmt :
+  assert property (@(posedge clk) !(rst_n && acc_start) || acc_start_fmt == fmt_reg[running_tag_reg]);
+
+  a_frel_fmt :
+  assert property (@(posedge clk) !(rst_n && m_frel_valid) || m_frel_fmt == fmt_reg[running_tag_reg]);
+
   // A failed member or the final-release result leads to the report within the bound.
   a_report_bound :
   assert property (@(posedge clk) !(rst_n && ending_reg) || wait_reg <= REPORT_BOUND);
@@ -211,6 +226,7 @@ module pls_rebuild_formal (
   localparam integer DEPTH = `PLS_TAGS;
   localparam integer DONE_DEPTH = 4;
   localparam integer REQ_TAG_LSB = `PLS_DIE_W + `PLS_DIES;
+  localparam integer REQ_FMT_BIT = `PLS_TAG_W + `PLS_DIE_W + `PLS_DIES;
   localparam integer DONE_W = `PLS_TAG_W + `PLS_STATUS_W + `PLS_FLIPS_W;
   localparam integer DONE_TAG_LSB = `PLS_STATUS_W + `PLS_FLIPS_W;
   localparam [2:0] STATE_IDLE = 3'd0;
@@ -221,6 +237,7 @@ module pls_rebuild_formal (
   localparam [2:0] STATE_END = 3'd6;
 
   reg [`PLS_TAG_W-1:0] request_entry[DEPTH+1];  // entry 0 is the output stage
+  reg request_entry_fmt[DEPTH+1];
   reg [`PLS_TAG_W-1:0] done_entry[DONE_DEPTH];
   reg request_queue_ok;
   reg done_queue_ok;
@@ -245,9 +262,14 @@ module pls_rebuild_formal (
     request_entry[0] = dut.u_request_fifo.fetched_reg
         ? dut.u_request_fifo.u_ram.g_flops.g_group[0].rd_data_reg[REQ_TAG_LSB+:`PLS_TAG_W]
         : dut.u_request_fifo.hold_data_reg[REQ_TAG_LSB+:`PLS_TAG_W];
+    request_entry_fmt[0] = dut.u_request_fifo.fetched_reg
+        ? dut.u_request_fifo.u_ram.g_flops.g_group[0].rd_data_reg[REQ_FMT_BIT]
+        : dut.u_request_fifo.hold_data_reg[REQ_FMT_BIT];
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
       request_entry[entry+1] = dut.u_request_fifo.u_ram.g_flops.g_group[0].mem[
           (dut.u_request_fifo.rd_ptr_reg + entry) % DEPTH][REQ_TAG_LSB+:`PLS_TAG_W];
+      request_entry_fmt[entry+1] = dut.u_request_fifo.u_ram.g_flops.g_group[0].mem[
+          (dut.u_request_fifo.rd_ptr_reg + entry) % DEPTH][REQ_FMT_BIT];
     end
     for (entry = 0; entry < DONE_DEPTH; entry = entry + 1) begin
       done_entry[entry] = dut.done_queue_reg[entry*DONE_W+DONE_TAG_LSB+:`PLS_TAG_W];
@@ -263,6 +285,7 @@ module pls_rebuild_formal (
       if (entry == 0 ? dut.u_request_fifo.out_valid_reg
           : entry <= dut.u_request_fifo.ram_count_reg) begin
         if (state_reg[request_entry[entry]] != TAG_QUEUED) request_queue_ok = 1'b0;
+        if (request_entry_fmt[entry] != fmt_reg[request_entry[entry]]) request_queue_ok = 1'b0;
         for (other = entry + 1; other <= DEPTH; other = other + 1) begin
           if (other <= dut.u_request_fifo.ram_count_reg
               && request_entry[other] == request_entry[entry]) begin
@@ -287,7 +310,8 @@ module pls_rebuild_formal (
     control_ok = running_reg == (dut.state_reg != STATE_IDLE) && dut.state_reg <= STATE_END
         && running_tags == (running_reg ? 1 : 0)
         && (!running_reg || (dut.tag_reg == running_tag_reg
-        && state_reg[running_tag_reg] == TAG_RUNNING && dut.remaining_reg == members_reg))
+        && state_reg[running_tag_reg] == TAG_RUNNING && dut.remaining_reg == members_reg
+        && dut.fmt_reg == fmt_reg[running_tag_reg]))
         && member_open_reg == (dut.state_reg == STATE_MEMBER_WAIT)
         && final_open_reg == (dut.state_reg == STATE_FINAL_WAIT)
         && (!next_member_due_reg || dut.state_reg == STATE_MEMBER)

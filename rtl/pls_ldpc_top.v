@@ -383,7 +383,6 @@ module pls_ldpc_top #(
   assign rel_fmt = 1'b0;
   assign rdone_fmt = 1'b0;
   assign rbreq_fmt = 1'b0;
-  assign frel_fmt = 1'b0;
   assign cfg_ns_format = {`PLS_NAMESPACES{1'b0}};
   assign m_rd_fmt = 1'b0;
   assign m_wr_tuser = {`PLS_WR_USER_W{1'b0}};
@@ -1056,6 +1055,7 @@ module pls_ldpc_top #(
   // XOR REBUILD CONTROL
   wire acc_start;
   wire acc_start_even;
+  wire acc_start_fmt;
 
   pls_rebuild u_rebuild (
       .clk(clk),
@@ -1065,6 +1065,7 @@ module pls_ldpc_top #(
       .s_rbreq_tag(rbreq_tag),
       .s_rbreq_die(rbreq_die),
       .s_rbreq_mask(rbreq_mask),
+      .s_rbreq_fmt(rbreq_fmt),
       .m_mstart_valid(mstart_valid),
       .m_mstart_ready(mstart_ready),
       .m_mstart_tag(mstart_tag),
@@ -1081,9 +1082,11 @@ module pls_ldpc_top #(
       .m_rbdone_flips(rbdone_flips),
       .acc_start(acc_start),
       .acc_start_even(acc_start_even),
+      .acc_start_fmt(acc_start_fmt),
       .m_frel_valid(frel_valid),
       .m_frel_ready(frel_ready),
       .m_frel_tag(frel_tag),
+      .m_frel_fmt(frel_fmt),
       .s_fdone_valid(fdone_valid),
       .s_fdone_ready(fdone_ready),
       .s_fdone_pass(fdone_pass)
@@ -1097,6 +1100,7 @@ module pls_ldpc_top #(
       .rst_n(rst_n_reg),
       .start(acc_start),
       .start_even(acc_start_even),
+      .start_fmt(acc_start_fmt),
       .xor_en(acc_xor_en),
       .xor_col(acc_xor_col),
       .xor_data(acc_xor_data),
@@ -1118,12 +1122,13 @@ module pls_ldpc_top #(
   assign rbdone_flips = {`PLS_FLIPS_W{1'b0}};
   assign frel_valid = 1'b0;
   assign frel_tag = {`PLS_TAG_W{1'b0}};
+  assign frel_fmt = `PLS_FMT_4K;
   assign fdone_ready = 1'b1;
   assign acc_rd_data = {Z{1'b0}};
   wire unused_rebuild_release = &{
     1'b0, frel_ready, fdone_valid, fdone_pass, acc_rd_en, acc_rd_col, acc_xor_en,
-    acc_xor_col, acc_xor_data, rbreq_valid, rbreq_tag, rbreq_die, rbreq_mask, mstart_ready,
-    mdone_valid, mdone_tag, mdone_status, mdone_flips, rbdone_ready
+    acc_xor_col, acc_xor_data, rbreq_valid, rbreq_tag, rbreq_die, rbreq_mask, rbreq_fmt,
+    mstart_ready, mdone_valid, mdone_tag, mdone_status, mdone_flips, rbdone_ready
   };
   /* verilator lint_on UNUSEDSIGNAL */
 `endif

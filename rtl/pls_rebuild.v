@@ -12,6 +12,7 @@ module pls_rebuild (
     input  wire [`PLS_TAG_W-1:0] s_rbreq_tag,
     input  wire [`PLS_DIE_W-1:0] s_rbreq_die,
     input  wire [ `PLS_DIES-1:0] s_rbreq_mask,
+    input  wire                  s_rbreq_fmt,
 
     // MEMBER START
     output wire                  m_mstart_valid,
@@ -38,17 +39,19 @@ module pls_rebuild (
     // ACCUMULATOR START
     output wire acc_start,
     output wire acc_start_even,
+    output wire acc_start_fmt,
 
     // FINAL RELEASE
     output wire                  m_frel_valid,
     input  wire                  m_frel_ready,
     output wire [`PLS_TAG_W-1:0] m_frel_tag,
+    output wire                  m_frel_fmt,
     input  wire                  s_fdone_valid,
     output wire                  s_fdone_ready,
     input  wire                  s_fdone_pass
 );
 
-  localparam integer REQ_W = `PLS_TAG_W + `PLS_DIE_W + `PLS_DIES;
+  localparam integer REQ_W = 1 + `PLS_TAG_W + `PLS_DIE_W + `PLS_DIES;
   localparam integer DONE_W = `PLS_TAG_W + `PLS_STATUS_W + `PLS_FLIPS_W;
   localparam integer DONE_DEPTH = 4;
   localparam [`PLS_FLIPS_W-1:0] FLIPS_MAX = {`PLS_FLIPS_W{1'b1}};
@@ -91,6 +94,7 @@ module pls_rebuild (
   wire refuse_push = request_take && !request_allowed;
 
   reg [`PLS_TAG_W-1:0] tag_reg;
+  reg fmt_reg;
   reg [`PLS_STATUS_W-1:0] status_reg;
   reg [`PLS_FLIPS_W-1:0] flips_reg;
   wire end_push = state_reg == STATE_END && done_has_room;
@@ -139,12 +143,13 @@ module pls_rebuild (
       .rst_n(rst_n),
       .s_valid(request_take && request_allowed),
       .s_ready(request_fifo_ready),
-      .s_data({s_rbreq_tag, s_rbreq_die, s_rbreq_mask}),
+      .s_data({s_rbreq_fmt, s_rbreq_tag, s_rbreq_die, s_rbreq_mask}),
       .m_valid(queue_valid),
       .m_ready(queue_pop),
       .m_data(queue_data)
   );
 
+  wire                     queue_fmt = queue_data[REQ_W-1];
   wire    [`PLS_TAG_W-1:0] queue_tag = queue_data[`PLS_DIE_W+`PLS_DIES+:`PLS_TAG_W];
   wire    [`PLS_DIE_W-1:0] queue_die = queue_data[`PLS_DIES+:`PLS_DIE_W];
   wire    [ `PLS_DIES-1:0] queue_mask = queue_data[0+:`PLS_DIES];
@@ -228,11 +233,13 @@ module pls_rebuild (
       flips_reg <= {`PLS_FLIPS_W{1'b0}};
       status_reg <= `PLS_ST_OK;
       tag_reg <= {`PLS_TAG_W{1'b0}};
+      fmt_reg <= `PLS_FMT_4K;
     end else begin
       state_reg <= state_next;
 
       if (queue_pop) begin
         tag_reg <= queue_tag;
+        fmt_reg <= queue_fmt;
         remaining_reg <= queue_mask & ~queue_own;
         flips_reg <= {`PLS_FLIPS_W{1'b0}};
         status_reg <= `PLS_ST_OK;
@@ -259,10 +266,11 @@ module pls_rebuild (
   end
 
   // OUTPUTS
-  // An even member count starts from the constant codeword, whose CRC field makes the sum of
-  // an even number of valid codewords carry a valid CRC again.
+  // An even member count starts from the constant codeword of the job's format, whose CRC field
+  // makes the sum of an even number of valid codewords carry a valid CRC again.
   assign acc_start = state_reg == STATE_START;
   assign acc_start_even = ~^remaining_reg;
+  assign acc_start_fmt = fmt_reg;
 
   assign m_mstart_valid = rst_n && state_reg == STATE_MEMBER;
   assign m_mstart_tag = tag_reg;
@@ -272,6 +280,7 @@ module pls_rebuild (
 
   assign m_frel_valid = rst_n && state_reg == STATE_FINAL;
   assign m_frel_tag = tag_reg;
+  assign m_frel_fmt = fmt_reg;
   assign s_fdone_ready = rst_n && state_reg == STATE_FINAL_WAIT;
 
 endmodule

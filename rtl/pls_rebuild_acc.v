@@ -1,4 +1,4 @@
-// XOR rebuild accumulator: one codeword of 146 columns with a start value per column.
+// XOR rebuild accumulator: one codeword of either format with a start value per column.
 
 `include "pls_defs.vh"
 
@@ -10,7 +10,8 @@ module pls_rebuild_acc #(
 
     // START
     input wire start,
-    input wire start_even, // start from the constant codeword, else from zero
+    input wire start_even,  // start from the constant codeword, else from zero
+    input wire start_fmt,   // format of the constant codeword
 
     // XOR WRITE
     input wire                  xor_en,
@@ -33,9 +34,10 @@ module pls_rebuild_acc #(
 
   // START VALUE
   // A column not yet written since the start reads its start value, so a start costs one cycle
-  // instead of a fill of all 146 columns.
+  // instead of a fill of all 146 columns. A 2 KiB codeword uses the first 73 columns.
   reg  [  `PLS_COLS-1:0] unwritten_reg;
-  reg                    even_reg;
+  reg                    even_4k_reg;  // start from the 4 KiB constant codeword
+  reg                    even_2k_reg;  // start from the 2 KiB constant codeword
   // Padded to the index range, so that a lookup never reads past the mask
   wire [INDEX_RANGE-1:0] unwritten_index = {{(INDEX_RANGE - `PLS_COLS) {1'b0}}, unwritten_reg};
 
@@ -58,22 +60,29 @@ module pls_rebuild_acc #(
   always @(posedge clk) begin
     if (!rst_n) begin
       unwritten_reg <= {`PLS_COLS{1'b1}};
-      even_reg <= 1'b0;
+      even_4k_reg   <= 1'b0;
+      even_2k_reg   <= 1'b0;
     end else if (start) begin
       unwritten_reg <= {`PLS_COLS{1'b1}};
-      even_reg <= start_even;
+      even_4k_reg   <= start_even && start_fmt == `PLS_FMT_4K;
+      even_2k_reg   <= start_even && start_fmt == `PLS_FMT_2K;
     end else begin
       unwritten_reg <= unwritten_reg & ~write_mask;
     end
   end
 
+  // The two tables are ANDed with one-hot start flags and ORed, so the format adds no mux
+  // level to the read data path.
   function automatic [Z-1:0] start_col;
     input [`PLS_COL_W-1:0] column;
-    input even;
-    reg [`PLS_MAX_Z-1:0] table_col;
+    input even_4k;
+    input even_2k;
+    reg [`PLS_MAX_Z-1:0] table_4k;
+    reg [`PLS_MAX_Z-1:0] table_2k;
     begin
-      table_col = pls_rebuild_init_col(column, TAB_Z64);
-      start_col = even ? table_col[Z-1:0] : {Z{1'b0}};
+      table_4k  = pls_rebuild_init_col(column, TAB_Z64);
+      table_2k  = pls_rebuild_init_col_2k(column, TAB_Z64);
+      start_col = ({Z{even_4k}} & table_4k[Z-1:0]) | ({Z{even_2k}} & table_2k[Z-1:0]);
     end
   endfunction
 
@@ -81,7 +90,9 @@ module pls_rebuild_acc #(
   wire ram_rd_en = xor_en || rd_en;
   wire [`PLS_COL_W-1:0] ram_rd_col = xor_en ? xor_col : rd_col;
   wire [Z-1:0] ram_rd_data;
-  wire [Z-1:0] add_old = add_unwritten_reg ? start_col(add_col_reg, even_reg) : ram_rd_data;
+  wire [Z-1:0] add_old = add_unwritten_reg ? start_col(
+      add_col_reg, even_4k_reg, even_2k_reg
+  ) : ram_rd_data;
 
   pls_ram_1r1w #(
       .WIDTH (Z),
@@ -145,8 +156,8 @@ module pls_rebuild_acc #(
       read_col_reg <= rd_col;
     end
     if (read_pending_reg) begin
-      rd_data_reg <= unwritten_index[read_col_reg] ? start_col(read_col_reg, even_reg) :
-          ram_rd_data;
+      rd_data_reg <= unwritten_index[read_col_reg] ?
+          start_col(read_col_reg, even_4k_reg, even_2k_reg) : ram_rd_data;
     end
   end
 

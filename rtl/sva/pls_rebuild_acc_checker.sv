@@ -6,6 +6,7 @@ module pls_rebuild_acc_checker (
     input wire                  clk,
     input wire                  rst_n,
     input wire                  start,
+    input wire                  start_fmt,
     input wire                  xor_en,
     input wire [`PLS_COL_W-1:0] xor_col,
     input wire                  rd_en,
@@ -28,6 +29,23 @@ module pls_rebuild_acc_checker (
 
   a_rd_col_in_range :
   assert property (disable iff (!rst_n || !started) rd_en |-> rd_col < `PLS_COLS);
+
+  // A 2 KiB codeword lies in the first 73 columns.
+  reg fmt_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fmt_reg <= `PLS_FMT_4K;
+    end else if (start) begin
+      fmt_reg <= start_fmt;
+    end
+  end
+
+  a_xor_col_in_2k :
+  assert property (disable iff (!rst_n || !started) xor_en && fmt_reg == `PLS_FMT_2K |-> xor_col < `PLS_COLS_2K);
+
+  a_rd_col_in_2k :
+  assert property (disable iff (!rst_n || !started) rd_en && fmt_reg == `PLS_FMT_2K |-> rd_col < `PLS_COLS_2K);
 
   // The old column is read in the cycle after a request and the sum written one cycle later,
   // so requests less than three cycles apart must name different columns.
@@ -77,6 +95,7 @@ bind pls_rebuild_acc pls_rebuild_acc_checker u_checker (
     .clk(clk),
     .rst_n(rst_n),
     .start(start),
+    .start_fmt(start_fmt),
     .xor_en(xor_en),
     .xor_col(xor_col),
     .rd_en(rd_en),

@@ -10,6 +10,7 @@ module pls_rebuild_checker (
     input wire [   `PLS_TAG_W-1:0] s_rbreq_tag,
     input wire [   `PLS_DIE_W-1:0] s_rbreq_die,
     input wire [    `PLS_DIES-1:0] s_rbreq_mask,
+    input wire                     s_rbreq_fmt,
     input wire                     m_mstart_valid,
     input wire                     m_mstart_ready,
     input wire [   `PLS_TAG_W-1:0] m_mstart_tag,
@@ -24,9 +25,11 @@ module pls_rebuild_checker (
     input wire [`PLS_STATUS_W-1:0] m_rbdone_status,
     input wire [ `PLS_FLIPS_W-1:0] m_rbdone_flips,
     input wire                     acc_start,
+    input wire                     acc_start_fmt,
     input wire                     m_frel_valid,
     input wire                     m_frel_ready,
     input wire [   `PLS_TAG_W-1:0] m_frel_tag,
+    input wire                     m_frel_fmt,
     input wire                     s_fdone_valid,
     input wire                     s_fdone_ready,
     input wire                     request_allowed,
@@ -65,6 +68,7 @@ module pls_rebuild_checker (
   logic final_sent;
   logic [`PLS_DIES-1:0] started;
   int last_member;
+  logic [`PLS_TAGS-1:0] request_fmt;  // format of each pending request
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -78,6 +82,7 @@ module pls_rebuild_checker (
     end else begin
       if (rbreq_take) begin
         pending[s_rbreq_tag] <= 1'b1;
+        request_fmt[s_rbreq_tag] <= s_rbreq_fmt;
         if (request_allowed) accepted.push_back(s_rbreq_tag);
       end
       if (rbdone_take) begin
@@ -146,6 +151,14 @@ module pls_rebuild_checker (
   assert property (disable iff (!rst_n || !clocked)
                    m_frel_valid |-> running && m_frel_tag == running_tag && !member_open
                    && started == (running_mask & ~(`PLS_DIES'(1) << running_die)));
+
+  // FORMAT
+  // The accumulator's start and the final release carry the format of the running request.
+  a_start_fmt :
+  assert property (disable iff (!rst_n || !clocked) acc_start |-> acc_start_fmt == request_fmt[running_tag]);
+
+  a_frel_fmt :
+  assert property (disable iff (!rst_n || !clocked) m_frel_valid |-> m_frel_fmt == request_fmt[running_tag]);
 
   a_fdone_after_final :
   assert property (disable iff (!rst_n || !clocked) fdone_take |-> final_sent);
@@ -276,6 +289,8 @@ module pls_rebuild_checker (
 
   a_frel_hold :
   assert property (disable iff (!rst_n || !clocked) m_frel_valid && !m_frel_ready |=> m_frel_valid && $stable(
+      m_frel_fmt
+  ) && $stable(
       m_frel_tag
   ));
 
@@ -301,6 +316,7 @@ bind pls_rebuild pls_rebuild_checker u_checker (
     .s_rbreq_tag(s_rbreq_tag),
     .s_rbreq_die(s_rbreq_die),
     .s_rbreq_mask(s_rbreq_mask),
+    .s_rbreq_fmt(s_rbreq_fmt),
     .m_mstart_valid(m_mstart_valid),
     .m_mstart_ready(m_mstart_ready),
     .m_mstart_tag(m_mstart_tag),
@@ -315,9 +331,11 @@ bind pls_rebuild pls_rebuild_checker u_checker (
     .m_rbdone_status(m_rbdone_status),
     .m_rbdone_flips(m_rbdone_flips),
     .acc_start(acc_start),
+    .acc_start_fmt(acc_start_fmt),
     .m_frel_valid(m_frel_valid),
     .m_frel_ready(m_frel_ready),
     .m_frel_tag(m_frel_tag),
+    .m_frel_fmt(m_frel_fmt),
     .s_fdone_valid(s_fdone_valid),
     .s_fdone_ready(s_fdone_ready),
     .request_allowed(request_allowed),

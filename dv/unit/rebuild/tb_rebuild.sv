@@ -6,7 +6,9 @@ module tb_rebuild #(
 
   `include "pls_model_dpi.svh"
 
-  localparam int Cols = `PLS_COLS;
+  localparam int Cols = `PLS_COLS;  // the longer format
+  localparam int Cols2k = `PLS_COLS_2K;
+  localparam int InfoCols2k = `PLS_INFO_COLS_2K;
   localparam int Tags = `PLS_TAGS;
   localparam int Dies = `PLS_DIES;
   localparam int FlipsMax = 16'hFFFF;
@@ -33,6 +35,7 @@ module tb_rebuild #(
   logic [   `PLS_TAG_W-1:0] s_rbreq_tag;
   logic [   `PLS_DIE_W-1:0] s_rbreq_die;
   logic [    `PLS_DIES-1:0] s_rbreq_mask;
+  logic                     s_rbreq_fmt;
   logic                     m_mstart_valid;
   logic                     m_mstart_ready;
   logic [   `PLS_TAG_W-1:0] m_mstart_tag;
@@ -49,9 +52,11 @@ module tb_rebuild #(
   logic [ `PLS_FLIPS_W-1:0] m_rbdone_flips;
   logic                     acc_start;
   logic                     acc_start_even;
+  logic                     acc_start_fmt;
   logic                     m_frel_valid;
   logic                     m_frel_ready;
   logic [   `PLS_TAG_W-1:0] m_frel_tag;
+  logic                     m_frel_fmt;
   logic                     s_fdone_valid;
   logic                     s_fdone_ready;
   logic                     s_fdone_pass;
@@ -70,6 +75,7 @@ module tb_rebuild #(
       .s_rbreq_tag(s_rbreq_tag),
       .s_rbreq_die(s_rbreq_die),
       .s_rbreq_mask(s_rbreq_mask),
+      .s_rbreq_fmt(s_rbreq_fmt),
       .m_mstart_valid(m_mstart_valid),
       .m_mstart_ready(m_mstart_ready),
       .m_mstart_tag(m_mstart_tag),
@@ -86,9 +92,11 @@ module tb_rebuild #(
       .m_rbdone_flips(m_rbdone_flips),
       .acc_start(acc_start),
       .acc_start_even(acc_start_even),
+      .acc_start_fmt(acc_start_fmt),
       .m_frel_valid(m_frel_valid),
       .m_frel_ready(m_frel_ready),
       .m_frel_tag(m_frel_tag),
+      .m_frel_fmt(m_frel_fmt),
       .s_fdone_valid(s_fdone_valid),
       .s_fdone_ready(s_fdone_ready),
       .s_fdone_pass(s_fdone_pass)
@@ -101,6 +109,7 @@ module tb_rebuild #(
       .rst_n(rst_n),
       .start(acc_start),
       .start_even(acc_start_even),
+      .start_fmt(acc_start_fmt),
       .xor_en(acc_xor_en),
       .xor_col(acc_xor_col),
       .xor_data(acc_xor_data),
@@ -126,6 +135,7 @@ module tb_rebuild #(
     int expect_status;
     int expect_flips;
     longint requested;
+    bit fmt;  // 1 for a 2 KiB job, whose members are 2 KiB codewords of 73 columns
   } request_t;
 
   request_t requests[Tags];
@@ -137,7 +147,10 @@ module tb_rebuild #(
   int request_count;
   int ready_percent;
   int mdone_delay_max;
+  int fmt_percent;  // share of 2 KiB jobs
   int errors = 0;
+  int fmt_starts[2][2] = '{'{0, 0}, '{0, 0}};  // accumulator starts by format, odd and even
+  int fmt_passes[2] = '{0, 0};  // final checks passed by format
   int done_count = 0;
   int refused_count = 0;
   int member_count = 0;
@@ -152,6 +165,7 @@ module tb_rebuild #(
   int next_member = 0;
   int acc_expect = -1;
   bit acc_even = 0;  // start value of the running rebuild
+  bit acc_fmt = 0;
   bit [Cols-1:0] acc_touched;  // columns that a member of the running rebuild added
   int unwritten_reads[2] = '{0, 0};  // final reads of columns no member wrote, odd and even
   bit hold_mstart = 0;  // ready held low by a directed step
@@ -172,6 +186,14 @@ module tb_rebuild #(
     if (errors <= 10) $display("FAIL %s: %s (cycle %0d)", test_name, message, cycle);
     $error("%s", message);
   endtask
+
+  function automatic int cols_of(input bit fmt);
+    return fmt ? Cols2k : Cols;
+  endfunction
+
+  function automatic bit pick_fmt();
+    return fmt_percent > 0 && $urandom_range(99) < fmt_percent;
+  endfunction
 
   function automatic int expected_member(input int tag, input int after);
     for (int die = after + 1; die < Dies; die++) begin
@@ -204,23 +226,33 @@ module tb_rebuild #(
   function automatic void plan_request(input int tag, input int die, input bit [Dies-1:0] mask,
                                        input int fail_die, input int fail_status,
                                        input int corrupt_die, input int flips_base,
-                                       input int adds = AddAll);
+                                       input int adds = AddAll, input bit fmt = 1'b0);
     int sum = 0;
     int count = 0;
     int check = pls_cw_alloc();
+    int cols = cols_of(fmt);
     bit stop = 0;
     bit [Cols-1:0] left_out = '0;
+    bit [Cols-1:0] in_format = '0;
+    for (int col = 0; col < cols; col++) in_format[col] = 1'b1;
     if (adds == AddPartial) begin
       // Both ends of the information columns and of the parity columns, and a random few
       left_out[0] = 1'b1;
       left_out[1] = 1'b1;
-      left_out[72] = 1'b1;
-      left_out[73] = 1'b1;
-      left_out[129] = 1'b1;
-      left_out[130] = 1'b1;
-      left_out[Cols-1] = 1'b1;
-      for (int col = 0; col < Cols; col++) if ($urandom_range(99) < 10) left_out[col] = 1'b1;
+      if (fmt) begin
+        left_out[InfoCols2k-1] = 1'b1;
+        left_out[InfoCols2k] = 1'b1;
+      end else begin
+        left_out[72] = 1'b1;
+        left_out[73] = 1'b1;
+        left_out[129] = 1'b1;
+        left_out[130] = 1'b1;
+      end
+      left_out[cols-1] = 1'b1;
+      for (int col = 0; col < cols; col++) if ($urandom_range(99) < 10) left_out[col] = 1'b1;
     end
+    requests[tag].fmt = fmt;
+    if (fmt) void'(pls_cw_set_format(check, PLS_FMT_2K));
     requests[tag].die = die;
     requests[tag].mask = mask;
     requests[tag].allowed = mask[die] && (mask & ~(Dies'(1) << die)) != '0;
@@ -230,18 +262,19 @@ module tb_rebuild #(
       requests[tag].member_flips[member] = flips_base + $urandom_range(200);
       requests[tag].member_corrupt[member] = member == corrupt_die;
       requests[tag].word[member] = -1;
-      requests[tag].written[member] = '1;
+      requests[tag].written[member] = in_format;
       if (adds == AddNone) begin
         requests[tag].written[member] = '0;
       end else if (adds == AddPartial) begin
-        for (int col = 0; col < Cols; col++)
+        for (int col = 0; col < cols; col++)
           requests[tag].written[member][col] = !left_out[col] && $urandom_range(99) < 70;
       end
       if (!requests[tag].allowed || !mask[member] || member == die) continue;
       count++;
       requests[tag].word[member] = pls_cw_alloc();
+      if (fmt) void'(pls_cw_set_format(requests[tag].word[member], PLS_FMT_2K));
       void'(pls_cw_random(requests[tag].word[member], 1));
-      if (member == corrupt_die) void'(pls_cw_flip_n(requests[tag].word[member], 1, 0, Cols - 1));
+      if (member == corrupt_die) void'(pls_cw_flip_n(requests[tag].word[member], 1, 0, cols - 1));
       if (member == fail_die) requests[tag].member_status[member] = fail_status;
       if (stop) continue;
       if (requests[tag].member_status[member] != StOk) begin
@@ -284,6 +317,7 @@ module tb_rebuild #(
     s_rbreq_tag <= tag[`PLS_TAG_W-1:0];
     s_rbreq_die <= requests[tag].die[`PLS_DIE_W-1:0];
     s_rbreq_mask <= requests[tag].mask;
+    s_rbreq_fmt <= requests[tag].fmt;
     do @(posedge clk); while (!(s_rbreq_valid && s_rbreq_ready));
     s_rbreq_valid <= 1'b0;
     requests[tag].requested = cycle;
@@ -340,9 +374,15 @@ module tb_rebuild #(
                   requests[running_tag].mask & ~(Dies'(1) << requests[running_tag].die)
               ) % 2 == 0))
             fail($sformatf("tag %0d started the accumulator with the wrong parity", running_tag));
+          if (acc_start_fmt != requests[running_tag].fmt)
+            fail($sformatf("tag %0d started the accumulator in format %0d", running_tag,
+                           acc_start_fmt));
+          fmt_starts[requests[running_tag].fmt][acc_start_even]++;
+          void'(pls_cw_set_format(acc_expect, requests[running_tag].fmt ? PLS_FMT_2K : PLS_FMT_4K));
           if (acc_start_even) void'(pls_cw_rebuild_init(acc_expect));
           else void'(pls_cw_zero(acc_expect));
           acc_even = acc_start_even;
+          acc_fmt = requests[running_tag].fmt;
           acc_touched = '0;
         end
       end
@@ -378,6 +418,8 @@ module tb_rebuild #(
         final_count++;
         if (m_frel_tag != running_tag || next_member >= 0)
           fail($sformatf("final release of tag %0d before its members ended", m_frel_tag));
+        if (m_frel_fmt != acc_fmt)
+          fail($sformatf("final release of tag %0d in format %0d", m_frel_tag, m_frel_fmt));
         @(negedge clk);
         fork
           begin
@@ -396,8 +438,10 @@ module tb_rebuild #(
     bit [255:0] column;
     bit pass;
     // Data comes back two cycles after the request, so it is sampled one falling edge later.
-    for (int col = 0; col <= Cols; col++) begin
-      acc_rd_en  <= col < Cols;
+    // A 2 KiB job reads its 73 columns, as the release checker does.
+    int cols = cols_of(acc_fmt);
+    for (int col = 0; col <= cols; col++) begin
+      acc_rd_en  <= col < cols;
       acc_rd_col <= col[`PLS_COL_W-1:0];
       @(negedge clk);
       if (col >= 1) begin
@@ -410,6 +454,7 @@ module tb_rebuild #(
     acc_rd_en <= 1'b0;
     pass = pls_cw_syndrome_weight(acc_expect) == 0 && pls_cw_crc_pass(acc_expect) == 1;
     if (pass) final_pass_count++;
+    if (pass) fmt_passes[acc_fmt]++;
     repeat ($urandom_range(20)) @(negedge clk);
     s_fdone_valid <= 1'b1;
     s_fdone_pass  <= pass;
@@ -514,13 +559,14 @@ module tb_rebuild #(
   // One request, planned and sent; the caller is at a falling edge.
   task automatic request(input int die, input bit [Dies-1:0] mask, input int fail_die = -1,
                          input int fail_status = StOk, input int corrupt_die = -1,
-                         input int flips_base = 0, input int adds = AddAll);
+                         input int flips_base = 0, input int adds = AddAll,
+                         input bit fmt = pick_fmt());
     int tag;
     do begin
       tag = free_tag();
       if (tag < 0) @(negedge clk);
     end while (tag < 0);
-    plan_request(tag, die, mask, fail_die, fail_status, corrupt_die, flips_base, adds);
+    plan_request(tag, die, mask, fail_die, fail_status, corrupt_die, flips_base, adds, fmt);
     send_request(tag);
   endtask
 
@@ -654,24 +700,33 @@ module tb_rebuild #(
   endtask
 
   // Final reads of columns that no member wrote, with either start value. Each partial rebuild
-  // follows one that wrote every column with other data, so a stale column would show.
+  // follows one that wrote every column with other data, so a stale column would show. With
+  // both formats, the rebuild that writes every column alternates with the partial ones in
+  // format, so a 4 KiB job also reads columns that a 2 KiB job left behind.
   task automatic run_unwritten();
     bit [Dies-1:0] odd_masks[3] = '{32'h0000_0030, 32'h0000_0F00, 32'h000F_0000};
     bit [Dies-1:0] even_masks[3] = '{32'h0000_0007, 32'h0000_7000, 32'h0F80_0000};
     int dies[2][3] = '{'{4, 8, 16}, '{0, 12, 23}};
+    bit mixed = fmt_percent > 0 && fmt_percent < 100;
+    bit all_2k = fmt_percent >= 100;
     for (int round = 0; round < 3; round++) begin
-      request(31, 32'hC000_0000);
+      bit partial_fmt = all_2k || (mixed && round % 2 == 0);
+      bit full_fmt = all_2k || (mixed && !partial_fmt);
+      request(31, 32'hC000_0000, -1, StOk, -1, 0, AddAll, full_fmt);
       wait_drained();
-      request(dies[1][round], even_masks[round], -1, StOk, -1, 0, AddPartial);
+      request(dies[1][round], even_masks[round], -1, StOk, -1, 0, AddPartial, partial_fmt);
       wait_drained();
-      request(dies[0][round], odd_masks[round], -1, StOk, -1, 0, AddPartial);
+      request(dies[0][round], odd_masks[round], -1, StOk, -1, 0, AddPartial, partial_fmt);
       wait_drained();
     end
     // Nothing written: the even start is the constant codeword and passes, the odd one fails.
-    request(3, 32'h0000_001C, -1, StOk, -1, 0, AddNone);
-    wait_drained();
-    request(3, 32'h0000_0018, -1, StOk, -1, 0, AddNone);
-    wait_drained();
+    for (int fmt = 0; fmt < 2; fmt++) begin
+      if ((fmt == 0 && all_2k) || (fmt == 1 && !mixed && !all_2k)) continue;
+      request(3, 32'h0000_001C, -1, StOk, -1, 0, AddNone, 1'(fmt));
+      wait_drained();
+      request(3, 32'h0000_0018, -1, StOk, -1, 0, AddNone, 1'(fmt));
+      wait_drained();
+    end
     if (unwritten_reads[0] == 0 || unwritten_reads[1] == 0)
       fail($sformatf("unwritten columns read %0d times from zero, %0d from the constant codeword",
                      unwritten_reads[0], unwritten_reads[1]));
@@ -753,6 +808,7 @@ module tb_rebuild #(
     if (!$value$plusargs("requests=%d", request_count)) request_count = 30;
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 100;
     if (!$value$plusargs("mdone_delay=%d", mdone_delay_max)) mdone_delay_max = 40;
+    if (!$value$plusargs("fmt2k=%d", fmt_percent)) fmt_percent = 0;
     void'(pls_model_init(Z, seed));
     acc_expect = pls_cw_alloc();
     for (int tag = 0; tag < Tags; tag++) begin
@@ -763,6 +819,7 @@ module tb_rebuild #(
     s_rbreq_tag = '0;
     s_rbreq_die = '0;
     s_rbreq_mask = '0;
+    s_rbreq_fmt = 1'b0;
     s_mdone_valid = 1'b0;
     s_mdone_tag = '0;
     s_mdone_status = '0;
@@ -802,7 +859,18 @@ module tb_rebuild #(
     join_any
     disable fork;
 
+    // Both start values of 2 KiB jobs, and a 2 KiB rebuilt codeword that passed the model's
+    // check, which it does only from the right start codeword for an even member count.
+    if (fmt_percent > 0 && test_name != "reset" && (fmt_starts[1][0] == 0 || fmt_starts[1][1] == 0
+        || fmt_passes[1] == 0))
+      fail($sformatf("2 KiB jobs: %0d odd and %0d even starts, %0d final checks passed",
+                     fmt_starts[1][0], fmt_starts[1][1], fmt_passes[1]));
+    if (fmt_percent > 0 && fmt_percent < 100 && fmt_starts[0][0] + fmt_starts[0][1] == 0)
+      fail("no 4 KiB job ran");
     if (errors == 0) begin
+      $display("PASS rebuild %s Z %0d formats: 4 KiB %0d odd %0d even %0d passed, 2 KiB %0d odd %0d even %0d passed",
+               test_name, Z, fmt_starts[0][0], fmt_starts[0][1], fmt_passes[0], fmt_starts[1][0],
+               fmt_starts[1][1], fmt_passes[1]);
       $display(
           "PASS rebuild %s Z %0d: %0d done (%0d OK, %0d ERASED, %0d UNCORRECTABLE, %0d READ_ERROR), %0d refused, %0d members, %0d final releases (%0d pass), %0d even and %0d odd starts, %0d saturated, %0d resets in a rebuild, %0d and %0d unwritten columns read after odd and even starts, %0d reports after a full done queue",
           test_name, Z, done_count, status_count[0], status_count[1], status_count[2],
