@@ -113,7 +113,8 @@ Port                  Dir  Width Meaning
 ``s_sense_tvalid``    in   1
 ``s_sense_tready``    out  1
 ``s_sense_tdata``     in   Z     one circulant column per beat, bit j = codeword bit col*Z + j
-``s_sense_tlast``     in   1     last beat of a sense packet (beat 145)
+``s_sense_tlast``     in   1     last beat of a sense packet (beat 145, or beat 72 for a
+                                 2 KiB read)
 ``s_sense_tuser``     in   11    [7:0] read ID {generation, tag}, [10:8] sense index 0 to 6
 ===================== ==== ===== =============================================================
 
@@ -719,17 +720,18 @@ at a time, and jobs that reach it later wait in order.
 Each member runs steps 1 to 3 of the ladder at its own die, under the parent's tag, with the
 same block, page and codeword index, starting at the member die's entry in the sticky table of
 the parent's mode. Member reads count as the rebuild step. A member that passes is added into
-the accumulator (all 146 columns) and writes its die's sticky entry (see Sticky table and
+the accumulator (all 146 columns, or columns 0 to 72 of a 2 KiB job, whose members are read in
+its format) and writes its die's sticky entry (see Sticky table and
 ID_RETIRE). A member that ends ERASED or UNCORRECTABLE fails the rebuild and the job
 ends UNCORRECTABLE. A member read that ends in READ_ERROR ends the job READ_ERROR. No further
 member is read after a member fails. After the last member the accumulator goes through the release check, and the job completes OK at the
 rebuild step or, if the check fails, UNCORRECTABLE.
 
 The stripe's parity page holds the XOR of the stripe's data codewords with its own valid CRC.
-With an even number of members the accumulator starts from the codeword whose information bits
-are zero except the CRC field, which holds K (the CRC-32C of an all-zero message of
-130 x Z - 32 bits), together with that codeword's parity. With an odd number it starts from
-zero.
+With an even number of members the accumulator starts from the codeword of the job's format
+whose information bits are zero except the CRC field, which holds K (the CRC-32C of an all-zero
+message of 130 x Z - 32 bits, or 65 x Z - 32 bits for a 2 KiB job), together with that
+codeword's parity. With an odd number it starts from zero.
 
 The release check of a rebuilt codeword proves that it is a codeword of the code with a valid
 CRC, and nothing more. Because the XOR of valid codewords is itself valid, a stripe whose
@@ -816,10 +818,21 @@ Sense data contract
 -------------------
 
 The channel sequencer answers each read request with one packet per sense: one for a hard read,
-seven for a soft read, in sense index order. Every packet has exactly 146 beats, columns 0 to
-145, with TLAST on beat 145. A packet arrives whole: no beat of another packet comes between its
-first beat and its TLAST. Gaps in TVALID within a packet are allowed. Packets of different reads
-may arrive in any order. The channel sequencer sends each packet at most once.
+seven for a soft read, in sense index order. Every packet of a read has the length of the
+read's format (``m_rd_fmt``), one beat per column:
+
+====== ===== ======== =================== =========================
+Format Beats TLAST    Information columns CRC-32C field
+====== ===== ======== =================== =========================
+4 KiB  146   beat 145 0 to 129            top 32 bits of column 129
+2 KiB  73    beat 72  0 to 64             top 32 bits of column 64
+====== ===== ======== =================== =========================
+
+In both formats the CRC-32C covers every information bit before the CRC field, in column and
+bit order, and the ingest's syndrome weight and zero count cover the format's columns only. A
+packet arrives whole: no beat of another packet comes between its first beat and its TLAST.
+Gaps in TVALID within a packet are allowed. Packets of different reads may arrive in any order.
+The channel sequencer sends each packet at most once.
 
 Sense s of a soft read reads every level at ``offset + d(s) x D``, saturated to -128 to
 +127, with d = 0, -1, +1, -2, +2, -3, +3 for s = 0 to 6 and D the soft step on
@@ -840,10 +853,13 @@ ID not outstanding                        dropped to TLAST, ERROR.STRAY, STRAY_C
 hard sense 0, no free slot                TREADY stays low until a slot frees
 ========================================= ===================================================
 
-An accepted packet with TLAST before beat 145, or without TLAST on beat 145, fails its read with
-READ_ERROR. Beats past 145 are consumed and discarded up to TLAST. A slot taken by a packet stays
-with that packet until its TLAST, whatever happens to the job in the meantime. Late packets of
-an abandoned read are dropped and counted as stray. A length fault takes effect when the
+An accepted packet with TLAST before the last beat of its read's format, or without TLAST on
+that beat, fails its read with READ_ERROR. A packet of the other format's length is therefore
+malformed (146 beats for a 2 KiB read, 73 beats for a 4 KiB read). Beats past the last beat are
+consumed and discarded up to TLAST, and a 2 KiB read writes only columns 0 to 72 of its slot
+and soft planes. A slot taken by a packet stays with that packet until its TLAST, whatever
+happens to the job in the meantime. Late packets of an abandoned read are dropped and counted
+as stray. A length fault takes effect when the
 packet's result reaches the sequencer, a few cycles after its TLAST. The next packet of the
 same soft read can be looked up before that, and it is then accepted and discarded instead of
 dropped as stray, so STRAY_COUNT may count one packet fewer. Which of the two happens is free.
@@ -1238,7 +1254,7 @@ Error cases
 Case                                                       Outcome
 ========================================================== ==========================================
 read timeout                                               READ_ERROR, no further read, ID abandoned
-packet short or long                                       READ_ERROR, ID abandoned if senses are due
+packet short or long for the read's format                 READ_ERROR, ID abandoned if senses are due
 packet with the wrong sense index                          dropped, READ_ERROR, ID abandoned
 packet matching no outstanding read                        dropped, STRAY, STRAY_COUNT + 1
 late packet of an abandoned read                           dropped, STRAY, counts the ID down
