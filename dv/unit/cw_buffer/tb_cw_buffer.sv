@@ -14,6 +14,7 @@ module tb_cw_buffer #(
   // LATENCY + 1 edges later.
   localparam integer DEPTH = LATENCY + 1;
   localparam integer COLS = 146;
+  localparam integer COLS_2K = 73;  // a 2 KiB codeword's columns, the first 73 of the map
   localparam integer BANK_COLS = 73;
   localparam integer SLOTS = 8;
   localparam integer SETS = 2;
@@ -137,6 +138,7 @@ module tb_cw_buffer #(
     bit known;
     logic [Z-1:0] data;
     bit from_planes;
+    bit fmt_2k;  // a soft read of a set holding a 2 KiB load
     logic [3*Z-1:0] bin_word;
   } expect_t;
 
@@ -163,6 +165,10 @@ module tb_cw_buffer #(
   int sense_handle;
   bit loaded[SETS];
   bit loading[SETS];
+  bit set_fmt[SETS];  // 1 while the set holds a 2 KiB load
+  int fmt_percent = 0;  // share of soft loads of 2 KiB codewords
+  int loads_2k = 0;
+  int soft_2k_reads_checked = 0;
   int loads_done = 0;
   int loads_cut = 0;
   int soft_reads_checked = 0;
@@ -174,7 +180,9 @@ module tb_cw_buffer #(
     bit [767:0] bin_bits;
     void'(pls_bins_get_col(bins_handle[set], col, bin_bits));
     e.valid = 1;
-    e.known = 1;
+    // Columns past a 2 KiB load hold older bins, which no decode reads.
+    e.known = !set_fmt[set] || col < COLS_2K;
+    e.fmt_2k = set_fmt[set];
     e.data = '0;
     e.from_planes = 1;
     e.bin_word = bin_bits[3*Z-1:0];
@@ -254,6 +262,8 @@ module tb_cw_buffer #(
                 "core %0d bank A bins, soft %0d", core, core_a_pipe[DEPTH-1][core].from_planes));
           reads_checked++;
           if (core_a_pipe[DEPTH-1][core].from_planes) soft_reads_checked++;
+          if (core_a_pipe[DEPTH-1][core].from_planes && core_a_pipe[DEPTH-1][core].fmt_2k)
+            soft_2k_reads_checked++;
         end
         if (core_b_pipe[DEPTH-1][core].valid && core_b_pipe[DEPTH-1][core].known) begin
           check(bins_match(core_rd_bins_b[core*3*Z+:3*Z], core_b_pipe[DEPTH-1][core].bin_word),
@@ -481,9 +491,9 @@ module tb_cw_buffer #(
     end
   endfunction
 
-  // Drives one packet of 146 beats, or stops early when a reset cuts it.
+  // Drives one packet of 146 beats, or 73 of a 2 KiB load, or stops early when a reset cuts it.
   task automatic drive_plane_packet(input int set, input int sense, input int start_epoch);
-    for (int col = 0; col < COLS && epoch == start_epoch; col++) begin
+    for (int col = 0; col < (set_fmt[set] ? COLS_2K : COLS) && epoch == start_epoch; col++) begin
       while ($urandom_range(
           0, 99
       ) < plane_gap && epoch == start_epoch) begin
@@ -515,6 +525,7 @@ module tb_cw_buffer #(
     int start_epoch = epoch;
     loading[set] = 1;
     loaded[set]  = 0;
+    set_fmt[set] = fmt_percent > 0 && $urandom_range(0, 99) < fmt_percent;
     // Reads of the set already issued must reach the RAM before the first plane write.
     repeat (2) @(posedge clk);
     make_senses(mode);
@@ -531,6 +542,7 @@ module tb_cw_buffer #(
       loading[set] = 0;
       loaded[set]  = 1;
       loads_done++;
+      if (set_fmt[set]) loads_2k++;
     end else begin
       loads_cut++;
     end
@@ -562,6 +574,7 @@ module tb_cw_buffer #(
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    void'($value$plusargs("fmt2k=%d", fmt_percent));
     void'(pls_model_init(Z, 1));
     bins_handle[0] = pls_bins_alloc();
     bins_handle[1] = pls_bins_alloc();
@@ -569,6 +582,7 @@ module tb_cw_buffer #(
     foreach (loaded[set]) begin
       loaded[set]  = 0;
       loading[set] = 0;
+      set_fmt[set] = 0;
     end
     build_map();
     foreach (written[s, c]) written[s][c] = 0;
@@ -629,6 +643,11 @@ module tb_cw_buffer #(
       $display("FAIL-DETAIL %0d soft reads checked, %0d while the other set loaded",
                soft_reads_checked, reads_during_load);
     end
+    if (fmt_percent > 0 && (loads_2k == 0 || soft_2k_reads_checked < 100)) begin
+      errors++;
+      $display("FAIL-DETAIL %0d 2 KiB loads, %0d soft reads of them checked", loads_2k,
+               soft_2k_reads_checked);
+    end
     if (bf_reads_checked < 1000 || bf_beside_cores < 100) begin
       errors++;
       $display("FAIL-DETAIL %0d BF reads checked, %0d beside a core read", bf_reads_checked,
@@ -636,7 +655,7 @@ module tb_cw_buffer #(
     end
     if (errors == 0 && checks > 0 && reads_checked > 1000)
       $display(
-          "PASS tb_cw_buffer %s Z=%0d cores=%0d BF engines=%0d: %0d reads checked (%0d BF, %0d of them beside a core read, %0d soft, %0d while the other set loaded), %0d loads, %0d cut by reset, %0d checks",
+          "PASS tb_cw_buffer %s Z=%0d cores=%0d BF engines=%0d: %0d reads checked (%0d BF, %0d of them beside a core read, %0d soft, %0d of 2 KiB loads, %0d while the other set loaded), %0d loads (%0d of 2 KiB), %0d cut by reset, %0d checks",
           test_name,
           Z,
           NUM_CORES,
@@ -645,8 +664,10 @@ module tb_cw_buffer #(
           bf_reads_checked,
           bf_beside_cores,
           soft_reads_checked,
+          soft_2k_reads_checked,
           reads_during_load,
           loads_done,
+          loads_2k,
           loads_cut,
           checks
       );
