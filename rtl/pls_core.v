@@ -18,6 +18,7 @@ module pls_core #(
     input  wire [      `PLS_ITER_W-1:0] s_req_max_iter,
     input  wire [     `PLS_STALL_W-1:0] s_req_stall_iters,
     input  wire [`PLS_DEC_OFFSET_W-1:0] s_req_offset,
+    input  wire                         s_req_fmt,
     // decode result
     output wire                         m_done_valid,
     input  wire                         m_done_ready,
@@ -61,6 +62,7 @@ module pls_core #(
   wire                                    kill;
   wire                                    running;
   wire                                    half;
+  wire                                    fmt;
   wire [                 `PLS_ITER_W-1:0] max_iter;
   wire [                `PLS_STALL_W-1:0] stall_iters;
   wire [           `PLS_DEC_OFFSET_W-1:0] offset;
@@ -84,6 +86,7 @@ module pls_core #(
       .s_req_max_iter(s_req_max_iter),
       .s_req_stall_iters(s_req_stall_iters),
       .s_req_offset(s_req_offset),
+      .s_req_fmt(s_req_fmt),
       .m_done_valid(m_done_valid),
       .m_done_ready(m_done_ready),
       .m_done_tag(m_done_tag),
@@ -98,6 +101,7 @@ module pls_core #(
       .kill(kill),
       .running(running),
       .half(half),
+      .fmt(fmt),
       .ch_rd_slot(ch_rd_slot),
       .ch_rd_soft(ch_rd_soft),
       .ch_rd_set(ch_rd_set),
@@ -142,6 +146,7 @@ module pls_core #(
       .clk(clk),
       .rst_n(rst_n),
       .start(accept),
+      .start_fmt(s_req_fmt),
       .kill(kill),
       .max_iter(max_iter),
       .clear_next_en_a(p2_clear_next_a),
@@ -367,6 +372,7 @@ module pls_core #(
       .clk(clk),
       .rst_n(rst_n),
       .accept(accept),
+      .accept_fmt(s_req_fmt),
       .kill(kill),
       .running(running),
       .d_load(d_load),
@@ -438,6 +444,7 @@ module pls_core #(
       .clk(clk),
       .rst_n(rst_n),
       .start(accept),
+      .fmt(fmt),
       .max_iter(max_iter),
       .stall_iters(stall_iters),
       .pair_valid(p2c_valid),

@@ -9,6 +9,7 @@ module pls_core_issue #(
     input  wire                                   clk,
     input  wire                                   rst_n,
     input  wire                                   start,
+    input  wire                                   start_fmt,
     input  wire                                   kill,
     input  wire [                `PLS_ITER_W-1:0] max_iter,
     // phase-2 write-back due in the next cycle
@@ -49,9 +50,15 @@ module pls_core_issue #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam [0:0] Z64 = (Z == 64);
-  localparam integer ENTRY_W = 40;
+  localparam integer ENTRY_W = 41;
   localparam integer LAST_INDEX_INT = PLS_SCHED_LEN - 1;
+  localparam integer LAST_INDEX_2K_INT = PLS_SCHED_LEN_2K - 1;
+  localparam integer BEFORE_LAST_INT = PLS_SCHED_LEN - 2;
+  localparam integer BEFORE_LAST_2K_INT = PLS_SCHED_LEN_2K - 2;
   localparam [8:0] LAST_INDEX = LAST_INDEX_INT[8:0];
+  localparam [8:0] LAST_INDEX_2K = LAST_INDEX_2K_INT[8:0];
+  localparam [8:0] BEFORE_LAST = BEFORE_LAST_INT[8:0];
+  localparam [8:0] BEFORE_LAST_2K = BEFORE_LAST_2K_INT[8:0];
 
   // ENTRY FIELDS
   localparam integer F_ADDR_B = 0;
@@ -65,25 +72,47 @@ module pls_core_issue #(
   localparam integer F_LAST = 34;
   localparam integer F_FIRST = 35;
   localparam integer F_LAYER = 36;
+  localparam integer F_END = 40;
   localparam integer LOOK_W = ENTRY_W - F_SHIFT_B + 16;  // addresses still as columns
 
-  // The column-to-address table is applied one stage after the schedule table.
+  // The two schedules form one table, addressed by the format and the index, so the format
+  // adds an address bit and no select after the table. The column-to-address table is applied
+  // one stage after the schedule table.
   function automatic [LOOK_W-1:0] sched_look;
+    input table_fmt;
     input [8:0] index;
     begin
-      sched_look = {
-        pls_sched_layer(index),
-        pls_sched_first_pair(index),
-        pls_sched_last_pair(index),
-        pls_sched_valid_a(index),
-        pls_sched_valid_b(index),
-        pls_sched_init_a(index),
-        pls_sched_init_b(index),
-        pls_sched_shift_a(index, Z64),
-        pls_sched_shift_b(index, Z64),
-        pls_sched_col_a(index),
-        pls_sched_col_b(index)
-      };
+      if (table_fmt == `PLS_FMT_2K) begin
+        sched_look = {
+          index == LAST_INDEX_2K,
+          pls_sched_layer_2k(index),
+          pls_sched_first_pair_2k(index),
+          pls_sched_last_pair_2k(index),
+          pls_sched_valid_a_2k(index),
+          pls_sched_valid_b_2k(index),
+          pls_sched_init_a_2k(index),
+          pls_sched_init_b_2k(index),
+          pls_sched_shift_a_2k(index, Z64),
+          pls_sched_shift_b_2k(index, Z64),
+          pls_sched_col_a_2k(index),
+          pls_sched_col_b_2k(index)
+        };
+      end else begin
+        sched_look = {
+          index == LAST_INDEX,
+          pls_sched_layer(index),
+          pls_sched_first_pair(index),
+          pls_sched_last_pair(index),
+          pls_sched_valid_a(index),
+          pls_sched_valid_b(index),
+          pls_sched_init_a(index),
+          pls_sched_init_b(index),
+          pls_sched_shift_a(index, Z64),
+          pls_sched_shift_b(index, Z64),
+          pls_sched_col_a(index),
+          pls_sched_col_b(index)
+        };
+      end
     end
   endfunction
 
@@ -95,13 +124,16 @@ module pls_core_issue #(
   endfunction
 
   reg                         active_reg;
+  reg                         fmt_reg;
   reg  [     `PLS_ITER_W-1:0] iter_reg;
   reg  [                 4:0] pair_reg;
 
   // SCHEDULE PREFETCH
   reg  [                 8:0] fetch_index_reg;
-  reg  [                26:0] fetch_copy_reg;  // for the fields, column A and column B
+  reg                         fetch_last_reg;  // fetch index at the last entry
+  reg  [                29:0] fetch_copy_reg;  // format and index for fields, column A, column B
   wire [                 8:0] fetch_index_next;
+  wire                        fetch_last_next;
   /* verilator lint_off UNUSEDSIGNAL */  // each copy reads its own part of the entry
   wire [          LOOK_W-1:0] look_fields;
   wire [          LOOK_W-1:0] look_col_a;
@@ -128,6 +160,7 @@ module pls_core_issue #(
   wire                        entry_valid_a;
   wire                        entry_valid_b;
   wire                        entry_first;
+  wire                        entry_end;
   wire                        stall;
   wire                        issue;
   wire                        advance_entry;
@@ -142,6 +175,7 @@ module pls_core_issue #(
   assign entry_valid_a = entry_reg[F_VALID_A];
   assign entry_valid_b = entry_reg[F_VALID_B];
   assign entry_first = entry_reg[F_FIRST];
+  assign entry_end = entry_reg[F_END];
 
   // HAZARD DECISION
   assign stall = active_reg && entry_valid_reg && (hazard_a_reg || hazard_b_reg);
@@ -165,11 +199,20 @@ module pls_core_issue #(
 
   // SEQUENCE CONTROL
   always @(posedge clk) begin
+    if (!rst_n) begin
+      fmt_reg <= `PLS_FMT_4K;
+    end else if (start) begin
+      fmt_reg <= start_fmt;
+    end
+  end
+
+  always @(posedge clk) begin
     if (!rst_n || kill) begin
       active_reg      <= 1'b0;
       iter_reg        <= {{(`PLS_ITER_W - 1) {1'b0}}, 1'b1};
       pair_reg        <= 5'd0;
       fetch_index_reg <= 9'd0;
+      fetch_last_reg  <= 1'b0;
       next_valid_reg  <= 1'b0;
       entry_valid_reg <= 1'b0;
     end else if (start) begin
@@ -177,11 +220,13 @@ module pls_core_issue #(
       iter_reg        <= {{(`PLS_ITER_W - 1) {1'b0}}, 1'b1};
       pair_reg        <= 5'd0;
       fetch_index_reg <= 9'd3;
+      fetch_last_reg  <= 1'b0;
       next_valid_reg  <= 1'b1;
       entry_valid_reg <= 1'b1;
     end else begin
       if (advance_look) begin
         fetch_index_reg <= fetch_index_next;
+        fetch_last_reg  <= fetch_last_next;
       end
 
       if (advance_next) begin
@@ -194,7 +239,7 @@ module pls_core_issue #(
 
       if (issue) begin
         pair_reg <= pair_now + 5'd1;
-        if (entry_index_reg == LAST_INDEX) begin
+        if (entry_end) begin
           if (iter_reg == iter_limit) begin
             active_reg <= 1'b0;
           end else begin
@@ -206,21 +251,24 @@ module pls_core_issue #(
   end
 
   // SCHEDULE TABLE INDEX COPIES
-  // The table is read through three kept copies of the fetch index, one per group of fields,
-  // because the single index register drove the whole table.
-  assign fetch_index_next = (fetch_index_reg == LAST_INDEX) ? 9'd0 : fetch_index_reg + 9'd1;
-  assign look_fields = sched_look(fetch_copy_reg[18+:9]);
-  assign look_col_a = sched_look(fetch_copy_reg[9+:9]);
-  assign look_col_b = sched_look(fetch_copy_reg[0+:9]);
+  // The table is read through three kept copies of the format and fetch index, one per group of
+  // fields, because the single index register drove the whole table. The wrap is taken from a
+  // flag set one entry ahead, so the format adds nothing to the index path.
+  assign fetch_index_next = fetch_last_reg ? 9'd0 : fetch_index_reg + 9'd1;
+  assign fetch_last_next = !fetch_last_reg
+      && fetch_index_reg == ((fmt_reg == `PLS_FMT_2K) ? BEFORE_LAST_2K : BEFORE_LAST);
+  assign look_fields = sched_look(fetch_copy_reg[29], fetch_copy_reg[20+:9]);
+  assign look_col_a = sched_look(fetch_copy_reg[19], fetch_copy_reg[10+:9]);
+  assign look_col_b = sched_look(fetch_copy_reg[9], fetch_copy_reg[0+:9]);
 
   (* keep *)
   always @(posedge clk) begin
     if (!rst_n || kill) begin
-      fetch_copy_reg <= {3{9'd0}};
+      fetch_copy_reg <= {3{`PLS_FMT_4K, 9'd0}};
     end else if (start) begin
-      fetch_copy_reg <= {3{9'd3}};
+      fetch_copy_reg <= {3{start_fmt, 9'd3}};
     end else if (advance_look) begin
-      fetch_copy_reg <= {3{fetch_index_next}};
+      fetch_copy_reg <= {3{fmt_reg, fetch_index_next}};
     end
   end
 
@@ -236,11 +284,11 @@ module pls_core_issue #(
   always @(posedge clk) begin
     if (start) begin
       look_index_reg  <= 9'd2;
-      look_reg        <= sched_look(9'd2);
+      look_reg        <= sched_look(start_fmt, 9'd2);
       next_index_reg  <= 9'd1;
-      next_entry_reg  <= look_entry(sched_look(9'd1));
+      next_entry_reg  <= look_entry(sched_look(start_fmt, 9'd1));
       entry_index_reg <= 9'd0;
-      entry_reg       <= look_entry(sched_look(9'd0));
+      entry_reg       <= look_entry(sched_look(start_fmt, 9'd0));
     end else begin
       if (advance_look) begin
         look_index_reg <= fetch_index_reg;

@@ -66,6 +66,7 @@ module pls_core_mem #(
   localparam integer MW = `PLS_MAG_W;
   localparam integer IW = 6;  // edge position in a layer
   localparam integer STATE_W = (IW + 2 * MW) * Z;  // index, min2 and min1 per lane
+  localparam integer SIGN_DEPTH = (PLS_SCHED_LEN_2K > PLS_SCHED_LEN) ? PLS_SCHED_LEN_2K : PLS_SCHED_LEN;
 
   integer lane;
   integer group;
@@ -125,7 +126,7 @@ module pls_core_mem #(
   // EDGE SIGNS, ADDRESSED BY SCHEDULE INDEX
   pls_ram_1r1w #(
       .WIDTH (Z),
-      .DEPTH (PLS_SCHED_LEN),
+      .DEPTH (SIGN_DEPTH),
       .ADDR_W(9)
   ) u_sign_a (
       .clk(clk),
@@ -139,7 +140,7 @@ module pls_core_mem #(
 
   pls_ram_1r1w #(
       .WIDTH (Z),
-      .DEPTH (PLS_SCHED_LEN),
+      .DEPTH (SIGN_DEPTH),
       .ADDR_W(9)
   ) u_sign_b (
       .clk(clk),

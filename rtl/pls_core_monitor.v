@@ -6,11 +6,12 @@ module pls_core_monitor (
     input  wire                         clk,
     input  wire                         rst_n,
     input  wire                         start,
+    input  wire                         fmt,
     input  wire [      `PLS_ITER_W-1:0] max_iter,
     input  wire [     `PLS_STALL_W-1:0] stall_iters,
     input  wire                         pair_valid,
     input  wire                         pair_last,         // last pair of its layer
-    input  wire                         pair_iter_end,     // last pair of layer 15
+    input  wire                         pair_iter_end,     // last pair of the last layer
     input  wire                         pair_flip,         // a hard decision of the pair flipped
     input  wire                         pair_parity_zero,  // phase-1 parity of the layer is zero
     input  wire                         weight_valid,
@@ -21,6 +22,10 @@ module pls_core_monitor (
 );
 
   localparam integer WEIGHT_W = 13;  // sum over 16 layers of up to 256 checks
+  localparam integer CLEAN_LAST_INT = `PLS_LAYERS - 1;
+  localparam integer CLEAN_LAST_2K_INT = `PLS_LAYERS_2K - 1;
+  localparam [4:0] CLEAN_LAST = CLEAN_LAST_INT[4:0];
+  localparam [4:0] CLEAN_LAST_2K = CLEAN_LAST_2K_INT[4:0];
 
   reg                          flip_seen_reg;
   reg  [                  4:0] clean_run_reg;
@@ -33,6 +38,7 @@ module pls_core_monitor (
   wire                         layer_end;
   wire                         layer_clean;
   wire [                  4:0] clean_run_next;
+  wire                         clean_run_full;
   wire                         converged;
   wire [      `PLS_ITER_W-1:0] iter_limit;
   wire                         limit_hit;
@@ -41,10 +47,13 @@ module pls_core_monitor (
   wire                         stall_hit;
 
   // LAYER DECISION
+  // A full pass is one clean layer per layer of the format, the last one in this pair. The run
+  // is compared before the pair's own flip, which arrives late.
   assign layer_end = pair_valid && pair_last;
   assign layer_clean = pair_parity_zero && !flip_seen_reg && !pair_flip;
   assign clean_run_next = layer_clean ? clean_run_reg + 5'd1 : 5'd0;
-  assign converged = clean_run_next == 5'd16;
+  assign clean_run_full = clean_run_reg == ((fmt == `PLS_FMT_2K) ? CLEAN_LAST_2K : CLEAN_LAST);
+  assign converged = layer_clean && clean_run_full;
 
   // ITERATION DECISION
   // MAX_ITER of zero runs one iteration.

@@ -8,6 +8,7 @@ module pls_core_phase2_ctrl #(
     input  wire                        clk,
     input  wire                        rst_n,
     input  wire                        accept,
+    input  wire                        accept_fmt,
     input  wire                        kill,
     input  wire                        running,
     // finished layer of phase 1
@@ -50,8 +51,14 @@ module pls_core_phase2_ctrl #(
 
   localparam [0:0] Z64 = (Z == 64);
   localparam integer BA = `PLS_BANK_ADDR_W;
-  localparam integer LAST_INDEX_INT = PLS_SCHED_LEN - 1;
-  localparam [8:0] LAST_INDEX = LAST_INDEX_INT[8:0];
+  localparam integer LAST_LAYER_INT = `PLS_LAYERS - 1;
+  localparam integer LAST_LAYER_2K_INT = `PLS_LAYERS_2K - 1;
+  localparam integer BEFORE_LAST_INT = PLS_SCHED_LEN - 2;
+  localparam integer BEFORE_LAST_2K_INT = PLS_SCHED_LEN_2K - 2;
+  localparam [3:0] LAST_LAYER = LAST_LAYER_INT[3:0];
+  localparam [3:0] LAST_LAYER_2K = LAST_LAYER_2K_INT[3:0];
+  localparam [8:0] BEFORE_LAST = BEFORE_LAST_INT[8:0];
+  localparam [8:0] BEFORE_LAST_2K = BEFORE_LAST_2K_INT[8:0];
 
   // FINISHED LAYERS WAITING FOR PHASE 2
   reg  d_valid_reg;
@@ -78,24 +85,39 @@ module pls_core_phase2_ctrl #(
   localparam integer P2_VALID_B = 30;
   localparam integer P2_VALID_A = 31;
   localparam integer P2_LAST = 32;
-  localparam integer P2_LAYER15 = 33;
+  localparam integer P2_LAST_LAYER = 33;
 
   localparam integer P2_LOOK_W = P2_ENTRY_W - 2 * BA + 16;  // addresses still as columns
 
-  // The column-to-address table is applied one stage after the schedule table.
+  // One table for both schedules, addressed by the format and the index. The column-to-address
+  // table is applied one stage after the schedule table.
   function automatic [P2_LOOK_W-1:0] p2_look;
+    input table_fmt;
     input [8:0] index;
     begin
-      p2_look = {
-        pls_sched_layer(index) == 4'd15,
-        pls_sched_last_pair(index),
-        pls_sched_valid_a(index),
-        pls_sched_valid_b(index),
-        pls_sched_shift_a(index, Z64),
-        pls_sched_shift_b(index, Z64),
-        pls_sched_col_a(index),
-        pls_sched_col_b(index)
-      };
+      if (table_fmt == `PLS_FMT_2K) begin
+        p2_look = {
+          pls_sched_layer_2k(index) == LAST_LAYER_2K,
+          pls_sched_last_pair_2k(index),
+          pls_sched_valid_a_2k(index),
+          pls_sched_valid_b_2k(index),
+          pls_sched_shift_a_2k(index, Z64),
+          pls_sched_shift_b_2k(index, Z64),
+          pls_sched_col_a_2k(index),
+          pls_sched_col_b_2k(index)
+        };
+      end else begin
+        p2_look = {
+          pls_sched_layer(index) == LAST_LAYER,
+          pls_sched_last_pair(index),
+          pls_sched_valid_a(index),
+          pls_sched_valid_b(index),
+          pls_sched_shift_a(index, Z64),
+          pls_sched_shift_b(index, Z64),
+          pls_sched_col_a(index),
+          pls_sched_col_b(index)
+        };
+      end
     end
   endfunction
 
@@ -107,47 +129,76 @@ module pls_core_phase2_ctrl #(
   endfunction
 
   function automatic [P2_ENTRY_W-1:0] p2_entry;
+    input table_fmt;
     input [8:0] index;
     begin
-      p2_entry = p2_look_entry(p2_look(index));
+      p2_entry = p2_look_entry(p2_look(table_fmt, index));
     end
   endfunction
 
   // The entry of the issuing pair and the next one are held in registers, the columns of the
   // one after them too, and the table is read three entries ahead, so that no table lookup lies
   // on the issue path and the two tables sit in separate stages.
+  reg                   fmt_reg;
   reg  [           8:0] p2_index_reg;
   reg  [           8:0] p2_fetch_index_reg;  // three entries after p2_index_reg
+  reg                   p2_fetch_last_reg;  // fetch index at the last entry
   reg  [           4:0] p2_pair_reg;
   reg                   p2_in_layer_reg;
   reg  [P2_ENTRY_W-1:0] p2_now_reg;
   reg  [P2_ENTRY_W-1:0] p2_ahead_reg;
   reg  [ P2_LOOK_W-1:0] p2_look_reg;
-  reg  [          26:0] p2_fetch_copy_reg;  // for the fields, column A and column B
+  reg  [          29:0] p2_fetch_copy_reg;  // format and index for fields, column A, column B
   /* verilator lint_off UNUSEDSIGNAL */  // each copy reads its own part of the entry
   wire [ P2_LOOK_W-1:0] p2_look_fields;
   wire [ P2_LOOK_W-1:0] p2_look_col_a;
   wire [ P2_LOOK_W-1:0] p2_look_col_b;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [P2_ENTRY_W-1:0] p2_now;
+  wire                  p2_now_end;
+  wire [           8:0] p2_fetch_index_next;
+  wire                  p2_fetch_last_next;
+  wire                  load_fmt;
   wire                  p2_in_layer_next;
 
   assign p2_now = p2_now_reg;
+  assign p2_now_end = p2_now[P2_LAST_LAYER] && p2_now[P2_LAST];
   assign p2_issue = running && (p2_in_layer_reg || d_valid_reg);
   assign p2_load = p2_issue && !p2_in_layer_reg;
   assign p2_in_layer_next = !accept && !kill && (p2_issue ? !p2_now[P2_LAST] : p2_in_layer_reg);
+
+  // FORMAT OF THE DECODE
+  // A kill reloads the start entries in the format held, so the prefetched entries stay those
+  // of the index.
+  assign load_fmt = accept ? accept_fmt : fmt_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fmt_reg <= `PLS_FMT_4K;
+    end else if (accept) begin
+      fmt_reg <= accept_fmt;
+    end
+  end
+
+  // The index wraps after the entry that ends the last layer, and the fetch index on a flag set
+  // one entry ahead, so the format adds nothing to either index path.
+  assign p2_fetch_index_next = p2_fetch_last_reg ? 9'd0 : p2_fetch_index_reg + 9'd1;
+  assign p2_fetch_last_next = !p2_fetch_last_reg
+      && p2_fetch_index_reg == ((fmt_reg == `PLS_FMT_2K) ? BEFORE_LAST_2K : BEFORE_LAST);
 
   always @(posedge clk) begin
     if (!rst_n || accept || kill) begin
       p2_index_reg       <= 9'd0;
       p2_fetch_index_reg <= 9'd3;
+      p2_fetch_last_reg  <= 1'b0;
       p2_pair_reg        <= 5'd0;
-      p2_now_reg         <= p2_entry(9'd0);
-      p2_ahead_reg       <= p2_entry(9'd1);
-      p2_look_reg        <= p2_look(9'd2);
+      p2_now_reg         <= p2_entry(load_fmt, 9'd0);
+      p2_ahead_reg       <= p2_entry(load_fmt, 9'd1);
+      p2_look_reg        <= p2_look(load_fmt, 9'd2);
     end else if (p2_issue) begin
-      p2_index_reg <= (p2_index_reg == LAST_INDEX) ? 9'd0 : p2_index_reg + 9'd1;
-      p2_fetch_index_reg <= (p2_fetch_index_reg == LAST_INDEX) ? 9'd0 : p2_fetch_index_reg + 9'd1;
+      p2_index_reg <= p2_now_end ? 9'd0 : p2_index_reg + 9'd1;
+      p2_fetch_index_reg <= p2_fetch_index_next;
+      p2_fetch_last_reg <= p2_fetch_last_next;
       p2_pair_reg <= p2_now[P2_LAST] ? 5'd0 : p2_pair_reg + 5'd1;
       p2_now_reg <= p2_ahead_reg;
       p2_ahead_reg <= p2_look_entry(p2_look_reg);
@@ -155,18 +206,18 @@ module pls_core_phase2_ctrl #(
     end
   end
 
-  // The table is read through three kept copies of the fetch index, one per group of fields,
-  // because the single index register drove the whole table.
-  assign p2_look_fields = p2_look(p2_fetch_copy_reg[18+:9]);
-  assign p2_look_col_a  = p2_look(p2_fetch_copy_reg[9+:9]);
-  assign p2_look_col_b  = p2_look(p2_fetch_copy_reg[0+:9]);
+  // The table is read through three kept copies of the format and fetch index, one per group of
+  // fields, because the single index register drove the whole table.
+  assign p2_look_fields = p2_look(p2_fetch_copy_reg[29], p2_fetch_copy_reg[20+:9]);
+  assign p2_look_col_a  = p2_look(p2_fetch_copy_reg[19], p2_fetch_copy_reg[10+:9]);
+  assign p2_look_col_b  = p2_look(p2_fetch_copy_reg[9], p2_fetch_copy_reg[0+:9]);
 
   (* keep *)
   always @(posedge clk) begin
     if (!rst_n || accept || kill) begin
-      p2_fetch_copy_reg <= {3{9'd3}};
+      p2_fetch_copy_reg <= {3{load_fmt, 9'd3}};
     end else if (p2_issue) begin
-      p2_fetch_copy_reg <= {3{(p2_fetch_index_reg == LAST_INDEX) ? 9'd0 : p2_fetch_index_reg + 9'd1}};
+      p2_fetch_copy_reg <= {3{fmt_reg, p2_fetch_index_next}};
     end
   end
 
@@ -240,7 +291,7 @@ module pls_core_phase2_ctrl #(
 
   always @(posedge clk) begin
     p2a_last_reg        <= p2_now[P2_LAST];
-    p2a_iter_end_reg    <= p2_now[P2_LAYER15] && p2_now[P2_LAST];
+    p2a_iter_end_reg    <= p2_now_end;
     p2a_valid_a_reg     <= p2_now[P2_VALID_A];
     p2a_valid_b_reg     <= p2_now[P2_VALID_B];
     p2a_index_reg       <= p2_index_reg;

@@ -18,6 +18,7 @@ module pls_core_request #(
     input  wire [          `PLS_ITER_W-1:0] s_req_max_iter,
     input  wire [         `PLS_STALL_W-1:0] s_req_stall_iters,
     input  wire [    `PLS_DEC_OFFSET_W-1:0] s_req_offset,
+    input  wire                             s_req_fmt,
     // decode result
     output wire                             m_done_valid,
     input  wire                             m_done_ready,
@@ -35,6 +36,7 @@ module pls_core_request #(
     output wire                             kill,
     output wire                             running,
     output wire                             half,
+    output wire                             fmt,
     output wire [          `PLS_SLOT_W-1:0] ch_rd_slot,
     output wire                             ch_rd_soft,
     output wire                             ch_rd_set,
@@ -54,6 +56,7 @@ module pls_core_request #(
   reg  [                  1:0] state_reg;
   reg  [                  1:0] hd_busy_reg;
   reg                          half_reg;
+  reg                          fmt_reg;
   reg  [       `PLS_TAG_W-1:0] tag_reg;
   reg  [      `PLS_SLOT_W-1:0] slot_reg;
   reg                          soft_reg;
@@ -77,6 +80,7 @@ module pls_core_request #(
       state_reg   <= ST_IDLE;
       hd_busy_reg <= 2'b00;
       half_reg    <= 1'b0;
+      fmt_reg     <= `PLS_FMT_4K;
     end else begin
       case (state_reg)
         ST_RUN: begin
@@ -94,6 +98,7 @@ module pls_core_request #(
           if (accept) begin
             state_reg <= ST_RUN;
             half_reg  <= hd_busy_reg[0];
+            fmt_reg   <= s_req_fmt;
           end else begin
             state_reg <= ST_IDLE;
           end
@@ -140,6 +145,7 @@ module pls_core_request #(
 
   // SETTINGS OF THE RUNNING DECODE
   assign half          = half_reg;
+  assign fmt           = fmt_reg;
   assign ch_rd_slot    = slot_reg;
   assign ch_rd_soft    = soft_reg;
   assign ch_rd_set     = set_reg;

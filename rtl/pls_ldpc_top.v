@@ -943,6 +943,7 @@ module pls_ldpc_top #(
           .s_req_max_iter(creq_max_iter),
           .s_req_stall_iters(creq_stall_iters),
           .s_req_offset(creq_offset),
+          .s_req_fmt(creq_fmt),
           .m_done_valid(cdone_valid[core_index]),
           .m_done_ready(cdone_ready[core_index]),
           .m_done_tag(cdone_tag[core_index*`PLS_TAG_W+:`PLS_TAG_W]),

@@ -41,7 +41,7 @@ module pls_core_hd_reader #(
     longint due;
   } free_t;
 
-  // Engine state: check reads 146 columns, output reads the 130 released ones
+  // Engine state: check reads every column of the format, output the released ones
   typedef struct {
     bit      busy;
     result_t item;
@@ -181,7 +181,7 @@ module pls_core_hd_reader #(
         end
       end else if (check_engine.wait_cycles > 0) begin
         check_engine.wait_cycles--;
-      end else if (check_engine.next_col < Cols) begin
+      end else if (check_engine.next_col < format_cols(case_fmt[check_engine.item.tag])) begin
         if (!take_bubble()) begin
           chk_rd_en   <= 1'b1;
           chk_rd_half <= check_engine.item.half[0];
@@ -208,7 +208,9 @@ module pls_core_hd_reader #(
           output_engine.next_col = 0;
           output_engine.pending = 0;
         end
-      end else if (output_engine.next_col < `PLS_INFO_COLS) begin
+      end else if (output_engine.next_col < format_info_cols(
+              case_fmt[output_engine.item.tag]
+          )) begin
         if (!take_bubble()) begin
           out_rd_en   <= 1'b1;
           out_rd_half <= output_engine.item.half[0];

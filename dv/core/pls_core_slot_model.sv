@@ -32,6 +32,18 @@ module pls_core_slot_model #(
     return channel_bins[source][bank_column[bank][addr]][`PLS_BIN_W*Z-1:0];
   endfunction
 
+  function automatic void note_read(int bank, int addr);
+    int col;
+    col = bank_column[bank][addr];
+    column_read[col] = 1'b1;
+    if (col >= format_cols(active_fmt)) begin
+      report_error(
+          $sformatf(
+          "time %0t: %s decode reads column %0d from the slot", $time, format_name(active_fmt), col
+          ));
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int stage = 0; stage < Lat - 1; stage++) pipe_en[stage] <= 1'b0;
@@ -47,10 +59,10 @@ module pls_core_slot_model #(
         pipe_addr_b[stage] <= pipe_addr_b[stage-1];
       end
 
-      // Columns seen by the active decode
+      // Columns seen by the active decode, within its format
       if (ch_rd_en) begin
-        if (int'(ch_rd_addr_a) < BankCols) column_read[bank_column[0][ch_rd_addr_a]] = 1'b1;
-        if (int'(ch_rd_addr_b) < BankCols) column_read[bank_column[1][ch_rd_addr_b]] = 1'b1;
+        if (int'(ch_rd_addr_a) < BankCols) note_read(0, int'(ch_rd_addr_a));
+        if (int'(ch_rd_addr_b) < BankCols) note_read(1, int'(ch_rd_addr_b));
       end
     end
   end

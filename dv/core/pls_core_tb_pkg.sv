@@ -13,6 +13,28 @@ package pls_core_tb_pkg;
   localparam int Slots = `PLS_SLOTS;
   localparam int Sources = `PLS_SLOTS + `PLS_SOFT_SETS;  // slots, then soft-plane sets
   localparam int Layers = `PLS_LAYERS;
+  localparam int Formats = 2;
+
+  // Sizes of a codeword format
+  function automatic int format_cols(bit fmt);
+    return fmt ? `PLS_COLS_2K : `PLS_COLS;
+  endfunction
+
+  function automatic int format_info_cols(bit fmt);
+    return fmt ? `PLS_INFO_COLS_2K : `PLS_INFO_COLS;
+  endfunction
+
+  function automatic int format_layers(bit fmt);
+    return fmt ? `PLS_LAYERS_2K : `PLS_LAYERS;
+  endfunction
+
+  function automatic int format_sched_len(bit fmt);
+    return fmt ? PLS_SCHED_LEN_2K : PLS_SCHED_LEN;
+  endfunction
+
+  function automatic string format_name(bit fmt);
+    return fmt ? "2K" : "4K";
+  endfunction
 
   typedef bit [`PLS_BIN_W*MaxZ-1:0] bin_col_t;
   typedef bit [MaxZ-1:0] hd_col_t;
@@ -36,6 +58,7 @@ package pls_core_tb_pkg;
     int max_iter;
     int stall_iters;
     int offset;
+    bit fmt;
   } request_t;
 
   // CHANNEL STORE
@@ -52,6 +75,7 @@ package pls_core_tb_pkg;
   string case_label[Tags];
   case_state_t case_state[Tags];
   int case_source[Tags];
+  bit case_fmt[Tags];
   bit case_mismatch[Tags];
   int hd_columns_checked[Tags];
 
@@ -61,12 +85,21 @@ package pls_core_tb_pkg;
   int stall_cycles[Tags];
 
   // Timing rows of every finished decode, in completion order
+  bit timing_fmt[$];
   int timing_layers[$];
   longint timing_cycles[$];
   longint timing_stalls[$];
   int timing_case[$];
 
   // TRAFFIC
+  // Formats of the decodes a test submits: 4K only, 2K only, or drawn per decode
+  typedef enum int {
+    MIX_4K,
+    MIX_2K,
+    MIX_BOTH
+  } format_mix_t;
+
+  format_mix_t format_mix;
   request_t request_queue[$];
   int request_gap_max;  // idle cycles between requests
   int done_ready_percent;  // chance of m_done_ready per cycle
@@ -81,6 +114,8 @@ package pls_core_tb_pkg;
   int abandoned_after_done;  // results dropped by a reset before the reader finished
   int overlap_starts;  // decodes accepted while the other half was held
   int hazard_total;
+  int hazard_by_format[Formats];
+  bit active_fmt;  // format of the decode accepted last
   int reader_columns;
   string test_name;
   int sim_seed;
@@ -106,9 +141,16 @@ package pls_core_tb_pkg;
   function automatic void case_freed(int tag);
     if (case_state[tag] != CASE_DONE) return;
     case_state[tag] = CASE_FREED;
-    if (hd_columns_checked[tag] != Cols) begin
+    if (hd_columns_checked[tag] != format_cols(case_fmt[tag])) begin
       report_error($sformatf(
-                   "%s: %0d of %0d columns checked", case_name(tag), hd_columns_checked[tag], Cols
+                   "%s: %0d of %0d columns checked",
+                   case_name(
+                       tag
+                   ),
+                   hd_columns_checked[tag],
+                   format_cols(
+                       case_fmt[tag]
+                   )
                    ));
     end else if (!case_mismatch[tag]) begin
       decodes_exact++;
@@ -116,12 +158,13 @@ package pls_core_tb_pkg;
   endfunction
 
   // SCHEDULE
-  int pairs_of_layer[Layers];
+  int pairs_of_layer[Formats][Layers];
 
   // Pairs that phase 1 issues for the first `layers` layers of a decode
-  function automatic longint schedule_pairs(int layers);
-    longint total = longint'(layers / Layers) * longint'(PLS_SCHED_LEN);
-    for (int layer = 0; layer < layers % Layers; layer++) total += longint'(pairs_of_layer[layer]);
+  function automatic longint schedule_pairs(bit fmt, int layers);
+    longint total = longint'(layers / format_layers(fmt)) * longint'(format_sched_len(fmt));
+    for (int layer = 0; layer < layers % format_layers(fmt); layer++)
+    total += longint'(pairs_of_layer[fmt][layer]);
     return total;
   endfunction
 
@@ -129,9 +172,12 @@ package pls_core_tb_pkg;
     for (int col = 0; col < Cols; col++) begin
       bank_column[pls_col_bank(8'(col))][pls_col_addr(8'(col))] = col;
     end
-    foreach (pairs_of_layer[layer]) pairs_of_layer[layer] = 0;
+    foreach (pairs_of_layer[fmt, layer]) pairs_of_layer[fmt][layer] = 0;
     for (int index = 0; index < PLS_SCHED_LEN; index++) begin
-      pairs_of_layer[pls_sched_layer(9'(index))]++;
+      pairs_of_layer[0][pls_sched_layer(9'(index))]++;
+    end
+    for (int index = 0; index < PLS_SCHED_LEN_2K; index++) begin
+      pairs_of_layer[1][pls_sched_layer_2k(9'(index))]++;
     end
   endfunction
 
@@ -146,6 +192,9 @@ package pls_core_tb_pkg;
     abandoned_after_done = 0;
     overlap_starts = 0;
     hazard_total = 0;
+    foreach (hazard_by_format[fmt]) hazard_by_format[fmt] = 0;
+    active_fmt = 1'b0;
+    format_mix = MIX_4K;
     reader_columns = 0;
     request_gap_max = 0;
     done_ready_percent = 100;

@@ -7,6 +7,7 @@ module tb_core #(
   import pls_core_tb_pkg::*;
 
   localparam int BudgetCycles = 1229;  // per core at four cores, the architecture's Budgets
+  localparam int BudgetCycles2K = 614;  // the same for 2 KiB codewords
   localparam int BudgetCodewords = 256;
   localparam longint DoneTimeout = 60000;
 
@@ -35,6 +36,7 @@ module tb_core #(
   logic [      `PLS_ITER_W-1:0] s_req_max_iter;
   logic [     `PLS_STALL_W-1:0] s_req_stall_iters;
   logic [`PLS_DEC_OFFSET_W-1:0] s_req_offset;
+  logic                         s_req_fmt;
   logic                         m_done_valid;
   logic                         m_done_ready;
   logic [       `PLS_TAG_W-1:0] m_done_tag;
@@ -75,6 +77,7 @@ module tb_core #(
       .s_req_max_iter(s_req_max_iter),
       .s_req_stall_iters(s_req_stall_iters),
       .s_req_offset(s_req_offset),
+      .s_req_fmt(s_req_fmt),
       .m_done_valid(m_done_valid),
       .m_done_ready(m_done_ready),
       .m_done_tag(m_done_tag),
@@ -200,6 +203,7 @@ module tb_core #(
         stall_cycles[tag] = 0;
         case_state[tag] = CASE_ISSUED;
         active_tag = tag;
+        active_fmt = s_req_fmt;
         foreach (column_read[col]) column_read[col] = 1'b0;
         channel_read_seen = 1'b0;
         channel_reads = 0;
@@ -227,6 +231,7 @@ module tb_core #(
         s_req_max_iter <= `PLS_ITER_W'(request.max_iter);
         s_req_stall_iters <= `PLS_STALL_W'(request.stall_iters);
         s_req_offset <= `PLS_DEC_OFFSET_W'(request.offset);
+        s_req_fmt <= request.fmt;
       end
     end
   end
@@ -250,6 +255,7 @@ module tb_core #(
       m_done_ready <= done_ready_percent >= 100 || $urandom_range(99) < done_ready_percent;
       if (hazard_stall) begin
         hazard_total++;
+        hazard_by_format[active_fmt]++;
         stall_cycles[active_tag]++;
       end
       if (dut.d_load === 1'b1 && any_min_at_limit(dut.d_min1)) begin
@@ -264,7 +270,9 @@ module tb_core #(
           channel_read_seen = 1'b1;
           channel_read_late = 1'b0;
           first_read_cycle  = cycle;
-        end else if (cycle - first_read_cycle >= longint'(PLS_SCHED_LEN + stall_cycles[active_tag]) &&
+        end else if (cycle - first_read_cycle >= longint'(format_sched_len(
+                active_fmt
+            ) + stall_cycles[active_tag]) &&
                      !channel_read_late) begin
           channel_read_late = 1'b1;
           report_error($sformatf(
@@ -314,15 +322,16 @@ module tb_core #(
                    ));
       case_mismatch[tag] = 1'b1;
     end
-    foreach (column_read[col]) if (!column_read[col]) missing++;
+    for (int col = 0; col < format_cols(case_fmt[tag]); col++) if (!column_read[col]) missing++;
     if (missing != 0) begin
       report_error($sformatf("%s: %0d columns never read from the slot", case_name(tag), missing));
       case_mismatch[tag] = 1'b1;
     end
     $display(
-        "INFO case %0d (%s): reason %0d, %0d layers, %0d cycles, %0d stall cycles, %0d channel reads, %0d layers at the message limit",
-        case_index[tag], case_label[tag], reason, layers, done_cycle[tag] - accept_cycle[tag],
-        stall_cycles[tag], channel_reads, case_limit_layers);
+        "INFO case %0d (%s%s): reason %0d, %0d layers, %0d cycles, %0d stall cycles, %0d channel reads, %0d layers at the message limit",
+        case_index[tag], case_label[tag], case_fmt[tag] ? ", 2K" : "", reason, layers,
+        done_cycle[tag] - accept_cycle[tag], stall_cycles[tag], channel_reads, case_limit_layers);
+    timing_fmt.push_back(case_fmt[tag]);
     timing_layers.push_back(layers);
     timing_cycles.push_back(done_cycle[tag] - accept_cycle[tag]);
     timing_stalls.push_back(stall_cycles[tag]);
@@ -381,14 +390,33 @@ module tb_core #(
     return result;
   endfunction
 
+  // The format of the next codeword, by the test's mix
+  function automatic bit draw_format();
+    case (format_mix)
+      MIX_2K:   return 1'b1;
+      MIX_BOTH: return 1'($urandom_range(1));
+      default:  return 1'b0;
+    endcase
+  endfunction
+
+  // A codeword handle in the format of the test's mix
+  function automatic int new_word();
+    int word;
+    word = check_model(pls_cw_alloc(), "pls_cw_alloc");
+    void'(check_model(pls_cw_set_format(word, int'(draw_format())), "pls_cw_set_format"));
+    return word;
+  endfunction
+
   function automatic int hard_bins(real raw_ber, int parity_flips);
     int word;
     int bin_set;
-    word = check_model(pls_cw_alloc(), "pls_cw_alloc");
+    bit fmt;
+    word = new_word();
+    fmt = 1'(pls_cw_get_format(word));
     bin_set = check_model(pls_bins_alloc(), "pls_bins_alloc");
     void'(check_model(pls_cw_random(word, 1), "pls_cw_random"));
     if (parity_flips > 0) begin
-      void'(check_model(pls_cw_flip_n(word, parity_flips, `PLS_INFO_COLS, Cols - 1),
+      void'(check_model(pls_cw_flip_n(word, parity_flips, format_info_cols(fmt), format_cols(fmt) - 1),
                         "pls_cw_flip_n"));
     end else begin
       void'(check_model(pls_cw_flip_ber(word, raw_ber), "pls_cw_flip_ber"));
@@ -401,7 +429,7 @@ module tb_core #(
   function automatic int cluster_bins(int wrong_bits, int col_first, int col_last);
     int word;
     int bin_set;
-    word = check_model(pls_cw_alloc(), "pls_cw_alloc");
+    word = new_word();
     bin_set = check_model(pls_bins_alloc(), "pls_bins_alloc");
     void'(check_model(pls_cw_random(word, 1), "pls_cw_random"));
     void'(check_model(pls_cw_flip_n(word, wrong_bits, col_first, col_last), "pls_cw_flip_n"));
@@ -413,7 +441,7 @@ module tb_core #(
   function automatic int soft_bins(real raw_ber, int soft_delta);
     int word;
     int bin_set;
-    word = check_model(pls_cw_alloc(), "pls_cw_alloc");
+    word = new_word();
     bin_set = check_model(pls_bins_alloc(), "pls_bins_alloc");
     void'(check_model(pls_cw_random(word, 1), "pls_cw_random"));
     void'(check_model(
@@ -469,6 +497,7 @@ module tb_core #(
     request_t request;
     bit [255:0] hd_bits;
     bit [767:0] bin_bits;
+    bit fmt;
 
     wait_queue_room(2);
     while (!tag_free(next_tag)) @(posedge clk);
@@ -488,9 +517,10 @@ module tb_core #(
     else next_slot = (source + 1) % Slots;
     source_owner[source] = tag;
 
+    fmt  = 1'(pls_bins_get_format(bin_set));
     word = check_model(pls_cw_alloc(), "pls_cw_alloc");
     void'(model_decode(bin_set, word, llr, max_iter, stall_iters, offset, layers, reason));
-    for (int col = 0; col < Cols; col++) begin
+    for (int col = 0; col < format_cols(fmt); col++) begin
       void'(check_model(pls_cw_get_col(word, col, hd_bits), "pls_cw_get_col"));
       void'(check_model(pls_bins_get_col(bin_set, col, bin_bits), "pls_bins_get_col"));
       expected_hd[tag][col] = hd_bits;
@@ -503,6 +533,7 @@ module tb_core #(
     case_index[tag] = case_counter++;
     case_label[tag] = label;
     case_source[tag] = source;
+    case_fmt[tag] = fmt;
     case_mismatch[tag] = 1'b0;
     hd_columns_checked[tag] = 0;
     case_state[tag] = CASE_QUEUED;
@@ -515,6 +546,7 @@ module tb_core #(
     request.max_iter = max_iter;
     request.stall_iters = stall_iters;
     request.offset = offset;
+    request.fmt = fmt;
     request_queue.push_back(request);
   endtask
 
@@ -694,7 +726,7 @@ module tb_core #(
       word = pls_cw_alloc();
       void'(model_decode(bin_set, word, llr, 0, 0, 1, layers, reason));
       pls_cw_free(word);
-      if (reason != PLS_STOP_MAX_ITER || layers != Layers)
+      if (reason != PLS_STOP_MAX_ITER || layers != format_layers(1'(pls_bins_get_format(bin_set))))
         report_error($sformatf(
                      "test %s seed %0d: MAX_ITER 0 ends with reason %0d after %0d layers, not at the limit after one iteration",
                      test_name, sim_seed, reason, layers));
@@ -824,7 +856,7 @@ module tb_core #(
     // Clean, all-zero and erased pages
     submit_hard(0.0, 0, "no errors");
     default_llr(llr);
-    word = pls_cw_alloc();
+    word = new_word();
     bin_set = pls_bins_alloc();
     void'(check_model(pls_cw_zero(word), "pls_cw_zero"));
     void'(check_model(pls_bins_from_hard(bin_set, word), "pls_bins_from_hard"));
@@ -891,22 +923,31 @@ module tb_core #(
   // REPORT
   // An iteration without stalls must take exactly the schedule's pairs, so the
   // cycles beyond them may depend on the stop layer but on nothing else.
-  function automatic void report_timing();
+  function automatic void report_format_timing(bit fmt);
     longint residual_by_layer[Layers];
     int seen_by_layer[Layers];
     longint iteration_cycles;
     int stalled_decodes = 0;
+    int decodes = 0;
     longint total_cycles = 0;
+    longint total_stalls = 0;
+    longint total_layers = 0;
+    string suffix;
+    suffix = fmt ? "_2k" : "";
     foreach (seen_by_layer[layer]) seen_by_layer[layer] = 0;
     iteration_cycles = -1;
 
     for (int row = 0; row < timing_layers.size(); row++) begin
       int stop_layer;
       longint residual;
+      if (timing_fmt[row] != fmt) continue;
+      decodes++;
       if (timing_layers[row] < 1) continue;
-      stop_layer = (timing_layers[row] - 1) % Layers;
-      residual   = timing_cycles[row] - timing_stalls[row] - schedule_pairs(timing_layers[row]);
+      stop_layer = (timing_layers[row] - 1) % format_layers(fmt);
+      residual = timing_cycles[row] - timing_stalls[row] - schedule_pairs(fmt, timing_layers[row]);
       total_cycles += timing_cycles[row];
+      total_stalls += timing_stalls[row];
+      total_layers += timing_layers[row];
       if (timing_stalls[row] != 0) stalled_decodes++;
       if (seen_by_layer[stop_layer] == 0) begin
         residual_by_layer[stop_layer] = residual;
@@ -925,32 +966,73 @@ module tb_core #(
       end
       seen_by_layer[stop_layer]++;
     end
+    if (decodes == 0) return;
 
     // Per-iteration cycles from decodes that stop on the same layer
     for (int row = 0; row < timing_layers.size() && iteration_cycles < 0; row++) begin
+      if (timing_fmt[row] != fmt) continue;
       for (int other = row + 1; other < timing_layers.size(); other++) begin
         longint iterations;
-        iterations = longint'((timing_layers[other] - timing_layers[row]) / Layers);
-        if (timing_layers[row] > 0 && iterations > 0 && (timing_layers[other] - timing_layers[row]) % Layers == 0) begin
+        longint layer_step;
+        if (timing_fmt[other] != fmt) continue;
+        layer_step = longint'(timing_layers[other] - timing_layers[row]);
+        iterations = layer_step / format_layers(fmt);
+        if (timing_layers[row] > 0 && iterations > 0 && layer_step % format_layers(fmt) == 0) begin
           iteration_cycles = ((timing_cycles[other] - timing_stalls[other]) - (timing_cycles[row] - timing_stalls[row]))
               / iterations;
-          $display("INFO per-iteration cycles %0d from %0d and %0d layers (schedule %0d pairs)",
-                   iteration_cycles, timing_layers[row], timing_layers[other], PLS_SCHED_LEN);
+          $display("INFO per-iteration cycles%s %0d from %0d and %0d layers (schedule %0d pairs)",
+                   fmt ? " of 2K decodes" : "", iteration_cycles, timing_layers[row],
+                   timing_layers[other], format_sched_len(fmt));
           break;
         end
       end
     end
-    if (iteration_cycles >= 0) $display("METRIC core_iteration_cycles %0d", iteration_cycles);
+    if (iteration_cycles >= 0) $display("METRIC core_iteration_cycles%s %0d", suffix, iteration_cycles);
     else if (test_name == "stop")
       report_error($sformatf(
-                   "test %s seed %0d: no two decodes to measure an iteration", test_name, sim_seed
+                   "test %s seed %0d: no two %s decodes to measure an iteration",
+                   test_name,
+                   sim_seed,
+                   format_name(
+                       fmt
+                   )
                    ));
-    for (int layer = 0; layer < Layers; layer++) begin
+    for (int layer = 0; layer < format_layers(fmt); layer++) begin
       if (seen_by_layer[layer] != 0) begin
-        $display("INFO stop on layer %0d: %0d decodes, %0d cycles beyond the schedule's pairs",
-                 layer, seen_by_layer[layer], residual_by_layer[layer]);
+        $display("INFO stop on layer %0d%s: %0d decodes, %0d cycles beyond the schedule's pairs",
+                 layer, fmt ? " of 2K decodes" : "", seen_by_layer[layer],
+                 residual_by_layer[layer]);
       end
     end
+    if (fmt) begin
+      real iterations;
+      iterations = real'(total_layers) / real'(format_layers(fmt));
+      $display("INFO hazard stall cycles of 2K decodes %0d in %0d of %0d decodes, %0.1f iterations",
+               total_stalls, stalled_decodes, decodes, iterations);
+      $display("METRIC core_hazard_stall_cycles_2k %0d", total_stalls);
+      if (iterations > 0.0) begin
+        $display("METRIC core_stall_cycles_per_iteration_2k %0.2f", real'(total_stalls) / iterations);
+        if (iteration_cycles >= 0) begin
+          $display("METRIC core_iteration_cycles_with_stalls_2k %0.2f",
+                   real'(iteration_cycles) + real'(total_stalls) / iterations);
+        end
+      end
+      $display("INFO mean decode latency of 2K decodes %0.1f cycles, %0.2f iterations",
+               real'(total_cycles) / real'(decodes), iterations / real'(decodes));
+    end else begin
+      stalls_4k = stalled_decodes;
+      latency_4k = real'(total_cycles) / real'(decodes);
+    end
+  endfunction
+
+  int  stalls_4k;
+  real latency_4k;
+
+  function automatic void report_timing();
+    stalls_4k  = 0;
+    latency_4k = -1.0;
+    report_format_timing(1'b0);
+    report_format_timing(1'b1);
     $display("INFO %0d layers left a check with every message at the limit", limit_layers);
     if (test_name == "corner" && limit_layers == 0) begin
       report_error($sformatf(
@@ -959,12 +1041,17 @@ module tb_core #(
                    sim_seed
                    ));
     end
-    $display("INFO hazard stall cycles %0d in %0d of %0d decodes", hazard_total, stalled_decodes,
-             timing_layers.size());
-    if (timing_layers.size() != 0) begin
-      $display("INFO mean decode latency %0.1f cycles",
-               real'(total_cycles) / real'(timing_layers.size()));
+    $display("INFO hazard stall cycles %0d in %0d of %0d decodes", hazard_by_format[0], stalls_4k,
+             timing_layers.size() - count_format(1'b1));
+    if (latency_4k >= 0.0) begin
+      $display("INFO mean decode latency %0.1f cycles", latency_4k);
     end
+  endfunction
+
+  function automatic int count_format(bit fmt);
+    int count = 0;
+    foreach (timing_fmt[row]) if (timing_fmt[row] == fmt) count++;
+    return count;
   endfunction
 
   function automatic void finish_test();
@@ -983,14 +1070,19 @@ module tb_core #(
     end
     if (test_name == "budget") begin
       real per_codeword;
+      int budget;
+      string metric;
+      budget = format_mix == MIX_2K ? BudgetCycles2K : BudgetCycles;
+      metric = format_mix == MIX_2K ? "core_cycles_per_codeword_2k" : "core_cycles_per_codeword";
       per_codeword = real'(last_done_cycle - first_accept_cycle) / real'(BudgetCodewords);
-      $display("METRIC core_cycles_per_codeword %0.1f", per_codeword);
-      if (per_codeword <= real'(BudgetCycles)) begin
-        $display("PASS budget core_cycles_per_codeword %0.1f within %0d", per_codeword,
-                 BudgetCycles);
+      $display("METRIC %s %0.1f", metric, per_codeword);
+      if (format_mix == MIX_BOTH) begin
+        report_error($sformatf("test %s seed %0d: the budget is for one format", test_name,
+                               sim_seed));
+      end else if (per_codeword <= real'(budget)) begin
+        $display("PASS budget %s %0.1f within %0d", metric, per_codeword, budget);
       end else begin
-        $display("FAIL budget core_cycles_per_codeword %0.1f above %0d", per_codeword,
-                 BudgetCycles);
+        $display("FAIL budget %s %0.1f above %0d", metric, per_codeword, budget);
       end
     end
     if (error_count == 0 && decodes_compared != 0 && decodes_exact == decodes_compared - abandoned_after_done) begin
@@ -1020,6 +1112,16 @@ module tb_core #(
     model_failures = 0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "hard";
     if (!$value$plusargs("SEED=%d", sim_seed)) sim_seed = 0;
+    begin
+      string mix_name;
+      if (!$value$plusargs("FMT=%s", mix_name)) mix_name = "4k";
+      case (mix_name)
+        "4k":    format_mix = MIX_4K;
+        "2k":    format_mix = MIX_2K;
+        "mixed": format_mix = MIX_BOTH;
+        default: report_error($sformatf("unknown format mix %s", mix_name));
+      endcase
+    end
     if (sim_seed != 0) process::self().srandom(sim_seed);
     model_seed = $urandom();
     build_tables();
@@ -1033,7 +1135,17 @@ module tb_core #(
           "model schedule has %0d pairs, the code table %0d", pls_model_sched_len(), PLS_SCHED_LEN
           ));
     end
+    if (pls_model_sched_len_format(1) != PLS_SCHED_LEN_2K) begin
+      report_error($sformatf(
+                   "model 2K schedule has %0d pairs, the code table %0d",
+                   pls_model_sched_len_format(
+                       1
+                   ),
+                   PLS_SCHED_LEN_2K
+                   ));
+    end
     $display("INFO test %s seed %0d Z %0d model seed %0d", test_name, sim_seed, Z, model_seed);
+    if (format_mix != MIX_4K) $display("INFO codeword formats %s", format_mix.name());
 
     // Shows whether the core's registers start unknown or at a random value
     #1;

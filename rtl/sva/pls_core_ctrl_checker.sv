@@ -18,6 +18,7 @@ module pls_core_ctrl_checker (
     input wire       out_rd_half,
     input wire [1:0] hd_free,
     input wire [1:0] state_reg,
+    input wire       fmt_reg,
     input wire [5:0] max_iter_reg,
     input wire [1:0] hd_busy_reg,
     input wire       half_reg,
@@ -44,7 +45,9 @@ module pls_core_ctrl_checker (
     input wire [1:0] app_rd_en,
     input wire [1:0] app_rd_en_copy,
     input wire       app_rd_addr_copy_equal,
-    input wire       p2_entry_current
+    input wire       p2_entry_current,
+    input wire       p2_index_end_current,
+    input wire       p2_fmt_current
 );
 
   // The block's reset register holds no value before the first clock edge, so nothing is
@@ -64,7 +67,11 @@ module pls_core_ctrl_checker (
   localparam [1:0] ST_RUN = 2'd1;
   localparam [1:0] ST_DONE = 2'd2;
   localparam integer FIFO_DEPTH = 32;
-  localparam [9:0] ONE_ITERATION = `PLS_LAYERS;
+  localparam [9:0] ONE_ITERATION_4K = `PLS_LAYERS;
+  localparam [9:0] ONE_ITERATION_2K = `PLS_LAYERS_2K;
+
+  // Layers of one iteration in the format of the decode
+  wire [9:0] one_iteration_layers = fmt_reg ? ONE_ITERATION_2K : ONE_ITERATION_4K;
 
   // FIXED LATENCIES
   // The pipeline issues the APP read one cycle after the channel read, and the hard-decision
@@ -89,6 +96,15 @@ module pls_core_ctrl_checker (
   // The prefetched phase-2 entry is that of the phase-2 index.
   a_p2_entry_current :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) p2_entry_current);
+
+  // The wrap of the phase-2 index is taken from the entry that ends the last layer.
+  a_p2_index_end :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) p2_index_end_current);
+
+  // Phase 2 reads the table in the format of the decode.
+  a_p2_fmt :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started)
+      state_reg == ST_RUN |-> p2_fmt_current);
 
   a_app_wr_en_copy :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) app_wr_en_copy == {p2_wr_en_b, p2_wr_en_a});
@@ -116,12 +132,13 @@ module pls_core_ctrl_checker (
   ));
 
   a_done_layers_min :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) m_done_valid |-> m_done_layers >= 10'd16);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started)
+      m_done_valid |-> m_done_layers >= one_iteration_layers);
 
   // MAX_ITER of zero runs one iteration.
   a_max_iter_zero_one_iteration :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started)
-      m_done_valid && max_iter_reg == 6'd0 |-> m_done_layers <= ONE_ITERATION);
+      m_done_valid && max_iter_reg == 6'd0 |-> m_done_layers <= one_iteration_layers);
 
   a_done_reason_known :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) m_done_valid |-> m_done_reason != 2'd3);
@@ -221,8 +238,13 @@ module pls_core_ctrl_checker (
   c_stop_stall :
   cover property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) done_take && m_done_reason == `PLS_STOP_STALL);
 
+  // A 2 KiB decode converges on its eight-layer pass.
+  c_stop_converged_2k :
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started)
+      done_take && fmt_reg && m_done_reason == `PLS_STOP_CONVERGED);
+
   // A limit of zero stops at the end of the first iteration.
-  wire one_iteration = m_done_layers == ONE_ITERATION;
+  wire one_iteration = m_done_layers == one_iteration_layers;
   wire limit_zero_stop = max_iter_reg == 6'd0 && m_done_reason == `PLS_STOP_MAX_ITER;
 
   c_max_iter_zero :
@@ -262,6 +284,7 @@ bind pls_core pls_core_ctrl_checker u_ctrl_checker (
     .out_rd_half(out_rd_half),
     .hd_free(hd_free),
     .state_reg(u_request.state_reg),
+    .fmt_reg(u_request.fmt_reg),
     .max_iter_reg(u_request.max_iter_reg),
     .hd_busy_reg(u_request.hd_busy_reg),
     .half_reg(u_request.half_reg),
@@ -293,6 +316,9 @@ bind pls_core pls_core_ctrl_checker u_ctrl_checker (
     .app_rd_addr_copy_equal(!s1_valid || (s1_app_rd_addr_a[BA-1:0] == s1_addr_a
                             && s1_app_rd_addr_b[BA-1:0] == s1_addr_b)),
     .p2_entry_current(u_phase2_ctrl.p2_now_reg == u_phase2_ctrl.p2_entry(
-        u_phase2_ctrl.p2_index_reg
-    ))
+        u_phase2_ctrl.fmt_reg, u_phase2_ctrl.p2_index_reg
+    )),
+    .p2_index_end_current(u_phase2_ctrl.p2_now_end == (u_phase2_ctrl.p2_index_reg == (u_phase2_ctrl.fmt_reg ?
+        9'(u_phase2_ctrl.PLS_SCHED_LEN_2K - 1) : 9'(u_phase2_ctrl.PLS_SCHED_LEN - 1)))),
+    .p2_fmt_current(u_phase2_ctrl.fmt_reg == u_request.fmt_reg && u_issue.fmt_reg == u_request.fmt_reg)
 );

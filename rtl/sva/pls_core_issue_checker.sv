@@ -1,7 +1,8 @@
 // Hazard and cadence rules of the phase-1 schedule sequencer.
 
 module pls_core_issue_checker #(
-    parameter integer SCHED_LEN = 280
+    parameter integer SCHED_LEN    = 280,
+    parameter integer SCHED_LEN_2K = 140
 ) (
     input wire        clk,
     input wire        rst_n,
@@ -13,6 +14,10 @@ module pls_core_issue_checker #(
     input wire        hazard_a_reg,
     input wire        hazard_b_reg,
     input wire        active_reg,
+    input wire        fmt_reg,
+    input wire        fetch_last_reg,
+    input wire [ 8:0] fetch_index_reg,
+    input wire        entry_end,
     input wire        entry_valid_reg,
     input wire        ch_rd_en,
     input wire [ 5:0] iter_reg,
@@ -90,7 +95,26 @@ module pls_core_issue_checker #(
   a_channel_first_iteration :
   assert property (@(posedge clk) disable iff (!rst_n || !started) ch_rd_en |-> iter_reg == 6'd1);
 
-  // An iteration without stalls takes exactly the schedule length.
+  // SCHEDULE END
+  // The end flags stand in for index compares, so they must agree with the format's length.
+  wire [8:0] last_index = fmt_reg ? 9'(SCHED_LEN_2K - 1) : 9'(SCHED_LEN - 1);
+
+  a_fetch_last_flag :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      active_reg |-> fetch_last_reg == (fetch_index_reg == last_index));
+
+  a_entry_end_flag :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      active_reg && entry_valid_reg |-> entry_end == (entry_index_reg == last_index));
+
+  a_index_in_schedule :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      active_reg |-> fetch_index_reg <= last_index && (!entry_valid_reg || entry_index_reg <= last_index));
+
+  c_stall_2k :
+  cover property (@(posedge clk) disable iff (!rst_n || !started) hazard_stall && fmt_reg);
+
+  // An iteration without stalls takes exactly the schedule length of the format.
   integer iter_cycles;
   integer iter_stalls;
   reg     iter_seen;
@@ -112,12 +136,14 @@ module pls_core_issue_checker #(
 
   a_iteration_cadence :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
-      issue && entry_index_reg == 9'd0 && iter_seen |-> iter_cycles == SCHED_LEN + iter_stalls);
+      issue && entry_index_reg == 9'd0 && iter_seen
+      |-> iter_cycles == (fmt_reg ? SCHED_LEN_2K : SCHED_LEN) + iter_stalls);
 
 endmodule
 
 bind pls_core_issue pls_core_issue_checker #(
-    .SCHED_LEN(PLS_SCHED_LEN)
+    .SCHED_LEN(PLS_SCHED_LEN),
+    .SCHED_LEN_2K(PLS_SCHED_LEN_2K)
 ) u_issue_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -129,6 +155,10 @@ bind pls_core_issue pls_core_issue_checker #(
     .hazard_a_reg(hazard_a_reg),
     .hazard_b_reg(hazard_b_reg),
     .active_reg(active_reg),
+    .fmt_reg(fmt_reg),
+    .fetch_last_reg(fetch_last_reg),
+    .fetch_index_reg(fetch_index_reg),
+    .entry_end(entry_end),
     .entry_valid_reg(entry_valid_reg),
     .ch_rd_en(ch_rd_en),
     .iter_reg(iter_reg),

@@ -2,7 +2,9 @@
 
 `include "pls_defs.vh"
 module tb_core_issue;
+  `include "pls_code_table.vh"
   logic clk = 0, rst_n = 0, start = 0, kill = 0;
+  logic start_fmt = 0;
   always #1 clk = ~clk;
   logic ce_a, ce_b;
   logic [6:0] ca_a, ca_b;
@@ -22,6 +24,7 @@ module tb_core_issue;
       .clk,
       .rst_n,
       .start,
+      .start_fmt,
       .kill,
       .max_iter(6'd3),
       .clear_next_en_a(ce_a),
@@ -52,7 +55,7 @@ module tb_core_issue;
   // announced to the sequencer one cycle before it lands
   int due_a[int];
   int due_b[int];  // addr -> cycle
-  int cyc = 0, expect_index = 0, issued = 0, stalls = 0, errors = 0, delay_max;
+  int cyc = 0, expect_index = 0, issued = 0, stalls = 0, errors = 0, delay_max, fmt, sched_len;
   always @(posedge clk) cyc <= cyc + 1;
   always @(negedge clk) begin
     ce_a = 0;
@@ -78,7 +81,7 @@ module tb_core_issue;
           $error("index %0d expected %0d", s1_index, expect_index);
           errors++;
         end
-        expect_index = (expect_index + 1) % 280;
+        expect_index = (expect_index + 1) % sched_len;
         issued++;
         if (s1_valid_a) begin
           if (due_a.exists(s1_addr_a)) begin
@@ -98,6 +101,8 @@ module tb_core_issue;
     end
   initial begin
     if (!$value$plusargs("DELAY=%d", delay_max)) delay_max = 40;
+    if (!$value$plusargs("FMT=%d", fmt)) fmt = 0;
+    sched_len = fmt != 0 ? PLS_SCHED_LEN_2K : PLS_SCHED_LEN;
     ce_a = 0;
     ce_b = 0;
     ca_a = 0;
@@ -106,14 +111,16 @@ module tb_core_issue;
     rst_n = 1;
     @(negedge clk);
     start = 1;
+    start_fmt = fmt[0];
     @(negedge clk);
     start = 0;
+    start_fmt = 1'bx;
     repeat (3) @(negedge clk);
     while (dut.active_reg && cyc < 40000) @(negedge clk);
     repeat (20) @(negedge clk);
-    $display("issued %0d pairs, %0d stall cycles, %0d errors, active %0d", issued, stalls, errors,
-             dut.active_reg);
-    if (issued != 3 * 280) errors++;
+    $display("format %0d: issued %0d pairs, %0d stall cycles, %0d errors, active %0d", fmt, issued,
+             stalls, errors, dut.active_reg);
+    if (issued != 3 * sched_len) errors++;
     if (stalls == 0) begin
       $display("FAIL no hazard stall under write-back delays of up to %0d cycles", delay_max);
       errors++;
