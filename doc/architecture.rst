@@ -1079,15 +1079,15 @@ over its 16 layers.
 Every edge of the first iteration uses an old check message of zero, so nothing of the previous
 codeword leaks in. The stop rules are checked after each layer's phase 2, first match wins:
 
-1. Converged, when 16 consecutive layers were clean. The run counts across iteration
+1. Converged, when 16 consecutive layers were clean (8 for a 2 KiB codeword). The run counts across iteration
    boundaries, and an unclean layer resets it.
-2. MAX_ITER, after layer 15 of iteration MAX_ITER (0 acts as 1).
-3. Stall, after layer 15 of iteration i >= 2: stall_run is incremented when the weight equals
+2. MAX_ITER, after the last layer (15, or 7 for 2 KiB) of iteration MAX_ITER (0 acts as 1).
+3. Stall, after the last layer of iteration i >= 2: stall_run is incremented when the weight equals
    that of iteration i - 1 and cleared otherwise, and the core stops when STALL_ITERS is not 0
    and stall_run equals it.
 
 The result is the HD array after the stop layer's phase 2, the layers run (the stop layer
-included, at least 16), the stop reason (0 converged, 1 MAX_ITER, 2 stall) and the flipped-bit
+included, at least one iteration's layers), the stop reason (0 converged, 1 MAX_ITER, 2 stall) and the flipped-bit
 count against the raw hard read in the slot, which is sense 0 also for a soft read.
 
 Pipeline
@@ -1125,6 +1125,17 @@ pls_core_hd_mem       the two hard-decision halves
 Without stalls an iteration takes exactly 280 cycles, one per pair. From request to done a
 decode takes one cycle per pair of the layers it ran, plus its stall cycles, plus 28 cycles of
 start and drain.
+
+The request carries the codeword format (``s_req_fmt``), and the core keeps it in a register for
+the decode. The issue sequencer and the phase-2 schedule read one table for both codes, with the
+format as its top address bit, so the select between the codes is part of the ROM read and the
+stage after it sees no extra mux. Each kept copy of the fetch index carries its own copy of the
+format. The iteration ends on a table bit that marks the last entry, the phase-2 index wraps on
+the entry that ends the last layer, and each fetch index wraps on a flag set one entry ahead, so
+the schedule length of the format enters no compare of a running index. The convergence run
+compares its count with 7 or 15 before the late flip of the pair is added. A 2 KiB decode reads
+the channel and writes APP and hard decisions in columns 0 to 72 only, at their 4 KiB bank
+addresses.
 
 The issue sequencer prefetches the schedule three entries deep. The schedule table gives the
 columns of an entry, and the column table turns them into bank addresses one stage later, so
@@ -1425,9 +1436,10 @@ retry table                     4 classes x 32 x 122, 1R1W         15,616
 
 A core holds 676,352 bits, so four cores hold 2.71 Mbit. The codeword buffer holds 0.52 Mbit.
 The edge-sign arrays are addressed by the schedule index, so the 7 empty pair sides of a
-280-entry schedule leave 7 words unused (553 edges are stored in 560 words). The
-variable-to-check FIFO must hold one layer (at most 18 pairs) plus the pairs that phase 1 pushes
-before phase 2 starts popping, so the phase 1 to phase 2 latency must stay below 14 cycles.
+280-entry schedule leave 7 words unused (553 edges are stored in 560 words). A 2 KiB decode
+uses words 0 to 158 of the same arrays. The variable-to-check FIFO must hold one layer (at most
+18 pairs, 20 in the 2 KiB schedule) plus the pairs that phase 1 pushes before phase 2 starts
+popping, so the phase 1 to phase 2 latency must stay below 12 cycles.
 
 Budgets
 -------
@@ -1462,6 +1474,11 @@ Two of these figures are measured by ``make test`` at Z = 256:
 The other figures are design values. core_budget_z256 checks that one core stays within 1,229
 cycles per codeword over 256 codewords. Every core test checks that a decode's cycles, less its
 stall cycles, exceed the schedule's pairs by an amount that depends only on the stop layer.
+
+A 2 KiB decode takes 159 cycles per iteration and 30 of start and drain, with no hazard stall
+in any core test (core_stop_2k_z256 and core_budget_2k_z256 report both). The 2 KiB budget of
+614 cycles per codeword therefore holds while the mean stays below 3.67 iterations, and
+core_budget_2k_z256 measures about 444 cycles at raw BER 1e-3.
 
 Convergence needs 16 clean layers in a row, so a codeword corrected in its first iteration
 stops at the end of its second. The 4.3-iteration budget is therefore a mean over mostly

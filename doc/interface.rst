@@ -300,6 +300,10 @@ The reset values of OFFSET, STALL_ITERS, SOFT_DELTA, SOFT_DELTA_QLC and the LLR 
 decoder tuning on the reference model (``make fer``). The register header, the model and this
 table hold the same values.
 
+MAX_ITER and STALL_ITERS count iterations of the codeword's own code, which has 16 layers for
+a 4 KiB codeword and 8 for a 2 KiB one. A decode converges on a full pass of clean layers of
+that code, 16 or 8 in a row.
+
 The syndrome weight of a read is the number of unsatisfied checks of its sense-0 bits, 0 to
 4,096 (16 x Z). The zero count is the number of bits read as 0 over all 146 columns of sense 0.
 

@@ -937,7 +937,8 @@ stats         stats_intervals, stats_bins, stats_update_read, stats_control_race
 encoder       encoder_random, encoder_random_crc_off, encoder_random_crc_on, encoder_patterns,
               encoder_rate, encoder_framing, encoder_reset, encoder_random_z64,
               encoder_patterns_z64, encoder_rate_z64, encoder_framing_z64, encoder_reset_z64
-core_issue    core_issue_stall_long, core_issue_stall_short
+core_issue    core_issue_stall_long, core_issue_stall_short, core_issue_stall_long_2k,
+              core_issue_stall_short_2k
 bf            bf_random_z256_1e3, bf_random_z256_3e3, bf_random_z256_5e3, bf_mixed_z256,
               bf_stop_z256, bf_thresholds_z256, bf_full_z256, bf_release_reads_z256,
               bf_reset_z256, bf_reset_random_init, bf_random_z64_1e3, bf_random_z64_3e3,
@@ -1193,6 +1194,15 @@ core_budget_z256                   256 codewords on one core within 1,229 cycles
 core_reset_z256, core_reset_z64    reset in mid-decode
 core_reset_random_z256             reset from a random initial state
 core_hard_random_z64               hard decodes from a random initial state
+core_*_2k_z256, core_*_2k_z64      the hard, soft, stop and corner cases above on 2 KiB
+                                   codewords, bit-exact with the model's 2 KiB decoder. The
+                                   check reads 73 columns and the output 65, and a channel
+                                   read of a column above 72 fails the test
+core_budget_2k_z256                256 2 KiB codewords on one core within 614 cycles each,
+                                   with the cycles per iteration and the hazard stalls
+core_*_mixed_z256 and _z64         both formats drawn per decode, so a decode of one format
+                                   starts while a result of the other is held, also around
+                                   resets and from a random initial state
 model_test                         code properties, CRC check value 0xE3069283, K, encoder,
                                    rebuild start codeword, policy cases
 model_code_table_check             the committed code tables equal a fresh run of the generator
@@ -1562,12 +1572,15 @@ c_stop_stall                               core control       the monitor stops 
                                                               syndrome weight
 c_max_iter_zero                            core control       a decode given MAX_ITER 0 stops at
                                                               the limit after one iteration
+c_stop_converged_2k                        core control       a 2 KiB decode stops on eight
+                                                              clean layers
 c_check_message_at_limit                   core control       a check whose smallest magnitude
                                                               is 31, so that every message is
                                                               at its limit
 c_rail_high, c_rail_low                    saturation         an APP or variable-to-check value
                                                               reaches +63, and -63
 c_hazard_stall                             issue sequencer    a layer-overlap hazard stall
+c_stall_2k                                 issue sequencer    a hazard stall in a 2 KiB decode
 c_read_while_other_loads                   codeword buffer    a core reads one plane set while
                                                               the other loads
 c_read_unwritten_column                    accumulator        the check engine reads a column
@@ -1672,8 +1685,9 @@ c_qlc_member_start                         sequencer          a member of a QLC 
                                                               entries differ
 ========================================== ================== ==================================
 
-The hazard stall is never reached with the generated column order, so it is hit only by the
-issue sequencer's own tests (core_issue_stall_short, core_issue_stall_long). A hard read's timer
+The hazard stall is never reached with the generated column order of either format, so it is
+hit only by the issue sequencer's own tests (core_issue_stall_short, core_issue_stall_long and
+their 2 KiB runs). A hard read's timer
 stops when the lookup of its only packet is accepted, so the interface note rules out an abandon
 of a hard read whose packet is open. c_timeout_mid_hard_packet therefore asks for the timer's
 expiry while the packet is open, which the note allows in the 16 counted cycles after expiry,
