@@ -1,5 +1,7 @@
 // Hazard and cadence rules of the phase-1 schedule sequencer.
 
+`include "pls_defs.vh"
+
 module pls_core_issue_checker #(
     parameter integer SCHED_LEN    = 280,
     parameter integer SCHED_LEN_2K = 140
@@ -94,6 +96,33 @@ module pls_core_issue_checker #(
 
   a_channel_first_iteration :
   assert property (@(posedge clk) disable iff (!rst_n || !started) ch_rd_en |-> iter_reg == 6'd1);
+
+  // 2 KIB COLUMNS
+  // A 2 KiB decode issues columns 0 to 72 only. They keep their 4 KiB bank addresses, which are
+  // the lowest of each bank because addresses follow the column order.
+  `include "pls_code_table.vh"
+
+  function automatic int bank_limit(input bit bank);
+    int limit;
+    limit = 0;
+    for (int col = 0; col < `PLS_COLS_2K; col++) begin
+      if (pls_col_bank(8'(col)) == bank && int'(pls_col_addr(8'(col))) + 1 > limit) begin
+        limit = int'(pls_col_addr(8'(col))) + 1;
+      end
+    end
+    return limit;
+  endfunction
+
+  localparam int LimitA = bank_limit(1'b0);
+  localparam int LimitB = bank_limit(1'b1);
+
+  a_2k_columns_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      issue && fmt_reg && entry_valid_a |-> int'(entry_addr_a) < LimitA);
+
+  a_2k_columns_b :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      issue && fmt_reg && entry_valid_b |-> int'(entry_addr_b) < LimitB);
 
   // SCHEDULE END
   // The end flags stand in for index compares, so they must agree with the format's length.
