@@ -14,6 +14,7 @@ module pls_core_port_checker (
     input logic [      `PLS_ITER_W-1:0] s_req_max_iter,
     input logic [     `PLS_STALL_W-1:0] s_req_stall_iters,
     input logic [`PLS_DEC_OFFSET_W-1:0] s_req_offset,
+    input logic                         s_req_fmt,
 
     input logic                         m_done_valid,
     input logic                         m_done_ready,
@@ -94,7 +95,7 @@ module pls_core_port_checker (
   assert property (@(posedge clk) disable iff (!rst_n) s_req_valid && !s_req_ready |=>
                    s_req_valid && $stable(
       {s_req_tag, s_req_slot, s_req_soft, s_req_set, s_req_llr,
-                                           s_req_max_iter, s_req_stall_iters, s_req_offset}
+                                           s_req_max_iter, s_req_stall_iters, s_req_offset, s_req_fmt}
   ))
   else report_error($sformatf("time %0t: request dropped or changed before ready", $time));
 

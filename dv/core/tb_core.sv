@@ -156,6 +156,7 @@ module tb_core #(
       .s_req_max_iter(s_req_max_iter),
       .s_req_stall_iters(s_req_stall_iters),
       .s_req_offset(s_req_offset),
+      .s_req_fmt(s_req_fmt),
       .m_done_valid(m_done_valid),
       .m_done_ready(m_done_ready),
       .m_done_tag(m_done_tag),

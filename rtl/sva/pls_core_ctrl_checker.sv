@@ -6,6 +6,7 @@ module pls_core_ctrl_checker (
     input wire       clk,
     input wire       rst_n,
     input wire       s_req_ready,
+    input wire       s_req_fmt,
     input wire       m_done_valid,
     input wire       m_done_ready,
     input wire [5:0] m_done_tag,
@@ -117,6 +118,12 @@ module pls_core_ctrl_checker (
 
   a_app_rd_addr_copy :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) app_rd_addr_copy_equal);
+
+  // The format selects the schedule for the whole decode.
+  a_fmt_known :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) accept |-> !$isunknown(
+      s_req_fmt
+  ));
 
   // RESULT HANDSHAKE
   a_done_held :
@@ -272,6 +279,7 @@ bind pls_core pls_core_ctrl_checker u_ctrl_checker (
     .clk(clk),
     .rst_n(rst_n),
     .s_req_ready(s_req_ready),
+    .s_req_fmt(s_req_fmt),
     .m_done_valid(m_done_valid),
     .m_done_ready(m_done_ready),
     .m_done_tag(m_done_tag),
