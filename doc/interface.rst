@@ -710,6 +710,24 @@ request is taken a few cycles after its read is decided, and the window within w
 may or may not reach it is given under When settings are sampled. A decode gets all these
 values from the same cycle.
 
+The codeword format travels with the decode request to the engine, to its fallback core and to
+the release check. An engine decodes a 2 KiB codeword with the 2 KiB code and the same flip
+rule, threshold rows and stop rule, over 8 check rows:
+
+================================ ======================== ========================
+Engine decode                    4 KiB                    2 KiB
+================================ ======================== ========================
+load pass, slot addresses read   0 to 72, 73 cycles       0 to 40, 41 cycles
+cycles per iteration (groups)    37                       21
+columns, check rows              146, 16                  73, 8
+result buffer                    columns 0 to 145         columns 0 to 72
+================================ ======================== ========================
+
+A 2 KiB column is held at the bank and address of the 4 KiB column with the same index, so its
+73 columns fill bank A addresses 0 to 31 and bank B addresses 0 to 40. Group g still covers
+addresses 2g and 2g + 1 of both banks, so groups 16 to 20 carry bank B columns only. The
+threshold row of a column follows its weight in the 2 KiB code.
+
 Rebuild
 ~~~~~~~
 

@@ -1172,6 +1172,18 @@ bf_reset_*              reset in the load, in the iterations and in the cycle of
                         with two buffers held and read, and a request offered in the first
                         cycle after reset, which must take buffer 0
 bf_reset_random_init    the same from a random initial state of the engine
+bf_2k_random_*          noisy 2 KiB reads as in bf_random_*. The check port reads 73 columns
+                        and the output port 65, and at 1e-3 the test fails above 150 cycles
+                        per codeword. Slot columns past 72 hold random bits
+bf_2k_stream_mixed_*    noisy reads of both sizes at random, back to back, with requests taken
+                        in the stop cycle of a decode of the other size
+bf_2k_mixed_*           as bf_mixed_*, with both sizes at random
+bf_2k_stop_*            as bf_stop_*, with 2 KiB reads (the parity pair is columns 69 and 70,
+                        and the stale-syndrome and in-flight reads stay 4 KiB)
+bf_2k_thresholds_*      as bf_thresholds_*, with 2 KiB reads
+bf_2k_full_*            as bf_full_*, with both sizes at random
+bf_2k_release_reads_*   as bf_release_reads_*, with both sizes at random
+bf_2k_reset_*           as bf_reset_*, with both sizes at random
 ======================= ======================================================================
 
 Core and model

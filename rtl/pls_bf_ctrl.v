@@ -16,6 +16,7 @@ module pls_bf_ctrl #(
     input wire [`PLS_BF_THRESHOLD_W-1:0] s_req_threshold_w4,
     input wire [`PLS_BF_THRESHOLD_W-1:0] s_req_threshold_w3,
     input wire [`PLS_BF_THRESHOLD_W-1:0] s_req_threshold_w2,
+    input wire s_req_fmt,
     // DECODE RESULTS
     output wire m_res_valid,
     output wire [`PLS_TAG_W-1:0] m_res_tag,
@@ -93,16 +94,18 @@ module pls_bf_ctrl #(
 
   // GROUP TABLE
   // Group g holds slot addresses 2g and 2g + 1 of banks A and B. Slot j of a group is bank
-  // j / 2 at slot address 2g + j mod 2.
+  // j / 2 at slot address 2g + j mod 2. A 2 KiB column sits where the 4 KiB column of the same
+  // index does, so both codes share this map and differ only in their column count.
   function automatic [7:0] group_col;
     input integer group;
     input integer slot;
+    input integer cols;
     integer col;
     integer address;
     integer bank;
     begin
       group_col = NO_COL;
-      for (col = 0; col < `PLS_COLS; col = col + 1) begin
+      for (col = 0; col < cols; col = col + 1) begin
         address = {25'd0, pls_col_addr(col[7:0])};
         bank = {31'd0, pls_col_bank(col[7:0])};
         if (address == 2 * group + slot % 2 && bank == slot / 2) begin
@@ -112,10 +115,40 @@ module pls_bf_ctrl #(
     end
   endfunction
 
+  // The load reads slot addresses up to 2 x last group, so the highest address of a code must
+  // be even (72 for 4 KiB, 40 for 2 KiB).
+  function automatic integer last_group_of;
+    input integer cols;
+    integer col;
+    integer address;
+    begin
+      last_group_of = 0;
+      for (col = 0; col < cols; col = col + 1) begin
+        address = {25'd0, pls_col_addr(col[7:0])};
+        if (address / 2 > last_group_of) last_group_of = address / 2;
+      end
+    end
+  endfunction
+
+  localparam integer LAST_GROUP_2K_INT = last_group_of(`PLS_COLS_2K);
+  localparam [GW-1:0] LAST_GROUP_2K = LAST_GROUP_2K_INT[GW-1:0];
+  localparam integer BEFORE_LAST_INT = LAST_GROUP_INT - 1;
+  localparam [GW-1:0] BEFORE_LAST = BEFORE_LAST_INT[GW-1:0];
+  localparam integer BEFORE_LAST_2K_INT = LAST_GROUP_2K_INT - 1;
+  localparam [GW-1:0] BEFORE_LAST_2K = BEFORE_LAST_2K_INT[GW-1:0];
+
+  // Each code has its own constant tables, read side by side, and the format register of the
+  // decode picks one read. The reads keep their depth and each gains one 2:1 mux at its end,
+  // whose select is settled long before the data.
+  reg                                fmt_reg;
   wire [TABLE_GROUPS*EDGES*ROWS-1:0] table_row_hit;
   wire [   TABLE_GROUPS*EDGES*8-1:0] table_shift;
   wire [     TABLE_GROUPS*SLOTS-1:0] table_present;
   wire [   TABLE_GROUPS*SLOTS*2-1:0] table_class;
+  wire [TABLE_GROUPS*EDGES*ROWS-1:0] table_row_hit_2k;
+  wire [   TABLE_GROUPS*EDGES*8-1:0] table_shift_2k;
+  wire [     TABLE_GROUPS*SLOTS-1:0] table_present_2k;
+  wire [   TABLE_GROUPS*SLOTS*2-1:0] table_class_2k;
 
   genvar group;
   genvar slot;
@@ -124,23 +157,40 @@ module pls_bf_ctrl #(
   generate
     for (group = 0; group < TABLE_GROUPS; group = group + 1) begin : g_table
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
-        localparam [7:0] COL = group_col(group, slot);
+        // 4 KiB code
+        localparam [7:0] COL = group_col(group, slot, `PLS_COLS);
         localparam [0:0] PRESENT = COL != NO_COL;
         localparam [2:0] WEIGHT = PRESENT ? pls_col_weight(COL) : 3'd0;
         localparam [1:0] CLASS = WEIGHT == 3'd4 ? CLASS_W4 : WEIGHT == 3'd3 ? CLASS_W3 : CLASS_W2;
 
+        // 2 KiB code
+        localparam [7:0] COL_2K = group_col(group, slot, `PLS_COLS_2K);
+        localparam [0:0] PRESENT_2K = COL_2K != NO_COL;
+        localparam [2:0] WEIGHT_2K = PRESENT_2K ? pls_col_weight_2k(COL_2K) : 3'd0;
+        localparam [1:0] CLASS_2K = WEIGHT_2K == 3'd4 ? CLASS_W4 :
+            WEIGHT_2K == 3'd3 ? CLASS_W3 : CLASS_W2;
+
         assign table_present[group*SLOTS+slot] = PRESENT;
         assign table_class[(group*SLOTS+slot)*2+:2] = CLASS;
+        assign table_present_2k[group*SLOTS+slot] = PRESENT_2K;
+        assign table_class_2k[(group*SLOTS+slot)*2+:2] = CLASS_2K;
 
         for (edge_k = 0; edge_k < 4; edge_k = edge_k + 1) begin : g_edge
           localparam [1:0] K = edge_k;
+          localparam integer EDGE = group * EDGES + slot * 4 + edge_k;
           localparam [0:0] VALID = PRESENT && edge_k < WEIGHT;
           localparam [3:0] ROW = VALID ? pls_col_row(COL, K) : 4'd0;
           localparam [7:0] SHIFT = VALID ? pls_col_shift(COL, K, Z64) : 8'd0;
-          localparam integer EDGE = group * EDGES + slot * 4 + edge_k;
+          localparam [0:0] VALID_2K = PRESENT_2K && edge_k < WEIGHT_2K;
+          localparam [3:0] ROW_2K = VALID_2K ? pls_col_row_2k(COL_2K, K) : 4'd0;
+          localparam [7:0] SHIFT_2K = VALID_2K ? pls_col_shift_2k(COL_2K, K, Z64) : 8'd0;
+          localparam [ROWS-1:0] HIT = VALID ? (16'd1 << ROW) : 16'd0;
+          localparam [ROWS-1:0] HIT_2K = VALID_2K ? (16'd1 << ROW_2K) : 16'd0;
 
-          assign table_row_hit[EDGE*ROWS+:ROWS] = VALID ? (16'd1 << ROW) : 16'd0;
+          assign table_row_hit[EDGE*ROWS+:ROWS] = HIT;
           assign table_shift[EDGE*8+:8] = SHIFT;
+          assign table_row_hit_2k[EDGE*ROWS+:ROWS] = HIT_2K;
+          assign table_shift_2k[EDGE*8+:8] = SHIFT_2K;
         end
       end
     end
@@ -222,10 +272,12 @@ module pls_bf_ctrl #(
       busy_reg   <= 1'b0;
       active_reg <= 2'd0;
       held_reg   <= {BUFFERS{1'b0}};
+      fmt_reg    <= `PLS_FMT_4K;
     end else begin
       if (handshake) begin
         busy_reg   <= 1'b1;
         active_reg <= chosen;
+        fmt_reg    <= s_req_fmt;
       end else if (stop_now) begin
         busy_reg <= 1'b0;
       end
@@ -246,23 +298,43 @@ module pls_bf_ctrl #(
   end
 
   // ISSUE
-  // A load pair or a group enters S1. The load reads slot addresses 0 to 72 in order, and the
-  // first group follows when the last pair is in S5, so that it issues in the test cycle.
-  wire [     GW-1:0] s1_group = s1_reg[F_GROUP+:GW];
-  wire [     IW-1:0] s1_iter = s1_reg[F_ITER+:IW];
-  wire               s1_odd = s1_reg[F_ODD];
-  wire               s1_running = s1_reg[F_VALID] && !s1_reg[F_LOAD];
-  wire               s1_loading = s1_reg[F_VALID] && s1_reg[F_LOAD] && !s1_reg[F_LAST];
-  wire               s5_load_done = s5_reg[F_VALID] && s5_reg[F_LOAD] && s5_reg[F_LAST];
-  wire [     GW-1:0] wrap_group = (s1_group == LAST_GROUP) ? {GW{1'b0}} : s1_group + 1'b1;
-  wire [     IW-1:0] wrap_iter = (s1_group == LAST_GROUP) ? s1_iter + 1'b1 : s1_iter;
-  wire [     GW-1:0] pair_group = s1_odd ? s1_group + 1'b1 : s1_group;
+  // A load pair or a group enters S1. The load reads slot addresses 0 to 72 in order (0 to 40
+  // for 2 KiB), and the first group follows when the last pair is in S5, so that it issues in
+  // the test cycle.
+  wire [GW-1:0] s1_group = s1_reg[F_GROUP+:GW];
+  wire [IW-1:0] s1_iter = s1_reg[F_ITER+:IW];
+  wire s1_odd = s1_reg[F_ODD];
+  wire s1_running = s1_reg[F_VALID] && !s1_reg[F_LOAD];
+  wire s1_loading = s1_reg[F_VALID] && s1_reg[F_LOAD] && !s1_reg[F_LAST];
+  wire s5_load_done = s5_reg[F_VALID] && s5_reg[F_LOAD] && s5_reg[F_LAST];
+
+  // Both codes' compares run side by side and the format register picks one, so the end of
+  // an iteration costs one 2:1 mux more than with a single code.
+  wire s1_at_last_4k = s1_group == LAST_GROUP;
+  wire s1_at_last_2k = s1_group == LAST_GROUP_2K;
+  wire s1_at_last = fmt_reg ? s1_at_last_2k : s1_at_last_4k;
+  wire s1_before_last = fmt_reg ? s1_group == BEFORE_LAST_2K : s1_group == BEFORE_LAST;
+  wire [GW-1:0] group_after = s1_group + 1'b1;
+  wire [GW-1:0] wrap_group = s1_at_last ? {GW{1'b0}} : group_after;
+  wire [IW-1:0] wrap_iter = s1_at_last ? s1_iter + 1'b1 : s1_iter;
+  wire [GW-1:0] pair_group = s1_odd ? s1_group + 1'b1 : s1_group;
 
   // The tables of S1 are read for the group that the running schedule issues next, whether or
   // not it issues. A load ignores the rows and selects of S1 and a stop empties S1, so the stop
   // test and the request handshake stay off these wide registers.
-  wire [     GW-1:0] run_group = s5_load_done ? {GW{1'b0}} : wrap_group;
-  wire [SLOTS*2-1:0] class_next = table_class[run_group*SLOTS*2+:SLOTS*2];
+  wire [GW-1:0] run_group_4k = (s5_load_done || s1_at_last_4k) ? {GW{1'b0}} : group_after;
+  wire [GW-1:0] run_group_2k = (s5_load_done || s1_at_last_2k) ? {GW{1'b0}} : group_after;
+
+  // TABLE READS of both codes
+  wire [EDGES*ROWS-1:0] run_row_hit = fmt_reg ?
+      table_row_hit_2k[run_group_2k*EDGES*ROWS+:EDGES*ROWS] :
+      table_row_hit[run_group_4k*EDGES*ROWS+:EDGES*ROWS];
+  wire [EDGES*8-1:0] run_shift = fmt_reg ? table_shift_2k[run_group_2k*EDGES*8+:EDGES*8] :
+      table_shift[run_group_4k*EDGES*8+:EDGES*8];
+  wire [SLOTS-1:0] run_present = fmt_reg ? table_present_2k[run_group_2k*SLOTS+:SLOTS] :
+      table_present[run_group_4k*SLOTS+:SLOTS];
+  wire [SLOTS*2-1:0] class_next = fmt_reg ? table_class_2k[run_group_2k*SLOTS*2+:SLOTS*2] :
+      table_class[run_group_4k*SLOTS*2+:SLOTS*2];
 
   always @* begin
     s1_next = {STAGE_W{1'b0}};
@@ -277,14 +349,14 @@ module pls_bf_ctrl #(
       s1_next[F_LOAD]        = 1'b1;
       s1_next[F_ODD]         = !s1_odd;
       s1_next[F_GROUP+:GW]   = pair_group;
-      s1_next[F_LAST]        = s1_odd && pair_group == LAST_GROUP;
+      s1_next[F_LAST]        = s1_odd && s1_before_last;
       s1_next[F_MASK+:SLOTS] = s1_odd ? 4'b0101 : 4'b1010;
     end else if (s5_load_done || s1_running) begin
       s1_next[F_VALID]       = 1'b1;
       s1_next[F_GROUP+:GW]   = s5_load_done ? {GW{1'b0}} : wrap_group;
       s1_next[F_ITER+:IW]    = s5_load_done ? {{(IW - 1) {1'b0}}, 1'b1} : wrap_iter;
-      s1_next[F_LAST]        = s1_next[F_GROUP+:GW] == LAST_GROUP;
-      s1_next[F_MASK+:SLOTS] = table_present[s1_next[F_GROUP+:GW]*SLOTS+:SLOTS];
+      s1_next[F_LAST]        = !s5_load_done && s1_before_last;
+      s1_next[F_MASK+:SLOTS] = run_present;
     end
   end
 
@@ -316,19 +388,23 @@ module pls_bf_ctrl #(
   integer j;
 
   wire [GW-1:0] s3_group = s3_reg[F_GROUP+:GW];
-  wire [EDGES*ROWS-1:0] s3_row_hit = table_row_hit[s3_group*EDGES*ROWS+:EDGES*ROWS];
+  wire [EDGES*ROWS-1:0] s3_row_hit = fmt_reg ?
+      table_row_hit_2k[s3_group*EDGES*ROWS+:EDGES*ROWS] :
+      table_row_hit[s3_group*EDGES*ROWS+:EDGES*ROWS];
+  wire [EDGES*8-1:0] s3_shift = fmt_reg ? table_shift_2k[s3_group*EDGES*8+:EDGES*8] :
+      table_shift[s3_group*EDGES*8+:EDGES*8];
 
   always @* begin
     for (e = 0; e < EDGES; e = e + 1) begin
-      s1_coarse_next[e*4+:4] = table_shift[(run_group*EDGES+e)*8+4+:4];
-      s1_fine_next[e*4+:4]   = table_shift[(run_group*EDGES+e)*8+:4];
-      s4_coarse_next[e*4+:4] = table_shift[(s3_group*EDGES+e)*8+4+:4];
+      s1_coarse_next[e*4+:4] = run_shift[e*8+4+:4];
+      s1_fine_next[e*4+:4]   = run_shift[e*8+:4];
+      s4_coarse_next[e*4+:4] = s3_shift[e*8+4+:4];
     end
   end
 
   (* keep *)
   always @(posedge clk) begin
-    s1_row_select_reg <= {COPIES{table_row_hit[run_group*EDGES*ROWS+:EDGES*ROWS]}};
+    s1_row_select_reg <= {COPIES{run_row_hit}};
     s1_coarse_reg <= {COPIES{s1_coarse_next}};
     s2_fine_reg <= {COPIES{s1_fine_reg}};
     s4_coarse_reg <= {COPIES{s4_coarse_next}};
@@ -361,7 +437,7 @@ module pls_bf_ctrl #(
 
   always @(posedge clk) begin
     for (e = 0; e < EDGES; e = e + 1) begin
-      s4_fine_reg[e*4+:4] <= table_shift[(s3_group*EDGES+e)*8+:4];
+      s4_fine_reg[e*4+:4] <= s3_shift[e*8+:4];
       s4_row_hit_reg[e*ROWS+:ROWS] <= s3_reg[F_MASK+e/4] ? s3_row_hit[e*ROWS+:ROWS] : {ROWS{1'b0}};
     end
   end

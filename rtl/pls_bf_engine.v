@@ -16,6 +16,7 @@ module pls_bf_engine #(
     input  wire [`PLS_BF_THRESHOLD_W-1:0] s_req_threshold_w4,
     input  wire [`PLS_BF_THRESHOLD_W-1:0] s_req_threshold_w3,
     input  wire [`PLS_BF_THRESHOLD_W-1:0] s_req_threshold_w2,
+    input  wire                           s_req_fmt,
     // DECODE RESULTS
     output wire                           m_res_valid,
     output wire [         `PLS_TAG_W-1:0] m_res_tag,
@@ -83,6 +84,7 @@ module pls_bf_engine #(
       .s_req_threshold_w4(s_req_threshold_w4),
       .s_req_threshold_w3(s_req_threshold_w3),
       .s_req_threshold_w2(s_req_threshold_w2),
+      .s_req_fmt(s_req_fmt),
       .m_res_valid(m_res_valid),
       .m_res_tag(m_res_tag),
       .m_res_converged(m_res_converged),

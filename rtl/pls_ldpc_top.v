@@ -891,6 +891,7 @@ module pls_ldpc_top #(
           .s_req_threshold_w4(breq_threshold_w4),
           .s_req_threshold_w3(breq_threshold_w3),
           .s_req_threshold_w2(breq_threshold_w2),
+          .s_req_fmt(breq_fmt),
           .m_res_valid(bres_valid[bf_index]),
           .m_res_tag(bres_tag[bf_index*`PLS_TAG_W+:`PLS_TAG_W]),
           .m_res_converged(bres_converged[bf_index]),

@@ -3,26 +3,30 @@
 `include "pls_defs.vh"
 
 module pls_bf_engine_checker (
-    input wire                       clk,
-    input wire                       rst_n,
-    input wire                       s_req_valid,
-    input wire                       s_req_ready,
-    input wire [     `PLS_TAG_W-1:0] s_req_tag,
-    input wire                       m_res_valid,
-    input wire [     `PLS_TAG_W-1:0] m_res_tag,
-    input wire                       m_res_converged,
-    input wire [  `PLS_BF_BUF_W-1:0] m_res_buffer,
-    input wire                       chk_rd_en,
-    input wire [  `PLS_BF_BUF_W-1:0] chk_rd_buffer,
-    input wire                       out_rd_en,
-    input wire [  `PLS_BF_BUF_W-1:0] out_rd_buffer,
-    input wire                       buf_free_valid,
-    input wire [  `PLS_BF_BUF_W-1:0] buf_free_buffer,
-    input wire                       busy,
-    input wire                       idle_no_buffer,
-    input wire [  `PLS_BF_BUF_W-1:0] active_buffer,
-    input wire [`PLS_BF_BUFFERS-1:0] held_buffers,
-    input wire [                3:0] decision_wr_en
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire                        s_req_valid,
+    input wire                        s_req_ready,
+    input wire [      `PLS_TAG_W-1:0] s_req_tag,
+    input wire                        m_res_valid,
+    input wire [      `PLS_TAG_W-1:0] m_res_tag,
+    input wire                        m_res_converged,
+    input wire [   `PLS_BF_BUF_W-1:0] m_res_buffer,
+    input wire                        chk_rd_en,
+    input wire [   `PLS_BF_BUF_W-1:0] chk_rd_buffer,
+    input wire                        out_rd_en,
+    input wire [   `PLS_BF_BUF_W-1:0] out_rd_buffer,
+    input wire                        buf_free_valid,
+    input wire [   `PLS_BF_BUF_W-1:0] buf_free_buffer,
+    input wire                        busy,
+    input wire                        idle_no_buffer,
+    input wire [   `PLS_BF_BUF_W-1:0] active_buffer,
+    input wire [ `PLS_BF_BUFFERS-1:0] held_buffers,
+    input wire [                 3:0] decision_wr_en,
+    input wire                        fmt,
+    input wire                        ch_rd_en,
+    input wire [`PLS_BANK_ADDR_W-1:0] ch_rd_addr,
+    input wire [                15:0] row_zero
 );
 
   localparam integer BUFFERS = `PLS_BF_BUFFERS;
@@ -145,6 +149,26 @@ module pls_bf_engine_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !started)
       idle_no_buffer == (!busy && held_buffers == 3'b111));
 
+  // CODEWORD FORMAT
+  // The format register changes only at a request, a 2 KiB load stays within slot address 40,
+  // and a 2 KiB decode leaves syndrome rows 8 to 15 at zero.
+  a_format_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !started) !handshake |=> $stable(fmt));
+
+  a_load_range :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      ch_rd_en |-> ch_rd_addr <= (fmt ? 7'd40 : 7'd72));
+
+  a_rows_2k :
+  assert property (@(posedge clk) disable iff (!rst_n || !started) busy && fmt && $past(
+      busy && fmt
+  ) |-> row_zero[15:8] == 8'hFF);
+
+  c_format_switch :
+  cover property (@(posedge clk) disable iff (!rst_n || !started) handshake && busy ##1 $changed(
+      fmt
+  ));
+
   // COVER POINTS
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n || !started) handshake && busy);
@@ -177,5 +201,9 @@ bind pls_bf_engine pls_bf_engine_checker u_checker (
     .idle_no_buffer(idle_no_buffer),
     .active_buffer(active_buffer),
     .held_buffers(u_ctrl.held_reg),
-    .decision_wr_en(s5_decision_wr_en)
+    .decision_wr_en(s5_decision_wr_en),
+    .fmt(u_ctrl.fmt_reg),
+    .ch_rd_en(ch_rd_en),
+    .ch_rd_addr(ch_rd_addr),
+    .row_zero(row_zero)
 );

@@ -22,6 +22,10 @@ module tb_bf #(
   // next load may start in the cycle after the stop test, and the result follows the test
   localparam int ReadyLead = 1;
   localparam int BudgetCycles = 300;  // mean engine time at raw BER 1e-3, row DR14 of the design review
+  // Two engines must keep up with one 2 KiB packet about every 80 cycles of the sense port
+  localparam int BudgetCycles2k = 150;
+  localparam int Cols2k = `PLS_COLS_2K;
+  localparam int InfoCols2k = `PLS_INFO_COLS_2K;
   // Occupancy (request handshake to result pulse) less the model's cycles, and the cycle of the
   // first slot read after the handshake, both from the architecture's Engine schedule
   localparam int StatedOffset = 1;
@@ -30,7 +34,7 @@ module tb_bf #(
   localparam int KindNoisy = 0;
   localparam int KindClean = 1;
   localparam int KindSingle = 2;
-  localparam int KindPair = 3;  // columns 135 and 136 wrong on one lane
+  localparam int KindPair = 3;  // columns 135 and 136 wrong on one lane (69 and 70 in 2 KiB)
   localparam int KindStale = 4;  // a bit of column 44 sees a commit that has not landed
   localparam int StaleLane = 100 % Z;
   localparam int KindBoundary = 5;  // an iteration-2 flip in flight when the decode converges
@@ -57,6 +61,7 @@ module tb_bf #(
   logic [`PLS_BF_THRESHOLD_W-1:0] s_req_threshold_w4;
   logic [`PLS_BF_THRESHOLD_W-1:0] s_req_threshold_w3;
   logic [`PLS_BF_THRESHOLD_W-1:0] s_req_threshold_w2;
+  logic                           s_req_fmt;
   logic                           m_res_valid;
   logic [         `PLS_TAG_W-1:0] m_res_tag;
   logic                           m_res_converged;
@@ -93,6 +98,7 @@ module tb_bf #(
       .s_req_threshold_w4(s_req_threshold_w4),
       .s_req_threshold_w3(s_req_threshold_w3),
       .s_req_threshold_w2(s_req_threshold_w2),
+      .s_req_fmt(s_req_fmt),
       .m_res_valid(m_res_valid),
       .m_res_tag(m_res_tag),
       .m_res_converged(m_res_converged),
@@ -120,6 +126,7 @@ module tb_bf #(
   // TEST STATE
   typedef struct {
     string  label;
+    bit     fmt;  // 1 for a 2 KiB codeword
     int     tag;
     int     slot;
     int     max_iter;
@@ -160,6 +167,8 @@ module tb_bf #(
   int bank_column[2][BankCols];
   logic [Z-1:0] buffer_mem[Buffers][Cols];  // model decisions of each held buffer
   int held[Buffers];  // decode held in the buffer, -1 when free
+  int held_cols[Buffers];  // columns of the codeword in each held buffer
+  int load_reads[2];  // slot addresses of the load, per format
   int outstanding[$];  // decodes between handshake and result, oldest first
   int last_slot = 0;
 
@@ -167,6 +176,7 @@ module tb_bf #(
   int seed;
   int codewords;
   int ber_e4;  // raw BER in units of 1e-4
+  int fmt_percent;  // share of 2 KiB decodes
   int gap_max;  // idle cycles between requests
   int output_cols;  // columns the output port reads of each buffer
   int bubble_percent;  // release-port bubbles
@@ -202,6 +212,8 @@ module tb_bf #(
   int resets_mid_decode = 0;
   int resets_at_result = 0;
   int first_cycle_requests = 0;
+  int fmt_results[2] = '{0, 0};
+  int fmt_switches = 0;  // requests taken in the stop cycle of a decode of the other format
   longint stream_first = -1;
   longint stream_last = -1;
   int stream_count = 0;
@@ -222,6 +234,21 @@ module tb_bf #(
 
   function automatic string ber_text(input int value);
     return value % 10 == 0 ? $sformatf("%0de-3", value / 10) : $sformatf("%0de-4", value);
+  endfunction
+
+  function automatic int cols_of(input bit fmt);
+    return fmt ? Cols2k : Cols;
+  endfunction
+
+  // Data out sends the information columns, so a 2 KiB release reads 65 where a 4 KiB one
+  // reads 130, and a full read of either reads every column.
+  function automatic int output_cols_of(input bit fmt);
+    if (!fmt) return output_cols;
+    return output_cols >= Cols ? Cols2k : output_cols * InfoCols2k / InfoCols;
+  endfunction
+
+  function automatic bit draw_fmt();
+    return fmt_percent != 0 && $urandom_range(99) < fmt_percent;
   endfunction
 
   function automatic int held_count();
@@ -404,9 +431,10 @@ module tb_bf #(
       // CHECK PORT
       if (hammer_check >= 0) begin
         if (held[hammer_check] >= 0) begin
+          if (hammer_check_col >= held_cols[hammer_check]) hammer_check_col = 0;
           check_issue = make_read(hammer_check, hammer_check_col);
           decodes[held[hammer_check]].check_cols++;
-          hammer_check_col = (hammer_check_col + 1) % Cols;
+          hammer_check_col = (hammer_check_col + 1) % held_cols[hammer_check];
         end
       end else if (check_buffer < 0) begin
         check_buffer = take_queued(check_queue);
@@ -415,7 +443,7 @@ module tb_bf #(
         check_pending = 0;
       end else if (check_wait > 0) begin
         check_wait--;
-      end else if (check_col < Cols) begin
+      end else if (check_col < held_cols[check_buffer]) begin
         if (!bubble()) begin
           check_issue = make_read(check_buffer, check_col);
           decodes[held[check_buffer]].check_cols++;
@@ -430,9 +458,10 @@ module tb_bf #(
       // OUTPUT PORT
       if (hammer_output >= 0) begin
         if (held[hammer_output] >= 0) begin
+          if (hammer_output_col >= held_cols[hammer_output]) hammer_output_col = 0;
           output_issue = make_read(hammer_output, hammer_output_col);
           decodes[held[hammer_output]].output_cols++;
-          hammer_output_col = (hammer_output_col + 1) % Cols;
+          hammer_output_col = (hammer_output_col + 1) % held_cols[hammer_output];
         end
       end else if (output_buffer < 0) begin
         if (output_queue.size() != 0) begin
@@ -440,7 +469,7 @@ module tb_bf #(
           output_col = 0;
           output_pending = 0;
         end
-      end else if (output_col < output_cols) begin
+      end else if (output_col < output_cols_of(decodes[held[output_buffer]].fmt)) begin
         if (!bubble()) begin
           output_issue = make_read(output_buffer, output_col);
           decodes[held[output_buffer]].output_cols++;
@@ -574,10 +603,10 @@ module tb_bf #(
 
       // RELEASE READS
       if (chk_rd_en && (int'(chk_rd_buffer) >= Buffers || held[chk_rd_buffer] < 0
-                        || int'(chk_rd_col) >= Cols))
+                        || int'(chk_rd_col) >= held_cols[chk_rd_buffer]))
         fail($sformatf("check read of buffer %0d column %0d not held", chk_rd_buffer, chk_rd_col));
       if (out_rd_en && (int'(out_rd_buffer) >= Buffers || held[out_rd_buffer] < 0
-                        || int'(out_rd_col) >= Cols))
+                        || int'(out_rd_col) >= held_cols[out_rd_buffer]))
         fail($sformatf("output read of buffer %0d column %0d not held", out_rd_buffer, out_rd_col));
       if (chk_rd_en && out_rd_en && chk_rd_buffer == out_rd_buffer)
         fail("testbench read one buffer on both ports");
@@ -594,6 +623,8 @@ module tb_bf #(
           if (held[buffer] >= 0) decodes[index].held_mask |= 1 << buffer;
         if (buf_free_valid) decodes[index].free_mask = 1 << buf_free_buffer;
         decodes[index].previous = outstanding.size() != 0 ? outstanding[0] : -1;
+        if (outstanding.size() != 0 && decodes[outstanding[0]].fmt != decodes[index].fmt)
+          fmt_switches++;
         if (trace_events)
           $display("cycle %0d: %s taken, held %b, freed now %b, %0d outstanding, result now %b",
                    cycle, name_of(index), 3'(decodes[index].held_mask), 3'(decodes[index].free_mask),
@@ -634,8 +665,10 @@ module tb_bf #(
           if (int'(m_res_buffer) >= Buffers || !decodes[index].buffer_allowed[m_res_buffer])
             fail($sformatf("%s in buffer %0d, lowest free %0d", name_of(index), m_res_buffer,
                            decodes[index].buffer_low));
-          if (decodes[index].reads != BankCols)
-            fail($sformatf("%s read %0d slot addresses", name_of(index), decodes[index].reads));
+          if (decodes[index].reads != load_reads[decodes[index].fmt])
+            fail($sformatf("%s read %0d slot addresses, %0d expected", name_of(index),
+                           decodes[index].reads, load_reads[decodes[index].fmt]));
+          fmt_results[decodes[index].fmt]++;
           offset_seen = occupancy - decodes[index].cycles;
           if (offset_seen != StatedOffset)
             fail($sformatf("%s occupancy %0d cycles, model %0d plus %0d", name_of(index), occupancy,
@@ -649,11 +682,12 @@ module tb_bf #(
             if (held[m_res_buffer] >= 0)
               fail($sformatf("%s converged into buffer %0d, held by %s", name_of(index),
                              m_res_buffer, name_of(held[m_res_buffer])));
-            for (int col = 0; col < Cols; col++) begin
+            for (int col = 0; col < cols_of(decodes[index].fmt); col++) begin
               void'(pls_cw_get_col(decodes[index].decided, col, column));
               buffer_mem[m_res_buffer][col] = column[Z-1:0];
             end
             held[m_res_buffer] = index;
+            held_cols[m_res_buffer] = cols_of(decodes[index].fmt);
             converged_count++;
           end else begin
             decodes[index].finished = 1'b1;
@@ -684,7 +718,8 @@ module tb_bf #(
         end else begin
           automatic int index = held[buffer];
           if (trace_events) $display("cycle %0d: buffer %0d of %s freed", cycle, buffer, name_of(index));
-          if (decodes[index].check_cols < Cols || decodes[index].output_cols < output_cols)
+          if (decodes[index].check_cols < cols_of(decodes[index].fmt)
+              || decodes[index].output_cols < output_cols_of(decodes[index].fmt))
             fail($sformatf("%s freed after %0d check and %0d output columns", name_of(index),
                            decodes[index].check_cols, decodes[index].output_cols));
           else if (!decodes[index].mismatch) exact_count++;
@@ -739,7 +774,7 @@ module tb_bf #(
   assert property (@(posedge clk) rst_n && s_req_valid && !s_req_ready |=> !rst_n || (s_req_valid
       && $stable(
       {s_req_tag, s_req_slot, s_req_max_iter, s_req_threshold_w4, s_req_threshold_w3,
-       s_req_threshold_w2}
+       s_req_threshold_w2, s_req_fmt}
   )))
   else fail("testbench dropped or changed an offer");
 
@@ -822,29 +857,40 @@ module tb_bf #(
   endfunction
 
   // CODEWORDS
+  // The stale-syndrome and boundary reads are built on the 4 KiB code, so they are always 4 KiB.
+  // Other reads take the format given, or draw it when fmt_given is negative.
   function automatic int new_decode(input string label, input int kind, input int ber_e4_value,
                                     input int column, input int max_iter, input int w4,
-                                    input int w3, input int w2);
+                                    input int w3, input int w2, input int fmt_given = -1);
     int index = decode_count;
     int hard = pls_cw_alloc();
     int decided = pls_cw_alloc();
     int iterations, converged, cycles;
+    bit fmt;
+    int pair_col;
     if (index >= MaxDecodes || hard < 0 || decided < 0) begin
       fail("out of decode records or model handles");
       return -1;
     end
     decode_count++;
+    if (kind == KindStale || kind == KindBoundary) fmt = 1'b0;
+    else if (fmt_given >= 0) fmt = fmt_given[0];
+    else fmt = draw_fmt();
+    if (fmt) label = {label, ", 2 KiB"};
+    void'(pls_cw_set_format(hard, fmt ? PLS_FMT_2K : PLS_FMT_4K));
+    void'(pls_cw_set_format(decided, fmt ? PLS_FMT_2K : PLS_FMT_4K));
     void'(pls_cw_random(hard, 1));
     case (kind)
       KindNoisy: void'(pls_cw_flip_ber(hard, real'(ber_e4_value) * 1.0e-4));
       KindSingle: begin
-        if (column < 0) column = $urandom_range(Cols - 1);
+        if (column < 0 || column >= cols_of(fmt)) column = $urandom_range(cols_of(fmt) - 1);
         void'(pls_cw_flip_bit(hard, column, $urandom_range(Z - 1)));
         label = $sformatf("%s column %0d", label, column);
       end
       KindPair: begin
-        void'(pls_cw_flip_bit(hard, 135, 5));
-        void'(pls_cw_flip_bit(hard, 136, 5));
+        pair_col = fmt ? InfoCols2k + 4 : 135;
+        void'(pls_cw_flip_bit(hard, pair_col, 5));
+        void'(pls_cw_flip_bit(hard, pair_col + 1, 5));
       end
       KindStale: make_stale(hard);
       KindBoundary: make_boundary(hard);
@@ -863,6 +909,7 @@ module tb_bf #(
       boundary_cases++;
     decodes[index] = '{
         label: label,
+        fmt: fmt,
         tag: $urandom_range(Tags - 1),
         slot: 0,
         max_iter: max_iter,
@@ -910,8 +957,9 @@ module tb_bf #(
 
   task automatic send_new(input string label, input int kind, input int ber_e4_value,
                           input int column, input int max_iter, input int w4 = DefaultW4,
-                          input int w3 = DefaultW3, input int w2 = DefaultW2);
-    send(new_decode(label, kind, ber_e4_value, column, max_iter, w4, w3, w2));
+                          input int w3 = DefaultW3, input int w2 = DefaultW2,
+                          input int fmt_given = -1);
+    send(new_decode(label, kind, ber_e4_value, column, max_iter, w4, w3, w2, fmt_given));
   endtask
 
   // REQUEST DRIVER
@@ -921,12 +969,18 @@ module tb_bf #(
   int  gap_left = 0;
   bit  drive_enable = 1'b1;
 
+  // A 2 KiB read fills the first 73 columns of its slot, and the rest of the slot gets random
+  // bits, so an engine that reads or counts a column past 72 goes wrong.
   task automatic present(input int index);
     bit [255:0] bits;
     decodes[index].slot = last_slot;
     last_slot = (last_slot + 1) % Slots;
     for (int col = 0; col < Cols; col++) begin
-      void'(pls_cw_get_col(decodes[index].hard, col, bits));
+      if (col < cols_of(decodes[index].fmt)) begin
+        void'(pls_cw_get_col(decodes[index].hard, col, bits));
+      end else begin
+        for (int word = 0; word < 8; word++) bits[word*32+:32] = $urandom;
+      end
       slot_mem[decodes[index].slot][col] = bits[Z-1:0];
     end
     s_req_valid <= 1'b1;
@@ -936,6 +990,7 @@ module tb_bf #(
     s_req_threshold_w4 <= `PLS_BF_THRESHOLD_W'(decodes[index].w4);
     s_req_threshold_w3 <= `PLS_BF_THRESHOLD_W'(decodes[index].w3);
     s_req_threshold_w2 <= `PLS_BF_THRESHOLD_W'(decodes[index].w2);
+    s_req_fmt <= decodes[index].fmt;
     offer_index <= index;
     offer_current = index;
   endtask
@@ -1237,11 +1292,19 @@ module tb_bf #(
     if (!$value$plusargs("ber_e4=%d", ber_e4)) ber_e4 = 10;
     if (!$value$plusargs("gap=%d", gap_max)) gap_max = 0;
     if (!$value$plusargs("output_cols=%d", output_cols)) output_cols = Cols;
+    if (!$value$plusargs("fmt_percent=%d", fmt_percent)) fmt_percent = 0;
     if (!$value$plusargs("bubble=%d", bubble_percent)) bubble_percent = 0;
     if (!$value$plusargs("hold=%d", hold_max)) hold_max = 0;
     trace_events = $test$plusargs("trace");
     void'(pls_model_init(Z, seed));
     for (int col = 0; col < Cols; col++) bank_column[pls_col_bank(8'(col))][pls_col_addr(8'(col))] = col;
+    // The load reads every slot address up to the highest that a column of the format uses.
+    load_reads = '{0, 0};
+    for (int col = 0; col < Cols; col++) begin
+      int reads = int'(pls_col_addr(8'(col))) + 1;
+      if (reads > load_reads[0]) load_reads[0] = reads;
+      if (col < Cols2k && reads > load_reads[1]) load_reads[1] = reads;
+    end
     clear_state();
     reader_clear();
     s_req_valid = 1'b0;
@@ -1251,6 +1314,7 @@ module tb_bf #(
     s_req_threshold_w4 = '0;
     s_req_threshold_w3 = '0;
     s_req_threshold_w2 = '0;
+    s_req_fmt = 1'b0;
     offer_index = 0;
     chk_rd_en = 1'b0;
     chk_rd_buffer = '0;
@@ -1284,23 +1348,32 @@ module tb_bf #(
     disable fork;
 
     if (results == 0) fail("no result");
+    if (fmt_percent > 0 && fmt_results[1] == 0) fail("no 2 KiB decode");
+    if (fmt_percent > 0 && fmt_percent < 100 && test_name != "reset" && fmt_switches == 0)
+      fail("no request taken in the stop cycle of a decode of the other format");
     if (test_name != "reset" && exact_count != converged_count)
       fail($sformatf("%0d of %0d converged decodes read back exact", exact_count, converged_count));
     $display("last decode: occupancy the model's cycles plus %0d, first slot read %0d cycles after the handshake",
              offset_seen, load_offset_seen);
     if (measure_stream && stream_count > 0) begin
       automatic real per_codeword = real'(stream_last - stream_first + 1) / real'(stream_count);
-      $display("METRIC bf_engine_cycles_per_codeword_z%0d_%s %0.1f", Z, ber_text(ber_e4), per_codeword);
+      $display("METRIC bf_engine_cycles_per_codeword%s_z%0d_%s %0.1f",
+               fmt_percent == 100 ? "_2k" : fmt_percent == 0 ? "" : "_mixed", Z, ber_text(ber_e4),
+               per_codeword);
       $display("engine time %0.1f cycles per codeword over %0d codewords, mean occupancy %0.1f, model %0.1f, %0d cycles waiting for a buffer",
                per_codeword, stream_count, real'(occupancy_sum) / real'(results),
                real'(model_cycles_sum) / real'(results), wait_buffer_cycles);
-      if (ber_e4 == 10 && per_codeword > real'(BudgetCycles))
+      if (ber_e4 == 10 && fmt_percent == 0 && per_codeword > real'(BudgetCycles))
         fail($sformatf("engine time %0.1f cycles per codeword, budget %0d", per_codeword, BudgetCycles));
+      if (ber_e4 == 10 && fmt_percent == 100 && per_codeword > real'(BudgetCycles2k))
+        fail($sformatf("2 KiB engine time %0.1f cycles per codeword, budget %0d", per_codeword,
+                       BudgetCycles2k));
     end
     if (errors == 0) begin
       $display(
-          "PASS bf %s Z %0d seed %0d: %0d decodes (%0d converged, %0d stopped), %0d read back exact, mean %0.2f iterations, restart wait worst %0d cycles, %0d full-buffer rounds, %0d stopped-buffer reuses, %0d decodes under release reads, %0d resets in a decode, %0d requests in the first cycle after reset, %0d stale-syndrome and %0d in-flight cases",
-          test_name, Z, seed, results, converged_count, nonconverged_count, exact_count,
+          "PASS bf %s Z %0d seed %0d: %0d decodes (%0d of 2 KiB, %0d requests taken at a stop of the other format, %0d converged, %0d stopped), %0d read back exact, mean %0.2f iterations, restart wait worst %0d cycles, %0d full-buffer rounds, %0d stopped-buffer reuses, %0d decodes under release reads, %0d resets in a decode, %0d requests in the first cycle after reset, %0d stale-syndrome and %0d in-flight cases",
+          test_name, Z, seed, results, fmt_results[1], fmt_switches, converged_count,
+          nonconverged_count, exact_count,
           results > 0 ? real'(iteration_sum) / real'(results) : 0.0, ready_wait_max, full_rounds,
           self_free_reuse, hammered_decodes, resets_mid_decode, first_cycle_requests, stale_cases,
           boundary_cases);
