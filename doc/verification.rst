@@ -1183,7 +1183,7 @@ bf_2k_stop_*            as bf_stop_*, with 2 KiB reads (the parity pair is colum
 bf_2k_thresholds_*      as bf_thresholds_*, with 2 KiB reads
 bf_2k_full_*            as bf_full_*, with both sizes at random
 bf_2k_release_reads_*   as bf_release_reads_*, with both sizes at random
-bf_2k_reset_*           as bf_reset_*, with both sizes at random
+bf_2k_reset_*           as bf_reset_* and bf_reset_random_init, with both sizes at random
 ======================= ======================================================================
 
 Core and model
