@@ -381,7 +381,6 @@ module pls_ldpc_top #(
   assign breq_fmt = 1'b0;
   assign brel_fmt = 1'b0;
   assign rel_fmt = 1'b0;
-  assign rdone_fmt = 1'b0;
   assign rbreq_fmt = 1'b0;
   assign frel_fmt = 1'b0;
   assign cfg_ns_format = {`PLS_NAMESPACES{1'b0}};
@@ -990,9 +989,11 @@ module pls_ldpc_top #(
       .s_rel_core(rel_core),
       .s_rel_half(rel_half),
       .s_rel_member(rel_member),
+      .s_rel_fmt(rel_fmt),
       .s_frel_valid(frel_valid),
       .s_frel_ready(frel_ready),
       .s_frel_tag(frel_tag),
+      .s_frel_fmt(frel_fmt),
       .m_fdone_valid(fdone_valid),
       .m_fdone_ready(fdone_ready),
       .m_fdone_pass(fdone_pass),
@@ -1002,6 +1003,7 @@ module pls_ldpc_top #(
       .s_brel_slot(brel_slot),
       .s_brel_engine(brel_engine),
       .s_brel_buffer(brel_buffer),
+      .s_brel_fmt(brel_fmt),
       .m_bver_valid(bver_valid),
       .m_bver_tag(bver_tag),
       .m_bver_pass(bver_pass),
@@ -1021,6 +1023,7 @@ module pls_ldpc_top #(
       .m_rdone_tag(rdone_tag),
       .m_rdone_pass(rdone_pass),
       .m_rdone_flips(rdone_flips),
+      .m_rdone_fmt(rdone_fmt),
       .hd_free_valid(rel_hd_free_valid),
       .hd_free_core(rel_hd_free_core),
       .hd_free_half(rel_hd_free_half),

@@ -19,6 +19,7 @@ module pls_release #(
     input  wire [`PLS_CORE_W-1:0] s_rel_core,
     input  wire                   s_rel_half,
     input  wire                   s_rel_member,
+    input  wire                   s_rel_fmt,
 
     // BF RELEASE REQUESTS
     input  wire                        s_brel_valid,
@@ -27,6 +28,7 @@ module pls_release #(
     input  wire [     `PLS_SLOT_W-1:0] s_brel_slot,
     input  wire [`PLS_BF_ENGINE_W-1:0] s_brel_engine,
     input  wire [   `PLS_BF_BUF_W-1:0] s_brel_buffer,
+    input  wire                        s_brel_fmt,
 
     // BF CHECK VERDICTS
     output wire                  m_bver_valid,
@@ -37,6 +39,7 @@ module pls_release #(
     input  wire                  s_frel_valid,
     output wire                  s_frel_ready,
     input  wire [`PLS_TAG_W-1:0] s_frel_tag,
+    input  wire                  s_frel_fmt,
     output wire                  m_fdone_valid,
     input  wire                  m_fdone_ready,
     output wire                  m_fdone_pass,
@@ -47,6 +50,7 @@ module pls_release #(
     output wire [  `PLS_TAG_W-1:0] m_rdone_tag,
     output wire                    m_rdone_pass,
     output wire [`PLS_FLIPS_W-1:0] m_rdone_flips,
+    output wire                    m_rdone_fmt,
 
     // HARD-DECISION HALF RELEASE
     output wire                   hd_free_valid,
@@ -155,6 +159,7 @@ module pls_release #(
   wire [DECODER_W-1:0] verdict_decoder;
   wire verdict_member;
   wire verdict_final;
+  wire verdict_fmt;
   wire [`PLS_FLIPS_W-1:0] verdict_flips;
   wire chk_acc_rd_en;
   wire [`PLS_COL_W-1:0] chk_acc_rd_col;
@@ -176,6 +181,7 @@ module pls_release #(
       .req_decoder(brel_take ? brel_decoder : rel_decoder),
       .req_member(!frel_take && !brel_take && s_rel_member),
       .req_final(frel_take),
+      .req_fmt(frel_take ? s_frel_fmt : brel_take ? s_brel_fmt : s_rel_fmt),
       .raw_rd_en(chk_raw_rd_en),
       .raw_rd_slot(chk_raw_rd_slot),
       .raw_rd_col(chk_raw_rd_col),
@@ -198,6 +204,7 @@ module pls_release #(
       .verdict_decoder(verdict_decoder),
       .verdict_member(verdict_member),
       .verdict_final(verdict_final),
+      .verdict_fmt(verdict_fmt),
       .verdict_flips(verdict_flips)
   );
 
@@ -214,6 +221,7 @@ module pls_release #(
   wire [  `PLS_TAG_W-1:0] retire_tag;
   wire                    retire_bypass;
   wire [   DECODER_W-1:0] retire_decoder;
+  wire                    retire_fmt;
   wire [`PLS_FLIPS_W-1:0] retire_flips;
   reg                     rdone_valid_reg;
   reg                     fdone_valid_reg;
@@ -223,6 +231,7 @@ module pls_release #(
   wire                    member_done_bypass;
   wire [ `PLS_CORE_W-1:0] member_done_core;
   wire                    member_done_half;
+  wire                    member_done_fmt;
   wire [`PLS_FLIPS_W-1:0] member_done_flips;
 
   wire                    fail_take;
@@ -242,12 +251,14 @@ module pls_release #(
       .bypass_tag(s_rel_tag),
       .bypass_slot(s_rel_slot),
       .bypass_member(s_rel_member),
+      .bypass_fmt(s_rel_fmt),
       .decoded_push(pass_take),
       .decoded_can_take(decoded_can_take),
       .decoded_tag(verdict_tag),
       .decoded_decoder(verdict_decoder),
       .decoded_member(verdict_member),
       .decoded_final(verdict_final),
+      .decoded_fmt(verdict_fmt),
       .decoded_flips(verdict_flips),
       .raw_rd_en(out_raw_rd_en),
       .raw_rd_slot(out_raw_rd_slot),
@@ -281,6 +292,7 @@ module pls_release #(
       .retire_tag(retire_tag),
       .retire_bypass(retire_bypass),
       .retire_decoder(retire_decoder),
+      .retire_fmt(retire_fmt),
       .retire_flips(retire_flips),
       .member_done_valid(member_done_valid),
       .member_done_ready(member_done_ready),
@@ -288,6 +300,7 @@ module pls_release #(
       .member_done_bypass(member_done_bypass),
       .member_done_core(member_done_core),
       .member_done_half(member_done_half),
+      .member_done_fmt(member_done_fmt),
       .member_done_flips(member_done_flips)
   );
 
@@ -298,6 +311,7 @@ module pls_release #(
   reg  [  `PLS_TAG_W-1:0] rdone_tag_reg;
   reg                     rdone_pass_reg;
   reg  [`PLS_FLIPS_W-1:0] rdone_flips_reg;
+  reg                     rdone_fmt_reg;
 
   wire                    data_retire = retire_valid && !retire_final;
   wire                    report_free = !rdone_valid_reg && !last_presented;
@@ -331,14 +345,17 @@ module pls_release #(
       rdone_tag_reg   <= retire_tag;
       rdone_pass_reg  <= 1'b1;
       rdone_flips_reg <= retire_bypass ? {`PLS_FLIPS_W{1'b0}} : retire_flips;
+      rdone_fmt_reg   <= retire_fmt;
     end else if (member_take) begin
       rdone_tag_reg   <= member_done_tag;
       rdone_pass_reg  <= 1'b1;
       rdone_flips_reg <= member_done_bypass ? {`PLS_FLIPS_W{1'b0}} : member_done_flips;
+      rdone_fmt_reg   <= member_done_fmt;
     end else if (fail_take) begin
       rdone_tag_reg   <= verdict_tag;
       rdone_pass_reg  <= 1'b0;
       rdone_flips_reg <= verdict_flips;
+      rdone_fmt_reg   <= verdict_fmt;
     end
   end
 
@@ -346,6 +363,7 @@ module pls_release #(
   assign m_rdone_tag   = rdone_tag_reg;
   assign m_rdone_pass  = rdone_pass_reg;
   assign m_rdone_flips = rdone_flips_reg;
+  assign m_rdone_fmt   = rdone_fmt_reg;
 
   // FINAL DONE
   wire final_retire = retire_valid && retire_final;

@@ -18,6 +18,7 @@ module pls_release_check #(
     input  wire [`PLS_CORE_W+`PLS_BF_BUF_W:0] req_decoder,   // bf, core or engine, half or buffer
     input  wire                               req_member,
     input  wire                               req_final,     // rebuilt codeword in the accumulator
+    input  wire                               req_fmt,
 
     // RAW SLOT READ
     output wire                   raw_rd_en,
@@ -50,16 +51,19 @@ module pls_release_check #(
     output wire [`PLS_CORE_W+`PLS_BF_BUF_W:0] verdict_decoder,
     output wire                               verdict_member,
     output wire                               verdict_final,
+    output wire                               verdict_fmt,
     output wire [           `PLS_FLIPS_W-1:0] verdict_flips
 );
 
   localparam integer QUEUE_DEPTH = 2;
   localparam integer STORE_W = `PLS_BF_BUF_W;  // core half or BF result buffer
   localparam integer DECODER_W = 1 + `PLS_CORE_W + STORE_W;
-  localparam integer REQ_W = `PLS_TAG_W + `PLS_SLOT_W + DECODER_W + 2;
-  localparam integer CTX_W = `PLS_TAG_W + DECODER_W + 2;
+  localparam integer REQ_W = `PLS_TAG_W + `PLS_SLOT_W + DECODER_W + 3;
+  localparam integer CTX_W = `PLS_TAG_W + DECODER_W + 3;
   localparam [`PLS_COL_W-1:0] LAST_COL = `PLS_COLS - 1;
   localparam [`PLS_COL_W-1:0] CRC_LAST_COL = `PLS_INFO_COLS - 1;
+  localparam [`PLS_COL_W-1:0] LAST_COL_2K = `PLS_COLS_2K - 1;
+  localparam [`PLS_COL_W-1:0] CRC_LAST_COL_2K = `PLS_INFO_COLS_2K - 1;
   localparam integer COL_FLIPS_W = $clog2(Z + 1);
   localparam [`PLS_NIBBLE_HOT_W-1:0] NIBBLE_ONE = 1;
 
@@ -68,13 +72,15 @@ module pls_release_check #(
   reg [1:0] queue_count_reg;
   wire queue_pop;
 
+  // Entry: tag, slot, decoder, member, final, format
   wire [REQ_W-1:0] queue_head = queue_reg[REQ_W-1:0];
-  wire [`PLS_TAG_W-1:0] head_tag = queue_head[`PLS_SLOT_W+DECODER_W+2+:`PLS_TAG_W];
-  wire [`PLS_SLOT_W-1:0] head_slot = queue_head[DECODER_W+2+:`PLS_SLOT_W];
-  wire [DECODER_W-1:0] head_decoder = queue_head[2+:DECODER_W];
-  wire head_member = queue_head[1];
-  wire head_final = queue_head[0];
-  wire [REQ_W-1:0] req_entry = {req_tag, req_slot, req_decoder, req_member, req_final};
+  wire [`PLS_TAG_W-1:0] head_tag = queue_head[`PLS_SLOT_W+DECODER_W+3+:`PLS_TAG_W];
+  wire [`PLS_SLOT_W-1:0] head_slot = queue_head[DECODER_W+3+:`PLS_SLOT_W];
+  wire [DECODER_W-1:0] head_decoder = queue_head[3+:DECODER_W];
+  wire head_member = queue_head[2];
+  wire head_final = queue_head[1];
+  wire head_fmt = queue_head[0];
+  wire [REQ_W-1:0] req_entry = {req_tag, req_slot, req_decoder, req_member, req_final, req_fmt};
 
   assign req_can_take = rst_n && queue_count_reg != QUEUE_DEPTH[1:0];
 
@@ -109,12 +115,14 @@ module pls_release_check #(
   reg  [  DECODER_W-1:0] decoder_reg;
   reg                    member_reg;
   reg                    final_reg;
+  reg                    fmt_reg;
   reg                    held_reg;  // verdict context occupied
   reg  [      CTX_W-1:0] held_ctx_reg;
   wire                   verdict_take;
 
-  wire                   issue = active_reg && (col_reg != LAST_COL || !held_reg);
-  wire                   issue_last = issue && col_reg == LAST_COL;
+  wire                   at_last = col_reg == (fmt_reg ? LAST_COL_2K : LAST_COL);
+  wire                   issue = active_reg && (!at_last || !held_reg);
+  wire                   issue_last = issue && at_last;
 
   assign queue_pop = !active_reg && queue_count_reg != 2'd0;
 
@@ -148,9 +156,10 @@ module pls_release_check #(
       decoder_reg <= head_decoder;
       member_reg <= head_member;
       final_reg <= head_final;
+      fmt_reg <= head_fmt;
     end
     if (issue_last) begin
-      held_ctx_reg <= {tag_reg, decoder_reg, member_reg, final_reg};
+      held_ctx_reg <= {tag_reg, decoder_reg, member_reg, final_reg, fmt_reg};
     end
   end
 
@@ -189,7 +198,9 @@ module pls_release_check #(
   reg [     2*`PLS_COL_W-1:0] read_col_reg;
   reg [      2*DECODER_W-1:0] read_decoder_reg;
   reg [                  1:0] read_final_reg;
+  reg [                  1:0] read_fmt_reg;
   reg                         data_valid_reg;
+  reg                         data_fmt_reg;
   reg [       `PLS_COL_W-1:0] data_col_reg;
   reg [`PLS_NIBBLE_HOT_W-1:0] data_col_low_reg;
   reg [`PLS_NIBBLE_HOT_W-1:0] data_col_high_reg;
@@ -212,6 +223,8 @@ module pls_release_check #(
     read_col_reg <= {read_col_reg[0+:`PLS_COL_W], col_reg};
     read_decoder_reg <= {read_decoder_reg[0+:DECODER_W], decoder_reg};
     read_final_reg <= {read_final_reg[0], final_reg};
+    read_fmt_reg <= {read_fmt_reg[0], fmt_reg};
+    data_fmt_reg <= read_fmt_reg[1];
     data_col_reg <= read_col_reg[`PLS_COL_W+:`PLS_COL_W];
     data_col_low_reg <= NIBBLE_ONE << read_col_reg[`PLS_COL_W+:4];
     data_col_high_reg <= NIBBLE_ONE << read_col_reg[`PLS_COL_W+4+:4];
@@ -220,6 +233,8 @@ module pls_release_check #(
   end
 
   wire                     data_first = data_col_reg == {`PLS_COL_W{1'b0}};
+  wire                     data_last = data_col_reg == (data_fmt_reg ? LAST_COL_2K : LAST_COL);
+  wire [   `PLS_COL_W-1:0] data_crc_last = data_fmt_reg ? CRC_LAST_COL_2K : CRC_LAST_COL;
 
   // SYNDROME
   wire                     synd_valid;
@@ -232,7 +247,8 @@ module pls_release_check #(
       .rst_n(rst_n),
       .in_valid(data_valid_reg),
       .in_first(data_first),
-      .in_last(data_col_reg == LAST_COL),
+      .in_fmt(data_fmt_reg),
+      .in_last(data_last),
       .in_col_low(data_col_low_reg),
       .in_col_high(data_col_high_reg),
       .in_data(hd_data_reg),
@@ -250,9 +266,9 @@ module pls_release_check #(
   ) u_crc32c (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(data_valid_reg && data_col_reg <= CRC_LAST_COL),
+      .in_valid(data_valid_reg && data_col_reg <= data_crc_last),
       .in_first(data_first),
-      .in_last(data_col_reg == CRC_LAST_COL),
+      .in_last(data_col_reg == data_crc_last),
       .in_data(hd_data_reg),
       .out_valid(crc_valid),
       .out_ok(crc_ok)
@@ -294,7 +310,7 @@ module pls_release_check #(
 
   always @(posedge clk) begin
     diff_first_reg <= {diff_first_reg[0], data_first};
-    diff_last_reg  <= {diff_last_reg[0], data_col_reg == LAST_COL};
+    diff_last_reg  <= {diff_last_reg[0], data_last};
     if (diff_valid_reg[1]) begin
       flips_sum_reg <= flips_sum_next;
       if (diff_last_reg[1]) begin
@@ -329,10 +345,11 @@ module pls_release_check #(
 
   assign verdict_valid = verdict_valid_reg && rst_n;
   assign verdict_pass = verdict_pass_reg;
-  assign verdict_tag = held_ctx_reg[DECODER_W+2+:`PLS_TAG_W];
-  assign verdict_decoder = held_ctx_reg[2+:DECODER_W];
-  assign verdict_member = held_ctx_reg[1];
-  assign verdict_final = held_ctx_reg[0];
+  assign verdict_tag = held_ctx_reg[DECODER_W+3+:`PLS_TAG_W];
+  assign verdict_decoder = held_ctx_reg[3+:DECODER_W];
+  assign verdict_member = held_ctx_reg[2];
+  assign verdict_final = held_ctx_reg[1];
+  assign verdict_fmt = held_ctx_reg[0];
   assign verdict_flips = verdict_flips_reg;
 
   // HARD-DECISION SELECT

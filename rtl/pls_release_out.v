@@ -16,6 +16,7 @@ module pls_release_out #(
     input  wire [ `PLS_TAG_W-1:0] bypass_tag,
     input  wire [`PLS_SLOT_W-1:0] bypass_slot,
     input  wire                   bypass_member,
+    input  wire                   bypass_fmt,
 
     // CHECKED CODEWORDS
     input wire decoded_push,
@@ -24,6 +25,7 @@ module pls_release_out #(
     input wire [`PLS_CORE_W+`PLS_BF_BUF_W:0] decoded_decoder,  // bf, core or engine, half or buffer
     input wire decoded_member,
     input wire decoded_final,
+    input wire decoded_fmt,
     input wire [`PLS_FLIPS_W-1:0] decoded_flips,
 
     // RAW SLOT READ
@@ -69,6 +71,7 @@ module pls_release_out #(
     output wire [             `PLS_TAG_W-1:0] retire_tag,
     output wire                               retire_bypass,
     output wire [`PLS_CORE_W+`PLS_BF_BUF_W:0] retire_decoder,
+    output wire                               retire_fmt,
     output wire [           `PLS_FLIPS_W-1:0] retire_flips,
 
     // MEMBER RETIREMENT
@@ -78,17 +81,19 @@ module pls_release_out #(
     output wire                    member_done_bypass,
     output wire [ `PLS_CORE_W-1:0] member_done_core,    // members are decoded by cores only
     output wire                    member_done_half,
+    output wire                    member_done_fmt,
     output wire [`PLS_FLIPS_W-1:0] member_done_flips
 );
 
   localparam integer STORE_W = `PLS_BF_BUF_W;  // core half or BF result buffer
   localparam integer DECODER_W = 1 + `PLS_CORE_W + STORE_W;
-  localparam integer BYPASS_W = `PLS_TAG_W + `PLS_SLOT_W + 1;
+  localparam integer BYPASS_W = `PLS_TAG_W + `PLS_SLOT_W + 2;  // tag, slot, member, format
 
-  // Decoded entry: tag, decoder, member, final, flips
-  localparam integer FINAL_BIT = `PLS_FLIPS_W;
-  localparam integer MEMBER_BIT = `PLS_FLIPS_W + 1;
-  localparam integer DECODER_LSB = `PLS_FLIPS_W + 2;
+  // Decoded entry: tag, decoder, member, final, format, flips
+  localparam integer FMT_BIT = `PLS_FLIPS_W;
+  localparam integer FINAL_BIT = `PLS_FLIPS_W + 1;
+  localparam integer MEMBER_BIT = `PLS_FLIPS_W + 2;
+  localparam integer DECODER_LSB = `PLS_FLIPS_W + 3;
   localparam integer DECODED_TAG_LSB = DECODER_LSB + DECODER_W;
   localparam integer DECODED_W = DECODED_TAG_LSB + `PLS_TAG_W;
 
@@ -98,7 +103,7 @@ module pls_release_out #(
   localparam integer CTX_W = CTX_TAG_LSB + `PLS_TAG_W;
 
   // Beat context: the read context without the member flag
-  localparam integer BEAT_DECODER_LSB = `PLS_FLIPS_W + 1;
+  localparam integer BEAT_DECODER_LSB = `PLS_FLIPS_W + 2;
   localparam integer BEAT_BYPASS_BIT = BEAT_DECODER_LSB + DECODER_W;
   localparam integer BEAT_TAG_LSB = BEAT_BYPASS_BIT + 1;
   localparam integer BEAT_CTX_W = CTX_W - 1;
@@ -107,15 +112,46 @@ module pls_release_out #(
   localparam integer PTR_W = 2;
   localparam [`PLS_COL_W-1:0] LAST_COL = `PLS_INFO_COLS - 1;
   localparam [`PLS_COL_W-1:0] MEMBER_LAST_COL = `PLS_COLS - 1;
+  localparam [`PLS_COL_W-1:0] LAST_COL_2K = `PLS_INFO_COLS_2K - 1;
+  localparam [`PLS_COL_W-1:0] MEMBER_LAST_COL_2K = `PLS_COLS_2K - 1;
 
-  // BYPASS QUEUE
-  reg  [ 2*BYPASS_W-1:0] bypass_queue_reg;
-  reg  [            1:0] bypass_count_reg;
-  wire                   bypass_pop;
+  // Last column issued for a packet: the information columns go to data out, and a stripe
+  // member sends all its columns to the accumulator.
+  function automatic [`PLS_COL_W-1:0] end_col;
+    input member;
+    input fmt;
+    begin
+      if (member) begin
+        end_col = fmt ? MEMBER_LAST_COL_2K : MEMBER_LAST_COL;
+      end else begin
+        end_col = fmt ? LAST_COL_2K : LAST_COL;
+      end
+    end
+  endfunction
 
-  wire [ `PLS_TAG_W-1:0] bypass_head_tag = bypass_queue_reg[`PLS_SLOT_W+1+:`PLS_TAG_W];
-  wire [`PLS_SLOT_W-1:0] bypass_head_slot = bypass_queue_reg[1+:`PLS_SLOT_W];
-  wire                   bypass_head_member = bypass_queue_reg[0];
+  // BYPASS PACKETS
+  // Two entries, each with its own column. Entry 0 is the older packet, and entry 1 holds a
+  // second one while the first is still open. The newer packet is issued first, so an entry 1
+  // packet ends before entry 0 goes on, except under the finish rule below.
+  reg [2*BYPASS_W-1:0] bypass_queue_reg;
+  reg [2*`PLS_COL_W-1:0] bypass_col_reg;
+  reg [1:0] bypass_count_reg;
+  wire bypass_pick_new;  // entry 1 is issued, else entry 0
+  wire bypass_end;
+
+  wire [BYPASS_W-1:0] bypass_old = bypass_queue_reg[0+:BYPASS_W];
+  wire [BYPASS_W-1:0] bypass_new = bypass_queue_reg[BYPASS_W+:BYPASS_W];
+  wire [BYPASS_W-1:0] bypass_head = bypass_pick_new ? bypass_new : bypass_old;
+  wire [`PLS_TAG_W-1:0] bypass_head_tag = bypass_head[`PLS_SLOT_W+2+:`PLS_TAG_W];
+  wire [`PLS_SLOT_W-1:0] bypass_head_slot = bypass_head[2+:`PLS_SLOT_W];
+  wire bypass_head_member = bypass_head[1];
+  wire bypass_head_fmt = bypass_head[0];
+  wire [ `PLS_COL_W-1:0] bypass_head_col = bypass_pick_new ? bypass_col_reg[`PLS_COL_W+:`PLS_COL_W]
+      : bypass_col_reg[0+:`PLS_COL_W];
+  wire bypass_end_new = bypass_end && bypass_pick_new;
+  wire bypass_end_old = bypass_end && !bypass_pick_new;
+  wire bypass_issue;
+  wire [BYPASS_W-1:0] bypass_entry = {bypass_tag, bypass_slot, bypass_member, bypass_fmt};
 
   assign bypass_can_take = rst_n && bypass_count_reg != 2'd2;
 
@@ -123,19 +159,39 @@ module pls_release_out #(
     if (!rst_n) begin
       bypass_count_reg <= 2'd0;
     end else begin
-      bypass_count_reg <= bypass_count_reg + {1'b0, bypass_push} - {1'b0, bypass_pop};
+      bypass_count_reg <= bypass_count_reg + {1'b0, bypass_push} - {1'b0, bypass_end};
+    end
+  end
+
+  // A push lands in entry 0 when the queue is empty or its only packet ends in that cycle,
+  // and in entry 1 otherwise. When entry 0 ends under the finish rule, entry 1 moves down
+  // with its column.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bypass_col_reg <= {(2 * `PLS_COL_W) {1'b0}};
+    end else begin
+      if (bypass_end_old) begin
+        bypass_col_reg[0+:`PLS_COL_W] <= bypass_col_reg[`PLS_COL_W+:`PLS_COL_W];
+        bypass_col_reg[`PLS_COL_W+:`PLS_COL_W] <= {`PLS_COL_W{1'b0}};
+      end else if (bypass_end_new) begin
+        bypass_col_reg[`PLS_COL_W+:`PLS_COL_W] <= {`PLS_COL_W{1'b0}};
+      end else if (bypass_issue && bypass_pick_new) begin
+        bypass_col_reg[`PLS_COL_W+:`PLS_COL_W] <= bypass_head_col + 1'b1;
+      end else if (bypass_issue) begin
+        bypass_col_reg[0+:`PLS_COL_W] <= bypass_head_col + 1'b1;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (bypass_pop) begin
-      bypass_queue_reg[0+:BYPASS_W] <= bypass_queue_reg[BYPASS_W+:BYPASS_W];
+    if (bypass_end_old) begin
+      bypass_queue_reg[0+:BYPASS_W] <= bypass_new;
     end
     if (bypass_push) begin
-      if (bypass_count_reg == 2'd0 || (bypass_count_reg == 2'd1 && bypass_pop)) begin
-        bypass_queue_reg[0+:BYPASS_W] <= {bypass_tag, bypass_slot, bypass_member};
+      if (bypass_count_reg == 2'd0 || (bypass_count_reg == 2'd1 && bypass_end)) begin
+        bypass_queue_reg[0+:BYPASS_W] <= bypass_entry;
       end else begin
-        bypass_queue_reg[BYPASS_W+:BYPASS_W] <= {bypass_tag, bypass_slot, bypass_member};
+        bypass_queue_reg[BYPASS_W+:BYPASS_W] <= bypass_entry;
       end
     end
   end
@@ -149,9 +205,10 @@ module pls_release_out #(
   wire [DECODER_W-1:0] decoded_head_decoder = decoded_queue_reg[DECODER_LSB+:DECODER_W];
   wire decoded_head_member = decoded_queue_reg[MEMBER_BIT];
   wire decoded_head_final = decoded_queue_reg[FINAL_BIT];
+  wire decoded_head_fmt = decoded_queue_reg[FMT_BIT];
   wire [`PLS_FLIPS_W-1:0] decoded_head_flips = decoded_queue_reg[0+:`PLS_FLIPS_W];
   wire [DECODED_W-1:0] decoded_entry = {
-    decoded_tag, decoded_decoder, decoded_member, decoded_final, decoded_flips
+    decoded_tag, decoded_decoder, decoded_member, decoded_final, decoded_fmt, decoded_flips
   };
 
   assign decoded_can_take = rst_n && decoded_count_reg != 2'd2;
@@ -178,66 +235,80 @@ module pls_release_out #(
   end
 
   // BEAT ISSUE
-  // A waiting bypass packet takes the stream from a decoded packet between beats. When a bypass
-  // packet ends with another one queued, the decoded packet at the queue head, open or not yet
-  // started, is sent to its TLAST first so that back-to-back bypass packets cannot starve it.
-  reg [`PLS_COL_W-1:0] bypass_col_reg;
+  // The newest open bypass packet takes the stream between any two beats, from the other
+  // bypass packet or from the decoded packet. Under back-pressure further releases arrive
+  // before the open packets end, and newest first could then starve the older ones. So once
+  // data out has been back-pressured while a bypass packet was open, the bypass TLAST that
+  // follows makes the decoded packet at the queue head, open or not yet started, and then the
+  // other open bypass packet run to their TLASTs before any newer bypass beat.
   reg [`PLS_COL_W-1:0] decoded_col_reg;
+  reg held_reg;  // a bypass beat was held since the last bypass TLAST
   reg finish_decoded_reg;
+  reg finish_bypass_reg;  // entry 0 runs to its TLAST before entry 1
   reg [PTR_W:0] fifo_count_reg;
   reg [1:0] read_valid_reg;
+  wire head_valid;
+  wire out_valid;
 
   wire [PTR_W:0] in_use = fifo_count_reg + {{PTR_W{1'b0}}, read_valid_reg[0]}
       + {{PTR_W{1'b0}}, read_valid_reg[1]};
   wire credit = in_use < FIFO_DEPTH[PTR_W:0];
   wire bypass_waiting = bypass_count_reg != 2'd0;
   wire decoded_waiting = decoded_count_reg != 2'd0;
-  wire another_bypass = bypass_count_reg == 2'd2 || bypass_push;
-  wire pick_bypass = bypass_waiting && !finish_decoded_reg;
+  wire pick_decoded_first = finish_decoded_reg && decoded_waiting;
+  wire pick_bypass = bypass_waiting && !pick_decoded_first;
+
+  assign bypass_pick_new = bypass_count_reg == 2'd2 && !finish_bypass_reg;
 
   // A stripe member goes to the accumulator, so it needs no room in the beat FIFO. Members
   // come one at a time, because the next one is read only after this one's done.
-  wire bypass_end_col = bypass_head_member ? bypass_col_reg == MEMBER_LAST_COL
-      : bypass_col_reg == LAST_COL;
-  wire decoded_end_col = decoded_head_member ? decoded_col_reg == MEMBER_LAST_COL
-      : decoded_col_reg == LAST_COL;
+  wire bypass_end_col = bypass_head_col == end_col(bypass_head_member, bypass_head_fmt);
+  wire decoded_end_col = decoded_col_reg == end_col(decoded_head_member, decoded_head_fmt);
   wire issue_bypass = pick_bypass && (bypass_head_member || credit);
   wire issue_decoded = !pick_bypass && decoded_waiting && (decoded_head_member || credit);
-  wire bypass_end = issue_bypass && bypass_end_col;
   wire decoded_end = issue_decoded && decoded_end_col;
+  wire bypass_held = bypass_waiting && out_valid && !m_data_tready;
 
-  assign bypass_pop  = bypass_end;
-  assign decoded_pop = decoded_end;
+  assign bypass_issue = issue_bypass;
+  assign bypass_end   = issue_bypass && bypass_end_col;
+  assign decoded_pop  = decoded_end;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      bypass_col_reg <= {`PLS_COL_W{1'b0}};
       decoded_col_reg <= {`PLS_COL_W{1'b0}};
+      held_reg <= 1'b0;
       finish_decoded_reg <= 1'b0;
+      finish_bypass_reg <= 1'b0;
     end else begin
-      if (bypass_end) begin
-        bypass_col_reg <= {`PLS_COL_W{1'b0}};
-      end else if (issue_bypass) begin
-        bypass_col_reg <= bypass_col_reg + 1'b1;
-      end
-
       if (decoded_end) begin
         decoded_col_reg <= {`PLS_COL_W{1'b0}};
       end else if (issue_decoded) begin
         decoded_col_reg <= decoded_col_reg + 1'b1;
       end
 
+      if (bypass_end) begin
+        held_reg <= 1'b0;
+      end else if (bypass_held) begin
+        held_reg <= 1'b1;
+      end
+
       if (decoded_end) begin
         finish_decoded_reg <= 1'b0;
-      end else if (bypass_end && decoded_waiting && another_bypass) begin
+      end else if (bypass_end && held_reg && decoded_waiting) begin
         finish_decoded_reg <= 1'b1;
+      end
+
+      if (bypass_end_old) begin
+        finish_bypass_reg <= 1'b0;
+      end else if (bypass_end_new && held_reg) begin
+        finish_bypass_reg <= 1'b1;
       end
     end
   end
 
   assign raw_rd_en   = issue_bypass;
   assign raw_rd_slot = bypass_head_slot;
-  assign raw_rd_col  = bypass_col_reg;
+  assign raw_rd_col  = bypass_head_col;
 
   wire                   head_bf = decoded_head_decoder[DECODER_W-1];
   wire [`PLS_CORE_W-1:0] head_unit = decoded_head_decoder[STORE_W+:`PLS_CORE_W];
@@ -269,10 +340,25 @@ module pls_release_out #(
 
   reg [2*`PLS_COL_W-1:0] read_col_reg;
 
-  wire [CTX_W-1:0] issue_ctx = issue_bypass
-      ? {bypass_head_tag, 1'b1, {DECODER_W{1'b0}}, bypass_head_member, 1'b0, {`PLS_FLIPS_W{1'b0}}}
-      : {decoded_head_tag, 1'b0, decoded_head_decoder, decoded_head_member, decoded_head_final,
-         decoded_head_flips};
+  wire [CTX_W-1:0] bypass_ctx = {
+    bypass_head_tag,
+    1'b1,
+    {DECODER_W{1'b0}},
+    bypass_head_member,
+    1'b0,
+    bypass_head_fmt,
+    {`PLS_FLIPS_W{1'b0}}
+  };
+  wire [CTX_W-1:0] decoded_ctx = {
+    decoded_head_tag,
+    1'b0,
+    decoded_head_decoder,
+    decoded_head_member,
+    decoded_head_final,
+    decoded_head_fmt,
+    decoded_head_flips
+  };
+  wire [CTX_W-1:0] issue_ctx = issue_bypass ? bypass_ctx : decoded_ctx;
   wire [CTX_W-1:0] arrive_ctx = read_ctx_reg[CTX_W+:CTX_W];
   wire arrive_bypass = arrive_ctx[CTX_BYPASS_BIT];
   reg [Z-1:0] arrive_hd_data;
@@ -290,9 +376,9 @@ module pls_release_out #(
   end
 
   always @(posedge clk) begin
-    read_ctx_reg  <= {read_ctx_reg[0+:CTX_W], issue_ctx};
+    read_ctx_reg <= {read_ctx_reg[0+:CTX_W], issue_ctx};
     read_last_reg <= {read_last_reg[0], bypass_end || decoded_end};
-    read_col_reg  <= {read_col_reg[0+:`PLS_COL_W], issue_bypass ? bypass_col_reg : decoded_col_reg};
+    read_col_reg <= {read_col_reg[0+:`PLS_COL_W], issue_bypass ? bypass_head_col : decoded_col_reg};
   end
 
   // HARD-DECISION SELECT
@@ -322,6 +408,7 @@ module pls_release_out #(
   reg member_done_bypass_reg;
   reg [`PLS_CORE_W-1:0] member_done_core_reg;
   reg member_done_half_reg;
+  reg member_done_fmt_reg;
   reg [`PLS_FLIPS_W-1:0] member_done_flips_reg;
 
   assign acc_xor_en   = member_arrive;
@@ -346,6 +433,7 @@ module pls_release_out #(
       member_done_bypass_reg <= arrive_bypass;
       member_done_core_reg <= arrive_unit;
       member_done_half_reg <= arrive_decoder[0];
+      member_done_fmt_reg <= arrive_ctx[FMT_BIT];
       member_done_flips_reg <= arrive_ctx[0+:`PLS_FLIPS_W];
     end
   end
@@ -355,6 +443,7 @@ module pls_release_out #(
   assign member_done_bypass = member_done_bypass_reg;
   assign member_done_core = member_done_core_reg;
   assign member_done_half = member_done_half_reg;
+  assign member_done_fmt = member_done_fmt_reg;
   assign member_done_flips = member_done_flips_reg;
 
   // BEAT FIFO
@@ -364,11 +453,12 @@ module pls_release_out #(
 
   wire fifo_push = read_valid_reg[1] && !arrive_member;
   wire [BEAT_W-1:0] head_beat = fifo_reg[fifo_head_reg*BEAT_W+:BEAT_W];
-  wire head_valid = fifo_count_reg != {(PTR_W + 1) {1'b0}};
   wire head_last = head_beat[BEAT_CTX_W];
   wire [BEAT_CTX_W-1:0] head_ctx = head_beat[BEAT_CTX_W-1:0];
   wire head_final = head_ctx[FINAL_BIT];
-  wire out_valid = head_valid && (!head_last || (head_final ? allow_final_last : allow_last));
+
+  assign head_valid = fifo_count_reg != {(PTR_W + 1) {1'b0}};
+  assign out_valid  = head_valid && (!head_last || (head_final ? allow_final_last : allow_last));
   wire fifo_pop = out_valid && m_data_tready;
 
   always @(posedge clk) begin
@@ -408,6 +498,7 @@ module pls_release_out #(
   assign retire_tag = m_data_tid;
   assign retire_bypass = head_ctx[BEAT_BYPASS_BIT];
   assign retire_decoder = head_ctx[BEAT_DECODER_LSB+:DECODER_W];
+  assign retire_fmt = head_ctx[FMT_BIT];
   assign retire_flips = head_ctx[0+:`PLS_FLIPS_W];
 
 endmodule

@@ -61,7 +61,7 @@ module pls_release_checker #(
     input wire [      `PLS_TAG_W-1:0] verdict_tag,
     input wire                        verdict_member,
     input wire                        out_bypass_end,
-    input wire                        out_another_bypass,
+    input wire                        out_held,
     input wire                        out_decoded_waiting,
     input wire                        out_decoded_head_member,
     input wire [      `PLS_TAG_W-1:0] out_decoded_head_tag,
@@ -73,7 +73,7 @@ module pls_release_checker #(
   logic started = 1'b0;
   always @(posedge clk) started <= 1'b1;
 
-  localparam integer MAX_OPEN = 2;
+  localparam integer MAX_OPEN = 3;  // two bypass packets and one decoded
   localparam integer BEAT_W = 8;
 
   default clocking cb @(posedge clk);
@@ -85,6 +85,7 @@ module pls_release_checker #(
   logic [`PLS_TAGS-1:0] member_open;  // member release accepted, done not yet reported
   logic final_open;
   logic [`PLS_TAG_W-1:0] final_tag;
+  logic [`PLS_TAGS-1:0] packet_2k;  // format of the tag's release
   int open_count;
 
   wire rel_take = s_rel_valid && s_rel_ready;
@@ -159,11 +160,12 @@ module pls_release_checker #(
   a_id_is_user :
   assert property (disable iff (!rst_n || !started) m_data_tvalid |-> m_data_tid == m_data_tuser);
 
-  a_last_on_beat_129 :
-  assert property (disable iff (!rst_n || !started)
-                   data_beat |-> m_data_tlast == (tag_beats == `PLS_INFO_COLS - 1));
+  // TLAST on beat 129, or on beat 64 of a 2 KiB codeword
+  a_last_on_last_info_beat :
+  assert property (disable iff (!rst_n || !started) data_beat |-> m_data_tlast == (tag_beats
+      == (packet_2k[m_data_tid] ? `PLS_INFO_COLS_2K - 1 : `PLS_INFO_COLS - 1)));
 
-  a_two_open_at_most :
+  a_three_open_at_most :
   assert property (disable iff (!rst_n || !started) open_count <= MAX_OPEN);
 
   // RELEASE REQUESTS AND REPORTS
@@ -476,15 +478,14 @@ module pls_release_checker #(
       s_brel_valid && s_rel_valid && !s_rel_bypass && frel_take);
 
   // FAIRNESS
-  // From a bypass TLAST issued while another bypass waits and a decoded packet is open or
-  // queued to start, the decoded TLAST leaves within FAIR_BOUND cycles in which data out and
-  // both done ports are ready. The formal proof gives the bound as four cycles per column plus
-  // FAIR_SLACK.
+  // From a bypass TLAST issued after back-pressure held a bypass packet, with a decoded packet
+  // open or queued to start, the decoded TLAST leaves within FAIR_BOUND cycles in which data out
+  // and both done ports are ready. The formal proof gives the bound as four cycles per column
+  // plus FAIR_SLACK.
   localparam integer FAIR_SLACK = 12;
   localparam integer FAIR_BOUND = 4 * `PLS_INFO_COLS + FAIR_SLACK;
 
-  wire fair_start = out_bypass_end && out_decoded_waiting && out_another_bypass
-      && !out_decoded_head_member;
+  wire fair_start = out_bypass_end && out_decoded_waiting && out_held && !out_decoded_head_member;
   wire all_ready = m_data_tready && m_rdone_ready && m_fdone_ready;
   logic fair;
   logic [`PLS_TAG_W-1:0] fair_tag;
@@ -514,12 +515,16 @@ module pls_release_checker #(
   // Counted at the data-out port, so member reads, which never leave it, are not counted. The
   // bound holds only for a wait with data out ready in every cycle, so a cycle without ready
   // drops the check of the open packet until its TLAST, and the next one is checked afresh.
+  // Packets of one size give the bound of release 1.1, and a 2 KiB packet among them the
+  // mixed-size bound of the interface note.
   localparam integer OPEN_BYPASS_BOUND = 19;
+  localparam integer OPEN_BYPASS_BOUND_MIXED = 29;
 
   logic [`PLS_TAGS-1:0] bypass_packet;  // the tag's packet is released as read
   logic open_decoded;
   logic [`PLS_TAG_W-1:0] open_decoded_tag;
   logic open_decoded_ready;  // data out ready in every cycle since its first beat
+  logic open_decoded_mixed;  // a 2 KiB packet came into the count
   int open_decoded_bypasses;
 
   wire packet_start = data_beat && tag_beats == 0;
@@ -536,6 +541,13 @@ module pls_release_checker #(
     end else begin
       if (rel_take) begin
         bypass_packet[s_rel_tag] <= s_rel_bypass;
+        packet_2k[s_rel_tag] <= pls_release.s_rel_fmt;
+      end
+      if (pls_release.s_brel_valid && pls_release.s_brel_ready) begin
+        packet_2k[pls_release.s_brel_tag] <= pls_release.s_brel_fmt;
+      end
+      if (frel_take) begin
+        packet_2k[s_frel_tag] <= pls_release.s_frel_fmt;
       end
       if (pass_take) begin
         bypass_packet[verdict_tag] <= 1'b0;
@@ -544,6 +556,7 @@ module pls_release_checker #(
         open_decoded <= 1'b1;
         open_decoded_tag <= m_data_tid;
         open_decoded_ready <= 1'b1;
+        open_decoded_mixed <= packet_2k[m_data_tid];
         open_decoded_bypasses <= 0;
       end else if (open_decoded) begin
         if (data_beat && m_data_tlast && m_data_tid == open_decoded_tag) begin
@@ -554,6 +567,7 @@ module pls_release_checker #(
         end
         if (bypass_start) begin
           open_decoded_bypasses <= open_decoded_bypasses + 1;
+          if (packet_2k[m_data_tid]) open_decoded_mixed <= 1'b1;
         end
       end
     end
@@ -561,7 +575,8 @@ module pls_release_checker #(
 
   a_open_decoded_bypass_bound :
   assert property (disable iff (!rst_n || !started)
-                   bypass_start && open_checked |-> open_decoded_bypasses < OPEN_BYPASS_BOUND);
+                   bypass_start && open_checked |-> open_decoded_bypasses < (
+      (open_decoded_mixed || packet_2k[m_data_tid]) ? OPEN_BYPASS_BOUND_MIXED : OPEN_BYPASS_BOUND));
 
   a_fdone_valid_hold :
   assert property (disable iff (!rst_n || !started) m_fdone_valid && !m_fdone_ready |=> m_fdone_valid
@@ -578,7 +593,7 @@ module pls_release_checker #(
   // A bypass packet starts while a decoded packet is open.
   c_bypass_between_decoded_beats :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
-      pls_release.u_out.issue_bypass && pls_release.u_out.bypass_col_reg == {`PLS_COL_W{1'b0}}
+      pls_release.u_out.issue_bypass && pls_release.u_out.bypass_head_col == {`PLS_COL_W{1'b0}}
       && pls_release.u_out.decoded_col_reg != {`PLS_COL_W{1'b0}}
       && !pls_release.u_out.bypass_head_member);
 
@@ -629,7 +644,7 @@ module pls_release_checker #(
   cover property (@(posedge clk) disable iff (!rst_n || !started)
       pls_release.u_check.synd_valid && pls_release.u_check.synd_weight == {`PLS_WEIGHT_W{1'b0}}
       && pls_release.u_check.crc_ok_reg && cover_parity_only_reg
-      && !pls_release.u_check.held_ctx_reg[0]);
+      && !pls_release.u_check.held_ctx_reg[1]);
 
 endmodule
 
@@ -692,7 +707,7 @@ bind pls_release pls_release_checker #(
     .verdict_tag(verdict_tag),
     .verdict_member(verdict_member),
     .out_bypass_end(u_out.bypass_end),
-    .out_another_bypass(u_out.another_bypass),
+    .out_held(u_out.held_reg),
     .out_decoded_waiting(u_out.decoded_waiting),
     .out_decoded_head_member(u_out.decoded_head_member),
     .out_decoded_head_tag(u_out.decoded_head_tag),

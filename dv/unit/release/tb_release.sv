@@ -31,6 +31,8 @@ module tb_release #(
   localparam int OpenBypassBound = 19;
   localparam int OpenGapBeats = 7;
 
+  localparam longint NotTaken = 64'h0000_0100_0000_0000;  // request cycle before the handshake
+
   localparam int KindBypass = 0;
   localparam int KindDecoded = 1;
   localparam int KindMemberBypass = 2;  // stripe member released as read
@@ -55,12 +57,14 @@ module tb_release #(
   logic [ `PLS_CORE_W-1:0] s_rel_core;
   logic                    s_rel_half;
   logic                    s_rel_member;
+  logic                    s_rel_fmt;
   logic                          s_brel_valid;
   logic                          s_brel_ready;
   logic [        `PLS_TAG_W-1:0] s_brel_tag;
   logic [       `PLS_SLOT_W-1:0] s_brel_slot;
   logic [  `PLS_BF_ENGINE_W-1:0] s_brel_engine;
   logic [     `PLS_BF_BUF_W-1:0] s_brel_buffer;
+  logic                          s_brel_fmt;
   logic                          m_bver_valid;
   logic [        `PLS_TAG_W-1:0] m_bver_tag;
   logic                          m_bver_pass;
@@ -78,6 +82,7 @@ module tb_release #(
   logic                    s_frel_valid;
   logic                    s_frel_ready;
   logic [  `PLS_TAG_W-1:0] s_frel_tag;
+  logic                    s_frel_fmt;
   logic                    m_fdone_valid;
   logic                    m_fdone_ready;
   logic                    m_fdone_pass;
@@ -94,6 +99,7 @@ module tb_release #(
   logic [  `PLS_TAG_W-1:0] m_rdone_tag;
   logic                    m_rdone_pass;
   logic [`PLS_FLIPS_W-1:0] m_rdone_flips;
+  logic                    m_rdone_fmt;
   logic                    hd_free_valid;
   logic [ `PLS_CORE_W-1:0] hd_free_core;
   logic                    hd_free_half;
@@ -135,18 +141,21 @@ module tb_release #(
       .s_rel_core(s_rel_core),
       .s_rel_half(s_rel_half),
       .s_rel_member(s_rel_member),
+      .s_rel_fmt(s_rel_fmt),
       .s_brel_valid(s_brel_valid),
       .s_brel_ready(s_brel_ready),
       .s_brel_tag(s_brel_tag),
       .s_brel_slot(s_brel_slot),
       .s_brel_engine(s_brel_engine),
       .s_brel_buffer(s_brel_buffer),
+      .s_brel_fmt(s_brel_fmt),
       .m_bver_valid(m_bver_valid),
       .m_bver_tag(m_bver_tag),
       .m_bver_pass(m_bver_pass),
       .s_frel_valid(s_frel_valid),
       .s_frel_ready(s_frel_ready),
       .s_frel_tag(s_frel_tag),
+      .s_frel_fmt(s_frel_fmt),
       .m_fdone_valid(m_fdone_valid),
       .m_fdone_ready(m_fdone_ready),
       .m_fdone_pass(m_fdone_pass),
@@ -155,6 +164,7 @@ module tb_release #(
       .m_rdone_tag(m_rdone_tag),
       .m_rdone_pass(m_rdone_pass),
       .m_rdone_flips(m_rdone_flips),
+      .m_rdone_fmt(m_rdone_fmt),
       .hd_free_valid(hd_free_valid),
       .hd_free_core(hd_free_core),
       .hd_free_half(hd_free_half),
@@ -232,6 +242,7 @@ module tb_release #(
     longint first_beat;  // cycle of the first data-out beat
     bit timed;  // first-beat latency is checked
     int word;  // model handle of a member's codeword as it is added
+    bit fmt;  // codeword format
   } release_t;
 
   release_t jobs[Tags];
@@ -314,6 +325,40 @@ module tb_release #(
   int open_bypass_max = 0;  // of the packets with data out always ready
   int open_checked = 0;
   int last_tag = -1;  // tag of the last release request taken
+  int fmt2k_percent;  // requests of 2 KiB codewords
+  bit next_fmt = 1'b0;  // format of the next request when fmt_forced
+  bit fmt_forced = 1'b0;
+  bit stripe_fmt = 1'b0;
+  int packets_2k = 0;  // 2 KiB packets sent whole
+  int done_2k = 0;  // 2 KiB release reports
+  int pass_2k = 0;
+  int fail_2k = 0;
+  longint held_cycles[$];  // cycles with data out valid and not ready since the last bypass TLAST
+  longint bypass_last_out = -1;  // output cycle of the last bypass TLAST
+  int finish_old = -1;  // bypass packet that must end before any newer bypass beat
+  int finish_old_events = 0;
+  int two_bypass_open = 0;  // bypass first beats sent while another bypass packet was open
+  int dr22_checked = 0;  // clean 2 KiB first beats timed behind a 4 KiB bypass packet
+  int dr22_latency_max = 0;
+  bit newest_timed = 1'b0;  // a bypass is timed also while another one is open
+  int refused = 0;  // bypass requests that waited at the port
+
+  function automatic int info_cols_of(input bit fmt);
+    return fmt ? `PLS_INFO_COLS_2K : InfoCols;
+  endfunction
+
+  function automatic int cols_of(input bit fmt);
+    return fmt ? `PLS_COLS_2K : Cols;
+  endfunction
+
+  function automatic int job_info_cols(input int tag);
+    return info_cols_of(jobs[tag].fmt);
+  endfunction
+
+  function automatic bit pick_fmt();
+    if (fmt_forced) return next_fmt;
+    return $urandom_range(99) < fmt2k_percent;
+  endfunction
 
   function automatic bit is_member(input int kind);
     return kind == KindMemberBypass || kind == KindMemberDecoded;
@@ -327,7 +372,7 @@ module tb_release #(
     for (int tag = 0; tag < Tags; tag++) begin
       if (jobs[tag].active && (jobs[tag].kind == KindDecoded || jobs[tag].kind == KindBf)
           && jobs[tag].beats > 0
-          && jobs[tag].beats < InfoCols)
+          && jobs[tag].beats < job_info_cols(tag))
         return tag;
     end
     return -1;
@@ -350,8 +395,32 @@ module tb_release #(
     if (test_name != "fairness_start") return -1;
     for (int tag = 0; tag < Tags; tag++) begin
       if (jobs[tag].active && jobs[tag].kind == KindDecoded && jobs[tag].pass
-          && jobs[tag].beats < InfoCols && jobs[tag].requested + CheckLatency <= cutoff)
+          && jobs[tag].beats < job_info_cols(tag) && jobs[tag].requested + CheckLatency <= cutoff)
         return tag;
+    end
+    return -1;
+  endfunction
+
+  // Back-pressure held a bypass packet before the issue of the given bypass packet's TLAST:
+  // data out was valid and not ready in a cycle after that packet was taken, after the previous
+  // bypass TLAST left and before the cutoff, a cycle in which that TLAST had surely not been
+  // issued yet.
+  function automatic bit held_before(input int tag, input longint cutoff);
+    foreach (held_cycles[index]) begin
+      if (held_cycles[index] > jobs[tag].requested && held_cycles[index] > bypass_last_out
+          && held_cycles[index] < cutoff)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // The other bypass packet taken before the given one and still open
+  function automatic int older_bypass(input int tag, input longint cutoff);
+    for (int other = 0; other < Tags; other++) begin
+      if (other != tag && jobs[other].active && jobs[other].kind == KindBypass
+          && jobs[other].requested < jobs[tag].requested && jobs[other].requested < cutoff
+          && jobs[other].beats < job_info_cols(other))
+        return other;
     end
     return -1;
   endfunction
@@ -506,7 +575,8 @@ module tb_release #(
     for (int engine = 0; engine < BF_ENGINES; engine++) begin
       if (rst_n && chk_bf_rd_en[engine]) begin
         index = engine * BfBuffers + chk_bf_rd_buffer;
-        if (chk_bf_rd_buffer >= BfBuffers || chk_bf_rd_col >= Cols || bf_owner[index] < 0
+        if (chk_bf_rd_buffer >= BfBuffers || bf_owner[index] < 0
+            || chk_bf_rd_col >= cols_of(jobs[bf_owner[index]].fmt)
             || jobs[bf_owner[index]].verdict) begin
           fail($sformatf("check read of BF buffer %0d/%0d not held for a check", engine,
                          chk_bf_rd_buffer));
@@ -516,8 +586,8 @@ module tb_release #(
       end
       if (rst_n && out_bf_rd_en[engine]) begin
         index = engine * BfBuffers + out_bf_rd_buffer;
-        if (out_bf_rd_buffer >= BfBuffers || out_bf_rd_col >= InfoCols || bf_owner[index] < 0
-            || !jobs[bf_owner[index]].pass) begin
+        if (out_bf_rd_buffer >= BfBuffers || bf_owner[index] < 0
+            || out_bf_rd_col >= job_info_cols(bf_owner[index]) || !jobs[bf_owner[index]].pass) begin
           fail($sformatf("output read of BF buffer %0d/%0d not passed", engine,
                          out_bf_rd_buffer));
         end else begin
@@ -541,13 +611,21 @@ module tb_release #(
     return tag >= 0 && jobs[tag].active && jobs[tag].kind == kind;
   endfunction
 
+  function automatic int slot_info_cols(input int slot);
+    return slot_owner[slot] >= 0 ? job_info_cols(slot_owner[slot]) : 0;
+  endfunction
+
+  function automatic int slot_cols(input int slot);
+    return slot_owner[slot] >= 0 ? cols_of(jobs[slot_owner[slot]].fmt) : 0;
+  endfunction
+
   always @(posedge clk) begin
     chk_raw_out <= chk_raw_stage;
     out_raw_out <= out_raw_stage;
     chk_hd_out  <= chk_hd_stage;
     out_hd_out  <= out_hd_stage;
     if (rst_n && chk_raw_rd_en) begin
-      if (chk_raw_rd_col >= Cols || !(owns_slot(chk_raw_rd_slot, KindDecoded)
+      if (chk_raw_rd_col >= slot_cols(chk_raw_rd_slot) || !(owns_slot(chk_raw_rd_slot, KindDecoded)
           || owns_slot(chk_raw_rd_slot, KindMemberDecoded) || owns_slot(chk_raw_rd_slot, KindBf)))
       begin
         fail($sformatf(
@@ -559,8 +637,9 @@ module tb_release #(
       chk_raw_stage <= slot_mem[chk_raw_rd_slot][chk_raw_rd_col];
     end
     if (rst_n && out_raw_rd_en) begin
-      if (!(out_raw_rd_col < InfoCols && owns_slot(out_raw_rd_slot, KindBypass))
-          && !(out_raw_rd_col < Cols && owns_slot(out_raw_rd_slot, KindMemberBypass))) begin
+      if (!(out_raw_rd_col < slot_info_cols(out_raw_rd_slot) && owns_slot(out_raw_rd_slot, KindBypass))
+          && !(out_raw_rd_col < slot_cols(out_raw_rd_slot)
+               && owns_slot(out_raw_rd_slot, KindMemberBypass))) begin
         fail($sformatf(
              "output read of slot %0d column %0d not held for a bypass",
              out_raw_rd_slot,
@@ -571,14 +650,16 @@ module tb_release #(
     end
     for (int core = 0; core < NUM_CORES; core++) begin
       if (rst_n && chk_hd_rd_en[core]) begin
-        if (half_owner[2*core+chk_hd_rd_half] < 0 || chk_hd_rd_col >= Cols) begin
+        if (half_owner[2*core+chk_hd_rd_half] < 0
+            || chk_hd_rd_col >= cols_of(jobs[half_owner[2*core+chk_hd_rd_half]].fmt)) begin
           fail($sformatf("check read of free half %0d/%0d", core, chk_hd_rd_half));
         end
         chk_hd_stage[core*Z+:Z] <= hd_mem[2*core+chk_hd_rd_half][chk_hd_rd_col];
       end
       if (rst_n && out_hd_rd_en[core]) begin
-        if (half_owner[2*core+out_hd_rd_half] < 0 || out_hd_rd_col >= Cols
-            || (out_hd_rd_col >= InfoCols
+        if (half_owner[2*core+out_hd_rd_half] < 0
+            || out_hd_rd_col >= cols_of(jobs[half_owner[2*core+out_hd_rd_half]].fmt)
+            || (out_hd_rd_col >= job_info_cols(half_owner[2*core+out_hd_rd_half])
                 && jobs[half_owner[2*core+out_hd_rd_half]].kind != KindMemberDecoded)) begin
           fail($sformatf("output read of free half %0d/%0d", core, out_hd_rd_half));
         end
@@ -627,45 +708,80 @@ module tb_release #(
     end
 
     if (rst_n && open_tag >= 0 && !m_data_tready) open_ready = 1'b0;
+    if (rst_n && m_data_tvalid && !m_data_tready) held_cycles.push_back(cycle);
 
     if (rst_n && m_data_tvalid && m_data_tready) begin
       tag = m_data_tid;
       beat_count++;
-      if (!jobs[tag].active || jobs[tag].beats >= InfoCols || is_member(jobs[tag].kind)
+      if (!jobs[tag].active || jobs[tag].beats >= job_info_cols(tag) || is_member(jobs[tag].kind)
           || (jobs[tag].kind != KindBypass && !jobs[tag].pass) || jobs[tag].fallback
           || (jobs[tag].kind == KindBf && !jobs[tag].verdict)) begin
         fail($sformatf("data beat for tag %0d not due", tag));
       end else begin
+        // Stream order is issue order, and a TLAST is issued only after the beat OutputAhead
+        // places ahead of it has left, so anything seen by that beat's cycle came before the
+        // TLAST's issue. Where back-pressure surely held a bypass packet before a bypass TLAST,
+        // the decoded packet then open, or queued in fairness_start, and after it the older
+        // open bypass packet must end before any newer bypass beat.
         if (finish_tag >= 0 && tag != finish_tag) begin
-          fail($sformatf("bypass tag %0d sent before decoded tag %0d finished", tag, finish_tag));
-        end
-        if (jobs[tag].kind == KindBypass && jobs[tag].beats == 0 && open_decoded() >= 0)
-          preemptions++;
-        if (jobs[tag].kind == KindBypass && m_data_tlast && open_decoded() >= 0 && bypass_waiting()) begin
-          finish_tag = open_decoded();
-          fairness_events++;
+          fail($sformatf("tag %0d sent before decoded tag %0d finished", tag, finish_tag));
+          finish_tag = -1;
         end
         if (tag == finish_tag && m_data_tlast) finish_tag = -1;
-
-        // Stream order is issue order, and a TLAST is issued only after the beat OutputAhead
-        // places ahead of it has left, so anything taken by that beat's cycle was there at the
-        // TLAST's issue.
         if (due_tag >= 0 && tag != due_tag) begin
-          fail($sformatf("bypass tag %0d sent before due decoded tag %0d finished", tag, due_tag));
+          fail($sformatf("tag %0d sent before due decoded tag %0d finished", tag, due_tag));
           due_tag = -1;
         end
         if (tag == due_tag && m_data_tlast) due_tag = -1;
+        if (finish_old >= 0 && tag != finish_old && jobs[tag].kind == KindBypass) begin
+          fail($sformatf("bypass tag %0d sent before older bypass tag %0d finished", tag,
+                         finish_old));
+          finish_old = -1;
+        end
+        if (tag == finish_old && m_data_tlast) finish_old = -1;
+        if (jobs[tag].kind == KindBypass && jobs[tag].beats == 0 && open_decoded() >= 0)
+          preemptions++;
+        if (jobs[tag].kind == KindBypass && jobs[tag].beats == 0) begin
+          for (int other = 0; other < Tags; other++) begin
+            if (other != tag && jobs[other].active && jobs[other].kind == KindBypass
+                && jobs[other].beats > 0) begin
+              two_bypass_open++;
+              break;
+            end
+          end
+        end
         if (jobs[tag].kind == KindBypass && m_data_tlast && out_cycles[0] >= 0
-            && queued_decoded(out_cycles[0]) >= 0 && bypass_taken_before(tag, out_cycles[0])) begin
-          due_tag = queued_decoded(out_cycles[0]);
-          due_events++;
-          if (jobs[due_tag].beats == 0) due_started++;
+            && held_before(tag, out_cycles[0])) begin
+          if (open_decoded() >= 0) begin
+            finish_tag = open_decoded();
+            fairness_events++;
+          end else if (queued_decoded(out_cycles[0]) >= 0) begin
+            due_tag = queued_decoded(out_cycles[0]);
+            due_events++;
+            if (jobs[due_tag].beats == 0) due_started++;
+          end
+          if (finish_old < 0 && older_bypass(tag, out_cycles[0]) >= 0) begin
+            finish_old = older_bypass(tag, out_cycles[0]);
+            finish_old_events++;
+          end
+        end
+        if (jobs[tag].kind == KindBypass && m_data_tlast) begin
+          bypass_last_out = cycle;
+          held_cycles.delete();
         end
         for (int index = 0; index < OutputAhead - 1; index++)
           out_cycles[index] = out_cycles[index+1];
         out_cycles[OutputAhead-1] = cycle;
         if (jobs[tag].beats == 0 && jobs[tag].timed) begin
           latency = int'(cycle - jobs[tag].requested);
+          for (int other = 0; other < Tags; other++) begin
+            if (other != tag && jobs[other].active && jobs[other].kind == KindBypass
+                && jobs[other].beats > 0 && jobs[other].beats < job_info_cols(other)) begin
+              dr22_checked++;
+              if (latency > dr22_latency_max) dr22_latency_max = latency;
+              break;
+            end
+          end
           if (decoded_streaming) begin
             preempt_checked++;
             if (latency > preempt_max) preempt_max = latency;
@@ -683,8 +799,9 @@ module tb_release #(
                              : hd_mem[2*jobs[tag].core+jobs[tag].half][jobs[tag].beats])) begin
           fail($sformatf("tag %0d beat %0d data differs", tag, jobs[tag].beats));
         end
-        if (m_data_tlast != (jobs[tag].beats == InfoCols - 1))
+        if (m_data_tlast != (jobs[tag].beats == job_info_cols(tag) - 1))
           fail($sformatf("tag %0d TLAST on beat %0d", tag, jobs[tag].beats));
+        if (m_data_tlast && jobs[tag].fmt) packets_2k++;
         if (m_data_tuser != m_data_tid) fail("TUSER differs from TID");
         check_open_packet(tag);
         jobs[tag].beats++;
@@ -697,7 +814,8 @@ module tb_release #(
       tag  = half_owner[half];
       if (tag < 0) begin
         fail($sformatf("free of half %0d/%0d not held", hd_free_core, hd_free_half));
-      end else if (jobs[tag].pass && !is_member(jobs[tag].kind) && jobs[tag].beats != InfoCols) begin
+      end else if (jobs[tag].pass && !is_member(jobs[tag].kind)
+                   && jobs[tag].beats != job_info_cols(tag)) begin
         fail($sformatf("half of tag %0d freed before its last beat", tag));
       end else begin
         jobs[tag].freed  = 1;
@@ -713,7 +831,7 @@ module tb_release #(
         tag = bf_owner[index];
         if (!jobs[tag].verdict) begin
           fail($sformatf("BF buffer of tag %0d freed before its verdict", tag));
-        end else if (jobs[tag].pass && jobs[tag].beats != InfoCols) begin
+        end else if (jobs[tag].pass && jobs[tag].beats != job_info_cols(tag)) begin
           fail($sformatf("BF buffer of tag %0d freed before its last beat", tag));
         end
         jobs[tag].freed = 1;
@@ -736,8 +854,16 @@ module tb_release #(
           fail($sformatf("tag %0d pass %0d, model %0d", tag, m_rdone_pass, jobs[tag].pass));
         if (m_rdone_flips != jobs[tag].flips)
           fail($sformatf("tag %0d flips %0d, model %0d", tag, m_rdone_flips, jobs[tag].flips));
-        if (jobs[tag].pass && !is_member(jobs[tag].kind) && jobs[tag].beats != InfoCols)
+        if (jobs[tag].pass && !is_member(jobs[tag].kind) && jobs[tag].beats != job_info_cols(tag))
           fail($sformatf("tag %0d done after %0d beats", tag, jobs[tag].beats));
+        if (m_rdone_fmt != jobs[tag].fmt)
+          fail($sformatf("tag %0d release done format %0d, %0d requested", tag, m_rdone_fmt,
+                         jobs[tag].fmt));
+        if (jobs[tag].fmt) begin
+          done_2k++;
+          if (m_rdone_pass) pass_2k++;
+          else fail_2k++;
+        end
         if (is_member(jobs[tag].kind) && jobs[tag].pass) begin
           void'(pls_cw_xor(acc_expect, jobs[tag].word));
           member_added++;
@@ -762,7 +888,7 @@ module tb_release #(
       end else begin
         if (m_fdone_pass != jobs[tag].pass)
           fail($sformatf("final pass %0d, model %0d", m_fdone_pass, jobs[tag].pass));
-        if (jobs[tag].pass && jobs[tag].beats != InfoCols)
+        if (jobs[tag].pass && jobs[tag].beats != job_info_cols(tag))
           fail($sformatf("final done after %0d beats", jobs[tag].beats));
         if (m_fdone_pass) final_pass_count++;
         jobs[tag].active = 0;
@@ -784,7 +910,8 @@ module tb_release #(
   function automatic void load_word(input int handle, input int target, input int index);
     bit [255:0] column;
     for (int col = 0; col < Cols; col++) begin
-      void'(pls_cw_get_col(handle, col, column));
+      column = '0;
+      if (col < cols_of(pls_cw_get_format(handle))) void'(pls_cw_get_col(handle, col, column));
       case (target)
         ToSlot: slot_mem[index][col] = column[Z-1:0];
         ToBuffer: bf_mem[index][col] = column[Z-1:0];
@@ -796,7 +923,7 @@ module tb_release #(
   // The raw read as it stands in a slot, for a core decode after a failed BF check
   function automatic void read_slot(input int handle, input int slot);
     bit [255:0] column;
-    for (int col = 0; col < Cols; col++) begin
+    for (int col = 0; col < cols_of(pls_cw_get_format(handle)); col++) begin
       column = '0;
       column[Z-1:0] = slot_mem[slot][col];
       void'(pls_cw_set_col(handle, col, column));
@@ -850,7 +977,17 @@ module tb_release #(
                                input bit fallback = 1'b0);
     int decoded = pls_cw_alloc();
     int raw = pls_cw_alloc();
+    int cols;
+    int info_cols;
+    bit fmt;
+    fmt = fallback ? jobs[tag].fmt : is_member(kind) ? stripe_fmt : pick_fmt();
+    cols = cols_of(fmt);
+    info_cols = info_cols_of(fmt);
+    void'(pls_cw_set_format(decoded, int'(fmt)));
+    void'(pls_cw_set_format(raw, int'(fmt)));
     void'(pls_cw_random(decoded, 1));
+    jobs[tag].fmt = fmt;
+    jobs[tag].requested = NotTaken;
     jobs[tag].was_bf = fallback;
     jobs[tag].active = 1;
     jobs[tag].kind = kind;
@@ -863,7 +1000,7 @@ module tb_release #(
     if (from_slot(kind)) begin
       // A member read as read can still be wrong, because nothing checks it on the way in.
       if (kind == KindMemberBypass && $urandom_range(99) < fail_percent / 3)
-        void'(pls_cw_flip_n(decoded, 1, 0, Cols - 1));
+        void'(pls_cw_flip_n(decoded, 1, 0, cols - 1));
       load_word(decoded, ToSlot, slot);
       jobs[tag].pass  = 1;
       jobs[tag].flips = 0;
@@ -871,15 +1008,15 @@ module tb_release #(
     end else begin
       if ($urandom_range(99) < fail_percent) begin
         if ($urandom_range(1) == 0)
-          void'(pls_cw_flip_n(decoded, $urandom_range(8, 1), 0, Cols - 1));
+          void'(pls_cw_flip_n(decoded, $urandom_range(8, 1), 0, cols - 1));
         else void'(pls_cw_random(decoded, 0));
       end
       if (fallback) begin
         read_slot(raw, slot);
       end else begin
         void'(pls_cw_copy(raw, decoded));
-        if (parity_only) void'(pls_cw_flip_n(raw, $urandom_range(1, 40), InfoCols, Cols - 1));
-        else void'(pls_cw_flip_n(raw, $urandom_range(400), 0, Cols - 1));
+        if (parity_only) void'(pls_cw_flip_n(raw, $urandom_range(1, 40), info_cols, cols - 1));
+        else void'(pls_cw_flip_n(raw, $urandom_range(fmt ? 200 : 400), 0, cols - 1));
         load_word(raw, ToSlot, slot);
       end
       jobs[tag].pass  = pls_cw_syndrome_weight(decoded) == 0 && pls_cw_crc_pass(decoded) == 1;
@@ -932,6 +1069,7 @@ module tb_release #(
     s_rel_tag <= tag[`PLS_TAG_W-1:0];
     s_rel_bypass <= from_slot(kind);
     s_rel_member <= is_member(kind);
+    s_rel_fmt <= jobs[tag].fmt;
     s_rel_slot <= slot[`PLS_SLOT_W-1:0];
     s_rel_core <= jobs[tag].core[`PLS_CORE_W-1:0];
     s_rel_half <= jobs[tag].half[0];
@@ -943,7 +1081,8 @@ module tb_release #(
     port_busy = 1'b0;
     last_tag = tag;
     jobs[tag].requested = cycle;
-    jobs[tag].timed = timed && kind == KindBypass && bypass_open == 0 && data_ready_percent == 100;
+    jobs[tag].timed = timed && kind == KindBypass && (bypass_open == 0 || newest_timed)
+        && data_ready_percent == 100;
     if (kind == KindBypass) bypass_open++;
     @(negedge clk);
   endtask
@@ -969,6 +1108,7 @@ module tb_release #(
     s_brel_slot <= slot[`PLS_SLOT_W-1:0];
     s_brel_engine <= jobs[tag].core[`PLS_BF_ENGINE_W-1:0];
     s_brel_buffer <= jobs[tag].half[`PLS_BF_BUF_W-1:0];
+    s_brel_fmt <= jobs[tag].fmt;
     do @(posedge clk); while (!(s_brel_valid && s_brel_ready));
     s_brel_valid <= 1'b0;
     bf_port_busy = 1'b0;
@@ -1003,8 +1143,12 @@ module tb_release #(
     int tag = stripe_tag;
     wait (!jobs[tag].active);
     @(negedge clk);
-    even = (members % 2 == 0) ^ ($urandom_range(99) < 15);
+    // The accumulator here starts from the 4 KiB constant codeword, so a 2 KiB stripe always
+    // starts from zero, and its final check fails for an even member count.
+    stripe_fmt = pick_fmt();
+    even = !stripe_fmt && ((members % 2 == 0) ^ ($urandom_range(99) < 15));
     if (acc_expect < 0) acc_expect = pls_cw_alloc();
+    void'(pls_cw_set_format(acc_expect, int'(stripe_fmt)));
     if (even) void'(pls_cw_rebuild_init(acc_expect));
     else void'(pls_cw_zero(acc_expect));
     acc_start <= 1'b1;
@@ -1018,12 +1162,13 @@ module tb_release #(
       wait (!jobs[tag].active);
     end
     @(negedge clk);
-    for (int col = 0; col < Cols; col++) begin
+    for (int col = 0; col < cols_of(stripe_fmt); col++) begin
       bit [255:0] column;
       void'(pls_cw_get_col(acc_expect, col, column));
       final_mem[col] = column[Z-1:0];
     end
     jobs[tag].active = 1;
+    jobs[tag].fmt = stripe_fmt;
     jobs[tag].kind = KindFinal;
     jobs[tag].beats = 0;
     jobs[tag].timed = 0;
@@ -1041,6 +1186,7 @@ module tb_release #(
     end
     s_frel_valid <= 1'b1;
     s_frel_tag <= tag[`PLS_TAG_W-1:0];
+    s_frel_fmt <= stripe_fmt;
     do @(posedge clk); while (!(s_frel_valid && s_frel_ready));
     s_frel_valid <= 1'b0;
     @(negedge clk);
@@ -1099,7 +1245,10 @@ module tb_release #(
     bf_port_busy = 1'b0;
     bypass_open = 0;
     finish_tag  = -1;
+    finish_old  = -1;
     due_tag     = -1;
+    bypass_last_out = -1;
+    held_cycles.delete();
     port_busy   = 1'b0;
     open_tag    = -1;
     for (int index = 0; index < OutputAhead; index++) out_cycles[index] = -1;
@@ -1194,6 +1343,36 @@ module tb_release #(
       wait_drained();
     end
     if (preemptions == 0) fail("no bypass packet preempted a decoded one");
+  endtask
+
+  // A clean 2 KiB codeword right behind a clean 4 KiB one, with a decoded packet open and data
+  // out always ready. The 2 KiB release comes a 2 KiB sense packet and the ingest's gap after
+  // the 4 KiB one, and now and then a third release follows as closely, so that two bypass
+  // packets and a decoded one are open. Every bypass first beat is timed.
+  task automatic run_dr22();
+    fail_percent = 0;
+    newest_timed = 1'b1;
+    fmt_forced = 1'b1;
+    for (int round = 0; round < requests; round++) begin
+      int decoded_tag;
+      wait_drained();
+      @(negedge clk);
+      next_fmt = round % 3 == 2;
+      send_request(KindDecoded, 1'b0, 1'b1);
+      decoded_tag = last_tag;
+      while (jobs[decoded_tag].beats < 2 + round % 20) @(negedge clk);
+      next_fmt = `PLS_FMT_4K;
+      send_request(KindBypass, 1'b1, 1'b1);
+      repeat (`PLS_COLS_2K + OpenGapBeats - 1 + $urandom_range(20)) @(negedge clk);
+      next_fmt = `PLS_FMT_2K;
+      send_request(KindBypass, 1'b1, 1'b1);
+      if (round % 4 == 3) begin
+        repeat (`PLS_COLS_2K + OpenGapBeats - 1) @(negedge clk);
+        send_request(KindBypass, 1'b1, 1'b1);
+      end
+    end
+    wait_drained();
+    if (dr22_checked == 0) fail("no bypass first beat timed while another bypass packet was open");
   endtask
 
   // Decoded releases whose corrections all lie in the 16 parity columns, beside bypass packets.
@@ -1360,6 +1539,7 @@ module tb_release #(
     if (!$value$plusargs("fail=%d", fail_percent)) fail_percent = 30;
     if (!$value$plusargs("bf=%d", bf_percent)) bf_percent = 0;
     if (!$value$plusargs("fallback=%d", fallback_percent)) fallback_percent = 60;
+    if (!$value$plusargs("fmt2k=%d", fmt2k_percent)) fmt2k_percent = 0;
     void'(pls_model_init(Z, seed));
     clear_state();
     s_rel_valid = 1'b0;
@@ -1369,8 +1549,11 @@ module tb_release #(
     s_rel_core = '0;
     s_rel_half = 1'b0;
     s_rel_member = 1'b0;
+    s_rel_fmt = 1'b0;
     s_frel_valid = 1'b0;
     s_frel_tag = '0;
+    s_frel_fmt = 1'b0;
+    s_brel_fmt = 1'b0;
     s_brel_valid = 1'b0;
     s_brel_tag = '0;
     s_brel_slot = '0;
@@ -1397,6 +1580,7 @@ module tb_release #(
           "bf_priority": run_bf_priority();
           "bf_stream": run_bf_stream();
           "open_wait": run_open_wait();
+          "dr22": run_dr22();
           default: run_mixed();
         endcase
         wait_drained();
@@ -1434,7 +1618,12 @@ module tb_release #(
     end
     if (preempt_checked > 0)
       $display("METRIC release_bypass_latency_streaming_max %0d", preempt_max);
+    if (dr22_checked > 0) $display("METRIC release_bypass_latency_behind_bypass_max %0d", dr22_latency_max);
     if (errors == 0) begin
+      $display(
+          "PASS release %s formats: %0d packets of 2 KiB sent whole, %0d 2 KiB reports (%0d pass, %0d fail), %0d bypass packets started beside another open one, %0d timed behind an open bypass packet (worst %0d cycles), %0d older bypass packets finished first",
+          test_name, packets_2k, done_2k, pass_2k, fail_2k, two_bypass_open, dr22_checked,
+          dr22_latency_max, finish_old_events);
       $display(
           "PASS release %s Z %0d cores %0d BF engines %0d: %0d done (%0d pass, %0d fail, %0d parity only), %0d beats, bypass first beat worst %0d cycles idle (%0d timed), %0d with decoded streaming (%0d timed), %0d preemptions, %0d decoded finished first, %0d decoded due (%0d not started), %0d members (%0d added), %0d final releases (%0d pass), %0d BF requests (%0d pass, %0d fail, %0d released, %0d both engines on one BF engine), %0d fallbacks (%0d pass), order final over BF %0d, final over decoded %0d, final over both %0d, BF over decoded %0d, decoded over BF %0d, longest wait BF %0d, decoded %0d, final %0d cycles, %0d resets with a BF result held",
           test_name, Z, NUM_CORES, BF_ENGINES, done_count, pass_count, fail_count,
