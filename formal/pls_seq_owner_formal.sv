@@ -32,6 +32,7 @@ module pls_seq_owner_formal (
     input wire                    cmd_member,
     input wire                    cmd_set,
     input wire [ `PLS_SLOT_W-1:0] cmd_slot,
+    input wire                    cmd_fmt,
     input wire                    cmd_result,
     input wire [ `PLS_SLOT_W-1:0] result_slot,
     input wire [  `PLS_SLOTS-1:0] claim,
@@ -49,6 +50,7 @@ module pls_seq_owner_formal (
   wire [         `PLS_SLOT_W-1:0] hdr_resp_slot;
   wire                            hdr_resp_soft;
   wire                            hdr_resp_set;
+  wire                            hdr_resp_fmt;
   wire                            lookup_active;
   wire [          `PLS_TAG_W-1:0] lookup_active_tag;
   wire                            slot_alloc_valid;
@@ -78,6 +80,7 @@ module pls_seq_owner_formal (
       .hdr_resp_slot    (hdr_resp_slot),
       .hdr_resp_soft    (hdr_resp_soft),
       .hdr_resp_set     (hdr_resp_set),
+      .hdr_resp_fmt     (hdr_resp_fmt),
       .lookup_active    (lookup_active),
       .lookup_active_tag(lookup_active_tag),
       .slot_free        (free & ~claim),
@@ -94,6 +97,7 @@ module pls_seq_owner_formal (
       .cmd_member       (cmd_member),
       .cmd_set          (cmd_set),
       .cmd_slot         (cmd_slot),
+      .cmd_fmt          (cmd_fmt),
       .cmd_result       (cmd_result),
       .view_outstanding (view_outstanding),
       .view_gen         (view_gen),

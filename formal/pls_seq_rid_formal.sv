@@ -1,4 +1,4 @@
-// Outstanding read, packet acceptance and slot choice proof of the read-ID table.
+// Outstanding read, packet acceptance, slot choice and read format proof of the read-ID table.
 
 `include "pls_defs.vh"
 
@@ -26,6 +26,7 @@ module pls_seq_rid_formal (
     input wire                    cmd_member,
     input wire                    cmd_set,
     input wire [ `PLS_SLOT_W-1:0] cmd_slot,
+    input wire                    cmd_fmt,
     input wire                    cmd_result
 );
 
@@ -39,6 +40,7 @@ module pls_seq_rid_formal (
   wire [         `PLS_SLOT_W-1:0] hdr_resp_slot;
   wire                            hdr_resp_soft;
   wire                            hdr_resp_set;
+  wire                            hdr_resp_fmt;
   wire                            lookup_active;
   wire [          `PLS_TAG_W-1:0] lookup_active_tag;
   wire                            slot_alloc_valid;
@@ -65,6 +67,7 @@ module pls_seq_rid_formal (
       .hdr_resp_slot    (hdr_resp_slot),
       .hdr_resp_soft    (hdr_resp_soft),
       .hdr_resp_set     (hdr_resp_set),
+      .hdr_resp_fmt     (hdr_resp_fmt),
       .lookup_active    (lookup_active),
       .lookup_active_tag(lookup_active_tag),
       .slot_free        (slot_free),
@@ -81,6 +84,7 @@ module pls_seq_rid_formal (
       .cmd_member       (cmd_member),
       .cmd_set          (cmd_set),
       .cmd_slot         (cmd_slot),
+      .cmd_fmt          (cmd_fmt),
       .cmd_result       (cmd_result),
       .view_outstanding (view_outstanding),
       .view_gen         (view_gen),
@@ -128,6 +132,7 @@ module pls_seq_rid_formal (
   reg     [   `PLS_TAGS-1:0]                 live_reg;
   reg     [   `PLS_TAGS-1:0]                 soft_reg;
   reg     [   `PLS_TAGS-1:0]                 member_reg;
+  reg     [   `PLS_TAGS-1:0]                 fmt_reg;
   reg     [   `PLS_TAGS-1:0][`PLS_GEN_W-1:0] gen_reg;
   reg     [   `PLS_TAGS-1:0][           2:0] accepted_reg;
   reg     [   `PLS_TAGS-1:0][           3:0] owed_current_reg;
@@ -172,6 +177,7 @@ module pls_seq_rid_formal (
           gen_reg[tag]          <= view_issue_gen;
           soft_reg[tag]         <= cmd_soft;
           member_reg[tag]       <= cmd_member;
+          fmt_reg[tag]          <= cmd_fmt;
           accepted_reg[tag]     <= 3'd0;
           owed_current_reg[tag] <= 4'd0;
           owed_earlier_reg[tag] <= earlier_left + current_left;
@@ -233,6 +239,11 @@ module pls_seq_rid_formal (
       && lookup_gen_reg == gen_reg[lookup_active_tag]
       && lookup_sense_reg == accepted_reg[lookup_active_tag]
       && accepted_reg[lookup_active_tag] < senses));
+
+  // An accepted packet is given the format of the read it belongs to.
+  a_accept_fmt :
+  assert property (@(posedge clk)
+      !(rst_n && accept) || hdr_resp_fmt == fmt_reg[lookup_active_tag]);
 
   // A lookup never answers for a read that has ended.
   a_fail_live :

@@ -373,16 +373,11 @@ module pls_ldpc_top #(
   wire                                        frel_fmt;
 
   // FORMAT PLACEHOLDERS
-  assign hdr_resp_fmt = 1'b0;
-  assign dec_fmt = 1'b0;
   assign creq_fmt = 1'b0;
   assign breq_fmt = 1'b0;
   assign brel_fmt = 1'b0;
-  assign rel_fmt = 1'b0;
   assign rdone_fmt = 1'b0;
-  assign rbreq_fmt = 1'b0;
   assign frel_fmt = 1'b0;
-  assign m_rd_fmt = 1'b0;
   assign m_wr_tuser = {`PLS_WR_USER_W{1'b0}};
 
   // RESET REGISTER
@@ -620,6 +615,7 @@ module pls_ldpc_top #(
       .s_new_die(new_die),
       .s_new_class(new_class),
       .s_new_mode(new_mode),
+      .s_new_fmt(new_fmt),
       .lookup_tag(lookup_tag),
       .lookup_die(lookup_die),
       .lookup_block(lookup_block),
@@ -627,6 +623,7 @@ module pls_ldpc_top #(
       .lookup_cw(lookup_cw),
       .lookup_class(lookup_class),
       .lookup_mode(lookup_mode),
+      .lookup_fmt(lookup_fmt),
       .m_fin_valid(fin_valid),
       .m_fin_ready(fin_ready),
       .m_fin_tag(fin_tag),
@@ -645,6 +642,7 @@ module pls_ldpc_top #(
       .m_rd_soft_delta(m_rd_soft_delta),
       .m_rd_offsets(m_rd_offsets),
       .m_rd_mode(m_rd_mode),
+      .m_rd_fmt(m_rd_fmt),
       .sense_count_en(sense_count_en),
       .hdr_valid(hdr_valid),
       .hdr_rid(hdr_rid),
@@ -654,6 +652,7 @@ module pls_ldpc_top #(
       .hdr_resp_slot(hdr_resp_slot),
       .hdr_resp_soft(hdr_resp_soft),
       .hdr_resp_set(hdr_resp_set),
+      .hdr_resp_fmt(hdr_resp_fmt),
       .s_res_valid(res_valid),
       .s_res_ready(res_ready),
       .s_res_rid(res_rid),
@@ -672,6 +671,7 @@ module pls_ldpc_top #(
       .m_dec_rclass(dec_rclass),
       .m_dec_member(dec_member),
       .m_dec_weight(dec_weight),
+      .m_dec_fmt(dec_fmt),
       .s_dd_valid(dd_valid),
       .s_dd_ready(dd_ready),
       .s_dd_tag(dd_tag),
@@ -695,11 +695,13 @@ module pls_ldpc_top #(
       .s_rdone_pass(rdone_pass),
       .s_rdone_flips(rdone_flips),
       .m_rel_member(rel_member),
+      .m_rel_fmt(rel_fmt),
       .m_rbreq_valid(rbreq_valid),
       .m_rbreq_ready(rbreq_ready),
       .m_rbreq_tag(rbreq_tag),
       .m_rbreq_die(rbreq_die),
       .m_rbreq_mask(rbreq_mask),
+      .m_rbreq_fmt(rbreq_fmt),
       .s_mstart_valid(mstart_valid),
       .s_mstart_ready(mstart_ready),
       .s_mstart_tag(mstart_tag),

@@ -19,6 +19,8 @@ module pls_seq_decide (
     input wire                     res_zero,
     input wire                     res_crc_ok,
     input wire                     res_above,
+    input wire                     res_erased_2k,
+    input wire                     res_above_2k,
     input wire [`PLS_WEIGHT_W-1:0] res_weight,
     input wire [  `PLS_CORE_W-1:0] dd_core,
     input wire                     dd_half,
@@ -30,6 +32,7 @@ module pls_seq_decide (
     input wire [   `PLS_DIE_W-1:0] new_die,
     input wire [ `PLS_CLASS_W-1:0] new_class,
     input wire                     new_mode,
+    input wire                     new_fmt,
     input wire [ `PLS_ENTRY_W-1:0] new_sticky_tlc,
     input wire [ `PLS_ENTRY_W-1:0] new_sticky_qlc,
     input wire [  `PLS_SLOT_W-1:0] grant_slot,
@@ -102,6 +105,11 @@ module pls_seq_decide (
   wire s0_zero = job_cur[`PLS_ROW_S0_ZERO];
   wire s0_crc_ok = job_cur[`PLS_ROW_S0_CRC_OK];
   wire cur_mode = job_cur[`PLS_ROW_MODE];
+  wire cur_fmt = job_cur[`PLS_ROW_FMT];
+
+  // THRESHOLDS OF THE JOB'S FORMAT
+  wire fmt_erased = (cur_fmt == `PLS_FMT_2K) ? res_erased_2k : res_erased;
+  wire fmt_above = (cur_fmt == `PLS_FMT_2K) ? res_above_2k : res_above;
 
   // START ENTRY
   // A new job starts from the sticky table of the mode it was accepted with, and a member from
@@ -158,6 +166,7 @@ module pls_seq_decide (
         nx_job[`PLS_ROW_DIE+:`PLS_DIE_W] = new_die;
         nx_job[`PLS_ROW_CLASS+:`PLS_CLASS_W] = new_class;
         nx_job[`PLS_ROW_MODE] = new_mode;
+        nx_job[`PLS_ROW_FMT] = new_fmt;
         nx_job[`PLS_ROW_ENTRY+:`PLS_ENTRY_W] = new_sticky;
         nx_job[`PLS_ROW_BEST_WEIGHT+:`PLS_WEIGHT_W] = {`PLS_WEIGHT_W{1'b1}};
         nx_job[`PLS_ROW_BEST_ENTRY+:`PLS_ENTRY_W] = new_sticky;
@@ -217,7 +226,7 @@ module pls_seq_decide (
         end else if (cur_soft && res_sense == FIRST_SENSE) begin
           // The soft read is decided on sense 6 from what sense 0 gave.
           nx_we = 1'b1;
-          nx_job[`PLS_ROW_S0_ERASED] = res_erased;
+          nx_job[`PLS_ROW_S0_ERASED] = fmt_erased;
           nx_job[`PLS_ROW_S0_ZERO] = res_zero;
           nx_job[`PLS_ROW_S0_CRC_OK] = res_crc_ok;
         end else if (cur_soft && res_sense != LAST_SENSE) begin
@@ -242,7 +251,7 @@ module pls_seq_decide (
         end else begin
           nx_we = 1'b1;
           nx_job[`PLS_ROW_SLOT+:`PLS_SLOT_W] = res_slot;
-          if (res_erased) begin
+          if (fmt_erased) begin
             slot_release = 1'b1;
             ladder_end   = 1'b1;
             end_status   = `PLS_ST_ERASED;
@@ -255,7 +264,7 @@ module pls_seq_decide (
               rel_push = 1'b1;
               rel_bypass = 1'b1;
               nx_job[`PLS_ROW_PHASE+:3] = `PLS_PH_RELEASE;
-            end else if (res_zero || res_above) begin
+            end else if (res_zero || fmt_above) begin
               slot_release = 1'b1;
               step_failed  = 1'b1;
             end else begin

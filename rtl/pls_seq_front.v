@@ -59,6 +59,7 @@ module pls_seq_front (
     input  wire [   `PLS_DIE_W-1:0] s_new_die,
     input  wire [ `PLS_CLASS_W-1:0] s_new_class,
     input  wire                     s_new_mode,
+    input  wire                     s_new_fmt,
 
     // STALLS
     input wire                  fin_stall,
@@ -189,6 +190,8 @@ module pls_seq_front (
   reg e1_res_zero_reg;
   reg e1_res_crc_ok_reg;
   reg e1_res_above_reg;
+  reg e1_res_erased_2k_reg;
+  reg e1_res_above_2k_reg;
   reg [`PLS_CORE_W-1:0] e1_dd_core_reg;
   reg e1_dd_half_reg;
   reg e1_dd_converged_reg;
@@ -199,6 +202,7 @@ module pls_seq_front (
   reg [`PLS_DIE_W-1:0] e1_new_die_reg;
   reg [`PLS_CLASS_W-1:0] e1_new_class_reg;
   reg e1_new_mode_reg;
+  reg e1_new_fmt_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -208,30 +212,38 @@ module pls_seq_front (
     end
   end
 
-  // Thresholds are compared as the result is taken. A member start uses the new-job die.
+  // Thresholds are compared as the result is taken, against the setting and against half of it
+  // for a 2 KiB codeword, and the job's format picks one in E1. A member start uses the new-job
+  // die.
+  wire [`PLS_WEIGHT_W-1:0] syn_ceiling_2k = cfg_syn_ceiling >> 1;
+  wire [ `PLS_COUNT_W-1:0] erased_threshold_2k = cfg_erased_threshold >> 1;
+
   always @(posedge clk) begin
     if (e0_load) begin
-      e1_kind_reg         <= e0_kind;
-      e1_tag_reg          <= e0_tag;
-      e1_gen_reg          <= take_timer ? timer_ev_gen : s_res_rid[`PLS_RID_W-1:`PLS_TAG_W];
-      e1_res_sense_reg    <= s_res_sense;
-      e1_res_good_reg     <= s_res_good;
-      e1_res_slot_reg     <= s_res_slot;
-      e1_res_erased_reg   <= s_res_zeros <= cfg_erased_threshold;
-      e1_res_zero_reg     <= s_res_weight == {`PLS_WEIGHT_W{1'b0}};
-      e1_res_crc_ok_reg   <= s_res_crc_ok;
-      e1_res_above_reg    <= s_res_weight > cfg_syn_ceiling;
-      e1_res_weight_reg   <= s_res_weight;
-      e1_dd_core_reg      <= s_dd_core;
-      e1_dd_half_reg      <= s_dd_half;
-      e1_dd_converged_reg <= s_dd_reason == `PLS_STOP_CONVERGED;
-      e1_rdone_pass_reg   <= s_rdone_pass;
-      e1_rdone_flips_reg  <= s_rdone_flips;
-      e1_rb_status_reg    <= s_rbdone_status;
-      e1_rb_flips_reg     <= s_rbdone_flips;
-      e1_new_die_reg      <= take_mstart ? s_mstart_die : s_new_die;
-      e1_new_class_reg    <= s_new_class;
-      e1_new_mode_reg     <= s_new_mode;
+      e1_kind_reg          <= e0_kind;
+      e1_tag_reg           <= e0_tag;
+      e1_gen_reg           <= take_timer ? timer_ev_gen : s_res_rid[`PLS_RID_W-1:`PLS_TAG_W];
+      e1_res_sense_reg     <= s_res_sense;
+      e1_res_good_reg      <= s_res_good;
+      e1_res_slot_reg      <= s_res_slot;
+      e1_res_erased_reg    <= s_res_zeros <= cfg_erased_threshold;
+      e1_res_zero_reg      <= s_res_weight == {`PLS_WEIGHT_W{1'b0}};
+      e1_res_crc_ok_reg    <= s_res_crc_ok;
+      e1_res_above_reg     <= s_res_weight > cfg_syn_ceiling;
+      e1_res_erased_2k_reg <= s_res_zeros <= erased_threshold_2k;
+      e1_res_above_2k_reg  <= s_res_weight > syn_ceiling_2k;
+      e1_res_weight_reg    <= s_res_weight;
+      e1_dd_core_reg       <= s_dd_core;
+      e1_dd_half_reg       <= s_dd_half;
+      e1_dd_converged_reg  <= s_dd_reason == `PLS_STOP_CONVERGED;
+      e1_rdone_pass_reg    <= s_rdone_pass;
+      e1_rdone_flips_reg   <= s_rdone_flips;
+      e1_rb_status_reg     <= s_rbdone_status;
+      e1_rb_flips_reg      <= s_rbdone_flips;
+      e1_new_die_reg       <= take_mstart ? s_mstart_die : s_new_die;
+      e1_new_class_reg     <= s_new_class;
+      e1_new_mode_reg      <= s_new_mode;
+      e1_new_fmt_reg       <= s_new_fmt;
     end
   end
 
@@ -277,6 +289,8 @@ module pls_seq_front (
       .res_zero         (e1_res_zero_reg),
       .res_crc_ok       (e1_res_crc_ok_reg),
       .res_above        (e1_res_above_reg),
+      .res_erased_2k    (e1_res_erased_2k_reg),
+      .res_above_2k     (e1_res_above_2k_reg),
       .res_weight       (e1_res_weight_reg),
       .dd_core          (e1_dd_core_reg),
       .dd_half          (e1_dd_half_reg),
@@ -288,6 +302,7 @@ module pls_seq_front (
       .new_die          (e1_new_die_reg),
       .new_class        (e1_new_class_reg),
       .new_mode         (e1_new_mode_reg),
+      .new_fmt          (e1_new_fmt_reg),
       .new_sticky_tlc   (new_sticky_tlc),
       .new_sticky_qlc   (new_sticky_qlc),
       .grant_slot       (grant_slot),

@@ -67,6 +67,7 @@ module pls_seq_queues (
     input  wire [   `PLS_PAGE_W-1:0] lookup_page,
     input  wire [     `PLS_CW_W-1:0] lookup_cw,
     input  wire                      lookup_mode,
+    input  wire                      lookup_fmt,
 
     // READ REQUESTS
     output wire                      m_rd_valid,
@@ -80,6 +81,7 @@ module pls_seq_queues (
     output wire [ `PLS_OFFSET_W-1:0] m_rd_soft_delta,
     output wire [`PLS_OFFSETS_W-1:0] m_rd_offsets,
     output wire                      m_rd_mode,
+    output wire                      m_rd_fmt,
     output wire                      start_valid,
     output wire [    `PLS_TAG_W-1:0] start_tag,
     output wire [    `PLS_GEN_W-1:0] start_gen,
@@ -103,6 +105,7 @@ module pls_seq_queues (
     output wire [ `PLS_CLASS_W-1:0] m_dec_rclass,
     output wire                     m_dec_member,
     output wire [`PLS_WEIGHT_W-1:0] m_dec_weight,
+    output wire                     m_dec_fmt,
 
     // RELEASE
     output wire                   m_rel_valid,
@@ -113,6 +116,7 @@ module pls_seq_queues (
     output wire [`PLS_CORE_W-1:0] m_rel_core,
     output wire                   m_rel_half,
     output wire                   m_rel_member,
+    output wire                   m_rel_fmt,
 
     // REBUILD
     output wire                     m_rbreq_valid,
@@ -120,6 +124,7 @@ module pls_seq_queues (
     output wire [   `PLS_TAG_W-1:0] m_rbreq_tag,
     output wire [   `PLS_DIE_W-1:0] m_rbreq_die,
     output wire [    `PLS_DIES-1:0] m_rbreq_mask,
+    output wire                     m_rbreq_fmt,
     output wire                     m_mdone_valid,
     input  wire                     m_mdone_ready,
     output wire [   `PLS_TAG_W-1:0] m_mdone_tag,
@@ -136,11 +141,12 @@ module pls_seq_queues (
   localparam integer MDONE_W = `PLS_TAG_W + `PLS_STATUS_W + `PLS_FLIPS_W;
   localparam integer RBREQ_DEPTH = `PLS_TAGS;  // one request per tag at most
   localparam integer RBREQ_ADDR_W = `PLS_TAG_W;
-  localparam integer RBREQ_W = `PLS_TAG_W + `PLS_DIE_W + `PLS_DIES;
+  localparam integer RBREQ_W = `PLS_TAG_W + `PLS_DIE_W + `PLS_DIES + 1;
   localparam integer SLOT_QUEUE_DEPTH = `PLS_SLOTS;  // one request per slot at most
   localparam integer SLOT_QUEUE_ADDR_W = `PLS_SLOT_W;
-  localparam integer DEC_W = `PLS_TAG_W + `PLS_SLOT_W + 1 + 1 + `PLS_CLASS_W + 1 + `PLS_WEIGHT_W;
-  localparam integer REL_W = `PLS_TAG_W + 1 + `PLS_SLOT_W + `PLS_CORE_W + 1 + 1;
+  localparam integer DEC_FLAGS_W = 4;  // soft, set, member and format
+  localparam integer DEC_W = `PLS_TAG_W + `PLS_SLOT_W + `PLS_CLASS_W + `PLS_WEIGHT_W + DEC_FLAGS_W;
+  localparam integer REL_W = `PLS_TAG_W + 1 + `PLS_SLOT_W + `PLS_CORE_W + 1 + 1 + 1;
 
   wire [  FIN_ADDR_W:0] fin_level;
   wire [MDONE_ADDR_W:0] mdone_level;
@@ -222,6 +228,7 @@ module pls_seq_queues (
   wire                   e2_soft = e2_job[`PLS_ROW_SOFT];
   wire                   e2_set = e2_job[`PLS_ROW_SET];
   wire                   e2_member = e2_job[`PLS_ROW_MEMBER];
+  wire                   e2_fmt = e2_job[`PLS_ROW_FMT];
 
   assign sticky_wr_en     = rst_n && e2_sticky_reg;
   assign sticky_wr_die    = e2_die;
@@ -261,6 +268,7 @@ module pls_seq_queues (
       .lookup_page       (lookup_page),
       .lookup_cw         (lookup_cw),
       .lookup_mode       (lookup_mode),
+      .lookup_fmt        (lookup_fmt),
       .rclass_valid      (rclass_valid),
       .rclass_tag        (rclass_tag),
       .rclass_value      (rclass_value),
@@ -275,6 +283,7 @@ module pls_seq_queues (
       .m_rd_soft_delta   (m_rd_soft_delta),
       .m_rd_offsets      (m_rd_offsets),
       .m_rd_mode         (m_rd_mode),
+      .m_rd_fmt          (m_rd_fmt),
       .start_valid       (start_valid),
       .start_tag         (start_tag),
       .start_gen         (start_gen)
@@ -347,10 +356,10 @@ module pls_seq_queues (
       .rst_n  (rst_n),
       .s_valid(e2_rbreq_reg),
       .s_ready(rbreq_s_ready),
-      .s_data ({e2_tag, e2_die, e2_rbreq_mask_reg}),
+      .s_data ({e2_tag, e2_die, e2_rbreq_mask_reg, e2_fmt}),
       .m_valid(m_rbreq_valid),
       .m_ready(m_rbreq_ready),
-      .m_data ({m_rbreq_tag, m_rbreq_die, m_rbreq_mask}),
+      .m_data ({m_rbreq_tag, m_rbreq_die, m_rbreq_mask, m_rbreq_fmt}),
       .level  (rbreq_level)
   );
 
@@ -363,11 +372,20 @@ module pls_seq_queues (
       .rst_n(rst_n),
       .s_valid(e2_dec_reg),
       .s_ready(dec_s_ready),
-      .s_data({e2_tag, e2_slot, e2_soft, e2_set, e2_dec_rclass_reg, e2_member, e2_dec_weight_reg}),
+      .s_data({
+        e2_tag, e2_slot, e2_soft, e2_set, e2_dec_rclass_reg, e2_member, e2_dec_weight_reg, e2_fmt
+      }),
       .m_valid(m_dec_valid),
       .m_ready(m_dec_ready),
       .m_data({
-        m_dec_tag, m_dec_slot, m_dec_soft, m_dec_set, m_dec_rclass, m_dec_member, m_dec_weight
+        m_dec_tag,
+        m_dec_slot,
+        m_dec_soft,
+        m_dec_set,
+        m_dec_rclass,
+        m_dec_member,
+        m_dec_weight,
+        m_dec_fmt
       }),
       .level(dec_level)
   );
@@ -381,10 +399,14 @@ module pls_seq_queues (
       .rst_n(rst_n),
       .s_valid(e2_rel_reg),
       .s_ready(rel_s_ready),
-      .s_data({e2_tag, e2_rel_bypass_reg, e2_slot, hd_discard_core, hd_discard_half, e2_member}),
+      .s_data({
+        e2_tag, e2_rel_bypass_reg, e2_slot, hd_discard_core, hd_discard_half, e2_member, e2_fmt
+      }),
       .m_valid(m_rel_valid),
       .m_ready(m_rel_ready),
-      .m_data({m_rel_tag, m_rel_bypass, m_rel_slot, m_rel_core, m_rel_half, m_rel_member}),
+      .m_data({
+        m_rel_tag, m_rel_bypass, m_rel_slot, m_rel_core, m_rel_half, m_rel_member, m_rel_fmt
+      }),
       .level(rel_level)
   );
 

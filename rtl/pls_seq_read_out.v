@@ -30,6 +30,7 @@ module pls_seq_read_out (
     input  wire [   `PLS_PAGE_W-1:0] lookup_page,
     input  wire [     `PLS_CW_W-1:0] lookup_cw,
     input  wire                      lookup_mode,
+    input  wire                      lookup_fmt,
 
     // RETRY CLASS OF THE READ
     output wire                    rclass_valid,
@@ -48,6 +49,7 @@ module pls_seq_read_out (
     output reg  [ `PLS_OFFSET_W-1:0] m_rd_soft_delta,
     output reg  [`PLS_OFFSETS_W-1:0] m_rd_offsets,
     output reg                       m_rd_mode,
+    output reg                       m_rd_fmt,
 
     // TIMER START
     output wire                  start_valid,
@@ -160,6 +162,7 @@ module pls_seq_read_out (
       m_rd_soft_delta <= !p1_soft_reg ? {`PLS_OFFSET_W{1'b0}}
           : lookup_mode ? cfg_soft_delta_qlc : cfg_soft_delta;
       m_rd_mode <= lookup_mode;
+      m_rd_fmt <= lookup_fmt;
       m_rd_offsets <= {
         rt_rd_offsets[`PLS_OFFSETS_W-1:`PLS_TLC_OFFSETS_W] & {EXT_LEVELS_W{lookup_mode}},
         rt_rd_offsets[`PLS_TLC_OFFSETS_W-1:0]

@@ -15,6 +15,7 @@ module pls_seq_rid (
     output reg  [ `PLS_SLOT_W-1:0] hdr_resp_slot,
     output wire                    hdr_resp_soft,
     output wire                    hdr_resp_set,
+    output wire                    hdr_resp_fmt,
     output wire                    lookup_active,
     output wire [  `PLS_TAG_W-1:0] lookup_active_tag,
 
@@ -37,6 +38,7 @@ module pls_seq_rid (
     input  wire                   cmd_member,
     input  wire                   cmd_set,
     input  wire [`PLS_SLOT_W-1:0] cmd_slot,
+    input  wire                   cmd_fmt,
     input  wire                   cmd_result,
     output wire                   view_outstanding,
     output wire [ `PLS_GEN_W-1:0] view_gen,
@@ -73,7 +75,8 @@ module pls_seq_rid (
   localparam integer COUNT_W = 3;  // packets still due per generation
   localparam integer GENS = 4;
   localparam integer ABANDONED_W = GENS * COUNT_W;
-  localparam integer ENTRY_W = F_ABANDONED + ABANDONED_W;
+  localparam integer F_FMT = F_ABANDONED + ABANDONED_W;  // codeword format of the read
+  localparam integer ENTRY_W = F_FMT + 1;
 
   localparam [COUNT_W-1:0] HARD_SENSES = 3'd1;
   localparam [COUNT_W-1:0] SOFT_SENSES = 3'd7;
@@ -194,6 +197,7 @@ module pls_seq_rid (
   assign hdr_resp_valid    = rst_n && hdr_q_valid_reg;
   assign hdr_resp_soft     = lk_soft && lk_live;
   assign hdr_resp_set      = lk_entry[F_SET];
+  assign hdr_resp_fmt      = lk_entry[F_FMT];
   assign lookup_active     = hdr_q_valid_reg;
   assign lookup_active_tag = lk_tag;
   assign slot_alloc_valid  = hdr_q_valid_reg && lk_alloc;
@@ -265,6 +269,7 @@ module pls_seq_rid (
       cmd_new[F_MEMBER]               = cmd_member;
       cmd_new[F_SET]                  = cmd_set;
       cmd_new[F_SLOT+:`PLS_SLOT_W]    = cmd_slot;
+      cmd_new[F_FMT]                  = cmd_fmt;
       cmd_new[F_ACCEPTED+:COUNT_W]    = {COUNT_W{1'b0}};
       cmd_new[F_FAIL]                 = 1'b0;
       cmd_new[F_LIVE+:COUNT_W]        = {COUNT_W{1'b0}};

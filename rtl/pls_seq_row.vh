@@ -48,6 +48,7 @@
 `define PLS_ROW_S0_ZERO 67
 `define PLS_ROW_S0_CRC_OK 68
 `define PLS_ROW_MODE 69  // cell mode of the job, kept for its members
-`define PLS_ROW_W 70
+`define PLS_ROW_FMT 70  // codeword format of the job, kept for its members
+`define PLS_ROW_W 71
 
 `endif

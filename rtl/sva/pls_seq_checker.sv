@@ -12,6 +12,7 @@ module pls_seq_checker (
     input wire                      s_new_ready,
     input wire [    `PLS_TAG_W-1:0] s_new_tag,
     input wire                      s_new_mode,
+    input wire                      s_new_fmt,
     input wire                      m_fin_valid,
     input wire                      m_fin_ready,
     input wire [    `PLS_TAG_W-1:0] m_fin_tag,
@@ -26,6 +27,7 @@ module pls_seq_checker (
     input wire [ `PLS_OFFSET_W-1:0] m_rd_soft_delta,
     input wire [`PLS_OFFSETS_W-1:0] m_rd_offsets,
     input wire                      m_rd_mode,
+    input wire                      m_rd_fmt,
     input wire [ `PLS_OFFSET_W-1:0] cfg_soft_delta,
     input wire [ `PLS_OFFSET_W-1:0] cfg_soft_delta_qlc,
     input wire                      sticky_wr_en,
@@ -35,20 +37,24 @@ module pls_seq_checker (
     input wire                      m_dec_ready,
     input wire [    `PLS_TAG_W-1:0] m_dec_tag,
     input wire [   `PLS_SLOT_W-1:0] m_dec_slot,
+    input wire                      m_dec_fmt,
     input wire                      m_rel_valid,
     input wire                      m_rel_ready,
     input wire [    `PLS_TAG_W-1:0] m_rel_tag,
     input wire [   `PLS_SLOT_W-1:0] m_rel_slot,
+    input wire                      m_rel_fmt,
     input wire                      hdr_valid,
     input wire                      hdr_resp_valid,
     input wire [               1:0] hdr_resp_action,
     input wire [   `PLS_SLOT_W-1:0] hdr_resp_slot,
     input wire                      hdr_resp_soft,
     input wire                      hdr_resp_set,
+    input wire                      hdr_resp_fmt,
     input wire                      m_rbreq_valid,
     input wire                      m_rbreq_ready,
     input wire [    `PLS_TAG_W-1:0] m_rbreq_tag,
     input wire [     `PLS_DIES-1:0] m_rbreq_mask,
+    input wire                      m_rbreq_fmt,
     input wire                      m_mdone_valid,
     input wire                      m_mdone_ready,
     input wire [    `PLS_TAG_W-1:0] m_mdone_tag,
@@ -391,7 +397,7 @@ module pls_seq_checker (
   a_rd_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
       m_rd_valid && !m_rd_ready |=> m_rd_valid && $stable(
-      {m_rd_id, m_rd_soft, m_rd_soft_delta, m_rd_offsets, m_rd_mode}
+      {m_rd_id, m_rd_soft, m_rd_soft_delta, m_rd_offsets, m_rd_mode, m_rd_fmt}
   ));
 
   // SOFT STEP
@@ -459,6 +465,71 @@ module pls_seq_checker (
 
   c_qlc_read :
   cover property (@(posedge clk) disable iff (!rst_n || !started) rd_take && m_rd_mode);
+
+  // CODEWORD FORMAT
+  // The format is kept here from the new-job event, apart from the job state row, and every
+  // request of the job carries it, member reads included.
+  reg  [ `PLS_TAGS-1:0] job_fmt_reg;
+  wire [`PLS_TAG_W-1:0] hdr_tag = pls_seq.u_rid.lk_tag;
+
+  always @(posedge clk) begin
+    if (new_fire) begin
+      job_fmt_reg[s_new_tag] <= s_new_fmt;
+    end
+  end
+
+  a_rd_fmt_of_job :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      m_rd_valid |-> m_rd_fmt == job_fmt_reg[rd_tag]);
+
+  a_hdr_fmt_of_job :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      hdr_resp_valid && hdr_resp_action == `PLS_HDR_ACCEPT |->
+      hdr_resp_fmt == job_fmt_reg[hdr_tag]);
+
+  a_dec_fmt_of_job :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      m_dec_valid |-> m_dec_fmt == job_fmt_reg[m_dec_tag]);
+
+  a_rel_fmt_of_job :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      m_rel_valid |-> m_rel_fmt == job_fmt_reg[m_rel_tag]);
+
+  a_rbreq_fmt_of_job :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      m_rbreq_valid |-> m_rbreq_fmt == job_fmt_reg[m_rbreq_tag]);
+
+  // A 2 KiB result at the halved ceiling or threshold, and one past it
+  wire [`PLS_WEIGHT_W-1:0] res_weight = pls_seq.s_res_weight;
+  wire [`PLS_COUNT_W-1:0] res_zeros = pls_seq.s_res_zeros;
+  wire res_take = pls_seq.s_res_valid && pls_seq.s_res_ready;
+  wire res_2k = job_fmt_reg[pls_seq.s_res_rid[`PLS_TAG_W-1:0]] == `PLS_FMT_2K;
+  wire [`PLS_WEIGHT_W-1:0] ceiling_2k = pls_seq.cfg_syn_ceiling >> 1;
+  wire [`PLS_COUNT_W-1:0] threshold_2k = pls_seq.cfg_erased_threshold >> 1;
+
+  c_2k_read :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      rd_take && m_rd_fmt == `PLS_FMT_2K);
+
+  c_2k_member_read :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      rd_take && m_rd_fmt == `PLS_FMT_2K && member_read_reg[rd_tag]);
+
+  c_2k_ceiling_equal :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      res_take && res_2k && res_weight == ceiling_2k);
+
+  c_2k_ceiling_above :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      res_take && res_2k && res_weight == ceiling_2k + 1'b1);
+
+  c_2k_threshold_equal :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      res_take && res_2k && res_zeros == threshold_2k);
+
+  c_2k_threshold_above :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      res_take && res_2k && res_zeros == threshold_2k + 1'b1);
 
   // a TLC read whose retry entry holds nonzero levels 8 to 15, which are sent as zero
   c_tlc_read_upper_levels_zeroed :
@@ -884,6 +955,7 @@ bind pls_seq pls_seq_checker u_checker (
     .s_new_ready(s_new_ready),
     .s_new_tag(s_new_tag),
     .s_new_mode(s_new_mode),
+    .s_new_fmt(s_new_fmt),
     .m_fin_valid(m_fin_valid),
     .m_fin_ready(m_fin_ready),
     .m_fin_tag(m_fin_tag),
@@ -898,6 +970,7 @@ bind pls_seq pls_seq_checker u_checker (
     .m_rd_soft_delta(m_rd_soft_delta),
     .m_rd_offsets(m_rd_offsets),
     .m_rd_mode(m_rd_mode),
+    .m_rd_fmt(m_rd_fmt),
     .cfg_soft_delta(cfg_soft_delta),
     .cfg_soft_delta_qlc(cfg_soft_delta_qlc),
     .sticky_wr_en(sticky_wr_en),
@@ -907,20 +980,24 @@ bind pls_seq pls_seq_checker u_checker (
     .m_dec_ready(m_dec_ready),
     .m_dec_tag(m_dec_tag),
     .m_dec_slot(m_dec_slot),
+    .m_dec_fmt(m_dec_fmt),
     .m_rel_valid(m_rel_valid),
     .m_rel_ready(m_rel_ready),
     .m_rel_tag(m_rel_tag),
     .m_rel_slot(m_rel_slot),
+    .m_rel_fmt(m_rel_fmt),
     .hdr_valid(hdr_valid),
     .hdr_resp_valid(hdr_resp_valid),
     .hdr_resp_action(hdr_resp_action),
     .hdr_resp_slot(hdr_resp_slot),
     .hdr_resp_soft(hdr_resp_soft),
     .hdr_resp_set(hdr_resp_set),
+    .hdr_resp_fmt(hdr_resp_fmt),
     .m_rbreq_valid(m_rbreq_valid),
     .m_rbreq_ready(m_rbreq_ready),
     .m_rbreq_tag(m_rbreq_tag),
     .m_rbreq_mask(m_rbreq_mask),
+    .m_rbreq_fmt(m_rbreq_fmt),
     .m_mdone_valid(m_mdone_valid),
     .m_mdone_ready(m_mdone_ready),
     .m_mdone_tag(m_mdone_tag),

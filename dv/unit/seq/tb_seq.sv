@@ -23,6 +23,11 @@ module tb_seq;
   localparam int O_STREAM_LOST = 13;  // soft packet streams past the timeout, later ones lost
   localparam int O_ZEROS_ABOVE = 14;  // zero count one above the threshold, decoded and released
   localparam int O_BF_PASS = 15;  // a bit-flipping result passes its check, no decode result
+  // Values at the setting itself, which a 2 KiB job compares with the setting >> 1: a weight
+  // of exactly SYN_CEILING skips a 2 KiB read and decodes a 4 KiB one, and a zero count of
+  // exactly ERASED_THRESHOLD decodes a 2 KiB read and ends a 4 KiB one ERASED.
+  localparam int O_FULL_CEILING = 16;
+  localparam int O_FULL_THRESHOLD = 17;
 
   localparam int MAX_READS = 1100;
 `ifdef PLS_NO_SOFT
@@ -75,6 +80,7 @@ module tb_seq;
   logic [        `PLS_DIE_W-1:0] s_new_die = '0;
   logic [      `PLS_CLASS_W-1:0] s_new_class = '0;
   logic                          s_new_mode = 1'b0;
+  logic                          s_new_fmt = 1'b0;
   logic [        `PLS_TAG_W-1:0] lookup_tag;
   logic [        `PLS_DIE_W-1:0] lookup_die;
   logic [      `PLS_BLOCK_W-1:0] lookup_block;
@@ -82,6 +88,7 @@ module tb_seq;
   logic [         `PLS_CW_W-1:0] lookup_cw;
   logic [      `PLS_CLASS_W-1:0] lookup_class;
   logic                          lookup_mode;
+  logic                          lookup_fmt;
   logic                          m_fin_valid;
   logic                          m_fin_ready = 1'b1;
   logic [        `PLS_TAG_W-1:0] m_fin_tag;
@@ -100,6 +107,7 @@ module tb_seq;
   logic [     `PLS_OFFSET_W-1:0] m_rd_soft_delta;
   logic [    `PLS_OFFSETS_W-1:0] m_rd_offsets;
   logic                          m_rd_mode;
+  logic                          m_rd_fmt;
   logic                          sense_count_en = 1'b1;
   logic                          hdr_valid = 1'b0;
   logic [        `PLS_RID_W-1:0] hdr_rid = '0;
@@ -109,6 +117,7 @@ module tb_seq;
   logic [       `PLS_SLOT_W-1:0] hdr_resp_slot;
   logic                          hdr_resp_soft;
   logic                          hdr_resp_set;
+  logic                          hdr_resp_fmt;
   logic                          s_res_valid = 1'b0;
   logic                          s_res_ready;
   logic [        `PLS_RID_W-1:0] s_res_rid = '0;
@@ -127,6 +136,7 @@ module tb_seq;
   logic [      `PLS_CLASS_W-1:0] m_dec_rclass;
   logic                          m_dec_member;
   logic [      `PLS_WEIGHT_W-1:0] m_dec_weight;
+  logic                          m_dec_fmt;
   logic                          s_dd_valid = 1'b0;
   logic                          s_dd_ready;
   logic [        `PLS_TAG_W-1:0] s_dd_tag = '0;
@@ -150,11 +160,13 @@ module tb_seq;
   logic                          s_rdone_pass = 1'b0;
   logic [      `PLS_FLIPS_W-1:0] s_rdone_flips = '0;
   logic                          m_rel_member;
+  logic                          m_rel_fmt;
   logic                          m_rbreq_valid;
   logic                          m_rbreq_ready = 1'b1;
   logic [        `PLS_TAG_W-1:0] m_rbreq_tag;
   logic [        `PLS_DIE_W-1:0] m_rbreq_die;
   logic [         `PLS_DIES-1:0] m_rbreq_mask;
+  logic                          m_rbreq_fmt;
   logic                          s_mstart_valid = 1'b0;
   logic                          s_mstart_ready;
   logic [        `PLS_TAG_W-1:0] s_mstart_tag = '0;
@@ -206,6 +218,7 @@ module tb_seq;
       .s_new_die(s_new_die),
       .s_new_class(s_new_class),
       .s_new_mode(s_new_mode),
+      .s_new_fmt(s_new_fmt),
       .lookup_tag(lookup_tag),
       .lookup_die(lookup_die),
       .lookup_block(lookup_block),
@@ -213,6 +226,7 @@ module tb_seq;
       .lookup_cw(lookup_cw),
       .lookup_class(lookup_class),
       .lookup_mode(lookup_mode),
+      .lookup_fmt(lookup_fmt),
       .m_fin_valid(m_fin_valid),
       .m_fin_ready(m_fin_ready),
       .m_fin_tag(m_fin_tag),
@@ -231,6 +245,7 @@ module tb_seq;
       .m_rd_soft_delta(m_rd_soft_delta),
       .m_rd_offsets(m_rd_offsets),
       .m_rd_mode(m_rd_mode),
+      .m_rd_fmt(m_rd_fmt),
       .sense_count_en(sense_count_en),
       .hdr_valid(hdr_valid),
       .hdr_rid(hdr_rid),
@@ -240,6 +255,7 @@ module tb_seq;
       .hdr_resp_slot(hdr_resp_slot),
       .hdr_resp_soft(hdr_resp_soft),
       .hdr_resp_set(hdr_resp_set),
+      .hdr_resp_fmt(hdr_resp_fmt),
       .s_res_valid(s_res_valid),
       .s_res_ready(s_res_ready),
       .s_res_rid(s_res_rid),
@@ -258,6 +274,7 @@ module tb_seq;
       .m_dec_rclass(m_dec_rclass),
       .m_dec_member(m_dec_member),
       .m_dec_weight(m_dec_weight),
+      .m_dec_fmt(m_dec_fmt),
       .s_dd_valid(s_dd_valid),
       .s_dd_ready(s_dd_ready),
       .s_dd_tag(s_dd_tag),
@@ -281,11 +298,13 @@ module tb_seq;
       .s_rdone_pass(s_rdone_pass),
       .s_rdone_flips(s_rdone_flips),
       .m_rel_member(m_rel_member),
+      .m_rel_fmt(m_rel_fmt),
       .m_rbreq_valid(m_rbreq_valid),
       .m_rbreq_ready(m_rbreq_ready),
       .m_rbreq_tag(m_rbreq_tag),
       .m_rbreq_die(m_rbreq_die),
       .m_rbreq_mask(m_rbreq_mask),
+      .m_rbreq_fmt(m_rbreq_fmt),
       .s_mstart_valid(s_mstart_valid),
       .s_mstart_ready(s_mstart_ready),
       .s_mstart_tag(s_mstart_tag),
@@ -343,6 +362,15 @@ module tb_seq;
   int qlc_reads = 0;
   int qlc_member_reads = 0;
   int qlc_sticky_writes = 0;
+  int fmt_2k_pct = 0;  // share of submitted jobs in 2 KiB namespaces
+  int fmt_force = -1;  // 0 or 1 gives every submitted job that format
+  int fmt_2k_reads = 0;
+  int fmt_2k_member_reads = 0;
+  int fmt_2k_soft_reads = 0;
+  int fmt_2k_decodes = 0;
+  int fmt_2k_releases = 0;
+  int fmt_2k_rebuilds = 0;
+  int fmt_2k_accepts = 0;
   logic [`PLS_OFFSETS_W-1:0] first_rd_offsets[`PLS_TAGS];  // first read request of the job
   int retry_delay = 4;  // cycles before a packet answered RETRY is looked up again
   int soft_fault_sense = -1;  // sense of a faulty soft packet, -1 draws one
@@ -411,6 +439,16 @@ module tb_seq;
   int job_page[`PLS_TAGS];
   int job_cw[`PLS_TAGS];
   bit job_mode[`PLS_TAGS];  // cell mode the tracker took at the descriptor handshake
+  bit job_fmt[`PLS_TAGS];  // codeword format the tracker took at the descriptor handshake
+
+  // The ladder compares a 2 KiB codeword with the setting shifted right by one.
+  function automatic int ceiling_of(input int tag);
+    return job_fmt[tag] ? int'(cfg_syn_ceiling) / 2 : int'(cfg_syn_ceiling);
+  endfunction
+
+  function automatic int threshold_of(input int tag);
+    return job_fmt[tag] ? int'(cfg_erased_threshold) / 2 : int'(cfg_erased_threshold);
+  endfunction
 
   always @(posedge clk) begin
     lookup_die   <= `PLS_DIE_W'(job_die[lookup_tag]);
@@ -419,6 +457,7 @@ module tb_seq;
     lookup_cw    <= `PLS_CW_W'(job_cw[lookup_tag]);
     lookup_class <= `PLS_CLASS_W'(job_class[lookup_tag]);
     lookup_mode  <= job_mode[lookup_tag];
+    lookup_fmt   <= job_fmt[lookup_tag];
   end
 
   // ---------------------------------------------------------------------------------------
@@ -517,6 +556,29 @@ module tb_seq;
     return -1;
   endfunction
 
+  // A read whose generation the sequencer chose before a random retire of its tag can be
+  // presented after it, because the request may wait in the read queue. Such a read is held to
+  // the packets due as they stood before the retire.
+  int retire_due[`PLS_TAGS][4];
+  longint retire_cycle[`PLS_TAGS];
+  longint read_cycle[`PLS_TAGS];
+  int retire_straddles = 0;
+
+  initial foreach (retire_cycle[tag]) retire_cycle[tag] = -1;
+
+  function automatic void note_retire(input int tag);
+    for (int gen = 0; gen < 4; gen++) retire_due[tag][gen] = rid_due[tag][gen];
+    retire_cycle[tag] = cycle;
+  endfunction
+
+  function automatic int next_gen_before_retire(input int tag);
+    for (int step = 1; step <= 4; step++) begin
+      automatic int gen = (rid_last[tag] + step) % 4;
+      if (retire_due[tag][gen] == 0 && !(rid_out[tag] && rid_gen[tag] == gen)) return gen;
+    end
+    return -1;
+  endfunction
+
   function automatic int fin_step_of(input int tag);
     return job_member_started[tag] ? `PLS_STEP_REBUILD : job_step[tag];
   endfunction
@@ -604,6 +666,7 @@ module tb_seq;
     int die;
     int block_class;
     bit mode;
+    bit fmt;
     int script[MAX_READS];
   } job_request_t;
   job_request_t submit_queue[$];
@@ -617,6 +680,7 @@ module tb_seq;
       job_script[tag] = request.script;
       job_reads[tag] = 0;
       if (job_mode[tag] != request.mode) fail($sformatf("tag %0d: mode of the new job", tag));
+      if (job_fmt[tag] != request.fmt) fail($sformatf("tag %0d: format of the new job", tag));
       start_ladder(tag, request.die);
       job_member[tag] = 0;
       job_member_started[tag] = 0;
@@ -642,14 +706,16 @@ module tb_seq;
       job_die[request.tag]   = request.die;
       job_class[request.tag] = request.block_class;
       job_mode[request.tag]  = request.mode;
+      job_fmt[request.tag]   = request.fmt;
       job_block[request.tag] = $urandom_range(65535);
       job_page[request.tag]  = $urandom_range(4095);
-      job_cw[request.tag]    = $urandom_range(3);
+      job_cw[request.tag]    = $urandom_range(request.fmt ? 7 : 3);
       s_new_valid <= 1'b1;
       s_new_tag   <= `PLS_TAG_W'(request.tag);
       s_new_die   <= `PLS_DIE_W'(request.die);
       s_new_class <= `PLS_CLASS_W'(request.block_class);
       s_new_mode  <= request.mode;
+      s_new_fmt   <= request.fmt;
     end
   end
 
@@ -750,6 +816,13 @@ module tb_seq;
           fail($sformatf("tag %0d read %0d: mode %0b, expected %0b", tag, job_reads[tag],
                          m_rd_mode, job_mode[tag]));
         end
+        if (m_rd_fmt !== job_fmt[tag]) begin
+          fail($sformatf("tag %0d read %0d: format %0b, expected %0b", tag, job_reads[tag],
+                         m_rd_fmt, job_fmt[tag]));
+        end
+        if (job_fmt[tag]) fmt_2k_reads++;
+        if (job_fmt[tag] && job_member[tag]) fmt_2k_member_reads++;
+        if (job_fmt[tag] && job_soft[tag]) fmt_2k_soft_reads++;
         if (job_mode[tag]) qlc_reads++;
         if (job_reads[tag] == 0) first_rd_offsets[tag] = m_rd_offsets;
         if (job_mode[tag] && job_member[tag]) qlc_member_reads++;
@@ -773,9 +846,13 @@ module tb_seq;
                          m_rd_soft_delta, request_step(tag)));
         end
         if (job_soft[tag]) soft_steps_checked[job_mode[tag]]++;
-        if (gen != expected_gen) begin
+        if (gen != expected_gen && retire_cycle[tag] >= read_cycle[tag]
+            && gen == next_gen_before_retire(tag)) begin
+          retire_straddles++;
+        end else if (gen != expected_gen) begin
           fail($sformatf("tag %0d: generation %0d, expected %0d", tag, gen, expected_gen));
         end
+        read_cycle[tag] = cycle;
         job_expect_read[tag] = 0;
         rid_out[tag] = 1;
         rid_gen[tag] = gen;
@@ -927,24 +1004,28 @@ module tb_seq;
 
   task automatic fill_result(input packet_t packet, input int slot);
     automatic int outcome = packet.outcome;
-    automatic int weight = $urandom_range(1, cfg_syn_ceiling - 1);
-    automatic int zeros = cfg_erased_threshold + $urandom_range(1, 5000);
+    automatic int ceiling = ceiling_of(packet.tag);
+    automatic int threshold = threshold_of(packet.tag);
+    automatic int weight = $urandom_range(1, ceiling - 1);
+    automatic int zeros = threshold + $urandom_range(1, 5000);
     automatic bit crc_ok = 1'($urandom_range(1));
     case (outcome)
       O_BYPASS: begin
         weight = 0;
         crc_ok = 1'b1;
       end
-      O_ERASED: zeros = cfg_erased_threshold;
-      O_ZEROS_ABOVE: zeros = cfg_erased_threshold + 1;
-      O_ERASED_LOW: zeros = $urandom_range(0, cfg_erased_threshold);
+      O_ERASED: zeros = threshold;
+      O_ZEROS_ABOVE: zeros = threshold + 1;
+      O_ERASED_LOW: zeros = $urandom_range(0, threshold);
+      O_FULL_THRESHOLD: zeros = cfg_erased_threshold;
+      O_FULL_CEILING: weight = cfg_syn_ceiling;
       O_CRC_BAD: begin
         weight = 0;
         crc_ok = 1'b0;
       end
-      O_ABOVE: weight = cfg_syn_ceiling + 1;
-      O_AT_CEILING: weight = cfg_syn_ceiling;
-      O_BAD_LENGTH: zeros = $urandom_range(0, cfg_erased_threshold);
+      O_ABOVE: weight = ceiling + 1;
+      O_AT_CEILING: weight = ceiling;
+      O_BAD_LENGTH: zeros = $urandom_range(0, threshold);
       default: ;
     endcase
     // Senses 1 to 6 report no weight, zero count or CRC.
@@ -991,6 +1072,8 @@ module tb_seq;
       end
       if (packet.sense != 6) return;
       soft_reads_done++;
+      if (outcome == O_FULL_THRESHOLD) outcome = job_fmt[tag] ? O_DECODE_OK : O_ERASED;
+      if (outcome == O_FULL_CEILING) outcome = O_DECODE_OK;
       case (outcome)
         O_BYPASS: job_expect_rel[tag] = 1;
         O_ERASED, O_ERASED_LOW: begin
@@ -1009,6 +1092,8 @@ module tb_seq;
       return;
     end
     if (debug_tag == tag) $display("DBG %0d tag %0d result outcome %0d weight %0d entry %0d best %0d/%0d", cycle, tag, outcome, weight, job_entry[tag], job_best_weight[tag], job_best_entry[tag]);
+    if (outcome == O_FULL_THRESHOLD) outcome = job_fmt[tag] ? O_DECODE_OK : O_ERASED;
+    if (outcome == O_FULL_CEILING) outcome = job_fmt[tag] ? O_ABOVE : O_DECODE_OK;
     if (outcome != O_ERASED && outcome != O_ERASED_LOW && !packet.bad
         && weight < job_best_weight[tag]) begin
       job_best_weight[tag] = weight;
@@ -1160,6 +1245,8 @@ module tb_seq;
                 fail($sformatf("tag %0d: slot %0d given while held", tag, hdr_resp_slot));
               end
               if (hdr_resp_soft !== current.is_soft) fail($sformatf("tag %0d: soft answer", tag));
+              if (hdr_resp_fmt !== job_fmt[tag]) fail($sformatf("tag %0d: format answer", tag));
+              if (job_fmt[tag]) fmt_2k_accepts++;
               if (current.is_soft && job_accepted[tag] > 0
                   && (hdr_resp_slot != job_slot[tag] || hdr_resp_set != job_set[tag])) begin
                 fail($sformatf("tag %0d: soft sense %0d slot or set moved", tag, current.sense));
@@ -1283,6 +1370,8 @@ module tb_seq;
               || (job_soft[tag] && m_dec_set != job_set[tag])) begin
             fail($sformatf("tag %0d: decode kind bits", tag));
           end
+          if (m_dec_fmt !== job_fmt[tag]) fail($sformatf("tag %0d: decode format", tag));
+          if (job_fmt[tag]) fmt_2k_decodes++;
           if (m_dec_weight != job_dec_weight[tag]) begin
             fail($sformatf("tag %0d: decode weight %0d, expected %0d", tag, m_dec_weight,
                            job_dec_weight[tag]));
@@ -1370,6 +1459,8 @@ module tb_seq;
           if (m_rel_bypass != bypass) fail($sformatf("tag %0d: release kind", tag));
           if (m_rel_slot != job_slot[tag]) fail($sformatf("tag %0d: release slot", tag));
           if (m_rel_member !== job_member[tag]) fail($sformatf("tag %0d: release member", tag));
+          if (m_rel_fmt !== job_fmt[tag]) fail($sformatf("tag %0d: release format", tag));
+          if (job_fmt[tag]) fmt_2k_releases++;
           if (!bypass && (m_rel_core != job_core[tag] || m_rel_half != job_half[tag])) begin
             fail($sformatf("tag %0d: release core or half", tag));
           end
@@ -1595,6 +1686,8 @@ module tb_seq;
           fail($sformatf("tag %0d: rebuild request die %0d mask %h", tag, m_rbreq_die,
                          m_rbreq_mask));
         end
+        if (m_rbreq_fmt !== job_fmt[tag]) fail($sformatf("tag %0d: rebuild request format", tag));
+        if (job_fmt[tag]) fmt_2k_rebuilds++;
         job_expect_rbreq[tag] = 0;
         request.tag = tag;
         request.die = m_rbreq_die;
@@ -1778,6 +1871,9 @@ module tb_seq;
     request.die = die;
     request.block_class = block_class;
     request.mode = mode;
+    // Drawn only where a test asks for 2 KiB jobs, so the other tests keep their stimulus.
+    request.fmt = (fmt_force >= 0) ? fmt_force[0]
+        : (fmt_2k_pct > 0 && $urandom_range(99) < fmt_2k_pct);
     for (int index = 0; index < MAX_READS; index++) begin
       request.script[index] = (index < outcomes.size()) ? outcomes[index] : O_BYPASS;
     end
@@ -1823,6 +1919,7 @@ module tb_seq;
     retire_tag   <= `PLS_TAG_W'(tag);
     @(posedge clk);
     retire_valid <= 1'b0;
+    note_retire(tag);
     for (int gen = 0; gen < 4; gen++) rid_due[tag][gen] = 0;
   endtask
 
@@ -3119,6 +3216,97 @@ module tb_seq;
     if (qlc_sticky_writes == 0) fail("no QLC sticky write");
   endtask
 
+  // CODEWORD FORMATS
+  // A 2 KiB job compares its results with SYN_CEILING >> 1 and ERASED_THRESHOLD >> 1, with the
+  // same rules at equality, and every request of the job carries its format, member reads
+  // included. Odd settings show that the shift rounds down.
+  task automatic test_formats();
+    int member_script[$];
+    cfg_soft_en = 0;
+    cfg_rebuild_en = 0;
+    cfg_retry_limit = 3;
+    for (int round = 0; round < 2; round++) begin
+      cfg_syn_ceiling = (round == 0) ? 16'd101 : 16'd100;
+      cfg_erased_threshold = (round == 0) ? 16'd41 : 16'd40;
+      for (int fmt = 1; fmt >= 0; fmt--) begin
+        fmt_force = fmt;
+        // At and one above the halved values for 2 KiB, the full values for 4 KiB
+        submit(1, 0, 0, '{O_AT_CEILING});
+        submit(2, 1, 1, '{O_ABOVE, O_AT_CEILING});
+        submit(3, 2, 2, '{O_ERASED});
+        submit(4, 3, 3, '{O_ZEROS_ABOVE});
+        submit(5, 4, 0, '{O_ERASED_LOW});
+        // The full setting: a 2 KiB read skips at SYN_CEILING and decodes at
+        // ERASED_THRESHOLD, a 4 KiB read does the opposite.
+        submit(6, 5, 1, '{O_FULL_CEILING, O_DECODE_OK});
+        submit(7, 6, 2, '{O_FULL_THRESHOLD, O_DECODE_OK});
+        submit(8, 7, 3, '{O_CRC_BAD, O_FULL_CEILING, O_FULL_CEILING, O_FULL_THRESHOLD});
+        submit(9, 8, 0, '{O_BYPASS});
+        submit(10, 9, 1, '{O_NO_CONVERGE, O_RELEASE_FAIL, O_BAD_LENGTH});
+        wait_idle(40000);
+      end
+    end
+
+    // Both formats mixed in one stream, each job with its own ceiling
+    fmt_force = -1;
+    fmt_2k_pct = 50;
+    cfg_syn_ceiling = 16'd77;
+    cfg_erased_threshold = 16'd33;
+    for (int tag = 0; tag < 40; tag++) begin
+      int outcomes[$];
+      for (int index = 0; index < 4; index++) begin
+        automatic int pick = $urandom_range(0, 7);
+        outcomes.push_back((pick == 0) ? O_AT_CEILING : (pick == 1) ? O_ABOVE
+            : (pick == 2) ? O_FULL_CEILING : (pick == 3) ? O_FULL_THRESHOLD
+            : (pick == 4) ? O_ZEROS_ABOVE : (pick == 5) ? O_ERASED : (pick == 6) ? O_DECODE_OK
+            : O_NO_CONVERGE);
+      end
+      submit(tag, tag % 32, tag % 4, outcomes);
+    end
+    wait_idle(100000);
+
+    // Soft reads and rebuild members of 2 KiB parents, each parent followed by a job of the
+    // other format, so the new-job port shows the other format while the members run.
+    cfg_syn_ceiling = 16'd100;
+    cfg_erased_threshold = 16'd40;
+    fmt_2k_pct = 0;
+    if (SOFT_BUILT) begin
+      cfg_soft_en = 1;
+      fmt_force = 1;
+      submit(11, 3, 0, '{O_ABOVE, O_ABOVE, O_ABOVE, O_ABOVE, O_AT_CEILING});
+      submit(12, 4, 1, '{O_ABOVE, O_ABOVE, O_ABOVE, O_ABOVE, O_ERASED});
+      submit(13, 5, 2, '{O_ABOVE, O_ABOVE, O_ABOVE, O_ABOVE, O_FULL_THRESHOLD});
+      fmt_force = 0;
+      submit(14, 6, 3, '{O_ABOVE, O_ABOVE, O_ABOVE, O_ABOVE, O_FULL_THRESHOLD});
+      wait_idle(40000);
+      cfg_soft_en = 0;
+    end
+    if (REBUILD_BUILT) begin
+      cfg_rebuild_en = 1;
+      cfg_retry_limit = 1;
+      cfg_stripe_mask = 32'h0000_0700;
+      member_script = '{O_ABOVE, O_ABOVE, O_FULL_CEILING, O_DECODE_OK, O_AT_CEILING,
+                        O_FULL_THRESHOLD};
+      fmt_force = 1;
+      submit(20, 8, 0, member_script);
+      fmt_force = 0;
+      submit(21, 20, 0, '{O_BYPASS});
+      fmt_force = 0;
+      submit(22, 8, 0, member_script);
+      fmt_force = 1;
+      submit(23, 20, 0, '{O_BYPASS});
+      wait_idle(40000);
+      if (fmt_2k_member_reads == 0 || fmt_2k_rebuilds == 0) begin
+        fail($sformatf("%0d 2 KiB member reads, %0d 2 KiB rebuild requests",
+                       fmt_2k_member_reads, fmt_2k_rebuilds));
+      end
+    end
+    fmt_force = -1;
+    if (fmt_2k_reads == 0 || fmt_2k_decodes == 0 || fmt_2k_releases == 0 || fmt_2k_accepts == 0)
+      fail("2 KiB reads, decodes, releases or header answers missing");
+    if (SOFT_BUILT && fmt_2k_soft_reads == 0) fail("no 2 KiB soft read");
+  endtask
+
   // Soft reads of TLC and QLC jobs interleaved, each with the step of its mode: first with fixed
   // steps, then with both settings changing in every cycle, then with one SOFT_DELTA_QLC write
   // at zero, one or two cycles after the table read of a QLC soft read.
@@ -3402,6 +3590,7 @@ module tb_seq;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "decisions";
     void'($value$plusargs("debug_tag=%d", debug_tag));
+    void'($value$plusargs("fmt_2k_pct=%d", fmt_2k_pct));
     for (int die = 0; die < `PLS_DIES; die++) begin
       sticky[0][die] = 5'(die * 7);
       sticky[1][die] = 5'(die * 11 + 3);
@@ -3446,6 +3635,7 @@ module tb_seq;
       "bf_pass": test_bf_pass();
       "modes": test_modes();
       "soft_step": test_soft_step();
+      "formats": test_formats();
       default: fail({"unknown test ", test_name});
     endcase
     repeat (50) @(posedge clk);
@@ -3471,6 +3661,11 @@ module tb_seq;
              claim_retries, claim_rounds);
     $display("%s: QLC reads %0d, QLC member reads %0d, QLC sticky writes %0d", test_name,
              qlc_reads, qlc_member_reads, qlc_sticky_writes);
+    $display("%s: 2 KiB reads %0d (member %0d, soft %0d), accepts %0d, decodes %0d",
+             test_name, fmt_2k_reads, fmt_2k_member_reads, fmt_2k_soft_reads, fmt_2k_accepts,
+             fmt_2k_decodes);
+    $display("%s: 2 KiB releases %0d, rebuilds %0d, reads past a retire %0d", test_name,
+             fmt_2k_releases, fmt_2k_rebuilds, retire_straddles);
     if (timeout_latency_max >= 0) begin
       $display("METRIC seq_timeout_completion_cycles %0d", timeout_latency_max);
       $display("METRIC seq_timeout_read_errors_ahead %0d", timeout_ahead_max);
