@@ -438,6 +438,7 @@ module pls_ldpc_top #(
       .rst_n(rst_n_reg),
       .s_st_valid(st_valid),
       .s_st_weight(st_weight),
+      .s_st_fmt(rdone_fmt),
       .ctl_wr_en(stats_ctl_wr_en),
       .ctl_wr_bin_shift(stats_ctl_wr_bin_shift),
       .ctl_wr_interval_shift(stats_ctl_wr_interval_shift),

@@ -11,6 +11,7 @@ module pls_stats #(
     // COUNTED CODEWORDS
     input wire                    s_st_valid,
     input wire [`PLS_FLIPS_W-1:0] s_st_weight,
+    input wire                    s_st_fmt,
 
     // STATS_CONTROL
     input  wire                                   ctl_wr_en,
@@ -35,6 +36,8 @@ module pls_stats #(
   localparam [BIN_W-1:0] BIN_LAST = {BIN_W{1'b1}};
   localparam COUNT_AT_LAST_RESET = (`PLS_DEF_STATS_INTERVAL_SHIFT == 0) ? 1'b1 : 1'b0;
   localparam integer HALF_W = COUNT_W / 2;
+  localparam integer BER_WEIGHT_W = WEIGHT_W + 1;  // a 2 KiB weight counts twice
+  localparam integer BER_LOW_W = BER_WEIGHT_W;  // low part of the raw BER sum's add
   localparam [HALF_W-1:0] HALF_BEFORE_FULL = {{(HALF_W - 1) {1'b1}}, 1'b0};
   localparam integer WORD_W = `PLS_STATS_WORD_W;
   localparam [`PLS_AXIL_ADDR_W-1:0] ADDR_SEQUENCE = `PLS_REG_STATS_SEQUENCE;
@@ -101,6 +104,7 @@ module pls_stats #(
   reg                p1_valid_reg;
   reg                p1_clear_reg;
   reg [WEIGHT_W-1:0] p1_weight_reg;
+  reg                p1_fmt_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -114,16 +118,18 @@ module pls_stats #(
 
   always @(posedge clk) begin
     p1_weight_reg <= s_st_weight;
+    p1_fmt_reg    <= s_st_fmt;
   end
 
   // STAGE 2, BIN AND INTERVAL LENGTH
-  wire [  WEIGHT_W-1:0] shifted_weight;
-  wire [     BIN_W-1:0] bin_index;
-  reg                   p2_valid_reg;
-  reg  [      BINS-1:0] p2_hit_reg;
-  reg  [  WEIGHT_W-1:0] p2_weight_reg;
-  reg  [   COUNT_W-1:0] p2_last_count_reg;  // 2^INTERVAL_SHIFT - 1
-  reg  [INTERVAL_W-1:0] p2_interval_shift_reg;
+  wire [    WEIGHT_W-1:0] shifted_weight;
+  wire [       BIN_W-1:0] bin_index;
+  reg                     p2_valid_reg;
+  reg  [        BINS-1:0] p2_hit_reg;
+  reg  [    WEIGHT_W-1:0] p2_weight_reg;
+  reg  [     COUNT_W-1:0] p2_last_count_reg;  // 2^INTERVAL_SHIFT - 1
+  reg  [  INTERVAL_W-1:0] p2_interval_shift_reg;
+  reg  [BER_WEIGHT_W-1:0] p2_ber_weight_reg;
 
   assign shifted_weight = p1_weight_reg >> bin_shift_reg;
   assign bin_index = (|shifted_weight[WEIGHT_W-1:BIN_W]) ? BIN_LAST : shifted_weight[BIN_W-1:0];
@@ -143,6 +149,8 @@ module pls_stats #(
   always @(posedge clk) begin
     p2_hit_reg <= {{(BINS - 1) {1'b0}}, 1'b1} << bin_index;
     p2_weight_reg <= p1_weight_reg;
+    p2_ber_weight_reg <= (p1_fmt_reg == `PLS_FMT_2K) ? {p1_weight_reg, 1'b0} :
+        {1'b0, p1_weight_reg};
   end
 
   // STAGE 3, COUNT, SUM AND INTERVAL END
@@ -193,21 +201,41 @@ module pls_stats #(
     end
   end
 
+  // RAW BER SUM
+  // The raw BER divides by the bits of a 4 KiB codeword, so a 2 KiB codeword, which has half
+  // as many, adds its weight twice. The weight is one bit wider here, so the low part of the
+  // carry-select add is one bit wider too, and its carry is still one bit.
+  reg  [        COUNT_W-1:0] ber_sum_reg;
+  wire [        BER_LOW_W:0] ber_low_wide;
+  wire [COUNT_W-BER_LOW_W:0] ber_high_plus;
+  wire [          COUNT_W:0] ber_sum_wide;
+  wire [        COUNT_W-1:0] ber_sum_next;
+
+  assign ber_low_wide = {1'b0, ber_sum_reg[BER_LOW_W-1:0]} + {1'b0, p2_ber_weight_reg};
+  assign ber_high_plus = {1'b0, ber_sum_reg[COUNT_W-1:BER_LOW_W]} + 1'b1;
+  assign ber_sum_wide = ber_low_wide[BER_LOW_W] ?
+      {ber_high_plus, ber_low_wide[BER_LOW_W-1:0]} :
+      {1'b0, ber_sum_reg[COUNT_W-1:BER_LOW_W], ber_low_wide[BER_LOW_W-1:0]};
+  assign ber_sum_next = ber_sum_wide[COUNT_W] ? SUM_MAX : ber_sum_wide[COUNT_W-1:0];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       count_low_reg <= {HALF_W{1'b0}};
       count_high_reg <= {HALF_W{1'b0}};
       count_low_full_reg <= 1'b0;
       sum_reg <= {COUNT_W{1'b0}};
+      ber_sum_reg <= {COUNT_W{1'b0}};
     end else if (interval_empty) begin
       count_low_reg <= {HALF_W{1'b0}};
       count_high_reg <= {HALF_W{1'b0}};
       count_low_full_reg <= 1'b0;
       sum_reg <= {COUNT_W{1'b0}};
+      ber_sum_reg <= {COUNT_W{1'b0}};
     end else if (p2_valid_reg) begin
       {count_high_reg, count_low_reg} <= count_next;
       count_low_full_reg <= count_low_reg == HALF_BEFORE_FULL;
       sum_reg <= sum_next;
+      ber_sum_reg <= ber_sum_next;
     end
   end
 
@@ -298,8 +326,8 @@ module pls_stats #(
   endgenerate
 
   // FIGURE STAGE 1, PARTIAL PRODUCTS AND HOLD FLAGS
-  // The raw BER is floor(sum x 2^BER_SCALE / 146 / 2^INTERVAL_SHIFT), held at all ones when
-  // it reaches 2^32, which is decided exactly from the sum here. The reciprocal
+  // The raw BER is floor(sum x 2^BER_SCALE / 146 / 2^INTERVAL_SHIFT) of the raw BER sum, held
+  // at all ones when it reaches 2^32, which is decided exactly from that sum here. The reciprocal
   // ceil(2^(BER_SCALE + 23) / 146) is too large by less than 1, so the quotient before the
   // floor is too large by e < sum / 2^(23 + INTERVAL_SHIFT). While INTERVAL_SHIFT <= BER_SCALE
   // the exact quotient is a multiple of 1/146, and a figure that is not held has
@@ -308,6 +336,7 @@ module pls_stats #(
   // which e < 2^(9 - INTERVAL_SHIFT) stays below. The floor is therefore exact for every
   // 32-bit sum and every INTERVAL_SHIFT.
   reg  [            COUNT_W-1:0] f1_sum_reg;
+  reg  [            COUNT_W-1:0] f1_ber_sum_reg;
   reg  [         INTERVAL_W-1:0] f1_shift_reg;
   reg  [            COUNT_W-1:0] f2_sum_reg;
   reg  [         INTERVAL_W-1:0] f2_shift_reg;
@@ -320,8 +349,9 @@ module pls_stats #(
 
   // Loaded in every cycle, so that it holds the closing sum in the cycle after interval_last.
   always @(posedge clk) begin
-    f1_sum_reg   <= sum_next;
-    f1_shift_reg <= p2_interval_shift_reg;
+    f1_sum_reg     <= sum_next;
+    f1_ber_sum_reg <= ber_sum_next;
+    f1_shift_reg   <= p2_interval_shift_reg;
   end
 
   genvar part;
@@ -331,18 +361,18 @@ module pls_stats #(
       for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin : g_chunk
         always @(posedge clk) begin
           f2_product_reg[(CHUNKS*part+chunk)*PART_W+:PART_W] <=
-              {{HALF_W{1'b0}}, f1_sum_reg[part*8+:8]} *
+              {{HALF_W{1'b0}}, f1_ber_sum_reg[part*8+:8]} *
               {8'd0, RECIP[chunk*HALF_W+:HALF_W]};
         end
       end
     end
   endgenerate
 
-  // The mean is held when sum >= 2^(24 + INTERVAL_SHIFT) and the raw BER when
-  // sum >= 146 x 2^(32 - BER_SCALE + INTERVAL_SHIFT).
+  // The mean is held when sum >= 2^(24 + INTERVAL_SHIFT) and the raw BER when its sum is at
+  // least 146 x 2^(32 - BER_SCALE + INTERVAL_SHIFT).
   assign f1_shift_wide = {{(32 - INTERVAL_W) {1'b0}}, f1_shift_reg};
   assign mean_limit = {COUNT_W{1'b1}} << (MEAN_HELD_BASE + f1_shift_wide);
-  assign ber_scaled_sum = f1_sum_reg >> (BER_HELD_BASE + f1_shift_wide);
+  assign ber_scaled_sum = f1_ber_sum_reg >> (BER_HELD_BASE + f1_shift_wide);
 
   always @(posedge clk) begin
     f2_sum_reg <= f1_sum_reg;

@@ -21,6 +21,8 @@ module pls_stats_checker #(
     input wire [            15:0] count_low_reg,
     input wire                    count_low_full_reg,
     input wire [            31:0] sum_reg,
+    input wire [            31:0] ber_sum_reg,
+    input wire [            31:0] ber_sum_next,
     input wire [`PLS_FLIPS_W-1:0] min_reg,
     input wire [`PLS_FLIPS_W-1:0] max_reg,
     input wire [            31:0] sequence_reg,
@@ -93,6 +95,23 @@ module pls_stats_checker #(
       count_reg
   ));
 
+  // The raw BER sum counts a 4 KiB codeword's weight once and a 2 KiB codeword's twice, so it
+  // is never below the sum, and it saturates in the same way.
+  a_ber_sum_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+      rst_n && p2_valid_reg && !interval_empty |=> ber_sum_reg >= $past(
+      ber_sum_reg
+  ));
+
+  a_ber_sum_covers_sum :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked) ber_sum_reg >= sum_reg);
+
+  a_ber_sum_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+      rst_n && !p2_valid_reg && !interval_empty |=> $stable(
+      ber_sum_reg
+  ));
+
   // SNAPSHOT
   a_sequence_carry :
   assert property (@(posedge clk) disable iff (!rst_n || !clocked)
@@ -137,7 +156,7 @@ module pls_stats_checker #(
       snap_mean_reg == mean_of(
       snap_sum_reg, snap_count_reg
   ) && snap_ber_reg == ber_of(
-      snap_sum_reg, snap_count_reg
+      $past(ber_sum_next, 5), snap_count_reg
   ));
 
   // COVER POINTS
@@ -148,6 +167,30 @@ module pls_stats_checker #(
   c_snapshot_saturated :
   cover property (@(posedge clk) disable iff (!rst_n || !clocked)
       late_last && pls_stats.f4_sum_reg == 32'hFFFF_FFFF);
+
+  // An interval that closes with 2 KiB and 4 KiB codewords in it
+  reg interval_2k_seen;
+  reg interval_4k_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n || interval_empty) begin
+      interval_2k_seen <= 1'b0;
+      interval_4k_seen <= 1'b0;
+    end else if (p2_valid_reg) begin
+      if (pls_stats.p2_ber_weight_reg != {1'b0, pls_stats.p2_weight_reg}) interval_2k_seen <= 1'b1;
+      else interval_4k_seen <= 1'b1;
+    end
+  end
+
+  c_mixed_interval :
+  cover property (@(posedge clk) disable iff (!rst_n || !clocked)
+      interval_last && interval_2k_seen && interval_4k_seen);
+
+  c_ber_sum_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n || !clocked)
+      late_last && pls_stats.f4_sum_reg != 32'hFFFF_FFFF && $past(
+      ber_sum_next, 4
+  ) == 32'hFFFF_FFFF);
 
   c_clear_meets_codeword :
   cover property (@(posedge clk) disable iff (!rst_n || !clocked) interval_empty && !interval_last &&
@@ -177,6 +220,8 @@ bind pls_stats pls_stats_checker #(
     .count_low_reg(count_low_reg),
     .count_low_full_reg(count_low_full_reg),
     .sum_reg(sum_reg),
+    .ber_sum_reg(ber_sum_reg),
+    .ber_sum_next(ber_sum_next),
     .min_reg(min_reg),
     .max_reg(max_reg),
     .sequence_reg(sequence_value),

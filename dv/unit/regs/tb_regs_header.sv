@@ -94,6 +94,7 @@ module tb_regs_header;
   logic [6:0] active_jobs = '0;
   logic st_valid = 1'b0;
   logic [15:0] st_weight = '0;
+  logic st_fmt = 1'b0;
   logic stats_ctl_wr_en;
   logic [3:0] stats_ctl_wr_bin_shift;
   logic [4:0] stats_ctl_wr_interval_shift;
@@ -107,6 +108,7 @@ module tb_regs_header;
       .rst_n(rst_n),
       .s_st_valid(st_valid),
       .s_st_weight(st_weight),
+      .s_st_fmt(st_fmt),
       .ctl_wr_en(stats_ctl_wr_en),
       .ctl_wr_bin_shift(stats_ctl_wr_bin_shift),
       .ctl_wr_interval_shift(stats_ctl_wr_interval_shift),

@@ -44,6 +44,7 @@ module tb_stats;
   logic [1:0] rresp;
   logic st_valid = 1'b0;
   logic [15:0] st_weight = '0;
+  logic st_fmt = 1'b0;  // 0 for 4 KiB, 1 for 2 KiB
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic irq, cfg_enable, cfg_soft_en, cfg_rebuild_en, cfg_crc_insert;
@@ -78,6 +79,7 @@ module tb_stats;
       .rst_n(rst_n),
       .s_st_valid(st_valid),
       .s_st_weight(st_weight),
+      .s_st_fmt(st_fmt),
       .ctl_wr_en(stats_ctl_wr_en),
       .ctl_wr_bin_shift(stats_ctl_wr_bin_shift),
       .ctl_wr_interval_shift(stats_ctl_wr_interval_shift),
@@ -97,6 +99,7 @@ module tb_stats;
       .rst_n(rst_n),
       .s_st_valid(st_valid),
       .s_st_weight(st_weight),
+      .s_st_fmt(st_fmt),
       .ctl_wr_en(stats_ctl_wr_en),
       .ctl_wr_bin_shift(stats_ctl_wr_bin_shift),
       .ctl_wr_interval_shift(stats_ctl_wr_interval_shift),
@@ -190,10 +193,12 @@ module tb_stats;
 
   // REFERENCE MODEL
   // Written from the statistics section of the interface note: intervals of 2^INTERVAL_SHIFT
-  // codewords, bin min(weight >> BIN_SHIFT, 15), sum stopping at 0xFFFFFFFF.
+  // codewords, bin min(weight >> BIN_SHIFT, 15), sum stopping at 0xFFFFFFFF, and the raw BER
+  // from a sum of its own to which a 2 KiB codeword adds its weight twice.
   typedef struct {
     longint unsigned count;
     longint unsigned sum;
+    longint unsigned ber_sum;
     int unsigned min;
     int unsigned max;
     longint unsigned hist[16];
@@ -215,6 +220,7 @@ module tb_stats;
     figures_t f;
     f.count = 0;
     f.sum = 0;
+    f.ber_sum = 0;
     f.min = 32'hffff_ffff;
     f.max = 0;
     foreach (f.hist[b]) f.hist[b] = 0;
@@ -232,7 +238,12 @@ module tb_stats;
     snapshots.push_back('{visible: 0, seq_number: 0, figures: zero});
   endfunction
 
-  function automatic void model_codeword(longint now, int unsigned weight);
+  int codewords_2k = 0;
+  int intervals_mixed = 0;
+  bit running_has_2k = 0;
+  bit running_has_4k = 0;
+
+  function automatic void model_codeword(longint now, int unsigned weight, bit fmt);
     int unsigned bin_shift = model_control[3:0];
     int unsigned interval_shift = model_control[12:8];
     int unsigned bin = weight >> bin_shift;
@@ -240,6 +251,11 @@ module tb_stats;
     running.count++;
     running.sum += weight;
     if (running.sum > 64'hffff_ffff) running.sum = 64'hffff_ffff;
+    running.ber_sum += fmt ? 2 * weight : weight;
+    if (running.ber_sum > 64'hffff_ffff) running.ber_sum = 64'hffff_ffff;
+    if (fmt) codewords_2k++;
+    if (fmt) running_has_2k = 1;
+    else running_has_4k = 1;
     if (weight < running.min) running.min = weight;
     if (weight > running.max) running.max = weight;
     running.hist[bin]++;
@@ -248,7 +264,10 @@ module tb_stats;
       snapshots_taken++;
       snapshots.push_back('{visible: now + SNAPSHOT_DELAY, seq_number: model_sequence,
                             figures: running});
+      if (running_has_2k && running_has_4k) intervals_mixed++;
       running = empty_figures();
+      running_has_2k = 0;
+      running_has_4k = 0;
       while (snapshots.size() > 2 && snapshots[1].visible <= now) void'(snapshots.pop_front());
     end
   endfunction
@@ -290,7 +309,7 @@ module tb_stats;
     if (addr == A_MEAN || addr == A_RAW_BER) begin
       bit [31:0] value;
       value = (addr == A_MEAN) ? reference_mean(s.figures.sum, s.figures.count) :
-          reference_raw_ber(s.figures.sum, s.figures.count, z);
+          reference_raw_ber(s.figures.ber_sum, s.figures.count, z);
       figure_reads++;
       if (s.figures.sum == 64'hffff_ffff) figure_reads_saturated_sum++;
       if (value == 32'hffff_ffff) figure_reads_held++;
@@ -349,6 +368,8 @@ module tb_stats;
                 {8{ctl_pending_strb[0]}}} & CONTROL_FIELDS;
         model_control = (model_control & ~mask) | (ctl_pending_data & mask);
         running = empty_figures();
+        running_has_2k = 0;
+        running_has_4k = 0;
         if (st_valid) writes_meet_codeword++;
       end
       ctl_pending <= 0;
@@ -356,7 +377,7 @@ module tb_stats;
       if (st_valid) begin
         int unsigned taken_before;
         taken_before = snapshots_taken;
-        model_codeword(cycle, st_weight);
+        model_codeword(cycle, st_weight, st_fmt);
         if (snapshots_taken != taken_before) begin
           update_cycles.push_back(cycle + SNAPSHOT_DELAY - 1);
           if (snapshots[$].figures.sum == 64'hffff_ffff) saturated_sums++;
@@ -494,6 +515,7 @@ module tb_stats;
   // mode 0 random weights, 1 small weights, 2 the largest weight, 3 weights spread over bins
   int weight_mode = 0;
   int gap_percent = 0;
+  int fmt_2k_pct = 0;  // share of 2 KiB codewords from the source
   bit source_on = 0;
 
   function automatic int unsigned next_weight();
@@ -512,9 +534,11 @@ module tb_stats;
     if (source_on && rst_n && $urandom_range(0, 99) >= gap_percent) begin
       st_valid  <= 1'b1;
       st_weight <= 16'(next_weight());
+      st_fmt    <= ($urandom_range(0, 99) < fmt_2k_pct);
     end else begin
       st_valid  <= 1'b0;
       st_weight <= 16'($urandom);
+      st_fmt    <= 1'($urandom);
     end
   end
 
@@ -654,24 +678,34 @@ module tb_stats;
   // Running count and sum put straight into both units and the reference, in a quiet cycle
   // after a STATS_CONTROL write, so that long intervals and large sums close within the test.
   task automatic preload(longint unsigned count, longint unsigned sum);
+    preload_both(count, sum, sum);
+  endtask
+
+  task automatic preload_both(longint unsigned count, longint unsigned sum,
+                              longint unsigned ber_sum);
     idle(SNAPSHOT_DELAY + 2);
     // The deposit breaks the rule that the sum changes only with a codeword.
     $assertoff(0, u_stats.u_checker.a_sum_held, u_stats_small.u_checker.a_sum_held);
+    $assertoff(0, u_stats.u_checker.a_ber_sum_held, u_stats_small.u_checker.a_ber_sum_held);
     @(negedge clk);
     u_stats.count_low_reg = 16'(count);
     u_stats.count_high_reg = 16'(count >> 16);
     u_stats.count_low_full_reg = (16'(count) == 16'hffff);
     u_stats.count_at_last_reg = (count == (64'd1 << model_control[12:8]) - 1);
     u_stats.sum_reg = 32'(sum);
+    u_stats.ber_sum_reg = 32'(ber_sum);
     u_stats_small.count_low_reg = 16'(count);
     u_stats_small.count_high_reg = 16'(count >> 16);
     u_stats_small.count_low_full_reg = (16'(count) == 16'hffff);
     u_stats_small.count_at_last_reg = (count == (64'd1 << model_control[12:8]) - 1);
     u_stats_small.sum_reg = 32'(sum);
+    u_stats_small.ber_sum_reg = 32'(ber_sum);
     running.count = count;
     running.sum = sum;
+    running.ber_sum = ber_sum;
     idle(2);
     $asserton(0, u_stats.u_checker.a_sum_held, u_stats_small.u_checker.a_sum_held);
+    $asserton(0, u_stats.u_checker.a_ber_sum_held, u_stats_small.u_checker.a_ber_sum_held);
   endtask
 
   // A sum that the interval could have reached with `count` codewords, often near the top.
@@ -820,6 +854,65 @@ module tb_stats;
           "STATS_SEQUENCE %08h after %0d snapshots", value, model_sequence));
   endtask
 
+  // CODEWORD FORMATS
+  // Intervals of both sizes mixed: the histogram, minimum, maximum, sum and mean take every
+  // weight once, and the raw BER sum takes a 2 KiB weight twice. An interval of 2 KiB
+  // codewords alone gives floor(sum x 2^32 / (count x 73 x Z)), the mean of corrected bits per
+  // bit read, which is checked here from the registers read back.
+  task automatic check_one_size_rule(input bit fmt);
+    bit [31:0] count;
+    bit [31:0] sum;
+    bit [31:0] ber;
+    longint unsigned want;
+    axi_read_value(A_COUNT, count);
+    axi_read_value(A_SUM, sum);
+    axi_read_value(A_RAW_BER, ber);
+    want = ({32'd0, sum} << 32) / (longint'(count) * (fmt ? 73 : 146) * Z_MAIN);
+    if (want > 64'hffff_ffff) want = 64'hffff_ffff;
+    check(count != 0 && ber == 32'(want), $sformatf(
+          "%s interval of %0d codewords, sum %0d: STATS_RAW_BER %0d, want %0d",
+          fmt ? "2 KiB" : "4 KiB", count, sum, ber, want));
+  endtask
+
+  task automatic test_formats();
+    int shifts[] = '{0, 1, 3, 6, 9};
+    // Mixed intervals under reads and control writes
+    foreach (shifts[i]) begin
+      set_control($urandom_range(0, 6), shifts[i]);
+      fmt_2k_pct = (i % 2 == 0) ? 50 : 20;
+      fork
+        codewords(1500, (i % 2 == 0) ? 0 : 3, (i % 3 == 0) ? 0 : 30);
+        reader(1500);
+      join
+      read_all();
+    end
+    // One size per interval, against the rule stated for it
+    for (int fmt = 0; fmt < 2; fmt++) begin
+      for (int round = 0; round < 3; round++) begin
+        set_control(2, 4 + round);
+        fmt_2k_pct = 100 * fmt;
+        codewords(200, round, 0);
+        read_all();
+        check_one_size_rule(fmt[0]);
+      end
+    end
+    // The raw BER sum saturates at 0xFFFFFFFF before the sum does.
+    for (int round = 0; round < 4; round++) begin
+      longint unsigned count;
+      longint unsigned sum;
+      set_control(15, 17);
+      count = (64'd1 << 17) - 2;
+      sum = 64'h8000_0000 - 64'(round) * 64'h1_0000;
+      preload_both(count, sum, (2 * sum > 64'hffff_ffff) ? 64'hffff_ffff : 2 * sum);
+      fmt_2k_pct = 100 - 30 * round;
+      codewords($urandom_range(1, 4), 2, 0);
+      read_all();
+    end
+    fmt_2k_pct = 0;
+    check(codewords_2k > 1000 && intervals_mixed > 20, $sformatf(
+          "%0d 2 KiB codewords, %0d mixed intervals", codewords_2k, intervals_mixed));
+  endtask
+
   // MAIN
   string test_name;
 
@@ -839,6 +932,7 @@ module tb_stats;
     if (test_name == "figures" || test_name == "all") test_figures();
     if (test_name == "control_close" || test_name == "all") test_control_close();
     if (test_name == "sequence_carry" || test_name == "all") test_sequence_carry();
+    if (test_name == "formats" || test_name == "all") test_formats();
     idle(10);
     check(expected_reads.size() == 0, "every read answered");
     $display("METRIC stats_snapshots %0d", snapshots_taken);
