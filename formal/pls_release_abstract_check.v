@@ -23,6 +23,7 @@ module pls_release_check #(
     input  wire [`PLS_CORE_W+`PLS_BF_BUF_W:0] req_decoder,
     input  wire                   req_member,
     input  wire                   req_final,
+    input  wire                   req_fmt,
 
     // RAW SLOT READ
     output wire                   raw_rd_en,
@@ -63,11 +64,12 @@ module pls_release_check #(
     output wire [`PLS_CORE_W+`PLS_BF_BUF_W:0] verdict_decoder,
     output wire                    verdict_member,
     output wire                    verdict_final,
+    output wire                    verdict_fmt,
     output wire [`PLS_FLIPS_W-1:0] verdict_flips
 );
 
   localparam integer DECODER_W = 1 + `PLS_CORE_W + `PLS_BF_BUF_W;
-  localparam integer CTX_W = `PLS_TAG_W + DECODER_W + 2;
+  localparam integer CTX_W = 1 + `PLS_TAG_W + DECODER_W + 2;  // format, tag, decoder, member, final
 
   // FREE CHOICES
   // Left undriven, so the proof takes them as free in every cycle.
@@ -84,7 +86,7 @@ module pls_release_check #(
   reg                     pass_reg;
   reg  [`PLS_FLIPS_W-1:0] flips_reg;
 
-  wire [       CTX_W-1:0] entry = {req_tag, req_decoder, req_member, req_final};
+  wire [       CTX_W-1:0] entry = {req_fmt, req_tag, req_decoder, req_member, req_final};
   wire                    verdict_take = held_reg && verdict_ready;
   wire                    load = count_reg != 2'd0 && (!held_reg || verdict_take) && verdict_now;
 
@@ -139,6 +141,7 @@ module pls_release_check #(
   assign verdict_decoder = held_ctx_reg[2+:DECODER_W];
   assign verdict_member = held_ctx_reg[1];
   assign verdict_final = held_ctx_reg[0];
+  assign verdict_fmt = held_ctx_reg[CTX_W-1];
   assign verdict_flips = flips_reg;
 
 endmodule

@@ -2,8 +2,9 @@
 
 `include "pls_defs.vh"
 
-// Packets of INFO_COLS beats (members COLS) in place of 130 and 146 keep every counter small.
-// The task sets the size, and the rules do not depend on it.
+// Packets of INFO_COLS beats (members COLS) in place of 130 and 146 keep every counter small,
+// and 2 KiB packets are one beat shorter. The task sets the size, and the rules do not depend
+// on it.
 `undef PLS_TAG_W
 `define PLS_TAG_W 2
 `undef PLS_TAGS
@@ -12,6 +13,10 @@
 `define PLS_INFO_COLS `PLS_FORMAL_INFO_COLS
 `undef PLS_COLS
 `define PLS_COLS (`PLS_FORMAL_INFO_COLS + 2)
+`undef PLS_INFO_COLS_2K
+`define PLS_INFO_COLS_2K (`PLS_FORMAL_INFO_COLS - 1)
+`undef PLS_COLS_2K
+`define PLS_COLS_2K (`PLS_FORMAL_INFO_COLS + 1)
 `undef PLS_COL_W
 `define PLS_COL_W 4
 
@@ -29,14 +34,17 @@ module pls_release_formal #(
     input wire [`PLS_CORE_W-1:0] s_rel_core,
     input wire                   s_rel_half,
     input wire                   s_rel_member,
+    input wire                   s_rel_fmt,
     input wire                        s_brel_valid,
     input wire [      `PLS_TAG_W-1:0] s_brel_tag,
     input wire [     `PLS_SLOT_W-1:0] s_brel_slot,
     input wire [`PLS_BF_ENGINE_W-1:0] s_brel_engine,
     input wire [   `PLS_BF_BUF_W-1:0] s_brel_buffer,
+    input wire                        s_brel_fmt,
     input wire [    Z*BF_ENGINES-1:0] chk_bf_rd_data,
     input wire                   s_frel_valid,
     input wire [ `PLS_TAG_W-1:0] s_frel_tag,
+    input wire                   s_frel_fmt,
     input wire                   m_fdone_ready,
     input wire                   m_rdone_ready,
     input wire [          Z-1:0] chk_raw_rd_data,
@@ -49,7 +57,7 @@ module pls_release_formal #(
   // Cycles from the fairness rule to the decoded packet's TLAST, counting only cycles in which
   // data out and both done ports are ready. The slack covers the beats, reads and TLAST waits
   // ahead of a decoded packet that has not started.
-  localparam integer FAIR_SLACK = 12;
+  localparam integer FAIR_SLACK = 16;
   localparam integer FAIR_BOUND = 4 * `PLS_FORMAL_INFO_COLS + FAIR_SLACK;
 
   wire                    s_rel_ready;
@@ -74,6 +82,7 @@ module pls_release_formal #(
   wire [  `PLS_TAG_W-1:0] m_rdone_tag;
   wire                    m_rdone_pass;
   wire [`PLS_FLIPS_W-1:0] m_rdone_flips;
+  wire                    m_rdone_fmt;
   wire                    hd_free_valid;
   wire [ `PLS_CORE_W-1:0] hd_free_core;
   wire                    hd_free_half;
@@ -116,18 +125,21 @@ module pls_release_formal #(
       .s_rel_core(s_rel_core),
       .s_rel_half(s_rel_half),
       .s_rel_member(s_rel_member),
+      .s_rel_fmt(s_rel_fmt),
       .s_brel_valid(s_brel_valid),
       .s_brel_ready(s_brel_ready),
       .s_brel_tag(s_brel_tag),
       .s_brel_slot(s_brel_slot),
       .s_brel_engine(s_brel_engine),
       .s_brel_buffer(s_brel_buffer),
+      .s_brel_fmt(s_brel_fmt),
       .m_bver_valid(m_bver_valid),
       .m_bver_tag(m_bver_tag),
       .m_bver_pass(m_bver_pass),
       .s_frel_valid(s_frel_valid),
       .s_frel_ready(s_frel_ready),
       .s_frel_tag(s_frel_tag),
+      .s_frel_fmt(s_frel_fmt),
       .m_fdone_valid(m_fdone_valid),
       .m_fdone_ready(m_fdone_ready),
       .m_fdone_pass(m_fdone_pass),
@@ -136,6 +148,7 @@ module pls_release_formal #(
       .m_rdone_tag(m_rdone_tag),
       .m_rdone_pass(m_rdone_pass),
       .m_rdone_flips(m_rdone_flips),
+      .m_rdone_fmt(m_rdone_fmt),
       .hd_free_valid(hd_free_valid),
       .hd_free_core(hd_free_core),
       .hd_free_half(hd_free_half),
@@ -209,6 +222,22 @@ module pls_release_formal #(
   reg  [`PLS_TAG_W-1:0] final_tag_reg;
   reg  [ `PLS_TAGS-1:0] bf_reg;  // the release is a BF result
   reg  [ `PLS_TAGS-1:0] failed_reg;  // BF check failed, no new request for the tag yet
+  reg  [ `PLS_TAGS-1:0] fmt_reg;  // format of the tag's release
+
+  always @(posedge clk) begin
+    if (rel_take) fmt_reg[s_rel_tag] <= s_rel_fmt;
+    if (brel_take) fmt_reg[s_brel_tag] <= s_brel_fmt;
+    if (frel_take) fmt_reg[s_frel_tag] <= s_frel_fmt;
+  end
+
+  function automatic [`PLS_COL_W-1:0] info_cols_of(input fmt);
+    info_cols_of = fmt ? `PLS_INFO_COLS_2K : `PLS_INFO_COLS;
+  endfunction
+
+  function automatic [`PLS_COL_W-1:0] end_col_of(input member, input fmt);
+    if (member) end_col_of = fmt ? `PLS_COLS_2K - 1 : `PLS_COLS - 1;
+    else end_col_of = fmt ? `PLS_INFO_COLS_2K - 1 : `PLS_INFO_COLS - 1;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -285,10 +314,10 @@ module pls_release_formal #(
   end
 
   // FAIRNESS
-  // The rule applies at a bypass TLAST issued while another bypass packet waits and a decoded
-  // packet is open or queued to start.
+  // The rule applies at a bypass TLAST issued after back-pressure held a bypass packet, with a
+  // decoded packet open or queued to start.
   wire fair_start = dut.u_out.bypass_end && dut.u_out.decoded_waiting
-      && dut.u_out.another_bypass && !dut.u_out.decoded_head_member;
+      && dut.u_out.held_reg && !dut.u_out.decoded_head_member;
   wire all_ready = m_data_tready && m_rdone_ready && m_fdone_ready;
   reg fair_reg;
   reg [`PLS_TAG_W-1:0] fair_tag_reg;
@@ -395,6 +424,16 @@ module pls_release_formal #(
   a_fair_bound :
   assert property (@(posedge clk) !(rst_n && fair_reg) || fair_wait_reg <= FAIR_BOUND);
 
+  // A release report carries the format of its release.
+  a_rdone_fmt :
+  assert property (@(posedge clk) !(rst_n && m_rdone_valid) || m_rdone_fmt == fmt_reg[m_rdone_tag]);
+
+  // The newest open bypass packet is issued first, unless the finish rule holds it back.
+  a_newest_first :
+  assert property (@(posedge clk) !(rst_n && dut.u_out.bypass_count_reg == 2'd2
+      && !dut.u_out.finish_bypass_reg && !dut.u_out.pick_decoded_first)
+      || (dut.u_out.bypass_pick_new && !dut.u_out.issue_decoded));
+
 
   // STRENGTHENING INVARIANTS
   // Every request, verdict, queue entry, read in flight and beat in the FIFO belongs to a busy
@@ -402,18 +441,19 @@ module pls_release_formal #(
   // Fields as the design packs them. The decoder is {bf, core or engine, half or buffer}.
   localparam integer STORE_W = `PLS_BF_BUF_W;
   localparam integer DECODER_W = 1 + `PLS_CORE_W + STORE_W;
-  localparam integer CHECK_W = `PLS_TAG_W + DECODER_W + 2;  // tag, decoder, member, final
+  localparam integer CHECK_W = 1 + `PLS_TAG_W + DECODER_W + 2;  // format, tag, decoder, member, final
   localparam integer CHECK_TAG_LSB = DECODER_W + 2;
-  localparam integer BYPASS_W = `PLS_TAG_W + `PLS_SLOT_W + 1;
-  localparam integer FINAL_BIT = `PLS_FLIPS_W;
-  localparam integer MEMBER_BIT = `PLS_FLIPS_W + 1;
-  localparam integer DECODER_LSB = `PLS_FLIPS_W + 2;
+  localparam integer BYPASS_W = `PLS_TAG_W + `PLS_SLOT_W + 2;  // tag, slot, member, format
+  localparam integer FMT_BIT = `PLS_FLIPS_W;
+  localparam integer FINAL_BIT = `PLS_FLIPS_W + 1;
+  localparam integer MEMBER_BIT = `PLS_FLIPS_W + 2;
+  localparam integer DECODER_LSB = `PLS_FLIPS_W + 3;
   localparam integer DECODED_TAG_LSB = DECODER_LSB + DECODER_W;
   localparam integer DECODED_W = DECODED_TAG_LSB + `PLS_TAG_W;
   localparam integer CTX_BYPASS_BIT = DECODER_LSB + DECODER_W;
   localparam integer CTX_TAG_LSB = CTX_BYPASS_BIT + 1;
   localparam integer CTX_W = CTX_TAG_LSB + `PLS_TAG_W;
-  localparam integer BEAT_DECODER_LSB = `PLS_FLIPS_W + 1;
+  localparam integer BEAT_DECODER_LSB = `PLS_FLIPS_W + 2;
   localparam integer BEAT_BYPASS_BIT = BEAT_DECODER_LSB + DECODER_W;
   localparam integer BEAT_TAG_LSB = BEAT_BYPASS_BIT + 1;
   localparam integer BEAT_CTX_W = CTX_W - 1;
@@ -450,6 +490,7 @@ module pls_release_formal #(
 
   integer                  item;
   integer                  other;
+  reg                      continued;
 
   function automatic final_of(input [`PLS_TAG_W-1:0] value);
     final_of = final_open_reg && final_tag_reg == value;
@@ -499,7 +540,8 @@ module pls_release_formal #(
             || check_entry[0] != final_of(
                 holder_tag[item]
             ) || check_entry[2+DECODER_W-1] != bf_reg[holder_tag[item]]
-            || !decoder_ok(check_entry[2+:DECODER_W], check_entry[0])) begin
+            || !decoder_ok(check_entry[2+:DECODER_W], check_entry[0])
+            || check_entry[CHECK_W-1] != fmt_reg[holder_tag[item]]) begin
           ok_check = 1'b0;
         end
       end
@@ -509,21 +551,27 @@ module pls_release_formal #(
     for (item = 0; item < 2; item = item + 1) begin
       bypass_entry = dut.u_out.bypass_queue_reg[item*BYPASS_W+:BYPASS_W];
       holder_live[3+item] = item < dut.u_out.bypass_count_reg;
-      holder_tag[3+item] = bypass_entry[`PLS_SLOT_W+1+:`PLS_TAG_W];
+      holder_tag[3+item] = bypass_entry[`PLS_SLOT_W+2+:`PLS_TAG_W];
       if (holder_live[3+item]) begin
-        if (!busy_reg[holder_tag[3+item]] || member_reg[holder_tag[3+item]] != bypass_entry[0]
-            || (!bypass_entry[0] && !released_reg[holder_tag[3+item]])
+        if (!busy_reg[holder_tag[3+item]] || member_reg[holder_tag[3+item]] != bypass_entry[1]
+            || (!bypass_entry[1] && !released_reg[holder_tag[3+item]])
             || last_sent_reg[holder_tag[3+item]] || final_of(
                 holder_tag[3+item]
-            ) || (item == 1 && beat_sent_reg[holder_tag[3+item]])) begin
+            ) || bypass_entry[0] != fmt_reg[holder_tag[3+item]]) begin
           ok_bypass = 1'b0;
         end
       end
+      // Each entry's column is zero while it is empty and stops at its packet's last column.
+      if (dut.u_out.bypass_col_reg[item*`PLS_COL_W+:`PLS_COL_W] != 0 && !holder_live[3+item]) begin
+        ok_bypass = 1'b0;
+      end
+      if (dut.u_out.bypass_col_reg[item*`PLS_COL_W+:`PLS_COL_W] > end_col_of(
+              bypass_entry[1], bypass_entry[0]
+          )) begin
+        ok_bypass = 1'b0;
+      end
     end
-    if (dut.u_out.bypass_col_reg != 0 && dut.u_out.bypass_count_reg == 2'd0) ok_bypass = 1'b0;
-    if (dut.u_out.bypass_col_reg > (dut.u_out.bypass_head_member ? `PLS_COLS - 1 : `PLS_INFO_COLS - 1)) begin
-      ok_bypass = 1'b0;
-    end
+    if (dut.u_out.finish_bypass_reg && dut.u_out.bypass_count_reg == 2'd0) ok_bypass = 1'b0;
 
     // decoded queue
     for (item = 0; item < 2; item = item + 1) begin
@@ -539,13 +587,16 @@ module pls_release_formal #(
                 holder_tag[5+item]
             ) || (item == 1 && beat_sent_reg[holder_tag[5+item]])
             || decoded_entry[DECODER_LSB+DECODER_W-1] != bf_reg[holder_tag[5+item]]
-            || !decoder_ok(decoded_entry[DECODER_LSB+:DECODER_W], decoded_entry[FINAL_BIT])) begin
+            || !decoder_ok(decoded_entry[DECODER_LSB+:DECODER_W], decoded_entry[FINAL_BIT])
+            || decoded_entry[FMT_BIT] != fmt_reg[holder_tag[5+item]]) begin
           ok_decoded = 1'b0;
         end
       end
     end
     if (dut.u_out.decoded_col_reg != 0 && dut.u_out.decoded_count_reg == 2'd0) ok_decoded = 1'b0;
-    if (dut.u_out.decoded_col_reg > (dut.u_out.decoded_head_member ? `PLS_COLS - 1 : `PLS_INFO_COLS - 1)) begin
+    if (dut.u_out.decoded_col_reg > end_col_of(
+            dut.u_out.decoded_head_member, dut.u_out.decoded_head_fmt
+        )) begin
       ok_decoded = 1'b0;
     end
 
@@ -553,13 +604,15 @@ module pls_release_formal #(
     holder_live[7] = dut.u_out.member_done_valid_reg;
     holder_tag[7]  = dut.u_out.member_done_tag_reg;
     if (holder_live[7] && (!busy_reg[holder_tag[7]] || !member_reg[holder_tag[7]]
-        || beat_sent_reg[holder_tag[7]])) begin
+        || beat_sent_reg[holder_tag[7]]
+        || dut.u_out.member_done_fmt_reg != fmt_reg[holder_tag[7]])) begin
       ok_reports = 1'b0;
     end
     holder_live[8] = dut.rdone_valid_reg;
     holder_tag[8]  = dut.rdone_tag_reg;
     if (holder_live[8]) begin
       if (!busy_reg[holder_tag[8]] || final_of(holder_tag[8])) ok_reports = 1'b0;
+      if (dut.rdone_fmt_reg != fmt_reg[holder_tag[8]]) ok_reports = 1'b0;
       if (member_reg[holder_tag[8]] && beat_sent_reg[holder_tag[8]]) begin
         ok_reports = 1'b0;
       end
@@ -605,6 +658,7 @@ module pls_release_formal #(
       read_last[item] = dut.u_out.read_last_reg[1-item];
       if (read_live[item]) begin
         if (!busy_reg[read_tag[item]] || member_reg[read_tag[item]] != read_member[item]
+            || read_ctx[FMT_BIT] != fmt_reg[read_tag[item]]
             || (!read_member[item] && !released_reg[read_tag[item]])
             || last_sent_reg[read_tag[item]] || read_final[item] != final_of(
                 read_tag[item]
@@ -623,6 +677,7 @@ module pls_release_formal #(
       beat_last[item] = beat_entry[BEAT_CTX_W];
       if (beat_live[item]) begin
         if (!busy_reg[beat_tag[item]] || !released_reg[beat_tag[item]]
+            || beat_entry[FMT_BIT] != fmt_reg[beat_tag[item]]
             || member_reg[beat_tag[item]] || last_sent_reg[beat_tag[item]]
             || beat_final[item] != final_of(
                 beat_tag[item]
@@ -638,7 +693,8 @@ module pls_release_formal #(
       if (item < 4 ? beat_live[item] : read_live[item-4]) begin
         for (other = 0; other < HOLDERS; other = other + 1) begin
           if (holder_live[other] && holder_tag[other] == (item < 4 ? beat_tag[item] : read_tag[item-4])
-              && !(other == 3 && dut.u_out.bypass_col_reg != 0)
+              && !(other == 3 && dut.u_out.bypass_col_reg[0+:`PLS_COL_W] != 0)
+              && !(other == 4 && dut.u_out.bypass_col_reg[`PLS_COL_W+:`PLS_COL_W] != 0)
               && !(other == 5 && dut.u_out.decoded_col_reg != 0)) begin
             ok_flight = 1'b0;
           end
@@ -658,7 +714,45 @@ module pls_release_formal #(
               ok_flight = 1'b0;
             end
           end
+        end else begin
+          // A packet's newest beat in flight is its last, or its entry is open and issuing.
+          continued = 1'b0;
+          for (other = item + 1; other < 6; other = other + 1) begin
+            if ((other < 4 ? beat_live[other] && beat_tag[other] == beat_tag[item]
+                : read_live[other-4] && read_tag[other-4] == (item < 4 ? beat_tag[item] : read_tag[item-4]))) begin
+              continued = 1'b1;
+            end
+          end
+          for (other = 3; other < 6; other = other + 1) begin
+            if (holder_live[other] && holder_tag[other] == (item < 4 ? beat_tag[item] : read_tag[item-4])
+                && (other == 5 ? dut.u_out.decoded_col_reg != 0
+                : dut.u_out.bypass_col_reg[(other-3)*`PLS_COL_W+:`PLS_COL_W] != 0)) begin
+              continued = 1'b1;
+            end
+          end
+          if (!continued) ok_flight = 1'b0;
         end
+      end
+    end
+    // A packet open on data out still issues from its entry, or its remaining beats, TLAST
+    // included, are in flight.
+    for (other = 0; other < `PLS_TAGS; other = other + 1) begin
+      if (beat_sent_reg[other] && !last_sent_reg[other] && !final_of(other)) begin
+        continued = 1'b0;
+        for (item = 3; item < 6; item = item + 1) begin
+          if (holder_live[item] && holder_tag[item] == other && (item == 5
+              ? dut.u_out.decoded_col_reg != 0
+              : dut.u_out.bypass_col_reg[(item-3)*`PLS_COL_W+:`PLS_COL_W] != 0)) begin
+            continued = 1'b1;
+          end
+        end
+        for (item = 0; item < 6; item = item + 1) begin
+          if ((item < 4 ? beat_live[item] && beat_tag[item] == other
+              : read_live[item-4] && read_tag[item-4] == other)) begin
+            continued = 1'b1;
+          end
+        end
+        if (!continued) ok_flight = 1'b0;
       end
     end
   end
@@ -765,7 +859,7 @@ module pls_release_formal #(
           if (beat_live[other] && beat_tag[other] == beat_tag[item]) column = column + 1'b1;
         end
         if (data_entry[BEAT_DECODER_LSB+:DECODER_W] != decoder_tag_reg[beat_tag[item]]
-            || beat_last[item] != (column == `PLS_INFO_COLS - 1)
+            || beat_last[item] != (column == info_cols_of(fmt_reg[beat_tag[item]]) - 1)
             || data_entry[BEAT_CTX_W+1+:Z] != expected_bit(decoder_tag_reg[beat_tag[item]], column)) begin
           ok_fifo_data = 1'b0;
         end
@@ -781,7 +875,7 @@ module pls_release_formal #(
         end
         if (item == 1 && read_live[0] && read_tag[0] == read_tag[item]) column = column + 1'b1;
         if (data_ctx[DECODER_LSB+:DECODER_W] != decoder_tag_reg[read_tag[item]]
-            || read_last[item] != (column == `PLS_INFO_COLS - 1)
+            || read_last[item] != (column == info_cols_of(fmt_reg[read_tag[item]]) - 1)
             || dut.u_out.read_col_reg[(1-item)*`PLS_COL_W+:`PLS_COL_W] != column
             || (data_ctx[DECODER_LSB+DECODER_W-1]
             ? (item == 0 ? bf_buffer_2_reg != data_ctx[DECODER_LSB+:STORE_W] || bf_col_2_reg != column
@@ -814,7 +908,7 @@ module pls_release_formal #(
       ok_data = 1'b0;
     end
     for (item = 0; item < `PLS_TAGS; item = item + 1) begin
-      if ((beat_count_reg[item] >= `PLS_INFO_COLS && !bypass_tag_reg[item] && !final_of(
+      if ((beat_count_reg[item] >= info_cols_of(fmt_reg[item]) && !bypass_tag_reg[item] && !final_of(
               item
           )) || (beat_count_reg[item] != 0 && (!beat_sent_reg[item] || last_sent_reg[item]))) begin
         ok_data = 1'b0;
@@ -897,7 +991,8 @@ module pls_release_formal #(
     head_blocked = beat_live[0] && beat_last[0]
         && (beat_final[0] ? dut.fdone_valid_reg : dut.rdone_valid_reg);
     if (fair_issuing) begin
-      fair_work = 10'd4 * (`PLS_INFO_COLS - dut.u_out.decoded_col_reg) + 10'd1;
+      fair_work = 10'd4 * (info_cols_of(dut.u_out.decoded_head_fmt) - dut.u_out.decoded_col_reg)
+          + 10'd1;
       if (!dut.u_out.finish_decoded_reg) fair_ok = 1'b0;
     end
     for (item = 0; item < 6; item = item + 1) begin

@@ -482,7 +482,7 @@ module pls_release_checker #(
   // open or queued to start, the decoded TLAST leaves within FAIR_BOUND cycles in which data out
   // and both done ports are ready. The formal proof gives the bound as four cycles per column
   // plus FAIR_SLACK.
-  localparam integer FAIR_SLACK = 12;
+  localparam integer FAIR_SLACK = 16;
   localparam integer FAIR_BOUND = 4 * `PLS_INFO_COLS + FAIR_SLACK;
 
   wire fair_start = out_bypass_end && out_decoded_waiting && out_held && !out_decoded_head_member;
@@ -572,6 +572,42 @@ module pls_release_checker #(
       end
     end
   end
+
+  // At most two bypass packets and one decoded packet are open on data out.
+  int open_bypass_count;
+  int open_decoded_count;
+
+  always_comb begin
+    open_bypass_count  = 0;
+    open_decoded_count = 0;
+    for (int tag = 0; tag < `PLS_TAGS; tag++) begin
+      if (beat_count[tag] != 0) begin
+        if (bypass_packet[tag]) open_bypass_count++;
+        else open_decoded_count++;
+      end
+    end
+  end
+
+  a_two_bypass_open_at_most :
+  assert property (disable iff (!rst_n || !started) open_bypass_count <= 2);
+
+  a_one_decoded_open_at_most :
+  assert property (disable iff (!rst_n || !started) open_decoded_count <= 1);
+
+  c_two_bypass_and_decoded_open :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      open_bypass_count == 2 && open_decoded_count == 1);
+
+  c_finish_older_bypass :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      pls_release.u_out.finish_bypass_reg && pls_release.u_out.bypass_count_reg == 2'd2
+      && pls_release.u_out.issue_bypass);
+
+  c_bypass_2k_preempts_bypass :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      pls_release.u_out.issue_bypass && pls_release.u_out.bypass_pick_new
+      && pls_release.u_out.bypass_head_fmt
+      && pls_release.u_out.bypass_col_reg[`PLS_COL_W-1:0] != {`PLS_COL_W{1'b0}});
 
   a_open_decoded_bypass_bound :
   assert property (disable iff (!rst_n || !started)
