@@ -1244,26 +1244,44 @@ static int count_four_cycles_2k(const uint16_t *shift, int z)
     return cycles;
 }
 
+static int shares_row(int col, int row)
+{
+    int k;
+    for (k = 0; k < pls_tab_col_weight_2k[col]; k++)
+        if (pls_tab_col_row_2k[col * 4 + k] == row)
+            return 1;
+    return 0;
+}
+
 static void test_structure_2k(void)
 {
-    int degree[8] = {0}, first_seen[PLS_COLS_2K] = {0}, order[8][4], c, k, n, layer, ok = 1;
+    int degree[8] = {0}, pair_count[8] = {0}, first_seen[PLS_COLS_2K] = {0}, c, k, n, layer, ok = 1;
     int cycles256, cycles64;
     char detail[96];
 
+    /* weight 4, at most one pair of cyclically adjacent rows per column */
     for (c = 0; c < PLS_INFO_COLS_2K; c++) {
-        int parity = pls_tab_col_row_2k[c * 4] & 1;
+        int mask = 0, adjacent = 0, r;
         if (pls_tab_col_weight_2k[c] != 4)
             ok = 0;
         for (k = 0; k < 4; k++) {
-            if ((pls_tab_col_row_2k[c * 4 + k] & 1) != parity)
-                ok = 0;
+            mask |= 1 << pls_tab_col_row_2k[c * 4 + k];
             degree[pls_tab_col_row_2k[c * 4 + k]]++;
         }
+        for (r = 0; r < 8; r++)
+            if ((mask >> r & 1) && (mask >> ((r + 1) & 7) & 1)) {
+                adjacent++;
+                pair_count[r]++;
+            }
+        if (adjacent > 1 || __builtin_popcount((unsigned)mask) != 4)
+            ok = 0;
     }
     for (k = 0; k < 8; k++)
         if (degree[k] != 32 && degree[k] != 33)
             ok = 0;
-    report("2K information columns: weight 4, even or odd rows, degree 32/33", ok, "");
+    snprintf(detail, sizeof detail, "columns per layer pair %d %d %d %d %d %d %d %d", pair_count[0], pair_count[1],
+             pair_count[2], pair_count[3], pair_count[4], pair_count[5], pair_count[6], pair_count[7]);
+    report("2K information columns: weight 4, one adjacent row pair at most, degree 32/33", ok, detail);
 
     ok = pls_tab_col_weight_2k[65] == 3 && pls_tab_col_row_2k[65 * 4] == 0 && pls_tab_col_row_2k[65 * 4 + 2] == 7 &&
          pls_tab_col_shift256_2k[65 * 4] == 1 && pls_tab_col_shift256_2k[65 * 4 + 1] == 0 &&
@@ -1278,7 +1296,7 @@ static void test_structure_2k(void)
     }
     report("2K parity columns: weight-3 column and dual diagonal", ok, "");
 
-    /* the 4 KiB bank map, one first appearance, shared columns first and last */
+    /* the 4 KiB bank map, one first appearance */
     ok = 1;
     for (n = 0; n < PLS_SCHED_LEN_2K; n++)
         for (k = 0; k < 2; k++) {
@@ -1294,10 +1312,12 @@ static void test_structure_2k(void)
             ok = 0;
     report("2K schedule: side is the 4 KiB bank, one first appearance each", ok, "");
 
+    /* every column shared with the next layer in the first three pairs, every one shared with the
+     * previous layer in the last three */
     ok = 1;
     for (layer = 0; layer < 8; layer++) {
-        int next_shared = layer < 7 ? 66 + layer : 65, previous_shared = layer == 0 ? 65 : 65 + layer;
-        int first = -1, last = -1, found_next = 0, found_previous = 0, count = 0, side_count[2] = {0, 0};
+        int next = (layer + 1) & 7, previous = (layer + 7) & 7;
+        int first = -1, last = -1, count = 0, side_count[2] = {0, 0}, shared = 0;
         for (n = 0; n < PLS_SCHED_LEN_2K; n++)
             if (pls_tab_sched_layer_2k[n] == layer) {
                 if (first < 0)
@@ -1307,32 +1327,28 @@ static void test_structure_2k(void)
                 side_count[0] += pls_tab_sched_valid_2k[n * 2];
                 side_count[1] += pls_tab_sched_valid_2k[n * 2 + 1];
             }
-        if (first < 0 || !pls_tab_sched_first_pair_2k[first] || !pls_tab_sched_last_pair_2k[last])
+        if (first < 0 || !pls_tab_sched_first_pair_2k[first] || !pls_tab_sched_last_pair_2k[last] ||
+            count != (side_count[0] > side_count[1] ? side_count[0] : side_count[1]))
             ok = 0;
-        for (k = 0; k < 2 && first >= 0; k++) {
-            found_next |= pls_tab_sched_valid_2k[first * 2 + k] && pls_tab_sched_col_2k[first * 2 + k] == next_shared;
-            found_previous |=
-                pls_tab_sched_valid_2k[last * 2 + k] && pls_tab_sched_col_2k[last * 2 + k] == previous_shared;
-        }
-        if (!found_next || !found_previous || count != (side_count[0] > side_count[1] ? side_count[0] : side_count[1]))
-            ok = 0;
-
-        /* information columns of the layer in issue order, compared with the layer two back */
-        for (k = 0; k < 4; k++)
-            order[layer][k] = -1;
-        {
-            int seen = 0;
-            for (n = 0; n < PLS_SCHED_LEN_2K && seen < 4; n++)
-                if (pls_tab_sched_layer_2k[n] == layer)
-                    for (k = 0; k < 2 && seen < 4; k++)
-                        if (pls_tab_sched_valid_2k[n * 2 + k] && pls_tab_sched_col_2k[n * 2 + k] < PLS_INFO_COLS_2K)
-                            order[layer][seen++] = pls_tab_sched_col_2k[n * 2 + k];
-        }
-        if (layer >= 2 && memcmp(order[layer], order[layer - 2], sizeof order[layer]) != 0)
+        for (n = first; n <= last && first >= 0; n++)
+            for (k = 0; k < 2; k++) {
+                int col = pls_tab_sched_col_2k[n * 2 + k];
+                if (!pls_tab_sched_valid_2k[n * 2 + k])
+                    continue;
+                if (shares_row(col, next)) {
+                    shared++;
+                    ok &= n - first < 3;
+                }
+                if (shares_row(col, previous)) {
+                    shared++;
+                    ok &= last - n < 3;
+                }
+            }
+        if (shared != 6)
             ok = 0;
     }
     snprintf(detail, sizeof detail, "%d pairs", PLS_SCHED_LEN_2K);
-    report("2K schedule: shared columns first and last, same order per parity", ok, detail);
+    report("2K schedule: columns shared with a neighbour within three pairs of it", ok, detail);
 
     cycles256 = count_four_cycles_2k(pls_tab_col_shift256_2k, 256);
     cycles64 = count_four_cycles_2k(pls_tab_col_shift64_2k, 64);
