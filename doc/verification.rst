@@ -55,13 +55,16 @@ Scoreboard checks
 ~~~~~~~~~~~~~~~~~
 
 * Every read request against the policy's list: die, block, page, codeword index, kind, offsets
-  of the expected entry, SOFT_DELTA, and a read ID whose tag is the job's and whose generation
-  follows the interface rule.
+  of the expected entry, SOFT_DELTA, cell mode, codeword format, and a read ID whose tag is the
+  job's and whose generation follows the interface rule.
 * Every completion: exactly one per accepted descriptor, with the status, step, reads and flips
   of the policy, and after the last data beat of its job.
-* Every data-out packet: 130 beats, TLAST on beat 129, TID equal to TUSER equal to the tag,
-  data equal to the model's released codeword, never data of a job that does not complete OK,
-  and at most two packets open. The scoreboard does not check the fairness rule. The release
+* Every data-out packet: 130 beats with TLAST on beat 129 for a 4 KiB job and 65 beats with
+  TLAST on beat 64 for a 2 KiB job, TID equal to TUSER equal to the tag, data equal to the
+  model's released codeword, never data of a job that does not complete OK, at most two bypass
+  packets and one decoded packet open, and no beat of an older packet while a newer one is
+  open, except a decoded packet that runs to its TLAST after data out held a bypass packet
+  back. The scoreboard does not check the fairness rule. The release
   unit tests release_fairness (an open decoded packet) and release_fairness_start (a decoded
   packet ready to start behind back-to-back bypass packets) and the top-level test
   top_bypass_between_beats check it.
@@ -652,6 +655,122 @@ firmware write at A + 1 or A + 2 lost to the hardware value and one from A + 3 o
 for the member one up to B - 10. That is the design's own placement of the write, which the
 note leaves free. With the completion port held, B can come long after the job's data, and the
 tests then rely only on the order of the presented completions.
+
+Codeword formats
+~~~~~~~~~~~~~~~~
+
+The model's handles carry a format, and its encoder, decoders, BF engine, channel, ladder and
+statistics reference follow it (see ``dv/model/README.rst``). The testbench keeps every
+NS_FORMAT write with the cycle of its later handshake, so that a descriptor or a write-path
+first beat in cycle C takes the value written before C. Each tag's format is taken so at its
+descriptor handshake, and every read of the tag, its soft read and its rebuild members
+included, must carry it on ``m_rd_fmt``, with a codeword index of 0 to 3 for a 4 KiB job. The
+channel sequencer answers a 2 KiB read with 73-beat packets from the model's 2 KiB channel or
+the stored 2 KiB page, and fails the test if a read's format differs from the stored page's.
+On request it sends a packet of the other format's length (146 beats for a 2 KiB read, 73 for
+a 4 KiB read), or one beat short or long.
+
+The write-path monitor samples the namespace's format at each codeword's first beat, frames the
+input by that format (65 or 130 information beats) and builds the expected output with the
+model's encoder. Every output beat must carry that format in ``m_wr_tuser[0]``, and the framing
+flag in ``m_wr_tuser[1]`` must be set on the TLAST beat of a framing error and clear on every
+other beat. The port checker holds ``m_rd_fmt`` and ``m_wr_tuser`` with their payloads and
+requires a packet without the flag to have its format's length.
+
+Rows with ``+fmt=2k`` run an existing test with every job in a 2 KiB namespace, and rows with
+``+fmt=mixed`` with half the namespaces 2 KiB. The tests of this table set NS_FORMAT
+themselves, most with namespaces 16 to 31 at 2 KiB.
+
+=============================== ====================================================================
+Test                            Case
+=============================== ====================================================================
+top_fmt_registers               NS_FORMAT resets to 0, holds every bit, takes the bytes of WSTRB and
+                                clears at reset. CAPABILITY.FORMAT_2K is set and ID gives 1.2
+top_fmt_decode_ber1e3,          64 codewords of 2 KiB at Z = 256, hard reads at raw BER 1e-3 and
+top_fmt_decode_ber4e3           4e-3, BF off, every released bit against the model
+top_fmt_soft_decode_z256        top_soft_decode_z256 in 2 KiB: 64 soft reads at raw BER 8e-3
+top_fmt_bf_decode_ber1e3        top_bf_decode_ber1e3 in 2 KiB: every BF result, fallback and
+                                released bit against the model
+top_fmt_ladder                  64 jobs at Z = 256, four cores, both sizes and both cell modes on the
+                                model's channel with the retry walk, soft reads and rebuild (one
+                                stripe of four dies at a time, its own page with a bad CRC). Every
+                                read request (die, kind, offsets, mode, format, codeword index),
+                                status, step, read count and released data against the model, and
+                                both sticky tables read back
+top_fmt_latency                 16 clean 2 KiB codewords alone, then rounds of a decoded 4 KiB job
+                                with a clean 4 KiB and a clean 2 KiB codeword behind it, their
+                                packets held back by a delay that steps by 23 cycles, until two
+                                bypass packets and a decoded one were open at once three times.
+                                Every first beat within 24 cycles of its last input beat
+top_fmt_throughput_cores        256 codewords of 2 KiB at raw BER 1e-3, BF off, data out always
+                                ready: at least 6 GB/s. The sense port's busy share and the gap
+                                from a TLAST to the next first beat are reported
+top_fmt_throughput_bf           the same with the tier on: at least 11 GB/s
+top_fmt_parity_only_z256        errors in parity columns 65 to 72 only, spread and in each column
+                                alone, BF off (top_fmt_bf_parity_only_z256 with the tier on)
+top_fmt_ceiling_z256            2 KiB pages of syndrome weight w and w + 1 with SYN_CEILING 2w and
+                                2w + 1: weight w decoded, w + 1 UNCORRECTABLE without a decode. A
+                                4 KiB page at the whole setting is still decoded
+top_fmt_erased                  ERASED_THRESHOLD 256 and 201: 2 KiB pages with 0 zeros and the
+                                halved threshold erased, one more not, and 4 KiB pages above the
+                                half still erased
+top_fmt_soft_rebuild            top_rebuild_corner in 2 KiB: the end of the retry table, a failed
+                                soft read, then a rebuild with the 2 KiB members
+top_fmt_rebuild_masks           top_rebuild_masks in 2 KiB: odd and even member counts, so the
+                                2 KiB start codeword, and the masks that refuse rebuild
+top_fmt_reset_mixed             top_rebuild_reset with half the namespaces 2 KiB: reset while every
+                                core decodes and a member read is out, with both sizes in flight
+top_fmt_reset_4core_busy        top_reset_4core_busy with half the namespaces 2 KiB
+top_fmt_wrong_length            146 beats for a 2 KiB read, 73 for a 4 KiB read, and 72 and 74 for
+                                a 2 KiB read, each READ_ERROR, with clean jobs of both sizes after
+top_fmt_ns_edge                 descriptors of erased pages in one namespace while NS_FORMAT
+                                toggles its bit close to the handshake. The read's format
+                                must follow H < D, and D = H - 1, H and H + 1 must all occur
+top_fmt_ns_switch               jobs of namespace 5 walk the retry table while NS_FORMAT turns it to
+                                the other size; they keep their format and later jobs take the new
+                                one, in both directions
+top_fmt_write_framing           framed codewords, early TLAST and missing TLAST in both formats,
+                                NS_FORMAT changed between codewords and once inside one, and a
+                                4 KiB codeword cut at beat 72 (73 beats with the flag)
+top_fmt_write_edge              2 KiB-length codewords while NS_FORMAT toggles their namespace close
+                                to the first beat; F = H - 1, H and H + 1 must occur
+top_fmt_stats_mixed             intervals of eight codewords, all 4 KiB, all 2 KiB and three of
+                                eight 2 KiB, with known corrected bits. Every snapshot register is
+                                computed in the test, STATS_RAW_BER with a 2 KiB codeword's bits
+                                counted twice
+top_fmt_mixed_4core             top_mixed_4core with half the namespaces 2 KiB
+=============================== ====================================================================
+
+The figures of the 2 KiB tests in the default build:
+
+=========================================== ============ =========================================
+Figure                                      Target       Measured
+=========================================== ============ =========================================
+error-free latency, last input beat to      24 cycles    15 cycles, alone and in the rounds of
+first output beat (top_fmt_latency)                      top_fmt_latency, two bypass packets and a
+                                                         decoded one open twice in 127 rounds
+throughput, cores alone                     6 GB/s       8.11 GB/s, sense port busy 64%, mean gap
+(top_fmt_throughput_cores)                               39 cycles, 38 of them with the first
+                                                         beat held by TREADY
+throughput, BF on (top_fmt_throughput_bf)   11 GB/s      11.52 GB/s, sense port busy 91%, gap
+                                                         7 cycles after every TLAST, 6 of them
+                                                         with the first beat held by TREADY
+=========================================== ============ =========================================
+
+With the tier on, the sense port is the limit, as the design review expects: every packet of
+73 beats is followed by a gap of exactly 7 cycles, so a codeword takes 80 cycles of the port.
+
+The 2 KiB rows also run on the hard-only build and the build without rebuild (the rows with
+``_hard_only`` and ``_no_rebuild``). There top_fmt_ladder leaves out the steps that the build
+lacks, and top_fmt_reset_4core_busy stands in for top_fmt_reset_mixed.
+
+What these tests do not reach:
+
+* An NS_FORMAT write in the cycle of a descriptor handshake is checked through the read's
+  format, not through the job tracker's state. The unit tests of the job tracker check the tag's
+  format directly.
+* The write-path monitor treats beats past a missing TLAST as dropped, and does not check the
+  CRC field of an unended codeword, which the interface note leaves open.
 
 Bounded waits
 ~~~~~~~~~~~~~
@@ -1695,6 +1814,35 @@ c_qlc_sticky_write                         sequencer          an OK completion w
 c_qlc_member_start                         sequencer          a member of a QLC parent starts
                                                               where the member die's TLC and QLC
                                                               entries differ
+c_fmt2k_read, c_fmt2k_soft_read            port checker       a 2 KiB read request, and a 2 KiB
+                                                              soft read
+c_fmt2k_read_cw7                           port checker       a 2 KiB read of codeword 7
+c_fmt2k_member_read                        port checker       a rebuild member read of a 2 KiB
+                                                              job
+c_fmt2k_ladder_soft                        port checker       a soft read of a 2 KiB job seen by
+                                                              the channel sequencer
+c_fmt2k_sense_73, c_fmt2k_sense_146        port checker       a 2 KiB read answered with 73 and
+                                                              with 146 beats
+c_fmt4k_sense_73                           port checker       a 4 KiB read answered with 73 beats
+c_fmt2k_data_65                            port checker       a 65-beat data-out packet
+c_fmt2k_write, c_fmt2k_write_framing       port checker       a framed 2 KiB write-path packet,
+                                                              and one with the framing flag
+c_fmt4k_write_framing_73                   port checker       a 73-beat 4 KiB write-path packet
+                                                              with the framing flag
+c_fmt2k_write_ns, c_fmt_job_ns             port checker       a nonzero namespace on the write
+                                                              path and on a descriptor
+c_fmt_ns_write_active                      port checker       NS_FORMAT changes a namespace with
+                                                              a job active
+c_fmt_ns_write_write_path                  port checker       NS_FORMAT written inside a
+                                                              write-path codeword
+c_fmt_mixed_interval                       port checker       a statistics interval of both sizes
+                                                              closes
+c_fmt_reset_mixed                          port checker       reset with jobs of both sizes in
+                                                              flight
+c_fmt_bypass_over_bypass                   scoreboard         a bypass packet opens inside
+                                                              another bypass packet
+c_fmt_three_open                           scoreboard         two bypass packets and a decoded
+                                                              packet open at once
 ========================================== ================== ==================================
 
 The hazard stall is never reached with the generated column order of either format, so it is

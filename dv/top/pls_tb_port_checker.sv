@@ -415,7 +415,6 @@ module pls_tb_port_checker #(
     pls_tb_pkg::errors++;
   end
 
-`ifndef PLS_TB_FRAMING_FLAG_PENDING
   a_wr_framed_length :
   assert property (@(posedge clk)
       started_reg && !in_reset_reg && m_wr_tvalid && m_wr_tlast && !m_wr_tuser[`PLS_WR_USER_FRAMING] |->
@@ -424,7 +423,6 @@ module pls_tb_port_checker #(
     $error("write-path packet without the framing flag has the wrong length for its format");
     pls_tb_pkg::errors++;
   end
-`endif
 
   // HELD UNTIL ACCEPTED, TESTBENCH OUTPUTS
   // The neighbors are reset with the block and drop their offers while rst_n is low.

@@ -593,13 +593,14 @@ task automatic fmt_stats_check(input int interval, input int address, input long
 endtask
 
 // WRITE-PATH FRAMING IN BOTH FORMATS
-// Namespaces 0 and 1 start 4 KiB and 2 KiB. Each step queues one codeword in one of them,
-// framed, with an early TLAST or with TLAST missing, and NS_FORMAT changes between codewords and
-// once inside one. A 4 KiB codeword cut at beat 72 gives 73 beats, the length of a 2 KiB
-// codeword, and only the framing flag tells them apart.
+// Namespaces 0 and 1 always hold different formats. Each step queues one codeword of a chosen
+// format in the namespace that holds it, framed, with an early TLAST or with TLAST missing, and
+// NS_FORMAT then swaps both namespaces, so the namespace just used changes between codewords.
+// Once per format and round it is swapped inside a codeword instead. A 4 KiB codeword cut at
+// beat 72 gives 73 beats, the length of a 2 KiB codeword, and only the framing flag tells them
+// apart.
 task automatic test_fmt_write_framing();
   int steps;
-  int framing_errors;
   bit [31:0] value;
   wr_valid_pct = 70;
   wr_ready_pct = 70;
@@ -607,15 +608,13 @@ task automatic test_fmt_write_framing();
   set_ns_format(32'h0000_0002);
   write_set_crc_insert(1'b1);
   steps = 0;
-  framing_errors = 0;
   for (int round = 0; round < 3; round++) begin
-    for (int ns = 0; ns < 2; ns++) begin
+    for (int fmt = 0; fmt < 2; fmt++) begin
       for (int kind = 0; kind < 4; kind++) begin
-        int fmt;
-        fmt = int'(cfg_ns_format[ns]);
+        int ns;
+        ns = (int'(cfg_ns_format[0]) == fmt) ? 0 : 1;
         write_ns = `PLS_NS_W'(ns);
         case (kind)
-          0: write_queue(WRITE_RANDOM, fmt_info_cols(fmt), 1);
           1: write_queue(WRITE_RANDOM, (fmt != 0) ? $urandom_range(63, 1) : 73, 1);
           2: begin
             // TLAST missing on the last information beat, so the codeword runs on to a later
@@ -625,18 +624,14 @@ task automatic test_fmt_write_framing();
           end
           default: write_queue(WRITE_RANDOM, fmt_info_cols(fmt), 1);
         endcase
-        if (kind == 1 || kind == 2) framing_errors++;
         steps++;
-        write_wait_done(20000, $sformatf("step %0d", steps));
-        // between codewords, and on the last kind while the next codeword streams
         if (kind == 3) begin
-          write_ns = `PLS_NS_W'(ns);
-          write_queue(WRITE_RANDOM, fmt_info_cols(fmt), 1);
           wait_cycles($urandom_range(40, 5));
           set_ns_format(cfg_ns_format ^ 32'h0000_0003);
           write_wait_done(20000, $sformatf("step %0d, written inside", steps));
         end else begin
-          set_ns_format(cfg_ns_format ^ (32'h1 << $urandom_range(1, 0)));
+          write_wait_done(20000, $sformatf("step %0d", steps));
+          set_ns_format(cfg_ns_format ^ 32'h0000_0003);
         end
         format_mask = cfg_ns_format;
       end

@@ -218,10 +218,8 @@ function automatic void write_check_packet();
   if (write_out_fmt != want.fmt || write_out_fmt_changed)
     error($sformatf("%s: output TUSER format %0d%s", where, write_out_fmt,
                     write_out_fmt_changed ? " and changing within the packet" : ""));
-`ifndef PLS_TB_FRAMING_FLAG_PENDING
   if (write_out_framing != (want.kind != WRITE_GOOD))
     error($sformatf("%s: framing flag %0b on the TLAST beat", where, write_out_framing));
-`endif
   if (write_out_beat != want.length) begin
     error($sformatf("%s: output TLAST on column %0d, expected on column %0d", where,
                     write_out_beat - 1, want.length - 1));

@@ -2,7 +2,6 @@
 +incdir+dv/model
 +incdir+dv/top
 +incdir+include
-+define+PLS_TB_FRAMING_FLAG_PENDING
 -f rtl/pls_ldpc.f
 -f rtl/pls_sva.f
 dv/top/pls_tb_pkg.sv
