@@ -390,7 +390,7 @@ task automatic test_fmt_ns_edge();
   int handle;
   job_valid_pct = 100;
   fmt_split_namespaces();
-  for (int round = 0; round < 60; round++) begin
+  for (int round = 0; round < 72; round++) begin
     longint written;
     job_t job;
     int lead;
@@ -412,8 +412,8 @@ task automatic test_fmt_ns_edge();
     job.expected.location = location_key(7, next_block, 4, 2);
     job.expected.page_key = job.expected.location;
     next_block++;
-    // the descriptor goes out up to 5 cycles before or 6 after the write starts
-    lead = $urandom_range(11, 0) - 5;
+    // the descriptor goes out from 5 cycles before to 6 after the write starts, in turn
+    lead = round % 12 - 5;
     fork
       begin
         repeat ((lead > 0) ? lead : 0) @(posedge clk);
@@ -660,11 +660,11 @@ task automatic test_fmt_write_edge();
   wr_valid_pct = 100;
   wr_ready_pct = 100;
   write_set_crc_insert(1'b1);
-  for (int round = 0; round < 40; round++) begin
+  for (int round = 0; round < 48; round++) begin
     longint written;
     longint first;
     int lead;
-    lead = $urandom_range(11, 0) - 5;
+    lead = round % 12 - 5;
     write_wait_done(20000, $sformatf("round %0d", round));
     fork
       begin
