@@ -471,9 +471,9 @@ static void tier_figure(int soft, double raw_ber, int count, uint64_t seed)
 {
     bf_setup setup = {1, 0, soft, raw_ber, count, seed}, off = {1, 1, soft, raw_ber, count, seed};
     bf_point r = bf_run_point(&setup), without = bf_run_point(&off);
-    printf("tier, %s %.1e, %d codewords: BF eligible %d, decoded by BF %d, fallbacks %d not converged and %d check "
+    printf("%s, %s %.1e, %d codewords: BF eligible %d, decoded by BF %d, fallbacks %d not converged and %d check "
            "failed, core decodes %d, failures %d, decoded within %d iterations %.2f%%",
-           soft ? "soft" : "hard", raw_ber, count, r.eligible, r.success, r.fallback_converge, r.fallback_check,
+           fer_code->format == PLS_FMT_2K ? "2K tier" : "tier", soft ? "soft" : "hard", raw_ber, count, r.eligible, r.success, r.fallback_converge, r.fallback_check,
            r.core_decodes, r.fail, pls_default_config[PLS_CFG_MAX_ITER], 100.0 * (count - r.fail) / count);
     if (r.eligible)
         printf(", BF engine cycles mean %.1f per eligible codeword", (double)r.cycles / r.eligible);
@@ -1087,6 +1087,8 @@ static void target_line(const point_setup *setup, const point_result *r, int cou
            r->fixed_fail <= 1.5 * r->real_fail ? "met" : "MISSED");
 }
 
+static double harder_2k_hard = 8e-3, harder_2k_soft = 1.9e-2;
+
 static void figures_2k(int count)
 {
     point_setup setup;
@@ -1129,6 +1131,23 @@ static void figures_2k(int count)
            mean_cycles);
     printf("  BF alone at 1e-3, target 99%%: %s\n", b.success >= 0.99 * count ? "met" : "MISSED");
     tier_figure(0, 1e-3, count, 44);
+
+    /* harder points, where the float reference fails often enough for a ratio */
+    setup_point(&setup, 0, harder_2k_hard, count, 45);
+    setup.run_real = 1;
+    setup.real_offset = tune_real_offset(0, harder_2k_hard, count / 10 > 50 ? count / 10 : 50);
+    r = run_point(&setup);
+    print_point("2K hard (harder point)", &setup, &r);
+    printf("  fixed %d <= 1.5 x float %d: %s\n", r.fixed_fail, r.real_fail,
+           r.fixed_fail <= 1.5 * r.real_fail ? "met" : "MISSED");
+
+    setup_point(&setup, 1, harder_2k_soft, count, 46);
+    setup.run_real = 1;
+    setup.real_offset = tune_real_offset(1, harder_2k_soft, count / 10 > 50 ? count / 10 : 50);
+    r = run_point(&setup);
+    print_point("2K soft (harder point)", &setup, &r);
+    printf("  fixed %d <= 1.5 x float %d: %s\n", r.fixed_fail, r.real_fail,
+           r.fixed_fail <= 1.5 * r.real_fail ? "met" : "MISSED");
     fer_code = &pls_code_active;
 }
 
