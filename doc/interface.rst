@@ -59,9 +59,11 @@ Port             Dir  Width Meaning
 ``s_job_die``    in   5     die, 0 to 31
 ``s_job_block``  in   16    block
 ``s_job_page``   in   12    page
-``s_job_cw``     in   2     codeword index in the page
+``s_job_cw``     in   3     codeword index in the page, 0 to 7
 ``s_job_class``  in   2     block class, selects one of four retry tables and
                             the job's cell mode (CLASS_MODE)
+``s_job_ns``     in   5     namespace index, selects the job's codeword format
+                            (NS_FORMAT)
 ================ ==== ===== =================================================
 
 Completions
@@ -91,13 +93,15 @@ Port                 Dir  Width Meaning
 ``m_rd_die``         out  5     die to read (a member die for a rebuild member)
 ``m_rd_block``       out  16
 ``m_rd_page``        out  12
-``m_rd_cw``          out  2
+``m_rd_cw``          out  3
 ``m_rd_soft``        out  1     0 hard read (one sense), 1 soft read (seven senses)
 ``m_rd_soft_delta``  out  8     soft step of a soft read, SOFT_DELTA for a TLC job and
                                 SOFT_DELTA_QLC for a QLC job, 0 for a hard read
 ``m_rd_offsets``     out  120   read level k+1 offset at bits [8k+7:8k], signed DAC steps,
                                 levels 1 to 15. Levels 8 to 15 are zero for a TLC job
 ``m_rd_mode``        out  1     the job's cell mode, 0 TLC, 1 QLC
+``m_rd_fmt``         out  1     the job's codeword format, 0 4 KiB, 1 2 KiB, also on the
+                                soft read and the member reads of the job
 ==================== ==== ===== ===========================================================
 
 The block does not interpret the page number. The channel sequencer decides from
@@ -113,7 +117,8 @@ Port                  Dir  Width Meaning
 ``s_sense_tvalid``    in   1
 ``s_sense_tready``    out  1
 ``s_sense_tdata``     in   Z     one circulant column per beat, bit j = codeword bit col*Z + j
-``s_sense_tlast``     in   1     last beat of a sense packet (beat 145)
+``s_sense_tlast``     in   1     last beat of a sense packet (beat 145, or beat 72 for a
+                                 2 KiB read)
 ``s_sense_tuser``     in   11    [7:0] read ID {generation, tag}, [10:8] sense index 0 to 6
 ===================== ==== ===== =============================================================
 
@@ -156,7 +161,7 @@ Registers
 ---------
 
 Every register is 32 bits. Bits not listed read as zero and ignore writes. The addresses outside
-the map are 0x05C to 0x0FC, 0x280 to 0x3FC and 0x1400 to 0x1FFC. A read there returns zero
+the map are 0x060 to 0x0FC, 0x280 to 0x3FC and 0x1400 to 0x1FFC. A read there returns zero
 with SLVERR, and a write changes nothing and returns SLVERR. Every mapped address answers OKAY,
 except a write with a partial strobe to the retry table or its extension window. A write to a read-only register is ignored.
 The statistics space runs from 0x800 to 0xFFC. Its unlisted addresses read zero, ignore writes
@@ -165,8 +170,8 @@ and answer OKAY.
 ==================== ================= ====== =========== ============================================
 Register             Address           Access Reset       Fields
 ==================== ================= ====== =========== ============================================
-ID                   0x000             RO     0x504C5311  block "PLS" [31:8], version MAJOR [7:4],
-                                                          MINOR [3:0], version 1.1
+ID                   0x000             RO     0x504C5312  block "PLS" [31:8], version MAJOR [7:4],
+                                                          MINOR [3:0], version 1.2
 CAPABILITY           0x004             RO     build       see below
 CONTROL              0x008             RW     build       ENABLE [0], SOFT_EN [1], REBUILD_EN [2],
                                                           CRC_INSERT [3]
@@ -197,6 +202,8 @@ BF_FALLBACKS         0x050             RC     0           BF decodes sent on to 
 CLASS_MODE           0x054             RW     0           cell mode of class c in bit c [3:0], 0 TLC,
                                                           1 QLC
 SOFT_QLC             0x058             RW     0x00000002  SOFT_DELTA_QLC [7:0]
+NS_FORMAT            0x05C             RW     0           codeword format of namespace n in bit n
+                                                          [31:0], 0 4 KiB, 1 2 KiB
 STICKY[d]            0x100 + 4d        RW     0           retry entry [4:0] of TLC jobs, die d = 0
                                                           to 31
 STICKY_QLC[d]        0x180 + 4d        RW     0           retry entry [4:0] of QLC jobs, die d = 0
@@ -231,6 +238,7 @@ NUM_CORES  7:4   number of decoder cores, 1 to 4
 Z          17:8  circulant size, 256 or 64
 BF_ENGINES 21:18 number of bit-flipping engines, 1 or 2
 SOFT_QLC   22    1, QLC soft reads take SOFT_DELTA_QLC (every build)
+FORMAT_2K  23    1, 2 KiB codewords selected per namespace (every build)
 ========== ===== ==========================================================
 
 CONTROL
@@ -302,6 +310,10 @@ SOFT_DELTA_QLC   7:0     2       soft sense step of QLC jobs, unsigned DAC steps
 The reset values of OFFSET, STALL_ITERS, SOFT_DELTA, SOFT_DELTA_QLC and the LLR tables come from the
 decoder tuning on the reference model (``make fer``). The register header, the model and this
 table hold the same values.
+
+MAX_ITER and STALL_ITERS count iterations of the codeword's own code, which has 16 layers for
+a 4 KiB codeword and 8 for a 2 KiB one. A decode converges on a full pass of clean layers of
+that code, 16 or 8 in a row.
 
 The syndrome weight of a read is the number of unsatisfied checks of its sense-0 bits, 0 to
 4,096 (16 x Z). The zero count is the number of bits read as 0 over all 146 columns of sense 0.
@@ -505,6 +517,10 @@ ENABLE                        every cycle, by                ``s_job_ready`` fol
 CLASS_MODE                    the bit of the job's class, at seen if H < D, so a descriptor handshaken
                               the descriptor handshake,      in H+1 takes the new mode and one in H the
                               cycle D                        old
+NS_FORMAT                     the bit of the job's           seen if H < D, as for CLASS_MODE. A job
+                              namespace, at the descriptor   keeps its format to its completion, so a
+                              handshake, cycle D             write while jobs of the namespace are in
+                                                             flight changes only later descriptors
 CRC_INSERT                    at the handshake of beat 0 of  seen if H < F
                               a codeword on ``s_wr``, cycle
                               F
@@ -651,6 +667,11 @@ Order Result                                           Action
 6     otherwise (weight == SYN_CEILING is decoded)     decode
 ===== ================================================ ========================================
 
+A 2 KiB job is decided with SYN_CEILING >> 1 and ERASED_THRESHOLD >> 1 in place of the two
+settings, with the same rules at equality, because both count checks or bits over the whole
+codeword. With the reset values, a 2 KiB read is erased at 128 zeros or fewer, and one of
+weight 512 is decoded while one of weight 513 is not.
+
 A decode that converges goes to the release check, which recomputes the syndrome and the CRC on
 the exact bits to be released. If both pass, the data is sent and the job completes OK. If
 either fails, or the decode stopped at MAX_ITER or on a stall, the step failed. A decode that
@@ -713,6 +734,24 @@ request is taken a few cycles after its read is decided, and the window within w
 may or may not reach it is given under When settings are sampled. A decode gets all these
 values from the same cycle.
 
+The codeword format travels with the decode request to the engine, to its fallback core and to
+the release check. An engine decodes a 2 KiB codeword with the 2 KiB code and the same flip
+rule, threshold rows and stop rule, over 8 check rows:
+
+================================ ======================== ========================
+Engine decode                    4 KiB                    2 KiB
+================================ ======================== ========================
+load pass, slot addresses read   0 to 72, 73 cycles       0 to 40, 41 cycles
+cycles per iteration (groups)    37                       21
+columns, check rows              146, 16                  73, 8
+result buffer                    columns 0 to 145         columns 0 to 72
+================================ ======================== ========================
+
+A 2 KiB column is held at the bank and address of the 4 KiB column with the same index, so its
+73 columns fill bank A addresses 0 to 31 and bank B addresses 0 to 40. Group g still covers
+addresses 2g and 2g + 1 of both banks, so groups 16 to 20 carry bank B columns only. The
+threshold row of a column follows its weight in the 2 KiB code.
+
 Rebuild
 ~~~~~~~
 
@@ -724,17 +763,18 @@ at a time, and jobs that reach it later wait in order.
 Each member runs steps 1 to 3 of the ladder at its own die, under the parent's tag, with the
 same block, page and codeword index, starting at the member die's entry in the sticky table of
 the parent's mode. Member reads count as the rebuild step. A member that passes is added into
-the accumulator (all 146 columns) and writes its die's sticky entry (see Sticky table and
+the accumulator (all 146 columns, or columns 0 to 72 of a 2 KiB job, whose members are read in
+its format) and writes its die's sticky entry (see Sticky table and
 ID_RETIRE). A member that ends ERASED or UNCORRECTABLE fails the rebuild and the job
 ends UNCORRECTABLE. A member read that ends in READ_ERROR ends the job READ_ERROR. No further
 member is read after a member fails. After the last member the accumulator goes through the release check, and the job completes OK at the
 rebuild step or, if the check fails, UNCORRECTABLE.
 
 The stripe's parity page holds the XOR of the stripe's data codewords with its own valid CRC.
-With an even number of members the accumulator starts from the codeword whose information bits
-are zero except the CRC field, which holds K (the CRC-32C of an all-zero message of
-130 x Z - 32 bits), together with that codeword's parity. With an odd number it starts from
-zero.
+With an even number of members the accumulator starts from the codeword of the job's format
+whose information bits are zero except the CRC field, which holds K (the CRC-32C of an all-zero
+message of 130 x Z - 32 bits, or 65 x Z - 32 bits for a 2 KiB job), together with that
+codeword's parity. With an odd number it starts from zero.
 
 The release check of a rebuilt codeword proves that it is a codeword of the code with a valid
 CRC, and nothing more. Because the XOR of valid codewords is itself valid, a stripe whose
@@ -821,10 +861,21 @@ Sense data contract
 -------------------
 
 The channel sequencer answers each read request with one packet per sense: one for a hard read,
-seven for a soft read, in sense index order. Every packet has exactly 146 beats, columns 0 to
-145, with TLAST on beat 145. A packet arrives whole: no beat of another packet comes between its
-first beat and its TLAST. Gaps in TVALID within a packet are allowed. Packets of different reads
-may arrive in any order. The channel sequencer sends each packet at most once.
+seven for a soft read, in sense index order. Every packet of a read has the length of the
+read's format (``m_rd_fmt``), one beat per column:
+
+====== ===== ======== =================== =========================
+Format Beats TLAST    Information columns CRC-32C field
+====== ===== ======== =================== =========================
+4 KiB  146   beat 145 0 to 129            top 32 bits of column 129
+2 KiB  73    beat 72  0 to 64             top 32 bits of column 64
+====== ===== ======== =================== =========================
+
+In both formats the CRC-32C covers every information bit before the CRC field, in column and
+bit order, and the ingest's syndrome weight and zero count cover the format's columns only. A
+packet arrives whole: no beat of another packet comes between its first beat and its TLAST.
+Gaps in TVALID within a packet are allowed. Packets of different reads may arrive in any order.
+The channel sequencer sends each packet at most once.
 
 Sense s of a soft read reads every level at ``offset + d(s) x D``, saturated to -128 to
 +127, with d = 0, -1, +1, -2, +2, -3, +3 for s = 0 to 6 and D the soft step on
@@ -845,10 +896,13 @@ ID not outstanding                        dropped to TLAST, ERROR.STRAY, STRAY_C
 hard sense 0, no free slot                TREADY stays low until a slot frees
 ========================================= ===================================================
 
-An accepted packet with TLAST before beat 145, or without TLAST on beat 145, fails its read with
-READ_ERROR. Beats past 145 are consumed and discarded up to TLAST. A slot taken by a packet stays
-with that packet until its TLAST, whatever happens to the job in the meantime. Late packets of
-an abandoned read are dropped and counted as stray. A length fault takes effect when the
+An accepted packet with TLAST before the last beat of its read's format, or without TLAST on
+that beat, fails its read with READ_ERROR. A packet of the other format's length is therefore
+malformed (146 beats for a 2 KiB read, 73 beats for a 4 KiB read). Beats past the last beat are
+consumed and discarded up to TLAST, and a 2 KiB read writes only columns 0 to 72 of its slot
+and soft planes. A slot taken by a packet stays with that packet until its TLAST, whatever
+happens to the job in the meantime. Late packets of an abandoned read are dropped and counted
+as stray. A length fault takes effect when the
 packet's result reaches the sequencer, a few cycles after its TLAST. The next packet of the
 same soft read can be looked up before that, and it is then accepted and discarded instead of
 dropped as stray, so STRAY_COUNT may count one packet fewer. Which of the two happens is free.
@@ -987,7 +1041,15 @@ every later read does. To read a consistent snapshot, firmware reads STATS_SEQUE
 it needs and STATS_SEQUENCE again, and reads again if the two differ. Reset clears the
 snapshot registers to 0 and STATS_SEQUENCE to 0, and empties the running interval.
 
-Every snapshot also carries two figures derived from its sum, copied with the rest in the same
+Codewords of both formats count in one interval, and the histogram, minimum, maximum, sum and
+mean take each codeword's corrected bits once. The raw BER comes from a second sum, the BER sum,
+to which a 4 KiB codeword adds its corrected bits once and a 2 KiB codeword, which has half the
+bits, adds them twice. It stops at 0xFFFFFFFF like STATS_SUM, and it is not readable itself.
+STATS_RAW_BER is therefore the mean over the interval's codewords of corrected bits per bit
+read, exact for an interval of one size (an interval of 2 KiB codewords alone gives
+floor(STATS_SUM x 2^32 / (STATS_COUNT x 73 x Z))).
+
+Every snapshot also carries two figures derived from its sums, copied with the rest in the same
 cycle. Because an interval closes at exactly 2^INTERVAL_SHIFT codewords, STATS_COUNT is that
 power of two, and both figures are exact quotients rounded down:
 
@@ -996,15 +1058,17 @@ Register       Value
 ============== ===================================================================
 STATS_MEAN     floor(STATS_SUM x 2^8 / STATS_COUNT), the mean error weight with 8
                fraction bits, held at 0xFFFFFFFF if it does not fit
-STATS_RAW_BER  floor(STATS_SUM x 2^32 / (STATS_COUNT x 146 x Z)), the corrected bits
+STATS_RAW_BER  floor(BER sum x 2^32 / (STATS_COUNT x 146 x Z)), the corrected bits
                over the bits read, as a fraction with 32 fraction bits, held at
                0xFFFFFFFF if it does not fit
 ============== ===================================================================
 
-Z is the build's circulant size (CAPABILITY.Z), so 146 x Z is the codeword length in bits. A
-saturated STATS_SUM gives figures computed from 0xFFFFFFFF. For example, an interval of 1,024
-codewords at Z = 256 with a sum of 38,273 gives STATS_MEAN = 9,568 (37.375) and STATS_RAW_BER =
-floor(38,273 x 2^32 / 38,273,024) = 4,294,964, about 1.0e-3.
+Z is the build's circulant size (CAPABILITY.Z), so 146 x Z is the length of a 4 KiB codeword
+in bits. A saturated sum gives its figure computed from 0xFFFFFFFF, and the BER sum of an
+interval with 2 KiB codewords can saturate before STATS_SUM does. For example, an interval of
+1,024 codewords of 4 KiB at Z = 256 with a sum of 38,273 gives STATS_MEAN = 9,568 (37.375) and
+STATS_RAW_BER = floor(38,273 x 2^32 / 38,273,024) = 4,294,964, about 1.0e-3. The same interval
+of 2 KiB codewords gives the same STATS_MEAN and twice that STATS_RAW_BER, 8,589,929.
 
 A counted codeword is in the running interval before its job's completion is presented. A
 snapshot that the codeword closes can be read from the cycle in which ``m_cpl_valid`` first
@@ -1273,7 +1337,7 @@ Error cases
 Case                                                       Outcome
 ========================================================== ==========================================
 read timeout                                               READ_ERROR, no further read, ID abandoned
-packet short or long                                       READ_ERROR, ID abandoned if senses are due
+packet short or long for the read's format                 READ_ERROR, ID abandoned if senses are due
 packet with the wrong sense index                          dropped, READ_ERROR, ID abandoned
 packet matching no outstanding read                        dropped, STRAY, STRAY_COUNT + 1
 late packet of an abandoned read                           dropped, STRAY, counts the ID down
@@ -1282,6 +1346,7 @@ erased page                                                ERASED, nothing relea
 zero syndrome, CRC fails                                   step failed, next step
 hard weight above SYN_CEILING                              step failed without decode
 hard weight exactly SYN_CEILING                            decoded
+2 KiB job, SYN_CEILING and ERASED_THRESHOLD                compared shifted right by one
 decode not converged                                       step failed
 converged, release check fails                             step failed, nothing sent
 BF decode stopped at BF_MAX_ITER                           decoded by a core, no read

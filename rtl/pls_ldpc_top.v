@@ -372,15 +372,6 @@ module pls_ldpc_top #(
   wire                                        rbreq_fmt;
   wire                                        frel_fmt;
 
-  // FORMAT PLACEHOLDERS
-  assign hdr_resp_fmt = 1'b0;
-  assign dec_fmt = 1'b0;
-  assign rel_fmt = 1'b0;
-  assign rdone_fmt = 1'b0;
-  assign rbreq_fmt = 1'b0;
-  assign frel_fmt = 1'b0;
-  assign m_rd_fmt = 1'b0;
-
   // RESET REGISTER
   // Only this register fans out, so the reset input delay ends at one flop instead of running
   // through the reset gating of every unit. The block sees reset one cycle after the port. The
@@ -442,6 +433,7 @@ module pls_ldpc_top #(
       .rst_n(rst_n_reg),
       .s_st_valid(st_valid),
       .s_st_weight(st_weight),
+      .s_st_fmt(rdone_fmt),
       .ctl_wr_en(stats_ctl_wr_en),
       .ctl_wr_bin_shift(stats_ctl_wr_bin_shift),
       .ctl_wr_interval_shift(stats_ctl_wr_interval_shift),
@@ -619,6 +611,7 @@ module pls_ldpc_top #(
       .s_new_die(new_die),
       .s_new_class(new_class),
       .s_new_mode(new_mode),
+      .s_new_fmt(new_fmt),
       .lookup_tag(lookup_tag),
       .lookup_die(lookup_die),
       .lookup_block(lookup_block),
@@ -626,6 +619,7 @@ module pls_ldpc_top #(
       .lookup_cw(lookup_cw),
       .lookup_class(lookup_class),
       .lookup_mode(lookup_mode),
+      .lookup_fmt(lookup_fmt),
       .m_fin_valid(fin_valid),
       .m_fin_ready(fin_ready),
       .m_fin_tag(fin_tag),
@@ -644,6 +638,7 @@ module pls_ldpc_top #(
       .m_rd_soft_delta(m_rd_soft_delta),
       .m_rd_offsets(m_rd_offsets),
       .m_rd_mode(m_rd_mode),
+      .m_rd_fmt(m_rd_fmt),
       .sense_count_en(sense_count_en),
       .hdr_valid(hdr_valid),
       .hdr_rid(hdr_rid),
@@ -653,6 +648,7 @@ module pls_ldpc_top #(
       .hdr_resp_slot(hdr_resp_slot),
       .hdr_resp_soft(hdr_resp_soft),
       .hdr_resp_set(hdr_resp_set),
+      .hdr_resp_fmt(hdr_resp_fmt),
       .s_res_valid(res_valid),
       .s_res_ready(res_ready),
       .s_res_rid(res_rid),
@@ -671,6 +667,7 @@ module pls_ldpc_top #(
       .m_dec_rclass(dec_rclass),
       .m_dec_member(dec_member),
       .m_dec_weight(dec_weight),
+      .m_dec_fmt(dec_fmt),
       .s_dd_valid(dd_valid),
       .s_dd_ready(dd_ready),
       .s_dd_tag(dd_tag),
@@ -694,11 +691,13 @@ module pls_ldpc_top #(
       .s_rdone_pass(rdone_pass),
       .s_rdone_flips(rdone_flips),
       .m_rel_member(rel_member),
+      .m_rel_fmt(rel_fmt),
       .m_rbreq_valid(rbreq_valid),
       .m_rbreq_ready(rbreq_ready),
       .m_rbreq_tag(rbreq_tag),
       .m_rbreq_die(rbreq_die),
       .m_rbreq_mask(rbreq_mask),
+      .m_rbreq_fmt(rbreq_fmt),
       .s_mstart_valid(mstart_valid),
       .s_mstart_ready(mstart_ready),
       .s_mstart_tag(mstart_tag),
@@ -896,6 +895,7 @@ module pls_ldpc_top #(
           .s_req_threshold_w4(breq_threshold_w4),
           .s_req_threshold_w3(breq_threshold_w3),
           .s_req_threshold_w2(breq_threshold_w2),
+          .s_req_fmt(breq_fmt),
           .m_res_valid(bres_valid[bf_index]),
           .m_res_tag(bres_tag[bf_index*`PLS_TAG_W+:`PLS_TAG_W]),
           .m_res_converged(bres_converged[bf_index]),
@@ -949,6 +949,7 @@ module pls_ldpc_top #(
           .s_req_max_iter(creq_max_iter),
           .s_req_stall_iters(creq_stall_iters),
           .s_req_offset(creq_offset),
+          .s_req_fmt(creq_fmt),
           .m_done_valid(cdone_valid[core_index]),
           .m_done_ready(cdone_ready[core_index]),
           .m_done_tag(cdone_tag[core_index*`PLS_TAG_W+:`PLS_TAG_W]),
@@ -993,9 +994,11 @@ module pls_ldpc_top #(
       .s_rel_core(rel_core),
       .s_rel_half(rel_half),
       .s_rel_member(rel_member),
+      .s_rel_fmt(rel_fmt),
       .s_frel_valid(frel_valid),
       .s_frel_ready(frel_ready),
       .s_frel_tag(frel_tag),
+      .s_frel_fmt(frel_fmt),
       .m_fdone_valid(fdone_valid),
       .m_fdone_ready(fdone_ready),
       .m_fdone_pass(fdone_pass),
@@ -1005,6 +1008,7 @@ module pls_ldpc_top #(
       .s_brel_slot(brel_slot),
       .s_brel_engine(brel_engine),
       .s_brel_buffer(brel_buffer),
+      .s_brel_fmt(brel_fmt),
       .m_bver_valid(bver_valid),
       .m_bver_tag(bver_tag),
       .m_bver_pass(bver_pass),
@@ -1024,6 +1028,7 @@ module pls_ldpc_top #(
       .m_rdone_tag(rdone_tag),
       .m_rdone_pass(rdone_pass),
       .m_rdone_flips(rdone_flips),
+      .m_rdone_fmt(rdone_fmt),
       .hd_free_valid(rel_hd_free_valid),
       .hd_free_core(rel_hd_free_core),
       .hd_free_half(rel_hd_free_half),
@@ -1061,6 +1066,7 @@ module pls_ldpc_top #(
   // XOR REBUILD CONTROL
   wire acc_start;
   wire acc_start_even;
+  wire acc_start_fmt;
 
   pls_rebuild u_rebuild (
       .clk(clk),
@@ -1070,6 +1076,7 @@ module pls_ldpc_top #(
       .s_rbreq_tag(rbreq_tag),
       .s_rbreq_die(rbreq_die),
       .s_rbreq_mask(rbreq_mask),
+      .s_rbreq_fmt(rbreq_fmt),
       .m_mstart_valid(mstart_valid),
       .m_mstart_ready(mstart_ready),
       .m_mstart_tag(mstart_tag),
@@ -1086,9 +1093,11 @@ module pls_ldpc_top #(
       .m_rbdone_flips(rbdone_flips),
       .acc_start(acc_start),
       .acc_start_even(acc_start_even),
+      .acc_start_fmt(acc_start_fmt),
       .m_frel_valid(frel_valid),
       .m_frel_ready(frel_ready),
       .m_frel_tag(frel_tag),
+      .m_frel_fmt(frel_fmt),
       .s_fdone_valid(fdone_valid),
       .s_fdone_ready(fdone_ready),
       .s_fdone_pass(fdone_pass)
@@ -1102,6 +1111,7 @@ module pls_ldpc_top #(
       .rst_n(rst_n_reg),
       .start(acc_start),
       .start_even(acc_start_even),
+      .start_fmt(acc_start_fmt),
       .xor_en(acc_xor_en),
       .xor_col(acc_xor_col),
       .xor_data(acc_xor_data),
@@ -1123,12 +1133,13 @@ module pls_ldpc_top #(
   assign rbdone_flips = {`PLS_FLIPS_W{1'b0}};
   assign frel_valid = 1'b0;
   assign frel_tag = {`PLS_TAG_W{1'b0}};
+  assign frel_fmt = `PLS_FMT_4K;
   assign fdone_ready = 1'b1;
   assign acc_rd_data = {Z{1'b0}};
   wire unused_rebuild_release = &{
     1'b0, frel_ready, fdone_valid, fdone_pass, acc_rd_en, acc_rd_col, acc_xor_en,
-    acc_xor_col, acc_xor_data, rbreq_valid, rbreq_tag, rbreq_die, rbreq_mask, mstart_ready,
-    mdone_valid, mdone_tag, mdone_status, mdone_flips, rbdone_ready
+    acc_xor_col, acc_xor_data, rbreq_valid, rbreq_tag, rbreq_die, rbreq_mask, rbreq_fmt,
+    mstart_ready, mdone_valid, mdone_tag, mdone_status, mdone_flips, rbdone_ready
   };
   /* verilator lint_on UNUSEDSIGNAL */
 `endif
