@@ -1490,11 +1490,11 @@ static void test_decoder_2k(int z)
     bad = 0;
     for (i = 0; i < 10; i++) {
         pls_cw_copy(read, data);
-        pls_cw_flip_ber(read, z == 256 ? 2e-3 : 1e-3);
+        pls_cw_flip_ber(read, 4e-3);
         decode_hard(read, out, 20, 0, &layers, &stop, &flipped);
         bad += stop != PLS_STOP_CONVERGED || pls_cw_diff(out, data) != 0 || flipped != pls_cw_diff(read, data);
     }
-    snprintf(name, sizeof name, "2K decoder: hard reads at raw BER %s, Z = %d", z == 256 ? "2e-3" : "1e-3", z);
+    snprintf(name, sizeof name, "2K decoder: hard reads at raw BER 4e-3, Z = %d", z);
     snprintf(detail, sizeof detail, "%d of 10 not corrected", bad);
     report(name, bad == 0, detail);
 
