@@ -1706,6 +1706,22 @@ static void test_ladder_2k(void)
            i && pls_policy_job_format(9) == 1 && pls_policy_job_format(8) == 0 && pls_policy_job_format(32) < 0 &&
                reads_all_format(PLS_FMT_4K, 0) && pls_model_default(PLS_CFG_NS_FORMAT) == 0,
            "");
+
+    /* a QLC job of 2 KiB codewords walks from its QLC sticky entry */
+    ladder_setup();
+    pls_cfg_set(PLS_CFG_RETRY_LIMIT, 31);
+    pls_nand_set_mode(6, 41, PLS_MODE_QLC);
+    pls_nand_set_noise(6, 41, 0);
+    pls_cw_random(data, 1);
+    pls_nand_program(6, 41, 3, 4, data);
+    pls_cfg_set_sticky_mode(6, PLS_MODE_QLC, 5);
+    pls_policy_run_format(1, 6, 41, 3, 4, 0, PLS_MODE_QLC, PLS_FMT_2K, out, &done.status, &done.step, &done.reads,
+                          &done.corrected);
+    snprintf(detail, sizeof detail, "status %d step %d reads %d", done.status, done.step, done.reads);
+    report("2K ladder: QLC job reads 2 KiB at its QLC sticky entry",
+           done.status == PLS_STATUS_OK && done.reads == 1 && pls_cw_diff(out, data) == 0 &&
+               reads_all_format(PLS_FMT_2K, 4) && read_is(0, 6, 5, PLS_READ_HARD, PLS_OUTCOME_BYPASS),
+           detail);
     pls_cw_free(data);
     pls_cw_free(out);
     pls_cw_free(word);
