@@ -1154,10 +1154,12 @@ A 146-bit pending mask is set when a column is read in phase 1 and cleared when 
 it. Phase 1 stalls alone when it reaches a pending column, so the RTL reads every value after
 its write, exactly as the sequential description does. A column written back in one cycle may
 be read from the next cycle on. With the pair order above only the parity column shared by
-consecutive layers can be pending. With the generated table the stall is never reached, because
-that column is written back about 12 cycles after the layer's last issue and read no sooner
-than 17 cycles after it. The stall logic is exercised by the issue sequencer's own tests
-(core_issue_stall_short, core_issue_stall_long), which delay the write back at random. The
+consecutive layers can be pending in a 4 KiB decode, and in a 2 KiB decode also the two shared
+information columns. With the generated tables the stall is never reached, because such a
+column is written back about 12 cycles after the layer's last issue and read no sooner than 17
+cycles after it (19 in a 2 KiB decode). The stall logic is exercised by the issue sequencer's own
+tests (core_issue_stall_short, core_issue_stall_long and their 2 KiB runs), which delay the
+write back at random. The
 layer that overlaps the stop layer must write no hard decision, so that the released decisions
 are exactly those that the clean window checked.
 
@@ -1479,9 +1481,11 @@ cycles per codeword over 256 codewords. Every core test checks that a decode's c
 stall cycles, exceed the schedule's pairs by an amount that depends only on the stop layer.
 
 A 2 KiB decode takes 159 cycles per iteration and 30 of start and drain, with no hazard stall
-in any core test (core_stop_2k_z256 and core_budget_2k_z256 report both). The 2 KiB budget of
+in any core test (core_stop_2k_z256 and core_budget_2k_z256 report both). Consecutive 2 KiB
+layers share information columns as well as parity columns, and the closest read of such a
+column still comes 7 cycles after its write-back (5 in the 4 KiB schedule). The 2 KiB budget of
 614 cycles per codeword therefore holds while the mean stays below 3.67 iterations, and
-core_budget_2k_z256 measures about 444 cycles at raw BER 1e-3.
+core_budget_2k_z256 measures 431 cycles at raw BER 1e-3 (2.52 iterations).
 
 Convergence needs 16 clean layers in a row, so a codeword corrected in its first iteration
 stops at the end of its second. The 4.3-iteration budget is therefore a mean over mostly
