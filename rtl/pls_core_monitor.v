@@ -47,8 +47,8 @@ module pls_core_monitor (
   wire                         stall_hit;
 
   // LAYER DECISION
-  // A full pass is one clean layer per layer of the format, the last one in this pair. The run
-  // is compared before the pair's own flip, which arrives late.
+  // A full pass is as many clean layers in a row as the code has layers. The run length is
+  // compared apart from the flip of the pair, which arrives late.
   assign layer_end = pair_valid && pair_last;
   assign layer_clean = pair_parity_zero && !flip_seen_reg && !pair_flip;
   assign clean_run_next = layer_clean ? clean_run_reg + 5'd1 : 5'd0;
