@@ -125,8 +125,9 @@ Port                 Dir  Width Meaning
 ==================== ==== ===== ===========================================================
 ``m_data_tvalid``    out  1
 ``m_data_tready``    in   1
-``m_data_tdata``     out  Z     columns 0 to 129 of the released codeword, one per beat
-``m_data_tlast``     out  1     beat 129
+``m_data_tdata``     out  Z     columns 0 to 129 of the released codeword (0 to 64 for
+                                2 KiB), one per beat
+``m_data_tlast``     out  1     beat 129 (beat 64 for 2 KiB)
 ``m_data_tid``       out  6     job tag, on every beat
 ``m_data_tuser``     out  6     job tag, on every beat (equal to TID)
 ==================== ==== ===== ===========================================================
@@ -887,33 +888,57 @@ timeout cannot be turned off.
 Decoded data out
 ----------------
 
-Each released codeword is one packet of 130 beats (columns 0 to 129) with TLAST on beat 129.
-TID and TUSER both carry the job tag on every beat. A codeword released as read carries the raw
-sense-0 bits. A decoded or rebuilt codeword carries the bits that passed the release check.
+Each released codeword is one packet of its information columns, 130 beats (columns 0 to 129)
+with TLAST on beat 129 for a 4 KiB codeword and 65 beats (columns 0 to 64) with TLAST on beat 64
+for a 2 KiB one. TID and TUSER both carry the job tag on every beat. A codeword released as read
+carries the raw sense-0 bits. A decoded or rebuilt codeword carries the bits that passed the
+release check, and a rebuilt codeword has the format of its job.
 
-At most two packets are open at once, one released as read (bypass) and one decoded. A bypass
-packet may take the port from a decoded packet between any two beats, and the decoded packet
-resumes after the bypass TLAST. Beats of the two packets therefore interleave, and a receiver
-separates them by TID. Decoded packets leave in the order in which their release checks pass,
-and one is ready to start once its check has passed and every release checked before it has
-left the output engine. If another bypass packet is waiting at a bypass TLAST, the decoded packet that is
-open or ready to start is sent to its TLAST before the next bypass packet starts. A decoded
-packet therefore starts after at most one such bypass TLAST, so no packet waits without bound.
+At most three packets are open at once: two released as read (bypass) and one decoded. The
+newest open packet is sent first. A bypass packet takes the port between any two beats from the
+decoded packet and from the other bypass packet, and the packet it took the port from resumes
+after its TLAST. Beats of the open packets therefore interleave, and a receiver separates them
+by TID. Decoded packets leave in the order in which their release checks pass, and one is ready
+to start once its check has passed and every release checked before it has left the output
+engine. The release port takes a bypass release while fewer than two bypass packets are open
+(their TLAST not yet issued), and holds it otherwise.
 
-An error-free codeword (zero syndrome, CRC passes) puts its first beat out within 24 cycles of
-its last input beat, when the data-out port is ready and no other bypass packet is open or
-waiting. A rebuild member released as read is added to the accumulator through the bypass
-path, so it counts as an open bypass packet for this rule.
+Back-pressure changes the order. When data out is valid and not ready in a cycle in which a
+bypass packet is open or taken, the next bypass TLAST makes the decoded packet that is open or
+ready to start, and then the other open bypass packet, run to their TLASTs before any beat of a
+newer bypass packet. Without this rule, bypass releases that keep arriving while back-pressure
+slows the port could hold the older packets without bound.
+
+An error-free codeword (zero syndrome, CRC passes) of either size puts its first beat out within
+24 cycles of its last input beat when the data-out port is ready, also right behind a 4 KiB or
+2 KiB bypass packet and with a decoded packet open. This holds while its release finds fewer
+than two bypass packets open and no back-pressure has come since the last bypass TLAST. The
+sense port gives both for clean codewords in sequence, because a 2 KiB packet of 65 beats ends
+before the next codeword's last sense beat (at least 73 beats and the ingest's gap later). A
+rebuild member released as read is added to the accumulator through the bypass path, so it
+counts as an open bypass packet for these rules.
+
+With only 4 KiB codewords the packets and their contents are those of release 1.1. The order
+of the beats differs from release 1.1 in two cases, both outside the latency rule above:
+
+- A bypass release taken while another bypass packet is open now takes the port from it. In
+  release 1.1 it waited for that packet's TLAST. Two 4 KiB bypass releases come this close only
+  when the sequencer holds an ingest result behind other events.
+- The decoded packet runs to its TLAST ahead of a waiting bypass packet only after
+  back-pressure, as above. Release 1.1 did so at every bypass TLAST with another bypass packet
+  waiting.
 
 Release check order
 ~~~~~~~~~~~~~~~~~~~
 
 Three kinds of request go through the release check before their data leaves: a decoded
 codeword of the sequencer (a decoded release), a converged result of a BF engine (a BF release)
-and a rebuilt codeword (a final release). The check engine takes them from a queue of two
-entries and checks one at a time. A pass of the check engine is the cycle in which it starts a
-codeword and one cycle per column, 147 cycles at full size. The queue takes at most one request
-per cycle, in this order:
+and a rebuilt codeword (a final release). Each request carries the format of its job, and the
+check engine computes the syndrome, the CRC and the flipped bits over that format's columns. It
+takes the requests from a queue of two entries and checks one at a time. A pass of the check
+engine is the cycle in which it starts a codeword and one cycle per column, 147 cycles for a
+4 KiB codeword and 74 for a 2 KiB one. The queue takes at most one request per cycle, in this
+order:
 
 1. a final release,
 2. a BF or a decoded release. When both wait, the kind that was not taken last goes first, and
@@ -923,8 +948,9 @@ A codeword released as read does not enter the queue and keeps the rules above. 
 release waiting at the sequencer's release port holds the releases as read queued behind it.
 
 In normal operation every verdict leaves the check engine before the next codeword reaches its
-last column, so each pass lasts 147 cycles. The wait of a request is the number of cycles in
-which it is offered and not taken:
+last column, so each pass lasts 147 or 74 cycles. The wait of a request is the number of cycles
+in which it is offered and not taken. The bounds count passes, and the cycles given are those of
+4 KiB passes, so they also bound any mix of sizes:
 
 ================ ==================== =====================================================
 Request          Taken within         Ahead of it at most
@@ -1108,14 +1134,22 @@ sequencer events       any event but a timer      512 cycles                    
 codeword buffer reads  a core, an engine's load,  none waits, because a slot belongs to one      none
                        the check engine, the      step at a time and each slot bank has one
                        output engine              user per cycle
-data-out, bypass       a bypass packet            the open bypass packet, or the decoded packet  data-out ready in every cycle
-                                                  that a waiting bypass made run to its TLAST,
-                                                  at most 130 beats
-data-out, decoded      a decoded packet ready to  one bypass TLAST (see Decoded data out)        none
-                       start
-data-out, decoded      an open decoded packet     at most 19 bypass packets come between its     data-out ready in every cycle,
-                                                  first beat and its TLAST                       and bypass releases taken at
-                                                                                                 least 137 cycles apart
+data-out, bypass       a taken bypass packet      none, newest first: its first column is        data-out ready in every cycle,
+                                                  issued in the next cycle                       no finish rule in force
+data-out, bypass       a bypass release at the    the TLAST of one of the two open bypass        none
+                       release port               packets
+data-out, bypass       a taken bypass packet      the rest of the decoded packet and of the      data-out ready in every cycle
+                       under the finish rule      older bypass packet, at most 130 beats and
+                                                  146 columns
+data-out, decoded      a decoded packet ready to  starts once no bypass packet is open, and      as for an open decoded packet
+                       start                      after one bypass TLAST that follows
+                                                  back-pressure. At most 28 bypass packets (19
+                                                  with one size) end before it starts
+data-out, decoded      an open decoded packet     at most 28 bypass packets come between its     data-out ready in every cycle,
+                                                  first beat and its TLAST, 19 when every        and each bypass release taken
+                                                  packet has one size                            at least L + 7 cycles after the
+                                                                                                 one before, L the beats of the
+                                                                                                 later packet
 soft wait queues       the job at the head of the passed by at most one member grant made in a   none
                        job queue                  cycle in which a plane set and one of slots 0
                                                   to 6 are free for it
@@ -1136,10 +1170,13 @@ timer events           a timeout or a malformed   at most 126 other timer events
 
 The sequencer takes one event per cycle, in the order timer, release done, decode done, rebuild
 done, member start, grant, ingest result and new job. Its bound holds because the sources above
-the new-job event present few events: a release done at most once per 130 data-out beats or
-check-engine pass, a decode done at most once per core decode, an ingest result or a member start
-at most once per 146 sense beats, and a timer event or a rebuild report at most once per job,
-while a waiting new job keeps further jobs out. With the completion port held not ready, the
+the new-job event present few events: a release done at most once per 65 data-out beats or
+check-engine pass (74 cycles), a decode done at most once per core or BF decode, an ingest
+result or a member start at most once per 73 sense beats, and a timer event or a rebuild report
+at most once per job, while a waiting new job keeps further jobs out. These are the rates of
+2 KiB codewords, and 4 KiB ones give half of them. Even with every source at its 2 KiB rate, the
+events above a waiting new job take about a tenth of the cycles, so the 126 timer events and the
+few events pending at the start are taken well within the 512 cycles. With the completion port held not ready, the
 sequencer takes no event while its completion queue is full, and the block does not bound those
 cycles.
 
@@ -1153,12 +1190,21 @@ or release result, which the sequencer takes ahead of a grant, so it can join wh
 grant event is presented. In both cases the second member of the stripe finds the head passed
 and waits for it.
 
-The ingest delivers a codeword released as read at most once per 146 sense beats, so with
-data-out ready an open decoded packet sends at least 7 beats between two bypass packets, a stripe
-member's 146-beat bypass included. The release unit takes bypass releases from the sequencer,
-which may hold an ingest result behind other events, so two releases can arrive closer than the
-ingest delivers them. The bound is therefore stated for releases taken at least 137 cycles apart
-(a 130-beat packet and 7 decoded beats), and closer releases let more bypass packets in. A waiting grant for the last free slot goes ahead of a hard
+The ingest delivers a codeword released as read no sooner than its sense packet of 146 or 73
+beats after the previous one, and its bypass packet has 130 or 65 beats. The release unit takes
+bypass releases from the sequencer, which may hold an ingest result behind other events, so two
+releases can arrive closer than the ingest delivers them. The bound on bypass packets inside an
+open decoded packet is therefore stated for releases taken at least L + 7 cycles apart, L being
+the beats of the later packet (137 cycles before a 4 KiB packet, 72 before a 2 KiB one), and
+closer releases let more bypass packets in. Between the releases of the first and the last of n
+bypass packets that start inside a decoded packet of D beats, at least 7(n - 1) + L_n - L_1
+cycles are free of bypass beats, and the decoded packet issues a beat in each of them. So
+7(n - 1) + L_n - L_1 < D, which gives n at most 19 for packets of one size, as in release 1.1,
+and at most 28 for a 4 KiB decoded packet met first by a 4 KiB bypass packet and last by a 2 KiB
+one. A stripe member's bypass of 146 or 73 beats counts with its own length. A decoded packet
+ready to start waits for the same bypass packets, because it starts in the first cycle in which
+no bypass packet is open. The finish rule holds a taken bypass packet for the rest of the
+decoded packet and of the older bypass packet, at most 130 beats each. A waiting grant for the last free slot goes ahead of a hard
 packet's first beat, but a plane set frees only when its soft read ends, and those senses queue
 behind the waiting packet, so each set lets at most one grant through. The sequencer reads the
 retry table at most every other cycle, and the register port stores at most one entry in three

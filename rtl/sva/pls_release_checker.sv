@@ -518,7 +518,7 @@ module pls_release_checker #(
   // Packets of one size give the bound of release 1.1, and a 2 KiB packet among them the
   // mixed-size bound of the interface note.
   localparam integer OPEN_BYPASS_BOUND = 19;
-  localparam integer OPEN_BYPASS_BOUND_MIXED = 29;
+  localparam integer OPEN_BYPASS_BOUND_MIXED = 28;
 
   logic [`PLS_TAGS-1:0] bypass_packet;  // the tag's packet is released as read
   logic open_decoded;
