@@ -46,27 +46,28 @@ module pls_encoder #(
 
   // ISSUE
   // Every output beat is issued here, an input beat or a parity slot, and only when the output
-  // FIFO is sure to have room for it. The stages behind never stall. CRC_INSERT and the
-  // namespace format are taken in the cycle after column 0.
-  reg  [          1:0] state_reg;
-  reg  [          1:0] state_next;
-  reg  [    COL_W-1:0] col_reg;
-  reg  [    COL_W-1:0] col_next;
-  reg                  crc_insert_reg;
-  reg                  crc_sample_reg;  // column 0 issued in the cycle before
-  reg  [`PLS_NS_W-1:0] namespace_reg;
-  reg                  fmt_reg;
-  wire [    COL_W-1:0] last_info_col;
-  wire [    COL_W-1:0] last_col;
-  reg  [ CREDIT_W-1:0] outstanding_reg;  // issued and not yet taken at the output
-  wire                 credit;
-  wire                 take;
-  wire                 info_issue;
-  wire                 parity_issue;
-  wire                 issue;
-  wire                 pop;
-  wire                 at_last_info;
-  wire                 framing_error;
+  // FIFO is sure to have room for it. The stages behind never stall. The namespace format is
+  // taken with column 0, and CRC_INSERT in the cycle after it.
+  reg  [         1:0] state_reg;
+  reg  [         1:0] state_next;
+  reg  [   COL_W-1:0] col_reg;
+  reg  [   COL_W-1:0] col_next;
+  reg                 crc_insert_reg;
+  reg                 crc_sample_reg;  // column 0 issued in the cycle before
+  reg                 fmt_reg;
+  wire                first_issue;
+  wire                issue_fmt;
+  wire [   COL_W-1:0] last_info_col;
+  wire [   COL_W-1:0] last_col;
+  reg  [CREDIT_W-1:0] outstanding_reg;  // issued and not yet taken at the output
+  wire                credit;
+  wire                take;
+  wire                info_issue;
+  wire                parity_issue;
+  wire                issue;
+  wire                pop;
+  wire                at_last_info;
+  wire                framing_error;
 
   assign credit = outstanding_reg != OUT_FULL;
   assign s_wr_tready = rst_n && ((state_reg == ST_INFO && credit) || state_reg == ST_DROP);
@@ -75,8 +76,12 @@ module pls_encoder #(
   assign parity_issue = state_reg == ST_PARITY && credit;
   assign issue = info_issue || parity_issue;
   assign pop = m_wr_tvalid && m_wr_tready;
-  // The format is written in the cycle after column 0, which is also the earliest cycle for
-  // column 1, and no format ends its information columns there.
+  // NS_FORMAT is written in the cycle after its later handshake, one cycle before CONTROL, so
+  // the format is read with column 0 for the same rule. Each beat carries its format down the
+  // pipeline, because the register already holds the next codeword's format when the last
+  // beats of a codeword are still in it.
+  assign first_issue = info_issue && col_reg == {COL_W{1'b0}};
+  assign issue_fmt = first_issue ? cfg_ns_format[s_wr_tuser] : fmt_reg;
   assign last_info_col = fmt_reg ? LAST_INFO_COL_2K : LAST_INFO_COL;
   assign last_col = fmt_reg ? LAST_COL_2K : LAST_COL;
   assign at_last_info = col_reg == last_info_col;
@@ -130,22 +135,17 @@ module pls_encoder #(
     end else begin
       state_reg <= state_next;
       col_reg <= col_next;
-      // CONTROL and NS_FORMAT are written one cycle after the later handshake, so a write
-      // handshaken in the cycle before column 0 is seen here and one handshaken with column 0
-      // is not.
-      crc_sample_reg <= info_issue && col_reg == {COL_W{1'b0}};
+      // CONTROL is written one cycle after its later handshake, so a write handshaken in the
+      // cycle before column 0 is seen here and one handshaken with column 0 is not.
+      crc_sample_reg <= first_issue;
       if (crc_sample_reg) begin
         crc_insert_reg <= cfg_crc_insert;
-        fmt_reg <= cfg_ns_format[namespace_reg];
+      end
+      if (first_issue) begin
+        fmt_reg <= issue_fmt;
       end
       outstanding_reg <= outstanding_reg + {{(CREDIT_W - 1) {1'b0}}, issue}
           - {{(CREDIT_W - 1) {1'b0}}, pop};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (info_issue && col_reg == {COL_W{1'b0}}) begin
-      namespace_reg <= s_wr_tuser;
     end
   end
 
@@ -157,6 +157,7 @@ module pls_encoder #(
   reg             beat_last_info_reg;
   reg             beat_last_reg;
   reg             beat_framing_reg;
+  reg             beat_fmt_reg;
   reg             beat_insert_reg;  // the last information column takes the CRC
   reg [    Z-1:0] beat_data_reg;
   reg             framing_reg;
@@ -168,6 +169,7 @@ module pls_encoder #(
     beat_last_info_reg <= at_last_info;
     beat_last_reg      <= parity_issue ? (col_reg == last_col) : (s_wr_tlast != at_last_info);
     beat_framing_reg   <= !parity_issue && (s_wr_tlast != at_last_info);
+    beat_fmt_reg       <= issue_fmt;
     beat_insert_reg    <= at_last_info && crc_insert_reg;
     beat_data_reg      <= s_wr_tdata;
   end
@@ -192,6 +194,7 @@ module pls_encoder #(
   reg  [COL_W-1:0] crc_col_reg;
   reg              crc_last_reg;
   reg              crc_framing_reg;
+  reg              crc_fmt_reg;
   reg              crc_insert_col_reg;
   reg  [    Z-1:0] crc_data_reg;
   reg              sent_insert_reg;
@@ -214,6 +217,7 @@ module pls_encoder #(
     crc_col_reg        <= beat_col_reg;
     crc_last_reg       <= beat_last_reg;
     crc_framing_reg    <= beat_framing_reg;
+    crc_fmt_reg        <= beat_fmt_reg;
     crc_insert_col_reg <= beat_insert_reg;
     crc_data_reg       <= beat_data_reg;
     sent_insert_reg    <= crc_insert_col_reg;
@@ -231,8 +235,6 @@ module pls_encoder #(
   assign sent_data = sent_insert_reg ? {crc, sent_data_reg[Z-CRC_W-1:0]} : sent_data_reg;
 
   // ROWS AND PARITY
-  // The fold reads the format register two cycles after a beat's issue, which is after the
-  // write for its own column 0 and before the write for the next codeword.
   wire         fold_valid;
   wire [Z-1:0] fold_data;
   wire         fold_last;
@@ -247,7 +249,7 @@ module pls_encoder #(
       .in_valid(crc_valid_reg),
       .in_col(crc_col_reg),
       .in_last(crc_last_reg),
-      .in_fmt(fmt_reg),
+      .in_fmt(crc_fmt_reg),
       .in_framing(crc_framing_reg),
       .in_data(sent_data),
       .out_valid(fold_valid),

@@ -84,12 +84,12 @@ module pls_encoder_checker #(
 
   // PACKET LENGTHS, FORMAT AND FLAG
   // Each input packet gives one output packet in order. The format is the NS_FORMAT bit of
-  // the packet's namespace as the register holds it in the cycle after the first beat. A
+  // the packet's namespace as the register holds it in the cycle of the first beat. A
   // packet whose TLAST is on the format's last information beat gets its parity, any other
   // gives as many beats as it had up to TLAST, at most that beat, with the framing flag on its
   // last beat.
-  // Formats are queued in the cycle after each first beat, lengths and flags when the input
-  // packet ends, which can be after its first output beats.
+  // Formats are queued with each first beat, lengths and flags when the input packet ends,
+  // which can be after its first output beats.
   typedef struct {
     int length;
     bit framing;
@@ -100,8 +100,6 @@ module pls_encoder_checker #(
   packet_t expected[$];
   bit formats[$];
   bit dropping;
-  bit sample_fmt;
-  bit [`PLS_NS_W-1:0] namespace_index;
   bit packet_fmt;
   packet_t entry;
 
@@ -113,30 +111,22 @@ module pls_encoder_checker #(
     return fmt ? `PLS_COLS_2K : `PLS_COLS;
   endfunction
 
-  // Beat 1 is the last beat of no format, so a packet that ends there or on beat 0 needs no
-  // format for its length.
   wire in_take = s_wr_tvalid && s_wr_tready;
-  wire current_fmt = sample_fmt ? cfg_ns_format[namespace_index] : packet_fmt;
-  wire at_last_info = in_beats >= 2 && in_beats == info_cols(current_fmt) - 1;
+  wire current_fmt = in_beats == 0 ? cfg_ns_format[s_wr_tuser] : packet_fmt;
+  wire at_last_info = in_beats == info_cols(current_fmt) - 1;
 
   always @(posedge clk) begin
     if (!rst_n || !started) begin
-      in_beats   <= 0;
-      out_beats  <= 0;
-      dropping   <= 1'b0;
-      sample_fmt <= 1'b0;
+      in_beats  <= 0;
+      out_beats <= 0;
+      dropping  <= 1'b0;
       expected.delete();
       formats.delete();
     end else begin
-      sample_fmt <= 1'b0;
-      if (sample_fmt) begin
-        packet_fmt <= cfg_ns_format[namespace_index];
-        formats.push_back(cfg_ns_format[namespace_index]);
-      end
       if (in_take) begin
         if (!dropping && in_beats == 0) begin
-          namespace_index <= s_wr_tuser;
-          sample_fmt <= 1'b1;
+          packet_fmt <= current_fmt;
+          formats.push_back(current_fmt);
         end
         if (dropping) begin
           if (s_wr_tlast) dropping <= 1'b0;
@@ -229,8 +219,7 @@ module pls_encoder_checker #(
       m_wr_tvalid && m_wr_tready && m_wr_tlast && m_wr_tuser == 2'b01);
   c_format_change :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
-      pls_encoder.crc_sample_reg && cfg_ns_format[pls_encoder.namespace_reg]
-      != pls_encoder.fmt_reg);
+      pls_encoder.first_issue && cfg_ns_format[s_wr_tuser] != pls_encoder.fmt_reg);
 
 endmodule
 

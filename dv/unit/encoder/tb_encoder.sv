@@ -91,6 +91,7 @@ module tb_encoder #(
   bit crc_hold = 0;  // keep CRC_INSERT for the cycle after beat 0
   int format_mode;
   bit packet_fmt = 1'b0;  // format of the packet being sent
+  bit first_pending = 1'b0;  // the next beat sent is beat 0 of packet_fmt
   int errors = 0;
   int packets_2k = 0;
   int good_2k = 0;
@@ -158,8 +159,9 @@ module tb_encoder #(
 
   // INDEPENDENT ENCODER
   // Written from the code's definition and the constant table: the CRC-32C bit by bit, the row
-  // sums, the weight-3 column as their sum and the dual-diagonal chain. Every codeword it gives
-  // is checked against the table for a zero syndrome, and 4 KiB codewords also against the model.
+  // sums, the weight-3 column as their sum and the dual-diagonal chain. It must agree with the
+  // model's encoder on every codeword, and a 2 KiB codeword is also checked against the table
+  // for a zero syndrome.
   function automatic bit [Z-1:0] align(bit [Z-1:0] column, int shift);
     bit [Z-1:0] aligned;
     for (int lane = 0; lane < Z; lane++) aligned[lane] = column[(lane+shift)%Z];
@@ -246,17 +248,23 @@ module tb_encoder #(
     return weight;
   endfunction
 
-  // Model encoding of the 130 information columns with CRC_INSERT as sampled at beat 0
-  task automatic model_encode(input bit [Z-1:0] info[InfoCols], input bit crc,
+  // Model encoding of the information columns with CRC_INSERT as sampled at beat 0
+  task automatic model_encode(input bit fmt, input bit [Z-1:0] info[InfoCols], input bit crc,
                               output bit [Z-1:0] codeword[Cols]);
     int handle;
     bit [255:0] bits;
+    int cols;
+    int info_cols;
+    cols = fmt ? Cols2k : Cols;
+    info_cols = fmt ? InfoCols2k : InfoCols;
     handle = pls_cw_alloc();
     if (handle < 0) begin
       fail("model handle pool empty");
       return;
     end
-    for (int col = 0; col < InfoCols; col++) begin
+    void'(pls_cw_set_format(handle, int'(fmt)));
+    for (int col = 0; col < Cols; col++) codeword[col] = '0;
+    for (int col = 0; col < info_cols; col++) begin
       bits = '0;
       bits[Z-1:0] = info[col];
       void'(pls_cw_set_col(handle, col, bits));
@@ -264,14 +272,14 @@ module tb_encoder #(
     void'(pls_cw_encode(handle, int'(crc)));
     if (pls_cw_syndrome_weight(handle) != 0) fail("model codeword has a nonzero syndrome");
     if (crc && pls_cw_crc_pass(handle) != 1) fail("model codeword fails its own CRC");
-    for (int col = 0; col < Cols; col++) begin
+    for (int col = 0; col < cols; col++) begin
       void'(pls_cw_get_col(handle, col, bits));
       codeword[col] = bits[Z-1:0];
     end
     pls_cw_free(handle);
     begin
       bit [Z-1:0] reference[Cols];
-      reference_encode(`PLS_FMT_4K, info, crc, reference);
+      reference_encode(fmt, info, crc, reference);
       if (reference != codeword) fail("independent encoder differs from the model");
       model_cross_checks++;
     end
@@ -280,22 +288,17 @@ module tb_encoder #(
   // Expected codeword of either format
   task automatic expected_encode(input bit fmt, input bit [Z-1:0] info[InfoCols], input bit crc,
                                  output bit [Z-1:0] codeword[Cols]);
-    if (!fmt) begin
-      model_encode(info, crc, codeword);
-    end else begin
-      reference_encode(fmt, info, crc, codeword);
-      if (table_syndrome_weight(fmt, codeword) != 0)
-        fail("2 KiB reference codeword has a nonzero syndrome");
-    end
+    model_encode(fmt, info, crc, codeword);
+    if (fmt && table_syndrome_weight(fmt, codeword) != 0)
+      fail("2 KiB model codeword has a nonzero syndrome in the table");
   endtask
 
   // INPUT DRIVER
   // Inputs change at the falling edge. s_wr_tready depends only on registers, so its value
   // at the falling edge is the one sampled at the next rising edge.
-  // Settings that may change in any cycle but the one after a first beat
+  // Settings that may change in any cycle, CRC_INSERT but in the one after a first beat
   task automatic change_settings();
-    if (crc_hold) return;
-    if (crc_mode == 2) cfg_crc_insert = $urandom_range(1);
+    if (crc_mode == 2 && !crc_hold) cfg_crc_insert = $urandom_range(1);
     if (format_mode == FormatMixed) cfg_ns_format = cfg_ns_format ^ (1 << $urandom_range(31));
   endtask
 
@@ -341,11 +344,16 @@ module tb_encoder #(
       probe_ready();
       accepted = s_wr_tready;
       crc_used = cfg_crc_insert;
+      // The namespace format is read with beat 0, so it is set only for the cycle that takes it.
+      if (accepted && first_pending) begin
+        hold_format(user);
+        first_pending = 1'b0;
+      end
       @(negedge clk);
     end
   endtask
 
-  // Sets the format that the packet's namespace has in the cycle after beat 0
+  // Sets the format that the packet's namespace has in the cycle of beat 0
   task automatic hold_format(input bit [`PLS_NS_W-1:0] namespace_index);
     bit previous_fmt;
     previous_fmt = cfg_ns_format[namespace_index];
@@ -388,16 +396,16 @@ module tb_encoder #(
 
     for (int beat = 0; beat < beats; beat++) begin
       while ($urandom_range(99) >= in_valid_percent) drive_idle();
+      first_pending = beat == 0;
       send_beat(info[beat],
                 kind == KindEarly ? beat == early_beat : kind == KindGood && beat == info_cols - 1,
                 beat == 0 ? namespace_index : `PLS_NS_W'($urandom_range(`PLS_NAMESPACES - 1)),
                 crc_used);
       if (beat == 0) begin
-        // The encoder takes CRC_INSERT and the namespace format in the cycle after beat 0,
-        // which the register file needs to show a write handshaken just before beat 0. The
-        // values for that cycle are drawn here and held.
+        // The encoder takes CRC_INSERT in the cycle after beat 0, which the register file needs
+        // to show a CONTROL write handshaken just before beat 0. The value for that cycle is
+        // drawn here and held.
         if (crc_mode == 2) cfg_crc_insert = $urandom_range(1);
-        hold_format(namespace_index);
         crc_hold = 1;
         crc_used = cfg_crc_insert;
         expected_encode(packet_fmt, info, crc_used, codeword);
@@ -678,8 +686,8 @@ module tb_encoder #(
     s_wr_tuser  = namespace_index;
     #1;
     if (!s_wr_tready) fail("beat 0 not taken in the first cycle after reset");
-    @(negedge clk);
     hold_format(namespace_index);
+    @(negedge clk);
     crc_used = cfg_crc_insert;
     crc_hold = 1;
     expected_encode(packet_fmt, info, crc_used, codeword);
