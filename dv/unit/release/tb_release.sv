@@ -88,6 +88,7 @@ module tb_release #(
   logic                    m_fdone_pass;
   logic                    acc_start;
   logic                    acc_start_even;
+  logic                    acc_start_fmt;
   logic                    acc_rd_en;
   logic [  `PLS_COL_W-1:0] acc_rd_col;
   logic [           Z-1:0] acc_rd_data;
@@ -216,6 +217,7 @@ module tb_release #(
       .rst_n(rst_n),
       .start(acc_start),
       .start_even(acc_start_even),
+      .start_fmt(acc_start_fmt),
       .xor_en(acc_xor_en),
       .xor_col(acc_xor_col),
       .xor_data(acc_xor_data),
@@ -1143,16 +1145,15 @@ module tb_release #(
     int tag = stripe_tag;
     wait (!jobs[tag].active);
     @(negedge clk);
-    // The accumulator here starts from the 4 KiB constant codeword, so a 2 KiB stripe always
-    // starts from zero, and its final check fails for an even member count.
     stripe_fmt = pick_fmt();
-    even = !stripe_fmt && ((members % 2 == 0) ^ ($urandom_range(99) < 15));
+    even = (members % 2 == 0) ^ ($urandom_range(99) < 15);
     if (acc_expect < 0) acc_expect = pls_cw_alloc();
     void'(pls_cw_set_format(acc_expect, int'(stripe_fmt)));
     if (even) void'(pls_cw_rebuild_init(acc_expect));
     else void'(pls_cw_zero(acc_expect));
     acc_start <= 1'b1;
     acc_start_even <= even;
+    acc_start_fmt <= stripe_fmt;
     @(negedge clk);
     acc_start <= 1'b0;
     for (int index = 0; index < members; index++) begin
@@ -1562,6 +1563,7 @@ module tb_release #(
     m_fdone_ready = 1'b1;
     acc_start = 1'b0;
     acc_start_even = 1'b0;
+    acc_start_fmt = 1'b0;
     m_data_tready = 1'b1;
     m_rdone_ready = 1'b1;
     repeat (5) @(negedge clk);
