@@ -59,9 +59,11 @@ Port             Dir  Width Meaning
 ``s_job_die``    in   5     die, 0 to 31
 ``s_job_block``  in   16    block
 ``s_job_page``   in   12    page
-``s_job_cw``     in   2     codeword index in the page
+``s_job_cw``     in   3     codeword index in the page, 0 to 7
 ``s_job_class``  in   2     block class, selects one of four retry tables and
                             the job's cell mode (CLASS_MODE)
+``s_job_ns``     in   5     namespace index, selects the job's codeword format
+                            (NS_FORMAT)
 ================ ==== ===== =================================================
 
 Completions
@@ -91,13 +93,15 @@ Port                 Dir  Width Meaning
 ``m_rd_die``         out  5     die to read (a member die for a rebuild member)
 ``m_rd_block``       out  16
 ``m_rd_page``        out  12
-``m_rd_cw``          out  2
+``m_rd_cw``          out  3
 ``m_rd_soft``        out  1     0 hard read (one sense), 1 soft read (seven senses)
 ``m_rd_soft_delta``  out  8     soft step of a soft read, SOFT_DELTA for a TLC job and
                                 SOFT_DELTA_QLC for a QLC job, 0 for a hard read
 ``m_rd_offsets``     out  120   read level k+1 offset at bits [8k+7:8k], signed DAC steps,
                                 levels 1 to 15. Levels 8 to 15 are zero for a TLC job
 ``m_rd_mode``        out  1     the job's cell mode, 0 TLC, 1 QLC
+``m_rd_fmt``         out  1     the job's codeword format, 0 4 KiB, 1 2 KiB, also on the
+                                soft read and the member reads of the job
 ==================== ==== ===== ===========================================================
 
 The block does not interpret the page number. The channel sequencer decides from
@@ -153,7 +157,7 @@ Registers
 ---------
 
 Every register is 32 bits. Bits not listed read as zero and ignore writes. The addresses outside
-the map are 0x05C to 0x0FC, 0x280 to 0x3FC and 0x1400 to 0x1FFC. A read there returns zero
+the map are 0x060 to 0x0FC, 0x280 to 0x3FC and 0x1400 to 0x1FFC. A read there returns zero
 with SLVERR, and a write changes nothing and returns SLVERR. Every mapped address answers OKAY,
 except a write with a partial strobe to the retry table or its extension window. A write to a read-only register is ignored.
 The statistics space runs from 0x800 to 0xFFC. Its unlisted addresses read zero, ignore writes
@@ -162,8 +166,8 @@ and answer OKAY.
 ==================== ================= ====== =========== ============================================
 Register             Address           Access Reset       Fields
 ==================== ================= ====== =========== ============================================
-ID                   0x000             RO     0x504C5311  block "PLS" [31:8], version MAJOR [7:4],
-                                                          MINOR [3:0], version 1.1
+ID                   0x000             RO     0x504C5312  block "PLS" [31:8], version MAJOR [7:4],
+                                                          MINOR [3:0], version 1.2
 CAPABILITY           0x004             RO     build       see below
 CONTROL              0x008             RW     build       ENABLE [0], SOFT_EN [1], REBUILD_EN [2],
                                                           CRC_INSERT [3]
@@ -194,6 +198,8 @@ BF_FALLBACKS         0x050             RC     0           BF decodes sent on to 
 CLASS_MODE           0x054             RW     0           cell mode of class c in bit c [3:0], 0 TLC,
                                                           1 QLC
 SOFT_QLC             0x058             RW     0x00000002  SOFT_DELTA_QLC [7:0]
+NS_FORMAT            0x05C             RW     0           codeword format of namespace n in bit n
+                                                          [31:0], 0 4 KiB, 1 2 KiB
 STICKY[d]            0x100 + 4d        RW     0           retry entry [4:0] of TLC jobs, die d = 0
                                                           to 31
 STICKY_QLC[d]        0x180 + 4d        RW     0           retry entry [4:0] of QLC jobs, die d = 0
@@ -228,6 +234,7 @@ NUM_CORES  7:4   number of decoder cores, 1 to 4
 Z          17:8  circulant size, 256 or 64
 BF_ENGINES 21:18 number of bit-flipping engines, 1 or 2
 SOFT_QLC   22    1, QLC soft reads take SOFT_DELTA_QLC (every build)
+FORMAT_2K  23    1, 2 KiB codewords selected per namespace (every build)
 ========== ===== ==========================================================
 
 CONTROL
@@ -501,6 +508,10 @@ ENABLE                        every cycle, by                ``s_job_ready`` fol
 CLASS_MODE                    the bit of the job's class, at seen if H < D, so a descriptor handshaken
                               the descriptor handshake,      in H+1 takes the new mode and one in H the
                               cycle D                        old
+NS_FORMAT                     the bit of the job's           seen if H < D, as for CLASS_MODE. A job
+                              namespace, at the descriptor   keeps its format to its completion, so a
+                              handshake, cycle D             write while jobs of the namespace are in
+                                                             flight changes only later descriptors
 CRC_INSERT                    at the handshake of beat 0 of  seen if H < F
                               a codeword on ``s_wr``, cycle
                               F
@@ -646,6 +657,11 @@ Order Result                                           Action
 5     hard read and weight > SYN_CEILING               step failed, no decode
 6     otherwise (weight == SYN_CEILING is decoded)     decode
 ===== ================================================ ========================================
+
+A 2 KiB job is decided with SYN_CEILING >> 1 and ERASED_THRESHOLD >> 1 in place of the two
+settings, with the same rules at equality, because both count checks or bits over the whole
+codeword. With the reset values, a 2 KiB read is erased at 128 zeros or fewer, and one of
+weight 512 is decoded while one of weight 513 is not.
 
 A decode that converges goes to the release check, which recomputes the syndrome and the CRC on
 the exact bits to be released. If both pass, the data is sent and the job completes OK. If
@@ -982,7 +998,15 @@ every later read does. To read a consistent snapshot, firmware reads STATS_SEQUE
 it needs and STATS_SEQUENCE again, and reads again if the two differ. Reset clears the
 snapshot registers to 0 and STATS_SEQUENCE to 0, and empties the running interval.
 
-Every snapshot also carries two figures derived from its sum, copied with the rest in the same
+Codewords of both formats count in one interval, and the histogram, minimum, maximum, sum and
+mean take each codeword's corrected bits once. The raw BER comes from a second sum, the BER sum,
+to which a 4 KiB codeword adds its corrected bits once and a 2 KiB codeword, which has half the
+bits, adds them twice. It stops at 0xFFFFFFFF like STATS_SUM, and it is not readable itself.
+STATS_RAW_BER is therefore the mean over the interval's codewords of corrected bits per bit
+read, exact for an interval of one size (an interval of 2 KiB codewords alone gives
+floor(STATS_SUM x 2^32 / (STATS_COUNT x 73 x Z))).
+
+Every snapshot also carries two figures derived from its sums, copied with the rest in the same
 cycle. Because an interval closes at exactly 2^INTERVAL_SHIFT codewords, STATS_COUNT is that
 power of two, and both figures are exact quotients rounded down:
 
@@ -991,15 +1015,17 @@ Register       Value
 ============== ===================================================================
 STATS_MEAN     floor(STATS_SUM x 2^8 / STATS_COUNT), the mean error weight with 8
                fraction bits, held at 0xFFFFFFFF if it does not fit
-STATS_RAW_BER  floor(STATS_SUM x 2^32 / (STATS_COUNT x 146 x Z)), the corrected bits
+STATS_RAW_BER  floor(BER sum x 2^32 / (STATS_COUNT x 146 x Z)), the corrected bits
                over the bits read, as a fraction with 32 fraction bits, held at
                0xFFFFFFFF if it does not fit
 ============== ===================================================================
 
-Z is the build's circulant size (CAPABILITY.Z), so 146 x Z is the codeword length in bits. A
-saturated STATS_SUM gives figures computed from 0xFFFFFFFF. For example, an interval of 1,024
-codewords at Z = 256 with a sum of 38,273 gives STATS_MEAN = 9,568 (37.375) and STATS_RAW_BER =
-floor(38,273 x 2^32 / 38,273,024) = 4,294,964, about 1.0e-3.
+Z is the build's circulant size (CAPABILITY.Z), so 146 x Z is the length of a 4 KiB codeword
+in bits. A saturated sum gives its figure computed from 0xFFFFFFFF, and the BER sum of an
+interval with 2 KiB codewords can saturate before STATS_SUM does. For example, an interval of
+1,024 codewords of 4 KiB at Z = 256 with a sum of 38,273 gives STATS_MEAN = 9,568 (37.375) and
+STATS_RAW_BER = floor(38,273 x 2^32 / 38,273,024) = 4,294,964, about 1.0e-3. The same interval
+of 2 KiB codewords gives the same STATS_MEAN and twice that STATS_RAW_BER, 8,589,929.
 
 A counted codeword is in the running interval before its job's completion is presented. A
 snapshot that the codeword closes can be read from the cycle in which ``m_cpl_valid`` first
