@@ -131,11 +131,13 @@ module pls_core_issue #(
   // SCHEDULE PREFETCH
   reg  [                 8:0] fetch_index_reg;
   reg                         fetch_last_reg;  // fetch index at the last entry
-  reg  [                29:0] fetch_copy_reg;  // format and index for fields, column A, column B
+  reg  [                49:0] fetch_copy_reg;  // format and index, one copy per group of fields
   wire [                 8:0] fetch_index_next;
   wire                        fetch_last_next;
   /* verilator lint_off UNUSEDSIGNAL */  // each copy reads its own part of the entry
-  wire [          LOOK_W-1:0] look_fields;
+  wire [          LOOK_W-1:0] look_flags;
+  wire [          LOOK_W-1:0] look_shift_a;
+  wire [          LOOK_W-1:0] look_shift_b;
   wire [          LOOK_W-1:0] look_col_a;
   wire [          LOOK_W-1:0] look_col_b;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -251,24 +253,27 @@ module pls_core_issue #(
   end
 
   // SCHEDULE TABLE INDEX COPIES
-  // The table is read through three kept copies of the format and fetch index, one per group of
-  // fields, because the single index register drove the whole table. The wrap is taken from a
+  // The table is read through five kept copies of the format and fetch index, one per group of
+  // fields (flags, shifts and columns of each side), because a single index register drove the
+  // whole table and the format doubled it. The wrap is taken from a
   // flag set one entry ahead, so the format adds nothing to the index path.
   assign fetch_index_next = fetch_last_reg ? 9'd0 : fetch_index_reg + 9'd1;
   assign fetch_last_next = !fetch_last_reg
       && fetch_index_reg == ((fmt_reg == `PLS_FMT_2K) ? BEFORE_LAST_2K : BEFORE_LAST);
-  assign look_fields = sched_look(fetch_copy_reg[29], fetch_copy_reg[20+:9]);
+  assign look_flags = sched_look(fetch_copy_reg[49], fetch_copy_reg[40+:9]);
+  assign look_shift_a = sched_look(fetch_copy_reg[39], fetch_copy_reg[30+:9]);
+  assign look_shift_b = sched_look(fetch_copy_reg[29], fetch_copy_reg[20+:9]);
   assign look_col_a = sched_look(fetch_copy_reg[19], fetch_copy_reg[10+:9]);
   assign look_col_b = sched_look(fetch_copy_reg[9], fetch_copy_reg[0+:9]);
 
   (* keep *)
   always @(posedge clk) begin
     if (!rst_n || kill) begin
-      fetch_copy_reg <= {3{`PLS_FMT_4K, 9'd0}};
+      fetch_copy_reg <= {5{`PLS_FMT_4K, 9'd0}};
     end else if (start) begin
-      fetch_copy_reg <= {3{start_fmt, 9'd3}};
+      fetch_copy_reg <= {5{start_fmt, 9'd3}};
     end else if (advance_look) begin
-      fetch_copy_reg <= {3{fmt_reg, fetch_index_next}};
+      fetch_copy_reg <= {5{fmt_reg, fetch_index_next}};
     end
   end
 
@@ -292,7 +297,13 @@ module pls_core_issue #(
     end else begin
       if (advance_look) begin
         look_index_reg <= fetch_index_reg;
-        look_reg       <= {look_fields[LOOK_W-1:16], look_col_a[15:8], look_col_b[7:0]};
+        look_reg <= {
+          look_flags[LOOK_W-1:32],
+          look_shift_a[31:24],
+          look_shift_b[23:16],
+          look_col_a[15:8],
+          look_col_b[7:0]
+        };
       end
 
       if (advance_next) begin

@@ -148,9 +148,11 @@ module pls_core_phase2_ctrl #(
   reg  [P2_ENTRY_W-1:0] p2_now_reg;
   reg  [P2_ENTRY_W-1:0] p2_ahead_reg;
   reg  [ P2_LOOK_W-1:0] p2_look_reg;
-  reg  [          29:0] p2_fetch_copy_reg;  // format and index for fields, column A, column B
+  reg  [          49:0] p2_fetch_copy_reg;  // format and index, one copy per group of fields
   /* verilator lint_off UNUSEDSIGNAL */  // each copy reads its own part of the entry
-  wire [ P2_LOOK_W-1:0] p2_look_fields;
+  wire [ P2_LOOK_W-1:0] p2_look_flags;
+  wire [ P2_LOOK_W-1:0] p2_look_shift_a;
+  wire [ P2_LOOK_W-1:0] p2_look_shift_b;
   wire [ P2_LOOK_W-1:0] p2_look_col_a;
   wire [ P2_LOOK_W-1:0] p2_look_col_b;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -202,22 +204,31 @@ module pls_core_phase2_ctrl #(
       p2_pair_reg <= p2_now[P2_LAST] ? 5'd0 : p2_pair_reg + 5'd1;
       p2_now_reg <= p2_ahead_reg;
       p2_ahead_reg <= p2_look_entry(p2_look_reg);
-      p2_look_reg <= {p2_look_fields[P2_LOOK_W-1:16], p2_look_col_a[15:8], p2_look_col_b[7:0]};
+      p2_look_reg <= {
+        p2_look_flags[P2_LOOK_W-1:32],
+        p2_look_shift_a[31:24],
+        p2_look_shift_b[23:16],
+        p2_look_col_a[15:8],
+        p2_look_col_b[7:0]
+      };
     end
   end
 
-  // The table is read through three kept copies of the format and fetch index, one per group of
-  // fields, because the single index register drove the whole table.
-  assign p2_look_fields = p2_look(p2_fetch_copy_reg[29], p2_fetch_copy_reg[20+:9]);
-  assign p2_look_col_a  = p2_look(p2_fetch_copy_reg[19], p2_fetch_copy_reg[10+:9]);
-  assign p2_look_col_b  = p2_look(p2_fetch_copy_reg[9], p2_fetch_copy_reg[0+:9]);
+  // The table is read through five kept copies of the format and fetch index, one per group of
+  // fields (flags, shifts and columns of each side), because a single index register drove the
+  // whole table and the format doubled it.
+  assign p2_look_flags   = p2_look(p2_fetch_copy_reg[49], p2_fetch_copy_reg[40+:9]);
+  assign p2_look_shift_a = p2_look(p2_fetch_copy_reg[39], p2_fetch_copy_reg[30+:9]);
+  assign p2_look_shift_b = p2_look(p2_fetch_copy_reg[29], p2_fetch_copy_reg[20+:9]);
+  assign p2_look_col_a   = p2_look(p2_fetch_copy_reg[19], p2_fetch_copy_reg[10+:9]);
+  assign p2_look_col_b   = p2_look(p2_fetch_copy_reg[9], p2_fetch_copy_reg[0+:9]);
 
   (* keep *)
   always @(posedge clk) begin
     if (!rst_n || accept || kill) begin
-      p2_fetch_copy_reg <= {3{load_fmt, 9'd3}};
+      p2_fetch_copy_reg <= {5{load_fmt, 9'd3}};
     end else if (p2_issue) begin
-      p2_fetch_copy_reg <= {3{fmt_reg, p2_fetch_index_next}};
+      p2_fetch_copy_reg <= {5{fmt_reg, p2_fetch_index_next}};
     end
   end
 
