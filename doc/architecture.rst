@@ -1132,8 +1132,12 @@ start and drain.
 The request carries the codeword format (``s_req_fmt``), and the core keeps it in a register for
 the decode. The issue sequencer and the phase-2 schedule read one table for both codes, with the
 format as its top address bit, so the select between the codes is part of the ROM read and the
-stage after it sees no extra mux. Each kept copy of the fetch index carries its own copy of the
-format. The iteration ends on a table bit that marks the last entry, the phase-2 index wraps on
+stage after it sees no extra mux. The table is read through five kept copies of the fetch index
+and format, one per group of fields (flags, and the shift and column of each side), because the
+doubled table behind three copies made the read of the full core about 110 ps (issue) and 630
+ps (phase 2) slower before buffering. With five copies the issue read is 7 ps slower than with
+the 4 KiB table alone and the phase-2 read 35 ps faster, by synthesis of the core at 450 MHz at
+the slow corner. The iteration ends on a table bit that marks the last entry, the phase-2 index wraps on
 the entry that ends the last layer, and each fetch index wraps on a flag set one entry ahead, so
 the schedule length of the format enters no compare of a running index. The convergence run
 compares its count with 7 or 15 before the late flip of the pair is added. A 2 KiB decode reads
