@@ -959,11 +959,12 @@ to start once its check has passed and every release checked before it has left 
 engine. The release port takes a bypass release while fewer than two bypass packets are open
 (their TLAST not yet issued), and holds it otherwise.
 
-Back-pressure changes the order. When data out is valid and not ready in a cycle in which a
-bypass packet is open or taken, the next bypass TLAST makes the decoded packet that is open or
-ready to start, and then the other open bypass packet, run to their TLASTs before any beat of a
-newer bypass packet. Without this rule, bypass releases that keep arriving while back-pressure
-slows the port could hold the older packets without bound.
+Back-pressure adds one rule, the finish rule. When data out is valid and not ready in a cycle in
+which a bypass packet is open or taken, the next bypass TLAST holds back every bypass packet that
+has not started until the other open bypass packet and the decoded packet that is open or ready
+to start have sent their TLASTs. The open packets still go newest first, so the other bypass
+packet goes before the decoded one if it opened later. Without this rule, bypass releases that
+keep arriving while back-pressure slows the port could hold the older packets without bound.
 
 An error-free codeword (zero syndrome, CRC passes) of either size puts its first beat out within
 24 cycles of its last input beat when the data-out port is ready, also right behind a 4 KiB or
@@ -980,9 +981,11 @@ of the beats differs from release 1.1 in two cases, both outside the latency rul
 - A bypass release taken while another bypass packet is open now takes the port from it. In
   release 1.1 it waited for that packet's TLAST. Two 4 KiB bypass releases come this close only
   when the sequencer holds an ingest result behind other events.
-- The decoded packet runs to its TLAST ahead of a waiting bypass packet only after
-  back-pressure, as above. Release 1.1 did so at every bypass TLAST with another bypass packet
-  waiting.
+- The decoded packet runs to its TLAST ahead of a waiting bypass packet only under the finish
+  rule, after back-pressure. Release 1.1 did so at every bypass TLAST with another bypass
+  packet waiting.
+- Two bypass releases taken while the port is held start newest first, so the later one goes
+  out first. Release 1.1 sent them in the order taken.
 
 Release check order
 ~~~~~~~~~~~~~~~~~~~

@@ -58,7 +58,7 @@ module pls_release_formal #(
   // data out and both done ports are ready. The slack covers the beats, reads and TLAST waits
   // ahead of a decoded packet that has not started.
   localparam integer FAIR_SLACK = 16;
-  localparam integer FAIR_BOUND = 4 * `PLS_FORMAL_INFO_COLS + FAIR_SLACK;
+  localparam integer FAIR_BOUND = 4 * (`PLS_FORMAL_INFO_COLS + `PLS_COLS) + FAIR_SLACK;
 
   wire                    s_rel_ready;
   wire                        s_brel_ready;
@@ -428,11 +428,20 @@ module pls_release_formal #(
   a_rdone_fmt :
   assert property (@(posedge clk) !(rst_n && m_rdone_valid) || m_rdone_fmt == fmt_reg[m_rdone_tag]);
 
-  // The newest open bypass packet is issued first, unless the finish rule holds it back.
+  // The newest open packet is issued first: a started newer bypass packet ahead of the older
+  // one and of the decoded packet, and a started bypass packet ahead of the decoded packet.
   a_newest_first :
   assert property (@(posedge clk) !(rst_n && dut.u_out.bypass_count_reg == 2'd2
-      && !dut.u_out.finish_bypass_reg && !dut.u_out.pick_decoded_first)
-      || (dut.u_out.bypass_pick_new && !dut.u_out.issue_decoded));
+      && dut.u_out.new_started) || (dut.u_out.bypass_pick_new && !dut.u_out.issue_decoded));
+
+  a_open_bypass_before_decoded :
+  assert property (@(posedge clk) !(rst_n && dut.u_out.bypass_count_reg != 2'd0
+      && dut.u_out.old_started) || !dut.u_out.issue_decoded);
+
+  // Without the finish rule in force, a newer bypass packet goes ahead of the older one.
+  a_newest_bypass_first :
+  assert property (@(posedge clk) !(rst_n && dut.u_out.bypass_count_reg == 2'd2
+      && !dut.u_out.finish_bypass_reg && !dut.u_out.hold_for_decoded) || dut.u_out.bypass_pick_new);
 
 
   // STRENGTHENING INVARIANTS
@@ -994,6 +1003,13 @@ module pls_release_formal #(
       fair_work = 10'd4 * (info_cols_of(dut.u_out.decoded_head_fmt) - dut.u_out.decoded_col_reg)
           + 10'd1;
       if (!dut.u_out.finish_decoded_reg) fair_ok = 1'b0;
+      // The older bypass packet, if started, goes first. A newer one cannot start.
+      if (dut.u_out.bypass_count_reg != 2'd0 && dut.u_out.old_started) begin
+        fair_work = fair_work + 10'd4 * (end_col_of(
+            dut.u_out.bypass_queue_reg[1], dut.u_out.bypass_queue_reg[0]
+        ) + 1'b1 - dut.u_out.bypass_col_reg[0+:`PLS_COL_W]);
+      end
+      if (dut.u_out.bypass_count_reg == 2'd2 && dut.u_out.new_started) fair_ok = 1'b0;
     end
     for (item = 0; item < 6; item = item + 1) begin
       if (!fair_found && (item < 4 ? beat_live[item] : read_live[item-4])) begin

@@ -235,12 +235,13 @@ module pls_release_out #(
   end
 
   // BEAT ISSUE
-  // The newest open bypass packet takes the stream between any two beats, from the other
-  // bypass packet or from the decoded packet. Under back-pressure further releases arrive
-  // before the open packets end, and newest first could then starve the older ones. So once
-  // data out has been back-pressured while a bypass packet was open, the bypass TLAST that
-  // follows makes the decoded packet at the queue head, open or not yet started, and then the
-  // other open bypass packet run to their TLASTs before any newer bypass beat.
+  // The newest open packet goes first, and a bypass packet takes the stream between any two
+  // beats from the other bypass packet or from the decoded packet. Under back-pressure further
+  // releases arrive before the open packets end, and newest first could then starve the older
+  // ones. So once data out has been back-pressured while a bypass packet was open, the bypass
+  // TLAST that follows holds back every bypass packet that has not started, until the other
+  // open bypass packet and the decoded packet at the queue head, open or not, have sent their
+  // TLASTs. The open packets still go newest first.
   reg [`PLS_COL_W-1:0] decoded_col_reg;
   reg held_reg;  // a bypass beat was held since the last bypass TLAST
   reg finish_decoded_reg;
@@ -255,10 +256,15 @@ module pls_release_out #(
   wire credit = in_use < FIFO_DEPTH[PTR_W:0];
   wire bypass_waiting = bypass_count_reg != 2'd0;
   wire decoded_waiting = decoded_count_reg != 2'd0;
-  wire pick_decoded_first = finish_decoded_reg && decoded_waiting;
-  wire pick_bypass = bypass_waiting && !pick_decoded_first;
+  wire old_started = bypass_col_reg[0+:`PLS_COL_W] != {`PLS_COL_W{1'b0}};
+  wire new_started = bypass_col_reg[`PLS_COL_W+:`PLS_COL_W] != {`PLS_COL_W{1'b0}};
+  wire hold_for_decoded = finish_decoded_reg && decoded_waiting;
+  wire old_ready = bypass_waiting && (old_started || !hold_for_decoded);
+  wire new_ready = bypass_count_reg == 2'd2
+      && (new_started || (!hold_for_decoded && !finish_bypass_reg));
+  wire pick_bypass = old_ready || new_ready;
 
-  assign bypass_pick_new = bypass_count_reg == 2'd2 && !finish_bypass_reg;
+  assign bypass_pick_new = new_ready;
 
   // A stripe member goes to the accumulator, so it needs no room in the beat FIFO. Members
   // come one at a time, because the next one is read only after this one's done.

@@ -480,10 +480,10 @@ module pls_release_checker #(
   // FAIRNESS
   // From a bypass TLAST issued after back-pressure held a bypass packet, with a decoded packet
   // open or queued to start, the decoded TLAST leaves within FAIR_BOUND cycles in which data out
-  // and both done ports are ready. The formal proof gives the bound as four cycles per column
-  // plus FAIR_SLACK.
+  // and both done ports are ready, the other open bypass packet going first. The formal proof
+  // gives the bound as four cycles per column of the two packets plus FAIR_SLACK.
   localparam integer FAIR_SLACK = 16;
-  localparam integer FAIR_BOUND = 4 * `PLS_INFO_COLS + FAIR_SLACK;
+  localparam integer FAIR_BOUND = 4 * (`PLS_INFO_COLS + `PLS_COLS) + FAIR_SLACK;
 
   wire fair_start = out_bypass_end && out_decoded_waiting && out_held && !out_decoded_head_member;
   wire all_ready = m_data_tready && m_rdone_ready && m_fdone_ready;
@@ -645,6 +645,10 @@ module pls_release_checker #(
       pls_release.u_out.finish_decoded_reg && pls_release.u_out.bypass_waiting
       && pls_release.u_out.issue_decoded
       && pls_release.u_out.decoded_col_reg == {`PLS_COL_W{1'b0}});
+
+  c_fairness_open_bypass_first :
+  cover property (@(posedge clk) disable iff (!rst_n || !started)
+      pls_release.u_out.hold_for_decoded && pls_release.u_out.issue_bypass);
 
   // A bypass and a decoded packet are both open on data out.
   c_two_packets_open :

@@ -720,23 +720,38 @@ module tb_release #(
           || (jobs[tag].kind == KindBf && !jobs[tag].verdict)) begin
         fail($sformatf("data beat for tag %0d not due", tag));
       end else begin
+        // The newest open packet goes first: no beat of an open packet while a packet opened
+        // after it is still open.
+        if (jobs[tag].beats > 0) begin
+          for (int other = 0; other < Tags; other++) begin
+            if (other != tag && jobs[other].active && jobs[other].beats > 0
+                && jobs[other].beats < job_info_cols(other) && !is_member(jobs[other].kind)
+                && jobs[other].first_beat > jobs[tag].first_beat) begin
+              fail($sformatf("beat of tag %0d while the newer packet of tag %0d is open", tag,
+                             other));
+              break;
+            end
+          end
+        end
+
         // Stream order is issue order, and a TLAST is issued only after the beat OutputAhead
         // places ahead of it has left, so anything seen by that beat's cycle came before the
         // TLAST's issue. Where back-pressure surely held a bypass packet before a bypass TLAST,
-        // the decoded packet then open, or queued in fairness_start, and after it the older
-        // open bypass packet must end before any newer bypass beat.
-        if (finish_tag >= 0 && tag != finish_tag) begin
-          fail($sformatf("tag %0d sent before decoded tag %0d finished", tag, finish_tag));
+        // no bypass packet may start until the decoded packet then open, or queued in
+        // fairness_start, and the older bypass packet have ended.
+        if (finish_tag >= 0 && tag != finish_tag && jobs[tag].beats == 0) begin
+          fail($sformatf("tag %0d started before decoded tag %0d finished", tag, finish_tag));
           finish_tag = -1;
         end
         if (tag == finish_tag && m_data_tlast) finish_tag = -1;
-        if (due_tag >= 0 && tag != due_tag) begin
-          fail($sformatf("tag %0d sent before due decoded tag %0d finished", tag, due_tag));
+        if (due_tag >= 0 && tag != due_tag && jobs[tag].beats == 0) begin
+          fail($sformatf("tag %0d started before due decoded tag %0d finished", tag, due_tag));
           due_tag = -1;
         end
         if (tag == due_tag && m_data_tlast) due_tag = -1;
-        if (finish_old >= 0 && tag != finish_old && jobs[tag].kind == KindBypass) begin
-          fail($sformatf("bypass tag %0d sent before older bypass tag %0d finished", tag,
+        if (finish_old >= 0 && tag != finish_old && jobs[tag].kind == KindBypass
+            && jobs[tag].beats == 0) begin
+          fail($sformatf("bypass tag %0d started before older bypass tag %0d finished", tag,
                          finish_old));
           finish_old = -1;
         end
