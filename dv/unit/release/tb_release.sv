@@ -88,6 +88,7 @@ module tb_release #(
   logic                    m_fdone_pass;
   logic                    acc_start;
   logic                    acc_start_even;
+  logic                    acc_start_fmt;
   logic                    acc_rd_en;
   logic [  `PLS_COL_W-1:0] acc_rd_col;
   logic [           Z-1:0] acc_rd_data;
@@ -216,6 +217,7 @@ module tb_release #(
       .rst_n(rst_n),
       .start(acc_start),
       .start_even(acc_start_even),
+      .start_fmt(acc_start_fmt),
       .xor_en(acc_xor_en),
       .xor_col(acc_xor_col),
       .xor_data(acc_xor_data),
@@ -718,23 +720,38 @@ module tb_release #(
           || (jobs[tag].kind == KindBf && !jobs[tag].verdict)) begin
         fail($sformatf("data beat for tag %0d not due", tag));
       end else begin
+        // The newest open packet goes first: no beat of an open packet while a packet opened
+        // after it is still open.
+        if (jobs[tag].beats > 0) begin
+          for (int other = 0; other < Tags; other++) begin
+            if (other != tag && jobs[other].active && jobs[other].beats > 0
+                && jobs[other].beats < job_info_cols(other) && !is_member(jobs[other].kind)
+                && jobs[other].first_beat > jobs[tag].first_beat) begin
+              fail($sformatf("beat of tag %0d while the newer packet of tag %0d is open", tag,
+                             other));
+              break;
+            end
+          end
+        end
+
         // Stream order is issue order, and a TLAST is issued only after the beat OutputAhead
         // places ahead of it has left, so anything seen by that beat's cycle came before the
         // TLAST's issue. Where back-pressure surely held a bypass packet before a bypass TLAST,
-        // the decoded packet then open, or queued in fairness_start, and after it the older
-        // open bypass packet must end before any newer bypass beat.
-        if (finish_tag >= 0 && tag != finish_tag) begin
-          fail($sformatf("tag %0d sent before decoded tag %0d finished", tag, finish_tag));
+        // no bypass packet may start until the decoded packet then open, or queued in
+        // fairness_start, and the older bypass packet have ended.
+        if (finish_tag >= 0 && tag != finish_tag && jobs[tag].beats == 0) begin
+          fail($sformatf("tag %0d started before decoded tag %0d finished", tag, finish_tag));
           finish_tag = -1;
         end
         if (tag == finish_tag && m_data_tlast) finish_tag = -1;
-        if (due_tag >= 0 && tag != due_tag) begin
-          fail($sformatf("tag %0d sent before due decoded tag %0d finished", tag, due_tag));
+        if (due_tag >= 0 && tag != due_tag && jobs[tag].beats == 0) begin
+          fail($sformatf("tag %0d started before due decoded tag %0d finished", tag, due_tag));
           due_tag = -1;
         end
         if (tag == due_tag && m_data_tlast) due_tag = -1;
-        if (finish_old >= 0 && tag != finish_old && jobs[tag].kind == KindBypass) begin
-          fail($sformatf("bypass tag %0d sent before older bypass tag %0d finished", tag,
+        if (finish_old >= 0 && tag != finish_old && jobs[tag].kind == KindBypass
+            && jobs[tag].beats == 0) begin
+          fail($sformatf("bypass tag %0d started before older bypass tag %0d finished", tag,
                          finish_old));
           finish_old = -1;
         end
@@ -1143,16 +1160,15 @@ module tb_release #(
     int tag = stripe_tag;
     wait (!jobs[tag].active);
     @(negedge clk);
-    // The accumulator here starts from the 4 KiB constant codeword, so a 2 KiB stripe always
-    // starts from zero, and its final check fails for an even member count.
     stripe_fmt = pick_fmt();
-    even = !stripe_fmt && ((members % 2 == 0) ^ ($urandom_range(99) < 15));
+    even = (members % 2 == 0) ^ ($urandom_range(99) < 15);
     if (acc_expect < 0) acc_expect = pls_cw_alloc();
     void'(pls_cw_set_format(acc_expect, int'(stripe_fmt)));
     if (even) void'(pls_cw_rebuild_init(acc_expect));
     else void'(pls_cw_zero(acc_expect));
     acc_start <= 1'b1;
     acc_start_even <= even;
+    acc_start_fmt <= stripe_fmt;
     @(negedge clk);
     acc_start <= 1'b0;
     for (int index = 0; index < members; index++) begin
@@ -1562,6 +1578,7 @@ module tb_release #(
     m_fdone_ready = 1'b1;
     acc_start = 1'b0;
     acc_start_even = 1'b0;
+    acc_start_fmt = 1'b0;
     m_data_tready = 1'b1;
     m_rdone_ready = 1'b1;
     repeat (5) @(negedge clk);
