@@ -62,7 +62,8 @@ Scoreboard checks
 * Every data-out packet: 130 beats with TLAST on beat 129 for a 4 KiB job and 65 beats with
   TLAST on beat 64 for a 2 KiB job, TID equal to TUSER equal to the tag, data equal to the
   model's released codeword, never data of a job that does not complete OK, at most two bypass
-  packets and one decoded packet open, and no beat of an older packet while a newer one is
+  packets and one decoded packet open (two packets in all while no 2 KiB job has run since
+  reset), and no beat of an older packet while a newer one is
   open, except a decoded packet that runs to its TLAST after data out held a bypass packet
   back. The scoreboard does not check the fairness rule. The release
   unit tests release_fairness (an open decoded packet) and release_fairness_start (a decoded

@@ -341,6 +341,7 @@ module pls_tb #(
           reads_by_tag[int'(job_current.tag)] = 0;
           job_mode[int'(job_current.tag)] = class_mode_at(int'(job_current.block_class), cycle);
           job_fmt[int'(job_current.tag)] = ns_format_at(int'(job_current.ns), cycle);
+          jobs_by_fmt[job_fmt[int'(job_current.tag)]]++;
           if (job_current.expected.fmt >= 0 &&
               job_fmt[int'(job_current.tag)] != job_current.expected.fmt)
             error($sformatf("tag %0d of namespace %0d accepted in format %s, its expectation is for %s",

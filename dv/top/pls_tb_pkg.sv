@@ -194,6 +194,7 @@ package pls_tb_pkg;
   int        ns_format_write_count;
   int        job_fmt[int];  // format of every active job, taken at its descriptor handshake
   int        reads_by_fmt[2];
+  int        jobs_by_fmt[2];  // descriptors accepted since reset, by format
   int        completions_by_fmt[2][4];  // by format and status
   int        packets_by_length[int];  // sense packets sent, by length
   int        submit_namespaces[$];  // namespaces that submit_on picks from, 0 when empty

@@ -121,6 +121,18 @@ module pls_tb_scoreboard #(
         if (bypass_open > 2 || decoded_open > 1)
           error($sformatf("%0d bypass and %0d decoded output packets open at once", bypass_open,
                           decoded_open));
+        // a 4 KiB stream keeps the two open packets of release 1.1
+        if (open_packets > 2 && jobs_by_fmt[1] == 0) begin
+          string open_list;
+          open_list = "";
+          for (int other = 0; other < `PLS_TAGS; other++)
+            if (beats_seen[other] > 0 || other == tag)
+              open_list = {open_list, $sformatf(" tag %0d %s after %0d beats,", other,
+                                                (expected.exists(other) && expected[other].bypass) ?
+                                                "bypass" : "decoded", beats_seen[other])};
+          error($sformatf("%0d output packets open with no 2 KiB job since reset:%s", open_packets,
+                          open_list));
+        end
         if (bypass_open == 2 && decoded_open == 1) fmt_cases[FMT_CASE_THREE_OPEN]++;
       end else if (newest_open >= 0 && newest_open != tag && beats_seen[newest_open] > 0) begin
         // A decoded packet may run to its TLAST past a newer bypass packet only where data out

@@ -38,6 +38,8 @@ task automatic hold_reset_now(input int cycles);
     if (sizes[0] && sizes[1]) fmt_cases[FMT_CASE_RESET_MIXED]++;
   end
   job_fmt.delete();
+  jobs_by_fmt[0] = 0;
+  jobs_by_fmt[1] = 0;
   foreach (expected[tag]) begin
     if (expected[tag].owned && expected[tag].data_handle >= 0)
       pls_cw_free(expected[tag].data_handle);
