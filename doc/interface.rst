@@ -316,7 +316,8 @@ a 4 KiB codeword and 8 for a 2 KiB one. A decode converges on a full pass of cle
 that code, 16 or 8 in a row.
 
 The syndrome weight of a read is the number of unsatisfied checks of its sense-0 bits, 0 to
-4,096 (16 x Z). The zero count is the number of bits read as 0 over all 146 columns of sense 0.
+16 x Z for a 4 KiB read and 0 to 8 x Z for a 2 KiB read. The zero count is the number of bits
+read as 0 over the columns of the read's format in sense 0, 146 or 73.
 
 Bit-flipping registers
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -327,7 +328,7 @@ Field            Bits    Reset      Meaning
 BF_ENABLE        0       1          eligible hard decodes go to a BF engine first
 BF_MAX_ITER      12:8    8          iteration limit of an engine decode, 0 acts as 1
 BF_WEIGHT_LIMIT  31:16   431        largest syndrome weight of a 4 KiB read sent to an engine,
-                                    halved for a 2 KiB read (see Bit-flipping decodes)
+                                    halved for a 2 KiB read (see Codeword formats)
 BF_THRESHOLD_W4  23:0    0x6DB6DC   4 3 3 3 3 3 3 3, columns of weight 4 (0 to 129)
 BF_THRESHOLD_W3  23:0    0x6DB6DB   3 3 3 3 3 3 3 3, column 130
 BF_THRESHOLD_W2  23:0    0x499493   3 2 2 2 1 3 2 2, columns 131 to 145
@@ -517,10 +518,11 @@ ENABLE                        every cycle, by                ``s_job_ready`` fol
 CLASS_MODE                    the bit of the job's class, at seen if H < D, so a descriptor handshaken
                               the descriptor handshake,      in H+1 takes the new mode and one in H the
                               cycle D                        old
-NS_FORMAT                     the bit of the job's           seen if H < D, as for CLASS_MODE. A job
-                              namespace, at the descriptor   keeps its format to its completion, so a
-                              handshake, cycle D             write while jobs of the namespace are in
-                                                             flight changes only later descriptors
+NS_FORMAT                     the bit of the job's           see Codeword formats
+                              namespace at the descriptor
+                              handshake, and the bit of a
+                              written codeword's namespace
+                              at its first beat
 CRC_INSERT                    at the handshake of beat 0 of  seen if H < F
                               a codeword on ``s_wr``, cycle
                               F
@@ -667,10 +669,8 @@ Order Result                                           Action
 6     otherwise (weight == SYN_CEILING is decoded)     decode
 ===== ================================================ ========================================
 
-A 2 KiB job is decided with SYN_CEILING >> 1 and ERASED_THRESHOLD >> 1 in place of the two
-settings, with the same rules at equality, because both count checks or bits over the whole
-codeword. With the reset values, a 2 KiB read is erased at 128 zeros or fewer, and one of
-weight 512 is decoded while one of weight 513 is not.
+A 2 KiB job is decided with SYN_CEILING and ERASED_THRESHOLD halved, as given under Codeword
+formats.
 
 A decode that converges goes to the release check, which recomputes the syndrome and the CRC on
 the exact bits to be released. If both pass, the data is sent and the job completes OK. If
@@ -702,8 +702,8 @@ to an engine first when all of these hold:
 * the read is hard,
 * the job is not a rebuild member,
 * BF_ENABLE is 1,
-* the read's syndrome weight is at most BF_WEIGHT_LIMIT for a 4 KiB codeword, or at most
-  BF_WEIGHT_LIMIT >> 1 for a 2 KiB codeword (equal goes to an engine in both).
+* the read's syndrome weight is at most BF_WEIGHT_LIMIT (equal goes to an engine), halved for a
+  2 KiB codeword as given under Codeword formats.
 
 Soft decodes, member decodes and heavier pages go to a core as before. An eligible decode never
 takes a core directly. It waits for a free engine, and waiting eligible decodes are given to
@@ -857,22 +857,98 @@ takes events are the same for TLC and QLC jobs. The mode is one more field that 
 job, like its block class. The models that check the ladder and the read-ID protocol by state
 enumeration therefore hold for both modes without change.
 
+Codeword formats
+----------------
+
+A codeword is either 4 KiB (format 0) or 2 KiB (format 1), chosen per namespace. Both formats
+use the same circulant size Z and code rate, one stream beat per column with the same bit order,
+and they can be mixed freely in the job table, the buffer, the decoders and every stream port.
+
+============================== ========================== ==========================
+Item                           4 KiB, format 0            2 KiB, format 1
+============================== ========================== ==========================
+base matrix, layers x columns  16 x 146                   8 x 73
+codeword bits at Z = 256       37,376                     18,688
+user data columns              0 to 127                   0 to 63
+metadata columns               128 and 129                64
+CRC-32C field                  top 32 bits of column 129  top 32 bits of column 64
+parity columns                 130 to 145                 65 to 72
+sense packet, ``s_sense``      146 beats, TLAST on 145    73 beats, TLAST on 72
+data-out packet, ``m_data``    130 beats, TLAST on 129    65 beats, TLAST on 64
+write path in, ``s_wr``        130 beats, TLAST on 129    65 beats, TLAST on 64
+write path out, ``m_wr``       146 beats, TLAST on 145    73 beats, TLAST on 72
+============================== ========================== ==========================
+
+In both formats the CRC-32C covers every information bit before its field, in column and bit
+order, with crc[0] at bit Z - 32 of the field's column.
+
+NS_FORMAT holds one bit per namespace index. A job's format is the bit that ``s_job_ns``
+selects, taken at the descriptor handshake, and the job keeps it until its completion. Every
+read request of the job carries it on ``m_rd_fmt``, its soft read and every rebuild member read
+included, and the job's packets, decodes, release check and data-out packet are all of that
+format. The codeword index on ``s_job_cw`` and ``m_rd_cw`` is passed through as given, so a page
+can hold up to eight 2 KiB codewords. A codeword on the write path takes the bit that
+``s_wr_tuser`` selects on its first beat, and ``m_wr_tuser`` carries the format taken (see
+Write-path encoder).
+
+NS_FORMAT resets to 0, so every job and written codeword is 4 KiB until firmware sets a bit.
+Firmware that never writes it sees the packets, statuses and register values of release 1.1,
+apart from ID (version 1.2) and CAPABILITY.FORMAT_2K, and ``m_rd_fmt`` and the FMT bit of
+``m_wr_tuser`` stay 0.
+
+The format is sampled at two points. With H the cycle of an NS_FORMAT write's later handshake:
+
+=================================== ================================== ==============================
+Request                             Format taken                       Write in cycle H
+=================================== ================================== ==============================
+job descriptor, handshake in cycle  bit ``s_job_ns`` of NS_FORMAT      seen if H < D, so a descriptor
+D                                                                      in H + 1 takes the new format
+                                                                       and one in H the old
+write-path codeword, first beat     bit ``s_wr_tuser`` of NS_FORMAT    seen if H < F, so a codeword
+handshaken in cycle F                                                  whose first beat is in H takes
+                                                                       the old format
+=================================== ================================== ==============================
+
+A write while jobs of the namespace are active changes none of them. Each job keeps the format
+it was accepted with on every later read, its soft read and rebuild members included, and only
+descriptors handshaken after the write take the new one. In the same way a codeword on the
+write path keeps the format of its first beat to its last output beat.
+
+Three settings count checks or bits over the whole codeword, so a 2 KiB job is compared with
+each of them shifted right by one. The comparison and its rule at equality are those of a
+4 KiB job with the halved value in place of the setting, so an odd setting acts as the even one
+below it.
+
+================ ======================== ===================== ===============================
+Setting          Compared with            2 KiB job, compared   2 KiB job at the reset value
+                                          with
+================ ======================== ===================== ===============================
+SYN_CEILING      hard syndrome weight     SYN_CEILING >> 1      weight 512 is decoded, 513 is
+                 (Decision after each                           not
+                 read)
+ERASED_THRESHOLD zero count (Decision     ERASED_THRESHOLD >> 1 128 zeros or fewer is erased
+                 after each read)
+BF_WEIGHT_LIMIT  syndrome weight (Bit-    BF_WEIGHT_LIMIT >> 1  weight 215 goes to an engine,
+                 flipping decodes)                              216 does not
+================ ======================== ===================== ===============================
+
+A sense packet of the other format's length fails its read as malformed (see Sense data
+contract). A statistics interval counts codewords of both formats, and the raw BER of a mixed
+interval is given under Statistics.
+
+The write path needs an integration rule of its own. Both 73 and 146 beats are lengths of whole
+codewords, and a cut packet can have either length (a 4 KiB write with TLAST on beat 72 gives 73
+beats with FMT 0, a 2 KiB write without TLAST on beat 64 gives 65 beats). The buffer manager
+must therefore discard every output packet whose TLAST beat has FRAMING set, and must never
+judge a packet by its length. It takes the format of a kept packet from FMT (see Write-path
+encoder).
+
 Sense data contract
 -------------------
 
 The channel sequencer answers each read request with one packet per sense: one for a hard read,
 seven for a soft read, in sense index order. Every packet of a read has the length of the
-read's format (``m_rd_fmt``), one beat per column:
-
-====== ===== ======== =================== =========================
-Format Beats TLAST    Information columns CRC-32C field
-====== ===== ======== =================== =========================
-4 KiB  146   beat 145 0 to 129            top 32 bits of column 129
-2 KiB  73    beat 72  0 to 64             top 32 bits of column 64
-====== ===== ======== =================== =========================
-
-In both formats the CRC-32C covers every information bit before the CRC field, in column and
-bit order, and the ingest's syndrome weight and zero count cover the format's columns only. A
+read's format (``m_rd_fmt``), one beat per column, 146 or 73 beats (see Codeword formats). A
 packet arrives whole: no beat of another packet comes between its first beat and its TLAST.
 Gaps in TVALID within a packet are allowed. Packets of different reads may arrive in any order.
 The channel sequencer sends each packet at most once.
@@ -1078,23 +1154,15 @@ Write-path encoder
 ------------------
 
 The encoder takes the information columns of a codeword on ``s_wr`` and sends the whole
-codeword on ``m_wr``. The format of a codeword is the NS_FORMAT bit of the namespace that
-``s_wr_tuser`` gives with its first beat, and ``s_wr_tuser`` is ignored on every other beat.
+codeword on ``m_wr``, with the beats and columns of its format given under Codeword formats. The
+format of a codeword is the NS_FORMAT bit of the namespace that ``s_wr_tuser`` gives with its
+first beat, and ``s_wr_tuser`` is ignored on every other beat.
 
-======== ================== ============= ============== ====================
-Format   Information beats  Output beats  CRC-32C field  Parity columns
-======== ================== ============= ============== ====================
-4 KiB    130 (0 to 129)     146           column 129     130 to 145
-2 KiB    65 (0 to 64)       73            column 64      65 to 72
-======== ================== ============= ============== ====================
-
-The information columns leave as they came in, except that with CRC_INSERT set the top 32 bits
-of the last information column are replaced by the CRC-32C of the codeword's bits before them,
-with crc[0] at bit Z - 32 of that column. The parity columns follow, computed from the columns as
-sent with the format's code. CRC_INSERT and NS_FORMAT are sampled at the first beat of each
-codeword: a register write whose later handshake comes in cycle H is seen by a codeword whose
-first beat is handshaken in cycle F if H < F. A codeword keeps its format and CRC setting to its
-last beat whatever is written later.
+The information columns leave as they came in, except that with CRC_INSERT set the CRC field of
+the last information column is replaced by the CRC-32C of the codeword's bits before it. The
+parity columns follow, computed from the columns as sent with the format's code. CRC_INSERT and
+NS_FORMAT are sampled at the first beat of each codeword (see When settings are sampled and
+Codeword formats).
 
 Both streams follow the AXI rules, and ``s_wr_tready`` never depends on ``s_wr_tvalid``. With
 the input always valid and the output always ready, the output carries one beat in every cycle
@@ -1133,12 +1201,10 @@ to its output beat, and the input ready pattern after a framing error, are not s
 the rates above. Reset empties the encoder, and the first input beat after reset is beat 0 of a
 codeword.
 
-The buffer manager must discard every output packet whose TLAST beat has FRAMING set, and
-must never judge a packet by its length. Both 73 and 146 beats are lengths of whole codewords,
-and a cut packet can have either length (a 4 KiB write with TLAST on beat 72 gives 73 beats with
-FMT 0, a 2 KiB write without TLAST on beat 64 gives 65 beats). A packet whose TLAST beat has
-FRAMING clear is a whole codeword of the format that FMT gives, 146 or 73 beats long. While
-NS_FORMAT holds zero, ``m_wr_tdata`` and ``m_wr_tlast`` carry exactly what release 1.1 sent.
+A packet whose TLAST beat has FRAMING clear is a whole codeword of the format that FMT gives,
+146 or 73 beats long. The buffer manager's rule for these packets is given under Codeword
+formats. While NS_FORMAT holds zero, ``m_wr_tdata`` and ``m_wr_tlast`` carry exactly what
+release 1.1 sent.
 
 Bounded waits
 -------------
@@ -1264,6 +1330,11 @@ Where requests meet
 | CLASS_MODE written while a job of  | the job keeps its mode (see Cell modes)                        |
 | its class is active                |                                                                |
 +------------------------------------+----------------------------------------------------------------+
+| NS_FORMAT written around a         | see Codeword formats                                           |
+| descriptor or write-path first     |                                                                |
+| beat, or while jobs or codewords   |                                                                |
+| of its namespace are in flight     |                                                                |
++------------------------------------+----------------------------------------------------------------+
 | register read and write in one     | the read returns the value before the write, except a read of  |
 | cycle, same address                | the retry table (see Retry table)                              |
 +------------------------------------+----------------------------------------------------------------+
@@ -1346,7 +1417,6 @@ erased page                                                ERASED, nothing relea
 zero syndrome, CRC fails                                   step failed, next step
 hard weight above SYN_CEILING                              step failed without decode
 hard weight exactly SYN_CEILING                            decoded
-2 KiB job, SYN_CEILING and ERASED_THRESHOLD                compared shifted right by one
 decode not converged                                       step failed
 converged, release check fails                             step failed, nothing sent
 BF decode stopped at BF_MAX_ITER                           decoded by a core, no read
@@ -1404,7 +1474,8 @@ Integration rules:
   new read.
 * The buffer manager is reset with the block, so both streams restart at a packet boundary. A
   write-path packet cut by reset would otherwise be taken as a new one, shifted, and given a
-  valid CRC. The encoder sets ERROR.WRITE_FRAMING when an input TLAST is not on beat 129.
+  valid CRC. The encoder sets ERROR.WRITE_FRAMING when an input TLAST is not on the last
+  information beat of the codeword's format.
 * The register master is reset with the block, so it starts every access again with AW, W and
   AR after reset. A master that is not reset and sends only the missing half of a write cut by
   reset leaves the port waiting for the other half.
