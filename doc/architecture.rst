@@ -2,13 +2,14 @@ Pulsatilla-LDPC architecture
 ============================
 
 Pulsatilla-LDPC sits between the NAND channel sequencer and the buffer manager of an enterprise
-NVMe controller. Each job is one codeword of 4 KiB user data and 64 bytes of metadata. The block
-reads it, checks it at line rate while it is buffered, decodes it on one of four layered
-min-sum cores when it is not clean, and escalates through re-reads, a soft read and a die-stripe
-rebuild until it can release correct data or report an exact failure. The whole block runs in
-one clock domain at 450 MHz with one synchronous reset. What is seen at the ports and registers
-is in the interface note of this folder. This note covers the units, the code, the decoder
-arithmetic, the memories and the budgets.
+NVMe controller. Each job is one codeword, of 4 KiB user data and 64 bytes of metadata, or of 2
+KiB and 32 bytes in a namespace set to the smaller format. The block reads it, checks it at line
+rate while it is buffered, decodes it on one of four layered min-sum cores when it is not clean,
+and escalates through re-reads, a soft read and a die-stripe rebuild until it can release
+correct data or report an exact failure. The whole block runs in one clock domain at 450 MHz
+with one synchronous reset. What is seen at the ports and registers is in the interface note of
+this folder. This note covers the units, the code, the decoder arithmetic, the memories and the
+budgets.
 
 Block diagram
 -------------
@@ -41,10 +42,10 @@ Units
 =============== ==================================================================================
 Unit            Job
 =============== ==================================================================================
-pls_regs        AXI4-Lite registers, retry table, LLR tables, sticky tables, CLASS_MODE, error bits
-                and counters
-pls_job_tracker tag check, descriptor store, mode per tag, completion queue, active count and
-                active classes
+pls_regs        AXI4-Lite registers, retry table, LLR tables, sticky tables, CLASS_MODE, NS_FORMAT,
+                error bits and counters
+pls_job_tracker tag check, descriptor store, mode and format per tag, completion queue, active
+                count and active classes
 pls_seq         ladder state per tag, read IDs, slot and soft-set ownership, wait queues, read timer,
                 member ladders of a rebuild
 pls_ingest      header lookup, slot write, syndrome, zero count and CRC at line rate
@@ -200,7 +201,8 @@ Soft step
 
 A job that reaches the soft step always enters a wait queue, even when a set and a slot are
 free, and is woken by a grant event. This keeps the reservation out of the deep E1 decision
-path. The cost is about four cycles per soft read, against 1,022 beats of sense data.
+path. The cost is about four cycles per soft read, against 1,022 beats of sense data (511 for a
+2 KiB read).
 
 There are two FIFO queues, one for members (depth 2, since rebuild serves one job at a time)
 and one for jobs (64, one entry per tag). The head served is the member head whenever a member
@@ -316,26 +318,28 @@ from the code table by the column's two one-hot nibbles, which the ingest keeps 
 count, because a decode of the binary count missed the clock. The result reaches the sequencer 7
 cycles after the last beat, and the first beat of the next packet is taken about 7 cycles after
 the previous TLAST. Only sense 0 is accumulated, so senses 1 to 6 report a weight and a zero
-count of 0. A long packet's weight and zero count cover its first 146 beats, and the CRC is
-reported good only for a packet that is good.
+count of 0. A long packet's weight and zero count cover the columns of its read's format (its
+first 146 or 73 beats), and the CRC is reported good only for a packet that is good.
 
 The lookup answer also says whether the read is soft and which soft-plane set it holds. For a
-soft read the ingest passes each of the first 146 beats of every sense to the soft-read
+soft read the ingest passes each of the format's first beats of every sense to the soft-read
 assembler on the plane write bus (set, sense index, column, Z data), one cycle after the beat's
 handshake. Sense 0 is also written to the slot exactly as a hard read, so the syndrome weight,
 the zero count, the CRC, a release as read and the flip count all use the raw sense-0 bits.
 Senses 1 to 6 are written to the planes only. Every sense reports a result, and for senses 1 to
-6 good means that the packet had exactly 146 beats.
+6 good means that the packet had exactly the length of its format.
 
 The buffer holds eight slots of 146 x Z bits, split into bank A and bank B so that a core reads
-a pair of columns per cycle while the ingest writes another slot. Its contents survive reset,
-and a column that was never written reads undefined. Slot 7 is kept for rebuild members. A
-hard read takes a slot at its first beat. In the plan, a soft read reserves a slot and a
-soft-plane set when it is issued, because its later senses can queue behind other packets. Soft reads therefore hold at most two of the seven job slots, one per soft-plane set.
-A hard packet that waits at the ingest for a slot then waits only for decodes and releases,
-never for packets queued behind itself. The ladder model deadlocks when the sets are as many as
-the job slots. A slot belongs to one agent at a time: the ingest while loading, one core during its
-first iteration or a BF engine during its load, then the release checker.
+a pair of columns per cycle while the ingest writes another slot. A 2 KiB codeword uses the
+first 73 columns of its slot, at the bank and address of the 4 KiB columns of the same index.
+Its contents survive reset, and a column that was never written reads undefined. Slot 7 is kept
+for rebuild members. A hard read takes a slot at its first beat. In the plan, a soft read
+reserves a slot and a soft-plane set when it is issued, because its later senses can queue
+behind other packets. Soft reads therefore hold at most two of the seven job slots, one per
+soft-plane set. A hard packet that waits at the ingest for a slot then waits only for decodes
+and releases, never for packets queued behind itself. The ladder model deadlocks when the sets
+are as many as the job slots. A slot belongs to one agent at a time: the ingest while loading,
+one core during its first iteration or a BF engine during its load, then the release checker.
 
 Each BF engine has a read port of its own on the buffer. It names a slot and one bank address,
 and gets the hard bits of that address in bank A and in bank B two cycles later, as a core does
@@ -388,8 +392,8 @@ In the handshake cycle of a request, dispatch copies every decode setting into i
 MAX_ITER, STALL_ITERS, OFFSET, the LLR table of the read's retry class, BF_MAX_ITER and the
 three threshold rows. It also fixes the entry's class there. The request is BF-eligible when it
 is a hard read, not a rebuild member, BF_ENABLE is set and ``s_dec_weight`` is at most
-BF_WEIGHT_LIMIT. Every other request is core class. A register write after the handshake never
-changes the request, also not after a fallback.
+BF_WEIGHT_LIMIT, or BF_WEIGHT_LIMIT >> 1 for a 2 KiB request. Every other request is core class.
+A register write after the handshake never changes the request, also not after a fallback.
 
 Core-class requests are served as they were before the engines. Dispatch chooses from the
 cores' ready signals of the previous cycle, makes at most one core assignment every two cycles
@@ -454,24 +458,24 @@ stage that replays stage 3 four cycles later for the histogram, the minimum and 
    delayed close it copies them to the snapshot registers, together with the sum, the count
    (2^INTERVAL_SHIFT), the two figures from F4, and steps STATS_SEQUENCE, all on one edge.
 
-The sum is the only figure that can saturate. An interval closes at 2^INTERVAL_SHIFT codewords,
-at most 2^31, so the count and the bins never reach 0xFFFFFFFF and have no saturation logic. The
-sum takes a 16-bit weight into a 32-bit saturating add. The add is about 1.1 ns at the slow
-corner and the carry-out select and the empty select follow it, which leaves margin in the
-2.22 ns cycle. The interval end is a flag register that is set one codeword ahead, when the
-incremented count equals the interval length, because a compare in front of the clear enables
-missed the clock. For the same reason the count, the 16 bins and STATS_SEQUENCE each step in two
-16-bit halves, with a flag register that marks a low half of all ones and carries into the high
-half on the next step. Both halves load on one edge, so every read sees a whole value. The
-running minimum starts at 0xFFFF when an interval is emptied, while the snapshot minimum resets
-to 0 as the register table gives it.
+The sum and the raw BER sum (see 2 KiB codewords) are the only figures that can saturate. An
+interval closes at 2^INTERVAL_SHIFT codewords, at most 2^31, so the count and the bins never
+reach 0xFFFFFFFF and have no saturation logic. The sum takes a 16-bit weight into a 32-bit
+saturating add. The add is about 1.1 ns at the slow corner and the carry-out select and the
+empty select follow it, which leaves margin in the 2.22 ns cycle. The interval end is a flag
+register that is set one codeword ahead, when the incremented count equals the interval length,
+because a compare in front of the clear enables missed the clock. For the same reason the count,
+the 16 bins and STATS_SEQUENCE each step in two 16-bit halves, with a flag register that marks a
+low half of all ones and carries into the high half on the next step. Both halves load on one
+edge, so every read sees a whole value. The running minimum starts at 0xFFFF when an interval is
+emptied, while the snapshot minimum resets to 0 as the register table gives it.
 
 Figures
 ^^^^^^^
 
 STATS_COUNT is 2^k for k = INTERVAL_SHIFT of the closed interval, so the mean is the sum shifted
 left by 8 and right by k. For a power-of-two Z the raw BER is
-floor(S x 2^B / 146 / 2^k), where S is the sum and B = 32 - log2(Z) (24 at Z = 256, 26 at
+floor(S x 2^B / 146 / 2^k), where S is the raw BER sum and B = 32 - log2(Z) (24 at Z = 256, 26 at
 Z = 64). No divider is built. The sum is multiplied by the constant
 R = ceil(2^(B + 23) / 146), the product is shifted right by 23 and then by k:
 
@@ -589,12 +593,13 @@ with the same result as the merge.
 
 A unit that samples a setting in the cycle of its event must see a write that takes effect in
 that cycle. The register file therefore passes on the value being written, merged from the
-setting's own register under a flag decoded when the address is taken, in the cycle in which
-the write takes effect: the CONTROL enables, SYN_CEILING, ERASED_THRESHOLD, RETRY_LIMIT,
-STRIPE_MASK, CLASS_MODE, the firmware writes of both sticky tables and every decode setting.
-CRC_INSERT, SOFT_DELTA, SOFT_DELTA_QLC and READ_TIMEOUT leave from their registers, because
-the encoder, the read-request output stage and the read timer take them a cycle after the event
-that samples them. Register reads and write merges use the registers, never the values being written.
+setting's own register under a flag decoded when the address is taken, in the cycle in which the
+write takes effect: the CONTROL enables, SYN_CEILING, ERASED_THRESHOLD, RETRY_LIMIT,
+STRIPE_MASK, CLASS_MODE, NS_FORMAT, the firmware writes of both sticky tables and every decode
+setting. CRC_INSERT, SOFT_DELTA, SOFT_DELTA_QLC and READ_TIMEOUT leave from their registers,
+because the encoder, the read-request output stage and the read timer take them a cycle after
+the event that samples them. Register reads and write merges use the registers, never the values
+being written.
 
 Cell modes
 ~~~~~~~~~~
@@ -661,6 +666,163 @@ wrong. ``make fer`` reports both figures.
 We kept the ladder, the read-ID rules and the sequencer's event order unchanged for QLC jobs.
 The mode is one more field that stays with a job, like its class, so the Murphi models of the
 ladder and the sequencer pipeline need no change.
+
+2 KiB codewords
+~~~~~~~~~~~~~~~
+
+A namespace can be set to 2 KiB codewords, which carry 2,048 bytes of user data and 32 bytes of
+metadata at the code rate of the 4 KiB codeword, so a small read senses, decodes and sends half
+as much. Both formats are in every build and mix freely in the job table, the buffer, the
+decoders and the stream ports. We kept one slot size, one bank map and one set of memories, and
+one format bit travels with every request, so a unit changes only where it counts columns, rows
+or layers.
+
+Format per job
+^^^^^^^^^^^^^^
+
+* NS_FORMAT holds one bit per namespace and is passed on as written, like CLASS_MODE. The job
+  tracker takes the bit of the descriptor's namespace at the accepting handshake and keeps it in
+  a flop per tag beside the mode, so every read of a job, its soft read and its rebuild members
+  included, has one format.
+* The sequencer gets the format with the new-job event and the descriptor lookup, and sends it
+  with each request it makes for the job: the read request, the header answer to the ingest and
+  the decode, release and rebuild requests. Rebuild members run under the parent's tag, so they
+  are read in the parent's format.
+* The ingest takes the format from the header answer. The syndrome accumulator gets it with the
+  first column and selects one of its two column tables from a register, so the result keeps its
+  8-cycle budget. A packet of the other format's length fails as malformed.
+* SYN_CEILING and ERASED_THRESHOLD in the sequencer and BF_WEIGHT_LIMIT in dispatch count checks
+  or bits over the whole codeword. For a 2 KiB codeword they are compared with the setting
+  shifted right by one, which is the same test as comparing twice the count, at equality and
+  for odd settings alike.
+
+Fixed bank map
+^^^^^^^^^^^^^^
+
+A 2 KiB column c is stored at the bank and address of 4 KiB column c. The slots, the soft
+planes, the core memories, the BF engine banks and result buffers and the rebuild accumulator
+therefore need no second map, and a 2 KiB codeword takes the first 73 columns of each (bank A
+addresses 0 to 31, bank B addresses 0 to 40). The cost is an uneven split of 32 columns in bank
+A and 41 in bank B, with 118 and 159 edges per iteration, so no 2 KiB matrix can take fewer than
+159 pairs per iteration on this map, where the plan assumed about 140. We kept the
+map, because a second one would add an address function to every unit that reads a slot, and
+the budget below still holds with a wide margin.
+
+Code and schedule
+^^^^^^^^^^^^^^^^^
+
+The structure is given under 2 KiB code. The plan put every information column in the four even
+rows or the four odd rows, so that consecutive layers would share only their parity column, as
+in the 4 KiB code. In the model that placement failed 639 of 2,000 codewords at raw BER 4e-3 on
+hard reads, where the 99% target allows 20 (row D1). Floating-point min-sum failed about as
+often, so the fault was in the code and not in the quantization. The even and odd rows decode
+almost apart, and a failing codeword had one half stuck with about 40 wrong bits. A search over
+shifts did not cure it, and the one shift set that passed at 4e-3 failed 60% at 5e-3. We
+therefore placed 16 information columns on pairs of consecutive rows, two per pair with rows 7
+and 0 counted as a pair. The model then decodes all 2,000 codewords at 4e-3, in 5.7 iterations
+on average, and needs 2.53 iterations at 1e-3 (``make fer``).
+
+Consecutive layers now share two information columns and one parity column, where the plan
+allowed only the parity column. The schedule under 2 KiB code orders them so that the generator
+can prove no hazard stall for write-back latencies of 1 to 16 cycles. The core tests measure no
+stall in any 2 KiB decode, and an iteration takes 159 cycles, one per pair.
+
+Decoders
+^^^^^^^^
+
+* Dispatch copies the format into the entry with the decode settings and passes it to the core
+  or the BF engine and with a BF release. A fallback keeps it.
+* A core keeps the request's format in a register for the whole decode and uses it as the top
+  address bit of the schedule ROM that holds both codes, so no per-cycle path grows (see the
+  core's Pipeline). A 2 KiB decode converges on 8 clean layers in a row.
+* A BF engine keeps its banks and its group rule. A 2 KiB load reads slot addresses 0 to 40 in
+  41 cycles, an iteration is 21 groups, and groups 16 to 20 carry bank B columns only. Columns 0
+  to 64 take the weight-4 threshold row, column 65 the weight-3 row and columns 66 to 72 the
+  weight-2 row, over syndrome rows 0 to 7. The engine's cycle counts follow the 4 KiB formulas
+  with 41 load cycles and 21 groups, 46 for a clean load and 50 + 21i after i iterations, as in
+  the model.
+
+Release and output
+^^^^^^^^^^^^^^^^^^
+
+The check engine reads the 73 columns of a 2 KiB codeword in a pass of 74 cycles, and data out
+sends columns 0 to 64 with TLAST on beat 64.
+
+The output engine needed a new order (row DR22). A clean 4 KiB codeword's bypass packet of 130
+beats can still be open when a clean 2 KiB codeword behind it reaches the release, about 80
+cycles after the 4 KiB codeword's last beat. Under the earlier rule a bypass packet could not
+take the output from another bypass packet, so the 2 KiB packet waited about 66 cycles, and up
+to 130 more behind a decoded packet that ran to its TLAST. A bypass packet now takes the output
+from any open packet, the newest first, and the packet it took the port from resumes after its
+TLAST. At most two bypass packets and one decoded packet are open, and the release port holds a
+bypass release while two bypass packets are open. A 2 KiB bypass packet of 65 beats ends before
+the next codeword's last sense beat, so with data out ready each error-free codeword keeps its
+24-cycle budget in mixed traffic.
+
+The rule that lets a decoded packet run to its TLAST (rows R2-4 and F1) now applies only after
+back-pressure. When data out is valid and not ready in a cycle in which a bypass packet is open
+or taken, the next bypass TLAST makes the decoded packet, open or ready to start, and then the
+older bypass packet run to their TLASTs before a newer bypass packet sends a beat. Where the old
+rule finished a decoded packet at every bypass TLAST with another bypass waiting, it would again
+hold the 2 KiB packet of the case above. The interface's release bounds were worked out again for
+mixed sizes, and the output engine's checker and proof cover the new open-packet counts.
+
+Write path
+^^^^^^^^^^
+
+The encoder takes a codeword's format at its first beat, from the NS_FORMAT bit of the namespace
+on ``s_wr_tuser``, at the same point as CRC_INSERT. A 2 KiB codeword has 65 information beats
+and 8 parity beats, with the CRC in column 64 and the parity of the 2 KiB code. The output TUSER
+is new (row DR23). With two valid lengths a cut packet can have the length of a whole one (a
+4 KiB write with TLAST on beat 72 gives 73 beats), so the encoder sends the sampled format on
+every beat and a framing flag on the TLAST beat, and the interface's integration rule has the
+buffer manager discard a packet on that flag and never on its length.
+
+Statistics
+^^^^^^^^^^
+
+The histogram, the minimum, the maximum, the sum and the mean take a codeword's corrected bits
+once in either format. The raw BER comes from a second sum, to which a 2 KiB codeword adds its
+corrected bits twice, and the st bus carries the format beside the weight for it. STATS_RAW_BER
+then keeps its constant divisor of 146 x Z bits per codeword, so the figure stages stay one
+multiply by the constant R, and the figure is the mean over the interval's codewords of
+corrected bits per bit read. It is exact for an interval of one size, and a true ratio over a
+mixed interval would need a divisor that varies with the mix.
+
+Budget
+^^^^^^
+
+============================================ ==============================================
+2 KiB budget                                 Figure
+============================================ ==============================================
+6 GB/s of 2,048-byte codewords               2.93 M codewords/s, 153 cycles each
+per core with four cores                     614 cycles per codeword
+one iteration                                159 pairs, 159 cycles without stalls
+start and drain                              30 cycles
+mean iterations allowed at raw BER 1e-3      (614 - 30) / 159 = 3.67
+11 GB/s with BF on                           84 cycles per codeword
+sense stream at 11 GB/s                      73 beats and a gap of about 7 cycles, 95% busy
+check engine, output engine                  74 and 65 cycles per codeword
+============================================ ==============================================
+
+The plan allowed 4.2 iterations with about 140 cycles per iteration and 20 of drain. The fixed
+bank map's 159 pairs and the measured 30 cycles of start and drain lower that to 3.67 (row D2),
+which the measured figures below still clear.
+
+================================================ =========================== ======================
+Figure, raw BER 1e-3, hard reads                 Measured                    Run
+================================================ =========================== ======================
+mean iterations, 2,000 codewords                 2.53                        ``make fer``
+core cycles per codeword, 256 codewords          430.9 (2.52 iterations, no  core_budget_2k_z256
+                                                 hazard stall)
+BF engine alone, 2,000 codewords                 99.75% decoded, 93.3 cycles ``make fer``
+                                                 on average
+================================================ =========================== ======================
+
+The sense stream is the tight figure with BF on (row DR24). The ingest takes a packet's first
+beat about 7 cycles after the previous TLAST, so a 2 KiB packet costs about 80 of the 84 cycles,
+and that gap is the first to shorten if 11 GB/s is missed. The check engine then has about 10
+cycles to spare between codewords.
 
 Write-path encoder
 ~~~~~~~~~~~~~~~~~~
@@ -763,7 +925,8 @@ beat has been handshaken, so the accumulator belongs to one rebuild at a time.
 ``pls_rebuild_acc`` holds one codeword of 146 x Z bits behind the 1R1W RAM wrapper. The start
 value follows the parity of the member count, which is the XOR of the remaining mask: the
 constant codeword of the code table (``pls_rebuild_init_col``) for an even count, zero for an
-odd one. The start takes one cycle. It sets a 146-bit mask of unwritten columns, and an
+odd one, and ``pls_rebuild_init_col_2k`` for an even count of a 2 KiB job, whose rebuild uses
+columns 0 to 72 only. The start takes one cycle. It sets a 146-bit mask of unwritten columns, and an
 unwritten column reads as its start value, so the RAM is never filled. The release output
 engine adds one member column per cycle. The old column is read in the cycle of the request,
 and the sum is registered and written two cycles later to keep the RAM output off the write
@@ -780,53 +943,53 @@ Release checker
 The check engine reads a decoded codeword one column per cycle, recomputes the syndrome with the
 ingest's accumulator module (its column nibbles are registered one stage ahead), computes the
 CRC and counts bits that differ from the raw read in the slot. A failed check still reports its
-flip count to the sequencer. The output engine sends columns 0 to 129 with the tag on TID and
-TUSER. The two engines work on different codewords at once. A codeword released as read skips
-the check engine, because the ingest checked those same bits, and may preempt a decoded packet
-between beats. Its first beat leaves 4 cycles after the release request. The release-done
-report to the sequencer and the free of the core's hard-decision half follow one cycle after the
-TLAST handshake. Both engines take the hard decisions of a core or a BF engine through an AND-OR
+flip count to the sequencer. The output engine sends the information columns of the codeword's
+format (0 to 129, or 0 to 64) with the tag on TID and TUSER. The two engines work on different
+codewords at once. A codeword released as read skips the check engine, because the ingest
+checked those same bits, and may take the output from any open packet between beats (see 2 KiB
+codewords). Its first beat leaves 4 cycles after the release request. The release-done report to
+the sequencer and the free of the core's hard-decision half follow one cycle after the TLAST
+handshake. Both engines take the hard decisions of a core or a BF engine through an AND-OR
 select over the cores and engines that are built, so a build with fewer of them than the
 request's index can name never indexes past the end of a hard-decision bus.
 
 The output engine keeps two queues of two entries, one for bypass releases and one for passed
 decoded releases, and issues one column per cycle into a 4-entry beat FIFO. The two read cycles
 count against the FIFO, so at most four beats are issued and not yet out, and a beat is issued
-only after the beat four places ahead of it has left. Bypass beats are issued first unless a
-finish flag is set. When a bypass TLAST is issued with a second bypass release queued, or one
-arriving in that cycle, the flag is set if the decoded queue holds a release, whether its packet
-is open or not yet started. The flag holds the bypass queue until the decoded TLAST has been
-issued. The flag covers a packet that has not started too, because bypass packets that follow
-one another under data-out back-pressure would otherwise hold it, and its job's completion,
-until the clean traffic ended. With the check engine idle and room in the decoded queue, a
-passed release is queued 157 cycles after its request, which is 146 column reads and the check
-pipeline.
+only after the beat four places ahead of it has left. Beats of the newest open bypass packet
+are issued first, except after data-out back-pressure, when the next bypass TLAST makes the
+decoded packet, open or not yet started, and then the older bypass packet run to their TLASTs
+(see Release and output under 2 KiB codewords). The rule covers a decoded packet that has not
+started too, because bypass packets that follow one another under back-pressure would
+otherwise hold it, and its job's completion, until the clean traffic ended. With the check
+engine idle and room in the decoded queue, a passed 4 KiB release is queued 157 cycles after its
+request, which is 146 column reads and the check pipeline.
 
 A stripe member (``rel_member``) is checked the same way, or skips the check when it is released
-as read. The output engine then reads all 146 columns and sends each one into the rebuild
-accumulator instead of the beat FIFO. A member therefore needs no FIFO room and never reaches
-the data-out port. Its release done, with the flip count of a decoded member or 0, and the free
-of its core half follow once the last column has been added. Members come one at a time, because
-the sequencer reads the next member only after the previous one's done, so one report register
-serves them.
+as read. The output engine then reads all columns of the format (146 or 73) and sends each one
+into the rebuild accumulator instead of the beat FIFO. A member therefore needs no FIFO room and
+never reaches the data-out port. Its release done, with the flip count of a decoded member or 0,
+and the free of its core half follow once the last column has been added. Members come one at a
+time, because the sequencer reads the next member only after the previous one's done, so one
+report register serves them.
 
 The final release of a rebuilt codeword is requested by the rebuild unit on its own port and
-enters the check queue ahead of a BF or decoded request in the same cycle. The check engine reads it
-from the accumulator and reads no slot, and its flip count is discarded. On a pass the
-output engine sends columns 0 to 129 from the accumulator like a decoded packet, under the same
-preemption and fairness rules. Its done goes only to the rebuild unit, after the TLAST handshake
-or at a failed check, and it frees no core half.
+enters the check queue ahead of a BF or decoded request in the same cycle. The check engine
+reads it from the accumulator and reads no slot, and its flip count is discarded. On a pass the
+output engine sends the information columns from the accumulator like a decoded packet, under
+the same preemption and fairness rules. Its done goes only to the rebuild unit, after the TLAST
+handshake or at a failed check, and it frees no core half.
 
 BF results
 ^^^^^^^^^^
 
 A converged BF decode comes from the dispatcher as a BF release request with its tag, slot,
-engine and result buffer. The checker treats the engine as one more decoder. A request names
-its decoder as {bf, core or engine, half or buffer}, and the check and output engines read a BF
+engine and result buffer. The checker treats the engine as one more decoder. A request names its
+decoder as {bf, core or engine, half or buffer}, and the check and output engines read a BF
 result buffer on the engine's own read ports (``chk_bf``, ``out_bf``) with the same 2-cycle
 latency and column order as a core half. The check is the same as for a core result, so a BF
-result is still checked in 146 cycles and sent in 130, and its flip count is taken against the
-raw read in the slot.
+result is still checked in 146 cycles and sent in 130 (73 and 65 for 2 KiB), and its flip count
+is taken against the raw read in the slot.
 
 The check queue takes one request per cycle. The final release of a rebuilt codeword goes
 first. Between a BF release request and a decoded release request of the sequencer, one turn
@@ -880,27 +1043,29 @@ Every bus below is valid/ready unless it is marked as a pulse or a fixed-latency
 ================ ======================= ================================================================
 Bus              From, to                Payload
 ================ ======================= ================================================================
-new              tracker, sequencer      tag, die, class, mode
-lookup           sequencer, tracker      tag in cycle t, die, block, page, cw, class, mode in t+1
+new              tracker, sequencer      tag, die, class, mode, format
+lookup           sequencer, tracker      tag in cycle t, die, block, page, cw, class, mode, format in
+                                         t+1
 fin              sequencer, tracker      tag, status, step, reads, flips, one per job
 hdr (pulse)      ingest, sequencer       read ID, sense index
-hdr_resp (pulse) sequencer, ingest       action (ACCEPT, DROP, FAIL, RETRY), slot, soft, set, in t+1
+hdr_resp (pulse) sequencer, ingest       action (ACCEPT, DROP, FAIL, RETRY), slot, soft, set, format
+                                         of the tag's read, in t+1
 res              ingest, sequencer       read ID, sense, good, slot, weight, zeros, CRC ok
 buf_wr           ingest, buffer          slot, global column, Z data
-dec              sequencer, dispatch     tag, slot, soft, set, retry class, member
+dec              sequencer, dispatch     tag, slot, soft, set, retry class, member, format
 creq             dispatch, cores         shared payload, one-hot valid: tag, slot, soft, set, LLR table,
-                                         MAX_ITER, STALL_ITERS, OFFSET
+                                         MAX_ITER, STALL_ITERS, OFFSET, format
 cdone            cores, dispatch         tag, half, stop reason, layers run
 dd               dispatch, sequencer     tag, core, half, stop reason, layers run
 hd_discard       sequencer, cores        core, half (pulse), for a decode that did not converge
-rel              sequencer, release      tag, bypass, slot, core, half
+rel              sequencer, release      tag, bypass, slot, core, half, format
 rdone            release, sequencer      tag, pass, flips, after the last beat's handshake or a failed
                                          check
 hd_free (pulse)  release, cores          core, half
 ch_rd            cores, buffer           slot, soft, set, bank A and B address, bins back after 2 cycles
 chk_raw, out_raw release, buffer         slot, column, data back after 2 cycles
 chk_hd, out_hd   release, cores          one-hot core, half, column, data back after 2 cycles
-brel             dispatch, release       tag, slot, engine, buffer of a converged BF decode
+brel             dispatch, release       tag, slot, engine, buffer, format of a converged BF decode
 bver (pulse)     release, dispatch       tag, pass, when a BF verdict is taken or dropped
 bf_free (pulse)  release, BF engines     engine, buffer, after a BF packet or a failed BF check
 chk_bf, out_bf   release, BF engines     one-hot engine, buffer, column, data back after 2 cycles
@@ -912,7 +1077,8 @@ sticky_wr        sequencer, regs         die, entry, mode (pulse)
 retire (pulse)   regs, sequencer         tag written to ID_RETIRE
 err_* (pulse)    units, regs             DUP_TAG with its tag, STRAY, NO_READ_ID, WRITE_FRAMING
 cfg_*            regs, all               current register values
-st (pulse)       release, stats          weight (rdone flips), on an rdone handshake with pass
+st (pulse)       release, stats          weight (rdone flips) and format, on an rdone handshake with
+                                         pass
 stats_ctl        regs, stats             STATS_CONTROL fields with a write pulse, current value back
 stats_rd         regs, stats             word offset on the AR handshake, snapshot value in t+1
 ================ ======================= ================================================================
@@ -920,8 +1086,9 @@ stats_rd         regs, stats             word offset on the AR handshake, snapsh
 The code
 --------
 
-The code is quasi-cyclic with a 16 x 146 base matrix. Both sizes share the structure and differ
-only in the shifts.
+The code is quasi-cyclic with a 16 x 146 base matrix. Both circulant sizes share the structure
+and differ only in the shifts. 2 KiB codewords use a second code of 8 x 73 at the same Z
+(2 KiB code below).
 
 =========================== ================= ==================
 Parameter                   Full size         Layout build
@@ -1050,8 +1217,8 @@ The edge position pos(e) is 2 x (pair index in the layer) + side, with side 0 fo
 B. Per layer l and lane j the core keeps min1, min2 and idx, and per edge and lane the sign of
 the last check message.
 
-For iteration i = 1 to MAX_ITER and layer l = 0 to 15, every edge e of the layer (column c,
-shift s) and every lane j, with t = (j + s) mod Z:
+For iteration i = 1 to MAX_ITER and layer l = 0 to 15 (0 to 7 for 2 KiB), every edge e of the
+layer (column c, shift s) and every lane j, with t = (j + s) mod Z:
 
 Phase 1, in schedule order::
 
@@ -1077,7 +1244,7 @@ Phase 2, after every edge of the layer went through phase 1::
 
 Then min1_new, min2_new and idx_new are stored for layer l. The layer is clean when parity is
 zero over all Z lanes and no bit flipped. The iteration's syndrome weight adds popcount(parity)
-over its 16 layers.
+over its layers.
 
 Every edge of the first iteration uses an old check message of zero, so nothing of the previous
 codeword leaks in. The stop rules are checked after each layer's phase 2, first match wins:
@@ -1127,7 +1294,7 @@ pls_core_hd_mem       the two hard-decision halves
 
 Without stalls an iteration takes exactly 280 cycles, one per pair. From request to done a
 decode takes one cycle per pair of the layers it ran, plus its stall cycles, plus 28 cycles of
-start and drain.
+start and drain. A 2 KiB decode takes 159 cycles per iteration and 30 of start and drain.
 
 The request carries the codeword format (``s_req_fmt``), and the core keeps it in a register for
 the decode. The issue sequencer and the phase-2 schedule read one table for both codes, with the
@@ -1153,10 +1320,11 @@ then only adds and saturates.
 A 146-bit pending mask is set when a column is read in phase 1 and cleared when phase 2 writes
 it. Phase 1 stalls alone when it reaches a pending column, so the RTL reads every value after
 its write, exactly as the sequential description does. A column written back in one cycle may
-be read from the next cycle on. With the pair order above only the parity column shared by
-consecutive layers can be pending. With the generated table the stall is never reached, because
+be read from the next cycle on. With the 4 KiB pair order above only the parity column shared
+by consecutive layers can be pending. With the generated table the stall is never reached, because
 that column is written back about 12 cycles after the layer's last issue and read no sooner
-than 17 cycles after it. The stall logic is exercised by the issue sequencer's own tests
+than 17 cycles after it. In the 2 KiB schedule consecutive layers also share two information
+columns, and its order keeps them clear of the stall as well (2 KiB code). The stall logic is exercised by the issue sequencer's own tests
 (core_issue_stall_short, core_issue_stall_long), which delay the write back at random. The
 layer that overlaps the stop layer must write no hard decision, so that the released decisions
 are exactly those that the clean window checked.
@@ -1202,7 +1370,8 @@ A decode request is BF-eligible when all of these hold:
 * the read is hard,
 * the job is not a rebuild member,
 * BF_ENABLE is 1,
-* the ingest syndrome weight is at most BF_WEIGHT_LIMIT (equal is eligible).
+* the ingest syndrome weight is at most BF_WEIGHT_LIMIT, or BF_WEIGHT_LIMIT >> 1 for a 2 KiB
+  codeword (equal is eligible).
 
 An eligible request waits for a free engine and never takes a core directly. When the engine
 converges, the check engine recomputes the syndrome and the CRC on its decisions. If both pass,
@@ -1478,15 +1647,11 @@ The other figures are design values. core_budget_z256 checks that one core stays
 cycles per codeword over 256 codewords. Every core test checks that a decode's cycles, less its
 stall cycles, exceed the schedule's pairs by an amount that depends only on the stop layer.
 
-A 2 KiB decode takes 159 cycles per iteration and 30 of start and drain, with no hazard stall
-in any core test (core_stop_2k_z256 and core_budget_2k_z256 report both). The 2 KiB budget of
-614 cycles per codeword therefore holds while the mean stays below 3.67 iterations, and
-core_budget_2k_z256 measures about 444 cycles at raw BER 1e-3.
-
-Convergence needs 16 clean layers in a row, so a codeword corrected in its first iteration
-stops at the end of its second. The 4.3-iteration budget is therefore a mean over mostly
+Convergence needs 16 clean layers in a row (8 for 2 KiB), so a codeword corrected in its first
+iteration stops at the end of its second. The 4.3-iteration budget is therefore a mean over mostly
 two-iteration decodes, and the throughput test covers it on 256 codewords at raw BER 1e-3.
-A soft read carries seven packets, 1,022 beats, and is not part of the throughput target.
+A soft read carries seven packets, 1,022 beats, and is not part of the throughput target. The
+2 KiB budgets are given under 2 KiB codewords.
 
 Builds
 ------
