@@ -13,7 +13,9 @@ given a bound, row F6 by reasoning about the soft wait queues' bound, row F7 whe
 written to reach a cover point, and rows T3 and L1 when the reset input was registered and the
 layout's equivalence check was run without don't-care values. The plan of the bit-flipping tier got the
 same review before its RTL was written (rows DR13 to DR16), and so did the plan of QLC pages
-(rows DR17 to DR21).
+(rows DR17 to DR21) and the plan of 2 KiB codewords (rows DR22 to DR24). Rows D1 and D2 were
+found while the 2 KiB code was designed, D1 by the model's decoding figures and D2 by the
+core's cycle budget.
 Every accepted finding has a fix in the interface or architecture notes. The last column names
 the tests of ``make test``, the runs of ``make model`` and the proofs of ``make formal`` that
 cover it.
@@ -204,6 +206,40 @@ Findings
        staged and stored by the word-1 write, and that write then clears the extension
        staging.
      - top_qlc_ext_window, regs_qlc_entries, regs_table_read_rule, regs_table_read_corners
+   * - DR22
+     - A clean 4 KiB codeword's bypass packet is on the port from 15 to 144 cycles after its
+       last input beat, and a clean 2 KiB codeword behind it has its last beat about 80 cycles
+       after that one. A bypass packet could not take the output from another one, so the 2 KiB packet
+       waited about 66 cycles, and up to 130 more while a decoded packet ran to its TLAST, far
+       past the 24-cycle budget.
+     - major
+     - A bypass packet takes the output from any open packet, the newest first, with at most two
+       bypass packets and one decoded packet open. A decoded packet runs to its TLAST ahead of a
+       newer bypass packet only after data-out back-pressure held a bypass packet.
+     - top_fmt_latency (a clean 2 KiB codeword right behind a clean 4 KiB one with a decoded
+       packet open), release_latency_2k, release_fairness_2k, release_fairness_start_2k,
+       release_mixed_2k, the release checker's a_two_bypass_open_at_most and
+       a_one_decoded_open_at_most, make formal (pls_release, a_newest_first)
+   * - DR23
+     - A 4 KiB write with an early TLAST on beat 72 gives a 73-beat output packet, the length of
+       a whole 2 KiB codeword, and the buffer manager discarded write-path packets by length. The
+       cut codeword would be programmed without parity and read back UNCORRECTABLE.
+     - major
+     - The output TUSER carries the sampled format on every beat and a framing flag on the
+       TLAST beat, and the integration rule has the buffer manager discard a packet on the flag,
+       never by its length.
+     - top_fmt_write_framing, top_fmt_write_edge (early and missing TLAST in both formats, with
+       NS_FORMAT written between codewords), encoder_framing_2k, encoder_framing_mixed,
+       encoder_framing_mixed_z64, the encoder checker's a_beat_format and a_framing_flag
+   * - DR24
+     - A budget correction. The ingest takes a packet's first beat about 7 cycles after the
+       previous TLAST, so with BF on a 2 KiB packet costs about 80 of the 84 cycles per codeword
+       that 11 GB/s allows, and the sense port is about 95% busy rather than 87%.
+     - minor
+     - None needed, because the target is still within reach. The architecture notes name the
+       gap between packets as the first figure to shorten if it is missed.
+     - top_fmt_throughput_bf and top_fmt_throughput_cores, which report the sense port's busy
+       share and the gap between packets
    * - R2-1
      - A job whose die is outside STRIPE_MASK, or a mask with no other die, is rebuilt from
        nothing and all-zero data is released as OK.
@@ -502,3 +538,24 @@ Findings
      - minor
      - The select is an AND-OR over the cores that exist.
      - make pnr (equivalence with X in the RTL not treated as don't care), release unit tests
+   * - D1
+     - The plan put every 2 KiB information column in the four even or the four odd rows. On
+       the model that code failed 639 of 2,000 hard codewords at raw BER 4e-3, against at most
+       20 for the 99% target, with one half of the code stuck on about 40 wrong bits, and
+       floating point failed about as often.
+     - major
+     - Two information columns per pair of consecutive rows, 16 in all, so consecutive layers
+       share two information columns and one parity column. The model then decodes all 2,000
+       at 4e-3, and the schedule still has no hazard stall.
+     - ``make fer`` (2 KiB figures), model_code_test (the placement and the issue timing of the
+       schedule)
+   * - D2
+     - On the fixed bank map columns 0 to 72 fall 32 in bank A and 41 in bank B, so a 2 KiB
+       iteration takes at least 159 pairs, not the 140 of the plan, and a decode has 30 cycles
+       of start and drain instead of 20. The 614-cycle core budget then allows a mean of 3.67
+       iterations at raw BER 1e-3 instead of 4.2.
+     - minor
+     - None needed. The fixed bank map is kept, and the model's mean of 2.53 iterations at
+       1e-3 leaves room.
+     - core_budget_2k_z256 (430.9 cycles per codeword, no hazard stall), model_code_test (no
+       stall for write-back latencies of 1 to 16 cycles)
