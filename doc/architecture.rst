@@ -770,8 +770,9 @@ mixed sizes, and the output engine's checker and proof cover the new open-packet
 Write path
 ^^^^^^^^^^
 
-The encoder takes a codeword's format at its first beat, from the NS_FORMAT bit of the namespace
-on ``s_wr_tuser``, at the same point as CRC_INSERT. A 2 KiB codeword has 65 information beats
+The encoder takes a codeword's format with its first beat, from the NS_FORMAT bit of the
+namespace on ``s_wr_tuser`` as the register file passes it on. CRC_INSERT is taken a cycle later
+from its register, and both follow the same rule for a write around the first beat. A 2 KiB codeword has 65 information beats
 and 8 parity beats, with the CRC in column 64 and the parity of the 2 KiB code. The output TUSER
 is new (row DR23). With two valid lengths a cut packet can have the length of a whole one (a
 4 KiB write with TLAST on beat 72 gives 73 beats), so the encoder sends the sampled format on

@@ -886,8 +886,8 @@ NS_FORMAT holds one bit per namespace index. A job's format is the bit that ``s_
 selects, taken at the descriptor handshake, and the job keeps it until its completion. Every
 read request of the job carries it on ``m_rd_fmt``, its soft read and every rebuild member read
 included, and the job's packets, decodes, release check and data-out packet are all of that
-format. The codeword index on ``s_job_cw`` and ``m_rd_cw`` is passed through as given, so a page
-can hold up to eight 2 KiB codewords. A codeword on the write path takes the bit that
+format. The codeword index on ``s_job_cw`` and ``m_rd_cw`` has 3 bits, enough for the eight
+2 KiB codewords of a 16 KiB page, and is passed through as given. A codeword on the write path takes the bit that
 ``s_wr_tuser`` selects on its first beat, and ``m_wr_tuser`` carries the format taken (see
 Write-path encoder).
 
