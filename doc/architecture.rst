@@ -725,7 +725,9 @@ on average, and needs 2.53 iterations at 1e-3 (``make fer``).
 Consecutive layers now share two information columns and one parity column, where the plan
 allowed only the parity column. The schedule under 2 KiB code orders them so that the generator
 can prove no hazard stall for write-back latencies of 1 to 16 cycles. The core tests measure no
-stall in any 2 KiB decode, and an iteration takes 159 cycles, one per pair.
+stall in any 2 KiB decode (core_stop_2k_z256 and core_budget_2k_z256 report it), and the closest
+read of a shared column comes 7 cycles after its write-back, against 5 in the 4 KiB schedule. An
+iteration therefore takes 159 cycles, one per pair.
 
 Decoders
 ^^^^^^^^
@@ -1321,12 +1323,13 @@ then only adds and saturates.
 A 146-bit pending mask is set when a column is read in phase 1 and cleared when phase 2 writes
 it. Phase 1 stalls alone when it reaches a pending column, so the RTL reads every value after
 its write, exactly as the sequential description does. A column written back in one cycle may
-be read from the next cycle on. With the 4 KiB pair order above only the parity column shared
-by consecutive layers can be pending. With the generated table the stall is never reached, because
-that column is written back about 12 cycles after the layer's last issue and read no sooner
-than 17 cycles after it. In the 2 KiB schedule consecutive layers also share two information
-columns, and its order keeps them clear of the stall as well (2 KiB code). The stall logic is exercised by the issue sequencer's own tests
-(core_issue_stall_short, core_issue_stall_long), which delay the write back at random. The
+be read from the next cycle on. With the pair order above only the parity column shared by
+consecutive layers can be pending in a 4 KiB decode, and in a 2 KiB decode also the two shared
+information columns. With the generated tables the stall is never reached, because such a
+column is written back about 12 cycles after the layer's last issue and read no sooner than 17
+cycles after it (19 in a 2 KiB decode). The stall logic is exercised by the issue sequencer's own
+tests (core_issue_stall_short, core_issue_stall_long and their 2 KiB runs), which delay the
+write back at random. The
 layer that overlaps the stop layer must write no hard decision, so that the released decisions
 are exactly those that the clean window checked.
 
