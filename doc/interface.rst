@@ -888,9 +888,9 @@ selects, taken at the descriptor handshake, and the job keeps it until its compl
 read request of the job carries it on ``m_rd_fmt``, its soft read and every rebuild member read
 included, and the job's packets, decodes, release check and data-out packet are all of that
 format. The codeword index on ``s_job_cw`` and ``m_rd_cw`` has 3 bits, enough for the eight
-2 KiB codewords of a 16 KiB page, and is passed through as given. A codeword on the write path takes the bit that
-``s_wr_tuser`` selects on its first beat, and ``m_wr_tuser`` carries the format taken (see
-Write-path encoder).
+2 KiB codewords of a 16 KiB page, and is passed through as given. A codeword on the write path
+takes the bit that ``s_wr_tuser`` selects on its first beat, and ``m_wr_tuser`` carries the
+format taken (see Write-path encoder).
 
 NS_FORMAT resets to 0, so every job and written codeword is 4 KiB until firmware sets a bit.
 Firmware that never writes it sees the packets, statuses and register values of release 1.1,
