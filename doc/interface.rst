@@ -1427,9 +1427,9 @@ Where requests meet
 | waiting member and the job at the  | head, which then goes first (see Bounded waits)                |
 | head of the job queue              |                                                                |
 +------------------------------------+----------------------------------------------------------------+
-| bypass and decoded packets ready   | the newest open packet first, except after back-pressure, when |
-| or open                            | the decoded packet and then the older bypass packet run to     |
-|                                    | their TLASTs (see Decoded data out)                            |
+| bypass and decoded packets ready   | the newest open packet first, and after back-pressure a bypass |
+| or open                            | packet that has not started waits for the finish rule (see     |
+|                                    | Decoded data out)                                              |
 +------------------------------------+----------------------------------------------------------------+
 | completions of different jobs      | order free                                                     |
 +------------------------------------+----------------------------------------------------------------+
