@@ -215,7 +215,8 @@ Findings
      - major
      - A bypass packet takes the output from any open packet, the newest first, with at most two
        bypass packets and one decoded packet open. A decoded packet runs to its TLAST ahead of a
-       newer bypass packet only after data-out back-pressure held a bypass packet.
+       bypass packet that has not started only after data-out back-pressure held a bypass
+       packet.
      - top_fmt_latency (a clean 2 KiB codeword right behind a clean 4 KiB one with a decoded
        packet open), release_latency_2k, release_fairness_2k, release_fairness_start_2k,
        release_mixed_2k, the release checker's a_two_bypass_open_at_most and
