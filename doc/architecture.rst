@@ -761,14 +761,12 @@ bypass release while two bypass packets are open. A 2 KiB bypass packet of 65 be
 the next codeword's last sense beat, so with data out ready each error-free codeword keeps its
 24-cycle budget in mixed traffic.
 
-The rule that lets a decoded packet run to its TLAST (rows R2-4 and F1) now applies only after
-back-pressure. When data out is valid and not ready in a cycle in which a bypass packet is open
-or taken, the next bypass TLAST holds back every bypass packet that has not started until the
-other open bypass packet and the decoded packet, open or ready to start, have sent their TLASTs.
-The open packets still go newest first. Where the old rule finished a decoded packet at every
-bypass TLAST with another bypass waiting, it would again hold the 2 KiB packet of the case
-above. The interface's release bounds were worked out again for
-mixed sizes, and the output engine's checker and proof cover the new open-packet counts.
+The rule that lets a decoded packet run to its TLAST (rows R2-4 and F1) now applies only where
+data-out back-pressure held a bypass packet. The output then keeps the order of release 1.1:
+waiting bypass packets leave in the order they arrived, a bypass packet takes the port only from
+the decoded packet, and the decoded packet runs to its TLAST before a second bypass packet in a
+row. The interface's release bounds were worked out again for mixed sizes, and the output
+engine's checker and proof cover the new open-packet counts.
 
 Write path
 ^^^^^^^^^^
@@ -961,10 +959,9 @@ The output engine keeps two queues of two entries, one for bypass releases and o
 decoded releases, and issues one column per cycle into a 4-entry beat FIFO. The two read cycles
 count against the FIFO, so at most four beats are issued and not yet out, and a beat is issued
 only after the beat four places ahead of it has left. Beats of the newest open packet are
-issued first. After data-out back-pressure the next bypass TLAST holds back the bypass packets
-that have not started until the other open bypass packet and the decoded packet, open or not yet
-started, have sent their TLASTs (see Release and output under 2 KiB codewords). The rule covers
-a decoded packet that has not started too, because bypass packets that follow one another under back-pressure would
+issued first, and after data-out back-pressure the order of release 1.1 applies (see Release and
+output under 2 KiB codewords). The run to the decoded TLAST covers a decoded packet that has not
+started too, because bypass packets that follow one another under back-pressure would
 otherwise hold it, and its job's completion, until the clean traffic ended. With the check
 engine idle and room in the decoded queue, a passed 4 KiB release is queued 157 cycles after its
 request, which is 146 column reads and the check pipeline.
