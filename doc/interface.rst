@@ -895,8 +895,7 @@ format taken (see Write-path encoder).
 NS_FORMAT resets to 0, so every job and written codeword is 4 KiB until firmware sets a bit.
 Firmware that never writes it sees the packets, statuses and register values of release 1.1,
 apart from ID (version 1.2) and CAPABILITY.FORMAT_2K, and ``m_rd_fmt`` and the FMT bit of
-``m_wr_tuser`` stay 0. Only the interleaving of data-out beats differs, in the two cases given
-under Decoded data out.
+``m_wr_tuser`` stay 0.
 
 The format is sampled at two points. With H the cycle of an NS_FORMAT write's later handshake:
 
@@ -1430,9 +1429,9 @@ Where requests meet
 | waiting member and the job at the  | head, which then goes first (see Bounded waits)                |
 | head of the job queue              |                                                                |
 +------------------------------------+----------------------------------------------------------------+
-| bypass and decoded packets ready   | the newest open packet first, and after back-pressure a bypass |
-| or open                            | packet that has not started waits for the finish rule (see     |
-|                                    | Decoded data out)                                              |
+| bypass and decoded packets ready   | the newest open packet first while data out is not             |
+| or open                            | back-pressured, and the order of release 1.1 after             |
+|                                    | back-pressure (see Decoded data out)                           |
 +------------------------------------+----------------------------------------------------------------+
 | completions of different jobs      | order free                                                     |
 +------------------------------------+----------------------------------------------------------------+
