@@ -214,11 +214,12 @@ Findings
        past the 24-cycle budget.
      - major
      - A bypass packet takes the output from any open packet, the newest first, with at most two
-       bypass packets and one decoded packet open. A decoded packet runs to its TLAST ahead of a
-       bypass packet that has not started only after data-out back-pressure held a bypass
-       packet.
+       bypass packets and one decoded packet open. The run of a decoded packet to its TLAST,
+       and the rest of the order of release 1.1, apply only where data-out back-pressure held a
+       bypass packet.
      - top_fmt_latency (a clean 2 KiB codeword right behind a clean 4 KiB one with a decoded
-       packet open), release_latency_2k, release_fairness_2k, release_fairness_start_2k,
+       packet open), top_bypass_between_beats (the order of release 1.1 after back-pressure),
+       release_latency_2k, release_fairness_2k, release_fairness_start_2k,
        release_mixed_2k, the release checker's a_two_bypass_open_at_most and
        a_one_decoded_open_at_most, make formal (pls_release, a_newest_first)
    * - DR23
