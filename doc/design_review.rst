@@ -209,9 +209,9 @@ Findings
    * - DR22
      - A clean 4 KiB codeword's bypass packet is on the port from 15 to 144 cycles after its
        last input beat, and a clean 2 KiB codeword behind it has its last beat about 80 cycles
-       after that one. A bypass packet could not take the output from another one, so the 2 KiB packet
-       waited about 66 cycles, and up to 130 more while a decoded packet ran to its TLAST, far
-       past the 24-cycle budget.
+       after that one. A bypass packet could not take the output from another one, so the
+       2 KiB packet waited about 66 cycles, and up to 130 more while a decoded packet ran to its
+       TLAST, far past the 24-cycle budget.
      - major
      - A bypass packet takes the output from any open packet, the newest first, with at most two
        bypass packets and one decoded packet open. The run of a decoded packet to its TLAST,
@@ -219,9 +219,9 @@ Findings
        bypass packet.
      - top_fmt_latency (a clean 2 KiB codeword right behind a clean 4 KiB one with a decoded
        packet open), top_bypass_between_beats (the order of release 1.1 after back-pressure),
-       release_latency_2k, release_fairness_2k, release_fairness_start_2k,
-       release_mixed_2k, the release checker's a_two_bypass_open_at_most and
-       a_one_decoded_open_at_most, make formal (pls_release, a_newest_first)
+       release_latency_2k, release_fairness_2k, release_fairness_start_2k, release_mixed_2k,
+       the release checker's a_two_bypass_open_at_most and a_one_decoded_open_at_most, make
+       formal (pls_release, a_newest_first)
    * - DR23
      - A 4 KiB write with an early TLAST on beat 72 gives a 73-beat output packet, the length of
        a whole 2 KiB codeword, and the buffer manager discarded write-path packets by length. The
