@@ -281,7 +281,7 @@ Bit             Set when
 =============== ===================================================================
 DUP_TAG         a descriptor arrives with a tag that is still active
 STRAY           a sense packet is dropped because it matches no outstanding read
-WRITE_FRAMING   a write-path input TLAST is not on beat 129
+WRITE_FRAMING   a write-path input TLAST is not on the last information beat of the format
 NO_READ_ID      a read found no usable read ID for its tag
 =============== ===================================================================
 
