@@ -314,10 +314,11 @@ module pls_release_formal #(
   end
 
   // FAIRNESS
-  // The rule applies at a bypass TLAST issued after back-pressure held a bypass packet, with a
-  // decoded packet open or queued to start.
-  wire fair_start = dut.u_out.bypass_end && dut.u_out.decoded_waiting
-      && dut.u_out.held_reg && !dut.u_out.decoded_head_member;
+  // The rule applies at a bypass TLAST with another bypass packet waiting, after back-pressure
+  // held a bypass packet or where that packet is 4 KiB and has not started, and a decoded
+  // packet open or queued to start.
+  wire fair_start = dut.u_out.bypass_end && dut.u_out.decoded_waiting && dut.u_out.another_bypass
+      && (dut.u_out.held_reg || dut.u_out.waiting_4k_fresh) && !dut.u_out.decoded_head_member;
   wire all_ready = m_data_tready && m_rdone_ready && m_fdone_ready;
   reg fair_reg;
   reg [`PLS_TAG_W-1:0] fair_tag_reg;
@@ -438,10 +439,23 @@ module pls_release_formal #(
   assert property (@(posedge clk) !(rst_n && dut.u_out.bypass_count_reg != 2'd0
       && dut.u_out.old_started) || !dut.u_out.issue_decoded);
 
-  // Without the finish rule in force, a newer bypass packet goes ahead of the older one.
+  // Without back-pressure a newer 2 KiB bypass packet goes ahead of the older one.
   a_newest_bypass_first :
   assert property (@(posedge clk) !(rst_n && dut.u_out.bypass_count_reg == 2'd2
-      && !dut.u_out.finish_bypass_reg && !dut.u_out.hold_for_decoded) || dut.u_out.bypass_pick_new);
+      && dut.u_out.bypass_new[0] && !dut.u_out.held_reg
+      && !dut.u_out.hold_for_decoded) || dut.u_out.bypass_pick_new);
+
+  // Only a 2 KiB packet takes the port from another bypass packet, so 4 KiB packets alone keep
+  // at most one bypass packet and one decoded packet open.
+  a_bypass_over_bypass_2k :
+  assert property (@(posedge clk) !(rst_n && dut.u_out.bypass_count_reg == 2'd2
+      && dut.u_out.new_started) || dut.u_out.bypass_new[0]);
+
+  // Otherwise bypass packets that have not started go in arrival order.
+  a_arrival_order :
+  assert property (@(posedge clk) !(rst_n && dut.u_out.bypass_count_reg == 2'd2
+      && (dut.u_out.held_reg || !dut.u_out.bypass_new[0]) && !dut.u_out.new_started)
+      || !dut.u_out.bypass_pick_new);
 
 
   // STRENGTHENING INVARIANTS
@@ -580,7 +594,7 @@ module pls_release_formal #(
         ok_bypass = 1'b0;
       end
     end
-    if (dut.u_out.finish_bypass_reg && dut.u_out.bypass_count_reg == 2'd0) ok_bypass = 1'b0;
+    if (dut.u_out.held_reg && dut.u_out.bypass_count_reg == 2'd0) ok_bypass = 1'b0;
 
     // decoded queue
     for (item = 0; item < 2; item = item + 1) begin

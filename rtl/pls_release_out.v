@@ -131,13 +131,14 @@ module pls_release_out #(
 
   // BYPASS PACKETS
   // Two entries, each with its own column. Entry 0 is the older packet, and entry 1 holds a
-  // second one while the first is still open. The newer packet is issued first, so an entry 1
-  // packet ends before entry 0 goes on, except under the finish rule below.
+  // second one while the first is still open. A newer 2 KiB packet is issued first, except under
+  // back-pressure as described at the beat issue below.
   reg [2*BYPASS_W-1:0] bypass_queue_reg;
   reg [2*`PLS_COL_W-1:0] bypass_col_reg;
   reg [1:0] bypass_count_reg;
   wire bypass_pick_new;  // entry 1 is issued, else entry 0
   wire bypass_end;
+  wire [1:0] bypass_count_next = bypass_count_reg + {1'b0, bypass_push} - {1'b0, bypass_end};
 
   wire [BYPASS_W-1:0] bypass_old = bypass_queue_reg[0+:BYPASS_W];
   wire [BYPASS_W-1:0] bypass_new = bypass_queue_reg[BYPASS_W+:BYPASS_W];
@@ -159,13 +160,13 @@ module pls_release_out #(
     if (!rst_n) begin
       bypass_count_reg <= 2'd0;
     end else begin
-      bypass_count_reg <= bypass_count_reg + {1'b0, bypass_push} - {1'b0, bypass_end};
+      bypass_count_reg <= bypass_count_next;
     end
   end
 
   // A push lands in entry 0 when the queue is empty or its only packet ends in that cycle,
-  // and in entry 1 otherwise. When entry 0 ends under the finish rule, entry 1 moves down
-  // with its column.
+  // and in entry 1 otherwise. When entry 0 ends ahead of entry 1, as it does under
+  // back-pressure, entry 1 moves down with its column.
   always @(posedge clk) begin
     if (!rst_n) begin
       bypass_col_reg <= {(2 * `PLS_COL_W) {1'b0}};
@@ -235,17 +236,18 @@ module pls_release_out #(
   end
 
   // BEAT ISSUE
-  // The newest open packet goes first, and a bypass packet takes the stream between any two
-  // beats from the other bypass packet or from the decoded packet. Under back-pressure further
-  // releases arrive before the open packets end, and newest first could then starve the older
-  // ones. So once data out has been back-pressured while a bypass packet was open, the bypass
-  // TLAST that follows holds back every bypass packet that has not started, until the other
-  // open bypass packet and the decoded packet at the queue head, open or not, have sent their
-  // TLASTs. The open packets still go newest first.
+  // The release 1.1 order is the base. A bypass packet takes the stream between any two beats
+  // from the decoded packet, bypass packets start in arrival order, and a bypass TLAST with
+  // another bypass packet waiting lets the decoded packet at the queue head, open or not, run
+  // to its TLAST first (the finish rule). A 2 KiB bypass packet can arrive while another bypass
+  // packet is open, so without back-pressure it goes first and takes the stream from that
+  // packet too. Without back-pressure the finish rule starts only for a waiting 4 KiB packet
+  // that has not started, as in release 1.1. Once data out has held a beat while a bypass
+  // packet was open or queued, the release 1.1 order applies to every format until no bypass
+  // packet is left. A started packet is never overtaken by one that has not started.
   reg [`PLS_COL_W-1:0] decoded_col_reg;
-  reg held_reg;  // a bypass beat was held since the last bypass TLAST
+  reg held_reg;  // data out held a beat since the bypass queue was last empty
   reg finish_decoded_reg;
-  reg finish_bypass_reg;  // entry 0 runs to its TLAST before entry 1
   reg [PTR_W:0] fifo_count_reg;
   reg [1:0] read_valid_reg;
   wire head_valid;
@@ -259,9 +261,10 @@ module pls_release_out #(
   wire old_started = bypass_col_reg[0+:`PLS_COL_W] != {`PLS_COL_W{1'b0}};
   wire new_started = bypass_col_reg[`PLS_COL_W+:`PLS_COL_W] != {`PLS_COL_W{1'b0}};
   wire hold_for_decoded = finish_decoded_reg && decoded_waiting;
+  wire another_bypass = bypass_count_reg == 2'd2 || bypass_push;
   wire old_ready = bypass_waiting && (old_started || !hold_for_decoded);
   wire new_ready = bypass_count_reg == 2'd2
-      && (new_started || (!hold_for_decoded && !finish_bypass_reg));
+      && (new_started || (!hold_for_decoded && !held_reg && bypass_new[0]));
   wire pick_bypass = old_ready || new_ready;
 
   assign bypass_pick_new = new_ready;
@@ -274,6 +277,11 @@ module pls_release_out #(
   wire issue_decoded = !pick_bypass && decoded_waiting && (decoded_head_member || credit);
   wire decoded_end = issue_decoded && decoded_end_col;
   wire bypass_held = bypass_waiting && out_valid && !m_data_tready;
+  wire waiting_4k_fresh = bypass_count_reg == 2'd2
+      ? (bypass_pick_new ? !bypass_old[0] && !old_started : !bypass_new[0] && !new_started)
+      : !bypass_fmt;  // the bypass packet left waiting is 4 KiB and has not started
+  wire finish_start = bypass_end && another_bypass && decoded_waiting
+      && (held_reg || waiting_4k_fresh);
 
   assign bypass_issue = issue_bypass;
   assign bypass_end   = issue_bypass && bypass_end_col;
@@ -284,7 +292,6 @@ module pls_release_out #(
       decoded_col_reg <= {`PLS_COL_W{1'b0}};
       held_reg <= 1'b0;
       finish_decoded_reg <= 1'b0;
-      finish_bypass_reg <= 1'b0;
     end else begin
       if (decoded_end) begin
         decoded_col_reg <= {`PLS_COL_W{1'b0}};
@@ -292,7 +299,7 @@ module pls_release_out #(
         decoded_col_reg <= decoded_col_reg + 1'b1;
       end
 
-      if (bypass_end) begin
+      if (bypass_count_next == 2'd0) begin
         held_reg <= 1'b0;
       end else if (bypass_held) begin
         held_reg <= 1'b1;
@@ -300,14 +307,8 @@ module pls_release_out #(
 
       if (decoded_end) begin
         finish_decoded_reg <= 1'b0;
-      end else if (bypass_end && held_reg && decoded_waiting) begin
+      end else if (finish_start) begin
         finish_decoded_reg <= 1'b1;
-      end
-
-      if (bypass_end_old) begin
-        finish_bypass_reg <= 1'b0;
-      end else if (bypass_end_new && held_reg) begin
-        finish_bypass_reg <= 1'b1;
       end
     end
   end

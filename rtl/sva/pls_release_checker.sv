@@ -62,6 +62,7 @@ module pls_release_checker #(
     input wire                        verdict_member,
     input wire                        out_bypass_end,
     input wire                        out_held,
+    input wire                        out_another_bypass,
     input wire                        out_decoded_waiting,
     input wire                        out_decoded_head_member,
     input wire [      `PLS_TAG_W-1:0] out_decoded_head_tag,
@@ -478,14 +479,17 @@ module pls_release_checker #(
       s_brel_valid && s_rel_valid && !s_rel_bypass && frel_take);
 
   // FAIRNESS
-  // From a bypass TLAST issued after back-pressure held a bypass packet, with a decoded packet
-  // open or queued to start, the decoded TLAST leaves within FAIR_BOUND cycles in which data out
-  // and both done ports are ready, the other open bypass packet going first. The formal proof
+  // From a bypass TLAST with another bypass packet waiting, after back-pressure held a bypass
+  // packet or where that packet is 4 KiB and has not started, and with a decoded packet open or
+  // queued to start, the decoded TLAST leaves within
+  // FAIR_BOUND cycles in which data out and both done ports are ready, the other open bypass
+  // packet going first. The formal proof
   // gives the bound as four cycles per column of the two packets plus FAIR_SLACK.
   localparam integer FAIR_SLACK = 16;
   localparam integer FAIR_BOUND = 4 * (`PLS_INFO_COLS + `PLS_COLS) + FAIR_SLACK;
 
-  wire fair_start = out_bypass_end && out_decoded_waiting && out_held && !out_decoded_head_member;
+  wire fair_start = out_bypass_end && out_decoded_waiting && out_another_bypass
+      && (out_held || pls_release.u_out.waiting_4k_fresh) && !out_decoded_head_member;
   wire all_ready = m_data_tready && m_rdone_ready && m_fdone_ready;
   logic fair;
   logic [`PLS_TAG_W-1:0] fair_tag;
@@ -598,10 +602,29 @@ module pls_release_checker #(
   cover property (@(posedge clk) disable iff (!rst_n || !started)
       open_bypass_count == 2 && open_decoded_count == 1);
 
-  c_finish_older_bypass :
+  // Bypass packets that have not started go in arrival order, except that without
+  // back-pressure a newer 2 KiB packet goes first.
+  a_arrival_order :
+  assert property (disable iff (!rst_n || !started)
+                   (pls_release.u_out.held_reg || !pls_release.u_out.bypass_new[0])
+      && pls_release.u_out.bypass_count_reg == 2'd2 && !pls_release.u_out.new_started
+      |-> !pls_release.u_out.bypass_pick_new);
+
+  a_bypass_over_bypass_2k :
+  assert property (disable iff (!rst_n || !started)
+                   pls_release.u_out.bypass_count_reg == 2'd2 && pls_release.u_out.new_started
+      |-> pls_release.u_out.bypass_new[0]);
+
+  a_newest_2k_first :
+  assert property (disable iff (!rst_n || !started)
+                   !pls_release.u_out.held_reg && pls_release.u_out.bypass_new[0]
+      && pls_release.u_out.bypass_count_reg == 2'd2 && !pls_release.u_out.hold_for_decoded
+      |-> pls_release.u_out.bypass_pick_new);
+
+  c_held_older_bypass_first :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
-      pls_release.u_out.finish_bypass_reg && pls_release.u_out.bypass_count_reg == 2'd2
-      && pls_release.u_out.issue_bypass);
+      pls_release.u_out.held_reg && pls_release.u_out.bypass_count_reg == 2'd2
+      && pls_release.u_out.issue_bypass && !pls_release.u_out.bypass_pick_new);
 
   c_bypass_2k_preempts_bypass :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
@@ -748,6 +771,7 @@ bind pls_release pls_release_checker #(
     .verdict_member(verdict_member),
     .out_bypass_end(u_out.bypass_end),
     .out_held(u_out.held_reg),
+    .out_another_bypass(u_out.another_bypass),
     .out_decoded_waiting(u_out.decoded_waiting),
     .out_decoded_head_member(u_out.decoded_head_member),
     .out_decoded_head_tag(u_out.decoded_head_tag),

@@ -344,6 +344,9 @@ module tb_release #(
   int dr22_latency_max = 0;
   bit newest_timed = 1'b0;  // a bypass is timed also while another one is open
   int refused = 0;  // bypass requests that waited at the port
+  bit data_hold = 1'b0;  // data out not ready while set
+  int trace_tags[$];  // tag of every data-out beat of a held_order round
+  int held_rounds = 0;  // held_order rounds that gave the release 1.1 order
 
   function automatic int info_cols_of(input bit fmt);
     return fmt ? `PLS_INFO_COLS_2K : InfoCols;
@@ -423,6 +426,32 @@ module tb_release #(
           && jobs[other].requested < jobs[tag].requested && jobs[other].requested < cutoff
           && jobs[other].beats < job_info_cols(other))
         return other;
+    end
+    return -1;
+  endfunction
+
+  // Another bypass packet for data out was taken before the cutoff and has not ended.
+  function automatic bit other_bypass_open(input int tag, input longint cutoff);
+    for (int other = 0; other < Tags; other++) begin
+      if (other != tag && jobs[other].active && jobs[other].kind == KindBypass
+          && jobs[other].requested < cutoff && jobs[other].beats < job_info_cols(other))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // An older bypass packet for data out has not started although back-pressure held data out
+  // after it was taken and before the cutoff, a cycle before the given packet's first issue.
+  // The bypass queue has not been empty since, so the release 1.1 order was in force.
+  function automatic int older_held_waiting(input int tag, input longint cutoff);
+    for (int other = 0; other < Tags; other++) begin
+      if (other != tag && jobs[other].active && jobs[other].kind == KindBypass
+          && jobs[other].beats == 0 && jobs[other].requested < jobs[tag].requested) begin
+        foreach (held_cycles[index]) begin
+          if (held_cycles[index] > jobs[other].requested && held_cycles[index] < cutoff)
+            return other;
+        end
+      end
     end
     return -1;
   endfunction
@@ -736,9 +765,10 @@ module tb_release #(
 
         // Stream order is issue order, and a TLAST is issued only after the beat OutputAhead
         // places ahead of it has left, so anything seen by that beat's cycle came before the
-        // TLAST's issue. Where back-pressure surely held a bypass packet before a bypass TLAST,
-        // no bypass packet may start until the decoded packet then open, or queued in
-        // fairness_start, and the older bypass packet have ended.
+        // TLAST's issue. Where back-pressure surely held a bypass packet before a bypass TLAST
+        // and another bypass packet waits, no bypass packet may start until the decoded packet
+        // then open, or queued in fairness_start, and the older bypass packet have ended. Under
+        // back-pressure a bypass packet never starts ahead of an older one.
         if (finish_tag >= 0 && tag != finish_tag && jobs[tag].beats == 0) begin
           fail($sformatf("tag %0d started before decoded tag %0d finished", tag, finish_tag));
           finish_tag = -1;
@@ -756,6 +786,11 @@ module tb_release #(
           finish_old = -1;
         end
         if (tag == finish_old && m_data_tlast) finish_old = -1;
+        if (jobs[tag].kind == KindBypass && jobs[tag].beats == 0 && out_cycles[0] >= 0
+            && older_held_waiting(tag, out_cycles[0]) >= 0) begin
+          fail($sformatf("bypass tag %0d started under back-pressure before older tag %0d", tag,
+                         older_held_waiting(tag, out_cycles[0])));
+        end
         if (jobs[tag].kind == KindBypass && jobs[tag].beats == 0 && open_decoded() >= 0)
           preemptions++;
         if (jobs[tag].kind == KindBypass && jobs[tag].beats == 0) begin
@@ -768,7 +803,7 @@ module tb_release #(
           end
         end
         if (jobs[tag].kind == KindBypass && m_data_tlast && out_cycles[0] >= 0
-            && held_before(tag, out_cycles[0])) begin
+            && held_before(tag, out_cycles[0]) && other_bypass_open(tag, out_cycles[0])) begin
           if (open_decoded() >= 0) begin
             finish_tag = open_decoded();
             fairness_events++;
@@ -821,6 +856,7 @@ module tb_release #(
         if (m_data_tlast && jobs[tag].fmt) packets_2k++;
         if (m_data_tuser != m_data_tid) fail("TUSER differs from TID");
         check_open_packet(tag);
+        trace_tags.push_back(tag);
         jobs[tag].beats++;
         if (m_data_tlast && jobs[tag].kind == KindBypass) bypass_open--;
       end
@@ -914,7 +950,7 @@ module tb_release #(
   end
 
   always @(negedge clk) begin
-    m_data_tready <= $urandom_range(99) < data_ready_percent;
+    m_data_tready <= !data_hold && $urandom_range(99) < data_ready_percent;
     m_rdone_ready <= $urandom_range(99) < rdone_ready_percent;
     m_fdone_ready <= $urandom_range(99) < rdone_ready_percent;
   end
@@ -1365,6 +1401,52 @@ module tb_release #(
   // out always ready. The 2 KiB release comes a 2 KiB sense packet and the ingest's gap after
   // the 4 KiB one, and now and then a third release follows as closely, so that two bypass
   // packets and a decoded one are open. Every bypass first beat is timed.
+  // A decoded packet is open when data out stops, and two bypass releases come while it is held.
+  // The release 1.1 order must follow: the older bypass packet between two decoded beats, then
+  // the decoded packet to its TLAST because the newer one waits, then the newer one.
+  task automatic run_held_order();
+    fail_percent = 0;
+    fmt_forced = 1'b1;
+    for (int round = 0; round < requests; round++) begin
+      int decoded_tag;
+      int first_tag;
+      int second_tag;
+      int run_tags[$];
+      int run_beats[$];
+      wait_drained();
+      trace_tags.delete();
+      @(negedge clk);
+      next_fmt = round % 4 == 3;
+      send_request(KindDecoded, 1'b0, 1'b1);
+      decoded_tag = last_tag;
+      while (jobs[decoded_tag].beats < 1 + round % 6) @(negedge clk);
+      data_hold = 1'b1;
+      next_fmt = round % 4 == 2;
+      send_request(KindBypass, 1'b0, 1'b1);
+      first_tag = last_tag;
+      repeat (round % 5) @(negedge clk);
+      next_fmt = round % 4 == 1;
+      send_request(KindBypass, 1'b0);
+      second_tag = last_tag;
+      repeat (20) @(negedge clk);
+      data_hold = 1'b0;
+      wait_drained();
+      foreach (trace_tags[index]) begin
+        if (run_tags.size() == 0 || run_tags[$] != trace_tags[index]) begin
+          run_tags.push_back(trace_tags[index]);
+          run_beats.push_back(0);
+        end
+        run_beats[$]++;
+      end
+      if (run_tags.size() != 4 || run_tags[0] != decoded_tag || run_tags[1] != first_tag
+          || run_tags[2] != decoded_tag || run_tags[3] != second_tag)
+        fail($sformatf("round %0d: data-out runs of tags %p (%p beats), expected %0d, %0d, %0d, %0d",
+                       round, run_tags, run_beats, decoded_tag, first_tag, decoded_tag,
+                       second_tag));
+      else held_rounds++;
+    end
+  endtask
+
   task automatic run_dr22();
     fail_percent = 0;
     newest_timed = 1'b1;
@@ -1598,6 +1680,7 @@ module tb_release #(
           "bf_stream": run_bf_stream();
           "open_wait": run_open_wait();
           "dr22": run_dr22();
+          "held_order": run_held_order();
           default: run_mixed();
         endcase
         wait_drained();
@@ -1636,6 +1719,7 @@ module tb_release #(
     if (preempt_checked > 0)
       $display("METRIC release_bypass_latency_streaming_max %0d", preempt_max);
     if (dr22_checked > 0) $display("METRIC release_bypass_latency_behind_bypass_max %0d", dr22_latency_max);
+    if (test_name == "held_order") $display("INFO %0d rounds in the release 1.1 order", held_rounds);
     if (errors == 0) begin
       $display(
           "PASS release %s formats: %0d packets of 2 KiB sent whole, %0d 2 KiB reports (%0d pass, %0d fail), %0d bypass packets started beside another open one, %0d timed behind an open bypass packet (worst %0d cycles), %0d older bypass packets finished first",
