@@ -950,42 +950,43 @@ for a 2 KiB one. TID and TUSER both carry the job tag on every beat. A codeword 
 carries the raw sense-0 bits. A decoded or rebuilt codeword carries the bits that passed the
 release check, and a rebuilt codeword has the format of its job.
 
-At most three packets are open at once: two released as read (bypass) and one decoded. The
-newest open packet is sent first. A bypass packet takes the port between any two beats from the
-decoded packet and from the other bypass packet, and the packet it took the port from resumes
-after its TLAST. Beats of the open packets therefore interleave, and a receiver separates them
-by TID. Decoded packets leave in the order in which their release checks pass, and one is ready
-to start once its check has passed and every release checked before it has left the output
-engine. The release port takes a bypass release while fewer than two bypass packets are open
-(their TLAST not yet issued), and holds it otherwise.
+At most three packets are open at once: two released as read (bypass) and one decoded. Beats of
+the open packets interleave, and a receiver separates them by TID. Decoded packets leave in the
+order in which their release checks pass, and one is ready to start once its check has passed
+and every release checked before it has left the output engine. The release port takes a bypass
+release while fewer than two bypass packets are open or waiting (their TLAST not yet issued),
+and holds it otherwise.
 
-Back-pressure adds one rule, the finish rule. When data out is valid and not ready in a cycle in
-which a bypass packet is open or taken, the next bypass TLAST holds back every bypass packet that
-has not started until the other open bypass packet and the decoded packet that is open or ready
-to start have sent their TLASTs. The open packets still go newest first, so the other bypass
-packet goes before the decoded one if it opened later. Without this rule, bypass releases that
-keep arriving while back-pressure slows the port could hold the older packets without bound.
+The beat order is that of release 1.1, with one exception for 2 KiB bypass packets:
+
+- A bypass packet takes the port between any two beats from the decoded packet, which resumes
+  after the bypass TLAST.
+- Bypass packets start in the order in which they were taken, and one that has not started
+  never takes the port from one that has.
+- When a bypass TLAST is issued with another bypass packet waiting, the decoded packet that is
+  open or ready to start runs to its TLAST before that packet starts (the finish rule). Without
+  it, bypass releases arriving back to back could hold a decoded packet without bound.
+- The exception: a 2 KiB bypass packet taken while another bypass packet is open goes first and
+  takes the port from that packet, which resumes after its TLAST. The finish rule starts only
+  where the packet left waiting is 4 KiB and has not started, and a 2 KiB packet waits while
+  the rule is in force.
+
+The exception applies only while data out has not been back-pressured. When data out is valid
+and not ready in a cycle in which a bypass packet is open or waiting, the release 1.1 order
+applies to both sizes until no bypass packet is open or waiting. A stream of 4 KiB codewords
+only therefore gives the packets, contents and beat order of release 1.1, with at most two
+packets open.
 
 An error-free codeword (zero syndrome, CRC passes) of either size puts its first beat out within
 24 cycles of its last input beat when the data-out port is ready, also right behind a 4 KiB or
-2 KiB bypass packet and with a decoded packet open. This holds while its release finds fewer
-than two bypass packets open and no back-pressure has come since the last bypass TLAST. The
-sense port gives both for clean codewords in sequence, because a 2 KiB packet of 65 beats ends
-before the next codeword's last sense beat (at least 73 beats and the ingest's gap later). A
-rebuild member released as read is added to the accumulator through the bypass path, so it
-counts as an open bypass packet for these rules.
-
-With only 4 KiB codewords the packets and their contents are those of release 1.1. The order
-of the beats differs from release 1.1 in two cases, both outside the latency rule above:
-
-- A bypass release taken while another bypass packet is open now takes the port from it. In
-  release 1.1 it waited for that packet's TLAST. Two 4 KiB bypass releases come this close only
-  when the sequencer holds an ingest result behind other events.
-- The decoded packet runs to its TLAST ahead of a waiting bypass packet only under the finish
-  rule, after back-pressure. Release 1.1 did so at every bypass TLAST with another bypass
-  packet waiting.
-- Two bypass releases taken while the port is held start newest first, so the later one goes
-  out first. Release 1.1 sent them in the order taken.
+2 KiB bypass packet and with a decoded packet open. This holds while the finish rule is not in
+force and data out has not been back-pressured since no bypass packet was last open or waiting.
+Its release must also find no other bypass packet waiting to start, and for a 4 KiB codeword no
+other bypass packet open. The sense port gives this for clean codewords in sequence. A bypass
+packet ends before the next codeword's last sense beat (a 2 KiB packet of 65 beats ends at least
+73 beats and the ingest's gap earlier), except a 4 KiB packet followed by a 2 KiB codeword, which
+the exception covers. A rebuild member released as read is added to the accumulator through the
+bypass path, so it counts as an open bypass packet for these rules.
 
 Release check order
 ~~~~~~~~~~~~~~~~~~~
@@ -1203,17 +1204,19 @@ sequencer events       any event but a timer      512 cycles                    
 codeword buffer reads  a core, an engine's load,  none waits, because a slot belongs to one      none
                        the check engine, the      step at a time and each slot bank has one
                        output engine              user per cycle
-data-out, bypass       a taken bypass packet      none, newest first: its first column is        data-out ready in every cycle,
-                                                  issued in the next cycle                       no finish rule in force
+data-out, bypass       a taken bypass packet      none for a 2 KiB packet, nor for a 4 KiB one   data-out ready in every cycle,
+                                                  with no other bypass packet open: its first    no finish rule in force
+                                                  column is issued in the next cycle. Otherwise
+                                                  the rest of the open bypass packet
 data-out, bypass       a bypass release at the    the TLAST of one of the two open bypass        none
                        release port               packets
 data-out, bypass       a taken bypass packet      the rest of the decoded packet and of the      data-out ready in every cycle
                        under the finish rule      older bypass packet, at most 130 beats and
                                                   146 columns
-data-out, decoded      a decoded packet ready to  starts once no bypass packet is open, and      as for an open decoded packet
-                       start                      after one bypass TLAST that follows
-                                                  back-pressure. At most 28 bypass packets (19
-                                                  with one size) end before it starts
+data-out, decoded      a decoded packet ready to  starts once no bypass packet is open, or at    as for an open decoded packet
+                       start                      the first bypass TLAST that starts the finish
+                                                  rule. At most 28 bypass packets (19 with one
+                                                  size) end before it starts
 data-out, decoded      an open decoded packet     at most 28 bypass packets come between its     data-out ready in every cycle,
                                                   first beat and its TLAST, 19 when every        and each bypass release taken
                                                   packet has one size                            at least L + 7 cycles after the
