@@ -754,19 +754,24 @@ The output engine needed a new order (row DR22). A clean 4 KiB codeword's bypass
 beats can still be open when a clean 2 KiB codeword behind it reaches the release, about 80
 cycles after the 4 KiB codeword's last beat. Under the earlier rule a bypass packet could not
 take the output from another bypass packet, so the 2 KiB packet waited about 66 cycles, and up
-to 130 more behind a decoded packet that ran to its TLAST. A bypass packet now takes the output
-from any open packet, the newest first, and the packet it took the port from resumes after its
-TLAST. At most two bypass packets and one decoded packet are open, and the release port holds a
-bypass release while two bypass packets are open. A 2 KiB bypass packet of 65 beats ends before
-the next codeword's last sense beat, so with data out ready each error-free codeword keeps its
-24-cycle budget in mixed traffic.
+to 130 more behind a decoded packet that ran to its TLAST. A 2 KiB bypass packet taken while
+another bypass packet is open now goes first and takes the port from that packet, which resumes
+after its TLAST. At most two bypass packets and one decoded packet are open, and the release
+port holds a bypass release while two bypass packets are open or waiting. A 2 KiB bypass packet
+of 65 beats ends before the next codeword's last sense beat, so with data out ready each
+error-free codeword keeps its 24-cycle budget in mixed traffic.
 
-The rule that lets a decoded packet run to its TLAST (rows R2-4 and F1) now applies only where
-data-out back-pressure held a bypass packet. The output then keeps the order of release 1.1:
-waiting bypass packets leave in the order they arrived, a bypass packet takes the port only from
-the decoded packet, and the decoded packet runs to its TLAST before a second bypass packet in a
-row. The interface's release bounds were worked out again for mixed sizes, and the output
-engine's checker and proof cover the new open-packet counts.
+Everything else keeps the order of release 1.1. Bypass packets start in the order taken, a
+bypass packet takes the port from the decoded packet, and at a bypass TLAST with another bypass
+packet waiting the decoded packet runs to its TLAST (the finish rule of rows R2-4 and F1). The
+finish rule now starts only where the packet left waiting is a 4 KiB one that has not started,
+because a waiting 2 KiB packet would otherwise lose the budget again. The exception applies only
+while data out has not been back-pressured. After data out holds a beat while a bypass packet is
+open or waiting, the order of release 1.1 applies to both sizes until no bypass packet is left.
+A second started bypass packet is therefore always a 2 KiB one, which the release proof shows,
+so a stream of 4 KiB codewords keeps the order of release 1.1 with at most two packets open. The
+interface's release bounds were worked out again for mixed sizes, and the output engine's
+checker and proof cover the new order and open-packet counts.
 
 Write path
 ^^^^^^^^^^
@@ -958,10 +963,10 @@ request's index can name never indexes past the end of a hard-decision bus.
 The output engine keeps two queues of two entries, one for bypass releases and one for passed
 decoded releases, and issues one column per cycle into a 4-entry beat FIFO. The two read cycles
 count against the FIFO, so at most four beats are issued and not yet out, and a beat is issued
-only after the beat four places ahead of it has left. Beats of the newest open packet are
-issued first, and after data-out back-pressure the order of release 1.1 applies (see Release and
-output under 2 KiB codewords). The run to the decoded TLAST covers a decoded packet that has not
-started too, because bypass packets that follow one another under back-pressure would
+only after the beat four places ahead of it has left. Bypass beats are issued first unless the
+finish rule holds them, and bypass packets start in the order taken, apart from the one
+exception for 2 KiB bypass packets (see Release and output under 2 KiB codewords). The finish
+rule covers a decoded packet that has not started too, because bypass packets that follow one another under back-pressure would
 otherwise hold it, and its job's completion, until the clean traffic ended. With the check
 engine idle and room in the decoded queue, a passed 4 KiB release is queued 157 cycles after its
 request, which is 146 column reads and the check pipeline.
