@@ -1429,9 +1429,9 @@ Where requests meet
 | waiting member and the job at the  | head, which then goes first (see Bounded waits)                |
 | head of the job queue              |                                                                |
 +------------------------------------+----------------------------------------------------------------+
-| bypass and decoded packets ready   | the newest open packet first while data out is not             |
-| or open                            | back-pressured, and the order of release 1.1 after             |
-|                                    | back-pressure (see Decoded data out)                           |
+| bypass and decoded packets ready   | the order of release 1.1, with one exception for a 2 KiB       |
+| or open                            | bypass packet while data out is not back-pressured (see        |
+|                                    | Decoded data out)                                              |
 +------------------------------------+----------------------------------------------------------------+
 | completions of different jobs      | order free                                                     |
 +------------------------------------+----------------------------------------------------------------+
