@@ -213,15 +213,16 @@ Findings
        2 KiB packet waited about 66 cycles, and up to 130 more while a decoded packet ran to its
        TLAST, far past the 24-cycle budget.
      - major
-     - A bypass packet takes the output from any open packet, the newest first, with at most two
-       bypass packets and one decoded packet open. The run of a decoded packet to its TLAST,
-       and the rest of the order of release 1.1, apply only where data-out back-pressure held a
-       bypass packet.
+     - A 2 KiB bypass packet taken while another bypass packet is open goes first and takes the
+       port from it, with at most two bypass packets and one decoded packet open, and a waiting
+       2 KiB packet does not start the finish rule. After data-out back-pressure, and for
+       4 KiB packets throughout, the order of release 1.1 holds.
      - top_fmt_latency (a clean 2 KiB codeword right behind a clean 4 KiB one with a decoded
        packet open), top_bypass_between_beats (the order of release 1.1 after back-pressure),
-       release_latency_2k, release_fairness_2k, release_fairness_start_2k, release_mixed_2k,
-       the release checker's a_two_bypass_open_at_most and a_one_decoded_open_at_most, make
-       formal (pls_release, a_newest_first)
+       release_latency_2k, release_held_order, release_fairness_2k, release_fairness_start_2k,
+       release_mixed_2k, the release checker's a_two_bypass_open_at_most,
+       a_one_decoded_open_at_most and a_arrival_order, make formal (pls_release,
+       a_bypass_over_bypass_2k)
    * - DR23
      - A 4 KiB write with an early TLAST on beat 72 gives a 73-beat output packet, the length of
        a whole 2 KiB codeword, and the buffer manager discarded write-path packets by length. The
