@@ -765,8 +765,8 @@ Everything else keeps the order of release 1.1. Bypass packets start in the orde
 bypass packet takes the port from the decoded packet, and at a bypass TLAST with another bypass
 packet waiting the decoded packet runs to its TLAST (the finish rule of rows R2-4 and F1). The
 finish rule now starts only where the packet left waiting is a 4 KiB one that has not started,
-because a waiting 2 KiB packet would otherwise lose the budget again. The exception applies only
-while data out has not been back-pressured. After data out holds a beat while a bypass packet is
+because a waiting 2 KiB packet would otherwise lose the budget again. The 2 KiB take-over
+applies only while data out has not been back-pressured. After data out holds a beat while a bypass packet is
 open or waiting, the order of release 1.1 applies to both sizes until no bypass packet is left.
 A second started bypass packet is therefore always a 2 KiB one, which the release proof shows,
 so a stream of 4 KiB codewords keeps the order of release 1.1 with at most two packets open. The
