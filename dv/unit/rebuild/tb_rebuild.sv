@@ -790,6 +790,40 @@ module tb_rebuild #(
     if (resets_in_flight == 0) fail("no reset hit a running rebuild");
   endtask
 
+  // A reset empties the accumulator, so a read in the first cycle after reset, before any start,
+  // returns zero in every column. Each round first leaves the start value of one format and
+  // member-count parity behind.
+  task automatic run_reset_read();
+    for (int round = 0; round < 5; round++) begin
+      case (round)
+        1: request(3, 32'h0000_001C, -1, StOk, -1, 0, AddAll, 1'b0);
+        2: request(3, 32'h0000_001C, -1, StOk, -1, 0, AddAll, 1'b1);
+        3: request(9, 32'h0000_0300, -1, StOk, -1, 0, AddAll, 1'b0);
+        4: request(9, 32'h0000_0300, -1, StOk, -1, 0, AddAll, 1'b1);
+        default: ;
+      endcase
+      wait_drained();
+      rst_n <= 1'b0;
+      repeat (4) @(negedge clk);
+      clear_state();
+      rst_n <= 1'b1;
+      read_empty();
+    end
+    if (fmt_starts[0][1] == 0 || fmt_starts[1][1] == 0)
+      fail("no even start of each format before a reset");
+  endtask
+
+  task automatic read_empty();
+    for (int col = 0; col <= Cols; col++) begin
+      acc_rd_en  <= col < Cols;
+      acc_rd_col <= col[`PLS_COL_W-1:0];
+      @(negedge clk);
+      if (col >= 1 && acc_rd_data !== '0)
+        fail($sformatf("accumulator column %0d is not zero after reset", col - 1));
+    end
+    acc_rd_en <= 1'b0;
+  endtask
+
   function automatic void clear_state();
     for (int tag = 0; tag < Tags; tag++) begin
       if (requests[tag].active) free_words(tag);
@@ -846,6 +880,7 @@ module tb_rebuild #(
         case (test_name)
           "random": run_random();
           "reset": run_reset();
+          "reset_read": run_reset_read();
           "unwritten": run_unwritten();
           "done_bound": run_done_bound();
           default: run_directed();
@@ -861,7 +896,7 @@ module tb_rebuild #(
 
     // Both start values of 2 KiB jobs, and a 2 KiB rebuilt codeword that passed the model's
     // check, which it does only from the right start codeword for an even member count.
-    if (fmt_percent > 0 && test_name != "reset" && (fmt_starts[1][0] == 0 || fmt_starts[1][1] == 0
+    if (fmt_percent > 0 && test_name != "reset" && test_name != "reset_read" && (fmt_starts[1][0] == 0 || fmt_starts[1][1] == 0
         || fmt_passes[1] == 0))
       fail($sformatf("2 KiB jobs: %0d odd and %0d even starts, %0d final checks passed",
                      fmt_starts[1][0], fmt_starts[1][1], fmt_passes[1]));
