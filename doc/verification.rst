@@ -772,6 +772,9 @@ What these tests do not reach:
   format directly.
 * The write-path monitor treats beats past a missing TLAST as dropped, and does not check the
   CRC field of an unended codeword, which the interface note leaves open.
+* The coverage list (``dv/coverage_tests.txt``) has not been selected again since these tests
+  were added, so ``make coverage`` does not run them and does not yet ask for the format cover
+  points. The testbench with them builds and runs in Verilator (top_fmt_registers).
 
 Bounded waits
 ~~~~~~~~~~~~~
