@@ -16,6 +16,8 @@ import sim_messages  # noqa: E402
 
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
+EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.txt"
+PROOFS = ROOT / "dv" / "mutants" / "proofs"
 COPIED = ["rtl", "dv", "include", "tools", "lint", "formal", "Makefile"]
 LOG_KEEP = 256 * 1024  # bytes kept from each end of a test log
 
@@ -118,6 +120,37 @@ def run_test(tree, model_lib, words, timeout):
     return "kill" if checked else "error"
 
 
+def prove_equivalent(row, tree, proof, timeout):
+    """Run the row's equivalence proof in its tree and return its verdict and log.
+
+    The proof's harness instantiates the unit's module and a copy of it with the fault, renamed
+    with the suffix _mutant, and asserts that their outputs agree. The .sby file of the proof
+    names the two files as @ORIGINAL@ and @MUTANT@ and the rtl folder as @RTL@."""
+    folder = tree / "build" / "proof"
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    source = tree / row["file"]
+    module = source.stem
+    text = source.read_text()
+    renamed = text.replace(f"module {module} ", f"module {module}_mutant ", 1)
+    if renamed == text:
+        return "error", f"module {module} not found in {row['file']}"
+    (folder / "mutant.v").write_text(renamed)
+    shutil.copy2(ROOT / row["file"], folder / "original.v")
+    template = PROOFS / f"{proof}.sby"
+    if not template.exists():
+        return "error", f"no proof {template.relative_to(ROOT)}"
+    for harness in PROOFS.glob(f"{proof}*.sv"):
+        shutil.copy2(harness, folder / harness.name)
+    config = template.read_text().replace("@ORIGINAL@", str(folder / "original.v")) \
+        .replace("@MUTANT@", str(folder / "mutant.v")).replace("@RTL@", str(tree / "rtl"))
+    (folder / f"{proof}.sby").write_text(config)
+    output, code, _ = run_tests.capture(["sby", "-f", f"{proof}.sby"], timeout, folder)
+    (folder / "proof.log").write_text(output)
+    return ("proved" if code == 0 and "DONE (PASS" in output else "not proved"), output[-400:]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", nargs="*", default=None, help="only the rows of these units")
@@ -153,6 +186,13 @@ def main():
     if len(waived) > 2:
         print("FAIL more than two waived mutants")
         return 1
+    # Survivors proved equivalent to the RTL, one line each: id, proof, then the reason
+    equivalent = {}
+    if EQUIVALENT.exists():
+        for line in EQUIVALENT.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                key, proof = line.split()[:2]
+                equivalent[key] = proof
 
     work = ROOT / "build" / "mutants"
     work.mkdir(parents=True, exist_ok=True)
@@ -200,6 +240,17 @@ def main():
         for future in [pool.submit(one, *r) for r in runs]:
             future.result()
 
+    # A survivor with a proof of equivalence runs that proof in its own tree.
+    survivors = [(row, tree) for row, tree, _, state, _ in prepared
+                 if not state and not caught[row["id"]] and not errors[row["id"]]
+                 and row["id"] in equivalent]
+    proved = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        for (row, _), verdict in zip(survivors, pool.map(
+                lambda item: prove_equivalent(item[0], item[1], equivalent[item[0]["id"]],
+                                              options.timeout), survivors)):
+            proved[row["id"]] = verdict
+
     results = []
     for row in rows:
         if row["id"] in states:
@@ -208,6 +259,11 @@ def main():
             results.append((row["id"], "killed", " ".join(sorted(caught[row["id"]]))))
         elif errors[row["id"]]:
             results.append((row["id"], "test error", " ".join(sorted(errors[row["id"]]))))
+        elif proved.get(row["id"], ("", ""))[0] == "proved":
+            results.append((row["id"], "equivalent", f"proof {equivalent[row['id']]} passed"))
+        elif row["id"] in proved:
+            results.append((row["id"], "survived", f"proof {equivalent[row['id']]}: "
+                            f"{proved[row['id']][0]}"))
         else:
             results.append((row["id"], "survived", ""))
 
@@ -216,11 +272,12 @@ def main():
         note = ""
         if state == "survived" and key in waived:
             note = f" (waived: {waived[key]})"
-        elif state != "killed":
+        elif state not in ("killed", "equivalent"):
             bad += 1
         print(f"{key} {row['unit']:12s} {state:15s} {detail}{note}")
     killed = sum(1 for _, s, _ in results if s == "killed")
-    print(f"{killed} passed, {bad} failed")
+    same = sum(1 for _, s, _ in results if s == "equivalent")
+    print(f"{killed} passed, {same} proved equivalent, {bad} failed")
     return 1 if bad else 0
 
 
