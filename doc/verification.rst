@@ -1810,8 +1810,13 @@ that fails without one (a build error in the run, a crash, a model library that 
 or that reaches the runner's wall-clock limit is an error of its row, which then fails the
 target unless another test catches it. Once a row is caught, its tests that have not started are left out, because the
 row's verdict cannot change. A row that survives has run every test of its list. A row whose line
-is gone fails the target until it leaves the table, and a survivor gets a new test or a waiver
-with its reason in ``dv/mutants/waivers.txt``, at most two in all. Rows M47 to M52 were drawn
+is gone fails the target until it leaves the table, and a survivor gets a new test, a proof
+that it is equivalent, or a waiver with its reason in ``dv/mutants/waivers.txt``, at most two in
+all. A survivor named in ``dv/mutants/equivalent.txt`` with a proof of ``dv/mutants/proofs/``
+runs that proof on its copy once its tests have passed. The proof's harness instantiates the
+unit and a copy of it with the fault under another name, and SymbiYosys must show that their
+outputs agree in every cycle after reset. A proved row passes the target and is reported as
+equivalent, and a proof that fails or gives no answer fails it. Rows M47 to M52 were drawn
 with ``--since`` over the lines that the bounded check queue, the reserved core rule and the
 rebuild done queue added. Row M53 was drawn with ``--files rtl/pls_release_out.v``, which keeps
 the draw to the named files of a unit, over the output engine's lines. It stops the decoded
@@ -1846,6 +1851,38 @@ thousand checks, since its verdict cannot change. The runner keeps the first
 and last 256 KiB of a longer test log and notes the cut, and the encoder testbench stops at 20
 errors or after 2,000 cycles in which no beat moves, so that a hung encoder whose assertions fail
 in every cycle does not fill the disk.
+
+Rows M76 to M93 were drawn with ``--since`` over the lines that the 2 KiB codewords added or
+changed in eleven units. The job tracker and the bit-flipping datapath had no candidate line, so
+the draw gave 18 of the 22 rows asked for, nine in control units and nine in datapath units. The
+core's rows M85 to M87 name its 2 KiB and mixed Z = 64 tests beside the 4 KiB ones, because
+their lines depend on the format's schedule or layer count. The same changes moved the
+lines of most older rows, and their line numbers were moved with them from the diff, with the
+same old and new text. The old text of M03, M11 and M61 now stands more than once in its file,
+so their line numbers pick the place. Row M18 has left the table because its line is gone: the
+core's issue stage now ends an iteration on a flag of the schedule entry instead of comparing
+the entry index with the last one. Fourteen of the new rows were caught on their first run. Four
+survived it:
+
+* M90 loads the syndrome accumulator's format on every column instead of the first. The ingest
+  and the release checker hold the format over a codeword, so no test of the block saw it. The
+  accumulator's own rule gives the format with the first column only, and
+  ingest_synd_acc_fmt_first, which drives the accumulator alone with the other format on every
+  later column and compares each weight with the model's, now catches it.
+* M82 resets the rebuild accumulator's 4 KiB start flag to 1. In the block a start always comes
+  before a read. rebuild_reset_read and rebuild_reset_read_small now read every column in the
+  first cycle after a reset, once before any rebuild and once after a rebuild of each format and
+  member-count parity, and require zero, since a reset empties the accumulator. They catch it.
+* M91 and M93 mark a parity column as an information column at the encoder's table lookup, at
+  the first parity column and at every 4 KiB parity column. The marks only select row hits, and
+  the row sums take the hits only under the same comparison three stages later, so both faults
+  are equivalent. The proof ``pls_encoder_fold`` (abc pdr at Z = 64, about four minutes on one
+  core) passes for both. The same harness fails M37 at step 7. The equivalence checker gave no
+  answer for M91 at full size within 600 s, because it found no relation between the registers
+  of the two copies, so SymbiYosys stands in for it here.
+
+With these, 81 of the 85 rows are caught, M91 and M93 are proved equivalent, and M05 and M45
+remain the two waived rows.
 
 Formal proofs
 -------------
