@@ -1877,9 +1877,10 @@ survived it:
   the first parity column and at every 4 KiB parity column. The marks only select row hits, and
   the row sums take the hits only under the same comparison three stages later, so both faults
   are equivalent. The proof ``pls_encoder_fold`` (abc pdr at Z = 64, about four minutes on one
-  core) passes for both. The same harness fails M37 at step 7. The equivalence checker gave no
-  answer for M91 at full size within 600 s, because it found no relation between the registers
-  of the two copies, so SymbiYosys stands in for it here.
+  core) passes for both. The same harness fails M37 at step 7. The equivalence checker (``make
+  eq-rtl`` on the copy of M91) gave no answer within 600 s at Z = 256 or at Z = 64. It found
+  registers of the two copies that differ while no port shows it, and no relation between them,
+  so SymbiYosys stands in for it here.
 
 With these, 81 of the 85 rows are caught, M91 and M93 are proved equivalent, and M05 and M45
 remain the two waived rows.
