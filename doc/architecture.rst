@@ -942,7 +942,8 @@ in column order. The check and output engines read the accumulator with the
 buffer's 2-cycle latency. A read looks up the unwritten mask in its data cycle, which keeps the
 column decode off the path from the check engine's column register. Reads and XOR writes never
 meet, because a rebuild's members have all ended before its final release, and the checker
-asserts that no sum is written in the cycle of a read request.
+asserts that no sum is written in the cycle of a read request. Reset marks every column
+unwritten with a zero start value, so a read before the first start returns zero.
 
 Release checker
 ~~~~~~~~~~~~~~~

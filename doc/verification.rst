@@ -2034,7 +2034,12 @@ survived it:
   registers of the two copies that differ while no port shows it, and no relation between them,
   so SymbiYosys stands in for it here.
 
-With these, 81 of the 85 rows are caught, M91 and M93 are proved equivalent, and M05 and M45
+The release checker's rows were drawn after its output engine's last change. Rows M94 to M96
+fall on the lines of the output engine that the 2 KiB order rule added (the count of open bypass
+packets, the take-over of a bypass packet and the finish rule), and the release unit tests catch
+all three on their first run. Rows M24, M26, M27 and M53 moved with their lines.
+
+With these, 84 of the 88 rows are caught, M91 and M93 are proved equivalent, and M05 and M45
 remain the two waived rows.
 
 Formal proofs
