@@ -1301,7 +1301,7 @@ module tb_bf #(
     // The load reads every slot address up to the highest that a column of the format uses.
     load_reads = '{0, 0};
     for (int col = 0; col < Cols; col++) begin
-      int reads = int'(pls_col_addr(8'(col))) + 1;
+      automatic int reads = int'(pls_col_addr(8'(col))) + 1;
       if (reads > load_reads[0]) load_reads[0] = reads;
       if (col < Cols2k && reads > load_reads[1]) load_reads[1] = reads;
     end

@@ -230,11 +230,11 @@ module tb_ingest #(
   int next_rid = 0;
   int bank_col[2][BankCols];
 
-  task automatic fail(input string message);
+  function automatic void fail(input string message);
     errors++;
     if (errors <= 10) $display("FAIL %s: %s (cycle %0d)", test_name, message, cycle);
     $error("%s", message);
-  endtask
+  endfunction
 
   // SEQUENCER LOOKUP MODEL
   always @(posedge clk) begin

@@ -741,7 +741,9 @@ module tb_stats;
         length = 64'd1 << preload_shifts[i];
         set_control($urandom_range(0, 15), preload_shifts[i]);
         count = length - ((length > 4) ? $urandom_range(1, 4) : length);
-        if (count > 0) preload(count, reachable_sum(count));
+        // Round 0 starts at the top, so that every simulator's draws reach a saturated sum.
+        if (count > 0 && round == 0) preload(count, (count * 64'hffff > 64'hffff_ffff) ? 64'hffff_ffff : count * 64'hffff);
+        else if (count > 0) preload(count, reachable_sum(count));
         codewords($urandom_range(1, 6), (round % 3 == 0) ? 2 : 0, 0);
         read_all();
       end
