@@ -772,9 +772,8 @@ What these tests do not reach:
   format directly.
 * The write-path monitor treats beats past a missing TLAST as dropped, and does not check the
   CRC field of an unended codeword, which the interface note leaves open.
-* The coverage list (``dv/coverage_tests.txt``) has not been selected again since these tests
-  were added, so ``make coverage`` does not run them and does not yet ask for the format cover
-  points. The testbench with them builds and runs in Verilator (top_fmt_registers).
+* The coverage list was chosen again with these tests, and seven of them are on it (see Line
+  and branch coverage).
 
 Bounded waits
 ~~~~~~~~~~~~~
@@ -1537,12 +1536,15 @@ its known issue. An earlier run on the cell-mode register file failed most top-l
 Verilator alone, on the sticky properties of the register file's checker, which had been folded
 into a generate over the two modes. The checker has one property per table again.
 
-Every file of ``rtl/`` reached all of its lines and branches with every test: 3,228 of 3,228 lines
-and 3,870 of 3,870 branches after the exclusions, and 137 of 137 cover points. ``pls_ldpc_top.v``
-counts only its reset register, and ``pls_bf_engine.v`` and ``pls_seq.v`` have no line or branch
-of their own. The 35 tests of the list, on 18 of the 42 testbenches, hit every point that all
-the tests hit, and by the full run's CPU times the list costs 1,811 CPU-s against 11,357 for
-every test. The two-core CI runs of the coverage step are given under CI below.
+With the 2 KiB codewords, a run of every test reached 3,434 of 3,442 lines and 4,122 of 4,131
+branches of ``rtl/`` after the exclusions (99.8% each), and 178 of 178 cover points; the lines
+missed are in ``pls_bf_ctrl.v`` and listed in ``build/coverage/missed.txt``. Six testbenches failed
+in Verilator alone on that run (a loop variable that Verilator keeps static, a failure report
+called from a function, and a statistics test whose draws missed a saturated sum in Verilator);
+they were fixed, their tests run again into the same data and the list chosen from the whole.
+``pls_ldpc_top.v`` counts only its reset register. The 37 tests of the list, on 16 of the 47
+testbenches, hit every point that all 514 passing tests hit, and by the full run's CPU times the
+list costs 2,744 CPU-s against 17,038 for every test. The two-core CI runs of the coverage step are given under CI below.
 The hit count of every point is in ``build/coverage/covers.txt``.
 
 Lines not reached

@@ -1,15 +1,17 @@
 # Pulsatilla-LDPC
 
 Pulsatilla-LDPC is the read-recovery and LDPC decode subsystem of an enterprise NVMe SSD
-controller. It takes raw NAND sense data for one 37,376-bit codeword at a time (4 KiB of user
-data, 64 bytes of metadata and a CRC-32C), decides whether the data can be released as read,
-decoded or must be read again, and ends every job with exactly one completion. Two
-bit-flipping engines decode most hard reads, and four layered offset min-sum cores decode the
-rest of a quasi-cyclic code with 256-bit circulants and a 16 x 146 base matrix. Everything runs
-in one clock domain at 450 MHz. The RTL is Verilog-2005, the testbenches
-are SystemVerilog, and the reference model is C, reached over DPI. This is version 1.1: release
-1.0 with the bit-flipping tier and QLC pages added, QLC soft reads with a soft step of their own
-(see below for what was run for them).
+controller. It takes raw NAND sense data for one codeword at a time, decides whether the data can be
+released as read, decoded or must be read again, and ends every job with exactly one
+completion. A codeword is 37,376 bits (4 KiB of user data, 64 bytes of metadata and a
+CRC-32C, a 16 x 146 base matrix) or, in a namespace formatted for it, 18,688 bits (2 KiB of user
+data and 32 bytes of metadata that end in a CRC-32C, an 8 x 73 base matrix), both quasi-cyclic with
+256-bit circulants at the same code rate. Two bit-flipping engines decode most hard reads, and
+four layered offset min-sum cores decode the rest. Everything runs in one clock domain at
+450 MHz. The RTL is Verilog-2005, the testbenches are SystemVerilog, and the reference model is
+C, reached over DPI. This is version 1.2: release 1.0 with the bit-flipping tier, QLC pages with
+a soft step of their own, and 2 KiB codewords selected per namespace added (see below for what
+was run for them).
 
 ## Block diagram
 
@@ -70,13 +72,15 @@ are SystemVerilog, and the reference model is C, reached over DPI. This is versi
   Firmware that never writes CLASS_MODE sees the block of release 1.0.
 - Four layered min-sum cores, two circulant columns per cycle on 512 lanes, 7-bit saturating APP
   values, compressed check state, a pending-column hazard mask and a convergence monitor that
-  stops on sixteen clean layers, at MAX_ITER or on a stalled syndrome weight.
+  stops on a full pass of clean layers (sixteen, or eight for a 2 KiB codeword), at MAX_ITER or on a stalled syndrome weight.
 - Release checker that recomputes the syndrome and the CRC on the exact bits released and counts
   the corrected bits. Its check queue takes a rebuilt codeword first and alternates between BF
   results and the sequencer's decoded codewords, so each waits at most three check-engine passes.
   Bypass packets preempt decoded packets between beats, a decoded packet is finished before a
-  second bypass packet in a row, at most two packets are open, and the job tag is carried in TID
-  and TUSER.
+  second bypass packet in a row, and the job tag is carried in TID and TUSER. A 4 KiB stream
+  keeps at most two packets open, and a 2 KiB bypass packet may also take the port from an open
+  bypass packet while data out is not back-pressured, so at most two bypass packets and one
+  decoded packet are open.
 - Bounded waits: every fixed-priority choice in the block (check queue, dispatch classes and the
   reserved core, the sequencer's events and timers, the output engine, the soft wait queues,
   the rebuild done queue, the slot for a first beat) has its wait bound in the specification,
@@ -90,6 +94,15 @@ are SystemVerilog, and the reference model is C, reached over DPI. This is versi
   `include/pls_ldpc_regs.h`. Every setting has a stated sampling point, and a setting that a
   unit samples in the cycle of its event reaches the unit in the cycle in which the write takes
   effect.
+- 2 KiB codewords: NS_FORMAT selects the codeword size of each of 32 namespaces, and a job keeps
+  the format of its namespace from the descriptor handshake for every read, soft read and
+  rebuild member. Sense packets are 73 beats and data-out packets 65, the cores and BF engines
+  select the second schedule once per decode, SYN_CEILING, ERASED_THRESHOLD and BF_WEIGHT_LIMIT
+  are halved for a 2 KiB codeword, and a bypass packet may take the output from an open bypass
+  packet so that a 2 KiB codeword right behind a 4 KiB one keeps the 24-cycle budget. The
+  write path takes the namespace in TUSER and marks each output beat with the format and the
+  TLAST beat with the framing error. Firmware that never writes NS_FORMAT sees 4 KiB codewords
+  only.
 - Builds without the soft path (`PLS_NO_SOFT`, the hard-only part) and without rebuild
   (`PLS_NO_REBUILD`).
 
@@ -160,6 +173,9 @@ requirements give none.
 | error-free codeword, last input beat to first output beat | at most 24 cycles | 15 cycles, idle and with decoded packets streaming | `make test` (top_bypass_latency) | this |
 | user data throughput, four cores alone (BF_ENABLE 0), hard reads at raw BER 1e-3, 256 codewords | at least 6 GB/s | 9.28 GB/s | `make test` (top_throughput) | this |
 | user data throughput with the BF tier on, hard reads at raw BER 1e-3, 256 codewords | at least 11 GB/s | 11.99 (256 BF decodes, 2 fallbacks) GB/s | `make test` (top_bf_throughput) | this |
+| 2 KiB error-free codeword, last input beat to first output beat, data out not back-pressured | at most 24 cycles, also right behind a clean 4 KiB bypass packet with a decoded packet open | 15 cycles, alone and in 127 rounds of a clean 2 KiB codeword behind a clean 4 KiB one with a decoded packet open (two bypass packets and a decoded one open at once twice) | `make test` (top_fmt_latency) | this |
+| 2 KiB user data throughput, four cores alone, hard reads at raw BER 1e-3, 256 codewords | at least 6 GB/s | 8.11 GB/s (sense port busy 64%, mean gap 39 cycles from a TLAST to the next first beat) | `make test` (top_fmt_throughput_cores) | this |
+| 2 KiB user data throughput with the BF tier on, same traffic | at least 11 GB/s | 11.52 GB/s (sense port busy 91%, a gap of 7 cycles after every TLAST) | `make test` (top_fmt_throughput_bf) | this |
 | mean BF engine time at raw BER 1e-3, request to result | at most 300 cycles | 163.6 cycles, and no cycle in which a request waited for a result buffer | `make test` (top_bf_throughput) | this |
 | throughput with BF on against BF off, hard reads at raw BER 4e-3, 256 codewords | at least 95% | 103.4% (4.68 against 4.53 GB/s) | `make test` (top_bf_throughput_4e3) | this |
 | user data throughput with every job on a QLC class, hard reads at raw BER 1e-3, 256 codewords | at least 6 GB/s on the cores alone, at least 11 GB/s with BF on | 9.25 GB/s and 11.95 GB/s | `make test` (top_qlc_throughput_cores, top_qlc_throughput_bf) | this |
@@ -173,6 +189,13 @@ requirements give none.
 | soft reads at raw BER 8e-3 of the centre sense, within 20 iterations, 2,000 codewords | at least 99% | 100% (mean 2.93 iterations) | `make fer` | this |
 | fixed-point failures against floating-point min-sum at those two points | at most 1.5 times | 0 against 0 at both | `make fer` | this |
 | mean iterations, hard reads at raw BER 1e-3 | below 4.3 (throughput budget) | 2.64 | `make fer` | this |
+| 2 KiB codewords, C model, 2,000 codewords: hard reads at raw BER 4e-3 and soft reads at 8e-3 within 20 iterations | at least 99% each, fixed-point failures at most 1.5 times floating point | 100% at both (mean 5.71 and 2.78 iterations), 0 against 0 at both; at the harder hard point of 8e-3 345 against 278 (1.24) | `make fer` | this |
+| 2 KiB codewords, BF engine alone in the C model, hard reads at raw BER 1e-3, 2,000 codewords | at least 99% | 99.75% (mean 93.3 engine cycles) | `make fer` | this |
+| 2 KiB codewords, mean iterations at raw BER 1e-3 | below 4.2 (architecture), below 3.67 with the 159-cycle iteration | 2.53 | `make fer` | this |
+| 2 KiB base matrix | 8 x 73, information columns of weight 4, girth at least 6 | proved at Z = 256 and Z = 64 by the generator and checked again by the model's code test; consecutive layers share two information columns and one parity column (see the known issues) | `make test` (model_code_table_check, model_code_test) | this |
+| 2 KiB core cycles per codeword at raw BER 1e-3 | at most 614 (budget per core) | 430.9 (2.52 iterations, 159 cycles per iteration, no hazard stall) | `make test` (core_budget_2k_z256) | this |
+| RTL against the bit-exact model, 2 KiB codewords | every bit on 64 codewords, hard at 1e-3 and 4e-3, soft at 8e-3, BF on at 1e-3 | every bit on 64 codewords at each point (Z = 256) | `make test` (top_fmt_decode_ber1e3, top_fmt_decode_ber4e3, top_fmt_soft_decode_z256, top_fmt_bf_decode_ber1e3) | this |
+| RTL against the model, both sizes and both cell modes mixed, rebuild included | every read request (format, codeword index, offsets, mode), status, step, read count and released bit on 64 jobs | every one on 64 jobs at Z = 256 | `make test` (top_fmt_ladder) | this |
 | core cycles per codeword at raw BER 1e-3, 256 codewords | at most 1,229 (budget per core) | 771 | `make test` (core_budget_z256) | this |
 | cycles per iteration without stalls | 280 (the schedule) | 280 | `make test` (core tests) | this |
 | RTL against the bit-exact model, hard reads on the cores alone | every bit on 64 codewords | every bit on 64 codewords at raw BER 1e-3 and at 4e-3 (Z = 256) | `make test` (top_decode_ber1e3, top_decode_ber4e3) | this |
@@ -185,25 +208,25 @@ requirements give none.
 | a new job behind the sequencer's other events | at most 512 cycles (specification) | 112 cycles behind a burst of 56 timeouts | `make test` (seq_event_wait) | this |
 | bypass packets between an open decoded packet's first beat and its TLAST, data out always ready | at most 19 with bypass releases at least 137 cycles apart (specification) | 19 in the release unit's test, at most 6 at the top level, and the release checker's assertion held in every test | `make test` (release_open_wait, top_open_packet_wait) | this |
 | member grants that pass the job at the head of a soft wait queue | at most 1 (specification) | 1, with the corner of a member joining during the head's grant event reached twice per run, and the proof | `make test` (seq_passed_head), `make formal` (pls_seq_wait) | this |
-| line and branch coverage of `rtl/` | at least 90% each | 100% of lines (3,228) and of branches (3,870) with the 35 tests of the coverage list; 100% of lines (3,228) and of branches (3,870) with every test | `make coverage`, `make coverage-select` | this |
-| cover points of the test plan | every one hit | 137 of 137 hit, with the coverage list and with every test | `make coverage`, `make coverage-select` | this |
+| line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines (3,434 of 3,442) and of branches (4,122 of 4,131) with every test, and the 37 tests of the coverage list hit the same points | `make coverage-select` | this |
+| cover points of the test plan | every one hit | 178 of 178 hit with every test, and the coverage list hits the same | `make coverage-select` | this |
 | formal proofs at small sizes | every proof decided, each within a third of its 600 s limit under CI load | 17 of 17 proved unbounded, the longest in 42 and 34 s in the two-core runs | `make formal` (in `make checks`) | this |
-| one-line RTL faults | at least 30, at most two waived | 66 of 68 rows caught, 2 waived (M05, M45) | `make mutants` | this |
+| one-line RTL faults | at least 30, at most two waived | 84 of 88 rows caught, 2 proved equivalent (M91, M93), 2 waived (M05, M45) | `make mutants` (rows run alone while they were drawn) | this |
 | the three file splits (min-sum core, sequencer, register file) against the files before them | proved equal | pls_seq and pls_regs proved from power-up on all four builds, pls_core proved after one reset cycle at full size and from power-up with its unchanged submodules as boxes | `make eq-rtl` | the split revisions |
 | Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.77 M states in 106 s and 3.57 M states in 103 s, on a machine loaded with other work | `make model` | this |
-| full-size synthesis with two BF engines, ASAP7 slow corner, layout estimate | 450 MHz (2,220 ps) with no negative slack, aiming at 110 ps of margin | met with 18 ps (latest path: the sequencer's state-table capture flag to a read-ID command entry), 2.21 M cells | `make synth` | this |
-| the same at 2,110 ps, the 110 ps aim | no negative slack | met with 5 ps (latest path: a BF engine's S5 fine shift register to its syndrome's row-zero flag), 2.21 M cells | `make synth SYNTH_SDC=` a copy of the constraints with a 2,110 ps period | this |
-| reduced build (Z = 64, one core, one BF engine, every feature) laid out and routed | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met: 505,878 of 505,878 nets routed, no DRC violation; WC setup +206.0 ps, WC hold +39.1 ps, BC setup +1,004.7 ps, BC hold +7.6 ps; 495,125 cells (66,439 um²), 90 RAM macros (65,474 um²), die 565.5 x 565.5 um; layout 618 s | `make pnr` (`pnr-layout`, `pnr-check`) | this |
-| equivalence of the routed netlist with the RTL | proved | proved in two links: the routed netlist equal to the synthesized one, register by register (26 s), and each of the 13 synthesized units and the top's own logic, the units as boxes at their pins, equal to its RTL with X not taken as don't-care (1 to 59 s each, 70 s in all) | `make pnr` (`pnr-eq`) | this |
+| full-size synthesis with two BF engines, ASAP7 slow corner, layout estimate | 450 MHz (2,220 ps) with no negative slack, aiming at 110 ps of margin | met with 10 ps (latest path: a core's phase-2 shift register to the coarse stage of its restore rotator), 2.23 M cells | `make synth` | this |
+| the same at 2,110 ps, the 110 ps aim | no negative slack | not run on this revision; release 1.1 met it with 5 ps | `make synth SYNTH_SDC=` a copy of the constraints with a 2,110 ps period | release 1.1 |
+| reduced build (Z = 64, one core, one BF engine, every feature) laid out and routed | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met: 514,614 of 514,614 nets routed, no DRC violation; WC setup +239.7 ps, WC hold +36.0 ps, BC setup +1,029.4 ps, BC hold +9.9 ps; 503,823 cells (67,297 um²), 90 RAM macros (65,474 um²), die 567.9 x 567.9 um; layout 1,222 s | `make pnr` (`pnr-layout`, `pnr-check`) | this |
+| equivalence of the routed netlist with the RTL | proved | proved in two links: the routed netlist equal to the synthesized one, register by register (20 s), and each of the 13 synthesized units and the top's own logic, the units as boxes at their pins, equal to its RTL with X not taken as don't-care (1 to 62 s each, 101 s in all) | `make pnr` (`pnr-eq`) | this |
 | synthesized netlist in the simulator from X | one top-level test bit-exact, every control output known after reset | top_backpressure with 32 codewords bit-exact, every valid, ready and interrupt output known in all 29,432 cycles after reset | `make pnr` (`gate`) | this |
 | bit-flipping engine alone in the C model, hard reads at raw BER 1e-3, 2,000 codewords | at least 99% decoded, mean engine time at most 300 cycles | 99.60%, 162.4 cycles (mean 2.17 iterations) | `make fer` | this |
 
-On this revision, `make pnr PNR_THREADS=3` ran whole on the eight-core machine beside two CI
-runs in 765 s: synthesis 55 s (427,210 cells, 46 ps to spare by the layout estimate), layout
-618 s, the equivalence jobs 70 s and the gate-level test 22 s. The equivalence jobs cover the
-split units whole, each unit of the layout with its new submodules inside it. `make synth`
-took about 6 minutes beside the same runs, and `make fer` 277 s on four cores, about 150 s of
-that in its QLC figures.
+On this revision, `make pnr PNR_THREADS=2` ran whole on the eight-core machine beside the
+coverage selection (`make coverage-select`) in 1,459 s: synthesis 78 s (435,822 cells, 123 ps to
+spare by the layout estimate), layout 1,222 s, the equivalence jobs 101 s and the gate-level
+test 55 s. `make synth` took about 9 minutes beside other runs, and `make fer` 29 minutes on
+three threads of a loaded machine, with the 2 KiB figures beside the 4 KiB and QLC ones.
+`make model` took 5 minutes.
 
 Because the fixed-point and floating-point decoders both have no failure at the two required
 points, `make fer` also runs harder points: hard reads at raw BER 8e-3 give a ratio of 1.45
@@ -214,8 +237,8 @@ give these figures and the thresholds chosen from them.
 
 ## Sign-off runs
 
-The ID register reads 0x504C5311, version 1.1. Every feature of the requirements is built, with
-the bit-flipping tier and QLC pages of the later work, and every target above has a figure. Each check's
+The ID register reads 0x504C5312, version 1.2. Every feature of the requirements is built, with
+the bit-flipping tier, QLC pages and 2 KiB codewords of the later work, and every target above has a figure. Each check's
 figures are in the tables above. Its verdict and the revision on which it was run:
 
 | check | verdict | revision |
@@ -273,7 +296,8 @@ failing.
   them at most once per 146 sense beats, but the sequencer can hold an ingest result behind other
   events and bring two releases closer, and a copy of `release_open_wait` with releases 136
   cycles apart let 20 and 21 in. No top-level test has brought releases that close (at most 6
-  seen), and the release checker asserts 19 in every test with data out ready. The sequencer's
+  seen), and the release checker asserts 19 in every test with data out ready. With both sizes
+  the bound is 28 (specification), and no test reaches it. The sequencer's
   512-cycle event bound is asserted in every test, and the heaviest case driven
   (`seq_event_wait`) gave 112 cycles.
 - The Murphi pipeline model follows the soft wait queues' passed-head rule, but at its sizes (two
@@ -298,8 +322,9 @@ failing.
 - At soft reads of raw BER 1.9e-2, beyond the required point, the fixed-point decoder fails 5.67
   times as often as floating point. Hard reads share the LLR table entries 0 and 7 and the offset
   with soft reads, and two tuning rounds found no setting that serves both.
-- The core's hazard stall is never reached with the generated column order, so the core testbench
-  cannot see it. The stall logic is exercised by the issue sequencer's own tests (core_issue_*).
+- The core's hazard stall is never reached with the generated column order of either size, so
+  the core testbench cannot see it. The stall logic is exercised by the issue sequencer's own
+  tests (core_issue_*, with two of them on the 2 KiB schedule).
 - A completion after 2^32 - 1 counted cycles with READ_TIMEOUT = 0 is checked only in the
   sequencer's unit test, which advances the count. The top-level test checks that the timer does
   not expire within 60,000 cycles.
@@ -312,7 +337,7 @@ failing.
   (three job slots and the member slot) where the block has eight. The sequencer's decision
   engine has no proof, and the output fairness bound (532 counted cycles at 130 columns) is
   loose. The test plan lists each proof's size.
-- The coverage step runs the 35 tests of its list in Verilator, and the other tests only in the
+- The coverage step runs the 37 tests of its list in Verilator, and the other tests only in the
   simulator. The list is chosen again by `make coverage-select` with each change of the RTL or
   the tests. A change that leaves it stale fails the coverage step only where a goal is missed.
 - At the required QLC soft point (raw BER 8e-3) both the fixed-point and the floating-point
@@ -356,4 +381,35 @@ failing.
 - Two mutants survive and are waived in `dv/mutants/waivers.txt`, which is the limit: M05, the job
   tracker's bypass reset value, and M45, the reset value of a BF engine's row zero flags, which
   are rewritten in the first cycle after reset and read no earlier than the end of a load. Rows
-  M28, M30, M34, M36, M57, M59 and M60 left the mutant table because their lines were rewritten.
+  M18, M28, M30, M34, M36, M57, M59 and M60 left the mutant table because their lines were
+  rewritten. M91 and M93, in the encoder's parity fold, are equivalent, which a SymbiYosys miter
+  at Z = 64 proves in every mutant run (about four minutes each on one core). The equivalence
+  checker gave no answer on them within 600 s, so the open tool stands in there.
+- The 2 KiB code does not keep the plan's rule that consecutive layers share only parity
+  columns. With every information column in the four even or the four odd rows, the model
+  failed 639 of 2,000 codewords at raw BER 4e-3 in both decoders, so 16 information columns link
+  each pair of consecutive rows (two per pair), as the architecture allows when the figures need
+  it. The generator proves that the schedule has no hazard stall for write-back latencies of 1
+  to 16 cycles, and the core tests see none.
+- A 2 KiB iteration takes 159 cycles on a core, not the plan's 140, because columns 0 to 72 keep
+  the bank map of the 4 KiB code and 41 of them are in bank B. Start and drain take 30 cycles,
+  not 20, so the core budget allows a mean of 3.67 iterations at raw BER 1e-3 rather than 4.2.
+  The model's mean is 2.53. On a BF engine the same map gives 21 cycles per iteration after a
+  41-cycle load, not 19 after 37.
+- At soft reads of raw BER 1.9e-2 the 2 KiB fixed-point decoder fails 2.51 times as often as
+  floating point (93 against 37), beyond the required point, for the same reason as the 4 KiB
+  figure above. The Z = 64 table of the 2 KiB code closes many more short cycles than the
+  Z = 256 one, and its decoding is not measured: it serves only the reduced layout build.
+- The output engine keeps release 1.1's order and lets a newer 2 KiB bypass packet take the port
+  from an open bypass packet only while data out has not been back-pressured. That at most two
+  bypass packets and one decoded packet are open is asserted in simulation, but its induction
+  proof did not close. The release proof bounds the finish rule once it has started, and the
+  latency check of `release_dr22` is the only check that it does not start too often. A 2 KiB
+  bypass packet can still wait behind a finish rule that a waiting 4 KiB packet started, which
+  needs the sequencer to bunch releases, and the latency figure excludes it.
+- A 2 KiB job at BF_WEIGHT_LIMIT >> 1 and one above is tested in the dispatch unit only, not at
+  the top level. The codeword buffer's checker takes the end of a soft load from the last column
+  of sense 0, which is exact only when that sense was well formed.
+- The C model addresses its NAND pages with the whole codeword index that a test gives, while
+  read requests carry three bits of it.
+- The 110 ps synthesis aim (a run at 2,110 ps) was not run on this revision.
