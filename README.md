@@ -145,21 +145,21 @@ list, which `make coverage-select` chooses from a run of every test so that they
 branch and cover point that all the tests hit (see the test plan). Each step prints its wall and
 CPU time, and the run ends with the test count. On clean clones with an empty HOME:
 
-| step | two cores, run 1 | two cores, run 2 |
-|---|---|---|
-| `make checks`: lint, elab, 17 proofs | 145 s, 275 CPU-s | 124 s, 243 CPU-s |
-| `make test`: 373 passed, 1 known issue | 1,446 s, 2,889 CPU-s | 1,385 s, 2,768 CPU-s |
-| `make coverage`: 35 tests on 18 testbenches | 853 s, 1,592 CPU-s | 818 s, 1,512 CPU-s |
-| `make mutants`: 68 rows, 66 caught, 2 waived | 107 s, 203 CPU-s | 101 s, 189 CPU-s |
-| whole run, with the installs and the model library | 2,561 s | 2,434 s |
+| step | four cores | two cores, run 1 | two cores, run 2 |
+|---|---|---|---|
+| `make checks`: lint, elab, 17 proofs | 72 s, 260 CPU-s | 120 s, 237 CPU-s | 127 s, 250 CPU-s |
+| `make test` | 1,034 s, 4,107 CPU-s | 2,047 s, 4,074 CPU-s | 2,040 s, 4,053 CPU-s |
+| `make coverage`: 37 tests on 16 testbenches | 649 s, 2,374 CPU-s | not finished | not finished |
+| `make mutants`: 88 rows | 316 s, 796 CPU-s | not finished | not finished |
+| whole run | 2,078 s | not finished | not finished |
 
-The two-core runs were confined with `taskset` to cores 0 and 1 and to cores 2 and 3 of the
-eight-core machine, so `nproc` gave 2 in each, while synthesis, the layout and the model's
-figures ran on the other four cores. Both passed, in 43 and 41 minutes. The second run was
-started 30 minutes after the first, on a later revision that changes only the README and the
-model's error-rate program, because two runs that start together meet on the package manager's
-lock. No eight-core run was made on this revision (the last one, before the QLC soft step and
-the splits, passed in 13 minutes).
+These runs were made on this revision, on clean clones with an empty HOME, confined with
+`taskset` to cores 4 to 7, 0 and 1, and 2 and 3 of the eight-core machine (AMD EPYC), all three
+at once. The four-core run ended with exit status 0 (519 passed, 0 failed).
+The two two-core runs had not ended when the session that made this revision closed, so this
+revision has no whole two-core time. Their test steps took 2,047 and 2,040 s, and by the CPU
+time of the four-core run (about 7,400 CPU-s) a whole two-core run takes about 65 minutes,
+against 41 to 43 minutes in release 1.1 (see the known issues).
 
 ## Measured results
 
@@ -201,7 +201,7 @@ requirements give none.
 | RTL against the bit-exact model, hard reads on the cores alone | every bit on 64 codewords | every bit on 64 codewords at raw BER 1e-3 and at 4e-3 (Z = 256) | `make test` (top_decode_ber1e3, top_decode_ber4e3) | this |
 | RTL against the bit-exact model, soft reads | every bit on 64 codewords | every bit on 64 codewords at raw BER 8e-3 of the centre sense (Z = 256) | `make test` (top_soft_decode_z256) | this |
 | write-path encoder rate, both streams always ready | 146 output beats in 146 cycles, input 130 of 146 (specification) | 146 of 146 and 130 of 146 | `make test` (encoder_rate, top_write_full_rate) | this |
-| tests in the simulator, four builds | every test passes | 373 passed, 1 known issue (top_duplicate_wrap, outside the contract) | `make test` | this |
+| tests in the simulator, four builds | every test passes | 519 passed, 1 known issue (top_duplicate_wrap, outside the contract) | `make test` | this |
 | wait of a decoded or BF release at the check queue | at most 3 check-engine passes, 440 cycles (specification) | 440 and 439 cycles in the release unit's stream test; 141 and 284 at the top level under a BF stream with core decodes among it | `make test` (release_bf_stream, top_release_wait) | this |
 | a finished rebuild's report behind refused rebuild requests | at most 4 earlier reports, none taken in or after the cycle the rebuild ended (specification) | at most 1 ahead, none late, in a sweep of refusals across the rebuild's end | `make test` (top_rebuild_report_wait, rebuild_done_bound) | this |
 | READ_ERROR completion of 64 reads timing out in one cycle | 16 cycles plus 2 per other READ_ERROR ending, at most 142 (specification) | 128 cycles with 63 others ahead | `make test` (seq_timeout_together) | this |
@@ -413,3 +413,8 @@ failing.
 - The C model addresses its NAND pages with the whole codeword index that a test gives, while
   read requests carry three bits of it.
 - The 110 ps synthesis aim (a run at 2,110 ps) was not run on this revision.
+- No two-core CI run of this revision has ended yet, so its two-core time is not known. The test
+  step grew with the 2 KiB tests, the coverage list now builds six top-level testbenches, and the
+  mutant step runs two four-minute equivalence proofs, so a two-core run is expected to take
+  well over 50 minutes on this machine and could pass the 120-minute CI limit on a host half as
+  fast. The test lists and the coverage list need trimming before that aim is met.
