@@ -171,8 +171,9 @@ module pls_core_phase2_ctrl #(
 
   // FORMAT OF THE DECODE
   // A kill reloads the start entries in the format held, so the prefetched entries stay those
-  // of the index.
-  assign load_fmt = accept ? accept_fmt : fmt_reg;
+  // of the index. Reset loads the 4 KiB entries of the reset format, because in a reset of one
+  // cycle fmt_reg still holds its power-up value.
+  assign load_fmt = !rst_n ? `PLS_FMT_4K : (accept ? accept_fmt : fmt_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin

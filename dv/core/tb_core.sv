@@ -840,6 +840,44 @@ module tb_core #(
     wait_all_done();
   endtask
 
+  // Idle after a reset of one cycle from the start state, then decodes
+  task automatic test_one_cycle_reset();
+    int llr[8];
+    int bin_set;
+    int idle_cycles;
+    int busy_cycles;
+    request_gap_max = 2;
+    done_ready_percent = 80;
+    hold_min = 0;
+    hold_max = 300;
+    read_gap_percent = 10;
+
+    // An idle core is ready and reads, stalls and finishes nothing
+    idle_cycles = $urandom_range(4000, 2000);
+    busy_cycles = 0;
+    repeat (idle_cycles) begin
+      @(posedge clk);
+      if (s_req_ready !== 1'b1 || m_done_valid !== 1'b0 || ch_rd_en !== 1'b0 || hazard_stall !== 1'b0)
+        busy_cycles++;
+    end
+    if (busy_cycles != 0) begin
+      report_error($sformatf(
+                   "test %s seed %0d: %0d of %0d idle cycles after reset not idle at the ports",
+                   test_name,
+                   sim_seed,
+                   busy_cycles,
+                   idle_cycles
+                   ));
+    end
+
+    for (int index = 0; index < 4; index++) submit_hard(4.0e-3, 0, "after a one-cycle reset");
+    submit_heavy("heavy, after a one-cycle reset");
+    default_llr(llr);
+    bin_set = soft_bins(8.0e-3, pls_model_default(PLS_CFG_SOFT_DELTA));
+    submit(bin_set, 1'b1, llr, 20, 4, 1, "soft, after a one-cycle reset");
+    pls_bins_free(bin_set);
+  endtask
+
   function automatic void random_llr(output int llr[8]);
     for (int bin = 0; bin < 8; bin++) llr[bin] = $urandom_range(30) - 15;
   endfunction
@@ -1063,7 +1101,8 @@ module tb_core #(
     $display(
         "INFO %0d of %0d decodes bit-exact with the model (Z = %0d), %0d dropped by reset after done",
         decodes_exact, decodes_compared, Z, abandoned_after_done);
-    if (test_name != "reset" && test_name != "budget" && overlap_starts == 0) begin
+    if (test_name != "reset" && test_name != "one_cycle_reset" && test_name != "budget"
+        && overlap_starts == 0) begin
       report_error(
           $sformatf(
           "test %s seed %0d: no decode started while the other half was held", test_name, sim_seed
@@ -1154,7 +1193,7 @@ module tb_core #(
         "INFO before reset: s_req_ready %b, m_done_valid %b, ch_rd_en %b, ch_rd_addr_a %h, m_done_layers %h, m_done_tag %h",
         s_req_ready, m_done_valid, ch_rd_en, ch_rd_addr_a, m_done_layers, m_done_tag);
 
-    repeat (5) @(negedge clk);
+    repeat (test_name == "one_cycle_reset" ? 1 : 5) @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
 
@@ -1163,6 +1202,7 @@ module tb_core #(
       "soft":   test_soft();
       "stop":   test_stop();
       "reset":  test_reset();
+      "one_cycle_reset": test_one_cycle_reset();
       "budget": test_budget();
       "corner": test_corner();
       default:  report_error($sformatf("unknown test %s", test_name));
