@@ -1037,6 +1037,11 @@ way, so no port output depends combinationally on the ``rst_n`` port. The whole 
 exactly one cycle after the port. The cycle in which the port first goes low is still a normal cycle, and the block stays in
 reset in the first cycle after the port returns high.
 
+A reset of one cycle is a whole reset. In that cycle every other register still holds its
+power-up value, so every reset value is a constant. Phase 2 of the core therefore loads the
+start entries of the 4 KiB schedule in reset, which match the reset format of the core, and not
+those of the format register, which is cleared at the same edge.
+
 The reset register has no reset of its own and holds a sampled value from the first clock edge
 on. Its fan-out has no buffer tree before placement, so the constraints leave it untimed in
 synthesis and placement and time it from the clock tree step to sign-off. The path from the port

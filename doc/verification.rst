@@ -127,7 +127,7 @@ and CPU time.
 A ``sim`` line may also carry ``random=MODULE``. The test then starts every register and memory
 of that module from random values, so it shows that reset sets every control flop and that
 nothing relies on initial values. top_random_init and top_qlc_reset_random (``pls_ldpc_top``),
-core_reset_random_z256 and core_hard_random_z64 (``pls_core``) use it.
+the core's ``*_random_*`` tests and core_one_cycle_reset_* (``pls_core``) use it.
 
 Jobs and the ladder
 ~~~~~~~~~~~~~~~~~~~
@@ -1328,6 +1328,12 @@ core_budget_z256                   256 codewords on one core within 1,229 cycles
 core_reset_z256, core_reset_z64    reset in mid-decode
 core_reset_random_z256             reset from a random initial state
 core_hard_random_z64               hard decodes from a random initial state
+core_one_cycle_reset_*             a reset of one cycle from a random initial state, then 2,000
+                                   to 4,000 idle cycles with the checkers on, in which the core
+                                   must stay ready with no channel read, stall or done, then
+                                   hard, heavy and soft decodes bit-exact with the model. Four
+                                   seeds at Z = 256 and four at Z = 64, two of each with both
+                                   formats
 core_*_2k_z256, core_*_2k_z64      the hard, soft, stop and corner cases above on 2 KiB
                                    codewords, bit-exact with the model's 2 KiB decoder. The
                                    check reads 73 columns and the output 65, and a channel
