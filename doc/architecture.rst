@@ -761,7 +761,8 @@ port holds a bypass release while two bypass packets are open or waiting. A 2 Ki
 of 65 beats ends before the next codeword's last sense beat, so with data out ready each
 error-free codeword keeps its 24-cycle budget in mixed traffic.
 
-Everything else keeps the order of release 1.1. Bypass packets start in the order taken, a
+Everything else keeps the order of release 1.1. Bypass packets start in the order of their
+codewords' last sense beats, a
 bypass packet takes the port from the decoded packet, and at a bypass TLAST with another bypass
 packet waiting the decoded packet runs to its TLAST (the finish rule of rows R2-4 and F1). The
 finish rule now starts only where the packet left waiting is a 4 KiB one that has not started,

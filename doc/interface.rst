@@ -285,6 +285,12 @@ WRITE_FRAMING   a write-path input TLAST is not on the last information beat of 
 NO_READ_ID      a read found no usable read ID for its tag
 =============== ===================================================================
 
+A bit reads as 1 for every read handshaken in or after the cycle given, until it is cleared:
+DUP_TAG the cycle after the descriptor handshake, STRAY the handshake of the dropped packet's
+first beat, WRITE_FRAMING the second cycle after the handshake of the offending input beat,
+NO_READ_ID the first cycle in which the job's completion is presented. The DUP_TAG register and
+STRAY_COUNT change with their bit.
+
 STRAY_COUNT is 16 bits wide. It counts the packets that set STRAY (a packet that fails its
 read by its sense index is not counted) and stops at 0xFFFF. A write clears it, whatever its
 strobes. When a packet is dropped in the cycle of the clearing write, the count reads 1
@@ -997,8 +1003,8 @@ next one due fails a soft read.
 Read timeout
 ~~~~~~~~~~~~
 
-Each outstanding read has a timer that starts at the read request's handshake and counts the
-cycles in which the sense port is ready or idle (``s_sense_tready`` high or ``s_sense_tvalid``
+Each outstanding read has a timer that starts at the read request's handshake, the first cycle
+it counts, and counts the cycles in which the sense port is ready or idle (``s_sense_tready`` high or ``s_sense_tvalid``
 low). It stops when the lookup of the read's last expected packet is accepted. When it reaches
 READ_TIMEOUT (2^32 - 1 for a value of 0), the read's timer event is raised within 10 cycles. The
 sequencer takes timer events ahead of every other event, one at a time and lowest tag first, and
@@ -1036,8 +1042,8 @@ The beat order is that of release 1.1, with one exception for 2 KiB bypass packe
 
 - A bypass packet takes the port between any two beats from the decoded packet, which resumes
   after the bypass TLAST.
-- Bypass packets start in the order in which they were taken, and one that has not started
-  never takes the port from one that has.
+- Bypass packets start in the order of their codewords' last sense beats, and one that has not
+  started never takes the port from one that has.
 - When a bypass TLAST is issued with another bypass packet waiting, the decoded packet that is
   open or ready to start runs to its TLAST before that packet starts (the finish rule). Without
   it, bypass releases arriving back to back could hold a decoded packet without bound.
@@ -1224,8 +1230,8 @@ no TLAST on beat L                columns 0 to L, TLAST and FRAMING on column L.
 ================================= =============================================================
 
 With CRC_INSERT set, column L of the second case carries the CRC as usual. ERROR.WRITE_FRAMING
-is set once per codeword, and reads as 1 from the second cycle after the handshake of the
-offending input beat (the early TLAST, or beat L without TLAST). The latency from an input beat
+is set once per codeword by the offending input beat (the early TLAST, or beat L without TLAST),
+with the read timing given under ERROR and the counters. The latency from an input beat
 to its output beat, and the input ready pattern after a framing error, are not specified beyond
 the rates above. Reset empties the encoder, and the first input beat after reset is beat 0 of a
 codeword.
