@@ -186,10 +186,10 @@ requirements give none.
 | RTL against the model, QLC soft reads on pages of the model's channel | every bit, status, step and read count | every one on 64 jobs at Z = 256 (raw BER about 8e-3 of the centre sense, half at the end-of-life shift) | `make test` (top_qlc_soft_decode) | this |
 | RTL against the bit-exact model with BF on, hard reads | every bit, BF iteration count and fallback on 64 codewords | every one on 64 codewords at raw BER 1e-3 (64 BF decodes) and 3e-3 (58 BF decodes, 4 fallbacks) (Z = 256) | `make test` (top_bf_decode_ber1e3, top_bf_decode_ber3e3) | this |
 | hard reads at raw BER 4e-3, decoded within 20 iterations, 2,000 codewords | at least 99% | 100% (mean 5.59 iterations) | `make fer` | this |
-| soft reads at raw BER 8e-3 of the centre sense, within 20 iterations, 2,000 codewords | at least 99% | 100% (mean 2.93 iterations) | `make fer` | this |
+| soft reads at raw BER 8e-3 of the centre sense on the model's two-level channel (bits at +32 and -32 DAC steps with Gaussian noise that gives the centre sense that raw BER, senses at the reset SOFT_DELTA, the reset LLR table), against floating-point layered offset min-sum with its own offset, within 20 iterations, 2,000 codewords | at least 99% | 100% (mean 2.93 iterations) | `make fer` | this |
 | fixed-point failures against floating-point min-sum at those two points | at most 1.5 times | 0 against 0 at both | `make fer` | this |
 | mean iterations, hard reads at raw BER 1e-3 | below 4.3 (throughput budget) | 2.64 | `make fer` | this |
-| 2 KiB codewords, C model, 2,000 codewords: hard reads at raw BER 4e-3 and soft reads at 8e-3 within 20 iterations | at least 99% each, fixed-point failures at most 1.5 times floating point | 100% at both (mean 5.71 and 2.78 iterations), 0 against 0 at both; at the harder hard point of 8e-3 345 against 278 (1.24) | `make fer` | this |
+| 2 KiB codewords, C model, 2,000 codewords: hard reads at raw BER 4e-3 and soft reads at 8e-3 on the model's two-level channel (bits at +32 and -32 DAC steps with Gaussian noise that gives the centre sense that raw BER, senses at the reset SOFT_DELTA, the reset LLR table), against floating-point layered offset min-sum with its own offset, within 20 iterations | at least 99% each, fixed-point failures at most 1.5 times floating point | 100% at both (mean 5.71 and 2.78 iterations), 0 against 0 at both; at the harder hard point of 8e-3 345 against 278 (1.24) | `make fer` | this |
 | 2 KiB codewords, BF engine alone in the C model, hard reads at raw BER 1e-3, 2,000 codewords | at least 99% | 99.75% (mean 93.3 engine cycles) | `make fer` | this |
 | 2 KiB codewords, mean iterations at raw BER 1e-3 | below 4.2 (architecture), below 3.67 with the 159-cycle iteration | 2.53 | `make fer` | this |
 | 2 KiB base matrix | 8 x 73, information columns of weight 4, girth at least 6 | proved at Z = 256 and Z = 64 by the generator and checked again by the model's code test; consecutive layers share two information columns and one parity column (see the known issues) | `make test` (model_code_table_check, model_code_test) | this |
