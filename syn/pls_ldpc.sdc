@@ -1,5 +1,4 @@
-# ASAP7 time unit is the picosecond
-set clock_period 2220
+# ASAP7 time unit is the picosecond. The file that sources this one sets clock_period.
 set input_max 600
 set input_min 50
 set output_max 600

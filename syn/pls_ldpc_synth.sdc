@@ -1,3 +1,7 @@
+# The margin constraints set a shorter period before they source this file.
+if {![info exists clock_period]} {
+  set clock_period 2220
+}
 source syn/pls_ldpc.sdc
 
 # The reset register drives every control register and RAM enable, and its output has no
