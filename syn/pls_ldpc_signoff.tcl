@@ -6,15 +6,28 @@ set report [open $::env(REPORTS_DIR)/pls_signoff.rpt w]
 foreach corner $::env(CORNERS) {
   puts $report [format "setup %s %.1f" $corner [worst_slack -max -corner $corner]]
   puts $report [format "hold %s %.1f" $corner [worst_slack -min -corner $corner]]
-  # The reset is the port's path to the reset register and that register's fan-out.
-  set reset_starts [concat [get_ports rst_n] [get_cells rst_n_reg*]]
+
+  # RESET
+  # The port's path to the reset register is timed in every stage, so it is reported apart
+  # from the register's fan-out, which would otherwise hide behind it if it were left untimed.
   foreach check {max min} {
-    set paths [find_timing_paths -from $reset_starts -path_delay $check -corner $corner]
-    if {[llength $paths] > 0} {
-      set slack [sta::format_time [[lindex $paths 0] slack] 1]
-      puts $report [format "reset %s %s %s" $check $corner $slack]
+    set port_paths [find_timing_paths -from [get_ports rst_n] -to [get_cells rst_n_reg*] \
+      -path_delay $check -corner $corner]
+    set fanout_paths [find_timing_paths -from [get_cells rst_n_reg*] -path_delay $check \
+      -corner $corner]
+    foreach {part paths} [list port $port_paths fanout $fanout_paths] {
+      set slack untimed
+      foreach path $paths {
+        set path_slack [$path slack]
+        if {$slack eq "untimed" || $path_slack < $worst} {
+          set worst $path_slack
+          set slack [sta::format_time $worst 1]
+        }
+      }
+      puts $report [format "reset %s %s %s %s" $part $check $corner $slack]
     }
   }
+
   report_checks -path_delay max -corner $corner -format full_clock_expanded \
     > $::env(REPORTS_DIR)/pls_setup_$corner.rpt
   report_checks -path_delay min -corner $corner -format full_clock_expanded \
