@@ -42,7 +42,7 @@ pnr-flow-home:
 
 pnr-synth: pnr-flow-home
 	rm -rf $(PNR_DIR)/synth && mkdir -p $(PNR_DIR)/synth
-	$(call pnr_timed,synthesis,PNR_UNITS="$(PNR_UNITS)" $(SYNTHESIS) tools/pnr_synth.tcl rtl/pls_ldpc_full.f $(PNR_TOP) \
+	$(call pnr_timed,synthesis,PNR_UNITS="$(PNR_UNITS)" SYNTH_THREADS=$(PNR_THREADS) $(SYNTHESIS) tools/pnr_synth.tcl rtl/pls_ldpc_full.f $(PNR_TOP) \
 	  $(PNR_DIR)/synth syn/pls_ldpc_pnr.sdc $(PNR_PARAMETERS) > $(PNR_DIR)/synth/synth.log 2>&1)
 	@grep -q "worst slack" $(PNR_DIR)/synth/synth.log || { echo "FAIL no timing report"; exit 1; }
 	@! grep -E "^(FAIL|ERROR|Error)" $(PNR_DIR)/synth/synth.log || { echo "FAIL synthesis"; exit 1; }

@@ -57,7 +57,11 @@ set options [list -top $top]
 foreach include [lsort -unique $includes] { lappend options -include $include }
 foreach define [lsort -unique $defines] { lappend options -define $define }
 foreach parameter $parameters { lappend options -parameter $parameter }
-set_thread_count 8
+set thread_count 8
+if {[info exists ::env(SYNTH_THREADS)] && $::env(SYNTH_THREADS) ne ""} {
+  set thread_count $::env(SYNTH_THREADS)
+}
+set_thread_count $thread_count
 set_design_rules -same_polarity
 read_rtl {*}$options {*}$files
 link_design $top

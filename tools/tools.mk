@@ -43,12 +43,14 @@ tools-check:
 SYNTH_DIR ?= $(BUILD)/synth
 # Constraints of synth and synth-unit, replaceable by a copy with another period
 SYNTH_SDC ?= syn/pls_ldpc_synth.sdc
+# Threads of the synthesis script, which give the same netlist at any count
+SYNTH_THREADS ?= 8
 # Instances whose worst path is reported one by one
 SYNTH_UNITS ?= u_regs u_job_tracker u_seq u_ingest u_cw_buffer u_dispatch g_core*.u_core \
   g_bf*.u_bf u_release u_rebuild u_rebuild_acc u_stats u_encoder
 synth:
 	mkdir -p $(SYNTH_DIR)
-	SYNTH_UNITS="$(SYNTH_UNITS)" SYNTH_SDC="$(SYNTH_SDC)" $(SYNTHESIS) tools/synth.tcl rtl/pls_ldpc_full.f pls_ldpc_top \
+	SYNTH_UNITS="$(SYNTH_UNITS)" SYNTH_SDC="$(SYNTH_SDC)" SYNTH_THREADS="$(SYNTH_THREADS)" $(SYNTHESIS) tools/synth.tcl rtl/pls_ldpc_full.f pls_ldpc_top \
 	  $(SYNTH_DIR) Z=256 NUM_CORES=4 BF_ENGINES=2 2>&1 | tee $(SYNTH_DIR)/synth.log
 	@grep -q "worst slack" $(SYNTH_DIR)/synth.log || { echo "FAIL no timing report"; exit 1; }
 	@grep -q "^Path from" $(SYNTH_DIR)/synth.log || { echo "FAIL no layout estimate"; exit 1; }
@@ -65,7 +67,7 @@ synth-unit:
 	@test -n "$(UNIT)" -a -n "$(UNIT_FILES)" || { echo "FAIL set UNIT and UNIT_FILES"; exit 1; }
 	mkdir -p $(UNIT_SYNTH_DIR)
 	printf '%s\n' +incdir+rtl $(UNIT_FILES) > $(UNIT_SYNTH_DIR)/files.f
-	SYNTH_SDC="$(SYNTH_SDC)" $(SYNTHESIS) tools/synth.tcl $(UNIT_SYNTH_DIR)/files.f $(UNIT) $(UNIT_SYNTH_DIR) \
+	SYNTH_SDC="$(SYNTH_SDC)" SYNTH_THREADS="$(SYNTH_THREADS)" $(SYNTHESIS) tools/synth.tcl $(UNIT_SYNTH_DIR)/files.f $(UNIT) $(UNIT_SYNTH_DIR) \
 	  $(UNIT_PARAMS) 2>&1 | tee $(UNIT_SYNTH_DIR)/synth.log
 	@grep -q "worst slack" $(UNIT_SYNTH_DIR)/synth.log || { echo "FAIL no timing report"; exit 1; }
 	@grep -q "^Path from" $(UNIT_SYNTH_DIR)/synth.log || { echo "FAIL no layout estimate"; exit 1; }
