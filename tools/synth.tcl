@@ -7,7 +7,7 @@ set out_dir [lindex $argv 2]
 set parameters [lrange $argv 3 end]
 set platform $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
-# SYNTH_SDC replaces the constraints, for example by a copy with a shorter period
+# SYNTH_SDC replaces the constraints, for example by the margin constraints
 set sdc_file syn/pls_ldpc_synth.sdc
 if {[info exists ::env(SYNTH_SDC)] && $::env(SYNTH_SDC) ne ""} {
   set sdc_file $::env(SYNTH_SDC)

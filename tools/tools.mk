@@ -41,20 +41,20 @@ tools-check:
 
 # Full-size synthesis at 450 MHz with the slow corner and the PDK's RAM macros
 SYNTH_DIR ?= $(BUILD)/synth
-# Constraints of synth and synth-unit, replaceable by a copy with another period
+# Constraints of synth and synth-unit: syn/pls_ldpc_margin.sdc measures the margin
 SYNTH_SDC ?= syn/pls_ldpc_synth.sdc
 # Threads of the synthesis script, which give the same netlist at any count
 SYNTH_THREADS ?= 8
 # Instances whose worst path is reported one by one
 SYNTH_UNITS ?= u_regs u_job_tracker u_seq u_ingest u_cw_buffer u_dispatch g_core*.u_core \
   g_bf*.u_bf u_release u_rebuild u_rebuild_acc u_stats u_encoder
+# The exit status goes into the log, because the pipe through tee would hide it
 synth:
 	mkdir -p $(SYNTH_DIR)
-	SYNTH_UNITS="$(SYNTH_UNITS)" SYNTH_SDC="$(SYNTH_SDC)" SYNTH_THREADS="$(SYNTH_THREADS)" $(SYNTHESIS) tools/synth.tcl rtl/pls_ldpc_full.f pls_ldpc_top \
-	  $(SYNTH_DIR) Z=256 NUM_CORES=4 BF_ENGINES=2 2>&1 | tee $(SYNTH_DIR)/synth.log
-	@grep -q "worst slack" $(SYNTH_DIR)/synth.log || { echo "FAIL no timing report"; exit 1; }
-	@grep -q "^Path from" $(SYNTH_DIR)/synth.log || { echo "FAIL no layout estimate"; exit 1; }
-	@! grep -E "^(FAIL|ERROR)" $(SYNTH_DIR)/synth.log || { echo "FAIL synthesis script"; exit 1; }
+	{ SYNTH_UNITS="$(SYNTH_UNITS)" SYNTH_SDC="$(SYNTH_SDC)" SYNTH_THREADS="$(SYNTH_THREADS)" \
+	  $(SYNTHESIS) tools/synth.tcl rtl/pls_ldpc_full.f pls_ldpc_top \
+	  $(SYNTH_DIR) Z=256 NUM_CORES=4 BF_ENGINES=2 2>&1; echo "synthesis exit $$?"; } | tee $(SYNTH_DIR)/synth.log
+	python3 tools/synth_check.py $(SYNTH_DIR)/synth.log
 
 # One unit alone at 450 MHz with the slow corner, to measure its paths before full synthesis:
 # make synth-unit UNIT=pls_stats UNIT_FILES=rtl/pls_stats.v [UNIT_PARAMS="Z=64"]
@@ -67,11 +67,10 @@ synth-unit:
 	@test -n "$(UNIT)" -a -n "$(UNIT_FILES)" || { echo "FAIL set UNIT and UNIT_FILES"; exit 1; }
 	mkdir -p $(UNIT_SYNTH_DIR)
 	printf '%s\n' +incdir+rtl $(UNIT_FILES) > $(UNIT_SYNTH_DIR)/files.f
-	SYNTH_SDC="$(SYNTH_SDC)" SYNTH_THREADS="$(SYNTH_THREADS)" $(SYNTHESIS) tools/synth.tcl $(UNIT_SYNTH_DIR)/files.f $(UNIT) $(UNIT_SYNTH_DIR) \
-	  $(UNIT_PARAMS) 2>&1 | tee $(UNIT_SYNTH_DIR)/synth.log
-	@grep -q "worst slack" $(UNIT_SYNTH_DIR)/synth.log || { echo "FAIL no timing report"; exit 1; }
-	@grep -q "^Path from" $(UNIT_SYNTH_DIR)/synth.log || { echo "FAIL no layout estimate"; exit 1; }
-	@! grep -E "^(FAIL|ERROR)" $(UNIT_SYNTH_DIR)/synth.log || { echo "FAIL synthesis script"; exit 1; }
+	{ SYNTH_SDC="$(SYNTH_SDC)" SYNTH_THREADS="$(SYNTH_THREADS)" $(SYNTHESIS) tools/synth.tcl \
+	  $(UNIT_SYNTH_DIR)/files.f $(UNIT) $(UNIT_SYNTH_DIR) $(UNIT_PARAMS) 2>&1; echo "synthesis exit $$?"; } | \
+	  tee $(UNIT_SYNTH_DIR)/synth.log
+	python3 tools/synth_check.py $(UNIT_SYNTH_DIR)/synth.log
 
 # Compile only, used by the mutant runner to tell a build error from a kill
 .PHONY: sim-lint
