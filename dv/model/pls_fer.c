@@ -1,5 +1,6 @@
 #include <math.h>
 #include <pthread.h>
+#include <stdarg.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -89,6 +90,40 @@ static void *worker(void *argument)
 }
 
 static int thread_count = 8;
+
+/* REQUIRED POINTS
+ * Every figure with a target of the requirements or a budget of the design notes is counted
+ * here, and the run fails at its end if one was missed, after every figure has been printed.
+ * The harder points beyond the required ones are printed for the record and not counted. */
+#define MISSED_NAMES 64
+static int required_met, required_missed;
+static char missed_names[MISSED_NAMES][96];
+
+static const char *required(int met, const char *format, ...)
+{
+    va_list arguments;
+    if (met) {
+        required_met++;
+        return "met";
+    }
+    if (required_missed < MISSED_NAMES) {
+        va_start(arguments, format);
+        vsnprintf(missed_names[required_missed], sizeof missed_names[0], format, arguments);
+        va_end(arguments);
+    }
+    required_missed++;
+    return "MISSED";
+}
+
+static int required_verdict(void)
+{
+    int k;
+    printf("required points: %d met, %d missed\n", required_met, required_missed);
+    for (k = 0; k < required_missed && k < MISSED_NAMES; k++)
+        printf("  MISSED %s\n", missed_names[k]);
+    fflush(stdout);
+    return required_missed ? 1 : 0;
+}
 
 static point_result run_point(const point_setup *setup)
 {
@@ -451,7 +486,8 @@ static void bf_figures(int count, int bands)
                r.max_iterations, mean_cycles);
         if (points[k] == 1e-3)
             printf("  BF alone at 1e-3, target 99%%: %s; mean engine cycles, target at most 300: %s\n",
-                   r.success >= 0.99 * count ? "met" : "MISSED", mean_cycles <= 300.0 ? "met" : "MISSED");
+                   required(r.success >= 0.99 * count, "BF alone at 1e-3, 99%% decoded"),
+                   required(mean_cycles <= 300.0, "BF alone at 1e-3, mean engine cycles at most 300"));
         for (b = 0; b < WEIGHT_BANDS; b++) {
             pooled.band_total[b] += r.band_total[b];
             pooled.band_success[b] += r.band_success[b];
@@ -478,7 +514,9 @@ static void tier_figure(int soft, double raw_ber, int count, uint64_t seed)
     if (r.eligible)
         printf(", BF engine cycles mean %.1f per eligible codeword", (double)r.cycles / r.eligible);
     printf("\n  target 99%%: %s; core iterations per codeword %.3f with BF, %.3f without (%d failures)\n",
-           count - r.fail >= 0.99 * count ? "met" : "MISSED", r.core_layers / (double)fer_code->rows / count,
+           required(count - r.fail >= 0.99 * count, "%s, %s %.1e, 99%% decoded",
+                    fer_code->format == PLS_FMT_2K ? "2K tier" : "tier", soft ? "soft" : "hard", raw_ber),
+           r.core_layers / (double)fer_code->rows / count,
            without.core_layers / (double)fer_code->rows / count, without.fail);
 }
 
@@ -720,7 +758,8 @@ static void qlc_figure(int pages)
            r.sticky_fail, 100.0 * r.sticky_fail / r.pages, r.recovered, 100.0 * r.recovered / r.pages, r.step[1],
            r.step[2], r.wrong, (double)r.reads / r.pages, seconds, thread_count);
     printf("  sticky read fails on most pages: %s; recovered without rebuild, target 99%%: %s\n",
-           2 * r.sticky_fail > r.pages ? "met" : "MISSED", r.recovered >= 0.99 * r.pages ? "met" : "MISSED");
+           required(2 * r.sticky_fail > r.pages, "QLC ladder, sticky read fails on most pages"),
+           required(r.recovered >= 0.99 * r.pages, "QLC ladder, 99%% recovered without rebuild"));
     fflush(stdout);
 }
 
@@ -1026,8 +1065,9 @@ static void qlc_soft_figure(int pages)
             printf("  decoded within %d iterations %.2f%%, target 99%%: %s; fixed %d <= 1.5 x float %d: %s; %.1f s "
                    "for both steps on %d workers\n",
                    pls_default_config[PLS_CFG_MAX_ITER], 100.0 * (r.pages - fail) / r.pages,
-                   r.pages - fail >= 0.99 * r.pages ? "met" : "MISSED", fail, real,
-                   fail <= 1.5 * real ? "met" : "MISSED", seconds, thread_count);
+                   required(r.pages - fail >= 0.99 * r.pages, "QLC soft 8e-3, 99%% within the iteration limit"),
+                   fail, real, required(fail <= 1.5 * real, "QLC soft 8e-3, fixed at most 1.5 x float"), seconds,
+                   thread_count);
         else
             printf("  decoded within %d iterations %.2f%%, for the record\n", pls_default_config[PLS_CFG_MAX_ITER],
                    100.0 * (r.pages - fail) / r.pages);
@@ -1070,8 +1110,11 @@ static void qlc_soft_ladder_figure(int pages, int noise)
         printf(", of the others %.3e\n", r.lost_errors / ((double)(r.soft_reads - r.step[2]) * PLS_MODEL_COLS * 256));
     else
         printf(", no others\n");
+    /* The soft read is measured only on pages that the walk leaves undecoded */
+    required(left > 0, "QLC ladder with soft reads, walk leaves pages undecoded");
     printf("  walk leaves pages undecoded: %s; soft read rescues %.2f%% of them; released wrong, target 0: %s\n",
-           left > 0 ? "yes" : "NO", left ? 100.0 * r.step[2] / left : 0.0, r.wrong == 0 ? "met" : "MISSED");
+           left > 0 ? "yes" : "NO", left ? 100.0 * r.step[2] / left : 0.0,
+           required(r.wrong == 0, "QLC ladder with soft reads, none released wrong"));
     fflush(stdout);
 }
 
@@ -1079,12 +1122,13 @@ static void qlc_soft_ladder_figure(int pages, int noise)
  * The same points on the 2 KiB code, with the same register defaults. The float reference takes
  * its offset at the target points themselves, on separate codewords, because at the harder 4 KiB
  * points the 2 KiB decoders fail too often for a useful choice. */
-static void target_line(const point_setup *setup, const point_result *r, int count)
+static void target_line(const char *name, const point_setup *setup, const point_result *r, int count)
 {
     printf("  decoded within %d iterations %.2f%%, target 99%%: %s; fixed %d <= 1.5 x float %d: %s\n",
            setup->config.max_iter, 100.0 * (count - r->fixed_fail) / count,
-           count - r->fixed_fail >= 0.99 * count ? "met" : "MISSED", r->fixed_fail, r->real_fail,
-           r->fixed_fail <= 1.5 * r->real_fail ? "met" : "MISSED");
+           required(count - r->fixed_fail >= 0.99 * count, "%s, 99%% within the iteration limit", name),
+           r->fixed_fail, r->real_fail,
+           required(r->fixed_fail <= 1.5 * r->real_fail, "%s, fixed at most 1.5 x float", name));
 }
 
 static double harder_2k_hard = 8e-3, harder_2k_soft = 1.9e-2;
@@ -1104,7 +1148,8 @@ static void figures_2k(int count)
     r = run_point(&setup);
     print_point("2K hard 1e-3 (mean iter)", &setup, &r);
     mean_iterations = r.layers / (double)fer_code->rows / count;
-    printf("  mean iterations %.3f, budget below 4.2: %s\n", mean_iterations, mean_iterations < 4.2 ? "met" : "MISSED");
+    printf("  mean iterations %.3f, budget below 4.2: %s\n", mean_iterations,
+           required(mean_iterations < 4.2, "2K hard 1e-3, mean iterations below 4.2"));
 
     hard_offset = tune_real_offset(0, 4e-3, count / 10 > 50 ? count / 10 : 50);
     soft_offset = tune_real_offset(1, 8e-3, count / 10 > 50 ? count / 10 : 50);
@@ -1114,14 +1159,14 @@ static void figures_2k(int count)
     setup.real_offset = hard_offset;
     r = run_point(&setup);
     print_point("2K hard 4e-3", &setup, &r);
-    target_line(&setup, &r, count);
+    target_line("2K hard 4e-3", &setup, &r, count);
 
     setup_point(&setup, 1, 8e-3, count, 43);
     setup.run_real = 1;
     setup.real_offset = soft_offset;
     r = run_point(&setup);
     print_point("2K soft 8e-3", &setup, &r);
-    target_line(&setup, &r, count);
+    target_line("2K soft 8e-3", &setup, &r, count);
 
     b = bf_run_point(&bf);
     mean_cycles = (double)b.cycles / count;
@@ -1129,7 +1174,8 @@ static void figures_2k(int count)
            "max %d, engine cycles mean %.1f\n",
            count, 100.0 * b.success / count, b.success, b.wrong, (double)b.iterations / count, b.max_iterations,
            mean_cycles);
-    printf("  BF alone at 1e-3, target 99%%: %s\n", b.success >= 0.99 * count ? "met" : "MISSED");
+    printf("  BF alone at 1e-3, target 99%%: %s\n",
+           required(b.success >= 0.99 * count, "2K BF alone at 1e-3, 99%% decoded"));
     tier_figure(0, 1e-3, count, 44);
 
     /* harder points, where the float reference fails often enough for a ratio */
@@ -1190,42 +1236,42 @@ int main(int argc, char **argv)
         } else if (!strcmp(argv[i], "bf")) {
             bf_figures(count, 1);
             if (i == argc - 1)
-                return 0;
+                return required_verdict();
         } else if (!strcmp(argv[i], "qlc") || !strcmp(argv[i], "qlc-spread")) {
             qlc_spread = !strcmp(argv[i], "qlc-spread");
             qlc_figure(count);
             if (i == argc - 1)
-                return 0;
+                return required_verdict();
         } else if (!strcmp(argv[i], "qlc-soft-sweep") && i + 1 < argc) {
             qlc_soft_target = atof(argv[++i]);
             qlc_soft_sweep(count);
             if (i == argc - 1)
-                return 0;
+                return required_verdict();
         } else if (!strcmp(argv[i], "qlc-soft-tables") && i + 2 < argc) {
             qlc_soft_target = atof(argv[i + 1]);
             qlc_soft_compare(count, atoi(argv[i + 2]));
             i += 2;
             if (i == argc - 1)
-                return 0;
+                return required_verdict();
         } else if (!strcmp(argv[i], "qlc-soft")) {
             qlc_soft_figure(count);
             if (i == argc - 1)
-                return 0;
+                return required_verdict();
         } else if (!strcmp(argv[i], "qlc-soft-ladder") && i + 1 < argc) {
             qlc_soft_ladder_figure(count, atoi(argv[++i]));
             if (i == argc - 1)
-                return 0;
+                return required_verdict();
         } else if (!strcmp(argv[i], "-q") && i + 1 < argc) {
             qlc_soft_delta = atoi(argv[++i]);
         } else if (!strcmp(argv[i], "2k")) {
             figures_2k(count);
             if (i == argc - 1)
-                return 0;
+                return required_verdict();
         } else if (!strcmp(argv[i], "tier")) {
             bf_print_settings();
             tier_figures(count);
             if (i == argc - 1)
-                return 0;
+                return required_verdict();
         } else if (!strcmp(argv[i], "-x")) {
             skip_real = 1;
         } else if (!strcmp(argv[i], "-c") && i + 1 < argc) {
@@ -1249,7 +1295,7 @@ int main(int argc, char **argv)
             print_point(soft ? "probe soft" : "probe hard", &setup, &r);
             i += 2;
             if (i == argc - 1)
-                return 0;
+                return required_verdict();
         } else {
             usage(argv[0]);
             return 2;
@@ -1268,7 +1314,7 @@ int main(int argc, char **argv)
     r = run_point(&setup);
     print_point("hard 1e-3 (mean iter)", &setup, &r);
     printf("  mean iterations %.3f, budget below 4.3: %s\n", r.layers / 16.0 / count,
-           r.layers / 16.0 / count < 4.3 ? "met" : "MISSED");
+           required(r.layers / 16.0 / count < 4.3, "hard 1e-3, mean iterations below 4.3"));
 
     hard_offset = tune_real_offset(0, hard_hard_point, count / 10);
     soft_offset = tune_real_offset(1, soft_hard_point, count / 10);
@@ -1279,20 +1325,14 @@ int main(int argc, char **argv)
     setup.real_offset = hard_offset;
     r = run_point(&setup);
     print_point("hard 4e-3", &setup, &r);
-    printf("  decoded within %d iterations %.2f%%, target 99%%: %s; fixed %d <= 1.5 x float %d: %s\n",
-           setup.config.max_iter, 100.0 * (count - r.fixed_fail) / count,
-           count - r.fixed_fail >= 0.99 * count ? "met" : "MISSED", r.fixed_fail, r.real_fail,
-           r.fixed_fail <= 1.5 * r.real_fail ? "met" : "MISSED");
+    target_line("hard 4e-3", &setup, &r, count);
 
     setup_point(&setup, 1, 8e-3, count, 3);
     setup.run_real = 1;
     setup.real_offset = soft_offset;
     r = run_point(&setup);
     print_point("soft 8e-3", &setup, &r);
-    printf("  decoded within %d iterations %.2f%%, target 99%%: %s; fixed %d <= 1.5 x float %d: %s\n",
-           setup.config.max_iter, 100.0 * (count - r.fixed_fail) / count,
-           count - r.fixed_fail >= 0.99 * count ? "met" : "MISSED", r.fixed_fail, r.real_fail,
-           r.fixed_fail <= 1.5 * r.real_fail ? "met" : "MISSED");
+    target_line("soft 8e-3", &setup, &r, count);
 
     /* harder points, where the float reference fails often enough for a ratio */
     setup_point(&setup, 0, hard_hard_point, count, 4);
@@ -1324,5 +1364,5 @@ int main(int argc, char **argv)
     /* QLC soft reads */
     qlc_soft_figure(count);
     qlc_soft_ladder_figure(count, QLC_LADDER_NOISE);
-    return 0;
+    return required_verdict();
 }
