@@ -1351,6 +1351,25 @@ schedule's pairs by an amount that depends only on the stop layer. The decoder f
 (2,000 codewords per point, fixed-point against floating-point failures) are measured by
 ``make fer`` on the model, outside ``make test``.
 
+``make fer`` prints every figure first, then the number of required points met and missed and
+the name of each missed one, and it fails if any was missed. These 23 points count:
+
+* hard reads at raw BER 1e-3, mean iterations below 4.3 (the throughput budget)
+* hard reads at 4e-3 and soft reads at 8e-3, each 99% within the iteration limit and with
+  fixed-point failures at most 1.5 times those of floating point
+* the BF engine alone at 1e-3, 99% decoded and a mean of at most 300 engine cycles
+* the tier (BF ahead of min-sum) at hard 1e-3, hard 4e-3 and soft 8e-3, 99% decoded each
+* 2 KiB codewords: mean iterations at 1e-3 below 4.2, hard 4e-3 and soft 8e-3 at 99% and
+  1.5 times, the BF engine alone at 1e-3 and the tier at 1e-3 at 99%
+* the QLC ladder at the end-of-life shift, where the sticky read must fail on most pages and
+  99% must be recovered without rebuild
+* QLC soft reads at 8e-3 with SOFT_DELTA_QLC at reset, 99% and 1.5 times
+* the QLC ladder with soft reads, where the walk must leave pages undecoded (else the soft
+  read is not measured) and no page may be released wrong
+
+The harder points (hard 8e-3 and soft 1.9e-2 for both formats) and the QLC soft reads at the
+TLC step lie beyond the requirements, so they are printed for the record and do not count.
+
 Soft path and rebuild
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -2442,16 +2461,21 @@ These runs are outside CI. Their figures are in the README with the target that 
 
 ``make synth`` synthesizes the full size (Z = 256, four cores, two BF engines) at the slow
 corner with the RAM macros and times it by the synthesis layout estimate, which adds wires, the
-clock tree and port buffers. It also reports the worst path into each unit with ideal wires and
-fan-out loads, before any repair. Those unit figures show where the next fix belongs, not the
-margin, because synthesis gives spare time back as area and leaves the buffering of large
-fan-outs to layout. Between two runs they moved by up to 300 ps, also in units whose RTL did
-not change.
+clock tree and port buffers. It fails if the estimate misses the clock or shows negative slack
+on any of its paths, and also if synthesis does not end cleanly or a figure of its log cannot
+be read (``tools/README.rst`` lists the checks). It also reports the worst path into each unit
+with ideal wires and fan-out loads, before any repair, and these figures do not fail it. Those
+unit figures show where the next fix belongs, not the margin, because synthesis gives spare
+time back as area and leaves the buffering of large fan-outs to layout. Between two runs they
+moved by up to 300 ps, also in units whose RTL did not change.
 
-We measure the margin with the same target and a copy of the constraints whose period is
-shortened by the 110 ps of margin that we aim at, named by ``SYNTH_SDC`` (``make synth
-SYNTH_SDC=copy.sdc``, with ``clock_period`` set to 2110 in the copy). The layout estimate must
-then show no negative slack. On this revision, in the run at 2,110 ps:
+We measure the margin with the same target and ``syn/pls_ldpc_margin.sdc``, which sets the
+clock to 2,110 ps, 110 ps under the stated clock, and then sources the synthesis constraints
+(``make synth SYNTH_SDC=syn/pls_ldpc_margin.sdc``). The target then fails on negative slack at
+2,110 ps as it does at 2,220 ps. On ``pls_crc32c`` alone (``make synth-unit``) the two files
+give required times 110 ps apart on the same path. The unit figures below come from an
+earlier run with constraints that are not in the repository, and may have been timed at
+2,220 ps:
 
 =============== ========= ============================================================
 Unit            Slack     Worst path
@@ -2482,8 +2506,14 @@ with its read channel in ``pls_regs_read.v``, met 450 MHz by the layout estimate
 macros) through synthesis, the stock OpenROAD flow with the settings of ``syn/config.mk``, the sign-off check,
 equivalence of the routed netlist with the RTL, and the gate-level test. The sign-off check
 reads the final stage's report and the router's log and fails on a missing or unparsed line, an
-unrouted net, a router DRC violation, or negative setup or hold slack at WC or BC, the reset's
-paths included.
+unrouted net, a router DRC violation, or negative setup or hold slack at WC or BC.
+
+The reset register's fan-out is left out of timing until the clock tree step, because it has
+no buffer tree before placement, and the clock tree step's hook times it from there on. The
+report therefore gives the reset in two parts for setup and for hold at each corner: the path
+from the ``rst_n`` port to the reset register, which is timed in every stage, and the paths
+from the reset register to every other endpoint. The check fails if either part has no timed
+path or negative slack, so a fan-out that stayed out of timing through routing fails.
 
 The whole netlist of about 490,000 cells is too large for the equivalence checker to relate its
 registers to those of the RTL, so ``make pnr-eq`` proves the routed netlist equal to the RTL in

@@ -215,7 +215,7 @@ requirements give none.
 | the three file splits (min-sum core, sequencer, register file) against the files before them | proved equal | pls_seq and pls_regs proved from power-up on all four builds, pls_core proved after one reset cycle at full size and from power-up with its unchanged submodules as boxes | `make eq-rtl` | the split revisions |
 | Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.77 M states in 106 s and 3.57 M states in 103 s, on a machine loaded with other work | `make model` | this |
 | full-size synthesis with two BF engines, ASAP7 slow corner, layout estimate | 450 MHz (2,220 ps) with no negative slack, aiming at 110 ps of margin | met with 10 ps (latest path: a core's phase-2 shift register to the coarse stage of its restore rotator), 2.23 M cells | `make synth` | this |
-| the same at 2,110 ps, the 110 ps aim | no negative slack | not run on this revision; release 1.1 met it with 5 ps | `make synth SYNTH_SDC=` a copy of the constraints with a 2,110 ps period | release 1.1 |
+| the same at 2,110 ps, the 110 ps aim | no negative slack | not run on this revision; release 1.1 met it with 5 ps | `make synth SYNTH_SDC=syn/pls_ldpc_margin.sdc` | release 1.1 |
 | reduced build (Z = 64, one core, one BF engine, every feature) laid out and routed | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met: 514,614 of 514,614 nets routed, no DRC violation; WC setup +239.7 ps, WC hold +36.0 ps, BC setup +1,029.4 ps, BC hold +9.9 ps; 503,823 cells (67,297 um²), 90 RAM macros (65,474 um²), die 567.9 x 567.9 um; layout 1,222 s | `make pnr` (`pnr-layout`, `pnr-check`) | this |
 | equivalence of the routed netlist with the RTL | proved | proved in two links: the routed netlist equal to the synthesized one, register by register (20 s), and each of the 13 synthesized units and the top's own logic, the units as boxes at their pins, equal to its RTL with X not taken as don't-care (1 to 62 s each, 101 s in all) | `make pnr` (`pnr-eq`) | this |
 | synthesized netlist in the simulator from X | one top-level test bit-exact, every control output known after reset | top_backpressure with 32 codewords bit-exact, every valid, ready and interrupt output known in all 29,432 cycles after reset | `make pnr` (`gate`) | this |
