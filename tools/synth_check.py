@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Check a log of tools/synth.tcl: the layout estimate's slack and the script's own failures."""
 
+import argparse
 import re
 import sys
 
@@ -14,11 +15,13 @@ EXIT = re.compile(r"^synthesis exit (\d+)$")
 
 
 def main():
-    if len(sys.argv) != 2:
-        print("usage: synth_check.py LOG")
-        return 2
+    parser = argparse.ArgumentParser()
+    parser.add_argument("log")
+    parser.add_argument("--no-sdc-warnings", action="store_true",
+                        help="fail on a constraint that synthesis dropped (SDC-* warning)")
+    args = parser.parse_args()
     try:
-        with open(sys.argv[1]) as log:
+        with open(args.log) as log:
             lines = log.read().splitlines()
     except OSError as error:
         print(f"FAIL cannot read the log: {error}")
@@ -35,6 +38,15 @@ def main():
     for line in lines:
         if line.startswith(("FAIL", "ERROR", "Error")):
             failures.append(f"synthesis script: {line}")
+
+    # A unit alone lacks the reset register that the constraints name, but on the whole block
+    # every constraint must apply
+    for line in lines:
+        if line.startswith("Warning: [SDC-"):
+            if args.no_sdc_warnings:
+                failures.append(f"constraint not applied: {line}")
+            else:
+                print(f"constraint not applied: {line}")
 
     # WORST SLACK OF THE ESTIMATE
     estimates = [line for line in lines if line.startswith("Note: [FLOW-040]")]

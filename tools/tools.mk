@@ -54,7 +54,7 @@ synth:
 	{ SYNTH_UNITS="$(SYNTH_UNITS)" SYNTH_SDC="$(SYNTH_SDC)" SYNTH_THREADS="$(SYNTH_THREADS)" \
 	  $(SYNTHESIS) tools/synth.tcl rtl/pls_ldpc_full.f pls_ldpc_top \
 	  $(SYNTH_DIR) Z=256 NUM_CORES=4 BF_ENGINES=2 2>&1; echo "synthesis exit $$?"; } | tee $(SYNTH_DIR)/synth.log
-	python3 tools/synth_check.py $(SYNTH_DIR)/synth.log
+	python3 tools/synth_check.py --no-sdc-warnings $(SYNTH_DIR)/synth.log
 
 # One unit alone at 450 MHz with the slow corner, to measure its paths before full synthesis:
 # make synth-unit UNIT=pls_stats UNIT_FILES=rtl/pls_stats.v [UNIT_PARAMS="Z=64"]
