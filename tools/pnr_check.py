@@ -8,7 +8,7 @@ import sys
 CORNERS = ("WC", "BC")
 SIGNOFF_LINES = {
     "slack": re.compile(r"^(setup|hold) (\w+) (-?\d+\.\d+)$"),
-    "reset": re.compile(r"^reset (max|min) (\w+) (-?\d+\.\d+)$"),
+    "reset": re.compile(r"^reset (port|fanout) (max|min) (\w+) (-?\d+\.\d+|untimed)$"),
     "nets": re.compile(r"^nets (\d+) routed (\d+)$"),
     "cells": re.compile(r"^cells (\d+) area (\d+\.\d+)$"),
     "macros": re.compile(r"^macros (\d+) area (\d+\.\d+)$"),
@@ -26,7 +26,12 @@ def read_signoff(path, failures):
         for kind, pattern in SIGNOFF_LINES.items():
             match = pattern.match(line)
             if match:
-                key = (kind,) + match.groups()[:2] if kind in ("slack", "reset") else (kind,)
+                if kind == "slack":
+                    key = (kind,) + match.groups()[:2]
+                elif kind == "reset":
+                    key = (kind,) + match.groups()[:3]
+                else:
+                    key = (kind,)
                 figures[key] = match.groups()
                 break
         else:
@@ -53,17 +58,26 @@ def main():
             print(f"{check} {corner} worst slack {slack:.1f} ps")
             if slack < 0:
                 failures.append(f"negative {check} slack at {corner}: {slack:.1f} ps")
-    # The reset is timed once it is buffered, so sign-off finds paths from it at both corners
-    for check in ("max", "min"):
-        for corner in CORNERS:
-            key = ("reset", check, corner)
-            if key not in figures:
-                failures.append(f"no timed path from the reset ({check}) at {corner}")
-                continue
-            slack = float(figures[key][2])
-            print(f"reset {check} {corner} slack {slack:.1f} ps")
-            if slack < 0:
-                failures.append(f"negative {check} slack from the reset at {corner}: {slack:.1f} ps")
+    # The reset register's fan-out is timed once the reset is buffered, so sign-off must find
+    # paths from it at both corners, apart from the port's path to the register
+    reset_parts = {"port": "from the rst_n port to the reset register",
+                   "fanout": "from the reset register to its fan-out"}
+    for part, description in reset_parts.items():
+        for check in ("max", "min"):
+            for corner in CORNERS:
+                key = ("reset", part, check, corner)
+                if key not in figures:
+                    failures.append(f"no reset {part} line ({check}) at {corner}")
+                    continue
+                value = figures[key][3]
+                if value == "untimed":
+                    print(f"reset {part} {check} {corner} untimed")
+                    failures.append(f"no timed path {description} ({check}) at {corner}")
+                    continue
+                slack = float(value)
+                print(f"reset {part} {check} {corner} slack {slack:.1f} ps")
+                if slack < 0:
+                    failures.append(f"negative {check} slack {description} at {corner}: {slack:.1f} ps")
     for kind in ("nets", "cells", "macros", "die"):
         if (kind,) not in figures:
             failures.append(f"no {kind} line")
