@@ -7,7 +7,7 @@ set out_dir [lindex $argv 2]
 set parameters [lrange $argv 3 end]
 set platform $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
-# SYNTH_SDC replaces the constraints, for example by a copy with a shorter period
+# SYNTH_SDC replaces the constraints, for example by the margin constraints
 set sdc_file syn/pls_ldpc_synth.sdc
 if {[info exists ::env(SYNTH_SDC)] && $::env(SYNTH_SDC) ne ""} {
   set sdc_file $::env(SYNTH_SDC)
@@ -57,7 +57,11 @@ set options [list -top $top]
 foreach include [lsort -unique $includes] { lappend options -include $include }
 foreach define [lsort -unique $defines] { lappend options -define $define }
 foreach parameter $parameters { lappend options -parameter $parameter }
-set_thread_count 8
+set thread_count 8
+if {[info exists ::env(SYNTH_THREADS)] && $::env(SYNTH_THREADS) ne ""} {
+  set thread_count $::env(SYNTH_THREADS)
+}
+set_thread_count $thread_count
 set_design_rules -same_polarity
 read_rtl {*}$options {*}$files
 link_design $top
