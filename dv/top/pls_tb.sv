@@ -586,5 +586,6 @@ module pls_tb #(
   `include "pls_tb_tests_qlc_soft.svh"
   `include "pls_tb_tests_sticky.svh"
   `include "pls_tb_tests_fmt2k.svh"
+  `include "pls_tb_tests_event_burst.svh"
 
 endmodule

@@ -1728,6 +1728,8 @@ initial begin
     "fmt_write_framing": fork test_fmt_write_framing(); join
     "fmt_write_edge": fork test_fmt_write_edge(); join
     "fmt_ladder": fork test_fmt_ladder(); join
+    "event_burst_timeout": fork test_event_burst_timeout(); join
+    "event_burst_decode": fork test_event_burst_decode(); join
     "mixed": begin
       data_ready_pct = 70;
       cpl_ready_pct = 60;
