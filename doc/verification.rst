@@ -206,6 +206,19 @@ top_bypass_between_beats    a decoded packet stopped by data out held not ready 
                             hard-only build); the interface note does not bound the decoded beats
                             taken after the port is ready again and before the first bypass beat,
                             so their number is logged, not checked
+top_event_burst_timeout     an error-free codeword whose TLAST handshake comes in the cycle in
+                            which 40 lost reads reach READ_TIMEOUT, each written before its
+                            request so that every count reaches it in that cycle: first beat
+                            within 24 cycles, every lost job READ_ERROR exactly once within 16
+                            cycles plus 2 per other READ_ERROR ending before it, and the codeword
+                            released bit-exact; at Z = 256 with four cores and Z = 64 with one
+                            (``_z64``), 4 KiB and 2 KiB (``_2k``) (known issue, 81 to 83 cycles)
+top_event_burst_decode      an error-free codeword right behind another, ending while four decodes
+                            that run to MAX_ITER complete together and eight descriptors arrive,
+                            at every offset from 28 cycles before the first completion to 4 after
+                            it measured at the ports (a lone offset that the TLAST handshake
+                            jumps over is logged): first beat within 24 cycles, at Z = 64 with
+                            four cores, 4 KiB and 2 KiB (``_2k``)
 =========================== ========================================================================
 
 Reset and random start
