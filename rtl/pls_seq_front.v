@@ -120,44 +120,49 @@ module pls_seq_front (
 );
 
   // E0 ARBITRATION
-  // Timer events go first, so a timeout ends its job in bounded time.
+  // Ingest results go first, so a burst of other events cannot hold an error-free codeword
+  // past its latency, and they come at most once per packet. Timer events follow, so a
+  // timeout ends its job in bounded time.
   wire e0_open;
+  wire take_result;
   wire take_timer;
   wire take_release;
   wire take_decode;
   wire take_rbdone;
   wire take_mstart;
   wire take_grant;
-  wire take_result;
   wire take_new;
   reg [2:0] e0_kind;
   wire hold;
 
   assign e1_advance = !e1_valid_reg || !hold;
   assign e0_open = rst_n && e1_advance && !fin_stall;
-  assign take_timer = e0_open && timer_ev_valid;
-  assign take_release = e0_open && !timer_ev_valid && s_rdone_valid;
-  assign take_decode = e0_open && !timer_ev_valid && !s_rdone_valid && s_dd_valid;
+  assign take_result = s_res_ready && s_res_valid;
+  assign take_timer = timer_ev_ready && timer_ev_valid;
+  assign take_release = s_rdone_ready && s_rdone_valid;
+  assign take_decode = s_dd_ready && s_dd_valid;
   assign take_rbdone = s_rbdone_ready && s_rbdone_valid;
   assign take_mstart = s_mstart_ready && s_mstart_valid;
   assign take_grant = grant_ev_ready && grant_ev_valid;
-  assign take_result = s_res_ready && s_res_valid;
   assign take_new = s_new_ready && s_new_valid;
-  assign e0_load = take_timer || take_release || take_decode || take_rbdone || take_mstart
-      || take_grant || take_result || take_new;
-  assign timer_ev_ready = take_timer;
-  assign s_rdone_ready = rst_n && e0_open && !timer_ev_valid;
-  assign s_dd_ready = rst_n && e0_open && !timer_ev_valid && !s_rdone_valid;
+  assign e0_load = take_result || take_timer || take_release || take_decode || take_rbdone
+      || take_mstart || take_grant || take_new;
+  assign s_res_ready = e0_open;
+  assign timer_ev_ready = s_res_ready && !s_res_valid;
+  assign s_rdone_ready = timer_ev_ready && !timer_ev_valid;
+  assign s_dd_ready = s_rdone_ready && !s_rdone_valid;
   assign s_rbdone_ready = s_dd_ready && !s_dd_valid;
   assign s_mstart_ready = s_rbdone_ready && !s_rbdone_valid;
   assign grant_ev_ready = s_mstart_ready && !s_mstart_valid;
-  assign s_res_ready = grant_ev_ready && !grant_ev_valid;
-  assign s_new_ready = s_res_ready && !s_res_valid;
+  assign s_new_ready = grant_ev_ready && !grant_ev_valid;
 
   always @* begin
     e0_kind = `PLS_EV_NEW;
     e0_tag  = s_new_tag;
-    if (timer_ev_valid) begin
+    if (s_res_valid) begin
+      e0_kind = `PLS_EV_RESULT;
+      e0_tag  = s_res_rid[`PLS_TAG_W-1:0];
+    end else if (timer_ev_valid) begin
       e0_kind = `PLS_EV_TIMER;
       e0_tag  = timer_ev_tag;
     end else if (s_rdone_valid) begin
@@ -175,9 +180,6 @@ module pls_seq_front (
     end else if (grant_ev_valid) begin
       e0_kind = `PLS_EV_GRANT;
       e0_tag  = grant_ev_tag;
-    end else if (s_res_valid) begin
-      e0_kind = `PLS_EV_RESULT;
-      e0_tag  = s_res_rid[`PLS_TAG_W-1:0];
     end
   end
 

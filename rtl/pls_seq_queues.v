@@ -133,8 +133,8 @@ module pls_seq_queues (
 );
 
   // QUEUES
-  localparam integer FIN_DEPTH = 4;
-  localparam integer FIN_ADDR_W = 2;
+  localparam integer FIN_DEPTH = 8;
+  localparam integer FIN_ADDR_W = 3;
   localparam integer FIN_W = `PLS_TAG_W + `PLS_STATUS_W + `PLS_STEP_W + `PLS_READS_W + `PLS_FLIPS_W;
   localparam integer MDONE_DEPTH = 4;
   localparam integer MDONE_ADDR_W = 2;
@@ -151,7 +151,9 @@ module pls_seq_queues (
   wire [  FIN_ADDR_W:0] fin_level;
   wire [MDONE_ADDR_W:0] mdone_level;
 
-  // The fin and mdone queues must take what E1 and E2 may still push.
+  // The fin and mdone queues must take what E1 and E2 may still push. A finish record stays
+  // two cycles in its queue, so while the completion port is ready the fin queue holds two
+  // records at most and never stalls E0, which would hold an ingest result.
   assign fin_stall = fin_level > FIN_DEPTH[FIN_ADDR_W:0] - 3'd3
       || mdone_level > MDONE_DEPTH[MDONE_ADDR_W:0] - 3'd3;
 

@@ -42,7 +42,7 @@ module tb_seq;
 `endif
   localparam int FIN_BOUND = 16;  // cycles from the timer reaching its count to the completion
   localparam int TIMER_EVENTS_AHEAD = `PLS_TAGS - 1;  // other timer events taken first, at most
-  localparam int CYCLES_PER_EVENT = 2;  // the completion queue lets E0 take every other cycle
+  localparam int CYCLES_PER_EVENT = 2;  // a read can raise a second, inert timer event
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -378,6 +378,8 @@ module tb_seq;
   bit send_after_fault = 0;  // the channel sends the senses after a bad-length one
   bit wrong_after_fault = 0;  // the sense after a bad-length one carries the next index, and ends
   int result_hold = 0;  // cycles a result waits while the next first beat is looked up
+  bit result_gated[int];  // results of these tags wait in the ingest for open_result_gate
+  bit gate_reached = 0;  // a gated packet has streamed and its result waits
   bit strike_late = 0;  // a late packet is looked up in the cycle its read is abandoned
 
   // ---------------------------------------------------------------------------------------
@@ -489,6 +491,8 @@ module tb_seq;
   longint job_reach_cycle[`PLS_TAGS];
   longint job_limit[`PLS_TAGS];  // READ_TIMEOUT of the read, sampled as it is requested
   int job_reach_errors[`PLS_TAGS];  // READ_ERROR endings seen when the read reached its count
+  int job_reach_results[`PLS_TAGS];  // ingest results taken when the read reached its count
+  int results_taken = 0;
   int read_errors_seen = 0;  // jobs and members ended READ_ERROR
   int timeout_ahead_max = -1;  // most READ_ERROR endings between one read's count and its end
   int jobs_done = 0;
@@ -1288,6 +1292,8 @@ module tb_seq;
             held_slot = current_slot;
             ingest_state <= IN_IDLE;
           end
+        end else if (current_accepted && result_gated.exists(current.tag)) begin
+          gate_reached = 1;
         end else if (current_accepted) begin
           fill_result(current, current_slot);
           s_res_valid  <= 1'b1;
@@ -1516,17 +1522,19 @@ module tb_seq;
           if (timer_count - job_start_count[tag] >= job_limit[tag]) begin
             job_reach_cycle[tag] = cycle;
             job_reach_errors[tag] = read_errors_seen;
+            job_reach_results[tag] = results_taken;
           end
         end
-        // Each other read that ends READ_ERROR meanwhile may have taken the engine ahead of
-        // this one.
+        // Each other read that ends READ_ERROR meanwhile, and each ingest result taken
+        // meanwhile, may have taken the engine ahead of this one.
         if (check_fin_bound && job_active[tag] && job_wait_timeout[tag]
             && job_reach_cycle[tag] >= 0) begin
           automatic int ahead = read_errors_seen - job_reach_errors[tag];
+          automatic int bound;
           if (ahead > TIMER_EVENTS_AHEAD) ahead = TIMER_EVENTS_AHEAD;
-          if (cycle - job_reach_cycle[tag] > FIN_BOUND + CYCLES_PER_EVENT * ahead) begin
-            fail($sformatf("tag %0d: no completion %0d cycles after its timeout", tag,
-                           FIN_BOUND + CYCLES_PER_EVENT * ahead));
+          bound = FIN_BOUND + CYCLES_PER_EVENT * ahead + results_taken - job_reach_results[tag];
+          if (cycle - job_reach_cycle[tag] > bound) begin
+            fail($sformatf("tag %0d: no completion %0d cycles after its timeout", tag, bound));
             job_wait_timeout[tag] = 0;
           end
         end
@@ -1535,6 +1543,7 @@ module tb_seq;
     if (err_no_read_id) begin
       no_id_seen++;
     end
+    if (rst_n && s_res_valid && s_res_ready) results_taken++;
     if (m_fin_valid && m_fin_ready) begin
       automatic int tag = m_fin_tag;
       if (!job_active[tag]) begin
@@ -2068,14 +2077,20 @@ module tb_seq;
     wait_idle(5000);
     // Completions held back stall the engine, so timer events queue for several scans and
     // meet their own tags again. The completion bound is not checked while they are held.
+    // Once the completions go again, the queued events are taken one per cycle, and a tag
+    // meets itself only where its take falls on the scan of its own group, so the hold is
+    // lengthened by one cycle in each of eight rounds to move the scan through every group.
     check_fin_bound = 0;
-    for (int tag = 0; tag < 32; tag++) submit(tag, tag, tag % 4, '{O_LOST});
-    wait (job_active[31] && job_wait_timeout[31]);
-    repeat (80) @(posedge clk);
-    m_fin_ready <= 1'b0;
-    repeat (300) @(posedge clk);
-    m_fin_ready <= 1'b1;
-    wait_idle(5000);
+    for (int shift = 0; shift < 8; shift++) begin
+      for (int tag = 0; tag < 32; tag++) pulse_retire(tag);
+      for (int tag = 0; tag < 32; tag++) submit(tag, tag, tag % 4, '{O_LOST});
+      wait (job_active[31] && job_wait_timeout[31]);
+      repeat (80) @(posedge clk);
+      m_fin_ready <= 1'b0;
+      repeat (300 + shift) @(posedge clk);
+      m_fin_ready <= 1'b1;
+      wait_idle(5000);
+    end
     if (seen_forward_e2 == 0) fail("no timer event met its own tag in E2");
     if (seen_forward_w == 0 || seen_collision == 0) begin
       fail("no timer event met its own tag's last write or its table write");
@@ -3586,6 +3601,116 @@ module tb_seq;
   end
 
   // ---------------------------------------------------------------------------------------
+  // CLEAN RESULT BEHIND A BURST OF EVENTS
+  // The architecture gives the sequencer 6 of the 24 cycles from the last input beat to the
+  // first output beat, from the ingest result to the release request. Each clean result is
+  // timed here from the cycle it is presented to the first cycle of its release request.
+  localparam int ResultReleaseBound = 6;
+  localparam int BurstLost = 40;
+  localparam int CleanTag = 63;
+  bit check_release_bound = 0;
+  bit result_offered_last = 0;
+  longint clean_presented[int];
+  int clean_burst[int];  // events waiting when the result was presented
+  int clean_latency_max = -1;
+  int clean_burst_max[2];  // most timer events, most decode and release results met
+  int clean_releases = 0;
+
+  // Events that wait at the sequencer or are let go to it, counted from the neighbours.
+  function automatic int events_waiting(input bit timers);
+    automatic int count = int'(s_dd_valid) + int'(s_rdone_valid);
+    if (timers) return $countones(dut.u_timer.pending_reg);
+    foreach (dones[index]) count += dones[index].ready_cycle <= cycle;
+    foreach (releases[index]) count += releases[index].ready_cycle <= cycle;
+    return count;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      result_offered_last <= 1'b0;
+      clean_presented.delete();
+    end else begin
+      result_offered_last <= s_res_valid && !s_res_ready;
+      if (s_res_valid && !result_offered_last && s_res_good && s_res_sense == 0
+          && s_res_weight == 0 && s_res_crc_ok) begin
+        automatic int tag = s_res_rid[`PLS_TAG_W-1:0];
+        clean_presented[tag] = cycle;
+        clean_burst[tag] = events_waiting(1) + 1000 * events_waiting(0);
+      end
+      if (m_rel_valid && m_rel_bypass && clean_presented.exists(m_rel_tag)) begin
+        automatic int tag = m_rel_tag;
+        automatic longint latency = cycle - clean_presented[tag];
+        clean_presented.delete(tag);
+        if (check_release_bound) begin
+          clean_releases++;
+          if (latency > clean_latency_max) clean_latency_max = int'(latency);
+          if (clean_burst[tag] % 1000 > clean_burst_max[0]) clean_burst_max[0] = clean_burst[tag] % 1000;
+          if (clean_burst[tag] / 1000 > clean_burst_max[1]) clean_burst_max[1] = clean_burst[tag] / 1000;
+          if (latency > ResultReleaseBound) begin
+            fail($sformatf("tag %0d: release request %0d cycles after its clean result, bound %0d",
+                           tag, latency, ResultReleaseBound));
+          end
+        end
+      end
+    end
+  end
+
+  function automatic void open_result_gate(input int tag);
+    result_gated.delete(tag);
+    gate_reached = 0;
+  endfunction
+
+  // Forty lost reads start while the count stands, so they reach READ_TIMEOUT in one cycle,
+  // and the clean result of tag 63 is let go some cycles later. In the mixed rounds, three
+  // decode results and three release results are let go with the timeouts as well. Every
+  // other round has a 2 KiB codeword.
+  task automatic clean_result_round(input int delay, input bit mixed, input bit fmt_2k);
+    cfg_read_timeout = 200;
+    count_en_forced = 0;
+    for (int tag = 0; tag < BurstLost; tag++) submit(tag, tag % `PLS_DIES, tag % 4, '{O_LOST});
+    if (mixed) begin
+      for (int tag = BurstLost; tag < BurstLost + 6; tag++) begin
+        if (tag < BurstLost + 3) dd_held[tag] = 1;
+        else rdone_held[tag] = 1;
+        submit(tag, tag % `PLS_DIES, tag % 4, '{O_DECODE_OK});
+      end
+      wait_queued('{BurstLost, BurstLost + 1, BurstLost + 2},
+                  '{BurstLost + 3, BurstLost + 4, BurstLost + 5}, 20000);
+    end
+    result_gated[CleanTag] = 1;
+    fmt_force = fmt_2k;
+    submit(CleanTag, 3, 1, '{O_BYPASS});
+    fmt_force = -1;
+    wait_reads_started(BurstLost);
+    wait (gate_reached);
+    count_en_forced = 1;
+    wait (job_reach_cycle[0] >= 0);
+    repeat (delay) @(posedge clk);
+    if (mixed) begin
+      for (int tag = BurstLost; tag < BurstLost + 6; tag++) let_go(tag, tag < BurstLost + 3);
+    end
+    open_result_gate(CleanTag);
+    wait_idle(5000);
+    for (int tag = 0; tag < BurstLost; tag++) pulse_retire(tag);
+  endtask
+
+  task automatic test_clean_result_wait();
+    check_release_bound = 1;
+    for (int round = 0; round < 8; round++) clean_result_round(3 * round, 0, round[0]);
+    for (int round = 0; round < 4; round++) clean_result_round(round, 1, round[0]);
+    dd_held.delete();
+    rdone_held.delete();
+    $display("METRIC seq_clean_release_cycles %0d", clean_latency_max);
+    $display("clean results: %0d released, longest %0d cycles to the release request, bound %0d, up to %0d timer events and %0d decode and release results waiting",
+             clean_releases, clean_latency_max, ResultReleaseBound, clean_burst_max[0],
+             clean_burst_max[1]);
+    if (clean_releases != 12) fail($sformatf("%0d clean releases of 12", clean_releases));
+    if (clean_burst_max[0] < BurstLost / 2 || clean_burst_max[1] < 4) begin
+      fail("the clean results met too few waiting events");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "decisions";
@@ -3636,6 +3761,7 @@ module tb_seq;
       "modes": test_modes();
       "soft_step": test_soft_step();
       "formats": test_formats();
+      "clean_result_wait": test_clean_result_wait();
       default: fail({"unknown test ", test_name});
     endcase
     repeat (50) @(posedge clk);
