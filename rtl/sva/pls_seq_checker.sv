@@ -660,9 +660,9 @@ module pls_seq_checker (
   // TIMER EVENT BOUND
   // A read whose count reached its deadline has its timer event pending within
   // TIMER_SCAN_BOUND cycles, and a pending timer event is taken within TIMER_EVENTS_AHEAD
-  // cycles in which E0 can take an event. Each other tag pends at most twice meanwhile, because
-  // the scan can find a read again before the abandonment of its first event takes effect. The
-  // deadlines are copied at the request handshake.
+  // cycles in which E0 can take an event and takes no ingest result. Each other tag pends at
+  // most twice meanwhile, because the scan can find a read again before the abandonment of its
+  // first event takes effect. The deadlines are copied at the request handshake.
   localparam integer TIMER_SCAN_BOUND = 10;
   localparam integer TIMER_EVENTS_AHEAD = 2 * (`PLS_TAGS - 1);
 
@@ -691,7 +691,7 @@ module pls_seq_checker (
       end
       if (!rst_n || !timer_pending[tag] || (timer_take && pls_seq.timer_ev_tag == tag)) begin
         timer_event_wait[tag] <= 0;
-      end else if (pls_seq.u_front.e0_open) begin
+      end else if (pls_seq.u_front.e0_open && !pls_seq.u_front.take_result) begin
         timer_event_wait[tag] <= timer_event_wait[tag] + 1;
       end
     end
@@ -708,6 +708,50 @@ module pls_seq_checker (
           timer_event_wait[tag] <= TIMER_EVENTS_AHEAD);
     end
   endgenerate
+
+  // INGEST RESULT WAIT BOUND
+  // An ingest result goes ahead of every other event, so it waits only while the event in E1
+  // is held for a lookup of its tag. Lookups come at least two cycles apart, so that is one
+  // cycle. Cycles in which the completion queue stops E0 are not counted.
+  localparam integer RESULT_WAIT_BOUND = 1;
+
+  int result_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !pls_seq.s_res_valid || pls_seq.u_front.take_result) begin
+      result_wait <= 0;
+    end else if (!pls_seq.fin_stall) begin
+      result_wait <= result_wait + 1;
+    end
+  end
+
+  a_result_first :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      pls_seq.s_res_valid && pls_seq.e0_load |-> pls_seq.u_front.take_result);
+
+  a_result_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      result_wait <= RESULT_WAIT_BOUND);
+
+  // FINISH QUEUE LEVEL
+  // A finish record stays two cycles in its queue while the completion port is ready, so a
+  // port that has been ready since reset keeps the queue at two records and E0 never stops
+  // for it. The job tracker's port is always ready.
+  localparam integer FIN_READY_LEVEL = 2;
+
+  logic fin_ready_since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fin_ready_since_reset <= 1'b1;
+    end else if (!m_fin_ready) begin
+      fin_ready_since_reset <= 1'b0;
+    end
+  end
+
+  a_fin_queue_level :
+  assert property (@(posedge clk) disable iff (!rst_n || !started)
+      fin_ready_since_reset |-> pls_seq.u_queues.fin_level <= FIN_READY_LEVEL);
 
   // FIRST BEAT WAIT BOUND
   // A hard first beat answered RETRY is passed by at most one grant per soft-plane set while it
@@ -932,14 +976,15 @@ module pls_seq_checker (
   cover property (@(posedge clk) disable iff (!rst_n || !started)
       pls_seq.e0_load && !pls_seq.u_front.u_state.job_rd_en);
 
-  // A new job and an ingest result wait while E0 takes a higher event.
+  // A new job waits while E0 takes a higher event, and a timer event while E0 takes an
+  // ingest result.
   c_new_job_waits_for_event :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
       pls_seq.s_new_valid && pls_seq.e0_load && !pls_seq.u_front.take_new);
 
-  c_result_waits_for_event :
+  c_timer_waits_for_result :
   cover property (@(posedge clk) disable iff (!rst_n || !started)
-      pls_seq.s_res_valid && pls_seq.e0_load && !pls_seq.u_front.take_result);
+      pls_seq.timer_ev_valid && pls_seq.u_front.take_result);
 
   // a hard first beat passed by a grant on each soft-plane set
   c_first_beat_passed_per_set :
