@@ -577,7 +577,18 @@ begin
   clear_event(e0);
   take_grant := false;
   if !e1.valid | !hold then
-    if timer_valid then
+    if result_count > 0 & results[0].shown then
+      e0.valid := true; e0.kind := EV_RESULT; e0.tag := results[0].tag;
+      e0.gen := results[0].gen; e0.sense := results[0].sense; e0.good := results[0].good;
+      e0.slot := results[0].slot;
+      e0.stale := results[0].stale;
+      if !isundefined(results[0].outcome) then e0.outcome := results[0].outcome; endif;
+      for i := 0 to RESULTS-2 do
+        if i + 1 < result_count then results[i] := results[i+1]; endif;
+      end;
+      result_count := result_count - 1;
+      undefine results[result_count];
+    elsif timer_valid then
       e0.valid := true; e0.kind := EV_TIMER; e0.tag := timer_tag; e0.gen := timer_gen;
       timer_valid := false; undefine timer_tag; undefine timer_gen;
     elsif rdone_valid then
@@ -612,17 +623,6 @@ begin
         assert waiting_jobs.count > 0 & waiting_jobs.entry[0] = grant_ev_tag
           "job grant out of order";
       endif;
-    elsif result_count > 0 & results[0].shown then
-      e0.valid := true; e0.kind := EV_RESULT; e0.tag := results[0].tag;
-      e0.gen := results[0].gen; e0.sense := results[0].sense; e0.good := results[0].good;
-      e0.slot := results[0].slot;
-      e0.stale := results[0].stale;
-      if !isundefined(results[0].outcome) then e0.outcome := results[0].outcome; endif;
-      for i := 0 to RESULTS-2 do
-        if i + 1 < result_count then results[i] := results[i+1]; endif;
-      end;
-      result_count := result_count - 1;
-      undefine results[result_count];
     elsif new_valid then
       e0.valid := true; e0.kind := EV_NEW; e0.tag := new_tag;
       new_valid := false; undefine new_tag;
