@@ -82,13 +82,21 @@ Recovery sequencer
 The sequencer is event driven and takes one event per cycle. When several are waiting, the
 first in this order goes:
 
-1. timer (a read timeout or a malformed packet),
-2. release done,
-3. decode done,
-4. rebuild done, then member start, both from the rebuild unit,
-5. grant for the head of a soft wait queue,
-6. ingest result,
+1. ingest result,
+2. timer (a read timeout or a malformed packet),
+3. release done,
+4. decode done,
+5. rebuild done, then member start, both from the rebuild unit,
+6. grant for the head of a soft wait queue,
 7. new job.
+
+Ingest results go first because the error-free latency budget gives the sequencer 6 cycles,
+from the result to the release request, and a result takes 4 of them when it does not wait. A
+burst of timer events or decode results would otherwise hold a clean codeword for as many
+cycles as it has events. The ingest gives one result per sense packet, so the results take at
+most one cycle in 73 from the other events. A result waits only while the event in E1 is held
+for a lookup of its tag, which is one cycle, because the ingest's lookups are at least four
+cycles apart.
 
 It is split into these modules:
 
@@ -170,8 +178,12 @@ Queues and sampling
 ^^^^^^^^^^^^^^^^^^^
 
 The outputs are queued: read requests 64 deep, decode and release requests 8 each, rebuild
-requests 64, member reports 4 and finish records 4. E0 stops while the finish or member-report
-queue could not take what E1 and E2 may still push.
+requests 64, member reports 4 and finish records 8. E0 stops while the finish or member-report
+queue could not take what E1 and E2 may still push, which for the finish queue is above five
+records. A finish record stays two cycles in the queue while the completion port to the job
+tracker is ready, and it always is, because the tracker's completion queue has an entry for
+every tag. The finish queue therefore holds two records at most and never stops E0 in the
+block.
 
 * The start entry is read when a new-job or member-start event is decided, from the die's entry
   in the sticky table of the descriptor's mode for a new job and of the row's mode (the

@@ -9,10 +9,13 @@ test that fails and stands in the known-issues list. The unit plan for the soft 
 statistics and the encoder got the same review before its RTL was written (rows R3), and two
 rows come from its top-level tests. Row F1 was found later by reasoning about the release proof,
 row F2 by reasoning about the BF throughput, rows F3 to F5 when every fixed-priority choice was
-given a bound, row F6 by reasoning about the soft wait queues' bound, row F7 when the output engine's bound got its checker, rows T4 and T5 by the settings tests, row T1 by a random write-path test in the coverage run, row T2 by a sequencer unit test
-written to reach a cover point, and rows T3 and L1 when the reset input was registered and the
-layout's equivalence check was run without don't-care values. The plan of the bit-flipping tier got the
-same review before its RTL was written (rows DR13 to DR16), and so did the plan of QLC pages
+given a bound, row F6 by reasoning about the soft wait queues' bound, row F7 when the output
+engine's bound got its checker, row F8 by a run of the error-free latency behind a burst of
+timeouts, rows T4 and T5 by the settings tests, row T1 by a random write-path test in the
+coverage run, row T2 by a sequencer unit test written to reach a cover point, and rows T3 and L1
+when the reset input was registered and the layout's equivalence check was run without
+don't-care values. The plan of the bit-flipping tier got the same review before its RTL was
+written (rows DR13 to DR16), and so did the plan of QLC pages
 (rows DR17 to DR21) and the plan of 2 KiB codewords (rows DR22 to DR24). Rows D1 and D2 were
 found while the 2 KiB code was designed, D1 by the model's decoding figures and D2 by the
 core's cycle budget.
@@ -460,8 +463,9 @@ Findings
        16 cycles, but the sequencer takes one event per cycle.
      - minor
      - The interface now bounds it as 16 cycles plus 2 for each other READ_ERROR ending in the
-       meantime, at most 142 cycles with the completion port ready.
-     - seq_timeout_together (128 cycles measured), the sequencer checker's timer bounds
+       meantime, with the completion port ready, and row F8 adds a cycle for each ingest result
+       taken meanwhile.
+     - seq_timeout_together (85 cycles measured), the sequencer checker's timer bounds
    * - F6
      - A job waits at the head of the soft wait queue. A member's decode result is taken ahead
        of the head's grant event in the cycle in which a set and a job slot free for the head,
@@ -478,12 +482,26 @@ Findings
        136 cycles apart, so each bypass packet lets only 6 decoded beats go and 21 bypass packets
        come inside the decoded packet. The interface bounded this wait by 19 with data out ready
        alone. The ingest delivers a released codeword at most once per 146 sense beats, but the
-       sequencer can hold an ingest result behind other events and bring two releases closer.
+       sequencer's release queue can hold releases as read behind a decoded release that waits
+       at its port and bring two releases closer.
      - minor
      - The interface states the bound for bypass releases taken at least 137 cycles apart, and
        the release checker asserts 19 in every run with data out ready.
      - release_open_wait (19 reached), a copy of it with releases 136 cycles apart (20 and 21,
        run once), the release checker's a_open_decoded_bypass_bound
+   * - F8
+     - A clean codeword's read waits for its packet while forty other reads reach READ_TIMEOUT
+       in one cycle, and the packet's TLAST comes in that cycle. The sequencer took timer
+       events first and ingest results last but one, so the result waited for the forty timer
+       events and their second events, and the first data-out beat came 81 to 83 cycles after
+       TLAST. Bursts of release, decode and rebuild events held it the same way.
+     - major
+     - The sequencer takes ingest results ahead of every other event, and its completion queue
+       has eight entries, so that it never stops E0 while the completion port is ready. A
+       result waits at most one cycle, for a lookup of the tag of the event ahead, and a timer
+       event also waits for the ingest results taken meanwhile.
+     - seq_clean_result_wait (fails on the earlier order, and with four completion entries),
+       the sequencer checker's a_result_first and a_result_wait_bound
    * - T4
      - A CONTROL write clears or sets ENABLE while a descriptor is presented in the cycle in which
        the write takes effect. The register file passed ENABLE, SYN_CEILING, ERASED_THRESHOLD,

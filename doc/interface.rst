@@ -1001,14 +1001,16 @@ Each outstanding read has a timer that starts at the read request's handshake an
 cycles in which the sense port is ready or idle (``s_sense_tready`` high or ``s_sense_tvalid``
 low). It stops when the lookup of the read's last expected packet is accepted. When it reaches
 READ_TIMEOUT (2^32 - 1 for a value of 0), the read's timer event is raised within 10 cycles. The
-sequencer takes timer events ahead of every other event, one at a time and lowest tag first, and
-the failure events of malformed packets take the same path. A read can raise a second, inert
-event before its first one takes effect, so a timer event waits for at most 2 × 63 = 126 others,
-two per other tag. Many reads reach READ_TIMEOUT in one
-cycle when the sense port stalls while they start, or when READ_TIMEOUT is lowered between them.
-With the completion port ready, the job therefore ends READ_ERROR within 16 cycles plus 2 cycles
-for each other read that ends READ_ERROR in the meantime, which is at most 16 + 2 × 63 = 142
-cycles. The read is abandoned when its event is taken, and its slot is freed unless a packet of
+sequencer takes timer events one at a time and lowest tag first, ahead of every other event but
+an ingest result, and the failure events of malformed packets take the same path. A read can
+raise a second, inert event before its first one takes effect, so a timer event waits for at
+most 2 × 63 = 126 other timer events, two per other tag, and for the ingest results taken
+meanwhile. Many reads reach READ_TIMEOUT in one cycle when the sense port stalls while they
+start, or when READ_TIMEOUT is lowered between them. With the completion port ready, the job
+therefore ends READ_ERROR within 16 cycles plus 2 cycles for each other read that ends
+READ_ERROR in the meantime and 1 cycle for each ingest result taken in the meantime. The ingest
+gives one result per sense packet, so with packets of their format's length at most two come
+in that time, and the bound is at most 16 + 2 × 63 + 2 = 144 cycles. The read is abandoned when its event is taken, and its slot is freed unless a packet of
 the read holds it. A packet of the read whose first beat is presented before then can still be
 taken. If it is the read's last expected packet (sense 0 of a hard read, sense 6 of a soft read),
 the read then ends as if the timer had not expired. An earlier sense of a soft read does not stop the timer, so the job
@@ -1054,10 +1056,11 @@ packets open.
 
 An error-free codeword (zero syndrome, CRC passes) of either size puts its first beat out within
 24 cycles of its last input beat when the data-out port is ready, also right behind a 4 KiB or
-2 KiB bypass packet and with a decoded packet open. This holds while the finish rule is not in
-force and data out has not been back-pressured since no bypass packet was last open or waiting.
-Its release must also find no other bypass packet waiting to start, and for a 4 KiB codeword no
-other bypass packet open. The sense port gives this for clean codewords in sequence. A bypass
+2 KiB bypass packet, with a decoded packet open and with any events waiting at the sequencer,
+which takes an ingest result ahead of every other event. This holds while the finish rule is not
+in force and data out has not been back-pressured since no bypass packet was last open or
+waiting. Its release must also find no other bypass packet waiting to start, and for a 4 KiB
+codeword no other bypass packet open. The sense port gives this for clean codewords in sequence. A bypass
 packet ends before the next codeword's last sense beat (a 2 KiB packet of 65 beats ends at least
 73 beats and the ingest's gap earlier), except a 4 KiB packet followed by a 2 KiB codeword, which
 the exception covers. A rebuild member released as read is added to the accumulator through the
@@ -1264,6 +1267,8 @@ check queue            a BF or a decoded release  3 check-engine passes (440 cyc
 check queue            a final release            1 check-engine pass (146 cycles)               as above
 core results           a core with a finished     at most NUM_CORES - 1 other results, taken in  none
                        decode                     turn
+sequencer events       an ingest result           1 cycle, while the event ahead of it is held   none
+                                                  for a lookup of its tag
 sequencer events       any event but a timer      512 cycles                                     completion port ready in every
                        event                                                                     cycle of the wait
 codeword buffer reads  a core, an engine's load,  none waits, because a slot belongs to one      none
@@ -1301,36 +1306,40 @@ slot for a first beat  a hard packet's first beat passed by at most 2 grants, on
 retry table reads      a RETRY_ENTRY or           1 cycle, or 3 cycles when a word-1 write       none
                        RETRY_EXT register read    stores an entry during the wait
 timer events           a timeout or a malformed   at most 126 other timer events, two per other  completion port ready
-                       packet                     tag, lowest tag first, and 142 cycles from the
-                                                  count to the completion (see Read timeout)
+                       packet                     tag, lowest tag first, and the ingest results
+                                                  taken meanwhile, and 144 cycles from the count
+                                                  to the completion (see Read timeout)
 ====================== ========================== ============================================== ===============================
 
-The sequencer takes one event per cycle, in the order timer, release done, decode done, rebuild
-done, member start, grant, ingest result and new job. Its bound holds because the sources above
+The sequencer takes one event per cycle, in the order ingest result, timer, release done, decode
+done, rebuild done, member start, grant and new job. An ingest result is therefore taken in the
+cycle it is presented unless the event in E1 is held for one cycle by a lookup of its tag, and
+the ingest's lookups are several cycles apart. The job tracker's completion queue has room for a
+record of every tag, so the sequencer's own completion queue holds two records at most and never
+stops it, whatever the completion port does. The 512-cycle bound holds because the sources above
 the new-job event present few events: a release done at most once per 65 data-out beats or
 check-engine pass (74 cycles), a decode done at most once per core or BF decode, an ingest
 result or a member start at most once per 73 sense beats, and a timer event or a rebuild report
 at most once per job, while a waiting new job keeps further jobs out. These are the rates of
 2 KiB codewords, and 4 KiB ones give half of them. Even with every source at its 2 KiB rate, the
 events above a waiting new job take about a tenth of the cycles, so the 126 timer events and the
-few events pending at the start are taken well within the 512 cycles. With the completion port held not ready, the
-sequencer takes no event while its completion queue is full, and the block does not bound those
-cycles.
+few events pending at the start are taken well within the 512 cycles.
 
 Members are served first, except after a pass. A member grant passes the job at the head when
 it is made in a cycle in which a plane set and one of slots 0 to 6 are free. After a pass the
 next grant goes to that job, and no member is granted until it has been, even while it waits for
 a set or a job slot. A member grant made while the head has no room for it is not a pass and
 does not hold the members back. A member can meet a head that has room in two ways: a member
-that waited for a set takes the first one that frees, and a member joins its queue by a decode
-or release result, which the sequencer takes ahead of a grant, so it can join while the head's
-grant event is presented. In both cases the second member of the stripe finds the head passed
+that waited for a set takes the first one that frees, and a member joins its queue by an
+ingest, decode or release result, which the sequencer takes ahead of a grant, so it can join
+while the head's grant event is presented. In both cases the second member of the stripe finds the head passed
 and waits for it.
 
 The ingest delivers a codeword released as read no sooner than its sense packet of 146 or 73
 beats after the previous one, and its bypass packet has 130 or 65 beats. The release unit takes
-bypass releases from the sequencer, which may hold an ingest result behind other events, so two
-releases can arrive closer than the ingest delivers them. The bound on bypass packets inside an
+bypass releases from the sequencer's release queue, in which a decoded release that waits at the
+port holds the releases as read behind it, so two releases can arrive closer than the ingest
+delivers them. The bound on bypass packets inside an
 open decoded packet is therefore stated for releases taken at least L + 7 cycles apart, L being
 the beats of the later packet (137 cycles before a 4 KiB packet, 72 before a 2 KiB one), and
 closer releases let more bypass packets in. Between the releases of the first and the last of n

@@ -1031,7 +1031,7 @@ seq           seq_decisions, seq_timeout_late_packet, seq_count_enable, seq_time
               seq_lookup_meets_command, seq_bf_pass, seq_bf_pass_hard_only, seq_member_pass,
               seq_first_beat_passes, seq_event_wait, seq_passed_head,
               seq_member_soft_first, seq_modes, seq_modes_no_soft, seq_soft_step,
-              seq_soft_step_2
+              seq_soft_step_2, seq_clean_result_wait, seq_clean_result_wait_hard_only
 ingest        ingest_hard, ingest_malformed, ingest_reset, ingest_z64, ingest_back_to_back,
               ingest_soft, ingest_soft_back_to_back, ingest_soft_reset, ingest_soft_z64,
               ingest_soft_reset_z64, ingest_malformed_hard_only, ingest_soft_reset_random_init
@@ -1112,9 +1112,9 @@ seq_timeout_together stalls the sense port while every tag starts a lost read, s
 reach READ_TIMEOUT in one cycle. It then lowers READ_TIMEOUT between two groups of reads so that
 they reach it close together, and mixes wrong-sense packets with timeouts. From the cycle in
 which its own count reaches READ_TIMEOUT, the testbench allows each read 16 cycles plus 2 for
-every other job that ends READ_ERROR before it, and fails unless one read saw all 63 others end
-first. The longest wait measured was 128 cycles (METRIC seq_timeout_completion_cycles), inside
-the 142 of the interface note. A bound of 16 cycles plus one per other ending failed at tag 9
+every other job that ends READ_ERROR before it and 1 for every ingest result taken meanwhile,
+and fails unless one read saw all 63 others end first. The longest wait measured was 85 cycles
+(METRIC seq_timeout_completion_cycles), inside the 144 of the interface note. A bound of 16 cycles plus one per other ending failed at tag 9
 (27 cycles).
 
 dispatch_passes closes the cores while seven job requests and a later one fill the queue, opens
@@ -1134,8 +1134,12 @@ Assertions in the units' checkers hold the bounds of that section in every test 
   most 8 decodes to cores ahead of a job request (a_job_ahead_bound) and 7 to the reserved core
   ahead of a member (a_member_ahead_bound),
 * a timer event pending within 10 cycles of its count reaching READ_TIMEOUT
-  (a_timer_scan_bound) and taken within 126 cycles in which the completion queue has room
-  (a_timer_event_bound),
+  (a_timer_scan_bound) and taken within 126 cycles in which the completion queue has room and
+  no ingest result is taken (a_timer_event_bound),
+* no other sequencer event taken while an ingest result is presented (a_result_first), an
+  ingest result taken within one cycle of waiting in which the completion queue has room
+  (a_result_wait_bound), and the completion queue at two records at most while the completion
+  port has been ready since reset (a_fin_queue_level),
 * every sequencer event but a timer event taken within 512 cycles in which the completion queue
   has room (a_event_wait).
 
@@ -1202,11 +1206,25 @@ seq_event_wait lets 56 lost reads reach READ_TIMEOUT together while four decodes
 release, and presents a new job 200 to 207 cycles after the timer count starts, in eight
 rounds, with the completion port always ready. The testbench counts the cycles in which the new
 job is presented and not taken, fails above 512, and fails unless the longest wait saw at least
-28 completions. The longest wait measured was 112 cycles behind 56 completions (METRIC
-seq_new_job_wait_cycles), inside the 512 of the interface note. The timer events alone take
-every other cycle because the completion queue fills, and the decode and release results of
+28 completions. The longest wait measured was 73 cycles behind 55 completions (METRIC
+seq_new_job_wait_cycles), inside the 512 of the interface note. The timer events take one
+cycle each, with a second, inert event for some reads, and the decode and release results of
 the four jobs came among them. The test does not reach the two pending timer events per tag
 that the timer bound allows.
+
+seq_clean_result_wait starts 40 lost reads while the timer count stands, so they reach
+READ_TIMEOUT in one cycle, and holds the ingest result of a clean read of tag 63 until 0 to 21
+cycles after that cycle, in eight rounds. Four more rounds also let three held decode results
+and three held release results go with the timeouts, and every other round reads a 2 KiB
+codeword. From the cycle in which the clean result is presented, the testbench counts the
+cycles to the first cycle of its release request and fails above 6, the sequencer's share of
+the 24-cycle budget in the design notes (Budgets). It also fails unless a result met at least
+20 pending timer events and at least 4 decode and release results. Every round took 4 cycles
+(METRIC seq_clean_release_cycles), with up to 33 timer events and 6 decode and release
+results waiting, and in the hard-only build with up to 35 timer events. Against the earlier order, in which timer events went
+first and ingest results last but one, every round failed, at 57 to 85 cycles. With ingest
+results first and a completion queue of four entries, one round failed at 7 cycles, because
+the queue stopped E0 for three cycles after four finish records in a row.
 
 regs_table_read_wait reads RETRY_ENTRY words 400 times while a sequencer model reads the table
 in at most every other cycle, and measures each read from its AR handshake to RVALID. It fails
@@ -1738,8 +1756,8 @@ c_table_read_waits                         registers          a RETRY_ENTRY read
                                                               read
 c_member_waits_for_passed_job              dispatch           a member waits on the reserved
                                                               core for a passed job request
-c_result_waits_for_event                   sequencer          an ingest result waits while E0
-                                                              takes a higher event
+c_timer_waits_for_result                   sequencer          a timer event waits while E0
+                                                              takes an ingest result
 c_refusal_waits_for_report                 rebuild            a rebuild request waits while a
                                                               finished report is not yet queued
 c_report_waits_for_room                    rebuild            a finished report waits for room
@@ -1921,8 +1939,8 @@ passed head is left to seq_passed_head and the proof of ``pls_seq_wait``.
 ============ =============================== ==========================
 Model        States                          Run time (``make model``)
 ============ =============================== ==========================
-ladder       5,767,410                       77 s
-seq_pipe     3,573,642                       78 s
+ladder       5,767,410                       140 s
+seq_pipe     3,862,092                       125 s
 ============ =============================== ==========================
 
 Counterexamples and their tests:
