@@ -2059,7 +2059,14 @@ fall on the lines of the output engine that the 2 KiB order rule added (the coun
 packets, the take-over of a bypass packet and the finish rule), and the release unit tests catch
 all three on their first run. Rows M24, M26, M27 and M53 moved with their lines.
 
-With these, 84 of the 88 rows are caught, M91 and M93 are proved equivalent, and M05 and M45
+Rows M97 and M98 were drawn over the lines of the sequencer's E0 arbitration that put ingest
+results first. M97 drops the rebuild-done event from the E0 load, and seq_member_soft_first
+catches it. M98 lets a timer event go while E0 is closed, and seq_timeout_zero catches it. The
+same change moved M01, M76 and M77 in ``pls_seq_front.v`` and M02, M67 and M68 in
+``pls_seq_queues.v``, with the same old and new text. All 14 sequencer rows were run again on
+this design and caught.
+
+With these, 86 of the 90 rows are caught, M91 and M93 are proved equivalent, and M05 and M45
 remain the two waived rows.
 
 Formal proofs
