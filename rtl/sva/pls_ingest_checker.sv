@@ -45,6 +45,11 @@ module pls_ingest_checker #(
 
   localparam integer RESULT_LATENCY = 8;  // last beat to result, from the architecture budget
 
+  // RESET HISTORY
+  // Bit k is rst_n as sampled k + 1 edges back.
+  logic [0:0] rst_n_past;
+  always @(posedge clk) rst_n_past <= rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -58,10 +63,10 @@ module pls_ingest_checker #(
   // register reaches this unit, so a valid may drop without a handshake only just before reset.
   a_sense_valid_hold :
   assert property (disable iff (!rst_n || !started)
-      s_sense_tvalid && !s_sense_tready ##1 !s_sense_tvalid |=> !rst_n);
+      rst_n && s_sense_tvalid && !s_sense_tready ##1 !s_sense_tvalid |=> !rst_n);
 
   a_sense_payload_stable :
-  assert property (disable iff (!rst_n || !started) s_sense_tvalid && !s_sense_tready ##1 s_sense_tvalid |-> $stable(
+  assert property (disable iff (!rst_n || !started) rst_n && s_sense_tvalid && !s_sense_tready ##1 s_sense_tvalid |-> $stable(
       s_sense_tdata
   ) && $stable(
       s_sense_tlast
@@ -77,23 +82,25 @@ module pls_ingest_checker #(
 
   // HEADER LOOKUP
   a_one_lookup :
-  assert property (disable iff (!rst_n || !started) hdr_valid |=> !hdr_valid);
+  assert property (disable iff (!rst_n || !started) rst_n && hdr_valid |=> !hdr_valid);
 
   a_lookup_answered :
-  assert property (disable iff (!rst_n || !started) hdr_valid |=> hdr_resp_valid);
+  assert property (disable iff (!rst_n || !started) rst_n && hdr_valid |=> hdr_resp_valid);
 
   a_answer_asked :
-  assert property (disable iff (!rst_n || !started) hdr_resp_valid |-> $past(hdr_valid));
+  assert property (disable iff (!rst_n || !started) rst_n_past[0] && hdr_resp_valid |-> $past(
+      hdr_valid
+  ));
 
   a_no_beat_in_lookup :
   assert property (disable iff (!rst_n || !started) hdr_valid |-> !s_sense_tready);
 
   // RESULTS
   a_res_valid_hold :
-  assert property (disable iff (!rst_n || !started) m_res_valid && !m_res_ready |=> m_res_valid);
+  assert property (disable iff (!rst_n || !started) rst_n && m_res_valid && !m_res_ready |=> m_res_valid);
 
   a_res_payload_stable :
-  assert property (disable iff (!rst_n || !started) m_res_valid && !m_res_ready |=> $stable(
+  assert property (disable iff (!rst_n || !started) rst_n && m_res_valid && !m_res_ready |=> $stable(
       m_res_rid
   ) && $stable(
       m_res_sense
@@ -114,7 +121,7 @@ module pls_ingest_checker #(
 
   a_result_in_time :
   assert property (disable iff (!rst_n || !started)
-                   packet_end && !close_busy_reg && !m_res_valid |->
+                   rst_n && packet_end && !close_busy_reg && !m_res_valid |->
                    ##[1:RESULT_LATENCY] m_res_valid);
 
   // CODEWORD BUFFER WRITE
@@ -124,16 +131,20 @@ module pls_ingest_checker #(
   // The format changes only at a lookup answer, which comes after the last write of the
   // previous packet.
   a_2k_write_in_codeword :
-  assert property (disable iff (!rst_n || !started) (buf_wr_en || plane_wr_en) && $past(
+  assert property (disable iff (!rst_n || !started) rst_n_past[0] && (buf_wr_en || plane_wr_en) && $past(
       fmt_reg
   ) == `PLS_FMT_2K |-> (!buf_wr_en || buf_wr_col < `PLS_COLS_2K) &&
       (!plane_wr_en || plane_wr_col < `PLS_COLS_2K));
 
   a_fmt_only_between_packets :
-  assert property (disable iff (!rst_n || !started) $changed(fmt_reg) |-> $past(hdr_resp_valid));
+  assert property (disable iff (!rst_n || !started) rst_n_past[0] && $changed(
+      fmt_reg
+  ) |-> $past(
+      hdr_resp_valid
+  ));
 
   a_write_after_beat :
-  assert property (disable iff (!rst_n || !started) buf_wr_en || plane_wr_en |-> $past(
+  assert property (disable iff (!rst_n || !started) rst_n_past[0] && (buf_wr_en || plane_wr_en) |-> $past(
       s_sense_tvalid && s_sense_tready
   ));
 
@@ -150,7 +161,7 @@ module pls_ingest_checker #(
   // The assembler writes a column one cycle after reading it, so back-to-back beats of one set
   // must name different columns.
   a_plane_column_distance :
-  assert property (disable iff (!rst_n || !started) plane_wr_en ##1 plane_wr_en |-> plane_wr_set != $past(
+  assert property (disable iff (!rst_n || !started) rst_n && plane_wr_en ##1 plane_wr_en |-> plane_wr_set != $past(
       plane_wr_set
   ) || plane_wr_col != $past(
       plane_wr_col
