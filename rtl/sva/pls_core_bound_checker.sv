@@ -14,6 +14,11 @@ module pls_core_bound_checker #(
   logic started = 1'b0;
   always @(posedge clk) started <= 1'b1;
 
+  // RESET HISTORY
+  // Bit k is rst_n as sampled k + 1 edges back.
+  logic [0:0] rst_n_past;
+  always @(posedge clk) rst_n_past <= rst_n;
+
   function automatic bit any_wrapped(input logic [7*Z-1:0] values);
     any_wrapped = 1'b0;
     for (int lane = 0; lane < Z; lane++) begin
@@ -45,17 +50,17 @@ module pls_core_bound_checker #(
 
   // A value counts when it reaches the rail, so a random start state does not hit these.
   c_rail_high :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) any_arrived(
+  cover property (@(posedge clk) disable iff (!rst_n || !started) rst_n_past[0] && (any_arrived(
       values_a, $past(values_a), 7'd63
   ) || any_arrived(
       values_b, $past(values_b), 7'd63
-  ));
+  )));
   c_rail_low :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) any_arrived(
+  cover property (@(posedge clk) disable iff (!rst_n || !started) rst_n_past[0] && (any_arrived(
       values_a, $past(values_a), -7'sd63
   ) || any_arrived(
       values_b, $past(values_b), -7'sd63
-  ));
+  )));
 
 endmodule
 

@@ -56,14 +56,12 @@ module pls_core_ctrl_checker (
   logic started = 1'b0;
   always @(posedge clk) started <= 1'b1;
 
-  // SAMPLED RESET
-  // The disable condition reads rst_n as it is after the edge, so at the edge that samples a
-  // one-cycle reset the reset has already ended. The sampled copy keeps that edge disabled.
-  reg rst_n_sampled;
-
-  always @(posedge clk) begin
-    rst_n_sampled <= rst_n;
-  end
+  // RESET HISTORY
+  // Bit k is rst_n as sampled k + 1 edges back. The disable condition reads rst_n as it is
+  // after the edge, so at the edge that samples a one-cycle reset the reset has already ended,
+  // and bit 0 keeps that edge disabled.
+  logic [1:0] rst_n_past;
+  always @(posedge clk) rst_n_past <= {rst_n_past[0], rst_n};
 
   localparam [1:0] ST_RUN = 2'd1;
   localparam [1:0] ST_DONE = 2'd2;
@@ -89,46 +87,46 @@ module pls_core_ctrl_checker (
   // ARRAY CONTROL COPIES
   // The first copy stands for every group, whose equality the RAM wrapper checker asserts.
   a_fifo_wr_en_copy :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) fifo_wr_en_copy == s5_valid_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) fifo_wr_en_copy == s5_valid_reg);
 
   a_fifo_rd_en_copy :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) fifo_rd_en_copy == p2_issue);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) fifo_rd_en_copy == p2_issue);
 
   // The prefetched phase-2 entry is that of the phase-2 index.
   a_p2_entry_current :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) p2_entry_current);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) p2_entry_current);
 
   // The wrap of the phase-2 index is taken from the entry that ends the last layer.
   a_p2_index_end :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) p2_index_end_current);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) p2_index_end_current);
 
   // Phase 2 reads the table in the format of the decode.
   a_p2_fmt :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       state_reg == ST_RUN |-> p2_fmt_current);
 
   a_app_wr_en_copy :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) app_wr_en_copy == {p2_wr_en_b, p2_wr_en_a});
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) app_wr_en_copy == {p2_wr_en_b, p2_wr_en_a});
 
   a_state_rd_en_copy :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) state_rd_en_copy == state_rd_en);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) state_rd_en_copy == state_rd_en);
 
   a_app_rd_en_copy :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) app_rd_en_copy == app_rd_en);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) app_rd_en_copy == app_rd_en);
 
   a_app_rd_addr_copy :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) app_rd_addr_copy_equal);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) app_rd_addr_copy_equal);
 
   // The format selects the schedule for the whole decode.
   a_fmt_known :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) accept |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) accept |-> !$isunknown(
       s_req_fmt
   ));
 
   // RESULT HANDSHAKE
   a_done_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started)
-      m_done_valid && !m_done_ready |=> m_done_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
+      rst_n && m_done_valid && !m_done_ready |=> m_done_valid && $stable(
       m_done_tag
   ) && $stable(
       m_done_half
@@ -139,51 +137,50 @@ module pls_core_ctrl_checker (
   ));
 
   a_done_layers_min :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       m_done_valid |-> m_done_layers >= one_iteration_layers);
 
   // MAX_ITER of zero runs one iteration.
   a_max_iter_zero_one_iteration :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       m_done_valid && max_iter_reg == 6'd0 |-> m_done_layers <= one_iteration_layers);
 
   a_done_reason_known :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) m_done_valid |-> m_done_reason != 2'd3);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) m_done_valid |-> m_done_reason != 2'd3);
 
   // HARD-DECISION HALVES
   a_accept_free_half :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) accept |-> hd_busy_reg != 2'b11);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) accept |-> hd_busy_reg != 2'b11);
 
   a_free_only_busy :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) (hd_free & ~hd_busy_reg) == 2'b00);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) (hd_free & ~hd_busy_reg) == 2'b00);
 
   a_free_not_decoding :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) state_reg == ST_RUN |-> !hd_free[half_reg]);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) state_reg == ST_RUN |-> !hd_free[half_reg]);
 
   a_readers_apart :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       chk_rd_en && out_rd_en |-> chk_rd_half != out_rd_half);
 
   a_chk_not_decoding :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       chk_rd_en && state_reg == ST_RUN |-> chk_rd_half != half_reg);
 
   a_out_not_decoding :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       out_rd_en && state_reg == ST_RUN |-> out_rd_half != half_reg);
 
   // The pair that decided the stop is the last one written.
   a_write_only_running :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started)
-      (p2_wr_en_a || p2_wr_en_b) |-> state_reg == ST_RUN || (state_reg == ST_DONE && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
+      rst_n_past[0] && (p2_wr_en_a || p2_wr_en_b) |-> state_reg == ST_RUN || (state_reg == ST_DONE && $past(
       kill
   )));
 
   // The issue sequencer times its pending-column clear from this notice.
   a_write_back_announced :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) $past(
-      rst_n
-  ) |-> p2_wr_en_a == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
+      rst_n_past[0] |-> p2_wr_en_a == $past(
       p2_clear_next_a
   ) && p2_wr_en_b == $past(
       p2_clear_next_b
@@ -203,14 +200,14 @@ module pls_core_ctrl_checker (
   end
 
   a_fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) fifo_count <= FIFO_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) fifo_count <= FIFO_DEPTH);
 
   a_fifo_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) p2_issue && !kill |-> fifo_count > 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) p2_issue && !kill |-> fifo_count > 0);
 
   // FINISHED-LAYER HOLDING REGISTER
   a_layer_not_overwritten :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) d_load && d_valid_reg |-> p2_load);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) d_load && d_valid_reg |-> p2_load);
 
   // SYNDROME WEIGHT COMPLETE AT THE ITERATION DECISION
   integer weights_due;
@@ -225,8 +222,8 @@ module pls_core_ctrl_checker (
 
   // Only the layer that phase 2 took up in the last three cycles may still be counting.
   a_weight_ready :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started)
-      p2c_valid_reg && p2c_last_reg && p2c_iter_end_reg
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
+      &rst_n_past[1:0] && p2c_valid_reg && p2c_last_reg && p2c_iter_end_reg
       |-> !weight_valid && weights_due <= ((p2_load || $past(
       p2_load
   ) || $past(
@@ -237,17 +234,17 @@ module pls_core_ctrl_checker (
   wire done_take = m_done_valid && m_done_ready;
 
   c_stop_converged :
-  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       done_take && m_done_reason == `PLS_STOP_CONVERGED);
   c_stop_max_iter :
-  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       done_take && m_done_reason == `PLS_STOP_MAX_ITER);
   c_stop_stall :
-  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) done_take && m_done_reason == `PLS_STOP_STALL);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) done_take && m_done_reason == `PLS_STOP_STALL);
 
   // A 2 KiB decode converges on its eight-layer pass.
   c_stop_converged_2k :
-  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       done_take && fmt_reg && m_done_reason == `PLS_STOP_CONVERGED);
 
   // A limit of zero stops at the end of the first iteration.
@@ -255,7 +252,7 @@ module pls_core_ctrl_checker (
   wire limit_zero_stop = max_iter_reg == 6'd0 && m_done_reason == `PLS_STOP_MAX_ITER;
 
   c_max_iter_zero :
-  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) done_take && limit_zero_stop && one_iteration);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) done_take && limit_zero_stop && one_iteration);
 
   // A check whose smallest magnitude is at the limit sends every message at the limit. Lanes
   // above Z read as zero, so 256 lanes serve every size.
@@ -269,7 +266,7 @@ module pls_core_ctrl_checker (
   endfunction
 
   c_check_message_at_limit :
-  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) d_load && any_min_at_limit(
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) d_load && any_min_at_limit(
       pls_core.d_min1
   ));
 

@@ -39,6 +39,11 @@ module pls_core_issue_checker #(
   logic started = 1'b0;
   always @(posedge clk) started <= 1'b1;
 
+  // RESET HISTORY
+  // Bit k is rst_n as sampled k + 1 edges back.
+  logic [0:0] rst_n_past;
+  always @(posedge clk) rst_n_past <= rst_n;
+
   // HAZARD
   a_no_pending_read_a :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
@@ -80,12 +85,12 @@ module pls_core_issue_checker #(
   ));
 
   a_write_back_pending_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) clear_a_reg != 73'd0 && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n_past[0] && clear_a_reg != 73'd0 && !$past(
       kill
   ) |-> (clear_a_reg & ~pending_a_reg) == 73'd0);
 
   a_write_back_pending_b :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) clear_b_reg != 73'd0 && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n_past[0] && clear_b_reg != 73'd0 && !$past(
       kill
   ) |-> (clear_b_reg & ~pending_b_reg) == 73'd0);
 
