@@ -37,6 +37,13 @@ module pls_bf_engine_checker (
   logic started = 1'b0;
   always @(posedge clk) started <= 1'b1;
 
+  // RESET HISTORY
+  // Bit k is rst_n as sampled k + 1 edges back. The disable condition reads rst_n as it is
+  // after the edge, so at the edge that samples a one-cycle reset the reset has already ended,
+  // and bit 0 keeps that edge disabled.
+  logic [0:0] rst_n_past;
+  always @(posedge clk) rst_n_past <= rst_n;
+
   wire handshake = s_req_valid && s_req_ready;
 
   // SHADOW OF THE PORTS
@@ -85,99 +92,101 @@ module pls_bf_engine_checker (
   // A request is taken only while the previous decode, if any, is in its stop cycle, so at
   // most two are in flight, and it takes a buffer that no result holds.
   a_takes_free_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
-      handshake |=> busy && active_buffer <= LAST_BUFFER && !held_buffers[active_buffer]);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
+      rst_n && handshake |=> busy && active_buffer <= LAST_BUFFER && !held_buffers[active_buffer]);
 
   a_two_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) pending_reg <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) pending_reg <= 2'd2);
 
   a_result_has_request :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       m_res_valid |-> pending_reg != 2'd0);
 
   a_result_tag :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       m_res_valid |-> m_res_tag == pending_tag_reg[0]);
 
   a_result_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) m_res_valid |=> !m_res_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && m_res_valid |=> !m_res_valid);
 
   a_result_buffer_range :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       m_res_valid |-> m_res_buffer <= LAST_BUFFER);
 
   a_result_buffer_free :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       m_res_valid && m_res_converged |-> !held_reg[m_res_buffer]);
 
   a_ready_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) pending_reg == 2'd0 |-> !busy);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) pending_reg == 2'd0 |-> !busy);
 
   // BUFFER OWNERSHIP
   a_chk_reads_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       chk_rd_en |-> chk_rd_buffer <= LAST_BUFFER && held_reg[chk_rd_buffer]);
 
   a_out_reads_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       out_rd_en |-> out_rd_buffer <= LAST_BUFFER && held_reg[out_rd_buffer]);
 
   a_free_names_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       buf_free_valid |-> buf_free_buffer <= LAST_BUFFER && held_reg[buf_free_buffer]);
 
   a_decoding_not_read :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       busy |-> !(chk_rd_en && chk_rd_buffer == active_buffer)
       && !(out_rd_en && out_rd_buffer == active_buffer));
 
   // The check and output ports share the read port of each bank.
   a_release_ports_apart :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       chk_rd_en && out_rd_en |-> chk_rd_buffer != out_rd_buffer);
 
   a_held_not_written :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       decision_wr_en != 4'b0000 |-> busy && !held_buffers[active_buffer]);
 
   // The engine holds a converged buffer from its stop cycle, one cycle before the result.
   a_held_shadow :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       held_buffers == (held_reg | ((m_res_valid && m_res_converged) ? 3'b001 << m_res_buffer : 3'b000)));
 
   a_idle_no_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       idle_no_buffer == (!busy && held_buffers == 3'b111));
 
   // CODEWORD FORMAT
   // The format register changes only at a request, a 2 KiB load stays within slot address 40,
   // and a 2 KiB decode leaves syndrome rows 8 to 15 at zero.
   a_format_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) !handshake |=> $stable(fmt));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && !handshake |=> $stable(
+      fmt
+  ));
 
   a_load_range :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       ch_rd_en |-> ch_rd_addr <= (fmt ? 7'd40 : 7'd72));
 
   a_rows_2k :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) busy && fmt && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n_past[0] && busy && fmt && $past(
       busy && fmt
   ) |-> row_zero[15:8] == 8'hFF);
 
   c_format_switch :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) handshake && busy ##1 $changed(
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && handshake && busy ##1 $changed(
       fmt
   ));
 
   // COVER POINTS
   c_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) handshake && busy);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) handshake && busy);
   c_all_held :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) idle_no_buffer && s_req_valid);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) idle_no_buffer && s_req_valid);
   c_not_converged :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) m_res_valid && !m_res_converged);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) m_res_valid && !m_res_converged);
   c_release_both :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) chk_rd_en && out_rd_en);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) chk_rd_en && out_rd_en);
 
 endmodule
 

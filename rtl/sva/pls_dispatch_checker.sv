@@ -84,6 +84,13 @@ module pls_dispatch_checker #(
   logic started = 1'b0;
   always @(posedge clk) started <= 1'b1;
 
+  // RESET HISTORY
+  // Bit k is rst_n as sampled k + 1 edges back. The disable condition reads rst_n as it is
+  // after the edge, so at the edge that samples a one-cycle reset the reset has already ended,
+  // and bit 0 keeps that edge disabled.
+  logic [0:0] rst_n_past;
+  always @(posedge clk) rst_n_past <= rst_n;
+
   localparam integer QUEUE_DEPTH = 8;
   localparam integer RESERVED_CORE = NUM_CORES - 1;
 
@@ -396,32 +403,32 @@ module pls_dispatch_checker #(
   // a request given to a core or an engine was waiting for one, and it carries the fields and
   // the settings it was queued with.
   a_held_once :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       tags_apart_reg |-> held_once
       && queued_count + bf_queued_count + parked_count == {3'd0, count} + {6'd0, out_valid});
 
   a_give_queued :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       tags_apart_reg && (|give) |-> queued_reg[m_creq_tag] && m_creq_slot == slot_reg[m_creq_tag]
       && m_creq_soft == soft_reg[m_creq_tag] && m_creq_set == set_reg[m_creq_tag]
       && m_creq_fmt == fmt_reg[m_creq_tag]);
 
   a_give_settings :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       tags_apart_reg && (|give) |-> m_creq_llr == llr_reg[m_creq_tag]
       && {m_creq_max_iter, m_creq_stall_iters, m_creq_offset} == core_settings_reg[m_creq_tag]);
 
   // A request is with one decoder at a time: an engine takes only an eligible request that
   // waits for one, and a core only a request that no engine holds.
   a_engine_give_queued :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       tags_apart_reg && (|engine_give) |-> bf_queued_reg[m_breq_tag]
       && m_breq_slot == slot_reg[m_breq_tag] && m_breq_fmt == fmt_reg[m_breq_tag] && {
         m_breq_max_iter, m_breq_threshold_w4, m_breq_threshold_w3, m_breq_threshold_w2
       } == bf_settings_reg[m_breq_tag]);
 
   a_release_converged :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       tags_apart_reg && release_give |-> converged_reg[m_brel_tag]
       && m_brel_slot == slot_reg[m_brel_tag] && m_brel_engine == engine_reg[m_brel_tag]
       && m_brel_buffer == buffer_reg[m_brel_tag] && m_brel_fmt == fmt_reg[m_brel_tag]);
@@ -430,31 +437,31 @@ module pls_dispatch_checker #(
   // core unless a job request that a member passed waits, and the oldest eligible request
   // first to an engine. A fallback keeps its push number.
   a_order :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       tags_apart_reg && load |-> queued_last_reg[m_creq_tag] && !older_waited);
 
   a_engine_order :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       tags_apart_reg && bf_load |-> bf_queued_last_reg[m_breq_tag] && !older_bf_waited);
 
   a_reserved_members_first :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       tags_apart_reg && load && m_creq_valid[RESERVED_CORE] && member_waited && !passed_waited
       |-> member_reg[m_creq_tag]);
 
   // A job request that a member passed is not passed again.
   a_passed_job_first :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       tags_apart_reg && load && m_creq_valid[RESERVED_CORE] && passed_waited
       |-> !member_reg[m_creq_tag]);
 
   // A free core or engine takes a waiting request in the next cycle.
   a_issue_progress :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       tags_apart_reg && waiting_free_reg |-> |m_creq_valid);
 
   a_engine_progress :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       tags_apart_reg && engine_waiting_free_reg |-> |m_breq_valid);
 
   // BOUNDED WAIT
@@ -477,7 +484,7 @@ module pls_dispatch_checker #(
   endgenerate
 
   a_passed_only_by_member :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       (|passed) |-> pls_dispatch.take_member);
 
   // Counted per entry from the cycle it waits for a core: member passes and decodes given to
@@ -514,63 +521,67 @@ module pls_dispatch_checker #(
   generate
     for (waiting_index = 0; waiting_index < QUEUE_DEPTH; waiting_index++) begin : g_ahead
       a_job_passed_once :
-      assert property (@(posedge clk) disable iff (!rst_n || !started)
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
           member_passes[waiting_index] <= 1);
 
       a_job_ahead_bound :
-      assert property (@(posedge clk) disable iff (!rst_n || !started)
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
           job_ahead[waiting_index] <= JOB_AHEAD_BOUND);
 
       a_member_ahead_bound :
-      assert property (@(posedge clk) disable iff (!rst_n || !started)
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
           member_ahead[waiting_index] <= MEMBER_AHEAD_BOUND);
     end
   endgenerate
 
   // Counts and observation
   a_fallback_count :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       tags_apart_reg |-> bf_fallback_inc == fallbacks);
 
   a_decode_count :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       bf_decode_inc == (|engine_give_last_reg));
 
   a_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       tags_apart_reg |-> bf_waiting == (bf_queued_count > {6'd0, bf_out_valid}));
 
   // One core per slot
   a_slot_one_core :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       slots_apart_reg && tags_apart_reg && (|give) |-> !slot_decoding);
 
   // Every result collected is passed on exactly once.
   a_result_passed :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       collect_last_reg |-> m_dd_valid && m_dd_tag == collect_tag_reg
       && m_dd_core == collect_core_reg);
 
   a_result_once :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) result_due_reg == {1'b0, m_dd_valid});
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) result_due_reg == {1'b0, m_dd_valid});
 
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       count <= 4'd8 && count == $countones(
       entry_valid
   ));
 
   a_full_refuses :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && count == 4'd8 |-> !s_dec_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && count == 4'd8 |-> !s_dec_ready);
 
   a_creq_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) $onehot0(m_creq_valid));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) $onehot0(
+      m_creq_valid
+  ));
 
   a_breq_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) $onehot0(m_breq_valid));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) $onehot0(
+      m_breq_valid
+  ));
 
   a_creq_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && |(m_creq_valid & ~m_creq_ready) |=>
       m_creq_valid == $past(
       m_creq_valid
@@ -579,7 +590,7 @@ module pls_dispatch_checker #(
   ));
 
   a_breq_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && |(m_breq_valid & ~m_breq_ready) |=>
       m_breq_valid == $past(
       m_breq_valid
@@ -588,29 +599,31 @@ module pls_dispatch_checker #(
   ));
 
   a_brel_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && m_brel_valid && !m_brel_ready |=> m_brel_valid && $stable(
       {m_brel_tag, m_brel_slot, m_brel_engine, m_brel_buffer}
   ));
 
   a_cdone_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) $onehot0(s_cdone_ready));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) $onehot0(
+      s_cdone_ready
+  ));
 
   a_dd_from_waiting_core :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && m_dd_valid |-> m_dd_core < NUM_CORES);
 
   genvar core;
   generate
     for (core = 0; core < NUM_CORES; core = core + 1) begin : g_core
       a_cdone_hold :
-      assert property (@(posedge clk) disable iff (!rst_n || !started)
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n &&     s_cdone_valid[core] && !s_cdone_ready[core] |=> s_cdone_valid[core]);
     end
   endgenerate
 
   a_dd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && m_dd_valid && !m_dd_ready |=> m_dd_valid && $stable(
       {m_dd_tag, m_dd_core}
   ));
@@ -623,32 +636,32 @@ module pls_dispatch_checker #(
   // COVER POINTS
   // The reserved core takes a member that queued behind an older job.
   c_member_ahead_of_older_decode :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       pls_dispatch.issue && pls_dispatch.take_member
       && pls_dispatch.head_pick != pls_dispatch.member_pick);
 
   // Every core holds a request that it has taken and not yet reported.
   // a member waits on the reserved core for a job request that a member passed
   c_member_waits_for_passed_job :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       (|pls_dispatch.member_wait) && pls_dispatch.free_core[RESERVED_CORE]
       && pls_dispatch.passed_wait && pls_dispatch.issue);
 
   c_all_cores_busy :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) busy_reg == {NUM_CORES{1'b1}});
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) busy_reg == {NUM_CORES{1'b1}});
 
   // A fallback goes to a core ahead of a request that arrived after it.
   c_fallback_ahead :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       tags_apart_reg && load && fell_back_reg[m_creq_tag] && younger_waited);
 
   // Three fallbacks in one cycle, two engine results and a failed verdict
   c_three_fallbacks :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) bf_fallback_inc == 2'd3);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) bf_fallback_inc == 2'd3);
 
   // A core decode and an engine decode start in the same cycle.
   c_core_and_engine_issue :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       pls_dispatch.issue && pls_dispatch.bf_issue);
 
 endmodule
