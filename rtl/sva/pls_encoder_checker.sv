@@ -37,6 +37,11 @@ module pls_encoder_checker #(
   logic started = 1'b0;
   always @(posedge clk) started <= 1'b1;
 
+  // RESET HISTORY
+  // Bit k is rst_n as sampled k + 1 edges back.
+  logic [1:0] rst_n_past;
+  always @(posedge clk) rst_n_past <= {rst_n_past[0], rst_n};
+
   // RESET
   a_quiet_in_reset :
   assert property (!rst_n |-> !s_wr_tready && !m_wr_tvalid && !err_write_framing);
@@ -45,10 +50,10 @@ module pls_encoder_checker #(
   // The buffer manager is reset by the port's rst_n, a cycle before the block's reset register
   // reaches this unit, so a valid may drop without a handshake only just before reset.
   a_in_valid_hold :
-  assert property (disable iff (!rst_n || !started) s_wr_tvalid && !s_wr_tready ##1 !s_wr_tvalid |=> !rst_n);
+  assert property (disable iff (!rst_n || !started) rst_n && s_wr_tvalid && !s_wr_tready ##1 !s_wr_tvalid |=> !rst_n);
 
   a_in_payload_stable :
-  assert property (disable iff (!rst_n || !started) s_wr_tvalid && !s_wr_tready ##1 s_wr_tvalid |-> $stable(
+  assert property (disable iff (!rst_n || !started) rst_n && s_wr_tvalid && !s_wr_tready ##1 s_wr_tvalid |-> $stable(
       s_wr_tdata
   ) && $stable(
       s_wr_tlast
@@ -64,10 +69,10 @@ module pls_encoder_checker #(
 
   // OUTPUT STREAM
   a_out_valid_hold :
-  assert property (disable iff (!rst_n || !started) m_wr_tvalid && !m_wr_tready |=> m_wr_tvalid);
+  assert property (disable iff (!rst_n || !started) rst_n && m_wr_tvalid && !m_wr_tready |=> m_wr_tvalid);
 
   a_out_payload_stable :
-  assert property (disable iff (!rst_n || !started) m_wr_tvalid && !m_wr_tready |=> $stable(
+  assert property (disable iff (!rst_n || !started) rst_n && m_wr_tvalid && !m_wr_tready |=> $stable(
       m_wr_tdata
   ) && $stable(
       m_wr_tlast
@@ -198,7 +203,9 @@ module pls_encoder_checker #(
   assign framing_seen = in_take && !dropping && (s_wr_tlast != at_last_info);
 
   a_framing_pulse :
-  assert property (disable iff (!rst_n || !started) err_write_framing == $past(framing_seen, 2));
+  assert property (disable iff (!rst_n || !started) &rst_n_past[1:0] |-> err_write_framing == $past(
+      framing_seen, 2
+  ));
 
   // COVER POINTS
   c_framing_early_last :

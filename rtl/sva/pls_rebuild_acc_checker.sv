@@ -18,6 +18,11 @@ module pls_rebuild_acc_checker (
   logic started = 1'b0;
   always @(posedge clk) started <= 1'b1;
 
+  // RESET HISTORY
+  // Bit k is rst_n as sampled k + 1 edges back.
+  logic [1:0] rst_n_past;
+  always @(posedge clk) rst_n_past <= {rst_n_past[0], rst_n};
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -50,14 +55,14 @@ module pls_rebuild_acc_checker (
   // The old column is read in the cycle after a request and the sum written one cycle later,
   // so requests less than three cycles apart must name different columns.
   a_xor_new_col :
-  assert property (disable iff (!rst_n || !started) xor_en && $past(
+  assert property (disable iff (!rst_n || !started) rst_n_past[0] && xor_en && $past(
       xor_en
   ) |-> xor_col != $past(
       xor_col
   ));
 
   a_xor_new_col_2 :
-  assert property (disable iff (!rst_n || !started) xor_en && $past(
+  assert property (disable iff (!rst_n || !started) &rst_n_past[1:0] && xor_en && $past(
       xor_en, 2
   ) |-> xor_col != $past(
       xor_col, 2
@@ -66,10 +71,12 @@ module pls_rebuild_acc_checker (
   // A read samples the unwritten mask one cycle late, which is exact only while no sum is
   // written in the cycle of its request.
   a_read_apart_from_write :
-  assert property (disable iff (!rst_n || !started) rd_en |-> !$past(xor_en, 2));
+  assert property (disable iff (!rst_n || !started) &rst_n_past[1:0] && rd_en |-> !$past(
+      xor_en, 2
+  ));
 
   a_start_alone :
-  assert property (disable iff (!rst_n || !started) start |-> !xor_en && !$past(
+  assert property (disable iff (!rst_n || !started) &rst_n_past[1:0] && start |-> !xor_en && !$past(
       xor_en
   ) && !$past(
       xor_en, 2

@@ -46,6 +46,11 @@ module pls_rebuild_checker (
   logic clocked = 1'b0;
   always @(posedge clk) clocked <= 1'b1;
 
+  // RESET HISTORY
+  // Bit k is rst_n as sampled k + 1 edges back.
+  logic [0:0] rst_n_past;
+  always @(posedge clk) rst_n_past <= rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -130,7 +135,9 @@ module pls_rebuild_checker (
   assert property (disable iff (!rst_n || !clocked) queue_pop |-> !running);
 
   a_start_only_at_pop :
-  assert property (disable iff (!rst_n || !clocked) acc_start |-> $past(queue_pop));
+  assert property (disable iff (!rst_n || !clocked) rst_n_past[0] && acc_start |-> $past(
+      queue_pop
+  ));
 
   a_member_of_running_job :
   assert property (disable iff (!rst_n || !clocked)
@@ -270,7 +277,7 @@ module pls_rebuild_checker (
                    && !m_rbdone_valid && !m_frel_valid && !s_fdone_ready);
 
   a_mstart_hold :
-  assert property (disable iff (!rst_n || !clocked) m_mstart_valid && !m_mstart_ready |=> m_mstart_valid
+  assert property (disable iff (!rst_n || !clocked) rst_n && m_mstart_valid && !m_mstart_ready |=> m_mstart_valid
                    && $stable(
       m_mstart_tag
   ) && $stable(
@@ -278,7 +285,7 @@ module pls_rebuild_checker (
   ));
 
   a_rbdone_hold :
-  assert property (disable iff (!rst_n || !clocked) m_rbdone_valid && !m_rbdone_ready |=> m_rbdone_valid
+  assert property (disable iff (!rst_n || !clocked) rst_n && m_rbdone_valid && !m_rbdone_ready |=> m_rbdone_valid
                    && $stable(
       m_rbdone_tag
   ) && $stable(
@@ -288,7 +295,7 @@ module pls_rebuild_checker (
   ));
 
   a_frel_hold :
-  assert property (disable iff (!rst_n || !clocked) m_frel_valid && !m_frel_ready |=> m_frel_valid && $stable(
+  assert property (disable iff (!rst_n || !clocked) rst_n && m_frel_valid && !m_frel_ready |=> m_frel_valid && $stable(
       m_frel_fmt
   ) && $stable(
       m_frel_tag
