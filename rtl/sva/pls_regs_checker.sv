@@ -296,7 +296,7 @@ module pls_regs_checker (
 
   a_ext_partial_strobe :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
-      rt_ext_window && !(&pls_regs.u_write.w_strb_reg) |-> !rt_ext_stage_en ##1 s_axil_bvalid && s_axil_bresp == 2'b10);
+      rst_n && rt_ext_window && !(&pls_regs.u_write.w_strb_reg) |-> !rt_ext_stage_en ##1 s_axil_bvalid && s_axil_bresp == 2'b10);
 
   // WRITTEN FLAGS
   a_written_reset :

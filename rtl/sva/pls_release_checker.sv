@@ -145,10 +145,10 @@ module pls_release_checker #(
 
   // DATA OUT
   a_data_valid_hold :
-  assert property (disable iff (!rst_n || !started) m_data_tvalid && !m_data_tready |=> m_data_tvalid);
+  assert property (disable iff (!rst_n || !started) rst_n && m_data_tvalid && !m_data_tready |=> m_data_tvalid);
 
   a_data_payload_stable :
-  assert property (disable iff (!rst_n || !started) m_data_tvalid && !m_data_tready |=> $stable(
+  assert property (disable iff (!rst_n || !started) rst_n && m_data_tvalid && !m_data_tready |=> $stable(
       m_data_tdata
   ) && $stable(
       m_data_tlast
@@ -171,10 +171,10 @@ module pls_release_checker #(
 
   // RELEASE REQUESTS AND REPORTS
   a_rel_valid_hold :
-  assert property (disable iff (!rst_n || !started) s_rel_valid && !s_rel_ready |=> s_rel_valid);
+  assert property (disable iff (!rst_n || !started) rst_n && s_rel_valid && !s_rel_ready |=> s_rel_valid);
 
   a_rel_payload_stable :
-  assert property (disable iff (!rst_n || !started) s_rel_valid && !s_rel_ready |=> $stable(
+  assert property (disable iff (!rst_n || !started) rst_n && s_rel_valid && !s_rel_ready |=> $stable(
       s_rel_tag
   ) && $stable(
       s_rel_bypass
@@ -187,10 +187,10 @@ module pls_release_checker #(
   ));
 
   a_rdone_valid_hold :
-  assert property (disable iff (!rst_n || !started) m_rdone_valid && !m_rdone_ready |=> m_rdone_valid);
+  assert property (disable iff (!rst_n || !started) rst_n && m_rdone_valid && !m_rdone_ready |=> m_rdone_valid);
 
   a_rdone_payload_stable :
-  assert property (disable iff (!rst_n || !started) m_rdone_valid && !m_rdone_ready |=> $stable(
+  assert property (disable iff (!rst_n || !started) rst_n && m_rdone_valid && !m_rdone_ready |=> $stable(
       m_rdone_tag
   ) && $stable(
       m_rdone_pass
@@ -326,7 +326,7 @@ module pls_release_checker #(
   end
 
   a_brel_valid_hold :
-  assert property (disable iff (!rst_n || !started) s_brel_valid && !s_brel_ready |=> s_brel_valid
+  assert property (disable iff (!rst_n || !started) rst_n && s_brel_valid && !s_brel_ready |=> s_brel_valid
                    && $stable(
       s_brel_tag
   ) && $stable(
@@ -638,13 +638,13 @@ module pls_release_checker #(
       (open_decoded_mixed || packet_2k[m_data_tid]) ? OPEN_BYPASS_BOUND_MIXED : OPEN_BYPASS_BOUND));
 
   a_fdone_valid_hold :
-  assert property (disable iff (!rst_n || !started) m_fdone_valid && !m_fdone_ready |=> m_fdone_valid
+  assert property (disable iff (!rst_n || !started) rst_n && m_fdone_valid && !m_fdone_ready |=> m_fdone_valid
                    && $stable(
       m_fdone_pass
   ));
 
   a_frel_valid_hold :
-  assert property (disable iff (!rst_n || !started) s_frel_valid && !s_frel_ready |=> s_frel_valid && $stable(
+  assert property (disable iff (!rst_n || !started) rst_n && s_frel_valid && !s_frel_ready |=> s_frel_valid && $stable(
       s_frel_tag
   ));
 

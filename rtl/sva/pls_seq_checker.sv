@@ -345,10 +345,10 @@ module pls_seq_checker (
       result_pop && accept_level_reg != 0 && head_stale |-> !e1_effect);
 
   a_hdr_answer :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) hdr_valid |=> hdr_resp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && hdr_valid |=> hdr_resp_valid);
 
   a_hdr_no_extra_answer :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) !hdr_valid |=> !hdr_resp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && !hdr_valid |=> !hdr_resp_valid);
 
   a_lookup_command_apart :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
@@ -389,14 +389,14 @@ module pls_seq_checker (
   // HANDSHAKES HOLD
   a_fin_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
-      m_fin_valid && !m_fin_ready |=> m_fin_valid
+      rst_n && m_fin_valid && !m_fin_ready |=> m_fin_valid
       && $stable(
       {m_fin_tag, m_fin_status, m_fin_step, m_fin_reads, m_fin_flips}
   ));
 
   a_rd_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
-      m_rd_valid && !m_rd_ready |=> m_rd_valid && $stable(
+      rst_n && m_rd_valid && !m_rd_ready |=> m_rd_valid && $stable(
       {m_rd_id, m_rd_soft, m_rd_soft_delta, m_rd_offsets, m_rd_mode, m_rd_fmt}
   ));
 
@@ -417,7 +417,7 @@ module pls_seq_checker (
 
   a_rd_gap_before_request :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
-      m_rd_valid && m_rd_ready |=> !m_rd_valid);
+      rst_n && m_rd_valid && m_rd_ready |=> !m_rd_valid);
 
   a_rd_soft_step :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
@@ -552,25 +552,25 @@ module pls_seq_checker (
 
   a_dec_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
-      m_dec_valid && !m_dec_ready |=> m_dec_valid && $stable(
+      rst_n && m_dec_valid && !m_dec_ready |=> m_dec_valid && $stable(
       {m_dec_tag, m_dec_slot, pls_seq.m_dec_weight}
   ));
 
   a_rel_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
-      m_rel_valid && !m_rel_ready |=> m_rel_valid && $stable(
+      rst_n && m_rel_valid && !m_rel_ready |=> m_rel_valid && $stable(
       {m_rel_tag, m_rel_slot}
   ));
 
   a_rbreq_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
-      m_rbreq_valid && !m_rbreq_ready |=> m_rbreq_valid && $stable(
+      rst_n && m_rbreq_valid && !m_rbreq_ready |=> m_rbreq_valid && $stable(
       {m_rbreq_tag, m_rbreq_mask}
   ));
 
   a_mdone_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !started)
-      m_mdone_valid && !m_mdone_ready |=> m_mdone_valid && $stable(
+      rst_n && m_mdone_valid && !m_mdone_ready |=> m_mdone_valid && $stable(
       {m_mdone_tag, m_mdone_status, m_mdone_flips}
   ));
 
@@ -746,7 +746,7 @@ module pls_seq_checker (
   // RETRY TABLE READ SPACING
   // The register file lets a RETRY_ENTRY read wait one cycle only because of this spacing.
   a_table_read_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) pls_seq.rt_rd_en |=> !pls_seq.rt_rd_en);
+  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && pls_seq.rt_rd_en |=> !pls_seq.rt_rd_en);
 
   // COVER POINTS
   wire fin_take = m_fin_valid && m_fin_ready;

@@ -29,14 +29,12 @@ module pls_seq_slots_checker (
   logic started = 1'b0;
   always @(posedge clk) started <= 1'b1;
 
-  // SAMPLED RESET
-  // The disable condition reads rst_n as it is after the edge, so at the edge that samples a
-  // one-cycle reset the reset has already ended. The sampled copy keeps that edge disabled.
-  reg rst_n_sampled;
-
-  always @(posedge clk) begin
-    rst_n_sampled <= rst_n;
-  end
+  // RESET HISTORY
+  // Bit k is rst_n as sampled k + 1 edges back. The disable condition reads rst_n as it is
+  // after the edge, so at the edge that samples a one-cycle reset the reset has already ended,
+  // and bit 0 keeps that edge disabled.
+  logic [0:0] rst_n_past;
+  always @(posedge clk) rst_n_past <= rst_n;
 
   // SHADOW OWNERS
   reg [`PLS_SLOTS-1:0] owned_reg;  // taken and not yet released
@@ -58,35 +56,35 @@ module pls_seq_slots_checker (
 
   // TAKING
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) alloc_valid |-> free[alloc_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) alloc_valid |-> free[alloc_slot]);
 
   a_grant_free :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       grant_valid |-> free[grant_slot] && set_free[grant_set]
       && !(alloc_valid && alloc_slot == grant_slot));
 
   a_accept_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       accept_valid |-> !free[accept_slot] || (alloc_valid && alloc_slot == accept_slot));
 
   a_flight_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       accept_valid |-> flight[accept_slot*3+:3] != 3'd7);
 
   a_flight_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       result_valid |-> flight[result_slot*3+:3] != 3'd0 || (accept_valid && accept_slot == result_slot));
 
   a_release_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) release_valid |-> !free[release_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) release_valid |-> !free[release_slot]);
 
   // At most two soft reads hold sets, and a set is paired with a held slot.
   a_set_pairs_held_slot :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       (!set_free[0] |-> !free[set_slot0]) and (!set_free[1] |-> !free[set_slot1]));
 
   a_sets_on_distinct_slots :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) set_free == '0 |-> set_slot0 != set_slot1);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) set_free == '0 |-> set_slot0 != set_slot1);
 
   // FREEING
   // Neither a slot nor its set frees while a packet written into the slot is unresolved.
@@ -94,25 +92,25 @@ module pls_seq_slots_checker (
   generate
     for (slot_index = 0; slot_index < `PLS_SLOTS; slot_index = slot_index + 1) begin : g_slot
       a_free_drained :
-      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started)
-          !free[slot_index] ##1 free[slot_index] |-> $past(
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
+          rst_n && !free[slot_index] ##1 free[slot_index] |-> $past(
           flight[slot_index*3+:3] == 3'd0 || (result_valid && result_slot == slot_index
           && flight[slot_index*3+:3] == 3'd1)
       ));
 
       a_free_unowned :
-      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started)
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
           rst_n && free[slot_index] |-> !owned_reg[slot_index]);
 
       // A released slot with nothing in flight frees in the next cycle.
       a_drained_frees :
-      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started)
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
           rst_n && !free[slot_index] && !owned_reg[slot_index] && flight[slot_index*3+:3] == 3'd0
           && !(accept_valid && accept_slot == slot_index) |=> free[slot_index]);
 
       a_free_only_pending :
-      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started)
-          !free[slot_index] ##1 free[slot_index] |-> $past(
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
+          rst_n && !free[slot_index] ##1 free[slot_index] |-> $past(
           pending[slot_index] || (release_valid && release_slot == slot_index)
       ));
     end
@@ -123,26 +121,26 @@ module pls_seq_slots_checker (
   wire set1_slot_free = free[set_slot1];
 
   a_set0_drained :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) !set_free[0] ##1 set_free[0] |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && !set_free[0] ##1 set_free[0] |-> $past(
       !set0_slot_free
   ) && free[$past(
       set_slot0
   )]);
 
   a_set0_frees_with_slot :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && !set_free[0] && !free[set_slot0] |=> !free[$past(
       set_slot0
   )] || set_free[0]);
 
   a_set1_frees_with_slot :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && !set_free[1] && !free[set_slot1] |=> !free[$past(
       set_slot1
   )] || set_free[1]);
 
   a_set1_drained :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) !set_free[1] ##1 set_free[1] |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && !set_free[1] ##1 set_free[1] |-> $past(
       !set1_slot_free
   ) && free[$past(
       set_slot1
@@ -150,7 +148,7 @@ module pls_seq_slots_checker (
 
   // COVER POINTS
   c_all_slots_busy :
-  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_sampled || !started) free == {`PLS_SLOTS{1'b0}});
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) free == {`PLS_SLOTS{1'b0}});
 
 endmodule
 

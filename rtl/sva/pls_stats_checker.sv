@@ -41,6 +41,11 @@ module pls_stats_checker #(
   logic clocked = 1'b0;
   always @(posedge clk) clocked <= 1'b1;
 
+  // RESET HISTORY
+  // Bit k is rst_n as sampled k + 1 edges back.
+  logic [3:0] rst_n_past;
+  always @(posedge clk) rst_n_past <= {rst_n_past[2:0], rst_n};
+
   // Reference figures of a snapshot, by plain wide division
   function automatic [31:0] mean_of(input [31:0] sum, input [31:0] count);
     logic [63:0] quotient;
@@ -147,12 +152,12 @@ module pls_stats_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !clocked) rst_n && interval_empty |-> ##4 late_empty);
 
   a_snapshot_full :
-  assert property (@(posedge clk) disable iff (!rst_n || !clocked) rst_n && late_last |=> snap_count_reg == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked) rst_n && &rst_n_past[3:0] && late_last |=> snap_count_reg == $past(
       p2_last_count_reg, 5
   ) + 32'd1 && snap_min_reg <= snap_max_reg);
 
   a_snapshot_figures :
-  assert property (@(posedge clk) disable iff (!rst_n || !clocked) rst_n && late_last |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked) rst_n && &rst_n_past[3:0] && late_last |=>
       snap_mean_reg == mean_of(
       snap_sum_reg, snap_count_reg
   ) && snap_ber_reg == ber_of(
@@ -188,7 +193,7 @@ module pls_stats_checker #(
 
   c_ber_sum_saturated :
   cover property (@(posedge clk) disable iff (!rst_n || !clocked)
-      late_last && pls_stats.f4_sum_reg != 32'hFFFF_FFFF && $past(
+      &rst_n_past[3:0] && late_last && pls_stats.f4_sum_reg != 32'hFFFF_FFFF && $past(
       ber_sum_next, 4
   ) == 32'hFFFF_FFFF);
 
