@@ -14,6 +14,7 @@ module tb_ingest #(
   localparam int ResultLatency = 8;  // last beat to result, the architecture's Budgets
   localparam int MaxBeats = 170;
   localparam int TimeoutCycles = 400000;
+  localparam int QuietCycles = 200;  // idle cycles after a one-cycle reset
   localparam int BlockCycles = 307;  // cycles per codeword at 6 GB/s, the architecture's Budgets
   localparam int BlockCycles2k = 153;  // the same for 2 KiB codewords
 
@@ -722,6 +723,39 @@ module tb_ingest #(
     rst_n <= 1'b1;
   endtask
 
+  // A reset of one cycle after some beats of a packet, with nothing presented after it. The
+  // checkers stay on through the reset and the quiet cycles after it.
+  task automatic reset_pulse(input packet_t packet, input int cut);
+    lookups.push_back(packet);
+    for (int beat = 0; beat < cut; beat++) begin
+      @(negedge clk);
+      s_sense_tvalid <= 1'b1;
+      s_sense_tdata  <= beat_data[beat];
+      s_sense_tlast  <= 1'b0;
+      s_sense_tuser  <= {packet.sense[2:0], packet.rid[`PLS_RID_W-1:0]};
+      do @(posedge clk); while (!(s_sense_tvalid && s_sense_tready));
+      expect_beat(packet, beat);
+    end
+    @(negedge clk);
+    s_sense_tvalid <= 1'b0;
+    rst_n <= 1'b0;
+    epoch++;
+    @(posedge clk);
+    if (s_sense_tready || hdr_valid || m_res_valid || buf_wr_en || plane_wr_en || err_stray) begin
+      fail("an output is active in the reset cycle");
+    end
+    lookups.delete();
+    results.delete();
+    writes.delete();
+    plane_writes.delete();
+    sets_to_read.delete();
+    foreach (reads[set]) reads[set].active = 0;
+    last_beat_cycle.delete();
+    @(negedge clk);
+    rst_n <= 1'b1;
+    repeat (QuietCycles) @(negedge clk);
+  endtask
+
   // SOFT PACKETS
   function automatic packet_t make_soft(input int set, input int kind);
     packet_t packet;
@@ -969,6 +1003,18 @@ module tb_ingest #(
     for (int index = 0; index < 4; index++) drive_packet(make_hard(index, KindGood));
   endtask
 
+  // The first pulse comes after the first beat of a 2 KiB packet, and the others after a
+  // random beat of either format.
+  task automatic run_reset_pulse();
+    for (int round = 0; round < packets; round++) begin
+      packet_t cut_packet = make_hard(200 + round, KindGood, round == 0 ? 1'b1 : pick_fmt());
+      drive_packet(make_hard(round, KindGood));
+      reset_pulse(cut_packet, round == 0 ? 1 : $urandom_range(cols_of(cut_packet.fmt) - 1, 1));
+      drive_packet(make_hard(100 + round, KindGood));
+      wait_drained();
+    end
+  endtask
+
   initial begin
     int  seed;
     real per_packet;
@@ -1017,6 +1063,7 @@ module tb_ingest #(
           "malformed": run_malformed();
           "wrong_length": run_wrong_length();
           "reset": run_reset();
+          "reset_pulse": run_reset_pulse();
           "soft": run_soft(packets);
           "soft_reset": run_soft_reset();
           default: run_hard();
