@@ -181,6 +181,7 @@ module tb_bf #(
   int output_cols;  // columns the output port reads of each buffer
   int bubble_percent;  // release-port bubbles
   int hold_max;  // cycles a result waits before the check port starts on it
+  int reset_cycles;  // cycles of rst_n low in the reset test
   int errors = 0;
   bit trace_events;  // print every handshake, result and free
 
@@ -1265,7 +1266,7 @@ module tb_bf #(
       if (newest() == index && cycle + 1 == due_cycle(index)) resets_at_result++;
       rst_n <= 1'b0;
       drive_enable = 1'b0;
-      repeat (4) @(posedge clk);
+      repeat (reset_cycles) @(posedge clk);
       for (int stale = 0; stale < decode_count; stale++) decodes[stale].finished = 1'b1;
       clear_state();
       reader_clear();
@@ -1295,6 +1296,7 @@ module tb_bf #(
     if (!$value$plusargs("fmt_percent=%d", fmt_percent)) fmt_percent = 0;
     if (!$value$plusargs("bubble=%d", bubble_percent)) bubble_percent = 0;
     if (!$value$plusargs("hold=%d", hold_max)) hold_max = 0;
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 4;
     trace_events = $test$plusargs("trace");
     void'(pls_model_init(Z, seed));
     for (int col = 0; col < Cols; col++) bank_column[pls_col_bank(8'(col))][pls_col_addr(8'(col))] = col;

@@ -571,10 +571,12 @@ module tb_cw_buffer #(
   endtask
 
   string test_name;
+  int reset_cycles;  // cycles of rst_n low in the reset test
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     void'($value$plusargs("fmt2k=%d", fmt_percent));
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 3;
     void'(pls_model_init(Z, 1));
     bins_handle[0] = pls_bins_alloc();
     bins_handle[1] = pls_bins_alloc();
@@ -625,7 +627,7 @@ module tb_cw_buffer #(
         bf_rd_en <= '0;
         chk_rd_en <= 1'b0;
         out_rd_en <= 1'b0;
-        idle(3);
+        idle(reset_cycles);
         flush();
         foreach (written[s, c]) written[s][c] = 0;
         rst_n   <= 1'b1;

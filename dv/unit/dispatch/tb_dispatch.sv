@@ -838,9 +838,11 @@ module tb_dispatch #(
   endtask
 
   string test_name;
+  int reset_cycles;  // cycles of rst_n low in the reset test
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 3;
     cfg_llr_tables = {$urandom, $urandom, $urandom, $urandom, $urandom};
     model_reset();
     idle(3);
@@ -908,7 +910,7 @@ module tb_dispatch #(
               "reset with no request queued or no core decoding");
         if (engine_busy_any()) engine_resets++;
         rst_n <= 1'b0;
-        idle(3);
+        idle(reset_cycles);
         model_reset();
         s_cdone_valid <= '0;
         s_bres_valid <= '0;

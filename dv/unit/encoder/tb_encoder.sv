@@ -90,6 +90,8 @@ module tb_encoder #(
   int crc_mode;  // 0 off, 1 on, 2 random every cycle
   bit crc_hold = 0;  // keep CRC_INSERT for the cycle after beat 0
   int format_mode;
+  int reset_cycles;  // cycles of rst_n low in the reset test
+  bit reset_at_framing;  // reset right after an input beat with a framing error
   bit packet_fmt = 1'b0;  // format of the packet being sent
   bit first_pending = 1'b0;  // the next beat sent is beat 0 of packet_fmt
   int errors = 0;
@@ -646,14 +648,19 @@ module tb_encoder #(
           end
         end
         begin
-          repeat (50 + $urandom_range(400)) @(negedge clk);
+          if (reset_at_framing) begin
+            do @(posedge clk); while (!dut.framing_error);
+            @(negedge clk);
+          end else begin
+            repeat (50 + $urandom_range(400)) @(negedge clk);
+          end
         end
       join_any
       disable fork;
       if (expected.size() > 0 || s_wr_tvalid) resets_in_codeword++;
       rst_n = 1'b0;
       s_wr_tvalid = 1'b0;
-      for (int hold = 0; hold < 3; hold++) begin
+      for (int hold = 0; hold < reset_cycles; hold++) begin
         @(posedge clk);
         if (s_wr_tready || m_wr_tvalid || err_write_framing) fail("an output is active in reset");
         @(negedge clk);
@@ -710,6 +717,8 @@ module tb_encoder #(
     if (!$value$plusargs("out_ready=%d", out_ready_percent)) out_ready_percent = 100;
     if (!$value$plusargs("crc=%d", crc_mode)) crc_mode = 2;
     if (!$value$plusargs("format=%d", format_mode)) format_mode = FormatOnly4k;
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 3;
+    reset_at_framing = $test$plusargs("reset_at_framing");
     void'(pls_model_init(Z, seed));
     cfg_crc_insert = crc_mode != 0;
     cfg_ns_format = format_mode == FormatOnly2k ? '1 : format_mode == FormatMixed ? $urandom() : '0;

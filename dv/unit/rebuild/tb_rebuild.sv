@@ -148,6 +148,7 @@ module tb_rebuild #(
   int ready_percent;
   int mdone_delay_max;
   int fmt_percent;  // share of 2 KiB jobs
+  int reset_cycles;  // cycles of rst_n low in the reset test
   int errors = 0;
   int fmt_starts[2][2] = '{'{0, 0}, '{0, 0}};  // accumulator starts by format, odd and even
   int fmt_passes[2] = '{0, 0};  // final checks passed by format
@@ -775,7 +776,7 @@ module tb_rebuild #(
       s_fdone_valid <= 1'b0;
       acc_xor_en <= 1'b0;
       acc_rd_en <= 1'b0;
-      for (int hold = 0; hold < 4; hold++) begin
+      for (int hold = 0; hold < reset_cycles; hold++) begin
         @(posedge clk);
         if (s_rbreq_ready || m_mstart_valid || s_mdone_ready || m_rbdone_valid || m_frel_valid
             || s_fdone_ready || acc_start)
@@ -788,6 +789,43 @@ module tb_rebuild #(
       wait_drained();
     end
     if (resets_in_flight == 0) fail("no reset hit a running rebuild");
+  endtask
+
+  // Reset in the cycle after a member's column was added, then every column of the accumulator
+  // read from the first cycle after reset.
+  task automatic run_reset_xor();
+    for (int round = 0; round < 4; round++) begin
+      fork
+        begin
+          fork
+            begin
+              forever begin
+                int die = $urandom_range(Dies - 1);
+                request(die, $urandom() | Dies'(1) << die | Dies'(1) << ((die + 1) % Dies));
+              end
+            end
+            begin
+              @(negedge clk);
+              while (!acc_xor_en) @(negedge clk);
+            end
+          join_any
+          disable fork;
+        end
+      join
+      rst_n <= 1'b0;
+      s_rbreq_valid <= 1'b0;
+      s_mdone_valid <= 1'b0;
+      s_fdone_valid <= 1'b0;
+      acc_xor_en <= 1'b0;
+      acc_rd_en <= 1'b0;
+      repeat (reset_cycles) @(posedge clk);
+      // The member model ends at the fall of rst_n and may have raised its enable once more
+      acc_xor_en <= 1'b0;
+      clear_state();
+      @(negedge clk);
+      rst_n <= 1'b1;
+      read_empty();
+    end
   endtask
 
   // A reset empties the accumulator, so a read in the first cycle after reset, before any start,
@@ -843,6 +881,7 @@ module tb_rebuild #(
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 100;
     if (!$value$plusargs("mdone_delay=%d", mdone_delay_max)) mdone_delay_max = 40;
     if (!$value$plusargs("fmt2k=%d", fmt_percent)) fmt_percent = 0;
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 4;
     void'(pls_model_init(Z, seed));
     acc_expect = pls_cw_alloc();
     for (int tag = 0; tag < Tags; tag++) begin
@@ -881,6 +920,7 @@ module tb_rebuild #(
           "random": run_random();
           "reset": run_reset();
           "reset_read": run_reset_read();
+          "reset_xor": run_reset_xor();
           "unwritten": run_unwritten();
           "done_bound": run_done_bound();
           default: run_directed();

@@ -328,6 +328,7 @@ module tb_release #(
   int open_checked = 0;
   int last_tag = -1;  // tag of the last release request taken
   int fmt2k_percent;  // requests of 2 KiB codewords
+  int reset_cycles;  // cycles of rst_n low in the reset tests
   bit next_fmt = 1'b0;  // format of the next request when fmt_forced
   bit fmt_forced = 1'b0;
   bit stripe_fmt = 1'b0;
@@ -1602,7 +1603,7 @@ module tb_release #(
       s_brel_valid <= 1'b0;
       s_frel_valid <= 1'b0;
       acc_start <= 1'b0;
-      for (int hold = 0; hold < 4; hold++) begin
+      for (int hold = 0; hold < reset_cycles; hold++) begin
         @(posedge clk);
         if (s_rel_ready || m_rdone_valid || hd_free_valid || m_data_tvalid || s_frel_ready
             || m_fdone_valid || acc_rd_en || acc_xor_en || s_brel_ready || m_bver_valid
@@ -1638,6 +1639,7 @@ module tb_release #(
     if (!$value$plusargs("bf=%d", bf_percent)) bf_percent = 0;
     if (!$value$plusargs("fallback=%d", fallback_percent)) fallback_percent = 60;
     if (!$value$plusargs("fmt2k=%d", fmt2k_percent)) fmt2k_percent = 0;
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 4;
     void'(pls_model_init(Z, seed));
     clear_state();
     s_rel_valid = 1'b0;

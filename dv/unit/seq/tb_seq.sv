@@ -363,6 +363,7 @@ module tb_seq;
   int qlc_member_reads = 0;
   int qlc_sticky_writes = 0;
   int fmt_2k_pct = 0;  // share of submitted jobs in 2 KiB namespaces
+  int reset_cycles = 0;  // rst_n low in the mid-traffic resets, 0 for each test's own length
   int fmt_force = -1;  // 0 or 1 gives every submitted job that format
   int fmt_2k_reads = 0;
   int fmt_2k_member_reads = 0;
@@ -2349,7 +2350,7 @@ module tb_seq;
         // Reset in mid-traffic; a job waits at the port and a stray packet comes at once.
         submit_random(63, 0);
         rst_n <= 1'b0;
-        repeat (4) @(posedge clk);
+        repeat (reset_cycles > 0 ? reset_cycles : 4) @(posedge clk);
         reset_models();
         submit_random(63, 0);
         rst_n <= 1'b1;
@@ -3533,13 +3534,19 @@ module tb_seq;
         reset_in_flight++;
         repeat ($urandom_range(0, 40)) @(posedge clk);
         rst_n <= 1'b0;
-        repeat (3) @(posedge clk);
+        repeat (reset_cycles > 0 ? reset_cycles : 3) @(posedge clk);
         reset_models();
         rst_n <= 1'b1;
         submitted++;
-        if (!dut.u_slots.free_reg[0] || dut.u_slots.set_free_reg != 2'b11) begin
-          fail("slots or sets held after reset");
-        end
+        // Read after the reset edge has updated the slots, which a one-cycle reset has just done
+        fork
+          begin
+            @(negedge clk);
+            if (!dut.u_slots.free_reg[0] || dut.u_slots.set_free_reg != 2'b11) begin
+              fail("slots or sets held after reset");
+            end
+          end
+        join_none
       end
       if ($urandom_range(999) == 0) pulse_retire($urandom_range(`PLS_TAGS - 1));
     end
@@ -3591,6 +3598,7 @@ module tb_seq;
     if (!$value$plusargs("test=%s", test_name)) test_name = "decisions";
     void'($value$plusargs("debug_tag=%d", debug_tag));
     void'($value$plusargs("fmt_2k_pct=%d", fmt_2k_pct));
+    void'($value$plusargs("reset_cycles=%d", reset_cycles));
     for (int die = 0; die < `PLS_DIES; die++) begin
       sticky[0][die] = 5'(die * 7);
       sticky[1][die] = 5'(die * 11 + 3);
