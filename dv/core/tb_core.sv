@@ -590,6 +590,9 @@ module tb_core #(
 
   // Drops everything queued or in flight and holds reset for `length` cycles.
   // Requests queued meanwhile are presented in the first cycle after reset.
+  // A RESET_CYCLES plusarg sets the cycles of rst_n low for every reset of the test.
+  int reset_cycles = 0;
+
   task automatic apply_reset(int length);
     @(negedge clk);
     rst_n = 1'b0;
@@ -601,7 +604,7 @@ module tb_core #(
         if (source_owner[case_source[tag]] == tag) source_owner[case_source[tag]] = -1;
       end
     end
-    repeat (length) @(negedge clk);
+    repeat (reset_cycles > 0 ? reset_cycles - 1 : length) @(negedge clk);
   endtask
 
   task automatic release_reset();
@@ -1113,6 +1116,7 @@ module tb_core #(
     model_failures = 0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "hard";
     if (!$value$plusargs("SEED=%d", sim_seed)) sim_seed = 0;
+    void'($value$plusargs("RESET_CYCLES=%d", reset_cycles));
     begin
       string mix_name;
       if (!$value$plusargs("FMT=%s", mix_name)) mix_name = "4k";
