@@ -105,6 +105,71 @@ program as well: no ready, valid or ``irq`` high, with the offers counted. The t
 access then starts in the second cycle with ``rst_n`` high, the first normal cycle, and the test
 fails unless the access is presented there.
 
+Reset in the bound checkers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each bound checker takes the ``rst_n`` of its unit, which the top drives from its reset
+register, so one cycle of ``rst_n`` low at the port is one reset edge in every unit. A property
+must not be checked at that edge, nor at a later edge at which it still reads a sample from
+before it. The disable condition alone does not give this. It is not evaluated once reset has ended,
+and the simulator of ``make test`` reads it after the edge, so where ``rst_n`` rises again at
+the reset edge, as it does behind the reset register and in the testbenches that drive reset
+from the clock edge, that edge is checked too. Verilator reads it before the edge.
+
+We therefore name the reset in the property as a sampled value, which both simulators read
+alike. Every checker that needs it keeps ``rst_n_past``, whose bit k is ``rst_n`` as sampled
+k + 1 edges back, and
+
+* a property that reads samples up to N edges before its first edge (``$past``, ``$changed``,
+  ``$stable``, ``$rose`` or ``$fell`` there) has ``&rst_n_past[N-1:0]`` in its antecedent,
+* a property that runs on over later edges (``|=>`` or ``##``) has ``rst_n`` at its first edge,
+  and the history of the edges that a history function in it reads before that first edge,
+* the core control, sequencer slot, dispatch and BF engine checkers also keep the reset edge
+  itself disabled by ``rst_n_past[0]`` in their disable condition, because properties of one
+  edge there compare a register with an output that reset holds low. In Verilator this also
+  disables the edge after it.
+
+The checks of reset values (``!rst_n |=> ...``) read across the reset on purpose and keep their
+disable condition as it was.
+
+The tests below give one cycle of reset in mid-traffic with every checker on. Each case names
+the assertions that it tripped on the checkers before this rule.
+
+================================= ===========================================================
+Test                              Case
+================================= ===========================================================
+ingest_reset_pulse, _z64          the first beat of a 2 KiB packet, then one cycle of reset
+                                  with nothing presented, 200 idle cycles and a packet, then
+                                  five rounds cut at a random beat of either format
+                                  (a_fmt_only_between_packets)
+bf_2k_reset_pulse_z256, _z64      bf_2k_reset_* with one cycle of reset (a_format_held,
+                                  a_held_shadow)
+rebuild_reset_xor                 reset in the cycle after a member's column was added, then
+                                  every accumulator column read from the first cycle after
+                                  reset, which must be zero (a_read_apart_from_write)
+encoder_reset_at_framing, _mixed  reset right after an input beat with a framing error
+                                  (a_framing_pulse)
+dispatch_reset_pulse, _1_core     dispatch_reset with one cycle of reset (a_issue_progress,
+                                  a_result_once, a_result_passed)
+core_reset_pulse_z256             core_reset_z256 with one cycle of reset
+core_reset_pulse_2k_z64           the same on 2 KiB codewords, a known issue
+                                  (a_p2_entry_current, before and after the rule)
+seq_reset_pulse,                  seq_reset and seq_reset_ladders_2k with one cycle of reset
+seq_reset_ladders_pulse_2k
+release_reset_pulse, _2k          release_reset and release_reset_2k with one cycle of reset
+cw_buffer_reset_pulse             cw_buffer_reset with one cycle of reset
+================================= ===========================================================
+
+The other properties under the rule trip no test before it, so they are mended by reasoning
+alone. Their antecedent is cleared by the reset (a write enable or a pipeline valid, for
+example), or their unit testbench drives reset between clock edges, where the disable
+condition already covers the reset edge.
+
+In the other checkers a property of one edge is still checked at the reset edge where
+``rst_n`` rises there. None of those is known to fail, and the top-level and unit tests with
+one cycle of reset pass, but they have not been read one by one for a register compared with an
+output that reset holds low.
+
 Test lists
 ----------
 
@@ -1031,41 +1096,45 @@ seq           seq_decisions, seq_timeout_late_packet, seq_count_enable, seq_time
               seq_lookup_meets_command, seq_bf_pass, seq_bf_pass_hard_only, seq_member_pass,
               seq_first_beat_passes, seq_event_wait, seq_passed_head,
               seq_member_soft_first, seq_modes, seq_modes_no_soft, seq_soft_step,
-              seq_soft_step_2
+              seq_soft_step_2, seq_reset_pulse, seq_reset_ladders_pulse_2k
 ingest        ingest_hard, ingest_malformed, ingest_reset, ingest_z64, ingest_back_to_back,
               ingest_soft, ingest_soft_back_to_back, ingest_soft_reset, ingest_soft_z64,
-              ingest_soft_reset_z64, ingest_malformed_hard_only, ingest_soft_reset_random_init
+              ingest_soft_reset_z64, ingest_malformed_hard_only, ingest_soft_reset_random_init,
+              ingest_reset_pulse, ingest_reset_pulse_z64
 cw_buffer     cw_buffer_random, cw_buffer_random_2, cw_buffer_reset, cw_buffer_random_z64,
               cw_buffer_reset_z64, cw_buffer_soft, cw_buffer_soft_z64,
-              cw_buffer_random_hard_only, cw_buffer_reset_random_init
+              cw_buffer_random_hard_only, cw_buffer_reset_random_init, cw_buffer_reset_pulse
 dispatch      dispatch_random, dispatch_members, dispatch_collect, dispatch_reset,
               dispatch_random_3_cores, dispatch_members_3_cores, dispatch_collect_3_cores,
               dispatch_random_1_core, dispatch_reset_1_core, dispatch_fallback,
               dispatch_settings, dispatch_limit, dispatch_fallback_1_core,
               dispatch_settings_3_cores, dispatch_passes, dispatch_passes_3_cores,
-              dispatch_passes_1_core
+              dispatch_passes_1_core, dispatch_reset_pulse, dispatch_reset_pulse_1_core
 release       release_mixed, release_latency, release_fairness, release_reset, release_small,
               release_rebuild, release_rebuild_small, release_rebuild_reset,
               release_fairness_start, release_parity_only, release_parity_only_small,
               release_bf, release_bf_small, release_bf_rebuild, release_bf_reset,
               release_bf_rebuild_reset, release_bf_priority, release_bf_stream,
-              release_bf_stream_small, release_bf_stream_backpressure, release_open_wait
+              release_bf_stream_small, release_bf_stream_backpressure, release_open_wait,
+              release_reset_pulse, release_reset_pulse_2k
 rebuild       rebuild_directed, rebuild_directed_backpressure, rebuild_random,
               rebuild_random_small, rebuild_reset, rebuild_random_init, rebuild_unwritten,
-              rebuild_unwritten_small, rebuild_done_bound
+              rebuild_unwritten_small, rebuild_done_bound, rebuild_reset_xor
 stats         stats_intervals, stats_bins, stats_update_read, stats_control_race,
               stats_saturation, stats_reset, stats_all_random_init, stats_figures,
               stats_control_close, stats_sequence_carry
 encoder       encoder_random, encoder_random_crc_off, encoder_random_crc_on, encoder_patterns,
               encoder_rate, encoder_framing, encoder_reset, encoder_random_z64,
-              encoder_patterns_z64, encoder_rate_z64, encoder_framing_z64, encoder_reset_z64
+              encoder_patterns_z64, encoder_rate_z64, encoder_framing_z64, encoder_reset_z64,
+              encoder_reset_at_framing, encoder_reset_at_framing_mixed
 core_issue    core_issue_stall_long, core_issue_stall_short, core_issue_stall_long_2k,
               core_issue_stall_short_2k
 bf            bf_random_z256_1e3, bf_random_z256_3e3, bf_random_z256_5e3, bf_mixed_z256,
               bf_stop_z256, bf_thresholds_z256, bf_full_z256, bf_release_reads_z256,
               bf_reset_z256, bf_reset_random_init, bf_random_z64_1e3, bf_random_z64_3e3,
               bf_mixed_z64, bf_stop_z64, bf_thresholds_z64, bf_full_z64,
-              bf_release_reads_z64, bf_reset_z64
+              bf_release_reads_z64, bf_reset_z64, bf_2k_reset_pulse_z256,
+              bf_2k_reset_pulse_z64
 ============= ===================================================================================
 
 regs_settings_cycle writes every control register, sticky entries and LLR entries with each
@@ -1327,6 +1396,8 @@ core_corner_z256, core_corner_z64  LLR +-15 inputs, APP and q clamp at +-63 and 
 core_budget_z256                   256 codewords on one core within 1,229 cycles each
 core_reset_z256, core_reset_z64    reset in mid-decode
 core_reset_random_z256             reset from a random initial state
+core_reset_pulse_z256              one cycle of reset in mid-decode
+core_reset_pulse_2k_z64            the same on 2 KiB codewords, a known issue
 core_hard_random_z64               hard decodes from a random initial state
 core_*_2k_z256, core_*_2k_z64      the hard, soft, stop and corner cases above on 2 KiB
                                    codewords, bit-exact with the model's 2 KiB decoder. The
@@ -2572,7 +2643,12 @@ Known issues
 name, then the reason. A listed test still runs in every ``make test`` and is reported as a
 known issue, but it does not fail the target. A listed test that passes is reported as such,
 so its line can be removed. The list holds top_duplicate_wrap, whose failure the
-specification leaves to the channel sequencer (row KI1 of the design review).
+specification leaves to the channel sequencer (row KI1 of the design review), and
+core_reset_pulse_2k_z64. After one cycle of reset in a 2 KiB decode, phase 2 of the core holds
+the prefetched schedule entries of the 2 KiB table while its format register reads 4 KiB,
+because its reset reloads them in the format that the same edge clears. a_p2_entry_current
+fails until the next accept reloads them, and no decode uses the stale entries. The mend
+belongs in the RTL, which should reload the entries in the 4 KiB format in reset.
 top_settings_edge_irq_enable and top_settings_edge_error_clear failed when they were written:
 ERROR.WRITE_FRAMING was set a cycle earlier than the interface note gives, so after an offending
 write-path beat taken in X the bit read as 1 with the AR handshake in X+1 and ``irq`` rose in
