@@ -463,8 +463,8 @@ Findings
        16 cycles, but the sequencer takes one event per cycle.
      - minor
      - The interface now bounds it as 16 cycles plus 2 for each other READ_ERROR ending in the
-       meantime, with the completion port ready, and row F8 adds a cycle for each ingest result
-       taken meanwhile.
+       meantime, at most 142 cycles with the completion port ready. Since row F8 an ingest result
+       taken meanwhile costs a cycle, within the same bound.
      - seq_timeout_together (85 cycles measured), the sequencer checker's timer bounds
    * - F6
      - A job waits at the head of the soft wait queue. A member's decode result is taken ahead
@@ -498,8 +498,9 @@ Findings
      - major
      - The sequencer takes ingest results ahead of every other event, and its completion queue
        has eight entries, so that it never stops E0 while the completion port is ready. A
-       result waits at most one cycle, for a lookup of the tag of the event ahead, and a timer
-       event also waits for the ingest results taken meanwhile.
+       result waits at most one cycle, for a lookup of the tag of the event ahead. A timer event
+       also waits for the ingest results taken meanwhile, and the READ_ERROR bound of row F5
+       stays as it was.
      - seq_clean_result_wait (fails on the earlier order, and with four completion entries),
        the sequencer checker's a_result_first and a_result_wait_bound
    * - T4

@@ -1014,9 +1014,8 @@ most 2 × 63 = 126 other timer events, two per other tag, and for the ingest res
 meanwhile. Many reads reach READ_TIMEOUT in one cycle when the sense port stalls while they
 start, or when READ_TIMEOUT is lowered between them. With the completion port ready, the job
 therefore ends READ_ERROR within 16 cycles plus 2 cycles for each other read that ends
-READ_ERROR in the meantime and 1 cycle for each ingest result taken in the meantime. The ingest
-gives one result per sense packet, so with packets of their format's length at most two come
-in that time, and the bound is at most 16 + 2 × 63 + 2 = 144 cycles. The read is abandoned when its event is taken, and its slot is freed unless a packet of
+READ_ERROR in the meantime, which is at most 16 + 2 × 63 = 142 cycles. An ingest result taken
+in the meantime costs the timer event one cycle, which the 16 cycles leave room for. The read is abandoned when its event is taken, and its slot is freed unless a packet of
 the read holds it. A packet of the read whose first beat is presented before then can still be
 taken. If it is the read's last expected packet (sense 0 of a hard read, sense 6 of a soft read),
 the read then ends as if the timer had not expired. An earlier sense of a soft read does not stop the timer, so the job
@@ -1313,7 +1312,7 @@ retry table reads      a RETRY_ENTRY or           1 cycle, or 3 cycles when a wo
                        RETRY_EXT register read    stores an entry during the wait
 timer events           a timeout or a malformed   at most 126 other timer events, two per other  completion port ready
                        packet                     tag, lowest tag first, and the ingest results
-                                                  taken meanwhile, and 144 cycles from the count
+                                                  taken meanwhile, and 142 cycles from the count
                                                   to the completion (see Read timeout)
 ====================== ========================== ============================================== ===============================
 

@@ -1195,9 +1195,10 @@ seq_timeout_together stalls the sense port while every tag starts a lost read, s
 reach READ_TIMEOUT in one cycle. It then lowers READ_TIMEOUT between two groups of reads so that
 they reach it close together, and mixes wrong-sense packets with timeouts. From the cycle in
 which its own count reaches READ_TIMEOUT, the testbench allows each read 16 cycles plus 2 for
-every other job that ends READ_ERROR before it and 1 for every ingest result taken meanwhile,
-and fails unless one read saw all 63 others end first. The longest wait measured was 85 cycles
-(METRIC seq_timeout_completion_cycles), inside the 144 of the interface note. A bound of 16 cycles plus one per other ending failed at tag 9
+every other job that ends READ_ERROR before it, and fails unless one read saw all 63 others end
+first. The longest wait measured was 85 cycles (METRIC seq_timeout_completion_cycles), inside
+the 142 of the interface note. With ingest results taken first, every seq unit test also passes
+with 15 cycles in place of the 16, and fails with 14 (seq_same_tag_burst, a lone timeout). A bound of 16 cycles plus one per other ending failed at tag 9
 (27 cycles).
 
 dispatch_passes closes the cores while seven job requests and a later one fill the queue, opens

@@ -1526,14 +1526,14 @@ module tb_seq;
             job_reach_results[tag] = results_taken;
           end
         end
-        // Each other read that ends READ_ERROR meanwhile, and each ingest result taken
-        // meanwhile, may have taken the engine ahead of this one.
+        // Each other read that ends READ_ERROR meanwhile may have taken the engine ahead of
+        // this one twice.
         if (check_fin_bound && job_active[tag] && job_wait_timeout[tag]
             && job_reach_cycle[tag] >= 0) begin
           automatic int ahead = read_errors_seen - job_reach_errors[tag];
           automatic int bound;
           if (ahead > TIMER_EVENTS_AHEAD) ahead = TIMER_EVENTS_AHEAD;
-          bound = FIN_BOUND + CYCLES_PER_EVENT * ahead + results_taken - job_reach_results[tag];
+          bound = FIN_BOUND + CYCLES_PER_EVENT * ahead;
           if (cycle - job_reach_cycle[tag] > bound) begin
             fail($sformatf("tag %0d: no completion %0d cycles after its timeout", tag, bound));
             job_wait_timeout[tag] = 0;

@@ -204,7 +204,7 @@ requirements give none.
 | tests in the simulator, four builds | every test passes | 519 passed, 1 known issue (top_duplicate_wrap, outside the contract) | `make test` | this |
 | wait of a decoded or BF release at the check queue | at most 3 check-engine passes, 440 cycles (specification) | 440 and 439 cycles in the release unit's stream test; 141 and 284 at the top level under a BF stream with core decodes among it | `make test` (release_bf_stream, top_release_wait) | this |
 | a finished rebuild's report behind refused rebuild requests | at most 4 earlier reports, none taken in or after the cycle the rebuild ended (specification) | at most 1 ahead, none late, in a sweep of refusals across the rebuild's end | `make test` (top_rebuild_report_wait, rebuild_done_bound) | this |
-| READ_ERROR completion of 64 reads timing out in one cycle | 16 cycles plus 2 per other READ_ERROR ending and 1 per ingest result taken meanwhile, at most 144 (specification) | 85 cycles with 63 others ahead | `make test` (seq_timeout_together) | this |
+| READ_ERROR completion of 64 reads timing out in one cycle | 16 cycles plus 2 per other READ_ERROR ending, at most 142 (specification) | 85 cycles with 63 others ahead | `make test` (seq_timeout_together) | this |
 | a new job behind the sequencer's other events | at most 512 cycles (specification) | 73 cycles behind a burst of 56 timeouts | `make test` (seq_event_wait) | this |
 | a clean ingest result behind the sequencer's other events, presentation to release request | at most 6 cycles (the sequencer's share of the 24-cycle budget) | 4 cycles behind 40 timeouts reaching READ_TIMEOUT together, with decode and release results in four of the twelve rounds | `make test` (seq_clean_result_wait) | this |
 | bypass packets between an open decoded packet's first beat and its TLAST, data out always ready | at most 19 with bypass releases at least 137 cycles apart (specification) | 19 in the release unit's test, at most 6 at the top level, and the release checker's assertion held in every test | `make test` (release_open_wait, top_open_packet_wait) | this |
@@ -307,10 +307,13 @@ failing.
   members it failed that select after 83 steps, but that size needs more than the five minutes
   of `make model`. The corner is covered by `seq_passed_head` and the `pls_seq_wait` proof.
 - A timed-out read whose timer meets others ends its job within 16 cycles plus 2 for each other
-  READ_ERROR ending meanwhile and 1 for each ingest result taken meanwhile, at most 144 cycles,
-  rather than the 16 cycles stated before (`seq_timeout_together`, 85 measured). The sequencer
-  takes ingest results ahead of timer events, so that no burst of events holds an error-free
-  codeword past its budget.
+  READ_ERROR ending meanwhile, at most 142 cycles, rather than the 16 cycles stated before
+  (`seq_timeout_together`, 85 measured). The sequencer takes ingest results ahead of timer
+  events, and each result taken during the wait costs the timer event a cycle. The tests leave
+  one cycle of the 16 unused (every seq unit test passes with 15, one fails with 14), which
+  covers one result. Two results during one wait need a wait of over 73 cycles, so at least 29
+  other reads ending meanwhile, and that the allowance of two cycles for each of them then
+  leaves room is argued from the timer scan, not proved or tested at its limit.
 - At raw BER 4e-3 only about 4% of hard pages are at or below BF_WEIGHT_LIMIT, so the 95%
   throughput test there (10 BF decodes of 256) says little about the tier.
 - A BF engine holds about 22,000 flops at full size, mostly the 16 x Z pipeline registers of
