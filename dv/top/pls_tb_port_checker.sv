@@ -425,10 +425,11 @@ module pls_tb_port_checker #(
   end
 
   // HELD UNTIL ACCEPTED, TESTBENCH OUTPUTS
-  // The neighbors are reset with the block and drop their offers while rst_n is low.
+  // The neighbors are reset with the block and drop their offers while rst_n is low. Their
+  // registers hold no value before the first edge, so an offer there is not checked.
   a_wr_in_hold :
   assert property (@(posedge clk)
-      s_wr_tvalid && !s_wr_tready |=> !rst_n || s_wr_tvalid &&
+      started_reg && s_wr_tvalid && !s_wr_tready |=> !rst_n || s_wr_tvalid &&
       $stable({s_wr_tdata, s_wr_tlast, s_wr_tuser}))
   else begin
     $error("testbench dropped a write-path input beat");
@@ -437,7 +438,8 @@ module pls_tb_port_checker #(
 
   a_job_hold :
   assert property (@(posedge clk)
-      s_job_valid && !s_job_ready |=> !rst_n || s_job_valid && $stable({s_job_tag, s_job_ns}))
+      started_reg && s_job_valid && !s_job_ready |=> !rst_n ||
+      s_job_valid && $stable({s_job_tag, s_job_ns}))
   else begin
     $error("testbench dropped a job descriptor");
     pls_tb_pkg::errors++;
@@ -445,7 +447,7 @@ module pls_tb_port_checker #(
 
   a_sense_hold :
   assert property (@(posedge clk)
-      s_sense_tvalid && !s_sense_tready |=> !rst_n || s_sense_tvalid &&
+      started_reg && s_sense_tvalid && !s_sense_tready |=> !rst_n || s_sense_tvalid &&
       $stable({s_sense_tlast, s_sense_tuser}))
   else begin
     $error("testbench dropped a sense beat");
@@ -454,7 +456,8 @@ module pls_tb_port_checker #(
 
   a_aw_hold :
   assert property (@(posedge clk)
-      s_axil_awvalid && !s_axil_awready |=> !rst_n || s_axil_awvalid && $stable(s_axil_awaddr))
+      started_reg && s_axil_awvalid && !s_axil_awready |=> !rst_n ||
+      s_axil_awvalid && $stable(s_axil_awaddr))
   else begin
     $error("testbench dropped a write address");
     pls_tb_pkg::errors++;
@@ -462,7 +465,8 @@ module pls_tb_port_checker #(
 
   a_w_hold :
   assert property (@(posedge clk)
-      s_axil_wvalid && !s_axil_wready |=> !rst_n || s_axil_wvalid && $stable(s_axil_wdata))
+      started_reg && s_axil_wvalid && !s_axil_wready |=> !rst_n ||
+      s_axil_wvalid && $stable(s_axil_wdata))
   else begin
     $error("testbench dropped write data");
     pls_tb_pkg::errors++;
@@ -470,7 +474,8 @@ module pls_tb_port_checker #(
 
   a_ar_hold :
   assert property (@(posedge clk)
-      s_axil_arvalid && !s_axil_arready |=> !rst_n || s_axil_arvalid && $stable(s_axil_araddr))
+      started_reg && s_axil_arvalid && !s_axil_arready |=> !rst_n ||
+      s_axil_arvalid && $stable(s_axil_araddr))
   else begin
     $error("testbench dropped a read address");
     pls_tb_pkg::errors++;
