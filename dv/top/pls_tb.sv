@@ -576,6 +576,7 @@ module pls_tb #(
   `include "pls_tb_tests_soft.svh"
   `include "pls_tb_tests_rebuild.svh"
   `include "pls_tb_tests_corners.svh"
+  `include "pls_tb_tests_short_reset.svh"
   `include "pls_tb_tests_bf.svh"
   `include "pls_tb_tests_bounds.svh"
   `include "pls_tb_tests_settings.svh"

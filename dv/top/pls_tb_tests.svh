@@ -1566,6 +1566,7 @@ endtask
 // MAIN
 initial begin
   bit idle;
+  int power_up_cycles;
   if (!$value$plusargs("test=%s", test_name)) test_name = "mixed";
   // The simulator's own seed picks the model's seed unless one is given.
   if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom_range(999999, 1));
@@ -1599,9 +1600,14 @@ initial begin
   $display("INFO test %s Z %0d cores %0d seed %0d jobs %0d ber %g NS_FORMAT 0x%08h", test_name, Z,
            NUM_CORES, seed, job_count, ber, format_mask);
 
-  reset_request = 1;
-  repeat (8) @(posedge clk);
-  hold_reset(2);
+  // +power_up_reset=N holds rst_n low in the first N cycles alone
+  if ($value$plusargs("power_up_reset=%d", power_up_cycles)) begin
+    short_power_up(power_up_cycles);
+  end else begin
+    reset_request = 1;
+    repeat (8) @(posedge clk);
+    hold_reset(2);
+  end
   wait_cycles(4);
   configure();
 
@@ -1651,6 +1657,8 @@ initial begin
     "bypass_between_beats": fork test_bypass_between_beats(); join
     "reset_cores_members": fork test_reset_cores_members(); join
     "reset_pulse": fork test_reset_pulse(); join
+    "short_reset_power_up": fork test_short_reset_power_up(); join
+    "short_reset_packet": fork test_short_reset_packet(); join
     "soft_decode": fork test_soft_decode(); join
     "soft_mix": fork test_soft_mix(); join
     "soft_ladder": fork test_soft_ladder(); join
