@@ -93,8 +93,8 @@ cycle with ``rst_n`` low. The port checker keeps its own copy of that register a
 * every control output known in every other cycle, the first cycle of ``rst_n`` low included,
 * an offer of the block held until it is taken, unless ``rst_n`` is low, so that the block is in
   reset in the next cycle,
-* an offer of the testbench held likewise, unless ``rst_n`` is low in the next cycle, because the
-  neighbour models are reset with the block and go quiet with ``rst_n``.
+* an offer of the testbench held likewise from the first edge on, unless ``rst_n`` is low in the
+  next cycle, because the neighbour models are reset with the block and go quiet with ``rst_n``.
 
 The scoreboard and the testbench monitors use the same register. A handshake in a cycle of reset
 is an error, and one in the first cycle of ``rst_n`` low is a normal handshake. The neighbour
@@ -126,8 +126,13 @@ and CPU time.
 
 A ``sim`` line may also carry ``random=MODULE``. The test then starts every register and memory
 of that module from random values, so it shows that reset sets every control flop and that
-nothing relies on initial values. top_random_init and top_qlc_reset_random (``pls_ldpc_top``),
-core_reset_random_z256 and core_hard_random_z64 (``pls_core``) use it.
+nothing relies on initial values. top_random_init, top_qlc_reset_random and the
+top_short_reset_power_up rows (``pls_ldpc_top``), core_reset_random_z256 and core_hard_random_z64
+(``pls_core``) use it.
+
+At power-up the testbench holds ``rst_n`` low for eleven cycles. With ``+power_up_reset=N`` it
+holds it low in the first N cycles alone, and the neighbour models stay quiet up to the first
+normal cycle because their registers hold no value before the first edge.
 
 Jobs and the ladder
 ~~~~~~~~~~~~~~~~~~~
@@ -241,6 +246,19 @@ top_reset_pulse                 a reset of one cycle of ``rst_n`` low with at le
                                 packet counted, then new traffic whose first read of each tag uses
                                 generation 0 (also at Z = 256 on four cores and on the hard-only
                                 build)
+top_short_reset_power_up        power-up from a random start state with ``rst_n`` low in cycle 0
+                                alone: no output high in the reset cycle, 2,000 idle cycles with
+                                the checkers on, the reset values read, then four hard reads of
+                                each format at raw BER 1e-3 checked bit for bit (five seeds at
+                                Z = 64 on one core, four at Z = 256 on four cores)
+top_short_reset_2k, _4k         one job, and one cycle of ``rst_n`` low right after beat 0, 71 or
+                                72 of its 2 KiB sense packet is taken (beat 0 or 145 of a 4 KiB
+                                one), with nothing offered in that cycle: no output high in the
+                                reset cycle, no completion, read or data packet in the next 300
+                                cycles, STATUS and NS_FORMAT at reset values, a stray packet with
+                                the cut read's ID counted, then two jobs of each format checked
+                                bit for bit (2 KiB rows also at Z = 256 on four cores, from a
+                                random start state and with two cycles of ``rst_n`` low)
 top_random_init                 mixed traffic on four cores from a random initial state
 =============================== ====================================================================
 
