@@ -11,7 +11,7 @@ rows come from its top-level tests. Row F1 was found later by reasoning about th
 row F2 by reasoning about the BF throughput, rows F3 to F5 when every fixed-priority choice was
 given a bound, row F6 by reasoning about the soft wait queues' bound, row F7 when the output
 engine's bound got its checker, row F8 by a run of the error-free latency behind a burst of
-timeouts, rows T4 and T5 by the settings tests, row T1 by a random write-path test in the
+timeouts, rows T6 and T7 by runs of a reset of one cycle, rows T4 and T5 by the settings tests, row T1 by a random write-path test in the
 coverage run, row T2 by a sequencer unit test written to reach a cover point, and rows T3 and L1
 when the reset input was registered and the layout's equivalence check was run without
 don't-care values. The plan of the bit-flipping tier got the same review before its RTL was
@@ -502,7 +502,9 @@ Findings
        also waits for the ingest results taken meanwhile, and the READ_ERROR bound of row F5
        stays as it was.
      - seq_clean_result_wait (fails on the earlier order, and with four completion entries),
-       the sequencer checker's a_result_first and a_result_wait_bound
+       top_event_burst_timeout at both sizes and formats (81 to 83 cycles on the earlier
+       order), top_event_burst_decode, the sequencer checker's a_result_first and
+       a_result_wait_bound
    * - T4
      - A CONTROL write clears or sets ENABLE while a descriptor is presented in the cycle in which
        the write takes effect. The register file passed ENABLE, SYN_CEILING, ERASED_THRESHOLD,
@@ -553,6 +555,31 @@ Findings
        registered reset's timing for every valid, ready and irq output.
      - top_reset, top_first_cycle_after_reset, top_reset_pulse (the port checker checks irq in
        every cycle in reset)
+   * - T6
+     - The block powers up with its state at random and ``rst_n`` is low for one cycle. Phase 2
+       of a core loaded its schedule look-ahead in reset from the format register, which still
+       held its power-up value in that cycle, so on about half of the start states a core left
+       reset with the 2 KiB entries while its format read 4 KiB, and its control checker
+       failed until the next decode. The same happened after a reset of one cycle during a
+       2 KiB decode.
+     - minor
+     - In reset phase 2 loads the 4 KiB entries, the reset format. No other register of the RTL
+       takes a reset value from a register or an input.
+     - core_one_cycle_reset_* (7 of 8 seeds fail on the earlier core), core_reset_pulse_2k_z64,
+       top_short_reset_power_up_* at both tops
+   * - T7
+     - A 2 KiB job's sense packet has its first beat taken and ``rst_n`` is low for one cycle.
+       The ingest checker compared the format register at the first normal edge with its value
+       at the reset edge, because its history functions were disabled only at edges in reset,
+       and it failed on legal input. The BF engine, dispatch, rebuild and encoder checkers had
+       properties that failed the same way.
+     - minor
+     - Every checker property that reads earlier edges names the reset of each edge it reads in
+       its antecedent, and the checkers that were still enabled at the reset edge are disabled
+       there.
+     - ingest_reset_pulse, bf_2k_reset_pulse_*, rebuild_reset_xor, encoder_reset_at_framing,
+       dispatch_reset_pulse (each fails on the earlier checkers), top_short_reset_2k_* at both
+       tops
    * - L1
      - In the one-core build the release checker selected a core's hard decisions by indexing
        the bus with a 2-bit core number, which gives X past the bus in the RTL. The value was

@@ -124,10 +124,10 @@ k + 1 edges back, and
   ``$stable``, ``$rose`` or ``$fell`` there) has ``&rst_n_past[N-1:0]`` in its antecedent,
 * a property that runs on over later edges (``|=>`` or ``##``) has ``rst_n`` at its first edge,
   and the history of the edges that a history function in it reads before that first edge,
-* the core control, sequencer slot, dispatch and BF engine checkers also keep the reset edge
-  itself disabled by ``rst_n_past[0]`` in their disable condition, because properties of one
-  edge there compare a register with an output that reset holds low. In Verilator this also
-  disables the edge after it.
+* every property whose disable condition names ``rst_n`` also has ``rst_n_past[0]`` there, so
+  the reset edge itself is never checked. Properties of one edge there would compare a
+  register with an output that reset holds low, and after a reset of one cycle from power-up
+  they would read the random start state. In Verilator this also disables the edge after it.
 
 The checks of reset values (``!rst_n |=> ...``) read across the reset on purpose and keep their
 disable condition as it was.

@@ -31,7 +31,7 @@ module pls_core_bound_checker #(
   // -64 is outside the symmetric range and is never produced. The first sample is skipped
   // because these registers start from random state.
   a_values_symmetric :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) 1'b1 |=> !any_wrapped(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) 1'b1 |=> !any_wrapped(
       values_a
   ) && !any_wrapped(
       values_b
@@ -50,13 +50,13 @@ module pls_core_bound_checker #(
 
   // A value counts when it reaches the rail, so a random start state does not hit these.
   c_rail_high :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) rst_n_past[0] && (any_arrived(
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n_past[0] && (any_arrived(
       values_a, $past(values_a), 7'd63
   ) || any_arrived(
       values_b, $past(values_b), 7'd63
   )));
   c_rail_low :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) rst_n_past[0] && (any_arrived(
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n_past[0] && (any_arrived(
       values_a, $past(values_a), -7'sd63
   ) || any_arrived(
       values_b, $past(values_b), -7'sd63

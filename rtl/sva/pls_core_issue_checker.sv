@@ -46,61 +46,61 @@ module pls_core_issue_checker #(
 
   // HAZARD
   a_no_pending_read_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       issue && entry_valid_a |-> !pending_a_reg[entry_addr_a] || clear_a_reg[entry_addr_a]);
 
   a_no_pending_read_b :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       issue && entry_valid_b |-> !pending_b_reg[entry_addr_b] || clear_b_reg[entry_addr_b]);
 
   // The registered decision must equal the rule applied to this cycle's mask and write-back.
   a_hazard_rule_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       active_reg && entry_valid_reg |-> hazard_a_reg == (entry_valid_a && pending_a_reg[entry_addr_a]
       && !clear_a_reg[entry_addr_a]));
 
   a_hazard_rule_b :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       active_reg && entry_valid_reg |-> hazard_b_reg == (entry_valid_b && pending_b_reg[entry_addr_b]
       && !clear_b_reg[entry_addr_b]));
 
   a_hazard_known :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) !$isunknown(
       {hazard_a_reg, hazard_b_reg}
   ));
 
   a_stall_has_cause :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       hazard_stall |-> (entry_valid_a && pending_a_reg[entry_addr_a])
       || (entry_valid_b && pending_b_reg[entry_addr_b]));
 
   a_stall_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) hazard_stall == stall);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) hazard_stall == stall);
 
   a_clear_one_column :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) $onehot0(
       clear_a_reg
   ) && $onehot0(
       clear_b_reg
   ));
 
   a_write_back_pending_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n_past[0] && clear_a_reg != 73'd0 && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n_past[0] && clear_a_reg != 73'd0 && !$past(
       kill
   ) |-> (clear_a_reg & ~pending_a_reg) == 73'd0);
 
   a_write_back_pending_b :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n_past[0] && clear_b_reg != 73'd0 && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n_past[0] && clear_b_reg != 73'd0 && !$past(
       kill
   ) |-> (clear_b_reg & ~pending_b_reg) == 73'd0);
 
   // With the table's order the write-back always lands before the next layer reads a shared
   // column, so this cover is expected to stay unhit.
   c_hazard_stall :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) hazard_stall);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) hazard_stall);
 
   a_channel_first_iteration :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) ch_rd_en |-> iter_reg == 6'd1);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) ch_rd_en |-> iter_reg == 6'd1);
 
   // 2 KIB COLUMNS
   // A 2 KiB decode issues columns 0 to 72 only. They keep their 4 KiB bank addresses, which are
@@ -122,11 +122,11 @@ module pls_core_issue_checker #(
   localparam int LimitB = bank_limit(1'b1);
 
   a_2k_columns_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       issue && fmt_reg && entry_valid_a |-> int'(entry_addr_a) < LimitA);
 
   a_2k_columns_b :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       issue && fmt_reg && entry_valid_b |-> int'(entry_addr_b) < LimitB);
 
   // SCHEDULE END
@@ -134,19 +134,19 @@ module pls_core_issue_checker #(
   wire [8:0] last_index = fmt_reg ? 9'(SCHED_LEN_2K - 1) : 9'(SCHED_LEN - 1);
 
   a_fetch_last_flag :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       active_reg |-> fetch_last_reg == (fetch_index_reg == last_index));
 
   a_entry_end_flag :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       active_reg && entry_valid_reg |-> entry_end == (entry_index_reg == last_index));
 
   a_index_in_schedule :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       active_reg |-> fetch_index_reg <= last_index && (!entry_valid_reg || entry_index_reg <= last_index));
 
   c_stall_2k :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) hazard_stall && fmt_reg);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) hazard_stall && fmt_reg);
 
   // An iteration without stalls takes exactly the schedule length of the format.
   integer iter_cycles;
@@ -169,7 +169,7 @@ module pls_core_issue_checker #(
   end
 
   a_iteration_cadence :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       issue && entry_index_reg == 9'd0 && iter_seen
       |-> iter_cycles == (fmt_reg ? SCHED_LEN_2K : SCHED_LEN) + iter_stalls);
 

@@ -32,6 +32,12 @@ module pls_cw_buffer_checker #(
     input wire [                 `PLS_COL_W-1:0] out_rd_col
 );
 
+  // RESET HISTORY
+  // The edge that ends a reset cycle is disabled by the reset sampled before it, because
+  // the simulator reads the disable condition after the edge.
+  logic [0:0] rst_n_past;
+  always @(posedge clk) rst_n_past <= rst_n;
+
   // The block's reset register holds no value before the first clock edge, so nothing is
   // checked at that edge.
   logic started = 1'b0;
@@ -104,12 +110,12 @@ module pls_cw_buffer_checker #(
   generate
     for (bank = 0; bank < 2 * `PLS_SLOTS; bank = bank + 1) begin : g_bank
       a_one_agent :
-      assert property (@(posedge clk) disable iff (!rst_n || !started) agents[bank] <= 4'd1);
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) agents[bank] <= 4'd1);
     end
   endgenerate
 
   a_addr_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) addr_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) addr_ok);
 
 `ifndef PLS_NO_SOFT
   // SOFT PLANE SETS
@@ -176,33 +182,33 @@ module pls_cw_buffer_checker #(
 
   // Senses 1 to 6 add to a set that sense 0 opened, in order, so no bin exceeds 7.
   a_plane_add_to_loading_set :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       plane_wr_en && plane_wr_sense != 0 |-> loading_reg[plane_wr_set]);
 
   a_plane_sense_order :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       packet_first && plane_wr_sense != 0 |-> sense_reg[plane_wr_set] + 1'b1 == plane_wr_sense);
 
   a_plane_sense_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       plane_wr_en |-> plane_wr_sense <= LAST_SENSE && plane_wr_col <= LAST_COL);
 
   genvar set_index;
   generate
     for (set_index = 0; set_index < `PLS_SOFT_SETS; set_index = set_index + 1) begin : g_set
       a_core_reads_loaded_set :
-      assert property (@(posedge clk) disable iff (!rst_n || !started)
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
           core_to_set[set_index] |-> loaded_reg[set_index] && !loading_reg[set_index]);
 
       a_core_read_after_last_write :
-      assert property (@(posedge clk) disable iff (!rst_n || !started)
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
           core_to_set[set_index] |-> !beat_to_set[set_index] && !recent_reg[set_index]);
 
       a_one_core_per_set :
-      assert property (@(posedge clk) disable iff (!rst_n || !started) !core_twice[set_index]);
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) !core_twice[set_index]);
 
       c_read_while_other_loads :
-      cover property (@(posedge clk) disable iff (!rst_n || !started)
+      cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
           core_to_set[set_index] && beat_to_set[1-set_index]);
     end
   endgenerate

@@ -50,10 +50,10 @@ module pls_encoder_checker #(
   // The buffer manager is reset by the port's rst_n, a cycle before the block's reset register
   // reaches this unit, so a valid may drop without a handshake only just before reset.
   a_in_valid_hold :
-  assert property (disable iff (!rst_n || !started) rst_n && s_wr_tvalid && !s_wr_tready ##1 !s_wr_tvalid |=> !rst_n);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && s_wr_tvalid && !s_wr_tready ##1 !s_wr_tvalid |=> !rst_n);
 
   a_in_payload_stable :
-  assert property (disable iff (!rst_n || !started) rst_n && s_wr_tvalid && !s_wr_tready ##1 s_wr_tvalid |-> $stable(
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && s_wr_tvalid && !s_wr_tready ##1 s_wr_tvalid |-> $stable(
       s_wr_tdata
   ) && $stable(
       s_wr_tlast
@@ -69,10 +69,10 @@ module pls_encoder_checker #(
 
   // OUTPUT STREAM
   a_out_valid_hold :
-  assert property (disable iff (!rst_n || !started) rst_n && m_wr_tvalid && !m_wr_tready |=> m_wr_tvalid);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && m_wr_tvalid && !m_wr_tready |=> m_wr_tvalid);
 
   a_out_payload_stable :
-  assert property (disable iff (!rst_n || !started) rst_n && m_wr_tvalid && !m_wr_tready |=> $stable(
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && m_wr_tvalid && !m_wr_tready |=> $stable(
       m_wr_tdata
   ) && $stable(
       m_wr_tlast
@@ -82,10 +82,10 @@ module pls_encoder_checker #(
 
   // CREDITS
   a_credit_bound :
-  assert property (disable iff (!rst_n || !started) outstanding <= OUT_DEPTH);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) outstanding <= OUT_DEPTH);
 
   a_fifo_takes_every_beat :
-  assert property (disable iff (!rst_n || !started) fold_valid |-> out_fifo_ready);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) fold_valid |-> out_fifo_ready);
 
   // PACKET LENGTHS, FORMAT AND FLAG
   // Each input packet gives one output packet in order. The format is the NS_FORMAT bit of
@@ -203,29 +203,29 @@ module pls_encoder_checker #(
   assign framing_seen = in_take && !dropping && (s_wr_tlast != at_last_info);
 
   a_framing_pulse :
-  assert property (disable iff (!rst_n || !started) &rst_n_past[1:0] |-> err_write_framing == $past(
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) &rst_n_past[1:0] |-> err_write_framing == $past(
       framing_seen, 2
   ));
 
   // COVER POINTS
   c_framing_early_last :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) pls_encoder.framing_error && s_wr_tlast);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) pls_encoder.framing_error && s_wr_tlast);
   c_framing_missing_last :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) pls_encoder.framing_error && !s_wr_tlast);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) pls_encoder.framing_error && !s_wr_tlast);
   c_framing_drop_ends :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       state == 2'd2 && s_wr_tvalid && s_wr_tready && s_wr_tlast);
   c_framing_early_last_2k :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       pls_encoder.framing_error && s_wr_tlast && pls_encoder.fmt_reg);
   c_framing_missing_last_2k :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       pls_encoder.framing_error && !s_wr_tlast && pls_encoder.fmt_reg);
   c_codeword_2k :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       m_wr_tvalid && m_wr_tready && m_wr_tlast && m_wr_tuser == 2'b01);
   c_format_change :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       pls_encoder.first_issue && cfg_ns_format[s_wr_tuser] != pls_encoder.fmt_reg);
 
 endmodule

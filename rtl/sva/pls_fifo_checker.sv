@@ -18,6 +18,12 @@ module pls_fifo_checker #(
     input wire             out_valid
 );
 
+  // RESET HISTORY
+  // The edge that ends a reset cycle is disabled by the reset sampled before it, because
+  // the simulator reads the disable condition after the edge.
+  logic [0:0] rst_n_past;
+  always @(posedge clk) rst_n_past <= rst_n;
+
   // The block's reset register holds no value before the first clock edge, so nothing is
   // checked at that edge.
   logic started = 1'b0;
@@ -56,30 +62,30 @@ module pls_fifo_checker #(
 
   // ORDER, NO LOSS, NO DUPLICATE
   a_order :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && pop |-> shadow_count_reg != 0 && m_data == shadow_data_reg[shadow_head_reg]);
 
   a_no_phantom :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && m_valid |-> shadow_count_reg != 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && m_valid |-> shadow_count_reg != 0);
 
   a_ready_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n |-> s_ready == (shadow_count_reg < DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n |-> s_ready == (shadow_count_reg < DEPTH));
 
   a_head_by_two :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && shadow_count_reg != 0 && cycle_reg - shadow_cycle_reg[shadow_head_reg] >= 32'd2 |-> m_valid);
 
   a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) count <= DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) count <= DEPTH);
 
   a_count_split :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) count == ram_count + out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) count == ram_count + out_valid);
 
   a_no_push_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && count == DEPTH |-> !s_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && count == DEPTH |-> !s_ready);
 
   a_out_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && m_valid && !m_ready |=> m_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && m_valid && !m_ready |=> m_valid && $stable(
       m_data
   ));
 

@@ -62,11 +62,11 @@ module pls_ingest_checker #(
   // The channel sequencer is reset by the port's rst_n, a cycle before the block's reset
   // register reaches this unit, so a valid may drop without a handshake only just before reset.
   a_sense_valid_hold :
-  assert property (disable iff (!rst_n || !started)
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && s_sense_tvalid && !s_sense_tready ##1 !s_sense_tvalid |=> !rst_n);
 
   a_sense_payload_stable :
-  assert property (disable iff (!rst_n || !started) rst_n && s_sense_tvalid && !s_sense_tready ##1 s_sense_tvalid |-> $stable(
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && s_sense_tvalid && !s_sense_tready ##1 s_sense_tvalid |-> $stable(
       s_sense_tdata
   ) && $stable(
       s_sense_tlast
@@ -77,30 +77,30 @@ module pls_ingest_checker #(
   // BEAT COUNT
   // The syndrome lookup reads the beat count as one-hot nibbles kept beside it.
   a_beat_nibbles :
-  assert property (disable iff (!rst_n || !started) beat_low_reg == 16'd1 << beat_reg[3:0] &&
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) beat_low_reg == 16'd1 << beat_reg[3:0] &&
                    beat_high_reg == 16'd1 << beat_reg[7:4]);
 
   // HEADER LOOKUP
   a_one_lookup :
-  assert property (disable iff (!rst_n || !started) rst_n && hdr_valid |=> !hdr_valid);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && hdr_valid |=> !hdr_valid);
 
   a_lookup_answered :
-  assert property (disable iff (!rst_n || !started) rst_n && hdr_valid |=> hdr_resp_valid);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && hdr_valid |=> hdr_resp_valid);
 
   a_answer_asked :
-  assert property (disable iff (!rst_n || !started) rst_n_past[0] && hdr_resp_valid |-> $past(
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rst_n_past[0] && hdr_resp_valid |-> $past(
       hdr_valid
   ));
 
   a_no_beat_in_lookup :
-  assert property (disable iff (!rst_n || !started) hdr_valid |-> !s_sense_tready);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) hdr_valid |-> !s_sense_tready);
 
   // RESULTS
   a_res_valid_hold :
-  assert property (disable iff (!rst_n || !started) rst_n && m_res_valid && !m_res_ready |=> m_res_valid);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && m_res_valid && !m_res_ready |=> m_res_valid);
 
   a_res_payload_stable :
-  assert property (disable iff (!rst_n || !started) rst_n && m_res_valid && !m_res_ready |=> $stable(
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && m_res_valid && !m_res_ready |=> $stable(
       m_res_rid
   ) && $stable(
       m_res_sense
@@ -117,58 +117,58 @@ module pls_ingest_checker #(
   ));
 
   a_crc_only_when_good :
-  assert property (disable iff (!rst_n || !started) m_res_valid && m_res_crc_ok |-> m_res_good);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) m_res_valid && m_res_crc_ok |-> m_res_good);
 
   a_result_in_time :
-  assert property (disable iff (!rst_n || !started)
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started)
                    rst_n && packet_end && !close_busy_reg && !m_res_valid |->
                    ##[1:RESULT_LATENCY] m_res_valid);
 
   // CODEWORD BUFFER WRITE
   a_write_in_codeword :
-  assert property (disable iff (!rst_n || !started) buf_wr_en |-> buf_wr_col < `PLS_COLS);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) buf_wr_en |-> buf_wr_col < `PLS_COLS);
 
   // The format changes only at a lookup answer, which comes after the last write of the
   // previous packet.
   a_2k_write_in_codeword :
-  assert property (disable iff (!rst_n || !started) rst_n_past[0] && (buf_wr_en || plane_wr_en) && $past(
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rst_n_past[0] && (buf_wr_en || plane_wr_en) && $past(
       fmt_reg
   ) == `PLS_FMT_2K |-> (!buf_wr_en || buf_wr_col < `PLS_COLS_2K) &&
       (!plane_wr_en || plane_wr_col < `PLS_COLS_2K));
 
   a_fmt_only_between_packets :
-  assert property (disable iff (!rst_n || !started) rst_n_past[0] && $changed(
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rst_n_past[0] && $changed(
       fmt_reg
   ) |-> $past(
       hdr_resp_valid
   ));
 
   a_write_after_beat :
-  assert property (disable iff (!rst_n || !started) rst_n_past[0] && (buf_wr_en || plane_wr_en) |-> $past(
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rst_n_past[0] && (buf_wr_en || plane_wr_en) |-> $past(
       s_sense_tvalid && s_sense_tready
   ));
 
   // SOFT PLANE WRITE
   a_plane_in_codeword :
-  assert property (disable iff (!rst_n || !started) plane_wr_en |-> plane_wr_col < `PLS_COLS);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) plane_wr_en |-> plane_wr_col < `PLS_COLS);
 
   a_slot_write_is_sense_zero :
-  assert property (disable iff (!rst_n || !started) buf_wr_en && plane_wr_en |-> plane_wr_sense == 0);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) buf_wr_en && plane_wr_en |-> plane_wr_sense == 0);
 
   a_plane_only_for_soft :
-  assert property (disable iff (!rst_n || !started) plane_wr_en && plane_wr_sense != 0 |-> !buf_wr_en);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) plane_wr_en && plane_wr_sense != 0 |-> !buf_wr_en);
 
   // The assembler writes a column one cycle after reading it, so back-to-back beats of one set
   // must name different columns.
   a_plane_column_distance :
-  assert property (disable iff (!rst_n || !started) rst_n && plane_wr_en ##1 plane_wr_en |-> plane_wr_set != $past(
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && plane_wr_en ##1 plane_wr_en |-> plane_wr_set != $past(
       plane_wr_set
   ) || plane_wr_col != $past(
       plane_wr_col
   ));
 
   a_soft_sense_result_empty :
-  assert property (disable iff (!rst_n || !started) m_res_valid && m_res_sense != 0 |->
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) m_res_valid && m_res_sense != 0 |->
                    m_res_weight == 0 && m_res_zeros == 0 && !m_res_crc_ok);
 
 endmodule

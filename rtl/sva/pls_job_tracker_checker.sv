@@ -46,6 +46,12 @@ module pls_job_tracker_checker #(
     input wire [       `PLS_TAG_W:0] cpl_queue_level
 );
 
+  // RESET HISTORY
+  // The edge that ends a reset cycle is disabled by the reset sampled before it, because
+  // the simulator reads the disable condition after the edge.
+  logic [0:0] rst_n_past;
+  always @(posedge clk) rst_n_past <= rst_n;
+
   // The block's reset register holds no value before the first clock edge, so nothing is
   // checked at that edge.
   logic started = 1'b0;
@@ -138,16 +144,16 @@ module pls_job_tracker_checker #(
   end
 
   a_new_once :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && new_take |-> new_due_reg[m_new_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && new_take |-> new_due_reg[m_new_tag]);
 
   a_new_progress :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && new_waits |-> m_new_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && new_waits |-> m_new_valid);
 
   a_cpl_progress :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && finished_waits |-> m_cpl_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && finished_waits |-> m_cpl_valid);
 
   a_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && lookup_due_reg |-> lookup_desc == desc_reg[lookup_tag_reg]);
 
   // CELL MODE AND ACTIVE CLASSES
@@ -174,32 +180,32 @@ module pls_job_tracker_checker #(
   end
 
   a_new_mode :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && new_take |-> m_new_mode == mode_model_reg[m_new_tag]);
 
   a_lookup_mode :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && lookup_due_reg |-> lookup_mode == mode_model_reg[lookup_tag_reg]);
 
   a_mode_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) mode_held);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) mode_held);
 
   // The mode flags are control state, so a reset cycle clears every one of them.
   a_mode_reset :
   assert property (@(posedge clk) disable iff (!started) !rst_n |=> mode_flags == {`PLS_TAGS{1'b0}});
 
   a_class_active :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) class_active == class_busy);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) class_active == class_busy);
 
   c_qlc_job :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) qlc_busy);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) qlc_busy);
 
   c_mixed_modes :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) qlc_busy && (|(class_busy & ~cfg_class_mode)));
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) qlc_busy && (|(class_busy & ~cfg_class_mode)));
 
   // CLASS_MODE of a class written while a job of the class is active
   c_mode_changed_while_active :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) mode_changed);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) mode_changed);
 
   // CODEWORD FORMAT
   // The format is the namespace's NS_FORMAT bit in the cycle of the accepting handshake, and it
@@ -222,21 +228,21 @@ module pls_job_tracker_checker #(
   end
 
   a_new_fmt :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && new_take |-> m_new_fmt == fmt_model_reg[m_new_tag]);
 
   a_lookup_fmt :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && lookup_due_reg |-> lookup_fmt == fmt_model_reg[lookup_tag_reg]);
 
   a_fmt_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) fmt_held);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) fmt_held);
 
   a_fmt_reset :
   assert property (@(posedge clk) disable iff (!started) !rst_n |=> fmt_flags == {`PLS_TAGS{1'b0}});
 
   c_mixed_formats :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) fmt_2k_busy && fmt_4k_busy);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) fmt_2k_busy && fmt_4k_busy);
 
   // A descriptor taken in the cycle in which its namespace's bit changes
   reg [`PLS_NAMESPACES-1:0] ns_format_last;
@@ -244,42 +250,42 @@ module pls_job_tracker_checker #(
   always @(posedge clk) ns_format_last <= cfg_ns_format;
 
   c_format_write_at_handshake :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       job_new && cfg_ns_format[s_job_ns] != ns_format_last[s_job_ns]);
 
   c_all_classes_active :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) &class_active);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) &class_active);
 
   // ONE COMPLETION PER ACCEPTED JOB
   a_fin_for_active :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && fin_take |-> tag_state[s_fin_tag] == TAG_ACTIVE);
 
   a_cpl_for_finished :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && cpl_take |-> tag_state[m_cpl_tag] == TAG_FINISHED);
 
   a_dup_flagged :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && job_take && tag_state[s_job_tag] != TAG_IDLE |=>
       err_dup_tag && err_dup_tag_value == $past(
       s_job_tag
   ));
 
   a_no_false_dup :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && !(job_take && tag_state[s_job_tag] != TAG_IDLE) |=> !err_dup_tag);
 
   a_active_count :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) active_jobs == busy_count);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) active_jobs == busy_count);
 
   // QUEUES
   // The completion queue holds one entry per active tag at most, so it never refuses a finish.
   a_fin_never_refused :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && s_fin_valid |-> s_fin_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && s_fin_valid |-> s_fin_ready);
 
   a_job_needs_enable :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && s_job_ready |-> cfg_enable);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && s_job_ready |-> cfg_enable);
 
   // QUEUE LEVELS
   // The formal proof needs these to close its induction. Each queue holds one entry per tag of
@@ -300,13 +306,13 @@ module pls_job_tracker_checker #(
   end
 
   a_active_flags :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) active_flags == busy_flags);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) active_flags == busy_flags);
 
   a_new_queue_level :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) new_queue_level == new_count);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) new_queue_level == new_count);
 
   a_cpl_queue_level :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) cpl_queue_level == finished_count);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) cpl_queue_level == finished_count);
 
   // HANDSHAKES
   a_reset_quiet :
@@ -317,13 +323,13 @@ module pls_job_tracker_checker #(
   assert property (@(posedge clk) disable iff (!started) !rst_n |=> class_active == '0);
 
   a_cpl_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && m_cpl_valid && !m_cpl_ready |=> m_cpl_valid && $stable(
       {m_cpl_tag, m_cpl_status, m_cpl_step, m_cpl_reads, m_cpl_flips}
   ));
 
   a_new_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && m_new_valid && !m_new_ready |=> m_new_valid && $stable(
       {m_new_tag, m_new_mode, m_new_fmt}
   ));

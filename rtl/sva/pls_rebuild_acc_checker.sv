@@ -27,13 +27,13 @@ module pls_rebuild_acc_checker (
   endclocking
 
   a_one_access :
-  assert property (disable iff (!rst_n || !started) !(xor_en && rd_en));
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) !(xor_en && rd_en));
 
   a_xor_col_in_range :
-  assert property (disable iff (!rst_n || !started) xor_en |-> xor_col < `PLS_COLS);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) xor_en |-> xor_col < `PLS_COLS);
 
   a_rd_col_in_range :
-  assert property (disable iff (!rst_n || !started) rd_en |-> rd_col < `PLS_COLS);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rd_en |-> rd_col < `PLS_COLS);
 
   // A 2 KiB codeword lies in the first 73 columns.
   reg fmt_reg;
@@ -47,22 +47,22 @@ module pls_rebuild_acc_checker (
   end
 
   a_xor_col_in_2k :
-  assert property (disable iff (!rst_n || !started) xor_en && fmt_reg == `PLS_FMT_2K |-> xor_col < `PLS_COLS_2K);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) xor_en && fmt_reg == `PLS_FMT_2K |-> xor_col < `PLS_COLS_2K);
 
   a_rd_col_in_2k :
-  assert property (disable iff (!rst_n || !started) rd_en && fmt_reg == `PLS_FMT_2K |-> rd_col < `PLS_COLS_2K);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rd_en && fmt_reg == `PLS_FMT_2K |-> rd_col < `PLS_COLS_2K);
 
   // The old column is read in the cycle after a request and the sum written one cycle later,
   // so requests less than three cycles apart must name different columns.
   a_xor_new_col :
-  assert property (disable iff (!rst_n || !started) rst_n_past[0] && xor_en && $past(
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rst_n_past[0] && xor_en && $past(
       xor_en
   ) |-> xor_col != $past(
       xor_col
   ));
 
   a_xor_new_col_2 :
-  assert property (disable iff (!rst_n || !started) &rst_n_past[1:0] && xor_en && $past(
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) &rst_n_past[1:0] && xor_en && $past(
       xor_en, 2
   ) |-> xor_col != $past(
       xor_col, 2
@@ -71,12 +71,12 @@ module pls_rebuild_acc_checker (
   // A read samples the unwritten mask one cycle late, which is exact only while no sum is
   // written in the cycle of its request.
   a_read_apart_from_write :
-  assert property (disable iff (!rst_n || !started) &rst_n_past[1:0] && rd_en |-> !$past(
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) &rst_n_past[1:0] && rd_en |-> !$past(
       xor_en, 2
   ));
 
   a_start_alone :
-  assert property (disable iff (!rst_n || !started) &rst_n_past[1:0] && start |-> !xor_en && !$past(
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) &rst_n_past[1:0] && start |-> !xor_en && !$past(
       xor_en
   ) && !$past(
       xor_en, 2
@@ -94,7 +94,7 @@ module pls_rebuild_acc_checker (
   end
 
   c_read_unwritten_column :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) rd_en && !start && !cover_written_reg[rd_col]);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rd_en && !start && !cover_written_reg[rd_col]);
 
 endmodule
 

@@ -121,64 +121,64 @@ module pls_rebuild_checker (
   end
 
   a_tag_once :
-  assert property (disable iff (!rst_n || !clocked) rbreq_take |-> !pending[s_rbreq_tag]);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !clocked) rbreq_take |-> !pending[s_rbreq_tag]);
 
   a_done_was_requested :
-  assert property (disable iff (!rst_n || !clocked) m_rbdone_valid |-> pending[m_rbdone_tag]);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !clocked) m_rbdone_valid |-> pending[m_rbdone_tag]);
 
   a_pop_in_arrival_order :
-  assert property (disable iff (!rst_n || !clocked)
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !clocked)
                    queue_pop |-> accepted.size() > 0 && accepted[0] == queue_tag);
 
   // ONE REBUILD AT A TIME
   a_one_rebuild :
-  assert property (disable iff (!rst_n || !clocked) queue_pop |-> !running);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !clocked) queue_pop |-> !running);
 
   a_start_only_at_pop :
-  assert property (disable iff (!rst_n || !clocked) rst_n_past[0] && acc_start |-> $past(
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !clocked) rst_n_past[0] && acc_start |-> $past(
       queue_pop
   ));
 
   a_member_of_running_job :
-  assert property (disable iff (!rst_n || !clocked)
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !clocked)
                    m_mstart_valid |-> running && m_mstart_tag == running_tag && !member_open
                    && !final_sent);
 
   a_member_in_mask :
-  assert property (disable iff (!rst_n || !clocked)
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !clocked)
                    m_mstart_valid |-> running_mask[m_mstart_die] && m_mstart_die != running_die);
 
   a_members_increasing :
-  assert property (disable iff (!rst_n || !clocked) m_mstart_valid |-> int'(m_mstart_die) > last_member);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !clocked) m_mstart_valid |-> int'(m_mstart_die) > last_member);
 
   a_mdone_of_open_member :
-  assert property (disable iff (!rst_n || !clocked) mdone_take |-> member_open && s_mdone_tag == running_tag);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !clocked) mdone_take |-> member_open && s_mdone_tag == running_tag);
 
   a_final_after_every_member :
-  assert property (disable iff (!rst_n || !clocked)
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !clocked)
                    m_frel_valid |-> running && m_frel_tag == running_tag && !member_open
                    && started == (running_mask & ~(`PLS_DIES'(1) << running_die)));
 
   // FORMAT
   // The accumulator's start and the final release carry the format of the running request.
   a_start_fmt :
-  assert property (disable iff (!rst_n || !clocked) acc_start |-> acc_start_fmt == request_fmt[running_tag]);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !clocked) acc_start |-> acc_start_fmt == request_fmt[running_tag]);
 
   a_frel_fmt :
-  assert property (disable iff (!rst_n || !clocked) m_frel_valid |-> m_frel_fmt == request_fmt[running_tag]);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !clocked) m_frel_valid |-> m_frel_fmt == request_fmt[running_tag]);
 
   a_fdone_after_final :
-  assert property (disable iff (!rst_n || !clocked) fdone_take |-> final_sent);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !clocked) fdone_take |-> final_sent);
 
   a_flips_only_when_ok :
-  assert property (disable iff (!rst_n || !clocked)
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !clocked)
                    m_rbdone_valid && m_rbdone_status != `PLS_ST_OK |-> m_rbdone_flips == '0);
 
   a_end_of_running_job :
-  assert property (disable iff (!rst_n || !clocked) end_push |-> running && !member_open);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !clocked) end_push |-> running && !member_open);
 
   a_ok_only_after_final :
-  assert property (disable iff (!rst_n || !clocked) end_push && end_status == `PLS_ST_OK |-> final_sent);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !clocked) end_push && end_status == `PLS_ST_OK |-> final_sent);
 
   // PROGRESS
   // A rebuild's report leaves within REPORT_BOUND cycles of its failed member or final-release
@@ -241,34 +241,34 @@ module pls_rebuild_checker (
   end
 
   a_report_queued :
-  assert property (disable iff (!rst_n || !clocked) m_rbdone_valid |-> reported[m_rbdone_tag]);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !clocked) m_rbdone_valid |-> reported[m_rbdone_tag]);
 
   a_end_not_reported :
-  assert property (disable iff (!rst_n || !clocked) end_push |-> !reported[running_tag]);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !clocked) end_push |-> !reported[running_tag]);
 
   a_next_member :
-  assert property (disable iff (!rst_n || !clocked) next_member_due |-> m_mstart_valid);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !clocked) next_member_due |-> m_mstart_valid);
 
   a_final_release :
-  assert property (disable iff (!rst_n || !clocked) final_due |-> m_frel_valid);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !clocked) final_due |-> m_frel_valid);
 
   a_report_bound :
-  assert property (disable iff (!rst_n || !clocked) ending |-> wait_count <= REPORT_BOUND);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !clocked) ending |-> wait_count <= REPORT_BOUND);
 
   // DONE QUEUE ORDER
   // A finished report has the done queue ahead of refusals.
   wire report_waits = ending && !reported[ending_tag];
 
   a_no_request_while_report_waits :
-  assert property (disable iff (!rst_n || !clocked) report_waits |-> !rbreq_take);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !clocked) report_waits |-> !rbreq_take);
 
   a_reports_ahead :
-  assert property (disable iff (!rst_n || !clocked) ending |-> ahead_count <= REPORTS_AHEAD);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !clocked) ending |-> ahead_count <= REPORTS_AHEAD);
 
   // No request is taken in the cycle in which the final done or a failing member ends the
   // rebuild, because its report needs the queue's room in the next cycle.
   a_no_request_at_rebuild_end :
-  assert property (disable iff (!rst_n || !clocked)
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !clocked)
       fdone_take || (mdone_take && s_mdone_status != `PLS_ST_OK) |-> !s_rbreq_ready);
 
   // HANDSHAKES
@@ -277,7 +277,7 @@ module pls_rebuild_checker (
                    && !m_rbdone_valid && !m_frel_valid && !s_fdone_ready);
 
   a_mstart_hold :
-  assert property (disable iff (!rst_n || !clocked) rst_n && m_mstart_valid && !m_mstart_ready |=> m_mstart_valid
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !clocked) rst_n && m_mstart_valid && !m_mstart_ready |=> m_mstart_valid
                    && $stable(
       m_mstart_tag
   ) && $stable(
@@ -285,7 +285,7 @@ module pls_rebuild_checker (
   ));
 
   a_rbdone_hold :
-  assert property (disable iff (!rst_n || !clocked) rst_n && m_rbdone_valid && !m_rbdone_ready |=> m_rbdone_valid
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !clocked) rst_n && m_rbdone_valid && !m_rbdone_ready |=> m_rbdone_valid
                    && $stable(
       m_rbdone_tag
   ) && $stable(
@@ -295,7 +295,7 @@ module pls_rebuild_checker (
   ));
 
   a_frel_hold :
-  assert property (disable iff (!rst_n || !clocked) rst_n && m_frel_valid && !m_frel_ready |=> m_frel_valid && $stable(
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !clocked) rst_n && m_frel_valid && !m_frel_ready |=> m_frel_valid && $stable(
       m_frel_fmt
   ) && $stable(
       m_frel_tag
@@ -303,13 +303,13 @@ module pls_rebuild_checker (
 
   // COVER POINTS
   c_refusal_waits_for_report :
-  cover property (disable iff (!rst_n || !clocked) report_waits && s_rbreq_valid && !s_rbreq_ready);
+  cover property (disable iff (!rst_n || !rst_n_past[0] || !clocked) report_waits && s_rbreq_valid && !s_rbreq_ready);
 
   c_report_waits_for_room :
-  cover property (disable iff (!rst_n || !clocked) report_waits && !end_push && s_rbreq_valid);
+  cover property (disable iff (!rst_n || !rst_n_past[0] || !clocked) report_waits && !end_push && s_rbreq_valid);
 
   c_report_behind_full_queue :
-  cover property (disable iff (!rst_n || !clocked)
+  cover property (disable iff (!rst_n || !rst_n_past[0] || !clocked)
                   ending && rbdone_take && m_rbdone_tag == ending_tag
                   && ahead_count == REPORTS_AHEAD);
 

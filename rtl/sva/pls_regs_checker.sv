@@ -47,6 +47,12 @@ module pls_regs_checker (
     input wire [                    `PLS_CLASSES-1:0] class_active
 );
 
+  // RESET HISTORY
+  // The edge that ends a reset cycle is disabled by the reset sampled before it, because
+  // the simulator reads the disable condition after the edge.
+  logic [0:0] rst_n_past;
+  always @(posedge clk) rst_n_past <= rst_n;
+
   // The reset comes from the block's reset register, which holds no value before the first
   // clock edge, so nothing is checked at that edge.
   logic started = 1'b0;
@@ -69,10 +75,10 @@ module pls_regs_checker (
   end
 
   a_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) writes_open <= 2'd1);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) writes_open <= 2'd1);
 
   a_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) reads_open <= 2'd1);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) reads_open <= 2'd1);
 
   // NOTHING ACCEPTED IN RESET
   a_reset_quiet :
@@ -81,13 +87,13 @@ module pls_regs_checker (
 
   // SLAVE HANDSHAKES
   a_b_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
       s_axil_bresp
   ));
 
   a_r_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && s_axil_rvalid && !s_axil_rready |=>
       s_axil_rvalid && $stable(
       s_axil_rdata
@@ -96,24 +102,24 @@ module pls_regs_checker (
   ));
 
   a_b_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && s_axil_bvalid |-> writes_open == 2'd1);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && s_axil_bvalid |-> writes_open == 2'd1);
 
   a_r_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && s_axil_rvalid |-> reads_open == 2'd1);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && s_axil_rvalid |-> reads_open == 2'd1);
 
   a_resp_code :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       (s_axil_bvalid |-> !s_axil_bresp[0]) and (s_axil_rvalid |-> !s_axil_rresp[0]));
 
   // MASTER HANDSHAKES
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
       s_axil_awaddr
   ));
 
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && s_axil_wvalid && !s_axil_wready |=>
       s_axil_wvalid && $stable(
       s_axil_wdata
@@ -122,14 +128,14 @@ module pls_regs_checker (
   ));
 
   a_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
       s_axil_araddr
   ));
 
   // TABLE PORTS
   a_rt_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && !rt_rd_en |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && !rt_rd_en |=> $stable(
       rt_rd_offsets
   ) && $stable(
       rt_rd_rclass
@@ -147,14 +153,14 @@ module pls_regs_checker (
   // One property per table, not a generate over the modes. In Verilator the generate's QLC
   // properties failed on firmware writes of STICKY that left the QLC table unchanged.
   a_sticky_hw_wins :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && sticky_hw_tlc |=> sticky_table[$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && sticky_hw_tlc |=> sticky_table[$past(
       sticky_wr_die
   )*`PLS_ENTRY_W+:`PLS_ENTRY_W] == $past(
       sticky_wr_entry
   ));
 
   a_sticky_qlc_hw_wins :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && sticky_hw_qlc |=> sticky_qlc_table[$past(
       sticky_wr_die
   )*`PLS_ENTRY_W+:`PLS_ENTRY_W] == $past(
@@ -162,7 +168,7 @@ module pls_regs_checker (
   ));
 
   a_sticky_fw_lands :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && sticky_fw_tlc && !(sticky_hw_tlc && sticky_wr_die == pls_regs.wr_die)
       |=> sticky_table[$past(
       pls_regs.wr_die
@@ -171,7 +177,7 @@ module pls_regs_checker (
   ));
 
   a_sticky_qlc_fw_lands :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && sticky_fw_qlc && !(sticky_hw_qlc && sticky_wr_die == pls_regs.wr_die)
       |=> sticky_qlc_table[$past(
       pls_regs.wr_die
@@ -180,13 +186,13 @@ module pls_regs_checker (
   ));
 
   a_sticky_holds :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && !sticky_fw_tlc && !sticky_hw_tlc |=> $stable(
       sticky_table
   ));
 
   a_sticky_qlc_holds :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && !sticky_fw_qlc && !sticky_hw_qlc |=> $stable(
       sticky_qlc_table
   ));
@@ -199,7 +205,7 @@ module pls_regs_checker (
   assert property (@(posedge clk) disable iff (!started) !rst_n |=> class_mode_reg == '0);
 
   a_class_mode_holds :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && !pls_regs.wr_class_mode |=> $stable(
       class_mode_reg
   ));
@@ -211,18 +217,18 @@ module pls_regs_checker (
   assert property (@(posedge clk) disable iff (!started) !rst_n |=> ns_format_reg == '0);
 
   a_ns_format_holds :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && !pls_regs.wr_ns_format |=> $stable(
       ns_format_reg
   ));
 
   a_ns_format_written :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n |=> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n |=> $past(
       cfg_ns_format
   ) == ns_format_reg);
 
   a_ns_format_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       !pls_regs.wr_ns_format |-> cfg_ns_format == ns_format_reg);
 
   // QLC SOFT STEP
@@ -233,7 +239,7 @@ module pls_regs_checker (
       !rst_n |=> cfg_soft_delta_qlc == `PLS_DEF_SOFT_DELTA_QLC);
 
   a_soft_delta_qlc_holds :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && !pls_regs.wr_soft_qlc |=> $stable(
       cfg_soft_delta_qlc
   ));
@@ -251,7 +257,7 @@ module pls_regs_checker (
   wire rt_ext_window = pls_regs.write_go && pls_regs.wr_retry_ext;
 
   a_ext_stage_write :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && rt_ext_stage_en |=> (($past(
       aw_word_reg[0]
   ) ? ext_stage_high : ext_stage_low) == $past(
@@ -265,11 +271,11 @@ module pls_regs_checker (
   ))));
 
   a_ext_stage_clear :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && rt_commit_en |=> ext_stage_low == 32'd0 && ext_stage_high == 32'd0);
 
   a_ext_stage_holds :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && !rt_ext_stage_en && !rt_commit_en |=> $stable(
       ext_stage_low
   ) && $stable(
@@ -282,10 +288,10 @@ module pls_regs_checker (
 
   // The port serves one write at a time, so an extension write never meets a commit.
   a_ext_stage_alone :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) !(rt_ext_stage_en && rt_commit_en));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) !(rt_ext_stage_en && rt_commit_en));
 
   a_commit_entry :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rt_commit_en |-> rt_commit_entry == {
       pls_regs.u_write.w_data_reg[`PLS_RT_WORD1_LEVELS_W+:`PLS_CLASS_W],
       ext_stage_high,
@@ -295,7 +301,7 @@ module pls_regs_checker (
   });
 
   a_ext_partial_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && rt_ext_window && !(&pls_regs.u_write.w_strb_reg) |-> !rt_ext_stage_en ##1 s_axil_bvalid && s_axil_bresp == 2'b10);
 
   // WRITTEN FLAGS
@@ -303,25 +309,25 @@ module pls_regs_checker (
   assert property (@(posedge clk) disable iff (!started) !rst_n |=> rt_written == '0);
 
   a_written_set :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && rt_commit_en |=> rt_written[$past(
       rt_commit_index
   )]);
 
   a_written_only_by_commit :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && !rt_commit_en |=> $stable(
       rt_written
   ));
 
   // An entry not written since reset reads as zero at both ports.
   a_unwritten_reads_zero :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && pls_regs.u_retry_table.ram_rd_en
       && !rt_written[pls_regs.u_retry_table.ram_rd_index] |=> pls_regs.u_retry_table.ram_entry == '0);
 
   a_irq :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) irq == |(error_reg & irq_enable_reg));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) irq == |(error_reg & irq_enable_reg));
 
   // The table flags taken with the address agree with the decode of the held address.
   function automatic bit in_window(logic [`PLS_AXIL_ADDR_W-3:0] word,
@@ -334,15 +340,15 @@ module pls_regs_checker (
   wire held_llr = in_window(aw_word_reg, `PLS_REG_LLR_BASE, `PLS_REG_LLR_WORD_W);
 
   a_sticky_flag :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       aw_full_reg |-> aw_sticky_reg == held_sticky && aw_sticky_qlc_reg == held_sticky_qlc);
 
   a_llr_flag :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       aw_full_reg |-> aw_llr_reg == held_llr);
 
   a_setting_flags :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       aw_full_reg |-> pls_regs.u_write.aw_control_reg == (aw_word_reg == `PLS_REG_CONTROL >> 2)
       && pls_regs.u_write.aw_syn_ceiling_reg == (aw_word_reg == `PLS_REG_SYN_CEILING >> 2)
       && pls_regs.u_write.aw_erased_threshold_reg == (aw_word_reg == `PLS_REG_ERASED_THRESHOLD >> 2)
@@ -359,7 +365,7 @@ module pls_regs_checker (
   generate
     for (genvar entry = 0; entry < `PLS_LLR_TABLES * 8; entry++) begin : g_llr_range
       a_llr_range :
-      assert property (@(posedge clk) disable iff (!rst_n || !started)
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
           cfg_llr_tables[entry*`PLS_LLR_W+:`PLS_LLR_W] != 5'b10000);
     end
   endgenerate
@@ -367,7 +373,7 @@ module pls_regs_checker (
   // BIT-FLIPPING COUNTERS
   // Without a clearing write a counter adds its events and stops at all ones, never wrapping.
   a_bf_decodes_count :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && !pls_regs.wr_bf_decodes |=> pls_regs.u_status.bf_decodes_reg == (($past(
       pls_regs.u_status.bf_decodes_reg
   ) == 32'hFFFF_FFFF) ? 32'hFFFF_FFFF : $past(
@@ -377,7 +383,7 @@ module pls_regs_checker (
   )));
 
   a_bf_fallbacks_count :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && !pls_regs.wr_bf_fallbacks |=> pls_regs.u_status.bf_fallbacks_reg == (({1'b0, $past(
       pls_regs.u_status.bf_fallbacks_reg
   )} + $past(
@@ -412,42 +418,42 @@ module pls_regs_checker (
   end
 
   a_table_read_wait :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       table_read_waits && !table_wait_excused && !table_wait_excuse
       |-> table_read_wait < TABLE_READ_WAIT_BOUND);
 
   // COVER POINTS
   // A write takes effect in the cycle in which a read of the same register takes its value.
   c_write_meets_read :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       pls_regs.write_go && pls_regs.u_write.wr_mapped && pls_regs.u_read.ar_full_reg
       && !pls_regs.u_read.rd_retry && pls_regs.u_read.ar_word_reg == aw_word_reg);
 
   // An ERROR bit is set by its event and cleared by a W1C write in one cycle.
   c_error_set_meets_clear :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       (pls_regs.u_status.error_set & pls_regs.u_status.error_clear) != '0);
 
   // Three fallbacks are counted in one cycle, and a count meets its clearing write.
   c_bf_three_fallbacks :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) pls_regs.bf_fallback_inc == 2'd3);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) pls_regs.bf_fallback_inc == 2'd3);
 
   c_bf_clear_meets_count :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       pls_regs.wr_bf_fallbacks && pls_regs.bf_fallback_inc != 2'd0);
 
   // Firmware and the sequencer write the same die of one sticky table in one cycle.
   c_sticky_collision :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       sticky_fw_tlc && sticky_hw_tlc && pls_regs.wr_die == sticky_wr_die);
 
   c_sticky_qlc_collision :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       sticky_fw_qlc && sticky_hw_qlc && pls_regs.wr_die == sticky_wr_die);
 
   // A CLASS_MODE write changes the mode of a class that has active jobs.
   c_class_mode_while_active :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       pls_regs.wr_class_mode
       && ((pls_regs.u_config.class_mode_written ^ class_mode_reg) & class_active) != '0);
 
@@ -469,32 +475,32 @@ module pls_regs_checker (
 
   // Extension staging written, then stored by the word-1 write
   c_ext_staged_committed :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rt_commit_en && (ext_stage_low != 32'd0) && (ext_stage_high != 32'd0));
 
   // Staging cleared by a commit that took it, then an entry written the release 1.0 way
   c_ext_cleared_then_plain_commit :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rt_commit_en && ext_was_committed && (ext_stage_low | ext_stage_high) == 32'd0);
 
   // A commit over an entry that holds nonzero levels 8 to 15, the release 1.0 way
   c_commit_over_ext_entry :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rt_commit_en && ext_stored[rt_commit_index] && (ext_stage_low | ext_stage_high) == 32'd0);
 
   // A partial-strobe write to the extension window
   c_ext_partial_strobe :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rt_ext_window && !(&pls_regs.u_write.w_strb_reg));
 
   // A sequencer read of the entry being committed with nonzero extension levels
   c_seq_bypass_ext :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       pls_regs.u_retry_table.seq_collide && (ext_stage_low | ext_stage_high) != 32'd0);
 
   // A RETRY_ENTRY read is granted after waiting one cycle for a sequencer read.
   c_table_read_waits :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       pls_regs.rt_axi_rd_grant && table_read_wait == TABLE_READ_WAIT_BOUND && !table_wait_excused);
 
 endmodule

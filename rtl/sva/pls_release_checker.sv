@@ -69,6 +69,12 @@ module pls_release_checker #(
     input wire                        check_held
 );
 
+  // RESET HISTORY
+  // The edge that ends a reset cycle is disabled by the reset sampled before it, because
+  // the simulator reads the disable condition after the edge.
+  logic [0:0] rst_n_past;
+  always @(posedge clk) rst_n_past <= rst_n;
+
   // The block's reset register holds no value before the first clock edge, so nothing is
   // checked at that edge.
   logic started = 1'b0;
@@ -145,10 +151,10 @@ module pls_release_checker #(
 
   // DATA OUT
   a_data_valid_hold :
-  assert property (disable iff (!rst_n || !started) rst_n && m_data_tvalid && !m_data_tready |=> m_data_tvalid);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && m_data_tvalid && !m_data_tready |=> m_data_tvalid);
 
   a_data_payload_stable :
-  assert property (disable iff (!rst_n || !started) rst_n && m_data_tvalid && !m_data_tready |=> $stable(
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && m_data_tvalid && !m_data_tready |=> $stable(
       m_data_tdata
   ) && $stable(
       m_data_tlast
@@ -159,22 +165,22 @@ module pls_release_checker #(
   ));
 
   a_id_is_user :
-  assert property (disable iff (!rst_n || !started) m_data_tvalid |-> m_data_tid == m_data_tuser);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) m_data_tvalid |-> m_data_tid == m_data_tuser);
 
   // TLAST on beat 129, or on beat 64 of a 2 KiB codeword
   a_last_on_last_info_beat :
-  assert property (disable iff (!rst_n || !started) data_beat |-> m_data_tlast == (tag_beats
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) data_beat |-> m_data_tlast == (tag_beats
       == (packet_2k[m_data_tid] ? `PLS_INFO_COLS_2K - 1 : `PLS_INFO_COLS - 1)));
 
   a_three_open_at_most :
-  assert property (disable iff (!rst_n || !started) open_count <= MAX_OPEN);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) open_count <= MAX_OPEN);
 
   // RELEASE REQUESTS AND REPORTS
   a_rel_valid_hold :
-  assert property (disable iff (!rst_n || !started) rst_n && s_rel_valid && !s_rel_ready |=> s_rel_valid);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && s_rel_valid && !s_rel_ready |=> s_rel_valid);
 
   a_rel_payload_stable :
-  assert property (disable iff (!rst_n || !started) rst_n && s_rel_valid && !s_rel_ready |=> $stable(
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && s_rel_valid && !s_rel_ready |=> $stable(
       s_rel_tag
   ) && $stable(
       s_rel_bypass
@@ -187,10 +193,10 @@ module pls_release_checker #(
   ));
 
   a_rdone_valid_hold :
-  assert property (disable iff (!rst_n || !started) rst_n && m_rdone_valid && !m_rdone_ready |=> m_rdone_valid);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && m_rdone_valid && !m_rdone_ready |=> m_rdone_valid);
 
   a_rdone_payload_stable :
-  assert property (disable iff (!rst_n || !started) rst_n && m_rdone_valid && !m_rdone_ready |=> $stable(
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && m_rdone_valid && !m_rdone_ready |=> $stable(
       m_rdone_tag
   ) && $stable(
       m_rdone_pass
@@ -200,39 +206,39 @@ module pls_release_checker #(
 
   // CORE HALVES
   a_engines_on_different_halves :
-  assert property (disable iff (!rst_n || !started)
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started)
                    (chk_hd_rd_en & out_hd_rd_en) != '0 |-> chk_hd_rd_half != out_hd_rd_half);
 
   a_pass_after_last_beat :
-  assert property (disable iff (!rst_n || !started)
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started)
                    m_rdone_valid && m_rdone_pass && !member_open[m_rdone_tag] |-> sent[m_rdone_tag]);
 
   // XOR REBUILD
   a_no_member_data :
-  assert property (disable iff (!rst_n || !started) data_beat |-> !member_open[m_data_tid]);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) data_beat |-> !member_open[m_data_tid]);
 
   // The member report register holds one report, so members must come one at a time.
   a_one_member_at_a_time :
-  assert property (disable iff (!rst_n || !started) rel_take && s_rel_member |-> member_open == '0);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rel_take && s_rel_member |-> member_open == '0);
 
   a_member_done_without_data :
-  assert property (disable iff (!rst_n || !started)
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started)
                    m_rdone_valid && member_open[m_rdone_tag] |-> !sent[m_rdone_tag]);
 
   a_one_final_at_a_time :
-  assert property (disable iff (!rst_n || !started) frel_take |-> !final_open);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) frel_take |-> !final_open);
 
   a_final_done_when_open :
-  assert property (disable iff (!rst_n || !started) m_fdone_valid |-> final_open);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) m_fdone_valid |-> final_open);
 
   a_final_pass_after_last_beat :
-  assert property (disable iff (!rst_n || !started) m_fdone_valid && m_fdone_pass |-> sent[final_tag]);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) m_fdone_valid && m_fdone_pass |-> sent[final_tag]);
 
   a_final_never_reports_to_sequencer :
-  assert property (disable iff (!rst_n || !started) m_rdone_valid && final_open |-> m_rdone_tag != final_tag);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) m_rdone_valid && final_open |-> m_rdone_tag != final_tag);
 
   a_accumulator_one_user :
-  assert property (disable iff (!rst_n || !started) !(acc_rd_en && acc_xor_en));
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) !(acc_rd_en && acc_xor_en));
 
   // RELEASE GATING
   // A beat leaves only for a bypass release or a passed check whose report is not yet taken,
@@ -266,16 +272,16 @@ module pls_release_checker #(
   end
 
   a_beat_released :
-  assert property (disable iff (!rst_n || !started) data_beat |-> released[m_data_tid]);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) data_beat |-> released[m_data_tid]);
 
   a_beat_not_after_last :
-  assert property (disable iff (!rst_n || !started) data_beat |-> !sent[m_data_tid]);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) data_beat |-> !sent[m_data_tid]);
 
   a_fail_silent :
-  assert property (disable iff (!rst_n || !started) m_rdone_valid && !m_rdone_pass |-> !beat_seen[m_rdone_tag]);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) m_rdone_valid && !m_rdone_pass |-> !beat_seen[m_rdone_tag]);
 
   a_final_fail_silent :
-  assert property (disable iff (!rst_n || !started) m_fdone_valid && !m_fdone_pass |-> !beat_seen[final_tag]);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) m_fdone_valid && !m_fdone_pass |-> !beat_seen[final_tag]);
 
   // BF RESULTS
   // A BF result leaves only after a passing check. A failed one gives a verdict and a buffer
@@ -326,7 +332,7 @@ module pls_release_checker #(
   end
 
   a_brel_valid_hold :
-  assert property (disable iff (!rst_n || !started) rst_n && s_brel_valid && !s_brel_ready |=> s_brel_valid
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && s_brel_valid && !s_brel_ready |=> s_brel_valid
                    && $stable(
       s_brel_tag
   ) && $stable(
@@ -338,37 +344,37 @@ module pls_release_checker #(
   ));
 
   a_brel_engine_built :
-  assert property (disable iff (!rst_n || !started) s_brel_valid |-> s_brel_engine < BF_ENGINES);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) s_brel_valid |-> s_brel_engine < BF_ENGINES);
 
   a_brel_buffer_free :
-  assert property (disable iff (!rst_n || !started) brel_take |-> !buffer_held[brel_index]);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) brel_take |-> !buffer_held[brel_index]);
 
   a_bver_for_open :
-  assert property (disable iff (!rst_n || !started)
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started)
                    m_bver_valid |-> bf_open[m_bver_tag] && !bf_passed[m_bver_tag]);
 
   a_bf_fail_silent :
-  assert property (disable iff (!rst_n || !started)
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started)
                    m_bver_valid && !m_bver_pass |-> !beat_seen[m_bver_tag]);
 
   a_bf_fail_no_rdone :
-  assert property (disable iff (!rst_n || !started) m_rdone_valid |-> !bf_failed[m_rdone_tag]);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) m_rdone_valid |-> !bf_failed[m_rdone_tag]);
 
   a_bf_pass_done_after_verdict :
-  assert property (disable iff (!rst_n || !started)
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started)
                    m_rdone_valid && bf_open[m_rdone_tag] |-> m_rdone_pass && bf_passed[m_rdone_tag]);
 
   a_bf_free_held :
-  assert property (disable iff (!rst_n || !started) bf_free_valid |-> buffer_held[free_index]);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) bf_free_valid |-> buffer_held[free_index]);
 
   // A passed result's buffer is freed only after its last beat has left.
   a_bf_free_after_last_beat :
-  assert property (disable iff (!rst_n || !started)
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started)
                    bf_free_valid && bf_passed[buffer_tag[free_index]]
                    |-> sent[buffer_tag[free_index]]);
 
   a_bf_engines_on_different_buffers :
-  assert property (disable iff (!rst_n || !started)
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started)
                    (chk_bf_rd_en & out_bf_rd_en) != '0 |-> chk_bf_rd_buffer != out_bf_rd_buffer);
 
   // CHECK QUEUE ORDER
@@ -419,63 +425,63 @@ module pls_release_checker #(
   end
 
   a_final_before_bf :
-  assert property (disable iff (!rst_n || !started) s_frel_valid |-> !s_brel_ready);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) s_frel_valid |-> !s_brel_ready);
 
   a_final_before_decoded :
-  assert property (disable iff (!rst_n || !started) s_frel_valid && !s_rel_bypass |-> !s_rel_ready);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) s_frel_valid && !s_rel_bypass |-> !s_rel_ready);
 
   a_bf_and_decoded_one_taken :
-  assert property (disable iff (!rst_n || !started) !(brel_take && decoded_take));
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) !(brel_take && decoded_take));
 
   a_decoded_waits_one_bf :
-  assert property (disable iff (!rst_n || !started) decoded_bf_ahead <= 1);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) decoded_bf_ahead <= 1);
 
   a_bf_waits_one_decoded :
-  assert property (disable iff (!rst_n || !started) bf_decoded_ahead <= 1);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) bf_decoded_ahead <= 1);
 
   // One rebuild runs at a time, and its next final release comes only after members of the
   // next stripe have been released, so a waiting request sees at most one final release.
   a_decoded_waits_one_final :
-  assert property (disable iff (!rst_n || !started) decoded_final_ahead <= 1);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) decoded_final_ahead <= 1);
 
   a_bf_waits_one_final :
-  assert property (disable iff (!rst_n || !started) bf_final_ahead <= 1);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) bf_final_ahead <= 1);
 
   a_decoded_wait_bound :
-  assert property (disable iff (!rst_n || !started) decoded_wait < DECODED_PASSES * PASS);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) decoded_wait < DECODED_PASSES * PASS);
 
   a_bf_wait_bound :
-  assert property (disable iff (!rst_n || !started) bf_wait < BF_PASSES * PASS);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) bf_wait < BF_PASSES * PASS);
 
   a_final_wait_bound :
-  assert property (disable iff (!rst_n || !started) final_wait < FINAL_PASSES * PASS);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) final_wait < FINAL_PASSES * PASS);
 
   c_bf_pass_done :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rdone_take && bf_open[m_rdone_tag]);
 
   c_bf_fail :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) m_bver_valid && !m_bver_pass);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) m_bver_valid && !m_bver_pass);
 
   c_bf_fail_waits_for_bf_last_beat :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       pls_release.verdict_valid && pls_release.verdict_bf && !pls_release.verdict_pass
       && !pls_release.bf_fail_take);
 
   c_decoded_waits_for_bf :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       s_rel_valid && !s_rel_bypass && s_brel_valid && !s_frel_valid && s_brel_ready);
 
   c_bf_waits_for_final :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       s_brel_valid && s_frel_valid && s_frel_ready);
 
   c_bf_waits_for_decoded :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       s_brel_valid && !s_frel_valid && decoded_take);
 
   c_bf_and_decoded_wait_for_final :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       s_brel_valid && s_rel_valid && !s_rel_bypass && frel_take);
 
   // FAIRNESS
@@ -513,7 +519,7 @@ module pls_release_checker #(
   end
 
   a_fair_bound :
-  assert property (disable iff (!rst_n || !started) fair |-> fair_wait <= FAIR_BOUND);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) fair |-> fair_wait <= FAIR_BOUND);
 
   // BYPASS PACKETS INSIDE AN OPEN DECODED PACKET
   // Counted at the data-out port, so member reads, which never leave it, are not counted. The
@@ -593,65 +599,65 @@ module pls_release_checker #(
   end
 
   a_two_bypass_open_at_most :
-  assert property (disable iff (!rst_n || !started) open_bypass_count <= 2);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) open_bypass_count <= 2);
 
   a_one_decoded_open_at_most :
-  assert property (disable iff (!rst_n || !started) open_decoded_count <= 1);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) open_decoded_count <= 1);
 
   c_two_bypass_and_decoded_open :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       open_bypass_count == 2 && open_decoded_count == 1);
 
   // Bypass packets that have not started go in arrival order, except that without
   // back-pressure a newer 2 KiB packet goes first.
   a_arrival_order :
-  assert property (disable iff (!rst_n || !started)
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started)
                    (pls_release.u_out.held_reg || !pls_release.u_out.bypass_new[0])
       && pls_release.u_out.bypass_count_reg == 2'd2 && !pls_release.u_out.new_started
       |-> !pls_release.u_out.bypass_pick_new);
 
   a_bypass_over_bypass_2k :
-  assert property (disable iff (!rst_n || !started)
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started)
                    pls_release.u_out.bypass_count_reg == 2'd2 && pls_release.u_out.new_started
       |-> pls_release.u_out.bypass_new[0]);
 
   a_newest_2k_first :
-  assert property (disable iff (!rst_n || !started)
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started)
                    !pls_release.u_out.held_reg && pls_release.u_out.bypass_new[0]
       && pls_release.u_out.bypass_count_reg == 2'd2 && !pls_release.u_out.hold_for_decoded
       |-> pls_release.u_out.bypass_pick_new);
 
   c_held_older_bypass_first :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       pls_release.u_out.held_reg && pls_release.u_out.bypass_count_reg == 2'd2
       && pls_release.u_out.issue_bypass && !pls_release.u_out.bypass_pick_new);
 
   c_bypass_2k_preempts_bypass :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       pls_release.u_out.issue_bypass && pls_release.u_out.bypass_pick_new
       && pls_release.u_out.bypass_head_fmt
       && pls_release.u_out.bypass_col_reg[`PLS_COL_W-1:0] != {`PLS_COL_W{1'b0}});
 
   a_open_decoded_bypass_bound :
-  assert property (disable iff (!rst_n || !started)
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started)
                    bypass_start && open_checked |-> open_decoded_bypasses < (
       (open_decoded_mixed || packet_2k[m_data_tid]) ? OPEN_BYPASS_BOUND_MIXED : OPEN_BYPASS_BOUND));
 
   a_fdone_valid_hold :
-  assert property (disable iff (!rst_n || !started) rst_n && m_fdone_valid && !m_fdone_ready |=> m_fdone_valid
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && m_fdone_valid && !m_fdone_ready |=> m_fdone_valid
                    && $stable(
       m_fdone_pass
   ));
 
   a_frel_valid_hold :
-  assert property (disable iff (!rst_n || !started) rst_n && s_frel_valid && !s_frel_ready |=> s_frel_valid && $stable(
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && s_frel_valid && !s_frel_ready |=> s_frel_valid && $stable(
       s_frel_tag
   ));
 
   // COVER POINTS
   // A bypass packet starts while a decoded packet is open.
   c_bypass_between_decoded_beats :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       pls_release.u_out.issue_bypass && pls_release.u_out.bypass_head_col == {`PLS_COL_W{1'b0}}
       && pls_release.u_out.decoded_col_reg != {`PLS_COL_W{1'b0}}
       && !pls_release.u_out.bypass_head_member);
@@ -659,27 +665,27 @@ module pls_release_checker #(
   // The fairness rule holds a waiting bypass packet back while the decoded packet runs on, and
   // in the second point the decoded packet starts under it.
   c_fairness_holds_bypass :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       pls_release.u_out.finish_decoded_reg && pls_release.u_out.bypass_waiting
       && pls_release.u_out.issue_decoded);
 
   c_fairness_starts_decoded :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       pls_release.u_out.finish_decoded_reg && pls_release.u_out.bypass_waiting
       && pls_release.u_out.issue_decoded
       && pls_release.u_out.decoded_col_reg == {`PLS_COL_W{1'b0}});
 
   c_fairness_open_bypass_first :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       pls_release.u_out.hold_for_decoded && pls_release.u_out.issue_bypass);
 
   // A bypass and a decoded packet are both open on data out.
   c_two_packets_open :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) open_count == MAX_OPEN);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) open_count == MAX_OPEN);
 
   // The last bypass packet that the bound allows starts inside a decoded packet.
   c_open_decoded_bypass_bound :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       bypass_start && open_checked && open_decoded_bypasses == OPEN_BYPASS_BOUND - 1);
 
   // Flipped bits of the information columns, counted beside the check engine's own sum
@@ -704,7 +710,7 @@ module pls_release_checker #(
 
   // Every corrected bit of a codeword that passes lies in a parity column.
   c_parity_only_decode :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       pls_release.u_check.synd_valid && pls_release.u_check.synd_weight == {`PLS_WEIGHT_W{1'b0}}
       && pls_release.u_check.crc_ok_reg && cover_parity_only_reg
       && !pls_release.u_check.held_ctx_reg[1]);

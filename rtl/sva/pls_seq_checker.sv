@@ -106,6 +106,12 @@ module pls_seq_checker (
     input wire                            timer_first_equal
 );
 
+  // RESET HISTORY
+  // The edge that ends a reset cycle is disabled by the reset sampled before it, because
+  // the simulator reads the disable condition after the edge.
+  logic [0:0] rst_n_past;
+  always @(posedge clk) rst_n_past <= rst_n;
+
   // The block's reset register holds no value before the first clock edge, so nothing is
   // checked at that edge.
   logic started = 1'b0;
@@ -113,11 +119,11 @@ module pls_seq_checker (
 
   // The registered timer event tag is the lowest pending tag.
   a_timer_first :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) timer_first_equal);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) timer_first_equal);
 
   // The copy select of the job state, compared a cycle ahead, matches the tags of this cycle.
   a_copy_select :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) copy_select_equal);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) copy_select_equal);
 
   // JOBS OPEN AT THE SEQUENCER
   reg [`PLS_TAGS-1:0] job_open_reg;
@@ -146,25 +152,25 @@ module pls_seq_checker (
 
   // Exactly one completion per job: none without a job, no second job on an open tag.
   a_fin_has_job :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) fin_fire |-> job_open_reg[m_fin_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) fin_fire |-> job_open_reg[m_fin_tag]);
 
   a_new_tag_free :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       new_fire |-> !job_open_reg[s_new_tag] || (fin_fire && m_fin_tag == s_new_tag));
 
   // READ IDS
   a_one_read_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rid_issue |-> !outstanding[e1_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rid_issue |-> !outstanding[e1_tag]);
 
   a_issue_gen_usable :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rid_issue |-> issue_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rid_issue |-> issue_ok);
 
   a_issue_for_open_job :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rid_issue |-> job_open_reg[e1_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rid_issue |-> job_open_reg[e1_tag]);
 
   // A packet is only taken for the newest read of its tag.
   a_accept_newest_read :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) hdr_resp_valid && hdr_resp_action ==
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) hdr_resp_valid && hdr_resp_action ==
   `PLS_HDR_ACCEPT
   |-> lookup_gen == issued_gen_reg[lookup_tag]);
 
@@ -202,13 +208,13 @@ module pls_seq_checker (
 
   // A tag's entry is outstanding exactly while its newest read expects packets.
   a_outstanding_exact :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) outstanding == live_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) outstanding == live_reg);
 
   genvar gen_tag;
   generate
     for (gen_tag = 0; gen_tag < `PLS_TAGS; gen_tag = gen_tag + 1) begin : g_gen
       a_gen_current :
-      assert property (@(posedge clk) disable iff (!rst_n || !started)
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
           live_reg[gen_tag] |-> gens[gen_tag*`PLS_GEN_W+:`PLS_GEN_W] == live_gen_reg[gen_tag]);
     end
   endgenerate
@@ -216,17 +222,17 @@ module pls_seq_checker (
   // Packets are accepted in sense order and never past the read's last sense, and a lookup
   // fails only a read that still expects packets.
   a_accept_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       lookup_accept |-> live_reg[lookup_tag] && lookup_gen == live_gen_reg[lookup_tag]
       && lookup_sense == accepted_reg[lookup_tag] && accepted_reg[lookup_tag] < lookup_senses);
 
   a_fail_live :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       lookup_fail |-> live_reg[lookup_tag] && lookup_gen == live_gen_reg[lookup_tag]);
 
   // A hard packet takes slot 7 for a member read and one of 0 to 6 for a job read.
   a_alloc_member_slot :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       slot_alloc_valid |-> !live_soft_reg[lookup_tag]
       && (slot_alloc_slot == `PLS_MEMBER_SLOT) == live_member_reg[lookup_tag]);
 
@@ -259,22 +265,22 @@ module pls_seq_checker (
 
   // A slot is taken only while no job holds it.
   a_alloc_unowned :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       slot_alloc_valid |-> !owned_reg[slot_alloc_slot]);
 
   a_grant_unowned :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) grant_valid |-> !owned_reg[grant_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) grant_valid |-> !owned_reg[grant_slot]);
 
   // A packet is written only into a slot that its own job holds, and a soft packet only into
   // the set paired with that slot.
   a_accept_own_slot :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       lookup_accept |-> (hdr_resp_soft ? owned_reg[hdr_resp_slot]
       && owner_reg[hdr_resp_slot] == lookup_tag
       : slot_alloc_valid && slot_alloc_slot == hdr_resp_slot));
 
   a_accept_own_set :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       lookup_accept && hdr_resp_soft |-> !set_free[hdr_resp_set]
       && set_slot_reg[hdr_resp_set] == hdr_resp_slot);
 
@@ -327,75 +333,75 @@ module pls_seq_checker (
   end
 
   a_accept_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       accept_push |-> accept_level_reg < ACCEPT_DEPTH || result_pop);
 
   // The fix rests on the ingest returning results in the order their packets were accepted.
   a_result_in_packet_order :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       result_pop |-> accept_level_reg != 0 && head_tag == e1_tag && head_gen == e1_gen
       && head_sense == e1_sense);
 
   a_result_stale_exact :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       result_pop && accept_level_reg != 0 |-> result_stale == head_stale);
 
   a_stale_result_inert :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       result_pop && accept_level_reg != 0 && head_stale |-> !e1_effect);
 
   a_hdr_answer :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && hdr_valid |=> hdr_resp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && hdr_valid |=> hdr_resp_valid);
 
   a_hdr_no_extra_answer :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && !hdr_valid |=> !hdr_resp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && !hdr_valid |=> !hdr_resp_valid);
 
   a_lookup_command_apart :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       !(lookup_active && command_valid && lookup_tag == e1_tag));
 
   // SLOTS
   a_alloc_free_slot :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       slot_alloc_valid |-> slot_free[slot_alloc_slot]);
 
   // A hard read takes its slot at its first beat, slot 7 for a member and 0 to 6 otherwise.
   a_accept_slot :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       hdr_resp_valid && hdr_resp_action == `PLS_HDR_ACCEPT && !hdr_resp_soft |-> slot_alloc_valid
       && hdr_resp_slot == slot_alloc_slot);
 
   a_release_held_slot :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       slot_release_valid |-> !slot_free[slot_release_slot]);
 
   a_alloc_release_apart :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       !(slot_alloc_valid && slot_release_valid && slot_alloc_slot == slot_release_slot));
 
   // QUEUES NEVER OVERFLOW
   a_fin_room :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) fin_push |-> fin_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) fin_push |-> fin_push_ready);
 
   a_dec_room :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) dec_push |-> dec_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) dec_push |-> dec_push_ready);
 
   a_rel_room :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rel_push |-> rel_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rel_push |-> rel_push_ready);
 
   a_read_room :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) read_push |-> read_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) read_push |-> read_push_ready);
 
   // HANDSHAKES HOLD
   a_fin_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && m_fin_valid && !m_fin_ready |=> m_fin_valid
       && $stable(
       {m_fin_tag, m_fin_status, m_fin_step, m_fin_reads, m_fin_flips}
   ));
 
   a_rd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && m_rd_valid && !m_rd_ready |=> m_rd_valid && $stable(
       {m_rd_id, m_rd_soft, m_rd_soft_delta, m_rd_offsets, m_rd_mode, m_rd_fmt}
   ));
@@ -416,11 +422,11 @@ module pls_seq_checker (
   end
 
   a_rd_gap_before_request :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && m_rd_valid && m_rd_ready |=> !m_rd_valid);
 
   a_rd_soft_step :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       m_rd_valid && !rd_valid_last_reg |-> m_rd_soft_delta == rd_step_expected);
 
   // CELL MODE
@@ -444,27 +450,27 @@ module pls_seq_checker (
   end
 
   a_rd_mode_of_job :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       m_rd_valid |-> m_rd_mode == job_mode_reg[rd_tag]);
 
   a_rd_tlc_levels_zero :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       m_rd_valid && m_rd_mode == `PLS_MODE_TLC |->
       m_rd_offsets[`PLS_OFFSETS_W-1:`PLS_TLC_OFFSETS_W] == '0);
 
   a_sticky_write_mode :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       sticky_wr_en |-> sticky_wr_mode == job_mode_reg[sticky_wr_tag]);
 
   // A member starts at its die's entry in the table of its parent's mode.
   a_member_start_table :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       e1_active && e1_kind == `PLS_EV_MSTART |->
       pls_seq.nx_job[`PLS_ROW_ENTRY+:`PLS_ENTRY_W]
       == (job_mode_reg[e1_tag] ? mstart_entry_qlc : mstart_entry_tlc));
 
   c_qlc_read :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) rd_take && m_rd_mode);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rd_take && m_rd_mode);
 
   // CODEWORD FORMAT
   // The format is kept here from the new-job event, apart from the job state row, and every
@@ -479,24 +485,24 @@ module pls_seq_checker (
   end
 
   a_rd_fmt_of_job :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       m_rd_valid |-> m_rd_fmt == job_fmt_reg[rd_tag]);
 
   a_hdr_fmt_of_job :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       hdr_resp_valid && hdr_resp_action == `PLS_HDR_ACCEPT |->
       hdr_resp_fmt == job_fmt_reg[hdr_tag]);
 
   a_dec_fmt_of_job :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       m_dec_valid |-> m_dec_fmt == job_fmt_reg[m_dec_tag]);
 
   a_rel_fmt_of_job :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       m_rel_valid |-> m_rel_fmt == job_fmt_reg[m_rel_tag]);
 
   a_rbreq_fmt_of_job :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       m_rbreq_valid |-> m_rbreq_fmt == job_fmt_reg[m_rbreq_tag]);
 
   // A 2 KiB result at the halved ceiling or threshold, and one past it
@@ -508,100 +514,100 @@ module pls_seq_checker (
   wire [`PLS_COUNT_W-1:0] threshold_2k = pls_seq.cfg_erased_threshold >> 1;
 
   c_2k_read :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rd_take && m_rd_fmt == `PLS_FMT_2K);
 
   c_2k_member_read :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rd_take && m_rd_fmt == `PLS_FMT_2K && member_read_reg[rd_tag]);
 
   c_2k_ceiling_equal :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       res_take && res_2k && res_weight == ceiling_2k);
 
   c_2k_ceiling_above :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       res_take && res_2k && res_weight == ceiling_2k + 1'b1);
 
   c_2k_threshold_equal :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       res_take && res_2k && res_zeros == threshold_2k);
 
   c_2k_threshold_above :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       res_take && res_2k && res_zeros == threshold_2k + 1'b1);
 
   // a TLC read whose retry entry holds nonzero levels 8 to 15, which are sent as zero
   c_tlc_read_upper_levels_zeroed :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       pls_seq.u_queues.u_read_out.p1_valid_reg && pls_seq.lookup_mode ==
   `PLS_MODE_TLC
   && pls_seq.rt_rd_offsets[`PLS_OFFSETS_W-1:`PLS_TLC_OFFSETS_W] != '0);
 
   c_qlc_sticky_write :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) sticky_wr_en && sticky_wr_mode);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) sticky_wr_en && sticky_wr_mode);
 
   c_qlc_member_read :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rd_take && m_rd_mode && member_read_reg[rd_tag]);
 
   c_qlc_member_start :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       e1_active && e1_kind == `PLS_EV_MSTART && job_mode_reg[e1_tag]
       && mstart_entry_qlc != mstart_entry_tlc);
 
   a_dec_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && m_dec_valid && !m_dec_ready |=> m_dec_valid && $stable(
       {m_dec_tag, m_dec_slot, pls_seq.m_dec_weight}
   ));
 
   a_rel_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && m_rel_valid && !m_rel_ready |=> m_rel_valid && $stable(
       {m_rel_tag, m_rel_slot}
   ));
 
   a_rbreq_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && m_rbreq_valid && !m_rbreq_ready |=> m_rbreq_valid && $stable(
       {m_rbreq_tag, m_rbreq_mask}
   ));
 
   a_mdone_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && m_mdone_valid && !m_mdone_ready |=> m_mdone_valid && $stable(
       {m_mdone_tag, m_mdone_status, m_mdone_flips}
   ));
 
   // REBUILD EVENTS BELONG TO OPEN JOBS
   a_rbreq_open_job :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       m_rbreq_valid && m_rbreq_ready |-> job_open_reg[m_rbreq_tag]);
 
   a_mdone_open_job :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       m_mdone_valid && m_mdone_ready |-> job_open_reg[m_mdone_tag]);
 
   // Member starts and rebuild ends come only for a job that waits for them, and grants only
   // for a job in a wait queue.
   a_rebuild_event_phase :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       e1_active && (e1_kind == `PLS_EV_MSTART || e1_kind == `PLS_EV_RBDONE)
       |-> e1_phase == `PLS_PH_REBUILD);
 
   a_grant_phase :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       e1_active && e1_kind == `PLS_EV_GRANT |-> e1_phase == `PLS_PH_WAIT);
 
   // A decode result comes only in the decode phase. A release result comes in the release
   // phase, or passing in the decode phase for a result of a bit-flipping engine.
   a_decode_event_phase :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       e1_active && e1_kind == `PLS_EV_DECODE |-> e1_phase == `PLS_PH_DECODE);
 
   a_release_event_phase :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       e1_active && e1_kind == `PLS_EV_RELEASE |->
       (e1_phase == `PLS_PH_RELEASE)
       || (e1_phase == `PLS_PH_DECODE) && pls_seq.u_front.e1_rdone_pass_reg);
@@ -652,7 +658,7 @@ module pls_seq_checker (
   generate
     for (genvar kind = 0; kind < EVENT_CLASSES; kind++) begin : g_event_wait
       a_event_wait :
-      assert property (@(posedge clk) disable iff (!rst_n || !started)
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
           event_wait[kind] <= EVENT_WAIT_BOUND);
     end
   endgenerate
@@ -700,11 +706,11 @@ module pls_seq_checker (
   generate
     for (genvar tag = 0; tag < `PLS_TAGS; tag++) begin : g_timer_wait
       a_timer_scan_bound :
-      assert property (@(posedge clk) disable iff (!rst_n || !started)
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
           timer_scan_wait[tag] <= TIMER_SCAN_BOUND);
 
       a_timer_event_bound :
-      assert property (@(posedge clk) disable iff (!rst_n || !started)
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
           timer_event_wait[tag] <= TIMER_EVENTS_AHEAD);
     end
   endgenerate
@@ -726,11 +732,11 @@ module pls_seq_checker (
   end
 
   a_result_first :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       pls_seq.s_res_valid && pls_seq.e0_load |-> pls_seq.u_front.take_result);
 
   a_result_wait_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       result_wait <= RESULT_WAIT_BOUND);
 
   // FINISH QUEUE LEVEL
@@ -750,7 +756,7 @@ module pls_seq_checker (
   end
 
   a_fin_queue_level :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       fin_ready_since_reset |-> pls_seq.u_queues.fin_level <= FIN_READY_LEVEL);
 
   // FIRST BEAT WAIT BOUND
@@ -784,92 +790,92 @@ module pls_seq_checker (
   end
 
   a_first_beat_passes :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       beat_passes <= FIRST_BEAT_PASS_BOUND);
 
   // RETRY TABLE READ SPACING
   // The register file lets a RETRY_ENTRY read wait one cycle only because of this spacing.
   a_table_read_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && pls_seq.rt_rd_en |=> !pls_seq.rt_rd_en);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && pls_seq.rt_rd_en |=> !pls_seq.rt_rd_en);
 
   // COVER POINTS
   wire fin_take = m_fin_valid && m_fin_ready;
 
   // a timer event pends behind 32 others
   c_timer_event_waits_long :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       timer_event_wait[`PLS_TAGS-1] >= 32);
   wire e1_result = e1_active && e1_kind == `PLS_EV_RESULT;
 
   // a passing bit-flipping result ends the decode phase
   c_bf_pass :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       e1_active && e1_kind == `PLS_EV_RELEASE && e1_phase == `PLS_PH_DECODE);
 
   // completions the ladder allows, by status and step
   c_ok_sticky :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       fin_take && m_fin_status == `PLS_ST_OK && m_fin_step == `PLS_STEP_STICKY);
   c_ok_retry :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       fin_take && m_fin_status == `PLS_ST_OK && m_fin_step == `PLS_STEP_RETRY);
   c_ok_soft :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       fin_take && m_fin_status == `PLS_ST_OK && m_fin_step == `PLS_STEP_SOFT);
   c_ok_rebuild :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       fin_take && m_fin_status == `PLS_ST_OK && m_fin_step == `PLS_STEP_REBUILD);
   c_erased_sticky :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       fin_take && m_fin_status == `PLS_ST_ERASED && m_fin_step == `PLS_STEP_STICKY);
   c_erased_retry :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       fin_take && m_fin_status == `PLS_ST_ERASED && m_fin_step == `PLS_STEP_RETRY);
   c_erased_soft :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       fin_take && m_fin_status == `PLS_ST_ERASED && m_fin_step == `PLS_STEP_SOFT);
   c_uncorrectable_sticky :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       fin_take && m_fin_status == `PLS_ST_UNCORRECTABLE && m_fin_step == `PLS_STEP_STICKY);
   c_uncorrectable_retry :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       fin_take && m_fin_status == `PLS_ST_UNCORRECTABLE && m_fin_step == `PLS_STEP_RETRY);
   c_uncorrectable_soft :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       fin_take && m_fin_status == `PLS_ST_UNCORRECTABLE && m_fin_step == `PLS_STEP_SOFT);
   c_uncorrectable_rebuild :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       fin_take && m_fin_status == `PLS_ST_UNCORRECTABLE && m_fin_step == `PLS_STEP_REBUILD);
   c_read_error_sticky :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       fin_take && m_fin_status == `PLS_ST_READ_ERROR && m_fin_step == `PLS_STEP_STICKY);
   c_read_error_retry :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       fin_take && m_fin_status == `PLS_ST_READ_ERROR && m_fin_step == `PLS_STEP_RETRY);
   c_read_error_soft :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       fin_take && m_fin_status == `PLS_ST_READ_ERROR && m_fin_step == `PLS_STEP_SOFT);
   c_read_error_rebuild :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       fin_take && m_fin_status == `PLS_ST_READ_ERROR && m_fin_step == `PLS_STEP_REBUILD);
 
   // decisions of a hard read
   c_weight_at_ceiling :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       e1_result && !pls_seq.u_front.u_decide.cur_soft && pls_seq.u_front.u_decide.dec_push
       && pls_seq.u_front.e1_res_weight_reg == pls_seq.cfg_syn_ceiling);
   c_weight_above_ceiling :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       e1_result && !pls_seq.u_front.u_decide.cur_soft && pls_seq.u_front.u_decide.step_failed
       && pls_seq.u_front.e1_res_weight_reg == pls_seq.cfg_syn_ceiling + 1'b1);
   c_erased_page :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       e1_result && pls_seq.u_front.u_decide.ladder_end
       && pls_seq.u_front.u_decide.end_status == `PLS_ST_ERASED);
 
   // A walk of RETRY_LIMIT 31 has read every entry of the table.
   c_table_end_soft_fail_rebuild :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       e1_active && pls_seq.u_front.u_decide.rbreq_push
       && pls_seq.u_front.u_decide.cur_step ==
   `PLS_STEP_SOFT
@@ -877,26 +883,26 @@ module pls_seq_checker (
 
   // reads of a job at its completion: the fewest, and sticky, 31 retries and soft
   c_one_read :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) fin_take && m_fin_reads == 11'd1);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) fin_take && m_fin_reads == 11'd1);
   c_two_reads :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) fin_take && m_fin_reads == 11'd2);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) fin_take && m_fin_reads == 11'd2);
   c_thirty_three_reads :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) fin_take && m_fin_reads == 11'd33);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) fin_take && m_fin_reads == 11'd33);
 
   // zero count of a first sense against ERASED_THRESHOLD
   wire first_sense_taken = pls_seq.u_front.take_result && pls_seq.s_res_good
       && pls_seq.s_res_sense == {`PLS_SENSE_W{1'b0}};
 
   c_zeros_at_erased_threshold :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       first_sense_taken && pls_seq.s_res_zeros == pls_seq.cfg_erased_threshold);
   c_zeros_above_erased_threshold :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       first_sense_taken && pls_seq.s_res_zeros == pls_seq.cfg_erased_threshold + 1'b1);
 
   // read IDs run out
   c_no_read_id :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) pls_seq.err_no_read_id);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) pls_seq.err_no_read_id);
 
   // job slots of the header lookup
   wire retry_answer = hdr_resp_valid && hdr_resp_action == `PLS_HDR_RETRY;
@@ -904,21 +910,21 @@ module pls_seq_checker (
   wire [`PLS_MEMBER_SLOT-1:0] job_slot_claim = pls_seq.slot_claim[`PLS_MEMBER_SLOT-1:0];
 
   c_hard_packet_waits_for_slot :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       retry_answer && job_slot_free == {`PLS_MEMBER_SLOT{1'b0}});
   c_grant_takes_slot_ahead_of_first_beat :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       retry_answer && job_slot_claim != {`PLS_MEMBER_SLOT{1'b0}}
       && (job_slot_free & ~job_slot_claim) == {`PLS_MEMBER_SLOT{1'b0}});
 
   // The sequencer counts no cycle in which the sense port holds a beat that is not taken.
   c_timeout_while_sense_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       e1_active && e1_kind == `PLS_EV_TIMER && rid_abandon && !pls_seq.sense_count_en);
 
   // the failure event of a read that a bad-length result already ended
   c_fail_event_after_read_end :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       e1_active && e1_kind == `PLS_EV_TIMER && pls_seq.u_front.u_decide.view_fail
       && pls_seq.u_front.u_decide.view_gen == e1_gen && !pls_seq.u_front.u_decide.read_live);
 
@@ -949,13 +955,13 @@ module pls_seq_checker (
   end
 
   c_tag_events_one_cycle_apart :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) same_tag[0]);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) same_tag[0]);
   c_tag_events_two_cycles_apart :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) same_tag[1] && same_tag[0:0] == 1'b0);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) same_tag[1] && same_tag[0:0] == 1'b0);
   c_tag_events_three_cycles_apart :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) same_tag[2] && same_tag[1:0] == 2'b00);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) same_tag[2] && same_tag[1:0] == 2'b00);
   c_tag_events_four_cycles_apart :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) same_tag[3] && same_tag[2:0] == 3'b000);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) same_tag[3] && same_tag[2:0] == 3'b000);
 
   // sources of the row that E1 decides on
   wire forward_write_back = pls_seq.u_front.u_state.e2_we_reg
@@ -964,31 +970,31 @@ module pls_seq_checker (
       && pls_seq.u_front.u_state.w_tag_reg == e1_tag;
 
   c_forward_from_write_back :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) e1_active && forward_write_back);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) e1_active && forward_write_back);
   c_forward_from_held_copy :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       e1_active && !forward_write_back && pls_seq.u_front.u_state.cap_valid_reg);
   c_forward_from_last_write :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       e1_active && !forward_write_back && !pls_seq.u_front.u_state.cap_valid_reg
       && forward_last_write);
   c_table_read_left_out :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       pls_seq.e0_load && !pls_seq.u_front.u_state.job_rd_en);
 
   // A new job waits while E0 takes a higher event, and a timer event while E0 takes an
   // ingest result.
   c_new_job_waits_for_event :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       pls_seq.s_new_valid && pls_seq.e0_load && !pls_seq.u_front.take_new);
 
   c_timer_waits_for_result :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       pls_seq.timer_ev_valid && pls_seq.u_front.take_result);
 
   // a hard first beat passed by a grant on each soft-plane set
   c_first_beat_passed_per_set :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       beat_waits && beat_passes == FIRST_BEAT_PASS_BOUND);
 
 endmodule

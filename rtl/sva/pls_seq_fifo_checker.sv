@@ -16,6 +16,12 @@ module pls_seq_fifo_checker #(
     input wire [ ADDR_W:0] level
 );
 
+  // RESET HISTORY
+  // The edge that ends a reset cycle is disabled by the reset sampled before it, because
+  // the simulator reads the disable condition after the edge.
+  logic [0:0] rst_n_past;
+  always @(posedge clk) rst_n_past <= rst_n;
+
   // The block's reset register holds no value before the first clock edge, so nothing is
   // checked at that edge.
   logic started = 1'b0;
@@ -54,25 +60,25 @@ module pls_seq_fifo_checker #(
 
   // ORDER, NO LOSS, NO DUPLICATE
   a_level :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n |-> level == shadow_count_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n |-> level == shadow_count_reg);
 
   a_order :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && pop |-> shadow_count_reg != 0 && m_data == shadow_data_reg[shadow_head_reg]);
 
   a_no_phantom :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && m_valid |-> shadow_count_reg != 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && m_valid |-> shadow_count_reg != 0);
 
   a_ready_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n |-> s_ready == (shadow_count_reg < DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n |-> s_ready == (shadow_count_reg < DEPTH));
 
   a_head_by_two :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && shadow_count_reg != 0 && cycle_reg - shadow_cycle_reg[shadow_head_reg] >= 32'd2 |-> m_valid);
 
   // HANDSHAKES
   a_head_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && m_valid && !m_ready |=> m_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && m_valid && !m_ready |=> m_valid && $stable(
       m_data
   ));
 

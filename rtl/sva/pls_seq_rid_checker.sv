@@ -22,6 +22,12 @@ module pls_seq_rid_checker #(
     input wire                    command_selected
 );
 
+  // RESET HISTORY
+  // The edge that ends a reset cycle is disabled by the reset sampled before it, because
+  // the simulator reads the disable condition after the edge.
+  logic [0:0] rst_n_past;
+  always @(posedge clk) rst_n_past <= rst_n;
+
   // The block's reset register holds no value before the first clock edge, so nothing is
   // checked at that edge.
   logic started = 1'b0;
@@ -29,18 +35,18 @@ module pls_seq_rid_checker #(
 
   // The lookup's write select is its tag, and the entry read ahead is the entry of that tag.
   a_lookup_copies :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) lookup_copies_equal);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) lookup_copies_equal);
 
   // The command's entry read ahead is the entry of its tag, whose write select is set.
   a_command_copies :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) command_copies_equal);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) command_copies_equal);
   a_command_selected :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) command_selected);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) command_selected);
 
   // A packet of a generation that is not outstanding is never taken, and only its count of
   // packets due moves.
   a_dead_read_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       hdr_resp_valid && !lookup_live |-> hdr_resp_action == `PLS_HDR_DROP);
 
   // COVER POINTS
@@ -48,37 +54,37 @@ module pls_seq_rid_checker #(
 
   // every header answer
   c_header_accept :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       hdr_resp_valid && hdr_resp_action == `PLS_HDR_ACCEPT);
   c_header_drop :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       hdr_resp_valid && hdr_resp_action == `PLS_HDR_DROP);
   c_header_fail :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       hdr_resp_valid && hdr_resp_action == `PLS_HDR_FAIL);
   c_header_retry :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       hdr_resp_valid && hdr_resp_action == `PLS_HDR_RETRY);
 
   // packets of abandoned reads and ID_RETIRE
   c_late_packet_abandoned_read :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) late_lookup);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) late_lookup);
   c_packets_due_reach_zero :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       late_lookup && lookup_due == {{(COUNT_W - 1) {1'b0}}, 1'b1});
   c_retire_abandoned_ids :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       retire_valid && retire_abandoned != {(GENS * COUNT_W) {1'b0}});
   c_retire_meets_lookup :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) retire_valid && lookup_hit_retire);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) retire_valid && lookup_hit_retire);
   c_retire_meets_command :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) retire_valid && command_hit_retire);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) retire_valid && command_hit_retire);
 
   // a first beat read ahead in the cycle of a command for its tag
   c_lookup_meets_command :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) lookup_meets_command);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) lookup_meets_command);
   c_lookup_meets_command_retire :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       lookup_meets_command && retire_valid && command_hit_retire);
 
 endmodule

@@ -24,6 +24,12 @@ module pls_seq_wait_checker (
     input wire [1:0] member_level
 );
 
+  // RESET HISTORY
+  // The edge that ends a reset cycle is disabled by the reset sampled before it, because
+  // the simulator reads the disable condition after the edge.
+  logic [0:0] rst_n_past;
+  always @(posedge clk) rst_n_past <= rst_n;
+
   // The block's reset register holds no value before the first clock edge, so nothing is
   // checked at that edge.
   logic started = 1'b0;
@@ -95,49 +101,49 @@ module pls_seq_wait_checker (
 
   // NO LOSS, NO DUPLICATE, FIFO ORDER
   a_push_not_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) push_valid |-> !waiting_reg[push_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) push_valid |-> !waiting_reg[push_tag]);
 
   a_levels_match :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       job_level == waiting_jobs && member_level == waiting_members);
 
   a_grant_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       take |-> waiting_reg[ev_tag] && member_reg[ev_tag] == serve_member);
 
   a_grant_oldest :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) take |-> !older_waits);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) take |-> !older_waits);
 
   a_one_grant_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) take |-> !busy);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) take |-> !busy);
 
   // A waiting head is offered within two cycles of its push once the grant before it is done.
   a_grant_progress :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && !busy && (|waiting_reg) && all_fetched && (|set_free) && slot_free[`PLS_MEMBER_SLOT]
       && (|slot_free[`PLS_MEMBER_SLOT-1:0]) |-> ev_valid);
 
   // RESOURCES
   a_grant_slot :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && take |-> member_reg[ev_tag] == (grant_slot == `PLS_MEMBER_SLOT));
 
   a_grant_set_free :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && ev_valid |-> set_free[grant_set]);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && ev_valid |-> set_free[grant_set]);
 
   a_claim_one_hot :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) rst_n && ev_valid |-> $onehot(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && ev_valid |-> $onehot(
       claim
   ));
 
   a_grant_has_resources :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) ev_valid |-> grant_ready && (|set_free));
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) ev_valid |-> grant_ready && (|set_free));
 
   a_done_has_resources :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) done |-> busy && grant_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) done |-> busy && grant_ready);
 
   a_claim_free :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) (claim & ~slot_free) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) (claim & ~slot_free) == '0);
 
   // MEMBERS FIRST AND JOB HEAD PASSES
   // Member grants made while the head of the job queue has a set and one of slots 0 to 6 free
@@ -159,14 +165,14 @@ module pls_seq_wait_checker (
   end
 
   a_members_first :
-  assert property (@(posedge clk) disable iff (!rst_n || !started)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       take && !serve_member && member_waits |-> job_passes != 0);
 
   a_passed_head_next :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) take && job_passes != 0 |-> !serve_member);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) take && job_passes != 0 |-> !serve_member);
 
   a_job_head_passed_once :
-  assert property (@(posedge clk) disable iff (!rst_n || !started) job_passes <= JOB_PASS_BOUND);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) job_passes <= JOB_PASS_BOUND);
 
   // COVER POINTS
   reg cover_older_job;
@@ -181,19 +187,19 @@ module pls_seq_wait_checker (
   end
 
   c_member_ahead_of_older_job :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) take && serve_member && cover_older_job);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) take && serve_member && cover_older_job);
 
   c_sets_busy_job_waits :
-  cover property (@(posedge clk) disable iff (!rst_n || !started)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       set_free == {`PLS_SOFT_SETS{1'b0}} && job_level != {(`PLS_TAG_W + 1) {1'b0}});
 
   // a member grant passes a job head that has a set and a job slot
   c_member_passes_job_with_room :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) member_passes);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) member_passes);
 
   // the passed job head is granted while a member waits
   c_passed_head_before_member :
-  cover property (@(posedge clk) disable iff (!rst_n || !started) take && !serve_member && member_waits);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) take && !serve_member && member_waits);
 
 endmodule
 

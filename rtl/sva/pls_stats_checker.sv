@@ -61,40 +61,40 @@ module pls_stats_checker #(
 
   // RUNNING INTERVAL
   a_count_in_interval :
-  assert property (@(posedge clk) disable iff (!rst_n || !clocked) count_reg <= p2_last_count_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !clocked) count_reg <= p2_last_count_reg);
 
   a_count_carry :
-  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !clocked)
       count_low_full_reg == (count_low_reg == 16'hFFFF));
 
   a_count_at_last :
-  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !clocked)
       count_at_last_reg == (count_reg == p2_last_count_reg));
 
   a_one_bin :
-  assert property (@(posedge clk) disable iff (!rst_n || !clocked) p2_valid_reg |-> $onehot(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !clocked) p2_valid_reg |-> $onehot(
       p2_hit_reg
   ));
 
   a_min_max_order :
-  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !clocked)
       min_reg <= max_reg || (min_reg == {`PLS_FLIPS_W{1'b1}} && max_reg == '0));
 
   a_close_count :
-  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !clocked)
       interval_last |-> count_next == 32'd1 << p2_interval_shift_reg);
 
   // The sum saturates and never wraps. Each property with |=> names rst_n in its antecedent
   // as well, because the disable condition alone let an attempt that started on the last reset
   // edge run on into the first cycle after reset.
   a_sum_no_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !clocked)
       rst_n && p2_valid_reg && !interval_empty |=> sum_reg >= $past(
       sum_reg
   ));
 
   a_sum_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !clocked) rst_n && !p2_valid_reg && !interval_empty |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !clocked) rst_n && !p2_valid_reg && !interval_empty |=> $stable(
       sum_reg
   ) && $stable(
       count_reg
@@ -103,32 +103,32 @@ module pls_stats_checker #(
   // The raw BER sum counts a 4 KiB codeword's weight once and a 2 KiB codeword's twice, so it
   // is never below the sum, and it saturates in the same way.
   a_ber_sum_no_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !clocked)
       rst_n && p2_valid_reg && !interval_empty |=> ber_sum_reg >= $past(
       ber_sum_reg
   ));
 
   a_ber_sum_covers_sum :
-  assert property (@(posedge clk) disable iff (!rst_n || !clocked) ber_sum_reg >= sum_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !clocked) ber_sum_reg >= sum_reg);
 
   a_ber_sum_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !clocked)
       rst_n && !p2_valid_reg && !interval_empty |=> $stable(
       ber_sum_reg
   ));
 
   // SNAPSHOT
   a_sequence_carry :
-  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !clocked)
       sequence_low_full_reg == (sequence_low_reg == 16'hFFFF));
 
   a_sequence_step :
-  assert property (@(posedge clk) disable iff (!rst_n || !clocked) rst_n && late_last |=> sequence_reg == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !clocked) rst_n && late_last |=> sequence_reg == $past(
       sequence_reg
   ) + 32'd1);
 
   a_snapshot_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !clocked) rst_n && !late_last |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !clocked) rst_n && !late_last |=> $stable(
       sequence_reg
   ) && $stable(
       snap_count_reg
@@ -146,18 +146,18 @@ module pls_stats_checker #(
 
   // The late stage closes the interval that stage 3 closed four cycles earlier.
   a_late_last :
-  assert property (@(posedge clk) disable iff (!rst_n || !clocked) rst_n && interval_last |-> ##4 late_last);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !clocked) rst_n && interval_last |-> ##4 late_last);
 
   a_late_empty :
-  assert property (@(posedge clk) disable iff (!rst_n || !clocked) rst_n && interval_empty |-> ##4 late_empty);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !clocked) rst_n && interval_empty |-> ##4 late_empty);
 
   a_snapshot_full :
-  assert property (@(posedge clk) disable iff (!rst_n || !clocked) rst_n && &rst_n_past[3:0] && late_last |=> snap_count_reg == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !clocked) rst_n && &rst_n_past[3:0] && late_last |=> snap_count_reg == $past(
       p2_last_count_reg, 5
   ) + 32'd1 && snap_min_reg <= snap_max_reg);
 
   a_snapshot_figures :
-  assert property (@(posedge clk) disable iff (!rst_n || !clocked) rst_n && &rst_n_past[3:0] && late_last |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !clocked) rst_n && &rst_n_past[3:0] && late_last |=>
       snap_mean_reg == mean_of(
       snap_sum_reg, snap_count_reg
   ) && snap_ber_reg == ber_of(
@@ -166,11 +166,11 @@ module pls_stats_checker #(
 
   // COVER POINTS
   c_snapshot :
-  cover property (@(posedge clk) disable iff (!rst_n || !clocked) late_last);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !clocked) late_last);
 
   // The snapshot taken holds a saturated sum.
   c_snapshot_saturated :
-  cover property (@(posedge clk) disable iff (!rst_n || !clocked)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !clocked)
       late_last && pls_stats.f4_sum_reg == 32'hFFFF_FFFF);
 
   // An interval that closes with 2 KiB and 4 KiB codewords in it
@@ -188,21 +188,21 @@ module pls_stats_checker #(
   end
 
   c_mixed_interval :
-  cover property (@(posedge clk) disable iff (!rst_n || !clocked)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !clocked)
       interval_last && interval_2k_seen && interval_4k_seen);
 
   c_ber_sum_saturated :
-  cover property (@(posedge clk) disable iff (!rst_n || !clocked)
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !clocked)
       &rst_n_past[3:0] && late_last && pls_stats.f4_sum_reg != 32'hFFFF_FFFF && $past(
       ber_sum_next, 4
   ) == 32'hFFFF_FFFF);
 
   c_clear_meets_codeword :
-  cover property (@(posedge clk) disable iff (!rst_n || !clocked) interval_empty && !interval_last &&
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !clocked) interval_empty && !interval_last &&
       p2_valid_reg);
 
   c_interval_meets_control_write :
-  cover property (@(posedge clk) disable iff (!rst_n || !clocked) interval_last && pls_stats.ctl_wr_en);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !clocked) interval_last && pls_stats.ctl_wr_en);
 
 endmodule
 

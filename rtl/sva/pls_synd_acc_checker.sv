@@ -12,6 +12,12 @@ module pls_synd_acc_checker (
     input wire [`PLS_NIBBLE_HOT_W-1:0] in_col_high
 );
 
+  // RESET HISTORY
+  // The edge that ends a reset cycle is disabled by the reset sampled before it, because
+  // the simulator reads the disable condition after the edge.
+  logic [0:0] rst_n_past;
+  always @(posedge clk) rst_n_past <= rst_n;
+
   // The block's reset register holds no value before the first clock edge, so nothing is
   // checked at that edge.
   logic started = 1'b0;
@@ -40,13 +46,17 @@ module pls_synd_acc_checker (
   end
 
   a_low_one_hot :
-  assert property (disable iff (!rst_n || !started) in_valid |-> $onehot(in_col_low));
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) in_valid |-> $onehot(
+      in_col_low
+  ));
 
   a_high_one_hot :
-  assert property (disable iff (!rst_n || !started) in_valid |-> $onehot(in_col_high));
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) in_valid |-> $onehot(
+      in_col_high
+  ));
 
   a_col_in_code :
-  assert property (disable iff (!rst_n || !started) in_valid |-> {high_index, low_index} < `PLS_COLS);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) in_valid |-> {high_index, low_index} < `PLS_COLS);
 
   // FORMAT
   // The format is taken with the first column and holds for the codeword, so a 2 KiB codeword
@@ -64,10 +74,12 @@ module pls_synd_acc_checker (
   wire codeword_fmt = in_first ? in_fmt : fmt_reg;
 
   a_fmt_known :
-  assert property (disable iff (!rst_n || !started) in_valid && in_first |-> !$isunknown(in_fmt));
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) in_valid && in_first |-> !$isunknown(
+      in_fmt
+  ));
 
   a_col_in_2k_code :
-  assert property (disable iff (!rst_n || !started)
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started)
                    in_valid && codeword_fmt == `PLS_FMT_2K |-> {high_index, low_index} < `PLS_COLS_2K);
 
 endmodule
