@@ -2608,34 +2608,26 @@ We measure the margin with the same target and ``syn/pls_ldpc_margin.sdc``, whic
 clock to 2,110 ps, 110 ps under the stated clock, and then sources the synthesis constraints
 (``make synth SYNTH_SDC=syn/pls_ldpc_margin.sdc``). The target then fails on negative slack at
 2,110 ps as it does at 2,220 ps. On ``pls_crc32c`` alone (``make synth-unit``) the two files
-give required times 110 ps apart on the same path. The unit figures below come from an
-earlier run with constraints that are not in the repository, and may have been timed at
-2,220 ps:
+give required times 110 ps apart on the same path. The unit figures below come from the run
+with the margin constraints on this revision, at 2,110 ps with ideal wires:
 
 =============== ========= ============================================================
-Unit            Slack     Worst path
+Unit            Slack     Worst endpoint
 =============== ========= ============================================================
-BF engine       -1088 ps  S1 coarse shift register to the flip stage's coarse lanes,
-                          left unbuffered
-decoder core    -869 ps   phase 2's schedule fetch copy to the table look-ahead
-sequencer       -608 ps   read-ID write-back entry to a timer bank's stamp memory
-job tracker     -582 ps   descriptor port's tag input to the new-job queue
-registers       -534 ps   register port's write address to STRIPE_MASK
-rebuild unit    -510 ps   sequencer's rebuild request queue to the done queue
-codeword buffer -298 ps   output column to a slot tile's address
-statistics      -138 ps   running sum to the mean's product
-dispatch        -82 ps    register port's write flag to a queued LLR setting
-encoder         -67 ps    beat column to the CRC term
-accumulator     +45 ps    write column to the unwritten flags
-ingest          +234 ps   sense data input to the CRC term
-release checker +301 ps   CRC stage to its verdict
+BF engine       -972 ps   the flip stage's restore register
+decoder core    -721 ps   phase 2's table look-ahead
+sequencer       -543 ps   read data of a timer bank's stamp memory
+rebuild unit    -446 ps   the done queue
+encoder         -403 ps   the parity fold's lookup shift register
+job tracker     -361 ps   the completion FIFO's count
+registers       -337 ps   the read channel's data register
+accumulator     -281 ps   a RAM tile's read address
+dispatch        -275 ps   the format of a core request
+release checker -251 ps   the output engine's bypass queue
+codeword buffer -228 ps   a slot tile's enable
+statistics      -91 ps    the snapshot mean
+ingest          +195 ps   the CRC term
 =============== ========= ============================================================
-
-The cell modes added a 2:1 select on the start entry and a second 32:1 sticky select in the
-sequencer, an AND on levels 8 to 15 of the read request and the mode flags and class copies of
-the job tracker. None of them is on a unit's worst path in this run. The register file alone,
-with its read channel in ``pls_regs_read.v``, met 450 MHz by the layout estimate with 21 ps in
-``make synth-unit``, and with 22 ps before the read channel moved.
 
 ``make pnr`` takes the reduced build (Z = 64, one core, one BF engine, every feature, 90 RAM
 macros) through synthesis, the stock OpenROAD flow with the settings of ``syn/config.mk``, the sign-off check,

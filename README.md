@@ -145,21 +145,21 @@ list, which `make coverage-select` chooses from a run of every test so that they
 branch and cover point that all the tests hit (see the test plan). Each step prints its wall and
 CPU time, and the run ends with the test count. On clean clones with an empty HOME:
 
-| step | four cores | two cores, run 1 | two cores, run 2 |
-|---|---|---|---|
-| `make checks`: lint, elab, 17 proofs | 72 s, 260 CPU-s | 120 s, 237 CPU-s | 127 s, 250 CPU-s |
-| `make test` | 1,034 s, 4,107 CPU-s | 2,047 s, 4,074 CPU-s | 2,040 s, 4,053 CPU-s |
-| `make coverage`: 37 tests on 16 testbenches | 649 s, 2,374 CPU-s | not finished | not finished |
-| `make mutants`: 88 rows | 316 s, 796 CPU-s | not finished | not finished |
-| whole run | 2,078 s | not finished | not finished |
+| step | this revision, six cores | revision 2b8e48c, two cores |
+|---|---|---|
+| `make checks`: lint, elab, 17 proofs | 187 s, 511 CPU-s | 315 s, 619 CPU-s |
+| `make test` | 1,907 s, 7,388 CPU-s | 4,539 s, 9,042 CPU-s |
+| `make coverage`: 37 tests on 16 testbenches | 762 s, 3,539 CPU-s | 2,540 s, 4,142 CPU-s |
+| `make mutants`: 90 rows | 584 s, 1,842 CPU-s | 639 s, 1,247 CPU-s (88 rows) |
+| whole run | 3,449 s | 8,046 s |
 
-These runs were made on this revision, on clean clones with an empty HOME, confined with
-`taskset` to cores 4 to 7, 0 and 1, and 2 and 3 of the eight-core machine (AMD EPYC), all three
-at once. The four-core run ended with exit status 0 (519 passed, 0 failed).
-The two two-core runs had not ended when the session that made this revision closed, so this
-revision has no whole two-core time. Their test steps took 2,047 and 2,040 s, and by the CPU
-time of the four-core run (about 7,400 CPU-s) a whole two-core run takes about 65 minutes,
-against 41 to 43 minutes in release 1.1 (see the known issues).
+Both runs were made on clean clones with an empty HOME on an eight-core Intel Xeon at 2.0 GHz.
+The run of this revision ran on six of the cores with `JOBS=5`, beside full-size synthesis, the
+layout and `make fer`, and ended with exit status 0 (570 passed, 0 failed). The two-core run was
+made on the revision before the changes of this one, confined with `taskset` to two cores that
+no other process used, and ended with exit status 0 (519 passed). At 134 minutes it is over the
+two-core aim of 100 minutes on a host of this speed and over the 120-minute CI limit (see the
+known issues). This revision adds about 1,200 CPU-s of tests to it.
 
 ## Measured results
 
@@ -171,6 +171,7 @@ requirements give none.
 | figure | target | measured | measured by | revision |
 |---|---|---|---|---|
 | error-free codeword, last input beat to first output beat | at most 24 cycles | 15 cycles, idle and with decoded packets streaming | `make test` (top_bypass_latency) | this |
+| error-free codeword whose TLAST comes in the cycle in which 40 reads reach READ_TIMEOUT, both sizes, Z = 256 with four cores and Z = 64 with one | at most 24 cycles | within 24 (81 to 83 cycles on the event order before this revision) | `make test` (top_event_burst_timeout*) | this |
 | user data throughput, four cores alone (BF_ENABLE 0), hard reads at raw BER 1e-3, 256 codewords | at least 6 GB/s | 9.28 GB/s | `make test` (top_throughput) | this |
 | user data throughput with the BF tier on, hard reads at raw BER 1e-3, 256 codewords | at least 11 GB/s | 11.99 (256 BF decodes, 2 fallbacks) GB/s | `make test` (top_bf_throughput) | this |
 | 2 KiB error-free codeword, last input beat to first output beat, data out not back-pressured | at most 24 cycles, also right behind a clean 4 KiB bypass packet with a decoded packet open | 15 cycles, alone and in 127 rounds of a clean 2 KiB codeword behind a clean 4 KiB one with a decoded packet open (two bypass packets and a decoded one open at once twice) | `make test` (top_fmt_latency) | this |
@@ -201,7 +202,7 @@ requirements give none.
 | RTL against the bit-exact model, hard reads on the cores alone | every bit on 64 codewords | every bit on 64 codewords at raw BER 1e-3 and at 4e-3 (Z = 256) | `make test` (top_decode_ber1e3, top_decode_ber4e3) | this |
 | RTL against the bit-exact model, soft reads | every bit on 64 codewords | every bit on 64 codewords at raw BER 8e-3 of the centre sense (Z = 256) | `make test` (top_soft_decode_z256) | this |
 | write-path encoder rate, both streams always ready | 146 output beats in 146 cycles, input 130 of 146 (specification) | 146 of 146 and 130 of 146 | `make test` (encoder_rate, top_write_full_rate) | this |
-| tests in the simulator, four builds | every test passes | 519 passed, 1 known issue (top_duplicate_wrap, outside the contract) | `make test` | this |
+| tests in the simulator, four builds | every test passes | 570 passed, 1 known issue (top_duplicate_wrap, outside the contract) | `make test` | this |
 | wait of a decoded or BF release at the check queue | at most 3 check-engine passes, 440 cycles (specification) | 440 and 439 cycles in the release unit's stream test; 141 and 284 at the top level under a BF stream with core decodes among it | `make test` (release_bf_stream, top_release_wait) | this |
 | a finished rebuild's report behind refused rebuild requests | at most 4 earlier reports, none taken in or after the cycle the rebuild ended (specification) | at most 1 ahead, none late, in a sweep of refusals across the rebuild's end | `make test` (top_rebuild_report_wait, rebuild_done_bound) | this |
 | READ_ERROR completion of 64 reads timing out in one cycle | 16 cycles plus 2 per other READ_ERROR ending, at most 142 (specification) | 85 cycles with 63 others ahead | `make test` (seq_timeout_together) | this |
@@ -209,25 +210,24 @@ requirements give none.
 | a clean ingest result behind the sequencer's other events, presentation to release request | at most 6 cycles (the sequencer's share of the 24-cycle budget) | 4 cycles behind 40 timeouts reaching READ_TIMEOUT together, with decode and release results in four of the twelve rounds | `make test` (seq_clean_result_wait) | this |
 | bypass packets between an open decoded packet's first beat and its TLAST, data out always ready | at most 19 with bypass releases at least 137 cycles apart (specification) | 19 in the release unit's test, at most 6 at the top level, and the release checker's assertion held in every test | `make test` (release_open_wait, top_open_packet_wait) | this |
 | member grants that pass the job at the head of a soft wait queue | at most 1 (specification) | 1, with the corner of a member joining during the head's grant event reached twice per run, and the proof | `make test` (seq_passed_head), `make formal` (pls_seq_wait) | this |
-| line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines (3,434 of 3,442) and of branches (4,122 of 4,131) with every test, and the 37 tests of the coverage list hit the same points | `make coverage-select` | this |
-| cover points of the test plan | every one hit | 178 of 178 hit with every test, and the coverage list hits the same | `make coverage-select` | this |
+| line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines (3,434 of 3,442) and of branches (4,122 of 4,131) with the 37 tests of the coverage list | `make coverage` | this |
+| cover points of the test plan | every one hit | 178 of 178 hit by the coverage list | `make coverage` | this |
 | formal proofs at small sizes | every proof decided, each within a third of its 600 s limit under CI load | 17 of 17 proved unbounded, the longest in 42 and 34 s in the two-core runs | `make formal` (in `make checks`) | this |
 | one-line RTL faults | at least 30, at most two waived | 86 of 90 rows caught, 2 proved equivalent (M91, M93), 2 waived (M05, M45) | `make mutants` (rows run alone while they were drawn) | this |
 | the three file splits (min-sum core, sequencer, register file) against the files before them | proved equal | pls_seq and pls_regs proved from power-up on all four builds, pls_core proved after one reset cycle at full size and from power-up with its unchanged submodules as boxes | `make eq-rtl` | the split revisions |
-| Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.77 M states in 106 s and 3.57 M states in 103 s, on a machine loaded with other work | `make model` | this |
-| full-size synthesis with two BF engines, ASAP7 slow corner, layout estimate | 450 MHz (2,220 ps) with no negative slack, aiming at 110 ps of margin | met with 10 ps (latest path: a core's phase-2 shift register to the coarse stage of its restore rotator), 2.23 M cells | `make synth` | this |
-| the same at 2,110 ps, the 110 ps aim | no negative slack | not run on this revision; release 1.1 met it with 5 ps | `make synth SYNTH_SDC=syn/pls_ldpc_margin.sdc` | release 1.1 |
-| reduced build (Z = 64, one core, one BF engine, every feature) laid out and routed | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met: 514,614 of 514,614 nets routed, no DRC violation; WC setup +239.7 ps, WC hold +36.0 ps, BC setup +1,029.4 ps, BC hold +9.9 ps; 503,823 cells (67,297 um²), 90 RAM macros (65,474 um²), die 567.9 x 567.9 um; layout 1,222 s | `make pnr` (`pnr-layout`, `pnr-check`) | this |
-| equivalence of the routed netlist with the RTL | proved | proved in two links: the routed netlist equal to the synthesized one, register by register (20 s), and each of the 13 synthesized units and the top's own logic, the units as boxes at their pins, equal to its RTL with X not taken as don't-care (1 to 62 s each, 101 s in all) | `make pnr` (`pnr-eq`) | this |
+| Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.77 M states in 140 s and 3.86 M states in 125 s, on a machine loaded with other work | `make model` | this |
+| full-size synthesis with two BF engines, ASAP7 slow corner, layout estimate | 450 MHz (2,220 ps) with no negative slack, aiming at 110 ps of margin | met with 3 ps (latest path: a core's phase-2 shift register to the coarse stage of its restore rotator), 2.23 M cells | `make synth` | this |
+| the same at 2,110 ps, the 110 ps aim | no negative slack | met with 8 ps, 2.24 M cells | `make synth SYNTH_SDC=syn/pls_ldpc_margin.sdc` | this |
+| reduced build (Z = 64, one core, one BF engine, every feature) laid out and routed | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met: 517,164 of 517,164 nets routed, no DRC violation; WC setup +184.2 ps, WC hold +32.9 ps, BC setup +987.3 ps, BC hold +12.0 ps; the reset register's fan-out timed at both corners (worst +176.5 ps hold at WC, +94.0 ps at BC); 506,362 cells (67,468 um²), 90 RAM macros (65,474 um²), die 567.8 x 567.8 um; layout 1,911 s | `make pnr` (`pnr-layout`, `pnr-check`) | this |
+| equivalence of the routed netlist with the RTL | proved | proved in two links: the routed netlist equal to the synthesized one, register by register (37 s), and each of the 13 synthesized units and the top's own logic, the units as boxes at their pins, equal to its RTL with X not taken as don't-care (1 to 108 s each, 120 s in all) | `make pnr` (`pnr-eq`) | this |
 | synthesized netlist in the simulator from X | one top-level test bit-exact, every control output known after reset | top_backpressure with 32 codewords bit-exact, every valid, ready and interrupt output known in all 29,432 cycles after reset | `make pnr` (`gate`) | this |
 | bit-flipping engine alone in the C model, hard reads at raw BER 1e-3, 2,000 codewords | at least 99% decoded, mean engine time at most 300 cycles | 99.60%, 162.4 cycles (mean 2.17 iterations) | `make fer` | this |
 
-On this revision, `make pnr PNR_THREADS=2` ran whole on the eight-core machine beside the
-coverage selection (`make coverage-select`) in 1,459 s: synthesis 78 s (435,822 cells, 123 ps to
-spare by the layout estimate), layout 1,222 s, the equivalence jobs 101 s and the gate-level
-test 55 s. `make synth` took about 9 minutes beside other runs, and `make fer` 29 minutes on
-three threads of a loaded machine, with the 2 KiB figures beside the 4 KiB and QLC ones.
-`make model` took 5 minutes.
+On this revision, `make pnr PNR_THREADS=3` ran whole on the eight-core machine beside the other
+runs in 2,381 s: synthesis 271 s (435,708 cells, 87 ps to spare by the layout estimate), layout
+1,911 s, the equivalence jobs 120 s and the gate-level test 79 s. `make synth` and the margin
+run took about 25 minutes each beside the layout, and `make fer` ran on two threads of the
+loaded machine, with 23 of 23 required points met. `make model` took about 5 minutes.
 
 Because the fixed-point and floating-point decoders both have no failure at the two required
 points, `make fer` also runs harder points: hard reads at raw BER 8e-3 give a ratio of 1.45
@@ -252,7 +252,7 @@ figures are in the tables above. Its verdict and the revision on which it was ru
 | `make mutants` | passes, with two rows waived | this |
 | `make model` | passes | this |
 | `make fer` | every required point met | this |
-| `make synth` | 450 MHz met by the layout estimate, and the 110 ps aim met in a run at 2,110 ps | this |
+| `make synth` | 450 MHz met by the layout estimate, and the 110 ps aim met in the run with the margin constraints | this |
 | `make pnr` | passes whole: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, equivalence proved, gate-level test from X passes | this |
 
 ## Known issues
@@ -269,11 +269,11 @@ failing.
   is stale or misplaced rebuilds to wrong data that passes the check and is released OK
   (`top_rebuild_member_fail` shows it). The specification leaves the check of the metadata to
   firmware.
-- Full-size synthesis meets 450 MHz with 18 ps by the layout estimate and the 110 ps aim
-  with 5 ps (a run at 2,110 ps), so both are met only narrowly. Synthesis reports that it
-  gives spare time back as area, so the estimate is not a measure of the RTL's margin, and it
-  moves by tens of ps between runs. The per-unit paths are in the test plan.
-- The reduced layout's BC hold slack is +7.6 ps. The fast-corner library of the simple cells
+- Full-size synthesis meets 450 MHz with 3 ps by the layout estimate and the 110 ps aim with
+  8 ps (the run with the margin constraints), so both are met only narrowly. Synthesis reports
+  that it gives spare time back as area, so the estimate is not a measure of the RTL's margin,
+  and it moves by tens of ps between runs. The per-unit paths are in the test plan.
+- The reduced layout's BC hold slack is +12.0 ps. The fast-corner library of the simple cells
   lacks some XOR2 and XNOR2 timing arcs, which the timer skips with a warning, so hold through
   those cells at BC is checked less closely.
 - The settings tests (`top_settings_edge_*`) see a sampling point exactly only where a port shows
@@ -418,9 +418,26 @@ failing.
   of sense 0, which is exact only when that sense was well formed.
 - The C model addresses its NAND pages with the whole codeword index that a test gives, while
   read requests carry three bits of it.
-- The 110 ps synthesis aim (a run at 2,110 ps) was not run on this revision.
-- No two-core CI run of this revision has ended yet, so its two-core time is not known. The test
-  step grew with the 2 KiB tests, the coverage list now builds six top-level testbenches, and the
-  mutant step runs two four-minute equivalence proofs, so a two-core run is expected to take
-  well over 50 minutes on this machine and could pass the 120-minute CI limit on a host half as
-  fast. The test lists and the coverage list need trimming before that aim is met.
+- A release as read waits in the sequencer's one release queue behind a decoded release, and
+  the release checker holds a decoded release while its check queue is full, for up to three
+  check-engine passes. An error-free codeword released right behind such a decoded release
+  therefore misses its 24 cycles, which the latency rule of the specification does not allow.
+  This was found by reasoning. A top-level test of BF traffic with clean pages among it (38 clean
+  codewords, decoded waits of up to 284 cycles) met no such case, and no test shows it. The mend
+  is a queue and a release port of their own for releases as read.
+- The READ_ERROR bound of Read timeout is kept with ingest results taken ahead of timer events,
+  each costing a waiting timer event one cycle. The sequencer unit tests pass with 15 cycles in
+  place of the bound's 16, so one result is covered. Two results in one wait need a wait of over
+  73 cycles and so at least 29 other reads ending meanwhile, and that the two cycles allowed for
+  each of them leave room then is argued from the timer scan, not proved or tested at the limit.
+- From a power-up with every register unknown (four-state X rather than random values) and one
+  cycle of reset, two of eight jobs of a trial run never completed and assertions failed in every
+  cycle. The tests start from random two-state values, which pass, and whether that run shows
+  more than the simulator's X pessimism was not looked into.
+- In Verilator the checkers also skip the edge after a reset, because it reads the disable
+  condition before the edge, so the coverage run checks one edge less than the simulator.
+- A two-core CI run takes 134 minutes on a 2.0 GHz Xeon host (revision 2b8e48c, see the CI
+  table), over the 100-minute aim for a host of that speed and over the 120-minute CI limit, and
+  this revision adds about 1,200 CPU-s of tests. The test step takes 9,000 CPU-s and the
+  coverage step builds six top-level testbenches in Verilator, so the test lists and the coverage
+  list need trimming before the aim is met.
