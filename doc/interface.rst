@@ -288,8 +288,9 @@ NO_READ_ID      a read found no usable read ID for its tag
 A bit reads as 1 for every read handshaken in or after the cycle given, until it is cleared:
 DUP_TAG the cycle after the descriptor handshake, STRAY the handshake of the dropped packet's
 first beat, WRITE_FRAMING the second cycle after the handshake of the offending input beat,
-NO_READ_ID the first cycle in which the job's completion is presented. The DUP_TAG register and
-STRAY_COUNT change with their bit.
+NO_READ_ID a cycle after the end of the job's previous read (after its descriptor handshake, for
+its first read) and no later than the first cycle in which its completion is presented. The
+DUP_TAG register and STRAY_COUNT change with their bit.
 
 STRAY_COUNT is 16 bits wide. It counts the packets that set STRAY (a packet that fails its
 read by its sense index is not counted) and stops at 0xFFFF. A write clears it, whatever its
@@ -1014,7 +1015,9 @@ most 2 × 63 = 126 other timer events, two per other tag, and for the ingest res
 meanwhile. Many reads reach READ_TIMEOUT in one cycle when the sense port stalls while they
 start, or when READ_TIMEOUT is lowered between them. With the completion port ready, the job
 therefore ends READ_ERROR within 16 cycles plus 2 cycles for each other read that ends
-READ_ERROR in the meantime, which is at most 16 + 2 × 63 = 142 cycles. An ingest result taken
+READ_ERROR in the meantime, which is at most 16 + 2 × 63 = 142 cycles. A timed-out member read ends its
+job through the rebuild unit's report, a rebuild done event, within 22 cycles of the count when
+no other event waits, and otherwise also after the wait that Bounded waits gives that event. An ingest result taken
 in the meantime costs the timer event one cycle, which the 16 cycles leave room for. The read is abandoned when its event is taken, and its slot is freed unless a packet of
 the read holds it. A packet of the read whose first beat is presented before then can still be
 taken. If it is the read's last expected packet (sense 0 of a hard read, sense 6 of a soft read),
@@ -1313,7 +1316,11 @@ retry table reads      a RETRY_ENTRY or           1 cycle, or 3 cycles when a wo
 timer events           a timeout or a malformed   at most 126 other timer events, two per other  completion port ready
                        packet                     tag, lowest tag first, and the ingest results
                                                   taken meanwhile, and 142 cycles from the count
-                                                  to the completion (see Read timeout)
+                                                  to the completion (see Read timeout). A member
+                                                  read's timeout ends its job through a rebuild
+                                                  done event, within 22 cycles of the count when
+                                                  no other event waits, and otherwise also after
+                                                  that event's wait (sequencer events)
 ====================== ========================== ============================================== ===============================
 
 The sequencer takes one event per cycle, in the order ingest result, timer, release done, decode
