@@ -219,7 +219,6 @@ module pls_ldpc_top #(
   wire                                        rel_valid;
   wire                                        rel_ready;
   wire [                      `PLS_TAG_W-1:0] rel_tag;
-  wire                                        rel_bypass;
   wire [                     `PLS_SLOT_W-1:0] rel_slot;
   wire [                     `PLS_CORE_W-1:0] rel_core;
   wire                                        rel_half;
@@ -229,6 +228,12 @@ module pls_ldpc_top #(
   wire                                        rdone_pass;
   wire [                    `PLS_FLIPS_W-1:0] rdone_flips;
   wire                                        rel_member;
+  wire                                        byp_valid;
+  wire                                        byp_ready;
+  wire [                      `PLS_TAG_W-1:0] byp_tag;
+  wire [                     `PLS_SLOT_W-1:0] byp_slot;
+  wire                                        byp_member;
+  wire                                        byp_fmt;
   wire                                        rel_hd_free_valid;
   wire [                     `PLS_CORE_W-1:0] rel_hd_free_core;
   wire                                        rel_hd_free_half;
@@ -681,7 +686,6 @@ module pls_ldpc_top #(
       .m_rel_valid(rel_valid),
       .m_rel_ready(rel_ready),
       .m_rel_tag(rel_tag),
-      .m_rel_bypass(rel_bypass),
       .m_rel_slot(rel_slot),
       .m_rel_core(rel_core),
       .m_rel_half(rel_half),
@@ -692,6 +696,12 @@ module pls_ldpc_top #(
       .s_rdone_flips(rdone_flips),
       .m_rel_member(rel_member),
       .m_rel_fmt(rel_fmt),
+      .m_byp_valid(byp_valid),
+      .m_byp_ready(byp_ready),
+      .m_byp_tag(byp_tag),
+      .m_byp_slot(byp_slot),
+      .m_byp_member(byp_member),
+      .m_byp_fmt(byp_fmt),
       .m_rbreq_valid(rbreq_valid),
       .m_rbreq_ready(rbreq_ready),
       .m_rbreq_tag(rbreq_tag),
@@ -989,12 +999,17 @@ module pls_ldpc_top #(
       .s_rel_valid(rel_valid),
       .s_rel_ready(rel_ready),
       .s_rel_tag(rel_tag),
-      .s_rel_bypass(rel_bypass),
       .s_rel_slot(rel_slot),
       .s_rel_core(rel_core),
       .s_rel_half(rel_half),
       .s_rel_member(rel_member),
       .s_rel_fmt(rel_fmt),
+      .s_byp_valid(byp_valid),
+      .s_byp_ready(byp_ready),
+      .s_byp_tag(byp_tag),
+      .s_byp_slot(byp_slot),
+      .s_byp_member(byp_member),
+      .s_byp_fmt(byp_fmt),
       .s_frel_valid(frel_valid),
       .s_frel_ready(frel_ready),
       .s_frel_tag(frel_tag),
