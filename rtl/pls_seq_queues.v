@@ -111,12 +111,19 @@ module pls_seq_queues (
     output wire                   m_rel_valid,
     input  wire                   m_rel_ready,
     output wire [ `PLS_TAG_W-1:0] m_rel_tag,
-    output wire                   m_rel_bypass,
     output wire [`PLS_SLOT_W-1:0] m_rel_slot,
     output wire [`PLS_CORE_W-1:0] m_rel_core,
     output wire                   m_rel_half,
     output wire                   m_rel_member,
     output wire                   m_rel_fmt,
+
+    // RELEASE AS READ
+    output wire                   m_byp_valid,
+    input  wire                   m_byp_ready,
+    output wire [ `PLS_TAG_W-1:0] m_byp_tag,
+    output wire [`PLS_SLOT_W-1:0] m_byp_slot,
+    output wire                   m_byp_member,
+    output wire                   m_byp_fmt,
 
     // REBUILD
     output wire                     m_rbreq_valid,
@@ -146,7 +153,8 @@ module pls_seq_queues (
   localparam integer SLOT_QUEUE_ADDR_W = `PLS_SLOT_W;
   localparam integer DEC_FLAGS_W = 4;  // soft, set, member and format
   localparam integer DEC_W = `PLS_TAG_W + `PLS_SLOT_W + `PLS_CLASS_W + `PLS_WEIGHT_W + DEC_FLAGS_W;
-  localparam integer REL_W = `PLS_TAG_W + 1 + `PLS_SLOT_W + `PLS_CORE_W + 1 + 1 + 1;
+  localparam integer REL_W = `PLS_TAG_W + `PLS_SLOT_W + `PLS_CORE_W + 1 + 1 + 1;
+  localparam integer BYP_W = `PLS_TAG_W + `PLS_SLOT_W + 1 + 1;
 
   wire [  FIN_ADDR_W:0] fin_level;
   wire [MDONE_ADDR_W:0] mdone_level;
@@ -174,7 +182,7 @@ module pls_seq_queues (
   reg [          `PLS_CLASS_W-1:0] e2_dec_rclass_reg;
   reg [         `PLS_WEIGHT_W-1:0] e2_dec_weight_reg;
   reg                              e2_rel_reg;
-  reg                              e2_rel_bypass_reg;
+  reg                              e2_byp_reg;
   reg                              e2_discard_reg;
   reg                              e2_sticky_reg;
   reg                              e2_no_read_id_reg;
@@ -189,6 +197,7 @@ module pls_seq_queues (
       e2_read_reg       <= 1'b0;
       e2_dec_reg        <= 1'b0;
       e2_rel_reg        <= 1'b0;
+      e2_byp_reg        <= 1'b0;
       e2_discard_reg    <= 1'b0;
       e2_sticky_reg     <= 1'b0;
       e2_no_read_id_reg <= 1'b0;
@@ -199,7 +208,8 @@ module pls_seq_queues (
       e2_mdone_reg      <= e1_active && mdone_push;
       e2_read_reg       <= e1_active && read_push;
       e2_dec_reg        <= e1_active && dec_push;
-      e2_rel_reg        <= e1_active && rel_push;
+      e2_rel_reg        <= e1_active && rel_push && !rel_bypass;
+      e2_byp_reg        <= e1_active && rel_push && rel_bypass;
       e2_discard_reg    <= e1_active && discard;
       e2_sticky_reg     <= e1_active && sticky_write;
       e2_no_read_id_reg <= e1_active && no_read_id;
@@ -221,7 +231,6 @@ module pls_seq_queues (
     e2_read_class_reg   <= nx_job[`PLS_ROW_CLASS+:`PLS_CLASS_W];
     e2_dec_rclass_reg   <= rclass_reg[e1_tag*`PLS_CLASS_W+:`PLS_CLASS_W];
     e2_dec_weight_reg   <= e1_res_weight;  // 0 for a soft read, decided on sense 6
-    e2_rel_bypass_reg   <= rel_bypass;
     e2_rbreq_mask_reg   <= cfg_stripe_mask;
   end
 
@@ -312,8 +321,10 @@ module pls_seq_queues (
   wire                       rbreq_s_ready;  // one request per tag at most
   wire                       dec_s_ready;  // one request per slot at most
   wire                       rel_s_ready;  // one request per slot at most
+  wire                       byp_s_ready;  // one request per slot at most
   wire [SLOT_QUEUE_ADDR_W:0] dec_level;  // watched by the bound checker
   wire [SLOT_QUEUE_ADDR_W:0] rel_level;  // watched by the bound checker
+  wire [SLOT_QUEUE_ADDR_W:0] byp_level;  // watched by the bound checker
   wire [     RBREQ_ADDR_W:0] rbreq_level;  // watched by the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -401,15 +412,29 @@ module pls_seq_queues (
       .rst_n(rst_n),
       .s_valid(e2_rel_reg),
       .s_ready(rel_s_ready),
-      .s_data({
-        e2_tag, e2_rel_bypass_reg, e2_slot, hd_discard_core, hd_discard_half, e2_member, e2_fmt
-      }),
+      .s_data({e2_tag, e2_slot, hd_discard_core, hd_discard_half, e2_member, e2_fmt}),
       .m_valid(m_rel_valid),
       .m_ready(m_rel_ready),
-      .m_data({
-        m_rel_tag, m_rel_bypass, m_rel_slot, m_rel_core, m_rel_half, m_rel_member, m_rel_fmt
-      }),
+      .m_data({m_rel_tag, m_rel_slot, m_rel_core, m_rel_half, m_rel_member, m_rel_fmt}),
       .level(rel_level)
+  );
+
+  // Releases as read have their own queue, so that none waits behind a decoded release that
+  // the release unit holds for its check engine.
+  pls_seq_fifo #(
+      .WIDTH (BYP_W),
+      .DEPTH (SLOT_QUEUE_DEPTH),
+      .ADDR_W(SLOT_QUEUE_ADDR_W)
+  ) u_byp_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(e2_byp_reg),
+      .s_ready(byp_s_ready),
+      .s_data ({e2_tag, e2_slot, e2_member, e2_fmt}),
+      .m_valid(m_byp_valid),
+      .m_ready(m_byp_ready),
+      .m_data ({m_byp_tag, m_byp_slot, m_byp_member, m_byp_fmt}),
+      .level  (byp_level)
   );
 
 endmodule

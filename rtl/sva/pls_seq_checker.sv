@@ -43,6 +43,12 @@ module pls_seq_checker (
     input wire [    `PLS_TAG_W-1:0] m_rel_tag,
     input wire [   `PLS_SLOT_W-1:0] m_rel_slot,
     input wire                      m_rel_fmt,
+    input wire                      m_byp_valid,
+    input wire                      m_byp_ready,
+    input wire [    `PLS_TAG_W-1:0] m_byp_tag,
+    input wire [   `PLS_SLOT_W-1:0] m_byp_slot,
+    input wire                      m_byp_member,
+    input wire                      m_byp_fmt,
     input wire                      hdr_valid,
     input wire                      hdr_resp_valid,
     input wire [               1:0] hdr_resp_action,
@@ -100,6 +106,10 @@ module pls_seq_checker (
     input wire                            dec_push_ready,
     input wire                            rel_push,
     input wire                            rel_push_ready,
+    input wire                            byp_push,
+    input wire                            byp_push_ready,
+    input wire [           `PLS_SLOT_W:0] rel_level,
+    input wire [           `PLS_SLOT_W:0] byp_level,
     input wire                            read_push,
     input wire                            read_push_ready,
     input wire                            copy_select_equal,
@@ -389,6 +399,15 @@ module pls_seq_checker (
   a_rel_room :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) rel_push |-> rel_push_ready);
 
+  a_byp_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) byp_push |-> byp_push_ready);
+
+  // A job has one release request at most, of either kind, and it holds its slot until the
+  // release done, so the two release queues together hold one request per slot at most.
+  a_release_levels :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
+      rel_level + byp_level <= `PLS_SLOTS);
+
   a_read_room :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) read_push |-> read_push_ready);
 
@@ -501,6 +520,10 @@ module pls_seq_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       m_rel_valid |-> m_rel_fmt == job_fmt_reg[m_rel_tag]);
 
+  a_byp_fmt_of_job :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
+      m_byp_valid |-> m_byp_fmt == job_fmt_reg[m_byp_tag]);
+
   a_rbreq_fmt_of_job :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       m_rbreq_valid |-> m_rbreq_fmt == job_fmt_reg[m_rbreq_tag]);
@@ -568,6 +591,23 @@ module pls_seq_checker (
       {m_rel_tag, m_rel_slot}
   ));
 
+  a_byp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
+      rst_n && m_byp_valid && !m_byp_ready |=> m_byp_valid && $stable(
+      {m_byp_tag, m_byp_slot, m_byp_member, m_byp_fmt}
+  ));
+
+  // RELEASES AS READ NOT HELD
+  // A release as read pushed into an empty queue is presented two cycles later, whatever the
+  // decoded release queue holds and whatever m_rel_ready does.
+  a_byp_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
+      byp_push && byp_level == '0 |-> ##2 m_byp_valid);
+
+  c_byp_passes_held_rel :
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
+      m_byp_valid && m_byp_ready && m_rel_valid && !m_rel_ready);
+
   a_rbreq_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
       rst_n && m_rbreq_valid && !m_rbreq_ready |=> m_rbreq_valid && $stable(
@@ -615,7 +655,8 @@ module pls_seq_checker (
   // QUIET IN RESET
   a_reset_quiet :
   assert property (@(posedge clk)
-      !rst_n |-> !(m_fin_valid || m_rd_valid || m_dec_valid || m_rel_valid || s_new_ready
+      !rst_n |-> !(m_fin_valid || m_rd_valid || m_dec_valid || m_rel_valid || m_byp_valid
+      || s_new_ready
       || hdr_resp_valid || m_rbreq_valid || m_mdone_valid || s_mstart_ready || s_rbdone_ready));
 
   // EVENT WAIT BOUND
@@ -1037,6 +1078,12 @@ bind pls_seq pls_seq_checker u_checker (
     .m_rel_tag(m_rel_tag),
     .m_rel_slot(m_rel_slot),
     .m_rel_fmt(m_rel_fmt),
+    .m_byp_valid(m_byp_valid),
+    .m_byp_ready(m_byp_ready),
+    .m_byp_tag(m_byp_tag),
+    .m_byp_slot(m_byp_slot),
+    .m_byp_member(m_byp_member),
+    .m_byp_fmt(m_byp_fmt),
     .hdr_valid(hdr_valid),
     .hdr_resp_valid(hdr_resp_valid),
     .hdr_resp_action(hdr_resp_action),
@@ -1093,6 +1140,10 @@ bind pls_seq pls_seq_checker u_checker (
     .dec_push_ready(u_queues.dec_s_ready),
     .rel_push(u_queues.e2_rel_reg),
     .rel_push_ready(u_queues.rel_s_ready),
+    .byp_push(u_queues.e2_byp_reg),
+    .byp_push_ready(u_queues.byp_s_ready),
+    .rel_level(u_queues.rel_level),
+    .byp_level(u_queues.byp_level),
     .read_push(u_queues.e2_read_reg),
     .read_push_ready(u_queues.u_read_out.queue_s_ready),
     .copy_select_equal((!u_front.u_state.e2_we_reg || u_front.u_state.e2_same_tag_reg

@@ -150,7 +150,6 @@ module tb_seq;
   logic                          m_rel_valid;
   logic                          m_rel_ready = 1'b0;
   logic [        `PLS_TAG_W-1:0] m_rel_tag;
-  logic                          m_rel_bypass;
   logic [       `PLS_SLOT_W-1:0] m_rel_slot;
   logic [       `PLS_CORE_W-1:0] m_rel_core;
   logic                          m_rel_half;
@@ -161,6 +160,12 @@ module tb_seq;
   logic [      `PLS_FLIPS_W-1:0] s_rdone_flips = '0;
   logic                          m_rel_member;
   logic                          m_rel_fmt;
+  logic                          m_byp_valid;
+  logic                          m_byp_ready = 1'b0;
+  logic [        `PLS_TAG_W-1:0] m_byp_tag;
+  logic [       `PLS_SLOT_W-1:0] m_byp_slot;
+  logic                          m_byp_member;
+  logic                          m_byp_fmt;
   logic                          m_rbreq_valid;
   logic                          m_rbreq_ready = 1'b1;
   logic [        `PLS_TAG_W-1:0] m_rbreq_tag;
@@ -288,7 +293,6 @@ module tb_seq;
       .m_rel_valid(m_rel_valid),
       .m_rel_ready(m_rel_ready),
       .m_rel_tag(m_rel_tag),
-      .m_rel_bypass(m_rel_bypass),
       .m_rel_slot(m_rel_slot),
       .m_rel_core(m_rel_core),
       .m_rel_half(m_rel_half),
@@ -299,6 +303,12 @@ module tb_seq;
       .s_rdone_flips(s_rdone_flips),
       .m_rel_member(m_rel_member),
       .m_rel_fmt(m_rel_fmt),
+      .m_byp_valid(m_byp_valid),
+      .m_byp_ready(m_byp_ready),
+      .m_byp_tag(m_byp_tag),
+      .m_byp_slot(m_byp_slot),
+      .m_byp_member(m_byp_member),
+      .m_byp_fmt(m_byp_fmt),
       .m_rbreq_valid(m_rbreq_valid),
       .m_rbreq_ready(m_rbreq_ready),
       .m_rbreq_tag(m_rbreq_tag),
@@ -338,6 +348,7 @@ module tb_seq;
   int rd_ready_pct = 100;
   int dec_ready_pct = 100;
   int rel_ready_pct = 100;
+  int byp_ready_pct = 100;
   int count_en_pct = 100;
   int count_en_forced = -1;  // 0 or 1 forces sense_count_en
   int packet_min = 4;
@@ -1451,33 +1462,43 @@ module tb_seq;
   done_t current_release;
   int releases_seen = 0;
 
+  // A release request of either port, decoded (with its core and half) or as read.
+  function automatic void release_taken(input int tag, input bit bypass, input int slot,
+                                        input bit member, input bit fmt, input int core,
+                                        input bit half);
+    done_t release_item;
+    if (!job_active[tag] || !job_expect_rel[tag]) begin
+      fail($sformatf("tag %0d: unexpected release request", tag));
+    end else begin
+      if ((job_outcome[tag] == O_BYPASS) != bypass) fail($sformatf("tag %0d: release kind", tag));
+      if (slot != job_slot[tag]) fail($sformatf("tag %0d: release slot", tag));
+      if (member !== job_member[tag]) fail($sformatf("tag %0d: release member", tag));
+      if (fmt !== job_fmt[tag]) fail($sformatf("tag %0d: release format", tag));
+      if (job_fmt[tag]) fmt_2k_releases++;
+      if (!bypass && (core != job_core[tag] || half != job_half[tag])) begin
+        fail($sformatf("tag %0d: release core or half", tag));
+      end
+    end
+    job_expect_rel[tag] = 0;
+    releases_seen++;
+    release_item.tag = tag;
+    release_item.ready_cycle = cycle + $urandom_range(rdone_min, rdone_max);
+    if (rdone_held.exists(tag)) release_item.ready_cycle = HeldCycle;
+    releases.push_back(release_item);
+  endfunction
+
   always @(posedge clk) begin
     m_rel_ready <= ($urandom_range(99) < rel_ready_pct);
+    m_byp_ready <= (byp_ready_pct >= 100) || ($urandom_range(99) < byp_ready_pct);
     if (!rst_n) begin
       s_rdone_valid <= 1'b0;
     end else begin
       if (m_rel_valid && m_rel_ready) begin
-        automatic int tag = m_rel_tag;
-        done_t release_item;
-        automatic bit bypass = (job_outcome[tag] == O_BYPASS);
-        if (!job_active[tag] || !job_expect_rel[tag]) begin
-          fail($sformatf("tag %0d: unexpected release request", tag));
-        end else begin
-          if (m_rel_bypass != bypass) fail($sformatf("tag %0d: release kind", tag));
-          if (m_rel_slot != job_slot[tag]) fail($sformatf("tag %0d: release slot", tag));
-          if (m_rel_member !== job_member[tag]) fail($sformatf("tag %0d: release member", tag));
-          if (m_rel_fmt !== job_fmt[tag]) fail($sformatf("tag %0d: release format", tag));
-          if (job_fmt[tag]) fmt_2k_releases++;
-          if (!bypass && (m_rel_core != job_core[tag] || m_rel_half != job_half[tag])) begin
-            fail($sformatf("tag %0d: release core or half", tag));
-          end
-        end
-        job_expect_rel[tag] = 0;
-        releases_seen++;
-        release_item.tag = tag;
-        release_item.ready_cycle = cycle + $urandom_range(rdone_min, rdone_max);
-        if (rdone_held.exists(tag)) release_item.ready_cycle = HeldCycle;
-        releases.push_back(release_item);
+        release_taken(m_rel_tag, 1'b0, m_rel_slot, m_rel_member, m_rel_fmt, m_rel_core,
+                      m_rel_half);
+      end
+      if (m_byp_valid && m_byp_ready) begin
+        release_taken(m_byp_tag, 1'b1, m_byp_slot, m_byp_member, m_byp_fmt, 0, 1'b0);
       end
       if (s_rdone_valid && s_rdone_ready) begin
         automatic int tag = current_release.tag;
@@ -1828,7 +1849,8 @@ module tb_seq;
   // RESET CHECKS
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (m_fin_valid || m_rd_valid || m_dec_valid || m_rel_valid || s_new_ready || s_res_ready
+      if (m_fin_valid || m_rd_valid || m_dec_valid || m_rel_valid || m_byp_valid || s_new_ready
+          || s_res_ready
           || s_dd_ready || s_rdone_ready || hdr_resp_valid || hd_discard_valid || sticky_wr_en
           || err_no_read_id || m_rbreq_valid || m_mdone_valid || s_mstart_ready
           || s_rbdone_ready) begin
@@ -2346,6 +2368,7 @@ module tb_seq;
     rd_ready_pct = 70;
     dec_ready_pct = 60;
     rel_ready_pct = 60;
+    byp_ready_pct = 60;
     count_en_pct = 80;
     // Long enough that only lost packets time out while every channel queues behind the
     // one sense stream.
@@ -3498,12 +3521,14 @@ module tb_seq;
   // Random ladders with the soft step and rebuild over small stripes.
   task automatic test_random_ladders(input int jobs, input bit with_reset);
     automatic int submitted = 0;
+    automatic bit reset_done = 0;
     int failing[$];
     qlc_pct = 50;
     failing = '{O_ABOVE, O_NO_CONVERGE, O_RELEASE_FAIL, O_CRC_BAD};
     rd_ready_pct = 70;
     dec_ready_pct = 60;
     rel_ready_pct = 60;
+    byp_ready_pct = 60;
     rebuild_ready_pct = 70;
     count_en_pct = 80;
     cfg_read_timeout = 20000;
@@ -3513,7 +3538,7 @@ module tb_seq;
     cfg_stripe_mask = 32'h0000_0311;
     mask_change_cycle.push_back(cycle);
     mask_change_value.push_back(cfg_stripe_mask);
-    while (submitted < jobs) begin
+    while (submitted < jobs || with_reset && !reset_done && submitted < 2 * jobs) begin
       automatic int tag = $urandom_range(`PLS_TAGS - 1);
       automatic bit queued = 0;
       foreach (submit_queue[index]) queued |= (submit_queue[index].tag == tag);
@@ -3541,11 +3566,16 @@ module tb_seq;
         mask_change_cycle.push_back(cycle);
         mask_change_value.push_back(cfg_stripe_mask);
       end
-      if (with_reset && submitted == jobs / 2) begin
-        // Reset while soft reads stream and members run, then traffic again.
+      // Jobs that all end before soft reads and members run together leave nothing to wait
+      // for, so submitting goes on and the reset is tried again after the next job.
+      if (with_reset && !reset_done && submitted >= jobs / 2) begin
         // Polled, because a wait on a function call need not wake when the variables that the
         // function reads change (Verilator never wakes it).
-        while (!soft_and_member_live()) @(posedge clk);
+        while (!soft_and_member_live() && jobs_open()) @(posedge clk);
+      end
+      if (with_reset && !reset_done && submitted >= jobs / 2 && soft_and_member_live()) begin
+        // Reset while soft reads stream and members run, then traffic again.
+        reset_done = 1;
         reset_in_flight++;
         repeat ($urandom_range(0, 40)) @(posedge clk);
         rst_n <= 1'b0;
@@ -3565,6 +3595,7 @@ module tb_seq;
       end
       if ($urandom_range(999) == 0) pulse_retire($urandom_range(`PLS_TAGS - 1));
     end
+    if (with_reset && !reset_done) fail("soft reads and members never ran together for the reset");
     wait_idle(400000);
     if ((soft_reads_done > 0) != SOFT_BUILT || (members_started > 0) != REBUILD_BUILT
         || (mdones_seen > 0) != REBUILD_BUILT) begin
@@ -3583,6 +3614,12 @@ module tb_seq;
       claim_retries++;
     end
   end
+
+  function automatic bit jobs_open();
+    automatic bit busy = submit_queue.size() > 0;
+    for (int tag = 0; tag < `PLS_TAGS; tag++) busy |= job_active[tag];
+    return busy;
+  endfunction
 
   // A soft read with packets still due and a member ladder are both in flight.
   function automatic bit soft_and_member_live();
@@ -3644,8 +3681,8 @@ module tb_seq;
         clean_presented[tag] = cycle;
         clean_burst[tag] = events_waiting(1) + 1000 * events_waiting(0);
       end
-      if (m_rel_valid && m_rel_bypass && clean_presented.exists(m_rel_tag)) begin
-        automatic int tag = m_rel_tag;
+      if (m_byp_valid && clean_presented.exists(m_byp_tag)) begin
+        automatic int tag = m_byp_tag;
         automatic longint latency = cycle - clean_presented[tag];
         clean_presented.delete(tag);
         if (check_release_bound) begin
@@ -3718,6 +3755,82 @@ module tb_seq;
   endtask
 
   // ---------------------------------------------------------------------------------------
+  // RELEASES AS READ PASS HELD DECODED RELEASES
+  // A clean result taken in E0 is decided in E1 and pushed in E2, and the queue presents its
+  // head two cycles after the push, so its release as read is presented 4 cycles after the
+  // take. The decoded releases wait at m_rel all the while.
+  localparam int BypassReleaseBound = 4;
+  localparam int HeldDecoded = 2;  // tags 0 and 1
+  localparam int FirstPassing = 8;
+  localparam int Passing = 12;  // tags 8 to 19
+  bit watch_bypass = 0;
+  int bypass_order[$];  // clean results in the order they were taken
+  longint bypass_taken[$];
+  int bypass_seen = 0;
+  int bypass_latency_max = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && watch_bypass) begin
+      if (m_byp_valid && m_byp_ready) begin
+        if (bypass_order.size() == 0) begin
+          fail($sformatf("tag %0d: release as read with no clean result taken", m_byp_tag));
+        end else begin
+          automatic int tag = bypass_order.pop_front();
+          automatic longint latency = cycle - bypass_taken.pop_front();
+          bypass_seen++;
+          if (latency > bypass_latency_max) bypass_latency_max = int'(latency);
+          if (m_byp_tag != tag) begin
+            fail($sformatf("release as read of tag %0d, expected tag %0d", m_byp_tag, tag));
+          end
+          if (latency > BypassReleaseBound) begin
+            fail($sformatf("tag %0d: release as read %0d cycles after its result, bound %0d",
+                           tag, latency, BypassReleaseBound));
+          end
+          if (!m_rel_valid || m_rel_tag >= HeldDecoded) begin
+            fail($sformatf("tag %0d: no decoded release held at m_rel", tag));
+          end
+        end
+      end
+      if (s_res_valid && s_res_ready && s_res_sense == 0
+          && s_res_rid[`PLS_TAG_W-1:0] >= FirstPassing) begin
+        bypass_order.push_back(int'(s_res_rid[`PLS_TAG_W-1:0]));
+        bypass_taken.push_back(cycle);
+      end
+    end
+  end
+
+  task automatic test_byp_not_behind_decoded();
+    automatic int waited = 0;
+    packet_min = 0;
+    packet_max = 1;
+    cfg_retry_limit = 2;
+    rel_ready_pct = 0;
+    for (int tag = 0; tag < HeldDecoded; tag++) submit(tag, tag, tag % 4, '{O_DECODE_OK});
+    while (!(job_expect_rel[0] && job_expect_rel[1]) && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (8) @(posedge clk);
+    if (!m_rel_valid || m_rel_tag >= HeldDecoded) fail("no decoded release waits at m_rel");
+    watch_bypass = 1;
+    for (int tag = FirstPassing; tag < FirstPassing + Passing; tag++) begin
+      submit(tag, tag % `PLS_DIES, tag % 4, '{O_BYPASS});
+    end
+    waited = 0;
+    while (bypass_seen < Passing && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    watch_bypass = 0;
+    $display("METRIC seq_bypass_release_cycles %0d", bypass_latency_max);
+    $display("releases as read: %0d of %0d passed %0d held decoded releases, longest %0d cycles from the result, bound %0d",
+             bypass_seen, Passing, HeldDecoded, bypass_latency_max, BypassReleaseBound);
+    if (bypass_seen != Passing) fail($sformatf("%0d releases as read of %0d", bypass_seen, Passing));
+    rel_ready_pct = 100;
+    wait_idle(5000);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "decisions";
@@ -3770,6 +3883,7 @@ module tb_seq;
       "soft_step": test_soft_step();
       "formats": test_formats();
       "clean_result_wait": test_clean_result_wait();
+      "byp_not_behind_decoded": test_byp_not_behind_decoded();
       default: fail({"unknown test ", test_name});
     endcase
     repeat (50) @(posedge clk);
