@@ -29,12 +29,16 @@ module pls_release_formal #(
     input wire                   rst_n,
     input wire                   s_rel_valid,
     input wire [ `PLS_TAG_W-1:0] s_rel_tag,
-    input wire                   s_rel_bypass,
     input wire [`PLS_SLOT_W-1:0] s_rel_slot,
     input wire [`PLS_CORE_W-1:0] s_rel_core,
     input wire                   s_rel_half,
     input wire                   s_rel_member,
     input wire                   s_rel_fmt,
+    input wire                   s_byp_valid,
+    input wire [ `PLS_TAG_W-1:0] s_byp_tag,
+    input wire [`PLS_SLOT_W-1:0] s_byp_slot,
+    input wire                   s_byp_member,
+    input wire                   s_byp_fmt,
     input wire                        s_brel_valid,
     input wire [      `PLS_TAG_W-1:0] s_brel_tag,
     input wire [     `PLS_SLOT_W-1:0] s_brel_slot,
@@ -61,6 +65,7 @@ module pls_release_formal #(
   localparam integer FAIR_BOUND = 4 * (`PLS_FORMAL_INFO_COLS + `PLS_COLS) + FAIR_SLACK;
 
   wire                    s_rel_ready;
+  wire                    s_byp_ready;
   wire                        s_brel_ready;
   wire                        m_bver_valid;
   wire [      `PLS_TAG_W-1:0] m_bver_tag;
@@ -120,12 +125,17 @@ module pls_release_formal #(
       .s_rel_valid(s_rel_valid),
       .s_rel_ready(s_rel_ready),
       .s_rel_tag(s_rel_tag),
-      .s_rel_bypass(s_rel_bypass),
       .s_rel_slot(s_rel_slot),
       .s_rel_core(s_rel_core),
       .s_rel_half(s_rel_half),
       .s_rel_member(s_rel_member),
       .s_rel_fmt(s_rel_fmt),
+      .s_byp_valid(s_byp_valid),
+      .s_byp_ready(s_byp_ready),
+      .s_byp_tag(s_byp_tag),
+      .s_byp_slot(s_byp_slot),
+      .s_byp_member(s_byp_member),
+      .s_byp_fmt(s_byp_fmt),
       .s_brel_valid(s_brel_valid),
       .s_brel_ready(s_brel_ready),
       .s_brel_tag(s_brel_tag),
@@ -205,6 +215,7 @@ module pls_release_formal #(
 
   // SHADOW RELEASES
   wire                  rel_take = s_rel_valid && s_rel_ready;
+  wire                  byp_take = s_byp_valid && s_byp_ready;
   wire                  brel_take = s_brel_valid && s_brel_ready;
   wire                  bver_fail = m_bver_valid && !m_bver_pass;
   wire                  frel_take = s_frel_valid && s_frel_ready;
@@ -226,6 +237,7 @@ module pls_release_formal #(
 
   always @(posedge clk) begin
     if (rel_take) fmt_reg[s_rel_tag] <= s_rel_fmt;
+    if (byp_take) fmt_reg[s_byp_tag] <= s_byp_fmt;
     if (brel_take) fmt_reg[s_brel_tag] <= s_brel_fmt;
     if (frel_take) fmt_reg[s_frel_tag] <= s_frel_fmt;
   end
@@ -279,7 +291,12 @@ module pls_release_formal #(
         busy_reg[s_rel_tag]   <= 1'b1;
         member_reg[s_rel_tag] <= s_rel_member;
         failed_reg[s_rel_tag] <= 1'b0;
-        if (s_rel_bypass && !s_rel_member) released_reg[s_rel_tag] <= 1'b1;
+      end
+      if (byp_take) begin
+        busy_reg[s_byp_tag]   <= 1'b1;
+        member_reg[s_byp_tag] <= s_byp_member;
+        failed_reg[s_byp_tag] <= 1'b0;
+        if (!s_byp_member) released_reg[s_byp_tag] <= 1'b1;
       end
       if (brel_take) begin
         busy_reg[s_brel_tag] <= 1'b1;
@@ -302,6 +319,13 @@ module pls_release_formal #(
     if (rst_n && s_rel_valid) begin
       assume (!busy_reg[s_rel_tag] && s_rel_core < NUM_CORES);
       assume (!s_rel_member || member_reg == {`PLS_TAGS{1'b0}});
+    end
+    if (rst_n && s_byp_valid) begin
+      assume (!busy_reg[s_byp_tag]);
+      assume (!s_byp_member || member_reg == {`PLS_TAGS{1'b0}});
+      assume (!(s_rel_valid && (s_rel_tag == s_byp_tag || (s_rel_member && s_byp_member))));
+      assume (!(s_frel_valid && s_frel_tag == s_byp_tag));
+      assume (!(s_brel_valid && s_brel_tag == s_byp_tag));
     end
     if (rst_n && s_frel_valid) assume (!busy_reg[s_frel_tag] && !final_open_reg);
     if (rst_n && s_rel_valid && s_frel_valid) assume (s_rel_tag != s_frel_tag);
@@ -342,8 +366,8 @@ module pls_release_formal #(
 
   // CHECK QUEUE ORDER
   // Requests of one class taken while a request of the other class waits at its port
-  wire       decoded_waits = s_rel_valid && !s_rel_bypass && !s_rel_ready;
-  wire       decoded_take = rel_take && !s_rel_bypass;
+  wire       decoded_waits = s_rel_valid && !s_rel_ready;
+  wire       decoded_take = rel_take;
   wire       bf_waits = s_brel_valid && !s_brel_ready;
   reg  [1:0] decoded_bf_ahead_reg;
   reg  [1:0] bf_decoded_ahead_reg;
@@ -366,6 +390,15 @@ module pls_release_formal #(
   // the other class taken ahead of it.
   a_final_first :
   assert property (@(posedge clk) !(rst_n && s_frel_valid) || !(brel_take || decoded_take));
+
+  // A release as read is taken whenever the output engine has room, whatever the check queue
+  // does, and never without room.
+  a_byp_taken_on_room :
+  assert property (@(posedge clk)
+      !(rst_n && s_byp_valid && dut.u_out.bypass_can_take) || s_byp_ready);
+
+  a_byp_ready_on_room :
+  assert property (@(posedge clk) !s_byp_ready || dut.u_out.bypass_can_take);
 
   a_decoded_waits_one_bf :
   assert property (@(posedge clk) !rst_n || decoded_bf_ahead_reg <= 2'd1);
@@ -846,7 +879,7 @@ module pls_release_formal #(
         beat_count_reg[m_data_tid] <= m_data_tlast ? {`PLS_COL_W{1'b0}}
             : beat_count_reg[m_data_tid] + 1'b1;
       end
-      if (rel_take && s_rel_bypass) bypass_tag_reg[s_rel_tag] <= 1'b1;
+      if (byp_take) bypass_tag_reg[s_byp_tag] <= 1'b1;
     end
     if (pass_take) decoder_tag_reg[dut.verdict_tag] <= dut.verdict_decoder;
   end

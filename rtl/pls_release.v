@@ -10,16 +10,23 @@ module pls_release #(
     input wire clk,
     input wire rst_n,
 
-    // RELEASE REQUESTS
+    // DECODED RELEASE REQUESTS
     input  wire                   s_rel_valid,
     output wire                   s_rel_ready,
     input  wire [ `PLS_TAG_W-1:0] s_rel_tag,
-    input  wire                   s_rel_bypass,
     input  wire [`PLS_SLOT_W-1:0] s_rel_slot,
     input  wire [`PLS_CORE_W-1:0] s_rel_core,
     input  wire                   s_rel_half,
     input  wire                   s_rel_member,
     input  wire                   s_rel_fmt,
+
+    // RELEASES AS READ
+    input  wire                   s_byp_valid,
+    output wire                   s_byp_ready,
+    input  wire [ `PLS_TAG_W-1:0] s_byp_tag,
+    input  wire [`PLS_SLOT_W-1:0] s_byp_slot,
+    input  wire                   s_byp_member,
+    input  wire                   s_byp_fmt,
 
     // BF RELEASE REQUESTS
     input  wire                        s_brel_valid,
@@ -113,35 +120,35 @@ module pls_release #(
   localparam integer DECODER_W = 1 + `PLS_CORE_W + STORE_W;
   localparam integer BF_BIT = DECODER_W - 1;
 
-  // REQUEST SPLIT
-  // Ready follows the kind of the request at the port, so a bypass release never waits
-  // behind decoded codewords queued for the check engine.
+  // REQUEST PORTS
+  // A release as read has its own port, ready on room in the output engine alone, so it never
+  // waits for the check engine nor behind a decoded release.
   wire check_can_take;
   wire bypass_can_take;
   wire rel_take = s_rel_valid && s_rel_ready;
+  wire byp_take = s_byp_valid && s_byp_ready;
   wire brel_take = s_brel_valid && s_brel_ready;
   wire frel_take = s_frel_valid && s_frel_ready;
+
+  assign s_byp_ready = bypass_can_take;
 
   // CHECK QUEUE ORDER
   // The check queue takes one request a cycle, a final release first. Between a BF result and
   // a decoded codeword of the sequencer the class not taken last goes first, so neither waits
   // behind more than one request of the other.
-  wire rel_check_valid = s_rel_valid && !s_rel_bypass;
-  wire rel_check_take = rel_take && !s_rel_bypass;
-  wire check_push = frel_take || brel_take || rel_check_take;
+  wire check_push = frel_take || brel_take || rel_take;
   reg  bf_turn_reg;  // BF goes first when both wait
 
   assign s_frel_ready = check_can_take;
-  assign s_brel_ready = check_can_take && !s_frel_valid && (bf_turn_reg || !rel_check_valid);
-  assign s_rel_ready  = s_rel_bypass ? bypass_can_take
-      : check_can_take && !s_frel_valid && (!bf_turn_reg || !s_brel_valid);
+  assign s_brel_ready = check_can_take && !s_frel_valid && (bf_turn_reg || !s_rel_valid);
+  assign s_rel_ready  = check_can_take && !s_frel_valid && (!bf_turn_reg || !s_brel_valid);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       bf_turn_reg <= 1'b1;
     end else if (brel_take) begin
       bf_turn_reg <= 1'b0;
-    end else if (rel_check_take) begin
+    end else if (rel_take) begin
       bf_turn_reg <= 1'b1;
     end
   end
@@ -246,12 +253,12 @@ module pls_release #(
   ) u_out (
       .clk(clk),
       .rst_n(rst_n),
-      .bypass_push(rel_take && s_rel_bypass),
+      .bypass_push(byp_take),
       .bypass_can_take(bypass_can_take),
-      .bypass_tag(s_rel_tag),
-      .bypass_slot(s_rel_slot),
-      .bypass_member(s_rel_member),
-      .bypass_fmt(s_rel_fmt),
+      .bypass_tag(s_byp_tag),
+      .bypass_slot(s_byp_slot),
+      .bypass_member(s_byp_member),
+      .bypass_fmt(s_byp_fmt),
       .decoded_push(pass_take),
       .decoded_can_take(decoded_can_take),
       .decoded_tag(verdict_tag),

@@ -50,8 +50,7 @@ endfunction
 initial clear_release_waits();
 
 `ifndef PLS_GATE_LEVEL
-wire                  release_decoded_valid = u_dut.u_release.s_rel_valid
-    && !u_dut.u_release.s_rel_bypass;
+wire                  release_decoded_valid = u_dut.u_release.s_rel_valid;
 wire                  release_decoded_ready = u_dut.u_release.s_rel_ready;
 wire [`PLS_TAG_W-1:0] release_decoded_tag = u_dut.u_release.s_rel_tag;
 wire                  release_bf_valid = u_dut.u_release.s_brel_valid;

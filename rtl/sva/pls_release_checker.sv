@@ -12,11 +12,17 @@ module pls_release_checker #(
     input wire                        s_rel_valid,
     input wire                        s_rel_ready,
     input wire [      `PLS_TAG_W-1:0] s_rel_tag,
-    input wire                        s_rel_bypass,
     input wire [     `PLS_SLOT_W-1:0] s_rel_slot,
     input wire [     `PLS_CORE_W-1:0] s_rel_core,
     input wire                        s_rel_half,
     input wire                        s_rel_member,
+    input wire                        s_byp_valid,
+    input wire                        s_byp_ready,
+    input wire [      `PLS_TAG_W-1:0] s_byp_tag,
+    input wire [     `PLS_SLOT_W-1:0] s_byp_slot,
+    input wire                        s_byp_member,
+    input wire                        s_byp_fmt,
+    input wire                        out_bypass_can_take,
     input wire                        s_brel_valid,
     input wire                        s_brel_ready,
     input wire [      `PLS_TAG_W-1:0] s_brel_tag,
@@ -96,6 +102,7 @@ module pls_release_checker #(
   int open_count;
 
   wire rel_take = s_rel_valid && s_rel_ready;
+  wire byp_take = s_byp_valid && s_byp_ready;
   wire frel_take = s_frel_valid && s_frel_ready;
   wire rdone_take = m_rdone_valid && m_rdone_ready;
   wire fdone_take = m_fdone_valid && m_fdone_ready;
@@ -117,6 +124,9 @@ module pls_release_checker #(
     end else begin
       if (rel_take && s_rel_member) begin
         member_open[s_rel_tag] <= 1'b1;
+      end
+      if (byp_take && s_byp_member) begin
+        member_open[s_byp_tag] <= 1'b1;
       end
       if (rdone_take && member_open[m_rdone_tag]) begin
         member_open[m_rdone_tag] <= 1'b0;
@@ -145,7 +155,7 @@ module pls_release_checker #(
 
   // RESET
   a_quiet_in_reset :
-  assert property (!rst_n |-> !s_rel_ready && !m_rdone_valid && !hd_free_valid && !m_data_tvalid
+  assert property (!rst_n |-> !s_rel_ready && !s_byp_ready && !m_rdone_valid && !hd_free_valid && !m_data_tvalid
                    && !s_frel_ready && !m_fdone_valid && !acc_rd_en && !acc_xor_en
                    && !s_brel_ready && !m_bver_valid && !bf_free_valid);
 
@@ -183,14 +193,41 @@ module pls_release_checker #(
   assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && s_rel_valid && !s_rel_ready |=> $stable(
       s_rel_tag
   ) && $stable(
-      s_rel_bypass
-  ) && $stable(
       s_rel_slot
   ) && $stable(
       s_rel_core
   ) && $stable(
       s_rel_half
   ));
+
+  a_byp_valid_hold :
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && s_byp_valid && !s_byp_ready |=> s_byp_valid);
+
+  a_byp_payload_stable :
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && s_byp_valid && !s_byp_ready |=> $stable(
+      s_byp_tag
+  ) && $stable(
+      s_byp_slot
+  ) && $stable(
+      s_byp_member
+  ) && $stable(
+      s_byp_fmt
+  ));
+
+  // A release as read is taken whenever the output engine has room for it, whatever the
+  // check queue, the turn or a final release does.
+  a_byp_taken_on_room :
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) s_byp_valid && out_bypass_can_take |-> s_byp_ready);
+
+  a_byp_ready_is_room :
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) s_byp_ready == out_bypass_can_take);
+
+  c_byp_past_waiting_decoded :
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
+      byp_take && s_rel_valid && !s_rel_ready);
+
+  c_byp_and_decoded_taken :
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started) byp_take && rel_take);
 
   a_rdone_valid_hold :
   assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rst_n && m_rdone_valid && !m_rdone_ready |=> m_rdone_valid);
@@ -219,7 +256,12 @@ module pls_release_checker #(
 
   // The member report register holds one report, so members must come one at a time.
   a_one_member_at_a_time :
-  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) rel_take && s_rel_member |-> member_open == '0);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started)
+                   (rel_take && s_rel_member) || (byp_take && s_byp_member) |-> member_open == '0);
+
+  a_one_member_port :
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started)
+                   !(s_rel_valid && s_rel_member && s_byp_valid && s_byp_member));
 
   a_member_done_without_data :
   assert property (disable iff (!rst_n || !rst_n_past[0] || !started)
@@ -265,8 +307,8 @@ module pls_release_checker #(
       if (pass_take && !verdict_member) begin
         released[verdict_tag] <= 1'b1;
       end
-      if (rel_take && s_rel_bypass && !s_rel_member) begin
-        released[s_rel_tag] <= 1'b1;
+      if (byp_take && !s_byp_member) begin
+        released[s_byp_tag] <= 1'b1;
       end
     end
   end
@@ -321,6 +363,9 @@ module pls_release_checker #(
       end
       if (rel_take) begin
         bf_failed[s_rel_tag] <= 1'b0;
+      end
+      if (byp_take) begin
+        bf_failed[s_byp_tag] <= 1'b0;
       end
       if (brel_take) begin
         bf_open[s_brel_tag] <= 1'b1;
@@ -385,8 +430,8 @@ module pls_release_checker #(
   localparam integer DECODED_PASSES = 3;
   localparam integer FINAL_PASSES = 1;
 
-  wire decoded_waits = s_rel_valid && !s_rel_bypass && !s_rel_ready;
-  wire decoded_take = rel_take && !s_rel_bypass;
+  wire decoded_waits = s_rel_valid && !s_rel_ready;
+  wire decoded_take = rel_take;
   wire bf_waits = s_brel_valid && !s_brel_ready;
   wire final_waits = s_frel_valid && !s_frel_ready;
   wire check_moves = !check_held;
@@ -428,7 +473,7 @@ module pls_release_checker #(
   assert property (disable iff (!rst_n || !rst_n_past[0] || !started) s_frel_valid |-> !s_brel_ready);
 
   a_final_before_decoded :
-  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) s_frel_valid && !s_rel_bypass |-> !s_rel_ready);
+  assert property (disable iff (!rst_n || !rst_n_past[0] || !started) s_frel_valid |-> !s_rel_ready);
 
   a_bf_and_decoded_one_taken :
   assert property (disable iff (!rst_n || !rst_n_past[0] || !started) !(brel_take && decoded_take));
@@ -470,7 +515,7 @@ module pls_release_checker #(
 
   c_decoded_waits_for_bf :
   cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
-      s_rel_valid && !s_rel_bypass && s_brel_valid && !s_frel_valid && s_brel_ready);
+      s_rel_valid && s_brel_valid && !s_frel_valid && s_brel_ready);
 
   c_bf_waits_for_final :
   cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
@@ -482,7 +527,7 @@ module pls_release_checker #(
 
   c_bf_and_decoded_wait_for_final :
   cover property (@(posedge clk) disable iff (!rst_n || !rst_n_past[0] || !started)
-      s_brel_valid && s_rel_valid && !s_rel_bypass && frel_take);
+      s_brel_valid && s_rel_valid && frel_take);
 
   // FAIRNESS
   // From a bypass TLAST with another bypass packet waiting, after back-pressure held a bypass
@@ -550,8 +595,12 @@ module pls_release_checker #(
       open_decoded_bypasses <= 0;
     end else begin
       if (rel_take) begin
-        bypass_packet[s_rel_tag] <= s_rel_bypass;
+        bypass_packet[s_rel_tag] <= 1'b0;
         packet_2k[s_rel_tag] <= pls_release.s_rel_fmt;
+      end
+      if (byp_take) begin
+        bypass_packet[s_byp_tag] <= 1'b1;
+        packet_2k[s_byp_tag] <= s_byp_fmt;
       end
       if (pls_release.s_brel_valid && pls_release.s_brel_ready) begin
         packet_2k[pls_release.s_brel_tag] <= pls_release.s_brel_fmt;
@@ -727,11 +776,17 @@ bind pls_release pls_release_checker #(
     .s_rel_valid(s_rel_valid),
     .s_rel_ready(s_rel_ready),
     .s_rel_tag(s_rel_tag),
-    .s_rel_bypass(s_rel_bypass),
     .s_rel_slot(s_rel_slot),
     .s_rel_core(s_rel_core),
     .s_rel_half(s_rel_half),
     .s_rel_member(s_rel_member),
+    .s_byp_valid(s_byp_valid),
+    .s_byp_ready(s_byp_ready),
+    .s_byp_tag(s_byp_tag),
+    .s_byp_slot(s_byp_slot),
+    .s_byp_member(s_byp_member),
+    .s_byp_fmt(s_byp_fmt),
+    .out_bypass_can_take(u_out.bypass_can_take),
     .s_brel_valid(s_brel_valid),
     .s_brel_ready(s_brel_ready),
     .s_brel_tag(s_brel_tag),

@@ -16,6 +16,7 @@ module tb_release #(
   localparam int BfBuffers = `PLS_BF_BUFFERS;
   localparam int Buffers = BF_ENGINES * BfBuffers;  // index engine * BfBuffers + buffer
   localparam int BypassLatency = 6;  // release request to first beat, the architecture's Budgets
+  localparam int BypassFirstBeat = 4;  // s_byp handshake to first beat, the architecture's Release checker
   localparam int ReadLatency = 2;
   localparam int OutputAhead = 4;  // issued beats not yet out, the architecture's Release checker
   localparam int CheckLatency = 160;  // idle check engine, 157 in the same section, 3 spare
@@ -52,12 +53,17 @@ module tb_release #(
   logic                    s_rel_valid;
   logic                    s_rel_ready;
   logic [  `PLS_TAG_W-1:0] s_rel_tag;
-  logic                    s_rel_bypass;
   logic [ `PLS_SLOT_W-1:0] s_rel_slot;
   logic [ `PLS_CORE_W-1:0] s_rel_core;
   logic                    s_rel_half;
   logic                    s_rel_member;
   logic                    s_rel_fmt;
+  logic                    s_byp_valid;
+  logic                    s_byp_ready;
+  logic [  `PLS_TAG_W-1:0] s_byp_tag;
+  logic [ `PLS_SLOT_W-1:0] s_byp_slot;
+  logic                    s_byp_member;
+  logic                    s_byp_fmt;
   logic                          s_brel_valid;
   logic                          s_brel_ready;
   logic [        `PLS_TAG_W-1:0] s_brel_tag;
@@ -137,12 +143,17 @@ module tb_release #(
       .s_rel_valid(s_rel_valid),
       .s_rel_ready(s_rel_ready),
       .s_rel_tag(s_rel_tag),
-      .s_rel_bypass(s_rel_bypass),
       .s_rel_slot(s_rel_slot),
       .s_rel_core(s_rel_core),
       .s_rel_half(s_rel_half),
       .s_rel_member(s_rel_member),
       .s_rel_fmt(s_rel_fmt),
+      .s_byp_valid(s_byp_valid),
+      .s_byp_ready(s_byp_ready),
+      .s_byp_tag(s_byp_tag),
+      .s_byp_slot(s_byp_slot),
+      .s_byp_member(s_byp_member),
+      .s_byp_fmt(s_byp_fmt),
       .s_brel_valid(s_brel_valid),
       .s_brel_ready(s_brel_ready),
       .s_brel_tag(s_brel_tag),
@@ -240,7 +251,10 @@ module tb_release #(
     bit verdict;  // BF verdict seen
     bit fallback;  // failed BF result waiting to go to a core, slot still held
     bit was_bf;  // a core decode after a failed BF check
+    longint offered;  // cycle in which the request was first offered
     longint requested;  // cycle of the request handshake
+    int offer_edges;  // clock edges from the offer to the handshake, one if taken at once
+    bit exact;  // the first beat must follow the handshake by BypassFirstBeat cycles
     longint first_beat;  // cycle of the first data-out beat
     bit timed;  // first-beat latency is checked
     int word;  // model handle of a member's codeword as it is added
@@ -282,7 +296,9 @@ module tb_release #(
   int due_started = 0;  // of those, decoded packets that had not started
   longint out_cycles[OutputAhead];  // data-out cycles of the last beats, oldest first
   int stripe_tag = -1;  // tag kept for the rebuild rounds
-  bit port_busy = 1'b0;  // a request thread owns the release request port
+  bit port_busy = 1'b0;  // a request thread owns the decoded release port
+  bit byp_port_busy = 1'b0;  // a request thread owns the port of releases as read
+  int slots_kept = 0;  // slots that decoded and BF requests leave to releases as read
   int acc_expect = -1;  // model handle of the accumulator contents
   bit [Z-1:0] final_mem[Cols];  // rebuilt codeword expected on data out
   int member_count = 0;
@@ -327,6 +343,14 @@ module tb_release #(
   int open_bypass_max = 0;  // of the packets with data out always ready
   int open_checked = 0;
   int last_tag = -1;  // tag of the last release request taken
+  int last_byp_tag = -1;  // tag of the last release as read taken
+  bit fmt_bypass_only = 1'b0;  // fmt_forced applies to releases as read only
+  int exact_checked = 0;  // first beats checked against BypassFirstBeat
+  int exact_latency_max = 0;
+  int byp_offers = 0;  // releases as read offered by byp_check_queue_full
+  int byp_at_once_checked = 0;  // of those, offered with at most one other bypass packet open
+  int byp_beside_held = 0;  // of those, offered while a decoded release was held at its port
+  int byp_beside_full = 0;  // offered while a decoded or BF release was refused in its turn
   int fmt2k_percent;  // requests of 2 KiB codewords
   int reset_cycles;  // cycles of rst_n low in the reset tests
   bit next_fmt = 1'b0;  // format of the next request when fmt_forced
@@ -361,8 +385,8 @@ module tb_release #(
     return info_cols_of(jobs[tag].fmt);
   endfunction
 
-  function automatic bit pick_fmt();
-    if (fmt_forced) return next_fmt;
+  function automatic bit pick_fmt(input int kind);
+    if (fmt_forced && (!fmt_bypass_only || from_slot(kind))) return next_fmt;
     return $urandom_range(99) < fmt2k_percent;
   endfunction
 
@@ -503,7 +527,7 @@ module tb_release #(
   task automatic check_order();
     bit final_take = s_frel_valid && s_frel_ready;
     bit bf_take = s_brel_valid && s_brel_ready;
-    bit decoded_valid = s_rel_valid && !s_rel_bypass;
+    bit decoded_valid = s_rel_valid;
     bit decoded_take = decoded_valid && s_rel_ready;
 
     if (s_frel_valid && (bf_take || decoded_take))
@@ -825,6 +849,14 @@ module tb_release #(
         for (int index = 0; index < OutputAhead - 1; index++)
           out_cycles[index] = out_cycles[index+1];
         out_cycles[OutputAhead-1] = cycle;
+        if (jobs[tag].beats == 0 && jobs[tag].exact) begin
+          latency = int'(cycle - jobs[tag].requested);
+          exact_checked++;
+          if (latency > exact_latency_max) exact_latency_max = latency;
+          if (latency != BypassFirstBeat)
+            fail($sformatf("bypass tag %0d first beat %0d cycles after its handshake, expected %0d",
+                           tag, latency, BypassFirstBeat));
+        end
         if (jobs[tag].beats == 0 && jobs[tag].timed) begin
           latency = int'(cycle - jobs[tag].requested);
           for (int other = 0; other < Tags; other++) begin
@@ -1015,6 +1047,15 @@ module tb_release #(
     return -1;
   endfunction
 
+  // Slots held by releases that go through the check engine
+  function automatic int checked_slots();
+    int count = 0;
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (slot_owner[slot] >= 0 && !from_slot(jobs[slot_owner[slot]].kind)) count++;
+    end
+    return count;
+  endfunction
+
   function automatic int free_half();
     int start = $urandom_range(Halves - 1);
     for (int step = 0; step < Halves; step++) begin
@@ -1034,7 +1075,7 @@ module tb_release #(
     int cols;
     int info_cols;
     bit fmt;
-    fmt = fallback ? jobs[tag].fmt : is_member(kind) ? stripe_fmt : pick_fmt();
+    fmt = fallback ? jobs[tag].fmt : is_member(kind) ? stripe_fmt : pick_fmt(kind);
     cols = cols_of(fmt);
     info_cols = info_cols_of(fmt);
     void'(pls_cw_set_format(decoded, int'(fmt)));
@@ -1048,6 +1089,7 @@ module tb_release #(
     jobs[tag].slot = slot;
     jobs[tag].beats = 0;
     jobs[tag].timed = 0;
+    jobs[tag].exact = 0;
     jobs[tag].verdict = 0;
     jobs[tag].fallback = 0;
     slot_owner[slot] = tag;
@@ -1097,14 +1139,17 @@ module tb_release #(
   endtask
 
   // REQUEST DRIVER
-  // With now set, the caller is at a falling edge and the request goes out at once. A fallback
-  // names the tag whose BF result failed, and keeps its slot.
+  // Releases as read go to s_byp and every other release to s_rel, each port with its own
+  // thread at a time. With now set, the caller is at a falling edge and the request goes out
+  // at once. A fallback names the tag whose BF result failed, and keeps its slot.
   task automatic send_request(input int kind, input bit timed, input bit now = 1'b0,
                               input int fallback = -1);
     int tag;
     int slot;
     int half;
+    int edges = 0;
     bit first = 1'b1;
+    bit bypass = from_slot(kind);
     do begin
       if (!(now && first)) @(negedge clk);
       first = 1'b0;
@@ -1114,27 +1159,48 @@ module tb_release #(
         tag  = fallback;
         slot = jobs[fallback].slot;
       end
-      half = from_slot(kind) ? 0 : free_half();
-    end while (tag < 0 || slot < 0 || half < 0 || port_busy);
-    port_busy = 1'b1;
+      half = bypass ? 0 : free_half();
+    end while (tag < 0 || slot < 0 || half < 0 || (bypass ? byp_port_busy : port_busy)
+               || (!bypass && fallback < 0 && checked_slots() >= Slots - slots_kept));
+    if (bypass) byp_port_busy = 1'b1;
+    else port_busy = 1'b1;
     build_request(kind, tag, slot, half, fallback >= 0);
     if (fallback >= 0) fallback_count++;
-    s_rel_valid <= 1'b1;
-    s_rel_tag <= tag[`PLS_TAG_W-1:0];
-    s_rel_bypass <= from_slot(kind);
-    s_rel_member <= is_member(kind);
-    s_rel_fmt <= jobs[tag].fmt;
-    s_rel_slot <= slot[`PLS_SLOT_W-1:0];
-    s_rel_core <= jobs[tag].core[`PLS_CORE_W-1:0];
-    s_rel_half <= jobs[tag].half[0];
-    do @(posedge clk); while (!(s_rel_valid && s_rel_ready));
+    jobs[tag].offered = cycle;
     // Valid is cleared and the port freed at the handshake edge, so that a request waiting for
     // the port sets valid with the only assignment of its falling edge. Verilator applies the
     // nonblocking assignments of waiting processes in source order and would lose that set.
-    s_rel_valid <= 1'b0;
-    port_busy = 1'b0;
+    if (bypass) begin
+      s_byp_valid <= 1'b1;
+      s_byp_tag <= tag[`PLS_TAG_W-1:0];
+      s_byp_member <= is_member(kind);
+      s_byp_fmt <= jobs[tag].fmt;
+      s_byp_slot <= slot[`PLS_SLOT_W-1:0];
+      do begin
+        @(posedge clk);
+        edges++;
+      end while (!(s_byp_valid && s_byp_ready));
+      s_byp_valid <= 1'b0;
+      byp_port_busy = 1'b0;
+      last_byp_tag = tag;
+    end else begin
+      s_rel_valid <= 1'b1;
+      s_rel_tag <= tag[`PLS_TAG_W-1:0];
+      s_rel_member <= is_member(kind);
+      s_rel_fmt <= jobs[tag].fmt;
+      s_rel_slot <= slot[`PLS_SLOT_W-1:0];
+      s_rel_core <= jobs[tag].core[`PLS_CORE_W-1:0];
+      s_rel_half <= jobs[tag].half[0];
+      do begin
+        @(posedge clk);
+        edges++;
+      end while (!(s_rel_valid && s_rel_ready));
+      s_rel_valid <= 1'b0;
+      port_busy = 1'b0;
+    end
     last_tag = tag;
     jobs[tag].requested = cycle;
+    jobs[tag].offer_edges = edges;
     jobs[tag].timed = timed && kind == KindBypass && (bypass_open == 0 || newest_timed)
         && data_ready_percent == 100;
     if (kind == KindBypass) bypass_open++;
@@ -1153,7 +1219,8 @@ module tb_release #(
       tag   = free_tag();
       slot  = free_slot();
       index = free_buffer();
-    end while (tag < 0 || slot < 0 || index < 0 || bf_port_busy);
+    end while (tag < 0 || slot < 0 || index < 0 || bf_port_busy
+             || checked_slots() >= Slots - slots_kept);
     bf_port_busy = 1'b1;
     build_request(KindBf, tag, slot, index);
     bf_requests++;
@@ -1197,7 +1264,7 @@ module tb_release #(
     int tag = stripe_tag;
     wait (!jobs[tag].active);
     @(negedge clk);
-    stripe_fmt = pick_fmt();
+    stripe_fmt = pick_fmt(KindMemberDecoded);
     even = (members % 2 == 0) ^ ($urandom_range(99) < 15);
     if (acc_expect < 0) acc_expect = pls_cw_alloc();
     void'(pls_cw_set_format(acc_expect, int'(stripe_fmt)));
@@ -1225,6 +1292,7 @@ module tb_release #(
     jobs[tag].kind = KindFinal;
     jobs[tag].beats = 0;
     jobs[tag].timed = 0;
+    jobs[tag].exact = 0;
     jobs[tag].pass = pls_cw_syndrome_weight(acc_expect) == 0 && pls_cw_crc_pass(acc_expect) == 1;
     jobs[tag].flips = 0;
     jobs[tag].freed = 1;
@@ -1296,6 +1364,7 @@ module tb_release #(
     for (int half = 0; half < Halves; half++) half_owner[half] = -1;
     for (int index = 0; index < Buffers; index++) bf_owner[index] = -1;
     bf_port_busy = 1'b0;
+    byp_port_busy = 1'b0;
     bypass_open = 0;
     finish_tag  = -1;
     finish_old  = -1;
@@ -1474,6 +1543,79 @@ module tb_release #(
     if (dr22_checked == 0) fail("no bypass first beat timed while another bypass packet was open");
   endtask
 
+  // Releases as read offered as the ingest delivers clean codewords, one sense packet apart
+  // (Cols cycles before a 4 KiB codeword, `PLS_COLS_2K before a 2 KiB one), while decoded
+  // releases, and BF releases where the build has few halves, keep the check queue full and
+  // wait at s_rel. One slot stays free for the releases as read, two with 2 KiB ones among
+  // them, because a 2 KiB packet can start inside an open 4 KiB one. Each one offered with at most
+  // one other bypass packet open must be taken at once, and its first beat follows the
+  // handshake by BypassFirstBeat cycles where the interface's latency rule applies: no other
+  // bypass packet waiting to start, and for a 4 KiB codeword none open.
+  function automatic bit bypass_not_started();
+    for (int tag = 0; tag < Tags; tag++) begin
+      if (jobs[tag].active && jobs[tag].kind == KindBypass && jobs[tag].beats == 0) return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic run_byp_check_queue_full();
+    bit feeding = 1'b1;
+    longint offer;
+    fmt_forced = 1'b1;
+    fmt_bypass_only = 1'b1;
+    slots_kept = fmt2k_percent > 0 ? 2 : 1;
+    fork
+      while (feeding) send_request(KindDecoded, 1'b0);
+      while (feeding && bf_percent > 0) send_bf_request();
+      begin
+        // Full: a decoded release is refused in its turn with no final release ahead
+        while (!(s_rel_valid && !s_rel_ready && !s_frel_valid && !(s_brel_valid && bf_turn)))
+          @(negedge clk);
+        offer = cycle;
+        for (int index = 0; index < requests; index++) begin
+          int tag;
+          int open_before;
+          bit waiting_before;
+          bit fmt = $urandom_range(99) < fmt2k_percent;
+          if (index > 0) offer += fmt ? `PLS_COLS_2K : Cols;
+          while (cycle < offer) @(negedge clk);
+          open_before = bypass_open;
+          waiting_before = bypass_not_started();
+          if (s_rel_valid && !s_rel_ready && !s_frel_valid && !(s_brel_valid && bf_turn))
+            byp_beside_held++;
+          if (!s_frel_valid && ((s_rel_valid && !s_rel_ready && !(s_brel_valid && bf_turn))
+              || (s_brel_valid && !s_brel_ready && !(s_rel_valid && !bf_turn))))
+            byp_beside_full++;
+          next_fmt = fmt;
+          send_request(KindBypass, 1'b0, 1'b1);
+          tag = last_byp_tag;
+          byp_offers++;
+          if (jobs[tag].offered != offer)
+            fail($sformatf("release as read %0d offered in cycle %0d, due in %0d", index,
+                           jobs[tag].offered, offer));
+          if (open_before <= 1) begin
+            byp_at_once_checked++;
+            if (jobs[tag].offer_edges != 1)
+              fail($sformatf("tag %0d taken %0d cycles after its offer with %0d bypass open", tag,
+                             jobs[tag].offer_edges - 1, open_before));
+          end
+          if (!waiting_before && (fmt ? open_before <= 1 : open_before == 0)) jobs[tag].exact = 1;
+        end
+        feeding = 1'b0;
+        slots_kept = 0;
+      end
+    join
+    wait_drained();
+    if (byp_at_once_checked != byp_offers)
+      fail($sformatf("%0d of %0d releases as read offered with two bypass packets open",
+                     byp_offers - byp_at_once_checked, byp_offers));
+    if (exact_checked != byp_offers)
+      fail($sformatf("%0d of %0d first beats under the latency rule", exact_checked, byp_offers));
+    if (byp_beside_full < byp_offers / 2 || byp_beside_held == 0)
+      fail($sformatf("%0d of %0d releases as read offered beside a full check queue, %0d beside a held decoded release",
+                     byp_beside_full, byp_offers, byp_beside_held));
+  endtask
+
   // Decoded releases whose corrections all lie in the 16 parity columns, beside bypass packets.
   task automatic run_parity_only();
     fail_percent = 0;
@@ -1600,12 +1742,13 @@ module tb_release #(
       bf_held = 1'b0;
       rst_n <= 1'b0;
       s_rel_valid <= 1'b0;
+      s_byp_valid <= 1'b0;
       s_brel_valid <= 1'b0;
       s_frel_valid <= 1'b0;
       acc_start <= 1'b0;
       for (int hold = 0; hold < reset_cycles; hold++) begin
         @(posedge clk);
-        if (s_rel_ready || m_rdone_valid || hd_free_valid || m_data_tvalid || s_frel_ready
+        if (s_rel_ready || s_byp_ready || m_rdone_valid || hd_free_valid || m_data_tvalid || s_frel_ready
             || m_fdone_valid || acc_rd_en || acc_xor_en || s_brel_ready || m_bver_valid
             || bf_free_valid)
           fail("an output is active in reset");
@@ -1613,7 +1756,10 @@ module tb_release #(
       clear_state();
       @(negedge clk);
       rst_n <= 1'b1;
-      send_request(KindBypass, 1'b0, 1'b1);
+      fork
+        send_request(KindBypass, 1'b0, 1'b1);
+        send_request(KindDecoded, 1'b0, 1'b1);
+      join
       fork
         run_fallbacks();
       join_none
@@ -1644,12 +1790,16 @@ module tb_release #(
     clear_state();
     s_rel_valid = 1'b0;
     s_rel_tag = '0;
-    s_rel_bypass = 1'b0;
     s_rel_slot = '0;
     s_rel_core = '0;
     s_rel_half = 1'b0;
     s_rel_member = 1'b0;
     s_rel_fmt = 1'b0;
+    s_byp_valid = 1'b0;
+    s_byp_tag = '0;
+    s_byp_slot = '0;
+    s_byp_member = 1'b0;
+    s_byp_fmt = 1'b0;
     s_frel_valid = 1'b0;
     s_frel_tag = '0;
     s_frel_fmt = 1'b0;
@@ -1683,6 +1833,7 @@ module tb_release #(
           "open_wait": run_open_wait();
           "dr22": run_dr22();
           "held_order": run_held_order();
+          "byp_check_queue_full": run_byp_check_queue_full();
           default: run_mixed();
         endcase
         wait_drained();
@@ -1722,6 +1873,11 @@ module tb_release #(
       $display("METRIC release_bypass_latency_streaming_max %0d", preempt_max);
     if (dr22_checked > 0) $display("METRIC release_bypass_latency_behind_bypass_max %0d", dr22_latency_max);
     if (test_name == "held_order") $display("INFO %0d rounds in the release 1.1 order", held_rounds);
+    if (test_name == "byp_check_queue_full") begin
+      $display("METRIC release_byp_first_beat_max %0d", exact_latency_max);
+      $display("INFO %0d releases as read offered, %0d checked to be taken at once, %0d beside a full check queue, %0d beside a held decoded release, %0d first beats checked",
+               byp_offers, byp_at_once_checked, byp_beside_full, byp_beside_held, exact_checked);
+    end
     if (errors == 0) begin
       $display(
           "PASS release %s formats: %0d packets of 2 KiB sent whole, %0d 2 KiB reports (%0d pass, %0d fail), %0d bypass packets started beside another open one, %0d timed behind an open bypass packet (worst %0d cycles), %0d older bypass packets finished first",
