@@ -27,9 +27,11 @@ module tb_release #(
   localparam int BfPasses = 3;
   localparam int DecodedPasses = 3;
   localparam int TimeoutCycles = 400000;
-  // Bypass packets inside an open decoded packet with data out always ready, and the fewest
-  // decoded beats between two of them that the bound assumes (interface note, Bounded waits)
+  // Bypass packets inside an open decoded packet with data out always ready, of one size and
+  // of both, and the fewest decoded beats between two of them that the bound assumes
+  // (interface note, Bounded waits)
   localparam int OpenBypassBound = 19;
+  localparam int OpenBypassBoundMixed = 28;
   localparam int OpenGapBeats = 7;
 
   localparam longint NotTaken = 64'h0000_0100_0000_0000;  // request cycle before the handshake
@@ -340,6 +342,7 @@ module tb_release #(
   int open_tag = -1;  // decoded packet open on data out
   int open_bypasses = 0;  // bypass packets started inside it
   bit open_ready = 1'b0;  // data out ready in every cycle since its first beat
+  bit [1:0] open_sizes = 2'b00;  // formats of the decoded packet and the bypass packets in it
   int open_bypass_max = 0;  // of the packets with data out always ready
   int open_checked = 0;
   int last_tag = -1;  // tag of the last release request taken
@@ -575,20 +578,25 @@ module tb_release #(
 
   // BYPASS PACKETS INSIDE AN OPEN DECODED PACKET
   // At most OpenBypassBound bypass packets start between a decoded packet's first beat and its
-  // TLAST, when data out is ready in every cycle between them. A packet with a cycle of data out
-  // not ready is not checked.
+  // TLAST, or OpenBypassBoundMixed where the packets are not all of one size, when data out is
+  // ready in every cycle between them. A packet with a cycle of data out not ready is not
+  // checked.
   task automatic check_open_packet(input int tag);
+    int bound;
     if (jobs[tag].beats == 0) begin
       jobs[tag].first_beat = cycle;
       if (jobs[tag].kind != KindBypass) begin
         open_tag = tag;
         open_bypasses = 0;
         open_ready = 1'b1;
+        open_sizes = 2'b01 << jobs[tag].fmt;
       end else if (open_tag >= 0) begin
         open_bypasses++;
-        if (open_ready && open_bypasses > OpenBypassBound)
+        open_sizes[jobs[tag].fmt] = 1'b1;
+        bound = open_sizes == 2'b11 ? OpenBypassBoundMixed : OpenBypassBound;
+        if (open_ready && open_bypasses > bound)
           fail($sformatf("%0d bypass packets inside decoded tag %0d, bound %0d", open_bypasses,
-                         open_tag, OpenBypassBound));
+                         open_tag, bound));
       end
     end
     if (tag == open_tag && m_data_tlast) begin
