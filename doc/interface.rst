@@ -1064,8 +1064,9 @@ packets open.
 
 An error-free codeword (zero syndrome, CRC passes) of either size puts its first beat out within
 24 cycles of its last input beat when the data-out port is ready, also right behind a 4 KiB or
-2 KiB bypass packet, with a decoded packet open and with any events waiting at the sequencer,
-which takes an ingest result ahead of every other event. This holds while the finish rule is not
+2 KiB bypass packet, with a decoded packet open, with decoded releases waiting for the check
+engine and with any events waiting at the sequencer, which takes an ingest result ahead of every
+other event. This holds while the finish rule is not
 in force and data out has not been back-pressured since no bypass packet was last open or
 waiting. Its release must also find no other bypass packet waiting to start, and for a 4 KiB
 codeword no other bypass packet open. The sense port gives this for clean codewords in sequence. A bypass
@@ -1090,8 +1091,9 @@ order:
 2. a BF or a decoded release. When both wait, the kind that was not taken last goes first, and
    after reset a BF release goes first.
 
-A codeword released as read does not enter the queue and keeps the rules above. A decoded
-release waiting at the sequencer's release port holds the releases as read queued behind it.
+A codeword released as read does not enter the queue. It has a queue in the sequencer and a
+port at the release checker of its own, so it never waits for a check-engine pass nor behind a
+decoded release.
 
 In normal operation every verdict leaves the check engine before the next codeword reaches its
 last column, so each pass lasts 147 or 74 cycles. The wait of a request is the number of cycles
@@ -1286,6 +1288,10 @@ data-out, bypass       a taken bypass packet      none for a 2 KiB packet, nor f
                                                   with no other bypass packet open: its first    no finish rule in force
                                                   column is issued in the next cycle. Otherwise
                                                   the rest of the open bypass packet
+release as read        a codeword released as     no decoded release and no check-engine pass.   none
+                       read, from its ingest      It has its own queue and release port and is
+                       result to the release      presented at that port 4 cycles after its
+                       port                       ingest result is taken
 data-out, bypass       a bypass release at the    the TLAST of one of the two open bypass        none
                        release port               packets
 data-out, bypass       a taken bypass packet      the rest of the decoded packet and of the      data-out ready in every cycle
@@ -1348,13 +1354,15 @@ while the head's grant event is presented. In both cases the second member of th
 and waits for it.
 
 The ingest delivers a codeword released as read no sooner than its sense packet of 146 or 73
-beats after the previous one, and its bypass packet has 130 or 65 beats. The release unit takes
-bypass releases from the sequencer's release queue, in which a decoded release that waits at the
-port holds the releases as read behind it, so two releases can arrive closer than the ingest
-delivers them. The bound on bypass packets inside an
-open decoded packet is therefore stated for releases taken at least L + 7 cycles apart, L being
-the beats of the later packet (137 cycles before a 4 KiB packet, 72 before a 2 KiB one), and
-closer releases let more bypass packets in. Between the releases of the first and the last of n
+beats after the previous one, and its bypass packet has 130 or 65 beats. Releases as read reach
+the release unit from a queue of their own, 4 cycles after the sequencer takes their ingest
+results, and one result can wait a cycle for a lookup. With data out ready they therefore arrive
+at least 145 or 72 cycles apart, which is L + 7 cycles or more, L being the beats of the later
+packet (137 cycles before a 4 KiB packet, 72 before a 2 KiB one). Two releases arrive closer only
+when the release port has held the first while two bypass packets were open or waiting, which
+back-pressure on data out brings. The bound on bypass packets inside an open decoded packet is
+therefore stated for releases taken at least L + 7 cycles apart, and closer releases let more
+bypass packets in. Between the releases of the first and the last of n
 bypass packets that start inside a decoded packet of D beats, at least 7(n - 1) + L_n - L_1
 cycles are free of bypass beats, and the decoded packet issues a beat in each of them. So
 7(n - 1) + L_n - L_1 < D, which gives n at most 19 for packets of one size, as in release 1.1,
