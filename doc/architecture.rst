@@ -177,10 +177,10 @@ the E2 or the written row.
 Queues and sampling
 ^^^^^^^^^^^^^^^^^^^
 
-The outputs are queued: read requests 64 deep, decode and release requests 8 each, rebuild
-requests 64, member reports 4 and finish records 8. E0 stops while the finish or member-report
-queue could not take what E1 and E2 may still push, which for the finish queue is above five
-records. A finish record stays two cycles in the queue while the completion port to the job
+The outputs are queued: read requests 64 deep, decode requests, decoded releases and releases
+as read 8 each, rebuild requests 64, member reports 4 and finish records 8. E0 stops while the
+finish or member-report queue could not take what E1 and E2 may still push, which for the
+finish queue is above five records. A finish record stays two cycles in the queue while the completion port to the job
 tracker is ready, and it always is, because the tracker's completion queue has an entry for
 every tag. The finish queue therefore holds two records at most and never stops E0 in the
 block.
@@ -968,7 +968,9 @@ flip count to the sequencer. The output engine sends the information columns of 
 format (0 to 129, or 0 to 64) with the tag on TID and TUSER. The two engines work on different
 codewords at once. A codeword released as read skips the check engine, because the ingest
 checked those same bits, and may take the output from any open packet between beats (see 2 KiB
-codewords). Its first beat leaves 4 cycles after the release request. The release-done report to
+codewords). It comes from the sequencer on a queue and port of its own, so it never waits behind
+a decoded release that the check queue holds, and its first beat leaves 4 cycles after the
+release request. The release-done report to
 the sequencer and the free of the core's hard-decision half follow one cycle after the TLAST
 handshake. Both engines take the hard decisions of a core or a BF engine through an AND-OR
 select over the cores and engines that are built, so a build with fewer of them than the
@@ -1083,7 +1085,8 @@ creq             dispatch, cores         shared payload, one-hot valid: tag, slo
 cdone            cores, dispatch         tag, half, stop reason, layers run
 dd               dispatch, sequencer     tag, core, half, stop reason, layers run
 hd_discard       sequencer, cores        core, half (pulse), for a decode that did not converge
-rel              sequencer, release      tag, bypass, slot, core, half, format
+rel              sequencer, release      tag, slot, core, half, member, format of a decoded codeword
+byp              sequencer, release      tag, slot, member, format of a codeword released as read
 rdone            release, sequencer      tag, pass, flips, after the last beat's handshake or a failed
                                          check
 hd_free (pulse)  release, cores          core, half

@@ -880,8 +880,7 @@ waits longest and fail when a wait exceeds the note's bound or when the case was
 often enough. A wait is the number of cycles in which a request is offered and not taken,
 from its first offer to its handshake. Where the choice is made inside the block, the testbench reads the request ports
 of the unit that makes it, as it reads the dispatcher for the BF tests: the decoded, BF and
-final release ports of the release checker (``s_rel`` without ``s_rel_bypass``, ``s_brel``,
-``s_frel``) and the request, report and final release ports of the rebuild unit (``s_rbreq``,
+final release ports of the release checker (``s_rel``, ``s_brel``, ``s_frel``) and the request, report and final release ports of the rebuild unit (``s_rbreq``,
 ``m_rbdone``, ``m_frel``, ``s_fdone``). The scoreboard checks every completion, status and data
 packet against the model as in the other tests.
 
@@ -1128,7 +1127,7 @@ seq           seq_decisions, seq_timeout_late_packet, seq_count_enable, seq_time
               seq_first_beat_passes, seq_event_wait, seq_passed_head,
               seq_member_soft_first, seq_modes, seq_modes_no_soft, seq_soft_step,
               seq_soft_step_2, seq_clean_result_wait, seq_clean_result_wait_hard_only,
-              seq_reset_pulse, seq_reset_ladders_pulse_2k
+              seq_reset_pulse, seq_reset_ladders_pulse_2k, seq_byp_not_behind_decoded
 ingest        ingest_hard, ingest_malformed, ingest_reset, ingest_z64, ingest_back_to_back,
               ingest_soft, ingest_soft_back_to_back, ingest_soft_reset, ingest_soft_z64,
               ingest_soft_reset_z64, ingest_malformed_hard_only, ingest_soft_reset_random_init,
@@ -1148,7 +1147,8 @@ release       release_mixed, release_latency, release_fairness, release_reset, r
               release_bf, release_bf_small, release_bf_rebuild, release_bf_reset,
               release_bf_rebuild_reset, release_bf_priority, release_bf_stream,
               release_bf_stream_small, release_bf_stream_backpressure, release_open_wait,
-              release_reset_pulse, release_reset_pulse_2k
+              release_reset_pulse, release_reset_pulse_2k, release_byp_check_queue_full,
+              release_byp_check_queue_full_4k, release_byp_check_queue_full_bf
 rebuild       rebuild_directed, rebuild_directed_backpressure, rebuild_random,
               rebuild_random_small, rebuild_reset, rebuild_random_init, rebuild_unwritten,
               rebuild_unwritten_small, rebuild_done_bound, rebuild_reset_xor
@@ -1327,6 +1327,20 @@ results waiting, and in the hard-only build with up to 35 timer events. Against 
 first and ingest results last but one, every round failed, at 57 to 85 cycles. With ingest
 results first and a completion queue of four entries, one round failed at 7 cycles, because
 the queue stopped E0 for three cycles after four finish records in a row.
+
+seq_byp_not_behind_decoded holds two decoded releases at the sequencer's decoded release port
+with ready low and then delivers twelve clean results. Each release as read must appear at its
+own port within 4 cycles of its result being taken, in the order taken. Every one took 4 cycles
+(METRIC seq_bypass_release_cycles). On a copy that pushed releases as read into the decoded
+release queue, as the design did before, the test saw none of the twelve.
+
+The release_byp_check_queue_full tests keep the check queue full with decoded releases (and BF
+requests in ``_bf``) and offer releases as read on their own port at the ingest's spacing, 146
+cycles for 4 KiB and 73 for 2 KiB. Each must be taken in the cycle it is offered while at most
+one other bypass packet is open, and its first beat must leave 4 cycles after the handshake.
+Every one of 60, 40 and 60 offers met both. A decoded release was held at its port at 41 and 39
+of the offers of the first two, and the check queue was full at 39 of the offers of ``_bf``. With the release port's ready also waiting for the check queue (a copy, as
+mutant M101 plants it) the offers were taken 73 to 146 cycles late.
 
 regs_table_read_wait reads RETRY_ENTRY words 400 times while a sequencer model reads the table
 in at most every other cycle, and measures each read from its AR handshake to RVALID. It fails
