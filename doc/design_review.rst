@@ -505,6 +505,22 @@ Findings
        top_event_burst_timeout at both sizes and formats (81 to 83 cycles on the earlier
        order), top_event_burst_decode, the sequencer checker's a_result_first and
        a_result_wait_bound
+   * - F9
+     - Four core decodes end within a few cycles of each other, followed by error-free codewords
+       back to back with data out ready. The check engine takes one decoded release and its
+       queue two, and the fourth waits at the release port for up to three passes. The
+       sequencer kept decoded releases and releases as read in one queue, so a release as read
+       behind that decoded release waited with it: the first beat came 47 to 94 cycles after the
+       last sense beat, and the finish rule then held the 4 KiB codewords behind it up to 526
+       cycles.
+     - major
+     - Releases as read have a queue in the sequencer and a port at the release checker of
+       their own, ready on room in the output engine alone, so they never wait for a check-engine
+       pass nor behind a decoded release.
+     - top_release_hol, top_release_hol_2k and top_release_hol_vary_1 to _3 (all fail on the
+       shared queue), seq_byp_not_behind_decoded (fails on a copy with the shared queue),
+       release_byp_check_queue_full and its ``_4k`` and ``_bf`` forms, the sequencer checker's
+       a_byp_not_held, the release checker's a_byp_taken_on_room, mutant rows M99 to M102
    * - T4
      - A CONTROL write clears or sets ENABLE while a descriptor is presented in the cycle in which
        the write takes effect. The register file passed ENABLE, SYN_CEILING, ERASED_THRESHOLD,

@@ -289,6 +289,19 @@ top_event_burst_decode      an error-free codeword right behind another, ending 
                             it measured at the ports (a lone offset that the TLAST handshake
                             jumps over is logged): first beat within 24 cycles, at Z = 64 with
                             four cores, 4 KiB and 2 KiB (``_2k``)
+top_release_hol             four hard decodes, one per core, whose page is drawn until the model
+                            decodes it in the layer count that makes the four end within 32 cycles
+                            (the cycles per layer, a decode's fixed part and the sense spacing
+                            are measured first), then 16 error-free codewords back to back, one
+                            of them with its last sense beat while the fourth decoded release
+                            waits for the check engine: every clean first beat within 24 cycles,
+                            and the run fails unless the decodes ended together and the third
+                            decoded packet started more than a check pass after the last end; at
+                            Z = 256 with four cores, 4 KiB and 2 KiB (``_2k``), and with the
+                            clean codeword and its place in the wait drawn from the seed
+                            (``_vary_1`` to ``_3``). On the shared release queue all five failed,
+                            the first held codeword at 47 to 94 cycles and 4 KiB codewords after
+                            it at up to 526; now the worst is 15
 =========================== ========================================================================
 
 Reset and random start
