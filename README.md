@@ -172,6 +172,7 @@ requirements give none.
 |---|---|---|---|---|
 | error-free codeword, last input beat to first output beat | at most 24 cycles | 15 cycles, idle and with decoded packets streaming | `make test` (top_bypass_latency) | this |
 | error-free codeword whose TLAST comes in the cycle in which 40 reads reach READ_TIMEOUT, both sizes, Z = 256 with four cores and Z = 64 with one | at most 24 cycles | within 24 (81 to 83 cycles on the event order before this revision) | `make test` (top_event_burst_timeout*) | this |
+| error-free codewords back to back while four core decodes end together and a decoded release waits for the check engine, Z = 256 with four cores, 4 KiB and 2 KiB | at most 24 cycles | 15 cycles in all five runs (47 to 94 cycles for the first held codeword, and up to 526 for 4 KiB codewords behind it, with one release queue before this revision) | `make test` (top_release_hol*) | this |
 | user data throughput, four cores alone (BF_ENABLE 0), hard reads at raw BER 1e-3, 256 codewords | at least 6 GB/s | 9.28 GB/s | `make test` (top_throughput) | this |
 | user data throughput with the BF tier on, hard reads at raw BER 1e-3, 256 codewords | at least 11 GB/s | 11.99 (256 BF decodes, 2 fallbacks) GB/s | `make test` (top_bf_throughput) | this |
 | 2 KiB error-free codeword, last input beat to first output beat, data out not back-pressured | at most 24 cycles, also right behind a clean 4 KiB bypass packet with a decoded packet open | 15 cycles, alone and in 127 rounds of a clean 2 KiB codeword behind a clean 4 KiB one with a decoded packet open (two bypass packets and a decoded one open at once twice) | `make test` (top_fmt_latency) | this |
@@ -294,9 +295,10 @@ failing.
   bounds the requests taken ahead of a waiting release, not the cycles.
 - The output engine's bound of 19 bypass packets inside an open decoded packet holds for bypass
   releases taken at least 137 cycles apart, as the specification now states. The ingest delivers
-  them at most once per 146 sense beats, but a decoded release that waits at the sequencer's
-  release port holds the releases as read behind it and can bring two releases closer, and a copy of `release_open_wait` with releases 136
-  cycles apart let 20 and 21 in. No top-level test has brought releases that close (at most 6
+  them at most once per 146 sense beats, and releases as read have their own queue and port, so
+  with data out ready they arrive at least 145 cycles apart. Only a release that the release
+  port held under back-pressure lets the next one closer, and a copy of `release_open_wait` with
+  releases 136 cycles apart let 20 and 21 in. No top-level test has brought releases that close (at most 6
   seen), and the release checker asserts 19 in every test with data out ready. With both sizes
   the bound is 28 (specification), and no test reaches it. The sequencer's
   512-cycle event bound is asserted in every test, and the heaviest case driven
@@ -306,14 +308,6 @@ failing.
   members-first select put back it still finds no error. At three tags, one job slot and two
   members it failed that select after 83 steps, but that size needs more than the five minutes
   of `make model`. The corner is covered by `seq_passed_head` and the `pls_seq_wait` proof.
-- A timed-out read whose timer meets others ends its job within 16 cycles plus 2 for each other
-  READ_ERROR ending meanwhile, at most 142 cycles, rather than the 16 cycles stated before
-  (`seq_timeout_together`, 85 measured). The sequencer takes ingest results ahead of timer
-  events, and each result taken during the wait costs the timer event a cycle. The tests leave
-  one cycle of the 16 unused (every seq unit test passes with 15, one fails with 14), which
-  covers one result. Two results during one wait need a wait of over 73 cycles, so at least 29
-  other reads ending meanwhile, and that the allowance of two cycles for each of them then
-  leaves room is argued from the timer scan, not proved or tested at its limit.
 - At raw BER 4e-3 only about 4% of hard pages are at or below BF_WEIGHT_LIMIT, so the 95%
   throughput test there (10 BF decodes of 256) says little about the tier.
 - A BF engine holds about 22,000 flops at full size, mostly the 16 x Z pipeline registers of
@@ -418,18 +412,20 @@ failing.
   of sense 0, which is exact only when that sense was well formed.
 - The C model addresses its NAND pages with the whole codeword index that a test gives, while
   read requests carry three bits of it.
-- A release as read waits in the sequencer's one release queue behind a decoded release, and
-  the release checker holds a decoded release while its check queue is full, for up to three
-  check-engine passes. An error-free codeword released right behind such a decoded release
-  therefore misses its 24 cycles, which the latency rule of the specification does not allow.
-  This was found by reasoning. A top-level test of BF traffic with clean pages among it (38 clean
-  codewords, decoded waits of up to 284 cycles) met no such case, and no test shows it. The mend
-  is a queue and a release port of their own for releases as read.
-- The READ_ERROR bound of Read timeout is kept with ingest results taken ahead of timer events,
-  each costing a waiting timer event one cycle. The sequencer unit tests pass with 15 cycles in
-  place of the bound's 16, so one result is covered. Two results in one wait need a wait of over
-  73 cycles and so at least 29 other reads ending meanwhile, and that the two cycles allowed for
-  each of them leave room then is argued from the timer scan, not proved or tested at the limit.
+- The READ_ERROR bound of Read timeout may be missed by one cycle when an ingest result is
+  taken during the wait. At the top level, a lone lost read of a job's own ladder with nothing
+  else in flight completed 9 to 16 cycles after its count reached READ_TIMEOUT over the eight
+  phases of the timer scan (READ_TIMEOUT 3000 to 3007, a probe run on a copy of
+  `top_rebuild_member_fail`), so at the worst phase no cycle of the 16 is left for the cycle that
+  an ingest result taken ahead of the timer event costs. The sequencer unit tests count to the
+  sequencer's completion output, two cycles ahead of the completion port, and pass with 15 in
+  place of 16. No test drives a result into the wait at the worst phase, and the specification
+  still states 16. Two results in one wait need a wait of over 73 cycles and so at least 29 other
+  reads ending meanwhile, and that the two cycles allowed for each of them leave room then is
+  argued from the timer scan, not proved or tested at the limit.
+- A timed-out member read ends its job 6 cycles later than a read of the job's own ladder, through
+  the member report and the rebuild done event: 15 to 22 cycles over the eight scan phases in the
+  same probe. The specification gives 22, and no committed test checks it.
 - From a power-up with every register unknown (four-state X rather than random values) and one
   cycle of reset, two of eight jobs of a trial run never completed and assertions failed in every
   cycle. The tests start from random two-state values, which pass, and whether that run shows
