@@ -588,5 +588,6 @@ module pls_tb #(
   `include "pls_tb_tests_sticky.svh"
   `include "pls_tb_tests_fmt2k.svh"
   `include "pls_tb_tests_event_burst.svh"
+  `include "pls_tb_tests_release_hol_bf.svh"
 
 endmodule

@@ -1738,6 +1738,7 @@ initial begin
     "fmt_ladder": fork test_fmt_ladder(); join
     "event_burst_timeout": fork test_event_burst_timeout(); join
     "event_burst_decode": fork test_event_burst_decode(); join
+    "release_hol_bf": fork test_release_hol_bf(); join
     "mixed": begin
       data_ready_pct = 70;
       cpl_ready_pct = 60;
