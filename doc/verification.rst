@@ -302,6 +302,13 @@ top_release_hol             four hard decodes, one per core, whose page is drawn
                             (``_vary_1`` to ``_3``). On the shared release queue all five failed,
                             the first held codeword at 47 to 94 cycles and 4 KiB codewords after
                             it at up to 526; now the worst is 15
+top_release_hol_bf          the same aim at Z = 64 with one core and one BF engine, BF on: BF pages
+                            of the model's iteration counts and core pages above a lowered
+                            BF_WEIGHT_LIMIT, then clean codewords whose sense packets are held and
+                            sent at gaps swept over one packet; a round counts only when a decoded
+                            release waits 10 cycles or more at the release checker with a clean
+                            last sense beat inside the wait, 4 KiB and 2 KiB (``_2k``) (known
+                            issue: no round reaches the case)
 =========================== ========================================================================
 
 Reset and random start

@@ -412,6 +412,14 @@ failing.
   of sense 0, which is exact only when that sense was well formed.
 - The C model addresses its NAND pages with the whole codeword index that a test gives, while
   read requests carry three bits of it.
+- `top_release_hol_bf` and `top_release_hol_bf_2k` fail because they never reach their case: on
+  the build with one core and one BF engine no decoded release waited at the release checker in
+  about 530 planned rounds (and none on the four-core Z = 64 build in a trial run). A check pass
+  takes 147 cycles, a core decode about 400 and back-to-back BF results at least 121, and the
+  eight slots cannot hold the backlog that three BF results in the check engine at once would
+  need, so the case may be out of reach on that build; this is argued, not proved. The clean
+  codewords of every round left within 15 cycles. The four-core tests at Z = 256
+  (`top_release_hol*`) reach the case.
 - The READ_ERROR bound of Read timeout may be missed by one cycle when an ingest result is
   taken during the wait. At the top level, a lone lost read of a job's own ladder with nothing
   else in flight completed 9 to 16 cycles after its count reached READ_TIMEOUT over the eight
