@@ -417,7 +417,7 @@ failing.
   about 530 planned rounds (and none on the four-core Z = 64 build in a trial run). A check pass
   takes 147 cycles, a core decode about 400 and back-to-back BF results at least 121, and the
   eight slots cannot hold the backlog that three BF results in the check engine at once would
-  need, so the case may be out of reach on that build; this is argued, not proved. The clean
+  need, so the case may be out of reach on that build. This is argued, not proved. The clean
   codewords of every round left within 15 cycles. The four-core tests at Z = 256
   (`top_release_hol*`) reach the case.
 - The READ_ERROR bound of Read timeout may be missed by one cycle when an ingest result is
