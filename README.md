@@ -165,8 +165,9 @@ known issues). This revision adds about 1,200 CPU-s of tests to it.
 
 Each figure below was measured by the make target named with it, on the revision in the last
 column. "This" is this revision, measured in the two-core CI runs above or by the target run
-alone. Targets are the requirements' figures, or the architecture's budgets where the
-requirements give none.
+alone. The C model and the Murphi models have not changed since e451e2b, on which `make fer` and
+`make model` last ran. Targets are the requirements' figures, or the architecture's budgets where
+the requirements give none.
 
 | figure | target | measured | measured by | revision |
 |---|---|---|---|---|
@@ -182,18 +183,18 @@ requirements give none.
 | throughput with BF on against BF off, hard reads at raw BER 4e-3, 256 codewords | at least 95% | 103.4% (4.68 against 4.53 GB/s) | `make test` (top_bf_throughput_4e3) | this |
 | user data throughput with every job on a QLC class, hard reads at raw BER 1e-3, 256 codewords | at least 6 GB/s on the cores alone, at least 11 GB/s with BF on | 9.25 GB/s and 11.95 GB/s | `make test` (top_qlc_throughput_cores, top_qlc_throughput_bf) | this |
 | RTL against the model, TLC and QLC jobs mixed, QLC pages with retention shift on the model channel | every read request (fifteen offsets and the mode), status, step, read count and released bit on 64 jobs | every one on 64 jobs at Z = 256 (551 reads, 62 OK and 2 UNCORRECTABLE) | `make test` (top_qlc_mixed) | this |
-| QLC pages at the model's end-of-life shift, C model, 2,000 pages, sticky entry 0 | the sticky read fails on most pages, at least 99% recovered without rebuild | the sticky read fails on 100%, 100% recovered by the retry walk (mean 15.88 reads), none released wrong | `make fer` | this |
-| QLC soft reads at raw BER 8e-3 of the centre sense, SOFT_DELTA_QLC at reset (2), C model, 2,000 pages | at least 99% within 20 iterations, fixed-point failures at most 1.5 times floating point | 100% (mean 2.89 iterations), 0 against 0; at the TLC step of 6 the same pages decode 0% | `make fer` | this |
-| QLC ladder where the walk leaves pages undecoded (end-of-life shift, noise 115%), C model, 2,000 pages | the soft read rescues pages, none released wrong | the walk recovers 1,201, the soft read rescues the other 799, none released wrong | `make fer` | this |
+| QLC pages at the model's end-of-life shift, C model, 2,000 pages, sticky entry 0 | the sticky read fails on most pages, at least 99% recovered without rebuild | the sticky read fails on 100%, 100% recovered by the retry walk (mean 15.88 reads), none released wrong | `make fer` | e451e2b |
+| QLC soft reads at raw BER 8e-3 of the centre sense, SOFT_DELTA_QLC at reset (2), C model, 2,000 pages | at least 99% within 20 iterations, fixed-point failures at most 1.5 times floating point | 100% (mean 2.89 iterations), 0 against 0; at the TLC step of 6 the same pages decode 0% | `make fer` | e451e2b |
+| QLC ladder where the walk leaves pages undecoded (end-of-life shift, noise 115%), C model, 2,000 pages | the soft read rescues pages, none released wrong | the walk recovers 1,201, the soft read rescues the other 799, none released wrong | `make fer` | e451e2b |
 | RTL against the model, QLC soft reads on pages of the model's channel | every bit, status, step and read count | every one on 64 jobs at Z = 256 (raw BER about 8e-3 of the centre sense, half at the end-of-life shift) | `make test` (top_qlc_soft_decode) | this |
 | RTL against the bit-exact model with BF on, hard reads | every bit, BF iteration count and fallback on 64 codewords | every one on 64 codewords at raw BER 1e-3 (64 BF decodes) and 3e-3 (58 BF decodes, 4 fallbacks) (Z = 256) | `make test` (top_bf_decode_ber1e3, top_bf_decode_ber3e3) | this |
-| hard reads at raw BER 4e-3, decoded within 20 iterations, 2,000 codewords | at least 99% | 100% (mean 5.59 iterations) | `make fer` | this |
-| soft reads at raw BER 8e-3 of the centre sense on the model's two-level channel (bits at +32 and -32 DAC steps with Gaussian noise that gives the centre sense that raw BER, senses at the reset SOFT_DELTA, the reset LLR table), against floating-point layered offset min-sum with its own offset, within 20 iterations, 2,000 codewords | at least 99% | 100% (mean 2.93 iterations) | `make fer` | this |
-| fixed-point failures against floating-point min-sum at those two points | at most 1.5 times | 0 against 0 at both | `make fer` | this |
-| mean iterations, hard reads at raw BER 1e-3 | below 4.3 (throughput budget) | 2.64 | `make fer` | this |
-| 2 KiB codewords, C model, 2,000 codewords: hard reads at raw BER 4e-3 and soft reads at 8e-3 on the model's two-level channel (bits at +32 and -32 DAC steps with Gaussian noise that gives the centre sense that raw BER, senses at the reset SOFT_DELTA, the reset LLR table), against floating-point layered offset min-sum with its own offset, within 20 iterations | at least 99% each, fixed-point failures at most 1.5 times floating point | 100% at both (mean 5.71 and 2.78 iterations), 0 against 0 at both; at the harder hard point of 8e-3 345 against 278 (1.24) | `make fer` | this |
-| 2 KiB codewords, BF engine alone in the C model, hard reads at raw BER 1e-3, 2,000 codewords | at least 99% | 99.75% (mean 93.3 engine cycles) | `make fer` | this |
-| 2 KiB codewords, mean iterations at raw BER 1e-3 | below 4.2 (architecture), below 3.67 with the 159-cycle iteration | 2.53 | `make fer` | this |
+| hard reads at raw BER 4e-3, decoded within 20 iterations, 2,000 codewords | at least 99% | 100% (mean 5.59 iterations) | `make fer` | e451e2b |
+| soft reads at raw BER 8e-3 of the centre sense on the model's two-level channel (bits at +32 and -32 DAC steps with Gaussian noise that gives the centre sense that raw BER, senses at the reset SOFT_DELTA, the reset LLR table), against floating-point layered offset min-sum with its own offset, within 20 iterations, 2,000 codewords | at least 99% | 100% (mean 2.93 iterations) | `make fer` | e451e2b |
+| fixed-point failures against floating-point min-sum at those two points | at most 1.5 times | 0 against 0 at both | `make fer` | e451e2b |
+| mean iterations, hard reads at raw BER 1e-3 | below 4.3 (throughput budget) | 2.64 | `make fer` | e451e2b |
+| 2 KiB codewords, C model, 2,000 codewords: hard reads at raw BER 4e-3 and soft reads at 8e-3 on the model's two-level channel (bits at +32 and -32 DAC steps with Gaussian noise that gives the centre sense that raw BER, senses at the reset SOFT_DELTA, the reset LLR table), against floating-point layered offset min-sum with its own offset, within 20 iterations | at least 99% each, fixed-point failures at most 1.5 times floating point | 100% at both (mean 5.71 and 2.78 iterations), 0 against 0 at both; at the harder hard point of 8e-3 345 against 278 (1.24) | `make fer` | e451e2b |
+| 2 KiB codewords, BF engine alone in the C model, hard reads at raw BER 1e-3, 2,000 codewords | at least 99% | 99.75% (mean 93.3 engine cycles) | `make fer` | e451e2b |
+| 2 KiB codewords, mean iterations at raw BER 1e-3 | below 4.2 (architecture), below 3.67 with the 159-cycle iteration | 2.53 | `make fer` | e451e2b |
 | 2 KiB base matrix | 8 x 73, information columns of weight 4, girth at least 6 | proved at Z = 256 and Z = 64 by the generator and checked again by the model's code test; consecutive layers share two information columns and one parity column (see the known issues) | `make test` (model_code_table_check, model_code_test) | this |
 | 2 KiB core cycles per codeword at raw BER 1e-3 | at most 614 (budget per core) | 430.9 (2.52 iterations, 159 cycles per iteration, no hazard stall) | `make test` (core_budget_2k_z256) | this |
 | RTL against the bit-exact model, 2 KiB codewords | every bit on 64 codewords, hard at 1e-3 and 4e-3, soft at 8e-3, BF on at 1e-3 | every bit on 64 codewords at each point (Z = 256) | `make test` (top_fmt_decode_ber1e3, top_fmt_decode_ber4e3, top_fmt_soft_decode_z256, top_fmt_bf_decode_ber1e3) | this |
@@ -216,19 +217,18 @@ requirements give none.
 | formal proofs at small sizes | every proof decided, each within a third of its 600 s limit under CI load | 17 of 17 proved unbounded, the longest in 42 and 34 s in the two-core runs | `make formal` (in `make checks`) | this |
 | one-line RTL faults | at least 30, at most two waived | 86 of 90 rows caught, 2 proved equivalent (M91, M93), 2 waived (M05, M45) | `make mutants` (rows run alone while they were drawn) | this |
 | the three file splits (min-sum core, sequencer, register file) against the files before them | proved equal | pls_seq and pls_regs proved from power-up on all four builds, pls_core proved after one reset cycle at full size and from power-up with its unchanged submodules as boxes | `make eq-rtl` | the split revisions |
-| Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.77 M states in 140 s and 3.86 M states in 125 s, on a machine loaded with other work | `make model` | this |
-| full-size synthesis with two BF engines, ASAP7 slow corner, layout estimate | 450 MHz (2,220 ps) with no negative slack, aiming at 110 ps of margin | met with 3 ps (latest path: a core's phase-2 shift register to the coarse stage of its restore rotator), 2.23 M cells | `make synth` | this |
-| the same at 2,110 ps, the 110 ps aim | no negative slack | met with 8 ps, 2.24 M cells | `make synth SYNTH_SDC=syn/pls_ldpc_margin.sdc` | this |
-| reduced build (Z = 64, one core, one BF engine, every feature) laid out and routed | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met: 517,164 of 517,164 nets routed, no DRC violation; WC setup +184.2 ps, WC hold +32.9 ps, BC setup +987.3 ps, BC hold +12.0 ps; the reset register's fan-out timed at both corners (worst +176.5 ps hold at WC, +94.0 ps at BC); 506,362 cells (67,468 um²), 90 RAM macros (65,474 um²), die 567.8 x 567.8 um; layout 1,911 s | `make pnr` (`pnr-layout`, `pnr-check`) | this |
-| equivalence of the routed netlist with the RTL | proved | proved in two links: the routed netlist equal to the synthesized one, register by register (37 s), and each of the 13 synthesized units and the top's own logic, the units as boxes at their pins, equal to its RTL with X not taken as don't-care (1 to 108 s each, 120 s in all) | `make pnr` (`pnr-eq`) | this |
+| Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.77 M states in 140 s and 3.86 M states in 125 s, on a machine loaded with other work | `make model` | e451e2b |
+| full-size synthesis with two BF engines, ASAP7 slow corner, layout estimate | 450 MHz (2,220 ps) with no negative slack, aiming at 110 ps of margin | met with 29 ps (latest path: a core's phase-2 shift register to the coarse stage of its restore rotator), 2.24 M cells | `make synth` | this |
+| the same at 2,110 ps, the 110 ps aim | no negative slack | met with 2 ps (latest path: a BF engine's fine rotation stage to its syndrome unit), 2.23 M cells | `make synth SYNTH_SDC=syn/pls_ldpc_margin.sdc` | this |
+| reduced build (Z = 64, one core, one BF engine, every feature) laid out and routed | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met: 507,238 of 507,238 nets routed, no DRC violation; WC setup +191.8 ps, WC hold +43.9 ps, BC setup +967.1 ps, BC hold +8.2 ps; the reset register's fan-out timed at both corners (worst +215.4 ps hold at WC, +112.0 ps at BC); 496,432 cells (67,161 um²), 90 RAM macros (65,474 um²), die 567.8 x 567.8 um; layout 620 s | `make pnr` (`pnr-layout`, `pnr-check`) | this |
+| equivalence of the routed netlist with the RTL | proved | proved in two links: the routed netlist equal to the synthesized one, register by register (19 s), and each of the 13 synthesized units and the top's own logic, the units as boxes at their pins, equal to its RTL with X not taken as don't-care (1 to 51 s each, 61 s in all on three threads) | `make pnr` (`pnr-eq`) | this |
 | synthesized netlist in the simulator from X | one top-level test bit-exact, every control output known after reset | top_backpressure with 32 codewords bit-exact, every valid, ready and interrupt output known in all 29,432 cycles after reset | `make pnr` (`gate`) | this |
-| bit-flipping engine alone in the C model, hard reads at raw BER 1e-3, 2,000 codewords | at least 99% decoded, mean engine time at most 300 cycles | 99.60%, 162.4 cycles (mean 2.17 iterations) | `make fer` | this |
+| bit-flipping engine alone in the C model, hard reads at raw BER 1e-3, 2,000 codewords | at least 99% decoded, mean engine time at most 300 cycles | 99.60%, 162.4 cycles (mean 2.17 iterations) | `make fer` | e451e2b |
 
-On this revision, `make pnr PNR_THREADS=3` ran whole on the eight-core machine beside the other
-runs in 2,381 s: synthesis 271 s (435,708 cells, 87 ps to spare by the layout estimate), layout
-1,911 s, the equivalence jobs 120 s and the gate-level test 79 s. `make synth` and the margin
-run took about 25 minutes each beside the layout, and `make fer` ran on two threads of the
-loaded machine, with 23 of 23 required points met. `make model` took about 5 minutes.
+On this revision, `make pnr PNR_THREADS=3` ran whole on an eight-core AMD EPYC machine beside
+the test runs in 774 s: synthesis 51 s (435,553 cells, 143 ps to spare by the layout estimate),
+layout 620 s, the equivalence jobs 61 s and the gate-level test 40 s. `make synth` and the margin
+run took about 5 minutes each on four threads (peak memory 7.1 GB each).
 
 Because the fixed-point and floating-point decoders both have no failure at the two required
 points, `make fer` also runs harder points: hard reads at raw BER 8e-3 give a ratio of 1.45
@@ -251,8 +251,8 @@ figures are in the tables above. Its verdict and the revision on which it was ru
 | `make coverage` | passes | this |
 | `make formal` | passes | this |
 | `make mutants` | passes, with two rows waived | this |
-| `make model` | passes | this |
-| `make fer` | every required point met | this |
+| `make model` | passes | e451e2b |
+| `make fer` | every required point met | e451e2b |
 | `make synth` | 450 MHz met by the layout estimate, and the 110 ps aim met in the run with the margin constraints | this |
 | `make pnr` | passes whole: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, equivalence proved, gate-level test from X passes | this |
 
