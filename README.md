@@ -172,7 +172,7 @@ the requirements give none.
 | figure | target | measured | measured by | revision |
 |---|---|---|---|---|
 | error-free codeword, last input beat to first output beat | at most 24 cycles | 15 cycles, idle and with decoded packets streaming | `make test` (top_bypass_latency) | this |
-| error-free codeword whose TLAST comes in the cycle in which 40 reads reach READ_TIMEOUT, both sizes, Z = 256 with four cores and Z = 64 with one | at most 24 cycles | within 24 (81 to 83 cycles on the event order before this revision) | `make test` (top_event_burst_timeout*) | this |
+| error-free codeword whose TLAST comes in the cycle in which 40 reads reach READ_TIMEOUT, both sizes, Z = 256 with four cores and Z = 64 with one | at most 24 cycles | within 24 | `make test` (top_event_burst_timeout*) | this |
 | error-free codewords back to back while four core decodes end together and a decoded release waits for the check engine, Z = 256 with four cores, 4 KiB and 2 KiB | at most 24 cycles | 15 cycles in all five runs | `make test` (top_release_hol*) | this |
 | user data throughput, four cores alone (BF_ENABLE 0), hard reads at raw BER 1e-3, 256 codewords | at least 6 GB/s | 9.28 GB/s | `make test` (top_throughput) | this |
 | user data throughput with the BF tier on, hard reads at raw BER 1e-3, 256 codewords | at least 11 GB/s | 11.99 (256 BF decodes, 2 fallbacks) GB/s | `make test` (top_bf_throughput) | this |
