@@ -420,6 +420,11 @@ failing.
   need, so the case may be out of reach on that build. This is argued, not proved. The clean
   codewords of every round left within 15 cycles. The four-core tests at Z = 256
   (`top_release_hol*`) reach the case.
+- The release checker's one release-done register serves last-beat reports, member reports and
+  failed checks. A failed check or a member report that takes it a cycle before a decoded last
+  beat reaches the head of the beat FIFO holds that beat a cycle, and the bypass beats behind it
+  with it, so a clean first beat could come 5 cycles after its release request in place of 4.
+  Found by reading the design; no test has shown it in about 6,000 first beats checked.
 - The READ_ERROR bound of Read timeout may be missed by one cycle when an ingest result is
   taken during the wait. At the top level, a lone lost read of a job's own ladder with nothing
   else in flight completed 9 to 16 cycles after its count reached READ_TIMEOUT over the eight
