@@ -145,21 +145,22 @@ list, which `make coverage-select` chooses from a run of every test so that they
 branch and cover point that all the tests hit (see the test plan). Each step prints its wall and
 CPU time, and the run ends with the test count. On clean clones with an empty HOME:
 
-| step | this revision, six cores | revision 2b8e48c, two cores |
+| step | this revision, eight cores of an AMD EPYC host | revision 2b8e48c, two cores of a 2.0 GHz Intel Xeon host |
 |---|---|---|
-| `make checks`: lint, elab, 17 proofs | 187 s, 511 CPU-s | 315 s, 619 CPU-s |
-| `make test` | 1,907 s, 7,388 CPU-s | 4,539 s, 9,042 CPU-s |
-| `make coverage`: 37 tests on 16 testbenches | 762 s, 3,539 CPU-s | 2,540 s, 4,142 CPU-s |
-| `make mutants`: 90 rows | 584 s, 1,842 CPU-s | 639 s, 1,247 CPU-s (88 rows) |
-| whole run | 3,449 s | 8,046 s |
+| `make checks`: lint, elab, 17 proofs | 54 s, 307 CPU-s | 315 s, 619 CPU-s |
+| `make test` | 579 s, 4,594 CPU-s | 4,539 s, 9,042 CPU-s |
+| `make coverage`: 37 tests on 16 testbenches | 438 s, 2,322 CPU-s | 2,540 s, 4,142 CPU-s |
+| `make mutants`: 94 rows | 262 s, 928 CPU-s | 639 s, 1,247 CPU-s (88 rows) |
+| whole run | 1,337 s | 8,046 s |
 
-Both runs were made on clean clones with an empty HOME on an eight-core Intel Xeon at 2.0 GHz.
-The run of this revision ran on six of the cores with `JOBS=5`, beside full-size synthesis, the
-layout and `make fer`, and ended with exit status 0 (570 passed, 0 failed). The two-core run was
-made on the revision before the changes of this one, confined with `taskset` to two cores that
-no other process used, and ended with exit status 0 (519 passed). At 134 minutes it is over the
-two-core aim of 100 minutes on a host of this speed and over the 120-minute CI limit (see the
-known issues). This revision adds about 1,200 CPU-s of tests to it.
+Both runs were made on clean clones with an empty HOME. The run of this revision had the
+eight-core machine to itself and ended with exit status 0 (579 passed, 0 failed, and the three
+known issues). The two-core run was made on an earlier revision, confined with `taskset` to two
+cores that no other process used, and ended with exit status 0 (519 passed). At 134 minutes it
+is over the two-core aim of 100 minutes on a host of that speed and over the 120-minute CI limit
+(see the known issues). This revision's run took 8,151 CPU-s on the faster host, so two of its
+cores would need at least 68 minutes, over the 50-minute aim for such a host. No two-core run
+was made of this revision.
 
 ## Measured results
 
@@ -212,10 +213,10 @@ the requirements give none.
 | a clean ingest result behind the sequencer's other events, presentation to release request | at most 6 cycles (the sequencer's share of the 24-cycle budget) | 4 cycles behind 40 timeouts reaching READ_TIMEOUT together, with decode and release results in four of the twelve rounds | `make test` (seq_clean_result_wait) | this |
 | bypass packets between an open decoded packet's first beat and its TLAST, data out always ready | at most 19 with bypass releases at least 137 cycles apart (specification) | 19 in the release unit's test, at most 6 at the top level, and the release checker's assertion held in every test | `make test` (release_open_wait, top_open_packet_wait) | this |
 | member grants that pass the job at the head of a soft wait queue | at most 1 (specification) | 1, with the corner of a member joining during the head's grant event reached twice per run, and the proof | `make test` (seq_passed_head), `make formal` (pls_seq_wait) | this |
-| line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines (3,434 of 3,442) and of branches (4,122 of 4,131) with the 37 tests of the coverage list | `make coverage` | this |
-| cover points of the test plan | every one hit | 178 of 178 hit by the coverage list | `make coverage` | this |
-| formal proofs at small sizes | every proof decided, each within a third of its 600 s limit under CI load | 17 of 17 proved unbounded, the longest in 42 and 34 s in the two-core runs | `make formal` (in `make checks`) | this |
-| one-line RTL faults | at least 30, at most two waived | 86 of 90 rows caught, 2 proved equivalent (M91, M93), 2 waived (M05, M45) | `make mutants` (rows run alone while they were drawn) | this |
+| line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines (3,433 of 3,441) and of branches (4,120 of 4,129) with the 37 tests of the coverage list | `make coverage` | this |
+| cover points of the test plan | every one hit | 181 of 181 hit by the coverage list | `make coverage` | this |
+| formal proofs at small sizes | every proof decided, each within a third of its 600 s limit under CI load | 17 of 17 proved unbounded, the longest in 19 s in the eight-core CI run of this revision | `make formal` (in `make checks`) | this |
+| one-line RTL faults | at least 30, at most two waived | 90 of 94 rows caught, 2 proved equivalent (M91, M93), 2 waived (M05, M45) | `make mutants` (rows run alone while they were drawn) | this |
 | the three file splits (min-sum core, sequencer, register file) against the files before them | proved equal | pls_seq and pls_regs proved from power-up on all four builds, pls_core proved after one reset cycle at full size and from power-up with its unchanged submodules as boxes | `make eq-rtl` | the split revisions |
 | Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.77 M states in 140 s and 3.86 M states in 125 s, on a machine loaded with other work | `make model` | e451e2b |
 | full-size synthesis with two BF engines, ASAP7 slow corner, layout estimate | 450 MHz (2,220 ps) with no negative slack, aiming at 110 ps of margin | met with 29 ps (latest path: a core's phase-2 shift register to the coarse stage of its restore rotator), 2.24 M cells | `make synth` | this |
@@ -247,7 +248,7 @@ figures are in the tables above. Its verdict and the revision on which it was ru
 |---|---|---|
 | `make lint` | clean on the four builds | this |
 | `make elab` | no latch, loop, undriven or multiply driven net on the four builds | this |
-| `make test` | passes, with one known issue outside the contract | this |
+| `make test` | passes, with three known issues: one outside the contract and two tests that do not reach their case | this |
 | `make coverage` | passes | this |
 | `make formal` | passes | this |
 | `make mutants` | passes, with two rows waived | this |
@@ -445,8 +446,9 @@ failing.
   more than the simulator's X pessimism was not looked into.
 - In Verilator the checkers also skip the edge after a reset, because it reads the disable
   condition before the edge, so the coverage run checks one edge less than the simulator.
-- A two-core CI run takes 134 minutes on a 2.0 GHz Xeon host (revision 2b8e48c, see the CI
-  table), over the 100-minute aim for a host of that speed and over the 120-minute CI limit, and
-  this revision adds about 1,200 CPU-s of tests. The test step takes 9,000 CPU-s and the
-  coverage step builds six top-level testbenches in Verilator, so the test lists and the coverage
-  list need trimming before the aim is met.
+- A two-core CI run took 134 minutes on a 2.0 GHz Xeon host (revision 2b8e48c, see the CI
+  table), over the 100-minute aim for a host of that speed and over the 120-minute CI limit. This
+  revision's run took 8,151 CPU-s on an AMD EPYC host, at least 68 minutes on two of its cores
+  against an aim of 50. The test step takes most of it and the coverage step builds six top-level
+  testbenches in Verilator, so the test lists and the coverage list need trimming before the aim
+  is met.
