@@ -1872,6 +1872,10 @@ c_two_packets_open                         release            a bypass and a dec
 c_open_decoded_bypass_bound                release            the 19th bypass packet starts
                                                               inside a decoded packet, with data
                                                               out ready since its first beat
+c_byp_past_waiting_decoded                 release            a release as read is taken while
+                                                              a decoded release waits at its port
+c_byp_and_decoded_taken                    release            a release as read and a decoded
+                                                              release are taken in one cycle
 c_bf_pass_done                             release            a BF result is released and done
 c_bf_fail                                  release            a BF check fails
 c_bf_fail_waits_for_bf_last_beat           release            a failed BF verdict waits for a
@@ -1998,6 +2002,8 @@ c_qlc_read, c_qlc_member_read              sequencer          a QLC read request
 c_tlc_read_upper_levels_zeroed             sequencer          a TLC request whose entry holds
                                                               nonzero levels 8 to 15
 c_qlc_sticky_write                         sequencer          an OK completion writes STICKY_QLC
+c_byp_passes_held_rel                      sequencer          a release as read leaves while a
+                                                              decoded release is held at its port
 c_qlc_member_start                         sequencer          a member of a QLC parent starts
                                                               where the member die's TLC and QLC
                                                               entries differ
@@ -2229,7 +2235,15 @@ same change moved M01, M76 and M77 in ``pls_seq_front.v`` and M02, M67 and M68 i
 ``pls_seq_queues.v``, with the same old and new text. All 14 sequencer rows were run again on
 this design and caught.
 
-With these, 86 of the 90 rows are caught, M91 and M93 are proved equivalent, and M05 and M45
+Rows M99 to M102 were drawn over the split of releases as read from decoded releases. M99 also
+pushes a release as read into the decoded release queue and M100 pops the release-as-read queue
+on the decoded port's ready, and the sequencer unit tests catch both (seq_stale_result and
+seq_byp_not_behind_decoded). M101 makes the release-as-read port wait for the check queue and
+M102 lets a decoded release ignore the BF turn, and the release unit tests catch both
+(release_reset, release_bf_reset). Rows M02, M67 and M68 in ``pls_seq_queues.v`` and M47 to M49
+in ``pls_release.v`` moved with their lines.
+
+With these, 90 of the 94 rows are caught, M91 and M93 are proved equivalent, and M05 and M45
 remain the two waived rows.
 
 Formal proofs
