@@ -289,6 +289,26 @@ top_event_burst_decode      an error-free codeword right behind another, ending 
                             it measured at the ports (a lone offset that the TLAST handshake
                             jumps over is logged): first beat within 24 cycles, at Z = 64 with
                             four cores, 4 KiB and 2 KiB (``_2k``)
+top_release_hol             four hard decodes, one per core, whose page is drawn until the model
+                            decodes it in the layer count that makes the four end within 32 cycles
+                            (the cycles per layer, a decode's fixed part and the sense spacing
+                            are measured first), then 16 error-free codewords back to back, one
+                            of them with its last sense beat while the fourth decoded release
+                            waits for the check engine: every clean first beat within 24 cycles,
+                            and the run fails unless the decodes ended together and the third
+                            decoded packet started more than a check pass after the last end; at
+                            Z = 256 with four cores, 4 KiB and 2 KiB (``_2k``), and with the
+                            clean codeword and its place in the wait drawn from the seed
+                            (``_vary_1`` to ``_3``). On the shared release queue all five failed,
+                            the first held codeword at 47 to 94 cycles and 4 KiB codewords after
+                            it at up to 526; now the worst is 15
+top_release_hol_bf          the same aim at Z = 64 with one core and one BF engine, BF on: BF pages
+                            of the model's iteration counts and core pages above a lowered
+                            BF_WEIGHT_LIMIT, then clean codewords whose sense packets are held and
+                            sent at gaps swept over one packet; a round counts only when a decoded
+                            release waits 10 cycles or more at the release checker with a clean
+                            last sense beat inside the wait, 4 KiB and 2 KiB (``_2k``) (known
+                            issue: no round reaches the case)
 =========================== ========================================================================
 
 Reset and random start
@@ -880,8 +900,7 @@ waits longest and fail when a wait exceeds the note's bound or when the case was
 often enough. A wait is the number of cycles in which a request is offered and not taken,
 from its first offer to its handshake. Where the choice is made inside the block, the testbench reads the request ports
 of the unit that makes it, as it reads the dispatcher for the BF tests: the decoded, BF and
-final release ports of the release checker (``s_rel`` without ``s_rel_bypass``, ``s_brel``,
-``s_frel``) and the request, report and final release ports of the rebuild unit (``s_rbreq``,
+final release ports of the release checker (``s_rel``, ``s_brel``, ``s_frel``) and the request, report and final release ports of the rebuild unit (``s_rbreq``,
 ``m_rbdone``, ``m_frel``, ``s_fdone``). The scoreboard checks every completion, status and data
 packet against the model as in the other tests.
 
@@ -1128,7 +1147,7 @@ seq           seq_decisions, seq_timeout_late_packet, seq_count_enable, seq_time
               seq_first_beat_passes, seq_event_wait, seq_passed_head,
               seq_member_soft_first, seq_modes, seq_modes_no_soft, seq_soft_step,
               seq_soft_step_2, seq_clean_result_wait, seq_clean_result_wait_hard_only,
-              seq_reset_pulse, seq_reset_ladders_pulse_2k
+              seq_reset_pulse, seq_reset_ladders_pulse_2k, seq_byp_not_behind_decoded
 ingest        ingest_hard, ingest_malformed, ingest_reset, ingest_z64, ingest_back_to_back,
               ingest_soft, ingest_soft_back_to_back, ingest_soft_reset, ingest_soft_z64,
               ingest_soft_reset_z64, ingest_malformed_hard_only, ingest_soft_reset_random_init,
@@ -1148,7 +1167,8 @@ release       release_mixed, release_latency, release_fairness, release_reset, r
               release_bf, release_bf_small, release_bf_rebuild, release_bf_reset,
               release_bf_rebuild_reset, release_bf_priority, release_bf_stream,
               release_bf_stream_small, release_bf_stream_backpressure, release_open_wait,
-              release_reset_pulse, release_reset_pulse_2k
+              release_reset_pulse, release_reset_pulse_2k, release_byp_check_queue_full,
+              release_byp_check_queue_full_4k, release_byp_check_queue_full_bf
 rebuild       rebuild_directed, rebuild_directed_backpressure, rebuild_random,
               rebuild_random_small, rebuild_reset, rebuild_random_init, rebuild_unwritten,
               rebuild_unwritten_small, rebuild_done_bound, rebuild_reset_xor
@@ -1327,6 +1347,20 @@ results waiting, and in the hard-only build with up to 35 timer events. Against 
 first and ingest results last but one, every round failed, at 57 to 85 cycles. With ingest
 results first and a completion queue of four entries, one round failed at 7 cycles, because
 the queue stopped E0 for three cycles after four finish records in a row.
+
+seq_byp_not_behind_decoded holds two decoded releases at the sequencer's decoded release port
+with ready low and then delivers twelve clean results. Each release as read must appear at its
+own port within 4 cycles of its result being taken, in the order taken. Every one took 4 cycles
+(METRIC seq_bypass_release_cycles). On a copy that pushed releases as read into the decoded
+release queue, as the design did before, the test saw none of the twelve.
+
+The release_byp_check_queue_full tests keep the check queue full with decoded releases (and BF
+requests in ``_bf``) and offer releases as read on their own port at the ingest's spacing, 146
+cycles for 4 KiB and 73 for 2 KiB. Each must be taken in the cycle it is offered while at most
+one other bypass packet is open, and its first beat must leave 4 cycles after the handshake.
+Every one of 60, 40 and 60 offers met both. A decoded release was held at its port at 41 and 39
+of the offers of the first two, and the check queue was full at 39 of the offers of ``_bf``. With the release port's ready also waiting for the check queue (a copy, as
+mutant M101 plants it) the offers were taken 73 to 146 cycles late.
 
 regs_table_read_wait reads RETRY_ENTRY words 400 times while a sequencer model reads the table
 in at most every other cycle, and measures each read from its AR handshake to RVALID. It fails
@@ -1838,6 +1872,10 @@ c_two_packets_open                         release            a bypass and a dec
 c_open_decoded_bypass_bound                release            the 19th bypass packet starts
                                                               inside a decoded packet, with data
                                                               out ready since its first beat
+c_byp_past_waiting_decoded                 release            a release as read is taken while
+                                                              a decoded release waits at its port
+c_byp_and_decoded_taken                    release            a release as read and a decoded
+                                                              release are taken in one cycle
 c_bf_pass_done                             release            a BF result is released and done
 c_bf_fail                                  release            a BF check fails
 c_bf_fail_waits_for_bf_last_beat           release            a failed BF verdict waits for a
@@ -1964,6 +2002,8 @@ c_qlc_read, c_qlc_member_read              sequencer          a QLC read request
 c_tlc_read_upper_levels_zeroed             sequencer          a TLC request whose entry holds
                                                               nonzero levels 8 to 15
 c_qlc_sticky_write                         sequencer          an OK completion writes STICKY_QLC
+c_byp_passes_held_rel                      sequencer          a release as read leaves while a
+                                                              decoded release is held at its port
 c_qlc_member_start                         sequencer          a member of a QLC parent starts
                                                               where the member die's TLC and QLC
                                                               entries differ
@@ -2195,7 +2235,15 @@ same change moved M01, M76 and M77 in ``pls_seq_front.v`` and M02, M67 and M68 i
 ``pls_seq_queues.v``, with the same old and new text. All 14 sequencer rows were run again on
 this design and caught.
 
-With these, 86 of the 90 rows are caught, M91 and M93 are proved equivalent, and M05 and M45
+Rows M99 to M102 were drawn over the split of releases as read from decoded releases. M99 also
+pushes a release as read into the decoded release queue and M100 pops the release-as-read queue
+on the decoded port's ready, and the sequencer unit tests catch both (seq_stale_result and
+seq_byp_not_behind_decoded). M101 makes the release-as-read port wait for the check queue and
+M102 lets a decoded release ignore the BF turn, and the release unit tests catch both
+(release_reset, release_bf_reset). Rows M02, M67 and M68 in ``pls_seq_queues.v`` and M47 to M49
+in ``pls_release.v`` moved with their lines.
+
+With these, 90 of the 94 rows are caught, M91 and M93 are proved equivalent, and M05 and M45
 remain the two waived rows.
 
 Formal proofs

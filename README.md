@@ -145,33 +145,36 @@ list, which `make coverage-select` chooses from a run of every test so that they
 branch and cover point that all the tests hit (see the test plan). Each step prints its wall and
 CPU time, and the run ends with the test count. On clean clones with an empty HOME:
 
-| step | this revision, six cores | revision 2b8e48c, two cores |
+| step | this revision, eight cores of an AMD EPYC host | revision 2b8e48c, two cores of a 2.0 GHz Intel Xeon host |
 |---|---|---|
-| `make checks`: lint, elab, 17 proofs | 187 s, 511 CPU-s | 315 s, 619 CPU-s |
-| `make test` | 1,907 s, 7,388 CPU-s | 4,539 s, 9,042 CPU-s |
-| `make coverage`: 37 tests on 16 testbenches | 762 s, 3,539 CPU-s | 2,540 s, 4,142 CPU-s |
-| `make mutants`: 90 rows | 584 s, 1,842 CPU-s | 639 s, 1,247 CPU-s (88 rows) |
-| whole run | 3,449 s | 8,046 s |
+| `make checks`: lint, elab, 17 proofs | 54 s, 307 CPU-s | 315 s, 619 CPU-s |
+| `make test` | 579 s, 4,594 CPU-s | 4,539 s, 9,042 CPU-s |
+| `make coverage`: 37 tests on 16 testbenches | 438 s, 2,322 CPU-s | 2,540 s, 4,142 CPU-s |
+| `make mutants`: 94 rows | 262 s, 928 CPU-s | 639 s, 1,247 CPU-s (88 rows) |
+| whole run | 1,337 s | 8,046 s |
 
-Both runs were made on clean clones with an empty HOME on an eight-core Intel Xeon at 2.0 GHz.
-The run of this revision ran on six of the cores with `JOBS=5`, beside full-size synthesis, the
-layout and `make fer`, and ended with exit status 0 (570 passed, 0 failed). The two-core run was
-made on the revision before the changes of this one, confined with `taskset` to two cores that
-no other process used, and ended with exit status 0 (519 passed). At 134 minutes it is over the
-two-core aim of 100 minutes on a host of this speed and over the 120-minute CI limit (see the
-known issues). This revision adds about 1,200 CPU-s of tests to it.
+Both runs were made on clean clones with an empty HOME. The run of this revision had the
+eight-core machine to itself and ended with exit status 0 (579 passed, 0 failed, and the three
+known issues). The two-core run was made on an earlier revision, confined with `taskset` to two
+cores that no other process used, and ended with exit status 0 (519 passed). At 134 minutes it
+is over the two-core aim of 100 minutes on a host of that speed and over the 120-minute CI limit
+(see the known issues). This revision's run took 8,151 CPU-s on the faster host, so two of its
+cores would need at least 68 minutes, over the 50-minute aim for such a host. No two-core run
+was made of this revision.
 
 ## Measured results
 
 Each figure below was measured by the make target named with it, on the revision in the last
 column. "This" is this revision, measured in the two-core CI runs above or by the target run
-alone. Targets are the requirements' figures, or the architecture's budgets where the
-requirements give none.
+alone. The C model and the Murphi models have not changed since e451e2b, on which `make fer` and
+`make model` last ran. Targets are the requirements' figures, or the architecture's budgets where
+the requirements give none.
 
 | figure | target | measured | measured by | revision |
 |---|---|---|---|---|
 | error-free codeword, last input beat to first output beat | at most 24 cycles | 15 cycles, idle and with decoded packets streaming | `make test` (top_bypass_latency) | this |
-| error-free codeword whose TLAST comes in the cycle in which 40 reads reach READ_TIMEOUT, both sizes, Z = 256 with four cores and Z = 64 with one | at most 24 cycles | within 24 (81 to 83 cycles on the event order before this revision) | `make test` (top_event_burst_timeout*) | this |
+| error-free codeword whose TLAST comes in the cycle in which 40 reads reach READ_TIMEOUT, both sizes, Z = 256 with four cores and Z = 64 with one | at most 24 cycles | within 24 | `make test` (top_event_burst_timeout*) | this |
+| error-free codewords back to back while four core decodes end together and a decoded release waits for the check engine, Z = 256 with four cores, 4 KiB and 2 KiB | at most 24 cycles | 15 cycles in all five runs | `make test` (top_release_hol*) | this |
 | user data throughput, four cores alone (BF_ENABLE 0), hard reads at raw BER 1e-3, 256 codewords | at least 6 GB/s | 9.28 GB/s | `make test` (top_throughput) | this |
 | user data throughput with the BF tier on, hard reads at raw BER 1e-3, 256 codewords | at least 11 GB/s | 11.99 (256 BF decodes, 2 fallbacks) GB/s | `make test` (top_bf_throughput) | this |
 | 2 KiB error-free codeword, last input beat to first output beat, data out not back-pressured | at most 24 cycles, also right behind a clean 4 KiB bypass packet with a decoded packet open | 15 cycles, alone and in 127 rounds of a clean 2 KiB codeword behind a clean 4 KiB one with a decoded packet open (two bypass packets and a decoded one open at once twice) | `make test` (top_fmt_latency) | this |
@@ -181,18 +184,18 @@ requirements give none.
 | throughput with BF on against BF off, hard reads at raw BER 4e-3, 256 codewords | at least 95% | 103.4% (4.68 against 4.53 GB/s) | `make test` (top_bf_throughput_4e3) | this |
 | user data throughput with every job on a QLC class, hard reads at raw BER 1e-3, 256 codewords | at least 6 GB/s on the cores alone, at least 11 GB/s with BF on | 9.25 GB/s and 11.95 GB/s | `make test` (top_qlc_throughput_cores, top_qlc_throughput_bf) | this |
 | RTL against the model, TLC and QLC jobs mixed, QLC pages with retention shift on the model channel | every read request (fifteen offsets and the mode), status, step, read count and released bit on 64 jobs | every one on 64 jobs at Z = 256 (551 reads, 62 OK and 2 UNCORRECTABLE) | `make test` (top_qlc_mixed) | this |
-| QLC pages at the model's end-of-life shift, C model, 2,000 pages, sticky entry 0 | the sticky read fails on most pages, at least 99% recovered without rebuild | the sticky read fails on 100%, 100% recovered by the retry walk (mean 15.88 reads), none released wrong | `make fer` | this |
-| QLC soft reads at raw BER 8e-3 of the centre sense, SOFT_DELTA_QLC at reset (2), C model, 2,000 pages | at least 99% within 20 iterations, fixed-point failures at most 1.5 times floating point | 100% (mean 2.89 iterations), 0 against 0; at the TLC step of 6 the same pages decode 0% | `make fer` | this |
-| QLC ladder where the walk leaves pages undecoded (end-of-life shift, noise 115%), C model, 2,000 pages | the soft read rescues pages, none released wrong | the walk recovers 1,201, the soft read rescues the other 799, none released wrong | `make fer` | this |
+| QLC pages at the model's end-of-life shift, C model, 2,000 pages, sticky entry 0 | the sticky read fails on most pages, at least 99% recovered without rebuild | the sticky read fails on 100%, 100% recovered by the retry walk (mean 15.88 reads), none released wrong | `make fer` | e451e2b |
+| QLC soft reads at raw BER 8e-3 of the centre sense, SOFT_DELTA_QLC at reset (2), C model, 2,000 pages | at least 99% within 20 iterations, fixed-point failures at most 1.5 times floating point | 100% (mean 2.89 iterations), 0 against 0; at the TLC step of 6 the same pages decode 0% | `make fer` | e451e2b |
+| QLC ladder where the walk leaves pages undecoded (end-of-life shift, noise 115%), C model, 2,000 pages | the soft read rescues pages, none released wrong | the walk recovers 1,201, the soft read rescues the other 799, none released wrong | `make fer` | e451e2b |
 | RTL against the model, QLC soft reads on pages of the model's channel | every bit, status, step and read count | every one on 64 jobs at Z = 256 (raw BER about 8e-3 of the centre sense, half at the end-of-life shift) | `make test` (top_qlc_soft_decode) | this |
 | RTL against the bit-exact model with BF on, hard reads | every bit, BF iteration count and fallback on 64 codewords | every one on 64 codewords at raw BER 1e-3 (64 BF decodes) and 3e-3 (58 BF decodes, 4 fallbacks) (Z = 256) | `make test` (top_bf_decode_ber1e3, top_bf_decode_ber3e3) | this |
-| hard reads at raw BER 4e-3, decoded within 20 iterations, 2,000 codewords | at least 99% | 100% (mean 5.59 iterations) | `make fer` | this |
-| soft reads at raw BER 8e-3 of the centre sense on the model's two-level channel (bits at +32 and -32 DAC steps with Gaussian noise that gives the centre sense that raw BER, senses at the reset SOFT_DELTA, the reset LLR table), against floating-point layered offset min-sum with its own offset, within 20 iterations, 2,000 codewords | at least 99% | 100% (mean 2.93 iterations) | `make fer` | this |
-| fixed-point failures against floating-point min-sum at those two points | at most 1.5 times | 0 against 0 at both | `make fer` | this |
-| mean iterations, hard reads at raw BER 1e-3 | below 4.3 (throughput budget) | 2.64 | `make fer` | this |
-| 2 KiB codewords, C model, 2,000 codewords: hard reads at raw BER 4e-3 and soft reads at 8e-3 on the model's two-level channel (bits at +32 and -32 DAC steps with Gaussian noise that gives the centre sense that raw BER, senses at the reset SOFT_DELTA, the reset LLR table), against floating-point layered offset min-sum with its own offset, within 20 iterations | at least 99% each, fixed-point failures at most 1.5 times floating point | 100% at both (mean 5.71 and 2.78 iterations), 0 against 0 at both; at the harder hard point of 8e-3 345 against 278 (1.24) | `make fer` | this |
-| 2 KiB codewords, BF engine alone in the C model, hard reads at raw BER 1e-3, 2,000 codewords | at least 99% | 99.75% (mean 93.3 engine cycles) | `make fer` | this |
-| 2 KiB codewords, mean iterations at raw BER 1e-3 | below 4.2 (architecture), below 3.67 with the 159-cycle iteration | 2.53 | `make fer` | this |
+| hard reads at raw BER 4e-3, decoded within 20 iterations, 2,000 codewords | at least 99% | 100% (mean 5.59 iterations) | `make fer` | e451e2b |
+| soft reads at raw BER 8e-3 of the centre sense on the model's two-level channel (bits at +32 and -32 DAC steps with Gaussian noise that gives the centre sense that raw BER, senses at the reset SOFT_DELTA, the reset LLR table), against floating-point layered offset min-sum with its own offset, within 20 iterations, 2,000 codewords | at least 99% | 100% (mean 2.93 iterations) | `make fer` | e451e2b |
+| fixed-point failures against floating-point min-sum at those two points | at most 1.5 times | 0 against 0 at both | `make fer` | e451e2b |
+| mean iterations, hard reads at raw BER 1e-3 | below 4.3 (throughput budget) | 2.64 | `make fer` | e451e2b |
+| 2 KiB codewords, C model, 2,000 codewords: hard reads at raw BER 4e-3 and soft reads at 8e-3 on the model's two-level channel (bits at +32 and -32 DAC steps with Gaussian noise that gives the centre sense that raw BER, senses at the reset SOFT_DELTA, the reset LLR table), against floating-point layered offset min-sum with its own offset, within 20 iterations | at least 99% each, fixed-point failures at most 1.5 times floating point | 100% at both (mean 5.71 and 2.78 iterations), 0 against 0 at both; at the harder hard point of 8e-3 345 against 278 (1.24) | `make fer` | e451e2b |
+| 2 KiB codewords, BF engine alone in the C model, hard reads at raw BER 1e-3, 2,000 codewords | at least 99% | 99.75% (mean 93.3 engine cycles) | `make fer` | e451e2b |
+| 2 KiB codewords, mean iterations at raw BER 1e-3 | below 4.2 (architecture), below 3.67 with the 159-cycle iteration | 2.53 | `make fer` | e451e2b |
 | 2 KiB base matrix | 8 x 73, information columns of weight 4, girth at least 6 | proved at Z = 256 and Z = 64 by the generator and checked again by the model's code test; consecutive layers share two information columns and one parity column (see the known issues) | `make test` (model_code_table_check, model_code_test) | this |
 | 2 KiB core cycles per codeword at raw BER 1e-3 | at most 614 (budget per core) | 430.9 (2.52 iterations, 159 cycles per iteration, no hazard stall) | `make test` (core_budget_2k_z256) | this |
 | RTL against the bit-exact model, 2 KiB codewords | every bit on 64 codewords, hard at 1e-3 and 4e-3, soft at 8e-3, BF on at 1e-3 | every bit on 64 codewords at each point (Z = 256) | `make test` (top_fmt_decode_ber1e3, top_fmt_decode_ber4e3, top_fmt_soft_decode_z256, top_fmt_bf_decode_ber1e3) | this |
@@ -210,24 +213,23 @@ requirements give none.
 | a clean ingest result behind the sequencer's other events, presentation to release request | at most 6 cycles (the sequencer's share of the 24-cycle budget) | 4 cycles behind 40 timeouts reaching READ_TIMEOUT together, with decode and release results in four of the twelve rounds | `make test` (seq_clean_result_wait) | this |
 | bypass packets between an open decoded packet's first beat and its TLAST, data out always ready | at most 19 with bypass releases at least 137 cycles apart (specification) | 19 in the release unit's test, at most 6 at the top level, and the release checker's assertion held in every test | `make test` (release_open_wait, top_open_packet_wait) | this |
 | member grants that pass the job at the head of a soft wait queue | at most 1 (specification) | 1, with the corner of a member joining during the head's grant event reached twice per run, and the proof | `make test` (seq_passed_head), `make formal` (pls_seq_wait) | this |
-| line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines (3,434 of 3,442) and of branches (4,122 of 4,131) with the 37 tests of the coverage list | `make coverage` | this |
-| cover points of the test plan | every one hit | 178 of 178 hit by the coverage list | `make coverage` | this |
-| formal proofs at small sizes | every proof decided, each within a third of its 600 s limit under CI load | 17 of 17 proved unbounded, the longest in 42 and 34 s in the two-core runs | `make formal` (in `make checks`) | this |
-| one-line RTL faults | at least 30, at most two waived | 86 of 90 rows caught, 2 proved equivalent (M91, M93), 2 waived (M05, M45) | `make mutants` (rows run alone while they were drawn) | this |
+| line and branch coverage of `rtl/` | at least 90% each | 99.8% of lines (3,433 of 3,441) and of branches (4,120 of 4,129) with the 37 tests of the coverage list | `make coverage` | this |
+| cover points of the test plan | every one hit | 181 of 181 hit by the coverage list | `make coverage` | this |
+| formal proofs at small sizes | every proof decided, each within a third of its 600 s limit under CI load | 17 of 17 proved unbounded, the longest in 19 s in the eight-core CI run of this revision | `make formal` (in `make checks`) | this |
+| one-line RTL faults | at least 30, at most two waived | 90 of 94 rows caught, 2 proved equivalent (M91, M93), 2 waived (M05, M45) | `make mutants` (rows run alone while they were drawn) | this |
 | the three file splits (min-sum core, sequencer, register file) against the files before them | proved equal | pls_seq and pls_regs proved from power-up on all four builds, pls_core proved after one reset cycle at full size and from power-up with its unchanged submodules as boxes | `make eq-rtl` | the split revisions |
-| Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.77 M states in 140 s and 3.86 M states in 125 s, on a machine loaded with other work | `make model` | this |
-| full-size synthesis with two BF engines, ASAP7 slow corner, layout estimate | 450 MHz (2,220 ps) with no negative slack, aiming at 110 ps of margin | met with 3 ps (latest path: a core's phase-2 shift register to the coarse stage of its restore rotator), 2.23 M cells | `make synth` | this |
-| the same at 2,110 ps, the 110 ps aim | no negative slack | met with 8 ps, 2.24 M cells | `make synth SYNTH_SDC=syn/pls_ldpc_margin.sdc` | this |
-| reduced build (Z = 64, one core, one BF engine, every feature) laid out and routed | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met: 517,164 of 517,164 nets routed, no DRC violation; WC setup +184.2 ps, WC hold +32.9 ps, BC setup +987.3 ps, BC hold +12.0 ps; the reset register's fan-out timed at both corners (worst +176.5 ps hold at WC, +94.0 ps at BC); 506,362 cells (67,468 um²), 90 RAM macros (65,474 um²), die 567.8 x 567.8 um; layout 1,911 s | `make pnr` (`pnr-layout`, `pnr-check`) | this |
-| equivalence of the routed netlist with the RTL | proved | proved in two links: the routed netlist equal to the synthesized one, register by register (37 s), and each of the 13 synthesized units and the top's own logic, the units as boxes at their pins, equal to its RTL with X not taken as don't-care (1 to 108 s each, 120 s in all) | `make pnr` (`pnr-eq`) | this |
+| Murphi models of the ladder and the sequencer pipeline | no error, under five minutes each | no error: 5.77 M states in 140 s and 3.86 M states in 125 s, on a machine loaded with other work | `make model` | e451e2b |
+| full-size synthesis with two BF engines, ASAP7 slow corner, layout estimate | 450 MHz (2,220 ps) with no negative slack, aiming at 110 ps of margin | met with 29 ps (latest path: a core's phase-2 shift register to the coarse stage of its restore rotator), 2.24 M cells | `make synth` | this |
+| the same at 2,110 ps, the 110 ps aim | no negative slack | met with 2 ps (latest path: a BF engine's fine rotation stage to its syndrome unit), 2.23 M cells | `make synth SYNTH_SDC=syn/pls_ldpc_margin.sdc` | this |
+| reduced build (Z = 64, one core, one BF engine, every feature) laid out and routed | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met: 507,238 of 507,238 nets routed, no DRC violation; WC setup +191.8 ps, WC hold +43.9 ps, BC setup +967.1 ps, BC hold +8.2 ps; the reset register's fan-out timed at both corners (worst +215.4 ps hold at WC, +112.0 ps at BC); 496,432 cells (67,161 um²), 90 RAM macros (65,474 um²), die 567.8 x 567.8 um; layout 620 s | `make pnr` (`pnr-layout`, `pnr-check`) | this |
+| equivalence of the routed netlist with the RTL | proved | proved in two links: the routed netlist equal to the synthesized one, register by register (19 s), and each of the 13 synthesized units and the top's own logic, the units as boxes at their pins, equal to its RTL with X not taken as don't-care (1 to 51 s each, 61 s in all on three threads) | `make pnr` (`pnr-eq`) | this |
 | synthesized netlist in the simulator from X | one top-level test bit-exact, every control output known after reset | top_backpressure with 32 codewords bit-exact, every valid, ready and interrupt output known in all 29,432 cycles after reset | `make pnr` (`gate`) | this |
-| bit-flipping engine alone in the C model, hard reads at raw BER 1e-3, 2,000 codewords | at least 99% decoded, mean engine time at most 300 cycles | 99.60%, 162.4 cycles (mean 2.17 iterations) | `make fer` | this |
+| bit-flipping engine alone in the C model, hard reads at raw BER 1e-3, 2,000 codewords | at least 99% decoded, mean engine time at most 300 cycles | 99.60%, 162.4 cycles (mean 2.17 iterations) | `make fer` | e451e2b |
 
-On this revision, `make pnr PNR_THREADS=3` ran whole on the eight-core machine beside the other
-runs in 2,381 s: synthesis 271 s (435,708 cells, 87 ps to spare by the layout estimate), layout
-1,911 s, the equivalence jobs 120 s and the gate-level test 79 s. `make synth` and the margin
-run took about 25 minutes each beside the layout, and `make fer` ran on two threads of the
-loaded machine, with 23 of 23 required points met. `make model` took about 5 minutes.
+On this revision, `make pnr PNR_THREADS=3` ran whole on an eight-core AMD EPYC machine beside
+the test runs in 774 s: synthesis 51 s (435,553 cells, 143 ps to spare by the layout estimate),
+layout 620 s, the equivalence jobs 61 s and the gate-level test 40 s. `make synth` and the margin
+run took about 5 minutes each on four threads (peak memory 7.1 GB each).
 
 Because the fixed-point and floating-point decoders both have no failure at the two required
 points, `make fer` also runs harder points: hard reads at raw BER 8e-3 give a ratio of 1.45
@@ -246,12 +248,12 @@ figures are in the tables above. Its verdict and the revision on which it was ru
 |---|---|---|
 | `make lint` | clean on the four builds | this |
 | `make elab` | no latch, loop, undriven or multiply driven net on the four builds | this |
-| `make test` | passes, with one known issue outside the contract | this |
+| `make test` | passes, with three known issues: one outside the contract and two tests that do not reach their case | this |
 | `make coverage` | passes | this |
 | `make formal` | passes | this |
 | `make mutants` | passes, with two rows waived | this |
-| `make model` | passes | this |
-| `make fer` | every required point met | this |
+| `make model` | passes | e451e2b |
+| `make fer` | every required point met | e451e2b |
 | `make synth` | 450 MHz met by the layout estimate, and the 110 ps aim met in the run with the margin constraints | this |
 | `make pnr` | passes whole: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, equivalence proved, gate-level test from X passes | this |
 
@@ -294,9 +296,10 @@ failing.
   bounds the requests taken ahead of a waiting release, not the cycles.
 - The output engine's bound of 19 bypass packets inside an open decoded packet holds for bypass
   releases taken at least 137 cycles apart, as the specification now states. The ingest delivers
-  them at most once per 146 sense beats, but a decoded release that waits at the sequencer's
-  release port holds the releases as read behind it and can bring two releases closer, and a copy of `release_open_wait` with releases 136
-  cycles apart let 20 and 21 in. No top-level test has brought releases that close (at most 6
+  them at most once per 146 sense beats, and releases as read have their own queue and port, so
+  with data out ready they arrive at least 145 cycles apart. Only a release that the release
+  port held under back-pressure lets the next one closer, and a copy of `release_open_wait` with
+  releases 136 cycles apart let 20 and 21 in. No top-level test has brought releases that close (at most 6
   seen), and the release checker asserts 19 in every test with data out ready. With both sizes
   the bound is 28 (specification), and no test reaches it. The sequencer's
   512-cycle event bound is asserted in every test, and the heaviest case driven
@@ -306,14 +309,6 @@ failing.
   members-first select put back it still finds no error. At three tags, one job slot and two
   members it failed that select after 83 steps, but that size needs more than the five minutes
   of `make model`. The corner is covered by `seq_passed_head` and the `pls_seq_wait` proof.
-- A timed-out read whose timer meets others ends its job within 16 cycles plus 2 for each other
-  READ_ERROR ending meanwhile, at most 142 cycles, rather than the 16 cycles stated before
-  (`seq_timeout_together`, 85 measured). The sequencer takes ingest results ahead of timer
-  events, and each result taken during the wait costs the timer event a cycle. The tests leave
-  one cycle of the 16 unused (every seq unit test passes with 15, one fails with 14), which
-  covers one result. Two results during one wait need a wait of over 73 cycles, so at least 29
-  other reads ending meanwhile, and that the allowance of two cycles for each of them then
-  leaves room is argued from the timer scan, not proved or tested at its limit.
 - At raw BER 4e-3 only about 4% of hard pages are at or below BF_WEIGHT_LIMIT, so the 95%
   throughput test there (10 BF decodes of 256) says little about the tier.
 - A BF engine holds about 22,000 flops at full size, mostly the 16 x Z pipeline registers of
@@ -418,26 +413,42 @@ failing.
   of sense 0, which is exact only when that sense was well formed.
 - The C model addresses its NAND pages with the whole codeword index that a test gives, while
   read requests carry three bits of it.
-- A release as read waits in the sequencer's one release queue behind a decoded release, and
-  the release checker holds a decoded release while its check queue is full, for up to three
-  check-engine passes. An error-free codeword released right behind such a decoded release
-  therefore misses its 24 cycles, which the latency rule of the specification does not allow.
-  This was found by reasoning. A top-level test of BF traffic with clean pages among it (38 clean
-  codewords, decoded waits of up to 284 cycles) met no such case, and no test shows it. The mend
-  is a queue and a release port of their own for releases as read.
-- The READ_ERROR bound of Read timeout is kept with ingest results taken ahead of timer events,
-  each costing a waiting timer event one cycle. The sequencer unit tests pass with 15 cycles in
-  place of the bound's 16, so one result is covered. Two results in one wait need a wait of over
-  73 cycles and so at least 29 other reads ending meanwhile, and that the two cycles allowed for
-  each of them leave room then is argued from the timer scan, not proved or tested at the limit.
+- `top_release_hol_bf` and `top_release_hol_bf_2k` fail because they never reach their case: on
+  the build with one core and one BF engine no decoded release waited at the release checker in
+  about 530 planned rounds (and none on the four-core Z = 64 build in a trial run). A check pass
+  takes 147 cycles, a core decode about 400 and back-to-back BF results at least 121, and the
+  eight slots cannot hold the backlog that three BF results in the check engine at once would
+  need, so the case may be out of reach on that build. This is argued, not proved. The clean
+  codewords of every round left within 15 cycles. The four-core tests at Z = 256
+  (`top_release_hol*`) reach the case.
+- The release checker's one release-done register serves last-beat reports, member reports and
+  failed checks. A failed check or a member report that takes it a cycle before a decoded last
+  beat reaches the head of the beat FIFO holds that beat a cycle, and the bypass beats behind it
+  with it, so a clean first beat could come 5 cycles after its release request in place of 4.
+  Found by reading the design; no test has shown it in about 6,000 first beats checked.
+- The READ_ERROR bound of Read timeout may be missed by one cycle when an ingest result is
+  taken during the wait. At the top level, a lone lost read of a job's own ladder with nothing
+  else in flight completed 9 to 16 cycles after its count reached READ_TIMEOUT over the eight
+  phases of the timer scan (READ_TIMEOUT 3000 to 3007, a probe run on a copy of
+  `top_rebuild_member_fail`), so at the worst phase no cycle of the 16 is left for the cycle that
+  an ingest result taken ahead of the timer event costs. The sequencer unit tests count to the
+  sequencer's completion output, two cycles ahead of the completion port, and pass with 15 in
+  place of 16. No test drives a result into the wait at the worst phase, and the specification
+  still states 16. Two results in one wait need a wait of over 73 cycles and so at least 29 other
+  reads ending meanwhile, and that the two cycles allowed for each of them leave room then is
+  argued from the timer scan, not proved or tested at the limit.
+- A timed-out member read ends its job 6 cycles later than a read of the job's own ladder, through
+  the member report and the rebuild done event: 15 to 22 cycles over the eight scan phases in the
+  same probe. The specification gives 22, and no committed test checks it.
 - From a power-up with every register unknown (four-state X rather than random values) and one
   cycle of reset, two of eight jobs of a trial run never completed and assertions failed in every
   cycle. The tests start from random two-state values, which pass, and whether that run shows
   more than the simulator's X pessimism was not looked into.
 - In Verilator the checkers also skip the edge after a reset, because it reads the disable
   condition before the edge, so the coverage run checks one edge less than the simulator.
-- A two-core CI run takes 134 minutes on a 2.0 GHz Xeon host (revision 2b8e48c, see the CI
-  table), over the 100-minute aim for a host of that speed and over the 120-minute CI limit, and
-  this revision adds about 1,200 CPU-s of tests. The test step takes 9,000 CPU-s and the
-  coverage step builds six top-level testbenches in Verilator, so the test lists and the coverage
-  list need trimming before the aim is met.
+- A two-core CI run took 134 minutes on a 2.0 GHz Xeon host (revision 2b8e48c, see the CI
+  table), over the 100-minute aim for a host of that speed and over the 120-minute CI limit. This
+  revision's run took 8,151 CPU-s on an AMD EPYC host, at least 68 minutes on two of its cores
+  against an aim of 50. The test step takes most of it and the coverage step builds six top-level
+  testbenches in Verilator, so the test lists and the coverage list need trimming before the aim
+  is met.
