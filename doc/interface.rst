@@ -1014,11 +1014,13 @@ raise a second, inert event before its first one takes effect, so a timer event 
 most 2 × 63 = 126 other timer events, two per other tag, and for the ingest results taken
 meanwhile. Many reads reach READ_TIMEOUT in one cycle when the sense port stalls while they
 start, or when READ_TIMEOUT is lowered between them. With the completion port ready, the job
-therefore ends READ_ERROR within 16 cycles plus 2 cycles for each other read that ends
-READ_ERROR in the meantime, which is at most 16 + 2 × 63 = 142 cycles. A timed-out member read ends its
-job through the rebuild unit's report, a rebuild done event, within 22 cycles of the count when
-no other event waits, and otherwise also after the wait that Bounded waits gives that event. An ingest result taken
-in the meantime costs the timer event one cycle, which the 16 cycles leave room for. The read is abandoned when its event is taken, and its slot is freed unless a packet of
+therefore ends READ_ERROR within 18 cycles plus 2 cycles for each other read that ends
+READ_ERROR in the meantime, which is at most 18 + 2 × 63 = 144 cycles. An ingest result taken
+in the meantime costs the timer event one cycle, or two when a packet of the result's tag is
+looked up in the cycle after the result is taken, as a soft read's next sense can be, which the
+18 cycles leave room for. A timed-out member read ends its job through the rebuild unit's report,
+a rebuild done event, within 22 cycles of the count when no other event waits, and otherwise
+also after the wait that Bounded waits gives that event. The read is abandoned when its event is taken, and its slot is freed unless a packet of
 the read holds it. A packet of the read whose first beat is presented before then can still be
 taken. If it is the read's last expected packet (sense 0 of a hard read, sense 6 of a soft read),
 the read then ends as if the timer had not expired. An earlier sense of a soft read does not stop the timer, so the job
@@ -1321,7 +1323,7 @@ retry table reads      a RETRY_ENTRY or           1 cycle, or 3 cycles when a wo
                        RETRY_EXT register read    stores an entry during the wait
 timer events           a timeout or a malformed   at most 126 other timer events, two per other  completion port ready
                        packet                     tag, lowest tag first, and the ingest results
-                                                  taken meanwhile, and 142 cycles from the count
+                                                  taken meanwhile, and 144 cycles from the count
                                                   to the completion (see Read timeout). A member
                                                   read's timeout ends its job through a rebuild
                                                   done event, within 22 cycles of the count when
