@@ -462,9 +462,10 @@ Findings
        many timers reach the limit in one cycle. The interface said a timed-out job ends within
        16 cycles, but the sequencer takes one event per cycle.
      - minor
-     - The interface now bounds it as 16 cycles plus 2 for each other READ_ERROR ending in the
-       meantime, at most 142 cycles with the completion port ready. Since row F8 an ingest result
-       taken meanwhile costs a cycle, within the same bound.
+     - The interface bounds it as 18 cycles plus 2 for each other READ_ERROR ending in the
+       meantime, at most 144 cycles with the completion port ready. The 18 cycles leave room for
+       an ingest result taken meanwhile, which since row F8 goes ahead of timer events and costs
+       one cycle, or two when a packet of its tag is looked up in the next cycle.
      - seq_timeout_together (85 cycles measured), the sequencer checker's timer bounds
    * - F6
      - A job waits at the head of the soft wait queue. A member's decode result is taken ahead

@@ -279,10 +279,10 @@ top_bypass_between_beats    a decoded packet stopped by data out held not ready 
 top_event_burst_timeout     an error-free codeword whose TLAST handshake comes in the cycle in
                             which 40 lost reads reach READ_TIMEOUT, each written before its
                             request so that every count reaches it in that cycle: first beat
-                            within 24 cycles, every lost job READ_ERROR exactly once within 16
+                            within 24 cycles, every lost job READ_ERROR exactly once within 18
                             cycles plus 2 per other READ_ERROR ending before it, and the codeword
                             released bit-exact; at Z = 256 with four cores and Z = 64 with one
-                            (``_z64``), 4 KiB and 2 KiB (``_2k``) (known issue, 81 to 83 cycles)
+                            (``_z64``), 4 KiB and 2 KiB (``_2k``)
 top_event_burst_decode      an error-free codeword right behind another, ending while four decodes
                             that run to MAX_ITER complete together and eight descriptors arrive,
                             at every offset from 28 cycles before the first completion to 4 after
@@ -1232,10 +1232,11 @@ refusal taken after the end reported ahead of the finished report.
 seq_timeout_together stalls the sense port while every tag starts a lost read, so all 64 reads
 reach READ_TIMEOUT in one cycle. It then lowers READ_TIMEOUT between two groups of reads so that
 they reach it close together, and mixes wrong-sense packets with timeouts. From the cycle in
-which its own count reaches READ_TIMEOUT, the testbench allows each read 16 cycles plus 2 for
-every other job that ends READ_ERROR before it, and fails unless one read saw all 63 others end
-first. The longest wait measured was 85 cycles (METRIC seq_timeout_completion_cycles), inside
-the 142 of the interface note. With ingest results taken first, every seq unit test also passes
+which its own count reaches READ_TIMEOUT, the testbench allows each read 16 cycles to the
+sequencer's completion output, two cycles ahead of the completion port and so the 18 of the
+interface note, plus 2 for every other job that ends READ_ERROR before it, and fails unless one
+read saw all 63 others end first. The longest wait measured was 85 cycles (METRIC
+seq_timeout_completion_cycles), inside the 144 of the interface note. With ingest results taken first, every seq unit test also passes
 with 15 cycles in place of the 16, and fails with 14 (seq_same_tag_burst, a lone timeout). A bound of 16 cycles plus one per other ending failed at tag 9
 (27 cycles).
 
