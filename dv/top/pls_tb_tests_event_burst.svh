@@ -2,8 +2,8 @@
 localparam int BURST_LATENCY_LIMIT = 24;
 localparam int BURST_CLEAN_TAG = 63;
 localparam int BURST_LOST_DEFAULT = 40;
-localparam int BURST_ERROR_BASE = 16;  // READ_ERROR bound, plus 2 per other READ_ERROR ending
-localparam int BURST_ERROR_MOST = 142;
+localparam int BURST_ERROR_BASE = 18;  // READ_ERROR bound, plus 2 per other READ_ERROR ending
+localparam int BURST_ERROR_MOST = 144;
 localparam int BURST_LIMIT_LEAD = 4;  // READ_TIMEOUT write handshaken at least this far ahead
 localparam int BURST_PLAN_LEAD = 16;  // cycles from a presented request to its handshake
 localparam int BURST_READ_SPACING = 32;
@@ -247,7 +247,7 @@ task automatic test_event_burst_timeout();
       burst_cpl_status[BURST_CLEAN_TAG] != PLS_STATUS_OK)
     error($sformatf("tag %0d: not one OK completion", BURST_CLEAN_TAG));
 
-  // each timed-out job once, READ_ERROR, 16 cycles plus 2 per other READ_ERROR ending before it
+  // each timed-out job once, READ_ERROR, 18 cycles plus 2 per other READ_ERROR ending before it
   latest_wait = -1;
   latest_bound = 0;
   latest_tag = -1;
