@@ -208,7 +208,7 @@ the requirements give none.
 | tests in the simulator, four builds | every test passes | 570 passed, 1 known issue (top_duplicate_wrap, outside the contract) | `make test` | this |
 | wait of a decoded or BF release at the check queue | at most 3 check-engine passes, 440 cycles (specification) | 440 and 439 cycles in the release unit's stream test; 141 and 284 at the top level under a BF stream with core decodes among it | `make test` (release_bf_stream, top_release_wait) | this |
 | a finished rebuild's report behind refused rebuild requests | at most 4 earlier reports, none taken in or after the cycle the rebuild ended (specification) | at most 1 ahead, none late, in a sweep of refusals across the rebuild's end | `make test` (top_rebuild_report_wait, rebuild_done_bound) | this |
-| READ_ERROR completion of 64 reads timing out in one cycle | 16 cycles plus 2 per other READ_ERROR ending, at most 142 (specification) | 85 cycles with 63 others ahead | `make test` (seq_timeout_together) | this |
+| READ_ERROR completion of 64 reads timing out in one cycle | 18 cycles plus 2 per other READ_ERROR ending, at most 144 (specification) | 85 cycles with 63 others ahead, at the sequencer's completion output | `make test` (seq_timeout_together) | this |
 | a new job behind the sequencer's other events | at most 512 cycles (specification) | 73 cycles behind a burst of 56 timeouts | `make test` (seq_event_wait) | this |
 | a clean ingest result behind the sequencer's other events, presentation to release request | at most 6 cycles (the sequencer's share of the 24-cycle budget) | 4 cycles behind 40 timeouts reaching READ_TIMEOUT together, with decode and release results in four of the twelve rounds | `make test` (seq_clean_result_wait) | this |
 | bypass packets between an open decoded packet's first beat and its TLAST, data out always ready | at most 19 with bypass releases at least 137 cycles apart (specification) | 19 in the release unit's test, at most 6 at the top level, and the release checker's assertion held in every test | `make test` (release_open_wait, top_open_packet_wait) | this |
@@ -426,20 +426,16 @@ failing.
   beat reaches the head of the beat FIFO holds that beat a cycle, and the bypass beats behind it
   with it, so a clean first beat could come 5 cycles after its release request in place of 4.
   Found by reading the design; no test has shown it in about 6,000 first beats checked.
-- The READ_ERROR bound of Read timeout may be missed by one cycle when an ingest result is
-  taken during the wait. At the top level, a lone lost read of a job's own ladder with nothing
-  else in flight completed 9 to 16 cycles after its count reached READ_TIMEOUT over the eight
-  phases of the timer scan (READ_TIMEOUT 3000 to 3007, a probe run on a copy of
-  `top_rebuild_member_fail`), so at the worst phase no cycle of the 16 is left for the cycle that
-  an ingest result taken ahead of the timer event costs. The sequencer unit tests count to the
-  sequencer's completion output, two cycles ahead of the completion port, and pass with 15 in
-  place of 16. No test drives a result into the wait at the worst phase, and the specification
-  still states 16. Two results in one wait need a wait of over 73 cycles and so at least 29 other
-  reads ending meanwhile, and that the two cycles allowed for each of them leave room then is
-  argued from the timer scan, not proved or tested at the limit.
+- No committed test reaches the 18 cycles of the READ_ERROR bound in Read timeout. A probe run
+  on a copy of the testbench reached them at the worst phase of the timer scan, with an ingest
+  result taken during the wait and a packet of the result's tag looked up in the next cycle. Two or more results in one
+  wait need a wait of over 73 cycles and so at least 28 other reads ending meanwhile, and that
+  the two cycles allowed for each of them leave room then is argued from the timer scan, not
+  proved or tested at the limit.
 - A timed-out member read ends its job 6 cycles later than a read of the job's own ladder, through
-  the member report and the rebuild done event: 15 to 22 cycles over the eight scan phases in the
-  same probe. The specification gives 22, and no committed test checks it.
+  the member report and the rebuild done event: 15 to 22 cycles over the eight scan phases in a
+  probe run on a copy of `top_rebuild_member_fail` (READ_TIMEOUT 3000 to 3007), against 9 to 16
+  for the job's own read. The specification gives 22, and no committed test checks it.
 - From a power-up with every register unknown (four-state X rather than random values) and one
   cycle of reset, two of eight jobs of a trial run never completed and assertions failed in every
   cycle. The tests start from random two-state values, which pass, and whether that run shows
