@@ -147,19 +147,19 @@ CPU time, and the run ends with the test count. On clean clones with an empty HO
 
 | step | this revision, eight cores of an AMD EPYC host | revision 2b8e48c, two cores of a 2.0 GHz Intel Xeon host |
 |---|---|---|
-| `make checks`: lint, elab, 17 proofs | 54 s, 307 CPU-s | 315 s, 619 CPU-s |
-| `make test` | 579 s, 4,594 CPU-s | 4,539 s, 9,042 CPU-s |
-| `make coverage`: 37 tests on 16 testbenches | 438 s, 2,322 CPU-s | 2,540 s, 4,142 CPU-s |
-| `make mutants`: 94 rows | 262 s, 928 CPU-s | 639 s, 1,247 CPU-s (88 rows) |
-| whole run | 1,337 s | 8,046 s |
+| `make checks`: lint, elab, 17 proofs | 57 s, 333 CPU-s | 315 s, 619 CPU-s |
+| `make test` | 571 s, 4,533 CPU-s | 4,539 s, 9,042 CPU-s |
+| `make coverage`: 37 tests on 16 testbenches | 458 s, 2,124 CPU-s | 2,540 s, 4,142 CPU-s |
+| `make mutants`: 94 rows | 275 s, 985 CPU-s | 639 s, 1,247 CPU-s (88 rows) |
+| whole run | 1,371 s | 8,046 s |
 
 Both runs were made on clean clones with an empty HOME. The run of this revision had the
 eight-core machine to itself and ended with exit status 0 (579 passed, 0 failed, and the three
 known issues). The two-core run was made on an earlier revision, confined with `taskset` to two
 cores that no other process used, and ended with exit status 0 (519 passed). At 134 minutes it
 is over the two-core aim of 100 minutes on a host of that speed and over the 120-minute CI limit
-(see the known issues). This revision's run took 8,151 CPU-s on the faster host, so two of its
-cores would need at least 68 minutes, over the 50-minute aim for such a host. No two-core run
+(see the known issues). This revision's run took 7,975 CPU-s on the faster host, so two of its
+cores would need at least 67 minutes, over the 50-minute aim for such a host. No two-core run
 was made of this revision.
 
 ## Measured results
@@ -205,7 +205,7 @@ the requirements give none.
 | RTL against the bit-exact model, hard reads on the cores alone | every bit on 64 codewords | every bit on 64 codewords at raw BER 1e-3 and at 4e-3 (Z = 256) | `make test` (top_decode_ber1e3, top_decode_ber4e3) | this |
 | RTL against the bit-exact model, soft reads | every bit on 64 codewords | every bit on 64 codewords at raw BER 8e-3 of the centre sense (Z = 256) | `make test` (top_soft_decode_z256) | this |
 | write-path encoder rate, both streams always ready | 146 output beats in 146 cycles, input 130 of 146 (specification) | 146 of 146 and 130 of 146 | `make test` (encoder_rate, top_write_full_rate) | this |
-| tests in the simulator, four builds | every test passes | 570 passed, 1 known issue (top_duplicate_wrap, outside the contract) | `make test` | this |
+| tests in the simulator, four builds | every test passes | 579 passed, 3 known issues (top_duplicate_wrap, outside the contract, and top_release_hol_bf and _2k, which do not reach their case) | `make test` | this |
 | wait of a decoded or BF release at the check queue | at most 3 check-engine passes, 440 cycles (specification) | 440 and 439 cycles in the release unit's stream test; 141 and 284 at the top level under a BF stream with core decodes among it | `make test` (release_bf_stream, top_release_wait) | this |
 | a finished rebuild's report behind refused rebuild requests | at most 4 earlier reports, none taken in or after the cycle the rebuild ended (specification) | at most 1 ahead, none late, in a sweep of refusals across the rebuild's end | `make test` (top_rebuild_report_wait, rebuild_done_bound) | this |
 | READ_ERROR completion of 64 reads timing out in one cycle | 18 cycles plus 2 per other READ_ERROR ending, at most 144 (specification) | 85 cycles with 63 others ahead, at the sequencer's completion output | `make test` (seq_timeout_together) | this |
@@ -444,7 +444,7 @@ failing.
   condition before the edge, so the coverage run checks one edge less than the simulator.
 - A two-core CI run took 134 minutes on a 2.0 GHz Xeon host (revision 2b8e48c, see the CI
   table), over the 100-minute aim for a host of that speed and over the 120-minute CI limit. This
-  revision's run took 8,151 CPU-s on an AMD EPYC host, at least 68 minutes on two of its cores
+  revision's run took 7,975 CPU-s on an AMD EPYC host, at least 67 minutes on two of its cores
   against an aim of 50. The test step takes most of it and the coverage step builds six top-level
   testbenches in Verilator, so the test lists and the coverage list need trimming before the aim
   is met.
